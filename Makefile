@@ -1,0 +1,36 @@
+# Railhead-QAE build and check targets
+
+SHELL := /bin/bash
+BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
+export TMPDIR := /tmp
+
+.PHONY: all lint test elab model synth clean
+all: lint test elab
+
+# LINT
+lint:
+	@test -n "$(BUILDS)" || { echo "lint: no build file list in rtl/"; exit 1; }
+	@set -e; for top in $(BUILDS); do \
+	  echo "lint: verilator -Wall $$top"; \
+	  verilator --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt -f rtl/$$top.f; \
+	  echo "lint: slang $$top"; \
+	  slang --quiet --top $$top -f rtl/$$top.f; \
+	done
+
+# TESTS
+test:
+	python3 dv/scripts/run_tests.py $(BENCH)
+
+# ELABORATION
+elab:
+	@test -n "$(BUILDS)" || { echo "elab: no build file list in rtl/"; exit 1; }
+	@set -e; mkdir -p build/elab; for top in $(BUILDS); do \
+	  echo "elab: yosys $$top"; \
+	  yosys -q -l build/elab/$$top.log -p "read_slang --top $$top -f rtl/$$top.f; \
+	    hierarchy -check -top $$top; proc; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    check -assert -noinit"; \
+	done
+
+clean:
+	rm -rf build
