@@ -504,4 +504,39 @@ package rh_pkg;
     logic [1:0]  irq_status;        // bit 0 corrected, bit 1 uncorrected
   } ras_status_t;
 
+  // ==========================================================================
+  // UNIT COMMANDS AND COMPLETIONS
+  // ==========================================================================
+  localparam int unsigned NUM_DEC_PORTS = 8;  // side A columns 0..3, side B columns 0..3
+
+  typedef struct packed {
+    logic                      side;        // 0 side A, 1 side B
+    job_tag_t                  job;
+    opcode_e                   opcode;
+    job_config_t               config_word;
+    column_t [NUM_COLUMNS-1:0] columns;
+    logic [63:0]               rowid_base;
+  } dec_cmd_t;
+
+  typedef enum logic [1:0] {
+    HT_OP_CLEAR = 2'd0,
+    HT_OP_BUILD = 2'd1,
+    HT_OP_PROBE = 2'd2
+  } ht_op_e;
+
+  typedef struct packed {
+    ht_op_e   op;
+    join_e    join_type;
+    logic     key1_enable;
+    job_tag_t job;
+  } ht_cmd_t;
+
+  typedef struct packed {
+    logic [7:0]  code;      // ccode_e
+    logic [7:0]  flags;
+    logic [63:0] rows_in;
+    logic [63:0] rows_out;
+    addr_t       error_address;
+  } unit_done_t;
+
 endpackage
