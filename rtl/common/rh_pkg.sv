@@ -455,6 +455,7 @@ package rh_pkg;
     logic [1:0]              irq_mask;        // bit 0 completion, bit 1 error
     logic [7:0]              coalesce_count;  // 0 and 1 flag every completion
     logic [31:0]             watchdog;        // cycles, 0 disables
+    logic                    msi_enable;
     addr_t                   msi_address;     // 4-byte aligned
     logic [31:0]             msi_data;
   } ring_cfg_t;
@@ -466,6 +467,7 @@ package rh_pkg;
     logic                    running;
     logic                    holds_table;
     logic [RING_INDEX_W-1:0] head;            // next descriptor index in ring mode
+    addr_t                   next_address;    // next descriptor to fetch
     addr_t                   error_address;   // of the descriptor read or status write
     logic [31:0]             jobs_done;
   } ring_status_t;
@@ -474,6 +476,17 @@ package rh_pkg;
     logic enable;
     logic quiesce;
   } global_cfg_t;
+
+  // Per-ring interrupt flags
+  localparam int unsigned IRQ_COMPLETION = 0;
+  localparam int unsigned IRQ_ERROR = 1;
+  localparam int unsigned IRQ_FLAGS = 2;
+
+  typedef struct packed {
+    ring_t ring;
+    logic  ioc;     // descriptor asked for an interrupt on completion
+    logic  error;   // job failed, or the ring stopped
+  } irq_event_t;
 
   typedef struct packed {
     logic       soft_reset_busy;
