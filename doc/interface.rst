@@ -1,0 +1,641 @@
+Railhead-QAE interface specification
+====================================
+
+Railhead-QAE takes relational jobs from eight descriptor rings in host memory and runs them one at a time through one streaming datapath. Software writes descriptors and parameter blocks into memory, hands them to the engine with an ownership bit and a doorbell, and reads the status that the engine writes back into each descriptor. Everything the engine reads or writes in memory goes through one AXI4 manager port. Registers sit behind an AXI4-Lite subordinate port.
+
+This document is the reference for software and for verification. What is seen at the ports, in memory and in the registers is specified here, and the reference model is written from it.
+
+Ports
+-----
+
+The top module is ``rh_qae``. It has one clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 600 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - active-low asynchronous reset, released through a synchronizer
+   * - ``m_axi_aw*``
+     - out/in
+     - see below
+     - AXI4 write address: ``awvalid``, ``awready``, ``awid`` (3), ``awaddr`` (48), ``awlen`` (8), ``awsize`` (3), ``awburst`` (2)
+   * - ``m_axi_w*``
+     - out/in
+     -
+     - AXI4 write data: ``wvalid``, ``wready``, ``wdata`` (512), ``wstrb`` (64), ``wlast``
+   * - ``m_axi_b*``
+     - in/out
+     -
+     - AXI4 write response: ``bvalid``, ``bready``, ``bid`` (3), ``bresp`` (2)
+   * - ``m_axi_ar*``
+     - out/in
+     -
+     - AXI4 read address: ``arvalid``, ``arready``, ``arid`` (3), ``araddr`` (48), ``arlen`` (8), ``arsize`` (3), ``arburst`` (2)
+   * - ``m_axi_r*``
+     - in/out
+     -
+     - AXI4 read data: ``rvalid``, ``rready``, ``rid`` (3), ``rdata`` (512), ``rresp`` (2), ``rlast``
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - in/out
+     - 16-bit address, 32-bit data
+     - AXI4-Lite subordinate with ``awprot`` and ``arprot`` (ignored) and ``wstrb`` (4)
+   * - ``irq_ring``
+     - out
+     - 8
+     - per-ring level interrupt
+   * - ``irq_ras``
+     - out
+     - 1
+     - RAS level interrupt
+
+Every burst on the manager port is INCR with ``awsize``/``arsize`` of 6 (64 bytes), 1 to 32 beats long, 64-byte aligned, and never crosses a 4 KB boundary. The engine uses any of the eight IDs on each channel and does not rely on the order of responses across IDs. Write data follows write-address order. At most 32 read bursts are outstanding. The engine accepts every R and B beat that it has an outstanding request for, although it may hold ``rready`` or ``bready`` low for a while.
+
+Reset
+-----
+
+Three resets are specified.
+
+* ``rst_n`` resets everything, registers included. While it is asserted and in the first cycle after it is released, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and the manager port issues nothing. After reset every ring is disabled and every register holds its reset value.
+* The global soft reset (``CONTROL.SOFT_RESET``) aborts every job, issues nothing new, waits until every outstanding AXI transaction has its response, and then returns all state but the registers to reset. It writes no status and sends no MSI. ``STATUS.SOFT_RESET_BUSY`` is set until it ends. Register writes are accepted meanwhile. Prefetched descriptors are dropped, and an enabled ring starts again from ``BASE`` when the soft reset ends.
+* The per-ring reset (ring ``CONTROL.RESET``) aborts that ring's running job, drops its prefetched descriptors and parameter block, clears its interrupt flags, coalescing count and pending MSI, and releases the hash table if the ring holds it. The aborted job writes no status and raises no flag or MSI, because software has taken its descriptors back. Ring ``STATUS.RESET_BUSY`` is set until every descriptor read, parameter read, data read, data write, status write and MSI write of that ring has its response. Read data returned meanwhile is discarded. Writes to the ring's registers are ignored while ``RESET_BUSY`` is set. Other rings are not affected. When it ends, the fetch pointer is loaded from ``BASE`` and the ring's ``ENABLE`` keeps its value.
+
+Registers
+---------
+
+Registers are 32 bits wide at byte addresses. A write takes effect on the bytes whose strobe is set. Reserved bits read 0. Any access to an address that is not listed answers SLVERR, and such a read returns 0.
+
+.. list-table:: Access types
+   :header-rows: 1
+
+   * - Type
+     - Meaning
+   * - RW
+     - read and write
+   * - RO
+     - read only, writes are ignored and answered OKAY
+   * - WO
+     - write only, reads return 0
+   * - W1C
+     - writing 1 to a bit clears it
+   * - W1S
+     - writing 1 to a bit starts a one-cycle action, reads return 0
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x52480100
+   * - 0x0004
+     - CAPABILITIES
+     - RO
+     - [3:0] rings minus 1 (7), [15:8] bitmap of supported opcodes (bit n for opcode n, 0x30 for BUILD and PROBE), [23:16] log2 of table entries (16), [31:24] log2 of read slots (5)
+   * - 0x0008
+     - CONTROL
+     - RW
+     - [0] ENABLE (no job starts while clear), [1] QUIESCE, [8] SOFT_RESET (W1S)
+   * - 0x000C
+     - STATUS
+     - RO
+     - [0] SOFT_RESET_BUSY, [1] QUIESCED, [2] IDLE, [3] TABLE_HELD, [6:4] TABLE_OWNER, [7] TABLE_INVALID, [8] TABLE_RECOVERY
+   * - 0x0010
+     - IRQ_SUMMARY
+     - RO
+     - [7:0] ``irq_ring``, [8] ``irq_ras``
+
+RAS registers
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields
+   * - 0x0100
+     - RAS_STATUS
+     - RO
+     - [0] LOG_VALID, [1] LOG_OVERRUN, [3:2] KIND, [7:4] UNIT, [11:8] MEMORY
+   * - 0x0104
+     - RAS_LOG_ADDRESS
+     - RO
+     - [23:0] address inside the memory of the first logged error
+   * - 0x0108
+     - RAS_CORRECTED
+     - RO
+     - saturating count of corrected errors
+   * - 0x010C
+     - RAS_UNCORRECTED
+     - RO
+     - saturating count of uncorrectable and parity errors
+   * - 0x0110
+     - RAS_CLEAR
+     - W1S
+     - [0] clears the log and both counters
+   * - 0x0114
+     - RAS_IRQ_STATUS
+     - W1C
+     - [0] CORRECTED, [1] UNCORRECTED
+   * - 0x0118
+     - RAS_IRQ_MASK
+     - RW
+     - [1:0] enables, ``irq_ras`` is the OR of RAS_IRQ_STATUS under this mask
+   * - 0x011C
+     - SCRUB_CONTROL
+     - RW
+     - [0] ENABLE, [31:16] INTERVAL in idle cycles
+   * - 0x0120
+     - INJECT
+     - RW
+     - [0] SINGLE (W1S), [1] DOUBLE (W1S), [7:4] MEMORY (RW). A set SINGLE or DOUBLE arms a one-shot flip of one or two data bits on the next write to the selected memory. Reads return the armed state of the selected memory in [1:0].
+
+KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. MEMORY is 0 reassembly buffer, 1 hash table buckets, 2 hash table overflow chunks, 3 run buffer, 4 partition buffers, 5 datapath FIFOs. UNIT is the completion detail unit number below. The first error is logged and held until RAS_CLEAR. A later error while the log is valid sets LOG_OVERRUN.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+Ring r (0 to 7) has its block at 0x1000 + 0x80 * r.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields
+   * - +0x00
+     - BASE_LO
+     - RW
+     - [31:6] bits 31:6 of the first descriptor's address
+   * - +0x04
+     - BASE_HI
+     - RW
+     - [15:0] address bits 47:32
+   * - +0x08
+     - COUNT
+     - RW
+     - [15:0] descriptors in ring mode, 0 behaves as 1
+   * - +0x0C
+     - MODE
+     - RW
+     - [0] CHAIN, [12:8] WEIGHT (0 behaves as 1, above 16 as 16)
+   * - +0x10
+     - CONTROL
+     - RW
+     - [0] ENABLE, [1] ABORT (W1S), [2] RESET (W1S)
+   * - +0x14
+     - DOORBELL
+     - WO
+     - any write rings the doorbell
+   * - +0x18
+     - STATUS
+     - RO
+     - [0] RESET_BUSY, [1] FETCH_STALLED, [2] STOPPED, [3] RUNNING, [4] HOLDS_TABLE
+   * - +0x1C
+     - HEAD
+     - RO
+     - [15:0] index of the next descriptor to fetch in ring mode
+   * - +0x20
+     - ERROR_ADDR_LO
+     - RO
+     - bits 31:0 of the descriptor address whose read or status write stopped the ring
+   * - +0x24
+     - ERROR_ADDR_HI
+     - RO
+     - [15:0] bits 47:32
+   * - +0x28
+     - JOBS_DONE
+     - RO
+     - status writes with a good response, wrapping
+   * - +0x2C
+     - IRQ_STATUS
+     - W1C
+     - [0] COMPLETION, [1] ERROR
+   * - +0x30
+     - IRQ_MASK
+     - RW
+     - [0] COMPLETION, [1] ERROR, 1 enables
+   * - +0x34
+     - COALESCE
+     - RW
+     - [7:0] completion count threshold, 0 and 1 flag every completion
+   * - +0x38
+     - WATCHDOG
+     - RW
+     - cycles from the first unsignalled completion, 0 disables
+   * - +0x3C
+     - MSI_ADDR_LO
+     - RW
+     - [31:2] MSI address bits 31:2
+   * - +0x40
+     - MSI_ADDR_HI
+     - RW
+     - [15:0] MSI address bits 47:32
+   * - +0x44
+     - MSI_DATA
+     - RW
+     - 32-bit MSI data
+   * - +0x48
+     - MSI_CONTROL
+     - RW
+     - [0] MSI_ENABLE
+   * - +0x4C
+     - NEXT_ADDR_LO
+     - RO
+     - bits 31:0 of the next descriptor address to fetch
+   * - +0x50
+     - NEXT_ADDR_HI
+     - RO
+     - [15:0] bits 47:32
+
+All registers reset to 0. BASE, COUNT and MODE may be changed only while the ring is disabled and idle. The fetch pointer is loaded from BASE when ENABLE goes from 0 to 1 and when a ring reset ends.
+
+Descriptors
+-----------
+
+A descriptor is 64 bytes, 64-byte aligned, little-endian. Software fills it, sets OWN, and writes the ring's DOORBELL. The engine writes back bytes 0 to 31 only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Written by
+   * - 0 to 3
+     - status word: [7:0] CODE, [15:8] FLAGS, [23:16] DETAIL, [30:24] reserved (written 0), [31] OWN
+     - software sets OWN to 1, the engine writes the rest with OWN 0
+   * - 4 to 7
+     - reserved, written 0
+     - engine
+   * - 8 to 15
+     - ROWS_IN, rows read by the job
+     - engine
+   * - 16 to 23
+     - ROWS_OUT, rows or records written
+     - engine
+   * - 24 to 31
+     - ERROR_ADDRESS of a failing bus access, line or page, else 0
+     - engine
+   * - 32 to 39
+     - control: [3:0] OPCODE, [5:4] JOIN, [8] IOC, [9] CHAIN, [10] NEW, [11] RELEASE, others reserved
+     - software
+   * - 40 to 47
+     - BUFFER1, the parameter block address (64-byte aligned)
+     - software
+   * - 48 to 55
+     - BUFFER2, output 0 in ring mode, the next descriptor in chain mode
+     - software
+   * - 56 to 63
+     - user tag, never read or written by the engine
+     - software
+
+OPCODE is 1 FILTER, 2 PARTITION, 3 SORT, 4 BUILD, 5 PROBE, 6 SMJ. JOIN is 0 inner, 1 semi, 2 anti (PROBE and SMJ). IOC asks for the completion flag at once. NEW (BUILD) takes a new, cleared hash table. RELEASE (PROBE) releases the table when the job ends, whatever its outcome.
+
+The status write is one 64-byte beat to the descriptor's address with byte strobes set on bytes 0 to 31 only.
+
+Ring and chain modes
+~~~~~~~~~~~~~~~~~~~~
+
+In ring mode the descriptors sit at BASE + 64 * i for i = 0 to COUNT - 1, and the index wraps to 0 after the last. In chain mode the first descriptor is at BASE and the next one is always at the current descriptor's BUFFER2. In a chain-mode ring every descriptor must have CHAIN set. One without it fails with DESC_ERROR (status written) and the ring stops with that descriptor's address in ERROR_ADDR, because it has no next address. In a ring-mode ring a descriptor with CHAIN set fails with DESC_ERROR and the ring goes on.
+
+Ownership and prefetch
+~~~~~~~~~~~~~~~~~~~~~~
+
+* The engine prefetches up to two descriptors per ring and the parameter block of the job it will run next.
+* A descriptor read with OWN clear stops that ring's fetching only. The copy is dropped and FETCH_STALLED is set. Jobs already prefetched as owned still run. A doorbell makes the engine read the same descriptor again. A not-owned copy whose read was issued before a doorbell arrived is read again at once, so a doorbell that races a read in flight is never lost.
+* The engine never reads a descriptor that is running, that is already prefetched or being read for its ring, or whose status write has no response yet. Prefetch waits instead. A ring of one descriptor, or a chain that links back to a descriptor in use, therefore runs each posted job exactly once.
+* The engine writes only the status area of a descriptor that it read with OWN set and then ran. The status write is issued after every data write of that job has its response. The MSI, if any, is issued after the status write's response.
+
+Scheduling
+~~~~~~~~~~
+
+Rings are served by weighted round-robin at job granularity. A ring with weight w runs up to w jobs per round. A ring is eligible when the engine and the ring are enabled, the ring is not in reset, not stopped and not quiesced, its next job's descriptor and parameter block are prefetched, and its job can get its resources. A BUILD with NEW waits while another ring holds the hash table, and other rings go on meanwhile. Within a ring, jobs run and complete in order. Jobs run one at a time. The next job's first data read is issued only after every data write of the previous job has its response, so a job can read what the previous job wrote.
+
+Parameter blocks
+----------------
+
+A parameter block is 512 bytes (64 words of 64 bits, little-endian), 64-byte aligned, at BUFFER1. Every address in it is 64-byte aligned. A field that an opcode does not use is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Field
+   * - 0
+     - job configuration, below
+   * - 1
+     - hash seed
+   * - 2
+     - side A row identifier base
+   * - 3
+     - side B row identifier base
+   * - 4 to 11
+     - side A columns 0 to 3, each an address word then a length word in bytes
+   * - 12 to 19
+     - side B columns 0 to 3, same layout
+   * - 20, 21
+     - output 0 address (chain mode only) and capacity in bytes
+   * - 22, 23
+     - output 1 address and capacity (FILTER selection bitmap, PARTITION offset table)
+   * - 24, 25
+     - output 2 address and capacity (null arrays of record outputs)
+   * - 26, 27
+     - scratch address and capacity
+   * - 28 to 31
+     - reserved
+   * - 32 to 47
+     - four filter predicates of four words: configuration, LO, HI, reserved
+   * - 48 to 63
+     - sixteen set values for set predicates
+
+.. list-table:: Job configuration word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - KEY1_ENABLE, the job has two key columns
+   * - 1, 2, 3
+     - KEY0_SIGNED, KEY1_SIGNED, FILTER_SIGNED
+   * - 4, 5
+     - SIDE_A_RECORDS, SIDE_B_RECORDS: the side is a record stream rather than pages
+   * - 6, 7
+     - SIDE_A_ROWID_COL, SIDE_B_ROWID_COL: the side has a row identifier column
+   * - 8, 9
+     - SIDE_A_NULLS, SIDE_B_NULLS: the record stream has a null array
+   * - 10
+     - OUTPUT_NULLS: record outputs are written with a null array in output 2
+   * - 15:12
+     - FANOUT_LOG2, 4 to 8
+   * - 21:16
+     - RADIX_SHIFT, the partition field starts at hash bit 32 + RADIX_SHIFT
+   * - 31:24
+     - sort options, reserved
+
+Output 0 is at BUFFER2 in ring mode and at word 20 in chain mode. Its capacity is always word 21. For a join, side A is the probe side and the build input of a BUILD. Side B is the build side of an SMJ.
+
+A predicate's configuration word holds [0] ENABLE, [2:1] COLUMN (0 key 0, 1 key 1, 2 filter column), [4:3] OP (0 range LO <= v <= HI, 1 v = LO, 2 v != LO, 3 v is one of the first HI[4:0] set values). Values are compared in normalized form. Enabled predicates are ANDed.
+
+Column slots
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Page input
+     - Record input
+   * - 0
+     - key 0, always present
+     - the record stream
+   * - 1
+     - key 1, when KEY1_ENABLE
+     - the null array, when SIDE_x_NULLS
+   * - 2
+     - row identifier, when SIDE_x_ROWID_COL
+     - unused
+   * - 3
+     - filter column, FILTER only, when its length is not 0
+     - unused
+
+Without a row identifier column, a row's identifier is the side's base plus the row's index, counted from 0 over the whole side.
+
+Data formats
+------------
+
+Pages
+~~~~~
+
+A column is a sequence of pages that fills the column's length exactly. A page is a whole number of 64-byte lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Lines
+     - Contents
+   * - header
+     - 1
+     - bytes 0 to 3 magic 0x47504852 (the bytes "RHPG"), byte 4 bit width w (1 to 64), byte 5 flags ([0] null bitmap present), bytes 6 and 7 zero, bytes 8 to 11 row count n, bytes 12 to 15 length in lines from header to trailer
+   * - null bitmap
+     - ceil(n / 512) when present, else 0
+     - bit i (LSB first across the lines) set when row i is null
+   * - values
+     - ceil(n * w / 512)
+     - value i in bits i*w to i*w+w-1 of the value area, LSB first, crossing lines where it falls
+   * - trailer
+     - 1
+     - bytes 0 to 3 the CRC32C of every byte of the page before the trailer
+
+The CRC32C is the Castagnoli CRC (polynomial 0x1EDC6F41, reflected, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF), stored little-endian. A page with 0 rows is two lines long. Padding bits and bytes are ignored.
+
+A key or filter value of width w is normalized to 64 bits: a signed value is sign-extended and bit 63 is then inverted, and an unsigned value is zero-extended. An unsigned compare of normalized values orders the original values. A row identifier column is zero-extended and its null bitmap is ignored. The widths of the pages of one column may differ.
+
+Records
+~~~~~~~
+
+The engine writes records for its outputs and scratch, and reads them as input. All fields are 8 bytes, little-endian, and keys are in normalized form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Bytes
+     - Fields
+   * - one key
+     - 16
+     - key 0, row identifier
+   * - two keys
+     - 24
+     - key 0, key 1, row identifier
+   * - inner join result
+     - 16
+     - probe row identifier, build row identifier
+   * - semi or anti join result
+     - 8
+     - probe row identifier
+
+A record stream's null array holds one byte per record, [0] key 0 null, [1] key 1 null, in record order. A record has no room for a null flag, so a null key survives a record stream only through its null array. A record input length must be a multiple of its record size, and a null array's length must equal the record count. Every output and scratch size is rows times record size (plus rows bytes for a null array), never a multiple of the input bytes.
+
+Hash function
+-------------
+
+The hash is seeded per job and computed on normalized keys. All arithmetic is modulo 2^64 and rotl is a left rotation.
+
+.. code-block:: text
+
+   mix(v):
+     for i in 0..3:
+       v = v + (rotl(v, A[i]) ^ C[i])
+       v = v ^ rotl(v, B[i])
+     return v
+   A = 11, 23, 37, 47
+   B = 29, 13, 41, 19
+   C = 0x9E3779B97F4A7C15, 0xC2B2AE3D27D4EB4F, 0x165667B19E3779F9, 0xD6E8FEB86659FD93
+
+   one key column:  h = mix(seed ^ key0)
+   two key columns: h = mix(mix(seed ^ key0) ^ key1)
+
+The table uses the low 32 bits: bank h[3:0], left bucket h[11:4], right bucket h[19:12]. Partitioning uses the high 32 bits: a PARTITION job's field is h[32 + RADIX_SHIFT +: FANOUT_LOG2], and recovery at depth d (1 to 3) splits on h[32 + 4(d - 1) +: 4].
+
+Jobs
+----
+
+BUILD
+~~~~~
+
+BUILD reads side A and inserts every row whose keys are not null into the hash table, in input order. With NEW, the ring takes the table and the table is cleared first. Without NEW, the rows are added to the table that the ring holds. ROWS_IN counts the rows read and ROWS_OUT the rows inserted. A BUILD ends in one of these ways:
+
+* success, with every row inserted;
+* success with FLAGS bit 0 (TABLE_OVERFLOW) set, when a key found both of its candidate buckets full or its bank's overflow region full. The rest of the input is not inserted and the table is marked for recovery;
+* an error code, after which the table is invalid.
+
+The input parameters of every BUILD since the last NEW are kept for recovery, up to eight. A ninth BUILD without NEW fails with TABLE_ERROR and invalidates the table. Software must leave those input buffers unchanged until the table is released.
+
+The table holds 65,536 distinct keys (16 banks, two halves of 256 buckets, 8 ways). A key can go only to its two candidate buckets, so the fill at the first overflow depends on the keys. Duplicates of a stored key take no way: each bank holds 2,048 of them in its overflow region.
+
+PROBE
+~~~~~
+
+PROBE reads side A, looks each row up in the table that its ring holds, and writes results to output 0.
+
+* Inner: one 16-byte record per match, in probe order, and for one probe row its matches in build order.
+* Semi: the probe row identifier once for a probe row with at least one match, in probe order.
+* Anti: the probe row identifier of every probe row with no match, including every row whose key is null, in probe order.
+
+Rows match when key 0 (and key 1 with KEY1_ENABLE) are equal and neither is null. ROWS_IN counts the probe rows and ROWS_OUT the records written. A PROBE fails with TABLE_ERROR when its ring does not hold the table or the table is invalid. A PROBE on a table that its ring holds but that holds no rows finds no matches. A PROBE on a table marked for recovery completes with UNSUPPORTED, because the recovery controller is not built yet.
+
+Other opcodes
+~~~~~~~~~~~~~
+
+FILTER, PARTITION, SORT and SMJ complete with UNSUPPORTED and write nothing but their status. Their output rules are these, so that software and the reference model can be written now.
+
+* SORT: ascending by normalized key 0, then key 1, then row identifier.
+* PARTITION: records in partition order, stable within a partition, and an offset table of FANOUT + 1 entries of 8 bytes in output 1.
+* SMJ: key order, then probe row identifier, then build row identifier. A PROBE whose partition went through recovery emits the concatenation of its sub-partitions in ascending index order, depth first, each in probe order.
+
+Completion
+----------
+
+.. list-table:: Completion codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0x01
+     - SUCCESS
+     - the job ran to its end
+   * - 0x02
+     - BUS_ERROR
+     - SLVERR or DECERR on a data read, a data write or the parameter block read; ERROR_ADDRESS is the failing address
+   * - 0x03
+     - PAGE_ERROR
+     - bad magic, bad width, bad length, a page past the end of its column, a CRC mismatch, or columns of one side with different row counts; ERROR_ADDRESS is the page or line
+   * - 0x04
+     - DESC_ERROR
+     - bad opcode or join, a misaligned address, a bad record length or null array length, or a bad chain bit
+   * - 0x05
+     - ECC_ERROR
+     - an uncorrectable ECC or parity error reached the job
+   * - 0x06
+     - TABLE_ERROR
+     - PROBE without the table or on an invalid table, BUILD without NEW from a ring that does not hold the table, or a ninth BUILD
+   * - 0x07
+     - OVERFLOW
+     - an output or scratch buffer is too small; nothing is written outside it
+   * - 0x08
+     - ABORTED
+     - software aborted the ring
+   * - 0x09
+     - SCRATCH
+     - the scratch region is too small for recovery
+   * - 0x0A
+     - UNSUPPORTED
+     - the opcode, or recovery, is not built in this release
+
+DETAIL holds the unit that failed the job in [3:0]: 0 front end, 1 read engine, 2 page decoder, 3 filter, 4 hash unit, 5 hash table, 6 partitioner, 7 sort unit, 8 write engine, 9 recovery controller, 10 sequencer. FLAGS are [0] TABLE_OVERFLOW, [1] RECOVERED, [2] CORRECTED (a correctable ECC error was corrected during the job), [3] SMJ_FALLBACK.
+
+The contents of a failed job's output buffers are undefined. A failed job never writes outside the buffers named in its parameters.
+
+Errors
+------
+
+Every error is contained to its job. The job stops, its reads drain and its writes complete, its status is written with the code, its ring's ERROR flag is raised, and the ring goes on with its next descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - SLVERR or DECERR on a data read or write, or on a parameter block read
+     - the job fails with BUS_ERROR and the address
+   * - SLVERR or DECERR on a descriptor read or a status write
+     - the ring stops (STOPPED, ERROR flag, ERROR_ADDR) until a ring reset; other rings go on; a ring that stops while it holds the table invalidates and releases the table once the jobs it had already started have ended
+   * - SLVERR or DECERR on an MSI write
+     - the ring's ERROR flag is set
+   * - an uncorrectable error in the hash table
+     - the job fails with ECC_ERROR and the table is invalid
+   * - a correctable error
+     - corrected, counted, logged, and FLAGS bit 2 set
+   * - ring ABORT
+     - the running job of the ring fails with ABORTED; jobs behind it run
+   * - QUIESCE
+     - no new job starts, the running job finishes, STATUS.QUIESCED is set once nothing is outstanding
+
+A faulted job reports within 2,000 cycles of its last outstanding read response.
+
+Interrupts
+----------
+
+Each ring has two flags in IRQ_STATUS. A failed job, a stopped ring, or a failed MSI write sets ERROR at once. A successful job with IOC sets COMPLETION at once. Other successful jobs are counted, and COMPLETION is set when the count reaches COALESCE or when WATCHDOG cycles have passed since the first uncounted completion. Setting COMPLETION clears the count and stops the watchdog. A flag is set when its job's status write has its response. A set wins over a clear of the same flag in the same cycle.
+
+``irq_ring[r]`` is the OR of the ring's flags under IRQ_MASK. With MSI_ENABLE, a 32-bit write of MSI_DATA to the MSI address is sent on each rising edge of that condition, and again after each IRQ_STATUS write that leaves any unmasked flag set. A ring has at most one MSI in flight, and a request made meanwhile is sent after it.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - a status write and a prefetch of the same descriptor
+     - the prefetch waits for the status write's response
+   * - a doorbell and a descriptor read in flight
+     - a not-owned copy whose read predates the doorbell is read again at once
+   * - a BUILD with NEW while another ring holds the table
+     - the BUILD's ring waits and other rings go on
+   * - data writes and the status write of one job
+     - the status write is issued after every data write's response
+   * - the status write of a job and the MSI it causes
+     - the MSI is issued after the status write's response
+   * - a job's output and the next job's input in the same memory
+     - the next job reads what the previous job wrote
+   * - two partitions writing disjoint bytes of one line
+     - both writes land, in either order, each with its own strobes
+   * - a job's input and output buffers overlapping
+     - not allowed; the outputs are undefined
+   * - a W1C of a flag in the cycle the flag is set
+     - the flag stays set
+   * - register writes to a ring while RESET_BUSY is set
+     - ignored
