@@ -1,0 +1,189 @@
+// One read-one write RAM with SECDED per 64-bit word, built from register-file macros or flops.
+module rh_ram_1r1w
+  import rh_ram_pkg::*;
+#(
+    parameter  int unsigned  DATA_W = 64,
+    parameter  int unsigned  DEPTH  = 64,
+    // verilator lint_off UNUSEDPARAM
+    // The memory id names the instance for RAS and scripts; the logic does not use it.
+    parameter  rh_pkg::mem_e MEMORY = rh_pkg::MEM_NONE,
+    // verilator lint_on UNUSEDPARAM
+    localparam int unsigned  ADDR_W = $clog2(DEPTH)
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             write_enable,
+    input  logic                [ADDR_W-1:0] write_address,
+    input  logic                [DATA_W-1:0] write_data,
+    input  rh_pkg::ras_inject_t              inject,
+    output logic                             inject_taken,
+    input  logic                             read_enable,
+    input  logic                [ADDR_W-1:0] read_address,
+    output logic                             read_valid,
+    output logic                [DATA_W-1:0] read_data,
+    output logic                             read_correctable,
+    output logic                             read_uncorrectable
+);
+
+  localparam int unsigned WORDS = ecc_words(DATA_W);
+  localparam int unsigned STORED_W = stored_width(DATA_W);
+  localparam bit USE_FLOPS = (DATA_W * DEPTH) <= FLOP_RAM_MAX_BITS;
+
+  if ((DATA_W % ECC_DATA_W) != 0) begin : g_bad_width
+    $error("rh_ram_1r1w: DATA_W must be a multiple of 64");
+  end
+  if (DEPTH < 2) begin : g_bad_depth
+    $error("rh_ram_1r1w: DEPTH must be at least 2");
+  end
+
+  // ==========================================================================
+  // ENCODE AND INJECT
+  // ==========================================================================
+  logic [STORED_W-1:0] encoded;
+  logic [STORED_W-1:0] inject_mask;
+  logic [STORED_W-1:0] stored_write;
+
+  for (genvar word = 0; word < WORDS; word++) begin : g_encode
+    rh_secded_enc u_enc (
+        .data    (write_data[word*ECC_DATA_W+:ECC_DATA_W]),
+        .codeword(encoded[word*ECC_CODE_W+:ECC_CODE_W])
+    );
+  end
+
+  always_comb begin
+    inject_mask = '0;
+    inject_mask[INJECT_FIRST_BIT] = inject.single_bit || inject.double_bit;
+    inject_mask[INJECT_SECOND_BIT] = inject.double_bit;
+  end
+
+  assign stored_write = encoded ^ inject_mask;
+  assign inject_taken = write_enable && (inject.single_bit || inject.double_bit);
+
+  // ==========================================================================
+  // STORAGE
+  // ==========================================================================
+  logic                read_pending_s1;
+  logic [STORED_W-1:0] stored_read_s1;
+
+  if (USE_FLOPS) begin : g_flops
+    logic [DEPTH-1:0][STORED_W-1:0] entries_q;
+    logic [STORED_W-1:0] stored_read_q;
+
+    for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+      always_ff @(posedge clk) begin
+        if (write_enable && (write_address == ADDR_W'(entry))) begin
+          entries_q[entry] <= stored_write;
+        end
+      end
+    end
+
+    // Reads the array before this cycle's write lands, as the macro does
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        stored_read_q <= entries_q[read_address];
+      end
+    end
+
+    assign stored_read_s1 = stored_read_q;
+
+  end else begin : g_macros
+    localparam int unsigned MACRO = regfile_select(DEPTH, STORED_W);
+    localparam int unsigned TILE_DEPTH = REGFILE_DEPTH[MACRO];
+    localparam int unsigned TILE_W = REGFILE_WIDTH[MACRO];
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned ROWS = ceil_div(DEPTH, TILE_DEPTH);
+    localparam int unsigned COLUMNS = ceil_div(STORED_W, TILE_W);
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PADDED_W = COLUMNS * TILE_W;
+
+    logic [ROW_W+TILE_ADDR_W-1:0] write_address_full;
+    logic [ROW_W+TILE_ADDR_W-1:0] read_address_full;
+    logic [ROW_W-1:0] write_row;
+    logic [ROW_W-1:0] read_row_s0;
+    logic [ROW_W-1:0] read_row_q;
+    logic [PADDED_W-1:0] padded_write;
+    logic [ROWS-1:0][PADDED_W-1:0] tile_read;
+    logic [PADDED_W-1:0] padded_read;
+
+    assign write_address_full = (ROW_W + TILE_ADDR_W)'(write_address);
+    assign read_address_full = (ROW_W + TILE_ADDR_W)'(read_address);
+    assign write_row = write_address_full[ROW_W+TILE_ADDR_W-1:TILE_ADDR_W];
+    assign read_row_s0 = read_address_full[ROW_W+TILE_ADDR_W-1:TILE_ADDR_W];
+    assign padded_write = PADDED_W'(stored_write);
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        rh_regfile_tile #(
+            .MACRO(MACRO)
+        ) u_tile (
+            .clk          (clk),
+            .write_enable (write_enable && (write_row == ROW_W'(row))),
+            .write_address(write_address_full[TILE_ADDR_W-1:0]),
+            .write_data   (padded_write[column*TILE_W+:TILE_W]),
+            .read_enable  (read_enable && (read_row_s0 == ROW_W'(row))),
+            .read_address (read_address_full[TILE_ADDR_W-1:0]),
+            .read_data    (tile_read[row][column*TILE_W+:TILE_W])
+        );
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_row_q <= '0;
+      end else if (read_enable) begin
+        read_row_q <= read_row_s0;
+      end
+    end
+
+    assign padded_read = tile_read[read_row_q];
+    assign stored_read_s1 = padded_read[STORED_W-1:0];
+
+    if (PADDED_W > STORED_W) begin : g_padding
+      logic unused_padding;
+      assign unused_padding = ^padded_read[PADDED_W-1:STORED_W];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending_s1 <= 1'b0;
+    end else begin
+      read_pending_s1 <= read_enable;
+    end
+  end
+
+  // ==========================================================================
+  // DECODE
+  // ==========================================================================
+  logic [DATA_W-1:0] decoded_s1;
+  logic [ WORDS-1:0] word_corrected_s1;
+  logic [ WORDS-1:0] word_uncorrectable_s1;
+
+  for (genvar word = 0; word < WORDS; word++) begin : g_decode
+    rh_secded_dec u_dec (
+        .codeword     (stored_read_s1[word*ECC_CODE_W+:ECC_CODE_W]),
+        .data         (decoded_s1[word*ECC_DATA_W+:ECC_DATA_W]),
+        .corrected    (word_corrected_s1[word]),
+        .uncorrectable(word_uncorrectable_s1[word])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid         <= 1'b0;
+      read_correctable   <= 1'b0;
+      read_uncorrectable <= 1'b0;
+    end else begin
+      read_valid         <= read_pending_s1;
+      read_correctable   <= read_pending_s1 && (|word_corrected_s1);
+      read_uncorrectable <= read_pending_s1 && (|word_uncorrectable_s1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_pending_s1) begin
+      read_data <= decoded_s1;
+    end
+  end
+
+endmodule

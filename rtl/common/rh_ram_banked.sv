@@ -1,0 +1,243 @@
+// Banked single-port RAM taking one read and one write per cycle, with a write skid per bank.
+module rh_ram_banked #(
+    parameter int unsigned DATA_W = 512,
+    parameter int unsigned DEPTH = 1024,
+    parameter int unsigned BANKS = 4,
+    parameter int unsigned SKID_DEPTH = 2,
+    parameter rh_pkg::mem_e MEMORY = rh_pkg::MEM_NONE,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             read_enable,
+    input  logic                [ADDR_W-1:0] read_address,
+    input  logic                             write_enable,
+    output logic                             write_ready,
+    input  logic                [ADDR_W-1:0] write_address,
+    input  logic                [DATA_W-1:0] write_data,
+    input  rh_pkg::ras_inject_t              inject,
+    output logic                             inject_taken,
+    output logic                             read_valid,
+    output logic                [DATA_W-1:0] read_data,
+    output logic                             read_correctable,
+    output logic                             read_uncorrectable
+);
+
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned BANK_DEPTH = DEPTH / BANKS;
+  localparam int unsigned BANK_ADDR_W = ADDR_W - BANK_W;
+
+  if ((BANKS < 2) || ((BANKS & (BANKS - 1)) != 0)) begin : g_bad_banks
+    $error("rh_ram_banked: BANKS must be a power of two, at least 2");
+  end
+  if ((DEPTH % BANKS) != 0) begin : g_bad_depth
+    $error("rh_ram_banked: DEPTH must be a multiple of BANKS");
+  end
+  if (SKID_DEPTH < 1) begin : g_bad_skid
+    $error("rh_ram_banked: SKID_DEPTH must be at least 1");
+  end
+
+  typedef struct packed {
+    logic [BANK_ADDR_W-1:0] address;
+    logic [DATA_W-1:0]      data;
+    rh_pkg::ras_inject_t    inject;
+  } skid_entry_t;
+
+  // ==========================================================================
+  // REQUEST DECODE
+  // ==========================================================================
+  logic        [     BANK_W-1:0] read_bank_s0;
+  logic        [BANK_ADDR_W-1:0] read_row_s0;
+  logic        [     BANK_W-1:0] write_bank_s0;
+  logic                          write_accept_s0;
+  skid_entry_t                   write_entry_s0;
+  logic        [      BANKS-1:0] skid_full;
+
+  assign read_bank_s0   = read_address[BANK_W-1:0];
+  assign read_row_s0    = read_address[ADDR_W-1:BANK_W];
+  assign write_bank_s0  = write_address[BANK_W-1:0];
+
+  assign write_ready = !skid_full[write_bank_s0];
+  assign write_accept_s0 = write_enable && write_ready;
+  assign inject_taken = write_accept_s0 && (inject.single_bit || inject.double_bit);
+
+  assign write_entry_s0.address = write_address[ADDR_W-1:BANK_W];
+  assign write_entry_s0.data = write_data;
+  assign write_entry_s0.inject = inject;
+
+  // ==========================================================================
+  // BANKS
+  // ==========================================================================
+  // Read only by the bound RAM checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BANKS-1:0] bank_read;  // read port uses the bank
+  logic [BANKS-1:0] bank_write;  // skid head or bypassed write uses the bank
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BANKS-1:0][SKID_DEPTH-1:0] forward_match_s0;
+  logic [BANKS-1:0][SKID_DEPTH-1:0] forward_select_s1;
+  logic [BANKS-1:0][SKID_DEPTH-1:0][DATA_W-1:0] skid_data;
+  logic [BANKS-1:0] bank_read_valid;
+  logic [BANKS-1:0][DATA_W-1:0] bank_read_data;
+  logic [BANKS-1:0] bank_correctable;
+  logic [BANKS-1:0] bank_uncorrectable;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic                          read_hit;
+    logic                          write_hit;
+    logic                          drain;
+    logic                          bypass;
+    logic                          push;
+    skid_entry_t [ SKID_DEPTH-1:0] skid_q;
+    logic        [ SKID_DEPTH-1:0] skid_valid_q;
+    skid_entry_t [ SKID_DEPTH-1:0] shifted;
+    logic        [ SKID_DEPTH-1:0] shifted_valid;
+    logic        [ SKID_DEPTH-1:0] occupied_below;
+    logic        [ SKID_DEPTH-1:0] load;
+    logic                          ram_req;
+    logic                          ram_write;
+    logic        [BANK_ADDR_W-1:0] ram_address;
+    skid_entry_t                   ram_entry;
+    logic                          unused_inject_taken;
+
+    assign read_hit = read_enable && (read_bank_s0 == BANK_W'(bank));
+    assign write_hit = write_accept_s0 && (write_bank_s0 == BANK_W'(bank));
+
+    // Reads win the bank; a write waits behind older skid entries to keep order
+    assign drain = !read_hit && skid_valid_q[0];
+    assign bypass = write_hit && !read_hit && !skid_valid_q[0];
+    assign push = write_hit && !bypass;
+
+    assign bank_read[bank] = read_hit;
+    assign bank_write[bank] = drain || bypass;
+    assign skid_full[bank] = skid_valid_q[SKID_DEPTH-1];
+
+    // SKID QUEUE
+    always_comb begin
+      shifted       = skid_q;
+      shifted_valid = skid_valid_q;
+      if (drain) begin
+        shifted       = skid_q >> $bits(skid_entry_t);
+        shifted_valid = skid_valid_q >> 1;
+      end
+      occupied_below = (shifted_valid << 1) | SKID_DEPTH'(1);
+      for (int slot = 0; slot < SKID_DEPTH; slot++) begin
+        load[slot] = drain;
+        if (push && !shifted_valid[slot] && occupied_below[slot]) begin
+          load[slot]    = 1'b1;
+          shifted[slot] = write_entry_s0;
+          shifted_valid[slot] = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        skid_valid_q <= '0;
+      end else if (drain || push) begin
+        skid_valid_q <= shifted_valid;
+      end
+    end
+
+    for (genvar slot = 0; slot < SKID_DEPTH; slot++) begin : g_slot
+      always_ff @(posedge clk) begin
+        if (load[slot]) begin
+          skid_q[slot] <= shifted[slot];
+        end
+      end
+
+      assign forward_match_s0[bank][slot] = read_hit && skid_valid_q[slot] &&
+          (skid_q[slot].address == read_row_s0);
+      assign skid_data[bank][slot] = skid_q[slot].data;
+    end
+
+    // BANK PORT
+    assign ram_req     = read_hit || skid_valid_q[0] || write_hit;
+    assign ram_write   = !read_hit;
+    assign ram_entry   = skid_valid_q[0] ? skid_q[0] : write_entry_s0;
+    assign ram_address = read_hit ? read_row_s0 : ram_entry.address;
+
+    rh_ram_1rw #(
+        .DATA_W(DATA_W),
+        .DEPTH (BANK_DEPTH),
+        .MEMORY(MEMORY)
+    ) u_ram (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .req               (ram_req),
+        .write             (ram_write),
+        .address           (ram_address),
+        .write_data        (ram_entry.data),
+        .inject            (ram_entry.inject),
+        .inject_taken      (unused_inject_taken),
+        .read_valid        (bank_read_valid[bank]),
+        .read_data         (bank_read_data[bank]),
+        .read_correctable  (bank_correctable[bank]),
+        .read_uncorrectable(bank_uncorrectable[bank])
+    );
+  end
+
+  // ==========================================================================
+  // SKID FORWARDING
+  // ==========================================================================
+  // The youngest matching entry wins. The read holds its bank, so that skid
+  // cannot drain and the selected slot keeps its data through stage 1.
+  logic [ BANKS-1:0][SKID_DEPTH-1:0] forward_youngest_s0;
+  logic                              forward_hit_s2;
+  logic [DATA_W-1:0]                 forward_data_s1;
+  logic [DATA_W-1:0]                 forward_data_s2;
+
+  always_comb begin
+    forward_youngest_s0 = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int slot = SKID_DEPTH - 1; slot >= 0; slot--) begin
+        if (forward_match_s0[bank][slot] && (forward_youngest_s0[bank] == '0)) begin
+          forward_youngest_s0[bank][slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_select_s1 <= '0;
+      forward_hit_s2    <= 1'b0;
+    end else begin
+      forward_select_s1 <= forward_youngest_s0;
+      forward_hit_s2    <= |forward_select_s1;
+    end
+  end
+
+  always_comb begin
+    forward_data_s1 = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int slot = 0; slot < SKID_DEPTH; slot++) begin
+        forward_data_s1 |= {DATA_W{forward_select_s1[bank][slot]}} & skid_data[bank][slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|forward_select_s1) begin
+      forward_data_s2 <= forward_data_s1;
+    end
+  end
+
+  // ==========================================================================
+  // READ RESULT
+  // ==========================================================================
+  logic [DATA_W-1:0] bank_data_s2;
+
+  always_comb begin
+    bank_data_s2 = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_data_s2 |= {DATA_W{bank_read_valid[bank]}} & bank_read_data[bank];
+    end
+  end
+
+  // A forwarded read hides the stale array word and any error on it
+  assign read_valid = |bank_read_valid;
+  assign read_data = forward_hit_s2 ? forward_data_s2 : bank_data_s2;
+  assign read_correctable = !forward_hit_s2 && (|bank_correctable);
+  assign read_uncorrectable = !forward_hit_s2 && (|bank_uncorrectable);
+
+endmodule
