@@ -1,0 +1,3 @@
+rtl/common/rh_handshake_checker.sv
+rtl/common/rh_fifo_checker.sv
+rtl/common/rh_ram_checker.sv
