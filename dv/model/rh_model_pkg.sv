@@ -92,7 +92,7 @@ package rh_model_pkg;
   import "DPI-C" function longint unsigned rh_config_field(input string name,
                                                            input longint unsigned value);
   import "DPI-C" function void rh_param_set_config(input longint unsigned block,
-                                                   input longint unsigned config);
+                                                   input longint unsigned config_word);
   import "DPI-C" function void rh_param_set_seed(input longint unsigned block,
                                                  input longint unsigned seed);
   import "DPI-C" function void rh_param_set_rowid_base(input longint unsigned block,
@@ -107,7 +107,7 @@ package rh_model_pkg;
                                                    input longint unsigned capacity);
   import "DPI-C" function void rh_param_set_predicate(input longint unsigned block,
                                                       input int index,
-                                                      input longint unsigned config,
+                                                      input longint unsigned config_word,
                                                       input longint unsigned lo,
                                                       input longint unsigned hi);
   import "DPI-C" function void rh_param_set_set_value(input longint unsigned block,
