@@ -32,5 +32,9 @@ elab:
 	    check -assert -noinit"; \
 	done
 
+# PROTOCOL MODELS (outside CI)
+model:
+	bash dv/protocol/run_models.sh
+
 clean:
 	rm -rf build
