@@ -1,0 +1,81 @@
+// Types shared by the job front end and its per-ring fetch units.
+package rh_frontend_pkg;
+
+  import rh_pkg::*;
+
+  localparam int unsigned SLOTS_PER_RING = 2;
+  localparam int unsigned SLOT_COUNT_W = 2;
+  localparam int unsigned TAG_GUARDS = NUM_JOB_TAGS + 1;  // tag table and the parameter buffer
+  localparam int unsigned STATUS_QUEUE_DEPTH = NUM_JOB_TAGS;
+  localparam int unsigned READ_QUEUE_DEPTH = 16;
+  localparam int unsigned PARAM_LINE_W = $clog2(PARAM_LINES);
+  localparam int unsigned SOFT_PULSE_CYCLES = 2;
+  localparam int unsigned SOFT_SETTLE_CYCLES = 4;
+
+  // A prefetched job as the ring holds it until selection
+  typedef struct packed {
+    addr_t      address;
+    opcode_e    opcode;
+    join_e      join_type;
+    logic       ioc;
+    logic       chain;
+    logic       new_table;
+    logic       release_table;
+    addr_t      buffer1;
+    addr_t      buffer2;
+    logic [7:0] fail_code;      // CC_PENDING unless the front end failed the job
+    logic       stop_after;     // chain ends here, the ring stops once it is dispatched
+  } fe_job_t;
+
+  // Stream 0 commands in flight, in issue order
+  typedef enum logic {
+    READ_DESC  = 1'b0,
+    READ_PARAM = 1'b1
+  } read_kind_e;
+
+  typedef struct packed {
+    read_kind_e kind;
+    ring_t      ring;
+  } read_entry_t;
+
+  typedef enum logic [1:0] {
+    PB_EMPTY   = 2'd0,
+    PB_REQUEST = 2'd1,
+    PB_LOADING = 2'd2,
+    PB_FULL    = 2'd3
+  } param_state_e;
+
+  typedef enum logic [1:0] {
+    TAG_RUNNING = 2'd0,
+    TAG_DONE    = 2'd1,  // waiting in the status queue
+    TAG_WRITING = 2'd2   // status line issued, waiting for its B
+  } tag_state_e;
+
+  typedef struct packed {
+    logic       valid;
+    tag_state_e state;
+    logic       quiet;  // ring or soft reset came, write and raise nothing
+    ring_t      ring;
+  } tag_control_t;
+
+  typedef struct packed {
+    addr_t       address;
+    logic        ioc;
+    logic        release_table;  // PROBE with release_table
+    logic [7:0]  code;
+    logic [7:0]  flags;
+    logic [7:0]  detail;
+    logic [63:0] rows_in;
+    logic [63:0] rows_out;
+    logic [63:0] error_address;
+  } tag_data_t;
+
+  typedef enum logic [2:0] {
+    SOFT_IDLE   = 3'd0,
+    SOFT_DRAIN  = 3'd1,
+    SOFT_PULSE  = 3'd2,
+    SOFT_SETTLE = 3'd3,
+    SOFT_CLEAR  = 3'd4
+  } soft_state_e;
+
+endpackage
