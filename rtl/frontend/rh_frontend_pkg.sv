@@ -78,4 +78,41 @@ package rh_frontend_pkg;
     SOFT_CLEAR  = 3'd4
   } soft_state_e;
 
+  // Parameters of one BUILD kept for the recovery controller
+  localparam int unsigned MAX_BUILDS = 8;
+  localparam int unsigned BUILD_INDEX_W = $clog2(MAX_BUILDS);
+  localparam int unsigned BUILD_COUNT_W = BUILD_INDEX_W + 1;
+
+  typedef struct packed {
+    logic [63:0]               reserved;
+    logic [63:0]               rowid_base;
+    logic [63:0]               hash_seed;
+    job_config_t               config_word;
+    column_t [NUM_COLUMNS-1:0] columns;
+  } build_record_t;
+
+  localparam int unsigned BUILD_RECORD_W = $bits(build_record_t);
+
+  typedef enum logic [1:0] {
+    TABLE_EMPTY    = 2'd0,
+    TABLE_VALID    = 2'd1,
+    TABLE_RECOVERY = 2'd2,
+    TABLE_INVALID  = 2'd3
+  } table_state_e;
+
+  typedef enum logic [3:0] {
+    SEQ_IDLE        = 4'd0,
+    SEQ_CHECK       = 4'd1,
+    SEQ_START       = 4'd2,
+    SEQ_CLEAR       = 4'd3,
+    SEQ_CLEAR_WAIT  = 4'd4,
+    SEQ_OPEN        = 4'd5,
+    SEQ_RUN         = 4'd6,
+    SEQ_SETTLE      = 4'd7,
+    SEQ_SETTLE_WAIT = 4'd8,
+    SEQ_ABORT       = 4'd9,
+    SEQ_DRAIN       = 4'd10,
+    SEQ_REPORT      = 4'd11
+  } seq_state_e;
+
 endpackage

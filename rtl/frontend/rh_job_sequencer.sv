@@ -1,0 +1,658 @@
+// Job sequencer: checks a dispatched job, runs its passes and reports its completion.
+module rh_job_sequencer
+  import rh_pkg::*;
+  import rh_frontend_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Front end
+    input  logic          fe_seq_job_valid,
+    output logic          seq_fe_job_ready,
+    input  job_dispatch_t fe_seq_job,
+    output logic          seq_fe_done_valid,
+    output job_done_t     seq_fe_done,
+    input  logic          fe_seq_abort_valid,
+    input  logic          fe_seq_abort_silent,
+    input  logic          fe_seq_table_held,
+    input  ring_t         fe_seq_table_owner,
+    input  logic          fe_seq_table_release_valid,
+    input  logic          fe_seq_table_release_invalidate,
+    output logic          seq_fe_table_invalid,
+    output logic          seq_fe_table_recovery,
+
+    // Page decoder
+    output logic       seq_dec_cmd_valid,
+    input  logic       dec_seq_cmd_ready,
+    output dec_cmd_t   seq_dec_cmd,
+    output logic       seq_dec_abort,
+    input  logic       dec_seq_done_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // A job counts the rows the decoder delivered, so its rows_in is not read.
+    input  unit_done_t dec_seq_done,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Hash unit
+    output key_t seq_hash_seed,
+    output logic seq_hash_key1_enable,
+    output logic seq_hash_abort,
+
+    // Hash table
+    output logic       seq_ht_cmd_valid,
+    input  logic       ht_seq_cmd_ready,
+    output ht_cmd_t    seq_ht_cmd,
+    output logic       seq_ht_abort,
+    input  logic       ht_seq_done_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The table's rows_in repeats the decoder count.
+    input  unit_done_t ht_seq_done,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Read engine
+    input  logic      rd_seq_fault_valid,
+    input  rd_fault_t rd_seq_fault,
+    output logic      seq_rd_abort_valid,
+    output job_tag_t  seq_rd_abort_job,
+    input  logic      rd_seq_drained_valid,
+    input  job_tag_t  rd_seq_drained_job,
+
+    // Write engine
+    output logic              seq_wr_job_valid,
+    output job_tag_t          seq_wr_job_tag,
+    output buffer_t     [3:0] seq_wr_job_buffers,
+    output logic              seq_wr_open_valid,
+    input  logic              wr_seq_open_ready,
+    output wr_open_t          seq_wr_open,
+    output logic              seq_wr_settle_valid,
+    output job_tag_t          seq_wr_settle_job,
+    input  logic              wr_seq_settled_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Bytes written are not part of the status.
+    input  wr_settled_t       wr_seq_settled,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic              seq_wr_abort_valid,
+    output job_tag_t          seq_wr_abort_job,
+
+    // Build records for the recovery controller
+    input  logic                              rcv_seq_build_read_valid,
+    input  logic          [BUILD_INDEX_W-1:0] rcv_seq_build_read_index,
+    output logic                              seq_rcv_build_valid,
+    output build_record_t                     seq_rcv_build,
+    output logic                              seq_rcv_build_uncorrectable,
+    output logic          [BUILD_COUNT_W-1:0] seq_rcv_build_count
+);
+
+  localparam int unsigned OUTPUT0 = 0;
+  localparam int unsigned OUTPUT1 = 1;
+  localparam int unsigned OUTPUT2 = 2;
+  localparam int unsigned SCRATCH = 3;
+
+  seq_state_e    state_q;
+  job_dispatch_t job_q;
+  logic          accept;
+
+  assign seq_fe_job_ready = state_q == SEQ_IDLE;
+  assign accept           = fe_seq_job_valid && seq_fe_job_ready;
+
+  // ==========================================================================
+  // JOB REGISTER
+  // ==========================================================================
+  logic holder_q;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      job_q <= fe_seq_job;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holder_q <= 1'b0;
+    end else if (accept) begin
+      holder_q <= fe_seq_table_held && (fe_seq_table_owner == fe_seq_job.ring);
+    end
+  end
+
+  // ==========================================================================
+  // CHECKS
+  // ==========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  // Software fields of the descriptor, predicates and side B options are for
+  // units this build does not sequence.
+  descriptor_t  desc;
+  param_block_t params;
+  // verilator lint_on UNUSEDSIGNAL
+  opcode_e      opcode;
+  logic         is_build;
+  logic         is_probe;
+  logic         front_failed;
+  logic         opcode_bad;
+  logic         join_bad;
+  logic         misaligned;
+  logic         unsupported;
+  buffer_t      output0;
+
+  assign desc         = job_q.desc;
+  assign params       = job_q.params;
+  assign opcode       = desc.control.opcode;
+  assign is_build     = opcode == OP_BUILD;
+  assign is_probe     = opcode == OP_PROBE;
+  assign front_failed = desc.status.code != CC_PENDING;
+  assign opcode_bad   = (opcode < OP_FILTER) || (opcode > OP_SMJ);
+  assign join_bad     = desc.control.join_type == join_e'(2'd3);
+  assign unsupported  = !is_build && !is_probe;
+
+  always_comb begin
+    output0.capacity = params.output0.capacity;
+    output0.address  = desc.control.chain ? params.output0.address : desc.buffer2;
+  end
+
+  // Absent columns and buffers (zero length or capacity) are not checked.
+  always_comb begin
+    misaligned = (output0.address[LINE_OFFSET_W-1:0] != '0) && (output0.capacity != '0);
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      if ((params.side_a_columns[column].length != '0)
+          && (params.side_a_columns[column].address[LINE_OFFSET_W-1:0] != '0)) begin
+        misaligned = 1'b1;
+      end
+      if ((params.side_b_columns[column].length != '0)
+          && (params.side_b_columns[column].address[LINE_OFFSET_W-1:0] != '0)) begin
+        misaligned = 1'b1;
+      end
+    end
+    if ((params.output1.capacity != '0) && (params.output1.address[LINE_OFFSET_W-1:0] != '0)) begin
+      misaligned = 1'b1;
+    end
+    if ((params.output2.capacity != '0) && (params.output2.address[LINE_OFFSET_W-1:0] != '0)) begin
+      misaligned = 1'b1;
+    end
+    if ((params.scratch.capacity != '0) && (params.scratch.address[LINE_OFFSET_W-1:0] != '0)) begin
+      misaligned = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // TABLE STATE
+  // ==========================================================================
+  table_state_e                     table_state_q;
+  logic         [BUILD_COUNT_W-1:0] build_count_q;
+
+  // The check decides from the state this job found when it was accepted.
+  logic         [              7:0] check_code;
+  logic         [              7:0] check_detail;
+  logic                             check_invalidate;
+  logic                             takes_table;
+
+  assign takes_table = is_build && desc.control.new_table;
+
+  always_comb begin
+    check_code       = CC_PENDING;
+    check_detail     = 8'(UNIT_SEQUENCER);
+    check_invalidate = 1'b0;
+    if (front_failed) begin
+      check_code   = desc.status.code;
+      check_detail = desc.status.detail;
+    end else if (opcode_bad || join_bad || misaligned) begin
+      check_code       = CC_DESC_ERROR;
+      check_invalidate = is_build && (takes_table || holder_q);
+    end else if (unsupported) begin
+      check_code = CC_UNSUPPORTED;
+    end else if (is_build && !takes_table) begin
+      if (!holder_q) begin
+        check_code = CC_TABLE_ERROR;
+      end else if ((build_count_q == BUILD_COUNT_W'(MAX_BUILDS))
+                   || (table_state_q == TABLE_INVALID)) begin
+        check_code       = CC_TABLE_ERROR;
+        check_invalidate = 1'b1;
+      end
+    end else if (is_probe) begin
+      if (!holder_q || (table_state_q == TABLE_INVALID)) begin
+        check_code = CC_TABLE_ERROR;
+      end else if (table_state_q == TABLE_RECOVERY) begin
+        check_code = CC_UNSUPPORTED;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // FAULTS
+  // ==========================================================================
+  // The first error of a job wins. An abort from the front end only counts
+  // while a job is held, and the done that reports it may be silent.
+  logic        units_active;
+  logic        dec_done_q;
+  logic        ht_done_q;
+  logic        dec_error;
+  logic        ht_error;
+  logic        read_fault;
+  logic        write_error;
+  logic        settled_here;
+  logic        drained_here;
+  logic        fe_abort;
+  logic        fault;
+  logic [ 7:0] fault_code;
+  logic [ 7:0] fault_detail;
+  logic [63:0] fault_address;
+  logic        fault_ecc;
+
+  assign units_active = (state_q == SEQ_START) || (state_q == SEQ_CLEAR)
+                      || (state_q == SEQ_CLEAR_WAIT) || (state_q == SEQ_OPEN)
+                      || (state_q == SEQ_RUN) || (state_q == SEQ_SETTLE)
+                      || (state_q == SEQ_SETTLE_WAIT);
+  assign dec_error = dec_seq_done_valid && (dec_seq_done.code != CC_SUCCESS);
+  assign ht_error = ht_seq_done_valid && (ht_seq_done.code != CC_SUCCESS);
+  assign read_fault = rd_seq_fault_valid && (rd_seq_fault.job == job_q.job);
+  assign settled_here = wr_seq_settled_valid && (wr_seq_settled.job == job_q.job);
+  assign write_error = settled_here && wr_seq_settled.error;
+  assign drained_here = rd_seq_drained_valid && (rd_seq_drained_job == job_q.job);
+  assign fe_abort = fe_seq_abort_valid && (state_q != SEQ_IDLE) && (state_q != SEQ_REPORT);
+  assign fault = units_active && (dec_error || ht_error || read_fault || write_error || fe_abort);
+
+  always_comb begin
+    fault_code    = CC_ABORTED;
+    fault_detail  = 8'(UNIT_FRONTEND);
+    fault_address = '0;
+    fault_ecc     = 1'b0;
+    if (ht_error) begin
+      fault_code    = ht_seq_done.code;
+      fault_detail  = 8'(UNIT_TABLE);
+      fault_address = 64'(ht_seq_done.error_address);
+      fault_ecc     = ht_seq_done.code == CC_ECC_ERROR;
+    end else if (dec_error) begin
+      fault_code    = dec_seq_done.code;
+      fault_detail  = 8'(UNIT_DECODER);
+      fault_address = 64'(dec_seq_done.error_address);
+    end else if (read_fault) begin
+      fault_code    = CC_BUS_ERROR;
+      fault_detail  = 8'(UNIT_READ);
+      fault_address = 64'(rd_seq_fault.address);
+    end else if (write_error) begin
+      fault_code    = wr_seq_settled.overflow ? CC_OVERFLOW : CC_BUS_ERROR;
+      fault_detail  = 8'(UNIT_WRITE);
+      fault_address = 64'(wr_seq_settled.error_address);
+    end
+  end
+
+  // ==========================================================================
+  // SEQUENCE
+  // ==========================================================================
+  logic dec_sent_q;
+  logic ht_sent_q;
+  logic drained_q;
+  logic settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SEQ_IDLE;
+    end else begin
+      unique case (state_q)
+        SEQ_IDLE: begin
+          if (accept) begin
+            state_q <= SEQ_CHECK;
+          end
+        end
+        SEQ_CHECK: begin
+          if (fe_abort || (check_code != CC_PENDING)) begin
+            state_q <= SEQ_REPORT;
+          end else begin
+            state_q <= SEQ_START;
+          end
+        end
+        SEQ_START: begin
+          if (fault) begin
+            state_q <= SEQ_ABORT;
+          end else if (takes_table) begin
+            state_q <= SEQ_CLEAR;
+          end else if (is_probe) begin
+            state_q <= SEQ_OPEN;
+          end else begin
+            state_q <= SEQ_RUN;
+          end
+        end
+        SEQ_CLEAR: begin
+          if (fault) begin
+            state_q <= SEQ_ABORT;
+          end else if (ht_seq_cmd_ready) begin
+            state_q <= SEQ_CLEAR_WAIT;
+          end
+        end
+        SEQ_CLEAR_WAIT: begin
+          if (fault) begin
+            state_q <= SEQ_ABORT;
+          end else if (ht_seq_done_valid) begin
+            state_q <= SEQ_RUN;
+          end
+        end
+        SEQ_OPEN: begin
+          if (fault) begin
+            state_q <= SEQ_ABORT;
+          end else if (wr_seq_open_ready) begin
+            state_q <= SEQ_RUN;
+          end
+        end
+        SEQ_RUN: begin
+          if (fault) begin
+            state_q <= SEQ_ABORT;
+          end else if ((dec_done_q || dec_seq_done_valid) && (ht_done_q || ht_seq_done_valid)) begin
+            state_q <= SEQ_SETTLE;
+          end
+        end
+        SEQ_SETTLE: begin
+          state_q <= fault ? SEQ_ABORT : SEQ_SETTLE_WAIT;
+        end
+        SEQ_SETTLE_WAIT: begin
+          if (fault) begin
+            state_q <= SEQ_ABORT;
+          end else if (settled_here) begin
+            state_q <= SEQ_REPORT;
+          end
+        end
+        SEQ_ABORT: begin
+          state_q <= SEQ_DRAIN;
+        end
+        SEQ_DRAIN: begin
+          if ((drained_q || drained_here) && (settled_q || settled_here)) begin
+            state_q <= SEQ_REPORT;
+          end
+        end
+        SEQ_REPORT: begin
+          state_q <= SEQ_IDLE;
+        end
+        default: begin
+          state_q <= SEQ_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Unit progress within a pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_sent_q <= 1'b0;
+      ht_sent_q  <= 1'b0;
+      dec_done_q <= 1'b0;
+      ht_done_q  <= 1'b0;
+    end else if (state_q != SEQ_RUN) begin
+      dec_sent_q <= 1'b0;
+      ht_sent_q  <= 1'b0;
+      dec_done_q <= 1'b0;
+      ht_done_q  <= 1'b0;
+    end else begin
+      dec_sent_q <= dec_sent_q || dec_seq_cmd_ready;
+      ht_sent_q  <= ht_sent_q || ht_seq_cmd_ready;
+      dec_done_q <= dec_done_q || dec_seq_done_valid;
+      ht_done_q  <= ht_done_q || ht_seq_done_valid;
+    end
+  end
+
+  // Reports are caught in any state of the job. A settle that already went
+  // out before a fault is not sent again, so its tag never sees two replies.
+  logic settle_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_q     <= 1'b0;
+      settled_q     <= 1'b0;
+      settle_sent_q <= 1'b0;
+    end else if (accept) begin
+      drained_q     <= 1'b0;
+      settled_q     <= 1'b0;
+      settle_sent_q <= 1'b0;
+    end else begin
+      drained_q     <= drained_q || drained_here;
+      settled_q     <= settled_q || settled_here;
+      settle_sent_q <= settle_sent_q || seq_wr_settle_valid;
+    end
+  end
+
+  // ==========================================================================
+  // RESULT
+  // ==========================================================================
+  logic [ 7:0] code_q;
+  logic [ 7:0] detail_q;
+  logic [ 7:0] flags_q;
+  logic [63:0] rows_in_q;
+  logic [63:0] rows_out_q;
+  logic [63:0] error_address_q;
+  logic        silent_q;
+  logic        ecc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_q          <= CC_PENDING;
+      detail_q        <= '0;
+      flags_q         <= '0;
+      rows_in_q       <= '0;
+      rows_out_q      <= '0;
+      error_address_q <= '0;
+      silent_q        <= 1'b0;
+      ecc_q           <= 1'b0;
+    end else if (accept) begin
+      code_q          <= CC_PENDING;
+      detail_q        <= '0;
+      flags_q         <= '0;
+      rows_in_q       <= '0;
+      rows_out_q      <= '0;
+      error_address_q <= '0;
+      silent_q        <= 1'b0;
+      ecc_q           <= 1'b0;
+    end else begin
+      if (fe_abort && fe_seq_abort_silent) begin
+        silent_q <= 1'b1;
+      end
+
+      if (state_q == SEQ_CHECK) begin
+        if (check_code != CC_PENDING) begin
+          code_q          <= check_code;
+          detail_q        <= check_detail;
+          error_address_q <= front_failed ? desc.error_address : 64'(job_q.desc_address);
+        end else if (fe_abort) begin
+          code_q   <= CC_ABORTED;
+          detail_q <= 8'(UNIT_FRONTEND);
+        end
+      end else if (fault && (code_q == CC_PENDING)) begin
+        code_q          <= fault_code;
+        detail_q        <= fault_detail;
+        error_address_q <= fault_address;
+        ecc_q           <= fault_ecc;
+      end else if ((state_q == SEQ_SETTLE_WAIT) && settled_here && (code_q == CC_PENDING)) begin
+        code_q <= CC_SUCCESS;
+      end
+
+      if ((state_q == SEQ_RUN) && dec_seq_done_valid) begin
+        rows_in_q <= dec_seq_done.rows_out;
+        flags_q   <= flags_q | dec_seq_done.flags;
+      end
+      if ((state_q == SEQ_RUN) && ht_seq_done_valid) begin
+        rows_out_q <= ht_seq_done.rows_out;
+        flags_q <= flags_q | ht_seq_done.flags | (dec_seq_done_valid ? dec_seq_done.flags : 8'd0);
+      end
+    end
+  end
+
+  assign seq_fe_done_valid         = state_q == SEQ_REPORT;
+  assign seq_fe_done.ring          = job_q.ring;
+  assign seq_fe_done.job           = job_q.job;
+  assign seq_fe_done.code          = (code_q == CC_PENDING) ? CC_ABORTED : code_q;
+  assign seq_fe_done.flags         = flags_q;
+  assign seq_fe_done.detail        = detail_q;
+  assign seq_fe_done.rows_in       = rows_in_q;
+  assign seq_fe_done.rows_out      = rows_out_q;
+  assign seq_fe_done.error_address = error_address_q;
+  assign seq_fe_done.silent        = silent_q;
+
+  // ==========================================================================
+  // TABLE STATE UPDATE
+  // ==========================================================================
+  // A job's own update wins over a release in the same cycle; the release
+  // pulse then only clears the record count.
+  logic         report_build;
+  logic         build_good;
+  logic         record_write;
+  table_state_e table_next;
+  logic         table_update;
+
+  assign report_build = (state_q == SEQ_REPORT) && is_build && !front_failed
+                      && (takes_table || holder_q);
+  assign build_good = code_q == CC_SUCCESS;
+  assign record_write = (state_q == SEQ_START) && is_build;
+
+  always_comb begin
+    table_update = 1'b0;
+    table_next   = table_state_q;
+    if ((state_q == SEQ_CHECK) && check_invalidate) begin
+      table_update = 1'b1;
+      table_next   = TABLE_INVALID;
+    end else if ((state_q == SEQ_START) && takes_table) begin
+      table_update = 1'b1;
+      table_next   = TABLE_EMPTY;
+    end else if (report_build) begin
+      table_update = 1'b1;
+      if (!build_good) begin
+        table_next = TABLE_INVALID;
+      end else if (flags_q[FLAG_TABLE_OVERFLOW] || (table_state_q == TABLE_RECOVERY)) begin
+        table_next = TABLE_RECOVERY;
+      end else begin
+        table_next = TABLE_VALID;
+      end
+    end else if ((state_q == SEQ_REPORT) && ecc_q) begin
+      table_update = 1'b1;
+      table_next   = TABLE_INVALID;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_state_q <= TABLE_EMPTY;
+    end else if (table_update) begin
+      table_state_q <= table_next;
+    end else if (fe_seq_table_release_valid) begin
+      table_state_q <= fe_seq_table_release_invalidate ? TABLE_INVALID : TABLE_EMPTY;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_count_q <= '0;
+    end else if (record_write) begin
+      build_count_q <= takes_table ? BUILD_COUNT_W'(1) : build_count_q + 1'b1;
+    end else if (fe_seq_table_release_valid) begin
+      build_count_q <= '0;
+    end
+  end
+
+  assign seq_fe_table_invalid  = table_state_q == TABLE_INVALID;
+  assign seq_fe_table_recovery = table_state_q == TABLE_RECOVERY;
+
+  // ==========================================================================
+  // BUILD RECORDS
+  // ==========================================================================
+  build_record_t record;
+
+  always_comb begin
+    record             = '0;
+    record.columns     = params.side_a_columns;
+    record.config_word = params.config_word;
+    record.hash_seed   = params.hash_seed;
+    record.rowid_base  = params.side_a_rowid_base;
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  // No fault is injected into the record array, and correctable reads need no action here.
+  rh_ram_1r1w #(
+      .DATA_W(BUILD_RECORD_W),
+      .DEPTH (MAX_BUILDS),
+      .MEMORY(MEM_NONE)
+  ) u_build_records (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .write_enable      (record_write),
+      .write_address     (takes_table ? '0 : build_count_q[BUILD_INDEX_W-1:0]),
+      .write_data        (record),
+      .inject            ('0),
+      .inject_taken      (),
+      .read_enable       (rcv_seq_build_read_valid),
+      .read_address      (rcv_seq_build_read_index),
+      .read_valid        (seq_rcv_build_valid),
+      .read_data         (seq_rcv_build),
+      .read_correctable  (),
+      .read_uncorrectable(seq_rcv_build_uncorrectable)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign seq_rcv_build_count = build_count_q;
+
+  // ==========================================================================
+  // UNIT COMMANDS
+  // ==========================================================================
+  assign seq_dec_cmd_valid   = (state_q == SEQ_RUN) && !dec_sent_q;
+
+  always_comb begin
+    seq_dec_cmd             = '0;
+    seq_dec_cmd.side        = 1'b0;
+    seq_dec_cmd.job         = job_q.job;
+    seq_dec_cmd.opcode      = opcode;
+    seq_dec_cmd.config_word = params.config_word;
+    seq_dec_cmd.columns     = params.side_a_columns;
+    seq_dec_cmd.rowid_base  = params.side_a_rowid_base;
+  end
+
+  assign seq_ht_cmd_valid = (state_q == SEQ_CLEAR) || ((state_q == SEQ_RUN) && !ht_sent_q);
+
+  always_comb begin
+    seq_ht_cmd             = '0;
+    seq_ht_cmd.job         = job_q.job;
+    seq_ht_cmd.join_type   = desc.control.join_type;
+    seq_ht_cmd.key1_enable = params.config_word.key1_enable;
+    if (state_q == SEQ_CLEAR) begin
+      seq_ht_cmd.op = HT_OP_CLEAR;
+    end else if (is_probe) begin
+      seq_ht_cmd.op = HT_OP_PROBE;
+    end else begin
+      seq_ht_cmd.op = HT_OP_BUILD;
+    end
+  end
+
+  // Hash configuration holds for the whole job.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_hash_seed        <= '0;
+      seq_hash_key1_enable <= 1'b0;
+    end else if (state_q == SEQ_START) begin
+      seq_hash_seed        <= params.hash_seed;
+      seq_hash_key1_enable <= params.config_word.key1_enable;
+    end
+  end
+
+  // ==========================================================================
+  // WRITE ENGINE
+  // ==========================================================================
+  assign seq_wr_job_valid = state_q == SEQ_START;
+  assign seq_wr_job_tag = job_q.job;
+  assign seq_wr_job_buffers[OUTPUT0] = output0;
+  assign seq_wr_job_buffers[OUTPUT1] = params.output1;
+  assign seq_wr_job_buffers[OUTPUT2] = params.output2;
+  assign seq_wr_job_buffers[SCRATCH] = params.scratch;
+
+  assign seq_wr_open_valid = state_q == SEQ_OPEN;
+  assign seq_wr_open.job = job_q.job;
+  assign seq_wr_open.address = output0.address[AXI_ADDR_W-1:0];
+  assign seq_wr_open.capacity = output0.capacity;
+
+  // After an abort the settle follows one cycle behind the abort pulses.
+  assign seq_wr_settle_valid         = (state_q == SEQ_SETTLE)
+                                     || ((state_q == SEQ_DRAIN) && !settle_sent_q);
+  assign seq_wr_settle_job = job_q.job;
+
+  // ==========================================================================
+  // ABORTS
+  // ==========================================================================
+  assign seq_dec_abort = state_q == SEQ_ABORT;
+  assign seq_hash_abort = state_q == SEQ_ABORT;
+  assign seq_ht_abort = state_q == SEQ_ABORT;
+  assign seq_rd_abort_valid = state_q == SEQ_ABORT;
+  assign seq_rd_abort_job = job_q.job;
+  assign seq_wr_abort_valid = state_q == SEQ_ABORT;
+  assign seq_wr_abort_job = job_q.job;
+
+endmodule
