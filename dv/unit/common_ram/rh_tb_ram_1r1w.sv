@@ -1,0 +1,271 @@
+// Random traffic and a reference array for one rh_ram_1r1w instance.
+module rh_tb_ram_1r1w #(
+    parameter int unsigned DATA_W = 64,
+    parameter int unsigned DEPTH  = 32,
+    parameter int unsigned STREAM = 0
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  int   seed,
+    input  int   cycles,
+    output bit   done,
+    output int   errors
+);
+
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned LATENCY = 3;
+
+  typedef enum int {
+    CLEAN,
+    SINGLE,
+    DOUBLE
+  } damage_e;
+
+  typedef struct {
+    bit                valid;
+    bit                known;
+    logic [ADDR_W-1:0] address;
+    logic [DATA_W-1:0] data;
+    damage_e           damage;
+  } expect_t;
+
+  logic                             write_enable;
+  logic                [ADDR_W-1:0] write_address;
+  logic                [DATA_W-1:0] write_data;
+  rh_pkg::ras_inject_t              inject;
+  logic                             inject_taken;
+  logic                             read_enable;
+  logic                [ADDR_W-1:0] read_address;
+  logic                             read_valid;
+  logic                [DATA_W-1:0] read_data;
+  logic                             read_correctable;
+  logic                             read_uncorrectable;
+
+  rh_ram_1r1w #(
+      .DATA_W(DATA_W),
+      .DEPTH (DEPTH),
+      .MEMORY(rh_pkg::MEM_NONE)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .write_enable      (write_enable),
+      .write_address     (write_address),
+      .write_data        (write_data),
+      .inject            (inject),
+      .inject_taken      (inject_taken),
+      .read_enable       (read_enable),
+      .read_address      (read_address),
+      .read_valid        (read_valid),
+      .read_data         (read_data),
+      .read_correctable  (read_correctable),
+      .read_uncorrectable(read_uncorrectable)
+  );
+
+  logic    [DATA_W-1:0] model              [  DEPTH];
+  bit                   known              [  DEPTH];
+  damage_e              damage             [  DEPTH];
+  expect_t              pipe               [LATENCY];
+  bit                   expect_taken;
+  bit                   after_reset;
+  bit                   read_back;
+  int                   reads_checked;
+  int                   collisions;
+  int                   corrected_seen;
+  int                   uncorrectable_seen;
+
+  function automatic logic [DATA_W-1:0] random_data();
+    logic [DATA_W-1:0] value;
+    for (int unsigned part = 0; part < DATA_W; part += 32) begin
+      value[part+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] random_address();
+    if ($urandom_range(1, 0) == 0) return ADDR_W'($urandom_range(3, 0));
+    return ADDR_W'($urandom_range(DEPTH - 1, 0));
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("[%0t] ram_1r1w %0d: %s", $time, STREAM, message);
+  endtask
+
+  task automatic check_output();
+    expect_t observed;
+    observed = pipe[LATENCY-1];
+    if (read_valid !== observed.valid) begin
+      fail($sformatf("read_valid %b, expected %b", read_valid, observed.valid));
+      return;
+    end
+    if (!observed.valid || !observed.known) return;
+    reads_checked++;
+    case (observed.damage)
+      CLEAN: begin
+        if (read_data !== observed.data || read_correctable || read_uncorrectable) begin
+          fail($sformatf(
+               "address %0d read %h flags %b%b, expected %h clean",
+               observed.address,
+               read_data,
+               read_correctable,
+               read_uncorrectable,
+               observed.data
+               ));
+        end
+      end
+      SINGLE: begin
+        corrected_seen++;
+        if (read_data !== observed.data || !read_correctable || read_uncorrectable) begin
+          fail($sformatf(
+               "address %0d single-bit read %h flags %b%b, expected %h corrected",
+               observed.address,
+               read_data,
+               read_correctable,
+               read_uncorrectable,
+               observed.data
+               ));
+        end
+      end
+      DOUBLE: begin
+        uncorrectable_seen++;
+        if (!read_uncorrectable || read_correctable) begin
+          fail($sformatf(
+               "address %0d double-bit read flags %b%b, expected uncorrectable",
+               observed.address,
+               read_correctable,
+               read_uncorrectable
+               ));
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  initial begin
+    int iteration;
+    expect_t issued;
+    #1;
+    process::self().srandom(seed * 131 + STREAM);
+    write_enable = 1'b0;
+    read_enable = 1'b0;
+    write_address = '0;
+    read_address = '0;
+    write_data = '0;
+    inject = '0;
+    done = 1'b0;
+    errors = 0;
+    expect_taken = 1'b0;
+    after_reset = 1'b0;
+    read_back = 1'b0;
+    foreach (known[index]) known[index] = 1'b0;
+    foreach (pipe[index]) pipe[index].valid = 1'b0;
+
+    iteration = 0;
+    while (iteration < cycles) begin
+      @(posedge clk);
+
+      // CHECK
+      if (!rst_n) begin
+        if (read_valid) fail("read_valid during reset");
+        foreach (pipe[index]) pipe[index].valid = 1'b0;
+        expect_taken = 1'b0;
+        after_reset  = 1'b1;
+        write_enable <= 1'b0;
+        read_enable <= 1'b0;
+        inject <= '0;
+        continue;
+      end
+      check_output();
+      if (inject_taken !== expect_taken) begin
+        fail($sformatf("inject_taken %b, expected %b", inject_taken, expect_taken));
+      end
+
+      // STIMULUS
+      for (int stage = LATENCY - 1; stage > 0; stage--) pipe[stage] = pipe[stage-1];
+      issued = '{valid: 1'b0, known: 1'b0, address: '0, data: '0, damage: CLEAN};
+      expect_taken = 1'b0;
+      iteration++;
+
+      begin
+        bit do_read;
+        bit do_write;
+        logic [ADDR_W-1:0] next_read_address;
+        logic [ADDR_W-1:0] next_write_address;
+        logic [DATA_W-1:0] next_data;
+        rh_pkg::ras_inject_t next_inject;
+
+        // First cycle after reset: read and write one word together, then read it back
+        do_read = $urandom_range(1, 0) == 1;
+        do_write = $urandom_range(1, 0) == 1;
+        next_read_address = random_address();
+        next_write_address = random_address();
+        if (after_reset || read_back) begin
+          do_read = 1'b1;
+          do_write = after_reset;
+          next_read_address = ADDR_W'(STREAM % DEPTH);
+          next_write_address = next_read_address;
+        end
+        read_back   = after_reset;
+        next_data   = random_data();
+        next_inject = '0;
+        if (!after_reset) begin
+          case ($urandom_range(
+              19, 0
+          ))
+            0: next_inject.single_bit = 1'b1;
+            1: next_inject.double_bit = 1'b1;
+            default: ;
+          endcase
+        end
+        after_reset = 1'b0;
+
+        // The read sees the array before this cycle's write
+        read_enable  <= do_read;
+        read_address <= next_read_address;
+        if (do_read) begin
+          issued = '{
+              valid: 1'b1,
+              known: known[next_read_address],
+              address: next_read_address,
+              data: model[next_read_address],
+              damage: damage[next_read_address]
+          };
+          if (do_write && next_read_address == next_write_address) collisions++;
+        end
+
+        write_enable <= do_write;
+        write_address <= next_write_address;
+        write_data <= next_data;
+        inject <= next_inject;
+        if (do_write) begin
+          model[next_write_address] = next_data;
+          known[next_write_address] = 1'b1;
+          damage[next_write_address] = next_inject.double_bit ? DOUBLE :
+              (next_inject.single_bit ? SINGLE : CLEAN);
+          expect_taken = next_inject.single_bit || next_inject.double_bit;
+        end
+      end
+      pipe[0] = issued;
+    end
+
+    // DRAIN
+    repeat (LATENCY) begin
+      @(posedge clk);
+      check_output();
+      write_enable <= 1'b0;
+      read_enable <= 1'b0;
+      inject <= '0;
+      for (int stage = LATENCY - 1; stage > 0; stage--) pipe[stage] = pipe[stage-1];
+      pipe[0].valid = 1'b0;
+    end
+    if (reads_checked == 0) fail("no read was checked");
+    if (collisions == 0) fail("no same-address read and write");
+    if (corrected_seen == 0) fail("no corrected read was seen");
+    if (uncorrectable_seen == 0) fail("no uncorrectable read was seen");
+    $display("ram_1r1w %0d (%0dx%0d): %0d reads checked, %0d same-cycle collisions,", STREAM,
+             DEPTH, DATA_W, reads_checked, collisions, " %0d corrected, %0d uncorrectable",
+             corrected_seen, uncorrectable_seen);
+    done = 1'b1;
+  end
+
+endmodule
