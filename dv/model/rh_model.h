@@ -253,7 +253,9 @@ void rh_model_set_max_prints(int count);  // mismatches printed per check, defau
 // update the table. Returns a job id. chain_mode is the ring's MODE.CHAIN.
 int rh_job_predict(int ring, rh_u64 descriptor, int chain_mode);
 // Predict a job that failed for a reason the model cannot see (ABORTED,
-// ECC_ERROR). Applies the table consequences of that code.
+// ECC_ERROR). A failed BUILD leaves its table invalid and RELEASE frees it.
+// After an uncorrectable error in the table during a PROBE, also call
+// rh_model_table_invalidate.
 int rh_job_predict_forced(int ring, rh_u64 descriptor, int chain_mode, int code);
 void rh_job_expect_corrected(int job, int corrected);  // 1 or 0, -1 for either; default 0
 int rh_job_code(int job);
