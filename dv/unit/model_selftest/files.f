@@ -1,0 +1,6 @@
+dv/unit/model_selftest/tb.sv
+dv/model/rh_model_mem.c
+dv/model/rh_model_data.c
+dv/model/rh_model_table.c
+dv/model/rh_model_exec.c
+dv/model/test/rh_model_selftest.c
