@@ -1,0 +1,920 @@
+module tb;
+  import rh_pkg::*;
+
+  localparam int unsigned SLOTS = 32;
+  localparam int unsigned SLOT_LINES = 32;
+  localparam int unsigned COLUMN_CAP = 8;
+  localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
+  localparam longint WATCHDOG_CYCLES = 400_000;
+
+  logic                              clk = 1'b0;
+  logic                              rst_n;
+
+  logic                              m_axi_arvalid;
+  logic                              m_axi_arready;
+  axi_id_t                           m_axi_arid;
+  addr_t                             m_axi_araddr;
+  logic              [AXI_LEN_W-1:0] m_axi_arlen;
+  logic              [          2:0] m_axi_arsize;
+  logic              [          1:0] m_axi_arburst;
+  logic                              m_axi_rvalid;
+  logic                              m_axi_rready;
+  axi_id_t                           m_axi_rid;
+  line_t                             m_axi_rdata;
+  logic              [          1:0] m_axi_rresp;
+  logic                              m_axi_rlast;
+  logic              [NUM_STREAMS-1:0] unit_rd_cmd_valid;
+  logic              [NUM_STREAMS-1:0] rd_unit_cmd_ready;
+  rd_cmd_t           [NUM_STREAMS-1:0] unit_rd_cmd;
+  logic                              rd_unit_data_valid;
+  rd_data_t                          rd_unit_data;
+  logic              [NUM_STREAMS-1:0] unit_rd_ready;
+  logic                              rd_seq_fault_valid;
+  rd_fault_t                         rd_seq_fault;
+  logic                              seq_rd_abort_valid;
+  job_tag_t                          seq_rd_abort_job;
+  logic                              rd_seq_drained_valid;
+  job_tag_t                          rd_seq_drained_job;
+  logic              [NUM_JOB_TAGS-1:0] rd_seq_job_busy;
+  ras_event_t                        rd_ras_event;
+  ras_inject_t                       ras_rd_inject;
+  logic                              rd_ras_inject_taken;
+
+  always #1 clk = !clk;
+
+  rh_read_engine #(
+      .SLOTS     (SLOTS),
+      .SLOT_LINES(SLOT_LINES),
+      .COLUMN_CAP(COLUMN_CAP)
+  ) u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arready       (m_axi_arready),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
+      .m_axi_rvalid        (m_axi_rvalid),
+      .m_axi_rready        (m_axi_rready),
+      .m_axi_rid           (m_axi_rid),
+      .m_axi_rdata         (m_axi_rdata),
+      .m_axi_rresp         (m_axi_rresp),
+      .m_axi_rlast         (m_axi_rlast),
+      .unit_rd_cmd_valid   (unit_rd_cmd_valid),
+      .rd_unit_cmd_ready   (rd_unit_cmd_ready),
+      .unit_rd_cmd         (unit_rd_cmd),
+      .rd_unit_data_valid  (rd_unit_data_valid),
+      .rd_unit_data        (rd_unit_data),
+      .unit_rd_ready       (unit_rd_ready),
+      .rd_seq_fault_valid  (rd_seq_fault_valid),
+      .rd_seq_fault        (rd_seq_fault),
+      .seq_rd_abort_valid  (seq_rd_abort_valid),
+      .seq_rd_abort_job    (seq_rd_abort_job),
+      .rd_seq_drained_valid(rd_seq_drained_valid),
+      .rd_seq_drained_job  (rd_seq_drained_job),
+      .rd_seq_job_busy     (rd_seq_job_busy),
+      .rd_ras_event        (rd_ras_event),
+      .ras_rd_inject       (ras_rd_inject),
+      .rd_ras_inject_taken (rd_ras_inject_taken)
+  );
+
+  // ==========================================================================
+  // SETTINGS
+  // ==========================================================================
+  string  test_name;
+  int     seed;
+  int     latency;
+  int     jitter;
+  int     ar_stall_percent;
+  int     r_stall_percent;
+  int     error_per_mille;
+  bit     interleave;
+  longint cycle;
+  int     errors;
+
+  task automatic fail(input string message);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, message);
+  endtask
+
+  function automatic bit is_decoder(int stream);
+    return (stream >= STREAM_SIDE_A) && (stream < STREAM_LEAF);
+  endfunction
+
+  // ==========================================================================
+  // MEMORY CONTENTS
+  // ==========================================================================
+  function automatic line_t line_data(input addr_t address);
+    line_t       value;
+    logic [31:0] word;
+    for (int index = 0; index < 16; index++) begin
+      word = address[47:6] * 32'h9E37_79B1 + index * 32'h85EB_CA6B;
+      word = word ^ (word >> 15) ^ address[37:6];
+      value[index*32+:32] = word;
+    end
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // AXI SUBORDINATE MODEL
+  // ==========================================================================
+  typedef struct {
+    addr_t  address;
+    int     beats;
+    int     sent;
+    longint ready_at;
+    bit     bad;
+    int     number;
+  } burst_t;
+
+  burst_t     id_queue   [NUM_IDS][$];
+  int         bursts_outstanding;
+  int         bursts_outstanding_max;
+  int         bursts_issued;
+  bit [1:0]   error_map  [addr_t];  // response forced on a line
+  bit         errored    [addr_t];  // lines returned with an error response
+  bit         burst_end  [addr_t];  // last line of an issued burst
+  bit         r_busy;
+  int         r_id;
+  bit         r_locked;
+  int         error_watch_burst;  // burst whose last beat is watched
+  int         error_watch_others;  // bursts outstanding beside it when sent
+
+  task automatic model_reset();
+    for (int id = 0; id < NUM_IDS; id++) id_queue[id].delete();
+    bursts_outstanding = 0;
+    r_busy = 0;
+    r_locked = 0;
+    burst_end.delete();
+  endtask
+
+  // AR side
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_arready <= 1'b0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        automatic burst_t burst;
+        if ((int'(m_axi_araddr[11:0]) + (int'(m_axi_arlen) + 1) * 64) > 4096) begin
+          fail($sformatf("AR at %h of %0d beats crosses 4 KB", m_axi_araddr, m_axi_arlen + 1));
+        end
+        if (m_axi_arlen > 8'd31 || m_axi_arsize != 3'd6 || m_axi_arburst != 2'b01 ||
+            m_axi_araddr[5:0] != 0) begin
+          fail($sformatf("AR at %h has a bad length, size, type or alignment", m_axi_araddr));
+        end
+        burst.address = m_axi_araddr;
+        burst.beats = int'(m_axi_arlen) + 1;
+        burst.sent = 0;
+        burst.ready_at = cycle + latency + ((jitter > 0) ? $urandom_range(jitter) : 0);
+        burst.bad = 0;
+        burst.number = bursts_issued;
+        bursts_issued++;
+        id_queue[m_axi_arid].push_back(burst);
+        bursts_outstanding++;
+        if (bursts_outstanding > bursts_outstanding_max) begin
+          bursts_outstanding_max = bursts_outstanding;
+        end
+        burst_end[m_axi_araddr+addr_t'(m_axi_arlen)*64] = 1;
+        ar_burst_seen(m_axi_araddr);
+      end
+      m_axi_arready <= ($urandom_range(99) >= ar_stall_percent);
+    end
+  end
+
+  // R side
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_rvalid <= 1'b0;
+    end else begin
+      // beat taken
+      if (m_axi_rvalid && m_axi_rready) begin
+        id_queue[r_id][0].sent++;
+        r_accepted(m_axi_rid, m_axi_rresp, id_queue[r_id][0].address +
+                   addr_t'(id_queue[r_id][0].sent - 1) * 64);
+        if (id_queue[r_id][0].sent == id_queue[r_id][0].beats) begin
+          void'(id_queue[r_id].pop_front());
+          bursts_outstanding--;
+          r_locked = 0;
+        end
+        r_busy = 0;
+      end
+
+      // next beat
+      if (!r_busy) begin
+        automatic int candidates[$];
+        if (r_locked) begin
+          candidates.push_back(r_id);
+        end else begin
+          for (int id = 0; id < NUM_IDS; id++) begin
+            if (id_queue[id].size() != 0 && id_queue[id][0].ready_at <= cycle) begin
+              candidates.push_back(id);
+            end
+          end
+        end
+        if (candidates.size() != 0 && $urandom_range(99) >= r_stall_percent) begin
+          automatic addr_t address;
+          automatic bit [1:0] response;
+          r_id = candidates[$urandom_range(candidates.size() - 1)];
+          r_locked = !interleave;
+          address = id_queue[r_id][0].address + addr_t'(id_queue[r_id][0].sent) * 64;
+          response = 2'b00;
+          if (error_map.exists(address)) begin
+            response = error_map[address];
+          end else if (id_queue[r_id][0].bad) begin
+            response = 2'b10;
+          end else if (error_per_mille > 0 && $urandom_range(999) < error_per_mille) begin
+            response = $urandom_range(1) ? 2'b10 : 2'b11;
+          end
+          if (response[1]) begin
+            id_queue[r_id][0].bad = 1;
+            errored[address] = 1;
+          end
+          if (id_queue[r_id][0].number == error_watch_burst &&
+              id_queue[r_id][0].sent == id_queue[r_id][0].beats - 1) begin
+            error_watch_others = bursts_outstanding - 1;
+          end
+          m_axi_rvalid <= 1'b1;
+          m_axi_rid    <= axi_id_t'(r_id);
+          m_axi_rdata  <= line_data(address);
+          m_axi_rresp  <= response;
+          m_axi_rlast  <= (id_queue[r_id][0].sent == id_queue[r_id][0].beats - 1);
+          r_busy = 1;
+        end else begin
+          m_axi_rvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // COMMANDS AND SCOREBOARD
+  // ==========================================================================
+  typedef struct {
+    job_tag_t job;
+    addr_t    address;
+    int       lines;
+    longint   not_before;
+  } command_t;
+
+  typedef struct {
+    addr_t    address;
+    job_tag_t job;
+    bit       last;
+  } expect_t;
+
+  typedef struct {
+    int       stream;
+    job_tag_t job;
+  } owner_t;
+
+  command_t command_queue      [NUM_STREAMS][$];
+  expect_t  expect_queue       [NUM_STREAMS][$];
+  owner_t   line_owner         [addr_t];
+  int       stream_bursts      [NUM_STREAMS];  // issued and not fully delivered
+  int       stream_bursts_max  [NUM_STREAMS];
+  int       lines_delivered    [NUM_STREAMS];
+  int       lines_total;
+  int       poisoned_lines;
+  bit       poison_allowed;
+  addr_t    next_address;
+
+  // Consumers
+  int       occupancy          [NUM_STREAMS];
+  int       capacity           [NUM_STREAMS];
+  int       drain_percent      [NUM_STREAMS];
+  bit       stalled            [NUM_STREAMS];
+
+  // Faults and abort
+  bit       job_aborted        [NUM_JOB_TAGS];
+  bit       fault_expected     [NUM_JOB_TAGS];
+  addr_t    fault_address      [NUM_JOB_TAGS];
+  longint   fault_deadline     [NUM_JOB_TAGS];
+  bit       fault_seen         [NUM_JOB_TAGS];
+  bit       drained_seen       [NUM_JOB_TAGS];
+  longint   drained_cycle      [NUM_JOB_TAGS];
+  int       inject_taken_count;
+  int       error_lines_seen;
+  int       ras_correctable;
+  int       ras_uncorrectable;
+
+  task automatic add_command(input int stream, input job_tag_t job, input int lines,
+                             input int delay = 0, input int page_offset = -1);
+    command_t command;
+    int offset;
+    offset = (page_offset < 0) ? $urandom_range(63) : page_offset;
+    next_address = {next_address[47:12] + 36'd1, 12'd0} + addr_t'(offset * 64);
+    command.job = job;
+    command.address = next_address;
+    command.lines = lines;
+    command.not_before = cycle + delay;
+    command_queue[stream].push_back(command);
+    next_address = next_address + addr_t'(lines) * 64;
+  endtask
+
+  function automatic void ar_burst_seen(input addr_t address);
+    if (line_owner.exists(address)) begin
+      int stream = line_owner[address].stream;
+      stream_bursts[stream]++;
+      if (stream_bursts[stream] > stream_bursts_max[stream]) begin
+        stream_bursts_max[stream] = stream_bursts[stream];
+      end
+    end
+  endfunction
+
+  function automatic void r_accepted(input axi_id_t id, input logic [1:0] response,
+                                     input addr_t address);
+    if (response[1] && line_owner.exists(address)) begin
+      job_tag_t job = line_owner[address].job;
+      if (!job_aborted[job] && !fault_expected[job]) begin
+        fault_expected[job] = 1;
+        fault_address[job]  = address;
+        fault_deadline[job] = cycle + 8;
+      end
+    end
+  endfunction
+
+  task automatic scoreboard_reset();
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      command_queue[stream].delete();
+      expect_queue[stream].delete();
+      stream_bursts[stream] = 0;
+      stream_bursts_max[stream] = 0;
+      occupancy[stream] = 0;
+    end
+    for (int job = 0; job < NUM_JOB_TAGS; job++) begin
+      job_aborted[job] = 0;
+      fault_expected[job] = 0;
+      fault_seen[job] = 0;
+      drained_seen[job] = 0;
+    end
+    line_owner.delete();
+    errored.delete();
+    error_map.delete();
+  endtask
+
+  // Command drivers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unit_rd_cmd_valid <= '0;
+    end else begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        automatic bit taken;
+        taken = unit_rd_cmd_valid[stream] && rd_unit_cmd_ready[stream];
+        if (taken) begin
+          automatic command_t command = command_queue[stream].pop_front();
+          if (!(seq_rd_abort_valid && seq_rd_abort_job == command.job)) begin
+            for (int line = 0; line < command.lines; line++) begin
+              automatic expect_t entry;
+              entry.address = command.address + addr_t'(line) * 64;
+              entry.job = command.job;
+              entry.last = (line == command.lines - 1);
+              expect_queue[stream].push_back(entry);
+              line_owner[entry.address] = '{stream: stream, job: command.job};
+            end
+          end
+        end
+        if (seq_rd_abort_valid) begin
+          // The aborted job withdraws its commands, including one at the port
+          automatic command_t kept[$];
+          automatic bit withdrawn = 0;
+          foreach (command_queue[stream][index]) begin
+            if (command_queue[stream][index].job != seq_rd_abort_job) begin
+              kept.push_back(command_queue[stream][index]);
+            end else if (index == 0 && unit_rd_cmd_valid[stream] && !taken) begin
+              withdrawn = 1;
+            end
+          end
+          command_queue[stream] = kept;
+          if (withdrawn) begin
+            unit_rd_cmd_valid[stream] <= 1'b0;
+            taken = 1;
+          end
+        end
+        if ((taken || !unit_rd_cmd_valid[stream]) &&
+            command_queue[stream].size() != 0 &&
+            command_queue[stream][0].not_before <= cycle) begin
+          unit_rd_cmd_valid[stream]         <= 1'b1;
+          unit_rd_cmd[stream].stream        <= stream_t'(stream);
+          unit_rd_cmd[stream].job           <= command_queue[stream][0].job;
+          unit_rd_cmd[stream].address       <= command_queue[stream][0].address;
+          unit_rd_cmd[stream].lines         <= 32'(command_queue[stream][0].lines);
+        end else if (taken) begin
+          unit_rd_cmd_valid[stream] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Consumers and data check
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unit_rd_ready <= '0;
+    end else begin
+      if (seq_rd_abort_valid) begin
+        // Lines of the aborted job leave the scoreboard
+        for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+          automatic expect_t kept[$];
+          foreach (expect_queue[stream][index]) begin
+            if (expect_queue[stream][index].job != seq_rd_abort_job) begin
+              kept.push_back(expect_queue[stream][index]);
+            end
+          end
+          expect_queue[stream] = kept;
+        end
+        job_aborted[seq_rd_abort_job] = 1;
+        drained_seen[seq_rd_abort_job] = 0;
+        fault_expected[seq_rd_abort_job] = 0;
+        fault_seen[seq_rd_abort_job] = 0;
+      end
+      if (rd_unit_data_valid) begin
+        automatic int stream = int'(rd_unit_data.stream);
+        if (seq_rd_abort_valid && rd_unit_data.job == seq_rd_abort_job) begin
+          // presented in the abort cycle itself, the consumer drops it
+        end else if (job_aborted[rd_unit_data.job] && !drained_seen[rd_unit_data.job]) begin
+          fail($sformatf("line for aborted job %0d on stream %0d", rd_unit_data.job, stream));
+        end else if (stream >= NUM_STREAMS || expect_queue[stream].size() == 0) begin
+          fail($sformatf("unexpected line on stream %0d", stream));
+        end else begin
+          automatic expect_t entry = expect_queue[stream].pop_front();
+          automatic bit expect_error = errored.exists(entry.address);
+          if (rd_unit_data.job != entry.job || rd_unit_data.last != entry.last) begin
+            fail($sformatf("stream %0d line %h: job %0d last %0d, expected job %0d last %0d",
+                           stream, entry.address, rd_unit_data.job, rd_unit_data.last,
+                           entry.job, entry.last));
+          end
+          if (rd_unit_data.error != expect_error) begin
+            fail($sformatf("stream %0d line %h: error %0d, expected %0d", stream,
+                           entry.address, rd_unit_data.error, expect_error));
+          end
+          if (rd_unit_data.error) error_lines_seen++;
+          if (rd_unit_data.poison) begin
+            poisoned_lines++;
+            if (!poison_allowed) fail($sformatf("stream %0d line %h poisoned", stream,
+                                                entry.address));
+          end else if (rd_unit_data.data != line_data(entry.address)) begin
+            fail($sformatf("stream %0d line %h: wrong data", stream, entry.address));
+          end
+          if (burst_end.exists(entry.address)) begin
+            burst_end.delete(entry.address);
+            stream_bursts[stream]--;
+          end
+          lines_delivered[stream]++;
+          lines_total++;
+        end
+        if (stream < NUM_STREAMS) begin
+          occupancy[stream]++;
+          if (occupancy[stream] > capacity[stream]) begin
+            fail($sformatf("stream %0d took a line with its buffer full", stream));
+          end
+        end
+      end
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (!stalled[stream] && occupancy[stream] > 0 &&
+            $urandom_range(99) < drain_percent[stream]) begin
+          occupancy[stream]--;
+        end
+        unit_rd_ready[stream] <= !stalled[stream] &&
+            (capacity[stream] - occupancy[stream] >= RD_DRAIN_SKID);
+      end
+    end
+  end
+
+  // Faults, drains and RAS events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rd_seq_fault_valid) begin
+        automatic job_tag_t job = rd_seq_fault.job;
+        if (!fault_expected[job] || fault_seen[job]) begin
+          fail($sformatf("unexpected fault for job %0d at %h", job, rd_seq_fault.address));
+        end else if (rd_seq_fault.address != fault_address[job]) begin
+          fail($sformatf("fault for job %0d at %h, expected %h", job, rd_seq_fault.address,
+                         fault_address[job]));
+        end
+        fault_seen[job] = 1;
+      end
+      for (int job = 0; job < NUM_JOB_TAGS; job++) begin
+        if (fault_expected[job] && !fault_seen[job] && !job_aborted[job] &&
+            cycle > fault_deadline[job]) begin
+          fail($sformatf("no fault for job %0d at %h", job, fault_address[job]));
+          fault_seen[job] = 1;
+        end
+      end
+      if (rd_seq_drained_valid) begin
+        automatic job_tag_t job = rd_seq_drained_job;
+        if (!job_aborted[job] || drained_seen[job]) begin
+          fail($sformatf("unexpected drained report for job %0d", job));
+        end
+        drained_seen[job]  = 1;
+        drained_cycle[job] = cycle;
+      end
+      if (rd_ras_event.valid) begin
+        if (rd_ras_event.unit != UNIT_READ || rd_ras_event.memory != MEM_REASSEMBLY) begin
+          fail("RAS event names the wrong unit or memory");
+        end
+        if (rd_ras_event.kind == RAS_CORRECTABLE) ras_correctable++;
+        else if (rd_ras_event.kind == RAS_UNCORRECTABLE) ras_uncorrectable++;
+        else fail("RAS event of an unexpected kind");
+      end
+      if (rd_ras_inject_taken) inject_taken_count++;
+    end
+  end
+
+  // Abort and inject are driven between clock edges, one cycle each
+  task automatic abort_job(input job_tag_t job);
+    @(negedge clk);
+    seq_rd_abort_valid = 1'b1;
+    seq_rd_abort_job   = job;
+    @(negedge clk);
+    seq_rd_abort_valid = 1'b0;
+  endtask
+
+  task automatic inject_error(input bit double_bit);
+    int taken_before = inject_taken_count;
+    @(negedge clk);
+    ras_rd_inject.single_bit = !double_bit;
+    ras_rd_inject.double_bit = double_bit;
+    while (inject_taken_count == taken_before) @(negedge clk);
+    ras_rd_inject = '0;
+  endtask
+
+  bit rate_stats = 0;
+  int stat_no_rvalid = 0, stat_r_blocked = 0, stat_beat_stall = 0, stat_drain_idle = 0;
+  always @(posedge clk) if (rate_stats) begin
+    if (!m_axi_rvalid) stat_no_rvalid++;
+    if (m_axi_rvalid && !m_axi_rready) stat_r_blocked++;
+    if (u_dut.beat_valid && !u_dut.beat_accept) stat_beat_stall++;
+    if (!rd_unit_data_valid) stat_drain_idle++;
+  end
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("ERROR: watchdog expired at cycle %0d", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // TEST STEPS
+  // ==========================================================================
+  task automatic apply_reset(input int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+  endtask
+
+  task automatic set_consumers(input int percent, input bit decoder_random);
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      stalled[stream]  = 0;
+      capacity[stream] = is_decoder(stream) ? 8 : 64;
+      drain_percent[stream] = (decoder_random && is_decoder(stream)) ?
+          $urandom_range(100, percent) : 100;
+    end
+  endtask
+
+  function automatic bit traffic_done();
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (command_queue[stream].size() != 0 || expect_queue[stream].size() != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic wait_done(input string what, input int limit);
+    longint start = cycle;
+    while (!traffic_done() && cycle - start < limit) @(posedge clk);
+    if (!traffic_done()) begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (expect_queue[stream].size() != 0 || command_queue[stream].size() != 0) begin
+          fail($sformatf("%s: stream %0d still expects %0d lines and %0d commands", what,
+                         stream, expect_queue[stream].size(), command_queue[stream].size()));
+        end
+      end
+    end
+    repeat (16) @(posedge clk);
+  endtask
+
+  task automatic check_idle(input string what);
+    int used = 0;
+    for (int id = 0; id < NUM_IDS; id++) used += id_queue[id].size();
+    if (used != 0) fail($sformatf("%s: %0d bursts still outstanding on AXI", what, used));
+    if (rd_seq_job_busy != '0) fail($sformatf("%s: jobs still busy %b", what, rd_seq_job_busy));
+    if (u_dut.free_slots_q != SLOTS) begin
+      fail($sformatf("%s: %0d of %0d slots free", what, u_dut.free_slots_q, SLOTS));
+    end
+  endtask
+
+  // ==========================================================================
+  // TESTS
+  // ==========================================================================
+  task automatic test_basic();
+    set_consumers(100, 0);
+    add_command(STREAM_FRONTEND, 0, 1);
+    add_command(STREAM_FRONTEND, 0, 8, 0, 60);
+    add_command(STREAM_FRONTEND, 0, 1);
+    add_command(STREAM_SIDE_A, 1, 100, 0, 40);
+    add_command(STREAM_SIDE_A + 1, 1, 33, 0, 0);
+    add_command(STREAM_LEAF, 2, 64, 0, 63);
+    add_command(STREAM_LEAF + 15, 2, 200);
+    wait_done("basic", 20_000);
+    check_idle("basic");
+  endtask
+
+  task automatic test_random(input int commands);
+    set_consumers(20, 1);
+    for (int index = 0; index < commands; index++) begin
+      int stream = $urandom_range(NUM_STREAMS - 1);
+      int lines = ($urandom_range(3) == 0) ? $urandom_range(1, 4) : $urandom_range(1, 160);
+      add_command(stream, job_tag_t'($urandom_range(NUM_JOB_TAGS - 1)), lines,
+                  $urandom_range(3000));
+    end
+    fork
+      begin
+        // Decoder consumers stall now and then
+        longint start = cycle;
+        while (!traffic_done() && cycle - start < 150_000) begin
+          int stream = $urandom_range(STREAM_SIDE_A, STREAM_LEAF - 1);
+          stalled[stream] = 1;
+          repeat ($urandom_range(50, 400)) @(posedge clk);
+          stalled[stream] = 0;
+          repeat ($urandom_range(50, 200)) @(posedge clk);
+        end
+      end
+      wait_done("random", 150_000);
+    join
+    check_idle("random");
+  endtask
+
+  task automatic test_rate();
+    longint first;
+    longint window_start;
+    int     window_lines;
+    set_consumers(100, 0);
+    for (int stream = 1; stream <= 4; stream++) add_command(stream, 1, 1500);
+    for (int stream = STREAM_LEAF; stream < STREAM_LEAF + 4; stream++) add_command(stream, 2, 1500);
+    while (lines_total == 0) @(posedge clk);
+    first = cycle;
+    repeat (500) @(posedge clk);
+    window_start = cycle;
+    window_lines = lines_total;
+    rate_stats = 1;
+    repeat (8000) @(posedge clk);
+    rate_stats = 0;
+    $display("debug: no rvalid %0d, rvalid without rready %0d, beat stalls %0d, idle drain %0d", stat_no_rvalid, stat_r_blocked, stat_beat_stall, stat_drain_idle);
+    begin
+      real rate = real'(lines_total - window_lines) / real'(cycle - window_start);
+      $display("rate: %0.3f lines per cycle over %0d cycles (latency %0d)", rate,
+               cycle - window_start, latency);
+      if (rate < 0.99) fail($sformatf("rate %0.3f is below 1.0 line per cycle", rate));
+    end
+    wait_done("rate", 20_000);
+    check_idle("rate");
+  endtask
+
+  task automatic test_stall();
+    set_consumers(100, 0);
+    stalled[STREAM_SIDE_A] = 1;
+    add_command(STREAM_SIDE_A, 1, 2000);
+    add_command(STREAM_SIDE_A + 1, 1, 1200);
+    add_command(STREAM_SIDE_B, 2, 1200);
+    add_command(STREAM_LEAF + 3, 2, 1200);
+    add_command(STREAM_FRONTEND, 3, 40, 300);
+    begin
+      longint start = cycle;
+      while (cycle - start < 20_000 &&
+             (expect_queue[STREAM_SIDE_A + 1].size() != 0 ||
+              expect_queue[STREAM_SIDE_B].size() != 0 ||
+              expect_queue[STREAM_LEAF + 3].size() != 0 ||
+              expect_queue[STREAM_FRONTEND].size() != 0 ||
+              command_queue[STREAM_FRONTEND].size() != 0)) begin
+        @(posedge clk);
+      end
+    end
+    if (expect_queue[STREAM_SIDE_A + 1].size() != 0 || expect_queue[STREAM_SIDE_B].size() != 0 ||
+        expect_queue[STREAM_LEAF + 3].size() != 0 || expect_queue[STREAM_FRONTEND].size() != 0) begin
+      fail("streams behind a stalled decoder stream did not finish");
+    end
+    if (lines_delivered[STREAM_SIDE_A] != 0) fail("stalled stream received data");
+    $display("stalled stream held %0d bursts (cap %0d)", stream_bursts_max[STREAM_SIDE_A],
+             COLUMN_CAP);
+    if (stream_bursts_max[STREAM_SIDE_A] != COLUMN_CAP) begin
+      fail($sformatf("stalled stream held %0d bursts, cap is %0d",
+                     stream_bursts_max[STREAM_SIDE_A], COLUMN_CAP));
+    end
+    stalled[STREAM_SIDE_A] = 0;
+    wait_done("stall", 20_000);
+    check_idle("stall");
+  endtask
+
+  task automatic test_leaf_slots();
+    set_consumers(100, 0);
+    stalled[STREAM_LEAF + 5] = 1;
+    add_command(STREAM_LEAF + 5, 1, 2000);
+    repeat (1500) @(posedge clk);
+    $display("lone leaf held %0d bursts of %0d slots", stream_bursts_max[STREAM_LEAF + 5],
+             SLOTS);
+    if (stream_bursts_max[STREAM_LEAF + 5] != SLOTS - 1) begin
+      fail($sformatf("lone leaf held %0d bursts, expected %0d", stream_bursts_max[STREAM_LEAF + 5],
+                     SLOTS - 1));
+    end
+    // The front end still gets the reserved slot
+    add_command(STREAM_FRONTEND, 2, 2);
+    add_command(STREAM_FRONTEND, 2, 1);
+    begin
+      longint start = cycle;
+      while (cycle - start < 2000 && (command_queue[STREAM_FRONTEND].size() != 0 ||
+                                      expect_queue[STREAM_FRONTEND].size() != 0)) begin
+        @(posedge clk);
+      end
+    end
+    if (expect_queue[STREAM_FRONTEND].size() != 0 || command_queue[STREAM_FRONTEND].size() != 0)
+    begin
+      fail("front end read did not finish while a leaf held the shared slots");
+    end
+    stalled[STREAM_LEAF + 5] = 0;
+    wait_done("leaf_slots", 20_000);
+    check_idle("leaf_slots");
+  endtask
+
+  task automatic test_slverr_last();
+    set_consumers(100, 0);
+    // Every slot outstanding at once: a leaf takes the shared slots, the front end the last
+    add_command(STREAM_LEAF, 1, 31 * 32, 0, 0);
+    add_command(STREAM_FRONTEND, 2, 32, 120, 0);
+    error_watch_burst = 0;
+    begin
+      // Last beat of the first burst, which returns first with no jitter or interleaving
+      addr_t target = command_queue[STREAM_LEAF][0].address + addr_t'(31) * 64;
+      error_map[target] = 2'b10;
+      wait_done("slverr_last", 20_000);
+      $display("error beat sent with %0d other bursts outstanding", error_watch_others);
+      if (error_watch_others != SLOTS - 1) begin
+        fail($sformatf("error beat sent with %0d other bursts outstanding, expected %0d",
+                       error_watch_others, SLOTS - 1));
+      end
+      if (error_lines_seen != 1) fail($sformatf("%0d lines flagged, expected 1", error_lines_seen));
+      if (!fault_seen[1]) fail("no fault report for the error beat");
+      if (errored.size() != 1 || !errored.exists(target)) fail("error beat not at the target");
+    end
+    check_idle("slverr_last");
+  endtask
+
+  task automatic test_abort();
+    set_consumers(100, 0);
+    // Job 1 reads on a stalled decoder stream and a leaf, job 2 keeps reading
+    stalled[STREAM_SIDE_A + 2] = 1;
+    add_command(STREAM_SIDE_A + 2, 1, 600);
+    add_command(STREAM_SIDE_A + 2, 1, 100);
+    add_command(STREAM_LEAF + 1, 1, 900);
+    add_command(STREAM_LEAF + 1, 1, 50);
+    add_command(STREAM_FRONTEND, 1, 4, 200);
+    add_command(STREAM_SIDE_B, 2, 1500);
+    add_command(STREAM_LEAF + 2, 2, 1500);
+    add_command(STREAM_FRONTEND, 2, 4, 600);
+    repeat (700) @(posedge clk);
+    if (lines_delivered[STREAM_LEAF + 1] == 0) fail("job 1 had not started before the abort");
+    abort_job(1);
+    begin
+      longint start = cycle;
+      while (!drained_seen[1] && cycle - start < 5000) @(posedge clk);
+      if (!drained_seen[1]) fail("no drained report after the abort");
+      else $display("job 1 drained %0d cycles after the abort", drained_cycle[1] - start);
+    end
+    stalled[STREAM_SIDE_A + 2] = 0;
+
+    // A job with nothing outstanding drains at once
+    abort_job(3);
+    repeat (3) @(posedge clk);
+    if (!drained_seen[3]) fail("idle job 3 was not reported drained two cycles after its abort");
+
+    // The aborted tag reads again
+    job_aborted[1] = 0;
+    add_command(STREAM_SIDE_A + 2, 1, 70);
+    add_command(STREAM_LEAF + 1, 1, 70);
+    wait_done("abort", 20_000);
+    if (lines_delivered[STREAM_SIDE_B] != 1500 || lines_delivered[STREAM_LEAF + 2] != 1500) begin
+      fail("job 2 lost lines across the abort of job 1");
+    end
+    check_idle("abort");
+  endtask
+
+  task automatic test_reset();
+    set_consumers(20, 1);
+    for (int index = 0; index < 60; index++) begin
+      add_command($urandom_range(NUM_STREAMS - 1), job_tag_t'($urandom_range(3)),
+                  $urandom_range(1, 120), $urandom_range(600));
+    end
+    repeat (900) @(posedge clk);
+    if (lines_total == 0) fail("no traffic before the reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_reset();
+    scoreboard_reset();
+    repeat (3) begin
+      @(posedge clk);
+      #0.1;
+      if (rd_unit_cmd_ready != '0 || m_axi_rready || m_axi_arvalid || rd_unit_data_valid) begin
+        fail("a port is open during reset");
+      end
+    end
+    // A command waits at the port from the first cycle after reset
+    add_command(STREAM_LEAF + 7, 0, 50);
+    add_command(STREAM_SIDE_A, 1, 40);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    #0.1;
+    if (rd_unit_cmd_ready != '0 || m_axi_rready) fail("a port is open in the first cycle after reset");
+    for (int index = 0; index < 60; index++) begin
+      add_command($urandom_range(NUM_STREAMS - 1), job_tag_t'($urandom_range(3)),
+                  $urandom_range(1, 120), $urandom_range(600));
+    end
+    wait_done("reset", 60_000);
+    check_idle("reset");
+  endtask
+
+  task automatic test_ecc();
+    set_consumers(100, 0);
+    poison_allowed = 1;
+    add_command(STREAM_LEAF, 1, 64);
+    while (lines_total < 10) @(posedge clk);
+    inject_error(0);
+    wait_done("ecc single", 10_000);
+    if (ras_correctable != 1 || poisoned_lines != 0) begin
+      fail($sformatf("single-bit error: %0d correctable events, %0d poisoned lines",
+                     ras_correctable, poisoned_lines));
+    end
+    add_command(STREAM_SIDE_A, 1, 64);
+    while (lines_total < 74) @(posedge clk);
+    inject_error(1);
+    wait_done("ecc double", 10_000);
+    if (ras_uncorrectable != 1 || poisoned_lines != 1) begin
+      fail($sformatf("double-bit error: %0d uncorrectable events, %0d poisoned lines",
+                     ras_uncorrectable, poisoned_lines));
+    end
+    check_idle("ecc");
+  endtask
+
+  // ==========================================================================
+  // MAIN
+  // ==========================================================================
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("latency=%d", latency)) latency = 200;
+    if (!$value$plusargs("jitter=%d", jitter)) jitter = 40;
+    if (!$value$plusargs("ar_stall=%d", ar_stall_percent)) ar_stall_percent = 20;
+    if (!$value$plusargs("r_stall=%d", r_stall_percent)) r_stall_percent = 20;
+    if (!$value$plusargs("errors=%d", error_per_mille)) error_per_mille = 0;
+    if (!$value$plusargs("interleave=%d", interleave)) interleave = 1;
+    void'($urandom(seed));
+    $display("test %s seed %0d latency %0d", test_name, seed, latency);
+
+    cycle = 0;
+    errors = 0;
+    bursts_issued = 0;
+    bursts_outstanding_max = 0;
+    error_watch_burst = -1;
+    error_watch_others = -1;
+    lines_total = 0;
+    poisoned_lines = 0;
+    poison_allowed = 0;
+    error_lines_seen = 0;
+    ras_correctable = 0;
+    ras_uncorrectable = 0;
+    inject_taken_count = 0;
+    next_address = 48'h0001_0000_0000;
+    seq_rd_abort_valid = 1'b0;
+    seq_rd_abort_job = '0;
+    ras_rd_inject = '0;
+    unit_rd_cmd = '0;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) lines_delivered[stream] = 0;
+    model_reset();
+    scoreboard_reset();
+    set_consumers(100, 0);
+    apply_reset(5);
+
+    case (test_name)
+      "basic": test_basic();
+      "random": test_random(160);
+      "rate": test_rate();
+      "stall": test_stall();
+      "leaf_slots": test_leaf_slots();
+      "slverr_last": test_slverr_last();
+      "abort": test_abort();
+      "reset": test_reset();
+      "ecc": test_ecc();
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    $display("%0d lines delivered in %0d cycles, %0d bursts, at most %0d outstanding",
+             lines_total, cycle, bursts_issued, bursts_outstanding_max);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

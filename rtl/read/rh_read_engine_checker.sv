@@ -1,0 +1,307 @@
+// Protocol and slot accounting assertions for the read engine.
+// The disable iff terms sample the asynchronous reset, which is fine in a checker that is never
+// synthesized.
+/* verilator lint_off SYNCASYNCNET */
+module rh_read_engine_checker
+  import rh_pkg::*;
+#(
+    parameter  int unsigned SLOTS        = 32,
+    parameter  int unsigned SLOT_LINES   = 32,
+    parameter  int unsigned COLUMN_CAP   = 8,
+    localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1),
+    localparam int unsigned COUNT_W      = $clog2(SLOT_LINES) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI
+    input logic                 m_axi_arvalid,
+    input logic                 m_axi_arready,
+    input axi_id_t              m_axi_arid,
+    input addr_t                m_axi_araddr,
+    input logic [AXI_LEN_W-1:0] m_axi_arlen,
+    input logic [          2:0] m_axi_arsize,
+    input logic [          1:0] m_axi_arburst,
+    input logic                 m_axi_rvalid,
+    input logic                 m_axi_rready,
+    input axi_id_t              m_axi_rid,
+    input logic                 m_axi_rlast,
+
+    // Commands and data
+    input logic    [NUM_STREAMS-1:0] unit_rd_cmd_valid,
+    input logic    [NUM_STREAMS-1:0] rd_unit_cmd_ready,
+    input rd_cmd_t [NUM_STREAMS-1:0] unit_rd_cmd,
+    input logic                      rd_unit_data_valid,
+    input rd_data_t                  rd_unit_data,
+
+    // Abort
+    input logic                    seq_rd_abort_valid,
+    input job_tag_t                seq_rd_abort_job,
+    input logic                    rd_seq_drained_valid,
+    input job_tag_t                rd_seq_drained_job,
+    input logic [NUM_JOB_TAGS-1:0] rd_seq_job_busy,
+
+    // Internal state
+    input logic                                      active_q,
+    input logic    [       SLOTS-1:0]                slot_valid_q,
+    input stream_t [       SLOTS-1:0]                slot_stream_q,
+    input logic    [       SLOTS-1:0]                slot_stream_head_q,
+    input logic    [       SLOTS-1:0][  COUNT_W-1:0] slot_lines_q,
+    input logic    [       SLOTS-1:0][  COUNT_W-1:0] slot_received_q,
+    input logic    [       SLOTS-1:0][  COUNT_W-1:0] slot_drained_q,
+    input logic    [ NUM_STREAMS-1:0]                stream_listed_q,
+    input logic    [ NUM_STREAMS-1:0][SLOT_COUNT_W-1:0] stream_slots_q,
+    input logic    [NUM_JOB_TAGS-1:0][SLOT_COUNT_W-1:0] job_slots_q,
+    input logic    [SLOT_COUNT_W-1:0]                free_slots_q,
+    input logic                                      beat_valid,
+    input logic                                      beat_hit,
+    input logic                                      deliver_valid_d3_q,
+    input logic                                      ram_read_valid
+);
+
+  localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
+  localparam int unsigned PAGE_BYTES = PAGE_4K_LINES * (1 << LINE_OFFSET_W);
+
+  // ==========================================================================
+  // AR CHANNEL
+  // ==========================================================================
+  logic [12:0] ar_end_offset;
+  assign ar_end_offset = {1'b0, m_axi_araddr[11:0]} +
+      13'(({5'b0, m_axi_arlen} + 13'd1) << LINE_OFFSET_W);
+
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
+      m_axi_arvalid && $stable(m_axi_arid) && $stable(m_axi_araddr) && $stable(m_axi_arlen))
+  else $error("read checker: AR changed while stalled");
+
+  a_ar_page :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+      (ar_end_offset <= 13'(PAGE_BYTES)))
+  else $error("read checker: burst at %h crosses 4 KB", m_axi_araddr);
+
+  a_ar_length :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+      (m_axi_arlen < AXI_LEN_W'(SLOT_LINES)))
+  else $error("read checker: burst of %0d beats is longer than a slot", m_axi_arlen + 1);
+
+  a_ar_format :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+      (m_axi_arsize == 3'(LINE_OFFSET_W)) && (m_axi_arburst == 2'b01) &&
+      (m_axi_araddr[LINE_OFFSET_W-1:0] == '0))
+  else $error("read checker: burst size, type or alignment is wrong");
+
+  a_ar_idle_in_reset :
+  assert property (@(posedge clk) !active_q |-> !m_axi_arvalid && !m_axi_rready &&
+      (rd_unit_cmd_ready == '0))
+  else $error("read checker: a port is open in the first cycle after reset");
+
+  // ==========================================================================
+  // R CHANNEL
+  // ==========================================================================
+  // Beats expected per ID, counted from the AR handshakes
+  int unsigned id_lengths[NUM_IDS][SLOTS];
+  int unsigned id_head[NUM_IDS];
+  int unsigned id_count[NUM_IDS];
+  int unsigned id_beat[NUM_IDS];  // beats taken of the head burst
+  logic        r_expect_last;
+  logic        r_expect_burst;
+
+  assign r_expect_burst = (id_count[m_axi_rid] != 0);
+  assign r_expect_last = r_expect_burst &&
+      (id_beat[m_axi_rid] + 1 == id_lengths[m_axi_rid][id_head[m_axi_rid]]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        id_head[id]  <= 0;
+        id_count[id] <= 0;
+        id_beat[id]  <= 0;
+      end
+    end else begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        automatic bit pop = m_axi_rvalid && m_axi_rready && (m_axi_rid == axi_id_t'(id)) &&
+            r_expect_last;
+        automatic bit push = m_axi_arvalid && m_axi_arready && (m_axi_arid == axi_id_t'(id));
+        if (m_axi_rvalid && m_axi_rready && (m_axi_rid == axi_id_t'(id)) && r_expect_burst) begin
+          id_beat[id] <= pop ? 0 : id_beat[id] + 1;
+        end
+        if (pop) begin
+          id_head[id] <= (id_head[id] + 1) % SLOTS;
+        end
+        if (push) begin
+          id_lengths[id][(id_head[id]+id_count[id])%SLOTS] <= int'(m_axi_arlen) + 1;
+        end
+        id_count[id] <= id_count[id] + int'(push) - int'(pop);
+      end
+    end
+  end
+
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready |=>
+      m_axi_rvalid && $stable(m_axi_rid) && $stable(m_axi_rlast))
+  else $error("read checker: R changed while stalled");
+
+  a_r_has_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready |->
+      r_expect_burst)
+  else $error("read checker: beat on ID %0d with no burst outstanding", m_axi_rid);
+
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready |->
+      (m_axi_rlast == r_expect_last))
+  else $error("read checker: rlast does not match the burst length");
+
+  a_beat_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_hit)
+  else $error("read checker: beat with no slot at the head of its ID");
+
+  // ==========================================================================
+  // COMMANDS
+  // ==========================================================================
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_command
+    a_cmd_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unit_rd_cmd_valid[stream] && !rd_unit_cmd_ready[stream] && !seq_rd_abort_valid |=>
+        unit_rd_cmd_valid[stream] && $stable(unit_rd_cmd[stream]))
+    else $error("read checker: command on stream %0d changed while stalled", stream);
+
+    a_cmd_format :
+    assert property (@(posedge clk) disable iff (!rst_n) unit_rd_cmd_valid[stream] |->
+        (unit_rd_cmd[stream].lines != '0) &&
+        (unit_rd_cmd[stream].address[LINE_OFFSET_W-1:0] == '0))
+    else $error("read checker: command on stream %0d is empty or unaligned", stream);
+  end
+
+  // ==========================================================================
+  // SLOT ACCOUNTING
+  // ==========================================================================
+  int unsigned slots_used;
+  int unsigned stream_slot_sum;
+  int unsigned job_slot_sum;
+  int unsigned shared_slots;
+  int unsigned heads;
+  int unsigned listed;
+
+  always_comb begin
+    slots_used      = $countones(slot_valid_q);
+    stream_slot_sum = 0;
+    job_slot_sum    = 0;
+    shared_slots    = 0;
+    heads           = $countones(slot_valid_q & slot_stream_head_q);
+    listed          = $countones(stream_listed_q);
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      stream_slot_sum += int'(stream_slots_q[stream]);
+      if (stream != STREAM_FRONTEND) begin
+        shared_slots += int'(stream_slots_q[stream]);
+      end
+    end
+    for (int job = 0; job < NUM_JOB_TAGS; job++) begin
+      job_slot_sum += int'(job_slots_q[job]);
+    end
+  end
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(free_slots_q) + slots_used == SLOTS))
+  else $error("read checker: free count %0d disagrees with %0d slots in use", free_slots_q,
+               slots_used);
+
+  a_stream_count :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_slot_sum == slots_used)
+  else $error("read checker: per-stream slot counts do not add up");
+
+  a_job_count :
+  assert property (@(posedge clk) disable iff (!rst_n) job_slot_sum == slots_used)
+  else $error("read checker: per-job slot counts do not add up");
+
+  a_frontend_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_slots < SLOTS)
+  else $error("read checker: streams other than the front end hold every slot");
+
+  a_one_head_per_list :
+  assert property (@(posedge clk) disable iff (!rst_n) heads == listed)
+  else $error("read checker: %0d list heads for %0d listed streams", heads, listed);
+
+  for (genvar stream = STREAM_SIDE_A; stream < STREAM_LEAF; stream++) begin : g_cap
+    a_column_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stream_slots_q[stream] <= SLOT_COUNT_W'(COLUMN_CAP))
+    else $error("read checker: decoder stream %0d is over its slot cap", stream);
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    a_slot_counts :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q[slot] |->
+        (slot_drained_q[slot] <= slot_received_q[slot]) &&
+        (slot_received_q[slot] <= slot_lines_q[slot]) && (slot_lines_q[slot] != '0))
+    else $error("read checker: slot %0d counts out of order", slot);
+
+    a_slot_stream :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q[slot] |->
+        (slot_stream_q[slot] < stream_t'(NUM_STREAMS)))
+    else $error("read checker: slot %0d has no stream", slot);
+  end
+
+  // ==========================================================================
+  // DELIVERY AND ABORT
+  // ==========================================================================
+  a_read_returns :
+  assert property (@(posedge clk) disable iff (!rst_n) deliver_valid_d3_q |-> ram_read_valid)
+  else $error("read checker: line delivered without a buffer read");
+
+  a_abort_stops_data :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_rd_abort_valid |=>
+      !(rd_unit_data_valid && (rd_unit_data.job == $past(seq_rd_abort_job))))
+  else $error("read checker: aborted job still delivers data");
+
+  a_drained_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_seq_drained_valid |->
+      !rd_seq_job_busy[rd_seq_drained_job])
+  else $error("read checker: drained reported while the job is busy");
+
+endmodule
+
+bind rh_read_engine rh_read_engine_checker #(
+    .SLOTS     (SLOTS),
+    .SLOT_LINES(SLOT_LINES),
+    .COLUMN_CAP(COLUMN_CAP)
+) u_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .m_axi_arvalid     (m_axi_arvalid),
+    .m_axi_arready     (m_axi_arready),
+    .m_axi_arid        (m_axi_arid),
+    .m_axi_araddr      (m_axi_araddr),
+    .m_axi_arlen       (m_axi_arlen),
+    .m_axi_arsize      (m_axi_arsize),
+    .m_axi_arburst     (m_axi_arburst),
+    .m_axi_rvalid      (m_axi_rvalid),
+    .m_axi_rready      (m_axi_rready),
+    .m_axi_rid         (m_axi_rid),
+    .m_axi_rlast       (m_axi_rlast),
+    .unit_rd_cmd_valid (unit_rd_cmd_valid),
+    .rd_unit_cmd_ready (rd_unit_cmd_ready),
+    .unit_rd_cmd       (unit_rd_cmd),
+    .rd_unit_data_valid(rd_unit_data_valid),
+    .rd_unit_data      (rd_unit_data),
+    .seq_rd_abort_valid(seq_rd_abort_valid),
+    .seq_rd_abort_job  (seq_rd_abort_job),
+    .rd_seq_drained_valid(rd_seq_drained_valid),
+    .rd_seq_drained_job(rd_seq_drained_job),
+    .rd_seq_job_busy   (rd_seq_job_busy),
+    .active_q          (active_q),
+    .slot_valid_q      (slot_valid_q),
+    .slot_stream_q     (slot_stream_q),
+    .slot_stream_head_q(slot_stream_head_q),
+    .slot_lines_q      (slot_lines_q),
+    .slot_received_q   (slot_received_q),
+    .slot_drained_q    (slot_drained_q),
+    .stream_listed_q   (stream_listed_q),
+    .stream_slots_q    (stream_slots_q),
+    .job_slots_q       (job_slots_q),
+    .free_slots_q      (free_slots_q),
+    .beat_valid        (beat_valid),
+    .beat_hit          (beat_hit),
+    .deliver_valid_d3_q(deliver_valid_d3_q),
+    .ram_read_valid    (ram_read_valid)
+);
