@@ -209,10 +209,13 @@ size_t rh_table_lookup(rh_u64 seed, int two_keys, rh_u64 key0, rh_u64 key1, rh_u
   // Two entries of one key exist only when BUILDs used different seeds.
   for (half = 0; half < matches; half++) {
     int row;
-    for (row = entries[matched[half]].head; row >= 0; row = build_rows[row].next) {
-      rows = (int *)realloc(rows, sizeof(int) * (count + 1));
-      rows[count++] = row;
-    }
+    for (row = entries[matched[half]].head; row >= 0; row = build_rows[row].next) count++;
+  }
+  rows = (int *)malloc(sizeof(int) * count);
+  count = 0;
+  for (half = 0; half < matches; half++) {
+    int row;
+    for (row = entries[matched[half]].head; row >= 0; row = build_rows[row].next) rows[count++] = row;
   }
   if (matches > 1) qsort(rows, count, sizeof(int), compare_int);
   if (*capacity < count) {

@@ -470,6 +470,158 @@ static void reference_test(void) {
   }
 }
 
+// ============================================================================
+// RANDOM JOIN AGAINST A NESTED LOOP
+// ============================================================================
+// Two key columns of widths 6 (unsigned) and 3 (signed) give many equal keys.
+static rh_u64 masked(int set, int index, int width) {
+  return rh_keys_value(set, index) & ((1ull << width) - 1);
+}
+
+static void random_join_test(rh_u64 seed) {
+  const int build_rows = 600;
+  const int probe_rows = 500;
+  int build0 = rh_keys_new();
+  int build1 = rh_keys_new();
+  int probe0 = rh_keys_new();
+  int probe1 = rh_keys_new();
+  rh_u64 build_block = param_block(4);
+  rh_u64 probe_block = param_block(5);
+  rh_u64 column = DATA_BASE;
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 7);
+  rh_u64 *expected = (rh_u64 *)malloc(sizeof(rh_u64) * 2 * (size_t)build_rows * (size_t)probe_rows);
+  int join;
+  int job;
+  rh_mem_reset();
+  rh_model_reset();
+  rh_keys_gen_uniform(build0, build_rows, seed);
+  rh_keys_gen_uniform(build1, build_rows, seed + 1);
+  rh_keys_gen_uniform(probe0, probe_rows, seed + 2);
+  rh_keys_gen_uniform(probe1, probe_rows, seed + 3);
+  rh_keys_set_nulls(build0, 30, seed + 4);
+  rh_keys_set_nulls(build1, 30, seed + 5);
+  rh_keys_set_nulls(probe0, 30, seed + 6);
+  rh_keys_set_nulls(probe1, 30, seed + 7);
+
+  // BUILD FROM PAGES OF MIXED SIZES
+  rh_param_clear(build_block);
+  rh_param_set_config(build_block, RH_CFG_KEY1_ENABLE | RH_CFG_KEY1_SIGNED);
+  rh_param_set_seed(build_block, seed);
+  rh_param_set_rowid_base(build_block, 0, 1000);
+  rh_param_set_column(build_block, 0, 0, column, rh_column_write(column, build0, 6, 1, 77));
+  column += 0x10000;
+  rh_param_set_column(build_block, 0, 1, column, rh_column_write(column, build1, 3, 1, 200));
+  column += 0x10000;
+  rh_desc_write(descriptor, rh_desc_control(RH_OP_BUILD, 0, 0, 1, 1, 0), build_block, 0, 0);
+  job = rh_job_predict(6, descriptor, 1);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_flags(job) == 0, "random BUILD");
+
+  // PROBE FROM RECORDS, OUTPUT 0 AT WORD 20 IN CHAIN MODE
+  rh_param_clear(probe_block);
+  rh_param_set_config(probe_block, RH_CFG_KEY1_ENABLE | RH_CFG_KEY1_SIGNED | RH_CFG_SIDE_A_RECORDS |
+                                       RH_CFG_SIDE_A_NULLS);
+  rh_param_set_seed(probe_block, seed);
+  rh_keys_mask(probe0, 6);
+  rh_keys_mask(probe1, 3);
+  {
+    int rowids = rh_keys_new();
+    int i;
+    for (i = 0; i < probe_rows; i++) rh_keys_push(rowids, 90000 + 3 * (rh_u64)i, 0);
+    rh_u64 stream = column;
+    rh_u64 length = 0;
+    for (i = 0; i < probe_rows; i++) {
+      rh_mem_write_u64(stream + length, rh_keys_value(probe0, i));
+      rh_mem_write_u64(stream + length + 8, rh_normalize(rh_keys_value(probe1, i), 3, 1));
+      rh_mem_write_u64(stream + length + 16, rh_keys_value(rowids, i));
+      length += 24;
+    }
+    EXPECT(length == (rh_u64)probe_rows * 24, "record stream length");
+    rh_param_set_column(probe_block, 0, 0, stream, length);
+    rh_param_set_column(probe_block, 0, 1, column + 0x10000, rh_null_array_write(column + 0x10000, probe0, probe1));
+  }
+  rh_param_set_output(probe_block, RH_OUT_0, OUTPUT_BASE, 1ull << 24);
+
+  for (join = RH_JOIN_INNER; join <= RH_JOIN_ANTI; join++) {
+    rh_u64 words = 0;
+    rh_u64 i;
+    int p;
+    int b;
+    int same = 1;
+    for (p = 0; p < probe_rows; p++) {
+      int found = 0;
+      rh_u64 probe_rowid = 90000 + 3 * (rh_u64)p;
+      int probe_null = rh_keys_is_null(probe0, p) || rh_keys_is_null(probe1, p);
+      for (b = 0; b < build_rows && !probe_null; b++) {
+        if (rh_keys_is_null(build0, b) || rh_keys_is_null(build1, b)) continue;
+        if (masked(build0, b, 6) != masked(probe0, p, 6) || masked(build1, b, 3) != masked(probe1, p, 3)) continue;
+        found++;
+        if (join == RH_JOIN_INNER) {
+          expected[words++] = probe_rowid;
+          expected[words++] = 1000 + (rh_u64)b;
+        }
+      }
+      if ((join == RH_JOIN_SEMI && found) || (join == RH_JOIN_ANTI && !found)) expected[words++] = probe_rowid;
+    }
+    rh_desc_write(descriptor, rh_desc_control(RH_OP_PROBE, join, 0, 1, 0, join == RH_JOIN_ANTI), probe_block,
+                  0, 0);
+    job = rh_job_predict(6, descriptor, 1);
+    EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_output_address(job) == OUTPUT_BASE, "random PROBE %d", join);
+    EXPECT(rh_job_output_length(job) == 8 * words, "random PROBE %d gave %llu bytes, nested loop %llu", join,
+           rh_job_output_length(job), 8 * words);
+    for (i = 0; i < 8 * words && same; i++) {
+      same = rh_job_output_byte(job, i) == (int)((expected[i / 8] >> (8 * (i % 8))) & 0xFF);
+    }
+    EXPECT(same, "random PROBE %d output differs from the nested loop at byte %llu", join, i - 1);
+    EXPECT(words > 0, "random PROBE %d produced rows", join);
+  }
+  EXPECT(rh_model_table_owner() == -1, "anti PROBE with RELEASE freed the table");
+  free(expected);
+  rh_model_reset();
+}
+
+// ============================================================================
+// OUTPUT ERRORS
+// ============================================================================
+static void output_error_test(void) {
+  int keys = rh_keys_new();
+  rh_u64 block = param_block(6);
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 8);
+  int job;
+  rh_mem_reset();
+  rh_model_reset();
+  rh_keys_gen_sequential(keys, 20, 0, 1);
+  page_job(block, DATA_BASE, keys, 0);
+  rh_param_set_column(block, 0, 0, DATA_BASE, rh_column_write(DATA_BASE, keys, 16, 1, 2));
+  post_job(8, RH_OP_BUILD, 0, 1, 0, block, 0);
+  rh_job_predict(0, descriptor, 0);
+
+  // 20 inner results need 320 bytes
+  rh_param_set_output(block, RH_OUT_0, 0, 319);
+  post_job(8, RH_OP_PROBE, RH_JOIN_INNER, 0, 0, block, OUTPUT_BASE);
+  job = rh_job_predict(0, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "output one byte short");
+  rh_param_set_output(block, RH_OUT_0, 0, 320);
+  job = rh_job_predict(0, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "output exactly large enough");
+  rh_mem_set_response(OUTPUT_BASE + 256, 1, RH_RESP_SLVERR);
+  job = rh_job_predict(0, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_BUS_ERROR && rh_job_error_address(job) == OUTPUT_BASE + 256,
+         "write error on the last output line");
+  rh_mem_clear_responses();
+  rh_mem_set_response(block + 128, 0, RH_RESP_DECERR);
+  job = rh_job_predict(0, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_BUS_ERROR && rh_job_error_address(job) == block + 128,
+         "read error on the parameter block");
+  rh_mem_clear_responses();
+  post_job(8, RH_OP_PROBE, RH_JOIN_INNER, 0, 0, block, OUTPUT_BASE + 32);
+  job = rh_job_predict(0, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "misaligned output 0");
+  post_job(8, RH_OP_PROBE, 3, 0, 0, block, OUTPUT_BASE);
+  job = rh_job_predict(0, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "join kind 3");
+  rh_model_reset();
+}
+
 int rh_model_selftest(void) {
   failures = 0;
   rh_model_selftest_core();
@@ -479,6 +631,9 @@ int rh_model_selftest(void) {
   record_test();
   capacity_test();
   reference_test();
+  random_join_test(1);
+  random_join_test(2);
+  output_error_test();
   printf("selftest: %d failures\n", failures);
   return failures;
 }
