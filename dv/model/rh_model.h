@@ -208,6 +208,7 @@ rh_u64 rh_desc_control(int opcode, int join, int ioc, int chain, int new_table, 
 void rh_desc_write(rh_u64 address, rh_u64 control, rh_u64 buffer1, rh_u64 buffer2,
                    rh_u64 user_tag);  // status area cleared, OWN clear
 rh_u64 rh_ring_desc_address(rh_u64 base, int index);  // base + 64 * index
+void rh_desc_set_next(rh_u64 address, rh_u64 next);  // BUFFER2, the chain link
 void rh_desc_post(rh_u64 address);  // status word 0x80000000, bytes 4 to 31 zero
 void rh_desc_post_dirty(rh_u64 address, int pattern);  // bytes 0 to 31 set to pattern, then OWN set
 void rh_desc_unpost(rh_u64 address);  // clear OWN only

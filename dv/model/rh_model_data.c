@@ -470,6 +470,8 @@ void rh_desc_write(rh_u64 address, rh_u64 control, rh_u64 buffer1, rh_u64 buffer
 
 rh_u64 rh_ring_desc_address(rh_u64 base, int index) { return base + 64 * (rh_u64)index; }
 
+void rh_desc_set_next(rh_u64 address, rh_u64 next) { rh_mem_write_u64(address + 48, next); }
+
 void rh_desc_post(rh_u64 address) {
   rh_mem_fill(address, 32, 0);
   rh_mem_write_u32(address, 0x80000000u);

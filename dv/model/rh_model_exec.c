@@ -54,8 +54,15 @@ int rh_model_verbose_level(void) { return verbose; }
 void rh_model_set_max_prints(int count) { max_prints = count; }
 int rh_model_mismatches(void) { return total_mismatches; }
 
+static rh_u64 table_seed = 0;
+static int table_two_keys = 0;
+static int table_mixed = 0;
+
 void rh_jobs_reset(void) {
   int i;
+  table_seed = 0;
+  table_two_keys = 0;
+  table_mixed = 0;
   for (i = 0; i < job_count; i++) free(jobs[i].output);
   free(jobs);
   jobs = NULL;
@@ -454,10 +461,6 @@ static void descriptor_read(rh_u64 address, rh_descriptor_t *descriptor) {
   descriptor->new_table = (int)((descriptor->control >> 10) & 1);
   descriptor->release = (int)((descriptor->control >> 11) & 1);
 }
-
-static rh_u64 table_seed = 0;
-static int table_two_keys = 0;
-static int table_mixed = 0;
 
 static void build_run(rh_job_t *job, const rh_descriptor_t *descriptor, int ring) {
   rh_u64 config = rh_param_word(descriptor->block, RH_PW_CONFIG);

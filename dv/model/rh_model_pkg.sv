@@ -126,6 +126,8 @@ package rh_model_pkg;
                                              input longint unsigned user_tag);
   import "DPI-C" function longint unsigned rh_ring_desc_address(input longint unsigned base,
                                                                 input int index);
+  import "DPI-C" function void rh_desc_set_next(input longint unsigned address,
+                                                input longint unsigned next);
   import "DPI-C" function void rh_desc_post(input longint unsigned address);
   import "DPI-C" function void rh_desc_post_dirty(input longint unsigned address,
                                                   input int pattern);
