@@ -13,7 +13,7 @@ check() {
   gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
   timeout 300 "$out/$name" >"$out/$name.log" 2>&1 || true
   local states
-  states=$(grep -Eo '[0-9]+ states' "$out/$name.log" | head -1 || true)
+  states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$out/$name.log" | tail -1 || true)
   if [[ $expect == pass ]] && grep -q "No error found" "$out/$name.log"; then
     echo "PASS $name ($states)"
   elif [[ $expect == fail ]] && grep -q "error(s) found" "$out/$name.log"; then
@@ -66,8 +66,17 @@ check ring_fault_running_compare "$out/ring_fault_running_compare.m" fail || sta
 variant "$ring" ring_fault_reset_keeps_enable "  enabled := false;" ""
 check ring_fault_reset_keeps_enable "$out/ring_fault_reset_keeps_enable.m" fail || status=1
 
+re=$root/dv/protocol/reassembly.m
+check reassembly "$re" pass || status=1
+variant "$re" reassembly_fault_last_slot "(st = 0 | (held(st) < CAP & free_slots() > 1))" "(st = 0 | (held(st) < CAP & free_slots() > 0))"
+check reassembly_fault_last_slot "$out/reassembly_fault_last_slot.m" fail || status=1
+variant "$re" reassembly_fault_discard_leak "      if slots[s].discard then release(s); endif;" ""
+check reassembly_fault_discard_leak "$out/reassembly_fault_discard_leak.m" fail || status=1
+variant "$re" reassembly_fault_id_order "    s := id_fifo[id][0];" "    s := id_fifo[id][id_count[id]-1];"
+check reassembly_fault_id_order "$out/reassembly_fault_id_order.m" fail || status=1
+
 for extra in "$root"/dv/protocol/*.m; do
-  [[ $extra == "$ring" ]] && continue
+  [[ $extra == "$ring" || $extra == "$re" ]] && continue
   name=$(basename "$extra" .m)
   check "$name" "$extra" pass || status=1
 done
