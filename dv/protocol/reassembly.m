@@ -6,7 +6,7 @@ const
   IDS : 2;            -- AXI IDs
   BURSTS : 2;         -- bursts each stream asks for
   CAP : 2;            -- slots a decoder stream may hold
-  STREAMS : 2;        -- stream 0 is a credit stream, stream 1 a decoder column
+  STREAMS : 3;        -- stream 0 is a credit stream, the others decoder columns
 
 type
   slot_t : 0..SLOTS-1;
@@ -35,7 +35,7 @@ var
   issued : array [stream_t] of burst_t;
   delivered : array [stream_t] of line_t;
   aborted : array [stream_t] of boolean;
-  consumer_ready : boolean;   -- the decoder column's ready, free to change
+  consumer_ready : array [stream_t] of boolean;  -- decoder columns stall freely
 
 function free_slots() : depth_t;
 var n : depth_t;
@@ -90,7 +90,7 @@ begin
     delivered[st] := 0;
     aborted[st] := false;
   endfor;
-  consumer_ready := true;
+  for st : stream_t do consumer_ready[st] := true; endfor;
 end;
 
 -- ISSUE
@@ -139,7 +139,7 @@ endruleset;
 -- DRAIN
 ruleset st : stream_t do
   rule "drain one line"
-    stream_count[st] > 0 & (st = 0 | consumer_ready)
+    stream_count[st] > 0 & (st = 0 | consumer_ready[st])
   ==>
   var s : slot_t;
   begin
@@ -158,7 +158,7 @@ ruleset st : stream_t do
 
   -- Abort marks the stream's slots discard; each is freed on its last beat.
   rule "abort the stream's job"
-    !aborted[st] & st = 1
+    !aborted[st] & st != 0
   ==>
   begin
     aborted[st] := true;
@@ -173,12 +173,14 @@ ruleset st : stream_t do
   end;
 endruleset;
 
-rule "decoder column stalls or resumes"
-  true
-==>
-begin
-  consumer_ready := !consumer_ready;
-end;
+ruleset st : stream_t do
+  rule "decoder column stalls or resumes"
+    st != 0
+  ==>
+  begin
+    consumer_ready[st] := !consumer_ready[st];
+  end;
+endruleset;
 
 rule "all work finished"
   forall st : stream_t do
