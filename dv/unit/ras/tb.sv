@@ -1,0 +1,286 @@
+// Unit bench for the RAS unit against a cycle model of its registers.
+module tb;
+  import rh_pkg::*;
+
+  localparam int unsigned SOURCES = 6;
+  localparam int unsigned MEMORIES = 6;
+  localparam int unsigned EVENT_DELAY = 3;  // edges from an event to its status update
+  localparam int unsigned WATCHDOG_CYCLES = 100_000;
+  localparam logic [31:0] COUNT_MAX = '1;
+
+  logic                       clk;
+  logic                       rst_n;
+  ras_event_t  [ SOURCES-1:0] events;
+  ras_cfg_t                   cfg;
+  logic                       clear_log;
+  logic                       clear_counters;
+  logic        [         1:0] clear_irq;
+  logic        [         1:0] irq_enable;
+  logic                       inject_arm_single;
+  logic                       inject_arm_double;
+  logic        [MEMORIES-1:0] inject_taken;
+  ras_status_t                status;
+  logic                       irq_ras;
+  ras_inject_t [MEMORIES-1:0] inject;
+
+  rh_ras #(
+      .NUM_SOURCES (SOURCES),
+      .NUM_MEMORIES(MEMORIES)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .events           (events),
+      .cfg              (cfg),
+      .clear_log        (clear_log),
+      .clear_counters   (clear_counters),
+      .clear_irq        (clear_irq),
+      .irq_enable       (irq_enable),
+      .inject_arm_single(inject_arm_single),
+      .inject_arm_double(inject_arm_double),
+      .inject_taken     (inject_taken),
+      .status           (status),
+      .irq_ras          (irq_ras),
+      .inject           (inject)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // REFERENCE MODEL
+  // ==========================================================================
+  ras_status_t                model;
+  ras_inject_t [MEMORIES-1:0] model_inject;
+  ras_event_t  [ SOURCES-1:0] history      [EVENT_DELAY];
+  int                         errors;
+  int                         overruns;
+  int                         saturations;
+  int                         multi_logs;
+  int                         handoffs;
+  int                         irq_raised;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors < 20) $display("[%0t] ras: %s", $time, message);
+  endtask
+
+  function automatic logic [31:0] saturate(logic [31:0] base, int unsigned increment);
+    longint unsigned sum;
+    sum = longint'(base) + longint'(increment);
+    return (sum > longint'(COUNT_MAX)) ? COUNT_MAX : 32'(sum);
+  endfunction
+
+  task automatic model_reset();
+    model = '0;
+    model_inject = '0;
+    foreach (history[stage]) history[stage] = '0;
+  endtask
+
+  // Advance the model by one edge using the inputs of the cycle before it
+  task automatic model_edge();
+    ras_event_t [SOURCES-1:0] arrived;
+    int unsigned corrected;
+    int unsigned uncorrected;
+    int unsigned errors_now;
+    bit logged;
+    for (int stage = EVENT_DELAY - 1; stage > 0; stage--) history[stage] = history[stage-1];
+    history[0] = events;
+    arrived = history[EVENT_DELAY-1];
+
+    corrected = 0;
+    uncorrected = 0;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (arrived[source].valid && arrived[source].kind == RAS_CORRECTABLE) corrected++;
+      if (arrived[source].valid && (arrived[source].kind == RAS_UNCORRECTABLE ||
+                                    arrived[source].kind == RAS_PARITY))
+        uncorrected++;
+    end
+    errors_now = corrected + uncorrected;
+
+    // Log
+    if (clear_log) begin
+      model.log_valid   = 1'b0;
+      model.log_overrun = 1'b0;
+    end
+    logged = 1'b0;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (!logged && arrived[source].valid && arrived[source].kind != RAS_NONE) begin
+        logged = 1'b1;
+        if (model.log_valid) begin
+          model.log_overrun = 1'b1;
+          overruns++;
+        end else begin
+          model.log_valid = 1'b1;
+          model.log_kind = arrived[source].kind;
+          model.log_unit = arrived[source].unit;
+          model.log_memory = arrived[source].memory;
+          model.log_address = arrived[source].address;
+          if (errors_now > 1) multi_logs++;
+        end
+      end
+    end
+
+    // Counters
+    if (clear_counters) begin
+      model.corrected_count   = '0;
+      model.uncorrected_count = '0;
+    end
+    if (longint'(model.corrected_count) + corrected > longint'(COUNT_MAX)) saturations++;
+    if (longint'(model.uncorrected_count) + uncorrected > longint'(COUNT_MAX)) saturations++;
+    model.corrected_count = saturate(model.corrected_count, corrected);
+    model.uncorrected_count = saturate(model.uncorrected_count, uncorrected);
+
+    // Interrupt status
+    model.irq_status = model.irq_status & ~clear_irq;
+    if (corrected > 0) model.irq_status[0] = 1'b1;
+    if (uncorrected > 0) model.irq_status[1] = 1'b1;
+
+    // Injection
+    for (int memory = 0; memory < MEMORIES; memory++) begin
+      if ((inject_arm_single || inject_arm_double) && int'(cfg.inject_memory) == memory) begin
+        model_inject[memory].single_bit = !inject_arm_double;
+        model_inject[memory].double_bit = inject_arm_double;
+      end else if (inject_taken[memory]) begin
+        if (model_inject[memory] != '0) handoffs++;
+        model_inject[memory] = '0;
+      end
+    end
+  endtask
+
+  task automatic compare();
+    if (status !== model) begin
+      fail($sformatf("status %p, expected %p", status, model));
+    end
+    if (inject !== model_inject) fail($sformatf("inject %b, expected %b", inject, model_inject));
+    if (irq_ras !== |(model.irq_status & irq_enable)) begin
+      fail($sformatf("irq_ras %b, status %b, enable %b", irq_ras, model.irq_status, irq_enable));
+    end
+    if (irq_ras) irq_raised++;
+  endtask
+
+  // ==========================================================================
+  // STIMULUS
+  // ==========================================================================
+  int event_percent;
+  bit allow_counter_clear = 1'b1;
+
+  function automatic ras_event_t random_event();
+    ras_event_t value;
+    value.valid = $urandom_range(99, 0) < event_percent;
+    value.kind = ras_kind_e'($urandom_range(3, 0));
+    value.unit = unit_e'($urandom_range(10, 0));
+    value.memory = mem_e'($urandom_range(5, 0));
+    value.address = 24'($urandom);
+    return value;
+  endfunction
+
+  task automatic drive_idle();
+    events <= '0;
+    clear_log <= 1'b0;
+    clear_counters <= 1'b0;
+    clear_irq <= '0;
+    inject_arm_single <= 1'b0;
+    inject_arm_double <= 1'b0;
+    inject_taken <= '0;
+  endtask
+
+  // One edge: check, advance the model, then drive the next cycle
+  task automatic cycle(bit random_traffic);
+    @(posedge clk);
+    if (!rst_n) begin
+      model_reset();
+      drive_idle();
+      return;
+    end
+    compare();
+    model_edge();
+    if (!random_traffic) begin
+      drive_idle();
+      return;
+    end
+    for (int source = 0; source < SOURCES; source++) events[source] <= random_event();
+    clear_log <= $urandom_range(99, 0) < 4;
+    clear_counters <= allow_counter_clear && ($urandom_range(999, 0) < 5);
+    clear_irq <= 2'($urandom_range(99, 0) < 5 ? $urandom_range(3, 1) : 0);
+    if ($urandom_range(99, 0) < 2) irq_enable <= 2'($urandom_range(3, 0));
+    inject_arm_single <= $urandom_range(99, 0) < 3;
+    inject_arm_double <= $urandom_range(99, 0) < 3;
+    cfg.inject_memory <= mem_e'($urandom_range(7, 0));
+    for (int memory = 0; memory < MEMORIES; memory++) begin
+      inject_taken[memory] <= $urandom_range(99, 0) < 10;
+    end
+  endtask
+
+  initial begin
+    int seed;
+    int cycles;
+    int reset_at;
+    errors = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20_000;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    process::self().srandom(seed);
+    $display("ras: seed %0d, %0d cycles, reset at %0d", seed, cycles, reset_at);
+
+    cfg = '0;
+    cfg.scrub_interval = 16'd100;
+    irq_enable = 2'b11;
+    event_percent = 5;
+    drive_idle();
+    model_reset();
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+
+    // RANDOM TRAFFIC
+    // Event density changes every 1,000 cycles, from sparse to a burst
+    for (int index = 0; index < cycles; index++) begin
+      if (index % 1000 == 0) event_percent = $urandom_range(40, 1);
+      if (reset_at > 0 && index == reset_at) begin
+        #3 rst_n = 1'b0;
+        model_reset();
+        @(posedge clk);
+        if (status !== '0 || inject !== '0 || irq_ras) fail("state survived reset");
+        #2 rst_n = 1'b1;
+      end
+      cycle(1'b1);
+    end
+
+    // SATURATION
+    // Preload both counters near the top, then push every source at once
+    repeat (EVENT_DELAY + 1) cycle(1'b0);
+    @(negedge clk);
+    force u_dut.corrected_count_q = COUNT_MAX - 32'd20;
+    force u_dut.uncorrected_count_q = COUNT_MAX - 32'd9;
+    #1 release u_dut.corrected_count_q;
+    release u_dut.uncorrected_count_q;
+    model.corrected_count = COUNT_MAX - 32'd20;
+    model.uncorrected_count = COUNT_MAX - 32'd9;
+    event_percent = 100;
+    allow_counter_clear = 1'b0;
+    repeat (40) cycle(1'b1);
+    repeat (EVENT_DELAY + 1) cycle(1'b0);
+
+    if (overruns == 0) fail("no overrun was seen");
+    if (saturations == 0) fail("no counter saturated");
+    if (multi_logs == 0) fail("never logged one of several errors in a cycle");
+    if (handoffs == 0) fail("no injection was handed off");
+    if (irq_raised == 0) fail("irq_ras never rose");
+    $display("ras: %0d overruns, %0d saturating updates, %0d logs among several errors,", overruns,
+             saturations, multi_logs, " %0d injection hand-offs, %0d irq cycles", handoffs,
+             irq_raised);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+endmodule
