@@ -182,7 +182,7 @@ static int distinct_insert(rh_distinct_t *distinct, rh_u64 value) {
 
 int rh_keys_gen_targeted(int set, int count, rh_u64 hash_seed, int width, int is_signed, int bank,
                          int left, int right, rh_u64 search_seed) {
-  const rh_u64 try_limit = 1ull << 32;
+  rh_u64 try_limit = 64;
   rh_u64 mask = width >= 64 ? ~0ull : (1ull << width) - 1;
   rh_u64 state = search_seed;
   rh_u64 tries = 0;
@@ -198,7 +198,11 @@ int rh_keys_gen_targeted(int set, int count, rh_u64 hash_seed, int width, int is
     distinct_insert(&distinct, rh_normalize(rh_keys_value(set, i), width, is_signed));
   }
 
-  // Narrow widths can run out of keys, so the search gives up after a bound.
+  // Narrow widths can run out of keys, so the search for one key gives up
+  // after 64 times the expected number of tries.
+  if (bank >= 0) try_limit *= 16;
+  if (left >= 0) try_limit *= 256;
+  if (right >= 0) try_limit *= 256;
   while (added < count && tries < try_limit) {
     rh_u64 raw = rh_splitmix(&state) & mask;
     rh_u64 normalized = rh_normalize(raw, width, is_signed);
@@ -210,6 +214,7 @@ int rh_keys_gen_targeted(int set, int count, rh_u64 hash_seed, int width, int is
     if (!distinct_insert(&distinct, normalized)) continue;
     rh_keys_push(set, raw, 0);
     added++;
+    tries = 0;
   }
   free(distinct.value);
   free(distinct.taken);

@@ -622,10 +622,50 @@ static void output_error_test(void) {
   rh_model_reset();
 }
 
+// ============================================================================
+// KEY GENERATORS
+// ============================================================================
+static void generator_test(void) {
+  int keys = rh_keys_new();
+  int i;
+  int j;
+  int nulls = 0;
+  int bad = 0;
+  rh_keys_gen_duplicates(keys, 400, 4, 3);
+  for (i = 0; i < 400; i++) {
+    int copies = 0;
+    for (j = 0; j < 400; j++) copies += rh_keys_value(keys, i) == rh_keys_value(keys, j);
+    if (copies != 4) bad++;
+  }
+  EXPECT(bad == 0, "every key appears 4 times, %d do not", bad);
+  rh_keys_set_nulls(keys, 250, 4);
+  for (i = 0; i < 400; i++) nulls += rh_keys_is_null(keys, i);
+  EXPECT(nulls > 60 && nulls < 140, "a quarter null, got %d of 400", nulls);
+
+  rh_keys_clear(keys);
+  rh_keys_gen_corners(keys, 200, 12, 1, 5);
+  for (i = 0; i < 200; i++) {
+    rh_u64 value = rh_keys_value(keys, i);
+    if (value != 0 && value != 1 && value != 0xFFF && value != 0x800 && value != 0x7FF) bad++;
+  }
+  EXPECT(bad == 0, "corner keys of width 12");
+
+  rh_keys_clear(keys);
+  EXPECT(rh_keys_gen_targeted(keys, 20, 77, 20, 1, 9, -1, 200, 8) == 20, "targeted keys");
+  for (i = 0; i < 20; i++) {
+    rh_u64 hash = rh_hash(77, rh_normalize(rh_keys_value(keys, i), 20, 1), 0, 0);
+    if (rh_hash_bank(hash) != 9 || rh_hash_right(hash) != 200 || (rh_keys_value(keys, i) >> 20)) bad++;
+    for (j = 0; j < i; j++) bad += rh_keys_value(keys, i) == rh_keys_value(keys, j);
+  }
+  EXPECT(bad == 0, "targeted keys hit bank 9, right bucket 200, and are distinct");
+  EXPECT(rh_keys_gen_targeted(keys, 10, 77, 2, 0, -1, -1, -1, 8) == 0, "a 2-bit column has no key left to add");
+}
+
 int rh_model_selftest(void) {
   failures = 0;
   rh_model_selftest_core();
   memory_test();
+  generator_test();
   page_test();
   join_test();
   record_test();
