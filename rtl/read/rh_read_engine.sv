@@ -6,7 +6,7 @@ module rh_read_engine
     parameter int unsigned SLOT_LINES = 32,
     parameter int unsigned COLUMN_CAP = 8,
     parameter int unsigned RAM_BANKS  = 4,
-    parameter int unsigned RAM_SKID   = 2
+    parameter int unsigned RAM_SKID   = 4
 ) (
     input logic clk,
     input logic rst_n,

@@ -15,48 +15,48 @@ module rh_read_engine_checker
     input logic rst_n,
 
     // AXI
-    input logic                 m_axi_arvalid,
-    input logic                 m_axi_arready,
-    input axi_id_t              m_axi_arid,
-    input addr_t                m_axi_araddr,
-    input logic [AXI_LEN_W-1:0] m_axi_arlen,
-    input logic [          2:0] m_axi_arsize,
-    input logic [          1:0] m_axi_arburst,
-    input logic                 m_axi_rvalid,
-    input logic                 m_axi_rready,
-    input axi_id_t              m_axi_rid,
-    input logic                 m_axi_rlast,
+    input logic                    m_axi_arvalid,
+    input logic                    m_axi_arready,
+    input axi_id_t                 m_axi_arid,
+    input addr_t                   m_axi_araddr,
+    input logic    [AXI_LEN_W-1:0] m_axi_arlen,
+    input logic    [          2:0] m_axi_arsize,
+    input logic    [          1:0] m_axi_arburst,
+    input logic                    m_axi_rvalid,
+    input logic                    m_axi_rready,
+    input axi_id_t                 m_axi_rid,
+    input logic                    m_axi_rlast,
 
     // Commands and data
-    input logic    [NUM_STREAMS-1:0] unit_rd_cmd_valid,
-    input logic    [NUM_STREAMS-1:0] rd_unit_cmd_ready,
-    input rd_cmd_t [NUM_STREAMS-1:0] unit_rd_cmd,
-    input logic                      rd_unit_data_valid,
-    input rd_data_t                  rd_unit_data,
+    input logic     [NUM_STREAMS-1:0] unit_rd_cmd_valid,
+    input logic     [NUM_STREAMS-1:0] rd_unit_cmd_ready,
+    input rd_cmd_t  [NUM_STREAMS-1:0] unit_rd_cmd,
+    input logic                       rd_unit_data_valid,
+    input job_tag_t                   rd_unit_data_job,
 
     // Abort
-    input logic                    seq_rd_abort_valid,
-    input job_tag_t                seq_rd_abort_job,
-    input logic                    rd_seq_drained_valid,
-    input job_tag_t                rd_seq_drained_job,
-    input logic [NUM_JOB_TAGS-1:0] rd_seq_job_busy,
+    input logic                        seq_rd_abort_valid,
+    input job_tag_t                    seq_rd_abort_job,
+    input logic                        rd_seq_drained_valid,
+    input job_tag_t                    rd_seq_drained_job,
+    input logic     [NUM_JOB_TAGS-1:0] rd_seq_job_busy,
 
     // Internal state
-    input logic                                      active_q,
-    input logic    [       SLOTS-1:0]                slot_valid_q,
-    input stream_t [       SLOTS-1:0]                slot_stream_q,
-    input logic    [       SLOTS-1:0]                slot_stream_head_q,
-    input logic    [       SLOTS-1:0][  COUNT_W-1:0] slot_lines_q,
-    input logic    [       SLOTS-1:0][  COUNT_W-1:0] slot_received_q,
-    input logic    [       SLOTS-1:0][  COUNT_W-1:0] slot_drained_q,
-    input logic    [ NUM_STREAMS-1:0]                stream_listed_q,
+    input logic                                         active_q,
+    input logic    [       SLOTS-1:0]                   slot_valid_q,
+    input stream_t [       SLOTS-1:0]                   slot_stream_q,
+    input logic    [       SLOTS-1:0]                   slot_stream_head_q,
+    input logic    [       SLOTS-1:0][     COUNT_W-1:0] slot_lines_q,
+    input logic    [       SLOTS-1:0][     COUNT_W-1:0] slot_received_q,
+    input logic    [       SLOTS-1:0][     COUNT_W-1:0] slot_drained_q,
+    input logic    [ NUM_STREAMS-1:0]                   stream_listed_q,
     input logic    [ NUM_STREAMS-1:0][SLOT_COUNT_W-1:0] stream_slots_q,
     input logic    [NUM_JOB_TAGS-1:0][SLOT_COUNT_W-1:0] job_slots_q,
-    input logic    [SLOT_COUNT_W-1:0]                free_slots_q,
-    input logic                                      beat_valid,
-    input logic                                      beat_hit,
-    input logic                                      deliver_valid_d3_q,
-    input logic                                      ram_read_valid
+    input logic    [SLOT_COUNT_W-1:0]                   free_slots_q,
+    input logic                                         beat_valid,
+    input logic                                         beat_hit,
+    input logic                                         deliver_valid_d3_q,
+    input logic                                         ram_read_valid
 );
 
   localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
@@ -71,7 +71,13 @@ module rh_read_engine_checker
 
   a_ar_held :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
-      m_axi_arvalid && $stable(m_axi_arid) && $stable(m_axi_araddr) && $stable(m_axi_arlen))
+      m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ))
   else $error("read checker: AR changed while stalled");
 
   a_ar_page :
@@ -99,10 +105,10 @@ module rh_read_engine_checker
   // R CHANNEL
   // ==========================================================================
   // Beats expected per ID, counted from the AR handshakes
-  int unsigned id_lengths[NUM_IDS][SLOTS];
-  int unsigned id_head[NUM_IDS];
-  int unsigned id_count[NUM_IDS];
-  int unsigned id_beat[NUM_IDS];  // beats taken of the head burst
+  int unsigned id_lengths     [NUM_IDS]                                   [SLOTS];
+  int unsigned id_head        [NUM_IDS];
+  int unsigned id_count       [NUM_IDS];
+  int unsigned id_beat        [NUM_IDS];  // beats taken of the head burst
   logic        r_expect_last;
   logic        r_expect_burst;
 
@@ -119,8 +125,9 @@ module rh_read_engine_checker
       end
     end else begin
       for (int id = 0; id < NUM_IDS; id++) begin
-        automatic bit pop = m_axi_rvalid && m_axi_rready && (m_axi_rid == axi_id_t'(id)) &&
-            r_expect_last;
+        automatic
+        bit
+        pop = m_axi_rvalid && m_axi_rready && (m_axi_rid == axi_id_t'(id)) && r_expect_last;
         automatic bit push = m_axi_arvalid && m_axi_arready && (m_axi_arid == axi_id_t'(id));
         if (m_axi_rvalid && m_axi_rready && (m_axi_rid == axi_id_t'(id)) && r_expect_burst) begin
           id_beat[id] <= pop ? 0 : id_beat[id] + 1;
@@ -138,7 +145,11 @@ module rh_read_engine_checker
 
   a_r_held :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready |=>
-      m_axi_rvalid && $stable(m_axi_rid) && $stable(m_axi_rlast))
+      m_axi_rvalid && $stable(
+      m_axi_rid
+  ) && $stable(
+      m_axi_rlast
+  ))
   else $error("read checker: R changed while stalled");
 
   a_r_has_burst :
@@ -162,7 +173,9 @@ module rh_read_engine_checker
     a_cmd_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         unit_rd_cmd_valid[stream] && !rd_unit_cmd_ready[stream] && !seq_rd_abort_valid |=>
-        unit_rd_cmd_valid[stream] && $stable(unit_rd_cmd[stream]))
+        unit_rd_cmd_valid[stream] && $stable(
+        unit_rd_cmd[stream]
+    ))
     else $error("read checker: command on stream %0d changed while stalled", stream);
 
     a_cmd_format :
@@ -201,10 +214,11 @@ module rh_read_engine_checker
   end
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (int'(free_slots_q) + slots_used == SLOTS))
-  else $error("read checker: free count %0d disagrees with %0d slots in use", free_slots_q,
-               slots_used);
+  assert property (@(posedge clk) disable iff (!rst_n) (int'(free_slots_q) + slots_used == SLOTS))
+  else
+    $error(
+        "read checker: free count %0d disagrees with %0d slots in use", free_slots_q, slots_used
+    );
 
   a_stream_count :
   assert property (@(posedge clk) disable iff (!rst_n) stream_slot_sum == slots_used)
@@ -251,7 +265,9 @@ module rh_read_engine_checker
 
   a_abort_stops_data :
   assert property (@(posedge clk) disable iff (!rst_n) seq_rd_abort_valid |=>
-      !(rd_unit_data_valid && (rd_unit_data.job == $past(seq_rd_abort_job))))
+      !(rd_unit_data_valid && (rd_unit_data_job == $past(
+      seq_rd_abort_job
+  ))))
   else $error("read checker: aborted job still delivers data");
 
   a_drained_idle :
@@ -266,42 +282,42 @@ bind rh_read_engine rh_read_engine_checker #(
     .SLOT_LINES(SLOT_LINES),
     .COLUMN_CAP(COLUMN_CAP)
 ) u_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .m_axi_arvalid     (m_axi_arvalid),
-    .m_axi_arready     (m_axi_arready),
-    .m_axi_arid        (m_axi_arid),
-    .m_axi_araddr      (m_axi_araddr),
-    .m_axi_arlen       (m_axi_arlen),
-    .m_axi_arsize      (m_axi_arsize),
-    .m_axi_arburst     (m_axi_arburst),
-    .m_axi_rvalid      (m_axi_rvalid),
-    .m_axi_rready      (m_axi_rready),
-    .m_axi_rid         (m_axi_rid),
-    .m_axi_rlast       (m_axi_rlast),
-    .unit_rd_cmd_valid (unit_rd_cmd_valid),
-    .rd_unit_cmd_ready (rd_unit_cmd_ready),
-    .unit_rd_cmd       (unit_rd_cmd),
-    .rd_unit_data_valid(rd_unit_data_valid),
-    .rd_unit_data      (rd_unit_data),
-    .seq_rd_abort_valid(seq_rd_abort_valid),
-    .seq_rd_abort_job  (seq_rd_abort_job),
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .m_axi_arvalid       (m_axi_arvalid),
+    .m_axi_arready       (m_axi_arready),
+    .m_axi_arid          (m_axi_arid),
+    .m_axi_araddr        (m_axi_araddr),
+    .m_axi_arlen         (m_axi_arlen),
+    .m_axi_arsize        (m_axi_arsize),
+    .m_axi_arburst       (m_axi_arburst),
+    .m_axi_rvalid        (m_axi_rvalid),
+    .m_axi_rready        (m_axi_rready),
+    .m_axi_rid           (m_axi_rid),
+    .m_axi_rlast         (m_axi_rlast),
+    .unit_rd_cmd_valid   (unit_rd_cmd_valid),
+    .rd_unit_cmd_ready   (rd_unit_cmd_ready),
+    .unit_rd_cmd         (unit_rd_cmd),
+    .rd_unit_data_valid  (rd_unit_data_valid),
+    .rd_unit_data_job    (rd_unit_data.job),
+    .seq_rd_abort_valid  (seq_rd_abort_valid),
+    .seq_rd_abort_job    (seq_rd_abort_job),
     .rd_seq_drained_valid(rd_seq_drained_valid),
-    .rd_seq_drained_job(rd_seq_drained_job),
-    .rd_seq_job_busy   (rd_seq_job_busy),
-    .active_q          (active_q),
-    .slot_valid_q      (slot_valid_q),
-    .slot_stream_q     (slot_stream_q),
-    .slot_stream_head_q(slot_stream_head_q),
-    .slot_lines_q      (slot_lines_q),
-    .slot_received_q   (slot_received_q),
-    .slot_drained_q    (slot_drained_q),
-    .stream_listed_q   (stream_listed_q),
-    .stream_slots_q    (stream_slots_q),
-    .job_slots_q       (job_slots_q),
-    .free_slots_q      (free_slots_q),
-    .beat_valid        (beat_valid),
-    .beat_hit          (beat_hit),
-    .deliver_valid_d3_q(deliver_valid_d3_q),
-    .ram_read_valid    (ram_read_valid)
+    .rd_seq_drained_job  (rd_seq_drained_job),
+    .rd_seq_job_busy     (rd_seq_job_busy),
+    .active_q            (active_q),
+    .slot_valid_q        (slot_valid_q),
+    .slot_stream_q       (slot_stream_q),
+    .slot_stream_head_q  (slot_stream_head_q),
+    .slot_lines_q        (slot_lines_q),
+    .slot_received_q     (slot_received_q),
+    .slot_drained_q      (slot_drained_q),
+    .stream_listed_q     (stream_listed_q),
+    .stream_slots_q      (stream_slots_q),
+    .job_slots_q         (job_slots_q),
+    .free_slots_q        (free_slots_q),
+    .beat_valid          (beat_valid),
+    .beat_hit            (beat_hit),
+    .deliver_valid_d3_q  (deliver_valid_d3_q),
+    .ram_read_valid      (ram_read_valid)
 );

@@ -539,13 +539,18 @@ module tb;
     ras_rd_inject = '0;
   endtask
 
+  // Rate window counters
   bit rate_stats = 0;
-  int stat_no_rvalid = 0, stat_r_blocked = 0, stat_beat_stall = 0, stat_drain_idle = 0;
-  always @(posedge clk) if (rate_stats) begin
-    if (!m_axi_rvalid) stat_no_rvalid++;
-    if (m_axi_rvalid && !m_axi_rready) stat_r_blocked++;
-    if (u_dut.beat_valid && !u_dut.beat_accept) stat_beat_stall++;
-    if (!rd_unit_data_valid) stat_drain_idle++;
+  int stat_no_rvalid = 0;
+  int stat_r_blocked = 0;
+  int stat_drain_idle = 0;
+
+  always @(posedge clk) begin
+    if (rate_stats) begin
+      if (!m_axi_rvalid) stat_no_rvalid++;
+      if (m_axi_rvalid && !m_axi_rready) stat_r_blocked++;
+      if (!rd_unit_data_valid) stat_drain_idle++;
+    end
   end
 
   // Cycle count and watchdog
@@ -649,26 +654,25 @@ module tb;
   endtask
 
   task automatic test_rate();
-    longint first;
     longint window_start;
     int     window_lines;
     set_consumers(100, 0);
     for (int stream = 1; stream <= 4; stream++) add_command(stream, 1, 1500);
     for (int stream = STREAM_LEAF; stream < STREAM_LEAF + 4; stream++) add_command(stream, 2, 1500);
     while (lines_total == 0) @(posedge clk);
-    first = cycle;
     repeat (500) @(posedge clk);
     window_start = cycle;
     window_lines = lines_total;
     rate_stats = 1;
     repeat (8000) @(posedge clk);
     rate_stats = 0;
-    $display("debug: no rvalid %0d, rvalid without rready %0d, beat stalls %0d, idle drain %0d", stat_no_rvalid, stat_r_blocked, stat_beat_stall, stat_drain_idle);
+    $display("window: %0d cycles without rvalid, %0d with rready low, %0d without data out",
+             stat_no_rvalid, stat_r_blocked, stat_drain_idle);
     begin
       real rate = real'(lines_total - window_lines) / real'(cycle - window_start);
       $display("rate: %0.3f lines per cycle over %0d cycles (latency %0d)", rate,
                cycle - window_start, latency);
-      if (rate < 0.99) fail($sformatf("rate %0.3f is below 1.0 line per cycle", rate));
+      if (rate < 0.999) fail($sformatf("rate %0.3f is below 1.0 line per cycle", rate));
     end
     wait_done("rate", 20_000);
     check_idle("rate");
