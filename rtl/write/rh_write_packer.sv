@@ -49,7 +49,6 @@ module rh_write_packer
 );
 
   localparam int unsigned HALF_W = 24;  // wide adds and compares are split in two stages
-  localparam int unsigned SETUP_STEPS = 6;
 
   typedef enum logic [2:0] {
     SETUP_IDLE    = 3'd0,
@@ -58,7 +57,8 @@ module rh_write_packer
     SETUP_COMPARE = 3'd3,
     SETUP_MINIMUM = 3'd4,
     SETUP_LAST_LO = 3'd5,
-    SETUP_LAST_HI = 3'd6
+    SETUP_LAST_HI = 3'd6,
+    SETUP_LOAD    = 3'd7
   } setup_e;
 
   // ==========================================================================
@@ -141,7 +141,7 @@ module rh_write_packer
       setup_q <= SETUP_IDLE;
     end else if (open_take) begin
       setup_q <= SETUP_SUM_LOW;
-    end else if (setup_q == SETUP_LAST_HI) begin
+    end else if (setup_q == SETUP_LOAD) begin
       setup_q <= SETUP_IDLE;
     end else if (setup_q != SETUP_IDLE) begin
       setup_q <= setup_e'(setup_q + 1'b1);
@@ -230,7 +230,7 @@ module rh_write_packer
   logic                      fill_full;
   logic                      setup_done;
 
-  assign setup_done = setup_q == SETUP_LAST_HI;
+  assign setup_done = setup_q == SETUP_LOAD;
   assign token_free = !token_valid_q || token_take;
 
   assign bytes_ready = port_open && (draining_q || (accepting_q && !flush_q && token_free));

@@ -1,0 +1,823 @@
+module tb;
+  import rh_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam longint unsigned JOB_REGION = 64'h10_0000_0000;  // job j buffers at (j + 1) * this
+  localparam longint unsigned STATUS_REGION = 64'h0000_1000_0000;
+  localparam longint unsigned MSI_REGION = 64'h0000_2000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = !clk;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                                  m_axi_awvalid;
+  logic                                  m_axi_awready;
+  axi_id_t                               m_axi_awid;
+  addr_t                                 m_axi_awaddr;
+  logic        [AXI_LEN_W-1:0]           m_axi_awlen;
+  logic        [2:0]                     m_axi_awsize;
+  logic        [1:0]                     m_axi_awburst;
+  logic                                  m_axi_wvalid;
+  logic                                  m_axi_wready;
+  line_t                                 m_axi_wdata;
+  strb_t                                 m_axi_wstrb;
+  logic                                  m_axi_wlast;
+  logic                                  m_axi_bvalid;
+  logic                                  m_axi_bready;
+  axi_id_t                               m_axi_bid;
+  logic        [1:0]                     m_axi_bresp;
+  logic        [NUM_WR_STREAMS-1:0]      seq_wr_open_valid;
+  logic        [NUM_WR_STREAMS-1:0]      wr_seq_open_ready;
+  wr_open_t    [NUM_WR_STREAMS-1:0]      seq_wr_open;
+  logic        [NUM_WR_STREAMS-1:0]      unit_wr_valid;
+  logic        [NUM_WR_STREAMS-1:0]      wr_unit_ready;
+  wr_bytes_t   [NUM_WR_STREAMS-1:0]      unit_wr_bytes;
+  logic        [NUM_WR_LINE_PORTS-1:0]   unit_wr_line_valid;
+  logic        [NUM_WR_LINE_PORTS-1:0]   wr_unit_line_ready;
+  wr_line_t    [NUM_WR_LINE_PORTS-1:0]   unit_wr_line;
+  logic                                  seq_wr_job_valid;
+  job_tag_t                              seq_wr_job_tag;
+  buffer_t     [3:0]                     seq_wr_job_buffers;
+  logic                                  seq_wr_settle_valid;
+  job_tag_t                              seq_wr_settle_job;
+  logic                                  wr_seq_settled_valid;
+  wr_settled_t                           wr_seq_settled;
+  logic                                  seq_wr_abort_valid;
+  job_tag_t                              seq_wr_abort_job;
+  logic                                  wr_fe_ack_valid;
+  wr_ack_t                               wr_fe_ack;
+  logic                                  wr_irq_ack_valid;
+  wr_ack_t                               wr_irq_ack;
+  logic        [NUM_RINGS-1:0]           wr_fe_ring_busy;
+  logic        [NUM_JOB_TAGS-1:0]        wr_fe_job_busy;
+  ras_event_t                            wr_ras_event;
+
+  rh_write_engine u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .m_axi_awvalid        (m_axi_awvalid),
+      .m_axi_awready        (m_axi_awready),
+      .m_axi_awid           (m_axi_awid),
+      .m_axi_awaddr         (m_axi_awaddr),
+      .m_axi_awlen          (m_axi_awlen),
+      .m_axi_awsize         (m_axi_awsize),
+      .m_axi_awburst        (m_axi_awburst),
+      .m_axi_wvalid         (m_axi_wvalid),
+      .m_axi_wready         (m_axi_wready),
+      .m_axi_wdata          (m_axi_wdata),
+      .m_axi_wstrb          (m_axi_wstrb),
+      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_bvalid         (m_axi_bvalid),
+      .m_axi_bready         (m_axi_bready),
+      .m_axi_bid            (m_axi_bid),
+      .m_axi_bresp          (m_axi_bresp),
+      .seq_wr_open_valid    (seq_wr_open_valid),
+      .wr_seq_open_ready    (wr_seq_open_ready),
+      .seq_wr_open          (seq_wr_open),
+      .unit_wr_valid        (unit_wr_valid),
+      .wr_unit_ready        (wr_unit_ready),
+      .unit_wr_bytes        (unit_wr_bytes),
+      .unit_wr_line_valid   (unit_wr_line_valid),
+      .wr_unit_line_ready   (wr_unit_line_ready),
+      .unit_wr_line         (unit_wr_line),
+      .seq_wr_job_valid     (seq_wr_job_valid),
+      .seq_wr_job_tag       (seq_wr_job_tag),
+      .seq_wr_job_buffers   (seq_wr_job_buffers),
+      .seq_wr_settle_valid  (seq_wr_settle_valid),
+      .seq_wr_settle_job    (seq_wr_settle_job),
+      .wr_seq_settled_valid (wr_seq_settled_valid),
+      .wr_seq_settled       (wr_seq_settled),
+      .seq_wr_abort_valid   (seq_wr_abort_valid),
+      .seq_wr_abort_job     (seq_wr_abort_job),
+      .wr_fe_ack_valid      (wr_fe_ack_valid),
+      .wr_fe_ack            (wr_fe_ack),
+      .wr_irq_ack_valid     (wr_irq_ack_valid),
+      .wr_irq_ack           (wr_irq_ack),
+      .wr_fe_ring_busy      (wr_fe_ring_busy),
+      .wr_fe_job_busy       (wr_fe_job_busy),
+      .wr_ras_event         (wr_ras_event)
+  );
+
+  // ==========================================================================
+  // RESULT BOOKKEEPING
+  // ==========================================================================
+  int  errors = 0;
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, message);
+  endfunction
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+  // ==========================================================================
+  // AXI SUBORDINATE MODEL
+  // ==========================================================================
+  typedef struct {
+    int unsigned     id;
+    longint unsigned address;
+    int unsigned     beats;
+  } aw_t;
+
+  typedef struct {
+    int unsigned     id;
+    longint unsigned address;
+    logic [1:0]      resp;
+    longint unsigned due;
+  } b_t;
+
+  byte unsigned    memory [longint unsigned];
+  aw_t             aw_queue [$];
+  b_t              b_queue [NUM_JOB_TAGS + 4][$];
+  int unsigned     w_beat = 0;
+  int unsigned     aw_ready_percent = 100;
+  int unsigned     w_ready_percent = 100;
+  int unsigned     b_ready_percent = 100;
+  int unsigned     latency_min = 4;
+  int unsigned     latency_max = 30;
+  bit              w_hold = 1'b0;  // the test holds wready low
+  longint unsigned bad_lines [longint unsigned];  // burst start address to response
+  int unsigned     outstanding [NUM_JOB_TAGS];  // AWs of each job's region without B
+  int unsigned     aw_count = 0;
+  int unsigned     w_count = 0;
+  longint unsigned first_bad [NUM_JOB_TAGS];
+  bit              first_bad_seen [NUM_JOB_TAGS];
+  longint unsigned last_w_cycle = 0;
+  longint unsigned status_b_cycle = 0;
+
+  // Which job a data address belongs to, or -1 for status and MSI lines
+  function automatic int job_of(input longint unsigned address);
+    if (address >= JOB_REGION && address < JOB_REGION * (NUM_JOB_TAGS + 1)) begin
+      return int'(address / JOB_REGION) - 1;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    m_axi_awready <= ($urandom_range(99) < aw_ready_percent);
+  end
+
+  // Address channel
+  always @(posedge clk) begin
+    if (rst_n && m_axi_awvalid && m_axi_awready) begin
+      aw_t entry;
+      longint unsigned start;
+      start = longint'(m_axi_awaddr);
+      entry.id      = m_axi_awid;
+      entry.address = start;
+      entry.beats   = int'(m_axi_awlen) + 1;
+      if (m_axi_awsize != 3'd6) fail($sformatf("awsize %0d", m_axi_awsize));
+      if (m_axi_awburst != 2'b01) fail("awburst is not INCR");
+      if (entry.beats > MAX_BURST_BEATS) fail($sformatf("burst of %0d beats", entry.beats));
+      if (start[5:0] != 0) fail($sformatf("unaligned AW %h", start));
+      if ((start % 4096) + entry.beats * 64 > 4096) begin
+        fail($sformatf("burst at %h of %0d beats crosses 4 KB", start, entry.beats));
+      end
+      if (job_of(start) >= 0) outstanding[job_of(start)]++;
+      aw_queue.push_back(entry);
+      aw_count++;
+    end
+  end
+
+  // Data channel: beats land in memory in AW order
+  always @(posedge clk) begin
+    if (rst_n && m_axi_wvalid && m_axi_wready) begin
+      if (aw_queue.size() == 0) begin
+        fail("W beat with no AW accepted before it");
+      end else begin
+        aw_t             head;
+        longint unsigned line;
+        head = aw_queue[0];
+        line = head.address + 64 * w_beat;
+        for (int lane = 0; lane < 64; lane++) begin
+          if (m_axi_wstrb[lane]) memory[line+lane] = m_axi_wdata[lane*8+:8];
+        end
+        if (m_axi_wlast != (w_beat == head.beats - 1)) begin
+          fail($sformatf("wlast %0d on beat %0d of %0d", m_axi_wlast, w_beat, head.beats));
+        end
+        w_count++;
+        last_w_cycle = cycle;
+        if (w_beat == head.beats - 1) begin
+          b_t response;
+          response.id      = head.id;
+          response.address = head.address;
+          response.resp    = bad_lines.exists(head.address) ? 2'(bad_lines[head.address]) :
+              AXI_RESP_OKAY;
+          response.due     = cycle + $urandom_range(latency_max, latency_min);
+          b_queue[head.id].push_back(response);
+          void'(aw_queue.pop_front());
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+    end
+    // W is taken only for an accepted AW, like the top-level memory model
+    m_axi_wready <= rst_n && !w_hold && aw_queue.size() != 0 &&
+        ($urandom_range(99) < w_ready_percent);
+  end
+
+  // Response channel: any ID whose oldest response is due, so IDs reorder
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_bvalid <= 1'b0;
+    end else begin
+      if (m_axi_bvalid && m_axi_bready) begin
+        b_t done;
+        done = b_queue[m_axi_bid].pop_front();
+        if (job_of(done.address) >= 0) begin
+          int job;
+          job = job_of(done.address);
+          outstanding[job]--;
+          if (done.resp != AXI_RESP_OKAY && !first_bad_seen[job]) begin
+            first_bad_seen[job] = 1'b1;
+            first_bad[job]      = done.address;
+          end
+        end else begin
+          status_b_cycle = cycle;
+        end
+      end
+      if (!m_axi_bvalid || m_axi_bready) begin
+        automatic int candidates[$];
+        m_axi_bvalid <= 1'b0;
+        for (int id = 0; id < NUM_JOB_TAGS + 4; id++) begin
+          if (b_queue[id].size() != 0 && b_queue[id][0].due <= cycle) candidates.push_back(id);
+        end
+        if (candidates.size() != 0 && $urandom_range(99) < b_ready_percent) begin
+          int pick;
+          pick = candidates[$urandom_range(candidates.size() - 1)];
+          m_axi_bvalid <= 1'b1;
+          m_axi_bid    <= axi_id_t'(pick);
+          m_axi_bresp  <= b_queue[pick][0].resp;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // STREAM AND LINE DRIVERS
+  // ==========================================================================
+  wr_bytes_t beat_queue [NUM_WR_STREAMS][$];
+  int unsigned stream_gap_percent = 0;
+  wr_line_t line_queue [NUM_WR_LINE_PORTS][$];
+  bit stream_pause [NUM_WR_STREAMS];
+
+  for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream_driver
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        unit_wr_valid[stream] <= 1'b0;
+      end else if (!unit_wr_valid[stream] || wr_unit_ready[stream]) begin
+        if (unit_wr_valid[stream]) void'(beat_queue[stream].pop_front());
+        unit_wr_valid[stream] <= 1'b0;
+        if (beat_queue[stream].size() != 0 && !stream_pause[stream] &&
+            $urandom_range(99) >= stream_gap_percent) begin
+          unit_wr_valid[stream] <= 1'b1;
+          unit_wr_bytes[stream] <= beat_queue[stream][0];
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_WR_LINE_PORTS; port++) begin : g_line_driver
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        unit_wr_line_valid[port] <= 1'b0;
+      end else if (!unit_wr_line_valid[port] || wr_unit_line_ready[port]) begin
+        if (unit_wr_line_valid[port]) void'(line_queue[port].pop_front());
+        unit_wr_line_valid[port] <= 1'b0;
+        if (line_queue[port].size() != 0) begin
+          unit_wr_line_valid[port] <= 1'b1;
+          unit_wr_line[port]       <= line_queue[port][0];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ACK AND SETTLE MONITORS
+  // ==========================================================================
+  wr_settled_t settled [NUM_JOB_TAGS];
+  int unsigned settled_count [NUM_JOB_TAGS];
+  int unsigned fe_acks = 0;
+  int unsigned fe_ack_errors = 0;
+  int unsigned irq_acks = 0;
+  int unsigned irq_ack_errors = 0;
+  int unsigned ras_events = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && wr_seq_settled_valid) begin
+      int job;
+      job = int'(wr_seq_settled.job);
+      settled[job] = wr_seq_settled;
+      settled_count[job]++;
+      // The engine's own B for this job was seen a cycle or more before
+      if (outstanding[job] != 0) begin
+        fail($sformatf("job %0d settled with %0d writes awaiting B", job, outstanding[job]));
+      end
+    end
+    if (rst_n && wr_fe_ack_valid) begin
+      fe_acks++;
+      if (wr_fe_ack.error) fe_ack_errors++;
+      if (wr_fe_ack.kind != WR_KIND_STATUS) fail("status ack of the wrong kind");
+    end
+    if (rst_n && wr_irq_ack_valid) begin
+      irq_acks++;
+      if (wr_irq_ack.error) irq_ack_errors++;
+      if (wr_irq_ack.kind != WR_KIND_MSI) fail("MSI ack of the wrong kind");
+    end
+    if (rst_n && wr_ras_event.valid) ras_events++;
+  end
+
+  // ==========================================================================
+  // TEST HELPERS
+  // ==========================================================================
+  byte unsigned expected [longint unsigned];
+  longint unsigned allowed_low [$];
+  longint unsigned allowed_high [$];
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic longint unsigned job_base(input int job, input int buffer);
+    return JOB_REGION * (job + 1) + 64'h1000_0000 * buffer;
+  endfunction
+
+  // Registers a job whose four buffers sit in its region with the given capacities
+  task automatic register_job(input int job, input longint unsigned capacity[4]);
+    @(posedge clk);
+    seq_wr_job_valid <= 1'b1;
+    seq_wr_job_tag   <= job_tag_t'(job);
+    for (int buffer = 0; buffer < 4; buffer++) begin
+      seq_wr_job_buffers[buffer].address  <= job_base(job, buffer);
+      seq_wr_job_buffers[buffer].capacity <= capacity[buffer];
+      allowed_low.push_back(job_base(job, buffer));
+      allowed_high.push_back(job_base(job, buffer) + capacity[buffer]);
+    end
+    @(posedge clk);
+    seq_wr_job_valid <= 1'b0;
+  endtask
+
+  task automatic open_stream(input int stream, input int job, input longint unsigned address,
+                             input longint unsigned capacity);
+    @(posedge clk);
+    seq_wr_open_valid[stream]       <= 1'b1;
+    seq_wr_open[stream].job         <= job_tag_t'(job);
+    seq_wr_open[stream].address     <= addr_t'(address);
+    seq_wr_open[stream].capacity    <= capacity;
+    do @(posedge clk); while (!wr_seq_open_ready[stream]);
+    seq_wr_open_valid[stream] <= 1'b0;
+  endtask
+
+  // Queues total bytes in beats of random size; the first limit bytes are expected
+  task automatic queue_stream(input int stream, input longint unsigned address,
+                              input longint unsigned total, input longint unsigned limit,
+                              input int min_count, input int max_count);
+    longint unsigned sent = 0;
+    while (sent < total || total == 0) begin
+      wr_bytes_t beat;
+      int count;
+      count = $urandom_range(max_count, min_count);
+      if (sent + count > total) count = int'(total - sent);
+      beat       = '0;
+      beat.count = WR_COUNT_W'(count);
+      for (int lane = 0; lane < count; lane++) begin
+        byte unsigned value;
+        value = 8'($urandom);
+        beat.data[lane*8+:8] = value;
+        if (sent + lane < limit) expected[address+sent+lane] = value;
+      end
+      sent += count;
+      beat.last = sent >= total;
+      beat_queue[stream].push_back(beat);
+      if (total == 0) break;
+    end
+  endtask
+
+  task automatic settle(input int job);
+    @(posedge clk);
+    seq_wr_settle_valid <= 1'b1;
+    seq_wr_settle_job   <= job_tag_t'(job);
+    @(posedge clk);
+    seq_wr_settle_valid <= 1'b0;
+  endtask
+
+  task automatic wait_settled(input int job, input int count);
+    while (settled_count[job] < count) @(posedge clk);
+  endtask
+
+  task automatic wait_streams_idle();
+    while (beat_queue[0].size() != 0 || beat_queue[1].size() != 0) @(posedge clk);
+    wait_cycles(4);
+  endtask
+
+  // Every expected byte is in memory, and nothing lies outside the allowed ranges
+  function automatic void check_memory(input bit exact);
+    foreach (expected[address]) begin
+      if (!memory.exists(address)) begin
+        if (exact) fail($sformatf("byte at %h was not written", address));
+      end else if (memory[address] != expected[address]) begin
+        fail($sformatf("byte at %h is %h, expected %h", address, memory[address],
+                       expected[address]));
+      end
+    end
+    foreach (memory[address]) begin
+      bit inside_range = 1'b0;
+      for (int range = 0; range < allowed_low.size(); range++) begin
+        if (address >= allowed_low[range] && address < allowed_high[range]) inside_range = 1'b1;
+      end
+      if (!inside_range) fail($sformatf("write outside every buffer at %h", address));
+      if (exact && !expected.exists(address)) fail($sformatf("unexpected byte at %h", address));
+    end
+  endfunction
+
+  function automatic wr_line_t make_line(input wr_kind_e kind, input int job, input int ring,
+                                         input longint unsigned address, input strb_t strobe);
+    wr_line_t line;
+    line         = '0;
+    line.kind    = kind;
+    line.job     = job_tag_t'(job);
+    line.ring    = ring_t'(ring);
+    line.address = addr_t'(address);
+    line.strobe  = strobe;
+    for (int word = 0; word < 16; word++) line.data[word*32+:32] = $urandom;
+    return line;
+  endfunction
+
+  function automatic void expect_line(input wr_line_t line);
+    for (int lane = 0; lane < 64; lane++) begin
+      if (line.strobe[lane]) expected[longint'(line.address)+lane] = line.data[lane*8+:8];
+    end
+  endfunction
+
+  function automatic void check_settled(input int job, input bit want_error,
+                                        input bit want_overflow,
+                                        input longint unsigned want_bytes, input bit check_bytes);
+    if (settled[job].error != want_error) begin
+      fail($sformatf("job %0d settled error %0d, expected %0d", job, settled[job].error,
+                     want_error));
+    end
+    if (settled[job].overflow != want_overflow) begin
+      fail($sformatf("job %0d settled overflow %0d, expected %0d", job, settled[job].overflow,
+                     want_overflow));
+    end
+    if (check_bytes && settled[job].bytes_written != want_bytes) begin
+      fail($sformatf("job %0d wrote %0d bytes, expected %0d", job, settled[job].bytes_written,
+                     want_bytes));
+    end
+  endfunction
+
+  // ==========================================================================
+  // TESTS
+  // ==========================================================================
+  longint unsigned big[4] = '{64'h100_0000, 64'h100_0000, 64'h100_0000, 64'h100_0000};
+
+  // Random byte counts on both streams of two jobs, against the memory image
+  task automatic test_streams();
+    longint unsigned total0, total1;
+    register_job(0, big);
+    register_job(1, big);
+    total0 = 64'($urandom_range(20000, 3000));
+    total1 = 64'($urandom_range(20000, 3000));
+    // Start inside a 4 KB page so the first burst is split early
+    open_stream(0, 0, job_base(0, 0) + 64'hF40, 64'h10_0000);
+    open_stream(1, 1, job_base(1, 2) + 64'h7C0, 64'h10_0000);
+    queue_stream(0, job_base(0, 0) + 64'hF40, total0, total0, 0, 64);
+    queue_stream(1, job_base(1, 2) + 64'h7C0, total1, total1, 1, 64);
+    wait_streams_idle();
+    settle(0);
+    settle(1);
+    wait_settled(0, 1);
+    wait_settled(1, 1);
+    check_settled(0, 1'b0, 1'b0, total0, 1'b1);
+    check_settled(1, 1'b0, 1'b0, total1, 1'b1);
+
+    // A second stream of job 0 on another buffer, after the first has settled
+    register_job(0, big);
+    total0 = 64'($urandom_range(5000, 100));
+    open_stream(0, 0, job_base(0, 1), 64'h10_0000);
+    queue_stream(0, job_base(0, 1), total0, total0, 1, 64);
+    wait_streams_idle();
+    settle(0);
+    wait_settled(0, 2);
+    check_settled(0, 1'b0, 1'b0, total0, 1'b1);
+    check_memory(1'b1);
+  endtask
+
+  // A stream past its capacity, and one whose buffer is smaller than its capacity
+  task automatic test_overflow();
+    longint unsigned capacity[4];
+    longint unsigned stream_capacity;
+    capacity = '{64'h2000, 64'd1000, 64'h1000, 64'd0};
+    register_job(0, capacity);
+    stream_capacity = 64'd5000;
+    open_stream(0, 0, job_base(0, 0), stream_capacity);
+    queue_stream(0, job_base(0, 0), 64'd9000, stream_capacity, 1, 64);
+    // Buffer 1 holds 1000 bytes while the stream asks for 4096
+    open_stream(1, 0, job_base(0, 1), 64'd4096);
+    queue_stream(1, job_base(0, 1), 64'd3000, 64'd1000, 1, 64);
+    wait_streams_idle();
+    settle(0);
+    wait_settled(0, 1);
+    check_settled(0, 1'b1, 1'b1, 0, 1'b0);
+    // Nothing may land past the stream's capacity or the buffer's end
+    allowed_low  = '{job_base(0, 0), job_base(0, 1)};
+    allowed_high = '{job_base(0, 0) + stream_capacity, job_base(0, 1) + 64'd1000};
+    check_memory(1'b0);
+
+    // A buffer of capacity 0 admits nothing, and a zero-byte stream is fine
+    register_job(1, '{64'd0, 64'h1000, 64'h1000, 64'h1000});
+    open_stream(0, 1, job_base(1, 0), 64'h1000);
+    queue_stream(0, job_base(1, 0), 64'd0, 64'd0, 0, 0);
+    wait_streams_idle();
+    settle(1);
+    wait_settled(1, 1);
+    check_settled(1, 1'b0, 1'b0, 0, 1'b1);
+    register_job(1, '{64'd0, 64'h1000, 64'h1000, 64'h1000});
+    open_stream(0, 1, job_base(1, 0), 64'h1000);
+    queue_stream(0, job_base(1, 0), 64'd100, 64'd0, 1, 64);
+    wait_streams_idle();
+    settle(1);
+    wait_settled(1, 2);
+    check_settled(1, 1'b1, 1'b1, 0, 1'b1);
+    check_memory(1'b0);
+  endtask
+
+  // Single-line writes with strobes, one of them outside the buffers
+  task automatic test_lines();
+    longint unsigned capacity[4];
+    longint unsigned bytes = 0;
+    capacity = '{64'h1000, 64'd200, 64'h1000, 64'h1000};
+    register_job(2, capacity);
+    for (int index = 0; index < 300; index++) begin
+      wr_line_t line;
+      strb_t    strobe;
+      strobe = {$urandom, $urandom};
+      if (index % 7 == 0) strobe = '1;
+      line = make_line(WR_KIND_DATA, 2, 0, job_base(2, 0) + 64 * $urandom_range(63), strobe);
+      expect_line(line);
+      bytes += $countones(strobe);
+      line_queue[WR_PORT_DATA].push_back(line);
+    end
+    // Buffer 1 ends at byte 200: bytes 192..199 of its fourth line are inside
+    begin
+      wr_line_t line;
+      line = make_line(WR_KIND_DATA, 2, 0, job_base(2, 1) + 192, 64'h0000_0000_0000_00FF);
+      expect_line(line);
+      bytes += 8;
+      line_queue[WR_PORT_DATA].push_back(line);
+    end
+    while (line_queue[WR_PORT_DATA].size() != 0) @(posedge clk);
+    wait_cycles(10);
+    settle(2);
+    wait_settled(2, 1);
+    check_settled(2, 1'b0, 1'b0, bytes, 1'b1);
+    check_memory(1'b0);
+
+    // One byte past the end of buffer 1 is refused and fails the job
+    register_job(2, capacity);
+    line_queue[WR_PORT_DATA].push_back(make_line(WR_KIND_DATA, 2, 0, job_base(2, 1) + 192,
+                                                 64'h0000_0000_0000_01FF));
+    while (line_queue[WR_PORT_DATA].size() != 0) @(posedge clk);
+    wait_cycles(10);
+    settle(2);
+    wait_settled(2, 2);
+    check_settled(2, 1'b1, 1'b1, 0, 1'b1);
+    check_memory(1'b0);
+    if (settled[2].error_address != addr_t'(job_base(2, 1) + 192)) begin
+      fail($sformatf("refused line reported at %h", settled[2].error_address));
+    end
+  endtask
+
+  // SLVERR and DECERR on chosen bursts, with the first bad B reported
+  task automatic test_errors();
+    longint unsigned total = 64'd40000;
+    register_job(1, big);
+    for (int index = 0; index < 6; index++) begin
+      longint unsigned line;
+      line = job_base(1, 0) + 64'h1000 * $urandom_range(8, 1);
+      bad_lines[line] = (index % 2 == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    end
+    open_stream(0, 1, job_base(1, 0), 64'h100_0000);
+    queue_stream(0, job_base(1, 0), total, total, 1, 64);
+    // A status line and an MSI line with errors too
+    bad_lines[STATUS_REGION + 64'h40] = AXI_RESP_SLVERR;
+    bad_lines[MSI_REGION] = AXI_RESP_DECERR;
+    allowed_low.push_back(STATUS_REGION);
+    allowed_high.push_back(MSI_REGION + 64'h1000);
+    line_queue[WR_PORT_STATUS].push_back(make_line(WR_KIND_STATUS, 0, 3, STATUS_REGION + 64'h40,
+                                                   DESC_STATUS_STRB));
+    line_queue[WR_PORT_MSI].push_back(make_line(WR_KIND_MSI, 0, 5, MSI_REGION, 64'hF0));
+    wait_streams_idle();
+    settle(1);
+    wait_settled(1, 1);
+    check_settled(1, 1'b1, 1'b0, total, 1'b1);
+    if (!first_bad_seen[1]) fail("no bad response was delivered");
+    if (settled[1].error_address != addr_t'(first_bad[1])) begin
+      fail($sformatf("error address %h, first bad write at %h", settled[1].error_address,
+                     first_bad[1]));
+    end
+    while (fe_acks == 0 || irq_acks == 0) @(posedge clk);
+    if (fe_ack_errors != 1 || irq_ack_errors != 1) fail("status or MSI error not reported");
+  endtask
+
+  // Abort with AWs issued and their W held back
+  task automatic test_abort();
+    int unsigned aw_before;
+    register_job(3, big);
+    open_stream(0, 3, job_base(3, 0), 64'h100_0000);
+    queue_stream(0, job_base(3, 0), 64'd60000, 64'd0, 64, 64);
+    w_hold = 1'b1;
+    aw_before = aw_count;
+    while (aw_count < aw_before + 2) @(posedge clk);
+    wait_cycles(50);
+    @(posedge clk);
+    seq_wr_abort_valid <= 1'b1;
+    seq_wr_abort_job   <= 2'd3;
+    @(posedge clk);
+    seq_wr_abort_valid <= 1'b0;
+    wait_cycles(30);
+    w_hold = 1'b0;
+    wait_streams_idle();
+    wait_settled(3, 1);
+    if (aw_queue.size() != 0) fail("an issued AW did not get its W data");
+    if (beat_queue[0].size() != 0) fail("aborted stream was not drained");
+    $display("abort: %0d AWs issued before the settle", aw_count - aw_before);
+
+    // The tag is used again at once and writes correctly
+    register_job(3, big);
+    open_stream(0, 3, job_base(3, 1), 64'h10_0000);
+    queue_stream(0, job_base(3, 1), 64'd3000, 64'd3000, 1, 64);
+    wait_streams_idle();
+    settle(3);
+    wait_settled(3, 2);
+    check_settled(3, 1'b0, 1'b0, 64'd3000, 1'b1);
+    foreach (expected[address]) begin
+      if (!memory.exists(address) || memory[address] != expected[address]) begin
+        fail($sformatf("byte at %h after abort", address));
+        break;
+      end
+    end
+  endtask
+
+  // A status write must pass a data stream whose producer has stalled
+  task automatic test_status_bypass();
+    longint unsigned start;
+    register_job(0, big);
+    open_stream(0, 0, job_base(0, 0), 64'h100_0000);
+    queue_stream(0, job_base(0, 0), 64'd1000, 64'd1000, 64, 64);
+    // Hold the last beat back: the open burst cannot close
+    stream_pause[0] = 1'b0;
+    while (beat_queue[0].size() > 1) @(posedge clk);
+    stream_pause[0] = 1'b1;
+    // Fill the data line port too
+    register_job(1, big);
+    for (int index = 0; index < 40; index++) begin
+      line_queue[WR_PORT_DATA].push_back(make_line(WR_KIND_DATA, 1, 0, job_base(1, 0) + 64 * index,
+                                                   '1));
+    end
+    allowed_low.push_back(STATUS_REGION);
+    allowed_high.push_back(MSI_REGION + 64'h1000);
+    start = cycle;
+    line_queue[WR_PORT_STATUS].push_back(make_line(WR_KIND_STATUS, 2, 6, STATUS_REGION,
+                                                   DESC_STATUS_STRB));
+    while (fe_acks == 0 && cycle < start + 2000) @(posedge clk);
+    if (fe_acks == 0) fail("status write waited behind a stalled stream");
+    if (!wr_fe_job_busy[0]) fail("job 0 with an open stream is not busy");
+    stream_pause[0] = 1'b0;
+    wait_streams_idle();
+    settle(0);
+    settle(1);
+    wait_settled(0, 1);
+    wait_settled(1, 1);
+    check_settled(0, 1'b0, 1'b0, 64'd1000, 1'b1);
+  endtask
+
+  // One long stream at full rate
+  task automatic test_rate();
+    longint unsigned total = 64'd262144;
+    longint unsigned start;
+    real rate;
+    aw_ready_percent = 100;
+    w_ready_percent  = 100;
+    latency_min      = 20;
+    latency_max      = 20;
+    register_job(0, big);
+    open_stream(0, 0, job_base(0, 0), 64'h100_0000);
+    queue_stream(0, job_base(0, 0), total, total, 64, 64);
+    while (!(unit_wr_valid[0] && wr_unit_ready[0])) @(posedge clk);
+    start = cycle;
+    wait_streams_idle();
+    while (w_count * 64 < total) @(posedge clk);
+    rate = real'(total) / real'(last_w_cycle - start + 1);
+    $display("rate: %0d bytes in %0d cycles, %.2f bytes per cycle (target 64)", total,
+             last_w_cycle - start + 1, rate);
+    if (rate < 60.8) fail("stream rate below 95% of 64 bytes per cycle");
+    settle(0);
+    wait_settled(0, 1);
+    check_settled(0, 1'b0, 1'b0, total, 1'b1);
+    check_memory(1'b1);
+  endtask
+
+  // Reset in the middle of traffic, and nothing accepted in the cycle after
+  task automatic test_reset();
+    register_job(0, big);
+    open_stream(0, 0, job_base(0, 0), 64'h100_0000);
+    queue_stream(0, job_base(0, 0), 64'd20000, 64'd20000, 1, 64);
+    wait_cycles(100);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    beat_queue[0].delete();
+    aw_queue.delete();
+    for (int id = 0; id < NUM_JOB_TAGS + 4; id++) b_queue[id].delete();
+    w_beat = 0;
+    foreach (outstanding[job]) outstanding[job] = 0;
+    wait_cycles(5);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    // Values sampled here are those of the first cycle after the release
+    if (wr_seq_open_ready != '0 || wr_unit_ready != '0 || wr_unit_line_ready != '0 ||
+        m_axi_awvalid || m_axi_wvalid) begin
+      fail("a port is open in the first cycle after reset");
+    end
+    memory.delete();
+    expected.delete();
+    allowed_low.delete();
+    allowed_high.delete();
+    settled_count = '{default: 0};
+    register_job(0, big);
+    open_stream(0, 0, job_base(0, 0), 64'h100_0000);
+    queue_stream(0, job_base(0, 0), 64'd5000, 64'd5000, 1, 64);
+    wait_streams_idle();
+    settle(0);
+    wait_settled(0, 1);
+    check_settled(0, 1'b0, 1'b0, 64'd5000, 1'b1);
+    check_memory(1'b1);
+  endtask
+
+  initial begin
+    string mode;
+    int unsigned seed;
+    if (!$value$plusargs("mode=%s", mode)) mode = "streams";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if ($test$plusargs("backpressure")) begin
+      aw_ready_percent = 60;
+      w_ready_percent  = 70;
+      stream_gap_percent = 20;
+    end
+
+    rst_n               = 1'b0;
+    seq_wr_open_valid   = '0;
+    seq_wr_open         = '0;
+    unit_wr_bytes       = '0;
+    unit_wr_line        = '0;
+    seq_wr_job_valid    = 1'b0;
+    seq_wr_job_tag      = '0;
+    seq_wr_job_buffers  = '0;
+    seq_wr_settle_valid = 1'b0;
+    seq_wr_settle_job   = '0;
+    seq_wr_abort_valid  = 1'b0;
+    seq_wr_abort_job    = '0;
+    m_axi_bid           = '0;
+    m_axi_bresp         = '0;
+    foreach (stream_pause[stream]) stream_pause[stream] = 1'b0;
+    foreach (outstanding[job]) outstanding[job] = 0;
+    foreach (first_bad_seen[job]) first_bad_seen[job] = 1'b0;
+    settled_count = '{default: 0};
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(3);
+
+    case (mode)
+      "streams":  test_streams();
+      "overflow": test_overflow();
+      "lines":    test_lines();
+      "errors":   test_errors();
+      "abort":    test_abort();
+      "bypass":   test_status_bypass();
+      "rate":     test_rate();
+      "reset":    test_reset();
+      default:    fail($sformatf("unknown mode %s", mode));
+    endcase
+
+    wait_cycles(50);
+    if (ras_events != 0) fail($sformatf("%0d parity events", ras_events));
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
