@@ -1,0 +1,33 @@
+-f rtl/common/rh_common.f
+rtl/frontend/rh_frontend_pkg.sv
+rtl/table/rh_table_pkg.sv
+rtl/write/rh_write_pkg.sv
+rtl/ras/rh_ras.sv
+rtl/regs/rh_registers.sv
+rtl/regs/rh_irq_ctrl.sv
+rtl/frontend/rh_frontend_arbiter.sv
+rtl/frontend/rh_frontend_ring.sv
+rtl/frontend/rh_job_frontend.sv
+rtl/frontend/rh_job_sequencer.sv
+rtl/read/rh_read_arbiter.sv
+rtl/read/rh_read_engine.sv
+rtl/decoder/rh_page_crc32c.sv
+rtl/decoder/rh_page_parser.sv
+rtl/decoder/rh_page_unpacker.sv
+rtl/decoder/rh_page_value_queue.sv
+rtl/decoder/rh_page_column.sv
+rtl/decoder/rh_page_zipper.sv
+rtl/decoder/rh_page_decoder.sv
+rtl/hash/rh_hash_unit.sv
+rtl/table/rh_table_fifo.sv
+rtl/table/rh_table_counter.sv
+rtl/table/rh_table_ras.sv
+rtl/table/rh_table_bank_queue.sv
+rtl/table/rh_table_bank.sv
+rtl/table/rh_table_retire.sv
+rtl/table/rh_table_emit.sv
+rtl/table/rh_hash_table.sv
+rtl/write/rh_write_line_check.sv
+rtl/write/rh_write_packer.sv
+rtl/write/rh_write_engine.sv
+rtl/top/rh_qae.sv

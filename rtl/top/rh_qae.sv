@@ -1,0 +1,654 @@
+// Railhead-QAE top level: rings, datapath and host ports.
+module rh_qae
+  import rh_pkg::*;
+#(
+    parameter int unsigned READ_SLOTS = 32,
+    parameter int unsigned READ_SLOT_LINES = 32,
+    parameter int unsigned READ_COLUMN_CAP = 8,
+    parameter int unsigned TABLE_BANKS = 16,
+    parameter int unsigned TABLE_BUCKETS_PER_HALF = 256,
+    parameter int unsigned TABLE_WAYS = 8,
+    parameter int unsigned TABLE_OVERFLOW_CHUNKS = 512,
+    parameter int unsigned TABLE_RETIRE_DEPTH = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4 manager write address
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output axi_id_t               m_axi_awid,
+    output addr_t                 m_axi_awaddr,
+    output logic [AXI_LEN_W-1:0]  m_axi_awlen,
+    output logic [2:0]            m_axi_awsize,
+    output logic [1:0]            m_axi_awburst,
+
+    // AXI4 manager write data
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    output line_t                 m_axi_wdata,
+    output strb_t                 m_axi_wstrb,
+    output logic                  m_axi_wlast,
+
+    // AXI4 manager write response
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    input  axi_id_t               m_axi_bid,
+    input  logic [1:0]            m_axi_bresp,
+
+    // AXI4 manager read address
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    output axi_id_t               m_axi_arid,
+    output addr_t                 m_axi_araddr,
+    output logic [AXI_LEN_W-1:0]  m_axi_arlen,
+    output logic [2:0]            m_axi_arsize,
+    output logic [1:0]            m_axi_arburst,
+
+    // AXI4 manager read data
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+    input  axi_id_t               m_axi_rid,
+    input  line_t                 m_axi_rdata,
+    input  logic [1:0]            m_axi_rresp,
+    input  logic                  m_axi_rlast,
+
+    // AXI4-Lite subordinate
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [2:0]             s_axil_awprot,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [3:0]             s_axil_wstrb,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    output logic [1:0]             s_axil_bresp,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [2:0]             s_axil_arprot,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [1:0]             s_axil_rresp,
+
+    // Interrupts
+    output logic [NUM_RINGS-1:0] irq_ring,
+    output logic                 irq_ras
+);
+
+  localparam int unsigned NUM_RAS_SOURCES = 4;
+  localparam int unsigned NUM_MEMORIES = 6;
+
+  // ==========================================================================
+  // RESETS
+  // ==========================================================================
+  logic core_rst_n;
+  logic unit_rst_n;
+  logic unit_reset_in_n;
+  logic fe_soft_reset;
+
+  rh_reset_sync u_core_reset_sync (
+      .clk       (clk),
+      .rst_n_in  (rst_n),
+      .rst_n_out (core_rst_n)
+  );
+
+  // The soft reset comes from a flop in the front end, so it can drive the
+  // asynchronous input of a second synchronizer without glitches.
+  assign unit_reset_in_n = core_rst_n & ~fe_soft_reset;
+
+  rh_reset_sync u_unit_reset_sync (
+      .clk       (clk),
+      .rst_n_in  (unit_reset_in_n),
+      .rst_n_out (unit_rst_n)
+  );
+
+  // ==========================================================================
+  // INTERCONNECT
+  // ==========================================================================
+  // Registers
+  ring_cfg_t    [NUM_RINGS-1:0]           reg_fe_ring_cfg;
+  global_cfg_t                            reg_fe_global_cfg;
+  ras_cfg_t                               reg_ras_cfg;
+  logic         [NUM_RINGS-1:0]           reg_fe_doorbell;
+  logic         [NUM_RINGS-1:0]           reg_fe_abort;
+  logic         [NUM_RINGS-1:0]           reg_fe_ring_reset;
+  logic                                   reg_fe_soft_reset;
+  logic         [NUM_RINGS-1:0][IRQ_FLAGS-1:0] reg_irq_clear;
+  logic                                   reg_ras_clear;
+  logic         [1:0]                     reg_ras_irq_clear;
+  logic                                   reg_ras_inject_single;
+  logic                                   reg_ras_inject_double;
+  logic         [1:0]                     reg_ras_irq_mask;
+  ring_status_t [NUM_RINGS-1:0]           fe_reg_ring_status;
+  global_status_t                         fe_reg_global_status;
+  logic         [NUM_RINGS-1:0][IRQ_FLAGS-1:0] irq_reg_flags;
+  ras_status_t                            ras_reg_status;
+  logic         [1:0]                     ras_reg_inject_armed;
+
+  // Read engine
+  logic     [NUM_STREAMS-1:0] unit_rd_cmd_valid;
+  logic     [NUM_STREAMS-1:0] rd_unit_cmd_ready;
+  rd_cmd_t  [NUM_STREAMS-1:0] unit_rd_cmd;
+  logic     [NUM_STREAMS-1:0] unit_rd_ready;
+  logic                       rd_unit_data_valid;
+  rd_data_t                   rd_unit_data;
+  logic                       rd_seq_fault_valid;
+  rd_fault_t                  rd_seq_fault;
+  logic                       seq_rd_abort_valid;
+  job_tag_t                   seq_rd_abort_job;
+  logic                       rd_seq_drained_valid;
+  job_tag_t                   rd_seq_drained_job;
+  logic     [NUM_JOB_TAGS-1:0] rd_seq_job_busy;
+
+  // Front end
+  logic          fe_rd_cmd_valid;
+  rd_cmd_t       fe_rd_cmd;
+  logic          fe_rd_ready;
+  logic          fe_wr_line_valid;
+  logic          wr_fe_line_ready;
+  wr_line_t      fe_wr_line;
+  logic          fe_seq_job_valid;
+  logic          seq_fe_job_ready;
+  job_dispatch_t fe_seq_job;
+  logic          seq_fe_done_valid;
+  job_done_t     seq_fe_done;
+  logic          fe_seq_abort_valid;
+  logic          fe_seq_abort_silent;
+  logic          fe_irq_event_valid;
+  irq_event_t    fe_irq_event;
+  logic          fe_seq_table_held;
+  ring_t         fe_seq_table_owner;
+  logic          fe_seq_table_release_valid;
+  logic          fe_seq_table_release_invalidate;
+  logic          seq_fe_table_invalid;
+  logic          seq_fe_table_recovery;
+
+  // Decoder and hash unit
+  logic                            seq_dec_cmd_valid;
+  logic                            dec_seq_cmd_ready;
+  dec_cmd_t                        seq_dec_cmd;
+  logic                            seq_dec_abort;
+  logic                            dec_seq_done_valid;
+  unit_done_t                      dec_seq_done;
+  logic      [NUM_DEC_PORTS-1:0]   dec_rd_cmd_valid;
+  rd_cmd_t   [NUM_DEC_PORTS-1:0]   dec_rd_cmd;
+  logic      [NUM_DEC_PORTS-1:0]   dec_rd_ready;
+  logic                            dec_row_valid;
+  logic                            row_dec_ready;
+  row_beat_t                       dec_row_beat;
+  key_t                            seq_hash_seed;
+  logic                            seq_hash_key1_enable;
+  logic                            seq_hash_abort;
+  logic                            hash_ht_valid;
+  logic                            ht_hash_ready;
+  hashed_beat_t                    hash_ht_beat;
+
+  // Hash table
+  logic       seq_ht_cmd_valid;
+  logic       ht_seq_cmd_ready;
+  ht_cmd_t    seq_ht_cmd;
+  logic       seq_ht_abort;
+  logic       ht_seq_done_valid;
+  unit_done_t ht_seq_done;
+  logic       ht_wr_valid;
+  logic       wr_ht_ready;
+  wr_bytes_t  ht_wr_bytes;
+
+  // Write engine
+  logic        [NUM_WR_STREAMS-1:0]    seq_wr_open_valid;
+  logic        [NUM_WR_STREAMS-1:0]    wr_seq_open_ready;
+  wr_open_t    [NUM_WR_STREAMS-1:0]    seq_wr_open;
+  logic        [NUM_WR_STREAMS-1:0]    unit_wr_valid;
+  logic        [NUM_WR_STREAMS-1:0]    wr_unit_ready;
+  wr_bytes_t   [NUM_WR_STREAMS-1:0]    unit_wr_bytes;
+  logic        [NUM_WR_LINE_PORTS-1:0] unit_wr_line_valid;
+  logic        [NUM_WR_LINE_PORTS-1:0] wr_unit_line_ready;
+  wr_line_t    [NUM_WR_LINE_PORTS-1:0] unit_wr_line;
+  logic                                seq_wr_job_valid;
+  job_tag_t                            seq_wr_job_tag;
+  buffer_t     [3:0]                   seq_wr_job_buffers;
+  logic                                seq_wr_settle_valid;
+  job_tag_t                            seq_wr_settle_job;
+  logic                                wr_seq_settled_valid;
+  wr_settled_t                         wr_seq_settled;
+  logic                                seq_wr_abort_valid;
+  job_tag_t                            seq_wr_abort_job;
+  logic                                wr_fe_ack_valid;
+  wr_ack_t                             wr_fe_ack;
+  logic                                wr_irq_ack_valid;
+  wr_ack_t                             wr_irq_ack;
+  logic        [NUM_RINGS-1:0]         wr_fe_ring_busy;
+  logic        [NUM_JOB_TAGS-1:0]      wr_fe_job_busy;
+  logic                                seq_wr_open0_valid;
+  logic                                wr_seq_open0_ready;
+  wr_open_t                            seq_wr_open0;
+
+  // Interrupt controller
+  logic     irq_wr_line_valid;
+  logic     wr_irq_line_ready;
+  wr_line_t irq_wr_line;
+
+  // RAS
+  ras_event_t  [NUM_RAS_SOURCES-1:0] unit_ras_event;
+  ras_inject_t [NUM_MEMORIES-1:0]    ras_mem_inject;
+  logic        [NUM_MEMORIES-1:0]    mem_ras_inject_taken;
+  ras_event_t                        rd_ras_event;
+  ras_event_t                        dec_ras_event;
+  ras_event_t                        ht_ras_event;
+  ras_event_t                        wr_ras_event;
+  logic                              rd_ras_inject_taken;
+  logic                              ht_ras_inject_taken_table;
+  logic                              ht_ras_inject_taken_overflow;
+
+  // ==========================================================================
+  // REGISTERS AND INTERRUPTS
+  // ==========================================================================
+  rh_registers u_registers (
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .s_axil_awvalid        (s_axil_awvalid),
+      .s_axil_awready        (s_axil_awready),
+      .s_axil_awaddr         (s_axil_awaddr),
+      .s_axil_awprot         (s_axil_awprot),
+      .s_axil_wvalid         (s_axil_wvalid),
+      .s_axil_wready         (s_axil_wready),
+      .s_axil_wdata          (s_axil_wdata),
+      .s_axil_wstrb          (s_axil_wstrb),
+      .s_axil_bvalid         (s_axil_bvalid),
+      .s_axil_bready         (s_axil_bready),
+      .s_axil_bresp          (s_axil_bresp),
+      .s_axil_arvalid        (s_axil_arvalid),
+      .s_axil_arready        (s_axil_arready),
+      .s_axil_araddr         (s_axil_araddr),
+      .s_axil_arprot         (s_axil_arprot),
+      .s_axil_rvalid         (s_axil_rvalid),
+      .s_axil_rready         (s_axil_rready),
+      .s_axil_rdata          (s_axil_rdata),
+      .s_axil_rresp          (s_axil_rresp),
+      .reg_fe_ring_cfg       (reg_fe_ring_cfg),
+      .reg_fe_global_cfg     (reg_fe_global_cfg),
+      .reg_ras_cfg           (reg_ras_cfg),
+      .reg_fe_doorbell       (reg_fe_doorbell),
+      .reg_fe_abort          (reg_fe_abort),
+      .reg_fe_ring_reset     (reg_fe_ring_reset),
+      .reg_fe_soft_reset     (reg_fe_soft_reset),
+      .reg_irq_clear         (reg_irq_clear),
+      .reg_ras_clear         (reg_ras_clear),
+      .reg_ras_irq_clear     (reg_ras_irq_clear),
+      .reg_ras_inject_single (reg_ras_inject_single),
+      .reg_ras_inject_double (reg_ras_inject_double),
+      .reg_ras_irq_mask      (reg_ras_irq_mask),
+      .fe_reg_ring_status    (fe_reg_ring_status),
+      .fe_reg_global_status  (fe_reg_global_status),
+      .irq_reg_flags         (irq_reg_flags),
+      .irq_ring              (irq_ring),
+      .irq_ras               (irq_ras),
+      .ras_reg_status        (ras_reg_status),
+      .ras_reg_inject_armed  (ras_reg_inject_armed)
+  );
+
+  rh_irq_ctrl u_irq_ctrl (
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .reg_fe_ring_cfg    (reg_fe_ring_cfg),
+      .reg_irq_clear      (reg_irq_clear),
+      .reg_fe_ring_reset  (reg_fe_ring_reset),
+      .fe_irq_event_valid (fe_irq_event_valid),
+      .fe_irq_event       (fe_irq_event),
+      .irq_wr_line_valid  (irq_wr_line_valid),
+      .wr_irq_line_ready  (wr_irq_line_ready),
+      .irq_wr_line        (irq_wr_line),
+      .wr_irq_ack_valid   (wr_irq_ack_valid),
+      .wr_irq_ack         (wr_irq_ack),
+      .irq_reg_flags      (irq_reg_flags),
+      .irq_ring           (irq_ring)
+  );
+
+  // ==========================================================================
+  // JOB FRONT END AND SEQUENCER
+  // ==========================================================================
+  rh_job_frontend u_frontend (
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .reg_fe_ring_cfg      (reg_fe_ring_cfg),
+      .reg_fe_global_cfg    (reg_fe_global_cfg),
+      .reg_fe_doorbell      (reg_fe_doorbell),
+      .reg_fe_abort         (reg_fe_abort),
+      .reg_fe_ring_reset    (reg_fe_ring_reset),
+      .reg_fe_soft_reset    (reg_fe_soft_reset),
+      .fe_reg_ring_status   (fe_reg_ring_status),
+      .fe_reg_global_status (fe_reg_global_status),
+      .fe_rd_cmd_valid      (fe_rd_cmd_valid),
+      .rd_fe_cmd_ready      (rd_unit_cmd_ready[STREAM_FRONTEND]),
+      .fe_rd_cmd            (fe_rd_cmd),
+      .rd_fe_data_valid     (rd_unit_data_valid),
+      .rd_fe_data           (rd_unit_data),
+      .fe_rd_ready          (fe_rd_ready),
+      .fe_wr_line_valid     (fe_wr_line_valid),
+      .wr_fe_line_ready     (wr_fe_line_ready),
+      .fe_wr_line           (fe_wr_line),
+      .wr_fe_ack_valid      (wr_fe_ack_valid),
+      .wr_fe_ack            (wr_fe_ack),
+      .wr_fe_ring_busy      (wr_fe_ring_busy),
+      .rd_fe_job_busy       (rd_seq_job_busy),
+      .wr_fe_job_busy       (wr_fe_job_busy),
+      .fe_seq_job_valid     (fe_seq_job_valid),
+      .seq_fe_job_ready     (seq_fe_job_ready),
+      .fe_seq_job           (fe_seq_job),
+      .seq_fe_done_valid    (seq_fe_done_valid),
+      .seq_fe_done          (seq_fe_done),
+      .fe_seq_abort_valid   (fe_seq_abort_valid),
+      .fe_seq_abort_silent  (fe_seq_abort_silent),
+      .fe_irq_event_valid   (fe_irq_event_valid),
+      .fe_irq_event         (fe_irq_event),
+      .fe_seq_table_held               (fe_seq_table_held),
+      .fe_seq_table_owner              (fe_seq_table_owner),
+      .fe_seq_table_release_valid      (fe_seq_table_release_valid),
+      .fe_seq_table_release_invalidate (fe_seq_table_release_invalidate),
+      .seq_fe_table_invalid            (seq_fe_table_invalid),
+      .seq_fe_table_recovery           (seq_fe_table_recovery),
+      .fe_soft_reset        (fe_soft_reset)
+  );
+
+  rh_job_sequencer u_sequencer (
+      .clk                   (clk),
+      .rst_n                 (unit_rst_n),
+      .fe_seq_job_valid      (fe_seq_job_valid),
+      .seq_fe_job_ready      (seq_fe_job_ready),
+      .fe_seq_job            (fe_seq_job),
+      .seq_fe_done_valid     (seq_fe_done_valid),
+      .seq_fe_done           (seq_fe_done),
+      .fe_seq_abort_valid    (fe_seq_abort_valid),
+      .fe_seq_abort_silent   (fe_seq_abort_silent),
+      .fe_seq_table_held               (fe_seq_table_held),
+      .fe_seq_table_owner              (fe_seq_table_owner),
+      .fe_seq_table_release_valid      (fe_seq_table_release_valid),
+      .fe_seq_table_release_invalidate (fe_seq_table_release_invalidate),
+      .seq_fe_table_invalid            (seq_fe_table_invalid),
+      .seq_fe_table_recovery           (seq_fe_table_recovery),
+      // The recovery controller is not built, so nothing reads the build records
+      .rcv_seq_build_read_valid        (1'b0),
+      .rcv_seq_build_read_index        ('0),
+      .seq_rcv_build_valid             (),
+      .seq_rcv_build                   (),
+      .seq_rcv_build_uncorrectable     (),
+      .seq_rcv_build_count             (),
+      .seq_dec_cmd_valid     (seq_dec_cmd_valid),
+      .dec_seq_cmd_ready     (dec_seq_cmd_ready),
+      .seq_dec_cmd           (seq_dec_cmd),
+      .seq_dec_abort         (seq_dec_abort),
+      .dec_seq_done_valid    (dec_seq_done_valid),
+      .dec_seq_done          (dec_seq_done),
+      .seq_hash_seed         (seq_hash_seed),
+      .seq_hash_key1_enable  (seq_hash_key1_enable),
+      .seq_hash_abort        (seq_hash_abort),
+      .seq_ht_cmd_valid      (seq_ht_cmd_valid),
+      .ht_seq_cmd_ready      (ht_seq_cmd_ready),
+      .seq_ht_cmd            (seq_ht_cmd),
+      .seq_ht_abort          (seq_ht_abort),
+      .ht_seq_done_valid     (ht_seq_done_valid),
+      .ht_seq_done           (ht_seq_done),
+      .rd_seq_fault_valid    (rd_seq_fault_valid),
+      .rd_seq_fault          (rd_seq_fault),
+      .seq_rd_abort_valid    (seq_rd_abort_valid),
+      .seq_rd_abort_job      (seq_rd_abort_job),
+      .rd_seq_drained_valid  (rd_seq_drained_valid),
+      .rd_seq_drained_job    (rd_seq_drained_job),
+      .seq_wr_job_valid      (seq_wr_job_valid),
+      .seq_wr_job_tag        (seq_wr_job_tag),
+      .seq_wr_job_buffers    (seq_wr_job_buffers),
+      .seq_wr_open_valid     (seq_wr_open0_valid),
+      .wr_seq_open_ready     (wr_seq_open0_ready),
+      .seq_wr_open           (seq_wr_open0),
+      .seq_wr_settle_valid   (seq_wr_settle_valid),
+      .seq_wr_settle_job     (seq_wr_settle_job),
+      .wr_seq_settled_valid  (wr_seq_settled_valid),
+      .wr_seq_settled        (wr_seq_settled),
+      .seq_wr_abort_valid    (seq_wr_abort_valid),
+      .seq_wr_abort_job      (seq_wr_abort_job)
+  );
+
+  // ==========================================================================
+  // READ PATH
+  // ==========================================================================
+  // Stream 0 is the front end, 1 to 8 the decoder columns. The sort leaves
+  // have no consumer in this build, so their ports are tied off.
+  always_comb begin
+    unit_rd_cmd_valid = '0;
+    unit_rd_cmd       = '0;
+    unit_rd_ready     = '0;
+    unit_rd_cmd_valid[STREAM_FRONTEND] = fe_rd_cmd_valid;
+    unit_rd_cmd[STREAM_FRONTEND]       = fe_rd_cmd;
+    unit_rd_ready[STREAM_FRONTEND]     = fe_rd_ready;
+    for (int port = 0; port < NUM_DEC_PORTS; port++) begin
+      unit_rd_cmd_valid[STREAM_SIDE_A+port] = dec_rd_cmd_valid[port];
+      unit_rd_cmd[STREAM_SIDE_A+port]       = dec_rd_cmd[port];
+      unit_rd_ready[STREAM_SIDE_A+port]     = dec_rd_ready[port];
+    end
+  end
+
+  rh_read_engine #(
+      .SLOTS      (READ_SLOTS),
+      .SLOT_LINES (READ_SLOT_LINES),
+      .COLUMN_CAP (READ_COLUMN_CAP)
+  ) u_read_engine (
+      .clk                  (clk),
+      .rst_n                (unit_rst_n),
+      .m_axi_arvalid        (m_axi_arvalid),
+      .m_axi_arready        (m_axi_arready),
+      .m_axi_arid           (m_axi_arid),
+      .m_axi_araddr         (m_axi_araddr),
+      .m_axi_arlen          (m_axi_arlen),
+      .m_axi_arsize         (m_axi_arsize),
+      .m_axi_arburst        (m_axi_arburst),
+      .m_axi_rvalid         (m_axi_rvalid),
+      .m_axi_rready         (m_axi_rready),
+      .m_axi_rid            (m_axi_rid),
+      .m_axi_rdata          (m_axi_rdata),
+      .m_axi_rresp          (m_axi_rresp),
+      .m_axi_rlast          (m_axi_rlast),
+      .unit_rd_cmd_valid    (unit_rd_cmd_valid),
+      .rd_unit_cmd_ready    (rd_unit_cmd_ready),
+      .unit_rd_cmd          (unit_rd_cmd),
+      .rd_unit_data_valid   (rd_unit_data_valid),
+      .rd_unit_data         (rd_unit_data),
+      .unit_rd_ready        (unit_rd_ready),
+      .rd_seq_fault_valid   (rd_seq_fault_valid),
+      .rd_seq_fault         (rd_seq_fault),
+      .seq_rd_abort_valid   (seq_rd_abort_valid),
+      .seq_rd_abort_job     (seq_rd_abort_job),
+      .rd_seq_drained_valid (rd_seq_drained_valid),
+      .rd_seq_drained_job   (rd_seq_drained_job),
+      .rd_seq_job_busy      (rd_seq_job_busy),
+      .rd_ras_event         (rd_ras_event),
+      .ras_rd_inject        (ras_mem_inject[MEM_REASSEMBLY]),
+      .rd_ras_inject_taken  (rd_ras_inject_taken)
+  );
+
+  rh_page_decoder u_decoder (
+      .clk                (clk),
+      .rst_n              (unit_rst_n),
+      .seq_dec_cmd_valid  (seq_dec_cmd_valid),
+      .dec_seq_cmd_ready  (dec_seq_cmd_ready),
+      .seq_dec_cmd        (seq_dec_cmd),
+      .seq_dec_abort      (seq_dec_abort),
+      .dec_seq_done_valid (dec_seq_done_valid),
+      .dec_seq_done       (dec_seq_done),
+      .dec_rd_cmd_valid   (dec_rd_cmd_valid),
+      .rd_dec_cmd_ready   (rd_unit_cmd_ready[STREAM_SIDE_A+:NUM_DEC_PORTS]),
+      .dec_rd_cmd         (dec_rd_cmd),
+      .rd_dec_data_valid  (rd_unit_data_valid),
+      .rd_dec_data        (rd_unit_data),
+      .dec_rd_ready       (dec_rd_ready),
+      .dec_row_valid      (dec_row_valid),
+      .row_dec_ready      (row_dec_ready),
+      .dec_row_beat       (dec_row_beat),
+      .dec_ras_event      (dec_ras_event)
+  );
+
+  // ==========================================================================
+  // JOIN DATAPATH
+  // ==========================================================================
+  rh_hash_unit u_hash_unit (
+      .clk                  (clk),
+      .rst_n                (unit_rst_n),
+      .seq_hash_seed        (seq_hash_seed),
+      .seq_hash_key1_enable (seq_hash_key1_enable),
+      .seq_hash_abort       (seq_hash_abort),
+      .row_hash_valid       (dec_row_valid),
+      .hash_row_ready       (row_dec_ready),
+      .row_hash_beat        (dec_row_beat),
+      .hash_ht_valid        (hash_ht_valid),
+      .ht_hash_ready        (ht_hash_ready),
+      .hash_ht_beat         (hash_ht_beat)
+  );
+
+  rh_hash_table #(
+      .BANKS            (TABLE_BANKS),
+      .BUCKETS_PER_HALF (TABLE_BUCKETS_PER_HALF),
+      .WAYS             (TABLE_WAYS),
+      .OVERFLOW_CHUNKS  (TABLE_OVERFLOW_CHUNKS),
+      .RETIRE_DEPTH     (TABLE_RETIRE_DEPTH)
+  ) u_hash_table (
+      .clk                          (clk),
+      .rst_n                        (unit_rst_n),
+      .seq_ht_cmd_valid             (seq_ht_cmd_valid),
+      .ht_seq_cmd_ready             (ht_seq_cmd_ready),
+      .seq_ht_cmd                   (seq_ht_cmd),
+      .seq_ht_abort                 (seq_ht_abort),
+      .hash_ht_valid                (hash_ht_valid),
+      .ht_hash_ready                (ht_hash_ready),
+      .hash_ht_beat                 (hash_ht_beat),
+      .ht_wr_valid                  (ht_wr_valid),
+      .wr_ht_ready                  (wr_ht_ready),
+      .ht_wr_bytes                  (ht_wr_bytes),
+      .ht_seq_done_valid            (ht_seq_done_valid),
+      .ht_seq_done                  (ht_seq_done),
+      .ht_ras_event                 (ht_ras_event),
+      .ras_ht_inject_table          (ras_mem_inject[MEM_TABLE]),
+      .ras_ht_inject_overflow       (ras_mem_inject[MEM_OVERFLOW]),
+      .ht_ras_inject_taken_table    (ht_ras_inject_taken_table),
+      .ht_ras_inject_taken_overflow (ht_ras_inject_taken_overflow)
+  );
+
+  // ==========================================================================
+  // WRITE PATH
+  // ==========================================================================
+  // Stream 0 carries join results. Stream 1 and the data line port have no
+  // producer in this build.
+  always_comb begin
+    seq_wr_open_valid    = '0;
+    seq_wr_open          = '0;
+    unit_wr_valid        = '0;
+    unit_wr_bytes        = '0;
+    seq_wr_open_valid[0] = seq_wr_open0_valid;
+    seq_wr_open[0]       = seq_wr_open0;
+    unit_wr_valid[0]     = ht_wr_valid;
+    unit_wr_bytes[0]     = ht_wr_bytes;
+
+    unit_wr_line_valid                 = '0;
+    unit_wr_line                       = '0;
+    unit_wr_line_valid[WR_PORT_STATUS] = fe_wr_line_valid;
+    unit_wr_line[WR_PORT_STATUS]       = fe_wr_line;
+    unit_wr_line_valid[WR_PORT_MSI]    = irq_wr_line_valid;
+    unit_wr_line[WR_PORT_MSI]          = irq_wr_line;
+  end
+
+  assign wr_seq_open0_ready = wr_seq_open_ready[0];
+  assign wr_ht_ready        = wr_unit_ready[0];
+  assign wr_fe_line_ready   = wr_unit_line_ready[WR_PORT_STATUS];
+  assign wr_irq_line_ready  = wr_unit_line_ready[WR_PORT_MSI];
+
+  rh_write_engine u_write_engine (
+      .clk                  (clk),
+      .rst_n                (unit_rst_n),
+      .m_axi_awvalid        (m_axi_awvalid),
+      .m_axi_awready        (m_axi_awready),
+      .m_axi_awid           (m_axi_awid),
+      .m_axi_awaddr         (m_axi_awaddr),
+      .m_axi_awlen          (m_axi_awlen),
+      .m_axi_awsize         (m_axi_awsize),
+      .m_axi_awburst        (m_axi_awburst),
+      .m_axi_wvalid         (m_axi_wvalid),
+      .m_axi_wready         (m_axi_wready),
+      .m_axi_wdata          (m_axi_wdata),
+      .m_axi_wstrb          (m_axi_wstrb),
+      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_bvalid         (m_axi_bvalid),
+      .m_axi_bready         (m_axi_bready),
+      .m_axi_bid            (m_axi_bid),
+      .m_axi_bresp          (m_axi_bresp),
+      .seq_wr_open_valid    (seq_wr_open_valid),
+      .wr_seq_open_ready    (wr_seq_open_ready),
+      .seq_wr_open          (seq_wr_open),
+      .unit_wr_valid        (unit_wr_valid),
+      .wr_unit_ready        (wr_unit_ready),
+      .unit_wr_bytes        (unit_wr_bytes),
+      .unit_wr_line_valid   (unit_wr_line_valid),
+      .wr_unit_line_ready   (wr_unit_line_ready),
+      .unit_wr_line         (unit_wr_line),
+      .seq_wr_job_valid     (seq_wr_job_valid),
+      .seq_wr_job_tag       (seq_wr_job_tag),
+      .seq_wr_job_buffers   (seq_wr_job_buffers),
+      .seq_wr_settle_valid  (seq_wr_settle_valid),
+      .seq_wr_settle_job    (seq_wr_settle_job),
+      .wr_seq_settled_valid (wr_seq_settled_valid),
+      .wr_seq_settled       (wr_seq_settled),
+      .seq_wr_abort_valid   (seq_wr_abort_valid),
+      .seq_wr_abort_job     (seq_wr_abort_job),
+      .wr_fe_ack_valid      (wr_fe_ack_valid),
+      .wr_fe_ack            (wr_fe_ack),
+      .wr_irq_ack_valid     (wr_irq_ack_valid),
+      .wr_irq_ack           (wr_irq_ack),
+      .wr_fe_ring_busy      (wr_fe_ring_busy),
+      .wr_fe_job_busy       (wr_fe_job_busy),
+      .wr_ras_event         (wr_ras_event)
+  );
+
+  // ==========================================================================
+  // RAS
+  // ==========================================================================
+  assign unit_ras_event = {wr_ras_event, ht_ras_event, dec_ras_event, rd_ras_event};
+
+  always_comb begin
+    mem_ras_inject_taken                 = '0;
+    mem_ras_inject_taken[int'(MEM_REASSEMBLY)] = rd_ras_inject_taken;
+    mem_ras_inject_taken[int'(MEM_TABLE)]      = ht_ras_inject_taken_table;
+    mem_ras_inject_taken[int'(MEM_OVERFLOW)]   = ht_ras_inject_taken_overflow;
+  end
+
+  rh_ras #(
+      .NUM_SOURCES  (NUM_RAS_SOURCES),
+      .NUM_MEMORIES (NUM_MEMORIES)
+  ) u_ras (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .events            (unit_ras_event),
+      .cfg               (reg_ras_cfg),
+      .clear_log         (reg_ras_clear),
+      .clear_counters    (reg_ras_clear),
+      .clear_irq         (reg_ras_irq_clear),
+      .irq_enable        (reg_ras_irq_mask),
+      .inject_arm_single (reg_ras_inject_single),
+      .inject_arm_double (reg_ras_inject_double),
+      .inject_taken      (mem_ras_inject_taken),
+      .status            (ras_reg_status),
+      .irq_ras           (irq_ras),
+      .inject            (ras_mem_inject)
+  );
+
+  // Armed state of the memory selected for injection
+  always_comb begin
+    ras_reg_inject_armed = '0;
+    for (int memory = 0; memory < NUM_MEMORIES; memory++) begin
+      if (reg_ras_cfg.inject_memory == mem_e'(memory)) begin
+        ras_reg_inject_armed = {ras_mem_inject[memory].double_bit, ras_mem_inject[memory].single_bit};
+      end
+    end
+  end
+
+endmodule
