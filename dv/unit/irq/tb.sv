@@ -1,0 +1,467 @@
+module tb;
+  import rh_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = !clk;
+
+  ring_cfg_t  [NUM_RINGS-1:0]                reg_fe_ring_cfg;
+  logic       [NUM_RINGS-1:0][IRQ_FLAGS-1:0] reg_irq_clear;
+  logic       [NUM_RINGS-1:0]                reg_fe_ring_reset;
+  logic                                      fe_irq_event_valid;
+  irq_event_t                                fe_irq_event;
+  logic                                      irq_wr_line_valid;
+  logic                                      wr_irq_line_ready;
+  wr_line_t                                  irq_wr_line;
+  logic                                      wr_irq_ack_valid;
+  wr_ack_t                                   wr_irq_ack;
+  logic       [NUM_RINGS-1:0][IRQ_FLAGS-1:0] irq_reg_flags;
+  logic       [NUM_RINGS-1:0]                irq_ring;
+
+  rh_irq_ctrl u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .reg_fe_ring_cfg    (reg_fe_ring_cfg),
+      .reg_irq_clear      (reg_irq_clear),
+      .reg_fe_ring_reset  (reg_fe_ring_reset),
+      .fe_irq_event_valid (fe_irq_event_valid),
+      .fe_irq_event       (fe_irq_event),
+      .irq_wr_line_valid  (irq_wr_line_valid),
+      .wr_irq_line_ready  (wr_irq_line_ready),
+      .irq_wr_line        (irq_wr_line),
+      .wr_irq_ack_valid   (wr_irq_ack_valid),
+      .wr_irq_ack         (wr_irq_ack),
+      .irq_reg_flags      (irq_reg_flags),
+      .irq_ring           (irq_ring)
+  );
+
+  int errors = 0;
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, message);
+  endfunction
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+  // ==========================================================================
+  // REFERENCE FLAGS
+  // ==========================================================================
+  // Written from the interrupt rules: error sets ERROR, IOC sets COMPLETION,
+  // other completions count to COALESCE or run the watchdog, a set wins over a
+  // clear, a ring reset clears everything. The watchdog sets COMPLETION W
+  // cycles after the flag would have been set by an IOC completion.
+  logic [NUM_RINGS-1:0][IRQ_FLAGS-1:0] model_flags;
+  int unsigned model_count [NUM_RINGS];
+  longint      model_deadline [NUM_RINGS];  // cycle at which the watchdog sets, or -1
+  bit          model_enable = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_flags = '0;
+      foreach (model_count[ring]) begin
+        model_count[ring]    = 0;
+        model_deadline[ring] = -1;
+      end
+    end else begin
+      if (model_enable && irq_reg_flags != model_flags) begin
+        fail($sformatf("flags %h, expected %h", irq_reg_flags, model_flags));
+      end
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        logic [IRQ_FLAGS-1:0] set;
+        logic                 msi_error;
+        set = '0;
+        msi_error = wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
+            wr_irq_ack.ring == ring_t'(ring) && wr_irq_ack.error;
+        if (fe_irq_event_valid && fe_irq_event.ring == ring_t'(ring)) begin
+          if (fe_irq_event.error) begin
+            set[IRQ_ERROR] = 1'b1;
+          end else if (fe_irq_event.ioc ||
+                       model_count[ring] + 1 >= reg_fe_ring_cfg[ring].coalesce_count) begin
+            set[IRQ_COMPLETION] = 1'b1;
+          end else begin
+            model_count[ring]++;
+            if (model_deadline[ring] < 0 && reg_fe_ring_cfg[ring].watchdog != 0) begin
+              model_deadline[ring] = longint'(cycle) + longint'(reg_fe_ring_cfg[ring].watchdog);
+            end
+          end
+        end
+        if (reg_fe_ring_cfg[ring].watchdog == 0) model_deadline[ring] = -1;
+        if (model_deadline[ring] >= 0 && longint'(cycle) == model_deadline[ring]) begin
+          set[IRQ_COMPLETION] = 1'b1;
+        end
+        if (msi_error) set[IRQ_ERROR] = 1'b1;
+        if (set[IRQ_COMPLETION]) begin
+          model_count[ring]    = 0;
+          model_deadline[ring] = -1;
+        end
+        model_flags[ring] = (model_flags[ring] & ~reg_irq_clear[ring]) | set;
+        if (reg_fe_ring_reset[ring]) begin
+          model_flags[ring]    = '0;
+          model_count[ring]    = 0;
+          model_deadline[ring] = -1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // MSI SUBORDINATE
+  // ==========================================================================
+  typedef struct {
+    ring_t           ring;
+    longint unsigned due;
+  } pending_t;
+
+  pending_t        msi_pending [$];
+  int unsigned     msi_count [NUM_RINGS];
+  int unsigned     msi_in_flight [NUM_RINGS];
+  int unsigned     ready_percent = 100;
+  int unsigned     ack_delay = 10;
+  bit              ack_error = 1'b0;
+  bit              ack_hold = 1'b0;
+  longint unsigned last_event_cycle [NUM_RINGS];
+
+  always @(posedge clk) begin
+    wr_irq_line_ready <= rst_n && ($urandom_range(99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_irq_ack_valid <= 1'b0;
+    end else begin
+      wr_irq_ack_valid <= 1'b0;
+      if (irq_wr_line_valid && wr_irq_line_ready) begin
+        pending_t entry;
+        int       ring;
+        logic [31:0] word;
+        addr_t address;
+        ring = int'(irq_wr_line.ring);
+        address = reg_fe_ring_cfg[ring].msi_address;
+        word = irq_wr_line.data[address[5:2]*32+:32];
+        if (irq_wr_line.kind != WR_KIND_MSI) fail("MSI line of the wrong kind");
+        if (irq_wr_line.address != {address[47:6], 6'b0}) fail("MSI line address");
+        if (irq_wr_line.strobe != (64'hF << {address[5:2], 2'b00})) fail("MSI strobe");
+        if (word != reg_fe_ring_cfg[ring].msi_data) fail("MSI data");
+        if (!reg_fe_ring_cfg[ring].msi_enable) fail("MSI sent while disabled");
+        if (msi_in_flight[ring] != 0) fail($sformatf("second MSI in flight on ring %0d", ring));
+        msi_in_flight[ring]++;
+        msi_count[ring]++;
+        entry.ring = irq_wr_line.ring;
+        entry.due  = cycle + ack_delay;
+        msi_pending.push_back(entry);
+      end
+      if (msi_pending.size() != 0 && msi_pending[0].due <= cycle && !ack_hold) begin
+        pending_t done;
+        done = msi_pending.pop_front();
+        msi_in_flight[done.ring]--;
+        wr_irq_ack_valid <= 1'b1;
+        wr_irq_ack.kind  <= WR_KIND_MSI;
+        wr_irq_ack.ring  <= done.ring;
+        wr_irq_ack.error <= ack_error;
+      end
+    end
+  end
+
+  // An MSI line never comes before a flag condition that caused it
+  always @(posedge clk) begin
+    if (rst_n && irq_wr_line_valid && !irq_ring[irq_wr_line.ring] &&
+        last_event_cycle[irq_wr_line.ring] == 0) begin
+      fail("MSI before any status event of its ring");
+    end
+    if (rst_n && fe_irq_event_valid) last_event_cycle[fe_irq_event.ring] = cycle;
+  end
+
+  // ==========================================================================
+  // STIMULUS HELPERS
+  // ==========================================================================
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic send_event(input int ring, input bit ioc, input bit error);
+    @(posedge clk);
+    fe_irq_event_valid <= 1'b1;
+    fe_irq_event.ring  <= ring_t'(ring);
+    fe_irq_event.ioc   <= ioc;
+    fe_irq_event.error <= error;
+    @(posedge clk);
+    fe_irq_event_valid <= 1'b0;
+  endtask
+
+  task automatic clear(input int ring, input logic [1:0] bits);
+    @(posedge clk);
+    reg_irq_clear[ring] <= bits;
+    @(posedge clk);
+    reg_irq_clear[ring] <= '0;
+  endtask
+
+  task automatic ring_reset(input int ring);
+    @(posedge clk);
+    reg_fe_ring_reset[ring] <= 1'b1;
+    @(posedge clk);
+    reg_fe_ring_reset[ring] <= 1'b0;
+  endtask
+
+  task automatic expect_flags(input int ring, input logic [1:0] flags, input string what);
+    if (irq_reg_flags[ring] != flags) begin
+      fail($sformatf("%s: ring %0d flags %b, expected %b", what, ring, irq_reg_flags[ring],
+                     flags));
+    end
+  endtask
+
+  task automatic wait_msi_idle();
+    while (msi_pending.size() != 0 || irq_wr_line_valid) @(posedge clk);
+    wait_cycles(5);
+  endtask
+
+  // ==========================================================================
+  // TESTS
+  // ==========================================================================
+  task automatic test_coalesce();
+    reg_fe_ring_cfg[2].coalesce_count <= 8'd4;
+    reg_fe_ring_cfg[2].irq_mask <= 2'b11;
+    for (int index = 0; index < 3; index++) send_event(2, 1'b0, 1'b0);
+    wait_cycles(2);
+    expect_flags(2, 2'b00, "three of four completions");
+    send_event(2, 1'b0, 1'b0);
+    wait_cycles(1);
+    expect_flags(2, 2'b01, "fourth completion");
+    clear(2, 2'b01);
+    wait_cycles(1);
+    // The count restarted with the flag
+    for (int index = 0; index < 3; index++) send_event(2, 1'b0, 1'b0);
+    wait_cycles(2);
+    expect_flags(2, 2'b00, "count cleared by the flag");
+    send_event(2, 1'b1, 1'b0);
+    wait_cycles(1);
+    expect_flags(2, 2'b01, "IOC sets at once");
+
+    // Thresholds 0 and 1 flag every completion
+    for (int threshold = 0; threshold < 2; threshold++) begin
+      clear(2, 2'b11);
+      reg_fe_ring_cfg[2].coalesce_count <= 8'(threshold);
+      send_event(2, 1'b0, 1'b0);
+      wait_cycles(1);
+      expect_flags(2, 2'b01, $sformatf("threshold %0d", threshold));
+    end
+    clear(2, 2'b11);
+    send_event(2, 1'b0, 1'b1);
+    wait_cycles(1);
+    expect_flags(2, 2'b10, "error sets at once");
+  endtask
+
+  task automatic test_watchdog();
+    longint unsigned start;
+    longint unsigned seen;
+    reg_fe_ring_cfg[5].coalesce_count <= 8'd100;
+    reg_fe_ring_cfg[5].watchdog <= 32'd50;
+    send_event(5, 1'b0, 1'b0);
+    start = cycle;
+    while (irq_reg_flags[5][IRQ_COMPLETION] == 1'b0 && cycle < start + 200) @(posedge clk);
+    seen = cycle - start;
+    $display("watchdog: flag seen %0d cycles after the event cycle", seen);
+    if (seen != 51) fail($sformatf("watchdog set the flag after %0d cycles, expected 51", seen));
+    // Later completions while it runs do not restart it
+    clear(5, 2'b01);
+    send_event(5, 1'b0, 1'b0);
+    start = cycle;
+    wait_cycles(20);
+    send_event(5, 1'b0, 1'b0);
+    while (irq_reg_flags[5][IRQ_COMPLETION] == 1'b0 && cycle < start + 200) @(posedge clk);
+    if (cycle - start != 51) fail("a later completion restarted the watchdog");
+    // Setting the flag stops it, and 0 disables it
+    clear(5, 2'b01);
+    reg_fe_ring_cfg[5].watchdog <= 32'd0;
+    send_event(5, 1'b0, 1'b0);
+    wait_cycles(300);
+    expect_flags(5, 2'b00, "disabled watchdog");
+  endtask
+
+  task automatic test_set_wins();
+    reg_fe_ring_cfg[1].coalesce_count <= 8'd1;
+    send_event(1, 1'b0, 1'b1);
+    wait_cycles(1);
+    @(posedge clk);
+    fe_irq_event_valid <= 1'b1;
+    fe_irq_event.ring  <= 3'd1;
+    fe_irq_event.ioc   <= 1'b0;
+    fe_irq_event.error <= 1'b1;
+    reg_irq_clear[1]   <= 2'b11;
+    @(posedge clk);
+    fe_irq_event_valid <= 1'b0;
+    reg_irq_clear[1]   <= '0;
+    wait_cycles(1);
+    expect_flags(1, 2'b10, "set against clear in the same cycle");
+  endtask
+
+  task automatic test_msi();
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      reg_fe_ring_cfg[ring].msi_enable     <= 1'b1;
+      reg_fe_ring_cfg[ring].irq_mask       <= 2'b11;
+      reg_fe_ring_cfg[ring].coalesce_count <= 8'd1;
+      reg_fe_ring_cfg[ring].msi_address    <= 48'h0000_FEE0_0000 + 48'h1000 * ring + 4 * ring;
+      reg_fe_ring_cfg[ring].msi_data       <= 32'hA5A5_0000 + ring;
+    end
+    wait_cycles(2);
+    if (irq_wr_line_valid) fail("MSI with no event");
+
+    // One MSI on the rising edge, none while the condition stays up
+    send_event(3, 1'b1, 1'b0);
+    wait_msi_idle();
+    if (msi_count[3] != 1) fail($sformatf("ring 3 sent %0d MSIs, expected 1", msi_count[3]));
+    send_event(3, 1'b1, 1'b0);
+    wait_msi_idle();
+    if (msi_count[3] != 1) fail("MSI without a rising edge");
+
+    // A clear that leaves ERROR set fires again
+    send_event(3, 1'b0, 1'b1);
+    wait_msi_idle();
+    clear(3, 2'b01);
+    wait_msi_idle();
+    if (msi_count[3] != 2) fail($sformatf("re-fire after W1C: %0d MSIs, expected 2", msi_count[3]));
+    clear(3, 2'b10);
+    wait_msi_idle();
+    if (msi_count[3] != 2) fail("MSI after a clear that left nothing set");
+
+    // A second request while one is in flight goes after its B
+    ack_hold = 1'b1;
+    send_event(4, 1'b1, 1'b0);
+    wait_cycles(5);
+    clear(4, 2'b01);
+    send_event(4, 1'b0, 1'b1);
+    wait_cycles(30);
+    if (msi_count[4] != 1) fail("second MSI sent while the first was in flight");
+    ack_hold = 1'b0;
+    wait_msi_idle();
+    if (msi_count[4] != 2) fail($sformatf("ring 4 sent %0d MSIs, expected 2", msi_count[4]));
+
+    // A bad B on an MSI sets ERROR
+    clear(6, 2'b11);
+    ack_error = 1'b1;
+    send_event(6, 1'b1, 1'b0);
+    wait_msi_idle();
+    ack_error = 1'b0;
+    expect_flags(6, 2'b11, "bad MSI response");
+
+    // Masked flags raise no MSI, unmasking one does
+    reg_fe_ring_cfg[7].irq_mask <= 2'b00;
+    send_event(7, 1'b1, 1'b0);
+    wait_msi_idle();
+    if (msi_count[7] != 0 || irq_ring[7]) fail("masked flag raised an interrupt");
+    reg_fe_ring_cfg[7].irq_mask <= 2'b01;
+    wait_msi_idle();
+    if (msi_count[7] != 1 || !irq_ring[7]) fail("unmasking a set flag raised no MSI");
+  endtask
+
+  task automatic test_ring_reset();
+    reg_fe_ring_cfg[0].msi_enable     <= 1'b1;
+    reg_fe_ring_cfg[0].irq_mask       <= 2'b11;
+    reg_fe_ring_cfg[0].coalesce_count <= 8'd3;
+    reg_fe_ring_cfg[0].watchdog       <= 32'd40;
+    reg_fe_ring_cfg[0].msi_address    <= 48'h0000_FEE0_0040;
+    reg_fe_ring_cfg[0].msi_data       <= 32'h1234_5678;
+    ack_hold = 1'b1;
+    send_event(0, 1'b0, 1'b1);
+    wait_cycles(10);
+    clear(0, 2'b10);
+    send_event(0, 1'b0, 1'b1);
+    // Second MSI is pending behind the first; a completion is counted
+    send_event(0, 1'b0, 1'b0);
+    ring_reset(0);
+    wait_cycles(1);
+    expect_flags(0, 2'b00, "after ring reset");
+    ack_hold = 1'b0;
+    wait_cycles(100);
+    expect_flags(0, 2'b00, "watchdog survived the ring reset");
+    if (msi_count[0] != 1) fail($sformatf("pending MSI survived the ring reset: %0d", msi_count[0]));
+    // Two completions after the reset do not reach the threshold of three
+    send_event(0, 1'b0, 1'b0);
+    send_event(0, 1'b0, 1'b0);
+    wait_cycles(2);
+    expect_flags(0, 2'b00, "count survived the ring reset");
+  endtask
+
+  // Random events, clears and resets against the reference flags
+  task automatic test_random();
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      reg_fe_ring_cfg[ring].coalesce_count <= 8'($urandom_range(5));
+      reg_fe_ring_cfg[ring].watchdog       <= ($urandom_range(3) == 0) ? 32'd0 :
+          32'($urandom_range(60, 1));
+      reg_fe_ring_cfg[ring].irq_mask       <= 2'($urandom);
+      reg_fe_ring_cfg[ring].msi_enable     <= 1'($urandom);
+      reg_fe_ring_cfg[ring].msi_address    <= 48'h0000_FEE0_0000 + 4 * $urandom_range(15);
+      reg_fe_ring_cfg[ring].msi_data       <= $urandom;
+    end
+    ready_percent = 60;
+    for (int step = 0; step < 20000; step++) begin
+      @(posedge clk);
+      fe_irq_event_valid <= ($urandom_range(3) == 0);
+      fe_irq_event.ring  <= ring_t'($urandom);
+      fe_irq_event.ioc   <= ($urandom_range(5) == 0);
+      fe_irq_event.error <= ($urandom_range(9) == 0);
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        reg_irq_clear[ring]     <= ($urandom_range(15) == 0) ? 2'($urandom) : 2'b00;
+        reg_fe_ring_reset[ring] <= ($urandom_range(500) == 0);
+      end
+      ack_error = ($urandom_range(7) == 0);
+    end
+    @(posedge clk);
+    fe_irq_event_valid <= 1'b0;
+    reg_irq_clear      <= '0;
+    reg_fe_ring_reset  <= '0;
+    ack_error = 1'b0;
+    wait_msi_idle();
+    $display("random: %0d MSIs sent", msi_count.sum());
+  endtask
+
+  initial begin
+    string mode;
+    int unsigned seed;
+    if (!$value$plusargs("mode=%s", mode)) mode = "coalesce";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    rst_n              = 1'b0;
+    reg_fe_ring_cfg    = '0;
+    reg_irq_clear      = '0;
+    reg_fe_ring_reset  = '0;
+    fe_irq_event_valid = 1'b0;
+    fe_irq_event       = '0;
+    wr_irq_ack         = '0;
+    foreach (msi_count[ring]) begin
+      msi_count[ring]        = 0;
+      msi_in_flight[ring]    = 0;
+      last_event_cycle[ring] = 0;
+    end
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(3);
+
+    case (mode)
+      "coalesce":   test_coalesce();
+      "watchdog":   test_watchdog();
+      "set_wins":   test_set_wins();
+      "msi":        test_msi();
+      "ring_reset": test_ring_reset();
+      "random":     test_random();
+      default:      fail($sformatf("unknown mode %s", mode));
+    endcase
+
+    wait_cycles(20);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
