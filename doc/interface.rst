@@ -509,6 +509,10 @@ BUILD reads side A and inserts every row whose keys are not null into the hash t
 * success with FLAGS bit 0 (TABLE_OVERFLOW) set, when a key found both of its candidate buckets full or its bank's overflow region full. The rest of the input is not inserted and the table is marked for recovery;
 * an error code, after which the table is invalid.
 
+A key already stored in either of its candidate buckets adds its row identifier to that entry's duplicates and takes no way. A new key takes a free way in whichever candidate bucket has fewer valid ways, the left one on a tie, and overflows when both are full. ROWS_IN of a BUILD that overflowed still counts every row read, because the engine reads the whole input.
+
+PROBE must use the seed and key configuration of the BUILDs that filled the table. Otherwise its output is undefined.
+
 The input parameters of every BUILD since the last NEW are kept for recovery, up to eight. A ninth BUILD without NEW fails with TABLE_ERROR and invalidates the table. Software must leave those input buffers unchanged until the table is released.
 
 The table holds 65,536 distinct keys (16 banks, two halves of 256 buckets, 8 ways). A key can go only to its two candidate buckets, so the fill at the first overflow depends on the keys. Duplicates of a stored key take no way: each bank holds 2,048 of them in its overflow region.
@@ -530,7 +534,7 @@ Other opcodes
 FILTER, PARTITION, SORT and SMJ complete with UNSUPPORTED and write nothing but their status. Their output rules are these, so that software and the reference model can be written now.
 
 * SORT: ascending by normalized key 0, then key 1, then row identifier.
-* PARTITION: records in partition order, stable within a partition, and an offset table of FANOUT + 1 entries of 8 bytes in output 1.
+* PARTITION: records in partition order, stable within a partition, and an offset table in output 1 of FANOUT + 1 entries of 8 bytes, entry i being the byte offset in output 0 of partition i's first record and the last entry the total bytes.
 * SMJ: key order, then probe row identifier, then build row identifier. A PROBE whose partition went through recovery emits the concatenation of its sub-partitions in ascending index order, depth first, each in probe order.
 
 Completion
@@ -572,6 +576,10 @@ Completion
    * - 0x0A
      - UNSUPPORTED
      - the opcode, or recovery, is not built in this release
+
+ERROR_ADDRESS is the address of the failing line for a read error, the address of the page's header line for a page error, and the address of the first line of the failing burst for a write error. When one job meets more than one fault, which of them is reported, and which code, is free, but such a job never reports SUCCESS. ROWS_IN and ROWS_OUT of a job that failed after it started reading are undefined.
+
+A BUILD with NEW that fails for any reason leaves its ring holding an invalid table. A released table is free and not invalid. A BUILD without NEW on a table marked for recovery completes with UNSUPPORTED.
 
 DETAIL holds the unit that failed the job in [3:0]: 0 front end, 1 read engine, 2 page decoder, 3 filter, 4 hash unit, 5 hash table, 6 partitioner, 7 sort unit, 8 write engine, 9 recovery controller, 10 sequencer. FLAGS are [0] TABLE_OVERFLOW, [1] RECOVERED, [2] CORRECTED (a correctable ECC error was corrected during the job), [3] SMJ_FALLBACK.
 
