@@ -1,3 +1,4 @@
 rtl/common/rh_pkg.sv
 rtl/ras/rh_ras.sv
+rtl/ras/rh_ras_checker.sv
 dv/unit/ras/tb.sv
