@@ -44,7 +44,8 @@ module rh_frontend_ring
     output logic                     ring_fe_read_pending,
     output logic                     ring_fe_flush,          // prefetched jobs dropped
     output logic                     ring_fe_stop_event,     // bus error on a descriptor read
-    output logic                     ring_fe_stopped,        // stopped by a bus error
+    output logic                     ring_fe_stopped,        // status write error, no dispatch
+    output logic                     ring_fe_fetch_error,    // descriptor read error, no fetch
     output logic                     ring_fe_chain_stopped,  // chain ended on a bad descriptor
     output logic                     ring_fe_fetch_stalled,
     output logic  [RING_INDEX_W-1:0] ring_fe_head_index,
@@ -87,6 +88,7 @@ module rh_frontend_ring
   logic                           doorbell_seen_q;
   logic                           stalled_q;
   logic                           stopped_q;
+  logic                           fetch_error_q;
   logic                           chain_stopped_q;
   logic                           chain_end_q;
   addr_t                          fetch_address_q;
@@ -238,13 +240,22 @@ module rh_frontend_ring
     end
   end
 
+  // A descriptor read error ends fetching, and the jobs prefetched before it
+  // still run. A status write error stops dispatch as well.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stopped_q <= 1'b0;
+      fetch_error_q <= 1'b0;
+      stopped_q     <= 1'b0;
     end else if (fe_ring_reset) begin
-      stopped_q <= 1'b0;
-    end else if (return_error || fe_ring_status_error) begin
-      stopped_q <= 1'b1;
+      fetch_error_q <= 1'b0;
+      stopped_q     <= 1'b0;
+    end else begin
+      if (return_error) begin
+        fetch_error_q <= 1'b1;
+      end
+      if (fe_ring_status_error) begin
+        stopped_q <= 1'b1;
+      end
     end
   end
 
@@ -268,7 +279,7 @@ module rh_frontend_ring
       error_address_q <= '0;
     end else if (fe_ring_reset) begin
       error_address_q <= '0;
-    end else if (!stopped_q && !chain_stopped_q) begin
+    end else if (!stopped_q && !fetch_error_q && !chain_stopped_q) begin
       if (fe_ring_status_error) begin
         error_address_q <= fe_ring_status_address;
       end else if (return_error) begin
@@ -357,7 +368,8 @@ module rh_frontend_ring
   // ==========================================================================
   assign ring_fe_fetch_request = fe_ring_cfg.enable && enable_q && fe_ring_global_enable
                                && !fe_ring_reset_busy && !fe_ring_reset && !fe_ring_fetch_hold
-                               && !stopped_q && !chain_stopped_q && !chain_end_q && !stalled_q
+                               && !stopped_q && !fetch_error_q && !chain_stopped_q && !chain_end_q
+                               && !stalled_q
                                && !read_pending_q && (count_q < SLOT_COUNT_W'(SLOTS_PER_RING))
                                && guard_clear_q && address_stable_q;
   assign ring_fe_fetch_address = fetch_address_q;
@@ -366,8 +378,9 @@ module rh_frontend_ring
   // STATUS
   // ==========================================================================
   assign ring_fe_read_pending = read_pending_q;
-  assign ring_fe_stop_event = return_error && !stopped_q;
+  assign ring_fe_stop_event = return_error && !fetch_error_q;
   assign ring_fe_stopped = stopped_q;
+  assign ring_fe_fetch_error = fetch_error_q;
   assign ring_fe_chain_stopped = chain_stopped_q;
   assign ring_fe_fetch_stalled = stalled_q;
   assign ring_fe_head_index = index_q;

@@ -219,6 +219,7 @@ module rh_job_frontend
   logic    [ NUM_RINGS-1:0]                   ring_flush;
   logic    [ NUM_RINGS-1:0]                   ring_stop_event;
   logic    [ NUM_RINGS-1:0]                   ring_stopped;
+  logic    [ NUM_RINGS-1:0]                   ring_fetch_error;
   logic    [ NUM_RINGS-1:0]                   ring_chain_stopped;
   logic    [ NUM_RINGS-1:0]                   ring_fetch_stalled;
   logic    [ NUM_RINGS-1:0][RING_INDEX_W-1:0] ring_head_index;
@@ -256,6 +257,7 @@ module rh_job_frontend
         .ring_fe_flush         (ring_flush[ring]),
         .ring_fe_stop_event    (ring_stop_event[ring]),
         .ring_fe_stopped       (ring_stopped[ring]),
+        .ring_fe_fetch_error   (ring_fetch_error[ring]),
         .ring_fe_chain_stopped (ring_chain_stopped[ring]),
         .ring_fe_fetch_stalled (ring_fetch_stalled[ring]),
         .ring_fe_head_index    (ring_head_index[ring]),
@@ -859,10 +861,13 @@ module rh_job_frontend
                          && (tag_q[seq_fe_done.job].ring == table_owner_q);
   assign release_reset = ring_reset[table_owner_q] || reg_fe_abort[table_owner_q];
   assign owner_has_job   = (running_valid && (running_ring == table_owner_q))
-                         || (offer_q && (pb_ring_q == table_owner_q));
+                         || ((pb_state_q != PB_EMPTY) && (pb_ring_q == table_owner_q))
+                         || (ring_fetch_error[table_owner_q] && !ring_slots_empty[table_owner_q]);
 
-  // A holder stopped by a bus error gives the table up once its accepted job has ended.
-  assign release_stopped = ring_stopped[table_owner_q] && !owner_has_job;
+  // A holder stopped by a bus error gives the table up once the jobs it will
+  // still run have ended.
+  assign release_stopped = (ring_stopped[table_owner_q] || ring_fetch_error[table_owner_q])
+                         && !owner_has_job;
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
@@ -987,15 +992,16 @@ module rh_job_frontend
   // ==========================================================================
   always_comb begin
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
-      fe_reg_ring_status[ring].reset_busy    = reset_busy_q[ring];
+      fe_reg_ring_status[ring].reset_busy = reset_busy_q[ring];
       fe_reg_ring_status[ring].fetch_stalled = ring_fetch_stalled[ring];
-      fe_reg_ring_status[ring].stopped       = ring_stopped[ring] || ring_chain_stopped[ring];
-      fe_reg_ring_status[ring].running       = running_valid && (running_ring == RING_W'(ring));
-      fe_reg_ring_status[ring].holds_table   = table_held_q && (table_owner_q == RING_W'(ring));
-      fe_reg_ring_status[ring].head          = ring_head_index[ring];
-      fe_reg_ring_status[ring].next_address  = ring_next_address[ring];
+      fe_reg_ring_status[ring].stopped       = ring_stopped[ring] || ring_fetch_error[ring]
+                                             || ring_chain_stopped[ring];
+      fe_reg_ring_status[ring].running = running_valid && (running_ring == RING_W'(ring));
+      fe_reg_ring_status[ring].holds_table = table_held_q && (table_owner_q == RING_W'(ring));
+      fe_reg_ring_status[ring].head = ring_head_index[ring];
+      fe_reg_ring_status[ring].next_address = ring_next_address[ring];
       fe_reg_ring_status[ring].error_address = ring_error_address[ring];
-      fe_reg_ring_status[ring].jobs_done     = jobs_done_q[ring];
+      fe_reg_ring_status[ring].jobs_done = jobs_done_q[ring];
     end
   end
 

@@ -1,0 +1,11 @@
+rtl/common/rh_pkg.sv
+rtl/common/rh_fifo.sv
+rtl/common/rh_reset_sync.sv
+rtl/common/rh_handshake_checker.sv
+rtl/frontend/rh_frontend_pkg.sv
+rtl/frontend/rh_frontend_ring.sv
+rtl/frontend/rh_frontend_arbiter.sv
+rtl/frontend/rh_job_frontend.sv
+rtl/frontend/rh_frontend_checker.sv
+dv/unit/frontend/bind.sv
+dv/unit/frontend/tb.sv

@@ -1,0 +1,488 @@
+// Directed tests of the front-end bench, included in module tb.
+
+// ============================================================================
+// HELPERS
+// ============================================================================
+task automatic start_auto(int ring, int jobs);
+  to_post[ring]   = jobs;
+  auto_post[ring] = 1'b1;
+endtask
+
+task automatic wait_running(int ring, int timeout = 20000);
+  automatic longint limit = cycle + timeout;
+  while (!(seq_busy && int'(seq_job.ring) == ring && !seq_aborting) && cycle < limit) begin
+    @(posedge clk);
+  end
+  if (cycle >= limit) fail($sformatf("ring %0d never ran a job", ring));
+endtask
+
+task automatic wait_read_issued(addr_t address, int timeout = 20000);
+  automatic longint limit = cycle + timeout;
+  do begin
+    @(posedge clk);
+  end while (!(fe_rd_cmd_valid && rd_fe_cmd_ready && fe_rd_cmd.address == address)
+             && cycle < limit);
+  if (cycle >= limit) fail($sformatf("no read of %h", address));
+endtask
+
+// Software takes a ring back: nothing it posted is expected any more, and
+// nothing old is written once the ring's reset_busy has cleared.
+task automatic forget_ring(int ring);
+  foreach (expected[ring][index]) begin
+    slot_busy.delete(plan_address[expected[ring][index]]);
+  end
+  expected[ring].delete();
+  post_index[ring] = 0;
+endtask
+
+task automatic forget_status(int ring);
+  foreach (position[ring][index]) begin
+    status_due.delete(position[ring][index]);
+  end
+endtask
+
+task automatic repost_at(int ring, int index, output int id);
+  int saved = post_index[ring];
+  slot_busy.delete(position[ring][index]);
+  post_index[ring] = index;
+  id = post_job(ring);
+  void'(expected[ring].pop_back());
+  expected[ring][index] = id;
+  post_index[ring] = saved;
+endtask
+
+task automatic check_stopped(int ring, addr_t address);
+  if (!ring_status[ring].stopped) fail($sformatf("ring %0d not stopped", ring));
+  if (ring_status[ring].error_address != address) begin
+    fail($sformatf("ring %0d error address %h, expected %h", ring,
+                   ring_status[ring].error_address, address));
+  end
+endtask
+
+// ============================================================================
+// RING AND CHAIN MODES
+// ============================================================================
+task automatic test_ring_basic();
+  int counts[NUM_RINGS] = '{1, 2, 3, 4, 8, 1, 2, 3};
+  for (int ring = 0; ring < NUM_RINGS; ring++) begin
+    setup_ring(ring, 1'b0, counts[ring]);
+    start_auto(ring, 12);
+    enable_ring(ring);
+  end
+  for (int ring = 0; ring < NUM_RINGS; ring++) wait_until_done(ring, 100000);
+  wait_cycles(10);
+  for (int ring = 0; ring < NUM_RINGS; ring++) begin
+    if (completions[ring] != 12) fail($sformatf("ring %0d ran %0d jobs", ring, completions[ring]));
+    if (ring_status[ring].jobs_done != 12) fail("jobs_done count wrong");
+  end
+endtask
+
+task automatic test_chain();
+  int links[4] = '{3, 1, 2, 5};
+  for (int ring = 0; ring < 4; ring++) begin
+    setup_ring(ring, 1'b1, links[ring]);
+    start_auto(ring, 10);
+    enable_ring(ring);
+  end
+  for (int ring = 0; ring < 4; ring++) begin
+    wait_until_done(ring, 100000);
+    if (completions[ring] != 10) fail($sformatf("ring %0d ran %0d jobs", ring, completions[ring]));
+  end
+endtask
+
+// ============================================================================
+// WEIGHTED ROUND-ROBIN
+// ============================================================================
+task automatic test_wrr();
+  int weight[NUM_RINGS] = '{1, 3, 0, 5, 2, 20, 1, 4};
+  int effective[NUM_RINGS];
+  int round_length = 0;
+  seq_time_min      = 120;
+  seq_time_max      = 120;
+  seq_ready_percent = 100;
+  rd_latency_min    = 6;
+  rd_latency_max    = 12;
+  wr_latency_min    = 6;
+  wr_latency_max    = 12;
+  wr_ready_percent  = 100;
+  seq_hold          = 1'b1;
+  for (int ring = 0; ring < NUM_RINGS; ring++) begin
+    effective[ring] = (weight[ring] == 0) ? 1 : (weight[ring] > 16 ? 16 : weight[ring]);
+    round_length += effective[ring];
+    setup_ring(ring, 1'b0, 8, weight[ring]);
+    start_auto(ring, 3 * effective[ring] + 2);
+    enable_ring(ring);
+  end
+  wait_cycles(400);
+  seq_hold = 1'b0;
+  for (int ring = 0; ring < NUM_RINGS; ring++) wait_until_done(ring, 200000);
+  for (int round = 0; round < 2; round++) begin
+    int count[NUM_RINGS] = '{default: 0};
+    for (int index = 0; index < round_length; index++) begin
+      count[dispatch_ring_log[round*round_length+index]]++;
+    end
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      if (count[ring] != effective[ring]) begin
+        fail($sformatf("round %0d ring %0d ran %0d jobs, weight %0d", round, ring, count[ring],
+                       effective[ring]));
+      end
+    end
+  end
+endtask
+
+// ============================================================================
+// OWNERSHIP
+// ============================================================================
+task automatic test_wrap_stall();
+  int id;
+  setup_ring(0, 1'b0, 3);
+  start_auto(0, 3);
+  enable_ring(0);
+  wait_until_done(0);
+  wait_cycles(500);
+  if (!ring_status[0].fetch_stalled) fail("ring not stalled on a descriptor software owns");
+  if (completions[0] != 3) fail("extra job ran after the wrap");
+  id = post_job(0);
+  ring_doorbell(0);
+  wait_jobs(0, 4, 5000);
+  wait_cycles(200);
+  if (!completed_id.exists(id)) fail("reposted job did not run");
+  if (!ring_status[0].fetch_stalled) fail("ring should stall again on the next position");
+endtask
+
+task automatic race_one(int ring);
+  int id;
+  addr_t first = position[ring][0];
+  enable_ring(ring);
+  wait_cycles(300);
+  if (!ring_status[ring].fetch_stalled) fail("empty ring did not stall");
+  // The doorbell makes the engine read again. The copy it samples is still
+  // not owned when software posts and rings a second time.
+  ring_doorbell(ring);
+  wait_read_issued(first);
+  #1;
+  if (mem_read(first) != '0) fail("race setup: descriptor posted too early");
+  id = post_job(ring);
+  ring_doorbell(ring);
+  wait_jobs(ring, 1, 3000);
+  if (!completed_id.exists(id)) fail($sformatf("ring %0d lost a doorbell racing a read", ring));
+endtask
+
+task automatic test_doorbell_race();
+  rd_latency_min   = 40;
+  rd_latency_max   = 60;
+  rd_ready_percent = 100;
+  setup_ring(0, 1'b0, 4);
+  setup_ring(1, 1'b1, 2);
+  race_one(0);
+  race_one(1);
+endtask
+
+// A short batch on one ring while another ring keeps the engine busy: the
+// not-owned read after the batch must not hold back the prefetched job.
+task automatic test_batch_busy();
+  int build_id;
+  int probe_id;
+  seq_time_min = 300;
+  seq_time_max = 500;
+  setup_ring(1, 1'b0, 4);
+  start_auto(1, 6);
+  enable_ring(1);
+  setup_ring(0, 1'b0, 4);
+  enable_ring(0);
+  wait_running(1);
+  build_id = post_job(0, OP_BUILD, 1'b1, 1'b0);
+  probe_id = post_job(0, OP_PROBE, 1'b0, 1'b1);
+  ring_doorbell(0);
+  wait_jobs(0, 2, 20000);
+  if (!completed_id.exists(build_id) || !completed_id.exists(probe_id)) fail("batch not finished");
+  wait_cycles(300);
+  if (!ring_status[0].fetch_stalled) fail("ring 0 should stall after its batch");
+  wait_until_done(1, 50000);
+endtask
+
+// ============================================================================
+// BUS ERRORS
+// ============================================================================
+task automatic test_bus_errors();
+  int ids[4];
+  for (int ring = 0; ring < 6; ring++) begin
+    setup_ring(ring, 1'b0, 4);
+  end
+  rd_error_line[position[2][2][AXI_ADDR_W-1:LINE_OFFSET_W]] = 1'b1;
+  wr_error_line[position[3][1][AXI_ADDR_W-1:LINE_OFFSET_W]] = 1'b1;
+  for (int ring = 0; ring < 6; ring++) begin
+    if (ring != 4) start_auto(ring, 10);
+  end
+  for (int index = 0; index < 4; index++) begin
+    ids[index] = post_job(4);
+  end
+  begin
+    addr_t params = param_base + addr_t'(512 * ids[2]) + 3 * 64;
+    rd_error_line[params[AXI_ADDR_W-1:LINE_OFFSET_W]] = 1'b1;
+    plan_code[ids[2]] = CC_BUS_ERROR;
+  end
+  for (int ring = 0; ring < 6; ring++) enable_ring(ring);
+  wait_until_done(0, 100000);
+  wait_until_done(1, 100000);
+  wait_until_done(5, 100000);
+  wait_jobs(4, 4);
+  wait_cycles(2000);
+  if (completions[2] != 2) fail($sformatf("ring 2 ran %0d jobs before its read error", completions[2]));
+  check_stopped(2, position[2][2]);
+  if (irq_errors[2] == 0) fail("no error event for ring 2");
+  if (completions[3] != 1) fail($sformatf("ring 3 ran %0d good jobs", completions[3]));
+  check_stopped(3, position[3][1]);
+  if (irq_errors[3] == 0) fail("no error event for ring 3");
+  if (ring_status[4].stopped || ring_status[0].stopped) fail("a healthy ring stopped");
+endtask
+
+// ============================================================================
+// RESETS
+// ============================================================================
+task automatic test_ring_reset();
+  int    new_ids[4];
+  bit    seen_busy = 1'b0;
+  seq_time_min  = 200;
+  seq_time_max  = 400;
+  seq_drain_min = 100;
+  seq_drain_max = 200;
+  setup_ring(0, 1'b0, 4);
+  setup_ring(1, 1'b0, 3);
+  start_auto(0, 8);
+  start_auto(1, 10);
+  enable_ring(0);
+  enable_ring(1);
+  wait_jobs(0, 2, 20000);
+  wait_running(0);
+  auto_post[0] = 1'b0;
+  pulse_ring_reset(0);
+  reset_watch[0] = 1'b1;
+
+  // Software takes the ring back and reposts at once.
+  forget_ring(0);
+  for (int index = 0; index < 4; index++) begin
+    slot_busy.delete(position[0][index]);
+    new_ids[index] = post_job(0);
+  end
+
+  // The ring's registers take writes from the first cycle reset_busy is clear.
+  while (1) begin
+    @(negedge clk);
+    if (ring_status[0].reset_busy) seen_busy = 1'b1;
+    else break;
+  end
+  if (!seen_busy) fail("ring reset without reset_busy");
+  forget_status(0);
+
+  // A status write of a job that finished before the reset can still land,
+  // so software checks its reposted descriptors once the ring is quiet.
+  for (int index = 0; index < 4; index++) begin
+    descriptor_t desc = mem_read(position[0][index]);
+    if (!desc.status.own) repost_at(0, index, new_ids[index]);
+  end
+  post_index[0] = 0;
+  ring_cfg[0].enable = 1'b1;
+  doorbell_manual[0] = 1'b1;
+  @(posedge clk);
+  #1 doorbell_manual[0] = 1'b0;
+  wait_jobs(0, completions[0] + 4, 40000);
+  for (int index = 0; index < 4; index++) begin
+    if (!completed_id.exists(new_ids[index])) fail("reposted job did not run");
+  end
+  wait_until_done(1, 100000);
+endtask
+
+task automatic test_soft_reset();
+  bit seen_pulse = 1'b0;
+  seq_time_min  = 100;
+  seq_time_max  = 300;
+  seq_drain_min = 50;
+  seq_drain_max = 150;
+  for (int ring = 0; ring < 4; ring++) begin
+    setup_ring(ring, ring[0], 3);
+    start_auto(ring, 20);
+    enable_ring(ring);
+  end
+  wait_jobs(0, 3, 40000);
+  for (int ring = 0; ring < 4; ring++) auto_post[ring] = 1'b0;
+  pulse_soft_reset();
+
+  // Software takes every descriptor back while the engine drains.
+  for (int ring = 0; ring < 4; ring++) begin
+    foreach (position[ring][index]) mem[position[ring][index][AXI_ADDR_W-1:LINE_OFFSET_W]] = '0;
+  end
+  @(negedge clk);
+  if (!global_status.soft_reset_busy) fail("soft_reset_busy not set");
+  while (global_status.soft_reset_busy) begin
+    @(negedge clk);
+    if (fe_soft_reset) begin
+      seen_pulse = 1'b1;
+      if (rd_beats.size() != 0 || wr_acks.size() != 0 || seq_busy) begin
+        fail("soft reset pulse with transactions outstanding");
+      end
+    end
+  end
+  if (!seen_pulse) fail("no soft reset pulse");
+  for (int ring = 0; ring < 4; ring++) begin
+    if (ring_status[ring].next_address != position[ring][0]) fail("ring did not restart at base");
+    forget_ring(ring);
+    forget_status(ring);
+    for (int index = 0; index < 3; index++) slot_busy.delete(position[ring][index]);
+  end
+
+  // Enabled rings start again from base, so software reposts from the first slot.
+  for (int ring = 0; ring < 4; ring++) begin
+    int previous = completions[ring];
+    start_auto(ring, 5);
+    wait_until_done(ring, 60000);
+    if (completions[ring] != previous + 5) fail("ring did not run after the soft reset");
+  end
+endtask
+
+// ============================================================================
+// QUIESCE, ABORT, DESCRIPTOR ERRORS
+// ============================================================================
+task automatic test_quiesce();
+  int dispatched;
+  longint limit;
+  seq_time_min = 100;
+  seq_time_max = 200;
+  for (int ring = 0; ring < 3; ring++) begin
+    setup_ring(ring, 1'b0, 4);
+    start_auto(ring, 10);
+    enable_ring(ring);
+  end
+  wait_jobs(0, 2, 40000);
+  @(negedge clk);
+  global_cfg.quiesce = 1'b1;
+  @(posedge clk);
+  dispatched = dispatch_ring_log.size();
+  limit = cycle + 5000;
+  while (!global_status.quiesced && cycle < limit) @(posedge clk);
+  if (!global_status.quiesced) fail("never quiesced");
+  if (seq_busy || wr_acks.size() != 0) fail("quiesced with a job or write outstanding");
+  wait_cycles(1000);
+  if (dispatch_ring_log.size() > dispatched + 1) fail("a job started while quiesced");
+  if (!global_status.quiesced) fail("quiesced dropped");
+  @(negedge clk);
+  global_cfg.quiesce = 1'b0;
+  for (int ring = 0; ring < 3; ring++) wait_until_done(ring, 100000);
+  wait_cycles(100);
+  if (!global_status.idle) fail("not idle at the end");
+endtask
+
+task automatic test_abort();
+  int ids[3];
+  seq_time_min = 300;
+  seq_time_max = 300;
+  setup_ring(0, 1'b0, 4);
+  setup_ring(1, 1'b0, 4);
+  for (int index = 0; index < 3; index++) ids[index] = post_job(0);
+  enable_ring(0);
+  enable_ring(1);
+  ring_doorbell(0);
+  while (!(seq_busy && seq_id == ids[1])) @(posedge clk);
+  plan_code[ids[1]] = CC_ABORTED;
+  pulse_abort(0);
+  pulse_abort(1);
+  wait_jobs(0, 3, 20000);
+  if (irq_errors[0] == 0) fail("no error event for the aborted job");
+endtask
+
+task automatic test_desc_errors();
+  int good;
+  int bad;
+  int after;
+  setup_ring(0, 1'b1, 4);
+  setup_ring(1, 1'b0, 3);
+  good = post_job(0);
+  bad  = post_job(0, OP_FILTER, 1'b0, 1'b0, 1'b1);
+  void'(post_job(1));
+  void'(post_job(1, OP_FILTER, 1'b0, 1'b0, 1'b1));
+  after = post_job(1);
+  enable_ring(0);
+  enable_ring(1);
+  wait_jobs(0, 2, 20000);
+  wait_jobs(1, 3, 20000);
+  wait_cycles(300);
+  check_stopped(0, position[0][1]);
+  if (ring_status[1].stopped) fail("ring-mode descriptor error stopped the ring");
+  if (!completed_id.exists(after)) fail("ring-mode ring did not go on");
+  if (!completed_id.exists(good) || !completed_id.exists(bad)) fail("chain jobs missing");
+endtask
+
+// ============================================================================
+// HASH TABLE OWNERSHIP
+// ============================================================================
+task automatic test_table();
+  int build1;
+  int build2;
+  bit released = 1'b0;
+  setup_ring(0, 1'b0, 4);
+  setup_ring(1, 1'b0, 4);
+  setup_ring(2, 1'b0, 4);
+  for (int ring = 0; ring < 3; ring++) enable_ring(ring);
+
+  void'(post_job(0, OP_BUILD, 1'b1, 1'b0));
+  void'(post_job(0, OP_PROBE, 1'b0, 1'b0));
+  ring_doorbell(0);
+  wait_jobs(0, 2, 10000);
+  if (!ring_status[0].holds_table) fail("ring 0 does not hold the table");
+
+  // Another ring's BUILD with NEW waits, and other rings go on.
+  build1 = post_job(1, OP_BUILD, 1'b1, 1'b0);
+  ring_doorbell(1);
+  start_auto(2, 6);
+  wait_until_done(2, 40000);
+  if (dispatched_id.exists(build1)) fail("BUILD with NEW ran while ring 0 held the table");
+
+  void'(post_job(0, OP_PROBE, 1'b0, 1'b1));
+  ring_doorbell(0);
+  wait_jobs(1, 1, 20000);
+  if (!ring_status[1].holds_table) fail("ring 1 did not take the table");
+
+  // A holder stopped by a status write error gives the table up.
+  wr_error_line[position[1][1][AXI_ADDR_W-1:LINE_OFFSET_W]] = 1'b1;
+  void'(post_job(1, OP_PROBE, 1'b0, 1'b0));
+  ring_doorbell(1);
+  build2 = post_job(2, OP_BUILD, 1'b1, 1'b0);
+  ring_doorbell(2);
+  fork
+    begin
+      while (!released) begin
+        @(posedge clk);
+        if (fe_seq_table_release_valid && fe_seq_table_release_invalidate) released = 1'b1;
+      end
+    end
+    wait_cycles(20000);
+  join_any
+  disable fork;
+  if (!released) fail("stopped holder did not release and invalidate the table");
+  wait_jobs(2, 7, 20000);
+  if (!completed_id.exists(build2)) fail("BUILD after the released table did not run");
+  check_stopped(1, position[1][1]);
+  if (!ring_status[2].holds_table) fail("ring 2 does not hold the table");
+endtask
+
+// ============================================================================
+// DISPATCH
+// ============================================================================
+task automatic run_test(string name);
+  case (name)
+    "ring_basic":    test_ring_basic();
+    "chain":         test_chain();
+    "wrr":           test_wrr();
+    "wrap_stall":    test_wrap_stall();
+    "doorbell_race": test_doorbell_race();
+    "batch_busy":    test_batch_busy();
+    "bus_errors":    test_bus_errors();
+    "ring_reset":    test_ring_reset();
+    "soft_reset":    test_soft_reset();
+    "quiesce":       test_quiesce();
+    "abort":         test_abort();
+    "desc_errors":   test_desc_errors();
+    "table":         test_table();
+    default:         fail($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,121 @@
+// Handshake and completion assertions of the job sequencer, bound to rh_job_sequencer.
+/* verilator lint_off SYNCASYNCNET */
+// Whole structs come in by port for the bind, and only some fields are checked.
+/* verilator lint_off UNUSEDSIGNAL */
+module rh_sequencer_checker
+  import rh_pkg::*;
+  import rh_frontend_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input seq_state_e state_q,
+    input logic       fe_seq_job_valid,
+    input logic       seq_fe_job_ready,
+    input logic       seq_fe_done_valid,
+    input job_done_t  seq_fe_done,
+
+    input logic     seq_dec_cmd_valid,
+    input logic     dec_seq_cmd_ready,
+    input dec_cmd_t seq_dec_cmd,
+    input logic     seq_ht_cmd_valid,
+    input logic     ht_seq_cmd_ready,
+    input ht_cmd_t  seq_ht_cmd,
+    input logic     seq_wr_open_valid,
+    input logic     wr_seq_open_ready,
+    input wr_open_t seq_wr_open,
+
+    input logic seq_dec_abort,
+    input logic seq_hash_abort,
+    input logic seq_ht_abort,
+    input logic seq_rd_abort_valid,
+    input logic seq_wr_abort_valid,
+    input logic seq_wr_settle_valid,
+    input logic settle_sent_q,
+
+    input logic         fe_seq_table_release_valid,
+    input table_state_e table_state_q
+);
+
+  // ==========================================================================
+  // HANDSHAKES
+  // ==========================================================================
+  // A command may be withdrawn only by an abort of its job.
+  a_dec_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_dec_cmd_valid && !dec_seq_cmd_ready |=> seq_dec_cmd_valid || seq_dec_abort)
+  else $error("sequencer: decoder command withdrawn");
+
+  a_dec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_dec_cmd_valid && !dec_seq_cmd_ready && !seq_dec_abort |=> $stable(
+      seq_dec_cmd
+  ))
+  else $error("sequencer: decoder command changed while stalled");
+
+  a_ht_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_ht_cmd_valid && !ht_seq_cmd_ready |=> seq_ht_cmd_valid || seq_ht_abort)
+  else $error("sequencer: table command withdrawn");
+
+  a_ht_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_ht_cmd_valid && !ht_seq_cmd_ready && !seq_ht_abort |=> $stable(
+      seq_ht_cmd
+  ))
+  else $error("sequencer: table command changed while stalled");
+
+  a_open_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_wr_open_valid && !wr_seq_open_ready |=> seq_wr_open_valid || seq_wr_abort_valid)
+  else $error("sequencer: write open withdrawn");
+
+  a_open_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_wr_open_valid && !wr_seq_open_ready && !seq_wr_abort_valid |=> $stable(
+      seq_wr_open
+  ))
+  else $error("sequencer: write open changed while stalled");
+
+  // ==========================================================================
+  // JOB FLOW
+  // ==========================================================================
+  a_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_fe_job_ready |-> !seq_fe_done_valid)
+  else $error("sequencer: ready for a job while reporting one");
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_fe_done_valid |=> !seq_fe_done_valid)
+  else $error("sequencer: done held for two cycles");
+
+  a_done_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_fe_done_valid |-> seq_fe_done.code != CC_PENDING)
+  else $error("sequencer: done without a completion code");
+
+  a_abort_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_rd_abort_valid |-> seq_dec_abort && seq_hash_abort && seq_ht_abort
+                             && seq_wr_abort_valid)
+  else $error("sequencer: units of one job aborted in different cycles");
+
+  a_settle_once :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_wr_settle_valid |-> !settle_sent_q)
+  else $error("sequencer: second settle for one job");
+
+  a_no_job_in_flight_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SEQ_IDLE) |-> !seq_dec_cmd_valid && !seq_ht_cmd_valid && !seq_wr_open_valid)
+  else $error("sequencer: unit command while idle");
+
+  c_release_while_running :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fe_seq_table_release_valid && (state_q != SEQ_IDLE));
+
+  c_recovery :
+  cover property (@(posedge clk) disable iff (!rst_n) table_state_q == TABLE_RECOVERY);
+
+  c_job_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_seq_job_valid && !seq_fe_job_ready);
+
+endmodule
