@@ -103,10 +103,10 @@ module rh_registers
     RING_NEXT_ADDR_HI  = RING_OFFSET_W'('h50 >> 2)
   } ring_word_e;
 
-  // Ring blocks sit at 0x1000 + 0x80 * r: word address bits 13:10 = 1, 9:8 = 0
+  // Ring blocks sit at 0x1000 + 0x80 * r
   localparam int unsigned RING_INDEX_LSB = RING_OFFSET_W;
   localparam int unsigned RING_SPACE_LSB = RING_INDEX_LSB + RING_W;
-  localparam logic [WORD_ADDR_W-RING_SPACE_LSB-1:0] RING_SPACE = 'h10;
+  localparam logic [WORD_ADDR_W-RING_SPACE_LSB-1:0] RING_SPACE = 'h1000 >> (RING_SPACE_LSB + 2);
 
   function automatic logic ring_word_mapped(input logic [RING_OFFSET_W-1:0] offset);
     return offset <= RING_NEXT_ADDR_HI;

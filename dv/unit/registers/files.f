@@ -1,0 +1,3 @@
+rtl/common/rh_pkg.sv
+rtl/regs/rh_registers.sv
+dv/unit/registers/tb.sv
