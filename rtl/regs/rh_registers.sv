@@ -106,7 +106,8 @@ module rh_registers
   // Ring blocks sit at 0x1000 + 0x80 * r
   localparam int unsigned RING_INDEX_LSB = RING_OFFSET_W;
   localparam int unsigned RING_SPACE_LSB = RING_INDEX_LSB + RING_W;
-  localparam logic [WORD_ADDR_W-RING_SPACE_LSB-1:0] RING_SPACE = 'h1000 >> (RING_SPACE_LSB + 2);
+  localparam logic [WORD_ADDR_W-RING_SPACE_LSB-1:0] RING_SPACE =
+      (WORD_ADDR_W - RING_SPACE_LSB)'('h1000 >> (RING_SPACE_LSB + 2));
 
   function automatic logic ring_word_mapped(input logic [RING_OFFSET_W-1:0] offset);
     return offset <= RING_NEXT_ADDR_HI;
