@@ -3,4 +3,5 @@ rtl/write/rh_write_pkg.sv
 rtl/write/rh_write_packer.sv
 rtl/write/rh_write_line_check.sv
 rtl/write/rh_write_engine.sv
+rtl/write/rh_write_engine_checker.sv
 dv/unit/write_engine/tb.sv

@@ -1,0 +1,39 @@
+// Protocol checks bound into rh_irq_ctrl.
+module rh_irq_ctrl_checker
+  import rh_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 irq_wr_line_valid,
+    input logic                 wr_irq_line_ready,
+    input wr_line_t             irq_wr_line,
+    input logic [NUM_RINGS-1:0] msi_launch,
+    input logic [NUM_RINGS-1:0] msi_eligible
+);
+
+  property p_line_held;
+    @(posedge clk) disable iff (!rst_n)
+    irq_wr_line_valid && !wr_irq_line_ready |=> irq_wr_line_valid && $stable(irq_wr_line);
+  endproperty
+  a_line_held :
+  assert property (p_line_held)
+  else $error("MSI line changed or dropped before it was taken");
+
+  property p_one_launch;
+    @(posedge clk) disable iff (!rst_n) $onehot0(msi_launch) && ((msi_launch & ~msi_eligible) == '0);
+  endproperty
+  a_one_launch :
+  assert property (p_one_launch)
+  else $error("MSI launched for more than one ring, or for a ring with one in flight");
+
+  property p_line_kind;
+    @(posedge clk) disable iff (!rst_n)
+    irq_wr_line_valid |-> irq_wr_line.kind == WR_KIND_MSI && $countones(irq_wr_line.strobe) == 4;
+  endproperty
+  a_line_kind :
+  assert property (p_line_kind)
+  else $error("MSI line is not a 4-byte MSI write");
+
+endmodule
+
+bind rh_irq_ctrl rh_irq_ctrl_checker u_checker (.*);

@@ -1,0 +1,87 @@
+// Protocol and invariant checks bound into rh_write_engine.
+module rh_write_engine_checker
+  import rh_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 m_axi_awvalid,
+    input logic                 m_axi_awready,
+    input axi_id_t              m_axi_awid,
+    input addr_t                m_axi_awaddr,
+    input logic [AXI_LEN_W-1:0] m_axi_awlen,
+    input logic                 m_axi_wvalid,
+    input logic                 m_axi_wready,
+    input line_t                m_axi_wdata,
+    input strb_t                m_axi_wstrb,
+    input logic                 m_axi_wlast,
+    input logic                 b_valid_q,
+    input axi_id_t              b_id_q,
+    input logic [NUM_JOB_TAGS-1:0] track_valid,
+    input logic                 status_track_valid,
+    input logic                 msi_track_valid,
+    input logic                 alive_q
+);
+
+  // ==========================================================================
+  // WRITE ADDRESS
+  // ==========================================================================
+  property p_aw_held;
+    @(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+        {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+    );
+  endproperty
+  a_aw_held :
+  assert property (p_aw_held)
+  else $error("AW changed or dropped before it was taken");
+
+  property p_aw_aligned;
+    @(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awaddr[LINE_OFFSET_W-1:0] == '0 && m_axi_awlen < MAX_BURST_BEATS;
+  endproperty
+  a_aw_aligned :
+  assert property (p_aw_aligned)
+  else $error("AW unaligned or longer than 32 beats");
+
+  property p_aw_page;
+    @(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:LINE_OFFSET_W]} + {1'b0, m_axi_awlen[5:0]} <
+        7'(PAGE_4K_LINES);
+  endproperty
+  a_aw_page :
+  assert property (p_aw_page)
+  else $error("AW crosses a 4 KB boundary");
+
+  property p_nothing_after_reset;
+    @(posedge clk) disable iff (!rst_n) !alive_q |-> !m_axi_awvalid && !m_axi_wvalid;
+  endproperty
+  a_nothing_after_reset :
+  assert property (p_nothing_after_reset)
+  else $error("manager port active in the first cycle after reset");
+
+  // ==========================================================================
+  // WRITE DATA AND RESPONSES
+  // ==========================================================================
+  property p_w_held;
+    @(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+        {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+    );
+  endproperty
+  a_w_held :
+  assert property (p_w_held)
+  else $error("W changed or dropped before it was taken");
+
+  property p_b_tracked;
+    @(posedge clk) disable iff (!rst_n)
+    b_valid_q |-> (b_id_q < NUM_JOB_TAGS && track_valid[b_id_q[JOB_TAG_W-1:0]]) ||
+        (b_id_q == axi_id_t'(NUM_JOB_TAGS) && status_track_valid) ||
+        (b_id_q == axi_id_t'(NUM_JOB_TAGS + 1) && msi_track_valid);
+  endproperty
+  a_b_tracked :
+  assert property (p_b_tracked)
+  else $error("B response with no outstanding write on its ID");
+
+endmodule
+
+bind rh_write_engine rh_write_engine_checker u_checker (.*);
