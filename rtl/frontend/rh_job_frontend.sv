@@ -51,7 +51,6 @@ module rh_job_frontend
     output logic          fe_seq_table_held,
     output ring_t         fe_seq_table_owner,
     output logic          fe_seq_table_release_valid,
-    output logic          fe_seq_table_release_invalidate,
     input  logic          seq_fe_table_invalid,
     input  logic          seq_fe_table_recovery,
 
@@ -486,14 +485,37 @@ module rh_job_frontend
     end
   end
 
-  // A bus error on any line of the block fails the job with the block address.
+  // A bus error on any line of the block fails the job with that line's address.
+  localparam int unsigned LINE_ADDRESS_W = AXI_ADDR_W - LINE_OFFSET_W;
+
+  logic  [LINE_ADDRESS_W-1:0] pb_line_address_q;
+  addr_t                      pb_error_address_q;
+  logic                       pb_error_beat;
+
+  assign pb_error_beat = param_beat_live && (pb_state_q == PB_LOADING)
+                       && (rd_fe_data.error || rd_fe_data.poison);
+
   always_ff @(posedge clk) begin
     if (select_fire) begin
       pb_job_q <= ring_head[arb_pick_ring];
-    end else if (param_beat_live && (pb_state_q == PB_LOADING)
-                 && (rd_fe_data.error || rd_fe_data.poison)
-                 && (pb_job_q.fail_code == CC_PENDING)) begin
+    end else if (pb_error_beat && (pb_job_q.fail_code == CC_PENDING)) begin
       pb_job_q.fail_code <= CC_BUS_ERROR;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (param_grant) begin
+      pb_line_address_q <= pb_job_q.buffer1[AXI_ADDR_W-1:LINE_OFFSET_W];
+    end else if (param_beat_live && (pb_state_q == PB_LOADING)) begin
+      pb_line_address_q <= pb_line_address_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_fire) begin
+      pb_error_address_q <= ring_head[arb_pick_ring].address;
+    end else if (pb_error_beat && (pb_job_q.fail_code == CC_PENDING)) begin
+      pb_error_address_q <= {pb_line_address_q, LINE_OFFSET_W'(0)};
     end
   end
 
@@ -518,7 +540,6 @@ module rh_job_frontend
                         && !ring_stopped[ring];
       // A BUILD that takes a new table waits while another ring holds it.
       if ((ring_head[ring].opcode == OP_BUILD) && ring_head[ring].new_table
-          && (ring_head[ring].fail_code == CC_PENDING)
           && table_held_q && (table_owner_q != RING_W'(ring))) begin
         eligible[ring] = 1'b0;
       end
@@ -602,8 +623,7 @@ module rh_job_frontend
     dispatch_desc.status.own = 1'b1;
     dispatch_desc.status.code = pb_job_q.fail_code;
     dispatch_desc.status.detail = (pb_job_q.fail_code == CC_PENDING) ? 8'd0 : 8'(UNIT_FRONTEND);
-    dispatch_desc.error_address         = 64'((pb_job_q.fail_code == CC_BUS_ERROR)
-                                        ? pb_job_q.buffer1 : pb_job_q.address);
+    dispatch_desc.error_address = 64'(pb_error_address_q);
     dispatch_desc.control.opcode = pb_job_q.opcode;
     dispatch_desc.control.join_type = pb_job_q.join_type;
     dispatch_desc.control.ioc = pb_job_q.ioc;
@@ -852,11 +872,11 @@ module rh_job_frontend
   logic release_reset;
   logic release_stopped;
   logic release_valid_q;
-  logic release_invalidate_q;
   logic owner_has_job;
 
-  assign take_table      = dispatch_fire && (pb_job_q.opcode == OP_BUILD) && pb_job_q.new_table
-                         && (pb_job_q.fail_code == CC_PENDING);
+  // A BUILD with NEW takes the table even when it has already failed, so its
+  // ring is left holding an invalid table.
+  assign take_table = dispatch_fire && (pb_job_q.opcode == OP_BUILD) && pb_job_q.new_table;
   assign release_done    = seq_fe_done_valid && tag_data_q[seq_fe_done.job].release_table
                          && (tag_q[seq_fe_done.job].ring == table_owner_q);
   assign release_reset = ring_reset[table_owner_q] || reg_fe_abort[table_owner_q];
@@ -871,13 +891,11 @@ module rh_job_frontend
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      table_held_q         <= 1'b0;
-      table_owner_q        <= '0;
-      release_valid_q      <= 1'b0;
-      release_invalidate_q <= 1'b0;
+      table_held_q    <= 1'b0;
+      table_owner_q   <= '0;
+      release_valid_q <= 1'b0;
     end else begin
-      release_valid_q      <= table_held_q && (release_done || release_reset || release_stopped);
-      release_invalidate_q <= table_held_q && release_stopped && !release_done && !release_reset;
+      release_valid_q <= table_held_q && (release_done || release_reset || release_stopped);
       if (table_held_q && (release_done || release_reset || release_stopped)) begin
         table_held_q <= 1'b0;
       end else if (take_table) begin
@@ -887,10 +905,9 @@ module rh_job_frontend
     end
   end
 
-  assign fe_seq_table_held               = table_held_q;
-  assign fe_seq_table_owner              = table_owner_q;
-  assign fe_seq_table_release_valid      = release_valid_q;
-  assign fe_seq_table_release_invalidate = release_invalidate_q;
+  assign fe_seq_table_held          = table_held_q;
+  assign fe_seq_table_owner         = table_owner_q;
+  assign fe_seq_table_release_valid = release_valid_q;
 
   // ==========================================================================
   // INTERRUPT EVENTS

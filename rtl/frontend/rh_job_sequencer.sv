@@ -17,7 +17,6 @@ module rh_job_sequencer
     input  logic          fe_seq_table_held,
     input  ring_t         fe_seq_table_owner,
     input  logic          fe_seq_table_release_valid,
-    input  logic          fe_seq_table_release_invalidate,
     output logic          seq_fe_table_invalid,
     output logic          seq_fe_table_recovery,
 
@@ -186,24 +185,21 @@ module rh_job_sequencer
   assign takes_table = is_build && desc.control.new_table;
 
   always_comb begin
-    check_code       = CC_PENDING;
-    check_detail     = 8'(UNIT_SEQUENCER);
-    check_invalidate = 1'b0;
+    check_code   = CC_PENDING;
+    check_detail = 8'(UNIT_SEQUENCER);
     if (front_failed) begin
       check_code   = desc.status.code;
       check_detail = desc.status.detail;
     end else if (opcode_bad || join_bad || misaligned) begin
-      check_code       = CC_DESC_ERROR;
-      check_invalidate = is_build && (takes_table || holder_q);
+      check_code = CC_DESC_ERROR;
     end else if (unsupported) begin
       check_code = CC_UNSUPPORTED;
     end else if (is_build && !takes_table) begin
-      if (!holder_q) begin
+      if (!holder_q || (build_count_q == BUILD_COUNT_W'(MAX_BUILDS))
+          || (table_state_q == TABLE_INVALID)) begin
         check_code = CC_TABLE_ERROR;
-      end else if ((build_count_q == BUILD_COUNT_W'(MAX_BUILDS))
-                   || (table_state_q == TABLE_INVALID)) begin
-        check_code       = CC_TABLE_ERROR;
-        check_invalidate = 1'b1;
+      end else if (table_state_q == TABLE_RECOVERY) begin
+        check_code = CC_UNSUPPORTED;
       end
     end else if (is_probe) begin
       if (!holder_q || (table_state_q == TABLE_INVALID)) begin
@@ -213,6 +209,11 @@ module rh_job_sequencer
       end
     end
   end
+
+  // A BUILD that fails its checks leaves the table it took or held invalid.
+  // The one exception waits for the recovery controller and leaves it alone.
+  assign check_invalidate = (check_code != CC_PENDING) && (check_code != CC_UNSUPPORTED)
+                          && is_build && (takes_table || holder_q);
 
   // ==========================================================================
   // FAULTS
@@ -484,26 +485,40 @@ module rh_job_sequencer
   // ==========================================================================
   // TABLE STATE UPDATE
   // ==========================================================================
-  // A job's own update wins over a release in the same cycle; the release
-  // pulse then only clears the record count.
+  // A job's own update wins over a release in the same cycle. Once its
+  // table has been released, a job leaves the table state alone.
   logic         report_build;
   logic         build_good;
   logic         record_write;
+  logic         started_q;
+  logic         released_q;
   table_state_e table_next;
   logic         table_update;
 
-  assign report_build = (state_q == SEQ_REPORT) && is_build && !front_failed
-                      && (takes_table || holder_q);
-  assign build_good = code_q == CC_SUCCESS;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q  <= 1'b0;
+      released_q <= 1'b0;
+    end else if (accept) begin
+      started_q  <= 1'b0;
+      released_q <= 1'b0;
+    end else begin
+      started_q  <= started_q || (state_q == SEQ_START);
+      released_q <= released_q || fe_seq_table_release_valid;
+    end
+  end
+
+  assign report_build = (state_q == SEQ_REPORT) && is_build && started_q && !released_q;
+  assign build_good   = code_q == CC_SUCCESS;
   assign record_write = (state_q == SEQ_START) && is_build;
 
   always_comb begin
     table_update = 1'b0;
     table_next   = table_state_q;
-    if ((state_q == SEQ_CHECK) && check_invalidate) begin
+    if ((state_q == SEQ_CHECK) && check_invalidate && !released_q) begin
       table_update = 1'b1;
       table_next   = TABLE_INVALID;
-    end else if ((state_q == SEQ_START) && takes_table) begin
+    end else if ((state_q == SEQ_START) && takes_table && !released_q) begin
       table_update = 1'b1;
       table_next   = TABLE_EMPTY;
     end else if (report_build) begin
@@ -515,7 +530,7 @@ module rh_job_sequencer
       end else begin
         table_next = TABLE_VALID;
       end
-    end else if ((state_q == SEQ_REPORT) && ecc_q) begin
+    end else if ((state_q == SEQ_REPORT) && ecc_q && !released_q) begin
       table_update = 1'b1;
       table_next   = TABLE_INVALID;
     end
@@ -527,7 +542,7 @@ module rh_job_sequencer
     end else if (table_update) begin
       table_state_q <= table_next;
     end else if (fe_seq_table_release_valid) begin
-      table_state_q <= fe_seq_table_release_invalidate ? TABLE_INVALID : TABLE_EMPTY;
+      table_state_q <= TABLE_EMPTY;
     end
   end
 
@@ -536,7 +551,8 @@ module rh_job_sequencer
       build_count_q <= '0;
     end else if (record_write) begin
       build_count_q <= takes_table ? BUILD_COUNT_W'(1) : build_count_q + 1'b1;
-    end else if (fe_seq_table_release_valid) begin
+    end else if (fe_seq_table_release_valid
+                 || ((state_q == SEQ_CHECK) && check_invalidate && takes_table)) begin
       build_count_q <= '0;
     end
   end

@@ -72,7 +72,6 @@ module tb;
   logic                              fe_seq_table_held;
   ring_t                             fe_seq_table_owner;
   logic                              fe_seq_table_release_valid;
-  logic                              fe_seq_table_release_invalidate;
   logic                              fe_irq_event_valid;
   irq_event_t                        fe_irq_event;
   logic                              fe_soft_reset;
@@ -112,7 +111,6 @@ module tb;
       .fe_seq_table_held               (fe_seq_table_held),
       .fe_seq_table_owner              (fe_seq_table_owner),
       .fe_seq_table_release_valid      (fe_seq_table_release_valid),
-      .fe_seq_table_release_invalidate (fe_seq_table_release_invalidate),
       .seq_fe_table_invalid            (1'b0),
       .seq_fe_table_recovery           (1'b0),
       .fe_irq_event_valid              (fe_irq_event_valid),
@@ -171,6 +169,7 @@ module tb;
   logic  [7:0] plan_code      [int];
   opcode_e     plan_opcode    [int];
   bit          plan_silent    [int];  // taken back by a ring or soft reset
+  addr_t       plan_error     [int];  // error address expected in the status
 
   // Ownership monitor, by descriptor address
   bit          read_owned     [addr_t];
@@ -304,6 +303,10 @@ module tb;
         fail($sformatf("job %0d rows %0d/%0d", id, written.rows_in, written.rows_out));
       end
     end
+    if (plan_error.exists(id) && written.error_address != 64'(plan_error[id])) begin
+      fail($sformatf("job %0d error address %h, expected %h", id, written.error_address,
+                     plan_error[id]));
+    end
     status_unacked[line.address] = id;
   endtask
 
@@ -394,7 +397,7 @@ module tb;
       end
     end
     if ((job.desc.control.opcode == OP_BUILD) && job.desc.control.new_table
-        && job.desc.status.code == CC_PENDING && fe_seq_table_held
+        && fe_seq_table_held
         && fe_seq_table_owner != job.ring) begin
       fail("BUILD with NEW dispatched while another ring holds the table");
     end

@@ -220,7 +220,8 @@ task automatic test_bus_errors();
   begin
     addr_t params = param_base + addr_t'(512 * ids[2]) + 3 * 64;
     rd_error_line[params[AXI_ADDR_W-1:LINE_OFFSET_W]] = 1'b1;
-    plan_code[ids[2]] = CC_BUS_ERROR;
+    plan_code[ids[2]]  = CC_BUS_ERROR;
+    plan_error[ids[2]] = params;
   end
   for (int ring = 0; ring < 6; ring++) enable_ring(ring);
   wait_until_done(0, 100000);
@@ -398,6 +399,7 @@ task automatic test_desc_errors();
   setup_ring(1, 1'b0, 3);
   good = post_job(0);
   bad  = post_job(0, OP_FILTER, 1'b0, 1'b0, 1'b1);
+  plan_error[bad] = position[0][1];
   void'(post_job(1));
   void'(post_job(1, OP_FILTER, 1'b0, 1'b0, 1'b1));
   after = post_job(1);
@@ -452,13 +454,13 @@ task automatic test_table();
     begin
       while (!released) begin
         @(posedge clk);
-        if (fe_seq_table_release_valid && fe_seq_table_release_invalidate) released = 1'b1;
+        if (fe_seq_table_release_valid) released = 1'b1;
       end
     end
     wait_cycles(20000);
   join_any
   disable fork;
-  if (!released) fail("stopped holder did not release and invalidate the table");
+  if (!released) fail("stopped holder did not release the table");
   wait_jobs(2, 7, 20000);
   if (!completed_id.exists(build2)) fail("BUILD after the released table did not run");
   check_stopped(1, position[1][1]);
