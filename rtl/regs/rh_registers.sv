@@ -366,7 +366,11 @@ module rh_registers
             mode_q <= merge(mode_q, write_bit_enable, write_data_q) & 32'h0000_1F01;
           end
           RING_CONTROL: begin
-            if (write_strobe_q[0]) begin
+            // A ring reset clears ENABLE, so the ring cannot fetch descriptors
+            // that software has not yet reclaimed and run them a second time.
+            if (write_ones[2]) begin
+              enable_q <= 1'b0;
+            end else if (write_strobe_q[0]) begin
               enable_q <= write_data_q[0];
             end
           end
