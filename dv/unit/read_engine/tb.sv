@@ -7,38 +7,38 @@ module tb;
   localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
   localparam longint WATCHDOG_CYCLES = 400_000;
 
-  logic                              clk = 1'b0;
-  logic                              rst_n;
+  logic                           clk = 1'b0;
+  logic                           rst_n;
 
-  logic                              m_axi_arvalid;
-  logic                              m_axi_arready;
-  axi_id_t                           m_axi_arid;
-  addr_t                             m_axi_araddr;
-  logic              [AXI_LEN_W-1:0] m_axi_arlen;
-  logic              [          2:0] m_axi_arsize;
-  logic              [          1:0] m_axi_arburst;
-  logic                              m_axi_rvalid;
-  logic                              m_axi_rready;
-  axi_id_t                           m_axi_rid;
-  line_t                             m_axi_rdata;
-  logic              [          1:0] m_axi_rresp;
-  logic                              m_axi_rlast;
-  logic              [NUM_STREAMS-1:0] unit_rd_cmd_valid;
-  logic              [NUM_STREAMS-1:0] rd_unit_cmd_ready;
-  rd_cmd_t           [NUM_STREAMS-1:0] unit_rd_cmd;
-  logic                              rd_unit_data_valid;
-  rd_data_t                          rd_unit_data;
-  logic              [NUM_STREAMS-1:0] unit_rd_ready;
-  logic                              rd_seq_fault_valid;
-  rd_fault_t                         rd_seq_fault;
-  logic                              seq_rd_abort_valid;
-  job_tag_t                          seq_rd_abort_job;
-  logic                              rd_seq_drained_valid;
-  job_tag_t                          rd_seq_drained_job;
-  logic              [NUM_JOB_TAGS-1:0] rd_seq_job_busy;
-  ras_event_t                        rd_ras_event;
-  ras_inject_t                       ras_rd_inject;
-  logic                              rd_ras_inject_taken;
+  logic                           m_axi_arvalid;
+  logic                           m_axi_arready;
+  axi_id_t                        m_axi_arid;
+  addr_t                          m_axi_araddr;
+  logic        [   AXI_LEN_W-1:0] m_axi_arlen;
+  logic        [             2:0] m_axi_arsize;
+  logic        [             1:0] m_axi_arburst;
+  logic                           m_axi_rvalid;
+  logic                           m_axi_rready;
+  axi_id_t                        m_axi_rid;
+  line_t                          m_axi_rdata;
+  logic        [             1:0] m_axi_rresp;
+  logic                           m_axi_rlast;
+  logic        [ NUM_STREAMS-1:0] unit_rd_cmd_valid;
+  logic        [ NUM_STREAMS-1:0] rd_unit_cmd_ready;
+  rd_cmd_t     [ NUM_STREAMS-1:0] unit_rd_cmd;
+  logic                           rd_unit_data_valid;
+  rd_data_t                       rd_unit_data;
+  logic        [ NUM_STREAMS-1:0] unit_rd_ready;
+  logic                           rd_seq_fault_valid;
+  rd_fault_t                      rd_seq_fault;
+  logic                           seq_rd_abort_valid;
+  job_tag_t                       seq_rd_abort_job;
+  logic                           rd_seq_drained_valid;
+  job_tag_t                       rd_seq_drained_job;
+  logic        [NUM_JOB_TAGS-1:0] rd_seq_job_busy;
+  ras_event_t                     rd_ras_event;
+  ras_inject_t                    ras_rd_inject;
+  logic                           rd_ras_inject_taken;
 
   always #1 clk = !clk;
 
@@ -91,6 +91,7 @@ module tb;
   int     r_stall_percent;
   int     error_per_mille;
   bit     interleave;
+  int     aborts;
   longint cycle;
   int     errors;
 
@@ -107,8 +108,8 @@ module tb;
   // MEMORY CONTENTS
   // ==========================================================================
   function automatic line_t line_data(input addr_t address);
-    line_t       value;
-    logic [31:0] word;
+    line_t        value;
+    logic  [31:0] word;
     for (int index = 0; index < 16; index++) begin
       word = address[47:6] * 32'h9E37_79B1 + index * 32'h85EB_CA6B;
       word = word ^ (word >> 15) ^ address[37:6];
@@ -129,18 +130,18 @@ module tb;
     int     number;
   } burst_t;
 
-  burst_t     id_queue   [NUM_IDS][$];
-  int         bursts_outstanding;
-  int         bursts_outstanding_max;
-  int         bursts_issued;
-  bit [1:0]   error_map  [addr_t];  // response forced on a line
-  bit         errored    [addr_t];  // lines returned with an error response
-  bit         burst_end  [addr_t];  // last line of an issued burst
-  bit         r_busy;
-  int         r_id;
-  bit         r_locked;
-  int         error_watch_burst;  // burst whose last beat is watched
-  int         error_watch_others;  // bursts outstanding beside it when sent
+  burst_t id_queue[NUM_IDS][$];
+  int bursts_outstanding;
+  int bursts_outstanding_max;
+  int bursts_issued;
+  bit [1:0] error_map[addr_t];  // response forced on a line
+  bit errored[addr_t];  // lines returned with an error response
+  bit burst_end[addr_t];  // last line of an issued burst
+  bit r_busy;
+  int r_id;
+  bit r_locked;
+  int error_watch_burst;  // burst whose last beat is watched
+  int error_watch_others;  // bursts outstanding beside it when sent
 
   task automatic model_reset();
     for (int id = 0; id < NUM_IDS; id++) id_queue[id].delete();
@@ -191,8 +192,8 @@ module tb;
       // beat taken
       if (m_axi_rvalid && m_axi_rready) begin
         id_queue[r_id][0].sent++;
-        r_accepted(m_axi_rid, m_axi_rresp, id_queue[r_id][0].address +
-                   addr_t'(id_queue[r_id][0].sent - 1) * 64);
+        r_accepted(m_axi_rid, m_axi_rresp,
+                   id_queue[r_id][0].address + addr_t'(id_queue[r_id][0].sent - 1) * 64);
         if (id_queue[r_id][0].sent == id_queue[r_id][0].beats) begin
           void'(id_queue[r_id].pop_front());
           bursts_outstanding--;
@@ -216,7 +217,7 @@ module tb;
         if (candidates.size() != 0 && $urandom_range(99) >= r_stall_percent) begin
           automatic addr_t address;
           automatic bit [1:0] response;
-          r_id = candidates[$urandom_range(candidates.size() - 1)];
+          r_id = candidates[$urandom_range(candidates.size()-1)];
           r_locked = !interleave;
           address = id_queue[r_id][0].address + addr_t'(id_queue[r_id][0].sent) * 64;
           response = 2'b00;
@@ -269,22 +270,22 @@ module tb;
     job_tag_t job;
   } owner_t;
 
-  command_t command_queue      [NUM_STREAMS][$];
-  expect_t  expect_queue       [NUM_STREAMS][$];
-  owner_t   line_owner         [addr_t];
-  int       stream_bursts      [NUM_STREAMS];  // issued and not fully delivered
-  int       stream_bursts_max  [NUM_STREAMS];
-  int       lines_delivered    [NUM_STREAMS];
+  command_t command_queue      [ NUM_STREAMS]                                    [$];
+  expect_t  expect_queue       [ NUM_STREAMS]                                    [$];
+  owner_t   line_owner         [      addr_t];
+  int       stream_bursts      [ NUM_STREAMS];  // issued and not fully delivered
+  int       stream_bursts_max  [ NUM_STREAMS];
+  int       lines_delivered    [ NUM_STREAMS];
   int       lines_total;
   int       poisoned_lines;
   bit       poison_allowed;
   addr_t    next_address;
 
   // Consumers
-  int       occupancy          [NUM_STREAMS];
-  int       capacity           [NUM_STREAMS];
-  int       drain_percent      [NUM_STREAMS];
-  bit       stalled            [NUM_STREAMS];
+  int       occupancy          [ NUM_STREAMS];
+  int       capacity           [ NUM_STREAMS];
+  int       drain_percent      [ NUM_STREAMS];
+  bit       stalled            [ NUM_STREAMS];
 
   // Faults and abort
   bit       job_aborted        [NUM_JOB_TAGS];
@@ -295,6 +296,7 @@ module tb;
   bit       drained_seen       [NUM_JOB_TAGS];
   longint   drained_cycle      [NUM_JOB_TAGS];
   int       inject_taken_count;
+  int       faults_seen;
   int       error_lines_seen;
   int       ras_correctable;
   int       ras_uncorrectable;
@@ -395,11 +397,11 @@ module tb;
         if ((taken || !unit_rd_cmd_valid[stream]) &&
             command_queue[stream].size() != 0 &&
             command_queue[stream][0].not_before <= cycle) begin
-          unit_rd_cmd_valid[stream]         <= 1'b1;
-          unit_rd_cmd[stream].stream        <= stream_t'(stream);
-          unit_rd_cmd[stream].job           <= command_queue[stream][0].job;
-          unit_rd_cmd[stream].address       <= command_queue[stream][0].address;
-          unit_rd_cmd[stream].lines         <= 32'(command_queue[stream][0].lines);
+          unit_rd_cmd_valid[stream]   <= 1'b1;
+          unit_rd_cmd[stream].stream  <= stream_t'(stream);
+          unit_rd_cmd[stream].job     <= command_queue[stream][0].job;
+          unit_rd_cmd[stream].address <= command_queue[stream][0].address;
+          unit_rd_cmd[stream].lines   <= 32'(command_queue[stream][0].lines);
         end else if (taken) begin
           unit_rd_cmd_valid[stream] <= 1'b0;
         end
@@ -440,19 +442,30 @@ module tb;
           automatic expect_t entry = expect_queue[stream].pop_front();
           automatic bit expect_error = errored.exists(entry.address);
           if (rd_unit_data.job != entry.job || rd_unit_data.last != entry.last) begin
-            fail($sformatf("stream %0d line %h: job %0d last %0d, expected job %0d last %0d",
-                           stream, entry.address, rd_unit_data.job, rd_unit_data.last,
-                           entry.job, entry.last));
+            fail($sformatf(
+                 "stream %0d line %h: job %0d last %0d, expected job %0d last %0d",
+                 stream,
+                 entry.address,
+                 rd_unit_data.job,
+                 rd_unit_data.last,
+                 entry.job,
+                 entry.last
+                 ));
           end
           if (rd_unit_data.error != expect_error) begin
-            fail($sformatf("stream %0d line %h: error %0d, expected %0d", stream,
-                           entry.address, rd_unit_data.error, expect_error));
+            fail($sformatf(
+                 "stream %0d line %h: error %0d, expected %0d",
+                 stream,
+                 entry.address,
+                 rd_unit_data.error,
+                 expect_error
+                 ));
           end
           if (rd_unit_data.error) error_lines_seen++;
           if (rd_unit_data.poison) begin
             poisoned_lines++;
-            if (!poison_allowed) fail($sformatf("stream %0d line %h poisoned", stream,
-                                                entry.address));
+            if (!poison_allowed)
+              fail($sformatf("stream %0d line %h poisoned", stream, entry.address));
           end else if (rd_unit_data.data != line_data(entry.address)) begin
             fail($sformatf("stream %0d line %h: wrong data", stream, entry.address));
           end
@@ -471,8 +484,9 @@ module tb;
         end
       end
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-        if (!stalled[stream] && occupancy[stream] > 0 &&
-            $urandom_range(99) < drain_percent[stream]) begin
+        if (!stalled[stream] && occupancy[stream] > 0 && $urandom_range(
+                99
+            ) < drain_percent[stream]) begin
           occupancy[stream]--;
         end
         unit_rd_ready[stream] <= !stalled[stream] &&
@@ -489,10 +503,12 @@ module tb;
         if (!fault_expected[job] || fault_seen[job]) begin
           fail($sformatf("unexpected fault for job %0d at %h", job, rd_seq_fault.address));
         end else if (rd_seq_fault.address != fault_address[job]) begin
-          fail($sformatf("fault for job %0d at %h, expected %h", job, rd_seq_fault.address,
-                         fault_address[job]));
+          fail($sformatf(
+               "fault for job %0d at %h, expected %h", job, rd_seq_fault.address, fault_address[job]
+               ));
         end
         fault_seen[job] = 1;
+        faults_seen++;
       end
       for (int job = 0; job < NUM_JOB_TAGS; job++) begin
         if (fault_expected[job] && !fault_seen[job] && !job_aborted[job] &&
@@ -574,7 +590,7 @@ module tb;
 
   task automatic set_consumers(input int percent, input bit decoder_random);
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      stalled[stream]  = 0;
+      stalled[stream] = 0;
       capacity[stream] = is_decoder(stream) ? 8 : 64;
       drain_percent[stream] = (decoder_random && is_decoder(stream)) ?
           $urandom_range(100, percent) : 100;
@@ -594,8 +610,13 @@ module tb;
     if (!traffic_done()) begin
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         if (expect_queue[stream].size() != 0 || command_queue[stream].size() != 0) begin
-          fail($sformatf("%s: stream %0d still expects %0d lines and %0d commands", what,
-                         stream, expect_queue[stream].size(), command_queue[stream].size()));
+          fail($sformatf(
+               "%s: stream %0d still expects %0d lines and %0d commands",
+               what,
+               stream,
+               expect_queue[stream].size(),
+               command_queue[stream].size()
+               ));
         end
       end
     end
@@ -633,8 +654,8 @@ module tb;
     for (int index = 0; index < commands; index++) begin
       int stream = $urandom_range(NUM_STREAMS - 1);
       int lines = ($urandom_range(3) == 0) ? $urandom_range(1, 4) : $urandom_range(1, 160);
-      add_command(stream, job_tag_t'($urandom_range(NUM_JOB_TAGS - 1)), lines,
-                  $urandom_range(3000));
+      add_command(stream, job_tag_t'($urandom_range(NUM_JOB_TAGS - 1)), lines, $urandom_range(3000
+                  ));
     end
     fork
       begin
@@ -648,7 +669,25 @@ module tb;
           repeat ($urandom_range(50, 200)) @(posedge clk);
         end
       end
-      wait_done("random", 150_000);
+      begin
+        // Aborts of random jobs in mid-traffic, each tag reused once drained
+        for (int round = 0; round < aborts; round++) begin
+          job_tag_t job = job_tag_t'($urandom_range(NUM_JOB_TAGS - 1));
+          longint   start;
+          repeat ($urandom_range(1000, 2500)) @(posedge clk);
+          abort_job(job);
+          start = cycle;
+          while (!drained_seen[job] && cycle - start < 10_000) @(posedge clk);
+          if (!drained_seen[job]) fail($sformatf("job %0d not drained after its abort", job));
+          else $display("job %0d aborted and drained after %0d cycles", job, cycle - start);
+          job_aborted[job] = 0;
+          for (int index = 0; index < 4; index++) begin
+            add_command($urandom_range(NUM_STREAMS - 1), job, $urandom_range(1, 100),
+                        $urandom_range(200));
+          end
+        end
+        wait_done("random", 150_000);
+      end
     join
     check_idle("random");
   endtask
@@ -663,7 +702,7 @@ module tb;
     repeat (500) @(posedge clk);
     window_start = cycle;
     window_lines = lines_total;
-    rate_stats = 1;
+    rate_stats   = 1;
     repeat (8000) @(posedge clk);
     rate_stats = 0;
     $display("window: %0d cycles without rvalid, %0d with rready low, %0d without data out",
@@ -705,8 +744,10 @@ module tb;
     $display("stalled stream held %0d bursts (cap %0d)", stream_bursts_max[STREAM_SIDE_A],
              COLUMN_CAP);
     if (stream_bursts_max[STREAM_SIDE_A] != COLUMN_CAP) begin
-      fail($sformatf("stalled stream held %0d bursts, cap is %0d",
-                     stream_bursts_max[STREAM_SIDE_A], COLUMN_CAP));
+      fail(
+          $sformatf(
+          "stalled stream held %0d bursts, cap is %0d", stream_bursts_max[STREAM_SIDE_A], COLUMN_CAP
+          ));
     end
     stalled[STREAM_SIDE_A] = 0;
     wait_done("stall", 20_000);
@@ -715,14 +756,13 @@ module tb;
 
   task automatic test_leaf_slots();
     set_consumers(100, 0);
-    stalled[STREAM_LEAF + 5] = 1;
+    stalled[STREAM_LEAF+5] = 1;
     add_command(STREAM_LEAF + 5, 1, 2000);
     repeat (1500) @(posedge clk);
-    $display("lone leaf held %0d bursts of %0d slots", stream_bursts_max[STREAM_LEAF + 5],
-             SLOTS);
-    if (stream_bursts_max[STREAM_LEAF + 5] != SLOTS - 1) begin
-      fail($sformatf("lone leaf held %0d bursts, expected %0d", stream_bursts_max[STREAM_LEAF + 5],
-                     SLOTS - 1));
+    $display("lone leaf held %0d bursts of %0d slots", stream_bursts_max[STREAM_LEAF+5], SLOTS);
+    if (stream_bursts_max[STREAM_LEAF+5] != SLOTS - 1) begin
+      fail($sformatf(
+           "lone leaf held %0d bursts, expected %0d", stream_bursts_max[STREAM_LEAF+5], SLOTS - 1));
     end
     // The front end still gets the reserved slot
     add_command(STREAM_FRONTEND, 2, 2);
@@ -738,7 +778,7 @@ module tb;
     begin
       fail("front end read did not finish while a leaf held the shared slots");
     end
-    stalled[STREAM_LEAF + 5] = 0;
+    stalled[STREAM_LEAF+5] = 0;
     wait_done("leaf_slots", 20_000);
     check_idle("leaf_slots");
   endtask
@@ -756,8 +796,11 @@ module tb;
       wait_done("slverr_last", 20_000);
       $display("error beat sent with %0d other bursts outstanding", error_watch_others);
       if (error_watch_others != SLOTS - 1) begin
-        fail($sformatf("error beat sent with %0d other bursts outstanding, expected %0d",
-                       error_watch_others, SLOTS - 1));
+        fail($sformatf(
+             "error beat sent with %0d other bursts outstanding, expected %0d",
+             error_watch_others,
+             SLOTS - 1
+             ));
       end
       if (error_lines_seen != 1) fail($sformatf("%0d lines flagged, expected 1", error_lines_seen));
       if (!fault_seen[1]) fail("no fault report for the error beat");
@@ -769,7 +812,7 @@ module tb;
   task automatic test_abort();
     set_consumers(100, 0);
     // Job 1 reads on a stalled decoder stream and a leaf, job 2 keeps reading
-    stalled[STREAM_SIDE_A + 2] = 1;
+    stalled[STREAM_SIDE_A+2] = 1;
     add_command(STREAM_SIDE_A + 2, 1, 600);
     add_command(STREAM_SIDE_A + 2, 1, 100);
     add_command(STREAM_LEAF + 1, 1, 900);
@@ -779,7 +822,7 @@ module tb;
     add_command(STREAM_LEAF + 2, 2, 1500);
     add_command(STREAM_FRONTEND, 2, 4, 600);
     repeat (700) @(posedge clk);
-    if (lines_delivered[STREAM_LEAF + 1] == 0) fail("job 1 had not started before the abort");
+    if (lines_delivered[STREAM_LEAF+1] == 0) fail("job 1 had not started before the abort");
     abort_job(1);
     begin
       longint start = cycle;
@@ -787,7 +830,7 @@ module tb;
       if (!drained_seen[1]) fail("no drained report after the abort");
       else $display("job 1 drained %0d cycles after the abort", drained_cycle[1] - start);
     end
-    stalled[STREAM_SIDE_A + 2] = 0;
+    stalled[STREAM_SIDE_A+2] = 0;
 
     // A job with nothing outstanding drains at once
     abort_job(3);
@@ -799,7 +842,7 @@ module tb;
     add_command(STREAM_SIDE_A + 2, 1, 70);
     add_command(STREAM_LEAF + 1, 1, 70);
     wait_done("abort", 20_000);
-    if (lines_delivered[STREAM_SIDE_B] != 1500 || lines_delivered[STREAM_LEAF + 2] != 1500) begin
+    if (lines_delivered[STREAM_SIDE_B] != 1500 || lines_delivered[STREAM_LEAF+2] != 1500) begin
       fail("job 2 lost lines across the abort of job 1");
     end
     check_idle("abort");
@@ -808,8 +851,8 @@ module tb;
   task automatic test_reset();
     set_consumers(20, 1);
     for (int index = 0; index < 60; index++) begin
-      add_command($urandom_range(NUM_STREAMS - 1), job_tag_t'($urandom_range(3)),
-                  $urandom_range(1, 120), $urandom_range(600));
+      add_command($urandom_range(NUM_STREAMS - 1), job_tag_t'($urandom_range(3)), $urandom_range(
+                  1, 120), $urandom_range(600));
     end
     repeat (900) @(posedge clk);
     if (lines_total == 0) fail("no traffic before the reset");
@@ -831,10 +874,11 @@ module tb;
     rst_n = 1'b1;
     @(posedge clk);
     #0.1;
-    if (rd_unit_cmd_ready != '0 || m_axi_rready) fail("a port is open in the first cycle after reset");
+    if (rd_unit_cmd_ready != '0 || m_axi_rready)
+      fail("a port is open in the first cycle after reset");
     for (int index = 0; index < 60; index++) begin
-      add_command($urandom_range(NUM_STREAMS - 1), job_tag_t'($urandom_range(3)),
-                  $urandom_range(1, 120), $urandom_range(600));
+      add_command($urandom_range(NUM_STREAMS - 1), job_tag_t'($urandom_range(3)), $urandom_range(
+                  1, 120), $urandom_range(600));
     end
     wait_done("reset", 60_000);
     check_idle("reset");
@@ -848,16 +892,22 @@ module tb;
     inject_error(0);
     wait_done("ecc single", 10_000);
     if (ras_correctable != 1 || poisoned_lines != 0) begin
-      fail($sformatf("single-bit error: %0d correctable events, %0d poisoned lines",
-                     ras_correctable, poisoned_lines));
+      fail($sformatf(
+           "single-bit error: %0d correctable events, %0d poisoned lines",
+           ras_correctable,
+           poisoned_lines
+           ));
     end
     add_command(STREAM_SIDE_A, 1, 64);
     while (lines_total < 74) @(posedge clk);
     inject_error(1);
     wait_done("ecc double", 10_000);
     if (ras_uncorrectable != 1 || poisoned_lines != 1) begin
-      fail($sformatf("double-bit error: %0d uncorrectable events, %0d poisoned lines",
-                     ras_uncorrectable, poisoned_lines));
+      fail($sformatf(
+           "double-bit error: %0d uncorrectable events, %0d poisoned lines",
+           ras_uncorrectable,
+           poisoned_lines
+           ));
     end
     check_idle("ecc");
   endtask
@@ -874,6 +924,7 @@ module tb;
     if (!$value$plusargs("r_stall=%d", r_stall_percent)) r_stall_percent = 20;
     if (!$value$plusargs("errors=%d", error_per_mille)) error_per_mille = 0;
     if (!$value$plusargs("interleave=%d", interleave)) interleave = 1;
+    if (!$value$plusargs("aborts=%d", aborts)) aborts = 0;
     void'($urandom(seed));
     $display("test %s seed %0d latency %0d", test_name, seed, latency);
 
@@ -890,6 +941,7 @@ module tb;
     ras_correctable = 0;
     ras_uncorrectable = 0;
     inject_taken_count = 0;
+    faults_seen = 0;
     next_address = 48'h0001_0000_0000;
     seq_rd_abort_valid = 1'b0;
     seq_rd_abort_job = '0;
@@ -914,8 +966,10 @@ module tb;
       default: fail({"unknown test ", test_name});
     endcase
 
-    $display("%0d lines delivered in %0d cycles, %0d bursts, at most %0d outstanding",
-             lines_total, cycle, bursts_issued, bursts_outstanding_max);
+    $display("%0d lines delivered in %0d cycles, %0d bursts, at most %0d outstanding", lines_total,
+             cycle, bursts_issued, bursts_outstanding_max);
+    $display("%0d lines flagged with a bus error, %0d faults reported", error_lines_seen,
+             faults_seen);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
