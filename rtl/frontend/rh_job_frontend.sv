@@ -51,6 +51,7 @@ module rh_job_frontend
     output logic          fe_seq_table_held,
     output ring_t         fe_seq_table_owner,
     output logic          fe_seq_table_release_valid,
+    output logic          fe_seq_table_release_invalidate,  // release of a stopped holder
     input  logic          seq_fe_table_invalid,
     input  logic          seq_fe_table_recovery,
 
@@ -872,6 +873,7 @@ module rh_job_frontend
   logic release_reset;
   logic release_stopped;
   logic release_valid_q;
+  logic release_invalidate_q;
   logic owner_has_job;
 
   // A BUILD with NEW takes the table even when it has already failed, so its
@@ -894,8 +896,10 @@ module rh_job_frontend
       table_held_q    <= 1'b0;
       table_owner_q   <= '0;
       release_valid_q <= 1'b0;
+      release_invalidate_q <= 1'b0;
     end else begin
       release_valid_q <= table_held_q && (release_done || release_reset || release_stopped);
+      release_invalidate_q <= table_held_q && release_stopped && !release_done && !release_reset;
       if (table_held_q && (release_done || release_reset || release_stopped)) begin
         table_held_q <= 1'b0;
       end else if (take_table) begin
@@ -905,9 +909,10 @@ module rh_job_frontend
     end
   end
 
-  assign fe_seq_table_held          = table_held_q;
-  assign fe_seq_table_owner         = table_owner_q;
-  assign fe_seq_table_release_valid = release_valid_q;
+  assign fe_seq_table_held               = table_held_q;
+  assign fe_seq_table_owner              = table_owner_q;
+  assign fe_seq_table_release_valid      = release_valid_q;
+  assign fe_seq_table_release_invalidate = release_invalidate_q;
 
   // ==========================================================================
   // INTERRUPT EVENTS

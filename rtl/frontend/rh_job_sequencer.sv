@@ -17,6 +17,10 @@ module rh_job_sequencer
     input  logic          fe_seq_table_held,
     input  ring_t         fe_seq_table_owner,
     input  logic          fe_seq_table_release_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // A released table is free and not invalid, whatever the reason for the release.
+    input  logic          fe_seq_table_release_invalidate,
+    // verilator lint_on UNUSEDSIGNAL
     output logic          seq_fe_table_invalid,
     output logic          seq_fe_table_recovery,
 
