@@ -1,2 +1,3 @@
 rtl/read/rh_read_arbiter.sv
+rtl/read/rh_read_issue.sv
 rtl/read/rh_read_engine.sv
