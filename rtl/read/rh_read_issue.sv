@@ -1,4 +1,4 @@
-// Burst issue for the read engine: stream command registers, burst cut and the AR register.
+// Burst issue side of the read engine.
 module rh_read_issue
   import rh_pkg::*;
 #(
