@@ -1,3 +1,2 @@
 rtl/read/rh_read_arbiter.sv
-rtl/read/rh_read_issue.sv
 rtl/read/rh_read_engine.sv

@@ -66,6 +66,9 @@ module rh_read_engine
   localparam int unsigned BUFFER_ADDR_W = SLOT_W + LINE_W;
   localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - LINE_OFFSET_W;
   localparam int unsigned PAGE_LINE_W = $clog2(PAGE_4K_LINES);
+  localparam int unsigned PAGE_W = LINE_ADDR_W - PAGE_LINE_W;
+  localparam int unsigned BURST_W = PAGE_LINE_W + 1;  // 1 to 64
+  localparam int unsigned BURST_MAX = (SLOT_LINES < MAX_BURST_BEATS) ? SLOT_LINES : MAX_BURST_BEATS;
   localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
   localparam int unsigned BEAT_ENTRIES = 2;
 
@@ -96,6 +99,10 @@ module rh_read_engine
     $error("rh_read_engine: SLOTS must be a power of two of at least 2");
   end
 
+  function automatic logic is_decoder_stream(int unsigned stream);
+    return (stream >= STREAM_SIDE_A) && (stream < STREAM_LEAF);
+  endfunction
+
   // ==========================================================================
   // PORT ENABLE
   // ==========================================================================
@@ -113,9 +120,10 @@ module rh_read_engine
   // ==========================================================================
   // ABORT MATCHING
   // ==========================================================================
-  logic                 abort_valid;
-  job_tag_t             abort_job;
-  logic     [SLOTS-1:0] abort_hits_slot;
+  logic                       abort_valid;
+  job_tag_t                   abort_job;
+  logic     [NUM_STREAMS-1:0] abort_hits_command;
+  logic     [      SLOTS-1:0] abort_hits_slot;
 
   assign abort_valid = seq_rd_abort_valid;
   assign abort_job   = seq_rd_abort_job;
@@ -158,48 +166,183 @@ module rh_read_engine
   end
 
   // ==========================================================================
-  // BURST ISSUE
+  // STREAM COMMANDS
   // ==========================================================================
-  logic                             issue_valid;
-  stream_t                          issue_stream;
-  job_tag_t                         issue_job;
-  axi_id_t                          issue_id;
-  line_address_t                    issue_line;
-  count_t                           issue_lines;
-  logic                             issue_command_last;
-  logic          [NUM_JOB_TAGS-1:0] job_queued;
+  logic          [NUM_STREAMS-1:0]       command_valid_q;
+  job_tag_t      [NUM_STREAMS-1:0]       command_job_q;
+  line_address_t [NUM_STREAMS-1:0]       command_line_q;
+  logic          [NUM_STREAMS-1:0][31:0] command_remaining_q;
+  logic          [NUM_STREAMS-1:0]       command_accept;
 
-  rh_read_issue #(
-      .SLOTS     (SLOTS),
-      .SLOT_LINES(SLOT_LINES),
-      .COLUMN_CAP(COLUMN_CAP)
-  ) u_issue (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ports_open        (active_q),
-      .unit_rd_cmd_valid (unit_rd_cmd_valid),
-      .rd_unit_cmd_ready (rd_unit_cmd_ready),
-      .unit_rd_cmd       (unit_rd_cmd),
-      .abort_valid       (abort_valid),
-      .abort_job         (abort_job),
-      .free_slots        (free_slots_q),
-      .stream_slots      (stream_slots_q),
-      .m_axi_arvalid     (m_axi_arvalid),
-      .m_axi_arready     (m_axi_arready),
-      .m_axi_arid        (m_axi_arid),
-      .m_axi_araddr      (m_axi_araddr),
-      .m_axi_arlen       (m_axi_arlen),
-      .m_axi_arsize      (m_axi_arsize),
-      .m_axi_arburst     (m_axi_arburst),
-      .issue_valid       (issue_valid),
-      .issue_stream      (issue_stream),
-      .issue_job         (issue_job),
-      .issue_id          (issue_id),
-      .issue_line        (issue_line),
-      .issue_lines       (issue_lines),
-      .issue_command_last(issue_command_last),
-      .job_queued        (job_queued)
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_command_accept
+    assign rd_unit_cmd_ready[stream] = active_q && !command_valid_q[stream];
+    assign abort_hits_command[stream] = abort_valid && (command_job_q[stream] == abort_job);
+    assign command_accept[stream] = unit_rd_cmd_valid[stream] && rd_unit_cmd_ready[stream] &&
+        (unit_rd_cmd[stream].lines != '0) &&
+        !(abort_valid && (unit_rd_cmd[stream].job == abort_job));
+  end
+
+  // ==========================================================================
+  // BURST PICK
+  // ==========================================================================
+  // A pick loads the AR register and the slot is allocated in the next cycle,
+  // while the AR register is still full, so one burst leaves every two cycles.
+  logic                   ar_valid_q;
+  logic [NUM_STREAMS-1:0] stream_has_room;
+  logic [NUM_STREAMS-1:0] issue_request;
+  logic [NUM_STREAMS-1:0] issue_grant;
+  logic                   issue_pick;
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_issue_request
+    if (stream == STREAM_FRONTEND) begin : g_frontend
+      assign stream_has_room[stream] = (free_slots_q != '0);
+    end else if (is_decoder_stream(stream)) begin : g_decoder
+      assign stream_has_room[stream] = (free_slots_q > slot_count_t'(1)) &&
+          (stream_slots_q[stream] < slot_count_t'(COLUMN_CAP));
+    end else begin : g_leaf
+      assign stream_has_room[stream] = (free_slots_q > slot_count_t'(1));
+    end
+    assign issue_request[stream] = !ar_valid_q && command_valid_q[stream] &&
+        stream_has_room[stream] && !abort_hits_command[stream];
+  end
+
+  rh_read_arbiter #(
+      .REQUESTS(NUM_STREAMS)
+  ) u_issue_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(issue_request),
+      .advance(1'b1),
+      .grant  (issue_grant)
   );
+
+  assign issue_pick = (issue_grant != '0);
+
+  // Winner fields
+  stream_t              pick_stream;
+  job_tag_t             pick_job;
+  line_address_t        pick_line;
+  logic          [31:0] pick_remaining;
+
+  always_comb begin
+    pick_stream    = '0;
+    pick_job       = '0;
+    pick_line      = '0;
+    pick_remaining = '0;
+    for (int unsigned stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (issue_grant[stream]) begin
+        pick_stream    = stream_t'(stream);
+        pick_job       = command_job_q[stream];
+        pick_line      = command_line_q[stream];
+        pick_remaining = command_remaining_q[stream];
+      end
+    end
+  end
+
+  // Burst length: remaining lines, capped by the slot and the 4 KB page
+  logic [BURST_W-1:0] pick_to_page;
+  logic [BURST_W-1:0] pick_cap;
+  logic               pick_fits;
+  logic [BURST_W-1:0] pick_burst;
+
+  assign pick_to_page = BURST_W'(PAGE_4K_LINES) - BURST_W'(pick_line[PAGE_LINE_W-1:0]);
+  assign pick_cap = (pick_to_page > BURST_W'(BURST_MAX)) ? BURST_W'(BURST_MAX) : pick_to_page;
+  assign pick_fits = (pick_remaining[31:BURST_W] == '0) &&
+      (pick_remaining[BURST_W-1:0] <= pick_cap);
+  assign pick_burst = pick_fits ? pick_remaining[BURST_W-1:0] : pick_cap;
+
+  // ==========================================================================
+  // AR REGISTER AND ISSUE STAGE
+  // ==========================================================================
+  axi_id_t                     ar_id_q;
+  line_address_t               ar_line_q;
+  logic          [BURST_W-1:0] ar_burst_q;
+  axi_id_t                     next_id_q;
+
+  logic                        issue_valid_q;
+  stream_t                     issue_stream_q;
+  job_tag_t                    issue_job_q;
+  logic          [       31:0] issue_remaining_q;
+  logic                        issue_command_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q    <= 1'b0;
+      next_id_q     <= '0;
+      issue_valid_q <= 1'b0;
+    end else begin
+      if (issue_pick) begin
+        ar_valid_q <= 1'b1;
+        next_id_q  <= next_id_q + axi_id_t'(1);
+      end else if (m_axi_arready) begin
+        ar_valid_q <= 1'b0;
+      end
+      issue_valid_q <= issue_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_pick) begin
+      ar_id_q              <= next_id_q;
+      ar_line_q            <= pick_line;
+      ar_burst_q           <= pick_burst;
+      issue_stream_q       <= pick_stream;
+      issue_job_q          <= pick_job;
+      issue_remaining_q    <= pick_remaining;
+      issue_command_last_q <= pick_fits;
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_q;
+  assign m_axi_arid    = ar_id_q;
+  assign m_axi_araddr  = {ar_line_q, {LINE_OFFSET_W{1'b0}}};
+  assign m_axi_arlen   = AXI_LEN_W'(ar_burst_q - BURST_W'(1));
+  assign m_axi_arsize  = 3'(LINE_OFFSET_W);
+  assign m_axi_arburst = 2'b01;  // INCR
+
+  // Command update for the issued burst. A burst never crosses a page, so
+  // only the page number needs a carry.
+  logic          [PAGE_LINE_W:0] issue_page_sum;
+  line_address_t                 issue_next_line;
+  logic          [         31:0] issue_next_remaining;
+
+  assign issue_page_sum = {1'b0, ar_line_q[PAGE_LINE_W-1:0]} + (PAGE_LINE_W + 1)'(ar_burst_q);
+  assign issue_next_line = issue_page_sum[PAGE_LINE_W] ?
+      {ar_line_q[LINE_ADDR_W-1:PAGE_LINE_W] + PAGE_W'(1), {PAGE_LINE_W{1'b0}}} :
+      {ar_line_q[LINE_ADDR_W-1:PAGE_LINE_W], issue_page_sum[PAGE_LINE_W-1:0]};
+  assign issue_next_remaining = issue_remaining_q - 32'(ar_burst_q);
+
+  // COMMAND REGISTERS
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_command
+    logic issue_hit;
+    assign issue_hit = issue_valid_q && (issue_stream_q == stream_t'(stream));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        command_valid_q[stream] <= 1'b0;
+        command_job_q[stream]   <= '0;
+      end else begin
+        if (command_accept[stream]) begin
+          command_valid_q[stream] <= 1'b1;
+          command_job_q[stream]   <= unit_rd_cmd[stream].job;
+        end else if (abort_hits_command[stream]) begin
+          command_valid_q[stream] <= 1'b0;
+        end else if (issue_hit && issue_command_last_q) begin
+          command_valid_q[stream] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (command_accept[stream]) begin
+        command_line_q[stream]      <= unit_rd_cmd[stream].address[AXI_ADDR_W-1:LINE_OFFSET_W];
+        command_remaining_q[stream] <= unit_rd_cmd[stream].lines;
+      end else if (issue_hit) begin
+        command_line_q[stream]      <= issue_next_line;
+        command_remaining_q[stream] <= issue_next_remaining;
+      end
+    end
+  end
 
   // ==========================================================================
   // SLOT ALLOCATION
@@ -226,7 +369,7 @@ module rh_read_engine
     end
   end
 
-  assign alloc_valid = issue_valid;
+  assign alloc_valid = issue_valid_q;
 
   // ==========================================================================
   // R CHANNEL INPUT
@@ -453,11 +596,11 @@ module rh_read_engine
   logic beat_pops_id;
 
   // An append goes behind the tail unless that tail leaves in the same cycle
-  assign stream_append_to_tail = stream_listed_q[issue_stream] &&
-      !(drain_free && (drain_stream == issue_stream) && !drain_linked);
+  assign stream_append_to_tail = stream_listed_q[issue_stream_q] &&
+      !(drain_free && (drain_stream == issue_stream_q) && !drain_linked);
   assign beat_pops_id = beat_accept && beat_hit && beat_final;
-  assign id_append_to_tail = id_listed_q[issue_id] &&
-      !(beat_pops_id && (beat_head.id == issue_id) && !slot_id_linked_q[beat_slot]);
+  assign id_append_to_tail = id_listed_q[ar_id_q] &&
+      !(beat_pops_id && (beat_head.id == ar_id_q) && !slot_id_linked_q[beat_slot]);
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     logic allocate;
@@ -492,14 +635,14 @@ module rh_read_engine
         // Allocation
         if (allocate) begin
           slot_valid_q[slot]        <= 1'b1;
-          slot_stream_q[slot]       <= issue_stream;
-          slot_job_q[slot]          <= issue_job;
-          slot_id_q[slot]           <= issue_id;
-          slot_lines_q[slot]        <= issue_lines;
+          slot_stream_q[slot]       <= issue_stream_q;
+          slot_job_q[slot]          <= issue_job_q;
+          slot_id_q[slot]           <= ar_id_q;
+          slot_lines_q[slot]        <= count_t'(ar_burst_q);
           slot_received_q[slot]     <= '0;
           slot_drained_q[slot]      <= '0;
-          slot_discard_q[slot]      <= abort_valid && (abort_job == issue_job);
-          slot_command_last_q[slot] <= issue_command_last;
+          slot_discard_q[slot]      <= abort_valid && (abort_job == issue_job_q);
+          slot_command_last_q[slot] <= issue_command_last_q;
           slot_error_q[slot]        <= 1'b0;
         end else if (free_here) begin
           slot_valid_q[slot] <= 1'b0;
@@ -536,7 +679,7 @@ module rh_read_engine
             slot_stream_head_q[slot] <= 1'b1;
           end
           if (alloc_valid && stream_append_to_tail &&
-              (stream_tail_q[issue_stream] == slot_t'(slot))) begin
+              (stream_tail_q[issue_stream_q] == slot_t'(slot))) begin
             slot_stream_linked_q[slot] <= 1'b1;
             slot_stream_next_q[slot]   <= alloc_slot;
           end
@@ -554,7 +697,7 @@ module rh_read_engine
               (slot_id_next_q[beat_slot] == slot_t'(slot))) begin
             slot_id_head_q[slot] <= 1'b1;
           end
-          if (alloc_valid && id_append_to_tail && (id_tail_q[issue_id] == slot_t'(slot))) begin
+          if (alloc_valid && id_append_to_tail && (id_tail_q[ar_id_q] == slot_t'(slot))) begin
             slot_id_linked_q[slot] <= 1'b1;
             slot_id_next_q[slot]   <= alloc_slot;
           end
@@ -564,7 +707,7 @@ module rh_read_engine
 
     always_ff @(posedge clk) begin
       if (allocate) begin
-        slot_address_q[slot] <= issue_line;
+        slot_address_q[slot] <= ar_line_q;
       end
     end
   end
@@ -573,7 +716,7 @@ module rh_read_engine
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream_list
     logic append_here;
     logic free_here;
-    assign append_here = alloc_valid && (issue_stream == stream_t'(stream));
+    assign append_here = alloc_valid && (issue_stream_q == stream_t'(stream));
     assign free_here   = drain_free && (drain_stream == stream_t'(stream));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -601,7 +744,7 @@ module rh_read_engine
   for (genvar id = 0; id < NUM_IDS; id++) begin : g_id_list
     logic append_here;
     logic pop_here;
-    assign append_here = alloc_valid && (issue_id == axi_id_t'(id));
+    assign append_here = alloc_valid && (ar_id_q == axi_id_t'(id));
     assign pop_here = beat_pops_id && (beat_head.id == axi_id_t'(id));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -631,10 +774,10 @@ module rh_read_engine
         free_slots_q <= free_slots_q + slot_count_t'(1);
       end
       for (int unsigned job = 0; job < NUM_JOB_TAGS; job++) begin
-        if ((alloc_valid && (issue_job == job_tag_t'(job))) &&
+        if ((alloc_valid && (issue_job_q == job_tag_t'(job))) &&
             !(drain_free && (drain_job == job_tag_t'(job)))) begin
           job_slots_q[job] <= job_slots_q[job] + slot_count_t'(1);
-        end else if (!(alloc_valid && (issue_job == job_tag_t'(job))) &&
+        end else if (!(alloc_valid && (issue_job_q == job_tag_t'(job))) &&
                      (drain_free && (drain_job == job_tag_t'(job)))) begin
           job_slots_q[job] <= job_slots_q[job] - slot_count_t'(1);
         end
@@ -656,7 +799,13 @@ module rh_read_engine
   always_comb begin
     job_busy = '0;
     for (int unsigned job = 0; job < NUM_JOB_TAGS; job++) begin
-      job_busy[job] = (job_slots_q[job] != '0) || job_queued[job];
+      job_busy[job] = (job_slots_q[job] != '0) ||
+          (issue_valid_q && (issue_job_q == job_tag_t'(job)));
+      for (int unsigned stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (command_valid_q[stream] && (command_job_q[stream] == job_tag_t'(job))) begin
+          job_busy[job] = 1'b1;
+        end
+      end
     end
   end
 
