@@ -31,8 +31,19 @@ module tb;
     end
   endfunction
 
+  // One generator for every process, seeded from +seed, so each seed gives
+  // its own run whatever the simulator seed.
+  longint unsigned random_state = 64'd1;
+
+  function automatic int unsigned next_random();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 7;
+    random_state ^= random_state << 17;
+    return random_state[31:0];
+  endfunction
+
   function automatic int unsigned pick(int unsigned low, int unsigned high);
-    return low + ($urandom % (high - low + 1));
+    return low + (next_random() % (high - low + 1));
   endfunction
 
   // ==========================================================================
@@ -170,6 +181,8 @@ module tb;
   opcode_e     plan_opcode    [int];
   bit          plan_silent    [int];  // taken back by a ring or soft reset
   addr_t       plan_error     [int];  // error address expected in the status
+  bit          plan_forgotten [int];  // software took the job back
+  longint      abort_request  [NUM_RINGS];
 
   // Ownership monitor, by descriptor address
   bit          read_owned     [addr_t];
@@ -208,7 +221,7 @@ module tb;
   endfunction
 
   always @(posedge clk) begin
-    rd_fe_cmd_ready  <= ($urandom % 100) < rd_ready_percent;
+    rd_fe_cmd_ready  <= (next_random() % 100) < rd_ready_percent;
     rd_fe_data_valid <= 1'b0;
 
     if (rst_n && fe_rd_cmd_valid && rd_fe_cmd_ready) begin
@@ -254,7 +267,7 @@ module tb;
         read_owned[beat.address] = desc.status.own;
         read_id[beat.address]    = int'(desc.user_tag);
       end
-    end else if (($urandom % 8) == 0) begin
+    end else if ((next_random() % 8) == 0) begin
       // Lines of other streams share the bus and must be ignored.
       rd_fe_data_valid  <= 1'b1;
       rd_fe_data.stream <= STREAM_W'(STREAM_SIDE_A);
@@ -311,7 +324,7 @@ module tb;
   endtask
 
   always @(posedge clk) begin
-    wr_fe_line_ready <= ($urandom % 100) < wr_ready_percent;
+    wr_fe_line_ready <= (next_random() % 100) < wr_ready_percent;
     wr_fe_ack_valid  <= 1'b0;
 
     if (rst_n && fe_wr_line_valid && wr_fe_line_ready) begin
@@ -338,16 +351,16 @@ module tb;
       wr_fe_ack.error <= ack.error;
       status_unacked.delete(ack.address);
       status_out[ack.ring]--;
-      if (!ack.error && !plan_silent.exists(id)) begin
+      if (!ack.error && !plan_silent.exists(id) && !plan_forgotten.exists(id)) begin
         completed_id[id] = 1'b1;
         completions[ack.ring]++;
         software_complete(int'(ack.ring), id);
       end
-    end else if (($urandom % 16) == 0) begin
+    end else if ((next_random() % 16) == 0) begin
       // MSI responses share the port and must be ignored.
       wr_fe_ack_valid <= 1'b1;
       wr_fe_ack.kind  <= WR_KIND_MSI;
-      wr_fe_ack.ring  <= ring_t'($urandom);
+      wr_fe_ack.ring  <= ring_t'(next_random());
       wr_fe_ack.error <= 1'b1;
     end
 
@@ -413,6 +426,10 @@ module tb;
     if (rst_n && seq_busy && fe_seq_abort_valid && !seq_aborting) begin
       seq_aborting = 1'b1;
       seq_silent   = fe_seq_abort_silent;
+      if (!fe_seq_abort_silent) begin
+        if (cycle - abort_request[seq_job.ring] > 4) fail("abort of a job nobody aborted");
+        plan_code[seq_id] = CC_ABORTED;
+      end
       seq_finish   = cycle + pick(seq_drain_min, seq_drain_max);
     end else if (rst_n && seq_busy && fe_seq_abort_valid && fe_seq_abort_silent) begin
       seq_silent = 1'b1;
@@ -471,7 +488,7 @@ module tb;
       data_busy[fe_seq_job.ring]++;
     end
 
-    seq_fe_job_ready <= rst_n && !seq_busy && !seq_hold && (($urandom % 100) < seq_ready_percent);
+    seq_fe_job_ready <= rst_n && !seq_busy && !seq_hold && ((next_random() % 100) < seq_ready_percent);
   end
 
   // ==========================================================================
@@ -573,7 +590,8 @@ module tb;
 
   task automatic pulse_abort(int ring);
     @(negedge clk);
-    abort_pulse[ring] = 1'b1;
+    abort_request[ring] = cycle;
+    abort_pulse[ring]   = 1'b1;
     @(posedge clk);
     #1 abort_pulse[ring] = 1'b0;
   endtask
@@ -689,7 +707,7 @@ module tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    void'($urandom(seed));
+    random_state = 64'(seed) * 64'h9E37_79B9_7F4A_7C15 + 1;
 
     ring_cfg         = '0;
     global_cfg       = '0;

@@ -30,6 +30,7 @@ endtask
 task automatic forget_ring(int ring);
   foreach (expected[ring][index]) begin
     slot_busy.delete(plan_address[expected[ring][index]]);
+    plan_forgotten[expected[ring][index]] = 1'b1;
   end
   expected[ring].delete();
   post_index[ring] = 0;
@@ -384,7 +385,6 @@ task automatic test_abort();
   enable_ring(1);
   ring_doorbell(0);
   while (!(seq_busy && seq_id == ids[1])) @(posedge clk);
-  plan_code[ids[1]] = CC_ABORTED;
   pulse_abort(0);
   pulse_abort(1);
   wait_jobs(0, 3, 20000);
@@ -468,6 +468,59 @@ task automatic test_table();
 endtask
 
 // ============================================================================
+// RANDOM TRAFFIC WITH ABORTS AND RING RESETS
+// ============================================================================
+task automatic random_reset(int ring);
+  auto_post[ring] = 1'b0;
+  pulse_ring_reset(ring);
+  reset_watch[ring] = 1'b1;
+  forget_ring(ring);
+  foreach (position[ring][index]) begin
+    slot_busy.delete(position[ring][index]);
+    mem[position[ring][index][AXI_ADDR_W-1:LINE_OFFSET_W]] = '0;
+  end
+  do @(negedge clk); while (ring_status[ring].reset_busy);
+  forget_status(ring);
+  ring_cfg[ring].enable = 1'b1;
+  auto_post[ring] = 1'b1;
+endtask
+
+task automatic test_random();
+  rd_latency_min    = pick(2, 20);
+  rd_latency_max    = rd_latency_min + pick(0, 80);
+  wr_latency_min    = pick(2, 20);
+  wr_latency_max    = wr_latency_min + pick(0, 80);
+  rd_ready_percent  = pick(30, 100);
+  wr_ready_percent  = pick(30, 100);
+  seq_ready_percent = pick(30, 100);
+  seq_time_min      = pick(1, 30);
+  seq_time_max      = seq_time_min + pick(0, 150);
+  for (int ring = 0; ring < NUM_RINGS; ring++) begin
+    setup_ring(ring, pick(0, 1), pick(1, 5), pick(0, 20));
+    start_auto(ring, 15);
+    enable_ring(ring);
+  end
+  for (int event_index = 0; event_index < 12; event_index++) begin
+    int ring = pick(0, NUM_RINGS - 1);
+    wait_cycles(pick(100, 1500));
+    case (pick(0, 2))
+      0: pulse_abort(ring);
+      1: random_reset(ring);
+      default: begin
+        @(negedge clk);
+        global_cfg.quiesce = 1'b1;
+        wait_cycles(pick(50, 500));
+        @(negedge clk);
+        global_cfg.quiesce = 1'b0;
+      end
+    endcase
+  end
+  for (int ring = 0; ring < NUM_RINGS; ring++) wait_until_done(ring, 200000);
+  wait_cycles(200);
+  if (!global_status.idle) fail("not idle at the end");
+endtask
+
+// ============================================================================
 // DISPATCH
 // ============================================================================
 task automatic run_test(string name);
@@ -485,6 +538,7 @@ task automatic run_test(string name);
     "abort":         test_abort();
     "desc_errors":   test_desc_errors();
     "table":         test_table();
+    "random":        test_random();
     default:         fail($sformatf("unknown test %s", name));
   endcase
 endtask

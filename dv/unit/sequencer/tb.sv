@@ -25,8 +25,19 @@ module tb;
     $display("[%0d] ERROR: %s", cycle, message);
   endfunction
 
+  // One generator for every process, seeded from +seed, so each seed gives
+  // its own run whatever the simulator seed.
+  longint unsigned random_state = 64'd1;
+
+  function automatic int unsigned next_random();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 7;
+    random_state ^= random_state << 17;
+    return random_state[31:0];
+  endfunction
+
   function automatic int unsigned pick(int unsigned low, int unsigned high);
-    return low + ($urandom % (high - low + 1));
+    return low + (next_random() % (high - low + 1));
   endfunction
 
   // ==========================================================================
@@ -160,9 +171,9 @@ module tb;
   job_tag_t   current_tag;
 
   always @(posedge clk) begin
-    dec_cmd_ready    <= ($urandom % 4) != 0;
-    ht_cmd_ready     <= ($urandom % 4) != 0;
-    wr_open_ready    <= ($urandom % 4) != 0;
+    dec_cmd_ready    <= (next_random() % 4) != 0;
+    ht_cmd_ready     <= (next_random() % 4) != 0;
+    wr_open_ready    <= (next_random() % 4) != 0;
     dec_done_valid   <= 1'b0;
     ht_done_valid    <= 1'b0;
     rd_fault_valid   <= 1'b0;
@@ -344,7 +355,7 @@ module tb;
     int unsigned seed = 1;
     job_dispatch_t made;
     void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
+    random_state = 64'(seed) * 64'h9E37_79B9_7F4A_7C15 + 1;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     repeat (2) @(posedge clk);
