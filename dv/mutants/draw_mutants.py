@@ -72,7 +72,7 @@ def candidates(tree, path):
     """Yield (line number, old text, class, mutations) for every line an operator applies to."""
     raw = (tree / path).read_text().splitlines()
     code_lines = lib.strip_comments(raw)
-    statement_lhs, open_statement, in_declaration = "", False, False
+    statement_lhs, open_statement, in_declaration, in_header = "", False, False, False
     for number, (line, code) in enumerate(zip(raw, code_lines), start=1):
         stripped = code.strip()
         if not stripped:
@@ -86,9 +86,13 @@ def candidates(tree, path):
         ends = bare.endswith((";", "begin", "end", ")", ",")) or bare.startswith(("end", "else", "begin"))
         continuing = open_statement
         open_statement = not ends
-        if lib.DECLARATION.match(code) and not continuing:
+        if re.match(r"^\s*module\b", code):
+            in_header = True
+        if lib.DECLARATION.match(code):
             in_declaration = True
-        declaration, in_declaration = in_declaration, in_declaration and not bare.endswith(";")
+        declaration = in_declaration or in_header
+        in_declaration = in_declaration and not bare.endswith(";")
+        in_header = in_header and not re.search(r"\)\s*;$", bare)
         if declaration or "\t" in line or lib.SKIPPED_STATEMENT.search(code):
             continue
         if re.search(r":\s*g_\w+", code) or "genvar" in code:
