@@ -1,0 +1,305 @@
+// One decoder column: line buffer, page walk, CRC, bitmap buffer and unpacker.
+module rh_page_column
+  import rh_pkg::*;
+#(
+    parameter  int unsigned LINE_FIFO_DEPTH = 7,
+    parameter  int unsigned BITMAP_LINES    = 64,
+    parameter  int unsigned QUEUE_DEPTH     = 32,
+    localparam int unsigned QUEUE_COUNT_W   = $clog2(QUEUE_DEPTH + 1)
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            flush,
+    // Column setup
+    input  logic                            start,
+    input  logic                            start_raw,
+    input  logic  [             63:0]       start_raw_count,
+    input  logic  [              6:0]       start_raw_width,
+    input  addr_t                           start_address,
+    input  logic  [             63:0]       start_lines,
+    input  logic                            start_signed,
+    input  logic                            start_ignore_nulls,
+    // Lines
+    input  logic                            line_valid,
+    input  line_t                           line_data,
+    input  logic                            line_error,
+    input  logic                            line_poison,
+    output logic                            line_ready,
+    // Values to the zipper
+    input  logic  [              3:0]       pop_count,
+    output logic  [    ROW_LANES-1:0][63:0] pop_values,
+    output logic  [    ROW_LANES-1:0]       pop_nulls,
+    output logic  [QUEUE_COUNT_W-1:0]       count,
+    output logic                            ended,
+    // Errors and RAS
+    output logic                            error_valid,
+    output logic  [              7:0]       error_code,
+    output addr_t                           error_address,
+    output addr_t                           last_page_address,
+    output logic                            corrected,
+    output logic                            ras_parity,
+    output logic                            ras_correctable,
+    output logic                            ras_uncorrectable
+);
+
+  localparam int unsigned BITMAP_ADDR_W = $clog2(BITMAP_LINES);
+
+  // ==========================================================================
+  // PAGE WALK
+  // ==========================================================================
+  logic                      crc_valid;
+  logic                      crc_first;
+  logic                      crc_check;
+  line_t                     crc_data;
+  addr_t                     crc_page_address;
+  logic                      bitmap_write;
+  logic  [BITMAP_ADDR_W-1:0] bitmap_write_address;
+  line_t                     bitmap_write_data;
+  logic                      value_valid;
+  logic                      value_ready;
+  line_t                     value_data;
+  logic                      value_last;
+  logic                      info_valid;
+  logic                      info_pop;
+  logic  [             63:0] info_rows;
+  logic  [              6:0] info_width;
+  logic                      info_bitmap;
+  logic  [              1:0] info_count;
+  logic                      info_pending;
+  logic                      lines_done;
+  logic                      header_checking;
+  logic                      parser_error_valid;
+  logic  [              7:0] parser_error_code;
+  addr_t                     parser_error_address;
+
+  rh_page_parser #(
+      .LINE_FIFO_DEPTH(LINE_FIFO_DEPTH),
+      .BITMAP_LINES   (BITMAP_LINES)
+  ) u_parser (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .start            (start),
+      .start_raw        (start_raw),
+      .start_raw_count  (start_raw_count),
+      .start_raw_width  (start_raw_width),
+      .start_address    (start_address),
+      .start_lines      (start_lines),
+      .line_valid       (line_valid),
+      .line_data        (line_data),
+      .line_error       (line_error),
+      .line_poison      (line_poison),
+      .line_ready       (line_ready),
+      .crc_valid        (crc_valid),
+      .crc_first        (crc_first),
+      .crc_check        (crc_check),
+      .crc_data         (crc_data),
+      .crc_page_address (crc_page_address),
+      .bitmap_write     (bitmap_write),
+      .bitmap_address   (bitmap_write_address),
+      .bitmap_data      (bitmap_write_data),
+      .value_valid      (value_valid),
+      .value_ready      (value_ready),
+      .value_data       (value_data),
+      .value_last       (value_last),
+      .info_valid       (info_valid),
+      .info_pop         (info_pop),
+      .info_rows        (info_rows),
+      .info_width       (info_width),
+      .info_bitmap      (info_bitmap),
+      .info_count       (info_count),
+      .info_pending     (info_pending),
+      .lines_done       (lines_done),
+      .checking         (header_checking),
+      .error_valid      (parser_error_valid),
+      .error_code       (parser_error_code),
+      .error_address    (parser_error_address),
+      .last_page_address(last_page_address),
+      .parity_error     (ras_parity)
+  );
+
+  // ==========================================================================
+  // CRC
+  // ==========================================================================
+  logic  check_valid;
+  logic  check_fail;
+  addr_t check_page_address;
+  logic  crc_busy;
+
+  rh_page_crc32c u_crc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .line_valid        (crc_valid),
+      .line_first        (crc_first),
+      .line_check        (crc_check),
+      .line_data         (crc_data),
+      .line_page_address (crc_page_address),
+      .check_valid       (check_valid),
+      .check_fail        (check_fail),
+      .check_page_address(check_page_address),
+      .busy              (crc_busy)
+  );
+
+  // ==========================================================================
+  // BITMAP BUFFER
+  // ==========================================================================
+  logic                      bitmap_read;
+  logic  [BITMAP_ADDR_W-1:0] bitmap_read_address;
+  line_t                     bitmap_read_data;
+  logic                      bitmap_read_valid;
+  logic                      bitmap_correctable;
+  logic                      bitmap_uncorrectable;
+  logic                      unused_inject_taken;
+
+  // Writes and reads never meet: a page's bitmap is written before its first
+  // value line, and the next page's waits until this one is unpacked.
+  rh_ram_1rw #(
+      .DATA_W(AXI_DATA_W),
+      .DEPTH (BITMAP_LINES),
+      .MEMORY(MEM_FIFO)
+  ) u_bitmap (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .req               (bitmap_write || bitmap_read),
+      .write             (bitmap_write),
+      .address           (bitmap_write ? bitmap_write_address : bitmap_read_address),
+      .write_data        (bitmap_write_data),
+      .inject            ('0),
+      .inject_taken      (unused_inject_taken),
+      .read_valid        (bitmap_read_valid),
+      .read_data         (bitmap_read_data),
+      .read_correctable  (bitmap_correctable),
+      .read_uncorrectable(bitmap_uncorrectable)
+  );
+
+  assign ras_correctable   = bitmap_correctable;
+  assign ras_uncorrectable = bitmap_uncorrectable;
+
+  // ==========================================================================
+  // UNPACKER AND QUEUE
+  // ==========================================================================
+  logic                       out_valid;
+  logic [          3:0]       out_count;
+  logic [ROW_LANES-1:0][63:0] out_values;
+  logic [ROW_LANES-1:0]       out_nulls;
+  logic                       unpacker_idle;
+
+  rh_page_unpacker #(
+      .QUEUE_DEPTH (QUEUE_DEPTH),
+      .BITMAP_LINES(BITMAP_LINES)
+  ) u_unpacker (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .flush              (flush),
+      .start              (start),
+      .start_signed       (start_signed),
+      .start_ignore_nulls (start_ignore_nulls),
+      .value_valid        (value_valid),
+      .value_ready        (value_ready),
+      .value_data         (value_data),
+      .value_last         (value_last),
+      .info_valid         (info_valid),
+      .info_pop           (info_pop),
+      .info_rows          (info_rows),
+      .info_width         (info_width),
+      .info_bitmap        (info_bitmap),
+      .bitmap_read        (bitmap_read),
+      .bitmap_read_address(bitmap_read_address),
+      .bitmap_read_data   (bitmap_read_data),
+      .out_valid          (out_valid),
+      .out_count          (out_count),
+      .out_values         (out_values),
+      .out_nulls          (out_nulls),
+      .queue_count        (count),
+      .idle               (unpacker_idle)
+  );
+
+  rh_page_value_queue #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .push_valid (out_valid),
+      .push_count (out_count),
+      .push_values(out_values),
+      .push_nulls (out_nulls),
+      .pop_count  (pop_count),
+      .pop_values (pop_values),
+      .pop_nulls  (pop_nulls),
+      .count      (count)
+  );
+
+  // ==========================================================================
+  // STATUS
+  // ==========================================================================
+  logic        started_q;
+  logic        error_q;
+  logic  [7:0] error_code_q;
+  addr_t       error_address_q;
+  logic        corrected_q;
+  logic        new_error;
+  logic  [7:0] new_code;
+  addr_t       new_address;
+
+  always_comb begin
+    new_error = 1'b1;
+    new_code = parser_error_code;
+    new_address = parser_error_address;
+    if (parser_error_valid) begin
+      new_code = parser_error_code;
+    end else if (check_valid && check_fail) begin
+      new_code = CC_PAGE_ERROR;
+      new_address = check_page_address;
+    end else if (bitmap_uncorrectable) begin
+      new_code = CC_ECC_ERROR;
+      new_address = last_page_address;
+    end else begin
+      new_error = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q   <= 1'b0;
+      error_q     <= 1'b0;
+      corrected_q <= 1'b0;
+    end else if (flush) begin
+      started_q   <= 1'b0;
+      error_q     <= 1'b0;
+      corrected_q <= 1'b0;
+    end else begin
+      if (start) begin
+        started_q   <= 1'b1;
+        corrected_q <= 1'b0;
+      end
+      if (new_error && started_q) begin
+        error_q <= 1'b1;
+      end
+      if (bitmap_correctable) begin
+        corrected_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (new_error && !error_q) begin
+      error_code_q    <= new_code;
+      error_address_q <= new_address;
+    end
+  end
+
+  assign error_valid = error_q;
+  assign error_code = error_code_q;
+  assign error_address = error_address_q;
+  assign corrected = corrected_q;
+
+  // Every line is walked, every CRC is checked and every value is queued.
+  assign ended = started_q && !start && lines_done && !info_pending && !header_checking
+                 && !crc_busy && unpacker_idle && !error_q && !new_error;
+
+  logic unused_signals;
+  assign unused_signals = ^{unused_inject_taken, bitmap_read_valid, info_count};
+
+endmodule

@@ -1,0 +1,36 @@
+// Buffer invariants bound into rh_page_column and rh_page_parser.
+/* verilator lint_off SYNCASYNCNET */
+module rh_page_column_checker #(
+    parameter int unsigned QUEUE_DEPTH = 32
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic       bitmap_write,
+    input logic       bitmap_read,
+    input logic [3:0] out_count,
+    input logic       out_valid,
+    input logic [3:0] pop_count,
+    input logic [5:0] count
+);
+
+  a_bitmap_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bitmap_write && bitmap_read))
+  else $error("bitmap buffer read and written in one cycle");
+
+  a_queue_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) 6'(pop_count) <= count)
+  else $error("value queue popped past its count");
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      out_valid |-> (7'(count) + 7'(out_count) <= 7'(QUEUE_DEPTH)))
+  else $error("value queue pushed past its depth");
+
+  a_pop_size :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_count <= 4'd8)
+  else $error("value queue pop larger than a beat");
+
+endmodule
+
+bind rh_page_column rh_page_column_checker #(.QUEUE_DEPTH(QUEUE_DEPTH)) u_checker (.*);

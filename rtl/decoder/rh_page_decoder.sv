@@ -1,0 +1,554 @@
+// Page and record decoder: reads one side's columns and zips them into rows.
+module rh_page_decoder
+  import rh_pkg::*;
+#(
+    parameter int unsigned LINE_FIFO_DEPTH = 7,
+    parameter int unsigned BITMAP_LINES    = 64,
+    parameter int unsigned QUEUE_DEPTH     = 32
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // Sequencer
+    input  logic                           seq_dec_cmd_valid,
+    output logic                           dec_seq_cmd_ready,
+    input  dec_cmd_t                       seq_dec_cmd,
+    input  logic                           seq_dec_abort,
+    output logic                           dec_seq_done_valid,
+    output unit_done_t                     dec_seq_done,
+    // Read engine
+    output logic       [NUM_DEC_PORTS-1:0] dec_rd_cmd_valid,
+    input  logic       [NUM_DEC_PORTS-1:0] rd_dec_cmd_ready,
+    output rd_cmd_t    [NUM_DEC_PORTS-1:0] dec_rd_cmd,
+    input  logic                           rd_dec_data_valid,
+    input  rd_data_t                       rd_dec_data,
+    output logic       [NUM_DEC_PORTS-1:0] dec_rd_ready,
+    // Rows
+    output logic                           dec_row_valid,
+    input  logic                           row_dec_ready,
+    output row_beat_t                      dec_row_beat,
+    // RAS
+    output ras_event_t                     dec_ras_event
+);
+
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned COLUMN_W = $clog2(NUM_COLUMNS);
+  localparam int unsigned PORT_W = $clog2(NUM_DEC_PORTS);
+  localparam int unsigned CHUNK_LINES_W = 31;  // lines per read command, at most 2^31
+  localparam int unsigned CHUNK_BYTES_W = CHUNK_LINES_W + LINE_OFFSET_W;
+  localparam int unsigned RECORD_WORD_W = 3;
+  localparam int unsigned NULL_WIDTH = 8;
+  localparam int unsigned WORD_WIDTH = 64;
+
+  typedef enum logic [2:0] {
+    DEC_IDLE,
+    DEC_CHECK,
+    DEC_VERIFY,
+    DEC_RUN,
+    DEC_ERROR_TAIL
+  } dec_e;
+
+  dec_e     state_q;
+  dec_cmd_t cmd_q;
+  logic     running_q;
+  logic     active_q;
+
+  // ==========================================================================
+  // COMMAND
+  // ==========================================================================
+  logic     cmd_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign dec_seq_cmd_ready = running_q && (state_q == DEC_IDLE) && !seq_dec_abort;
+  assign cmd_take = seq_dec_cmd_valid && dec_seq_cmd_ready;
+
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      cmd_q <= seq_dec_cmd;
+    end
+  end
+
+  // ==========================================================================
+  // COLUMN CHECKS
+  // ==========================================================================
+  // Two cycles: partial sums and digit sums first, then the compares.
+  job_config_t                   config_word;
+  logic                          records;
+  logic                          side_nulls;
+  logic                          side_rowid;
+  logic        [NUM_COLUMNS-1:0] present;
+  logic        [           63:0] length0;
+  logic        [           63:0] length1;
+
+  assign config_word = cmd_q.config_word;
+  assign records = cmd_q.side ? config_word.side_b_records : config_word.side_a_records;
+  assign side_nulls = cmd_q.side ? config_word.side_b_nulls : config_word.side_a_nulls;
+  assign side_rowid = cmd_q.side ? config_word.side_b_rowid_col : config_word.side_a_rowid_col;
+  assign length0 = cmd_q.columns[COL_KEY0].length;
+  assign length1 = cmd_q.columns[COL_KEY1].length;
+
+  always_comb begin
+    present = '0;
+    present[COL_KEY0] = 1'b1;
+    if (records) begin
+      present[COL_KEY1] = side_nulls;
+    end else begin
+      present[COL_KEY1] = config_word.key1_enable;
+      present[COL_ROWID] = side_rowid;
+      present[COL_FILTER] = (cmd_q.opcode == OP_FILTER) && (cmd_q.columns[COL_FILTER].length != '0);
+    end
+  end
+
+  // Base-4 digit sum, congruent to its argument mod 3
+  function automatic logic [6:0] digit_sum(input logic [61:0] value);
+    digit_sum = '0;
+    for (int digit = 0; digit < 31; digit++) begin
+      digit_sum = digit_sum + 7'(value[2*digit+:2]);
+    end
+  endfunction
+
+  function automatic logic divisible_by_three(input logic [6:0] value);
+    logic [3:0] folded;
+    folded = 4'(value[1:0]) + 4'(value[3:2]) + 4'(value[5:4]) + 4'(value[6]);
+    divisible_by_three = (folded == 4'd0) || (folded == 4'd3) || (folded == 4'd6)
+                         || (folded == 4'd9);
+  endfunction
+
+  logic [NUM_COLUMNS-1:0] present_q;
+  logic [NUM_COLUMNS-1:0] misaligned_q;
+  logic                   record_words_q;
+  logic [            6:0] word_digits_q;
+  logic [           32:0] null_bytes_low_q;
+  logic [           63:0] null_check_length_q;
+  logic [          63:32] null_high_a_q;
+  logic [          63:32] null_high_b_q;
+  logic                   null_overflow_q;
+  logic                   length_bad_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == DEC_CHECK) begin
+      present_q <= present;
+      for (int column = 0; column < NUM_COLUMNS; column++) begin
+        misaligned_q[column] <= present[column]
+            && (cmd_q.columns[column].address[LINE_OFFSET_W-1:0] != '0);
+      end
+      record_words_q <= config_word.key1_enable;
+      word_digits_q  <= digit_sum({1'b0, length0[63:RECORD_WORD_W]});
+      if (records) begin
+        length_bad_q <= config_word.key1_enable ? (length0[2:0] != '0) : (length0[3:0] != '0);
+      end else begin
+        length_bad_q <= 1'b0;
+        for (int column = 0; column < NUM_COLUMNS; column++) begin
+          if (present[column] && (cmd_q.columns[column].length[LINE_OFFSET_W-1:0] != '0)) begin
+            length_bad_q <= 1'b1;
+          end
+        end
+      end
+      // Null array length times the record size must equal the record length.
+      if (config_word.key1_enable) begin
+        null_bytes_low_q <= {1'b0, length1[27:0], 4'b0000} + {1'b0, length1[28:0], 3'b000};
+        null_high_a_q <= length1[59:28];
+        null_high_b_q <= length1[60:29];
+        null_overflow_q <= (length1[63:59] != '0);
+      end else begin
+        null_bytes_low_q <= {1'b0, length1[27:0], 4'b0000};
+        null_high_a_q <= length1[59:28];
+        null_high_b_q <= '0;
+        null_overflow_q <= (length1[63:60] != '0);
+      end
+      null_check_length_q <= length0;
+    end
+  end
+
+  logic         desc_error;
+  logic  [31:0] null_high;
+  logic         null_mismatch;
+  addr_t        desc_error_address;
+
+  assign null_high = null_high_a_q + null_high_b_q + 32'(null_bytes_low_q[32]);
+  assign null_mismatch = records && side_nulls
+      && (null_overflow_q || ({null_high, null_bytes_low_q[31:0]} != null_check_length_q));
+
+  always_comb begin
+    desc_error = (|misaligned_q) || length_bad_q || null_mismatch
+                 || (records && record_words_q && !divisible_by_three(word_digits_q));
+    desc_error_address = cmd_q.columns[COL_KEY0].address[AXI_ADDR_W-1:0];
+    for (int column = NUM_COLUMNS - 1; column >= 0; column--) begin
+      if (misaligned_q[column]) begin
+        desc_error_address = cmd_q.columns[column].address[AXI_ADDR_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // COLUMN SETUP
+  // ==========================================================================
+  logic                         column_start;
+  logic [NUM_COLUMNS-1:0]       start_raw;
+  logic [NUM_COLUMNS-1:0][63:0] start_raw_count;
+  logic [NUM_COLUMNS-1:0][ 6:0] start_raw_width;
+  logic [NUM_COLUMNS-1:0][63:0] start_lines;
+  logic [NUM_COLUMNS-1:0]       start_signed;
+  logic [NUM_COLUMNS-1:0]       start_ignore_nulls;
+
+  assign column_start = (state_q == DEC_VERIFY) && !desc_error && !seq_dec_abort;
+
+  always_comb begin
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      logic [63:0] length;
+      length = cmd_q.columns[column].length;
+      start_raw[column] = records;
+      start_raw_count[column] = (column == COL_KEY0) ? {3'b000, length[63:RECORD_WORD_W]} : length;
+      start_raw_width[column] = (column == COL_KEY0) ? 7'(WORD_WIDTH) : 7'(NULL_WIDTH);
+      start_lines[column] = present_q[column]
+          ? ({6'b0, length[63:LINE_OFFSET_W]} + 64'(length[LINE_OFFSET_W-1:0] != '0)) : '0;
+      start_ignore_nulls[column] = records || (column == COL_ROWID);
+    end
+    start_signed[COL_KEY0]   = !records && config_word.key0_signed;
+    start_signed[COL_KEY1]   = !records && config_word.key1_signed;
+    start_signed[COL_ROWID]  = 1'b0;
+    start_signed[COL_FILTER] = !records && config_word.filter_signed;
+  end
+
+  // ==========================================================================
+  // READ COMMANDS
+  // ==========================================================================
+  logic  [NUM_COLUMNS-1:0]       issue_pending_q;
+  logic  [NUM_COLUMNS-1:0][63:0] issue_lines_q;
+  addr_t [NUM_COLUMNS-1:0]       issue_address_q;
+  logic                          stop_issue;
+
+  always_comb begin
+    dec_rd_cmd_valid = '0;
+    dec_rd_cmd = '0;
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      logic [PORT_W-1:0] port;
+      port = {cmd_q.side, COLUMN_W'(column)};
+      dec_rd_cmd_valid[port] = issue_pending_q[column];
+      dec_rd_cmd[port].stream = STREAM_W'(STREAM_SIDE_A) + STREAM_W'(port);
+      dec_rd_cmd[port].job = cmd_q.job;
+      dec_rd_cmd[port].address = issue_address_q[column];
+      dec_rd_cmd[port].lines = (issue_lines_q[column][63:CHUNK_LINES_W] != '0)
+          ? (32'd1 << CHUNK_LINES_W) : issue_lines_q[column][31:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_pending_q <= '0;
+    end else if (stop_issue) begin
+      issue_pending_q <= '0;
+    end else if (column_start) begin
+      for (int column = 0; column < NUM_COLUMNS; column++) begin
+        issue_pending_q[column] <= present_q[column] && (start_lines[column] != '0);
+      end
+    end else begin
+      for (int column = 0; column < NUM_COLUMNS; column++) begin
+        if (rd_dec_cmd_ready[{cmd_q.side, COLUMN_W'(column)}] && issue_pending_q[column]) begin
+          issue_pending_q[column] <= (issue_lines_q[column][63:CHUNK_LINES_W] > 33'd1)
+              || ((issue_lines_q[column][63:CHUNK_LINES_W] == 33'd1)
+                  && (issue_lines_q[column][CHUNK_LINES_W-1:0] != '0));
+        end
+      end
+    end
+  end
+
+  // Long columns go out in chunks of 2^31 lines.
+  always_ff @(posedge clk) begin
+    if (column_start) begin
+      for (int column = 0; column < NUM_COLUMNS; column++) begin
+        issue_lines_q[column]   <= start_lines[column];
+        issue_address_q[column] <= cmd_q.columns[column].address[AXI_ADDR_W-1:0];
+      end
+    end else begin
+      for (int column = 0; column < NUM_COLUMNS; column++) begin
+        if (rd_dec_cmd_ready[{cmd_q.side, COLUMN_W'(column)}] && issue_pending_q[column]) begin
+          issue_lines_q[column][63:CHUNK_LINES_W] <= issue_lines_q[column][63:CHUNK_LINES_W] - 1'b1;
+          issue_address_q[column][AXI_ADDR_W-1:CHUNK_BYTES_W]
+              <= issue_address_q[column][AXI_ADDR_W-1:CHUNK_BYTES_W] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // READ DATA
+  // ==========================================================================
+  logic                  line_valid_q;
+  logic     [PORT_W-1:0] line_port_q;
+  job_tag_t              line_job_q;
+  line_t                 line_data_q;
+  logic                  line_error_q;
+  logic                  line_poison_q;
+  logic                  line_ours;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid_q <= 1'b0;
+    end else begin
+      line_valid_q <= rd_dec_data_valid
+          && (rd_dec_data.stream >= STREAM_W'(STREAM_SIDE_A))
+          && (rd_dec_data.stream < STREAM_W'(STREAM_SIDE_A + NUM_DEC_PORTS));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_dec_data_valid) begin
+      line_port_q   <= PORT_W'(rd_dec_data.stream - STREAM_W'(STREAM_SIDE_A));
+      line_job_q    <= rd_dec_data.job;
+      line_data_q   <= rd_dec_data.data;
+      line_error_q  <= rd_dec_data.error;
+      line_poison_q <= rd_dec_data.poison;
+    end
+  end
+
+  // Lines of another job, side or an absent column are dropped.
+  assign line_ours = line_valid_q && active_q && !seq_dec_abort
+                     && (line_port_q[PORT_W-1] == cmd_q.side) && (line_job_q == cmd_q.job);
+
+  // ==========================================================================
+  // COLUMNS
+  // ==========================================================================
+  logic                                             column_flush;
+  logic  [NUM_COLUMNS-1:0]                          column_line_ready;
+  logic  [NUM_COLUMNS-1:0][              3:0]       column_pop;
+  logic  [NUM_COLUMNS-1:0][    ROW_LANES-1:0][63:0] column_values;
+  logic  [NUM_COLUMNS-1:0][    ROW_LANES-1:0]       column_nulls;
+  logic  [NUM_COLUMNS-1:0][QUEUE_COUNT_W-1:0]       column_count;
+  logic  [NUM_COLUMNS-1:0]                          column_ended;
+  logic  [NUM_COLUMNS-1:0]                          column_error;
+  logic  [NUM_COLUMNS-1:0][              7:0]       column_error_code;
+  addr_t [NUM_COLUMNS-1:0]                          column_error_address;
+  addr_t [NUM_COLUMNS-1:0]                          column_page_address;
+  logic  [NUM_COLUMNS-1:0]                          column_corrected;
+  logic  [NUM_COLUMNS-1:0]                          column_parity;
+  logic  [NUM_COLUMNS-1:0]                          column_correctable;
+  logic  [NUM_COLUMNS-1:0]                          column_uncorrectable;
+
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_column
+    rh_page_column #(
+        .LINE_FIFO_DEPTH(LINE_FIFO_DEPTH),
+        .BITMAP_LINES   (BITMAP_LINES),
+        .QUEUE_DEPTH    (QUEUE_DEPTH)
+    ) u_column (
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(column_flush),
+        .start(column_start && present_q[column]),
+        .start_raw(start_raw[column]),
+        .start_raw_count(start_raw_count[column]),
+        .start_raw_width(start_raw_width[column]),
+        .start_address(cmd_q.columns[column].address[AXI_ADDR_W-1:0]),
+        .start_lines(start_lines[column]),
+        .start_signed(start_signed[column]),
+        .start_ignore_nulls(start_ignore_nulls[column]),
+        .line_valid        (line_ours && (line_port_q[COLUMN_W-1:0] == COLUMN_W'(column))
+                            && present_q[column]),
+        .line_data(line_data_q),
+        .line_error(line_error_q),
+        .line_poison(line_poison_q),
+        .line_ready(column_line_ready[column]),
+        .pop_count(column_pop[column]),
+        .pop_values(column_values[column]),
+        .pop_nulls(column_nulls[column]),
+        .count(column_count[column]),
+        .ended(column_ended[column]),
+        .error_valid(column_error[column]),
+        .error_code(column_error_code[column]),
+        .error_address(column_error_address[column]),
+        .last_page_address(column_page_address[column]),
+        .corrected(column_corrected[column]),
+        .ras_parity(column_parity[column]),
+        .ras_correctable(column_correctable[column]),
+        .ras_uncorrectable(column_uncorrectable[column])
+    );
+  end
+
+  always_comb begin
+    dec_rd_ready = '1;
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      if (active_q && present_q[column]) begin
+        dec_rd_ready[{cmd_q.side, COLUMN_W'(column)}] = column_line_ready[column];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ZIPPER
+  // ==========================================================================
+  logic                   zip_start;
+  logic                   zip_idle;
+  logic                   zip_error_end;
+  logic                   zip_mismatch;
+  logic [NUM_COLUMNS-1:0] zip_mismatch_short;
+  logic                   zip_finished;
+  logic                   zip_final_loaded;
+  logic [           63:0] zip_rows;
+
+  rh_page_zipper #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_zipper (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (seq_dec_abort),
+      .start           (zip_start),
+      .start_records   (records),
+      .start_two_keys  (config_word.key1_enable),
+      .start_present   (present_q),
+      .start_rowid_base(cmd_q.rowid_base),
+      .column_count    (column_count),
+      .column_values   (column_values),
+      .column_nulls    (column_nulls),
+      .column_ended    (column_ended),
+      .column_pop      (column_pop),
+      .error_end       (zip_error_end),
+      .dec_row_valid   (dec_row_valid),
+      .row_dec_ready   (row_dec_ready),
+      .dec_row_beat    (dec_row_beat),
+      .mismatch        (zip_mismatch),
+      .mismatch_short  (zip_mismatch_short),
+      .finished        (zip_finished),
+      .final_loaded    (zip_final_loaded),
+      .idle            (zip_idle),
+      .rows            (zip_rows)
+  );
+
+  // ==========================================================================
+  // ERRORS AND COMPLETION
+  // ==========================================================================
+  logic        run_error;
+  logic  [7:0] run_error_code;
+  addr_t       run_error_address;
+
+  always_comb begin
+    run_error = 1'b0;
+    run_error_code = CC_PAGE_ERROR;
+    run_error_address = '0;
+    for (int column = NUM_COLUMNS - 1; column >= 0; column--) begin
+      if (zip_mismatch_short[column]) begin
+        run_error = 1'b1;
+        run_error_code = records ? CC_DESC_ERROR : CC_PAGE_ERROR;
+        run_error_address = column_page_address[column];
+      end
+    end
+    for (int column = NUM_COLUMNS - 1; column >= 0; column--) begin
+      if (column_error[column] && present_q[column]) begin
+        run_error = 1'b1;
+        run_error_code = column_error_code[column];
+        run_error_address = column_error_address[column];
+      end
+    end
+    if (zip_final_loaded) begin
+      run_error = 1'b0;
+    end
+  end
+
+  // The read engine's end-of-command flag is not needed, lines are counted.
+  logic unused_signals;
+  assign unused_signals = ^{zip_mismatch, rd_dec_data.last, config_word};
+
+  // A descriptor error starts the zipper straight into its error beat.
+  assign zip_start = (state_q == DEC_VERIFY) && !seq_dec_abort;
+  assign zip_error_end = ((state_q == DEC_VERIFY) && desc_error)
+                         || ((state_q == DEC_RUN) && run_error);
+  assign column_flush = seq_dec_abort || ((state_q == DEC_RUN) && (run_error || zip_finished));
+  assign stop_issue = column_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q  <= DEC_IDLE;
+      active_q <= 1'b0;
+    end else if (seq_dec_abort) begin
+      state_q  <= DEC_IDLE;
+      active_q <= 1'b0;
+    end else begin
+      case (state_q)
+        DEC_IDLE: begin
+          if (cmd_take) begin
+            state_q <= DEC_CHECK;
+          end
+        end
+        DEC_CHECK: begin
+          state_q <= DEC_VERIFY;
+        end
+        DEC_VERIFY: begin
+          state_q  <= desc_error ? DEC_ERROR_TAIL : DEC_RUN;
+          active_q <= !desc_error;
+        end
+        DEC_RUN: begin
+          if (run_error) begin
+            state_q  <= DEC_ERROR_TAIL;
+            active_q <= 1'b0;
+          end else if (zip_finished) begin
+            state_q  <= DEC_IDLE;
+            active_q <= 1'b0;
+          end
+        end
+        DEC_ERROR_TAIL: begin
+          if (zip_idle) begin
+            state_q <= DEC_IDLE;
+          end
+        end
+        default: state_q <= DEC_IDLE;
+      endcase
+    end
+  end
+
+  // Done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_seq_done_valid <= 1'b0;
+    end else begin
+      dec_seq_done_valid <= !seq_dec_abort && (zip_error_end || ((state_q == DEC_RUN) && zip_finished));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state_q == DEC_VERIFY) || (state_q == DEC_RUN)) begin
+      dec_seq_done.code <= (state_q == DEC_VERIFY) ? CC_DESC_ERROR
+                           : (run_error ? run_error_code : CC_SUCCESS);
+      dec_seq_done.flags <= '0;
+      dec_seq_done.flags[FLAG_CORRECTED] <= |(column_corrected & present_q);
+      dec_seq_done.rows_in <= (state_q == DEC_VERIFY) ? '0 : zip_rows;
+      dec_seq_done.rows_out <= (state_q == DEC_VERIFY) ? '0 : zip_rows;
+      dec_seq_done.error_address <= (state_q == DEC_VERIFY) ? desc_error_address
+                                    : (run_error ? run_error_address : '0);
+    end
+  end
+
+  // ==========================================================================
+  // RAS
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_ras_event <= '0;
+    end else begin
+      dec_ras_event <= '0;
+      for (int column = NUM_COLUMNS - 1; column >= 0; column--) begin
+        if (column_correctable[column]) begin
+          dec_ras_event.valid <= 1'b1;
+          dec_ras_event.kind <= RAS_CORRECTABLE;
+          dec_ras_event.unit <= UNIT_DECODER;
+          dec_ras_event.memory <= MEM_FIFO;
+          dec_ras_event.address <= 24'(column);
+        end
+      end
+      for (int column = NUM_COLUMNS - 1; column >= 0; column--) begin
+        if (column_parity[column] || column_uncorrectable[column]) begin
+          dec_ras_event.valid <= 1'b1;
+          dec_ras_event.kind <= column_parity[column] ? RAS_PARITY : RAS_UNCORRECTABLE;
+          dec_ras_event.unit <= UNIT_DECODER;
+          dec_ras_event.memory <= MEM_FIFO;
+          dec_ras_event.address <= 24'(column);
+        end
+      end
+    end
+  end
+
+endmodule

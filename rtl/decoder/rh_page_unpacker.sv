@@ -1,0 +1,343 @@
+// Bit unpacking of one column's value lines into up to eight values a cycle.
+module rh_page_unpacker
+  import rh_pkg::*;
+#(
+    parameter  int unsigned QUEUE_DEPTH   = 32,
+    parameter  int unsigned BITMAP_LINES  = 64,
+    localparam int unsigned BITMAP_ADDR_W = $clog2(BITMAP_LINES),
+    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            flush,
+    input  logic                            start,
+    input  logic                            start_signed,
+    input  logic                            start_ignore_nulls,
+    // Value lines
+    input  logic                            value_valid,
+    output logic                            value_ready,
+    input  line_t                           value_data,
+    input  logic                            value_last,
+    // Page descriptions
+    input  logic                            info_valid,
+    output logic                            info_pop,
+    input  logic  [             63:0]       info_rows,
+    input  logic  [              6:0]       info_width,
+    input  logic                            info_bitmap,
+    // Bitmap reads
+    output logic                            bitmap_read,
+    output logic  [BITMAP_ADDR_W-1:0]       bitmap_read_address,
+    input  line_t                           bitmap_read_data,
+    // Values to the queue
+    output logic                            out_valid,
+    output logic  [              3:0]       out_count,
+    output logic  [    ROW_LANES-1:0][63:0] out_values,
+    output logic  [    ROW_LANES-1:0]       out_nulls,
+    input  logic  [QUEUE_COUNT_W-1:0]       queue_count,
+    output logic                            idle
+);
+
+  localparam int unsigned WINDOW_SLOTS = 3;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned OFFSET_W = 9;
+  localparam int unsigned STEP_W = 10;
+  localparam int unsigned SHIFT_W = 9;
+  localparam int unsigned GROUP_W = 61;
+  localparam int unsigned LANE_W = 3;
+  localparam int unsigned BYTE_INDEX_W = 6;
+  localparam int unsigned NULL_SLOTS = 2;
+  localparam int unsigned VALUE_W = 64;
+
+  // ==========================================================================
+  // LINE WINDOW
+  // ==========================================================================
+  line_t              slot_data_q    [WINDOW_SLOTS];
+  logic               slot_last_q    [WINDOW_SLOTS];
+  logic  [SLOT_W-1:0] window_head_q;
+  logic  [SLOT_W-1:0] window_tail_q;
+  logic  [SLOT_W-1:0] window_count_q;
+  logic  [SLOT_W-1:0] window_next;
+  logic  [       1:0] window_pop;
+  logic               window_push;
+
+  line_t              current_line;
+  line_t              next_line;
+  logic               current_valid;
+  logic               next_valid;
+  logic               current_last;
+
+  function automatic logic [SLOT_W-1:0] slot_after(input logic [SLOT_W-1:0] slot,
+                                                   input logic [1:0] step);
+    logic [SLOT_W:0] sum;
+    sum = {1'b0, slot} + {1'b0, step};
+    slot_after = (sum >= (SLOT_W + 1)'(WINDOW_SLOTS)) ? SLOT_W'(sum - WINDOW_SLOTS) : SLOT_W'(sum);
+  endfunction
+
+  assign value_ready = (window_count_q != SLOT_W'(WINDOW_SLOTS));
+  assign window_push = value_valid && value_ready;
+  assign window_next = slot_after(window_head_q, 2'd1);
+
+  assign current_line = slot_data_q[window_head_q];
+  assign next_line = slot_data_q[window_next];
+  assign current_last = slot_last_q[window_head_q];
+  assign current_valid = (window_count_q != '0);
+  assign next_valid = (window_count_q > SLOT_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_head_q  <= '0;
+      window_tail_q  <= '0;
+      window_count_q <= '0;
+    end else if (flush) begin
+      window_head_q  <= '0;
+      window_tail_q  <= '0;
+      window_count_q <= '0;
+    end else begin
+      window_head_q  <= slot_after(window_head_q, window_pop);
+      window_tail_q  <= slot_after(window_tail_q, {1'b0, window_push});
+      window_count_q <= window_count_q + SLOT_W'(window_push) - window_pop;
+    end
+  end
+
+  for (genvar slot = 0; slot < WINDOW_SLOTS; slot++) begin : g_slot
+    always_ff @(posedge clk) begin
+      if (window_push && (window_tail_q == SLOT_W'(slot))) begin
+        slot_data_q[slot] <= value_data;
+        slot_last_q[slot] <= value_last;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // PAGE STATE
+  // ==========================================================================
+  logic                                 run_q;
+  logic                                 signed_q;
+  logic                                 ignore_nulls_q;
+  logic                                 has_bitmap_q;
+  logic [             6:0]              width_q;
+  logic [      STEP_W-1:0]              step_q;
+  logic [   ROW_LANES-1:0][SHIFT_W-1:0] lane_shift_q;
+  logic [     VALUE_W-1:0]              value_mask_q;
+  logic [     GROUP_W-1:0]              groups_q;
+  logic [      LANE_W-1:0]              tail_q;
+  logic                                 groups_zero_q;
+  logic                                 groups_one_q;
+  logic [    OFFSET_W-1:0]              offset_q;
+  logic [BYTE_INDEX_W-1:0]              byte_index_q;
+  logic [ BITMAP_ADDR_W:0]              bitmap_lines_q;
+  logic [ BITMAP_ADDR_W:0]              bitmap_issued_q;
+
+  logic                                 page_load;
+  logic                                 page_skip;
+  logic                                 emit;
+  logic                                 emit_final;
+  logic [             3:0]              emit_count;
+  logic [        STEP_W:0]              offset_sum;
+  logic                                 need_next;
+  logic                                 null_ready;
+  logic                                 credit_ok;
+
+  // A page with no rows has no value lines and is retired without loading.
+  assign page_skip = !run_q && info_valid && (info_rows == '0);
+  assign page_load = !run_q && info_valid && (info_rows != '0) && current_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      signed_q       <= 1'b0;
+      ignore_nulls_q <= 1'b0;
+    end else if (start) begin
+      signed_q       <= start_signed;
+      ignore_nulls_q <= start_ignore_nulls;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q         <= 1'b0;
+      groups_q      <= '0;
+      tail_q        <= '0;
+      groups_zero_q <= 1'b1;
+      groups_one_q  <= 1'b0;
+      offset_q      <= '0;
+      byte_index_q  <= '0;
+    end else if (flush) begin
+      run_q <= 1'b0;
+    end else if (page_load) begin
+      run_q         <= 1'b1;
+      groups_q      <= info_rows[63:LANE_W];
+      tail_q        <= info_rows[LANE_W-1:0];
+      groups_zero_q <= (info_rows[63:LANE_W] == '0);
+      groups_one_q  <= (info_rows[63:LANE_W] == GROUP_W'(1));
+      offset_q      <= '0;
+      byte_index_q  <= '0;
+    end else if (emit) begin
+      if (emit_final) begin
+        run_q <= 1'b0;
+      end else begin
+        groups_q      <= groups_q - 1'b1;
+        groups_zero_q <= groups_one_q;
+        groups_one_q  <= (groups_q == GROUP_W'(2));
+        offset_q      <= offset_sum[OFFSET_W-1:0];
+        byte_index_q  <= byte_index_q + 1'b1;
+      end
+    end
+  end
+
+  // Per-page constants
+  always_ff @(posedge clk) begin
+    if (page_load) begin
+      has_bitmap_q <= info_bitmap;
+      width_q <= info_width;
+      step_q <= STEP_W'({info_width, 3'b000});
+      value_mask_q <= (info_width >= 7'd64) ? '1 : ((VALUE_W'(1) << info_width) - 1'b1);
+      bitmap_lines_q <= (BITMAP_ADDR_W + 1)'(info_rows[31:9]) + (BITMAP_ADDR_W + 1)'(info_rows[8:0] != '0);
+      for (int lane = 0; lane < ROW_LANES; lane++) begin
+        lane_shift_q[lane] <= SHIFT_W'(lane) * SHIFT_W'(info_width);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // NULL BITMAP LINES
+  // ==========================================================================
+  // Bitmap lines are read ahead into two slots. Reads return two cycles after
+  // issue; a flush drops the ones in flight by clearing their tags.
+  line_t       null_slot_q   [NULL_SLOTS];
+  logic        null_head_q;
+  logic        null_tail_q;
+  logic  [1:0] null_count_q;
+  logic  [1:0] read_tag_q;
+  logic  [1:0] null_inflight;
+  logic        null_pop;
+  logic        null_fill;
+
+  assign null_inflight = 2'(read_tag_q[0]) + 2'(read_tag_q[1]);
+  assign bitmap_read = run_q && has_bitmap_q && !flush
+                       && ((null_count_q + null_inflight) < 2'(NULL_SLOTS))
+                       && (bitmap_issued_q < bitmap_lines_q);
+  assign bitmap_read_address = bitmap_issued_q[BITMAP_ADDR_W-1:0];
+  assign null_fill = read_tag_q[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_tag_q      <= '0;
+      null_head_q     <= 1'b0;
+      null_tail_q     <= 1'b0;
+      null_count_q    <= '0;
+      bitmap_issued_q <= '0;
+    end else if (flush) begin
+      read_tag_q   <= '0;
+      null_head_q  <= 1'b0;
+      null_tail_q  <= 1'b0;
+      null_count_q <= '0;
+    end else begin
+      read_tag_q   <= {read_tag_q[0], bitmap_read};
+      null_count_q <= null_count_q + 2'(null_fill) - 2'(null_pop);
+      if (null_fill) begin
+        null_tail_q <= !null_tail_q;
+      end
+      if (null_pop) begin
+        null_head_q <= !null_head_q;
+      end
+      if (page_load) begin
+        bitmap_issued_q <= '0;
+      end else if (bitmap_read) begin
+        bitmap_issued_q <= bitmap_issued_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (null_fill) begin
+      null_slot_q[null_tail_q] <= bitmap_read_data;
+    end
+  end
+
+  assign null_ready = !has_bitmap_q || (null_count_q != '0);
+  assign null_pop   = emit && has_bitmap_q && (emit_final || (byte_index_q == '1));
+
+  // ==========================================================================
+  // EMIT
+  // ==========================================================================
+  logic  [ QUEUE_COUNT_W:0] reserved;
+  logic                     extract_valid_q;
+  logic  [             3:0] extract_count_q;
+  line_t                    extract_line_q;
+  logic  [   ROW_LANES-1:0] extract_nulls_q;
+  logic  [             7:0] null_byte;
+  logic  [2*AXI_DATA_W-1:0] window_bits;
+
+  assign emit_final = groups_zero_q || (groups_one_q && (tail_q == '0));
+  assign emit_count = groups_zero_q ? {1'b0, tail_q} : 4'd8;
+  assign offset_sum = {2'b00, offset_q} + {1'b0, step_q};
+
+  // The final group may cross into the next line unless this one is the last.
+  assign need_next = emit_final ? !current_last : (offset_sum > (STEP_W + 1)'(AXI_DATA_W));
+
+  assign reserved = (QUEUE_COUNT_W + 1)'(queue_count)
+                    + (QUEUE_COUNT_W + 1)'(extract_valid_q ? extract_count_q : 4'd0);
+  assign credit_ok = (reserved <= (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH - ROW_LANES));
+
+  assign emit = run_q && current_valid && (!need_next || next_valid) && null_ready && credit_ok;
+
+  always_comb begin
+    window_pop = 2'd0;
+    if (emit) begin
+      if (emit_final) begin
+        window_pop = current_last ? 2'd1 : 2'd2;
+      end else if (offset_sum >= (STEP_W + 1)'(AXI_DATA_W)) begin
+        window_pop = 2'd1;
+      end
+    end
+  end
+
+  assign info_pop = page_skip || (emit && emit_final);
+
+  assign window_bits = {next_line, current_line};
+  assign null_byte = null_slot_q[null_head_q][byte_index_q*8+:8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      extract_valid_q <= 1'b0;
+    end else if (flush) begin
+      extract_valid_q <= 1'b0;
+    end else begin
+      extract_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      extract_count_q <= emit_count;
+      extract_line_q  <= AXI_DATA_W'(window_bits >> offset_q);
+      extract_nulls_q <= (has_bitmap_q && !ignore_nulls_q) ? null_byte : '0;
+    end
+  end
+
+  // ==========================================================================
+  // EXTRACT AND NORMALIZE
+  // ==========================================================================
+  always_comb begin
+    for (int lane = 0; lane < ROW_LANES; lane++) begin
+      logic [VALUE_W-1:0] raw;
+      logic               sign;
+      raw = VALUE_W'(extract_line_q >> lane_shift_q[lane]);
+      sign = raw[6'(width_q-1'b1)];
+      out_values[lane] = raw & value_mask_q;
+      if (signed_q) begin
+        if (sign) begin
+          out_values[lane] = out_values[lane] | ~value_mask_q;
+        end
+        out_values[lane][VALUE_W-1] = !out_values[lane][VALUE_W-1];
+      end
+      out_nulls[lane] = extract_nulls_q[lane] && (4'(lane) < extract_count_q);
+    end
+  end
+
+  assign out_valid = extract_valid_q;
+  assign out_count = extract_count_q;
+
+  assign idle = !run_q && !extract_valid_q && !info_valid && (window_count_q == '0);
+
+endmodule

@@ -1,0 +1,95 @@
+// Realigning value queue: pushes and pops of up to eight values in order.
+module rh_page_value_queue
+  import rh_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = 32,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       flush,
+    input  logic                       push_valid,
+    input  logic [          3:0]       push_count,
+    input  logic [ROW_LANES-1:0][63:0] push_values,
+    input  logic [ROW_LANES-1:0]       push_nulls,
+    input  logic [          3:0]       pop_count,
+    output logic [ROW_LANES-1:0][63:0] pop_values,
+    output logic [ROW_LANES-1:0]       pop_nulls,
+    output logic [  COUNT_W-1:0]       count
+);
+
+  localparam int unsigned LANE_W = $clog2(ROW_LANES);
+  localparam int unsigned ROWS = DEPTH / ROW_LANES;
+  localparam int unsigned POINTER_W = $clog2(DEPTH);
+  localparam int unsigned ROW_W = POINTER_W - LANE_W;
+  localparam int unsigned ENTRY_W = 65;
+
+  logic [POINTER_W-1:0] write_pointer_q;
+  logic [POINTER_W-1:0] read_pointer_q;
+  logic [  COUNT_W-1:0] count_q;
+  logic [          3:0] push_taken;
+
+  assign push_taken = push_valid ? push_count : 4'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pointer_q <= '0;
+      read_pointer_q  <= '0;
+      count_q         <= '0;
+    end else if (flush) begin
+      write_pointer_q <= '0;
+      read_pointer_q  <= '0;
+      count_q         <= '0;
+    end else begin
+      write_pointer_q <= write_pointer_q + POINTER_W'(push_taken);
+      read_pointer_q  <= read_pointer_q + POINTER_W'(pop_count);
+      count_q         <= count_q + COUNT_W'(push_taken) - COUNT_W'(pop_count);
+    end
+  end
+
+  assign count = count_q;
+
+  // ==========================================================================
+  // BANKS
+  // ==========================================================================
+  // Value i of a push goes to bank (write pointer + i) mod 8, so every bank
+  // takes at most one value a cycle.
+  logic [ROW_LANES-1:0][ENTRY_W-1:0] bank_read;
+
+  for (genvar bank = 0; bank < ROW_LANES; bank++) begin : g_bank
+    logic [ENTRY_W-1:0] entry_q  [ROWS];
+    logic [ LANE_W-1:0] lane;
+    logic [  ROW_W-1:0] row;
+    logic               write;
+    logic [  ROW_W-1:0] read_row;
+
+    assign lane  = LANE_W'(bank) - write_pointer_q[LANE_W-1:0];
+    assign row   = ROW_W'((write_pointer_q + POINTER_W'(lane)) >> LANE_W);
+    assign write = push_valid && ({1'b0, lane} < push_count);
+
+    always_ff @(posedge clk) begin
+      if (write) begin
+        entry_q[row] <= {push_nulls[lane], push_values[lane]};
+      end
+    end
+
+    // Read side: the bank holds position read pointer + ((bank - rp) mod 8)
+    logic [LANE_W-1:0] read_lane;
+    assign read_lane = LANE_W'(bank) - read_pointer_q[LANE_W-1:0];
+    assign read_row = ROW_W'((read_pointer_q + POINTER_W'(read_lane)) >> LANE_W);
+    assign bank_read[bank] = entry_q[read_row];
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < ROW_LANES; lane++) begin
+      logic [LANE_W-1:0] bank;
+      bank = LANE_W'(lane) + read_pointer_q[LANE_W-1:0];
+      {pop_nulls[lane], pop_values[lane]} = bank_read[bank];
+    end
+  end
+
+  if (ROW_W < 1) begin : g_bad_depth
+    $error("rh_page_value_queue: DEPTH must be at least twice the lane count");
+  end
+
+endmodule

@@ -1,0 +1,375 @@
+// Zips the value queues of one side's columns into row beats of eight rows.
+module rh_page_zipper
+  import rh_pkg::*;
+#(
+    parameter  int unsigned QUEUE_DEPTH   = 32,
+    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
+) (
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 flush,
+    // Job setup
+    input  logic                                                 start,
+    input  logic                                                 start_records,
+    input  logic                                                 start_two_keys,
+    input  logic      [NUM_COLUMNS-1:0]                          start_present,
+    input  logic      [           63:0]                          start_rowid_base,
+    // Column queues
+    input  logic      [NUM_COLUMNS-1:0][QUEUE_COUNT_W-1:0]       column_count,
+    input  logic      [NUM_COLUMNS-1:0][    ROW_LANES-1:0][63:0] column_values,
+    input  logic      [NUM_COLUMNS-1:0][    ROW_LANES-1:0]       column_nulls,
+    input  logic      [NUM_COLUMNS-1:0]                          column_ended,
+    output logic      [NUM_COLUMNS-1:0][              3:0]       column_pop,
+    // Error end of the stream
+    input  logic                                                 error_end,
+    // Rows out
+    output logic                                                 dec_row_valid,
+    input  logic                                                 row_dec_ready,
+    output row_beat_t                                            dec_row_beat,
+    // Status
+    output logic                                                 mismatch,
+    output logic      [NUM_COLUMNS-1:0]                          mismatch_short,
+    output logic                                                 finished,
+    output logic                                                 final_loaded,
+    output logic                                                 idle,
+    output logic      [           63:0]                          rows
+);
+
+  localparam int unsigned LANE_W = 3;
+  localparam int unsigned GROUPS = 3;
+  localparam int unsigned GATHER_WORDS = GROUPS * ROW_LANES;
+  localparam int unsigned WORD_INDEX_W = 5;
+
+  typedef enum logic [1:0] {
+    ZIP_IDLE,
+    ZIP_RUN,
+    ZIP_FINAL,
+    ZIP_ERROR
+  } zip_e;
+
+  zip_e                              state_q;
+  logic                              records_q;
+  logic                              two_keys_q;
+  logic      [NUM_COLUMNS-1:0]       present_q;
+  logic      [  ROW_LANES-1:0][63:0] lane_rowid_q;
+  logic      [    63-LANE_W:0]       full_beats_q;
+  logic      [     LANE_W-1:0]       tail_rows_q;
+
+  logic                              out_free;
+  logic                              load_beat;
+  row_beat_t                         next_beat;
+  logic                              next_full;
+  logic      [     LANE_W-1:0]       next_tail;
+  logic                              next_last;
+
+  assign out_free = !dec_row_valid || row_dec_ready;
+
+  // ==========================================================================
+  // PAGE MODE
+  // ==========================================================================
+  logic                   all_have_beat;
+  logic                   all_ended;
+  logic                   page_short;
+  logic [NUM_COLUMNS-1:0] page_short_column;
+
+  always_comb begin
+    all_have_beat = 1'b1;
+    all_ended = 1'b1;
+    page_short_column = '0;
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      if (present_q[column]) begin
+        if (column_count[column] < QUEUE_COUNT_W'(ROW_LANES)) begin
+          all_have_beat = 1'b0;
+        end
+        if (!column_ended[column]) begin
+          all_ended = 1'b0;
+        end
+        // An ended column holding fewer values than another can never catch up.
+        for (int other = 0; other < NUM_COLUMNS; other++) begin
+          if (present_q[other] && column_ended[column]
+              && (column_count[other] > column_count[column])) begin
+            page_short_column[column] = 1'b1;
+          end
+        end
+      end
+    end
+    page_short = |page_short_column;
+  end
+
+  // ==========================================================================
+  // RECORD MODE
+  // ==========================================================================
+  // Record words gather over two or three pops of eight, so eight records
+  // leave together in one beat.
+  logic [             1:0]                      group_q;
+  logic [      GROUPS-2:0][ROW_LANES-1:0][63:0] saved_q;
+  logic [             1:0]                      last_group;
+  logic [GATHER_WORDS-1:0][         63:0]       gathered;
+  logic [WORD_INDEX_W-1:0]                      gathered_count;
+  logic [   ROW_LANES-1:0]                      record_valid;
+  logic [             3:0]                      record_rows;
+  logic                                         word_take;
+  logic                                         word_store;
+  logic                                         record_complete;
+  logic                                         record_final;
+  logic                                         record_nulls_ready;
+  logic                                         record_short;
+  logic                                         words_have_group;
+  logic [             3:0]                      words_taken;
+
+  assign last_group = two_keys_q ? 2'd2 : 2'd1;
+  assign words_have_group = (column_count[COL_KEY0] >= QUEUE_COUNT_W'(ROW_LANES));
+  assign words_taken = words_have_group ? 4'd8 : 4'(column_count[COL_KEY0]);
+
+  always_comb begin
+    for (int word = 0; word < GATHER_WORDS; word++) begin
+      if ((word / ROW_LANES) < 32'(group_q)) begin
+        gathered[word] = saved_q[word/ROW_LANES][word%ROW_LANES];
+      end else if ((word / ROW_LANES) == 32'(group_q)) begin
+        gathered[word] = column_values[COL_KEY0][word%ROW_LANES];
+      end else begin
+        gathered[word] = '0;
+      end
+    end
+    gathered_count = WORD_INDEX_W'({group_q, 3'b000}) + WORD_INDEX_W'(words_taken);
+    record_rows = '0;
+    for (int record = 0; record < ROW_LANES; record++) begin
+      record_valid[record] = two_keys_q
+          ? ((3 * record + 2) < 32'(gathered_count))
+          : ((2 * record + 1) < 32'(gathered_count));
+      record_rows = record_rows + 4'(record_valid[record]);
+    end
+  end
+
+  // Complete: the last group is full, or the column ended part way
+  assign record_complete = (words_have_group && (group_q == last_group))
+      || (!words_have_group && column_ended[COL_KEY0]
+          && ((group_q != '0) || (column_count[COL_KEY0] != '0)));
+  assign record_final = !words_have_group && column_ended[COL_KEY0] && (group_q == '0)
+                        && (column_count[COL_KEY0] == '0);
+  assign word_store = words_have_group && (group_q != last_group);
+
+  always_comb begin
+    record_nulls_ready = 1'b1;
+    record_short = 1'b0;
+    if (present_q[COL_KEY1]) begin
+      if (record_final) begin
+        record_nulls_ready = column_ended[COL_KEY1];
+        record_short = column_ended[COL_KEY1] && (column_count[COL_KEY1] != '0);
+      end else if (record_complete) begin
+        record_nulls_ready = (column_count[COL_KEY1] >= QUEUE_COUNT_W'(record_rows));
+        record_short = !record_nulls_ready && column_ended[COL_KEY1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // BEAT SELECTION
+  // ==========================================================================
+  always_comb begin
+    load_beat = 1'b0;
+    word_take = 1'b0;
+    next_full = 1'b0;
+    next_tail = '0;
+    next_last = 1'b0;
+    column_pop = '0;
+    next_beat = '0;
+    mismatch = 1'b0;
+    mismatch_short = '0;
+
+    if (state_q == ZIP_RUN) begin
+      if (!records_q) begin
+        if (page_short) begin
+          mismatch = 1'b1;
+          mismatch_short = page_short_column;
+        end else if (out_free && all_have_beat) begin
+          load_beat = 1'b1;
+          next_full = 1'b1;
+          for (int column = 0; column < NUM_COLUMNS; column++) begin
+            column_pop[column] = present_q[column] ? 4'd8 : 4'd0;
+          end
+        end else if (out_free && all_ended) begin
+          load_beat = 1'b1;
+          next_last = 1'b1;
+          next_tail = LANE_W'(column_count[COL_KEY0]);
+          for (int column = 0; column < NUM_COLUMNS; column++) begin
+            column_pop[column] = present_q[column] ? 4'(column_count[COL_KEY0]) : 4'd0;
+          end
+        end
+      end else begin
+        if (record_short) begin
+          mismatch = 1'b1;
+          mismatch_short[COL_KEY1] = 1'b1;
+        end else if (word_store) begin
+          word_take = 1'b1;
+          column_pop[COL_KEY0] = 4'd8;
+        end else if (record_complete && out_free && record_nulls_ready) begin
+          load_beat = 1'b1;
+          word_take = 1'b1;
+          next_full = (record_rows == 4'd8);
+          next_tail = LANE_W'(record_rows);
+          column_pop[COL_KEY0] = words_taken;
+          column_pop[COL_KEY1] = present_q[COL_KEY1] ? record_rows : 4'd0;
+        end else if (record_final && out_free && record_nulls_ready) begin
+          load_beat = 1'b1;
+          next_last = 1'b1;
+        end
+      end
+    end else if ((state_q == ZIP_ERROR) && out_free) begin
+      load_beat = 1'b1;
+    end
+
+    // Row fields
+    for (int lane = 0; lane < ROW_LANES; lane++) begin
+      if (records_q) begin
+        next_beat.lane_valid[lane] = record_valid[lane] && !next_last;
+        if (two_keys_q) begin
+          next_beat.rows[lane].key0  = gathered[3*lane];
+          next_beat.rows[lane].key1  = gathered[3*lane+1];
+          next_beat.rows[lane].rowid = gathered[3*lane+2];
+        end else begin
+          next_beat.rows[lane].key0  = gathered[2*lane];
+          next_beat.rows[lane].rowid = gathered[2*lane+1];
+        end
+        if (present_q[COL_KEY1]) begin
+          next_beat.rows[lane].key0_null = column_values[COL_KEY1][lane][0];
+          next_beat.rows[lane].key1_null = column_values[COL_KEY1][lane][1] && two_keys_q;
+        end
+      end else begin
+        next_beat.lane_valid[lane] = next_full || (LANE_W'(lane) < next_tail);
+        next_beat.rows[lane].key0 = column_values[COL_KEY0][lane];
+        next_beat.rows[lane].key0_null = column_nulls[COL_KEY0][lane];
+        if (present_q[COL_KEY1]) begin
+          next_beat.rows[lane].key1 = column_values[COL_KEY1][lane];
+          next_beat.rows[lane].key1_null = column_nulls[COL_KEY1][lane];
+        end
+        next_beat.rows[lane].rowid = present_q[COL_ROWID] ? column_values[COL_ROWID][lane]
+                                                          : lane_rowid_q[lane];
+        if (present_q[COL_FILTER]) begin
+          next_beat.rows[lane].filter_value = column_values[COL_FILTER][lane];
+          next_beat.rows[lane].filter_null  = column_nulls[COL_FILTER][lane];
+        end
+      end
+    end
+    next_beat.last = next_last;
+    if (state_q == ZIP_ERROR) begin
+      next_beat = '0;
+      next_beat.last = 1'b1;
+      next_beat.error = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // STATE
+  // ==========================================================================
+  logic beat_taken;
+
+  assign beat_taken = dec_row_valid && row_dec_ready;
+  assign finished = (state_q == ZIP_FINAL) && beat_taken && dec_row_beat.last;
+  assign final_loaded = (state_q == ZIP_FINAL);
+  assign idle = (state_q == ZIP_IDLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= ZIP_IDLE;
+      dec_row_valid <= 1'b0;
+      group_q       <= '0;
+    end else if (flush) begin
+      state_q       <= ZIP_IDLE;
+      dec_row_valid <= 1'b0;
+      group_q       <= '0;
+    end else begin
+      if (load_beat) begin
+        dec_row_valid <= 1'b1;
+      end else if (beat_taken) begin
+        dec_row_valid <= 1'b0;
+      end
+
+      if (word_take) begin
+        group_q <= (load_beat || (group_q == last_group)) ? 2'd0 : group_q + 1'b1;
+      end
+
+      case (state_q)
+        ZIP_IDLE: begin
+          if (start) begin
+            state_q <= error_end ? ZIP_ERROR : ZIP_RUN;
+            group_q <= '0;
+          end
+        end
+        ZIP_RUN: begin
+          if (error_end) begin
+            state_q <= ZIP_ERROR;
+          end else if (load_beat && next_last) begin
+            state_q <= ZIP_FINAL;
+          end
+        end
+        ZIP_FINAL: begin
+          if (finished) begin
+            state_q <= ZIP_IDLE;
+          end
+        end
+        ZIP_ERROR: begin
+          if (load_beat) begin
+            state_q <= ZIP_IDLE;
+          end
+        end
+        default: state_q <= ZIP_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_beat) begin
+      dec_row_beat <= next_beat;
+    end
+    if (word_take && !load_beat && (group_q != last_group)) begin
+      saved_q[group_q[0]] <= column_values[COL_KEY0];
+    end
+  end
+
+  // ==========================================================================
+  // JOB SETUP, ROW IDENTIFIERS AND COUNTS
+  // ==========================================================================
+  // Implicit row identifiers only ever step by eight, so each lane keeps its
+  // own value and increments bits 63:3.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_q    <= 1'b0;
+      two_keys_q   <= 1'b0;
+      present_q    <= '0;
+      full_beats_q <= '0;
+      tail_rows_q  <= '0;
+    end else if (start && (state_q == ZIP_IDLE)) begin
+      records_q    <= start_records;
+      two_keys_q   <= start_two_keys;
+      present_q    <= start_present;
+      full_beats_q <= '0;
+      tail_rows_q  <= '0;
+    end else if (load_beat && (state_q == ZIP_RUN)) begin
+      if (next_full) begin
+        full_beats_q <= full_beats_q + 1'b1;
+      end else if (next_tail != '0) begin
+        tail_rows_q <= next_tail;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start && (state_q == ZIP_IDLE)) begin
+      for (int lane = 0; lane < ROW_LANES; lane++) begin
+        logic [LANE_W:0] low;
+        low = {1'b0, start_rowid_base[LANE_W-1:0]} + (LANE_W + 1)'(lane);
+        lane_rowid_q[lane] <= {start_rowid_base[63:LANE_W] + (61)'(low[LANE_W]), low[LANE_W-1:0]};
+      end
+    end else if (load_beat && next_full && !records_q) begin
+      for (int lane = 0; lane < ROW_LANES; lane++) begin
+        lane_rowid_q[lane] <= {
+          lane_rowid_q[lane][63:LANE_W] + 1'b1, lane_rowid_q[lane][LANE_W-1:0]
+        };
+      end
+    end
+  end
+
+  assign rows = {full_beats_q, tail_rows_q};
+
+endmodule
