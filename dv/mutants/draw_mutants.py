@@ -59,7 +59,7 @@ def bench_for_file(tree, unit, path, bench_lists):
 
 
 def classify(code, statement_lhs):
-    if lib.condition_span(code):
+    if lib.condition_span(code) or re.match(r"^\s*(end\s+)?(else\s+)?if\b", code):
         return "control"
     port = re.match(r"^\s*\.(\w+)\s*\(", code)
     name = lib.base_name(statement_lhs) if statement_lhs else ""
@@ -107,16 +107,17 @@ def candidates(tree, path):
 
 
 def choose_run(tree, bench, text):
-    """Name the run whose name or mode shares the most words with the line."""
+    """Name the run whose scenario matches the line best, else the bench's default run."""
     runs = lib.read_runs(tree, bench)
-    line_words = lib.words(text) - lib.GENERIC_RUN_WORDS
-    best, best_score = lib.DEFAULT_RUN.get(bench, runs[0][0]), 0
+    line_words = lib.scenario_words(text)
+    best = lib.DEFAULT_RUN.get(bench)
+    if best not in dict(runs):
+        best = runs[0][0]
+    best_score = 0
     for name, args in runs:
-        run_words = lib.words(name)
-        for arg in args:
-            if arg.startswith(("+mode=", "+test=")):
-                run_words |= lib.words(arg.split("=", 1)[1])
-        score = len((run_words - lib.GENERIC_RUN_WORDS) & line_words)
+        run_text = " ".join([name] + [arg.split("=", 1)[1] for arg in args
+                                      if arg.startswith(("+mode=", "+test="))])
+        score = len(lib.scenario_words(run_text) & line_words)
         if score > best_score:
             best, best_score = name, score
     return f"{bench}.{best}"

@@ -36,15 +36,28 @@ DEFAULT_RUN = {
     "page_decoder": "mixed_1",
     "hash_unit": "random_1",
     "hash_table": "join_small",
-    "frontend": "chain",
+    "frontend": "random_s1",
     "sequencer": "directed_s1",
     "registers": "access",
     "irq": "random_1",
     "write_engine": "streams_2",
 }
 
-# Run-name words that say nothing about what a run exercises
-GENERIC_RUN_WORDS = {"seed", "random", "basic", "s2", "test", "mode", "debug", "verbose"}
+# Words that tie a line to the scenario a run is named after. Anything else
+# on a line says too little, since most lines of a unit share its nouns.
+SCENARIO_WORDS = {
+    "abort", "reset", "ecc", "error", "parity", "quiesce", "soft", "overflow", "bypass", "stall",
+    "watchdog", "msi", "coalesce", "slverr", "signed", "record", "chain", "doorbell", "strobe",
+    "unmapped", "leaf", "wrr", "batch", "pulse", "table", "inject", "wrap", "width",
+}
+WORD_ALIASES = {"rst": "reset", "errors": "error", "records": "record", "strobes": "strobe",
+                "pulses": "pulse", "widths": "width", "aborts": "abort", "flush": "reset"}
+
+
+def scenario_words(text):
+    found = {WORD_ALIASES.get(word, word) for word in words(text)}
+    return found & SCENARIO_WORDS
+
 
 OPERATORS = [
     "invert_condition",
@@ -99,7 +112,9 @@ def is_control_name(name):
 
 def is_enable_name(name):
     parts = name_words(name)
-    return bool(parts) and (parts[-1] in ENABLE_WORDS or parts[-1].endswith(("valid", "enable")))
+    if not parts or parts[-1] in ("invalid", "disable"):
+        return False
+    return parts[-1] in ENABLE_WORDS or parts[-1].endswith(("valid", "enable"))
 
 
 DECLARATION = re.compile(

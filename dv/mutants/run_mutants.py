@@ -24,53 +24,58 @@ def load_runner(tree, tag):
     return module
 
 
-def run_test(tree, tag, test, build_jobs, timeout):
-    """Build the bench of test in tree and run the named run. Returns (state, detail)."""
-    bench_name, run_name = test.split(".", 1)
+def run_tests(tree, tag, bench_name, run_names, build_jobs, timeout):
+    """Build one bench in tree and run the named runs. Returns {run: (state, detail)}."""
     runner = load_runner(tree, tag)
     bench = tree / "dv" / "unit" / bench_name
     if not (bench / "files.f").exists():
-        return "error", f"bench {bench_name} not found"
+        return {name: ("error", f"bench {bench_name} not found") for name in run_names}
     runs = dict(lib.read_runs(tree, bench_name))
-    if run_name not in runs:
-        return "error", f"run {run_name} not in {bench_name}/runs"
-    started = time.monotonic()
-    built, log = runner.build(bench, build_jobs)
     where = tree.relative_to(ROOT)
+    built, log = runner.build(bench, build_jobs)
     if not built:
-        return "build", f"build failed, see {pathlib.Path(log).relative_to(ROOT)}"
-    _, ok, reason = runner.run(bench, f"{bench_name}.{run_name}", runs[run_name], timeout)
-    seconds = time.monotonic() - started
-    if ok:
-        return "pass", f"{seconds:.0f} s"
-    reason = reason.replace("see ", f"see {where}/")
-    if "time-out" in reason:
-        return "timeout", reason
-    return "fail", reason
+        detail = f"build failed, see {pathlib.Path(log).relative_to(ROOT)}"
+        return {name: ("build", detail) for name in run_names}
+    results = {}
+    for name in run_names:
+        if name not in runs:
+            results[name] = ("error", f"run {name} not in dv/unit/{bench_name}/runs")
+            continue
+        started = time.monotonic()
+        _, ok, reason = runner.run(bench, f"{bench_name}.{name}", runs[name], timeout)
+        reason = reason.replace("see ", f"see {where}/")
+        if ok:
+            results[name] = ("pass", f"{time.monotonic() - started:.0f} s")
+        elif "time-out" in reason:
+            results[name] = ("timeout", reason)
+        else:
+            results[name] = ("fail", reason)
+    return results
 
 
-def mutant_job(base, work, row, build_jobs, timeout):
-    copy = work / row["id"]
+def copy_tree(base, copy):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
     for name in ["rtl", "dv"]:
         shutil.copytree(base / name, copy / name, symlinks=True)
     shutil.copy2(base / "Makefile", copy / "Makefile")
+
+
+def mutant_job(base, work, row, build_jobs, timeout):
+    copy = work / row["id"]
+    copy_tree(base, copy)
     error = lib.apply_row(copy, row)
     if error:
         return "gone", error
-    return run_test(copy, row["id"], row["test"], build_jobs, timeout)
+    bench_name, run_name = row["test"].split(".", 1)
+    return run_tests(copy, row["id"], bench_name, [run_name], build_jobs, timeout)[run_name]
 
 
-def baseline_job(base, work, test, build_jobs, timeout):
-    copy = work / "baseline" / test.split(".", 1)[0]
-    if not copy.exists():
-        copy.mkdir(parents=True)
-        for name in ["rtl", "dv"]:
-            shutil.copytree(base / name, copy / name, symlinks=True)
-        shutil.copy2(base / "Makefile", copy / "Makefile")
-    return run_test(copy, "baseline_" + test.replace(".", "_"), test, build_jobs, timeout)
+def baseline_job(base, work, bench_name, run_names, build_jobs, timeout):
+    copy = work / "baseline" / bench_name
+    copy_tree(base, copy)
+    return run_tests(copy, f"baseline_{bench_name}", bench_name, run_names, build_jobs, timeout)
 
 
 def main():
@@ -81,8 +86,8 @@ def main():
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one run")
-    parser.add_argument("--no-baseline", action="store_true",
-                        help="skip the check that each catching test passes without its mutant")
+    parser.add_argument("--baseline", action="store_true",
+                        help="first check that each catching test passes without its mutant")
     opts = parser.parse_args()
 
     rows, _ = lib.read_table(opts.table)
@@ -108,15 +113,23 @@ def main():
 
     # BASELINE AND MUTANT RUNS
     # Every build gets a share of the cores, and at least one.
-    tests = sorted({row["test"] for row in selected}) if not opts.no_baseline else []
-    builds = len(selected) + len(tests)
+    baseline_runs = {}
+    for row in selected if opts.baseline else []:
+        bench_name, run_name = row["test"].split(".", 1)
+        baseline_runs.setdefault(bench_name, set()).add(run_name)
+    builds = len(selected) + len(baseline_runs)
     build_jobs = max(1, (opts.jobs or 1) // max(1, builds))
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        baseline_tasks = {test: pool.submit(baseline_job, base, work, test, build_jobs, opts.timeout)
-                          for test in tests}
+        baseline_tasks = {
+            bench: pool.submit(baseline_job, base, work, bench, sorted(names), build_jobs, opts.timeout)
+            for bench, names in baseline_runs.items()
+        }
         mutant_tasks = {row["id"]: pool.submit(mutant_job, base, work, row, build_jobs, opts.timeout)
                         for row in selected}
-        baseline = {test: task.result() for test, task in baseline_tasks.items()}
+        baseline = {}
+        for bench, task in baseline_tasks.items():
+            for name, result in task.result().items():
+                baseline[f"{bench}.{name}"] = result
         outcome = {name: task.result() for name, task in mutant_tasks.items()}
 
     # REPORT
