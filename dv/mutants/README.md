@@ -8,7 +8,7 @@ We check the unit benches by planting one-line faults in the RTL and running the
 python3 dv/mutants/run_mutants.py
 ```
 
-This copies `rtl/`, `dv/` and the Makefile of the working tree, applies each row in CI to its own copy, builds the row's bench there once and runs the named run. The builds use the copy's own `dv/scripts/run_tests.py`, so the Verilator flags and the pass rule are the same as in `make test`. Each catching test is also run once on an unmutated copy, and a row whose test fails there is reported as failed, since a kill would mean nothing.
+This copies `rtl/`, `dv/` and the Makefile of the working tree, applies each row in CI to its own copy, builds the row's bench there once and runs the named run. The builds use the copy's own `dv/scripts/run_tests.py`, so the Verilator flags and the pass rule are the same as in `make test`. With `--baseline` each catching test is also run once on an unmutated copy, and a row whose test fails there is reported as failed, since its kill would mean nothing. CI leaves this to `make test` to save the extra builds.
 
 | Option | Effect |
 | --- | --- |
@@ -17,7 +17,7 @@ This copies `rtl/`, `dv/` and the Makefile of the working tree, applies each row
 | `--commit REV` | Copy a commit instead of the working tree |
 | `--jobs N` | Parallel builds and runs, `os.cpu_count()` by default |
 | `--timeout S` | Wall-clock limit of one run, 600 s by default |
-| `--no-baseline` | Skip the unmutated runs |
+| `--baseline` | Also run each catching test without its mutant |
 
 The script prints one line per row and ends with `N passed, N failed`. It exits non-zero when anything failed.
 
