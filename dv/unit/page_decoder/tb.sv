@@ -676,6 +676,38 @@ module tb;
 
 
   // A bus error or a poisoned line somewhere in a column
+  // A column whose length cuts its last page short, or runs past it
+  task automatic column_length_job(input bit longer);
+    longint length, unused, expected_address;
+    int rows = $urandom_range(1500, 1);
+    new_job($urandom_range(1), $urandom_range(3));
+    model.build_page_column(COL_KEY0, column_base[COL_KEY0], rows, 400, 0, 0, 0, 20, CORRUPT_NONE,
+                            length, unused);
+    job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
+    if (longer) begin
+      // The line after the last page is not a header.
+      model.memory[(column_base[COL_KEY0] + length) >> 6] = {16{32'h0BAD_F00D}};
+      expected_address = column_base[COL_KEY0] + length;
+      job_cmd.columns[COL_KEY0].length = length + 64;
+    end else begin
+      expected_address = model.last_page_address(column_base[COL_KEY0], length);
+      job_cmd.columns[COL_KEY0].length = length - 64;
+    end
+    compare_rows = 0;
+    run_and_check(CC_PAGE_ERROR, expected_address, 0);
+    compare_rows = 1;
+  endtask
+
+  // Zero-length key column: no pages, no reads and no rows
+  task automatic empty_column_job();
+    new_job($urandom_range(1), $urandom_range(3));
+    job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
+    job_cmd.columns[COL_KEY0].length = 0;
+    read_commands = 0;
+    run_and_check(CC_SUCCESS, 0, 0);
+    if (read_commands != 0) fail("read issued for an empty column");
+  endtask
+
   task automatic bus_fault_job(input bit poison);
     longint length, unused;
     longint fault;
@@ -858,6 +890,9 @@ module tb;
           row_count_job();
           bus_fault_job(0);
           bus_fault_job(1);
+          column_length_job(0);
+          column_length_job(1);
+          empty_column_job();
           descriptor_error_job(0);
           descriptor_error_job(1);
           // A clean job after the faults must pass untouched.
@@ -893,6 +928,9 @@ module tb;
         rate = real'(rows_seen) / real'(last_row_cycle - first_row_cycle + 1);
         $display("16-bit keys, one column: %.2f rows per cycle", rate);
         if (rate < 7.0) fail("16-bit key rate below 7 rows per cycle");
+        page_job(64, 0, 25, 16384, 4096);
+        rate = real'(rows_seen) / real'(last_row_cycle - first_row_cycle + 1);
+        $display("64-bit keys with null bitmaps, one column: %.2f rows per cycle", rate);
       end
       default: fail({"unknown mode ", mode});
     endcase
