@@ -42,6 +42,7 @@ module rh_page_decoder
   typedef enum logic [2:0] {
     DEC_IDLE,
     DEC_CHECK,
+    DEC_SUM,
     DEC_VERIFY,
     DEC_RUN,
     DEC_ERROR_TAIL
@@ -106,11 +107,18 @@ module rh_page_decoder
   end
 
   // Base-4 digit sum, congruent to its argument mod 3
-  function automatic logic [6:0] digit_sum(input logic [61:0] value);
-    digit_sum = '0;
-    for (int digit = 0; digit < 31; digit++) begin
-      digit_sum = digit_sum + 7'(value[2*digit+:2]);
+  // Summed as a tree of five levels, never as a chain.
+  function automatic logic [6:0] digit_sum(input logic [63:0] value);
+    logic [6:0] partial[32];
+    for (int digit = 0; digit < 32; digit++) begin
+      partial[digit] = 7'(value[2*digit+:2]);
     end
+    for (int count = 16; count >= 1; count = count / 2) begin
+      for (int index = 0; index < count; index++) begin
+        partial[index] = partial[2*index] + partial[2*index+1];
+      end
+    end
+    digit_sum = partial[0];
   endfunction
 
   function automatic logic divisible_by_three(input logic [6:0] value);
@@ -139,7 +147,7 @@ module rh_page_decoder
             && (cmd_q.columns[column].address[LINE_OFFSET_W-1:0] != '0);
       end
       record_words_q <= config_word.key1_enable;
-      word_digits_q  <= digit_sum({1'b0, length0[63:RECORD_WORD_W]});
+      word_digits_q  <= digit_sum({3'b000, length0[63:RECORD_WORD_W]});
       if (records) begin
         length_bad_q <= config_word.key1_enable ? (length0[2:0] != '0) : (length0[3:0] != '0);
       end else begin
@@ -172,8 +180,20 @@ module rh_page_decoder
   addr_t        desc_error_address;
 
   assign null_high = null_high_a_q + null_high_b_q + 32'(null_bytes_low_q[32]);
+
+  // The high half of the product is added a cycle after the low half.
+  logic null_low_equal_q;
+  logic null_high_equal_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == DEC_SUM) begin
+      null_low_equal_q  <= (null_bytes_low_q[31:0] == null_check_length_q[31:0]);
+      null_high_equal_q <= (null_high == null_check_length_q[63:32]);
+    end
+  end
+
   assign null_mismatch = records && side_nulls
-      && (null_overflow_q || ({null_high, null_bytes_low_q[31:0]} != null_check_length_q));
+      && (null_overflow_q || !null_low_equal_q || !null_high_equal_q);
 
   always_comb begin
     desc_error = (|misaligned_q) || length_bad_q || null_mismatch
@@ -475,6 +495,9 @@ module rh_page_decoder
           end
         end
         DEC_CHECK: begin
+          state_q <= DEC_SUM;
+        end
+        DEC_SUM: begin
           state_q <= DEC_VERIFY;
         end
         DEC_VERIFY: begin
