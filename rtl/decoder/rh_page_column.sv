@@ -2,10 +2,11 @@
 module rh_page_column
   import rh_pkg::*;
 #(
-    parameter  int unsigned LINE_FIFO_DEPTH = 7,
-    parameter  int unsigned BITMAP_LINES    = 64,
-    parameter  int unsigned QUEUE_DEPTH     = 32,
-    localparam int unsigned QUEUE_COUNT_W   = $clog2(QUEUE_DEPTH + 1)
+    parameter int unsigned LINE_FIFO_DEPTH = 7,
+    parameter int unsigned BITMAP_LINES = 64,
+    parameter int unsigned QUEUE_DEPTH = 32,
+    parameter bit NULL_BITMAP = 1'b1,  // 0: the column's nulls are ignored
+    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -154,24 +155,36 @@ module rh_page_column
 
   // Writes and reads never meet: a page's bitmap is written before its first
   // value line, and the next page's waits until this one is unpacked.
-  rh_ram_1rw #(
-      .DATA_W(AXI_DATA_W),
-      .DEPTH (BITMAP_LINES),
-      .MEMORY(MEM_FIFO)
-  ) u_bitmap (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .req               (bitmap_write || bitmap_read),
-      .write             (bitmap_write),
-      .address           (bitmap_write ? bitmap_write_address : bitmap_read_address),
-      .write_data        (bitmap_write_data),
-      .inject            ('0),
-      .inject_taken      (unused_inject_taken),
-      .read_valid        (bitmap_read_valid),
-      .read_data         (bitmap_read_data),
-      .read_correctable  (bitmap_correctable),
-      .read_uncorrectable(bitmap_uncorrectable)
-  );
+  if (NULL_BITMAP) begin : g_bitmap
+    rh_ram_1rw #(
+        .DATA_W(AXI_DATA_W),
+        .DEPTH (BITMAP_LINES),
+        .MEMORY(MEM_FIFO)
+    ) u_bitmap (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .req               (bitmap_write || bitmap_read),
+        .write             (bitmap_write),
+        .address           (bitmap_write ? bitmap_write_address : bitmap_read_address),
+        .write_data        (bitmap_write_data),
+        .inject            ('0),
+        .inject_taken      (unused_inject_taken),
+        .read_valid        (bitmap_read_valid),
+        .read_data         (bitmap_read_data),
+        .read_correctable  (bitmap_correctable),
+        .read_uncorrectable(bitmap_uncorrectable)
+    );
+  end else begin : g_no_bitmap
+    // The row identifier column never stores its bitmap; lines are walked and dropped.
+    logic unused_bitmap;
+    assign unused_bitmap = ^{bitmap_write, bitmap_write_address, bitmap_write_data, bitmap_read,
+                             bitmap_read_address};
+    assign unused_inject_taken = 1'b0;
+    assign bitmap_read_valid = 1'b0;
+    assign bitmap_read_data = '0;
+    assign bitmap_correctable = 1'b0;
+    assign bitmap_uncorrectable = 1'b0;
+  end
 
   assign ras_correctable   = bitmap_correctable;
   assign ras_uncorrectable = bitmap_uncorrectable;

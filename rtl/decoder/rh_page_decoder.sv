@@ -355,7 +355,8 @@ module rh_page_decoder
     rh_page_column #(
         .LINE_FIFO_DEPTH(LINE_FIFO_DEPTH),
         .BITMAP_LINES   (BITMAP_LINES),
-        .QUEUE_DEPTH    (QUEUE_DEPTH)
+        .QUEUE_DEPTH    (QUEUE_DEPTH),
+        .NULL_BITMAP    (column != COL_ROWID)
     ) u_column (
         .clk(clk),
         .rst_n(rst_n),
