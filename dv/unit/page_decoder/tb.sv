@@ -53,6 +53,8 @@ module tb;
   // ==========================================================================
   int     errors = 0;
   longint cycle = 0;
+  int     jobs_run = 0;
+  longint rows_checked = 0;
 
   function automatic void fail(input string text);
     errors++;
@@ -424,6 +426,7 @@ module tb;
                      "row %0d filter %h expected %h", rows_seen, got.filter_value, e.filter_value));
               if (got.rowid !== e.rowid)
                 fail($sformatf("row %0d rowid %h expected %h", rows_seen, got.rowid, e.rowid));
+              rows_checked++;
             end
           end
           rows_seen++;
@@ -495,6 +498,8 @@ module tb;
       end
     end
     repeat (2) @(posedge clk);
+    jobs_run++;
+    if (!done_seen) fail("no done for the job");
     if (done_seen) begin
       if (done_value.code !== 8'(code))
         fail($sformatf(
@@ -686,7 +691,7 @@ module tb;
     job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
     if (longer) begin
       // The line after the last page is not a header.
-      model.memory[(column_base[COL_KEY0] + length) >> 6] = {16{32'h0BAD_F00D}};
+      model.memory[(column_base[COL_KEY0]+length)>>6] = {16{32'h0BAD_F00D}};
       expected_address = column_base[COL_KEY0] + length;
       job_cmd.columns[COL_KEY0].length = length + 64;
     end else begin
@@ -935,6 +940,8 @@ module tb;
       default: fail({"unknown mode ", mode});
     endcase
 
+    $display("%0d jobs run to completion, %0d rows checked against the model, %0d cycles",
+             jobs_run, rows_checked, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
