@@ -74,6 +74,7 @@ module tb;
   class page_model;
     row_t expected_rows[$];
     bit verbose = 0;
+    bit force_bitmap = 0;
     // ==========================================================================
     // CRC32C (bytewise, reflected)
     // ==========================================================================
@@ -127,6 +128,12 @@ module tb;
 
     // Builds one page column at address. Returns its length in bytes and the
     // address of the corrupted page (if any) through error_page.
+    // Rows of the next page: all that remain when they fit, else a random count
+    function automatic int page_rows(input int remaining, input int max_page_rows);
+      if (remaining <= max_page_rows) return remaining;
+      return $urandom_range(max_page_rows, 1);
+    endfunction
+
     task automatic build_page_column(
         input int column, input longint address, input int rows, input int max_page_rows,
         input int fixed_width, input bit is_signed, input bit zero_extend, input int null_percent,
@@ -139,16 +146,11 @@ module tb;
       column_value[column].delete();
       column_null[column].delete();
       error_page   = -1;
-      // Count pages first so the corruption lands on a random page.
       corrupt_page = -1;
       while (done_rows < rows || page == 0) begin
-        automatic
-        int
-        n = (rows - done_rows < max_page_rows) ? rows - done_rows : $urandom_range(
-            max_page_rows, 1
-        );
+        automatic int n = page_rows(rows - done_rows, max_page_rows);
         automatic int width = (fixed_width != 0) ? fixed_width : $urandom_range(64, 1);
-        automatic bit bitmap = ($urandom_range(99) < 50) && (null_percent > 0);
+        automatic bit bitmap = force_bitmap || (($urandom_range(99) < 50) && (null_percent > 0));
         automatic int bitmap_lines = bitmap ? (n + 511) / 512 : 0;
         automatic int value_lines = (n * width + 511) / 512;
         automatic line_t page_lines[$];
@@ -156,8 +158,8 @@ module tb;
         automatic line_t trailer;
         automatic line_t value_area[$];
         automatic bit nulls[$];
-        if ($urandom_range(9) == 0 && done_rows < rows) n = (rows - done_rows) < 3 ? n : n / 2;
-        if ($urandom_range(15) == 0) n = 0;
+        if (!force_bitmap && $urandom_range(9) == 0 && n > 2) n = n / 2;
+        if (!force_bitmap && $urandom_range(15) == 0) n = 0;
         bitmap_lines = bitmap ? (n + 511) / 512 : 0;
         value_lines = (n * width + 511) / 512;
         header[31:0] = PAGE_MAGIC;
@@ -704,6 +706,39 @@ module tb;
   endtask
 
   // Zero-length key column: no pages, no reads and no rows
+  // A page whose null bitmap is larger than the decoder's bitmap buffer
+  task automatic bitmap_limit_job();
+    longint length, unused;
+    new_job($urandom_range(1), $urandom_range(3));
+    model.force_bitmap = 1;
+    model.build_page_column(COL_KEY0, column_base[COL_KEY0], 64 * 512 + 1, 64 * 512 + 1, 1, 0, 0,
+                            10, CORRUPT_NONE, length, unused);
+    model.force_bitmap = 0;
+    job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
+    job_cmd.columns[COL_KEY0].length = length;
+    compare_rows = 0;
+    run_and_check(CC_PAGE_ERROR, column_base[COL_KEY0], 0);
+    compare_rows = 1;
+  endtask
+
+  // Key 0 and a row identifier column, both 64 bits, to measure the two-line rate
+  task automatic two_column_rate_job(input int rows);
+    longint length, unused;
+    new_job($urandom_range(1), $urandom_range(3));
+    if (job_cmd.side) job_cmd.config_word.side_b_rowid_col = 1'b1;
+    else job_cmd.config_word.side_a_rowid_col = 1'b1;
+    model.build_page_column(COL_KEY0, column_base[COL_KEY0], rows, 4096, 64, 0, 0, 0, CORRUPT_NONE,
+                            length, unused);
+    job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
+    job_cmd.columns[COL_KEY0].length  = length;
+    model.build_page_column(COL_ROWID, column_base[COL_ROWID], rows, 4096, 64, 0, 1, 0,
+                            CORRUPT_NONE, length, unused);
+    job_cmd.columns[COL_ROWID].address = column_base[COL_ROWID];
+    job_cmd.columns[COL_ROWID].length  = length;
+    model.expect_page_rows(rows, 0, 1, 0, job_cmd.rowid_base);
+    run_and_check(CC_SUCCESS, 0, rows);
+  endtask
+
   task automatic empty_column_job();
     new_job($urandom_range(1), $urandom_range(3));
     job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
@@ -895,6 +930,7 @@ module tb;
           row_count_job();
           bus_fault_job(0);
           bus_fault_job(1);
+          bitmap_limit_job();
           column_length_job(0);
           column_length_job(1);
           empty_column_job();
@@ -936,6 +972,10 @@ module tb;
         page_job(64, 0, 25, 16384, 4096);
         rate = real'(rows_seen) / real'(last_row_cycle - first_row_cycle + 1);
         $display("64-bit keys with null bitmaps, one column: %.2f rows per cycle", rate);
+        two_column_rate_job(16384);
+        rate = real'(rows_seen) / real'(last_row_cycle - first_row_cycle + 1);
+        $display("64-bit keys and row identifiers, two columns: %.2f rows per cycle", rate);
+        if (rate < 3.6) fail("two-column rate below 3.6 rows per cycle");
       end
       default: fail({"unknown mode ", mode});
     endcase
