@@ -343,6 +343,11 @@ module tb;
           run_job($urandom_range(300), $urandom_range(1), 0, $urandom_range(1), ($urandom_range(3
                   ) == 0), 20);
         end
+        // An abort and a reset in mid-stream, each followed by a clean job
+        abort_job($urandom_range(400, 100));
+        run_job($urandom_range(200, 1), 1, 0, 0, 0, 0);
+        reset_job($urandom_range(400, 100));
+        run_job($urandom_range(200, 1), 0, 0, 1, 0, 0);
       end
       "abort": begin
         for (int job = 0; job < 10; job++) begin

@@ -892,6 +892,20 @@ module tb;
           foreign_percent = $urandom_range(10);
           page_job(0, $urandom_range(1), 30, $urandom_range(3000, 1), $urandom_range(1200, 1));
         end
+        // A little of every other scenario, so this one run sees most of the logic
+        foreign_percent = 0;
+        for (int job = 0; job < 4; job++) begin
+          multi_column_job($urandom_range(1500, 1), job % 2, job < 2);
+          record_job($urandom_range(400, 1), job % 2, job / 2, 0, 0);
+        end
+        page_error_job(CORRUPT_CRC);
+        page_error_job(CORRUPT_LENGTH);
+        row_count_job();
+        bus_fault_job($urandom_range(1));
+        descriptor_error_job($urandom_range(1));
+        record_job(60, 1, 1, 0, 1);
+        abort_job();
+        page_job(0, 1, 20, $urandom_range(1000, 1), 300);
       end
       "large": begin
         // Pages of thousands of rows with bitmaps of several lines
