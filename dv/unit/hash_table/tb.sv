@@ -1,0 +1,758 @@
+// Unit testbench of the hash table against an ordered list of build rows.
+module tb;
+
+  import rh_pkg::*;
+
+  localparam int unsigned BUCKETS_PER_HALF = 16;
+  localparam int unsigned OVERFLOW_CHUNKS = 256;
+  localparam int unsigned BUCKET_BITS = $clog2(BUCKETS_PER_HALF);
+  localparam int unsigned CAPACITY = BANKS * 2 * BUCKETS_PER_HALF * WAYS;
+  localparam int unsigned BANKS = 16;
+  localparam int unsigned WAYS = 8;
+  localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
+
+  typedef struct {
+    logic [63:0] key0;
+    logic [63:0] key1;
+    bit          key0_null;
+    bit          key1_null;
+    logic [63:0] rowid;
+  } row_s;
+
+  // ==========================================================================
+  // CLOCK, RESET AND DUT
+  // ==========================================================================
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b1;
+  logic         cmd_valid = 1'b0;
+  ht_cmd_t      cmd = '0;
+  logic         abort = 1'b0;
+  logic         in_valid = 1'b0;
+  hashed_beat_t in_beat = '0;
+  logic         out_ready = 1'b0;
+  ras_inject_t  inject_table = '0;
+  ras_inject_t  inject_overflow = '0;
+  logic         cmd_ready;
+  logic         in_ready;
+  logic         out_valid;
+  wr_bytes_t    out_bytes;
+  logic         done_valid;
+  unit_done_t   done;
+  ras_event_t   ras_event;
+  logic         taken_table;
+  logic         taken_overflow;
+
+  always #1 clk = ~clk;
+
+  rh_hash_table #(
+      .BUCKETS_PER_HALF(BUCKETS_PER_HALF),
+      .OVERFLOW_CHUNKS (OVERFLOW_CHUNKS)
+  ) u_dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .seq_ht_cmd_valid            (cmd_valid),
+      .ht_seq_cmd_ready            (cmd_ready),
+      .seq_ht_cmd                  (cmd),
+      .seq_ht_abort                (abort),
+      .hash_ht_valid               (in_valid),
+      .ht_hash_ready               (in_ready),
+      .hash_ht_beat                (in_beat),
+      .ht_wr_valid                 (out_valid),
+      .wr_ht_ready                 (out_ready),
+      .ht_wr_bytes                 (out_bytes),
+      .ht_seq_done_valid           (done_valid),
+      .ht_seq_done                 (done),
+      .ht_ras_event                (ras_event),
+      .ras_ht_inject_table         (inject_table),
+      .ras_ht_inject_overflow      (inject_overflow),
+      .ht_ras_inject_taken_table   (taken_table),
+      .ht_ras_inject_taken_overflow(taken_overflow)
+  );
+
+  // ==========================================================================
+  // TEST STATE
+  // ==========================================================================
+  int unsigned     errors = 0;
+  longint unsigned cycle = 0;
+  logic [63:0]     seed;
+  int unsigned     stall_percent = 0;
+  int unsigned     gap_percent = 0;
+  logic [7:0]      out_bytes_q[$];
+  int unsigned     out_beats = 0;
+  int unsigned     out_lasts = 0;
+  int unsigned     done_count = 0;
+  unit_done_t      last_done;
+  longint unsigned done_cycle;
+  int unsigned     ras_uncorrectable = 0;
+  int unsigned     ras_correctable = 0;
+  ras_event_t      last_ras;
+  longint unsigned first_in_cycle;
+  longint unsigned last_in_cycle;
+
+  function automatic void fail(input string text);
+    $display("ERROR at cycle %0d: %s", cycle, text);
+    errors++;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("watchdog expired");
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // HASH
+  // ==========================================================================
+  function automatic logic [63:0] rotl(input logic [63:0] value, input int unsigned amount);
+    return (value << amount) | (value >> (64 - amount));
+  endfunction
+
+  function automatic logic [63:0] mix(input logic [63:0] value);
+    int unsigned rot_a[4] = '{11, 23, 37, 47};
+    int unsigned rot_b[4] = '{29, 13, 41, 19};
+    logic [63:0] constants[4] = '{
+        64'h9E3779B97F4A7C15, 64'hC2B2AE3D27D4EB4F, 64'h165667B19E3779F9, 64'hD6E8FEB86659FD93
+    };
+    for (int round = 0; round < 4; round++) begin
+      value = value + (rotl(value, rot_a[round]) ^ constants[round]);
+      value = value ^ rotl(value, rot_b[round]);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [63:0] hash_of(input row_s row, input bit key1_enable);
+    logic [63:0] value;
+    value = mix(seed ^ row.key0);
+    if (key1_enable) begin
+      value = mix(value ^ row.key1);
+    end
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // OUTPUT AND MONITORS
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (out_valid && out_ready) begin
+      out_beats++;
+      if (out_bytes.count > 64) begin
+        fail($sformatf("beat with %0d bytes", out_bytes.count));
+      end
+      for (int byte_index = 0; byte_index < int'(out_bytes.count); byte_index++) begin
+        out_bytes_q.push_back(out_bytes.data[byte_index*8+:8]);
+      end
+      if (out_bytes.last) begin
+        out_lasts++;
+      end
+    end
+    out_ready <= ($urandom_range(99) >= stall_percent);
+    if (done_valid) begin
+      done_count++;
+      last_done  = done;
+      done_cycle = cycle;
+    end
+    if (ras_event.valid) begin
+      last_ras = ras_event;
+      if (ras_event.kind == RAS_UNCORRECTABLE) begin
+        ras_uncorrectable++;
+      end
+      if (ras_event.kind == RAS_CORRECTABLE) begin
+        ras_correctable++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // DRIVERS
+  // ==========================================================================
+  task automatic reset_dut();
+    rst_n     <= 1'b0;
+    cmd_valid <= 1'b0;
+    in_valid  <= 1'b0;
+    abort     <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (cmd_ready) begin
+      fail("command accepted in the first cycle after reset");
+    end
+  endtask
+
+  task automatic send_command(input ht_op_e op, input join_e join_type, input bit key1_enable);
+    cmd_valid       <= 1'b1;
+    cmd.op          <= op;
+    cmd.join_type   <= join_type;
+    cmd.key1_enable <= key1_enable;
+    cmd.job         <= job_tag_t'($urandom);
+    @(posedge clk);
+    while (!cmd_ready) @(posedge clk);
+    cmd_valid <= 1'b0;
+  endtask
+
+  task automatic drive_rows(input row_s rows[$], input bit key1_enable, input bit empty_last);
+    int unsigned index = 0;
+    first_in_cycle = 0;
+    while (index < rows.size() || empty_last) begin
+      hashed_beat_t beat;
+      int unsigned lanes;
+      beat = '0;
+      lanes = (index < rows.size()) ? $urandom_range(HASH_LANES, 1) : 0;
+      if ($urandom_range(3) != 0 && index < rows.size()) begin
+        lanes = HASH_LANES;
+      end
+      for (int lane = 0; lane < int'(lanes) && index < rows.size(); lane++) begin
+        beat.lane_valid[lane]     = 1'b1;
+        beat.rows[lane].key0      = rows[index].key0;
+        beat.rows[lane].key1      = rows[index].key1;
+        beat.rows[lane].key0_null = rows[index].key0_null;
+        beat.rows[lane].key1_null = rows[index].key1_null;
+        beat.rows[lane].rowid     = rows[index].rowid;
+        beat.rows[lane].hash      = hash_of(rows[index], key1_enable);
+        index++;
+      end
+      if (index >= rows.size()) begin
+        beat.last = !empty_last || (lanes == 0);
+        if (lanes == 0) begin
+          empty_last = 1'b0;
+        end
+      end
+      while ($urandom_range(99) < gap_percent) begin
+        in_valid <= 1'b0;
+        @(posedge clk);
+      end
+      in_valid <= 1'b1;
+      in_beat  <= beat;
+      @(posedge clk);
+      while (!in_ready) @(posedge clk);
+      if (first_in_cycle == 0) begin
+        first_in_cycle = cycle;
+      end
+      last_in_cycle = cycle;
+      if (beat.last) begin
+        break;
+      end
+    end
+    in_valid <= 1'b0;
+  endtask
+
+  task automatic wait_done(input int unsigned previous, input longint unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while (done_count == previous) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail("no done report");
+        return;
+      end
+    end
+    if (done_count != previous + 1) begin
+      fail("more than one done report");
+    end
+  endtask
+
+  // Runs one job and returns when its done report arrives.
+  task automatic run_job(input ht_op_e op, input join_e join_type, input bit key1_enable,
+                         input row_s rows[$]);
+    int unsigned previous;
+    previous = done_count;
+    out_bytes_q.delete();
+    out_lasts = 0;
+    send_command(op, join_type, key1_enable);
+    if (op != HT_OP_CLEAR) begin
+      drive_rows(rows, key1_enable, $urandom_range(3) == 0);
+    end
+    wait_done(previous, 200_000);
+  endtask
+
+  // ==========================================================================
+  // MODEL
+  // ==========================================================================
+  row_s build_rows[$];
+
+  function automatic bit is_null(input row_s row, input bit key1_enable);
+    return row.key0_null || (key1_enable && row.key1_null);
+  endfunction
+
+  function automatic void expected_output(input row_s probe_rows[$], input join_e join_type,
+                                          input bit key1_enable, ref logic [7:0] expected[$],
+                                          ref longint unsigned records);
+    logic [63:0] build_index[logic [127:0]][$];
+    expected.delete();
+    records = 0;
+    foreach (build_rows[index]) begin
+      logic [127:0] key;
+      if (is_null(build_rows[index], key1_enable)) continue;
+      key = {key1_enable ? build_rows[index].key1 : 64'd0, build_rows[index].key0};
+      build_index[key].push_back(build_rows[index].rowid);
+    end
+    foreach (probe_rows[index]) begin
+      logic [127:0] key;
+      logic [63:0] found[$];
+      found.delete();
+      key = {key1_enable ? probe_rows[index].key1 : 64'd0, probe_rows[index].key0};
+      if (!is_null(probe_rows[index], key1_enable) && build_index.exists(key)) begin
+        found = build_index[key];
+      end
+      case (join_type)
+        JOIN_INNER: begin
+          foreach (found[hit_index]) begin
+            for (int b = 0; b < 8; b++) expected.push_back(probe_rows[index].rowid[b*8+:8]);
+            for (int b = 0; b < 8; b++) expected.push_back(found[hit_index][b*8+:8]);
+            records++;
+          end
+        end
+        JOIN_SEMI: begin
+          if (found.size() != 0) begin
+            for (int b = 0; b < 8; b++) expected.push_back(probe_rows[index].rowid[b*8+:8]);
+            records++;
+          end
+        end
+        default: begin
+          if (found.size() == 0) begin
+            for (int b = 0; b < 8; b++) expected.push_back(probe_rows[index].rowid[b*8+:8]);
+            records++;
+          end
+        end
+      endcase
+    end
+  endfunction
+
+  function automatic int unsigned non_null_count(input row_s rows[$], input bit key1_enable);
+    int unsigned count = 0;
+    foreach (rows[index]) begin
+      if (!is_null(rows[index], key1_enable)) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic void check_done(input string what, input logic [7:0] code,
+                                     input longint unsigned rows_in,
+                                     input longint unsigned rows_out, input logic [7:0] flags);
+    if (last_done.code != code) begin
+      fail($sformatf("%s: code %0h, expected %0h", what, last_done.code, code));
+    end
+    if (last_done.rows_in != rows_in) begin
+      fail($sformatf("%s: rows_in %0d, expected %0d", what, last_done.rows_in, rows_in));
+    end
+    if (last_done.rows_out != rows_out) begin
+      fail($sformatf("%s: rows_out %0d, expected %0d", what, last_done.rows_out, rows_out));
+    end
+    if (last_done.flags != flags) begin
+      fail($sformatf("%s: flags %0h, expected %0h", what, last_done.flags, flags));
+    end
+  endfunction
+
+  task automatic check_output(input string what, input logic [7:0] expected[$]);
+    if (out_lasts != 1) begin
+      fail($sformatf("%s: %0d closing beats", what, out_lasts));
+    end
+    if (out_bytes_q.size() != expected.size()) begin
+      fail($sformatf("%s: %0d output bytes, expected %0d", what, out_bytes_q.size(),
+                     expected.size()));
+    end
+    foreach (expected[index]) begin
+      if (index >= out_bytes_q.size()) break;
+      if (out_bytes_q[index] != expected[index]) begin
+        fail($sformatf("%s: output byte %0d is %0h, expected %0h (record %0d)", what, index,
+                       out_bytes_q[index], expected[index], index / 16));
+        break;
+      end
+    end
+  endtask
+
+  // Builds the model's rows into a cleared table.
+  task automatic build(input bit key1_enable);
+    run_job(HT_OP_CLEAR, JOIN_INNER, 1'b0, build_rows);
+    check_done("clear", CC_SUCCESS, 0, 0, 8'h00);
+    run_job(HT_OP_BUILD, JOIN_INNER, key1_enable, build_rows);
+    check_done("build", CC_SUCCESS, build_rows.size(), non_null_count(build_rows, key1_enable),
+               8'h00);
+  endtask
+
+  task automatic probe_and_check(input string what, input row_s probe_rows[$],
+                                 input join_e join_type, input bit key1_enable);
+    logic [7:0] expected[$];
+    longint unsigned records;
+    expected_output(probe_rows, join_type, key1_enable, expected, records);
+    run_job(HT_OP_PROBE, join_type, key1_enable, probe_rows);
+    check_done(what, CC_SUCCESS, probe_rows.size(), records, 8'h00);
+    check_output(what, expected);
+    $display("%s: %0d probes, %0d records checked", what, probe_rows.size(), records);
+  endtask
+
+  // ==========================================================================
+  // STIMULUS
+  // ==========================================================================
+  longint unsigned next_rowid = 64'h1000;
+
+  function automatic row_s make_row(input logic [63:0] key0, input logic [63:0] key1,
+                                    input int unsigned null_percent);
+    row_s row;
+    row.key0 = key0;
+    row.key1 = key1;
+    row.key0_null = ($urandom_range(99) < null_percent);
+    row.key1_null = ($urandom_range(99) < null_percent);
+    row.rowid = next_rowid;
+    next_rowid += 1 + $urandom_range(3);
+    return row;
+  endfunction
+
+  function automatic logic [63:0] random_word();
+    return {$urandom, $urandom};
+  endfunction
+
+  // Keys from a pool, so the pool size sets the duplicate rate
+  function automatic void random_rows(ref row_s rows[$], input int unsigned count,
+                                      input int unsigned pool, input logic [63:0] pool_base,
+                                      input int unsigned null_percent);
+    for (int index = 0; index < int'(count); index++) begin
+      logic [63:0] pick;
+      pick = pool_base + 64'($urandom_range(pool - 1));
+      rows.push_back(make_row(mix(pick), mix(pick ^ 64'h5555), null_percent));
+    end
+  endfunction
+
+  // ==========================================================================
+  // TESTS
+  // ==========================================================================
+  task automatic test_clear();
+    longint unsigned start;
+    row_s none[$];
+    start = cycle;
+    run_job(HT_OP_CLEAR, JOIN_INNER, 1'b0, none);
+    check_done("clear", CC_SUCCESS, 0, 0, 8'h00);
+    $display("clear took %0d cycles from command to done", done_cycle - start);
+    if (done_cycle - start > 1024) begin
+      fail("clear took more than 1,024 cycles");
+    end
+  endtask
+
+  task automatic test_join(input join_e join_type, input bit key1_enable,
+                           input int unsigned rows, input int unsigned pool,
+                           input int unsigned null_percent);
+    row_s probe_rows[$];
+    build_rows.delete();
+    random_rows(build_rows, rows, pool, 0, null_percent);
+    build(key1_enable);
+    random_rows(probe_rows, rows, 2 * pool, 0, null_percent);
+    probe_and_check($sformatf("probe %s keys=%0d", join_type.name(), key1_enable + 1), probe_rows,
+                    join_type, key1_enable);
+  endtask
+
+  // Equal keys next to each other in one beat and across beats, and keys
+  // equal in key 0 only
+  task automatic test_adjacent(input bit key1_enable);
+    row_s probe_rows[$];
+    build_rows.delete();
+    for (int group = 0; group < 40; group++) begin
+      logic [63:0] key0;
+      logic [63:0] key1;
+      key0 = random_word();
+      key1 = random_word();
+      for (int copy = 0; copy < 1 + group % 9; copy++) begin
+        build_rows.push_back(make_row(key0, (copy % 3 == 2) ? ~key1 : key1, 0));
+      end
+      probe_rows.push_back(make_row(key0, key1, 0));
+      probe_rows.push_back(make_row(key0, ~key1, 0));
+    end
+    build(key1_enable);
+    begin
+      row_s first_pass[$];
+      first_pass = probe_rows;
+      foreach (first_pass[index]) probe_rows.push_back(first_pass[index]);
+    end
+    probe_and_check("adjacent inner", probe_rows, JOIN_INNER, key1_enable);
+    probe_and_check("adjacent semi", probe_rows, JOIN_SEMI, key1_enable);
+    probe_and_check("adjacent anti", probe_rows, JOIN_ANTI, key1_enable);
+  endtask
+
+  // Full-table capacity: every way of every bucket, then one more key
+  task automatic test_capacity();
+    row_s by_bucket[int][$];
+    row_s extra[$];
+    row_s probe_rows[$];
+    int unsigned needed;
+    needed = 2 * WAYS;
+    build_rows.delete();
+    while (by_bucket.size() < int'(BANKS * BUCKETS_PER_HALF) ||
+           !bucket_groups_full(by_bucket, needed)) begin
+      row_s row;
+      logic [63:0] hash;
+      int unsigned bank;
+      int unsigned left;
+      int unsigned right;
+      row = make_row(random_word(), 0, 0);
+      hash = hash_of(row, 1'b0);
+      bank = hash[3:0];
+      left = int'(hash[4+:BUCKET_BITS]);
+      right = int'(hash[12+:BUCKET_BITS]);
+      // Keys whose two candidates share an index fill both halves alternately.
+      if (left == right && by_bucket[bank*BUCKETS_PER_HALF+left].size() < int'(needed)) begin
+        by_bucket[bank*BUCKETS_PER_HALF+left].push_back(row);
+      end
+    end
+    foreach (by_bucket[group]) begin
+      foreach (by_bucket[group][index]) build_rows.push_back(by_bucket[group][index]);
+    end
+    build_rows.shuffle();
+    $display("capacity: %0d keys for %0d entries", build_rows.size(), CAPACITY);
+    build(1'b0);
+    probe_rows = build_rows;
+    probe_rows.shuffle();
+    probe_and_check("capacity probe", probe_rows, JOIN_INNER, 1'b0);
+
+    // One more key overflows
+    extra.push_back(make_row(random_word(), 0, 0));
+    run_job(HT_OP_BUILD, JOIN_INNER, 1'b0, extra);
+    check_done("overflow", CC_SUCCESS, 1, 0, 8'h01);
+  endtask
+
+  function automatic bit bucket_groups_full(ref row_s by_bucket[int][$], input int unsigned needed);
+    foreach (by_bucket[group]) begin
+      if (by_bucket[group].size() < int'(needed)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Uniform random keys until the first overflow
+  task automatic test_fill(input int unsigned capacity);
+    int unsigned previous;
+    row_s rows[$];
+    real fill;
+    for (int index = 0; index < int'(capacity); index++) begin
+      rows.push_back(make_row(random_word(), 0, 0));
+    end
+    run_job(HT_OP_CLEAR, JOIN_INNER, 1'b0, rows);
+    previous = done_count;
+    send_command(HT_OP_BUILD, JOIN_INNER, 1'b0);
+    drive_rows(rows, 1'b0, 1'b0);
+    wait_done(previous, 400_000);
+    if (!last_done.flags[FLAG_TABLE_OVERFLOW]) begin
+      fail("no overflow with as many keys as entries");
+    end
+    if (last_done.rows_in != capacity) begin
+      fail("overflowing build did not consume its whole input");
+    end
+    fill = real'(last_done.rows_out) / real'(capacity);
+    $display("fill at first overflow: %0.3f (%0d of %0d entries, seed %0h)", fill,
+             last_done.rows_out, capacity, seed);
+  endtask
+
+  // Double-bit error injected on one insert, then found by a probe
+  task automatic test_ecc(input bit double_bit);
+    row_s one[$];
+    row_s probe_rows[$];
+    logic [63:0] hash;
+    int unsigned previous;
+    build_rows.delete();
+    random_rows(build_rows, 300, 200, 0, 0);
+    build(1'b0);
+
+    one.push_back(make_row(random_word(), 0, 0));
+    inject_table.double_bit <= double_bit;
+    inject_table.single_bit <= !double_bit;
+    fork
+      begin
+        @(posedge clk);
+        while (!taken_table) @(posedge clk);
+        inject_table <= '0;
+      end
+    join_none
+    run_job(HT_OP_BUILD, JOIN_INNER, 1'b0, one);
+    check_done("build with injection", CC_SUCCESS, 1, 1, 8'h00);
+    if (inject_table != '0) begin
+      fail("injection not taken");
+    end
+    build_rows.push_back(one[0]);
+
+    probe_rows = build_rows;
+    probe_rows.shuffle();
+    if (double_bit) begin
+      previous = done_count;
+      ras_uncorrectable = 0;
+      send_command(HT_OP_PROBE, JOIN_INNER, 1'b0);
+      fork
+        drive_rows(probe_rows, 1'b0, 1'b0);
+      join_none
+      wait_done(previous, 100_000);
+      hash = hash_of(one[0], 1'b0);
+      if (last_done.code != CC_ECC_ERROR) begin
+        fail($sformatf("probe over a double-bit error gave code %0h", last_done.code));
+      end
+      if (last_done.error_address[13:10] != hash[3:0] ||
+          (last_done.error_address[8:0] != 9'(hash[4+:BUCKET_BITS]) &&
+           last_done.error_address[8:0] != 9'(hash[12+:BUCKET_BITS]))) begin
+        fail($sformatf("error address %0h does not name bank %0d bucket %0h or %0h",
+                       last_done.error_address, hash[3:0], hash[4+:BUCKET_BITS], hash[12+:BUCKET_BITS]));
+      end
+      repeat (20) @(posedge clk);
+      if (ras_uncorrectable == 0) begin
+        fail("no uncorrectable RAS event");
+      end
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+      disable fork;
+      in_valid <= 1'b0;
+      @(posedge clk);
+      $display("double-bit error reported at address %0h", last_done.error_address);
+      // The table is usable again after a clear
+      test_join(JOIN_INNER, 1'b0, 400, 300, 5);
+    end else begin
+      logic [7:0] expected[$];
+      longint unsigned records;
+      ras_correctable = 0;
+      expected_output(probe_rows, JOIN_INNER, 1'b0, expected, records);
+      run_job(HT_OP_PROBE, JOIN_INNER, 1'b0, probe_rows);
+      check_done("probe over a single-bit error", CC_SUCCESS, probe_rows.size(), records,
+                 8'h04);
+      check_output("probe over a single-bit error", expected);
+      if (ras_correctable == 0) begin
+        fail("no correctable RAS event");
+      end
+    end
+  endtask
+
+  // Abort in mid-probe, then a clean job
+  task automatic test_abort();
+    row_s probe_rows[$];
+    int unsigned previous;
+    build_rows.delete();
+    random_rows(build_rows, 1500, 500, 0, 0);
+    build(1'b0);
+    random_rows(probe_rows, 3000, 1000, 0, 0);
+    previous = done_count;
+    send_command(HT_OP_PROBE, JOIN_INNER, 1'b0);
+    fork
+      drive_rows(probe_rows, 1'b0, 1'b0);
+    join_none
+    repeat (200 + $urandom_range(200)) @(posedge clk);
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    disable fork;
+    in_valid <= 1'b0;
+    @(posedge clk);
+    if (!cmd_ready) begin
+      fail("not idle in the cycle after the abort");
+    end
+    repeat (10) @(posedge clk);
+    if (done_count != previous) begin
+      fail("done reported for an aborted job");
+    end
+    if (out_valid) begin
+      fail("output still valid after the abort");
+    end
+    probe_rows.delete();
+    random_rows(probe_rows, 2000, 1000, 0, 0);
+    probe_and_check("probe after abort", probe_rows, JOIN_INNER, 1'b0);
+  endtask
+
+  // Reset in mid-build, then a clean job
+  task automatic test_reset();
+    row_s rows[$];
+    build_rows.delete();
+    random_rows(build_rows, 3000, 1000, 0, 0);
+    send_command(HT_OP_BUILD, JOIN_INNER, 1'b0);
+    fork
+      drive_rows(build_rows, 1'b0, 1'b0);
+    join_none
+    repeat (100 + $urandom_range(300)) @(posedge clk);
+    disable fork;
+    reset_dut();
+    if (out_valid) begin
+      fail("output valid after reset");
+    end
+    test_join(JOIN_INNER, 1'b0, 1000, 700, 5);
+    rows.delete();
+  endtask
+
+  // Probe rate at half fill with uniform random keys
+  task automatic test_rate(input int unsigned capacity, input int unsigned probes);
+    row_s probe_rows[$];
+    longint unsigned start;
+    real rate;
+    int unsigned previous;
+    build_rows.delete();
+    for (int index = 0; index < int'(capacity / 2); index++) begin
+      build_rows.push_back(make_row(random_word(), 0, 0));
+    end
+    build(1'b0);
+    for (int index = 0; index < int'(probes); index++) begin
+      probe_rows.push_back(build_rows[$urandom_range(build_rows.size() - 1)]);
+      probe_rows[$].rowid = 64'(index);
+    end
+    previous = done_count;
+    out_bytes_q.delete();
+    out_lasts = 0;
+    send_command(HT_OP_PROBE, JOIN_INNER, 1'b0);
+    start = cycle;
+    drive_rows(probe_rows, 1'b0, 1'b0);
+    wait_done(previous, 200_000);
+    rate = real'(probes) / real'(done_cycle - start);
+    $display("probe rate: %0.2f probes per cycle (%0d probes in %0d cycles, half fill)", rate,
+             probes, done_cycle - start);
+    begin
+      logic [7:0] expected[$];
+      longint unsigned records;
+      expected_output(probe_rows, JOIN_INNER, 1'b0, expected, records);
+      check_output("rate probe", expected);
+    end
+    if (rate < 3.2) begin
+      fail("probe rate below 3.2 per cycle");
+    end
+  endtask
+
+  // ==========================================================================
+  // MAIN
+  // ==========================================================================
+  initial begin
+    string test;
+    int unsigned seed_arg;
+    int unsigned rows;
+    if (!$value$plusargs("test=%s", test)) test = "join";
+    if (!$value$plusargs("seed=%d", seed_arg)) seed_arg = 1;
+    if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
+    if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
+    if (!$value$plusargs("rows=%d", rows)) rows = 1000;
+    process::self().srandom(seed_arg);
+    seed = {$urandom, $urandom};
+    reset_dut();
+
+    case (test)
+      "clear": test_clear();
+      "join": begin
+        int unsigned pool;
+        int unsigned nulls;
+        bit key1;
+        if (!$value$plusargs("pool=%d", pool)) pool = rows;
+        if (!$value$plusargs("nulls=%d", nulls)) nulls = 0;
+        key1 = $test$plusargs("key1");
+        test_join(JOIN_INNER, key1, rows, pool, nulls);
+        test_join(JOIN_SEMI, key1, rows, pool, nulls);
+        test_join(JOIN_ANTI, key1, rows, pool, nulls);
+      end
+      "adjacent": test_adjacent($test$plusargs("key1"));
+      "capacity": test_capacity();
+      "fill": test_fill(CAPACITY);
+      "ecc": test_ecc(!$test$plusargs("single"));
+      "abort": test_abort();
+      "reset": test_reset();
+      "rate": test_rate(CAPACITY, rows);
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    repeat (20) @(posedge clk);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,620 @@
+// Banked two-choice hash table for join build and probe.
+module rh_hash_table
+  import rh_pkg::*;
+  import rh_table_pkg::*;
+#(
+    parameter int unsigned BANKS            = 16,
+    parameter int unsigned BUCKETS_PER_HALF = 256,
+    parameter int unsigned WAYS             = 8,
+    parameter int unsigned OVERFLOW_CHUNKS  = 512,
+    parameter int unsigned RETIRE_DEPTH     = 128,
+    parameter int unsigned QUEUE_DEPTH      = 8,
+    parameter int unsigned RESULT_DEPTH     = 8
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         seq_ht_cmd_valid,
+    output logic         ht_seq_cmd_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // The job tag is not needed inside the table.
+    input  ht_cmd_t      seq_ht_cmd,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic         seq_ht_abort,
+    input  logic         hash_ht_valid,
+    output logic         ht_hash_ready,
+    input  hashed_beat_t hash_ht_beat,
+    output logic         ht_wr_valid,
+    input  logic         wr_ht_ready,
+    output wr_bytes_t    ht_wr_bytes,
+    output logic         ht_seq_done_valid,
+    output unit_done_t   ht_seq_done,
+    output ras_event_t   ht_ras_event,
+    input  ras_inject_t  ras_ht_inject_table,
+    input  ras_inject_t  ras_ht_inject_overflow,
+    output logic         ht_ras_inject_taken_table,
+    output logic         ht_ras_inject_taken_overflow
+);
+
+  localparam int unsigned BANK_SELECT_W = $clog2(BANKS);
+  localparam int unsigned BUCKET_ADDR_W = $clog2(BUCKETS_PER_HALF);
+  localparam int unsigned INDEX_W = $clog2(RETIRE_DEPTH);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned STEP_W = $clog2(BANKS + 1);
+  localparam int unsigned SOURCES = BANKS + 2;
+  localparam int unsigned SETTLE_CYCLES = 2;
+
+  if (BANKS > (1 << BANK_W)) begin : g_bad_banks
+    $error("rh_hash_table: at most 16 banks");
+  end
+  if (BUCKETS_PER_HALF > (1 << BUCKET_W)) begin : g_bad_buckets
+    $error("rh_hash_table: at most 256 buckets per half");
+  end
+  if (OVERFLOW_CHUNKS > (1 << CHUNK_W)) begin : g_bad_chunks
+    $error("rh_hash_table: at most 512 overflow chunks");
+  end
+  if ((RETIRE_DEPTH > 128) || (RETIRE_DEPTH < 2 * SUBARRAYS)) begin : g_bad_retire
+    $error("rh_hash_table: RETIRE_DEPTH must be 16 to 128");
+  end
+  if ((WAYS & (WAYS - 1)) != 0) begin : g_bad_ways
+    $error("rh_hash_table: WAYS must be a power of two");
+  end
+
+  typedef enum logic [2:0] {
+    HT_IDLE     = 3'd0,
+    HT_CLEAR    = 3'd1,
+    HT_RUN      = 3'd2,
+    HT_FINISH   = 3'd3,  // push the closing beat
+    HT_DRAIN    = 3'd4,  // wait for the write engine to take it
+    HT_SETTLE   = 3'd5,  // counters settle
+    HT_REPORT   = 3'd6,
+    HT_HALT     = 3'd7   // wait for the abort
+  } state_e;
+
+  // ==========================================================================
+  // JOB STATE
+  // ==========================================================================
+  state_e                   state_q;
+  ht_op_e                   op_q;
+  join_e                    join_q;
+  logic                     key1_enable_q;
+  logic                     running_q;
+  logic                     flush;
+  logic                     command_take;
+  logic                     build_mode;
+  logic                     probe_mode;
+  logic                     job_active;
+  logic                     job_held;  // from the command to the abort or the next idle
+  logic                     input_closed_q;
+  logic                     overflow_q;
+  logic                     corrected_q;
+  logic                     failed_q;
+  logic                     fail_now;
+  logic                     halt_beat;
+  logic                     drained;
+  logic [              7:0] code_q;
+  addr_t                    error_address_q;
+  logic [BUCKET_ADDR_W-1:0] clear_row_q;
+  logic [              1:0] settle_q;
+
+  assign flush = seq_ht_abort;
+  assign ht_seq_cmd_ready = running_q && (state_q == HT_IDLE);
+  assign command_take = seq_ht_cmd_valid && ht_seq_cmd_ready && !flush;
+  assign job_active = (state_q == HT_RUN) || (state_q == HT_FINISH) || (state_q == HT_DRAIN);
+  assign job_held = (state_q != HT_IDLE) && (state_q != HT_CLEAR);
+  assign build_mode = job_held && (op_q == HT_OP_BUILD);
+  assign probe_mode = job_held && (op_q == HT_OP_PROBE);
+
+  // ==========================================================================
+  // INPUT QUEUE
+  // ==========================================================================
+  logic         accepting;
+  logic         in_push_ready;
+  logic         in_valid;
+  logic         in_take;
+  // verilator lint_off UNUSEDSIGNAL
+  // The closing beat is noted as it is pushed, so the popped last flag is unused.
+  hashed_beat_t in_beat;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         in_parity_error;
+  // verilator lint_off UNUSEDSIGNAL
+  // Occupancy is seen through push_ready and pop_valid.
+  logic [1:0]   in_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign accepting = running_q && (state_q == HT_RUN) && !input_closed_q;
+  assign ht_hash_ready = accepting && in_push_ready;
+
+  rh_table_fifo #(
+      .WIDTH($bits(hashed_beat_t)),
+      .DEPTH(2)
+  ) u_in_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .push_valid  (hash_ht_valid && accepting),
+      .push_ready  (in_push_ready),
+      .push_data   (hash_ht_beat),
+      .pop_valid   (in_valid),
+      .pop_ready   (in_take),
+      .pop_data    (in_beat),
+      .count       (in_count),
+      .parity_error(in_parity_error)
+  );
+
+  // ==========================================================================
+  // LANE STEERING
+  // ==========================================================================
+  logic [LANES-1:0]                    lane_null;
+  logic [LANES-1:0]                    lane_push;
+  logic [LANES-1:0][BANK_SELECT_W-1:0] lane_bank;
+  op_t  [LANES-1:0]                    lane_op;
+  logic [LANE_COUNT_W-1:0]             lane_count;
+  logic [BANKS-1:0][LANE_COUNT_W-1:0]  bank_need;
+  logic [BANKS-1:0][LANES-1:0]         bank_push;
+  logic [BANKS-1:0][QUEUE_COUNT_W-1:0] queue_free;
+  logic                                banks_fit;
+  logic                                retire_fit;
+  logic [INDEX_W:0]                    allocate_q;
+  logic [INDEX_W:0]                    retire_head;
+  logic [INDEX_W:0]                    retire_used;
+  logic                                dropping;
+
+  assign dropping = overflow_q;
+  assign halt_beat = in_beat.error || in_beat.poison;
+
+  always_comb begin
+    lane_count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      hashed_row_t row;
+      row = in_beat.rows[lane];
+      lane_null[lane] = row.key0_null || (key1_enable_q && row.key1_null);
+      lane_bank[lane] = row.hash[HASH_BANK_LSB+:BANK_SELECT_W];
+      lane_push[lane] = in_beat.lane_valid[lane] && !dropping &&
+          (probe_mode || !lane_null[lane]);
+      lane_op[lane].seq = SEQ_W'(allocate_q + (INDEX_W + 1)'(lane_count));
+      lane_op[lane].null_key = lane_null[lane];
+      lane_op[lane].left = row.hash[HASH_LEFT_LSB+:BUCKET_W];
+      lane_op[lane].right = row.hash[HASH_RIGHT_LSB+:BUCKET_W];
+      lane_op[lane].rowid = row.rowid;
+      lane_op[lane].key0 = row.key0;
+      lane_op[lane].key1 = key1_enable_q ? row.key1 : '0;
+      lane_count = lane_count + LANE_COUNT_W'(in_beat.lane_valid[lane]);
+    end
+  end
+
+  always_comb begin
+    banks_fit = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_need[bank] = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        bank_push[bank][lane] = lane_push[lane] && (lane_bank[lane] == BANK_SELECT_W'(bank));
+        bank_need[bank] = bank_need[bank] + LANE_COUNT_W'(bank_push[bank][lane]);
+      end
+      if (QUEUE_COUNT_W'(bank_need[bank]) > queue_free[bank]) begin
+        banks_fit = 1'b0;
+      end
+    end
+  end
+
+  assign retire_used = allocate_q - retire_head;
+  assign retire_fit = !probe_mode ||
+      ((retire_used + (INDEX_W + 1)'(lane_count)) <= (INDEX_W + 1)'(RETIRE_DEPTH));
+
+  assign in_take = in_valid && (state_q == HT_RUN) && !failed_q &&
+      (halt_beat || dropping || (banks_fit && retire_fit));
+
+  logic [BANKS-1:0][LANES-1:0] queue_push;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      queue_push[bank] = (in_take && !halt_beat) ? bank_push[bank] : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocate_q <= '0;
+    end else if (flush || command_take) begin
+      allocate_q <= '0;
+    end else if (in_take && !halt_beat && probe_mode) begin
+      allocate_q <= allocate_q + (INDEX_W + 1)'(lane_count);
+    end
+  end
+
+  // ==========================================================================
+  // BANKS
+  // ==========================================================================
+  logic         [BANKS-1:0]              queue_valid;
+  logic         [BANKS-1:0]              queue_ready;
+  op_t          [BANKS-1:0]              queue_op;
+  logic         [BANKS-1:0]              queue_parity_error;
+  logic         [BANKS-1:0]              bank_result_valid;
+  logic         [BANKS-1:0]              bank_result_ready;
+  result_t      [BANKS-1:0]              bank_result;
+  logic         [BANKS-1:0]              walk_read;
+  logic         [BANKS-1:0]              walk_valid;
+  chunk_t       [BANKS-1:0]              walk_chunk;
+  logic         [BANKS-1:0]              table_writing;
+  logic         [BANKS-1:0]              overflow_writing;
+  ras_inject_t  [BANKS-1:0]              inject_table;
+  ras_inject_t  [BANKS-1:0]              inject_overflow;
+  logic         [BANKS-1:0]              inject_taken_table;
+  logic         [BANKS-1:0]              inject_taken_overflow;
+  logic         [BANKS-1:0]              bank_inserted;
+  logic         [BANKS-1:0]              bank_overflow;
+  logic         [BANKS-1:0]              bank_busy;
+  table_event_t [BANKS-1:0]              bank_event;
+  logic         [BANKS-1:0]              bank_parity_error;
+  logic                                  bank_stop;
+  logic                                  emit_walk_read;
+  logic         [BANK_W-1:0]             emit_walk_bank;
+  logic         [CHUNK_W-1:0]            emit_walk_address;
+  logic         [BANK_W-1:0]             walk_bank_q;
+
+  assign bank_stop = overflow_q || failed_q || (state_q == HT_HALT);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    rh_table_bank_queue #(
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .flush                (flush),
+        .steer_queue_push     (queue_push[bank]),
+        .steer_queue_op       (lane_op),
+        .queue_steer_free     (queue_free[bank]),
+        .queue_bank_valid     (queue_valid[bank]),
+        .bank_queue_ready     (queue_ready[bank]),
+        .queue_bank_op        (queue_op[bank]),
+        .queue_ht_parity_error(queue_parity_error[bank])
+    );
+
+    rh_table_bank #(
+        .BUCKETS_PER_HALF(BUCKETS_PER_HALF),
+        .WAYS            (WAYS),
+        .OVERFLOW_CHUNKS (OVERFLOW_CHUNKS),
+        .RESULT_DEPTH    (RESULT_DEPTH)
+    ) u_bank (
+        .clk                          (clk),
+        .rst_n                        (rst_n),
+        .ht_bank_index                (BANK_W'(bank)),
+        .ht_bank_flush                (flush),
+        .ht_bank_build                (build_mode),
+        .ht_bank_probe                (probe_mode),
+        .ht_bank_key1_enable          (key1_enable_q),
+        .ht_bank_inner                (join_q == JOIN_INNER),
+        .ht_bank_stop                 (bank_stop),
+        .ht_bank_allocator_reset      (command_take && (seq_ht_cmd.op == HT_OP_CLEAR)),
+        .ht_bank_clear_valid          (state_q == HT_CLEAR),
+        .ht_bank_clear_row            (clear_row_q),
+        .queue_bank_valid             (queue_valid[bank]),
+        .bank_queue_ready             (queue_ready[bank]),
+        .queue_bank_op                (queue_op[bank]),
+        .bank_retire_valid            (bank_result_valid[bank]),
+        .retire_bank_ready            (bank_result_ready[bank]),
+        .bank_retire_result           (bank_result[bank]),
+        .walk_bank_read               (walk_read[bank]),
+        .walk_bank_address            (emit_walk_address),
+        .bank_walk_valid              (walk_valid[bank]),
+        .bank_walk_chunk              (walk_chunk[bank]),
+        .bank_ht_table_writing        (table_writing[bank]),
+        .ht_bank_inject_table         (inject_table[bank]),
+        .bank_ht_inject_taken_table   (inject_taken_table[bank]),
+        .bank_ht_overflow_writing     (overflow_writing[bank]),
+        .ht_bank_inject_overflow      (inject_overflow[bank]),
+        .bank_ht_inject_taken_overflow(inject_taken_overflow[bank]),
+        .bank_ht_inserted             (bank_inserted[bank]),
+        .bank_ht_overflow             (bank_overflow[bank]),
+        .bank_ht_busy                 (bank_busy[bank]),
+        .bank_ht_event                (bank_event[bank]),
+        .bank_ht_parity_error         (bank_parity_error[bank])
+    );
+
+    assign walk_read[bank] = emit_walk_read && (emit_walk_bank == BANK_W'(bank));
+  end
+
+  // ==========================================================================
+  // ERROR INJECTION
+  // ==========================================================================
+  // An injection goes to the lowest bank that writes in its cycle.
+  always_comb begin
+    logic table_given;
+    logic overflow_given;
+    table_given = 1'b0;
+    overflow_given = 1'b0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      inject_table[bank] = '0;
+      inject_overflow[bank] = '0;
+      if (table_writing[bank] && !table_given) begin
+        inject_table[bank] = ras_ht_inject_table;
+        table_given = 1'b1;
+      end
+      if (overflow_writing[bank] && !overflow_given) begin
+        inject_overflow[bank] = ras_ht_inject_overflow;
+        overflow_given = 1'b1;
+      end
+    end
+  end
+
+  assign ht_ras_inject_taken_table = |inject_taken_table;
+  assign ht_ras_inject_taken_overflow = |inject_taken_overflow;
+
+  // ==========================================================================
+  // RETIREMENT AND OUTPUT
+  // ==========================================================================
+  logic          retire_busy;
+  logic          group_valid;
+  logic          group_ready;
+  retire_group_t group;
+  table_event_t  retire_event;
+  logic          retire_parity_error;
+  logic          emit_idle;
+  logic          emit_empty;
+  logic          emit_last_pushed;
+  logic [   2:0] emit_records;
+  logic          emit_parity_error;
+
+  rh_table_retire #(
+      .BANKS       (BANKS),
+      .RETIRE_DEPTH(RETIRE_DEPTH)
+  ) u_retire (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ht_retire_flush       (flush || command_take),
+      .ht_retire_inner       (join_q == JOIN_INNER),
+      .bank_retire_valid     (bank_result_valid),
+      .retire_bank_ready     (bank_result_ready),
+      .bank_retire_result    (bank_result),
+      .retire_ht_head        (retire_head),
+      .retire_ht_busy        (retire_busy),
+      .retire_emit_valid     (group_valid),
+      .emit_retire_ready     (group_ready),
+      .retire_emit_group     (group),
+      .retire_ht_event       (retire_event),
+      .retire_ht_parity_error(retire_parity_error)
+  );
+
+  always_ff @(posedge clk) begin
+    if (emit_walk_read) begin
+      walk_bank_q <= emit_walk_bank;
+    end
+  end
+
+  rh_table_emit u_emit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ht_emit_flush       (flush),
+      .ht_emit_join        (join_q),
+      .retire_emit_valid   (group_valid),
+      .emit_retire_ready   (group_ready),
+      .retire_emit_group   (group),
+      .emit_walk_read      (emit_walk_read),
+      .emit_walk_bank      (emit_walk_bank),
+      .emit_walk_address   (emit_walk_address),
+      .walk_emit_valid     (walk_valid[walk_bank_q]),
+      .walk_emit_chunk     (walk_chunk[walk_bank_q]),
+      .ht_emit_finish      (state_q == HT_FINISH),
+      .emit_ht_idle        (emit_idle),
+      .emit_ht_empty       (emit_empty),
+      .emit_ht_last_pushed (emit_last_pushed),
+      .emit_ht_records     (emit_records),
+      .emit_ht_parity_error(emit_parity_error),
+      .ht_wr_valid         (ht_wr_valid),
+      .wr_ht_ready         (wr_ht_ready),
+      .ht_wr_bytes         (ht_wr_bytes)
+  );
+
+  // ==========================================================================
+  // COUNTERS
+  // ==========================================================================
+  logic [      63:0] rows_in;
+  logic [      63:0] rows_out;
+  logic [STEP_W-1:0] inserted_count;
+  logic [STEP_W-1:0] rows_out_step;
+
+  always_comb begin
+    inserted_count = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      inserted_count = inserted_count + STEP_W'(bank_inserted[bank]);
+    end
+  end
+
+  assign rows_out_step = build_mode ? inserted_count : STEP_W'(emit_records);
+
+  rh_table_counter #(
+      .STEP_W(LANE_COUNT_W)
+  ) u_rows_in (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(command_take),
+      .step ((in_take && !halt_beat) ? lane_count : '0),
+      .value(rows_in)
+  );
+
+  rh_table_counter #(
+      .STEP_W(STEP_W)
+  ) u_rows_out (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(command_take),
+      .step (rows_out_step),
+      .value(rows_out)
+  );
+
+  // ==========================================================================
+  // ERRORS
+  // ==========================================================================
+  table_event_t [SOURCES-1:0] ras_source;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the memory and address of the failing event are reported.
+  table_event_t               fail_event;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                       parity_error;
+  logic                       corrected_now;
+
+  assign parity_error = in_parity_error || (|queue_parity_error) || (|bank_parity_error) ||
+      retire_parity_error || emit_parity_error;
+
+  always_comb begin
+    fail_event = '0;
+    corrected_now = 1'b0;
+    for (int source = 0; source < BANKS; source++) begin
+      ras_source[source] = bank_event[source];
+    end
+    ras_source[BANKS] = retire_event;
+    ras_source[BANKS+1] = '0;
+    ras_source[BANKS+1].valid = parity_error;
+    ras_source[BANKS+1].kind = RAS_PARITY;
+    ras_source[BANKS+1].memory = MEM_FIFO;
+    for (int source = SOURCES - 1; source >= 0; source--) begin
+      if (ras_source[source].valid && (ras_source[source].kind != RAS_CORRECTABLE)) begin
+        fail_event = ras_source[source];
+      end
+      if (ras_source[source].valid && (ras_source[source].kind == RAS_CORRECTABLE)) begin
+        corrected_now = 1'b1;
+      end
+    end
+  end
+
+  assign fail_now = job_active && fail_event.valid && !failed_q;
+
+  rh_table_ras #(
+      .SOURCES(SOURCES)
+  ) u_ras (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .source_ras_event(ras_source),
+      .ht_ras_event    (ht_ras_event)
+  );
+
+  // ==========================================================================
+  // CONTROL
+  // ==========================================================================
+  assign drained = input_closed_q && !in_valid && !(|queue_valid) && !(|bank_busy) &&
+      (retire_used == '0) && !retire_busy && emit_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= HT_IDLE;
+      op_q            <= HT_OP_CLEAR;
+      join_q          <= JOIN_INNER;
+      key1_enable_q   <= 1'b0;
+      input_closed_q  <= 1'b0;
+      overflow_q      <= 1'b0;
+      corrected_q     <= 1'b0;
+      failed_q        <= 1'b0;
+      code_q          <= CC_SUCCESS;
+      error_address_q <= '0;
+      clear_row_q     <= '0;
+      settle_q        <= '0;
+    end else if (flush) begin
+      state_q        <= HT_IDLE;
+      input_closed_q <= 1'b0;
+      overflow_q     <= 1'b0;
+      failed_q       <= 1'b0;
+    end else begin
+      // Sticky job status
+      if (job_active && corrected_now) begin
+        corrected_q <= 1'b1;
+      end
+      if (build_mode && (|bank_overflow)) begin
+        overflow_q <= 1'b1;
+      end
+      if (hash_ht_valid && ht_hash_ready &&
+          (hash_ht_beat.last || hash_ht_beat.error || hash_ht_beat.poison)) begin
+        input_closed_q <= 1'b1;
+      end
+
+      case (state_q)
+        HT_IDLE: begin
+          if (command_take) begin
+            op_q            <= seq_ht_cmd.op;
+            join_q          <= seq_ht_cmd.join_type;
+            key1_enable_q   <= seq_ht_cmd.key1_enable;
+            input_closed_q  <= 1'b0;
+            overflow_q      <= 1'b0;
+            corrected_q     <= 1'b0;
+            failed_q        <= 1'b0;
+            code_q          <= CC_SUCCESS;
+            error_address_q <= '0;
+            clear_row_q     <= '0;
+            case (seq_ht_cmd.op)
+              HT_OP_CLEAR: state_q <= HT_CLEAR;
+              HT_OP_BUILD, HT_OP_PROBE: state_q <= HT_RUN;
+              default: begin
+                code_q   <= CC_UNSUPPORTED;
+                settle_q <= '0;
+                state_q  <= HT_SETTLE;
+              end
+            endcase
+          end
+        end
+        HT_CLEAR: begin
+          clear_row_q <= clear_row_q + 1'b1;
+          if (clear_row_q == BUCKET_ADDR_W'(BUCKETS_PER_HALF - 1)) begin
+            settle_q <= '0;
+            state_q  <= HT_SETTLE;
+          end
+        end
+        HT_RUN, HT_FINISH, HT_DRAIN: begin
+          if (fail_now) begin
+            failed_q        <= 1'b1;
+            code_q          <= CC_ECC_ERROR;
+            error_address_q <= addr_t'({fail_event.memory, fail_event.address});
+            settle_q        <= '0;
+            state_q         <= HT_SETTLE;
+          end else if ((state_q == HT_RUN) && in_take && halt_beat) begin
+            state_q <= HT_HALT;
+          end else if ((state_q == HT_RUN) && drained && (op_q == HT_OP_BUILD)) begin
+            settle_q <= '0;
+            state_q  <= HT_SETTLE;
+          end else if ((state_q == HT_RUN) && drained) begin
+            state_q <= HT_FINISH;
+          end else if ((state_q == HT_FINISH) && emit_last_pushed) begin
+            state_q <= HT_DRAIN;
+          end else if ((state_q == HT_DRAIN) && emit_empty) begin
+            settle_q <= '0;
+            state_q  <= HT_SETTLE;
+          end
+        end
+        HT_SETTLE: begin
+          settle_q <= settle_q + 1'b1;
+          if (settle_q == 2'(SETTLE_CYCLES - 1)) begin
+            state_q <= HT_REPORT;
+          end
+        end
+        HT_REPORT: begin
+          state_q <= failed_q ? HT_HALT : HT_IDLE;
+        end
+        HT_HALT: begin
+          state_q <= HT_HALT;
+        end
+        default: state_q <= HT_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // DONE REPORT
+  // ==========================================================================
+  always_comb begin
+    ht_seq_done_valid = (state_q == HT_REPORT);
+    ht_seq_done = '0;
+    ht_seq_done.code = code_q;
+    ht_seq_done.flags[FLAG_TABLE_OVERFLOW] = overflow_q;
+    ht_seq_done.flags[FLAG_CORRECTED] = corrected_q;
+    ht_seq_done.rows_in = rows_in;
+    ht_seq_done.rows_out = rows_out;
+    ht_seq_done.error_address = error_address_q;
+  end
+
+endmodule

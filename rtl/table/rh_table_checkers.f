@@ -1,0 +1,3 @@
+rtl/table/rh_hash_table_checker.sv
+rtl/table/rh_table_bank_checker.sv
+rtl/table/rh_table_retire_checker.sv

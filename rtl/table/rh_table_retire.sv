@@ -1,0 +1,351 @@
+// Retirement buffer that returns probe results to probe order, four a cycle.
+module rh_table_retire
+  import rh_pkg::*;
+  import rh_table_pkg::*;
+#(
+    parameter  int unsigned BANKS        = 16,
+    parameter  int unsigned RETIRE_DEPTH = 128,
+    localparam int unsigned INDEX_W      = $clog2(RETIRE_DEPTH)
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      ht_retire_flush,
+    input  logic                      ht_retire_inner,
+    input  logic    [      BANKS-1:0] bank_retire_valid,
+    output logic    [      BANKS-1:0] retire_bank_ready,
+    input  result_t [      BANKS-1:0] bank_retire_result,
+    output logic    [      INDEX_W:0] retire_ht_head,
+    output logic                      retire_ht_busy,
+    output logic                      retire_emit_valid,
+    input  logic                      emit_retire_ready,
+    output retire_group_t             retire_emit_group,
+    output table_event_t              retire_ht_event,
+    output logic                      retire_ht_parity_error
+);
+
+  localparam int unsigned SUB_DEPTH = RETIRE_DEPTH / SUBARRAYS;
+  localparam int unsigned SUB_ADDR_W = $clog2(SUB_DEPTH);
+  localparam int unsigned SOURCE_W = $clog2(BANKS);
+  localparam int unsigned SKID_DEPTH = 4;
+  localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+  localparam int unsigned TAKE_W = $clog2(LANES + 1);
+
+  // ==========================================================================
+  // WRITE ARBITRATION
+  // ==========================================================================
+  // Each subarray takes one result a cycle, from the banks whose oldest
+  // result falls in it, under a round-robin pointer.
+  logic [SUBARRAYS-1:0][   BANKS-1:0] request;
+  logic [SUBARRAYS-1:0][   BANKS-1:0] grant;
+  logic [SUBARRAYS-1:0]               granted;
+  logic [SUBARRAYS-1:0][SOURCE_W-1:0] grant_source;
+  logic [SUBARRAYS-1:0][SOURCE_W-1:0] priority_q;
+
+  always_comb begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        request[sub][bank] = bank_retire_valid[bank] &&
+            (bank_retire_result[bank].seq[SUBARRAY_W-1:0] == SUBARRAY_W'(sub));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      logic [SOURCE_W-1:0] candidate;
+      grant[sub] = '0;
+      granted[sub] = 1'b0;
+      grant_source[sub] = '0;
+      for (int offset = BANKS - 1; offset >= 0; offset--) begin
+        candidate = priority_q[sub] + SOURCE_W'(offset);
+        if (request[sub][candidate]) begin
+          granted[sub] = 1'b1;
+          grant_source[sub] = candidate;
+        end
+      end
+      if (granted[sub]) begin
+        grant[sub][grant_source[sub]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    retire_bank_ready = '0;
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      retire_bank_ready = retire_bank_ready | grant[sub];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      priority_q <= '0;
+    end else begin
+      for (int sub = 0; sub < SUBARRAYS; sub++) begin
+        if (granted[sub]) begin
+          priority_q[sub] <= grant_source[sub] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // WRITE REGISTERS
+  // ==========================================================================
+  logic          [SUBARRAYS-1:0]                 write_valid_q;
+  logic          [SUBARRAYS-1:0][SUB_ADDR_W-1:0] write_address_q;
+  retire_entry_t [SUBARRAYS-1:0]                 write_entry_q;
+  logic          [SUBARRAYS-1:0]                 write_chain_q;
+  logic          [SUBARRAYS-1:0][   INDEX_W-1:0] write_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= '0;
+    end else if (ht_retire_flush) begin
+      write_valid_q <= '0;
+    end else begin
+      write_valid_q <= granted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      if (granted[sub]) begin
+        result_t chosen;
+        chosen = bank_retire_result[grant_source[sub]];
+        write_index_q[sub]   <= chosen.seq[INDEX_W-1:0];
+        write_address_q[sub] <= chosen.seq[INDEX_W-1:SUBARRAY_W];
+        write_entry_q[sub]   <= chosen.entry;
+        write_chain_q[sub]   <= ht_retire_inner && chosen.entry.hit &&
+            (chosen.entry.count != COUNT_W'(1));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // SUBARRAY RAMS
+  // ==========================================================================
+  logic [SUBARRAYS-1:0]                    read_enable;
+  // verilator lint_off UNUSEDSIGNAL
+  // Nothing is injected into the retirement buffer.
+  logic [SUBARRAYS-1:0]                    inject_taken;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [SUBARRAYS-1:0][   SUB_ADDR_W-1:0] read_address;
+  logic [SUBARRAYS-1:0]                    read_valid;
+  logic [SUBARRAYS-1:0][RETIRE_WORD_W-1:0] read_data;
+  logic [SUBARRAYS-1:0]                    read_correctable;
+  logic [SUBARRAYS-1:0]                    read_uncorrectable;
+
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_sub
+    rh_ram_1r1w #(
+        .DATA_W(RETIRE_WORD_W),
+        .DEPTH (SUB_DEPTH),
+        .MEMORY(MEM_FIFO)
+    ) u_ram (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .write_enable      (write_valid_q[sub]),
+        .write_address     (write_address_q[sub]),
+        .write_data        (RETIRE_WORD_W'(write_entry_q[sub])),
+        .inject            ('0),
+        .inject_taken      (inject_taken[sub]),
+        .read_enable       (read_enable[sub]),
+        .read_address      (read_address[sub]),
+        .read_valid        (read_valid[sub]),
+        .read_data         (read_data[sub]),
+        .read_correctable  (read_correctable[sub]),
+        .read_uncorrectable(read_uncorrectable[sub])
+    );
+  end
+
+  // ==========================================================================
+  // READY FLAGS
+  // ==========================================================================
+  logic [RETIRE_DEPTH-1:0] done_q;
+  logic [RETIRE_DEPTH-1:0] chain_q;
+  logic [RETIRE_DEPTH-1:0] done_set;
+  logic [RETIRE_DEPTH-1:0] done_clear;
+
+  always_comb begin
+    done_set = '0;
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      if (write_valid_q[sub]) begin
+        done_set[write_index_q[sub]] = 1'b1;
+      end
+    end
+  end
+
+  // The flag is set as the RAM write lands, so a read of it starts a cycle
+  // after the write and sees the new data.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= '0;
+    end else if (ht_retire_flush) begin
+      done_q <= '0;
+    end else begin
+      done_q <= (done_q & ~done_clear) | done_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      if (write_valid_q[sub]) begin
+        chain_q[write_index_q[sub]] <= write_chain_q[sub];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // RETIRE ISSUE
+  // ==========================================================================
+  // Up to four results leave a cycle in order. A result with a chain ends
+  // its group, so the walk follows it before the next probe.
+  logic [     INDEX_W:0] head_q;
+  logic [     LANES-1:0] take;
+  logic [    TAKE_W-1:0] take_count;
+  logic                  skid_room;
+  logic [SKID_COUNT_W-1:0] skid_count;
+  logic                  issue_s1;
+  logic                  issue_s2;
+  logic [     LANES-1:0] lanes_s1;
+  logic [     LANES-1:0] lanes_s2;
+  logic [SUBARRAY_W-1:0] base_s1;
+  logic [SUBARRAY_W-1:0] base_s2;
+
+  assign skid_room = (SKID_COUNT_W'(issue_s1) + SKID_COUNT_W'(issue_s2) + skid_count) <
+      SKID_COUNT_W'(SKID_DEPTH);
+
+  always_comb begin
+    logic open;
+    logic [INDEX_W-1:0] index;
+    open = skid_room;
+    take = '0;
+    take_count = '0;
+    done_clear = '0;
+    read_enable = '0;
+    read_address = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      index = head_q[INDEX_W-1:0] + INDEX_W'(lane);
+      if (open && done_q[index]) begin
+        take[lane] = 1'b1;
+        take_count = take_count + 1'b1;
+        done_clear[index] = 1'b1;
+        read_enable[index[SUBARRAY_W-1:0]] = 1'b1;
+        read_address[index[SUBARRAY_W-1:0]] = index[INDEX_W-1:SUBARRAY_W];
+        open = !chain_q[index];
+      end else begin
+        open = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q   <= '0;
+      issue_s1 <= 1'b0;
+      issue_s2 <= 1'b0;
+    end else if (ht_retire_flush) begin
+      head_q   <= '0;
+      issue_s1 <= 1'b0;
+      issue_s2 <= 1'b0;
+    end else begin
+      head_q   <= head_q + (INDEX_W + 1)'(take_count);
+      issue_s1 <= take[0];
+      issue_s2 <= issue_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take[0]) begin
+      lanes_s1 <= take;
+      base_s1  <= head_q[SUBARRAY_W-1:0];
+    end
+    if (issue_s1) begin
+      lanes_s2 <= lanes_s1;
+      base_s2  <= base_s1;
+    end
+  end
+
+  assign retire_ht_head = head_q;
+
+  // ==========================================================================
+  // GROUP ASSEMBLY
+  // ==========================================================================
+  retire_group_t group_s2;
+  logic          skid_parity_error;
+  // verilator lint_off UNUSEDSIGNAL
+  // Issue counts the groups in flight, so the skid always has room.
+  logic          skid_push_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    logic [SUBARRAY_W-1:0] sub;
+    group_s2.lane_valid = lanes_s2;
+    for (int lane = 0; lane < LANES; lane++) begin
+      sub = base_s2 + SUBARRAY_W'(lane);
+      group_s2.lanes[lane] = retire_entry_t'(read_data[sub][RETIRE_ENTRY_W-1:0]);
+    end
+  end
+
+  rh_table_fifo #(
+      .WIDTH($bits(retire_group_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_skid (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (ht_retire_flush),
+      .push_valid  (issue_s2),
+      .push_ready  (skid_push_ready),
+      .push_data   (group_s2),
+      .pop_valid   (retire_emit_valid),
+      .pop_ready   (emit_retire_ready),
+      .pop_data    (retire_emit_group),
+      .count       (skid_count),
+      .parity_error(skid_parity_error)
+  );
+
+  assign retire_ht_parity_error = skid_parity_error;
+  assign retire_ht_busy = issue_s1 || issue_s2 || retire_emit_valid || (|write_valid_q);
+
+  // ==========================================================================
+  // ERRORS
+  // ==========================================================================
+  logic [SUBARRAYS-1:0][SUB_ADDR_W-1:0] read_address_s1;
+  logic [SUBARRAYS-1:0][SUB_ADDR_W-1:0] read_address_s2;
+  table_event_t                         event_next;
+
+  always_ff @(posedge clk) begin
+    read_address_s1 <= read_address;
+    read_address_s2 <= read_address_s1;
+  end
+
+  always_comb begin
+    event_next = '0;
+    for (int sub = SUBARRAYS - 1; sub >= 0; sub--) begin
+      if (read_valid[sub] && read_correctable[sub] && !event_next.valid) begin
+        event_next.valid = 1'b1;
+        event_next.kind = RAS_CORRECTABLE;
+        event_next.memory = MEM_FIFO;
+        event_next.address.index = CHUNK_W'({read_address_s2[sub], SUBARRAY_W'(sub)});
+      end
+    end
+    for (int sub = SUBARRAYS - 1; sub >= 0; sub--) begin
+      if (read_valid[sub] && read_uncorrectable[sub]) begin
+        event_next.valid = 1'b1;
+        event_next.kind = RAS_UNCORRECTABLE;
+        event_next.memory = MEM_FIFO;
+        event_next.address.index = CHUNK_W'({read_address_s2[sub], SUBARRAY_W'(sub)});
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_ht_event <= '0;
+    end else if (ht_retire_flush) begin
+      retire_ht_event <= '0;
+    end else begin
+      retire_ht_event <= event_next;
+    end
+  end
+
+endmodule
