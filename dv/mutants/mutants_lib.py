@@ -35,7 +35,7 @@ DEFAULT_RUN = {
     "read_engine": "random_abort_1",
     "page_decoder": "mixed_1",
     "hash_unit": "random_1",
-    "hash_table": "join_small",
+    "hash_table": "join_random",
     "frontend": "random_s1",
     "sequencer": "directed_s1",
     "registers": "access",
@@ -48,7 +48,7 @@ DEFAULT_RUN = {
 SCENARIO_WORDS = {
     "abort", "reset", "ecc", "error", "parity", "quiesce", "soft", "overflow", "bypass", "stall",
     "watchdog", "msi", "coalesce", "slverr", "signed", "record", "chain", "doorbell", "strobe",
-    "unmapped", "leaf", "wrr", "batch", "pulse", "table", "inject", "wrap", "width",
+    "unmapped", "leaf", "wrr", "batch", "pulse", "table", "inject", "wrap", "width", "clear",
 }
 WORD_ALIASES = {"rst": "reset", "errors": "error", "records": "record", "strobes": "strobe",
                 "pulses": "pulse", "widths": "width", "aborts": "abort", "flush": "reset"}
