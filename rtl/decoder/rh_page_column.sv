@@ -65,6 +65,8 @@ module rh_page_column
   logic  [             63:0] info_rows;
   logic  [              6:0] info_width;
   logic                      info_bitmap;
+  addr_t                     info_address;
+  addr_t                     unpack_page_address;
   logic  [              1:0] info_count;
   logic                      info_pending;
   logic                      lines_done;
@@ -108,6 +110,7 @@ module rh_page_column
       .info_rows        (info_rows),
       .info_width       (info_width),
       .info_bitmap      (info_bitmap),
+      .info_address     (info_address),
       .info_count       (info_count),
       .info_pending     (info_pending),
       .lines_done       (lines_done),
@@ -217,6 +220,8 @@ module rh_page_column
       .info_rows          (info_rows),
       .info_width         (info_width),
       .info_bitmap        (info_bitmap),
+      .info_address       (info_address),
+      .page_address       (unpack_page_address),
       .bitmap_read        (bitmap_read),
       .bitmap_read_address(bitmap_read_address),
       .bitmap_read_data   (bitmap_read_data),
@@ -267,7 +272,7 @@ module rh_page_column
       new_address = check_page_address;
     end else if (bitmap_uncorrectable) begin
       new_code = CC_ECC_ERROR;
-      new_address = last_page_address;
+      new_address = unpack_page_address;
     end else begin
       new_error = 1'b0;
     end

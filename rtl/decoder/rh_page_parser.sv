@@ -42,6 +42,7 @@ module rh_page_parser
     output logic  [             63:0] info_rows,
     output logic  [              6:0] info_width,
     output logic                      info_bitmap,
+    output addr_t                     info_address,
     output logic  [              1:0] info_count,
     output logic                      info_pending,
     // Status
@@ -56,7 +57,7 @@ module rh_page_parser
 
   localparam int unsigned FIFO_COUNT_W = $clog2(LINE_FIFO_DEPTH + 1);
   localparam int unsigned INFO_DEPTH = 2;
-  localparam int unsigned INFO_W = 64 + 7 + 1;
+  localparam int unsigned INFO_W = AXI_ADDR_W + 64 + 7 + 1;
   localparam int unsigned ROWS_PER_BITMAP_LINE_W = 9;
   localparam int unsigned MAX_WIDTH = 64;
 
@@ -303,8 +304,8 @@ module rh_page_parser
   end
 
   assign info_push = raw_info_pending_q || (take && is_header);
-  assign info_push_data = raw_info_pending_q ? {raw_count_q, raw_width_q, 1'b0}
-      : {32'd0, header.row_count, header.bit_width[6:0], header_has_bitmap};
+  assign info_push_data = raw_info_pending_q ? {line_address_q, raw_count_q, raw_width_q, 1'b0}
+      : {line_address_q, 32'd0, header.row_count, header.bit_width[6:0], header_has_bitmap};
 
   rh_fifo #(
       .WIDTH(INFO_W),
@@ -337,7 +338,7 @@ module rh_page_parser
     end
   end
 
-  assign {info_rows, info_width, info_bitmap} = info_head;
+  assign {info_address, info_rows, info_width, info_bitmap} = info_head;
   assign info_pending = raw_info_pending_q;
   assign info_count = info_fifo_count - info_stale_q;
 

@@ -24,6 +24,7 @@ module rh_page_unpacker
     input  logic  [             63:0]       info_rows,
     input  logic  [              6:0]       info_width,
     input  logic                            info_bitmap,
+    input  addr_t                           info_address,
     // Bitmap reads
     output logic                            bitmap_read,
     output logic  [BITMAP_ADDR_W-1:0]       bitmap_read_address,
@@ -34,6 +35,7 @@ module rh_page_unpacker
     output logic  [    ROW_LANES-1:0][63:0] out_values,
     output logic  [    ROW_LANES-1:0]       out_nulls,
     input  logic  [QUEUE_COUNT_W-1:0]       queue_count,
+    output addr_t                           page_address,
     output logic                            idle
 );
 
@@ -188,6 +190,7 @@ module rh_page_unpacker
   always_ff @(posedge clk) begin
     if (page_load) begin
       has_bitmap_q <= info_bitmap;
+      page_address <= info_address;
       width_q <= info_width;
       step_q <= STEP_W'({info_width, 3'b000});
       value_mask_q <= (info_width >= 7'd64) ? '1 : ((VALUE_W'(1) << info_width) - 1'b1);

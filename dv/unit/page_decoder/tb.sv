@@ -75,6 +75,7 @@ module tb;
     row_t expected_rows[$];
     bit verbose = 0;
     bit force_bitmap = 0;
+    longint first_bitmap_page = -1;  // first page with a bitmap and rows
     // ==========================================================================
     // CRC32C (bytewise, reflected)
     // ==========================================================================
@@ -145,8 +146,9 @@ module tb;
       longint page_address = address;
       column_value[column].delete();
       column_null[column].delete();
-      error_page   = -1;
+      error_page = -1;
       corrupt_page = -1;
+      first_bitmap_page = -1;
       while (done_rows < rows || page == 0) begin
         automatic int n = page_rows(rows - done_rows, max_page_rows);
         automatic int width = (fixed_width != 0) ? fixed_width : $urandom_range(64, 1);
@@ -226,6 +228,7 @@ module tb;
             page_lines[page_lines.size()-1][flip] = !page_lines[page_lines.size()-1][flip];
           end
         end
+        if (bitmap && n > 0 && first_bitmap_page < 0) first_bitmap_page = page_address;
         if (verbose)
           $display(
               "page col %0d at %h: rows %0d width %0d bitmap %0d lines %0d first row %0d",
@@ -378,6 +381,7 @@ module tb;
   longint     first_row_cycle = -1;
   longint     last_row_cycle = 0;
   bit         done_seen = 0;
+  int         ras_events           [4];
   unit_done_t done_value;
 
   always @(posedge clk) begin
@@ -387,6 +391,10 @@ module tb;
       $finish;
     end
     row_dec_ready <= ($urandom_range(99) < ready_percent);
+    if (rst_n && dec_ras_event.valid) begin
+      if (dec_ras_event.unit != UNIT_DECODER) fail("RAS event names another unit");
+      ras_events[dec_ras_event.kind]++;
+    end
     if (rst_n && dec_seq_done_valid) begin
       if (done_seen) fail("second done for one job");
       done_seen  = 1;
@@ -739,6 +747,33 @@ module tb;
     run_and_check(CC_SUCCESS, 0, rows);
   endtask
 
+  // ECC errors injected on every write of column 0's bitmap buffer
+  task automatic bitmap_ecc_job(input bit uncorrectable);
+    longint length, unused;
+    int rows = $urandom_range(3000, 600);
+    new_job($urandom_range(1), $urandom_range(3));
+    model.force_bitmap = 1;
+    model.build_page_column(COL_KEY0, column_base[COL_KEY0], rows, 700, 0, 0, 0, 20, CORRUPT_NONE,
+                            length, unused);
+    model.force_bitmap = 0;
+    job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
+    job_cmd.columns[COL_KEY0].length = length;
+    model.expect_page_rows(rows, 0, 0, 0, job_cmd.rowid_base);
+    for (int k = 0; k < 4; k++) ras_events[k] = 0;
+    force u_dut.g_column[0].u_column.g_bitmap.u_bitmap.inject = uncorrectable ? 2'b01 : 2'b10;
+    if (uncorrectable) begin
+      compare_rows = 0;
+      run_and_check(CC_ECC_ERROR, model.first_bitmap_page, 0);
+      compare_rows = 1;
+      if (ras_events[RAS_UNCORRECTABLE] == 0) fail("no uncorrectable RAS event");
+    end else begin
+      run_and_check(CC_SUCCESS, 0, rows);
+      if (!done_value.flags[FLAG_CORRECTED]) fail("corrected flag not set");
+      if (ras_events[RAS_CORRECTABLE] == 0) fail("no correctable RAS event");
+    end
+    release u_dut.g_column[0].u_column.g_bitmap.u_bitmap.inject;
+  endtask
+
   task automatic empty_column_job();
     new_job($urandom_range(1), $urandom_range(3));
     job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
@@ -906,6 +941,13 @@ module tb;
         record_job(60, 1, 1, 0, 1);
         abort_job();
         page_job(0, 1, 20, $urandom_range(1000, 1), 300);
+      end
+      "ecc": begin
+        for (int job = 0; job < 4; job++) begin
+          ready_percent = $urandom_range(100, 30);
+          bitmap_ecc_job(job % 2);
+          page_job(0, 1, 20, $urandom_range(1000, 1), 300);
+        end
       end
       "large": begin
         // Pages of thousands of rows with bitmaps of several lines
