@@ -29,5 +29,8 @@ rtl/table/rh_table_emit.sv
 rtl/table/rh_hash_table.sv
 rtl/write/rh_write_line_check.sv
 rtl/write/rh_write_packer.sv
+rtl/write/rh_write_issue.sv
+rtl/write/rh_write_response.sv
+rtl/write/rh_write_job_account.sv
 rtl/write/rh_write_engine.sv
 rtl/top/rh_qae.sv

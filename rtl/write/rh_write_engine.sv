@@ -62,25 +62,8 @@ module rh_write_engine
     output ras_event_t                    wr_ras_event
 );
 
-  localparam axi_id_t STATUS_ID = axi_id_t'(NUM_JOB_TAGS);
-  localparam axi_id_t MSI_ID = axi_id_t'(NUM_JOB_TAGS + 1);
-  localparam int unsigned PENDING_W = 10;
-  localparam int unsigned RING_COUNT_W = 4;
-  localparam int unsigned W_OUT_DEPTH = 4;
-  localparam int unsigned W_OUT_COUNT_W = $clog2(W_OUT_DEPTH + 1);
   localparam int unsigned HALF_W = 24;
   localparam int unsigned NUM_PARITY = 11;
-
-  typedef struct packed {
-    line_t data;
-    strb_t strobe;
-  } w_line_t;
-
-  typedef struct packed {
-    line_t data;
-    strb_t strobe;
-    logic  last;
-  } w_beat_t;
 
   // ==========================================================================
   // RESET RELEASE AND JOB REGISTRATION
@@ -303,697 +286,169 @@ module rh_write_engine
   );
 
   // ==========================================================================
-  // WRITE ADDRESS ISSUE
+  // WRITE ADDRESS AND DATA ISSUE
   // ==========================================================================
-  typedef enum logic [2:0] {
-    GRANT_NONE    = 3'd0,
-    GRANT_STATUS  = 3'd1,
-    GRANT_MSI     = 3'd2,
-    GRANT_LINE    = 3'd3,
-    GRANT_STREAM0 = 3'd4,
-    GRANT_STREAM1 = 3'd5
-  } grant_e;
+  logic       [NUM_JOB_TAGS-1:0]  job_aborted;
+  logic       [NUM_JOB_TAGS-1:0]  track_ready;
+  logic                           status_track_ready;
+  logic                           msi_track_ready;
+  logic       [NUM_JOB_TAGS-1:0]  track_push;
+  logic                           status_track_push;
+  logic                           msi_track_push;
+  line_addr_t                     track_line;
+  ring_t                          track_ring;
+  logic       [NUM_JOB_TAGS-1:0]  discard_job;
+  logic                           bytes_add_valid;
+  logic       [BURST_BYTES_W-1:0] bytes_add;
+  job_tag_t                       grant_job;
+  logic                           w_burst_parity_error;
+  logic                           w_line_parity_error;
+  logic                           w_out_parity_error;
 
-  logic [NUM_JOB_TAGS-1:0] job_aborted;
-  logic                    aw_slot_free;
-  logic                    w_burst_push_ready;
-  logic                    w_line_push_ready;
-  logic [NUM_JOB_TAGS-1:0] track_ready;
-  logic                    status_track_ready;
-  logic                    msi_track_ready;
-  logic [             2:0] data_request;  // line port, stream 0, stream 1
-  logic [             2:0] data_priority_q;  // one-hot
-  logic [             2:0] data_upper;
-  logic [             2:0] data_pick;
-  logic [             2:0] data_grant;
-  grant_e                  grant;
-  logic                    grant_discard;
-  job_tag_t                grant_job;
-
-  assign aw_slot_free = !m_axi_awvalid || m_axi_awready;
-
-  // A head whose job was aborted is dropped instead of issued
-  always_comb begin
-    data_request = '0;
-    if (data_line_valid) begin
-      data_request[0] = job_aborted[data_line_entry.line.job] ||
-          (aw_slot_free && w_burst_push_ready && w_line_push_ready &&
-           track_ready[data_line_entry.line.job]);
-    end
-    for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
-      if (burst_valid[stream]) begin
-        data_request[1+stream] = w_burst_push_ready && (job_aborted[burst[stream].job] ||
-            (aw_slot_free && track_ready[burst[stream].job]));
-      end
-    end
-  end
-
-  assign data_upper = data_request & ~(data_priority_q - 1'b1);
-  assign data_pick  = (data_upper != '0) ? data_upper : data_request;
-  assign data_grant = data_pick & (~data_pick + 1'b1);
-
-  always_comb begin
-    grant         = GRANT_NONE;
-    grant_discard = 1'b0;
-    grant_job     = '0;
-    if (status_valid && aw_slot_free && w_burst_push_ready && w_line_push_ready &&
-        status_track_ready) begin
-      grant = GRANT_STATUS;
-    end else if (msi_valid && aw_slot_free && w_burst_push_ready && w_line_push_ready &&
-                 msi_track_ready) begin
-      grant = GRANT_MSI;
-    end else if (data_grant[0]) begin
-      grant         = GRANT_LINE;
-      grant_job     = data_line_entry.line.job;
-      grant_discard = job_aborted[grant_job];
-    end else if (data_grant[1]) begin
-      grant         = GRANT_STREAM0;
-      grant_job     = burst[0].job;
-      grant_discard = job_aborted[grant_job];
-    end else if (data_grant[2]) begin
-      grant         = GRANT_STREAM1;
-      grant_job     = burst[1].job;
-      grant_discard = job_aborted[grant_job];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_priority_q <= 3'b001;
-    end else if (data_grant != '0 && (grant == GRANT_LINE || grant == GRANT_STREAM0 ||
-                                       grant == GRANT_STREAM1)) begin
-      data_priority_q <= {data_grant[1:0], data_grant[2]};
-    end
-  end
-
-  assign status_ready   = grant == GRANT_STATUS;
-  assign msi_ready      = grant == GRANT_MSI;
-  assign data_line_ready = grant == GRANT_LINE;
-  assign burst_ready[0] = grant == GRANT_STREAM0;
-  assign burst_ready[1] = grant == GRANT_STREAM1;
-
-  // Issue bookkeeping
-  logic     aw_load;
-  axi_id_t  aw_id;
-  addr_t    aw_address;
-  logic [BURST_LEN_W-1:0] aw_len;
-  logic     w_burst_push;
-  w_burst_t w_burst_push_data;
-  logic     w_line_push;
-  w_line_t  w_line_push_data;
-  logic     [NUM_JOB_TAGS-1:0] track_push;
-  logic     status_track_push;
-  logic     msi_track_push;
-  line_addr_t track_line;
-  ring_t    track_ring;
-  logic     [NUM_JOB_TAGS-1:0] discard_job;
-  logic     bytes_add_valid;
-  logic [BURST_BYTES_W-1:0] bytes_add;
-  wr_line_t issue_line;
-  wr_burst_t issue_burst;
-
-  assign issue_line  = (grant == GRANT_STATUS) ? status_line : msi_line;
-  assign issue_burst = (grant == GRANT_STREAM0) ? burst[0] : burst[1];
-
-  always_comb begin
-    aw_load           = 1'b0;
-    aw_id             = '0;
-    aw_address        = '0;
-    aw_len            = '0;
-    w_burst_push      = 1'b0;
-    w_burst_push_data = '0;
-    w_line_push       = 1'b0;
-    w_line_push_data  = '0;
-    track_push        = '0;
-    status_track_push = 1'b0;
-    msi_track_push    = 1'b0;
-    track_line        = '0;
-    track_ring        = '0;
-    discard_job       = '0;
-    bytes_add_valid   = 1'b0;
-    bytes_add         = '0;
-
-    case (grant)
-      GRANT_STATUS, GRANT_MSI: begin
-        aw_load                  = 1'b1;
-        aw_id                    = (grant == GRANT_STATUS) ? STATUS_ID : MSI_ID;
-        aw_address               = issue_line.address;
-        w_burst_push             = 1'b1;
-        w_burst_push_data.source = W_SOURCE_LINE;
-        w_line_push              = 1'b1;
-        w_line_push_data.data    = issue_line.data;
-        w_line_push_data.strobe  = issue_line.strobe;
-        status_track_push        = grant == GRANT_STATUS;
-        msi_track_push           = grant == GRANT_MSI;
-        track_ring               = issue_line.ring;
-      end
-      GRANT_LINE: begin
-        if (grant_discard) begin
-          discard_job[grant_job] = 1'b1;
-        end else begin
-          aw_load                  = 1'b1;
-          aw_id                    = axi_id_t'(grant_job);
-          aw_address               = data_line_entry.line.address;
-          w_burst_push             = 1'b1;
-          w_burst_push_data.source = W_SOURCE_LINE;
-          w_line_push              = 1'b1;
-          w_line_push_data.data    = data_line_entry.line.data;
-          w_line_push_data.strobe  = data_line_entry.line.strobe;
-          track_push[grant_job]    = 1'b1;
-          track_line               = data_line_entry.line.address[AXI_ADDR_W-1:LINE_OFFSET_W];
-          bytes_add_valid          = 1'b1;
-          bytes_add                = BURST_BYTES_W'(data_line_entry.bytes);
-        end
-      end
-      GRANT_STREAM0, GRANT_STREAM1: begin
-        w_burst_push                  = 1'b1;
-        w_burst_push_data.source      = (grant == GRANT_STREAM0) ? W_SOURCE_STREAM0 :
-            W_SOURCE_STREAM1;
-        w_burst_push_data.len         = issue_burst.len;
-        w_burst_push_data.last_strobe = issue_burst.last_strobe;
-        if (grant_discard) begin
-          w_burst_push_data.skip = 1'b1;
-          discard_job[grant_job] = 1'b1;
-        end else begin
-          aw_load                = 1'b1;
-          aw_id                  = axi_id_t'(grant_job);
-          aw_address             = {issue_burst.line, {LINE_OFFSET_W{1'b0}}};
-          aw_len                 = issue_burst.len;
-          track_push[grant_job]  = 1'b1;
-          track_line             = issue_burst.line;
-          bytes_add_valid        = 1'b1;
-          bytes_add              = issue_burst.bytes;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_axi_awvalid <= 1'b0;
-    end else if (aw_slot_free) begin
-      m_axi_awvalid <= aw_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aw_load) begin
-      m_axi_awid   <= aw_id;
-      m_axi_awaddr <= aw_address;
-      m_axi_awlen  <= AXI_LEN_W'(aw_len);
-    end
-  end
-
-  assign m_axi_awsize  = 3'd6;
-  assign m_axi_awburst = 2'b01;
-
-  // ==========================================================================
-  // WRITE DATA
-  // ==========================================================================
-  logic     w_burst_valid;
-  logic     w_burst_pop;
-  w_burst_t w_burst_head;
-  logic     w_burst_parity_error;
-  logic     w_line_valid;
-  logic     w_line_pop;
-  w_line_t  w_line_head;
-  logic     w_line_parity_error;
-  logic [$clog2(9)-1:0] w_burst_count;
-  logic [$clog2(5)-1:0] w_line_count;
-
-  rh_fifo #(
-      .WIDTH ($bits(w_burst_t)),
-      .DEPTH (8)
-  ) u_w_burst_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (w_burst_push),
-      .push_ready   (w_burst_push_ready),
-      .push_data    (w_burst_push_data),
-      .pop_valid    (w_burst_valid),
-      .pop_ready    (w_burst_pop),
-      .pop_data     (w_burst_head),
-      .count        (w_burst_count),
-      .parity_error (w_burst_parity_error)
+  rh_write_issue u_issue (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .status_valid         (status_valid),
+      .status_ready         (status_ready),
+      .status_line          (status_line),
+      .msi_valid            (msi_valid),
+      .msi_ready            (msi_ready),
+      .msi_line             (msi_line),
+      .data_line_valid      (data_line_valid),
+      .data_line_ready      (data_line_ready),
+      .data_line_entry      (data_line_entry),
+      .burst_valid          (burst_valid),
+      .burst_ready          (burst_ready),
+      .burst                (burst),
+      .job_aborted          (job_aborted),
+      .track_ready          (track_ready),
+      .status_track_ready   (status_track_ready),
+      .msi_track_ready      (msi_track_ready),
+      .track_push           (track_push),
+      .status_track_push    (status_track_push),
+      .msi_track_push       (msi_track_push),
+      .track_line           (track_line),
+      .track_ring           (track_ring),
+      .discard_job          (discard_job),
+      .bytes_add_valid      (bytes_add_valid),
+      .bytes_add            (bytes_add),
+      .grant_job            (grant_job),
+      .stream_read_enable   (stream_read_enable),
+      .stream_read_valid    (stream_read_valid),
+      .stream_read_data     (stream_read_data),
+      .stream_skip_valid    (stream_skip_valid),
+      .stream_skip_lines    (stream_skip_lines),
+      .m_axi_awvalid        (m_axi_awvalid),
+      .m_axi_awready        (m_axi_awready),
+      .m_axi_awid           (m_axi_awid),
+      .m_axi_awaddr         (m_axi_awaddr),
+      .m_axi_awlen          (m_axi_awlen),
+      .m_axi_awsize         (m_axi_awsize),
+      .m_axi_awburst        (m_axi_awburst),
+      .m_axi_wvalid         (m_axi_wvalid),
+      .m_axi_wready         (m_axi_wready),
+      .m_axi_wdata          (m_axi_wdata),
+      .m_axi_wstrb          (m_axi_wstrb),
+      .m_axi_wlast          (m_axi_wlast),
+      .w_burst_parity_error (w_burst_parity_error),
+      .w_line_parity_error  (w_line_parity_error),
+      .w_out_parity_error   (w_out_parity_error)
   );
-
-  rh_fifo #(
-      .WIDTH ($bits(w_line_t)),
-      .DEPTH (4)
-  ) u_w_line_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (w_line_push),
-      .push_ready   (w_line_push_ready),
-      .push_data    (w_line_push_data),
-      .pop_valid    (w_line_valid),
-      .pop_ready    (w_line_pop),
-      .pop_data     (w_line_head),
-      .count        (w_line_count),
-      .parity_error (w_line_parity_error)
-  );
-
-  // Burst walker: one read of a stream line, or one queued line, per cycle
-  logic                   walk_active_q;
-  w_source_e              walk_source_q;
-  logic [BURST_LEN_W-1:0] walk_left_q;
-  strb_t                  walk_last_strobe_q;
-  logic [            1:0] meta_valid_q;
-  logic [            1:0] meta_last_q;
-  strb_t [           1:0] meta_strobe_q;
-  logic [W_OUT_COUNT_W-1:0] w_out_count;
-  logic                   w_out_push_ready;
-  logic                   w_out_credit;
-  logic                   walk_stream_beat;
-  logic                   walk_line_beat;
-  logic                   walk_finish;
-  logic                   walk_load;
-  logic                   w_out_push;
-  w_beat_t                w_out_push_data;
-  w_beat_t                w_out_head;
-  logic                   w_out_parity_error;
-
-  assign w_out_credit = (W_OUT_COUNT_W + 1)'(w_out_count) + (W_OUT_COUNT_W + 1)'(meta_valid_q[0]) +
-      (W_OUT_COUNT_W + 1)'(meta_valid_q[1]) < (W_OUT_COUNT_W + 1)'(W_OUT_DEPTH);
-
-  assign walk_stream_beat = walk_active_q && walk_source_q != W_SOURCE_LINE && w_out_credit;
-  assign walk_line_beat = walk_active_q && walk_source_q == W_SOURCE_LINE && w_out_credit &&
-      meta_valid_q == '0 && w_line_valid;
-  assign walk_finish = walk_line_beat || (walk_stream_beat && walk_left_q == '0);
-  assign walk_load = w_burst_valid && (!walk_active_q || walk_finish);
-  assign w_burst_pop = walk_load;
-  assign w_line_pop = walk_line_beat;
-
-  for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream_read
-    assign stream_read_enable[stream] = walk_stream_beat &&
-        walk_source_q == w_source_e'(stream);
-    assign stream_skip_valid[stream] = walk_load && w_burst_head.skip &&
-        w_burst_head.source == w_source_e'(stream);
-  end
-
-  assign stream_skip_lines = {1'b0, w_burst_head.len} + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_active_q <= 1'b0;
-    end else if (walk_load) begin
-      walk_active_q <= !w_burst_head.skip;
-    end else if (walk_finish) begin
-      walk_active_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_load) begin
-      walk_source_q      <= w_burst_head.source;
-      walk_left_q        <= w_burst_head.len;
-      walk_last_strobe_q <= w_burst_head.last_strobe;
-    end else if (walk_stream_beat) begin
-      walk_left_q <= walk_left_q - 1'b1;
-    end
-  end
-
-  // Beat attributes follow the two-cycle line buffer read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meta_valid_q <= '0;
-    end else begin
-      meta_valid_q <= {meta_valid_q[0], walk_stream_beat};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    meta_last_q[1]   <= meta_last_q[0];
-    meta_strobe_q[1] <= meta_strobe_q[0];
-    if (walk_stream_beat) begin
-      meta_last_q[0]   <= walk_left_q == '0;
-      meta_strobe_q[0] <= (walk_left_q == '0) ? walk_last_strobe_q : '1;
-    end
-  end
-
-  always_comb begin
-    w_out_push      = 1'b0;
-    w_out_push_data = '0;
-    if (meta_valid_q[1]) begin
-      w_out_push             = 1'b1;
-      w_out_push_data.data   = stream_read_valid[1] ? stream_read_data[1] : stream_read_data[0];
-      w_out_push_data.strobe = meta_strobe_q[1];
-      w_out_push_data.last   = meta_last_q[1];
-    end else if (walk_line_beat) begin
-      w_out_push             = 1'b1;
-      w_out_push_data.data   = w_line_head.data;
-      w_out_push_data.strobe = w_line_head.strobe;
-      w_out_push_data.last   = 1'b1;
-    end
-  end
-
-  rh_fifo #(
-      .WIDTH ($bits(w_beat_t)),
-      .DEPTH (W_OUT_DEPTH)
-  ) u_w_out (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (w_out_push),
-      .push_ready   (w_out_push_ready),
-      .push_data    (w_out_push_data),
-      .pop_valid    (m_axi_wvalid),
-      .pop_ready    (m_axi_wready),
-      .pop_data     (w_out_head),
-      .count        (w_out_count),
-      .parity_error (w_out_parity_error)
-  );
-
-  assign m_axi_wdata = w_out_head.data;
-  assign m_axi_wstrb = w_out_head.strobe;
-  assign m_axi_wlast = w_out_head.last;
 
   // ==========================================================================
   // WRITE RESPONSES
   // ==========================================================================
-  logic                                   b_valid_q;
-  axi_id_t                                b_id_q;
-  logic                                   b_error_q;
-  logic       [NUM_JOB_TAGS-1:0]          track_valid;
-  line_addr_t [NUM_JOB_TAGS-1:0]          track_head;
-  logic       [NUM_JOB_TAGS-1:0]          track_pop;
-  logic       [NUM_JOB_TAGS-1:0][$clog2(TRACK_DEPTH + 1)-1:0] track_count_all;
-  logic       [NUM_JOB_TAGS-1:0]          track_parity_error;
-  logic                                   status_track_valid;
-  ring_t                                  status_track_head;
-  logic                                   status_track_parity_error;
-  logic                                   msi_track_valid;
-  ring_t                                  msi_track_head;
-  logic                                   msi_track_parity_error;
-  logic                                   status_b;
-  logic                                   msi_b;
+  logic                          b_valid_q;
+  axi_id_t                       b_id_q;
+  logic                          b_error_q;
+  logic       [NUM_JOB_TAGS-1:0] track_valid;
+  line_addr_t [NUM_JOB_TAGS-1:0] track_head;
+  logic       [NUM_JOB_TAGS-1:0] track_pop;
+  logic       [NUM_JOB_TAGS-1:0] track_parity_error;
+  logic                          status_track_valid;
+  logic                          status_track_parity_error;
+  logic                          msi_track_valid;
+  logic                          msi_track_parity_error;
 
-  assign m_axi_bready = alive_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_valid_q <= 1'b0;
-      b_id_q    <= '0;
-      b_error_q <= 1'b0;
-    end else begin
-      b_valid_q <= m_axi_bvalid && m_axi_bready;
-      b_id_q    <= m_axi_bid;
-      b_error_q <= m_axi_bresp[1];
-    end
-  end
-
-  for (genvar job = 0; job < NUM_JOB_TAGS; job++) begin : g_track
-
-    assign track_pop[job] = b_valid_q && b_id_q == axi_id_t'(job);
-
-    rh_fifo #(
-        .WIDTH (LINE_ADDR_W),
-        .DEPTH (TRACK_DEPTH)
-    ) u_track (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .push_valid   (track_push[job]),
-        .push_ready   (track_ready[job]),
-        .push_data    (track_line),
-        .pop_valid    (track_valid[job]),
-        .pop_ready    (track_pop[job]),
-        .pop_data     (track_head[job]),
-        .count        (track_count_all[job]),
-        .parity_error (track_parity_error[job])
-    );
-  end
-
-  assign status_b = b_valid_q && b_id_q == STATUS_ID;
-  assign msi_b    = b_valid_q && b_id_q == MSI_ID;
-
-  logic [$clog2(RING_TRACK_DEPTH + 1)-1:0] status_track_count;
-  logic [$clog2(RING_TRACK_DEPTH + 1)-1:0] msi_track_count;
-
-  rh_fifo #(
-      .WIDTH (RING_W),
-      .DEPTH (RING_TRACK_DEPTH)
-  ) u_status_track (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (status_track_push),
-      .push_ready   (status_track_ready),
-      .push_data    (track_ring),
-      .pop_valid    (status_track_valid),
-      .pop_ready    (status_b),
-      .pop_data     (status_track_head),
-      .count        (status_track_count),
-      .parity_error (status_track_parity_error)
+  rh_write_response #(
+      .TRACK_DEPTH      (TRACK_DEPTH),
+      .RING_TRACK_DEPTH (RING_TRACK_DEPTH)
+  ) u_response (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .alive                     (alive_q),
+      .m_axi_bvalid              (m_axi_bvalid),
+      .m_axi_bready              (m_axi_bready),
+      .m_axi_bid                 (m_axi_bid),
+      .m_axi_bresp               (m_axi_bresp),
+      .b_valid                   (b_valid_q),
+      .b_id                      (b_id_q),
+      .b_error                   (b_error_q),
+      .track_push                (track_push),
+      .track_ready               (track_ready),
+      .track_line                (track_line),
+      .track_valid               (track_valid),
+      .track_head                (track_head),
+      .track_pop                 (track_pop),
+      .track_parity_error        (track_parity_error),
+      .status_track_push         (status_track_push),
+      .status_track_ready        (status_track_ready),
+      .status_track_valid        (status_track_valid),
+      .status_track_parity_error (status_track_parity_error),
+      .msi_track_push            (msi_track_push),
+      .msi_track_ready           (msi_track_ready),
+      .msi_track_valid           (msi_track_valid),
+      .msi_track_parity_error    (msi_track_parity_error),
+      .track_ring                (track_ring),
+      .status_accept             (status_accept),
+      .status_accept_ring        (unit_wr_line[WR_PORT_STATUS].ring),
+      .msi_accept                (msi_accept),
+      .msi_accept_ring           (unit_wr_line[WR_PORT_MSI].ring),
+      .wr_fe_ack_valid           (wr_fe_ack_valid),
+      .wr_fe_ack                 (wr_fe_ack),
+      .wr_irq_ack_valid          (wr_irq_ack_valid),
+      .wr_irq_ack                (wr_irq_ack),
+      .wr_fe_ring_busy           (wr_fe_ring_busy)
   );
-
-  rh_fifo #(
-      .WIDTH (RING_W),
-      .DEPTH (RING_TRACK_DEPTH)
-  ) u_msi_track (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (msi_track_push),
-      .push_ready   (msi_track_ready),
-      .push_data    (track_ring),
-      .pop_valid    (msi_track_valid),
-      .pop_ready    (msi_b),
-      .pop_data     (msi_track_head),
-      .count        (msi_track_count),
-      .parity_error (msi_track_parity_error)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_fe_ack_valid  <= 1'b0;
-      wr_fe_ack        <= '0;
-      wr_irq_ack_valid <= 1'b0;
-      wr_irq_ack       <= '0;
-    end else begin
-      wr_fe_ack_valid  <= status_b;
-      wr_fe_ack.kind   <= WR_KIND_STATUS;
-      wr_fe_ack.ring   <= status_track_head;
-      wr_fe_ack.error  <= b_error_q;
-      wr_irq_ack_valid <= msi_b;
-      wr_irq_ack.kind  <= WR_KIND_MSI;
-      wr_irq_ack.ring  <= msi_track_head;
-      wr_irq_ack.error <= b_error_q;
-    end
-  end
-
-  // Rings with a status or MSI write queued or outstanding
-  for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_ring_busy
-    logic [RING_COUNT_W-1:0] count_q;
-    logic                    add_status;
-    logic                    add_msi;
-    logic                    remove;
-
-    assign add_status = status_accept && unit_wr_line[WR_PORT_STATUS].ring == ring_t'(ring);
-    assign add_msi    = msi_accept && unit_wr_line[WR_PORT_MSI].ring == ring_t'(ring);
-    assign remove     = (status_b && status_track_head == ring_t'(ring)) ||
-        (msi_b && msi_track_head == ring_t'(ring));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        count_q <= '0;
-      end else begin
-        count_q <= count_q + RING_COUNT_W'(add_status) + RING_COUNT_W'(add_msi) -
-            RING_COUNT_W'(remove);
-      end
-    end
-
-    assign wr_fe_ring_busy[ring] = count_q != '0;
-  end
 
   // ==========================================================================
   // PER-JOB ACCOUNTING AND SETTLE
   // ==========================================================================
-  logic [NUM_JOB_TAGS-1:0] job_busy;
-  logic [NUM_JOB_TAGS-1:0] settle_requested;
-  logic [NUM_JOB_TAGS-1:0] settle_pick;
-  logic [NUM_JOB_TAGS-1:0] registering;
-  wr_settled_t [NUM_JOB_TAGS-1:0] job_report;
-
-  always_comb begin
-    registering = '0;
-    if (register_s1_q || register_s2_q) begin
-      registering[register_tag_q] = 1'b1;
-    end
-  end
-
-  for (genvar job = 0; job < NUM_JOB_TAGS; job++) begin : g_job
-    logic [PENDING_W-1:0] pending_q;
-    logic [PENDING_W-1:0] pending_add;
-    logic                 pending_remove;
-    logic                 overflow_q;
-    logic                 bad_response_q;
-    logic                 error_seen_q;
-    addr_t                error_address_q;
-    logic [31:0]          bytes_low_q;
-    logic [31:0]          bytes_high_q;
-    logic                 bytes_carry_q;
-    logic                 settle_q;
-    logic                 aborted_job_q;
-    logic                 job_register;
-    logic                 overflow_event;
-    addr_t                overflow_event_address;
-    logic                 bad_event;
-    logic                 stream_busy;
-    logic [32:0]          bytes_sum;
-
-    assign job_register = register_s2_q && register_tag_q == job_tag_t'(job);
-
-    // Writes enter the count when queued and leave it at their B or when dropped
-    always_comb begin
-      pending_add = '0;
-      for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
-        pending_add = pending_add + PENDING_W'(burst_push[stream] &&
-                                               burst_push_job[stream] == job_tag_t'(job));
-      end
-      pending_add    = pending_add + PENDING_W'(data_line_push &&
-                                                data_line_push_job == job_tag_t'(job));
-      pending_remove = track_pop[job] || discard_job[job];
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pending_q <= '0;
-      end else begin
-        pending_q <= pending_q + pending_add - PENDING_W'(pending_remove);
-      end
-    end
-
-    // Overflow from a stream or a refused line, and bad responses
-    always_comb begin
-      overflow_event         = 1'b0;
-      overflow_event_address = '0;
-      for (int stream = NUM_WR_STREAMS - 1; stream >= 0; stream--) begin
-        if (stream_overflow_valid[stream] && stream_overflow_job[stream] == job_tag_t'(job)) begin
-          overflow_event         = 1'b1;
-          overflow_event_address = stream_overflow_address[stream];
-        end
-      end
-      if (data_line_refused && data_line_refused_job == job_tag_t'(job)) begin
-        overflow_event         = 1'b1;
-        overflow_event_address = data_line_refused_address;
-      end
-    end
-
-    assign bad_event = track_pop[job] && b_error_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        overflow_q      <= 1'b0;
-        bad_response_q  <= 1'b0;
-        error_seen_q    <= 1'b0;
-        error_address_q <= '0;
-      end else if (job_register) begin
-        overflow_q      <= 1'b0;
-        bad_response_q  <= 1'b0;
-        error_seen_q    <= 1'b0;
-        error_address_q <= '0;
-      end else begin
-        if (overflow_event) begin
-          overflow_q <= 1'b1;
-        end
-        if (bad_event) begin
-          bad_response_q <= 1'b1;
-        end
-        if (!error_seen_q && bad_event) begin
-          error_seen_q    <= 1'b1;
-          error_address_q <= {track_head[job], {LINE_OFFSET_W{1'b0}}};
-        end else if (!error_seen_q && overflow_event) begin
-          error_seen_q    <= 1'b1;
-          error_address_q <= overflow_event_address;
-        end
-      end
-    end
-
-    // The byte count carries into its upper word one cycle late, which no
-    // reader can see because a settle waits for at least one B.
-    assign bytes_sum = {1'b0, bytes_low_q} +
-        ((bytes_add_valid && grant_job == job_tag_t'(job)) ? 33'(bytes_add) : '0);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bytes_low_q   <= '0;
-        bytes_high_q  <= '0;
-        bytes_carry_q <= 1'b0;
-      end else if (job_register) begin
-        bytes_low_q   <= '0;
-        bytes_high_q  <= '0;
-        bytes_carry_q <= 1'b0;
-      end else begin
-        bytes_low_q   <= bytes_sum[31:0];
-        bytes_carry_q <= bytes_sum[32];
-        bytes_high_q  <= bytes_high_q + 32'(bytes_carry_q);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        aborted_job_q <= 1'b0;
-      end else if (job_register) begin
-        aborted_job_q <= 1'b0;
-      end else if (seq_wr_abort_valid && seq_wr_abort_job == job_tag_t'(job)) begin
-        aborted_job_q <= 1'b1;
-      end
-    end
-
-    assign job_aborted[job] = aborted_job_q;
-
-    // An abort also asks for a settle, once the job's issued writes are done
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        settle_q <= 1'b0;
-      end else if ((seq_wr_settle_valid && seq_wr_settle_job == job_tag_t'(job)) ||
-                   (seq_wr_abort_valid && seq_wr_abort_job == job_tag_t'(job))) begin
-        settle_q <= 1'b1;
-      end else if (settle_pick[job]) begin
-        settle_q <= 1'b0;
-      end
-    end
-
-    always_comb begin
-      stream_busy = 1'b0;
-      for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
-        if (stream_active[stream] && stream_job[stream] == job_tag_t'(job)) begin
-          stream_busy = 1'b1;
-        end
-      end
-    end
-
-    assign job_busy[job] = pending_q != '0 || stream_busy || data_line_check_busy[job] ||
-        registering[job] || bytes_carry_q;
-    assign settle_requested[job] = settle_q;
-
-    assign job_report[job].job           = job_tag_t'(job);
-    assign job_report[job].error         = bad_response_q || overflow_q;
-    assign job_report[job].overflow      = overflow_q;
-    assign job_report[job].error_address = error_address_q;
-    assign job_report[job].bytes_written = {bytes_high_q, bytes_low_q};
-  end
-
-  assign wr_fe_job_busy = job_busy;
-
-  always_comb begin
-    logic [NUM_JOB_TAGS-1:0] ready;
-    ready       = settle_requested & ~job_busy;
-    settle_pick = ready & (~ready + 1'b1);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_seq_settled_valid <= 1'b0;
-      wr_seq_settled       <= '0;
-    end else begin
-      wr_seq_settled_valid <= settle_pick != '0;
-      for (int job = 0; job < NUM_JOB_TAGS; job++) begin
-        if (settle_pick[job]) begin
-          wr_seq_settled <= job_report[job];
-        end
-      end
-    end
-  end
+  rh_write_job_account u_job_account (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .register_s1               (register_s1_q),
+      .register_s2               (register_s2_q),
+      .register_tag              (register_tag_q),
+      .burst_push                (burst_push),
+      .burst_push_job            (burst_push_job),
+      .data_line_push            (data_line_push),
+      .data_line_push_job        (data_line_push_job),
+      .discard_job               (discard_job),
+      .bytes_add_valid           (bytes_add_valid),
+      .bytes_add                 (bytes_add),
+      .grant_job                 (grant_job),
+      .track_pop                 (track_pop),
+      .track_head                (track_head),
+      .b_error                   (b_error_q),
+      .stream_overflow_valid     (stream_overflow_valid),
+      .stream_overflow_job       (stream_overflow_job),
+      .stream_overflow_address   (stream_overflow_address),
+      .stream_active             (stream_active),
+      .stream_job                (stream_job),
+      .data_line_refused         (data_line_refused),
+      .data_line_refused_job     (data_line_refused_job),
+      .data_line_refused_address (data_line_refused_address),
+      .data_line_check_busy      (data_line_check_busy),
+      .seq_wr_settle_valid       (seq_wr_settle_valid),
+      .seq_wr_settle_job         (seq_wr_settle_job),
+      .seq_wr_abort_valid        (seq_wr_abort_valid),
+      .seq_wr_abort_job          (seq_wr_abort_job),
+      .wr_seq_settled_valid      (wr_seq_settled_valid),
+      .wr_seq_settled            (wr_seq_settled),
+      .job_aborted               (job_aborted),
+      .job_busy                  (wr_fe_job_busy)
+  );
 
   // ==========================================================================
   // RAS
@@ -1030,13 +485,9 @@ module rh_write_engine
     end
   end
 
-  // Levels and fields that only the checker looks at. EXOKAY is not expected
-  // on this port, so only the upper response bit is decoded.
+  // Levels and registers that only the checker looks at
   logic unused_levels;
-  assign unused_levels = ^{status_count, msi_count, w_burst_count, w_line_count,
-                           w_out_push_ready, status_track_valid, msi_track_valid,
-                           status_track_count, msi_track_count, track_valid, m_axi_bresp[0],
-                           stream_read_valid[0], issue_line.kind, issue_line.job,
-                           issue_burst.job, track_count_all};
+  assign unused_levels = ^{status_count, msi_count, status_track_valid, msi_track_valid,
+                           track_valid, b_valid_q, b_id_q};
 
 endmodule

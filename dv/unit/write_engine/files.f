@@ -2,6 +2,9 @@
 rtl/write/rh_write_pkg.sv
 rtl/write/rh_write_packer.sv
 rtl/write/rh_write_line_check.sv
+rtl/write/rh_write_issue.sv
+rtl/write/rh_write_response.sv
+rtl/write/rh_write_job_account.sv
 rtl/write/rh_write_engine.sv
 rtl/write/rh_write_engine_checker.sv
 dv/unit/write_engine/tb.sv

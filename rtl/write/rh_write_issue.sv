@@ -1,0 +1,438 @@
+// Write address arbitration, burst issue and the W beat path.
+module rh_write_issue
+  import rh_pkg::*;
+  import rh_write_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Heads waiting for issue
+    input  logic                           status_valid,
+    output logic                           status_ready,
+    input  wr_line_t                       status_line,
+    input  logic                           msi_valid,
+    output logic                           msi_ready,
+    input  wr_line_t                       msi_line,
+    input  logic                           data_line_valid,
+    output logic                           data_line_ready,
+    input  line_entry_t                    data_line_entry,
+    input  logic      [NUM_WR_STREAMS-1:0] burst_valid,
+    output logic      [NUM_WR_STREAMS-1:0] burst_ready,
+    input  wr_burst_t [NUM_WR_STREAMS-1:0] burst,
+    input  logic      [  NUM_JOB_TAGS-1:0] job_aborted,
+
+    // Response tracking
+    input  logic       [NUM_JOB_TAGS-1:0] track_ready,
+    input  logic                          status_track_ready,
+    input  logic                          msi_track_ready,
+    output logic       [NUM_JOB_TAGS-1:0] track_push,
+    output logic                          status_track_push,
+    output logic                          msi_track_push,
+    output line_addr_t                    track_line,
+    output ring_t                         track_ring,
+
+    // Job accounting
+    output logic     [NUM_JOB_TAGS-1:0] discard_job,
+    output logic                        bytes_add_valid,
+    output logic     [BURST_BYTES_W-1:0] bytes_add,
+    output job_tag_t                    grant_job,
+
+    // Stream line buffer reads
+    output logic  [NUM_WR_STREAMS-1:0] stream_read_enable,
+    input  logic  [NUM_WR_STREAMS-1:0] stream_read_valid,
+    input  line_t [NUM_WR_STREAMS-1:0] stream_read_data,
+    output logic  [NUM_WR_STREAMS-1:0] stream_skip_valid,
+    output logic  [   BURST_LEN_W:0]   stream_skip_lines,
+
+    // AXI4 write address and data
+    output logic                 m_axi_awvalid,
+    input  logic                 m_axi_awready,
+    output axi_id_t              m_axi_awid,
+    output addr_t                m_axi_awaddr,
+    output logic [AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [          2:0] m_axi_awsize,
+    output logic [          1:0] m_axi_awburst,
+    output logic                 m_axi_wvalid,
+    input  logic                 m_axi_wready,
+    output line_t                m_axi_wdata,
+    output strb_t                m_axi_wstrb,
+    output logic                 m_axi_wlast,
+
+    output logic w_burst_parity_error,
+    output logic w_line_parity_error,
+    output logic w_out_parity_error
+);
+
+  localparam axi_id_t STATUS_ID = axi_id_t'(NUM_JOB_TAGS);
+  localparam axi_id_t MSI_ID = axi_id_t'(NUM_JOB_TAGS + 1);
+  localparam int unsigned W_OUT_DEPTH = 4;
+  localparam int unsigned W_OUT_COUNT_W = $clog2(W_OUT_DEPTH + 1);
+
+  typedef struct packed {
+    line_t data;
+    strb_t strobe;
+  } w_line_t;
+
+  typedef struct packed {
+    line_t data;
+    strb_t strobe;
+    logic  last;
+  } w_beat_t;
+
+  // ==========================================================================
+  // WRITE ADDRESS ISSUE
+  // ==========================================================================
+  typedef enum logic [2:0] {
+    GRANT_NONE    = 3'd0,
+    GRANT_STATUS  = 3'd1,
+    GRANT_MSI     = 3'd2,
+    GRANT_LINE    = 3'd3,
+    GRANT_STREAM0 = 3'd4,
+    GRANT_STREAM1 = 3'd5
+  } grant_e;
+
+  logic                    aw_slot_free;
+  logic                    w_burst_push_ready;
+  logic                    w_line_push_ready;
+  logic [             2:0] data_request;  // line port, stream 0, stream 1
+  logic [             2:0] data_priority_q;  // one-hot
+  logic [             2:0] data_upper;
+  logic [             2:0] data_pick;
+  logic [             2:0] data_grant;
+  grant_e                  grant;
+  logic                    grant_discard;
+
+  assign aw_slot_free = !m_axi_awvalid || m_axi_awready;
+
+  // A head whose job was aborted is dropped instead of issued
+  always_comb begin
+    data_request = '0;
+    if (data_line_valid) begin
+      data_request[0] = job_aborted[data_line_entry.line.job] ||
+          (aw_slot_free && w_burst_push_ready && w_line_push_ready &&
+           track_ready[data_line_entry.line.job]);
+    end
+    for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
+      if (burst_valid[stream]) begin
+        data_request[1+stream] = w_burst_push_ready && (job_aborted[burst[stream].job] ||
+            (aw_slot_free && track_ready[burst[stream].job]));
+      end
+    end
+  end
+
+  assign data_upper = data_request & ~(data_priority_q - 1'b1);
+  assign data_pick  = (data_upper != '0) ? data_upper : data_request;
+  assign data_grant = data_pick & (~data_pick + 1'b1);
+
+  always_comb begin
+    grant         = GRANT_NONE;
+    grant_discard = 1'b0;
+    grant_job     = '0;
+    if (status_valid && aw_slot_free && w_burst_push_ready && w_line_push_ready &&
+        status_track_ready) begin
+      grant = GRANT_STATUS;
+    end else if (msi_valid && aw_slot_free && w_burst_push_ready && w_line_push_ready &&
+                 msi_track_ready) begin
+      grant = GRANT_MSI;
+    end else if (data_grant[0]) begin
+      grant         = GRANT_LINE;
+      grant_job     = data_line_entry.line.job;
+      grant_discard = job_aborted[grant_job];
+    end else if (data_grant[1]) begin
+      grant         = GRANT_STREAM0;
+      grant_job     = burst[0].job;
+      grant_discard = job_aborted[grant_job];
+    end else if (data_grant[2]) begin
+      grant         = GRANT_STREAM1;
+      grant_job     = burst[1].job;
+      grant_discard = job_aborted[grant_job];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_priority_q <= 3'b001;
+    end else if (data_grant != '0 && (grant == GRANT_LINE || grant == GRANT_STREAM0 ||
+                                       grant == GRANT_STREAM1)) begin
+      data_priority_q <= {data_grant[1:0], data_grant[2]};
+    end
+  end
+
+  assign status_ready   = grant == GRANT_STATUS;
+  assign msi_ready      = grant == GRANT_MSI;
+  assign data_line_ready = grant == GRANT_LINE;
+  assign burst_ready[0] = grant == GRANT_STREAM0;
+  assign burst_ready[1] = grant == GRANT_STREAM1;
+
+  // Issue bookkeeping
+  logic     aw_load;
+  axi_id_t  aw_id;
+  addr_t    aw_address;
+  logic [BURST_LEN_W-1:0] aw_len;
+  logic     w_burst_push;
+  w_burst_t w_burst_push_data;
+  logic     w_line_push;
+  w_line_t  w_line_push_data;
+  wr_line_t issue_line;
+  wr_burst_t issue_burst;
+
+  assign issue_line  = (grant == GRANT_STATUS) ? status_line : msi_line;
+  assign issue_burst = (grant == GRANT_STREAM0) ? burst[0] : burst[1];
+
+  always_comb begin
+    aw_load           = 1'b0;
+    aw_id             = '0;
+    aw_address        = '0;
+    aw_len            = '0;
+    w_burst_push      = 1'b0;
+    w_burst_push_data = '0;
+    w_line_push       = 1'b0;
+    w_line_push_data  = '0;
+    track_push        = '0;
+    status_track_push = 1'b0;
+    msi_track_push    = 1'b0;
+    track_line        = '0;
+    track_ring        = '0;
+    discard_job       = '0;
+    bytes_add_valid   = 1'b0;
+    bytes_add         = '0;
+
+    case (grant)
+      GRANT_STATUS, GRANT_MSI: begin
+        aw_load                  = 1'b1;
+        aw_id                    = (grant == GRANT_STATUS) ? STATUS_ID : MSI_ID;
+        aw_address               = issue_line.address;
+        w_burst_push             = 1'b1;
+        w_burst_push_data.source = W_SOURCE_LINE;
+        w_line_push              = 1'b1;
+        w_line_push_data.data    = issue_line.data;
+        w_line_push_data.strobe  = issue_line.strobe;
+        status_track_push        = grant == GRANT_STATUS;
+        msi_track_push           = grant == GRANT_MSI;
+        track_ring               = issue_line.ring;
+      end
+      GRANT_LINE: begin
+        if (grant_discard) begin
+          discard_job[grant_job] = 1'b1;
+        end else begin
+          aw_load                  = 1'b1;
+          aw_id                    = axi_id_t'(grant_job);
+          aw_address               = data_line_entry.line.address;
+          w_burst_push             = 1'b1;
+          w_burst_push_data.source = W_SOURCE_LINE;
+          w_line_push              = 1'b1;
+          w_line_push_data.data    = data_line_entry.line.data;
+          w_line_push_data.strobe  = data_line_entry.line.strobe;
+          track_push[grant_job]    = 1'b1;
+          track_line               = data_line_entry.line.address[AXI_ADDR_W-1:LINE_OFFSET_W];
+          bytes_add_valid          = 1'b1;
+          bytes_add                = BURST_BYTES_W'(data_line_entry.bytes);
+        end
+      end
+      GRANT_STREAM0, GRANT_STREAM1: begin
+        w_burst_push                  = 1'b1;
+        w_burst_push_data.source      = (grant == GRANT_STREAM0) ? W_SOURCE_STREAM0 :
+            W_SOURCE_STREAM1;
+        w_burst_push_data.len         = issue_burst.len;
+        w_burst_push_data.last_strobe = issue_burst.last_strobe;
+        if (grant_discard) begin
+          w_burst_push_data.skip = 1'b1;
+          discard_job[grant_job] = 1'b1;
+        end else begin
+          aw_load                = 1'b1;
+          aw_id                  = axi_id_t'(grant_job);
+          aw_address             = {issue_burst.line, {LINE_OFFSET_W{1'b0}}};
+          aw_len                 = issue_burst.len;
+          track_push[grant_job]  = 1'b1;
+          track_line             = issue_burst.line;
+          bytes_add_valid        = 1'b1;
+          bytes_add              = issue_burst.bytes;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_awvalid <= 1'b0;
+    end else if (aw_slot_free) begin
+      m_axi_awvalid <= aw_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      m_axi_awid   <= aw_id;
+      m_axi_awaddr <= aw_address;
+      m_axi_awlen  <= AXI_LEN_W'(aw_len);
+    end
+  end
+
+  assign m_axi_awsize  = 3'd6;
+  assign m_axi_awburst = 2'b01;
+
+  // ==========================================================================
+  // WRITE DATA
+  // ==========================================================================
+  logic     w_burst_valid;
+  logic     w_burst_pop;
+  w_burst_t w_burst_head;
+  logic     w_line_valid;
+  logic     w_line_pop;
+  w_line_t  w_line_head;
+  logic [$clog2(9)-1:0] w_burst_count;
+  logic [$clog2(5)-1:0] w_line_count;
+
+  rh_fifo #(
+      .WIDTH ($bits(w_burst_t)),
+      .DEPTH (8)
+  ) u_w_burst_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (w_burst_push),
+      .push_ready   (w_burst_push_ready),
+      .push_data    (w_burst_push_data),
+      .pop_valid    (w_burst_valid),
+      .pop_ready    (w_burst_pop),
+      .pop_data     (w_burst_head),
+      .count        (w_burst_count),
+      .parity_error (w_burst_parity_error)
+  );
+
+  rh_fifo #(
+      .WIDTH ($bits(w_line_t)),
+      .DEPTH (4)
+  ) u_w_line_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (w_line_push),
+      .push_ready   (w_line_push_ready),
+      .push_data    (w_line_push_data),
+      .pop_valid    (w_line_valid),
+      .pop_ready    (w_line_pop),
+      .pop_data     (w_line_head),
+      .count        (w_line_count),
+      .parity_error (w_line_parity_error)
+  );
+
+  // Burst walker: one read of a stream line, or one queued line, per cycle
+  logic                   walk_active_q;
+  w_source_e              walk_source_q;
+  logic [BURST_LEN_W-1:0] walk_left_q;
+  strb_t                  walk_last_strobe_q;
+  logic [            1:0] meta_valid_q;
+  logic [            1:0] meta_last_q;
+  strb_t [           1:0] meta_strobe_q;
+  logic [W_OUT_COUNT_W-1:0] w_out_count;
+  logic                   w_out_push_ready;
+  logic                   w_out_credit;
+  logic                   walk_stream_beat;
+  logic                   walk_line_beat;
+  logic                   walk_finish;
+  logic                   walk_load;
+  logic                   w_out_push;
+  w_beat_t                w_out_push_data;
+  w_beat_t                w_out_head;
+
+  assign w_out_credit = (W_OUT_COUNT_W + 1)'(w_out_count) + (W_OUT_COUNT_W + 1)'(meta_valid_q[0]) +
+      (W_OUT_COUNT_W + 1)'(meta_valid_q[1]) < (W_OUT_COUNT_W + 1)'(W_OUT_DEPTH);
+
+  assign walk_stream_beat = walk_active_q && walk_source_q != W_SOURCE_LINE && w_out_credit;
+  assign walk_line_beat = walk_active_q && walk_source_q == W_SOURCE_LINE && w_out_credit &&
+      meta_valid_q == '0 && w_line_valid;
+  assign walk_finish = walk_line_beat || (walk_stream_beat && walk_left_q == '0);
+  assign walk_load = w_burst_valid && (!walk_active_q || walk_finish);
+  assign w_burst_pop = walk_load;
+  assign w_line_pop = walk_line_beat;
+
+  for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream_read
+    assign stream_read_enable[stream] = walk_stream_beat &&
+        walk_source_q == w_source_e'(stream);
+    assign stream_skip_valid[stream] = walk_load && w_burst_head.skip &&
+        w_burst_head.source == w_source_e'(stream);
+  end
+
+  assign stream_skip_lines = {1'b0, w_burst_head.len} + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_active_q <= 1'b0;
+    end else if (walk_load) begin
+      walk_active_q <= !w_burst_head.skip;
+    end else if (walk_finish) begin
+      walk_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_load) begin
+      walk_source_q      <= w_burst_head.source;
+      walk_left_q        <= w_burst_head.len;
+      walk_last_strobe_q <= w_burst_head.last_strobe;
+    end else if (walk_stream_beat) begin
+      walk_left_q <= walk_left_q - 1'b1;
+    end
+  end
+
+  // Beat attributes follow the two-cycle line buffer read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_valid_q <= '0;
+    end else begin
+      meta_valid_q <= {meta_valid_q[0], walk_stream_beat};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    meta_last_q[1]   <= meta_last_q[0];
+    meta_strobe_q[1] <= meta_strobe_q[0];
+    if (walk_stream_beat) begin
+      meta_last_q[0]   <= walk_left_q == '0;
+      meta_strobe_q[0] <= (walk_left_q == '0) ? walk_last_strobe_q : '1;
+    end
+  end
+
+  always_comb begin
+    w_out_push      = 1'b0;
+    w_out_push_data = '0;
+    if (meta_valid_q[1]) begin
+      w_out_push             = 1'b1;
+      w_out_push_data.data   = stream_read_valid[1] ? stream_read_data[1] : stream_read_data[0];
+      w_out_push_data.strobe = meta_strobe_q[1];
+      w_out_push_data.last   = meta_last_q[1];
+    end else if (walk_line_beat) begin
+      w_out_push             = 1'b1;
+      w_out_push_data.data   = w_line_head.data;
+      w_out_push_data.strobe = w_line_head.strobe;
+      w_out_push_data.last   = 1'b1;
+    end
+  end
+
+  rh_fifo #(
+      .WIDTH ($bits(w_beat_t)),
+      .DEPTH (W_OUT_DEPTH)
+  ) u_w_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (w_out_push),
+      .push_ready   (w_out_push_ready),
+      .push_data    (w_out_push_data),
+      .pop_valid    (m_axi_wvalid),
+      .pop_ready    (m_axi_wready),
+      .pop_data     (w_out_head),
+      .count        (w_out_count),
+      .parity_error (w_out_parity_error)
+  );
+
+  assign m_axi_wdata = w_out_head.data;
+  assign m_axi_wstrb = w_out_head.strobe;
+  assign m_axi_wlast = w_out_head.last;
+
+  // Levels that only the checkers look at
+  logic unused_levels;
+  assign unused_levels = ^{w_burst_count, w_line_count, w_out_push_ready, stream_read_valid[0],
+                           issue_line.kind, issue_line.job, issue_burst.job};
+
+endmodule

@@ -1,0 +1,194 @@
+// Write response intake, outstanding-write tracking and ring busy flags.
+module rh_write_response
+  import rh_pkg::*;
+  import rh_write_pkg::*;
+#(
+    parameter int unsigned TRACK_DEPTH = 32,
+    parameter int unsigned RING_TRACK_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic alive,
+
+    // AXI4 write response
+    input  logic          m_axi_bvalid,
+    output logic          m_axi_bready,
+    input  axi_id_t       m_axi_bid,
+    input  logic    [1:0] m_axi_bresp,
+
+    // Registered response
+    output logic    b_valid,
+    output axi_id_t b_id,
+    output logic    b_error,
+
+    // Data write tracking per job
+    input  logic       [NUM_JOB_TAGS-1:0] track_push,
+    output logic       [NUM_JOB_TAGS-1:0] track_ready,
+    input  line_addr_t                    track_line,
+    output logic       [NUM_JOB_TAGS-1:0] track_valid,
+    output line_addr_t [NUM_JOB_TAGS-1:0] track_head,
+    output logic       [NUM_JOB_TAGS-1:0] track_pop,
+    output logic       [NUM_JOB_TAGS-1:0] track_parity_error,
+
+    // Status and MSI tracking
+    input  logic  status_track_push,
+    output logic  status_track_ready,
+    output logic  status_track_valid,
+    output logic  status_track_parity_error,
+    input  logic  msi_track_push,
+    output logic  msi_track_ready,
+    output logic  msi_track_valid,
+    output logic  msi_track_parity_error,
+    input  ring_t track_ring,
+
+    // Status and MSI lines accepted from the units
+    input logic  status_accept,
+    input ring_t status_accept_ring,
+    input logic  msi_accept,
+    input ring_t msi_accept_ring,
+
+    output logic                    wr_fe_ack_valid,
+    output wr_ack_t                 wr_fe_ack,
+    output logic                    wr_irq_ack_valid,
+    output wr_ack_t                 wr_irq_ack,
+    output logic    [NUM_RINGS-1:0] wr_fe_ring_busy
+);
+
+  localparam axi_id_t STATUS_ID = axi_id_t'(NUM_JOB_TAGS);
+  localparam axi_id_t MSI_ID = axi_id_t'(NUM_JOB_TAGS + 1);
+  localparam int unsigned RING_COUNT_W = 4;
+
+  logic                                   b_valid_q;
+  axi_id_t                                b_id_q;
+  logic                                   b_error_q;
+  logic       [NUM_JOB_TAGS-1:0][$clog2(TRACK_DEPTH + 1)-1:0] track_count_all;
+  ring_t                                  status_track_head;
+  ring_t                                  msi_track_head;
+  logic                                   status_b;
+  logic                                   msi_b;
+
+  assign m_axi_bready = alive;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      b_id_q    <= '0;
+      b_error_q <= 1'b0;
+    end else begin
+      b_valid_q <= m_axi_bvalid && m_axi_bready;
+      b_id_q    <= m_axi_bid;
+      b_error_q <= m_axi_bresp[1];
+    end
+  end
+
+  for (genvar job = 0; job < NUM_JOB_TAGS; job++) begin : g_track
+
+    assign track_pop[job] = b_valid_q && b_id_q == axi_id_t'(job);
+
+    rh_fifo #(
+        .WIDTH (LINE_ADDR_W),
+        .DEPTH (TRACK_DEPTH)
+    ) u_track (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .push_valid   (track_push[job]),
+        .push_ready   (track_ready[job]),
+        .push_data    (track_line),
+        .pop_valid    (track_valid[job]),
+        .pop_ready    (track_pop[job]),
+        .pop_data     (track_head[job]),
+        .count        (track_count_all[job]),
+        .parity_error (track_parity_error[job])
+    );
+  end
+
+  assign status_b = b_valid_q && b_id_q == STATUS_ID;
+  assign msi_b    = b_valid_q && b_id_q == MSI_ID;
+
+  logic [$clog2(RING_TRACK_DEPTH + 1)-1:0] status_track_count;
+  logic [$clog2(RING_TRACK_DEPTH + 1)-1:0] msi_track_count;
+
+  rh_fifo #(
+      .WIDTH (RING_W),
+      .DEPTH (RING_TRACK_DEPTH)
+  ) u_status_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (status_track_push),
+      .push_ready   (status_track_ready),
+      .push_data    (track_ring),
+      .pop_valid    (status_track_valid),
+      .pop_ready    (status_b),
+      .pop_data     (status_track_head),
+      .count        (status_track_count),
+      .parity_error (status_track_parity_error)
+  );
+
+  rh_fifo #(
+      .WIDTH (RING_W),
+      .DEPTH (RING_TRACK_DEPTH)
+  ) u_msi_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (msi_track_push),
+      .push_ready   (msi_track_ready),
+      .push_data    (track_ring),
+      .pop_valid    (msi_track_valid),
+      .pop_ready    (msi_b),
+      .pop_data     (msi_track_head),
+      .count        (msi_track_count),
+      .parity_error (msi_track_parity_error)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_fe_ack_valid  <= 1'b0;
+      wr_fe_ack        <= '0;
+      wr_irq_ack_valid <= 1'b0;
+      wr_irq_ack       <= '0;
+    end else begin
+      wr_fe_ack_valid  <= status_b;
+      wr_fe_ack.kind   <= WR_KIND_STATUS;
+      wr_fe_ack.ring   <= status_track_head;
+      wr_fe_ack.error  <= b_error_q;
+      wr_irq_ack_valid <= msi_b;
+      wr_irq_ack.kind  <= WR_KIND_MSI;
+      wr_irq_ack.ring  <= msi_track_head;
+      wr_irq_ack.error <= b_error_q;
+    end
+  end
+
+  // Rings with a status or MSI write queued or outstanding
+  for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_ring_busy
+    logic [RING_COUNT_W-1:0] count_q;
+    logic                    add_status;
+    logic                    add_msi;
+    logic                    remove;
+
+    assign add_status = status_accept && status_accept_ring == ring_t'(ring);
+    assign add_msi    = msi_accept && msi_accept_ring == ring_t'(ring);
+    assign remove     = (status_b && status_track_head == ring_t'(ring)) ||
+        (msi_b && msi_track_head == ring_t'(ring));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q <= '0;
+      end else begin
+        count_q <= count_q + RING_COUNT_W'(add_status) + RING_COUNT_W'(add_msi) -
+            RING_COUNT_W'(remove);
+      end
+    end
+
+    assign wr_fe_ring_busy[ring] = count_q != '0;
+  end
+
+  assign b_valid = b_valid_q;
+  assign b_id    = b_id_q;
+  assign b_error = b_error_q;
+
+  // Levels that only the checkers look at. EXOKAY is not expected on this
+  // port, so only the upper response bit is decoded.
+  logic unused_levels;
+  assign unused_levels = ^{status_track_count, msi_track_count, track_count_all, m_axi_bresp[0]};
+
+endmodule
