@@ -133,6 +133,8 @@ module rh_axi_mem_model #(
   longint unsigned watch_low[$];
   longint unsigned watch_high[$];
   longint unsigned watch_last_read[$];
+  longint unsigned watch_first_read[$];
+  longint unsigned last_write_cycle[longint unsigned];
 
   // CONFIGURATION FUNCTIONS
   function automatic void set_seed(int unsigned seed);
@@ -148,17 +150,17 @@ module rh_axi_mem_model #(
     bvalid_percent  = percent;
   endfunction
 
-  function automatic void add_error(bit write, match_e match, longint unsigned low,
-                                    longint unsigned high, longint unsigned nth, beat_e beat,
+  function automatic void add_error(bit write, int match, longint unsigned low,
+                                    longint unsigned high, longint unsigned nth, int beat,
                                     logic [1:0] resp, int remaining,
                                     int unsigned min_outstanding = 0);
     error_rule_t rule;
     rule.write = write;
-    rule.match = match;
+    rule.match = match_e'(match);
     rule.low = low;
     rule.high = high;
     rule.nth = nth;
-    rule.beat = beat;
+    rule.beat = beat_e'(beat);
     rule.resp = resp;
     rule.remaining = remaining;
     rule.min_outstanding = min_outstanding;
@@ -174,6 +176,7 @@ module rh_axi_mem_model #(
     watch_low.push_back(low);
     watch_high.push_back(high);
     watch_last_read.push_back(0);
+    watch_first_read.push_back(0);
     return watch_low.size() - 1;
   endfunction
 
@@ -187,6 +190,17 @@ module rh_axi_mem_model #(
     reads_outstanding = 0;
     r_active = 1'b0;
     b_active = 1'b0;
+  endfunction
+
+  // True while a read burst covering the line has been accepted and its beat not yet sent
+  function automatic bit read_in_flight(longint unsigned line);
+    for (int i = 0; i < NUM_IDS; i++) begin
+      foreach (read_queue[i][k]) begin
+        if (line >= read_queue[i][k].address + 64 * read_queue[i][k].beat &&
+            line < read_queue[i][k].address + 64 * read_queue[i][k].beats) return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic int unsigned outstanding_writes();
@@ -271,7 +285,10 @@ module rh_axi_mem_model #(
 
   function automatic void note_read_beat(longint unsigned address);
     for (int i = 0; i < watch_low.size(); i++) begin
-      if (address >= watch_low[i] && address < watch_high[i]) watch_last_read[i] = cycle;
+      if (address >= watch_low[i] && address < watch_high[i]) begin
+        if (watch_first_read[i] == 0) watch_first_read[i] = cycle;
+        watch_last_read[i] = cycle;
+      end
     end
   endfunction
 
@@ -410,6 +427,7 @@ module rh_axi_mem_model #(
           if (response != 0) item.resp[0] = 2'(response);
         end
         apply_rules(1'b1, item, write_bursts, 0);
+        last_write_cycle[item.address] = cycle;
         write_address_queue.push_back(item);
       end
       awready <= chance(awready_percent);

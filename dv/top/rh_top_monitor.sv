@@ -78,6 +78,7 @@ module rh_top_monitor #(
     int unsigned     ring;
     logic [1:0]      resp;
     longint unsigned cycle;
+    longint unsigned stamp;
   } completion_t;
 
   typedef struct {
@@ -346,6 +347,7 @@ module rh_top_monitor #(
             done.ring = item.ring;
             done.resp = bresp;
             done.cycle = cycle;
+            done.stamp = $time;
             completions.push_back(done);
             msi_causes[item.ring]++;
             status_count[item.ring]++;

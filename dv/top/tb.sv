@@ -282,7 +282,7 @@ module tb;
   // CLOCK, WATCHDOG AND FAILURES
   // ==========================================================================
   longint unsigned cycle = 0;
-  longint unsigned max_cycles = 2_000_000;
+  longint unsigned max_cycles = 600_000;
   int unsigned     errors = 0;
   string           test_name;
   int unsigned     seed = 1;
@@ -293,13 +293,21 @@ module tb;
     cycle <= cycle + 1;
     if (cycle == max_cycles) begin
       $display("TEST FAILED: watchdog expired after %0d cycles in %s", cycle, test_name);
+      report_progress();
       $finish;
     end
+    if (cycle % 50_000 == 0) report_progress();
   end
 
   function automatic void error(string text);
     errors++;
     $display("TEST FAILED: %s at cycle %0d: %s", test_name, cycle, text);
+  endfunction
+
+  function automatic void report_progress();
+    $display("[%0d] completions %0d checked %0d, reads %0d outstanding %0d, writes %0d outstanding %0d",
+             cycle, u_monitor.completions.size(), jobs_checked, u_mem.read_bursts,
+             u_mem.reads_outstanding, u_mem.write_bursts, u_mem.outstanding_writes());
   endfunction
 
   function automatic void note(string text);
@@ -315,6 +323,7 @@ module tb;
   // ==========================================================================
   semaphore        axil_lock = new(1);
   int unsigned     axil_timeout = 20_000;
+  longint unsigned axil_last_accept_time = 0;
   int unsigned     axil_writes_issued = 0;
   int unsigned     axil_reads_issued = 0;
   int unsigned     axil_b_seen = 0;
@@ -357,6 +366,7 @@ module tb;
         break;
       end
     end
+    axil_last_accept_time = $time;
     if (ring_of(address) >= 0) u_monitor.note_register_write(ring_of(address));
     waited = 0;
     do begin
@@ -529,12 +539,17 @@ module tb;
     int              expect_corrected;
     longint unsigned output_address;
     longint unsigned output_bytes;
+    longint unsigned fault_line;     // a read fault injected by rule, 0 for none
+    bit              checked;
+    bit              revoked;        // taken back by software before it completed
   } job_t;
 
   job_t            jobs[longint unsigned];  // by descriptor address, latest posting
   int unsigned     completion_cursor = 0;
   int unsigned     jobs_checked = 0;
   longint unsigned completion_order[$];
+  int unsigned     last_job_id_code;
+  int unsigned     last_job_flags;
 
   typedef struct {
     int              key0;           // key sets, -1 when absent
@@ -672,31 +687,27 @@ module tb;
     return param;
   endfunction
 
-  // Writes the descriptor at the ring's next slot and posts it. Returns its address.
-  function automatic longint unsigned post_job(int unsigned ring, int opcode, int join_kind,
-                                               longint unsigned param,
-                                               longint unsigned output_address,
-                                               longint unsigned output_bytes, bit ioc = 1'b0,
-                                               bit new_table = 1'b0, bit release_table = 1'b0,
-                                               int expect_code = -1);
+  // Writes a descriptor and posts it. In chain mode next is the link in BUFFER2.
+  function automatic longint unsigned post_descriptor(int unsigned ring,
+                                                      longint unsigned descriptor,
+                                                      longint unsigned next, int opcode,
+                                                      int join_kind, longint unsigned param,
+                                                      longint unsigned output_address,
+                                                      longint unsigned output_bytes,
+                                                      bit ioc = 1'b0, bit new_table = 1'b0,
+                                                      bit release_table = 1'b0,
+                                                      int expect_code = -1);
     job_t job;
-    longint unsigned descriptor;
     longint unsigned control;
+    control = rh_desc_control(opcode, join_kind, ioc, ring_chain[ring], new_table, release_table);
     if (ring_chain[ring]) begin
-      longint unsigned next = allocate(64);
-      rh_desc_write(next, 0, 0, 0, 0);
-      descriptor = chain_tail[ring];
-      chain_tail[ring] = next;
-      control = rh_desc_control(opcode, join_kind, ioc, 1, new_table, release_table);
       rh_param_set_output(param, 0, output_address, output_bytes);
       rh_desc_write(descriptor, control, param, next, 64'hBEEF_0000 + ring_posted[ring]);
     end else begin
-      descriptor = ring_base[ring] + 64 * ring_index[ring];
-      ring_index[ring] = (ring_index[ring] + 1) % ring_count[ring];
-      control = rh_desc_control(opcode, join_kind, ioc, 0, new_table, release_table);
       rh_param_set_output(param, 0, 0, output_bytes);
       rh_desc_write(descriptor, control, param, output_address, 64'hBEEF_0000 + ring_posted[ring]);
     end
+    u_monitor.remove_regions(descriptor);
     if (opcode == OP_PROBE && output_bytes != 0) begin
       u_monitor.add_region(descriptor, output_address, output_bytes);
     end
@@ -710,11 +721,36 @@ module tb;
     job.expect_corrected = 0;
     job.output_address = output_address;
     job.output_bytes = output_bytes;
+    job.fault_line = 0;
+    job.checked = 1'b0;
+    job.revoked = 1'b0;
     jobs[descriptor] = job;
     rh_desc_post(descriptor);
     u_monitor.post(descriptor, ring);
     ring_posted[ring]++;
     return descriptor;
+  endfunction
+
+  // Posts a job at the ring's next slot, or at the chain's tail with a fresh tail behind it.
+  function automatic longint unsigned post_job(int unsigned ring, int opcode, int join_kind,
+                                               longint unsigned param,
+                                               longint unsigned output_address,
+                                               longint unsigned output_bytes, bit ioc = 1'b0,
+                                               bit new_table = 1'b0, bit release_table = 1'b0,
+                                               int expect_code = -1);
+    longint unsigned descriptor;
+    longint unsigned next = 0;
+    if (ring_chain[ring]) begin
+      next = allocate(64);
+      rh_desc_write(next, 0, 0, 0, 0);
+      descriptor = chain_tail[ring];
+      chain_tail[ring] = next;
+    end else begin
+      descriptor = ring_base[ring] + 64 * ring_index[ring];
+      ring_index[ring] = (ring_index[ring] + 1) % ring_count[ring];
+    end
+    return post_descriptor(ring, descriptor, next, opcode, join_kind, param, output_address,
+                           output_bytes, ioc, new_table, release_table, expect_code);
   endfunction
 
   // BUILD of side A into the table
@@ -754,10 +790,16 @@ module tb;
       return;
     end
     job = jobs[descriptor];
+    if (job.revoked) begin
+      note($sformatf("status write to %h issued before software took it back", descriptor));
+      return;
+    end
     status_word = rh_desc_status_word(descriptor);
+    if (job.fault_line != 0) rh_mem_set_response(job.fault_line, 0, SLVERR);
     if (job.forced_code >= 0) id = rh_job_predict_forced(job.ring, descriptor, job.chain_mode,
                                                          job.forced_code);
     else id = rh_job_predict(job.ring, descriptor, job.chain_mode);
+    if (job.fault_line != 0) rh_mem_set_response(job.fault_line, 0, OKAY);
     rh_job_expect_corrected(id, job.expect_corrected);
     mismatches = rh_job_check(id);
     if (mismatches != 0) begin
@@ -773,12 +815,15 @@ module tb;
                       rh_job_code(id), descriptor, job.expect_code));
     end
     jobs_checked++;
+    jobs[descriptor].checked = 1'b1;
+    last_job_id_code = status_word[7:0];
+    last_job_flags = status_word[15:8];
     completion_order.push_back(descriptor);
     rh_job_free(id);
   endfunction
 
   // Waits for count more good status writes and checks each job in completion order.
-  task automatic complete_jobs(int unsigned count, longint unsigned limit = 1_000_000);
+  task automatic complete_jobs(int unsigned count, longint unsigned limit = 300_000);
     longint unsigned start = cycle;
     int unsigned seen = 0;
     while (seen < count) begin
@@ -798,7 +843,8 @@ module tb;
         @(posedge clk);
         if (cycle - start > limit) begin
           error($sformatf("%0d of %0d completions after %0d cycles", seen, count, limit));
-          return;
+          dump_rings();
+          finish_test();
         end
       end
     end
@@ -806,7 +852,7 @@ module tb;
 
   // Polls JOBS_DONE until the ring has count good completions.
   task automatic poll_jobs_done(int unsigned ring, int unsigned count,
-                                longint unsigned limit = 1_000_000);
+                                longint unsigned limit = 300_000);
     logic [31:0] done;
     longint unsigned start = cycle;
     do begin
@@ -817,6 +863,22 @@ module tb;
       end
       if (done != count) wait_cycles(50);
     end while (done != count);
+  endtask
+
+  task automatic dump_rings();
+    logic [31:0] status;
+    logic [31:0] head;
+    logic [31:0] done;
+    report_progress();
+    axil_read(REG_STATUS, status);
+    $display("global STATUS %h", status);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      axil_read(ring_reg(r, RING_STATUS), status);
+      axil_read(ring_reg(r, RING_HEAD), head);
+      axil_read(ring_reg(r, RING_JOBS_DONE), done);
+      $display("ring %0d STATUS %h HEAD %0d JOBS_DONE %0d posted %0d", r, status, head, done,
+               ring_posted[r]);
+    end
   endtask
 
   task automatic check_jobs_done();
@@ -858,7 +920,7 @@ module tb;
   // ==========================================================================
   initial begin
     int unsigned latency = 200;
-    int unsigned backpressure = 100;
+    int unsigned backpressure = 85;
     if (!$value$plusargs("test=%s", test_name)) test_name = "registers";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));

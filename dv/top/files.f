@@ -1,0 +1,9 @@
+-f rtl/rh_qae.f
+dv/model/rh_model_pkg.sv
+dv/top/rh_axi_mem_model.sv
+dv/top/rh_top_monitor.sv
+dv/top/tb.sv
+dv/model/rh_model_mem.c
+dv/model/rh_model_data.c
+dv/model/rh_model_table.c
+dv/model/rh_model_exec.c
