@@ -66,7 +66,7 @@ Reset
 Three resets are specified.
 
 * ``rst_n`` resets everything, registers included. While it is asserted and in the first cycle after it is released, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and the manager port issues nothing. After reset every ring is disabled and every register holds its reset value.
-* The global soft reset (``CONTROL.SOFT_RESET``) aborts every job, issues nothing new, waits until every outstanding AXI transaction has its response, and then returns all state but the registers to reset. It writes no status and sends no MSI. ``STATUS.SOFT_RESET_BUSY`` is set until it ends. Register writes are accepted meanwhile. Prefetched descriptors are dropped, and an enabled ring starts again from ``BASE`` when the soft reset ends.
+* The global soft reset (``CONTROL.SOFT_RESET``) aborts every job, issues nothing new, waits until every outstanding AXI transaction has its response, and then returns all state but the registers to reset. It writes no status and sends no MSI. ``STATUS.SOFT_RESET_BUSY`` is set until it ends. Register writes are accepted meanwhile. Prefetched descriptors are dropped, and an enabled ring starts again from ``BASE`` when the soft reset ends. The read-only ring state (STATUS, HEAD, ERROR_ADDR, JOBS_DONE and NEXT_ADDR) returns to its reset value, and the read-write registers and IRQ_STATUS keep theirs.
 * The per-ring reset (ring ``CONTROL.RESET``) aborts that ring's running job, drops its prefetched descriptors and parameter block, clears its interrupt flags, coalescing count and pending MSI, and releases the hash table if the ring holds it. The aborted job writes no status and raises no flag or MSI, because software has taken its descriptors back. Ring ``STATUS.RESET_BUSY`` is set until every descriptor read, parameter read, data read, data write, status write and MSI write of that ring has its response. Read data returned meanwhile is discarded. Writes to the ring's registers are ignored while ``RESET_BUSY`` is set. A status write already issued when the ring reset came still completes, and software reclaims the ring's descriptors once RESET_BUSY is clear. Other rings are not affected. The ring reset also clears the ring's ``ENABLE``, so the ring fetches nothing until software has reclaimed and reposted its descriptors and set ``ENABLE`` again. The fetch pointer is then loaded from ``BASE``.
 
 Registers
@@ -509,7 +509,7 @@ BUILD reads side A and inserts every row whose keys are not null into the hash t
 * success with FLAGS bit 0 (TABLE_OVERFLOW) set, when a key found both of its candidate buckets full or its bank's overflow region full. The rest of the input is not inserted and the table is marked for recovery;
 * an error code, after which the table is invalid.
 
-A key already stored in either of its candidate buckets adds its row identifier to that entry's duplicates and takes no way. A new key takes a free way in whichever candidate bucket has fewer valid ways, the left one on a tie, and overflows when both are full. ROWS_IN of a BUILD that overflowed still counts every row read, because the engine reads the whole input.
+A key already stored in either of its candidate buckets adds its row identifier to that entry's duplicates and takes no way. A new key takes a free way in whichever candidate bucket has fewer valid ways, the left one on a tie, and overflows when both are full. ROWS_IN of a BUILD that overflowed still counts every row read, because the engine reads the whole input. Its ROWS_OUT is not defined, because the banks insert in parallel and rows after the first overflowing one may already be in the table.
 
 PROBE must use the seed and key configuration of the BUILDs that filled the table. Otherwise its output is undefined.
 

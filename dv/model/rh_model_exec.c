@@ -506,6 +506,9 @@ static void build_run(rh_job_t *job, const rh_descriptor_t *descriptor, int ring
     rh_table_set_state(RH_TABLE_INVALID);
   } else if (overflow) {
     job->flags |= RH_FLAG_TABLE_OVERFLOW;
+    // Banks insert in parallel, so rows after the first overflowing one may
+    // already be in, and the specification leaves ROWS_OUT open here.
+    job->care &= ~FIELD_ROWS_OUT;
     rh_table_set_state(RH_TABLE_RECOVERY);
   }
   free(input.rows);
