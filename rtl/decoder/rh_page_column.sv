@@ -178,7 +178,7 @@ module rh_page_column
         .read_uncorrectable(bitmap_uncorrectable)
     );
   end else begin : g_no_bitmap
-    // The row identifier column never stores its bitmap; lines are walked and dropped.
+    // The row identifier column ignores nulls, so its bitmap lines are dropped.
     logic unused_bitmap;
     assign unused_bitmap = ^{bitmap_write, bitmap_write_address, bitmap_write_data, bitmap_read,
                              bitmap_read_address};

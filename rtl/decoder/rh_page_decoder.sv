@@ -78,7 +78,7 @@ module rh_page_decoder
   // ==========================================================================
   // COLUMN CHECKS
   // ==========================================================================
-  // Two cycles: partial sums and digit sums first, then the compares.
+  // Three cycles: partial and digit sums, then the high sum, then the compares.
   job_config_t                   config_word;
   logic                          records;
   logic                          side_nulls;
@@ -106,8 +106,7 @@ module rh_page_decoder
     end
   end
 
-  // Base-4 digit sum, congruent to its argument mod 3
-  // Summed as a tree of five levels, never as a chain.
+  // Base-4 digit sum, congruent to its argument mod 3, added as a five-level tree
   function automatic logic [6:0] digit_sum(input logic [63:0] value);
     logic [6:0] partial[32];
     for (int digit = 0; digit < 32; digit++) begin
@@ -470,7 +469,7 @@ module rh_page_decoder
     end
   end
 
-  // The read engine's end-of-command flag is not needed, lines are counted.
+  // The read engine's end-of-command flag is not used because lines are counted.
   logic unused_signals;
   assign unused_signals = ^{zip_mismatch, rd_dec_data.last, config_word};
 

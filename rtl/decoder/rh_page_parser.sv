@@ -143,7 +143,7 @@ module rh_page_parser
   walk_e walk_q;
   logic [63:0] lines_left_q;
   logic page_open_q;
-  logic [31:0] page_remaining_q;  // lines after the current one, trailer included
+  logic [31:0] page_remaining_q;  // lines left in the page, this one and the trailer included
   logic [31:0] bitmap_left_q;
   logic [BITMAP_ADDR_W-1:0] bitmap_index_q;
   addr_t line_address_q;
@@ -196,7 +196,7 @@ module rh_page_parser
   end
 
   // The trailer falls inside the bitmap when the length is too short. The
-  // header check catches it as well, this stops the walk from going wrong.
+  // header check reports it too, and this flag only keeps the walk in step.
   assign short_page = take && is_trailer && (bitmap_left_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
