@@ -7,6 +7,10 @@ rtl/regs/rh_registers.sv
 rtl/regs/rh_irq_ctrl.sv
 rtl/frontend/rh_frontend_arbiter.sv
 rtl/frontend/rh_frontend_ring.sv
+rtl/frontend/rh_frontend_soft_reset.sv
+rtl/frontend/rh_frontend_fetch.sv
+rtl/frontend/rh_frontend_status.sv
+rtl/frontend/rh_frontend_tag_table.sv
 rtl/frontend/rh_job_frontend.sv
 rtl/frontend/rh_job_sequencer.sv
 rtl/read/rh_read_arbiter.sv

@@ -5,6 +5,10 @@ rtl/common/rh_handshake_checker.sv
 rtl/frontend/rh_frontend_pkg.sv
 rtl/frontend/rh_frontend_ring.sv
 rtl/frontend/rh_frontend_arbiter.sv
+rtl/frontend/rh_frontend_soft_reset.sv
+rtl/frontend/rh_frontend_fetch.sv
+rtl/frontend/rh_frontend_status.sv
+rtl/frontend/rh_frontend_tag_table.sv
 rtl/frontend/rh_job_frontend.sv
 rtl/frontend/rh_frontend_checker.sv
 dv/unit/frontend/bind.sv
