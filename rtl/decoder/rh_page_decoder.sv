@@ -328,8 +328,10 @@ module rh_page_decoder
   end
 
   // Lines of another job, side or an absent column are dropped.
-  assign line_ours = line_valid_q && active_q && !seq_dec_abort
-                     && (line_port_q[PORT_W-1] == cmd_q.side) && (line_job_q == cmd_q.job);
+  // A line taken in an abort cycle is counted as stale by the column flush, so
+  // the abort input never reaches dec_rd_ready.
+  assign line_ours = line_valid_q && active_q && (line_port_q[PORT_W-1] == cmd_q.side)
+                     && (line_job_q == cmd_q.job);
 
   // ==========================================================================
   // COLUMNS
