@@ -14,6 +14,9 @@ rtl/frontend/rh_frontend_tag_table.sv
 rtl/frontend/rh_job_frontend.sv
 rtl/frontend/rh_job_sequencer.sv
 rtl/read/rh_read_arbiter.sv
+rtl/read/rh_read_issue.sv
+rtl/read/rh_read_receive.sv
+rtl/read/rh_read_drain.sv
 rtl/read/rh_read_engine.sv
 rtl/decoder/rh_page_crc32c.sv
 rtl/decoder/rh_page_parser.sv

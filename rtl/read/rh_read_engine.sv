@@ -62,35 +62,15 @@ module rh_read_engine
   localparam int unsigned LINE_W = $clog2(SLOT_LINES);
   localparam int unsigned COUNT_W = LINE_W + 1;  // 0 to SLOT_LINES
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
-  localparam int unsigned BUFFER_LINES = SLOTS * SLOT_LINES;
-  localparam int unsigned BUFFER_ADDR_W = SLOT_W + LINE_W;
   localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - LINE_OFFSET_W;
   localparam int unsigned PAGE_LINE_W = $clog2(PAGE_4K_LINES);
-  localparam int unsigned PAGE_W = LINE_ADDR_W - PAGE_LINE_W;
   localparam int unsigned BURST_W = PAGE_LINE_W + 1;  // 1 to 64
-  localparam int unsigned BURST_MAX = (SLOT_LINES < MAX_BURST_BEATS) ? SLOT_LINES : MAX_BURST_BEATS;
   localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
-  localparam int unsigned BEAT_ENTRIES = 2;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [LINE_ADDR_W-1:0] line_address_t;
-  typedef logic [BUFFER_ADDR_W-1:0] buffer_address_t;
   typedef logic [SLOT_COUNT_W-1:0] slot_count_t;
-
-  typedef struct packed {
-    axi_id_t id;
-    line_t   data;
-    logic    error;
-  } beat_t;
-
-  typedef struct packed {
-    stream_t         stream;
-    job_tag_t        job;
-    buffer_address_t address;
-    logic            last;
-    logic            error;
-  } drain_line_t;
 
   if (SLOT_LINES > MAX_BURST_BEATS || (1 << LINE_W) != SLOT_LINES) begin : g_bad_slot_lines
     $error("rh_read_engine: SLOT_LINES must be a power of two of at most 32");
@@ -98,10 +78,6 @@ module rh_read_engine
   if ((1 << SLOT_W) != SLOTS || SLOTS < 2) begin : g_bad_slots
     $error("rh_read_engine: SLOTS must be a power of two of at least 2");
   end
-
-  function automatic logic is_decoder_stream(int unsigned stream);
-    return (stream >= STREAM_SIDE_A) && (stream < STREAM_LEAF);
-  endfunction
 
   // ==========================================================================
   // PORT ENABLE
@@ -122,7 +98,6 @@ module rh_read_engine
   // ==========================================================================
   logic                       abort_valid;
   job_tag_t                   abort_job;
-  logic     [NUM_STREAMS-1:0] abort_hits_command;
   logic     [      SLOTS-1:0] abort_hits_slot;
 
   assign abort_valid = seq_rd_abort_valid;
@@ -166,183 +141,53 @@ module rh_read_engine
   end
 
   // ==========================================================================
-  // STREAM COMMANDS
+  // BURST ISSUE
   // ==========================================================================
-  logic          [NUM_STREAMS-1:0]       command_valid_q;
-  job_tag_t      [NUM_STREAMS-1:0]       command_job_q;
-  line_address_t [NUM_STREAMS-1:0]       command_line_q;
-  logic          [NUM_STREAMS-1:0][31:0] command_remaining_q;
-  logic          [NUM_STREAMS-1:0]       command_accept;
+  logic          [NUM_STREAMS-1:0] command_valid_q;
+  job_tag_t      [NUM_STREAMS-1:0] command_job_q;
+  axi_id_t                         ar_id_q;
+  line_address_t                   ar_line_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // A burst fits in its slot, so the top bit never reaches the slot table.
+  logic          [    BURST_W-1:0] ar_burst_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                            issue_valid_q;
+  stream_t                         issue_stream_q;
+  job_tag_t                        issue_job_q;
+  logic                            issue_command_last_q;
 
-  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_command_accept
-    assign rd_unit_cmd_ready[stream] = active_q && !command_valid_q[stream];
-    assign abort_hits_command[stream] = abort_valid && (command_job_q[stream] == abort_job);
-    assign command_accept[stream] = unit_rd_cmd_valid[stream] && rd_unit_cmd_ready[stream] &&
-        (unit_rd_cmd[stream].lines != '0) &&
-        !(abort_valid && (unit_rd_cmd[stream].job == abort_job));
-  end
-
-  // ==========================================================================
-  // BURST PICK
-  // ==========================================================================
-  // A pick loads the AR register and the slot is allocated in the next cycle,
-  // while the AR register is still full, so one burst leaves every two cycles.
-  logic                   ar_valid_q;
-  logic [NUM_STREAMS-1:0] stream_has_room;
-  logic [NUM_STREAMS-1:0] issue_request;
-  logic [NUM_STREAMS-1:0] issue_grant;
-  logic                   issue_pick;
-
-  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_issue_request
-    if (stream == STREAM_FRONTEND) begin : g_frontend
-      assign stream_has_room[stream] = (free_slots_q != '0);
-    end else if (is_decoder_stream(stream)) begin : g_decoder
-      assign stream_has_room[stream] = (free_slots_q > slot_count_t'(1)) &&
-          (stream_slots_q[stream] < slot_count_t'(COLUMN_CAP));
-    end else begin : g_leaf
-      assign stream_has_room[stream] = (free_slots_q > slot_count_t'(1));
-    end
-    assign issue_request[stream] = !ar_valid_q && command_valid_q[stream] &&
-        stream_has_room[stream] && !abort_hits_command[stream];
-  end
-
-  rh_read_arbiter #(
-      .REQUESTS(NUM_STREAMS)
-  ) u_issue_arbiter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(issue_request),
-      .advance(1'b1),
-      .grant  (issue_grant)
+  rh_read_issue #(
+      .SLOTS     (SLOTS),
+      .SLOT_LINES(SLOT_LINES),
+      .COLUMN_CAP(COLUMN_CAP)
+  ) u_issue (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .active_q            (active_q),
+      .unit_rd_cmd_valid   (unit_rd_cmd_valid),
+      .rd_unit_cmd_ready   (rd_unit_cmd_ready),
+      .unit_rd_cmd         (unit_rd_cmd),
+      .abort_valid         (abort_valid),
+      .abort_job           (abort_job),
+      .free_slots_q        (free_slots_q),
+      .stream_slots_q      (stream_slots_q),
+      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arready       (m_axi_arready),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
+      .ar_id_q             (ar_id_q),
+      .ar_line_q           (ar_line_q),
+      .ar_burst_q          (ar_burst_q),
+      .issue_valid_q       (issue_valid_q),
+      .issue_stream_q      (issue_stream_q),
+      .issue_job_q         (issue_job_q),
+      .issue_command_last_q(issue_command_last_q),
+      .command_valid_q     (command_valid_q),
+      .command_job_q       (command_job_q)
   );
-
-  assign issue_pick = (issue_grant != '0);
-
-  // Winner fields
-  stream_t              pick_stream;
-  job_tag_t             pick_job;
-  line_address_t        pick_line;
-  logic          [31:0] pick_remaining;
-
-  always_comb begin
-    pick_stream    = '0;
-    pick_job       = '0;
-    pick_line      = '0;
-    pick_remaining = '0;
-    for (int unsigned stream = 0; stream < NUM_STREAMS; stream++) begin
-      if (issue_grant[stream]) begin
-        pick_stream    = stream_t'(stream);
-        pick_job       = command_job_q[stream];
-        pick_line      = command_line_q[stream];
-        pick_remaining = command_remaining_q[stream];
-      end
-    end
-  end
-
-  // Burst length: remaining lines, capped by the slot and the 4 KB page
-  logic [BURST_W-1:0] pick_to_page;
-  logic [BURST_W-1:0] pick_cap;
-  logic               pick_fits;
-  logic [BURST_W-1:0] pick_burst;
-
-  assign pick_to_page = BURST_W'(PAGE_4K_LINES) - BURST_W'(pick_line[PAGE_LINE_W-1:0]);
-  assign pick_cap = (pick_to_page > BURST_W'(BURST_MAX)) ? BURST_W'(BURST_MAX) : pick_to_page;
-  assign pick_fits = (pick_remaining[31:BURST_W] == '0) &&
-      (pick_remaining[BURST_W-1:0] <= pick_cap);
-  assign pick_burst = pick_fits ? pick_remaining[BURST_W-1:0] : pick_cap;
-
-  // ==========================================================================
-  // AR REGISTER AND ISSUE STAGE
-  // ==========================================================================
-  axi_id_t                     ar_id_q;
-  line_address_t               ar_line_q;
-  logic          [BURST_W-1:0] ar_burst_q;
-  axi_id_t                     next_id_q;
-
-  logic                        issue_valid_q;
-  stream_t                     issue_stream_q;
-  job_tag_t                    issue_job_q;
-  logic          [       31:0] issue_remaining_q;
-  logic                        issue_command_last_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_valid_q    <= 1'b0;
-      next_id_q     <= '0;
-      issue_valid_q <= 1'b0;
-    end else begin
-      if (issue_pick) begin
-        ar_valid_q <= 1'b1;
-        next_id_q  <= next_id_q + axi_id_t'(1);
-      end else if (m_axi_arready) begin
-        ar_valid_q <= 1'b0;
-      end
-      issue_valid_q <= issue_pick;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_pick) begin
-      ar_id_q              <= next_id_q;
-      ar_line_q            <= pick_line;
-      ar_burst_q           <= pick_burst;
-      issue_stream_q       <= pick_stream;
-      issue_job_q          <= pick_job;
-      issue_remaining_q    <= pick_remaining;
-      issue_command_last_q <= pick_fits;
-    end
-  end
-
-  assign m_axi_arvalid = ar_valid_q;
-  assign m_axi_arid    = ar_id_q;
-  assign m_axi_araddr  = {ar_line_q, {LINE_OFFSET_W{1'b0}}};
-  assign m_axi_arlen   = AXI_LEN_W'(ar_burst_q - BURST_W'(1));
-  assign m_axi_arsize  = 3'(LINE_OFFSET_W);
-  assign m_axi_arburst = 2'b01;  // INCR
-
-  // Command update for the issued burst. A burst never crosses a page, so
-  // only the page number needs a carry.
-  logic          [PAGE_LINE_W:0] issue_page_sum;
-  line_address_t                 issue_next_line;
-  logic          [         31:0] issue_next_remaining;
-
-  assign issue_page_sum = {1'b0, ar_line_q[PAGE_LINE_W-1:0]} + (PAGE_LINE_W + 1)'(ar_burst_q);
-  assign issue_next_line = issue_page_sum[PAGE_LINE_W] ?
-      {ar_line_q[LINE_ADDR_W-1:PAGE_LINE_W] + PAGE_W'(1), {PAGE_LINE_W{1'b0}}} :
-      {ar_line_q[LINE_ADDR_W-1:PAGE_LINE_W], issue_page_sum[PAGE_LINE_W-1:0]};
-  assign issue_next_remaining = issue_remaining_q - 32'(ar_burst_q);
-
-  // COMMAND REGISTERS
-  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_command
-    logic issue_hit;
-    assign issue_hit = issue_valid_q && (issue_stream_q == stream_t'(stream));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        command_valid_q[stream] <= 1'b0;
-        command_job_q[stream]   <= '0;
-      end else begin
-        if (command_accept[stream]) begin
-          command_valid_q[stream] <= 1'b1;
-          command_job_q[stream]   <= unit_rd_cmd[stream].job;
-        end else if (abort_hits_command[stream]) begin
-          command_valid_q[stream] <= 1'b0;
-        end else if (issue_hit && issue_command_last_q) begin
-          command_valid_q[stream] <= 1'b0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (command_accept[stream]) begin
-        command_line_q[stream]      <= unit_rd_cmd[stream].address[AXI_ADDR_W-1:LINE_OFFSET_W];
-        command_remaining_q[stream] <= unit_rd_cmd[stream].lines;
-      end else if (issue_hit) begin
-        command_line_q[stream]      <= issue_next_line;
-        command_remaining_q[stream] <= issue_next_remaining;
-      end
-    end
-  end
 
   // ==========================================================================
   // SLOT ALLOCATION
@@ -372,221 +217,120 @@ module rh_read_engine
   assign alloc_valid = issue_valid_q;
 
   // ==========================================================================
-  // R CHANNEL INPUT
+  // R CHANNEL AND BEAT WRITE
   // ==========================================================================
-  beat_t [BEAT_ENTRIES-1:0] beat_entry_q;
-  logic                     beat_write_index_q;
-  logic                     beat_read_index_q;
-  logic  [             1:0] beat_count_q;
-  logic  [             1:0] beat_count_d;
-  logic                     rready_q;
-  logic                     beat_push;
-  logic                     beat_pop;
-  beat_t                    beat_head;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                           beat_valid;  // left to the checker
+  // verilator lint_on UNUSEDSIGNAL
+  logic [              SLOTS-1:0] beat_onehot;
+  logic                           beat_hit;
+  slot_t                          beat_slot;
+  logic [SLOT_W+LINE_W-1:0]       beat_buffer_address;
+  logic                           beat_final;
+  logic                           beat_accept;
+  logic                           beat_write;
+  axi_id_t                        beat_head_id;
+  line_t                          beat_head_data;
+  logic                           beat_head_error;
+  logic                           ram_write_ready;
 
-  assign m_axi_rready = rready_q;
-  assign beat_push = m_axi_rvalid && rready_q;
-  assign beat_head = beat_entry_q[beat_read_index_q];
-
-  always_comb begin
-    beat_count_d = beat_count_q;
-    if (beat_push && !beat_pop) begin
-      beat_count_d = beat_count_q + 2'd1;
-    end else if (!beat_push && beat_pop) begin
-      beat_count_d = beat_count_q - 2'd1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_write_index_q <= 1'b0;
-      beat_read_index_q  <= 1'b0;
-      beat_count_q       <= '0;
-      rready_q           <= 1'b0;
-    end else begin
-      if (beat_push) begin
-        beat_write_index_q <= !beat_write_index_q;
-      end
-      if (beat_pop) begin
-        beat_read_index_q <= !beat_read_index_q;
-      end
-      beat_count_q <= beat_count_d;
-      rready_q     <= active_q && (beat_count_d < 2'(BEAT_ENTRIES));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_push) begin
-      beat_entry_q[beat_write_index_q].id    <= m_axi_rid;
-      beat_entry_q[beat_write_index_q].data  <= m_axi_rdata;
-      beat_entry_q[beat_write_index_q].error <= m_axi_rresp[1];
-    end
-  end
-
-  // ==========================================================================
-  // BEAT WRITE
-  // ==========================================================================
-  logic                      beat_valid;
-  logic          [SLOTS-1:0] beat_onehot;
-  logic                      beat_hit;
-  slot_t                     beat_slot;
-  count_t                    beat_line;
-  count_t                    beat_lines;
-  logic                      beat_discard;
-  job_tag_t                  beat_job;
-  line_address_t             beat_base;
-  logic                      beat_final;
-  logic                      beat_accept;
-  logic                      beat_write;
-  logic                      ram_write_ready;
-
-  assign beat_valid = (beat_count_q != '0);
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_beat_match
-    assign beat_onehot[slot] = slot_valid_q[slot] && slot_id_head_q[slot] &&
-        (slot_id_q[slot] == beat_head.id);
-  end
-
-  always_comb begin
-    beat_slot    = '0;
-    beat_line    = '0;
-    beat_lines   = '0;
-    beat_discard = 1'b0;
-    beat_job     = '0;
-    beat_base    = '0;
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (beat_onehot[slot]) begin
-        beat_slot    = slot_t'(slot);
-        beat_line    = slot_received_q[slot];
-        beat_lines   = slot_lines_q[slot];
-        beat_discard = slot_discard_q[slot];
-        beat_job     = slot_job_q[slot];
-        beat_base    = slot_address_q[slot];
-      end
-    end
-  end
-
-  // A beat with no outstanding burst on its ID is dropped so the channel
-  // cannot hang; the checker flags it.
-  assign beat_hit    = (beat_onehot != '0);
-  assign beat_final  = (beat_line + count_t'(1) == beat_lines);
-  assign beat_write  = beat_valid && beat_hit && !beat_discard;
-  assign beat_accept = beat_valid && (!beat_hit || beat_discard || ram_write_ready);
-  assign beat_pop    = beat_accept;
-
-  // ==========================================================================
-  // BUS FAULT REPORT
-  // ==========================================================================
-  logic          [NUM_JOB_TAGS-1:0] job_fault_sent_q;
-  logic                             fault_valid_q;
-  rd_fault_t                        fault_q;
-  logic                             fault_raise;
-  line_address_t                    beat_address;
-
-  assign beat_address = {
-    beat_base[LINE_ADDR_W-1:PAGE_LINE_W], beat_base[PAGE_LINE_W-1:0] + PAGE_LINE_W'(beat_line)
-  };
-  assign fault_raise = beat_accept && beat_hit && !beat_discard && beat_head.error &&
-      !job_fault_sent_q[beat_job] && !(abort_valid && (abort_job == beat_job));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_fault_sent_q <= '0;
-      fault_valid_q    <= 1'b0;
-      fault_q          <= '0;
-    end else begin
-      for (int unsigned job = 0; job < NUM_JOB_TAGS; job++) begin
-        if (abort_valid && (abort_job == job_tag_t'(job))) begin
-          job_fault_sent_q[job] <= 1'b0;
-        end else if (fault_raise && (beat_job == job_tag_t'(job))) begin
-          job_fault_sent_q[job] <= 1'b1;
-        end
-      end
-      fault_valid_q <= fault_raise;
-      if (fault_raise) begin
-        fault_q.job     <= beat_job;
-        fault_q.address <= {beat_address, {LINE_OFFSET_W{1'b0}}};
-      end
-    end
-  end
-
-  assign rd_seq_fault_valid = fault_valid_q;
-  assign rd_seq_fault       = fault_q;
-
-  // ==========================================================================
-  // DRAIN PICK
-  // ==========================================================================
-  logic     [ SLOTS-1:0] drain_request;
-  logic     [ SLOTS-1:0] drain_grant;
-  logic                  drain_pick;
-  slot_t                 drain_slot;
-  logic     [LINE_W-1:0] drain_line;
-  logic                  drain_drop;
-  logic                  drain_final;
-  logic                  drain_linked;
-  slot_t                 drain_next;
-  stream_t               drain_stream;
-  job_tag_t              drain_job;
-  logic                  drain_last;
-  logic                  drain_error;
-
-  // A discarded slot leaves its list whole once its last beat is in, without
-  // waiting for its consumer.
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_drain_request
-    logic has_line;
-    logic complete;
-    logic consumer_ready;
-    assign has_line = (slot_received_q[slot] != slot_drained_q[slot]);
-    assign complete = (slot_received_q[slot] == slot_lines_q[slot]);
-    assign consumer_ready = unit_rd_ready[slot_stream_q[slot]];
-    assign drain_request[slot] = slot_valid_q[slot] && slot_stream_head_q[slot] &&
-        (slot_discard_q[slot] ? complete : (has_line && consumer_ready));
-  end
-
-  rh_read_arbiter #(
-      .REQUESTS(SLOTS)
-  ) u_drain_arbiter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(drain_request),
-      .advance(1'b1),
-      .grant  (drain_grant)
+  rh_read_receive #(
+      .SLOTS     (SLOTS),
+      .SLOT_LINES(SLOT_LINES)
+  ) u_receive (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .active_q           (active_q),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .slot_valid_q       (slot_valid_q),
+      .slot_id_head_q     (slot_id_head_q),
+      .slot_id_q          (slot_id_q),
+      .slot_received_q    (slot_received_q),
+      .slot_lines_q       (slot_lines_q),
+      .slot_discard_q     (slot_discard_q),
+      .slot_job_q         (slot_job_q),
+      .slot_address_q     (slot_address_q),
+      .abort_valid        (abort_valid),
+      .abort_job          (abort_job),
+      .ram_write_ready    (ram_write_ready),
+      .beat_valid         (beat_valid),
+      .beat_onehot        (beat_onehot),
+      .beat_hit           (beat_hit),
+      .beat_slot          (beat_slot),
+      .beat_buffer_address(beat_buffer_address),
+      .beat_final         (beat_final),
+      .beat_accept        (beat_accept),
+      .beat_write         (beat_write),
+      .beat_head_id       (beat_head_id),
+      .beat_head_data     (beat_head_data),
+      .beat_head_error    (beat_head_error),
+      .rd_seq_fault_valid (rd_seq_fault_valid),
+      .rd_seq_fault       (rd_seq_fault)
   );
 
-  assign drain_pick = (drain_grant != '0);
+  // ==========================================================================
+  // DRAIN AND DATA OUTPUT
+  // ==========================================================================
+  logic                 drain_pick;
+  logic     [SLOTS-1:0] drain_grant;
+  logic                 drain_free;
+  logic                 drain_linked;
+  slot_t                drain_next;
+  stream_t              drain_stream;
+  job_tag_t             drain_job;
+  // verilator lint_off UNUSEDSIGNAL
+  // Left to the bound checker.
+  logic                 deliver_valid_d3_q;
+  logic                 ram_read_valid;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always_comb begin
-    drain_slot   = '0;
-    drain_line   = '0;
-    drain_drop   = 1'b0;
-    drain_final  = 1'b0;
-    drain_linked = 1'b0;
-    drain_next   = '0;
-    drain_stream = '0;
-    drain_job    = '0;
-    drain_last   = 1'b0;
-    drain_error  = 1'b0;
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (drain_grant[slot]) begin
-        drain_slot = slot_t'(slot);
-        drain_line = slot_drained_q[slot][LINE_W-1:0];
-        drain_drop = slot_discard_q[slot];
-        drain_final  = slot_discard_q[slot] ||
-            (slot_drained_q[slot] + count_t'(1) == slot_lines_q[slot]);
-        drain_linked = slot_stream_linked_q[slot];
-        drain_next = slot_stream_next_q[slot];
-        drain_stream = slot_stream_q[slot];
-        drain_job = slot_job_q[slot];
-        drain_last   = slot_command_last_q[slot] &&
-            (slot_drained_q[slot] + count_t'(1) == slot_lines_q[slot]);
-        drain_error  = slot_error_q[slot] &&
-            (slot_drained_q[slot] >= count_t'(slot_error_line_q[slot]));
-      end
-    end
-  end
-
-  logic drain_free;
-  assign drain_free = drain_pick && drain_final;
+  rh_read_drain #(
+      .SLOTS     (SLOTS),
+      .SLOT_LINES(SLOT_LINES),
+      .RAM_BANKS (RAM_BANKS),
+      .RAM_SKID  (RAM_SKID)
+  ) u_drain (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .slot_valid_q        (slot_valid_q),
+      .slot_stream_q       (slot_stream_q),
+      .slot_job_q          (slot_job_q),
+      .slot_lines_q        (slot_lines_q),
+      .slot_received_q     (slot_received_q),
+      .slot_drained_q      (slot_drained_q),
+      .slot_discard_q      (slot_discard_q),
+      .slot_command_last_q (slot_command_last_q),
+      .slot_error_q        (slot_error_q),
+      .slot_error_line_q   (slot_error_line_q),
+      .slot_stream_head_q  (slot_stream_head_q),
+      .slot_stream_linked_q(slot_stream_linked_q),
+      .slot_stream_next_q  (slot_stream_next_q),
+      .unit_rd_ready       (unit_rd_ready),
+      .abort_valid         (abort_valid),
+      .abort_job           (abort_job),
+      .drain_pick          (drain_pick),
+      .drain_grant         (drain_grant),
+      .drain_free          (drain_free),
+      .drain_linked        (drain_linked),
+      .drain_next          (drain_next),
+      .drain_stream        (drain_stream),
+      .drain_job           (drain_job),
+      .beat_write          (beat_write),
+      .beat_address        (beat_buffer_address),
+      .beat_data           (beat_head_data),
+      .ram_write_ready     (ram_write_ready),
+      .rd_unit_data_valid  (rd_unit_data_valid),
+      .rd_unit_data        (rd_unit_data),
+      .deliver_valid_d3_q  (deliver_valid_d3_q),
+      .ram_read_valid      (ram_read_valid),
+      .rd_ras_event        (rd_ras_event),
+      .ras_rd_inject       (ras_rd_inject),
+      .rd_ras_inject_taken (rd_ras_inject_taken)
+  );
 
   // ==========================================================================
   // SLOT UPDATE
@@ -600,7 +344,7 @@ module rh_read_engine
       !(drain_free && (drain_stream == issue_stream_q) && !drain_linked);
   assign beat_pops_id = beat_accept && beat_hit && beat_final;
   assign id_append_to_tail = id_listed_q[ar_id_q] &&
-      !(beat_pops_id && (beat_head.id == ar_id_q) && !slot_id_linked_q[beat_slot]);
+      !(beat_pops_id && (beat_head_id == ar_id_q) && !slot_id_linked_q[beat_slot]);
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     logic allocate;
@@ -656,7 +400,7 @@ module rh_read_engine
         // Beat received
         if (beat_here) begin
           slot_received_q[slot] <= slot_received_q[slot] + count_t'(1);
-          if (beat_head.error && !slot_error_q[slot]) begin
+          if (beat_head_error && !slot_error_q[slot]) begin
             slot_error_q[slot]      <= 1'b1;
             slot_error_line_q[slot] <= slot_received_q[slot][LINE_W-1:0];
           end
@@ -745,7 +489,7 @@ module rh_read_engine
     logic append_here;
     logic pop_here;
     assign append_here = alloc_valid && (ar_id_q == axi_id_t'(id));
-    assign pop_here = beat_pops_id && (beat_head.id == axi_id_t'(id));
+    assign pop_here = beat_pops_id && (beat_head_id == axi_id_t'(id));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -845,112 +589,5 @@ module rh_read_engine
   assign rd_seq_job_busy      = job_busy;
   assign rd_seq_drained_valid = drained_valid_q;
   assign rd_seq_drained_job   = drained_job_q;
-
-  // ==========================================================================
-  // DRAIN PIPELINE
-  // ==========================================================================
-  logic        deliver_valid_d1_q;
-  logic        deliver_valid_d2_q;
-  logic        deliver_valid_d3_q;
-  logic        read_issued_d2_q;
-  drain_line_t line_d1_q;
-  drain_line_t line_d2_q;
-  drain_line_t line_d3_q;
-  drain_line_t drain_line_info;
-
-  assign drain_line_info = '{
-          stream: drain_stream,
-          job: drain_job,
-          address: {drain_slot, drain_line},
-          last: drain_last,
-          error: drain_error
-      };
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      deliver_valid_d1_q <= 1'b0;
-      deliver_valid_d2_q <= 1'b0;
-      deliver_valid_d3_q <= 1'b0;
-      read_issued_d2_q   <= 1'b0;
-    end else begin
-      deliver_valid_d1_q <= drain_pick && !drain_drop && !(abort_valid && (abort_job == drain_job));
-      deliver_valid_d2_q <= deliver_valid_d1_q && !(abort_valid && (abort_job == line_d1_q.job));
-      deliver_valid_d3_q <= deliver_valid_d2_q && !(abort_valid && (abort_job == line_d2_q.job));
-      read_issued_d2_q <= deliver_valid_d1_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (drain_pick) begin
-      line_d1_q <= drain_line_info;
-    end
-    if (deliver_valid_d1_q) begin
-      line_d2_q <= line_d1_q;
-    end
-    if (read_issued_d2_q) begin
-      line_d3_q <= line_d2_q;
-    end
-  end
-
-  // ==========================================================================
-  // REASSEMBLY BUFFER
-  // ==========================================================================
-  logic  ram_read_valid;
-  line_t ram_read_data;
-  logic  ram_read_correctable;
-  logic  ram_read_uncorrectable;
-
-  rh_ram_banked #(
-      .DATA_W    (AXI_DATA_W),
-      .DEPTH     (BUFFER_LINES),
-      .BANKS     (RAM_BANKS),
-      .SKID_DEPTH(RAM_SKID),
-      .MEMORY    (MEM_REASSEMBLY)
-  ) u_buffer (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .read_enable       (deliver_valid_d1_q),
-      .read_address      (line_d1_q.address),
-      .write_enable      (beat_write),
-      .write_address     ({beat_slot, beat_line[LINE_W-1:0]}),
-      .write_data        (beat_head.data),
-      .write_ready       (ram_write_ready),
-      .inject            (ras_rd_inject),
-      .inject_taken      (rd_ras_inject_taken),
-      .read_valid        (ram_read_valid),
-      .read_data         (ram_read_data),
-      .read_correctable  (ram_read_correctable),
-      .read_uncorrectable(ram_read_uncorrectable)
-  );
-
-  // ==========================================================================
-  // DATA OUTPUT
-  // ==========================================================================
-  assign rd_unit_data_valid  = deliver_valid_d3_q;
-  assign rd_unit_data.stream = line_d3_q.stream;
-  assign rd_unit_data.job    = line_d3_q.job;
-  assign rd_unit_data.data   = ram_read_data;
-  assign rd_unit_data.last   = line_d3_q.last;
-  assign rd_unit_data.error  = line_d3_q.error;
-  assign rd_unit_data.poison = ram_read_uncorrectable;
-
-  // RAS EVENT
-  ras_event_t ras_event_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ras_event_q <= '0;
-    end else begin
-      ras_event_q.valid <= ram_read_valid && (ram_read_correctable || ram_read_uncorrectable);
-      if (ram_read_valid) begin
-        ras_event_q.kind    <= ram_read_uncorrectable ? RAS_UNCORRECTABLE : RAS_CORRECTABLE;
-        ras_event_q.unit    <= UNIT_READ;
-        ras_event_q.memory  <= MEM_REASSEMBLY;
-        ras_event_q.address <= 24'(line_d3_q.address);
-      end
-    end
-  end
-
-  assign rd_ras_event = ras_event_q;
 
 endmodule

@@ -1,0 +1,210 @@
+// R channel intake, beat to slot matching and bus fault reports of the read engine.
+module rh_read_receive
+  import rh_pkg::*;
+#(
+    parameter  int unsigned SLOTS       = 32,
+    parameter  int unsigned SLOT_LINES  = 32,
+    localparam int unsigned SLOT_W      = $clog2(SLOTS),
+    localparam int unsigned LINE_W      = $clog2(SLOT_LINES),
+    localparam int unsigned COUNT_W     = LINE_W + 1,
+    localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - LINE_OFFSET_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic active_q,
+
+    // AXI read data
+    input  logic    m_axi_rvalid,
+    output logic    m_axi_rready,
+    input  axi_id_t m_axi_rid,
+    input  line_t   m_axi_rdata,
+    // verilator lint_off UNUSEDSIGNAL
+    // OKAY and EXOKAY are both good data, so rresp[0] is not decoded.
+    input  logic    [1:0] m_axi_rresp,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Slot table
+    input logic     [SLOTS-1:0]                  slot_valid_q,
+    input logic     [SLOTS-1:0]                  slot_id_head_q,
+    input axi_id_t  [SLOTS-1:0]                  slot_id_q,
+    input logic     [SLOTS-1:0][    COUNT_W-1:0] slot_received_q,
+    input logic     [SLOTS-1:0][    COUNT_W-1:0] slot_lines_q,
+    input logic     [SLOTS-1:0]                  slot_discard_q,
+    input job_tag_t [SLOTS-1:0]                  slot_job_q,
+    input logic     [SLOTS-1:0][LINE_ADDR_W-1:0] slot_address_q,
+
+    input logic     abort_valid,
+    input job_tag_t abort_job,
+    input logic     ram_write_ready,
+
+    // Head beat and its slot
+    output logic                                beat_valid,
+    output logic    [              SLOTS-1:0]   beat_onehot,
+    output logic                                beat_hit,
+    output logic    [             SLOT_W-1:0]   beat_slot,
+    output logic    [SLOT_W+LINE_W-1:0]         beat_buffer_address,
+    output logic                                beat_final,
+    output logic                                beat_accept,
+    output logic                                beat_write,
+    output axi_id_t                             beat_head_id,
+    output line_t                               beat_head_data,
+    output logic                                beat_head_error,
+
+    // Bus faults
+    output logic      rd_seq_fault_valid,
+    output rd_fault_t rd_seq_fault
+);
+
+  localparam int unsigned PAGE_LINE_W = $clog2(PAGE_4K_LINES);
+  localparam int unsigned BEAT_ENTRIES = 2;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [LINE_ADDR_W-1:0] line_address_t;
+
+  typedef struct packed {
+    axi_id_t id;
+    line_t   data;
+    logic    error;
+  } beat_t;
+
+  // ==========================================================================
+  // R CHANNEL INPUT
+  // ==========================================================================
+  beat_t [BEAT_ENTRIES-1:0] beat_entry_q;
+  logic                     beat_write_index_q;
+  logic                     beat_read_index_q;
+  logic  [             1:0] beat_count_q;
+  logic  [             1:0] beat_count_d;
+  logic                     rready_q;
+  logic                     beat_push;
+  logic                     beat_pop;
+  beat_t                    beat_head;
+
+  assign m_axi_rready = rready_q;
+  assign beat_push = m_axi_rvalid && rready_q;
+  assign beat_head = beat_entry_q[beat_read_index_q];
+  assign beat_head_id    = beat_head.id;
+  assign beat_head_data  = beat_head.data;
+  assign beat_head_error = beat_head.error;
+
+  always_comb begin
+    beat_count_d = beat_count_q;
+    if (beat_push && !beat_pop) begin
+      beat_count_d = beat_count_q + 2'd1;
+    end else if (!beat_push && beat_pop) begin
+      beat_count_d = beat_count_q - 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_write_index_q <= 1'b0;
+      beat_read_index_q  <= 1'b0;
+      beat_count_q       <= '0;
+      rready_q           <= 1'b0;
+    end else begin
+      if (beat_push) begin
+        beat_write_index_q <= !beat_write_index_q;
+      end
+      if (beat_pop) begin
+        beat_read_index_q <= !beat_read_index_q;
+      end
+      beat_count_q <= beat_count_d;
+      rready_q     <= active_q && (beat_count_d < 2'(BEAT_ENTRIES));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_push) begin
+      beat_entry_q[beat_write_index_q].id    <= m_axi_rid;
+      beat_entry_q[beat_write_index_q].data  <= m_axi_rdata;
+      beat_entry_q[beat_write_index_q].error <= m_axi_rresp[1];
+    end
+  end
+
+  // ==========================================================================
+  // BEAT WRITE
+  // ==========================================================================
+  count_t        beat_line;
+  count_t        beat_lines;
+  logic          beat_discard;
+  job_tag_t      beat_job;
+  line_address_t beat_base;
+
+  assign beat_valid = (beat_count_q != '0);
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_beat_match
+    assign beat_onehot[slot] = slot_valid_q[slot] && slot_id_head_q[slot] &&
+        (slot_id_q[slot] == beat_head.id);
+  end
+
+  always_comb begin
+    beat_slot    = '0;
+    beat_line    = '0;
+    beat_lines   = '0;
+    beat_discard = 1'b0;
+    beat_job     = '0;
+    beat_base    = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (beat_onehot[slot]) begin
+        beat_slot    = slot_t'(slot);
+        beat_line    = slot_received_q[slot];
+        beat_lines   = slot_lines_q[slot];
+        beat_discard = slot_discard_q[slot];
+        beat_job     = slot_job_q[slot];
+        beat_base    = slot_address_q[slot];
+      end
+    end
+  end
+
+  // A beat with no outstanding burst on its ID is dropped so the channel
+  // cannot hang; the checker flags it.
+  assign beat_hit    = (beat_onehot != '0);
+  assign beat_final  = (beat_line + count_t'(1) == beat_lines);
+  assign beat_write  = beat_valid && beat_hit && !beat_discard;
+  assign beat_accept = beat_valid && (!beat_hit || beat_discard || ram_write_ready);
+  assign beat_pop    = beat_accept;
+
+  assign beat_buffer_address = {beat_slot, beat_line[LINE_W-1:0]};
+
+  // ==========================================================================
+  // BUS FAULT REPORT
+  // ==========================================================================
+  logic          [NUM_JOB_TAGS-1:0] job_fault_sent_q;
+  logic                             fault_valid_q;
+  rd_fault_t                        fault_q;
+  logic                             fault_raise;
+  line_address_t                    beat_address;
+
+  assign beat_address = {
+    beat_base[LINE_ADDR_W-1:PAGE_LINE_W], beat_base[PAGE_LINE_W-1:0] + PAGE_LINE_W'(beat_line)
+  };
+  assign fault_raise = beat_accept && beat_hit && !beat_discard && beat_head.error &&
+      !job_fault_sent_q[beat_job] && !(abort_valid && (abort_job == beat_job));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_fault_sent_q <= '0;
+      fault_valid_q    <= 1'b0;
+      fault_q          <= '0;
+    end else begin
+      for (int unsigned job = 0; job < NUM_JOB_TAGS; job++) begin
+        if (abort_valid && (abort_job == job_tag_t'(job))) begin
+          job_fault_sent_q[job] <= 1'b0;
+        end else if (fault_raise && (beat_job == job_tag_t'(job))) begin
+          job_fault_sent_q[job] <= 1'b1;
+        end
+      end
+      fault_valid_q <= fault_raise;
+      if (fault_raise) begin
+        fault_q.job     <= beat_job;
+        fault_q.address <= {beat_address, {LINE_OFFSET_W{1'b0}}};
+      end
+    end
+  end
+
+  assign rd_seq_fault_valid = fault_valid_q;
+  assign rd_seq_fault       = fault_q;
+
+endmodule
