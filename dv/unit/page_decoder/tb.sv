@@ -66,7 +66,8 @@ module tb;
     CORRUPT_MAGIC,
     CORRUPT_LENGTH,
     CORRUPT_CRC,
-    CORRUPT_WIDTH
+    CORRUPT_WIDTH,
+    CORRUPT_SHORT
   } corrupt_e;
 
   // Memory image, page builder and expected rows, kept in a class so the
@@ -206,7 +207,7 @@ module tb;
         trailer[31:0] = crc32c_lines(page_lines);
         page_lines.push_back(trailer);
 
-        if (corrupt != CORRUPT_NONE && corrupt_page < 0 && ($urandom_range(
+        if (corrupt != CORRUPT_NONE && corrupt_page < 0 && n > 0 && ($urandom_range(
                 2
             ) == 0 || done_rows + n >= rows)) begin
           corrupt_page = page;
@@ -219,6 +220,8 @@ module tb;
               page_lines.insert(page_lines.size() - 1, {16{$urandom()}});
             end
             CORRUPT_WIDTH: page_lines[0][39:32] = $urandom_range(1) ? 8'd0 : 8'd65;
+            // The length ends the page inside its bitmap or values.
+            CORRUPT_SHORT: page_lines[0][127:96] = 2;
             default: ;
           endcase
           // The trailer is recomputed after a header change so only the intended fault shows.
@@ -983,6 +986,7 @@ module tb;
           page_error_job(CORRUPT_LENGTH);
           page_error_job(CORRUPT_CRC);
           page_error_job(CORRUPT_WIDTH);
+          page_error_job(CORRUPT_SHORT);
           row_count_job();
           bus_fault_job(0);
           bus_fault_job(1);
