@@ -70,6 +70,9 @@ module rh_page_column
   logic  [              1:0] info_count;
   logic                      info_pending;
   logic                      lines_done;
+  logic                      parser_parity_error;
+  logic                      queue_parity_error;
+  logic                      queue_parity_q;
   logic                      header_checking;
   logic                      parser_error_valid;
   logic  [              7:0] parser_error_code;
@@ -119,7 +122,7 @@ module rh_page_column
       .error_code       (parser_error_code),
       .error_address    (parser_error_address),
       .last_page_address(last_page_address),
-      .parity_error     (ras_parity)
+      .parity_error     (parser_parity_error)
   );
 
   // ==========================================================================
@@ -189,6 +192,7 @@ module rh_page_column
     assign bitmap_uncorrectable = 1'b0;
   end
 
+  assign ras_parity        = parser_parity_error || queue_parity_error;
   assign ras_correctable   = bitmap_correctable;
   assign ras_uncorrectable = bitmap_uncorrectable;
 
@@ -236,17 +240,18 @@ module rh_page_column
   rh_page_value_queue #(
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (flush),
-      .push_valid (out_valid),
-      .push_count (out_count),
-      .push_values(out_values),
-      .push_nulls (out_nulls),
-      .pop_count  (pop_count),
-      .pop_values (pop_values),
-      .pop_nulls  (pop_nulls),
-      .count      (count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .push_valid  (out_valid),
+      .push_count  (out_count),
+      .push_values (out_values),
+      .push_nulls  (out_nulls),
+      .pop_count   (pop_count),
+      .pop_values  (pop_values),
+      .pop_nulls   (pop_nulls),
+      .count       (count),
+      .parity_error(queue_parity_error)
   );
 
   // ==========================================================================
@@ -261,6 +266,16 @@ module rh_page_column
   logic  [7:0] new_code;
   addr_t       new_address;
 
+  // A queue parity error is registered first, because the pop that finds it
+  // depends on this column's ended flag.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_parity_q <= 1'b0;
+    end else begin
+      queue_parity_q <= queue_parity_error && !flush;
+    end
+  end
+
   always_comb begin
     new_error = 1'b1;
     new_code = parser_error_code;
@@ -270,7 +285,7 @@ module rh_page_column
     end else if (check_valid && check_fail) begin
       new_code = CC_PAGE_ERROR;
       new_address = check_page_address;
-    end else if (bitmap_uncorrectable) begin
+    end else if (bitmap_uncorrectable || queue_parity_q) begin
       new_code = CC_ECC_ERROR;
       new_address = unpack_page_address;
     end else begin

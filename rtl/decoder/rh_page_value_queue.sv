@@ -15,14 +15,15 @@ module rh_page_value_queue
     input  logic [          3:0]       pop_count,
     output logic [ROW_LANES-1:0][63:0] pop_values,
     output logic [ROW_LANES-1:0]       pop_nulls,
-    output logic [  COUNT_W-1:0]       count
+    output logic [  COUNT_W-1:0]       count,
+    output logic                       parity_error  // a value popped this cycle failed parity
 );
 
   localparam int unsigned LANE_W = $clog2(ROW_LANES);
   localparam int unsigned ROWS = DEPTH / ROW_LANES;
   localparam int unsigned POINTER_W = $clog2(DEPTH);
   localparam int unsigned ROW_W = POINTER_W - LANE_W;
-  localparam int unsigned ENTRY_W = 65;
+  localparam int unsigned ENTRY_W = 66;  // even parity, null, value
 
   logic [POINTER_W-1:0] write_pointer_q;
   logic [POINTER_W-1:0] read_pointer_q;
@@ -69,7 +70,9 @@ module rh_page_value_queue
 
     always_ff @(posedge clk) begin
       if (write) begin
-        entry_q[row] <= {push_nulls[lane], push_values[lane]};
+        entry_q[row] <= {
+          ^{push_nulls[lane], push_values[lane]}, push_nulls[lane], push_values[lane]
+        };
       end
     end
 
@@ -81,10 +84,14 @@ module rh_page_value_queue
   end
 
   always_comb begin
+    parity_error = 1'b0;
     for (int lane = 0; lane < ROW_LANES; lane++) begin
       logic [LANE_W-1:0] bank;
       bank = LANE_W'(lane) + read_pointer_q[LANE_W-1:0];
-      {pop_nulls[lane], pop_values[lane]} = bank_read[bank];
+      {pop_nulls[lane], pop_values[lane]} = bank_read[bank][ENTRY_W-2:0];
+      if ((4'(lane) < pop_count) && (^bank_read[bank])) begin
+        parity_error = 1'b1;
+      end
     end
   end
 

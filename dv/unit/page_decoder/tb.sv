@@ -521,7 +521,8 @@ module tb;
              code,
              done_value.error_address
              ));
-      if (code != CC_SUCCESS && done_value.error_address !== addr_t'(error_address))
+      if (code != CC_SUCCESS && error_address >= 0 &&
+          done_value.error_address !== addr_t'(error_address))
         fail($sformatf("error address %h expected %h", done_value.error_address, error_address));
       if (code == CC_SUCCESS && done_value.rows_in !== 64'(rows_expected))
         fail($sformatf("rows_in %0d expected %0d", done_value.rows_in, rows_expected));
@@ -777,6 +778,25 @@ module tb;
     release u_dut.g_column[0].u_column.g_bitmap.u_bitmap.inject;
   endtask
 
+  // A parity fault on values read out of column 0's value queue. The failing
+  // page depends on timing, so the error address is not checked.
+  task automatic queue_parity_job();
+    longint length, unused;
+    int rows = $urandom_range(3000, 600);
+    new_job($urandom_range(1), $urandom_range(3));
+    model.build_page_column(COL_KEY0, column_base[COL_KEY0], rows, 700, 64, 0, 0, 0, CORRUPT_NONE,
+                            length, unused);
+    job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
+    job_cmd.columns[COL_KEY0].length  = length;
+    for (int k = 0; k < 4; k++) ras_events[k] = 0;
+    force u_dut.g_column[0].u_column.u_queue.bank_read[3][65] = 1'b1;
+    compare_rows = 0;
+    run_and_check(CC_ECC_ERROR, -1, 0);
+    compare_rows = 1;
+    release u_dut.g_column[0].u_column.u_queue.bank_read[3][65];
+    if (ras_events[RAS_PARITY] == 0) fail("no parity RAS event");
+  endtask
+
   task automatic empty_column_job();
     new_job($urandom_range(1), $urandom_range(3));
     job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
@@ -949,6 +969,7 @@ module tb;
         for (int job = 0; job < 4; job++) begin
           ready_percent = $urandom_range(100, 30);
           bitmap_ecc_job(job % 2);
+          queue_parity_job();
           page_job(0, 1, 20, $urandom_range(1000, 1), 300);
         end
       end
