@@ -446,7 +446,7 @@ A column is a sequence of pages that fills the column's length exactly. A page i
      - 1
      - bytes 0 to 3 the CRC32C of every byte of the page before the trailer
 
-The CRC32C is the Castagnoli CRC (polynomial 0x1EDC6F41, reflected, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF), stored little-endian. A page with 0 rows is two lines long. Padding bits and bytes are ignored.
+The CRC32C is the Castagnoli CRC (polynomial 0x1EDC6F41, reflected, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF), stored little-endian. A page with 0 rows is two lines long. A page with a null bitmap holds at most 32,768 rows (64 bitmap lines), and a larger one fails with PAGE_ERROR. Padding bits and bytes are ignored. Rows of a page can reach the join before the page's CRC is checked, so a job that fails with PAGE_ERROR may already have written part of its output, which is undefined like that of every failed job.
 
 A key or filter value of width w is normalized to 64 bits: a signed value is sign-extended and bit 63 is then inverted, and an unsigned value is zero-extended. An unsigned compare of normalized values orders the original values. A row identifier column is zero-extended and its null bitmap is ignored. The widths of the pages of one column may differ.
 
