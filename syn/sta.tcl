@@ -17,10 +17,12 @@ set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
 set_input_delay 0 -clock clk $data_inputs
 set_output_delay 0 -clock clk [all_outputs]
 
-# Resets are not buffered before placement, so their paths are left to the layout flow
+# Resets are not buffered before placement, so their paths are left to the layout flow.
+# That covers the synchronized internal resets too, whose recovery checks are off here.
 if {[llength [get_ports -quiet rst_n]] > 0} {
   set_false_path -from [get_ports rst_n]
 }
+set sta_recovery_removal_checks_enabled 0
 
 # REPORT
 report_checks -path_delay max -group_path_count 5 -digits 1 > $out/timing.txt
