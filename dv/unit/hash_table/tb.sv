@@ -3,12 +3,13 @@ module tb;
 
   import rh_pkg::*;
 
-  localparam int unsigned BUCKETS_PER_HALF = 16;
-  localparam int unsigned OVERFLOW_CHUNKS = 256;
+  localparam int unsigned BUCKETS_PER_HALF = 256;
+  localparam int unsigned OVERFLOW_CHUNKS = 512;
   localparam int unsigned BUCKET_BITS = $clog2(BUCKETS_PER_HALF);
   localparam int unsigned CAPACITY = BANKS * 2 * BUCKETS_PER_HALF * WAYS;
   localparam int unsigned BANKS = 16;
   localparam int unsigned WAYS = 8;
+  localparam int unsigned CHUNK_ROWS = 4;
   localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
 
   typedef struct {
@@ -475,23 +476,23 @@ module tb;
     row_s extra[$];
     row_s probe_rows[$];
     int unsigned needed;
+    int unsigned groups_full;
     needed = 2 * WAYS;
+    groups_full = 0;
     build_rows.delete();
-    while (by_bucket.size() < int'(BANKS * BUCKETS_PER_HALF) ||
-           !bucket_groups_full(by_bucket, needed)) begin
+    // Keys whose two candidates share an index fill both halves alternately.
+    while (groups_full < BANKS * BUCKETS_PER_HALF) begin
       row_s row;
       logic [63:0] hash;
-      int unsigned bank;
-      int unsigned left;
-      int unsigned right;
+      int group;
       row = make_row(random_word(), 0, 0);
       hash = hash_of(row, 1'b0);
-      bank = hash[3:0];
-      left = int'(hash[4+:BUCKET_BITS]);
-      right = int'(hash[12+:BUCKET_BITS]);
-      // Keys whose two candidates share an index fill both halves alternately.
-      if (left == right && by_bucket[bank*BUCKETS_PER_HALF+left].size() < int'(needed)) begin
-        by_bucket[bank*BUCKETS_PER_HALF+left].push_back(row);
+      if (hash[4+:BUCKET_BITS] == hash[12+:BUCKET_BITS]) begin
+        group = int'(hash[3:0]) * BUCKETS_PER_HALF + int'(hash[4+:BUCKET_BITS]);
+        if (by_bucket[group].size() < int'(needed)) begin
+          by_bucket[group].push_back(row);
+          if (by_bucket[group].size() == int'(needed)) groups_full++;
+        end
       end
     end
     foreach (by_bucket[group]) begin
@@ -510,11 +511,40 @@ module tb;
     check_done("overflow", CC_SUCCESS, 1, 0, 8'h01);
   endtask
 
-  function automatic bit bucket_groups_full(ref row_s by_bucket[int][$], input int unsigned needed);
-    foreach (by_bucket[group]) begin
-      if (by_bucket[group].size() < int'(needed)) return 1'b0;
+  // Greedy two-choice placement of distinct keys in input order. Banks run
+  // independently, so the table can stop with a few rows of other banks still
+  // queued or already past their bank's issue point.
+  function automatic void model_fill(input row_s rows[$]);
+    int unsigned used[int];
+    int unsigned landed;
+    int unsigned slack;
+    landed = 0;
+    slack = BANKS * 16;
+    foreach (rows[index]) begin
+      logic [63:0] hash;
+      int left;
+      int right;
+      hash = hash_of(rows[index], 1'b0);
+      left = int'(hash[3:0]) * 2 * BUCKETS_PER_HALF + int'(hash[4+:BUCKET_BITS]);
+      right = int'(hash[3:0]) * 2 * BUCKETS_PER_HALF + BUCKETS_PER_HALF +
+          int'(hash[12+:BUCKET_BITS]);
+      if (!used.exists(left)) used[left] = 0;
+      if (!used.exists(right)) used[right] = 0;
+      if (used[left] <= used[right] && used[left] < WAYS) begin
+        used[left]++;
+      end else if (used[right] < used[left] && used[right] < WAYS) begin
+        used[right]++;
+      end else begin
+        break;
+      end
+      landed++;
     end
-    return 1'b1;
+    $display("model fill at first overflow: %0.3f (%0d rows before the first overflowing row)",
+             real'(landed) / real'(rows.size()), landed);
+    if (longint'(last_done.rows_out) + slack < landed ||
+        longint'(last_done.rows_out) > landed + slack) begin
+      fail($sformatf("rows landed %0d, model %0d", last_done.rows_out, landed));
+    end
   endfunction
 
   // Uniform random keys until the first overflow
@@ -539,6 +569,7 @@ module tb;
     fill = real'(last_done.rows_out) / real'(capacity);
     $display("fill at first overflow: %0.3f (%0d of %0d entries, seed %0h)", fill,
              last_done.rows_out, capacity, seed);
+    model_fill(rows);
   endtask
 
   // Double-bit error injected on one insert, then found by a probe
@@ -670,6 +701,75 @@ module tb;
     rows.delete();
   endtask
 
+  // One key repeated past the overflow region of its bank
+  task automatic test_chain_overflow();
+    row_s rows[$];
+    logic [63:0] key;
+    int unsigned landed;
+    key = random_word();
+    for (int index = 0; index < int'(CHUNK_ROWS * OVERFLOW_CHUNKS + 80); index++) begin
+      rows.push_back(make_row(key, 0, 0));
+    end
+    run_job(HT_OP_CLEAR, JOIN_INNER, 1'b0, rows);
+    run_job(HT_OP_BUILD, JOIN_INNER, 1'b0, rows);
+    // The row that fills a chunk also takes the next one, so the region holds
+    // one row less than its chunks, plus the entry itself.
+    landed = CHUNK_ROWS * OVERFLOW_CHUNKS;
+    check_done("chain overflow", CC_SUCCESS, rows.size(), landed, 8'h01);
+  endtask
+
+  // Probes of a cleared table find nothing
+  task automatic test_empty();
+    row_s probe_rows[$];
+    build_rows.delete();
+    random_rows(probe_rows, 300, 300, 0, 10);
+    run_job(HT_OP_CLEAR, JOIN_INNER, 1'b0, build_rows);
+    probe_and_check("empty inner", probe_rows, JOIN_INNER, 1'b0);
+    probe_and_check("empty anti", probe_rows, JOIN_ANTI, 1'b0);
+  endtask
+
+  // A beat flagged as failed upstream stops the job without a done report
+  task automatic test_input_error(input bit poison);
+    row_s rows[$];
+    int unsigned previous;
+    hashed_beat_t beat;
+    build_rows.delete();
+    random_rows(build_rows, 200, 200, 0, 0);
+    build(1'b0);
+    random_rows(rows, 200, 200, 0, 0);
+    probe_and_check("probe before input error", rows, JOIN_INNER, 1'b0);
+    previous = done_count;
+    send_command(HT_OP_PROBE, JOIN_INNER, 1'b0);
+    beat = '0;
+    beat.lane_valid = 4'b0011;
+    beat.rows[0].key0 = rows[0].key0;
+    beat.rows[0].hash = hash_of(rows[0], 1'b0);
+    beat.rows[1].key0 = rows[1].key0;
+    beat.rows[1].hash = hash_of(rows[1], 1'b0);
+    beat.last = 1'b1;
+    beat.error = !poison;
+    beat.poison = poison;
+    in_valid <= 1'b1;
+    in_beat  <= beat;
+    @(posedge clk);
+    while (!in_ready) @(posedge clk);
+    in_valid <= 1'b0;
+    repeat (200) @(posedge clk);
+    if (done_count != previous) begin
+      fail("done reported after an input error beat");
+    end
+    if (cmd_ready || in_ready) begin
+      fail("table did not stop on an input error beat");
+    end
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    @(posedge clk);
+    rows.delete();
+    random_rows(rows, 500, 250, 0, 0);
+    probe_and_check("probe after input error", rows, JOIN_INNER, 1'b0);
+  endtask
+
   // Probe rate at half fill with uniform random keys
   task automatic test_rate(input int unsigned capacity, input int unsigned probes);
     row_s probe_rows[$];
@@ -742,6 +842,9 @@ module tb;
       "abort": test_abort();
       "reset": test_reset();
       "rate": test_rate(CAPACITY, rows);
+      "chain_overflow": test_chain_overflow();
+      "empty": test_empty();
+      "input_error": test_input_error($test$plusargs("poison"));
       default: fail($sformatf("unknown test %s", test));
     endcase
 
