@@ -647,6 +647,47 @@ module tb;
     end
   endtask
 
+  // Double-bit error in an overflow chunk, found by the chain walk
+  task automatic test_ecc_chunk();
+    row_s duplicate[$];
+    row_s probe_rows[$];
+    int unsigned previous;
+    build_rows.delete();
+    random_rows(build_rows, 200, 150, 0, 0);
+    build(1'b0);
+
+    duplicate.push_back(build_rows[0]);
+    duplicate[0].rowid = 64'hD0D0;
+    inject_overflow.double_bit <= 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        while (!taken_overflow) @(posedge clk);
+        inject_overflow <= '0;
+      end
+    join_none
+    run_job(HT_OP_BUILD, JOIN_INNER, 1'b0, duplicate);
+    check_done("duplicate with injection", CC_SUCCESS, 1, 1, 8'h00);
+    if (inject_overflow != '0) begin
+      fail("overflow injection not taken");
+    end
+
+    probe_rows.push_back(build_rows[0]);
+    previous = done_count;
+    send_command(HT_OP_PROBE, JOIN_INNER, 1'b0);
+    drive_rows(probe_rows, 1'b0, 1'b0);
+    wait_done(previous, 10_000);
+    if (last_done.code != CC_ECC_ERROR || last_done.error_address[27:24] != MEM_OVERFLOW) begin
+      fail($sformatf("chain walk over a double-bit error gave code %0h address %0h",
+                     last_done.code, last_done.error_address));
+    end
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    @(posedge clk);
+    test_join(JOIN_INNER, 1'b0, 400, 300, 0);
+  endtask
+
   // Abort in mid-probe, then a clean job
   task automatic test_abort();
     row_s probe_rows[$];
@@ -682,14 +723,21 @@ module tb;
     probe_and_check("probe after abort", probe_rows, JOIN_INNER, 1'b0);
   endtask
 
-  // Reset in mid-build, then a clean job
-  task automatic test_reset();
+  // Reset in mid-build or mid-probe, then a clean job
+  task automatic test_reset(input bit in_probe);
     row_s rows[$];
     build_rows.delete();
     random_rows(build_rows, 3000, 1000, 0, 0);
-    send_command(HT_OP_BUILD, JOIN_INNER, 1'b0);
+    if (in_probe) begin
+      build(1'b0);
+      random_rows(rows, 3000, 1000, 0, 0);
+      send_command(HT_OP_PROBE, JOIN_INNER, 1'b0);
+    end else begin
+      rows = build_rows;
+      send_command(HT_OP_BUILD, JOIN_INNER, 1'b0);
+    end
     fork
-      drive_rows(build_rows, 1'b0, 1'b0);
+      drive_rows(rows, 1'b0, 1'b0);
     join_none
     repeat (100 + $urandom_range(300)) @(posedge clk);
     disable fork;
@@ -698,7 +746,6 @@ module tb;
       fail("output valid after reset");
     end
     test_join(JOIN_INNER, 1'b0, 1000, 700, 5);
-    rows.delete();
   endtask
 
   // One key repeated past the overflow region of its bank
@@ -839,8 +886,9 @@ module tb;
       "capacity": test_capacity();
       "fill": test_fill(CAPACITY);
       "ecc": test_ecc(!$test$plusargs("single"));
+      "ecc_chunk": test_ecc_chunk();
       "abort": test_abort();
-      "reset": test_reset();
+      "reset": test_reset($test$plusargs("probe"));
       "rate": test_rate(CAPACITY, rows);
       "chain_overflow": test_chain_overflow();
       "empty": test_empty();
