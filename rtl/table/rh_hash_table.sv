@@ -61,41 +61,41 @@ module rh_hash_table
   end
 
   typedef enum logic [2:0] {
-    HT_IDLE     = 3'd0,
-    HT_CLEAR    = 3'd1,
-    HT_RUN      = 3'd2,
-    HT_FINISH   = 3'd3,  // push the closing beat
-    HT_DRAIN    = 3'd4,  // wait for the write engine to take it
-    HT_SETTLE   = 3'd5,  // counters settle
-    HT_REPORT   = 3'd6,
-    HT_HALT     = 3'd7   // wait for the abort
+    HT_IDLE   = 3'd0,
+    HT_CLEAR  = 3'd1,
+    HT_RUN    = 3'd2,
+    HT_FINISH = 3'd3,  // push the closing beat
+    HT_DRAIN  = 3'd4,  // wait for the write engine to take it
+    HT_SETTLE = 3'd5,  // counters settle
+    HT_REPORT = 3'd6,
+    HT_HALT   = 3'd7   // wait for the abort
   } state_e;
 
   // ==========================================================================
   // JOB STATE
   // ==========================================================================
-  state_e                   state_q;
-  ht_op_e                   op_q;
-  join_e                    join_q;
-  logic                     key1_enable_q;
-  logic                     running_q;
-  logic                     flush;
-  logic                     command_take;
-  logic                     build_mode;
-  logic                     probe_mode;
-  logic                     job_active;
-  logic                     job_held;  // from the command to the abort or the next idle
-  logic                     input_closed_q;
-  logic                     overflow_q;
-  logic                     corrected_q;
-  logic                     failed_q;
-  logic                     fail_now;
-  logic                     halt_beat;
-  logic                     drained;
-  logic [              7:0] code_q;
-  addr_t                    error_address_q;
-  logic [BUCKET_ADDR_W-1:0] clear_row_q;
-  logic [              1:0] settle_q;
+  state_e                     state_q;
+  ht_op_e                     op_q;
+  join_e                      join_q;
+  logic                       key1_enable_q;
+  logic                       running_q;
+  logic                       flush;
+  logic                       command_take;
+  logic                       build_mode;
+  logic                       probe_mode;
+  logic                       job_active;
+  logic                       job_held;  // from the command to the abort or the next idle
+  logic                       input_closed_q;
+  logic                       overflow_q;
+  logic                       corrected_q;
+  logic                       failed_q;
+  logic                       fail_now;
+  logic                       halt_beat;
+  logic                       drained;
+  logic   [              7:0] code_q;
+  addr_t                      error_address_q;
+  logic   [BUCKET_ADDR_W-1:0] clear_row_q;
+  logic   [              1:0] settle_q;
 
   assign flush = seq_ht_abort;
   assign ht_seq_cmd_ready = running_q && (state_q == HT_IDLE);
@@ -108,18 +108,18 @@ module rh_hash_table
   // ==========================================================================
   // INPUT QUEUE
   // ==========================================================================
-  logic         accepting;
-  logic         in_push_ready;
-  logic         in_valid;
-  logic         in_take;
+  logic               accepting;
+  logic               in_push_ready;
+  logic               in_valid;
+  logic               in_take;
   // verilator lint_off UNUSEDSIGNAL
   // The closing beat is noted as it is pushed, so the popped last flag is unused.
-  hashed_beat_t in_beat;
+  hashed_beat_t       in_beat;
   // verilator lint_on UNUSEDSIGNAL
-  logic         in_parity_error;
+  logic               in_parity_error;
   // verilator lint_off UNUSEDSIGNAL
   // Occupancy is seen through push_ready and pop_valid.
-  logic [1:0]   in_count;
+  logic         [1:0] in_count;
   // verilator lint_on UNUSEDSIGNAL
 
   assign accepting = running_q && (state_q == HT_RUN) && !input_closed_q;
@@ -145,22 +145,22 @@ module rh_hash_table
   // ==========================================================================
   // LANE STEERING
   // ==========================================================================
-  logic [LANES-1:0]                    lane_null;
-  logic [LANES-1:0]                    lane_push;
-  logic [LANES-1:0][BANK_SELECT_W-1:0] lane_bank;
-  op_t  [LANES-1:0]                    lane_op;
-  logic [LANE_COUNT_W-1:0]             lane_count;
-  logic [BANKS-1:0][LANE_COUNT_W-1:0]  bank_need;
-  logic [BANKS-1:0][LANES-1:0]         bank_push;
-  logic [BANKS-1:0][QUEUE_COUNT_W-1:0] queue_free;
-  logic                                banks_fit;
-  logic                                retire_fit;
-  logic [INDEX_W:0]                    allocate_q;
-  logic [INDEX_W:0]                    retire_head;
-  logic [INDEX_W:0]                    retire_used;
-  logic                                dropping;
+  logic [       LANES-1:0]                    lane_null;
+  logic [       LANES-1:0]                    lane_push;
+  logic [       LANES-1:0][BANK_SELECT_W-1:0] lane_bank;
+  op_t  [       LANES-1:0]                    lane_op;
+  logic [LANE_COUNT_W-1:0]                    lane_count;
+  logic [       BANKS-1:0][ LANE_COUNT_W-1:0] bank_need;
+  logic [       BANKS-1:0][        LANES-1:0] bank_push;
+  logic [       BANKS-1:0][QUEUE_COUNT_W-1:0] queue_free;
+  logic                                       banks_fit;
+  logic                                       retire_fit;
+  logic [       INDEX_W:0]                    allocate_q;
+  logic [       INDEX_W:0]                    retire_head;
+  logic [       INDEX_W:0]                    retire_used;
+  logic                                       dropping;
 
-  assign dropping = overflow_q;
+  assign dropping  = overflow_q;
   assign halt_beat = in_beat.error || in_beat.poison;
 
   always_comb begin
@@ -170,8 +170,7 @@ module rh_hash_table
       row = in_beat.rows[lane];
       lane_null[lane] = row.key0_null || (key1_enable_q && row.key1_null);
       lane_bank[lane] = row.hash[HASH_BANK_LSB+:BANK_SELECT_W];
-      lane_push[lane] = in_beat.lane_valid[lane] && !dropping &&
-          (probe_mode || !lane_null[lane]);
+      lane_push[lane] = in_beat.lane_valid[lane] && !dropping && (probe_mode || !lane_null[lane]);
       lane_op[lane].seq = SEQ_W'(allocate_q + (INDEX_W + 1)'(lane_count));
       lane_op[lane].null_key = lane_null[lane];
       lane_op[lane].left = row.hash[HASH_LEFT_LSB+:BUCKET_W];
@@ -225,32 +224,32 @@ module rh_hash_table
   // ==========================================================================
   // BANKS
   // ==========================================================================
-  logic         [BANKS-1:0]              queue_valid;
-  logic         [BANKS-1:0]              queue_ready;
-  op_t          [BANKS-1:0]              queue_op;
-  logic         [BANKS-1:0]              queue_parity_error;
-  logic         [BANKS-1:0]              bank_result_valid;
-  logic         [BANKS-1:0]              bank_result_ready;
-  result_t      [BANKS-1:0]              bank_result;
-  logic         [BANKS-1:0]              walk_read;
-  logic         [BANKS-1:0]              walk_valid;
-  chunk_t       [BANKS-1:0]              walk_chunk;
-  logic         [BANKS-1:0]              table_writing;
-  logic         [BANKS-1:0]              overflow_writing;
-  ras_inject_t  [BANKS-1:0]              inject_table;
-  ras_inject_t  [BANKS-1:0]              inject_overflow;
-  logic         [BANKS-1:0]              inject_taken_table;
-  logic         [BANKS-1:0]              inject_taken_overflow;
-  logic         [BANKS-1:0]              bank_inserted;
-  logic         [BANKS-1:0]              bank_overflow;
-  logic         [BANKS-1:0]              bank_busy;
-  table_event_t [BANKS-1:0]              bank_event;
-  logic         [BANKS-1:0]              bank_parity_error;
-  logic                                  bank_stop;
-  logic                                  emit_walk_read;
-  logic         [BANK_W-1:0]             emit_walk_bank;
-  logic         [CHUNK_W-1:0]            emit_walk_address;
-  logic         [BANK_W-1:0]             walk_bank_q;
+  logic         [  BANKS-1:0] queue_valid;
+  logic         [  BANKS-1:0] queue_ready;
+  op_t          [  BANKS-1:0] queue_op;
+  logic         [  BANKS-1:0] queue_parity_error;
+  logic         [  BANKS-1:0] bank_result_valid;
+  logic         [  BANKS-1:0] bank_result_ready;
+  result_t      [  BANKS-1:0] bank_result;
+  logic         [  BANKS-1:0] walk_read;
+  logic         [  BANKS-1:0] walk_valid;
+  chunk_t       [  BANKS-1:0] walk_chunk;
+  logic         [  BANKS-1:0] table_writing;
+  logic         [  BANKS-1:0] overflow_writing;
+  ras_inject_t  [  BANKS-1:0] inject_table;
+  ras_inject_t  [  BANKS-1:0] inject_overflow;
+  logic         [  BANKS-1:0] inject_taken_table;
+  logic         [  BANKS-1:0] inject_taken_overflow;
+  logic         [  BANKS-1:0] bank_inserted;
+  logic         [  BANKS-1:0] bank_overflow;
+  logic         [  BANKS-1:0] bank_busy;
+  table_event_t [  BANKS-1:0] bank_event;
+  logic         [  BANKS-1:0] bank_parity_error;
+  logic                       bank_stop;
+  logic                       emit_walk_read;
+  logic         [ BANK_W-1:0] emit_walk_bank;
+  logic         [CHUNK_W-1:0] emit_walk_address;
+  logic         [ BANK_W-1:0] walk_bank_q;
 
   assign bank_stop = overflow_q || failed_q || (state_q == HT_HALT);
 
@@ -343,17 +342,17 @@ module rh_hash_table
   // ==========================================================================
   // RETIREMENT AND OUTPUT
   // ==========================================================================
-  logic          retire_busy;
-  logic          group_valid;
-  logic          group_ready;
-  retire_group_t group;
-  table_event_t  retire_event;
-  logic          retire_parity_error;
-  logic          emit_idle;
-  logic          emit_empty;
-  logic          emit_last_pushed;
-  logic [   2:0] emit_records;
-  logic          emit_parity_error;
+  logic                retire_busy;
+  logic                group_valid;
+  logic                group_ready;
+  retire_group_t       group;
+  table_event_t        retire_event;
+  logic                retire_parity_error;
+  logic                emit_idle;
+  logic                emit_empty;
+  logic                emit_last_pushed;
+  logic          [2:0] emit_records;
+  logic                emit_parity_error;
 
   rh_table_retire #(
       .BANKS       (BANKS),

@@ -8,24 +8,24 @@ module rh_hash_table_checker
     parameter int unsigned RETIRE_DEPTH = 128,
     localparam int unsigned INDEX_W = $clog2(RETIRE_DEPTH)
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             seq_ht_cmd_valid,
-    input logic             ht_seq_cmd_ready,
-    input logic             seq_ht_abort,
-    input logic             hash_ht_valid,
-    input logic             ht_hash_ready,
-    input logic             ht_wr_valid,
-    input logic             wr_ht_ready,
-    input wr_bytes_t        ht_wr_bytes,
-    input logic             ht_seq_done_valid,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   seq_ht_cmd_valid,
+    input logic                   ht_seq_cmd_ready,
+    input logic                   seq_ht_abort,
+    input logic                   hash_ht_valid,
+    input logic                   ht_hash_ready,
+    input logic                   ht_wr_valid,
+    input logic                   wr_ht_ready,
+    input wr_bytes_t              ht_wr_bytes,
+    input logic                   ht_seq_done_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Counts are checked against the testbench model, not here.
-    input unit_done_t       ht_seq_done,
+    input unit_done_t             ht_seq_done,
     // verilator lint_on UNUSEDSIGNAL
-    input logic             job_active,
-    input logic             probe_mode,
-    input logic [INDEX_W:0] retire_used
+    input logic                   job_active,
+    input logic                   probe_mode,
+    input logic       [INDEX_W:0] retire_used
 );
 
   // ==========================================================================
@@ -33,7 +33,9 @@ module rh_hash_table_checker
   // ==========================================================================
   property p_output_held;
     @(posedge clk) disable iff (!rst_n)
-    ht_wr_valid && !wr_ht_ready && !seq_ht_abort |=> ht_wr_valid && $stable(ht_wr_bytes);
+    ht_wr_valid && !wr_ht_ready && !seq_ht_abort |=> ht_wr_valid && $stable(
+        ht_wr_bytes
+    );
   endproperty
   a_output_held :
   assert property (p_output_held)
@@ -65,8 +67,7 @@ module rh_hash_table_checker
   else $error("table done longer than one cycle");
 
   property p_done_code;
-    @(posedge clk) disable iff (!rst_n)
-    ht_seq_done_valid |-> (ht_seq_done.code != CC_PENDING);
+    @(posedge clk) disable iff (!rst_n) ht_seq_done_valid |-> (ht_seq_done.code != CC_PENDING);
   endproperty
   a_done_code :
   assert property (p_done_code)

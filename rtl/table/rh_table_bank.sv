@@ -9,39 +9,39 @@ module rh_table_bank
     parameter  int unsigned RESULT_DEPTH     = 8,
     localparam int unsigned BUCKET_ADDR_W    = $clog2(BUCKETS_PER_HALF)
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic [       BANK_W-1:0] ht_bank_index,
-    input  logic                     ht_bank_flush,
-    input  logic                     ht_bank_build,
-    input  logic                     ht_bank_probe,
-    input  logic                     ht_bank_key1_enable,
-    input  logic                     ht_bank_inner,
-    input  logic                     ht_bank_stop,
-    input  logic                     ht_bank_allocator_reset,
-    input  logic                     ht_bank_clear_valid,
-    input  logic [BUCKET_ADDR_W-1:0] ht_bank_clear_row,
-    input  logic                     queue_bank_valid,
-    output logic                     bank_queue_ready,
-    input  op_t                      queue_bank_op,
-    output logic                     bank_retire_valid,
-    input  logic                     retire_bank_ready,
-    output result_t                  bank_retire_result,
-    input  logic                     walk_bank_read,
-    input  logic [      CHUNK_W-1:0] walk_bank_address,
-    output logic                     bank_walk_valid,
-    output chunk_t                   bank_walk_chunk,
-    output logic                     bank_ht_table_writing,
-    input  ras_inject_t              ht_bank_inject_table,
-    output logic                     bank_ht_inject_taken_table,
-    output logic                     bank_ht_overflow_writing,
-    input  ras_inject_t              ht_bank_inject_overflow,
-    output logic                     bank_ht_inject_taken_overflow,
-    output logic                     bank_ht_inserted,
-    output logic                     bank_ht_overflow,
-    output logic                     bank_ht_busy,
-    output table_event_t             bank_ht_event,
-    output logic                     bank_ht_parity_error
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic         [       BANK_W-1:0] ht_bank_index,
+    input  logic                             ht_bank_flush,
+    input  logic                             ht_bank_build,
+    input  logic                             ht_bank_probe,
+    input  logic                             ht_bank_key1_enable,
+    input  logic                             ht_bank_inner,
+    input  logic                             ht_bank_stop,
+    input  logic                             ht_bank_allocator_reset,
+    input  logic                             ht_bank_clear_valid,
+    input  logic         [BUCKET_ADDR_W-1:0] ht_bank_clear_row,
+    input  logic                             queue_bank_valid,
+    output logic                             bank_queue_ready,
+    input  op_t                              queue_bank_op,
+    output logic                             bank_retire_valid,
+    input  logic                             retire_bank_ready,
+    output result_t                          bank_retire_result,
+    input  logic                             walk_bank_read,
+    input  logic         [      CHUNK_W-1:0] walk_bank_address,
+    output logic                             bank_walk_valid,
+    output chunk_t                           bank_walk_chunk,
+    output logic                             bank_ht_table_writing,
+    input  ras_inject_t                      ht_bank_inject_table,
+    output logic                             bank_ht_inject_taken_table,
+    output logic                             bank_ht_overflow_writing,
+    input  ras_inject_t                      ht_bank_inject_overflow,
+    output logic                             bank_ht_inject_taken_overflow,
+    output logic                             bank_ht_inserted,
+    output logic                             bank_ht_overflow,
+    output logic                             bank_ht_busy,
+    output table_event_t                     bank_ht_event,
+    output logic                             bank_ht_parity_error
 );
 
   localparam int unsigned HALF_W = ENTRY_W * WAYS;
@@ -67,7 +67,7 @@ module rh_table_bank
   typedef struct packed {
     append_e            kind;
     logic [FILL_W-1:0]  slot;
-    logic               link;  // the chunk fills up, write the next index
+    logic               link;     // the chunk fills up, write the next index
     logic [CHUNK_W-1:0] address;
     logic [CHUNK_W-1:0] next;
     rowid_t             rowid;
@@ -76,16 +76,16 @@ module rh_table_bank
   // ==========================================================================
   // BUCKET RAMS
   // ==========================================================================
-  logic [1:0]                    bucket_req;
-  logic [1:0]                    bucket_write;
-  logic [1:0][BUCKET_ADDR_W-1:0] bucket_address;
-  logic [1:0][       HALF_W-1:0] bucket_write_data;
-  ras_inject_t [1:0]             bucket_inject;
-  logic [1:0]                    bucket_inject_taken;
-  logic [1:0]                    bucket_read_valid;
-  logic [1:0][       HALF_W-1:0] bucket_read_data;
-  logic [1:0]                    bucket_correctable;
-  logic [1:0]                    bucket_uncorrectable;
+  logic        [1:0]                    bucket_req;
+  logic        [1:0]                    bucket_write;
+  logic        [1:0][BUCKET_ADDR_W-1:0] bucket_address;
+  logic        [1:0][       HALF_W-1:0] bucket_write_data;
+  ras_inject_t [1:0]                    bucket_inject;
+  logic        [1:0]                    bucket_inject_taken;
+  logic        [1:0]                    bucket_read_valid;
+  logic        [1:0][       HALF_W-1:0] bucket_read_data;
+  logic        [1:0]                    bucket_correctable;
+  logic        [1:0]                    bucket_uncorrectable;
 
   for (genvar half = 0; half < 2; half++) begin : g_half
     rh_ram_1rw #(
@@ -111,14 +111,14 @@ module rh_table_bank
   // ==========================================================================
   // OVERFLOW RAM
   // ==========================================================================
-  logic                    chunk_req;
-  logic                    chunk_write;
-  logic [CHUNK_ADDR_W-1:0] chunk_address;
-  chunk_t                  chunk_write_data;
-  logic                    chunk_read_valid;
-  chunk_t                  chunk_read_data;
-  logic                    chunk_correctable;
-  logic                    chunk_uncorrectable;
+  logic                      chunk_req;
+  logic                      chunk_write;
+  logic   [CHUNK_ADDR_W-1:0] chunk_address;
+  chunk_t                    chunk_write_data;
+  logic                      chunk_read_valid;
+  chunk_t                    chunk_read_data;
+  logic                      chunk_correctable;
+  logic                      chunk_uncorrectable;
 
   rh_ram_1rw #(
       .DATA_W(CHUNK_DATA_W),
@@ -142,48 +142,48 @@ module rh_table_bank
   // ==========================================================================
   // PIPELINE REGISTERS
   // ==========================================================================
-  logic                              valid_s1;
-  logic                              valid_s2;
-  logic                              valid_s3;
-  logic                              valid_s4;
-  logic                              read_s1;
-  logic                              read_s2;
-  logic                              read_s3;
-  op_t                               op_s1;
-  op_t                               op_s2;
+  logic                                  valid_s1;
+  logic                                  valid_s2;
+  logic                                  valid_s3;
+  logic                                  valid_s4;
+  logic                                  read_s1;
+  logic                                  read_s2;
+  logic                                  read_s3;
+  op_t                                   op_s1;
+  op_t                                   op_s2;
   // verilator lint_off UNUSEDSIGNAL
   // A null probe is tracked by read_s3 from stage 3 on.
-  op_t                               op_s3;
+  op_t                                   op_s3;
   // verilator lint_on UNUSEDSIGNAL
-  bucket_t [1:0]                     bucket_s3;
-  logic    [CANDIDATES-1:0][EQ_W-1:0] equal_s3;
-  logic                              write_s4;
-  logic                              write_right_s4;
-  logic    [BUCKET_ADDR_W-1:0]       write_address_s4;
-  bucket_t                           write_bucket_s4;
-  logic                              result_valid_s4;
-  result_t                           result_s4;
-  logic                              overflow_s4;
-  append_t                           append_s4;
-  append_t                           append_s5;
-  logic                              chunk_write_s6;
-  logic                              chunk_write_s7;
-  logic    [CHUNK_W-1:0]             chunk_address_s6;
-  logic    [CHUNK_W-1:0]             chunk_address_s7;
-  chunk_t                            chunk_s6;
-  chunk_t                            chunk_s7;
+  bucket_t [              1:0]           bucket_s3;
+  logic    [   CANDIDATES-1:0][EQ_W-1:0] equal_s3;
+  logic                                  write_s4;
+  logic                                  write_right_s4;
+  logic    [BUCKET_ADDR_W-1:0]           write_address_s4;
+  bucket_t                               write_bucket_s4;
+  logic                                  result_valid_s4;
+  result_t                               result_s4;
+  logic                                  overflow_s4;
+  append_t                               append_s4;
+  append_t                               append_s5;
+  logic                                  chunk_write_s6;
+  logic                                  chunk_write_s7;
+  logic    [      CHUNK_W-1:0]           chunk_address_s6;
+  logic    [      CHUNK_W-1:0]           chunk_address_s7;
+  chunk_t                                chunk_s6;
+  chunk_t                                chunk_s7;
 
   // ==========================================================================
   // ISSUE
   // ==========================================================================
-  logic                issue;
-  logic                issue_read;
-  logic                hazard;
-  logic                port_busy;
-  logic                credit_ok;
-  logic                discard;
-  logic [CREDIT_W-1:0] outstanding_q;
-  logic                result_pop;
+  logic                                  issue;
+  logic                                  issue_read;
+  logic                                  hazard;
+  logic                                  port_busy;
+  logic                                  credit_ok;
+  logic                                  discard;
+  logic    [     CREDIT_W-1:0]           outstanding_q;
+  logic                                  result_pop;
 
   function automatic logic same_bucket(input logic [BUCKET_W-1:0] left,
                                        input logic [BUCKET_W-1:0] right);
@@ -195,10 +195,13 @@ module rh_table_bank
   // write. The op issued four cycles ago owns both RAM ports this cycle:
   // its bucket write and its chunk write land four cycles after the read
   // and the chunk read of the same slot.
-  assign hazard = ht_bank_build &&
-      ((valid_s1 && same_bucket(op_s1.left, op_s1.right)) ||
-       (valid_s2 && same_bucket(op_s2.left, op_s2.right)) ||
-       (valid_s3 && same_bucket(op_s3.left, op_s3.right)));
+  assign hazard = ht_bank_build && ((valid_s1 && same_bucket(
+      op_s1.left, op_s1.right
+  )) || (valid_s2 && same_bucket(
+      op_s2.left, op_s2.right
+  )) || (valid_s3 && same_bucket(
+      op_s3.left, op_s3.right
+  )));
   assign port_busy = ht_bank_build && valid_s4;
   assign credit_ok = !ht_bank_probe || (outstanding_q != CREDIT_W'(RESULT_DEPTH));
   assign discard = queue_bank_valid && ht_bank_stop;
@@ -293,10 +296,10 @@ module rh_table_bank
   // ==========================================================================
   // STAGE 2 HALF-WORD COMPARE
   // ==========================================================================
-  bucket_t [1:0]                        bucket_s2;
-  logic    [CANDIDATES-1:0][EQ_W-1:0]   equal_s2;
+  bucket_t [           1:0]           bucket_s2;
+  logic    [CANDIDATES-1:0][EQ_W-1:0] equal_s2;
 
-  assign bucket_s2[HALF_LEFT] = bucket_t'(bucket_read_data[HALF_LEFT]);
+  assign bucket_s2[HALF_LEFT]  = bucket_t'(bucket_read_data[HALF_LEFT]);
   assign bucket_s2[HALF_RIGHT] = bucket_t'(bucket_read_data[HALF_RIGHT]);
 
   always_comb begin
@@ -334,7 +337,7 @@ module rh_table_bank
   logic    [    USED_W-1:0] used_left;
   logic    [    USED_W-1:0] used_right;
   logic                     choose_right;
-  logic    [   WAY_W-2:0] free_way;
+  logic    [     WAY_W-2:0] free_way;
   logic                     bucket_full;
   logic                     has_chain;
   logic                     need_alloc;
@@ -351,10 +354,10 @@ module rh_table_bank
   assign build_s3 = valid_s3 && ht_bank_build;
 
   always_comb begin
-    any_match   = 1'b0;
-    match_way   = '0;
-    used_left   = '0;
-    used_right  = '0;
+    any_match  = 1'b0;
+    match_way  = '0;
+    used_left  = '0;
+    used_right = '0;
     for (int way = CANDIDATES - 1; way >= 0; way--) begin
       way_valid[way] = read_s3 && bucket_s3[way/WAYS][way%WAYS].meta.valid;
       way_match[way] = way_valid[way] && (&equal_s3[way][1:0]) &&
@@ -370,16 +373,16 @@ module rh_table_bank
     end
   end
 
-  assign match_meta = bucket_s3[match_way[WAY_W-1]][match_way[WAY_W-2:0]].meta;
-  assign match_rowid = bucket_s3[match_way[WAY_W-1]][match_way[WAY_W-2:0]].rowid;
+  assign match_meta   = bucket_s3[match_way[WAY_W-1]][match_way[WAY_W-2:0]].meta;
+  assign match_rowid  = bucket_s3[match_way[WAY_W-1]][match_way[WAY_W-2:0]].rowid;
   assign choose_right = (used_right < used_left);
-  assign bucket_full = choose_right ? (used_right == USED_W'(WAYS)) : (used_left == USED_W'(WAYS));
+  assign bucket_full  = choose_right ? (used_right == USED_W'(WAYS)) : (used_left == USED_W'(WAYS));
 
   // First free way of the chosen half
   always_comb begin
     free_way = '0;
     for (int way = WAYS - 1; way >= 0; way--) begin
-      if (!way_valid[choose_right ? (WAYS + way) : way]) begin
+      if (!way_valid[choose_right?(WAYS+way) : way]) begin
         free_way = (WAY_W - 1)'(way);
       end
     end
@@ -388,12 +391,12 @@ module rh_table_bank
   // A chain is linked one chunk ahead: the row that fills a chunk also takes
   // the next one, so the tail always has room and an append never needs two
   // chunk writes.
-  assign has_chain = (match_meta.count != COUNT_W'(1));
-  assign need_alloc = !has_chain || (match_meta.fill == FILL_W'(CHUNK_ROWS - 1));
-  assign alloc_fail = need_alloc && (allocated_q == ALLOC_W'(OVERFLOW_CHUNKS));
+  assign has_chain   = (match_meta.count != COUNT_W'(1));
+  assign need_alloc  = !has_chain || (match_meta.fill == FILL_W'(CHUNK_ROWS - 1));
+  assign alloc_fail  = need_alloc && (allocated_q == ALLOC_W'(OVERFLOW_CHUNKS));
   assign overflow_s3 = build_s3 && (any_match ? alloc_fail : bucket_full);
-  assign append_s3 = build_s3 && any_match && !alloc_fail;
-  assign insert_s3 = build_s3 && !any_match && !bucket_full;
+  assign append_s3   = build_s3 && any_match && !alloc_fail;
+  assign insert_s3   = build_s3 && !any_match && !bucket_full;
 
   always_comb begin
     append_next         = '0;
@@ -427,7 +430,7 @@ module rh_table_bank
   always_comb begin
     write_bucket = any_match ? bucket_s3[match_way[WAY_W-1]] : bucket_s3[choose_right];
     for (int way = 0; way < WAYS; way++) begin
-      if (any_match && (match_way[WAY_W-2:0] == (WAY_W-1)'(way))) begin
+      if (any_match && (match_way[WAY_W-2:0] == (WAY_W - 1)'(way))) begin
         write_bucket[way].meta.count = match_meta.count + 1'b1;
         if (!has_chain) begin
           write_bucket[way].meta.head = CHUNK_W'(allocated_q);
@@ -508,11 +511,11 @@ module rh_table_bank
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      write_right_s4   <= any_match ? match_way[WAY_W-1] : choose_right;
+      write_right_s4 <= any_match ? match_way[WAY_W-1] : choose_right;
       write_address_s4 <= (any_match ? match_way[WAY_W-1] : choose_right) ?
           op_s3.right[BUCKET_ADDR_W-1:0] : op_s3.left[BUCKET_ADDR_W-1:0];
-      write_bucket_s4  <= write_bucket;
-      result_s4        <= result_next;
+      write_bucket_s4 <= write_bucket;
+      result_s4 <= result_next;
     end
   end
 
@@ -522,12 +525,12 @@ module rh_table_bank
   // ==========================================================================
   // RESULT QUEUE
   // ==========================================================================
-  logic                                result_parity_error;
+  logic                              result_parity_error;
   // verilator lint_off UNUSEDSIGNAL
   // Issue credits keep the queue from filling, so its ready and count are
   // left to the checker.
-  logic                                result_push_ready;
-  logic [$clog2(RESULT_DEPTH+1)-1:0]   result_count;
+  logic                              result_push_ready;
+  logic [$clog2(RESULT_DEPTH+1)-1:0] result_count;
   // verilator lint_on UNUSEDSIGNAL
 
   rh_table_fifo #(
@@ -607,11 +610,11 @@ module rh_table_bank
   // ==========================================================================
   // ERRORS
   // ==========================================================================
-  logic [1:0][CHUNK_W-1:0] chunk_read_address_q;
-  logic [1:0]              chunk_read_q;
-  logic                    chunk_error;
-  logic [1:0]              bucket_error;
-  table_event_t            event_next;
+  logic         [1:0][CHUNK_W-1:0] chunk_read_address_q;
+  logic         [1:0]              chunk_read_q;
+  logic                            chunk_error;
+  logic         [1:0]              bucket_error;
+  table_event_t                    event_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

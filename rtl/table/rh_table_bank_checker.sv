@@ -3,27 +3,27 @@
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
 module rh_table_bank_checker #(
-    parameter int unsigned WAYS            = 8,
-    parameter int unsigned OVERFLOW_CHUNKS = 512,
-    parameter int unsigned RESULT_DEPTH    = 8,
-    localparam int unsigned ALLOC_W        = $clog2(OVERFLOW_CHUNKS) + 1,
-    localparam int unsigned CREDIT_W       = $clog2(RESULT_DEPTH + 1)
+    parameter  int unsigned WAYS            = 8,
+    parameter  int unsigned OVERFLOW_CHUNKS = 512,
+    parameter  int unsigned RESULT_DEPTH    = 8,
+    localparam int unsigned ALLOC_W         = $clog2(OVERFLOW_CHUNKS) + 1,
+    localparam int unsigned CREDIT_W        = $clog2(RESULT_DEPTH + 1)
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  ht_bank_probe,
-    input logic                  ht_bank_clear_valid,
-    input logic                  issue_read,
-    input logic                  write_s4,
-    input logic                  chunk_write_s7,
-    input logic                  chunk_merge_read,
-    input logic                  walk_bank_read,
-    input logic                  valid_s3,
-    input logic [  2*WAYS-1:0]   way_match,
-    input logic [ ALLOC_W-1:0]   allocated_q,
-    input logic [CREDIT_W-1:0]   outstanding_q,
-    input logic                  result_valid_s4,
-    input logic                  result_push_ready
+    input logic                clk,
+    input logic                rst_n,
+    input logic                ht_bank_probe,
+    input logic                ht_bank_clear_valid,
+    input logic                issue_read,
+    input logic                write_s4,
+    input logic                chunk_write_s7,
+    input logic                chunk_merge_read,
+    input logic                walk_bank_read,
+    input logic                valid_s3,
+    input logic [  2*WAYS-1:0] way_match,
+    input logic [ ALLOC_W-1:0] allocated_q,
+    input logic [CREDIT_W-1:0] outstanding_q,
+    input logic                result_valid_s4,
+    input logic                result_push_ready
 );
 
   // ==========================================================================
@@ -61,7 +61,9 @@ module rh_table_bank_checker #(
   // TABLE CONTENTS
   // ==========================================================================
   property p_one_match;
-    @(posedge clk) disable iff (!rst_n) valid_s3 |-> $onehot0(way_match);
+    @(posedge clk) disable iff (!rst_n) valid_s3 |-> $onehot0(
+        way_match
+    );
   endproperty
   a_one_match :
   assert property (p_one_match)
@@ -97,6 +99,4 @@ bind rh_table_bank rh_table_bank_checker #(
     .WAYS           (WAYS),
     .OVERFLOW_CHUNKS(OVERFLOW_CHUNKS),
     .RESULT_DEPTH   (RESULT_DEPTH)
-) u_checker (
-    .*
-);
+) u_checker (.*);

@@ -6,16 +6,16 @@ module rh_table_bank_queue
     localparam int unsigned INDEX_W = $clog2(DEPTH),
     localparam int unsigned FREE_W  = $clog2(DEPTH + 1)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               flush,
-    input  logic [  LANES-1:0] steer_queue_push,
-    input  op_t  [  LANES-1:0] steer_queue_op,
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              flush,
+    input  logic [ LANES-1:0] steer_queue_push,
+    input  op_t  [ LANES-1:0] steer_queue_op,
     output logic [FREE_W-1:0] queue_steer_free,
-    output logic               queue_bank_valid,
-    input  logic               bank_queue_ready,
-    output op_t                queue_bank_op,
-    output logic               queue_ht_parity_error
+    output logic              queue_bank_valid,
+    input  logic              bank_queue_ready,
+    output op_t               queue_bank_op,
+    output logic              queue_ht_parity_error
 );
 
   localparam int unsigned RANK_W = $clog2(LANES + 1);
@@ -24,8 +24,8 @@ module rh_table_bank_queue
   logic [  DEPTH-1:0]                  parity_q;
   logic [INDEX_W-1:0]                  write_index_q;
   logic [INDEX_W-1:0]                  read_index_q;
-  logic [FREE_W-1:0]                  count_q;
-  logic [  LANES-1:0][   RANK_W-1:0]   lane_rank;
+  logic [ FREE_W-1:0]                  count_q;
+  logic [  LANES-1:0][     RANK_W-1:0] lane_rank;
   logic [ RANK_W-1:0]                  push_count;
   logic                                pop;
 

@@ -3,27 +3,27 @@ module rh_table_emit
   import rh_pkg::*;
   import rh_table_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  ht_emit_flush,
-    input  join_e                 ht_emit_join,
-    input  logic                  retire_emit_valid,
-    output logic                  emit_retire_ready,
-    input  retire_group_t         retire_emit_group,
-    output logic                  emit_walk_read,
-    output logic [    BANK_W-1:0] emit_walk_bank,
-    output logic [   CHUNK_W-1:0] emit_walk_address,
-    input  logic                  walk_emit_valid,
-    input  chunk_t                walk_emit_chunk,
-    input  logic                  ht_emit_finish,
-    output logic                  emit_ht_idle,
-    output logic                  emit_ht_empty,
-    output logic                  emit_ht_last_pushed,
-    output logic [           2:0] emit_ht_records,
-    output logic                  emit_ht_parity_error,
-    output logic                  ht_wr_valid,
-    input  logic                  wr_ht_ready,
-    output wr_bytes_t             ht_wr_bytes
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        ht_emit_flush,
+    input  join_e                       ht_emit_join,
+    input  logic                        retire_emit_valid,
+    output logic                        emit_retire_ready,
+    input  retire_group_t               retire_emit_group,
+    output logic                        emit_walk_read,
+    output logic          [ BANK_W-1:0] emit_walk_bank,
+    output logic          [CHUNK_W-1:0] emit_walk_address,
+    input  logic                        walk_emit_valid,
+    input  chunk_t                      walk_emit_chunk,
+    input  logic                        ht_emit_finish,
+    output logic                        emit_ht_idle,
+    output logic                        emit_ht_empty,
+    output logic                        emit_ht_last_pushed,
+    output logic          [        2:0] emit_ht_records,
+    output logic                        emit_ht_parity_error,
+    output logic                        ht_wr_valid,
+    input  logic                        wr_ht_ready,
+    output wr_bytes_t                   ht_wr_bytes
 );
 
   localparam int unsigned OUT_DEPTH = 2;
@@ -40,10 +40,10 @@ module rh_table_emit
   // ==========================================================================
   // OUTPUT QUEUE
   // ==========================================================================
-  logic                     out_push;
-  logic                     out_ready;
-  wr_bytes_t                out_beat;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic                                out_push;
+  logic                                out_ready;
+  wr_bytes_t                           out_beat;
+  logic      [$clog2(OUT_DEPTH+1)-1:0] out_count;
 
   rh_table_fifo #(
       .WIDTH($bits(wr_bytes_t)),
@@ -67,14 +67,14 @@ module rh_table_emit
   // ==========================================================================
   // GROUP RECORDS
   // ==========================================================================
-  logic      [LANES-1:0]             lane_emit;
-  logic      [LANES-1:0][RANK_W-1:0] lane_rank;
-  logic      [ RANK_W-1:0]           group_records;
-  wr_bytes_t                         group_beat;
-  logic                              group_walk;
+  logic          [ LANES-1:0]             lane_emit;
+  logic          [ LANES-1:0][RANK_W-1:0] lane_rank;
+  logic          [RANK_W-1:0]             group_records;
+  wr_bytes_t                              group_beat;
+  logic                                   group_walk;
   // verilator lint_off UNUSEDSIGNAL
   // The walk needs the bank, head, count and probe row of its lane only.
-  retire_entry_t                     walk_lane;
+  retire_entry_t                          walk_lane;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
@@ -90,7 +90,7 @@ module rh_table_emit
         lane_emit[lane] = retire_emit_group.lane_valid[lane] && entry.hit;
       end
       lane_rank[lane] = group_records;
-      group_records = group_records + RANK_W'(lane_emit[lane]);
+      group_records   = group_records + RANK_W'(lane_emit[lane]);
       if (lane_emit[lane] && (ht_emit_join == JOIN_INNER) && (entry.count != COUNT_W'(1))) begin
         group_walk = 1'b1;
         walk_lane  = entry;
@@ -121,18 +121,18 @@ module rh_table_emit
   // ==========================================================================
   // CHAIN WALK
   // ==========================================================================
-  walk_e              walk_state_q;
-  logic [COUNT_W-1:0] walk_remaining_q;  // chained rows still to emit
-  logic [ BANK_W-1:0] walk_bank_q;
-  rowid_t             walk_probe_q;
+  walk_e                   walk_state_q;
+  logic      [COUNT_W-1:0] walk_remaining_q;  // chained rows still to emit
+  logic      [ BANK_W-1:0] walk_bank_q;
+  rowid_t                  walk_probe_q;
   // verilator lint_off UNUSEDSIGNAL
   // Reserved chunk bits
-  chunk_t             walk_chunk_q;
+  chunk_t                  walk_chunk_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic [COUNT_W-1:0] chunk_rows;
-  wr_bytes_t          chunk_beat;
-  logic               chunk_push;
-  logic               group_take;
+  logic      [COUNT_W-1:0] chunk_rows;
+  wr_bytes_t               chunk_beat;
+  logic                    chunk_push;
+  logic                    group_take;
 
   assign chunk_rows = (walk_remaining_q > COUNT_W'(CHUNK_ROWS)) ?
       COUNT_W'(CHUNK_ROWS) : walk_remaining_q;

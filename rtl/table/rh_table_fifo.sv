@@ -18,13 +18,13 @@ module rh_table_fifo #(
     output logic               parity_error
 );
 
-  logic [DEPTH-1:0][WIDTH-1:0] entries_q;
-  logic [DEPTH-1:0]            parity_q;
-  logic [INDEX_W-1:0]          write_index_q;
-  logic [INDEX_W-1:0]          read_index_q;
-  logic [COUNT_W-1:0]          count_q;
-  logic                        push;
-  logic                        pop;
+  logic [  DEPTH-1:0][WIDTH-1:0] entries_q;
+  logic [  DEPTH-1:0]            parity_q;
+  logic [INDEX_W-1:0]            write_index_q;
+  logic [INDEX_W-1:0]            read_index_q;
+  logic [COUNT_W-1:0]            count_q;
+  logic                          push;
+  logic                          pop;
 
   assign push_ready = (count_q != COUNT_W'(DEPTH));
   assign pop_valid = (count_q != '0);

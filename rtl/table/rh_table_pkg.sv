@@ -24,10 +24,10 @@ package rh_table_pkg;
   // ==========================================================================
   typedef struct packed {
     logic [WORD_W-2-COUNT_W-2*CHUNK_W-FILL_W:0] reserved;
-    logic [FILL_W-1:0]                          fill;   // rows in the tail chunk
+    logic [FILL_W-1:0]                          fill;      // rows in the tail chunk
     logic [CHUNK_W-1:0]                         tail;
     logic [CHUNK_W-1:0]                         head;
-    logic [COUNT_W-1:0]                         count;  // rows with this key
+    logic [COUNT_W-1:0]                         count;     // rows with this key
     logic                                       valid;
   } meta_t;
 
@@ -44,9 +44,9 @@ package rh_table_pkg;
   // OVERFLOW CHUNK (four row identifiers, then the next index)
   // ==========================================================================
   typedef struct packed {
-    logic [WORD_W-CHUNK_W-1:0]        reserved;
-    logic [CHUNK_W-1:0]               next;
-    rowid_t [CHUNK_ROWS-1:0]          rowids;
+    logic [WORD_W-CHUNK_W-1:0] reserved;
+    logic [CHUNK_W-1:0]        next;
+    rowid_t [CHUNK_ROWS-1:0]   rowids;
   } chunk_t;
 
   localparam int unsigned CHUNK_DATA_W = $bits(chunk_t);

@@ -23,7 +23,7 @@ module rh_table_ras
     chosen = '0;
     for (int source = SOURCES - 1; source >= 0; source--) begin
       if (pending_q[source].valid) begin
-        grant  = '0;
+        grant = '0;
         grant[source] = 1'b1;
         chosen = pending_q[source];
       end

@@ -11,10 +11,10 @@ module rh_table_retire
     input  logic                      rst_n,
     input  logic                      ht_retire_flush,
     input  logic                      ht_retire_inner,
-    input  logic    [      BANKS-1:0] bank_retire_valid,
-    output logic    [      BANKS-1:0] retire_bank_ready,
-    input  result_t [      BANKS-1:0] bank_retire_result,
-    output logic    [      INDEX_W:0] retire_ht_head,
+    input  logic          [BANKS-1:0] bank_retire_valid,
+    output logic          [BANKS-1:0] retire_bank_ready,
+    input  result_t       [BANKS-1:0] bank_retire_result,
+    output logic          [INDEX_W:0] retire_ht_head,
     output logic                      retire_ht_busy,
     output logic                      retire_emit_valid,
     input  logic                      emit_retire_ready,
@@ -112,9 +112,9 @@ module rh_table_retire
       if (granted[sub]) begin
         result_t chosen;
         chosen = bank_retire_result[grant_source[sub]];
-        write_index_q[sub]   <= chosen.seq[INDEX_W-1:0];
+        write_index_q[sub] <= chosen.seq[INDEX_W-1:0];
         write_address_q[sub] <= chosen.seq[INDEX_W-1:SUBARRAY_W];
-        write_entry_q[sub]   <= chosen.entry;
+        write_entry_q[sub] <= chosen.entry;
         write_chain_q[sub]   <= ht_retire_inner && chosen.entry.hit &&
             (chosen.entry.count != COUNT_W'(1));
       end
@@ -199,17 +199,17 @@ module rh_table_retire
   // ==========================================================================
   // Up to four results leave a cycle in order. A result with a chain ends
   // its group, so the walk follows it before the next probe.
-  logic [     INDEX_W:0] head_q;
-  logic [     LANES-1:0] take;
-  logic [    TAKE_W-1:0] take_count;
-  logic                  skid_room;
+  logic [       INDEX_W:0] head_q;
+  logic [       LANES-1:0] take;
+  logic [      TAKE_W-1:0] take_count;
+  logic                    skid_room;
   logic [SKID_COUNT_W-1:0] skid_count;
-  logic                  issue_s1;
-  logic                  issue_s2;
-  logic [     LANES-1:0] lanes_s1;
-  logic [     LANES-1:0] lanes_s2;
-  logic [SUBARRAY_W-1:0] base_s1;
-  logic [SUBARRAY_W-1:0] base_s2;
+  logic                    issue_s1;
+  logic                    issue_s2;
+  logic [       LANES-1:0] lanes_s1;
+  logic [       LANES-1:0] lanes_s2;
+  logic [  SUBARRAY_W-1:0] base_s1;
+  logic [  SUBARRAY_W-1:0] base_s2;
 
   assign skid_room = (SKID_COUNT_W'(issue_s1) + SKID_COUNT_W'(issue_s2) + skid_count) <
       SKID_COUNT_W'(SKID_DEPTH);
@@ -309,9 +309,9 @@ module rh_table_retire
   // ==========================================================================
   // ERRORS
   // ==========================================================================
-  logic [SUBARRAYS-1:0][SUB_ADDR_W-1:0] read_address_s1;
-  logic [SUBARRAYS-1:0][SUB_ADDR_W-1:0] read_address_s2;
-  table_event_t                         event_next;
+  logic         [SUBARRAYS-1:0][SUB_ADDR_W-1:0] read_address_s1;
+  logic         [SUBARRAYS-1:0][SUB_ADDR_W-1:0] read_address_s2;
+  table_event_t                                 event_next;
 
   always_ff @(posedge clk) begin
     read_address_s1 <= read_address;

@@ -73,22 +73,22 @@ module tb;
   // ==========================================================================
   // TEST STATE
   // ==========================================================================
-  int unsigned     errors = 0;
-  longint unsigned cycle = 0;
-  logic [63:0]     seed;
-  int unsigned     stall_percent = 0;
-  int unsigned     gap_percent = 0;
-  logic [7:0]      out_bytes_q[$];
-  int unsigned     out_beats = 0;
-  int unsigned     out_lasts = 0;
-  int unsigned     done_count = 0;
-  unit_done_t      last_done;
-  longint unsigned done_cycle;
-  int unsigned     ras_uncorrectable = 0;
-  int unsigned     ras_correctable = 0;
-  ras_event_t      last_ras;
-  longint unsigned first_in_cycle;
-  longint unsigned last_in_cycle;
+  int unsigned            errors = 0;
+  longint unsigned        cycle = 0;
+  logic            [63:0] seed;
+  int unsigned            stall_percent = 0;
+  int unsigned            gap_percent = 0;
+  logic            [ 7:0] out_bytes_q           [$];
+  int unsigned            out_beats = 0;
+  int unsigned            out_lasts = 0;
+  int unsigned            done_count = 0;
+  unit_done_t             last_done;
+  longint unsigned        done_cycle;
+  int unsigned            ras_uncorrectable = 0;
+  int unsigned            ras_correctable = 0;
+  ras_event_t             last_ras;
+  longint unsigned        first_in_cycle;
+  longint unsigned        last_in_cycle;
 
   function automatic void fail(input string text);
     $display("ERROR at cycle %0d: %s", cycle, text);
@@ -115,7 +115,10 @@ module tb;
     int unsigned rot_a[4] = '{11, 23, 37, 47};
     int unsigned rot_b[4] = '{29, 13, 41, 19};
     logic [63:0] constants[4] = '{
-        64'h9E3779B97F4A7C15, 64'hC2B2AE3D27D4EB4F, 64'h165667B19E3779F9, 64'hD6E8FEB86659FD93
+        64'h9E3779B97F4A7C15,
+        64'hC2B2AE3D27D4EB4F,
+        64'h165667B19E3779F9,
+        64'hD6E8FEB86659FD93
     };
     for (int round = 0; round < 4; round++) begin
       value = value + (rotl(value, rot_a[round]) ^ constants[round]);
@@ -198,8 +201,8 @@ module tb;
     first_in_cycle = 0;
     while (index < rows.size() || empty_last) begin
       hashed_beat_t beat;
-      int unsigned lanes;
-      beat = '0;
+      int unsigned  lanes;
+      beat  = '0;
       lanes = (index < rows.size()) ? $urandom_range(HASH_LANES, 1) : 0;
       if ($urandom_range(3) != 0 && index < rows.size()) begin
         lanes = HASH_LANES;
@@ -220,7 +223,9 @@ module tb;
           empty_last = 1'b0;
         end
       end
-      while ($urandom_range(99) < gap_percent) begin
+      while ($urandom_range(
+          99
+      ) < gap_percent) begin
         in_valid <= 1'b0;
         @(posedge clk);
       end
@@ -291,7 +296,7 @@ module tb;
     end
     foreach (probe_rows[index]) begin
       logic [127:0] key;
-      logic [63:0] found[$];
+      logic [ 63:0] found[$];
       found.delete();
       key = {key1_enable ? probe_rows[index].key1 : 64'd0, probe_rows[index].key0};
       if (!is_null(probe_rows[index], key1_enable) && build_index.exists(key)) begin
@@ -351,14 +356,20 @@ module tb;
       fail($sformatf("%s: %0d closing beats", what, out_lasts));
     end
     if (out_bytes_q.size() != expected.size()) begin
-      fail($sformatf("%s: %0d output bytes, expected %0d", what, out_bytes_q.size(),
-                     expected.size()));
+      fail($sformatf("%s: %0d output bytes, expected %0d", what, out_bytes_q.size(), expected.size()
+           ));
     end
     foreach (expected[index]) begin
       if (index >= out_bytes_q.size()) break;
       if (out_bytes_q[index] != expected[index]) begin
-        fail($sformatf("%s: output byte %0d is %0h, expected %0h (record %0d)", what, index,
-                       out_bytes_q[index], expected[index], index / 16));
+        fail($sformatf(
+             "%s: output byte %0d is %0h, expected %0h (record %0d)",
+             what,
+             index,
+             out_bytes_q[index],
+             expected[index],
+             index / 16
+             ));
         break;
       end
     end
@@ -431,9 +442,8 @@ module tb;
     end
   endtask
 
-  task automatic test_join(input join_e join_type, input bit key1_enable,
-                           input int unsigned rows, input int unsigned pool,
-                           input int unsigned null_percent);
+  task automatic test_join(input join_e join_type, input bit key1_enable, input int unsigned rows,
+                           input int unsigned pool, input int unsigned null_percent);
     row_s probe_rows[$];
     build_rows.delete();
     random_rows(build_rows, rows, pool, 0, null_percent);
@@ -485,7 +495,7 @@ module tb;
       row_s row;
       logic [63:0] hash;
       int group;
-      row = make_row(random_word(), 0, 0);
+      row  = make_row(random_word(), 0, 0);
       hash = hash_of(row, 1'b0);
       if (hash[4+:BUCKET_BITS] == hash[12+:BUCKET_BITS]) begin
         group = int'(hash[3:0]) * BUCKETS_PER_HALF + int'(hash[4+:BUCKET_BITS]);
@@ -519,7 +529,7 @@ module tb;
     int unsigned landed;
     int unsigned slack;
     landed = 0;
-    slack = BANKS * 16;
+    slack  = BANKS * 16;
     foreach (rows[index]) begin
       logic [63:0] hash;
       int left;
@@ -616,8 +626,13 @@ module tb;
       if (last_done.error_address[13:10] != hash[3:0] ||
           (last_done.error_address[8:0] != 9'(hash[4+:BUCKET_BITS]) &&
            last_done.error_address[8:0] != 9'(hash[12+:BUCKET_BITS]))) begin
-        fail($sformatf("error address %0h does not name bank %0d bucket %0h or %0h",
-                       last_done.error_address, hash[3:0], hash[4+:BUCKET_BITS], hash[12+:BUCKET_BITS]));
+        fail($sformatf(
+             "error address %0h does not name bank %0d bucket %0h or %0h",
+             last_done.error_address,
+             hash[3:0],
+             hash[4+:BUCKET_BITS],
+             hash[12+:BUCKET_BITS]
+             ));
       end
       repeat (20) @(posedge clk);
       if (ras_uncorrectable == 0) begin
@@ -638,8 +653,7 @@ module tb;
       ras_correctable = 0;
       expected_output(probe_rows, JOIN_INNER, 1'b0, expected, records);
       run_job(HT_OP_PROBE, JOIN_INNER, 1'b0, probe_rows);
-      check_done("probe over a single-bit error", CC_SUCCESS, probe_rows.size(), records,
-                 8'h04);
+      check_done("probe over a single-bit error", CC_SUCCESS, probe_rows.size(), records, 8'h04);
       check_output("probe over a single-bit error", expected);
       if (ras_correctable == 0) begin
         fail("no correctable RAS event");
@@ -678,8 +692,11 @@ module tb;
     drive_rows(probe_rows, 1'b0, 1'b0);
     wait_done(previous, 10_000);
     if (last_done.code != CC_ECC_ERROR || last_done.error_address[27:24] != MEM_OVERFLOW) begin
-      fail($sformatf("chain walk over a double-bit error gave code %0h address %0h",
-                     last_done.code, last_done.error_address));
+      fail($sformatf(
+           "chain walk over a double-bit error gave code %0h address %0h",
+           last_done.code,
+           last_done.error_address
+           ));
     end
     abort <= 1'b1;
     @(posedge clk);
@@ -829,7 +846,7 @@ module tb;
     end
     build(1'b0);
     for (int index = 0; index < int'(probes); index++) begin
-      probe_rows.push_back(build_rows[$urandom_range(build_rows.size() - 1)]);
+      probe_rows.push_back(build_rows[$urandom_range(build_rows.size()-1)]);
       probe_rows[$].rowid = 64'(index);
     end
     previous = done_count;
