@@ -238,6 +238,9 @@ def main():
         if key in need:
             need[key] -= 1
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    # Only rows in the table count against the total, so removed rows are replaced
+    # and a shift in the unit shares never pushes the table past it.
+    room = opts.count - len(rows)
 
     # SHUFFLE
     listing = work / "candidates.txt"
@@ -248,10 +251,11 @@ def main():
 
     # WALK THE ORDER
     position, added, rejected = 0, [], []
-    while any(value > 0 for value in need.values()) and position < len(order):
+    while room > len(added) and any(value > 0 for value in need.values()) and position < len(order):
         batch = []
         wanted = dict(need)
-        while position < len(order) and any(value > 0 for value in wanted.values()):
+        while (position < len(order) and len(batch) < room - len(added)
+               and any(value > 0 for value in wanted.values())):
             unit, kind, path, number, old, found, bench = pool[order[position]]
             position += 1
             if wanted.get((unit, kind), 0) <= 0 or (path, number) in taken:
