@@ -75,4 +75,6 @@ Every drawn mutant is verilated with its bench before it goes into the table. On
 
 ## Survivors
 
-A survivor gets a new test in a bench of its own, `dv/unit/mutant_<unit>/`, and its row then names that test. Otherwise it is shown to be equivalent with eqy or mcy, and the note says how. At most two rows may be waived, each with its reason in the note.
+The catching run is chosen before any run, from scenario words on the line (abort, reset, error and the like) or else the bench's default run, so it can miss. When another run of the unit's own benches kills a survivor, the row is pointed at that run and its note records the run it first named.
+
+Otherwise a survivor gets a new test in a bench of its own, `dv/unit/mutant_<unit>/`, and its row then names that test, or it is shown to be equivalent with eqy or mcy and the note says how. At most two rows may be waived, each with its reason in the note.
