@@ -55,6 +55,7 @@ module rh_top_monitor #(
     longint unsigned low;
     longint unsigned high;
     longint unsigned owner;  // descriptor address
+    bit              closed; // an aborted job's buffer, drained but never written anew
   } region_t;
 
   typedef struct {
@@ -136,7 +137,12 @@ module rh_top_monitor #(
     entry.low = low;
     entry.high = low + bytes;
     entry.owner = owner;
+    entry.closed = 1'b0;
     regions.push_back(entry);
+  endfunction
+
+  function automatic void close_regions(longint unsigned owner);
+    foreach (regions[i]) if (regions[i].owner == owner) regions[i].closed = 1'b1;
   endfunction
 
   function automatic void remove_regions(longint unsigned owner);
@@ -278,6 +284,13 @@ module rh_top_monitor #(
         end else begin
           item.kind = WRITE_DATA;
           data_write_bursts++;
+          foreach (regions[i]) begin
+            if (regions[i].closed && address < regions[i].high &&
+                regions[i].low < address + 64 * item.beats) begin
+              fail($sformatf("new write at %h to the buffer of a job aborted by soft reset",
+                             address));
+            end
+          end
         end
         writes.push_back(item);
       end

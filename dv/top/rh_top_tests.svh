@@ -447,6 +447,8 @@
     longint unsigned column;
     longint unsigned column_bytes;
     int watch;
+    int unsigned outstanding = 32;
+    void'($value$plusargs("slverr_outstanding=%d", outstanding));
     engine_enable();
     for (int r = 0; r < NUM_RINGS; r++) setup_ring(r, 8);
 
@@ -455,7 +457,7 @@
     column = rh_param_word(param, 4);
     column_bytes = rh_param_word(param, 5);
     watch = u_mem.add_watch(column, column + column_bytes);
-    u_mem.add_error(1'b0, 0, column, column + column_bytes, 0, 1, SLVERR, 1, 32);
+    u_mem.add_error(1'b0, 0, column, column + column_bytes, 0, 1, SLVERR, 1, outstanding);
     faulted = post_job(0, OP_BUILD, JOIN_INNER, param, 0, 0, 1'b0, 1'b1, 1'b0, CODE_BUS_ERROR);
     void'(post_probe(0, side_default(domain_keys(20, 10, 0)), 64'h5150, JOIN_INNER, 1'b1, 1'b0,
                      CODE_TABLE_ERROR));
@@ -474,7 +476,8 @@
     // The faulted job is checked with the faulted line in the model's response map
     while (u_mem.error_events.size() == 0 && !status_done(faulted)) @(posedge clk);
     if (u_mem.error_events.size() == 0) begin
-      error("the engine never had 32 reads outstanding on the BUILD input");
+      error($sformatf("the engine never had %0d reads outstanding on the BUILD input, peak %0d",
+                      outstanding, u_mem.reads_outstanding_peak));
     end else begin
       jobs[faulted].fault_line = u_mem.error_events[0].address;
     end
@@ -854,10 +857,12 @@
   // ==========================================================================
   // Software takes back the descriptors it posted on the rings in the mask. With clear_own
   // the OWN bits are cleared in memory as well.
-  function automatic void revoke(bit [NUM_RINGS-1:0] rings, bit clear_own);
+  function automatic void revoke(bit [NUM_RINGS-1:0] rings, bit clear_own,
+                                 bit close_buffers = 1'b0);
     foreach (jobs[descriptor]) begin
       if (!jobs[descriptor].checked && rings[jobs[descriptor].ring]) begin
         u_monitor.revoke(descriptor);
+        if (close_buffers) u_monitor.close_regions(descriptor);
         if (clear_own) rh_desc_unpost(descriptor);
         jobs[descriptor].revoked = 1'b1;
       end
@@ -946,7 +951,7 @@
     wait_until_writes();
     axil_write(REG_CONTROL, 32'h101);
     drain_checked();
-    revoke('1, 1'b1);
+    revoke('1, 1'b1, 1'b1);
     u_monitor.clear_causes();
     axil_read(REG_STATUS, status);
     if (!status[STATUS_SOFT_RESET_BUSY]) note("soft reset ended before STATUS was read");
@@ -1001,6 +1006,7 @@
     axil_write(ring_reg(0, RING_COALESCE), 32'h3);
     wait_until_writes();
     axil_write(ring_reg(0, RING_CONTROL), 32'h5);
+    note("ring 0 reset written");
     drain_checked();
     revoke(8'h01, 1'b1);
     u_monitor.msi_causes[0] = 0;

@@ -707,7 +707,9 @@ module tb;
       rh_param_set_output(param, 0, 0, output_bytes);
       rh_desc_write(descriptor, control, param, output_address, 64'hBEEF_0000 + ring_posted[ring]);
     end
-    u_monitor.remove_regions(descriptor);
+    // Regions of an earlier posting stay allowed, because an aborted job's writes may
+    // still be draining when software reuses the slot.
+    if (jobs.exists(descriptor) && jobs[descriptor].checked) u_monitor.remove_regions(descriptor);
     if (opcode == OP_PROBE && output_bytes != 0) begin
       u_monitor.add_region(descriptor, output_address, output_bytes);
     end
