@@ -4,7 +4,7 @@ SHELL := /bin/bash
 BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab model synth clean
+.PHONY: all lint test elab mutants model synth clean
 all: lint test elab
 
 # LINT
@@ -31,6 +31,10 @@ elab:
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert -noinit"; \
 	done
+
+# MUTANTS: the rows of dv/mutants/mutants.tsv whose units are in CI
+mutants:
+	python3 dv/mutants/run_mutants.py
 
 # SYNTHESIS (outside CI): full size, ASAP7 slow corner, 600 MHz, macros as black boxes
 SYNTH_TOP ?= rh_qae
