@@ -1,3 +1,4 @@
 rtl/table/rh_hash_table_checker.sv
 rtl/table/rh_table_bank_checker.sv
 rtl/table/rh_table_retire_checker.sv
+rtl/table/rh_table_queue_checker.sv

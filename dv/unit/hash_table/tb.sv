@@ -78,7 +78,8 @@ module tb;
   logic            [63:0] seed;
   int unsigned            stall_percent = 0;
   int unsigned            gap_percent = 0;
-  logic            [ 7:0] out_bytes_q           [$];
+  bit                     full_beats = 1'b0;  // four rows in every beat
+  logic            [ 7:0] out_bytes_q                                   [$];
   int unsigned            out_beats = 0;
   int unsigned            out_lasts = 0;
   int unsigned            done_count = 0;
@@ -204,7 +205,7 @@ module tb;
       int unsigned  lanes;
       beat  = '0;
       lanes = (index < rows.size()) ? $urandom_range(HASH_LANES, 1) : 0;
-      if ($urandom_range(3) != 0 && index < rows.size()) begin
+      if ((full_beats || $urandom_range(3) != 0) && index < rows.size()) begin
         lanes = HASH_LANES;
       end
       for (int lane = 0; lane < int'(lanes) && index < rows.size(); lane++) begin
@@ -841,10 +842,17 @@ module tb;
     real rate;
     int unsigned previous;
     build_rows.delete();
+    full_beats = 1'b1;
     for (int index = 0; index < int'(capacity / 2); index++) begin
       build_rows.push_back(make_row(random_word(), 0, 0));
     end
-    build(1'b0);
+    run_job(HT_OP_CLEAR, JOIN_INNER, 1'b0, build_rows);
+    start = cycle;
+    run_job(HT_OP_BUILD, JOIN_INNER, 1'b0, build_rows);
+    check_done("rate build", CC_SUCCESS, build_rows.size(), build_rows.size(), 8'h00);
+    $display("build rate: %0.2f inserts per cycle (%0d rows in %0d cycles, empty to half fill)",
+             real'(build_rows.size()) / real'(done_cycle - start), build_rows.size(),
+             done_cycle - start);
     for (int index = 0; index < int'(probes); index++) begin
       probe_rows.push_back(build_rows[$urandom_range(build_rows.size()-1)]);
       probe_rows[$].rowid = 64'(index);
