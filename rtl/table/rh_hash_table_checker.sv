@@ -10,10 +10,8 @@ module rh_hash_table_checker
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   seq_ht_cmd_valid,
     input logic                   ht_seq_cmd_ready,
     input logic                   seq_ht_abort,
-    input logic                   hash_ht_valid,
     input logic                   ht_hash_ready,
     input logic                   ht_wr_valid,
     input logic                   wr_ht_ready,
@@ -111,10 +109,6 @@ module rh_hash_table_checker
   a_retire_bound :
   assert property (p_retire_bound)
   else $error("more probes in flight than retirement entries");
-
-  // Command valid is not required to stay up, the sequencer may withdraw it on abort.
-  logic unused_command;
-  assign unused_command = seq_ht_cmd_valid ^ hash_ht_valid;
 
 endmodule
 
