@@ -237,7 +237,9 @@ def main():
         key = (row["unit"], row["class"])
         if key in need:
             need[key] -= 1
-    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    used = [int(row["id"][1:]) for row in rows]
+    used += [int(number) for line in comments for number in re.findall(r"\bM(\d+)\b", line)]
+    next_id = max(used + [0]) + 1
     # Only rows in the table count against the total, so removed rows are replaced
     # and a shift in the unit shares never pushes the table past it.
     room = opts.count - len(rows)
