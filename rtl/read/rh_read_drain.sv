@@ -161,6 +161,11 @@ module rh_read_drain
           error: drain_error
       };
 
+  // Stream 0 lines belong to no job and are never cut by an abort.
+  function automatic logic aborted(stream_t stream, job_tag_t job);
+    return abort_valid && (stream != stream_t'(STREAM_FRONTEND)) && (abort_job == job);
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deliver_valid_d1_q <= 1'b0;
@@ -168,9 +173,9 @@ module rh_read_drain
       deliver_valid_d3_q <= 1'b0;
       read_issued_d2_q   <= 1'b0;
     end else begin
-      deliver_valid_d1_q <= drain_pick && !drain_drop && !(abort_valid && (abort_job == drain_job));
-      deliver_valid_d2_q <= deliver_valid_d1_q && !(abort_valid && (abort_job == line_d1_q.job));
-      deliver_valid_d3_q <= deliver_valid_d2_q && !(abort_valid && (abort_job == line_d2_q.job));
+      deliver_valid_d1_q <= drain_pick && !drain_drop && !aborted(drain_stream, drain_job);
+      deliver_valid_d2_q <= deliver_valid_d1_q && !aborted(line_d1_q.stream, line_d1_q.job);
+      deliver_valid_d3_q <= deliver_valid_d2_q && !aborted(line_d2_q.stream, line_d2_q.job);
       read_issued_d2_q <= deliver_valid_d1_q;
     end
   end

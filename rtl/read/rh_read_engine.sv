@@ -135,9 +135,10 @@ module rh_read_engine
   slot_count_t   [NUM_JOB_TAGS-1:0]             job_slots_q;
   slot_count_t                                  free_slots_q;
 
+  // Stream 0 reads carry no job, so an abort or a job count never includes them.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_abort_slot
     assign abort_hits_slot[slot] = abort_valid && slot_valid_q[slot] &&
-        (slot_job_q[slot] == abort_job);
+        (slot_stream_q[slot] != stream_t'(STREAM_FRONTEND)) && (slot_job_q[slot] == abort_job);
   end
 
   // ==========================================================================
@@ -188,6 +189,10 @@ module rh_read_engine
       .command_valid_q     (command_valid_q),
       .command_job_q       (command_job_q)
   );
+
+  logic issue_owned;
+
+  assign issue_owned = (issue_stream_q != stream_t'(STREAM_FRONTEND));
 
   // ==========================================================================
   // SLOT ALLOCATION
@@ -252,6 +257,7 @@ module rh_read_engine
       .slot_received_q    (slot_received_q),
       .slot_lines_q       (slot_lines_q),
       .slot_discard_q     (slot_discard_q),
+      .slot_stream_q      (slot_stream_q),
       .slot_job_q         (slot_job_q),
       .slot_address_q     (slot_address_q),
       .abort_valid        (abort_valid),
@@ -385,7 +391,7 @@ module rh_read_engine
           slot_lines_q[slot]        <= count_t'(ar_burst_q);
           slot_received_q[slot]     <= '0;
           slot_drained_q[slot]      <= '0;
-          slot_discard_q[slot]      <= abort_valid && (abort_job == issue_job_q);
+          slot_discard_q[slot]      <= abort_valid && issue_owned && (abort_job == issue_job_q);
           slot_command_last_q[slot] <= issue_command_last_q;
           slot_error_q[slot]        <= 1'b0;
         end else if (free_here) begin
@@ -507,6 +513,12 @@ module rh_read_engine
   end
 
   // JOB AND FREE COUNTS
+  logic job_alloc;
+  logic job_free;
+
+  assign job_alloc = alloc_valid && issue_owned;
+  assign job_free  = drain_free && (drain_stream != stream_t'(STREAM_FRONTEND));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_slots_q <= slot_count_t'(SLOTS);
@@ -518,11 +530,11 @@ module rh_read_engine
         free_slots_q <= free_slots_q + slot_count_t'(1);
       end
       for (int unsigned job = 0; job < NUM_JOB_TAGS; job++) begin
-        if ((alloc_valid && (issue_job_q == job_tag_t'(job))) &&
-            !(drain_free && (drain_job == job_tag_t'(job)))) begin
+        if ((job_alloc && (issue_job_q == job_tag_t'(job))) &&
+            !(job_free && (drain_job == job_tag_t'(job)))) begin
           job_slots_q[job] <= job_slots_q[job] + slot_count_t'(1);
-        end else if (!(alloc_valid && (issue_job_q == job_tag_t'(job))) &&
-                     (drain_free && (drain_job == job_tag_t'(job)))) begin
+        end else if (!(job_alloc && (issue_job_q == job_tag_t'(job))) &&
+                     (job_free && (drain_job == job_tag_t'(job)))) begin
           job_slots_q[job] <= job_slots_q[job] - slot_count_t'(1);
         end
       end
@@ -544,8 +556,8 @@ module rh_read_engine
     job_busy = '0;
     for (int unsigned job = 0; job < NUM_JOB_TAGS; job++) begin
       job_busy[job] = (job_slots_q[job] != '0) ||
-          (issue_valid_q && (issue_job_q == job_tag_t'(job)));
-      for (int unsigned stream = 0; stream < NUM_STREAMS; stream++) begin
+          (issue_valid_q && issue_owned && (issue_job_q == job_tag_t'(job)));
+      for (int unsigned stream = STREAM_FRONTEND + 1; stream < NUM_STREAMS; stream++) begin
         if (command_valid_q[stream] && (command_job_q[stream] == job_tag_t'(job))) begin
           job_busy[job] = 1'b1;
         end

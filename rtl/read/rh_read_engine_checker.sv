@@ -32,6 +32,7 @@ module rh_read_engine_checker
     input logic     [NUM_STREAMS-1:0] rd_unit_cmd_ready,
     input rd_cmd_t  [NUM_STREAMS-1:0] unit_rd_cmd,
     input logic                       rd_unit_data_valid,
+    input stream_t                    rd_unit_data_stream,
     input job_tag_t                   rd_unit_data_job,
 
     // Abort
@@ -225,7 +226,7 @@ module rh_read_engine_checker
   else $error("read checker: per-stream slot counts do not add up");
 
   a_job_count :
-  assert property (@(posedge clk) disable iff (!rst_n) job_slot_sum == slots_used)
+  assert property (@(posedge clk) disable iff (!rst_n) job_slot_sum == shared_slots)
   else $error("read checker: per-job slot counts do not add up");
 
   a_frontend_reserve :
@@ -265,7 +266,8 @@ module rh_read_engine_checker
 
   a_abort_stops_data :
   assert property (@(posedge clk) disable iff (!rst_n) seq_rd_abort_valid |=>
-      !(rd_unit_data_valid && (rd_unit_data_job == $past(
+      !(rd_unit_data_valid && (rd_unit_data_stream != stream_t'(STREAM_FRONTEND)) &&
+      (rd_unit_data_job == $past(
       seq_rd_abort_job
   ))))
   else $error("read checker: aborted job still delivers data");
@@ -299,6 +301,7 @@ bind rh_read_engine rh_read_engine_checker #(
     .rd_unit_cmd_ready   (rd_unit_cmd_ready),
     .unit_rd_cmd         (unit_rd_cmd),
     .rd_unit_data_valid  (rd_unit_data_valid),
+    .rd_unit_data_stream (rd_unit_data.stream),
     .rd_unit_data_job    (rd_unit_data.job),
     .seq_rd_abort_valid  (seq_rd_abort_valid),
     .seq_rd_abort_job    (seq_rd_abort_job),

@@ -72,10 +72,11 @@ module rh_read_issue
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_command_accept
     assign rd_unit_cmd_ready[stream] = active_q && !command_valid_q[stream];
-    assign abort_hits_command[stream] = abort_valid && (command_job_q[stream] == abort_job);
+    assign abort_hits_command[stream] = abort_valid && (stream != STREAM_FRONTEND) &&
+        (command_job_q[stream] == abort_job);
     assign command_accept[stream] = unit_rd_cmd_valid[stream] && rd_unit_cmd_ready[stream] &&
         (unit_rd_cmd[stream].lines != '0) &&
-        !(abort_valid && (unit_rd_cmd[stream].job == abort_job));
+        !(abort_valid && (stream != STREAM_FRONTEND) && (unit_rd_cmd[stream].job == abort_job));
   end
 
   // ==========================================================================

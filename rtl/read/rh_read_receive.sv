@@ -30,6 +30,7 @@ module rh_read_receive
     input logic     [SLOTS-1:0][    COUNT_W-1:0] slot_received_q,
     input logic     [SLOTS-1:0][    COUNT_W-1:0] slot_lines_q,
     input logic     [SLOTS-1:0]                  slot_discard_q,
+    input stream_t  [SLOTS-1:0]                  slot_stream_q,
     input job_tag_t [SLOTS-1:0]                  slot_job_q,
     input logic     [SLOTS-1:0][LINE_ADDR_W-1:0] slot_address_q,
 
@@ -129,6 +130,7 @@ module rh_read_receive
   count_t        beat_line;
   count_t        beat_lines;
   logic          beat_discard;
+  stream_t       beat_stream;
   job_tag_t      beat_job;
   line_address_t beat_base;
 
@@ -144,6 +146,7 @@ module rh_read_receive
     beat_line    = '0;
     beat_lines   = '0;
     beat_discard = 1'b0;
+    beat_stream  = '0;
     beat_job     = '0;
     beat_base    = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -152,6 +155,7 @@ module rh_read_receive
         beat_line    = slot_received_q[slot];
         beat_lines   = slot_lines_q[slot];
         beat_discard = slot_discard_q[slot];
+        beat_stream  = slot_stream_q[slot];
         beat_job     = slot_job_q[slot];
         beat_base    = slot_address_q[slot];
       end
@@ -180,8 +184,11 @@ module rh_read_receive
   assign beat_address = {
     beat_base[LINE_ADDR_W-1:PAGE_LINE_W], beat_base[PAGE_LINE_W-1:0] + PAGE_LINE_W'(beat_line)
   };
+  // A stream 0 read belongs to no job. Its error goes to the front end with
+  // the line, and no job fault is raised for it.
   assign fault_raise = beat_accept && beat_hit && !beat_discard && beat_head.error &&
-      !job_fault_sent_q[beat_job] && !(abort_valid && (abort_job == beat_job));
+      (beat_stream != stream_t'(STREAM_FRONTEND)) && !job_fault_sent_q[beat_job] &&
+      !(abort_valid && (abort_job == beat_job));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

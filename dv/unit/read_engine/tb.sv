@@ -327,7 +327,8 @@ module tb;
 
   function automatic void r_accepted(input axi_id_t id, input logic [1:0] response,
                                      input addr_t address);
-    if (response[1] && line_owner.exists(address)) begin
+    if (response[1] && line_owner.exists(address) &&
+        line_owner[address].stream != STREAM_FRONTEND) begin
       job_tag_t job = line_owner[address].job;
       if (!job_aborted[job] && !fault_expected[job]) begin
         fault_expected[job] = 1;
@@ -366,7 +367,8 @@ module tb;
         taken = unit_rd_cmd_valid[stream] && rd_unit_cmd_ready[stream];
         if (taken) begin
           automatic command_t command = command_queue[stream].pop_front();
-          if (!(seq_rd_abort_valid && seq_rd_abort_job == command.job)) begin
+          if (!(seq_rd_abort_valid && seq_rd_abort_job == command.job && stream != STREAM_FRONTEND))
+          begin
             for (int line = 0; line < command.lines; line++) begin
               automatic expect_t entry;
               entry.address = command.address + addr_t'(line) * 64;
@@ -377,7 +379,7 @@ module tb;
             end
           end
         end
-        if (seq_rd_abort_valid) begin
+        if (seq_rd_abort_valid && stream != STREAM_FRONTEND) begin
           // The aborted job withdraws its commands, including one at the port
           automatic command_t kept[$];
           automatic bit withdrawn = 0;
@@ -415,8 +417,8 @@ module tb;
       unit_rd_ready <= '0;
     end else begin
       if (seq_rd_abort_valid) begin
-        // Lines of the aborted job leave the scoreboard
-        for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        // Lines of the aborted job leave the scoreboard. Front end lines have no job.
+        for (int stream = STREAM_FRONTEND + 1; stream < NUM_STREAMS; stream++) begin
           automatic expect_t kept[$];
           foreach (expect_queue[stream][index]) begin
             if (expect_queue[stream][index].job != seq_rd_abort_job) begin
@@ -432,9 +434,11 @@ module tb;
       end
       if (rd_unit_data_valid) begin
         automatic int stream = int'(rd_unit_data.stream);
-        if (seq_rd_abort_valid && rd_unit_data.job == seq_rd_abort_job) begin
+        if (stream != STREAM_FRONTEND && seq_rd_abort_valid &&
+            rd_unit_data.job == seq_rd_abort_job) begin
           // presented in the abort cycle itself, the consumer drops it
-        end else if (job_aborted[rd_unit_data.job] && !drained_seen[rd_unit_data.job]) begin
+        end else if (stream != STREAM_FRONTEND && job_aborted[rd_unit_data.job] &&
+                     !drained_seen[rd_unit_data.job]) begin
           fail($sformatf("line for aborted job %0d on stream %0d", rd_unit_data.job, stream));
         end else if (stream >= NUM_STREAMS || expect_queue[stream].size() == 0) begin
           fail($sformatf("unexpected line on stream %0d", stream));
@@ -848,6 +852,37 @@ module tb;
     check_idle("abort");
   endtask
 
+  task automatic test_frontend_job();
+    addr_t bad_line;
+    set_consumers(100, 0);
+    // Front end reads carry the tag of a running job, and one of them answers SLVERR
+    stalled[STREAM_SIDE_A] = 1;
+    add_command(STREAM_SIDE_A, 1, 400);
+    add_command(STREAM_FRONTEND, 1, 8, 100, 0);
+    bad_line = command_queue[STREAM_FRONTEND][$].address + 2 * 64;
+    error_map[bad_line] = 2'b10;
+    add_command(STREAM_FRONTEND, 1, 8, 150, 0);
+
+    // Abort the job while both front end reads are in flight
+    repeat (260) @(posedge clk);
+    if (lines_delivered[STREAM_FRONTEND] != 0) fail("front end lines came back before the abort");
+    abort_job(1);
+    begin
+      longint start = cycle;
+      while (!drained_seen[1] && cycle - start < 5000) @(posedge clk);
+      if (!drained_seen[1]) fail("no drained report after the abort");
+    end
+    stalled[STREAM_SIDE_A] = 0;
+    wait_done("frontend_job", 20_000);
+    if (lines_delivered[STREAM_FRONTEND] != 16) begin
+      fail($sformatf("front end got %0d of 16 lines across the abort",
+                     lines_delivered[STREAM_FRONTEND]));
+    end
+    if (error_lines_seen == 0) fail("the front end line with SLVERR was not flagged");
+    if (faults_seen != 0) fail("a front end read error was reported as a job fault");
+    check_idle("frontend_job");
+  endtask
+
   task automatic test_reset();
     set_consumers(20, 1);
     for (int index = 0; index < 60; index++) begin
@@ -962,6 +997,7 @@ module tb;
       "slverr_last": test_slverr_last();
       "abort": test_abort();
       "reset": test_reset();
+      "frontend_job": test_frontend_job();
       "ecc": test_ecc();
       default: fail({"unknown test ", test_name});
     endcase
