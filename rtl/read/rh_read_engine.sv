@@ -4,7 +4,6 @@ module rh_read_engine
 #(
     parameter int unsigned SLOTS      = 32,
     parameter int unsigned SLOT_LINES = 32,
-    parameter int unsigned COLUMN_CAP = 8,
     parameter int unsigned RAM_BANKS  = 4,
     parameter int unsigned RAM_SKID   = 4
 ) (
@@ -159,8 +158,7 @@ module rh_read_engine
 
   rh_read_issue #(
       .SLOTS     (SLOTS),
-      .SLOT_LINES(SLOT_LINES),
-      .COLUMN_CAP(COLUMN_CAP)
+      .SLOT_LINES(SLOT_LINES)
   ) u_issue (
       .clk                 (clk),
       .rst_n               (rst_n),

@@ -7,7 +7,6 @@ module rh_read_engine_checker
 #(
     parameter  int unsigned SLOTS        = 32,
     parameter  int unsigned SLOT_LINES   = 32,
-    parameter  int unsigned COLUMN_CAP   = 8,
     localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1),
     localparam int unsigned COUNT_W      = $clog2(SLOT_LINES) + 1
 ) (
@@ -54,6 +53,9 @@ module rh_read_engine_checker
     input logic    [ NUM_STREAMS-1:0][SLOT_COUNT_W-1:0] stream_slots_q,
     input logic    [NUM_JOB_TAGS-1:0][SLOT_COUNT_W-1:0] job_slots_q,
     input logic    [SLOT_COUNT_W-1:0]                   free_slots_q,
+    input logic    [ NUM_STREAMS-1:0]                   command_valid_q,
+    input logic                                         issue_valid_q,
+    input stream_t                                      issue_stream_q,
     input logic                                         beat_valid,
     input logic                                         beat_hit,
     input logic                                         deliver_valid_d3_q,
@@ -237,12 +239,41 @@ module rh_read_engine_checker
   assert property (@(posedge clk) disable iff (!rst_n) heads == listed)
   else $error("read checker: %0d list heads for %0d listed streams", heads, listed);
 
-  for (genvar stream = STREAM_SIDE_A; stream < STREAM_LEAF; stream++) begin : g_cap
-    a_column_cap :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        stream_slots_q[stream] <= SLOT_COUNT_W'(COLUMN_CAP))
-    else $error("read checker: decoder stream %0d is over its slot cap", stream);
+  // Decoder column cap, recomputed here from the columns in use
+  int unsigned                   active_columns;
+  int unsigned                   column_share;
+  logic                          issue_decoder;
+  logic        [NUM_STREAMS-1:0] column_room_q;
+
+  always_comb begin
+    active_columns = 0;
+    for (int stream = STREAM_SIDE_A; stream < STREAM_LEAF; stream++) begin
+      if (command_valid_q[stream] || (stream_slots_q[stream] != '0)) begin
+        active_columns++;
+      end
+    end
+    column_share = (SLOTS - 1) / ((active_columns == 0) ? 1 : active_columns);
   end
+
+  assign issue_decoder = (issue_stream_q >= stream_t'(STREAM_SIDE_A)) &&
+      (issue_stream_q < stream_t'(STREAM_LEAF));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_room_q <= '0;
+    end else begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        column_room_q[stream] <= int'(stream_slots_q[stream]) < column_share;
+      end
+    end
+  end
+
+  // A burst is picked a cycle before its slot is allocated.
+  a_column_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid_q && issue_decoder |->
+      column_room_q[issue_stream_q])
+  else $error("read checker: decoder stream %0d took a slot over its share", issue_stream_q);
+
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     a_slot_counts :
@@ -281,8 +312,7 @@ endmodule
 
 bind rh_read_engine rh_read_engine_checker #(
     .SLOTS     (SLOTS),
-    .SLOT_LINES(SLOT_LINES),
-    .COLUMN_CAP(COLUMN_CAP)
+    .SLOT_LINES(SLOT_LINES)
 ) u_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -319,6 +349,9 @@ bind rh_read_engine rh_read_engine_checker #(
     .stream_slots_q      (stream_slots_q),
     .job_slots_q         (job_slots_q),
     .free_slots_q        (free_slots_q),
+    .command_valid_q     (command_valid_q),
+    .issue_valid_q       (issue_valid_q),
+    .issue_stream_q      (issue_stream_q),
     .beat_valid          (beat_valid),
     .beat_hit            (beat_hit),
     .deliver_valid_d3_q  (deliver_valid_d3_q),

@@ -4,7 +4,6 @@ module rh_read_issue
 #(
     parameter  int unsigned SLOTS        = 32,
     parameter  int unsigned SLOT_LINES   = 32,
-    parameter  int unsigned COLUMN_CAP   = 8,
     localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1),
     localparam int unsigned LINE_ADDR_W  = AXI_ADDR_W - LINE_OFFSET_W,
     localparam int unsigned BURST_W      = $clog2(PAGE_4K_LINES) + 1
@@ -80,6 +79,49 @@ module rh_read_issue
   end
 
   // ==========================================================================
+  // DECODER COLUMN CAP
+  // ==========================================================================
+  // Decoder columns share every slot but the front end's, each capped at an
+  // even share of the columns in use. A column that stalls while the zipper
+  // waits for another column cannot hold that column's share, and a lone
+  // column can keep SLOTS - 1 bursts in flight. The count is taken from the
+  // next state of each column, so a new column lowers the cap in the same
+  // cycle as its command registers; a column that ends raises it a cycle late.
+  localparam int unsigned DECODER_STREAMS = STREAM_LEAF - STREAM_SIDE_A;
+  localparam int unsigned ACTIVE_W = $clog2(DECODER_STREAMS + 1);
+
+  slot_count_t                       column_cap_q;
+  logic        [DECODER_STREAMS-1:0] column_active;
+  logic        [       ACTIVE_W-1:0] column_count;
+  slot_count_t [  DECODER_STREAMS:0] cap_table;
+
+  for (genvar active = 0; active <= DECODER_STREAMS; active++) begin : g_cap_table
+    localparam int unsigned SHARE = (SLOTS - 1) / ((active == 0) ? 1 : active);
+    assign cap_table[active] = slot_count_t'(SHARE);
+  end
+
+  for (genvar column = 0; column < DECODER_STREAMS; column++) begin : g_column_active
+    localparam int unsigned STREAM = STREAM_SIDE_A + column;
+    assign column_active[column] = command_accept[STREAM] || command_valid_q[STREAM] ||
+        (stream_slots_q[STREAM] != '0);
+  end
+
+  always_comb begin
+    column_count = '0;
+    for (int column = 0; column < DECODER_STREAMS; column++) begin
+      column_count = column_count + ACTIVE_W'(column_active[column]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_cap_q <= cap_table[0];
+    end else begin
+      column_cap_q <= cap_table[column_count];
+    end
+  end
+
+  // ==========================================================================
   // BURST PICK
   // ==========================================================================
   // A pick loads the AR register and the slot is allocated in the next cycle,
@@ -95,7 +137,7 @@ module rh_read_issue
       assign stream_has_room[stream] = (free_slots_q != '0);
     end else if (is_decoder_stream(stream)) begin : g_decoder
       assign stream_has_room[stream] = (free_slots_q > slot_count_t'(1)) &&
-          (stream_slots_q[stream] < slot_count_t'(COLUMN_CAP));
+          (stream_slots_q[stream] < column_cap_q);
     end else begin : g_leaf
       assign stream_has_room[stream] = (free_slots_q > slot_count_t'(1));
     end

@@ -4,7 +4,6 @@ module rh_qae
 #(
     parameter int unsigned READ_SLOTS = 32,
     parameter int unsigned READ_SLOT_LINES = 32,
-    parameter int unsigned READ_COLUMN_CAP = 8,
     parameter int unsigned TABLE_BANKS = 16,
     parameter int unsigned TABLE_BUCKETS_PER_HALF = 256,
     parameter int unsigned TABLE_WAYS = 8,
@@ -433,8 +432,7 @@ module rh_qae
 
   rh_read_engine #(
       .SLOTS      (READ_SLOTS),
-      .SLOT_LINES (READ_SLOT_LINES),
-      .COLUMN_CAP (READ_COLUMN_CAP)
+      .SLOT_LINES (READ_SLOT_LINES)
   ) u_read_engine (
       .clk                  (clk),
       .rst_n                (unit_rst_n),

@@ -3,7 +3,6 @@ module tb;
 
   localparam int unsigned SLOTS = 32;
   localparam int unsigned SLOT_LINES = 32;
-  localparam int unsigned COLUMN_CAP = 8;
   localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
   localparam longint WATCHDOG_CYCLES = 400_000;
 
@@ -44,8 +43,7 @@ module tb;
 
   rh_read_engine #(
       .SLOTS     (SLOTS),
-      .SLOT_LINES(SLOT_LINES),
-      .COLUMN_CAP(COLUMN_CAP)
+      .SLOT_LINES(SLOT_LINES)
   ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -721,41 +719,84 @@ module tb;
     check_idle("rate");
   endtask
 
+  task automatic wait_streams(input int streams[$], input int limit);
+    longint start = cycle;
+    bit     busy  = 1;
+    while (busy && cycle - start < limit) begin
+      busy = 0;
+      foreach (streams[index]) begin
+        if (expect_queue[streams[index]].size() != 0 ||
+            command_queue[streams[index]].size() != 0) begin
+          busy = 1;
+        end
+      end
+      if (busy) @(posedge clk);
+    end
+  endtask
+
   task automatic test_stall();
+    int columns[$] = '{STREAM_SIDE_A, STREAM_SIDE_A + 1, STREAM_SIDE_B};
+    int share;
     set_consumers(100, 0);
-    stalled[STREAM_SIDE_A] = 1;
+
+    // Three stalled columns split the shared slots evenly
+    foreach (columns[index]) stalled[columns[index]] = 1;
     add_command(STREAM_SIDE_A, 1, 2000);
     add_command(STREAM_SIDE_A + 1, 1, 1200);
     add_command(STREAM_SIDE_B, 2, 1200);
     add_command(STREAM_LEAF + 3, 2, 1200);
     add_command(STREAM_FRONTEND, 3, 40, 300);
-    begin
-      longint start = cycle;
-      while (cycle - start < 20_000 &&
-             (expect_queue[STREAM_SIDE_A + 1].size() != 0 ||
-              expect_queue[STREAM_SIDE_B].size() != 0 ||
-              expect_queue[STREAM_LEAF + 3].size() != 0 ||
-              expect_queue[STREAM_FRONTEND].size() != 0 ||
-              command_queue[STREAM_FRONTEND].size() != 0)) begin
-        @(posedge clk);
+    wait_streams('{STREAM_LEAF + 3, STREAM_FRONTEND}, 20_000);
+    if (expect_queue[STREAM_LEAF+3].size() != 0 || expect_queue[STREAM_FRONTEND].size() != 0) begin
+      fail("streams beside the stalled columns did not finish");
+    end
+    share = (SLOTS - 1) / 3;
+    foreach (columns[index]) begin
+      $display("stalled column %0d held %0d bursts (share %0d)", columns[index],
+               stream_bursts_max[columns[index]], share);
+      if (stream_bursts_max[columns[index]] != share) begin
+        fail($sformatf("stalled column %0d held %0d bursts, share is %0d", columns[index],
+                       stream_bursts_max[columns[index]], share));
       end
     end
-    if (expect_queue[STREAM_SIDE_A + 1].size() != 0 || expect_queue[STREAM_SIDE_B].size() != 0 ||
-        expect_queue[STREAM_LEAF + 3].size() != 0 || expect_queue[STREAM_FRONTEND].size() != 0) begin
-      fail("streams behind a stalled decoder stream did not finish");
+
+    // Once the others end, the last stalled column takes every slot but the front end's
+    stalled[STREAM_SIDE_A+1] = 0;
+    stalled[STREAM_SIDE_B] = 0;
+    wait_streams('{STREAM_SIDE_A + 1, STREAM_SIDE_B}, 20_000);
+    if (expect_queue[STREAM_SIDE_A+1].size() != 0 || expect_queue[STREAM_SIDE_B].size() != 0) begin
+      fail("columns did not finish once they were released");
     end
+    repeat (1000) @(posedge clk);
     if (lines_delivered[STREAM_SIDE_A] != 0) fail("stalled stream received data");
-    $display("stalled stream held %0d bursts (cap %0d)", stream_bursts_max[STREAM_SIDE_A],
-             COLUMN_CAP);
-    if (stream_bursts_max[STREAM_SIDE_A] != COLUMN_CAP) begin
-      fail(
-          $sformatf(
-          "stalled stream held %0d bursts, cap is %0d", stream_bursts_max[STREAM_SIDE_A], COLUMN_CAP
-          ));
+    $display("lone stalled column held %0d bursts", stream_bursts_max[STREAM_SIDE_A]);
+    if (stream_bursts_max[STREAM_SIDE_A] != SLOTS - 1) begin
+      fail($sformatf("lone stalled column held %0d bursts, expected %0d",
+                     stream_bursts_max[STREAM_SIDE_A], SLOTS - 1));
+    end
+
+    // The front end still gets its reserved slot
+    add_command(STREAM_FRONTEND, 3, 2);
+    wait_streams('{STREAM_FRONTEND}, 2000);
+    if (expect_queue[STREAM_FRONTEND].size() != 0 || command_queue[STREAM_FRONTEND].size() != 0)
+    begin
+      fail("front end read did not finish beside a lone stalled column");
     end
     stalled[STREAM_SIDE_A] = 0;
     wait_done("stall", 20_000);
     check_idle("stall");
+  endtask
+
+  task automatic test_one_column();
+    set_consumers(100, 0);
+    add_command(STREAM_SIDE_A + 2, 1, 4000, 0, 0);
+    wait_done("one_column", 60_000);
+    $display("one column kept at most %0d bursts outstanding", bursts_outstanding_max);
+    if (bursts_outstanding_max != SLOTS - 1) begin
+      fail($sformatf("one column kept at most %0d bursts outstanding, expected %0d",
+                     bursts_outstanding_max, SLOTS - 1));
+    end
+    check_idle("one_column");
   endtask
 
   task automatic test_leaf_slots();
@@ -993,6 +1034,7 @@ module tb;
       "random": test_random(160);
       "rate": test_rate();
       "stall": test_stall();
+      "one_column": test_one_column();
       "leaf_slots": test_leaf_slots();
       "slverr_last": test_slverr_last();
       "abort": test_abort();
