@@ -470,8 +470,18 @@
                 JOIN_INNER, 64'(r), 1'b0);
     end
     doorbell(0);
-    wait_cycles(100);
-    for (int r = 1; r < NUM_RINGS; r++) doorbell(r);
+
+    // The engine keeps one read slot for descriptor and parameter reads, so the
+    // other rings ring their doorbells one by one while the BUILD input fills
+    // the other 31, which puts 32 reads in flight.
+    begin
+      longint unsigned start = cycle;
+      while (u_mem.reads_outstanding_peak < 31 && cycle - start < 20_000) @(posedge clk);
+    end
+    for (int r = 1; r < NUM_RINGS; r++) begin
+      doorbell(r);
+      wait_cycles(40);
+    end
 
     // The faulted job is checked with the faulted line in the model's response map
     while (u_mem.error_events.size() == 0 && !status_done(faulted)) @(posedge clk);
@@ -964,6 +974,12 @@
     axil_expect(REG_STATUS, 0, 32'h1 << STATUS_TABLE_HELD);
     rh_model_soft_reset();
 
+    // Read-only ring state returns to its reset value, JOBS_DONE included
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      axil_expect(ring_reg(r, RING_JOBS_DONE), 0);
+      ring_good[r] = 0;
+    end
+
     // Both rings start again from BASE
     ring_index[0] = 0;
     chain_tail[1] = ring_base[1];
@@ -1024,6 +1040,10 @@
     axil_read(ring_reg(0, RING_STATUS), status);
     if (status[RING_RESET_BUSY]) axil_expect(ring_reg(0, RING_COALESCE), 32'h3);
     wait_ring_reset_end(0);
+
+    // The ring reset cleared ENABLE; software enables the ring once it has reposted
+    axil_expect(ring_reg(0, RING_CONTROL), 32'h0, 32'h7);
+    axil_write(ring_reg(0, RING_CONTROL), 32'h1);
     doorbell(0);
     rh_model_ring_reset(0);
     axil_expect(ring_reg(0, RING_CONTROL), 32'h1, 32'h7);
@@ -1050,8 +1070,10 @@
 
     // The discarded copy must not run, and the reposted job runs once
     ring_index[2] = 0;
+    axil_expect(ring_reg(2, RING_CONTROL), 32'h0, 32'h7);
     void'(post_job(2, OP_SORT, JOIN_INNER, new_param(2), 0, 0, 1'b0, 1'b0, 1'b0,
                    CODE_UNSUPPORTED));
+    axil_write(ring_reg(2, RING_CONTROL), 32'h1);
     doorbell(2);
     complete_jobs(1);
     wait_cycles(3000);
