@@ -16,17 +16,17 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A not-owned descriptor read suspended the whole ring, so a prefetched PROBE never ran. A doorbell written while the not-owned read was in flight was lost.
      - hang
      - A not-owned read stops prefetch only, and jobs already prefetched still run. A not-owned copy whose read predates a doorbell is read again at once.
-     - @R1@
+     - top runs doorbell_race and last_job_other_busy; frontend runs doorbell_race and batch_busy; make model (ring_fault_doorbell_race)
    * - R2
      - Plain 4-way buckets overflow near a tenth of capacity on uniform keys, so every probe went through recovery.
      - target missed
      - Two candidate buckets per key in the two halves of one bank, read in one access, insert into the less loaded one.
-     - @R2@
+     - top runs half_fill_1 to half_fill_3; hash_table runs fill_seed1 to fill_seed3 and rate_half_fill; top run probe_rate
    * - R3
      - A ring of two descriptors, or a chain looping back, read a running descriptor again as owned and ran the job twice.
      - duplicate rows, write to a descriptor not owned
      - The front end never reads a descriptor that is running or whose status write has no response.
-     - @R3@
+     - top run small_rings with the ownership monitor; frontend runs ring_basic and chain; make model (rings of 1 to 3 descriptors)
    * - R4
      - PARTITION of narrow keys writes many times its input bytes, so buffer checks sized on input bytes failed or overflowed.
      - writes past a buffer
@@ -41,22 +41,22 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A BUILD failed mid-way left a valid table, and the next PROBE succeeded with rows missing.
      - silent wrong join
      - A BUILD that does not succeed, and a PROBE failing after recovery cleared the table, mark the table invalid. A PROBE on an invalid table fails with TABLE_ERROR.
-     - @R6@
+     - top run build_fail_then_probe; sequencer run directed_s1
    * - R7
      - Sixteen merge leaves sharing the read slots under a per-stream cap either deadlock or run at about 1.1 records per cycle.
      - deadlock or target missed
      - Credit streams (front end and leaves) get a burst only when their destination has room for all of it. Decoder columns share slots under a cap, and one slot is kept for the front end.
-     - @R7@
+     - read_engine runs stall and leaf_slots; make model (reassembly, reassembly_fault_last_slot); the merge-pass rate is not measured because the sort unit is not built
    * - R8
      - A per-ring reset in mid-job let the aborted job write status into a descriptor that software had already reposted.
      - write to a descriptor not owned
      - A job aborted by a ring or soft reset writes no status, flag or MSI, and the ring is reset-busy until its traffic has drained.
-     - @R8@
+     - top run reset_ring with the ownership monitor; frontend runs ring_reset and ring_reset_s2
    * - R9
      - The reassembly buffer and run-buffer leaves take a read and a write every cycle on single-port macros.
      - targets missed
      - Such RAMs are banked by line with a short write skid.
-     - @R9@
+     - read_engine run rate; common_ram banked runs; the RAM checker asserts that no single-port bank sees two accesses in a cycle
    * - R10
      - The partition write-combining buffer with eight banks conflicts in most cycles.
      - rate missed
@@ -71,39 +71,39 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Two-choice insertion into 4-way buckets, 512 per half, reached its first overflow at 0.50 to 0.59 of capacity on uniform random keys with the specified hash (six seeds), so a half-fill build overflowed on some seeds.
      - target missed
      - Buckets hold 8 ways, 256 per half, so a probe compares 16 ways. The same experiment gives 0.75 to 0.80.
-     - @R12@
+     - hash_table runs fill_seed1 to fill_seed3; top runs half_fill_1 to half_fill_3
    * - R13
      - The protocol model found that a ring reset ending while the ring stays enabled fetches the descriptors that software has not yet reclaimed and runs a job a second time.
      - duplicate job
      - A ring reset clears the ring's ENABLE.
-     - make model (ring_fault_reset_keeps_enable); @R13@
+     - make model (ring_fault_reset_keeps_enable); top runs reset_ring and reset_ring_prefetch
    * - R14
      - A 64-bit key and a 64-bit row identifier fill a 16-byte record, so a null key read back from a record stream becomes an ordinary key.
      - wrong join or sort
      - Record streams carry a null array of one byte per record beside them, counted in every output and scratch size.
-     - @R14@
+     - top runs build_probe_inner, build_probe_semi and build_probe_anti with record input and a null array; page_decoder record runs. Record outputs with a null array are not built yet (PARTITION, SORT and recovery)
    * - R15
      - Recovery needs the build input of every BUILD since NEW, which nothing kept, and software may reuse completed buffers.
      - silent wrong join
      - The parameters of up to eight BUILDs since NEW are kept, a ninth BUILD fails, and software must keep those buffers until the table is released.
-     - @R15@
+     - sequencer run directed_s1 (eight BUILDs recorded, the ninth fails); the recovery controller that reads them is not built yet
    * - R16
      - A ring stopped by a bus error keeps the hash table, and BUILDs with NEW on every other ring wait for ever.
      - hang of other rings
      - A ring that stops while it holds the table invalidates and releases it once its started jobs have ended. A PROBE with RELEASE releases the table even when it fails.
-     - @R16@
+     - top run desc_read_error (the stopped ring held the table, and other rings' BUILDs with NEW then run)
    * - R17
      - A completion MSI is followed by an error flag before software clears the completion flag, so the OR of the flags never falls and no further MSI is sent.
      - lost interrupt
      - A set wins over a clear in the same cycle, and an IRQ_STATUS write that leaves an unmasked flag set sends another MSI.
-     - @R17@
+     - irq runs set_wins and msi; top run interrupts
    * - R18
      - A ring reset with only a descriptor read outstanding ended at once, and the late read was taken as the new ring's first descriptor.
      - write to a descriptor not owned
      - Reset-busy lasts until every descriptor, parameter, data, status and MSI transaction of the ring has its response, and read data returned meanwhile is dropped.
-     - make model (ring_fault_reset_reads); @R18@
+     - make model (ring_fault_reset_reads); top run reset_ring_prefetch
    * - R19
      - A one-descriptor ring or a self-linked chain prefetched the same owned descriptor into both slots and ran it twice.
      - duplicate job, write to a descriptor not owned
      - A prefetch address is also compared with the ring's descriptors already prefetched or being read.
-     - make model (ring_fault_prefetch_compare); @R19@
+     - make model (ring_fault_prefetch_compare); top run small_rings (a one-descriptor ring and a self-linked chain)
