@@ -96,9 +96,12 @@ module tb;
     errors++;
   endfunction
 
+  longint unsigned watchdog_cycles = WATCHDOG_CYCLES;
+  initial void'($value$plusargs("watchdog=%d", watchdog_cycles));
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > watchdog_cycles) begin
       $display("watchdog expired");
       $display("TEST FAILED");
       $finish;
