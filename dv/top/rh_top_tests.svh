@@ -462,23 +462,21 @@
     void'(post_probe(0, side_default(domain_keys(20, 10, 0)), 64'h5150, JOIN_INNER, 1'b1, 1'b0,
                      CODE_TABLE_ERROR));
 
-    // Every other ring waits with a pair of its own
-    for (int r = 1; r < NUM_RINGS; r++) begin
-      int other = domain_keys(200, 150, 64'(r) << 32);
-      join_pair(r, with_rowids(side_default(other), 0), side_default(probe_keys_from(other, 200,
-                                                                                    64)),
-                JOIN_INNER, 64'(r), 1'b0);
-    end
     doorbell(0);
 
     // The engine keeps one read slot for descriptor and parameter reads, so the
-    // other rings ring their doorbells one by one while the BUILD input fills
-    // the other 31, which puts 32 reads in flight.
+    // other rings post a pair of their own one by one while the BUILD input
+    // fills the other 31. Each posting's descriptor read then puts 32 reads in
+    // flight.
     begin
       longint unsigned start = cycle;
       while (u_mem.reads_outstanding_peak < 31 && cycle - start < 20_000) @(posedge clk);
     end
     for (int r = 1; r < NUM_RINGS; r++) begin
+      int other = domain_keys(200, 150, 64'(r) << 32);
+      join_pair(r, with_rowids(side_default(other), 0), side_default(probe_keys_from(other, 200,
+                                                                                    64)),
+                JOIN_INNER, 64'(r), 1'b0);
       doorbell(r);
       wait_cycles(40);
     end
