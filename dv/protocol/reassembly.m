@@ -5,7 +5,6 @@ const
   BEATS : 2;          -- beats per burst
   IDS : 2;            -- AXI IDs
   BURSTS : 2;         -- bursts each stream asks for
-  CAP : 2;            -- slots a decoder stream may hold
   STREAMS : 3;        -- stream 0 is a credit stream, the others decoder columns
 
 type
@@ -55,6 +54,18 @@ begin
   return n;
 end;
 
+-- Decoder columns in use share the slots left after stream 0's, evenly.
+function cap() : depth_t;
+var n : 0..STREAMS;
+begin
+  n := 0;
+  for st : stream_t do
+    if st != 0 & !aborted[st] & (issued[st] < BURSTS | held(st) > 0) then n := n + 1; endif;
+  endfor;
+  if n = 0 then return SLOTS - 1; endif;
+  return (SLOTS - 1) / n;
+end;
+
 procedure pop_stream(st : stream_t);
 begin
   for i : slot_t do
@@ -94,12 +105,12 @@ begin
 end;
 
 -- ISSUE
--- A decoder stream may take a slot only under its cap and never the last
+-- A decoder stream may take a slot only under its share and never the last
 -- free one, which stays for the credit stream.
 ruleset st : stream_t; s : slot_t; id : id_t do
   rule "issue a burst"
     issued[st] < BURSTS & !aborted[st] & !slots[s].busy &
-    (st = 0 | (held(st) < CAP & free_slots() > 1))
+    (st = 0 | (held(st) < cap() & free_slots() > 1))
   ==>
   begin
     slots[s].busy := true;

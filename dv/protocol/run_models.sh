@@ -68,7 +68,7 @@ check ring_fault_reset_keeps_enable "$out/ring_fault_reset_keeps_enable.m" fail 
 
 re=$root/dv/protocol/reassembly.m
 check reassembly "$re" pass || status=1
-variant "$re" reassembly_fault_last_slot "(st = 0 | (held(st) < CAP & free_slots() > 1))" "(st = 0 | (held(st) < CAP & free_slots() > 0))"
+variant "$re" reassembly_fault_last_slot "(st = 0 | (held(st) < cap() & free_slots() > 1))" "(st = 0 | (held(st) < cap() & free_slots() > 0))"
 check reassembly_fault_last_slot "$out/reassembly_fault_last_slot.m" fail || status=1
 variant "$re" reassembly_fault_discard_leak "      if slots[s].discard then release(s); endif;" ""
 check reassembly_fault_discard_leak "$out/reassembly_fault_discard_leak.m" fail || status=1
