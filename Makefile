@@ -40,7 +40,7 @@ mutants:
 SYNTH_TOP ?= rh_qae
 synth:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	mkdir -p build/synth && TOP=$(SYNTH_TOP) yosys -q -l build/synth/$(SYNTH_TOP).yosys.log -c syn/synth.tcl
+	mkdir -p build/synth && PARAMS="$(PARAMS)" TOP=$(SYNTH_TOP) yosys -q -l build/synth/$(SYNTH_TOP).yosys.log -c syn/synth.tcl
 	TOP=$(SYNTH_TOP) sta -no_init -exit syn/sta.tcl
 	@grep -q worst_setup_slack_ps build/synth/$(SYNTH_TOP)/summary.txt || { echo "synth: no slack in the report"; exit 1; }
 	cat build/synth/$(SYNTH_TOP)/summary.txt

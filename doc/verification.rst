@@ -1,0 +1,175 @@
+Verification plan
+=================
+
+We verify Railhead-QAE at two levels. The hardest units have benches of their own, and the whole engine runs in one top-level testbench against a C reference model that predicts every output row, status word and output order from the interface specification. The model and the top-level tests were written from the specification without reading the RTL. Where the specification and the RTL disagreed, the specification decided which was fixed, and the specification was settled where it was silent.
+
+Everything below runs under Verilator with assertions on, random initial values for every uninitialized flop (``--x-initial unique`` with ``+verilator+rand+reset+2``) and fixed seeds. Every bench has a cycle watchdog that fails the run.
+
+Unit benches
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Unit
+     - What it checks
+   * - ``common_secded``
+     - SECDED encoder and decoder
+     - every single-bit flip corrected and every double-bit pair flagged, on random and corner words
+   * - ``common_ram``
+     - RAM wrappers
+     - random traffic against a reference array on flops, macros and register files, exact read latency, single and double injection, banked collisions with skid forwarding and write stalls, reset in mid-traffic and an access in the first cycle after
+   * - ``common_fifo``
+     - FIFO with parity
+     - random push and pop with backpressure against a reference queue, damaged entries flagged on their pop, reset in mid-traffic
+   * - ``ras``
+     - RAS unit
+     - first-error log, overrun, counters and saturation, interrupt status and enables, injection arming and hand-off
+   * - ``read_engine``
+     - read engine
+     - per-stream order and exactly-once delivery under out-of-order, interleaved responses, 4 KB splitting, a stalled decoder stream not blocking others, a lone leaf using 31 slots, SLVERR on the last beat of one burst with 31 others outstanding, aborts in mid-traffic with another job reading, ECC injection, reset in mid-traffic, no slot leaked, and the rate at 200-cycle latency
+   * - ``page_decoder``
+     - page decoder
+     - every width from 1 to 64, signed and unsigned, null bitmaps, two key columns and a row identifier column, implicit row identifiers, record input with and without a null array, multi-page columns, every page error, bus errors and poisoned lines
+   * - ``hash_unit``
+     - hash unit
+     - the hash against a testbench implementation written from the specification, and uniformity of the table fields within one partition
+   * - ``hash_table``
+     - hash table
+     - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, and the probe rate
+   * - ``frontend``, ``sequencer``
+     - job front end and sequencer
+     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, and the sequencer's checks, table states and error paths
+   * - ``registers``, ``irq``
+     - registers and interrupts
+     - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set
+   * - ``write_engine``
+     - write engine
+     - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, and the rate
+   * - ``model_selftest``
+     - reference model
+     - hash vectors, CRC32C check values, normalization, page layout, a BUILD and PROBE worked by hand, the table rules and random joins against a nested loop
+
+Top-level testbench
+-------------------
+
+The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite port and serves the manager port from an AXI4 memory model with a 200-cycle default latency, random backpressure on every channel, out-of-order responses across IDs, and SLVERR or DECERR injected on chosen beats. The host memory lives in the C reference model, which both the memory model and the executor use. Monitors fail a run when a status write is issued while a data write of that job has no response, when the engine writes a descriptor it did not read as owned after its last posting, or once more per posting, when any write falls outside the job's buffers, its status area or an MSI address, and when an MSI comes before its status write's response. Each completed job is predicted by the model and compared byte for byte.
+
+.. list-table:: Top-level runs
+   :header-rows: 1
+
+   * - Run
+     - What it checks
+   * - ``registers``
+     - reset values, access types and SLVERR on unmapped addresses at the top
+   * - ``unsupported_opcodes``
+     - FILTER, PARTITION, SORT and SMJ complete with UNSUPPORTED and write nothing else
+   * - ``build_probe_inner``, ``build_probe_semi``, ``build_probe_anti``
+     - BUILD then PROBE for each join type, one and two keys, widths 8, 16, 17, 32 and 64, signed and unsigned, nulls on both sides, implicit row identifiers, record input with and without a null array
+   * - ``heavy_duplicates``
+     - chains of hundreds of duplicates, probe order and build order
+   * - ``multi_ring``
+     - eight rings with BUILD and PROBE pairs, unequal weights, ring and chain modes, 70% backpressure
+   * - ``wrr_weights``
+     - job counts per round from the completion order
+   * - ``small_rings``
+     - rings of 1, 2 and 3 descriptors, a looped chain and a self-linked chain, no job run twice
+   * - ``wrap_not_owned``
+     - a ring wraps onto a descriptor that software still owns, stalls with FETCH_STALLED, and runs it after posting and a doorbell
+   * - ``doorbell_race``
+     - a doorbell written while a not-owned descriptor read is in flight
+   * - ``last_job_other_busy``
+     - the last job of a batch on one ring while another ring is busy
+   * - ``slverr_last_beat``
+     - SLVERR on the last beat of a BUILD input burst while 31 other reads are outstanding; the job fails with BUS_ERROR and the line's address, the seven other rings complete with every row checked, and the cycles from the last read response to the status write are measured
+   * - ``slverr_last_beat_8``
+     - the same with the fault at 8 reads outstanding
+   * - ``decerr_read``, ``bresp_error``, ``param_read_error``
+     - DECERR on a data read, SLVERR on a data write response, SLVERR on a parameter block read
+   * - ``desc_read_error``, ``status_write_error``
+     - a bus error on a descriptor read or a status write stops that ring only; a stopped ring that held the table releases it
+   * - ``page_errors``
+     - CRC mismatch, bad magic, bad length and columns of one side with different row counts
+   * - ``build_fail_then_probe``
+     - a BUILD failed mid-way by a CRC error and one by SLVERR, each followed by a PROBE that must fail with TABLE_ERROR
+   * - ``ecc_double_bit``
+     - a double-bit error injected into the buckets fails the PROBE with ECC_ERROR, and a single-bit error is corrected with FLAGS bit 2, with the RAS log, counters and interrupt checked
+   * - ``table_capacity``
+     - a BUILD of 65,536 keys chosen to fill every way of every bucket, probed back, then one more key overflowing, then a PROBE on the marked table
+   * - ``half_fill_1`` to ``half_fill_3``
+     - uniform random builds to half fill on three seeds with no overflow, and the fill at the first overflow of one long build
+   * - ``probe_rate``
+     - probes per cycle on uniform random 64-bit keys at half fill, with a row identifier column and 200-cycle latency
+   * - ``reset_rst_n``, ``reset_soft``, ``reset_ring``, ``reset_ring_prefetch``
+     - each reset in mid-traffic: no status or MSI for aborted jobs, the busy bits, register writes ignored while a ring is reset-busy, ENABLE cleared by a ring reset, a reset with only a descriptor read in flight, and restart
+   * - ``interrupts``
+     - IOC, coalescing count and watchdog, masks, the MSI after its status write, the MSI sent again after a clear that leaves a flag set, and a set meeting a clear in the same cycle
+
+Cover points
+------------
+
+The cover points of the plan are these scenarios. Each is reached by the run named beside it, which fails when the scenario did not happen. Functional coverage is not collected by a tool in this release.
+
+* A descriptor read returns not owned while a doorbell arrives (``doorbell_race``).
+* A prefetch address equals a running, prefetched or status-pending descriptor (``small_rings``).
+* A ring wraps onto a descriptor software owns (``wrap_not_owned``).
+* A BUILD with NEW waits while another ring holds the table (``multi_ring``).
+* SLVERR on the last beat of a burst with 31 other reads outstanding (``slverr_last_beat``).
+* SLVERR and DECERR on data reads, data write responses, parameter reads, descriptor reads and status writes (the runs of group 10).
+* Every page error kind (``page_errors``).
+* A double-bit error in a hash bucket during a probe (``ecc_double_bit``), and in an overflow chunk (``hash_table`` run ``ecc_chunk``).
+* A build side exactly at table capacity, and one key more (``table_capacity``).
+* Two rows with equal keys in one beat and in adjacent beats (``hash_table`` runs ``adjacent`` and ``adjacent_key1``).
+* Each reset in mid-traffic and an access soon after it ends (the reset runs and the unit benches' reset runs).
+* A flag set in the cycle software clears it (``irq`` run ``set_wins``), and a clear that leaves another flag set (``irq`` run ``msi``).
+* A stalled decoder column while other streams drain, and one stream holding 31 slots (``read_engine`` runs ``stall`` and ``leaf_slots``).
+
+Null and all-ones keys meeting the merge tree's sentinels, and all keys equal forcing the sort-merge fallback, are cover points of the sort unit and the recovery controller, which are not built yet.
+
+Protocol models
+---------------
+
+``make model`` runs two Murphi models under rumur, outside CI.
+
+* ``dv/protocol/ring_ownership.m`` models one ring's messages between software and the engine: posting with the ownership bit, one doorbell per posting, two-deep prefetch, descriptor reads that sample memory when issued, the data write, the status write and its response, the MSI, and a ring reset with reads and writes outstanding. It checks that the engine never writes a descriptor it does not own, that no posting runs twice, that no posting is stranded, and that there is no deadlock. It runs with rings of 1, 2 and 3 descriptors, which also stand for chains that loop back after 1 to 3 links. It leaves out the parameter block, more than one ring and the hash table, and a job has one data write.
+* ``dv/protocol/reassembly.m`` models the read reassembly at message level with 3 slots, 2 IDs, 2 beats per burst, one credit stream and two decoder columns that share the slots left after the credit stream's evenly: slot allocation with one slot kept for the credit stream, the per-ID order, per-stream drain with consumers that stall at will, and abort with discard. It checks that every line reaches its stream in order exactly once, that no slot leaks, and that there is no deadlock. It leaves out the RAM read latency and the write skid, error beats, which travel like other beats, and the zipper's coupling of the columns' consumers, which stall independently in the model.
+
+Each model also runs with planted faults, and the target fails unless every one of them is found. What the models decided is in the interface specification: a ring reset clears the ring's ENABLE (without it the model ran a job twice), and the reset-busy state waits for descriptor reads in flight.
+
+Mutation testing
+----------------
+
+``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw_mutants.py``) picked each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, the table was committed before any run, and each row is applied to a copy of the repository under ``build/mutants/`` and run against the test named in the table. A build error or a wall-clock time-out is never a kill.
+
+The table holds 29 rows after 15 rows left it because their lines moved or changed, as the comment lines in the table record. On the last run of all rows (commit 58391f3, ``make mutants``), 24 were killed, one is waived as equivalent (M26, a reset value written as the constant it already equals), and four survived: M32, M35, M38 and M42. Each survivor needs a new test, which is not written yet, so ``make mutants`` fails and is not part of ``.ci/run`` in this release. The table also falls short of its 30 rows (15 control and 14 datapath rows), and the read engine has no row since its only row was removed. A later draw will add rows.
+
+What is not run
+---------------
+
+* Coverage and formal targets are not built. The requirements add them once every unit runs at the top level, and the filter unit, partitioner, sort unit and recovery controller are not built yet. Cover points are therefore reached by named runs that fail when the scenario does not happen, and no tool measures line or branch coverage.
+* ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
+* ``make synth`` was run unit by unit at full size, and on the hash table at a quarter of its banks. The whole design at full size, and the full-size hash table, were stopped by the machine's memory limit before abc finished.
+* The NumPy cross-check of sort and partition outputs is not written, because neither job runs yet.
+* The protocol models were written while the RTL was being written, not before it. Their findings went into the specification and the RTL before this release.
+
+Known issues
+------------
+
+Each line is a feature not yet built, a failing test, a missed or unmeasured target, or a weakness found by a run or by reading the design.
+
+* The filter unit, partitioner, sort unit with its merge tree, recovery controller and scrubber are not built. FILTER, PARTITION, SORT and SMJ complete with UNSUPPORTED, a PROBE on a table marked for recovery completes with UNSUPPORTED, SCRUB_CONTROL has no effect, and record outputs with a null array are not written.
+* The sort merge-pass target (3.6 records per cycle) is not measured, because the sort unit is not built.
+* The top-level run ``slverr_last_beat`` fails (listed in ``dv/known_failures.txt``). Its memory model injects the SLVERR only into a burst accepted while 32 reads are outstanding, and the engine keeps one slot for descriptor reads, so a data burst is never the 32nd. The fault is therefore never injected. The same check at 8 reads outstanding (``slverr_last_beat_8``) passes.
+* Timing at 600 MHz is not shown. Synthesis before placement gives negative setup slack in the sequencer, front end, write engine, read engine, page decoder and hash table (README, Measured results). The worst paths are single small gates driving unbuffered high-fanout enables, which placement buffers, but no layout was run to show it. Two attempts were made: the whole design at full size (stopped by memory), then unit by unit.
+* The whole design and the full-size hash table did not finish synthesis within the machine's memory, so ``make synth`` has not reported on the full-size design. The hash table was timed with 4 of its 16 banks.
+* ``make pnr`` and the gate-level simulation from unknown values were not run.
+* Coverage and formal targets are not built, and no tool measures line, branch or functional coverage.
+* Mutation testing has four survivors (M32, M35, M38 and M42) without a new test, and the table is one row short of 30, so ``make mutants`` is not in CI.
+* The top-level tests access the registers a few cycles after a soft or ring reset ends, not in the first cycle. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks.
+* The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
+* The probe rate (3.55 per cycle) is measured with no backpressure on the manager port.
+* A bank of the hash table holds 2,047 duplicates in its overflow region, one fewer than the 2,048 of the specification, because the row that fills a chunk claims the next one. No top-level run reaches that limit.
+* The front end's FIFOs report parity errors only to their checker, because the front end has no RAS event port. The decoder's bitmap buffers and value queues and the table's retirement buffer report under the datapath FIFO memory id, because the memory id list has no entries for them.
+* ``rh_ram_banked`` misses 600 MHz at synthesis by 1,181 ps on its read enable to macro address path, which is unbuffered fanout.
+* CI takes about 25 minutes, over the ten-minute aim, because the top-level bench takes about 16 minutes to compile. Most of that time goes into one 25 MB generated C++ file.
