@@ -172,4 +172,4 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A bank of the hash table holds 2,047 duplicates in its overflow region, one fewer than the 2,048 of the specification, because the row that fills a chunk claims the next one. No top-level run reaches that limit.
 * The front end's FIFOs report parity errors only to their checker, because the front end has no RAS event port. The decoder's bitmap buffers and value queues and the table's retirement buffer report under the datapath FIFO memory id, because the memory id list has no entries for them.
 * ``rh_ram_banked`` misses 600 MHz at synthesis by 1,181 ps on its read enable to macro address path, which is unbuffered fanout.
-* CI takes about 25 minutes, over the ten-minute aim, because the top-level bench takes about 16 minutes to compile. Most of that time goes into one 25 MB generated C++ file.
+* CI takes about 19 minutes (one clean-clone run of .ci/run), over the ten-minute aim, because the top-level bench takes about 16 minutes to compile. Most of that time goes into one 25 MB generated C++ file.
