@@ -107,7 +107,7 @@ Global registers
    * - 0x0004
      - CAPABILITIES
      - RO
-     - [3:0] rings minus 1 (7), [15:8] bitmap of supported opcodes (bit n for opcode n, 0x30 for BUILD and PROBE), [23:16] log2 of table entries (16), [31:24] log2 of read slots (5)
+     - [3:0] rings minus 1 (7), [15:8] bitmap of supported opcodes (bit n for opcode n, 0x7E for FILTER, PARTITION, SORT, BUILD, PROBE and SMJ), [23:16] log2 of table entries (16), [31:24] log2 of read slots (5)
    * - 0x0008
      - CONTROL
      - RW
@@ -526,16 +526,63 @@ PROBE reads side A, looks each row up in the table that its ring holds, and writ
 * Semi: the probe row identifier once for a probe row with at least one match, in probe order.
 * Anti: the probe row identifier of every probe row with no match, including every row whose key is null, in probe order.
 
-Rows match when key 0 (and key 1 with KEY1_ENABLE) are equal and neither is null. ROWS_IN counts the probe rows and ROWS_OUT the records written. A PROBE fails with TABLE_ERROR when its ring does not hold the table or the table is invalid. A PROBE on a table that its ring holds but that holds no rows finds no matches. A PROBE on a table marked for recovery completes with UNSUPPORTED, because the recovery controller is not built yet.
+Rows match when key 0 (and key 1 with KEY1_ENABLE) are equal and neither is null. ROWS_IN counts the probe rows and ROWS_OUT the records written. A PROBE fails with TABLE_ERROR when its ring does not hold the table or the table is invalid. A PROBE on a table that its ring holds but that holds no rows finds no matches. A PROBE on a table marked for recovery completes with UNSUPPORTED (section Recovery).
 
-Other opcodes
-~~~~~~~~~~~~~
+Null keys
+~~~~~~~~~
 
-FILTER, PARTITION, SORT and SMJ complete with UNSUPPORTED and write nothing but their status. Their output rules are these, so that software and the reference model can be written now.
+A null key or filter value is taken as 0 wherever the engine uses its value: in the hash, in the sort order and in the key fields of the records that it writes. Its null flag travels beside it, in a record stream's null array. In the sort order a null key comes before every key of the same column that is not null, so records are ordered by the tuple (key 0 not null, key 0, key 1 not null, key 1, row identifier), compared as unsigned numbers. Without KEY1_ENABLE, key 1 is absent from the tuple.
 
-* SORT: ascending by normalized key 0, then key 1, then row identifier.
-* PARTITION: records in partition order, stable within a partition, and an offset table in output 1 of FANOUT + 1 entries of 8 bytes, entry i being the byte offset in output 0 of partition i's first record and the last entry the total bytes.
-* SMJ: key order, then probe row identifier, then build row identifier. A PROBE whose partition went through recovery emits the concatenation of its sub-partitions in ascending index order, depth first, each in probe order.
+FILTER
+~~~~~~
+
+FILTER reads side A and evaluates the enabled predicates on every row. A row is selected when every enabled predicate holds, so a job with no enabled predicate selects every row. A predicate on a null value never holds, whatever its OP, UNEQUAL included.
+
+* Output 0 receives the record of every selected row (key 0, key 1 with KEY1_ENABLE, row identifier), in input order.
+* Output 1 receives the selection bitmap when its capacity is not 0: bit i of byte i / 8 (LSB first) is set when row i is selected. It is ceil(rows / 8) bytes long, and the unused bits of its last byte are 0.
+* Output 2 receives the null array of the records in output 0 when OUTPUT_NULLS is set.
+
+A predicate with COLUMN 3, with COLUMN 1 without KEY1_ENABLE, with COLUMN 2 when the filter column's length is 0, or a set predicate whose count HI[4:0] is above 16, fails the job with DESC_ERROR before it reads any data. A set predicate with a count of 0 never holds. ROWS_IN counts the rows read and ROWS_OUT the rows selected. An output too small for what the job writes fails the job with OVERFLOW, and nothing is written outside it.
+
+PARTITION
+~~~~~~~~~
+
+PARTITION reads side A twice. The first pass counts the rows of every partition and the second writes them. A row's partition is the field h[32 + RADIX_SHIFT +: FANOUT_LOG2] of the hash of its keys under the job's seed, so the fan-out is 2^FANOUT_LOG2.
+
+* Output 0 receives every row's record in partition order, and within a partition in input order.
+* Output 1 receives the offset table, FANOUT + 1 entries of 8 bytes. Entry i is the byte offset in output 0 of partition i's first record, and the last entry is the total bytes of output 0. An empty partition's entry equals the next one.
+* Output 2 receives the null array in the same order as output 0 when OUTPUT_NULLS is set.
+
+FANOUT_LOG2 outside 4 to 8, or RADIX_SHIFT + FANOUT_LOG2 above 32, fails the job with DESC_ERROR. The sizes are checked when the first pass ends, so a job whose output 0 holds fewer than rows times record size bytes, whose output 1 holds fewer than (FANOUT + 1) x 8 bytes, or, with OUTPUT_NULLS, whose output 2 holds fewer than rows bytes, fails with OVERFLOW and writes nothing. ROWS_IN and ROWS_OUT both count the rows.
+
+SORT
+~~~~
+
+SORT reads side A and writes its records to output 0 in the sort order of the section on null keys, with the null array in output 2 when OUTPUT_NULLS is set. Records that are equal in every field may leave in either order, because they cannot be told apart. ROWS_IN and ROWS_OUT both count the rows.
+
+The engine sorts runs of 256 records on chip and merges up to 16 runs at a time through memory, so a SORT of more than 256 rows, and every SORT of page input, uses the scratch region. Such a job needs a scratch capacity of at least rows x (record size + 1) + 128 bytes. The scratch contents after the job are undefined.
+
+Output 0 must hold rows times record size bytes, output 2 rows bytes with OUTPUT_NULLS, and scratch the size above. A job that fails one of these rules fails with OVERFLOW. With record input the row count is known from the length, and the check comes before any write. With page input it is known only when the input has been read, so the check comes then, before the first write to output 0 or output 2. Until then the job writes inside its scratch region only, and a scratch region too small for those writes also fails the job with OVERFLOW.
+
+SMJ
+~~~
+
+SMJ sorts side A (the probe side) and side B (the build side) and joins them in one pass. Both sides use the job's key configuration, and each side may be pages or records.
+
+* Inner: one 16-byte record (probe row identifier, build row identifier) per pair of rows whose keys are equal and not null.
+* Semi: the probe row identifier of every probe row with at least one match.
+* Anti: the probe row identifier of every probe row with no match, including every probe row with a null key.
+
+Output 0 is in the sort order of the probe rows, and the matches of one probe row are in the sort order of the build rows. So records leave in key order, then probe row identifier, then build row identifier.
+
+SMJ always uses scratch. The region is cut into four equal parts of capacity / 4 bytes rounded down to a multiple of 64. Parts 0 and 1 hold side A and parts 2 and 3 side B, and each part must hold rows x (record size + 1) + 128 bytes of its side, or the job fails with OVERFLOW when that side's row count is known. Output 0 too small for the join output fails the job with OVERFLOW, and nothing is written outside it. ROWS_IN counts the rows of both sides and ROWS_OUT the records written.
+
+A semi or anti SMJ reads each build key group once in its join pass, so its time grows with its input and not with the square of a key group. With the 200-cycle memory latency it finishes within 16 x (rows of side A + rows of side B) + 20,000 cycles of its dispatch. An inner join reads a build key group again from memory for each probe row of that key when the group is larger than the engine's on-chip buffer, which costs no more than the output that it makes.
+
+Recovery
+~~~~~~~~
+
+A PROBE whose ring holds a table marked for recovery completes with UNSUPPORTED, because the recovery controller is not built in this release. When it is built, a PROBE whose partition went through recovery emits the concatenation of its sub-partitions in ascending index order, depth first, each in probe order, and a sub-partition joined by sort-merge in SMJ order.
 
 Completion
 ----------

@@ -552,4 +552,49 @@ package rh_pkg;
     addr_t       error_address;
   } unit_done_t;
 
+  // ==========================================================================
+  // EXECUTION UNITS (filter, partitioner, sort)
+  // ==========================================================================
+  // A job as the sequencer hands it to the unit that runs its passes. Output 0
+  // is resolved from BUFFER2 or word 20.
+  typedef struct packed {
+    job_tag_t     job;
+    opcode_e      opcode;
+    join_e        join_type;
+    buffer_t      output0;
+    param_block_t params;
+  } unit_job_t;
+
+  // Which unit takes the decoder rows, the hash unit output and write stream 0
+  typedef enum logic [1:0] {
+    EXEC_TABLE     = 2'd0,  // BUILD and PROBE
+    EXEC_FILTER    = 2'd1,
+    EXEC_PARTITION = 2'd2,
+    EXEC_SORT      = 2'd3   // SORT and SMJ
+  } exec_e;
+
+  // Sort records as the bitonic network and merge tree carry them. A null
+  // key travels as 0 with its present bit clear, so an unsigned compare of
+  // the whole key puts nulls first.
+  typedef struct packed {
+    logic   key0_present;
+    key_t   key0;
+    logic   key1_present;
+    key_t   key1;
+    rowid_t rowid;
+  } sort_key_t;
+
+  typedef struct packed {
+    sort_key_t key;
+    logic      side;        // SMJ: 0 side A (probe), 1 side B (build)
+    logic      run_last;    // final record of its run
+    logic      poison;
+  } sort_rec_t;
+
+  localparam int unsigned SORT_LANES = 4;
+  localparam int unsigned SORT_GROUP = 16;  // records per bitonic group
+  localparam int unsigned SORT_RUN = 256;  // records per formed run
+  localparam int unsigned SORT_BLOCK = 256;  // records per scratch block
+  localparam int unsigned SORT_SCRATCH_SLACK = 128;  // bytes beyond rows x (record + 1)
+
 endpackage
