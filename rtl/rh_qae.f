@@ -12,6 +12,7 @@ rtl/frontend/rh_frontend_fetch.sv
 rtl/frontend/rh_frontend_status.sv
 rtl/frontend/rh_frontend_tag_table.sv
 rtl/frontend/rh_job_frontend.sv
+rtl/frontend/rh_job_check.sv
 rtl/frontend/rh_job_sequencer.sv
 rtl/read/rh_read_arbiter.sv
 rtl/read/rh_read_issue.sv
@@ -40,4 +41,7 @@ rtl/write/rh_write_issue.sv
 rtl/write/rh_write_response.sv
 rtl/write/rh_write_job_account.sv
 rtl/write/rh_write_engine.sv
+-f rtl/filter/rh_filter.f
+-f rtl/partition/rh_partition.f
+-f rtl/sort/rh_sort.f
 rtl/top/rh_qae.sv

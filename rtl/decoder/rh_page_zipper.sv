@@ -250,6 +250,17 @@ module rh_page_zipper
           next_beat.rows[lane].filter_null  = column_nulls[COL_FILTER][lane];
         end
       end
+
+      // A null value travels as 0, so hashing, sorting and record output never see its bits
+      if (next_beat.rows[lane].key0_null) begin
+        next_beat.rows[lane].key0 = '0;
+      end
+      if (next_beat.rows[lane].key1_null) begin
+        next_beat.rows[lane].key1 = '0;
+      end
+      if (next_beat.rows[lane].filter_null) begin
+        next_beat.rows[lane].filter_value = '0;
+      end
     end
     next_beat.last = next_last;
     if (state_q == ZIP_ERROR) begin

@@ -112,7 +112,8 @@ package rh_frontend_pkg;
     SEQ_SETTLE_WAIT = 4'd8,
     SEQ_ABORT       = 4'd9,
     SEQ_DRAIN       = 4'd10,
-    SEQ_REPORT      = 4'd11
+    SEQ_REPORT      = 4'd11,
+    SEQ_DISPATCH    = 4'd12
   } seq_state_e;
 
 endpackage

@@ -51,6 +51,15 @@ module rh_job_sequencer
     input  unit_done_t ht_seq_done,
     // verilator lint_on UNUSEDSIGNAL
 
+    // Execution units (filter, partitioner, sort)
+    output exec_e      seq_exec_select,
+    output logic       seq_exec_job_valid,
+    input  logic       exec_seq_job_ready,
+    output unit_job_t  seq_exec_job,
+    output logic       seq_exec_abort,
+    input  logic       exec_seq_done_valid,
+    input  unit_done_t exec_seq_done,
+
     // Read engine
     input  logic      rd_seq_fault_valid,
     input  rd_fault_t rd_seq_fault,
@@ -120,63 +129,20 @@ module rh_job_sequencer
   // CHECKS
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
-  // Software fields of the descriptor, predicates and side B options are for
-  // units this build does not sequence.
+  // Software fields of the descriptor and the unit options of the parameters
+  // are read by the checks and the units, not here.
   descriptor_t  desc;
   param_block_t params;
   // verilator lint_on UNUSEDSIGNAL
   opcode_e      opcode;
   logic         is_build;
   logic         is_probe;
-  logic         front_failed;
-  logic         opcode_bad;
-  logic         join_bad;
-  logic         misaligned;
-  logic         unsupported;
+  logic         is_unit_job;
+  logic         takes_table;
   buffer_t      output0;
+  exec_e        exec_select;
+  exec_e        exec_select_q;
 
-  assign desc         = job_q.desc;
-  assign params       = job_q.params;
-  assign opcode       = desc.control.opcode;
-  assign is_build     = opcode == OP_BUILD;
-  assign is_probe     = opcode == OP_PROBE;
-  assign front_failed = desc.status.code != CC_PENDING;
-  assign opcode_bad   = (opcode < OP_FILTER) || (opcode > OP_SMJ);
-  assign join_bad     = desc.control.join_type == join_e'(2'd3);
-  assign unsupported  = !is_build && !is_probe;
-
-  always_comb begin
-    output0.capacity = params.output0.capacity;
-    output0.address  = desc.control.chain ? params.output0.address : desc.buffer2;
-  end
-
-  // Absent columns and buffers (zero length or capacity) are not checked.
-  always_comb begin
-    misaligned = (output0.address[LINE_OFFSET_W-1:0] != '0) && (output0.capacity != '0);
-    for (int column = 0; column < NUM_COLUMNS; column++) begin
-      if ((params.side_a_columns[column].length != '0)
-          && (params.side_a_columns[column].address[LINE_OFFSET_W-1:0] != '0)) begin
-        misaligned = 1'b1;
-      end
-      if ((params.side_b_columns[column].length != '0)
-          && (params.side_b_columns[column].address[LINE_OFFSET_W-1:0] != '0)) begin
-        misaligned = 1'b1;
-      end
-    end
-    if ((params.output1.capacity != '0) && (params.output1.address[LINE_OFFSET_W-1:0] != '0)) begin
-      misaligned = 1'b1;
-    end
-    if ((params.output2.capacity != '0) && (params.output2.address[LINE_OFFSET_W-1:0] != '0)) begin
-      misaligned = 1'b1;
-    end
-    if ((params.scratch.capacity != '0) && (params.scratch.address[LINE_OFFSET_W-1:0] != '0)) begin
-      misaligned = 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // TABLE STATE
-  // ==========================================================================
   table_state_e                     table_state_q;
   logic         [BUILD_COUNT_W-1:0] build_count_q;
 
@@ -184,40 +150,37 @@ module rh_job_sequencer
   logic         [              7:0] check_code;
   logic         [              7:0] check_detail;
   logic                             check_invalidate;
-  logic                             takes_table;
 
-  assign takes_table = is_build && desc.control.new_table;
+  assign desc   = job_q.desc;
+  assign params = job_q.params;
+  assign opcode = desc.control.opcode;
 
-  always_comb begin
-    check_code   = CC_PENDING;
-    check_detail = 8'(UNIT_SEQUENCER);
-    if (front_failed) begin
-      check_code   = desc.status.code;
-      check_detail = desc.status.detail;
-    end else if (opcode_bad || join_bad || misaligned) begin
-      check_code = CC_DESC_ERROR;
-    end else if (unsupported) begin
-      check_code = CC_UNSUPPORTED;
-    end else if (is_build && !takes_table) begin
-      if (!holder_q || (build_count_q == BUILD_COUNT_W'(MAX_BUILDS))
-          || (table_state_q == TABLE_INVALID)) begin
-        check_code = CC_TABLE_ERROR;
-      end else if (table_state_q == TABLE_RECOVERY) begin
-        check_code = CC_UNSUPPORTED;
-      end
-    end else if (is_probe) begin
-      if (!holder_q || (table_state_q == TABLE_INVALID)) begin
-        check_code = CC_TABLE_ERROR;
-      end else if (table_state_q == TABLE_RECOVERY) begin
-        check_code = CC_UNSUPPORTED;
-      end
+  rh_job_check u_check (
+      .job              (job_q),
+      .holder           (holder_q),
+      .table_state      (table_state_q),
+      .build_count      (build_count_q),
+      .check_code       (check_code),
+      .check_detail     (check_detail),
+      .check_invalidate (check_invalidate),
+      .is_build         (is_build),
+      .is_probe         (is_probe),
+      .takes_table      (takes_table),
+      .exec_select      (exec_select),
+      .output0          (output0)
+  );
+
+  // The row and write muxes follow the job from its check to its report.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_select_q <= EXEC_TABLE;
+    end else if (state_q == SEQ_CHECK) begin
+      exec_select_q <= exec_select;
     end
   end
 
-  // A BUILD that fails its checks leaves the table it took or held invalid.
-  // The one exception waits for the recovery controller and leaves it alone.
-  assign check_invalidate = (check_code != CC_PENDING) && (check_code != CC_UNSUPPORTED)
-                          && is_build && (takes_table || holder_q);
+  assign is_unit_job     = exec_select_q != EXEC_TABLE;
+  assign seq_exec_select = exec_select_q;
 
   // ==========================================================================
   // FAULTS
@@ -229,6 +192,7 @@ module rh_job_sequencer
   logic        ht_done_q;
   logic        dec_error;
   logic        ht_error;
+  logic        unit_error;
   logic        read_fault;
   logic        write_error;
   logic        settled_here;
@@ -242,16 +206,19 @@ module rh_job_sequencer
 
   assign units_active = (state_q == SEQ_START) || (state_q == SEQ_CLEAR)
                       || (state_q == SEQ_CLEAR_WAIT) || (state_q == SEQ_OPEN)
+                      || (state_q == SEQ_DISPATCH)
                       || (state_q == SEQ_RUN) || (state_q == SEQ_SETTLE)
                       || (state_q == SEQ_SETTLE_WAIT);
   assign dec_error = dec_seq_done_valid && (dec_seq_done.code != CC_SUCCESS);
   assign ht_error = ht_seq_done_valid && (ht_seq_done.code != CC_SUCCESS);
+  assign unit_error = exec_seq_done_valid && (exec_seq_done.code != CC_SUCCESS);
   assign read_fault = rd_seq_fault_valid && (rd_seq_fault.job == job_q.job);
   assign settled_here = wr_seq_settled_valid && (wr_seq_settled.job == job_q.job);
   assign write_error = settled_here && wr_seq_settled.error;
   assign drained_here = rd_seq_drained_valid && (rd_seq_drained_job == job_q.job);
   assign fe_abort = fe_seq_abort_valid && (state_q != SEQ_IDLE) && (state_q != SEQ_REPORT);
-  assign fault = units_active && (dec_error || ht_error || read_fault || write_error || fe_abort);
+  assign fault = units_active
+               && (dec_error || ht_error || unit_error || read_fault || write_error || fe_abort);
 
   always_comb begin
     fault_code    = CC_ABORTED;
@@ -263,6 +230,14 @@ module rh_job_sequencer
       fault_detail  = 8'(UNIT_TABLE);
       fault_address = 64'(ht_seq_done.error_address);
       fault_ecc     = ht_seq_done.code == CC_ECC_ERROR;
+    end else if (unit_error) begin
+      fault_code    = exec_seq_done.code;
+      fault_address = 64'(exec_seq_done.error_address);
+      unique case (exec_select_q)
+        EXEC_FILTER:    fault_detail = 8'(UNIT_FILTER);
+        EXEC_PARTITION: fault_detail = 8'(UNIT_PARTITION);
+        default:        fault_detail = 8'(UNIT_SORT);
+      endcase
     end else if (dec_error) begin
       fault_code    = dec_seq_done.code;
       fault_detail  = 8'(UNIT_DECODER);
@@ -306,6 +281,8 @@ module rh_job_sequencer
         SEQ_START: begin
           if (fault) begin
             state_q <= SEQ_ABORT;
+          end else if (is_unit_job) begin
+            state_q <= SEQ_DISPATCH;
           end else if (takes_table) begin
             state_q <= SEQ_CLEAR;
           end else if (is_probe) begin
@@ -335,10 +312,18 @@ module rh_job_sequencer
             state_q <= SEQ_RUN;
           end
         end
+        SEQ_DISPATCH: begin
+          if (fault) begin
+            state_q <= SEQ_ABORT;
+          end else if (exec_seq_job_ready) begin
+            state_q <= SEQ_RUN;
+          end
+        end
         SEQ_RUN: begin
           if (fault) begin
             state_q <= SEQ_ABORT;
-          end else if ((dec_done_q || dec_seq_done_valid) && (ht_done_q || ht_seq_done_valid)) begin
+          end else if (is_unit_job ? exec_seq_done_valid
+                       : ((dec_done_q || dec_seq_done_valid) && (ht_done_q || ht_seq_done_valid))) begin
             state_q <= SEQ_SETTLE;
           end
         end
@@ -450,7 +435,8 @@ module rh_job_sequencer
         if (check_code != CC_PENDING) begin
           code_q          <= check_code;
           detail_q        <= check_detail;
-          error_address_q <= front_failed ? desc.error_address : 64'(job_q.desc_address);
+          error_address_q <= (desc.status.code != CC_PENDING) ? desc.error_address
+                                                              : 64'(job_q.desc_address);
         end else if (fe_abort) begin
           code_q   <= CC_ABORTED;
           detail_q <= 8'(UNIT_FRONTEND);
@@ -464,13 +450,18 @@ module rh_job_sequencer
         code_q <= CC_SUCCESS;
       end
 
-      if ((state_q == SEQ_RUN) && dec_seq_done_valid) begin
+      if ((state_q == SEQ_RUN) && !is_unit_job && dec_seq_done_valid) begin
         rows_in_q <= dec_seq_done.rows_out;
         flags_q   <= flags_q | dec_seq_done.flags;
       end
-      if ((state_q == SEQ_RUN) && ht_seq_done_valid) begin
+      if ((state_q == SEQ_RUN) && !is_unit_job && ht_seq_done_valid) begin
         rows_out_q <= ht_seq_done.rows_out;
         flags_q <= flags_q | ht_seq_done.flags | (dec_seq_done_valid ? dec_seq_done.flags : 8'd0);
+      end
+      if ((state_q == SEQ_RUN) && is_unit_job && exec_seq_done_valid) begin
+        rows_in_q  <= exec_seq_done.rows_in;
+        rows_out_q <= exec_seq_done.rows_out;
+        flags_q    <= flags_q | exec_seq_done.flags;
       end
     end
   end
@@ -607,7 +598,7 @@ module rh_job_sequencer
   // ==========================================================================
   // UNIT COMMANDS
   // ==========================================================================
-  assign seq_dec_cmd_valid   = (state_q == SEQ_RUN) && !dec_sent_q;
+  assign seq_dec_cmd_valid = (state_q == SEQ_RUN) && !is_unit_job && !dec_sent_q;
 
   always_comb begin
     seq_dec_cmd             = '0;
@@ -619,7 +610,8 @@ module rh_job_sequencer
     seq_dec_cmd.rowid_base  = params.side_a_rowid_base;
   end
 
-  assign seq_ht_cmd_valid = (state_q == SEQ_CLEAR) || ((state_q == SEQ_RUN) && !ht_sent_q);
+  assign seq_ht_cmd_valid = (state_q == SEQ_CLEAR)
+                          || ((state_q == SEQ_RUN) && !is_unit_job && !ht_sent_q);
 
   always_comb begin
     seq_ht_cmd             = '0;
@@ -633,6 +625,17 @@ module rh_job_sequencer
     end else begin
       seq_ht_cmd.op = HT_OP_BUILD;
     end
+  end
+
+  assign seq_exec_job_valid = state_q == SEQ_DISPATCH;
+
+  always_comb begin
+    seq_exec_job           = '0;
+    seq_exec_job.job       = job_q.job;
+    seq_exec_job.opcode    = opcode;
+    seq_exec_job.join_type = desc.control.join_type;
+    seq_exec_job.output0   = output0;
+    seq_exec_job.params    = params;
   end
 
   // Hash configuration holds for the whole job.
@@ -672,6 +675,7 @@ module rh_job_sequencer
   assign seq_dec_abort = state_q == SEQ_ABORT;
   assign seq_hash_abort = state_q == SEQ_ABORT;
   assign seq_ht_abort = state_q == SEQ_ABORT;
+  assign seq_exec_abort = state_q == SEQ_ABORT;
   assign seq_rd_abort_valid = state_q == SEQ_ABORT;
   assign seq_rd_abort_job = job_q.job;
   assign seq_wr_abort_valid = state_q == SEQ_ABORT;

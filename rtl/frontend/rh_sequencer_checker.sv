@@ -33,6 +33,12 @@ module rh_sequencer_checker
     input logic seq_wr_settle_valid,
     input logic settle_sent_q,
 
+    input logic       seq_exec_job_valid,
+    input logic       exec_seq_job_ready,
+    input unit_job_t  seq_exec_job,
+    input logic       seq_exec_abort,
+    input logic       exec_seq_done_valid,
+
     input logic         fe_seq_table_release_valid,
     input table_state_e table_state_q
 );
@@ -77,6 +83,18 @@ module rh_sequencer_checker
   ))
   else $error("sequencer: write open changed while stalled");
 
+  a_exec_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_exec_job_valid && !exec_seq_job_ready |=> seq_exec_job_valid || seq_exec_abort)
+  else $error("sequencer: unit job withdrawn");
+
+  a_exec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_exec_job_valid && !exec_seq_job_ready && !seq_exec_abort |=> $stable(
+      seq_exec_job
+  ))
+  else $error("sequencer: unit job changed while stalled");
+
   // ==========================================================================
   // JOB FLOW
   // ==========================================================================
@@ -96,7 +114,7 @@ module rh_sequencer_checker
   a_abort_together :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_rd_abort_valid |-> seq_dec_abort && seq_hash_abort && seq_ht_abort
-                             && seq_wr_abort_valid)
+                             && seq_wr_abort_valid && seq_exec_abort)
   else $error("sequencer: units of one job aborted in different cycles");
 
   a_settle_once :
@@ -105,7 +123,8 @@ module rh_sequencer_checker
 
   a_no_job_in_flight_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state_q == SEQ_IDLE) |-> !seq_dec_cmd_valid && !seq_ht_cmd_valid && !seq_wr_open_valid)
+      (state_q == SEQ_IDLE) |-> !seq_dec_cmd_valid && !seq_ht_cmd_valid && !seq_wr_open_valid
+                                && !seq_exec_job_valid)
   else $error("sequencer: unit command while idle");
 
   c_release_while_running :
@@ -114,6 +133,9 @@ module rh_sequencer_checker
 
   c_recovery :
   cover property (@(posedge clk) disable iff (!rst_n) table_state_q == TABLE_RECOVERY);
+
+  c_unit_done_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) exec_seq_done_valid && seq_exec_abort);
 
   c_job_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) fe_seq_job_valid && !seq_fe_job_ready);

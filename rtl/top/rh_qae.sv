@@ -78,7 +78,7 @@ module rh_qae
     output logic                 irq_ras
 );
 
-  localparam int unsigned NUM_RAS_SOURCES = 4;
+  localparam int unsigned NUM_RAS_SOURCES = 6;
   localparam int unsigned NUM_MEMORIES = 6;
 
   // ==========================================================================
@@ -225,6 +225,70 @@ module rh_qae
   logic                                seq_wr_open0_valid;
   logic                                wr_seq_open0_ready;
   wr_open_t                            seq_wr_open0;
+
+  // Execution units
+  exec_e      seq_exec_select;
+  logic       seq_exec_job_valid;
+  logic       exec_seq_job_ready;
+  unit_job_t  seq_exec_job;
+  logic       seq_exec_abort;
+  logic       exec_seq_done_valid;
+  unit_done_t exec_seq_done;
+  logic       table_path;
+  logic       filter_path;
+  logic       part_path;
+  logic       sort_path;
+  logic       dec_cmd_valid;
+  logic       dec_cmd_ready;
+  dec_cmd_t   dec_cmd;
+  logic       hash_row_ready;
+  logic       hash_out_ready;
+
+  // Filter unit
+  logic                                   seq_filter_job_valid;
+  logic                                   filter_seq_job_ready;
+  logic                                   filter_seq_done_valid;
+  unit_done_t                             filter_seq_done;
+  logic                                   filter_dec_cmd_valid;
+  dec_cmd_t                               filter_dec_cmd;
+  logic                                   filter_row_ready;
+  logic       [NUM_WR_STREAMS-1:0]        filter_wr_open_valid;
+  wr_open_t   [NUM_WR_STREAMS-1:0]        filter_wr_open;
+  logic       [NUM_WR_STREAMS-1:0]        filter_wr_valid;
+  wr_bytes_t  [NUM_WR_STREAMS-1:0]        filter_wr_bytes;
+  logic                                   filter_wr_line_valid;
+  wr_line_t                               filter_wr_line;
+
+  // Partitioner
+  logic       seq_part_job_valid;
+  logic       part_seq_job_ready;
+  logic       part_seq_done_valid;
+  unit_done_t part_seq_done;
+  logic       part_dec_cmd_valid;
+  dec_cmd_t   part_dec_cmd;
+  logic       part_hash_ready;
+  logic       part_wr_line_valid;
+  wr_line_t   part_wr_line;
+  ras_event_t part_ras_event;
+  logic       part_ras_inject_taken;
+
+  // Sort unit
+  logic                                   seq_sort_job_valid;
+  logic                                   sort_seq_job_ready;
+  logic                                   sort_seq_done_valid;
+  unit_done_t                             sort_seq_done;
+  logic                                   sort_dec_cmd_valid;
+  dec_cmd_t                               sort_dec_cmd;
+  logic                                   sort_row_ready;
+  logic       [NUM_LEAVES-1:0]            sort_rd_cmd_valid;
+  rd_cmd_t    [NUM_LEAVES-1:0]            sort_rd_cmd;
+  logic       [NUM_LEAVES-1:0]            sort_rd_ready;
+  logic       [NUM_WR_STREAMS-1:0]        sort_wr_open_valid;
+  wr_open_t   [NUM_WR_STREAMS-1:0]        sort_wr_open;
+  logic       [NUM_WR_STREAMS-1:0]        sort_wr_valid;
+  wr_bytes_t  [NUM_WR_STREAMS-1:0]        sort_wr_bytes;
+  ras_event_t                             sort_ras_event;
+  logic                                   sort_ras_inject_taken;
 
   // Interrupt controller
   logic     irq_wr_line_valid;
@@ -377,7 +441,7 @@ module rh_qae
       .seq_rcv_build_uncorrectable     (),
       .seq_rcv_build_count             (),
       .seq_dec_cmd_valid     (seq_dec_cmd_valid),
-      .dec_seq_cmd_ready     (dec_seq_cmd_ready),
+      .dec_seq_cmd_ready     (dec_seq_cmd_ready && table_path),
       .seq_dec_cmd           (seq_dec_cmd),
       .seq_dec_abort         (seq_dec_abort),
       .dec_seq_done_valid    (dec_seq_done_valid),
@@ -389,6 +453,13 @@ module rh_qae
       .ht_seq_cmd_ready      (ht_seq_cmd_ready),
       .seq_ht_cmd            (seq_ht_cmd),
       .seq_ht_abort          (seq_ht_abort),
+      .seq_exec_select       (seq_exec_select),
+      .seq_exec_job_valid    (seq_exec_job_valid),
+      .exec_seq_job_ready    (exec_seq_job_ready),
+      .seq_exec_job          (seq_exec_job),
+      .seq_exec_abort        (seq_exec_abort),
+      .exec_seq_done_valid   (exec_seq_done_valid),
+      .exec_seq_done         (exec_seq_done),
       .ht_seq_done_valid     (ht_seq_done_valid),
       .ht_seq_done           (ht_seq_done),
       .rd_seq_fault_valid    (rd_seq_fault_valid),
@@ -414,8 +485,7 @@ module rh_qae
   // ==========================================================================
   // READ PATH
   // ==========================================================================
-  // Stream 0 is the front end, 1 to 8 the decoder columns. The sort leaves
-  // have no consumer in this build, so their ports are tied off.
+  // Stream 0 is the front end, 1 to 8 the decoder columns, 9 to 24 the sort leaves.
   always_comb begin
     unit_rd_cmd_valid = '0;
     unit_rd_cmd       = '0;
@@ -427,6 +497,11 @@ module rh_qae
       unit_rd_cmd_valid[STREAM_SIDE_A+port] = dec_rd_cmd_valid[port];
       unit_rd_cmd[STREAM_SIDE_A+port]       = dec_rd_cmd[port];
       unit_rd_ready[STREAM_SIDE_A+port]     = dec_rd_ready[port];
+    end
+    for (int leaf = 0; leaf < NUM_LEAVES; leaf++) begin
+      unit_rd_cmd_valid[STREAM_LEAF+leaf] = sort_rd_cmd_valid[leaf];
+      unit_rd_cmd[STREAM_LEAF+leaf]       = sort_rd_cmd[leaf];
+      unit_rd_ready[STREAM_LEAF+leaf]     = sort_rd_ready[leaf];
     end
   end
 
@@ -467,12 +542,72 @@ module rh_qae
       .rd_ras_inject_taken  (rd_ras_inject_taken)
   );
 
+  // ==========================================================================
+  // UNIT SELECTION
+  // ==========================================================================
+  // The sequencer holds the select from a job's check to its report, so every
+  // mux below changes only between jobs.
+  assign table_path  = seq_exec_select == EXEC_TABLE;
+  assign filter_path = seq_exec_select == EXEC_FILTER;
+  assign part_path   = seq_exec_select == EXEC_PARTITION;
+  assign sort_path   = seq_exec_select == EXEC_SORT;
+
+  assign seq_filter_job_valid = seq_exec_job_valid && filter_path;
+  assign seq_part_job_valid   = seq_exec_job_valid && part_path;
+  assign seq_sort_job_valid   = seq_exec_job_valid && sort_path;
+
+  always_comb begin
+    exec_seq_job_ready  = 1'b0;
+    exec_seq_done_valid = 1'b0;
+    exec_seq_done       = sort_seq_done;
+    dec_cmd_valid       = seq_dec_cmd_valid;
+    dec_cmd             = seq_dec_cmd;
+    unique case (seq_exec_select)
+      EXEC_FILTER: begin
+        exec_seq_job_ready  = filter_seq_job_ready;
+        exec_seq_done_valid = filter_seq_done_valid;
+        exec_seq_done       = filter_seq_done;
+        dec_cmd_valid       = filter_dec_cmd_valid;
+        dec_cmd             = filter_dec_cmd;
+      end
+      EXEC_PARTITION: begin
+        exec_seq_job_ready  = part_seq_job_ready;
+        exec_seq_done_valid = part_seq_done_valid;
+        exec_seq_done       = part_seq_done;
+        dec_cmd_valid       = part_dec_cmd_valid;
+        dec_cmd             = part_dec_cmd;
+      end
+      EXEC_SORT: begin
+        exec_seq_job_ready  = sort_seq_job_ready;
+        exec_seq_done_valid = sort_seq_done_valid;
+        exec_seq_done       = sort_seq_done;
+        dec_cmd_valid       = sort_dec_cmd_valid;
+        dec_cmd             = sort_dec_cmd;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign dec_seq_cmd_ready = dec_cmd_ready;
+
+  // Decoder rows go to the hash unit for joins and partitioning
+  always_comb begin
+    unique case (seq_exec_select)
+      EXEC_FILTER: row_dec_ready = filter_row_ready;
+      EXEC_SORT:   row_dec_ready = sort_row_ready;
+      default:     row_dec_ready = hash_row_ready;
+    endcase
+  end
+
+  assign hash_out_ready = part_path ? part_hash_ready : ht_hash_ready;
+
   rh_page_decoder u_decoder (
       .clk                (clk),
       .rst_n              (unit_rst_n),
-      .seq_dec_cmd_valid  (seq_dec_cmd_valid),
-      .dec_seq_cmd_ready  (dec_seq_cmd_ready),
-      .seq_dec_cmd        (seq_dec_cmd),
+      .seq_dec_cmd_valid  (dec_cmd_valid),
+      .dec_seq_cmd_ready  (dec_cmd_ready),
+      .seq_dec_cmd        (dec_cmd),
       .seq_dec_abort      (seq_dec_abort),
       .dec_seq_done_valid (dec_seq_done_valid),
       .dec_seq_done       (dec_seq_done),
@@ -497,11 +632,11 @@ module rh_qae
       .seq_hash_seed        (seq_hash_seed),
       .seq_hash_key1_enable (seq_hash_key1_enable),
       .seq_hash_abort       (seq_hash_abort),
-      .row_hash_valid       (dec_row_valid),
-      .hash_row_ready       (row_dec_ready),
+      .row_hash_valid       (dec_row_valid && (table_path || part_path)),
+      .hash_row_ready       (hash_row_ready),
       .row_hash_beat        (dec_row_beat),
       .hash_ht_valid        (hash_ht_valid),
-      .ht_hash_ready        (ht_hash_ready),
+      .ht_hash_ready        (hash_out_ready),
       .hash_ht_beat         (hash_ht_beat)
   );
 
@@ -518,7 +653,7 @@ module rh_qae
       .ht_seq_cmd_ready             (ht_seq_cmd_ready),
       .seq_ht_cmd                   (seq_ht_cmd),
       .seq_ht_abort                 (seq_ht_abort),
-      .hash_ht_valid                (hash_ht_valid),
+      .hash_ht_valid                (hash_ht_valid && table_path),
       .ht_hash_ready                (ht_hash_ready),
       .hash_ht_beat                 (hash_ht_beat),
       .ht_wr_valid                  (ht_wr_valid),
@@ -534,19 +669,128 @@ module rh_qae
   );
 
   // ==========================================================================
+  // EXECUTION UNITS
+  // ==========================================================================
+  rh_filter_unit u_filter_unit (
+      .clk                   (clk),
+      .rst_n                 (unit_rst_n),
+      .seq_filter_job_valid  (seq_filter_job_valid),
+      .filter_seq_job_ready  (filter_seq_job_ready),
+      .seq_filter_job        (seq_exec_job),
+      .seq_filter_abort      (seq_exec_abort),
+      .filter_seq_done_valid (filter_seq_done_valid),
+      .filter_seq_done       (filter_seq_done),
+      .filter_dec_cmd_valid  (filter_dec_cmd_valid),
+      .dec_filter_cmd_ready  (dec_cmd_ready && filter_path),
+      .filter_dec_cmd        (filter_dec_cmd),
+      .dec_filter_done_valid (dec_seq_done_valid && filter_path),
+      .dec_filter_done       (dec_seq_done),
+      .row_filter_valid      (dec_row_valid && filter_path),
+      .filter_row_ready      (filter_row_ready),
+      .row_filter_beat       (dec_row_beat),
+      .filter_wr_open_valid  (filter_wr_open_valid),
+      .wr_filter_open_ready  (wr_seq_open_ready & {NUM_WR_STREAMS{filter_path}}),
+      .filter_wr_open        (filter_wr_open),
+      .filter_wr_valid       (filter_wr_valid),
+      .wr_filter_ready       (wr_unit_ready & {NUM_WR_STREAMS{filter_path}}),
+      .filter_wr_bytes       (filter_wr_bytes),
+      .filter_wr_line_valid  (filter_wr_line_valid),
+      .wr_filter_line_ready  (wr_unit_line_ready[WR_PORT_DATA] && filter_path),
+      .filter_wr_line        (filter_wr_line),
+      .wr_filter_job_busy    (wr_fe_job_busy)
+  );
+
+  rh_partitioner u_partitioner (
+      .clk                   (clk),
+      .rst_n                 (unit_rst_n),
+      .seq_part_job_valid    (seq_part_job_valid),
+      .part_seq_job_ready    (part_seq_job_ready),
+      .seq_part_job          (seq_exec_job),
+      .seq_part_abort        (seq_exec_abort),
+      .part_seq_done_valid   (part_seq_done_valid),
+      .part_seq_done         (part_seq_done),
+      .part_dec_cmd_valid    (part_dec_cmd_valid),
+      .dec_part_cmd_ready    (dec_cmd_ready && part_path),
+      .part_dec_cmd          (part_dec_cmd),
+      .dec_part_done_valid   (dec_seq_done_valid && part_path),
+      .dec_part_done         (dec_seq_done),
+      .hash_part_valid       (hash_ht_valid && part_path),
+      .part_hash_ready       (part_hash_ready),
+      .hash_part_beat        (hash_ht_beat),
+      .part_wr_line_valid    (part_wr_line_valid),
+      .wr_part_line_ready    (wr_unit_line_ready[WR_PORT_DATA] && part_path),
+      .part_wr_line          (part_wr_line),
+      .wr_part_job_busy      (wr_fe_job_busy),
+      .part_ras_event        (part_ras_event),
+      .ras_part_inject       (ras_mem_inject[MEM_PARTITION]),
+      .part_ras_inject_taken (part_ras_inject_taken)
+  );
+
+  rh_sort_unit u_sort_unit (
+      .clk                   (clk),
+      .rst_n                 (unit_rst_n),
+      .seq_sort_job_valid    (seq_sort_job_valid),
+      .sort_seq_job_ready    (sort_seq_job_ready),
+      .seq_sort_job          (seq_exec_job),
+      .seq_sort_abort        (seq_exec_abort),
+      .sort_seq_done_valid   (sort_seq_done_valid),
+      .sort_seq_done         (sort_seq_done),
+      .sort_dec_cmd_valid    (sort_dec_cmd_valid),
+      .dec_sort_cmd_ready    (dec_cmd_ready && sort_path),
+      .sort_dec_cmd          (sort_dec_cmd),
+      .dec_sort_done_valid   (dec_seq_done_valid && sort_path),
+      .dec_sort_done         (dec_seq_done),
+      .row_sort_valid        (dec_row_valid && sort_path),
+      .sort_row_ready        (sort_row_ready),
+      .row_sort_beat         (dec_row_beat),
+      .sort_rd_cmd_valid     (sort_rd_cmd_valid),
+      .rd_sort_cmd_ready     (rd_unit_cmd_ready[STREAM_LEAF+:NUM_LEAVES]),
+      .sort_rd_cmd           (sort_rd_cmd),
+      .rd_sort_data_valid    (rd_unit_data_valid),
+      .rd_sort_data          (rd_unit_data),
+      .sort_rd_ready         (sort_rd_ready),
+      .sort_wr_open_valid    (sort_wr_open_valid),
+      .wr_sort_open_ready    (wr_seq_open_ready & {NUM_WR_STREAMS{sort_path}}),
+      .sort_wr_open          (sort_wr_open),
+      .sort_wr_valid         (sort_wr_valid),
+      .wr_sort_ready         (wr_unit_ready & {NUM_WR_STREAMS{sort_path}}),
+      .sort_wr_bytes         (sort_wr_bytes),
+      .wr_sort_job_busy      (wr_fe_job_busy),
+      .sort_ras_event        (sort_ras_event),
+      .ras_sort_inject       (ras_mem_inject[MEM_RUN_BUFFER]),
+      .sort_ras_inject_taken (sort_ras_inject_taken)
+  );
+
+  // ==========================================================================
   // WRITE PATH
   // ==========================================================================
-  // Stream 0 carries join results. Stream 1 and the data line port have no
-  // producer in this build.
+  // Stream 0 carries join, filter and sort records, stream 1 null arrays and
+  // the selection bitmap, and the data line port partition scatter writes.
   always_comb begin
-    seq_wr_open_valid    = '0;
-    seq_wr_open          = '0;
-    unit_wr_valid        = '0;
-    unit_wr_bytes        = '0;
-    seq_wr_open_valid[0] = seq_wr_open0_valid;
-    seq_wr_open[0]       = seq_wr_open0;
-    unit_wr_valid[0]     = ht_wr_valid;
-    unit_wr_bytes[0]     = ht_wr_bytes;
+    seq_wr_open_valid = '0;
+    seq_wr_open       = '0;
+    unit_wr_valid     = '0;
+    unit_wr_bytes     = '0;
+    unique case (seq_exec_select)
+      EXEC_FILTER: begin
+        seq_wr_open_valid = filter_wr_open_valid;
+        seq_wr_open       = filter_wr_open;
+        unit_wr_valid     = filter_wr_valid;
+        unit_wr_bytes     = filter_wr_bytes;
+      end
+      EXEC_SORT: begin
+        seq_wr_open_valid = sort_wr_open_valid;
+        seq_wr_open       = sort_wr_open;
+        unit_wr_valid     = sort_wr_valid;
+        unit_wr_bytes     = sort_wr_bytes;
+      end
+      default: begin
+        seq_wr_open_valid[0] = seq_wr_open0_valid;
+        seq_wr_open[0]       = seq_wr_open0;
+        unit_wr_valid[0]     = ht_wr_valid;
+        unit_wr_bytes[0]     = ht_wr_bytes;
+      end
+    endcase
 
     unit_wr_line_valid                 = '0;
     unit_wr_line                       = '0;
@@ -554,10 +798,12 @@ module rh_qae
     unit_wr_line[WR_PORT_STATUS]       = fe_wr_line;
     unit_wr_line_valid[WR_PORT_MSI]    = irq_wr_line_valid;
     unit_wr_line[WR_PORT_MSI]          = irq_wr_line;
+    unit_wr_line_valid[WR_PORT_DATA]   = part_path ? part_wr_line_valid : filter_wr_line_valid;
+    unit_wr_line[WR_PORT_DATA]         = part_path ? part_wr_line : filter_wr_line;
   end
 
-  assign wr_seq_open0_ready = wr_seq_open_ready[0];
-  assign wr_ht_ready        = wr_unit_ready[0];
+  assign wr_seq_open0_ready = wr_seq_open_ready[0] && table_path;
+  assign wr_ht_ready        = wr_unit_ready[0] && table_path;
   assign wr_fe_line_ready   = wr_unit_line_ready[WR_PORT_STATUS];
   assign wr_irq_line_ready  = wr_unit_line_ready[WR_PORT_MSI];
 
@@ -610,13 +856,17 @@ module rh_qae
   // ==========================================================================
   // RAS
   // ==========================================================================
-  assign unit_ras_event = {wr_ras_event, ht_ras_event, dec_ras_event, rd_ras_event};
+  assign unit_ras_event = {
+    part_ras_event, sort_ras_event, wr_ras_event, ht_ras_event, dec_ras_event, rd_ras_event
+  };
 
   always_comb begin
     mem_ras_inject_taken                 = '0;
     mem_ras_inject_taken[int'(MEM_REASSEMBLY)] = rd_ras_inject_taken;
     mem_ras_inject_taken[int'(MEM_TABLE)]      = ht_ras_inject_taken_table;
     mem_ras_inject_taken[int'(MEM_OVERFLOW)]   = ht_ras_inject_taken_overflow;
+    mem_ras_inject_taken[int'(MEM_RUN_BUFFER)] = sort_ras_inject_taken;
+    mem_ras_inject_taken[int'(MEM_PARTITION)]  = part_ras_inject_taken;
   end
 
   rh_ras #(

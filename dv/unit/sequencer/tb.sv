@@ -89,6 +89,14 @@ module tb;
   logic                  wr_abort_valid;
   job_tag_t              wr_abort_job;
 
+  exec_e                 exec_select;
+  logic                  exec_job_valid;
+  logic                  exec_job_ready;
+  unit_job_t             exec_job;
+  logic                  exec_abort;
+  logic                  exec_done_valid;
+  unit_done_t            exec_done;
+
   rh_job_sequencer u_dut (
       .clk                             (clk),
       .rst_n                           (rst_n),
@@ -118,6 +126,13 @@ module tb;
       .ht_seq_cmd_ready                (ht_cmd_ready),
       .seq_ht_cmd                      (ht_cmd),
       .seq_ht_abort                    (ht_abort),
+      .seq_exec_select                 (exec_select),
+      .seq_exec_job_valid              (exec_job_valid),
+      .exec_seq_job_ready              (exec_job_ready),
+      .seq_exec_job                    (exec_job),
+      .seq_exec_abort                  (exec_abort),
+      .exec_seq_done_valid             (exec_done_valid),
+      .exec_seq_done                   (exec_done),
       .ht_seq_done_valid               (ht_done_valid),
       .ht_seq_done                     (ht_done),
       .rd_seq_fault_valid              (rd_fault_valid),
@@ -154,6 +169,10 @@ module tb;
   logic [7:0] ht_code = CC_SUCCESS;
   logic [7:0] ht_flags = '0;
   logic [7:0] settle_code = CC_SUCCESS;
+  logic [7:0] exec_code = CC_SUCCESS;
+  longint     exec_due = -1;
+  bit         exec_seen;
+  exec_e      exec_select_seen;
   int         fault_delay = -1;  // cycles after the decoder command, -1 for none
   longint     dec_due = -1;
   longint     ht_due = -1;
@@ -174,6 +193,8 @@ module tb;
     dec_cmd_ready    <= (next_random() % 4) != 0;
     ht_cmd_ready     <= (next_random() % 4) != 0;
     wr_open_ready    <= (next_random() % 4) != 0;
+    exec_job_ready   <= (next_random() % 4) != 0;
+    exec_done_valid  <= 1'b0;
     dec_done_valid   <= 1'b0;
     ht_done_valid    <= 1'b0;
     rd_fault_valid   <= 1'b0;
@@ -199,11 +220,25 @@ module tb;
       end
     end
     if (wr_open_valid && wr_open_ready) open_seen = 1'b1;
+    if (exec_job_valid && exec_job_ready) begin
+      exec_seen        = 1'b1;
+      exec_select_seen = exec_select;
+      exec_due         = cycle + pick(5, 60);
+      if (exec_job.job != job.job || exec_job.opcode != job.desc.control.opcode
+          || exec_job.params != job.params || exec_job.join_type != job.desc.control.join_type) begin
+        fail("unit job does not carry the dispatched job");
+      end
+      if (exec_job.output0.address != (job.desc.control.chain ? job.params.output0.address
+                                                              : job.desc.buffer2)) begin
+        fail("unit job output 0 not resolved");
+      end
+    end
 
-    if (dec_abort || ht_abort || rd_abort_valid || wr_abort_valid || hash_abort) begin
+    if (dec_abort || ht_abort || rd_abort_valid || wr_abort_valid || hash_abort || exec_abort) begin
       abort_count++;
       dec_due   = -1;
       ht_due    = -1;
+      exec_due  = -1;
       fault_due = -1;
       if (rd_abort_job != job.job || wr_abort_job != job.job) fail("abort with the wrong tag");
       drain_due = cycle + pick(1, 30);
@@ -228,6 +263,12 @@ module tb;
                      error_address: 48'h5555_0000};
       end
       ht_due = -1;
+    end
+    if (exec_due >= 0 && cycle >= exec_due) begin
+      exec_done_valid <= 1'b1;
+      exec_done       <= '{code: exec_code, flags: 8'h04, rows_in: 64'd321, rows_out: 64'd87,
+                           error_address: 48'h0};
+      exec_due = -1;
     end
     if (fault_due >= 0 && cycle >= fault_due) begin
       rd_fault_valid <= 1'b1;
@@ -277,6 +318,7 @@ module tb;
     made.params.side_a_columns[0].length = 64'h400;
     made.params.side_a_rowid_base        = 64'd5000;
     made.params.hash_seed                = 64'hFEED_0000_0000_0001;
+    made.params.config_word.fanout_log2  = 4'd4;
     return made;
   endfunction
 
@@ -288,6 +330,7 @@ module tb;
     ht_build_seen = 1'b0;
     ht_clear_seen = 1'b0;
     open_seen     = 1'b0;
+    exec_seen     = 1'b0;
     drained_sent  = 1'b0;
     settled_sent  = 1'b0;
     abort_count   = 0;
@@ -330,7 +373,9 @@ module tb;
   endtask
 
   task automatic expect_no_units();
-    if (dec_seen || ht_build_seen || ht_clear_seen || open_seen) fail("units started for a job that fails its checks");
+    if (dec_seen || ht_build_seen || ht_clear_seen || open_seen || exec_seen) begin
+      fail("units started for a job that fails its checks");
+    end
   endtask
 
   task automatic expect_table(bit invalid, bit recovery);
@@ -372,11 +417,55 @@ module tb;
     made.params.side_b_columns[2].length  = 64'h40;
     run_job(made, CC_DESC_ERROR, UNIT_SEQUENCER);
     expect_no_units();
+    made = make_job(1, OP_PARTITION);
+    made.params.config_word.fanout_log2 = 4'd9;
+    run_job(made, CC_DESC_ERROR, UNIT_SEQUENCER);
+    made = make_job(1, OP_PARTITION);
+    made.params.config_word.fanout_log2 = 4'd8;
+    made.params.config_word.radix_shift = 6'd25;
+    run_job(made, CC_DESC_ERROR, UNIT_SEQUENCER);
+    made = make_job(1, OP_FILTER);
+    made.params.predicates[2].enable = 1'b1;
+    made.params.predicates[2].column = 2'd1;
+    run_job(made, CC_DESC_ERROR, UNIT_SEQUENCER);
+    made = make_job(1, OP_FILTER);
+    made.params.predicates[0].enable = 1'b1;
+    made.params.predicates[0].column = 2'd2;
+    run_job(made, CC_DESC_ERROR, UNIT_SEQUENCER);
+    made = make_job(1, OP_FILTER);
+    made.params.predicates[1].enable = 1'b1;
+    made.params.predicates[1].op     = PRED_SET;
+    made.params.predicates[1].hi     = 64'd17;
+    run_job(made, CC_DESC_ERROR, UNIT_SEQUENCER);
+    expect_no_units();
+
+    // Filter, partition, sort and merge join run in their units
     for (int opcode = 1; opcode <= 6; opcode++) begin
       if (opcode == 4 || opcode == 5) continue;
-      run_job(make_job(1, opcode_e'(opcode)), CC_UNSUPPORTED, UNIT_SEQUENCER);
-      expect_no_units();
+      made = make_job(1, opcode_e'(opcode), 1'b0, 1'b0, opcode[0]);
+      made.params.config_word.fanout_log2 = 4'd8;
+      made.params.config_word.radix_shift = 6'd24;
+      made.params.predicates[3].enable    = 1'b1;
+      made.params.predicates[3].op        = PRED_SET;
+      made.params.predicates[3].hi        = 64'd16;
+      run_job(made, CC_SUCCESS, UNIT_SEQUENCER);
+      if (!exec_seen || dec_seen || ht_build_seen) fail("unit job not handed to its unit alone");
+      if (done.rows_in != 64'd321 || done.rows_out != 64'd87) fail("unit rows not reported");
+      if (!done.flags[FLAG_CORRECTED]) fail("unit flags lost");
+      if (exec_select_seen != ((opcode == 1) ? EXEC_FILTER
+                               : (opcode == 2) ? EXEC_PARTITION : EXEC_SORT)) begin
+        fail("unit select wrong");
+      end
     end
+    exec_code = CC_OVERFLOW;
+    run_job(make_job(1, OP_SORT), CC_OVERFLOW, UNIT_SORT);
+    if (abort_count == 0) fail("unit failure did not abort");
+    run_job(make_job(1, OP_PARTITION), CC_OVERFLOW, UNIT_PARTITION);
+    exec_code = CC_ECC_ERROR;
+    run_job(make_job(1, OP_FILTER), CC_ECC_ERROR, UNIT_FILTER);
+    exec_code = CC_SUCCESS;
+    run_job(make_job(1, OP_SMJ), CC_ABORTED, UNIT_FRONTEND, 1'b0, 8);
+    run_job(make_job(1, OP_SORT), CC_SUCCESS, UNIT_SEQUENCER);
     made = make_job(2, OP_PROBE);
     made.desc.status.code   = CC_BUS_ERROR;
     made.desc.status.detail = 8'(UNIT_FRONTEND);

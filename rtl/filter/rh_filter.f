@@ -1,0 +1,3 @@
+rtl/filter/rh_filter_eval.sv
+rtl/filter/rh_filter_bitmap.sv
+rtl/filter/rh_filter_unit.sv

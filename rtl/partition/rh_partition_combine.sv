@@ -1,0 +1,566 @@
+// Per-partition write-combining buffer in banked single-port RAM, and its line flushes.
+module rh_partition_combine
+  import rh_pkg::*;
+  import rh_partition_pkg::*;
+#(
+    parameter  int unsigned PARTITIONS  = 256,
+    parameter  int unsigned SLOT_DEPTH  = 3,                  // conflict queue per bank and lane
+    parameter  int unsigned FLUSH_DEPTH = 32,
+    parameter  int unsigned WINDOW      = 4,                  // flushes that may leave out of order
+    parameter  int unsigned OUT_DEPTH   = 4,
+    localparam int unsigned INDEX_W     = $clog2(PARTITIONS)
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               flush,
+    input  logic                               key1_enable,
+    input  logic                               init_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Each consumer takes its own fields of the prefix result.
+    input  part_init_t                         init,
+    // verilator lint_on UNUSEDSIGNAL
+    // Records and closed lines from the scatter stage
+    input  logic        [LANES-1:0]            record_valid,
+    input  record_t     [LANES-1:0]            record,
+    output logic        [BANKS-1:0][LANES-1:0] slot_full,
+    input  logic        [LANES-1:0]            flush_valid,
+    input  flush_req_t  [LANES-1:0]            flush_req,
+    output logic                               flush_room,
+    output logic                               release_valid,
+    output part_t                              release_partition,
+    output logic                               release_half,
+    input  logic                               wanted_valid,
+    input  part_t                              wanted_partition,
+    // Lines out
+    output logic                               line_valid,
+    input  logic                               line_ready,
+    output part_line_t                         line,
+    // Errors and state
+    input  ras_inject_t                        inject,
+    output logic                               inject_taken,
+    output part_event_t                        combine_event,
+    output logic                               parity_error,
+    output logic                               idle
+);
+
+  localparam int unsigned ROWS = PARTITIONS / 2;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned DEPTH_W = $clog2(SLOT_DEPTH + 1);
+
+  if (SLOT_DEPTH < 1) begin : g_bad_slot_depth
+    $error("rh_partition_combine: SLOT_DEPTH must be at least 1");
+  end
+
+  typedef struct packed {
+    logic [ROW_W-1:0]  row;
+    logic [WORD_W-1:0] data;
+  } slot_entry_t;
+
+  // ==========================================================================
+  // STEERING
+  // ==========================================================================
+  logic [BANKS-1:0][LANES-1:0] push;
+  slot_entry_t [BANKS-1:0][LANES-1:0] push_entry;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        push[bank][lane] = 1'b0;
+        push_entry[bank][lane] = '0;
+        for (int word = 0; word < RECORD_WORDS; word++) begin
+          logic [SLOT_W-1:0] slot;
+          slot = record[lane].slot + SLOT_W'(word);
+          if (record_valid[lane] && ((word < 2) || key1_enable) &&
+              ({record[lane].partition[0], slot} == BANK_W'(bank))) begin
+            push[bank][lane] = 1'b1;
+            push_entry[bank][lane].row = ROW_W'(record[lane].partition[INDEX_W-1:1]);
+            push_entry[bank][lane].data = record[lane].words[word];
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // FLUSH QUEUE
+  // ==========================================================================
+  logic                                   queue_valid;
+  flush_req_t                             queue_head;
+  logic                                   queue_pop;
+  logic                                   flush_parity_error;
+  logic       [$clog2(FLUSH_DEPTH+1)-1:0] unused_flush_count;
+
+  rh_partition_queue #(
+      .WIDTH ($bits(flush_req_t)),
+      .DEPTH (FLUSH_DEPTH),
+      .PUSHES(LANES)
+  ) u_flush_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .push_valid  (flush_valid),
+      .push_data   (flush_req),
+      .room        (flush_room),
+      .pop_valid   (queue_valid),
+      .pop_ready   (queue_pop),
+      .pop_data    (queue_head),
+      .count       (unused_flush_count),
+      .parity_error(flush_parity_error)
+  );
+
+  // ==========================================================================
+  // FLUSH WINDOW
+  // ==========================================================================
+  // The oldest flushes wait in a small window, and any of them whose words
+  // are all written may go, so one line held up by a bank conflict does not
+  // stall the others. Flushes of one partition still leave in order.
+  logic       [WINDOW-1:0]             window_valid_q;
+  flush_req_t [WINDOW-1:0]             window_q;
+  logic       [WINDOW-1:0][WINDOW-1:0] older_q;  // [i][j]: entry i came before entry j
+  logic       [WINDOW-1:0]             window_load;
+  logic       [WINDOW-1:0]             window_ready;
+  logic       [WINDOW-1:0]             window_pick;
+  logic       [WINDOW-1:0]             window_lead;  // the oldest entry
+  logic       [WINDOW-1:0]             urgent;
+  logic       [WINDOW-1:0]             window_waits;
+  logic       [WINDOW-1:0][ ROW_W-1:0] window_row;
+  logic       [WINDOW-1:0][ BANKS-1:0] window_bank;  // banks holding the entry's half
+  flush_req_t                          head;
+  logic                                head_valid;
+  logic                                issue;
+  logic       [ ROW_W-1:0]             head_row;
+  logic       [ BANKS-1:0]             head_bank;
+  logic       [ ROW_W-1:0]             lead_row;
+  logic       [ BANKS-1:0]             lead_bank;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    window_load = '0;
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      if (!window_valid_q[slot] && !found) begin
+        window_load[slot] = queue_valid;
+        found = 1'b1;
+      end
+    end
+  end
+
+  assign queue_pop = |window_load;
+
+  always_comb begin
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      window_row[slot] = ROW_W'(window_q[slot].partition[INDEX_W-1:1]);
+      for (int bank = 0; bank < BANKS; bank++) begin
+        window_bank[slot][bank] = window_valid_q[slot] &&
+            (2'(bank >> WORD_INDEX_W) == {window_q[slot].partition[0], window_q[slot].half});
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      logic behind;
+      behind = 1'b0;
+      window_lead[slot] = window_valid_q[slot];
+      for (int other = 0; other < WINDOW; other++) begin
+        if ((other != slot) && window_valid_q[other] && older_q[other][slot]) begin
+          window_lead[slot] = 1'b0;
+          if (window_q[other].partition == window_q[slot].partition) begin
+            behind = 1'b1;
+          end
+        end
+      end
+      window_ready[slot] = window_valid_q[slot] && !window_waits[slot] && !behind;
+    end
+    // A flush that a waiting row needs goes first, then the oldest ready one.
+    urgent = '0;
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      urgent[slot] = window_ready[slot] && wanted_valid &&
+          (window_q[slot].partition == wanted_partition);
+    end
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      window_pick[slot] = (urgent != '0) ? urgent[slot] : window_ready[slot];
+      for (int other = 0; other < WINDOW; other++) begin
+        if ((other != slot) && older_q[other][slot] &&
+            ((urgent != '0) ? urgent[other] : window_ready[other])) begin
+          window_pick[slot] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    head_valid = |window_pick;
+    head = '0;
+    head_row = '0;
+    head_bank = '0;
+    lead_row = '0;
+    lead_bank = '0;
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      if (window_pick[slot]) begin
+        head |= window_q[slot];
+        head_row |= window_row[slot];
+        head_bank |= window_bank[slot];
+      end
+      if (window_lead[slot]) begin
+        lead_row |= window_row[slot];
+        lead_bank |= window_bank[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_q <= '0;
+    end else if (flush) begin
+      window_valid_q <= '0;
+    end else begin
+      window_valid_q <= (window_valid_q & ~(issue ? window_pick : '0)) | window_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      if (window_load[slot]) begin
+        window_q[slot] <= queue_head;
+        for (int other = 0; other < WINDOW; other++) begin
+          older_q[slot][other] <= 1'b0;
+          older_q[other][slot] <= (other != slot) && window_valid_q[other];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // CONFLICT QUEUES
+  // ==========================================================================
+  // Every bank has one short queue per lane. Entry 0 is the head.
+  slot_entry_t [BANKS-1:0][LANES-1:0][SLOT_DEPTH-1:0] entry_q;
+  logic        [BANKS-1:0][LANES-1:0][SLOT_DEPTH-1:0] entry_parity_q;
+  logic        [BANKS-1:0][LANES-1:0][   DEPTH_W-1:0] count_q;
+  logic        [BANKS-1:0][LANES-1:0]                 grant;
+  logic        [BANKS-1:0][LANES-1:0]                 entry_parity_bad;
+
+  always_comb begin
+    window_waits = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        slot_full[bank][lane] = count_q[bank][lane] == DEPTH_W'(SLOT_DEPTH);
+        for (int depth = 0; depth < SLOT_DEPTH; depth++) begin
+          for (int slot = 0; slot < WINDOW; slot++) begin
+            if ((DEPTH_W'(depth) < count_q[bank][lane]) && window_bank[slot][bank] &&
+                (entry_q[bank][lane][depth].row == window_row[slot])) begin
+              window_waits[slot] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // FLUSH ISSUE
+  // ==========================================================================
+  typedef struct packed {
+    logic                    valid;
+    logic                    bank_select;  // partition bit 0
+    logic                    half;
+    logic [WORD_INDEX_W-1:0] first;
+    logic [WORD_INDEX_W-1:0] last;
+    part_t                   partition;
+  } read_stage_t;
+
+  read_stage_t                   read_1_q;
+  read_stage_t                   read_2_q;
+  logic                          out_room;
+  logic        [OUT_COUNT_W-1:0] out_count;
+  logic                          stop_q;
+
+  assign out_room = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(read_1_q.valid) +
+      (OUT_COUNT_W + 1)'(read_2_q.valid) < (OUT_COUNT_W + 1)'(OUT_DEPTH);
+  assign issue = head_valid && out_room && !stop_q;
+
+  assign release_valid = issue;
+  assign release_partition = head.partition;
+  assign release_half = head.half;
+
+  // ==========================================================================
+  // BANKS
+  // ==========================================================================
+  logic        [BANKS-1:0]             bank_write;
+  logic        [BANKS-1:0][ ROW_W-1:0] bank_write_row;
+  logic        [BANKS-1:0][WORD_W-1:0] bank_write_data;
+  logic        [BANKS-1:0]             bank_read_valid;
+  logic        [BANKS-1:0][WORD_W-1:0] bank_read_data;
+  logic        [BANKS-1:0]             bank_correctable;
+  logic        [BANKS-1:0]             bank_uncorrectable;
+  ras_inject_t [BANKS-1:0]             bank_inject;
+  logic        [BANKS-1:0]             bank_inject_taken;
+  logic        [BANKS-1:0][LANE_W-1:0] turn_q;
+
+  // One head per bank is written when the flush does not read the bank. A
+  // word of the oldest waiting flush line goes first, then the lanes take turns.
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      logic found;
+      logic assist;
+      grant[bank] = '0;
+      found = 1'b0;
+      assist = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if ((count_q[bank][lane] != '0) && lead_bank[bank] &&
+            (entry_q[bank][lane][0].row == lead_row) && !assist) begin
+          grant[bank][lane] = 1'b1;
+          assist = 1'b1;
+        end
+      end
+      for (int step = 0; step < LANES; step++) begin
+        logic [LANE_W-1:0] lane;
+        lane = turn_q[bank] + LANE_W'(step);
+        if (!assist && !found && (count_q[bank][lane] != '0)) begin
+          grant[bank][lane] = 1'b1;
+          found = 1'b1;
+        end
+      end
+      if ((issue && head_bank[bank]) || stop_q) begin
+        grant[bank] = '0;
+      end
+      bank_write[bank] = |grant[bank];
+      bank_write_row[bank] = '0;
+      bank_write_data[bank] = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        bank_write_row[bank] |= grant[bank][lane] ? entry_q[bank][lane][0].row : '0;
+        bank_write_data[bank] |= grant[bank][lane] ? entry_q[bank][lane][0].data : '0;
+      end
+    end
+  end
+
+  // An injected error goes to the lowest bank written in its cycle.
+  always_comb begin
+    logic given;
+    given = 1'b0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_inject[bank] = '0;
+      if (bank_write[bank] && !given) begin
+        bank_inject[bank] = inject;
+        given = 1'b1;
+      end
+    end
+  end
+
+  assign inject_taken = |bank_inject_taken;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic             read;
+    logic [ROW_W-1:0] address;
+
+    assign read = issue && head_bank[bank];
+    assign address = read ? head_row : bank_write_row[bank];
+
+    rh_ram_1rw #(
+        .DATA_W(WORD_W),
+        .DEPTH (ROWS),
+        .MEMORY(MEM_PARTITION)
+    ) u_ram (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .req               (read || bank_write[bank]),
+        .write             (!read),
+        .address           (address),
+        .write_data        (bank_write_data[bank]),
+        .inject            (bank_inject[bank]),
+        .inject_taken      (bank_inject_taken[bank]),
+        .read_valid        (bank_read_valid[bank]),
+        .read_data         (bank_read_data[bank]),
+        .read_correctable  (bank_correctable[bank]),
+        .read_uncorrectable(bank_uncorrectable[bank])
+    );
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      logic               pop;
+      logic [DEPTH_W-1:0] after_pop;
+
+      assign pop = grant[bank][lane];
+      assign after_pop = count_q[bank][lane] - DEPTH_W'(pop);
+      assign entry_parity_bad[bank][lane] = pop &&
+          (^{entry_parity_q[bank][lane][0], entry_q[bank][lane][0]});
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q[bank][lane] <= '0;
+        end else if (flush) begin
+          count_q[bank][lane] <= '0;
+        end else begin
+          count_q[bank][lane] <= after_pop + DEPTH_W'(push[bank][lane]);
+        end
+      end
+
+      for (genvar depth = 0; depth < SLOT_DEPTH; depth++) begin : g_depth
+        always_ff @(posedge clk) begin
+          if (push[bank][lane] && (after_pop == DEPTH_W'(depth))) begin
+            entry_q[bank][lane][depth] <= push_entry[bank][lane];
+            entry_parity_q[bank][lane][depth] <= ^push_entry[bank][lane];
+          end else if (pop && (depth + 1 < SLOT_DEPTH)) begin
+            entry_q[bank][lane][depth] <= entry_q[bank][lane][(depth+1)%SLOT_DEPTH];
+            entry_parity_q[bank][lane][depth] <= entry_parity_q[bank][lane][(depth+1)%SLOT_DEPTH];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (grant[bank][lane]) begin
+            turn_q[bank] <= LANE_W'(lane) + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // LINE ADDRESSES
+  // ==========================================================================
+  logic       address_valid;
+  line_addr_t address_line;
+  logic       address_correctable;
+  logic       address_uncorrectable;
+
+  rh_partition_line_table #(
+      .PARTITIONS(PARTITIONS)
+  ) u_line_table (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (flush),
+      .init_valid          (init_valid && !init.last),
+      .init_index          (init.index[INDEX_W-1:0]),
+      .init_line           (init.data_line),
+      .lookup_valid        (issue),
+      .lookup_index        (head.partition[INDEX_W-1:0]),
+      .lookup_advance      (head.advance),
+      .result_valid        (address_valid),
+      .result_line         (address_line),
+      .result_correctable  (address_correctable),
+      .result_uncorrectable(address_uncorrectable)
+  );
+
+  // ==========================================================================
+  // LINE ASSEMBLY
+  // ==========================================================================
+  logic                    out_push;
+  part_line_t              out_line;
+  logic                    read_uncorrectable;
+  logic                    read_correctable;
+  logic                    unused_out_room;
+  logic                    out_parity_error;
+  logic       [BANK_W-1:0] error_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_1_q <= '0;
+      read_2_q <= '0;
+    end else if (flush) begin
+      read_1_q <= '0;
+      read_2_q <= '0;
+    end else begin
+      read_1_q.valid       <= issue;
+      read_1_q.bank_select <= head.partition[0];
+      read_1_q.half        <= head.half;
+      read_1_q.first       <= head.first;
+      read_1_q.last        <= head.last;
+      read_1_q.partition   <= head.partition;
+      read_2_q             <= read_1_q;
+    end
+  end
+
+  always_comb begin
+    read_correctable = address_correctable;
+    read_uncorrectable = address_uncorrectable;
+    error_bank = '0;
+    out_line.line = address_line;
+    out_line.strobe = word_strobe(read_2_q.first, read_2_q.last);
+    for (int word = 0; word < LINE_WORDS; word++) begin
+      logic [BANK_W-1:0] bank;
+      bank = {read_2_q.bank_select, read_2_q.half, WORD_INDEX_W'(word)};
+      out_line.data[word*WORD_W+:WORD_W] = bank_read_data[bank];
+      // Words outside the strobes may never have been written in this job.
+      if ((WORD_INDEX_W'(word) >= read_2_q.first) && (WORD_INDEX_W'(word) <= read_2_q.last)) begin
+        if (bank_correctable[bank] || bank_uncorrectable[bank]) begin
+          error_bank = bank;
+        end
+        read_correctable   = read_correctable || bank_correctable[bank];
+        read_uncorrectable = read_uncorrectable || bank_uncorrectable[bank];
+      end
+    end
+  end
+
+  // A line with an uncorrectable word is dropped and the job fails.
+  assign out_push = read_2_q.valid && !read_uncorrectable && !stop_q;
+
+  rh_partition_queue #(
+      .WIDTH ($bits(part_line_t)),
+      .DEPTH (OUT_DEPTH),
+      .PUSHES(1)
+  ) u_out_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .push_valid  (out_push),
+      .push_data   (out_line),
+      .room        (unused_out_room),
+      .pop_valid   (line_valid),
+      .pop_ready   (line_ready),
+      .pop_data    (line),
+      .count       (out_count),
+      .parity_error(out_parity_error)
+  );
+
+  // ==========================================================================
+  // ERRORS AND STATE
+  // ==========================================================================
+  always_comb begin
+    combine_event = '0;
+    combine_event.address = RAS_ADDRESS_W'({read_2_q.partition, read_2_q.half, error_bank});
+    if (read_2_q.valid && read_uncorrectable) begin
+      combine_event.valid = 1'b1;
+      combine_event.kind  = RAS_UNCORRECTABLE;
+    end else if (read_2_q.valid && read_correctable) begin
+      combine_event.valid = 1'b1;
+      combine_event.kind  = RAS_CORRECTABLE;
+    end
+  end
+
+  assign parity_error = flush_parity_error || out_parity_error || (|entry_parity_bad);
+
+  // After an uncorrectable word nothing more is read or written.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_q <= 1'b0;
+    end else if (flush) begin
+      stop_q <= 1'b0;
+    end else if ((read_2_q.valid && read_uncorrectable) || parity_error) begin
+      stop_q <= 1'b1;
+    end
+  end
+
+  logic unused_read;
+  assign unused_read = (^bank_read_valid) ^ address_valid;
+
+  always_comb begin
+    idle = !queue_valid && !(|window_valid_q) && !read_1_q.valid && !read_2_q.valid && !line_valid;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (count_q[bank][lane] != '0) begin
+          idle = 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

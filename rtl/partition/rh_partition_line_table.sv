@@ -1,0 +1,151 @@
+// Output line address of every partition, looked up and advanced up to once a cycle.
+module rh_partition_line_table
+  import rh_pkg::*;
+  import rh_partition_pkg::*;
+#(
+    parameter  int unsigned PARTITIONS = 256,
+    localparam int unsigned INDEX_W    = $clog2(PARTITIONS)
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     flush,
+    input  logic                     init_valid,
+    input  logic       [INDEX_W-1:0] init_index,
+    input  line_addr_t               init_line,
+    input  logic                     lookup_valid,
+    input  logic       [INDEX_W-1:0] lookup_index,
+    input  logic                     lookup_advance,
+    output logic                     result_valid,         // two cycles after the lookup
+    output line_addr_t               result_line,
+    output logic                     result_correctable,
+    output logic                     result_uncorrectable
+);
+
+  typedef struct packed {
+    logic               valid;
+    logic [INDEX_W-1:0] index;
+    logic               advance;
+  } stage_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [INDEX_W-1:0] index;
+    line_addr_t         next;
+  } recent_t;
+
+  // ==========================================================================
+  // TABLE
+  // ==========================================================================
+  logic                     write_enable;
+  logic       [INDEX_W-1:0] write_index;
+  line_addr_t               write_line;
+  logic                     ram_read_valid;
+  logic       [ WORD_W-1:0] ram_read_data;
+  logic                     ram_correctable;
+  logic                     ram_uncorrectable;
+  logic                     unused_inject_taken;
+  stage_t                   stage_1_q;
+  stage_t                   stage_2_q;
+  stage_t                   stage_3_q;
+  line_addr_t               line_3_q;
+  recent_t                  recent_4_q;
+  recent_t                  recent_5_q;
+  line_addr_t               next_3;
+
+  assign next_3 = line_3_q + LINE_ADDR_W'(stage_3_q.advance);
+
+  // The prefix fills the table before the first lookup, so the two writers never meet.
+  assign write_enable = init_valid || (stage_3_q.valid && stage_3_q.advance);
+  assign write_index = init_valid ? init_index : stage_3_q.index;
+  assign write_line = init_valid ? init_line : next_3;
+
+  rh_ram_1r1w #(
+      .DATA_W(WORD_W),
+      .DEPTH (PARTITIONS),
+      .MEMORY(MEM_PARTITION)
+  ) u_ram (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .write_enable      (write_enable),
+      .write_address     (write_index),
+      .write_data        (WORD_W'(write_line)),
+      .inject            ('0),
+      .inject_taken      (unused_inject_taken),
+      .read_enable       (lookup_valid),
+      .read_address      (lookup_index),
+      .read_valid        (ram_read_valid),
+      .read_data         (ram_read_data),
+      .read_correctable  (ram_correctable),
+      .read_uncorrectable(ram_uncorrectable)
+  );
+
+  // ==========================================================================
+  // PIPELINE
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_1_q  <= '0;
+      stage_2_q  <= '0;
+      stage_3_q  <= '0;
+      recent_4_q <= '0;
+      recent_5_q <= '0;
+    end else if (flush) begin
+      stage_1_q  <= '0;
+      stage_2_q  <= '0;
+      stage_3_q  <= '0;
+      recent_4_q <= '0;
+      recent_5_q <= '0;
+    end else begin
+      stage_1_q.valid   <= lookup_valid;
+      stage_1_q.index   <= lookup_index;
+      stage_1_q.advance <= lookup_advance;
+      stage_2_q         <= stage_1_q;
+      stage_3_q         <= stage_2_q;
+      recent_4_q.valid  <= stage_3_q.valid;
+      recent_4_q.index  <= stage_3_q.index;
+      recent_4_q.next   <= next_3;
+      recent_5_q        <= recent_4_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_2_q.valid) begin
+      line_3_q <= result_line;
+    end
+  end
+
+  // ==========================================================================
+  // FORWARDING
+  // ==========================================================================
+  // A lookup reads the table before the write-back of the three lookups
+  // ahead of it lands, so the youngest of those for the same partition wins.
+  logic forward_3;
+  logic forward_4;
+  logic forward_5;
+
+  assign forward_3 = stage_3_q.valid && (stage_3_q.index == stage_2_q.index);
+  assign forward_4 = recent_4_q.valid && (recent_4_q.index == stage_2_q.index);
+  assign forward_5 = recent_5_q.valid && (recent_5_q.index == stage_2_q.index);
+
+  always_comb begin
+    if (forward_3) begin
+      result_line = next_3;
+    end else if (forward_4) begin
+      result_line = recent_4_q.next;
+    end else if (forward_5) begin
+      result_line = recent_5_q.next;
+    end else begin
+      result_line = ram_read_data[LINE_ADDR_W-1:0];
+    end
+  end
+
+  logic forwarded;
+  assign forwarded = forward_3 || forward_4 || forward_5;
+  assign result_valid = stage_2_q.valid;
+  assign result_correctable = stage_2_q.valid && !forwarded && ram_correctable;
+  assign result_uncorrectable = stage_2_q.valid && !forwarded && ram_uncorrectable;
+
+  logic unused_ram;
+  assign unused_ram = ram_read_valid ^ (^ram_read_data[WORD_W-1:LINE_ADDR_W]);
+
+endmodule

@@ -1,0 +1,380 @@
+// Null array of the partitioned records, gathered per partition into output 2 lines.
+module rh_partition_nulls
+  import rh_pkg::*;
+  import rh_partition_pkg::*;
+#(
+    parameter  int unsigned PARTITIONS = 256,
+    parameter  int unsigned OP_DEPTH   = 8,
+    parameter  int unsigned OUT_DEPTH  = 4,
+    localparam int unsigned INDEX_W    = $clog2(PARTITIONS)
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    flush,
+    input  logic                                    enable,
+    input  logic                                    init_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Each consumer takes its own fields of the prefix result.
+    input  part_init_t                              init,
+    // verilator lint_on UNUSEDSIGNAL
+    // Rows placed by the scatter stage this cycle
+    input  logic        [LANES-1:0]                 lane_accept,
+    input  part_t       [LANES-1:0]                 lane_partition,
+    input  logic        [LANES-1:0][PARTITIONS-1:0] lane_select,
+    input  logic        [LANES-1:0][    RANK_W-1:0] lane_rank,
+    input  logic        [LANES-1:0][    NULL_W-1:0] lane_flags,
+    output logic                                    room,
+    // Last partial lines after the pass
+    input  logic                                    end_valid,
+    input  part_t                                   end_partition,
+    // Lines out
+    output logic                                    line_valid,
+    input  logic                                    line_ready,
+    output part_line_t                              line,
+    // Errors and state
+    output part_event_t                             null_event,
+    output logic                                    parity_error,
+    output logic                                    idle
+);
+
+  localparam int unsigned POSITION_W = LINE_OFFSET_W + 1;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  // ==========================================================================
+  // PARTITION STATE
+  // ==========================================================================
+  // Null bytes of a partition's open word wait in flops. Whole words go to
+  // the line buffer, and whole lines go out.
+  logic [PARTITIONS-1:0][LINE_OFFSET_W-1:0]             position_q;  // byte of the next record
+  logic [PARTITIONS-1:0][LINE_OFFSET_W-1:0]             first_q;  // first byte of the open line
+  logic [PARTITIONS-1:0][   WORD_BYTES-1:0][NULL_W-1:0] staging_q;
+
+  logic [     LANES-1:0]                                lane_active;
+  logic [     LANES-1:0][LINE_OFFSET_W-1:0]             lane_base;
+  logic [     LANES-1:0][LINE_OFFSET_W-1:0]             lane_first;
+  logic [     LANES-1:0][   WORD_BYTES-1:0][NULL_W-1:0] lane_staging;
+  logic [     LANES-1:0][   POSITION_W-1:0]             lane_position;
+  logic [     LANES-1:0]                                lane_is_last;
+
+  assign lane_active = enable ? lane_accept : '0;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_base[lane] = '0;
+      lane_first[lane] = '0;
+      lane_staging[lane] = '0;
+      for (int part = 0; part < PARTITIONS; part++) begin
+        lane_base[lane] |= lane_select[lane][part] ? position_q[part] : '0;
+        lane_first[lane] |= lane_select[lane][part] ? first_q[part] : '0;
+        lane_staging[lane] |= lane_select[lane][part] ? staging_q[part] : '0;
+      end
+      lane_position[lane] = POSITION_W'(lane_base[lane]) + POSITION_W'(lane_rank[lane]);
+      lane_is_last[lane]  = lane_active[lane];
+      for (int later = lane + 1; later < LANES; later++) begin
+        if (lane_active[later] && (lane_partition[later] == lane_partition[lane])) begin
+          lane_is_last[lane] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // WORD AND LINE OPERATIONS
+  // ==========================================================================
+  // A lane that fills byte 7 of a word stores the word, taking the bytes of
+  // earlier lanes of its partition in this cycle and the rest from staging.
+  logic     [        LANES-1:0] op_valid;
+  null_op_t [        LANES-1:0] op;
+  logic     [LINE_OFFSET_W-1:0] end_position;
+  logic     [LINE_OFFSET_W-1:0] end_first;
+
+  assign end_position = position_q[end_partition[INDEX_W-1:0]];
+  assign end_first = first_q[end_partition[INDEX_W-1:0]];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      op_valid[lane] = lane_active[lane] && (lane_position[lane][WORD_INDEX_W-1:0] == '1);
+      op[lane].partition = lane_partition[lane];
+      op[lane].word = lane_position[lane][LINE_OFFSET_W-1:WORD_INDEX_W];
+      op[lane].flags = lane_staging[lane];
+      for (int earlier = 0; earlier < lane; earlier++) begin
+        if (lane_active[earlier] && (lane_partition[earlier] == lane_partition[lane])) begin
+          op[lane].flags[lane_position[earlier][WORD_INDEX_W-1:0]] = lane_flags[earlier];
+        end
+      end
+      op[lane].flags[WORD_BYTES-1] = lane_flags[lane];
+      op[lane].write = 1'b1;
+      op[lane].flush = lane_position[lane] == POSITION_W'(LINE_BYTES - 1);
+      op[lane].first = lane_first[lane];
+      op[lane].last = LINE_OFFSET_W'(LINE_BYTES - 1);
+      op[lane].advance = 1'b1;
+    end
+
+    if (end_valid && enable) begin
+      op_valid[0] = end_position != end_first;
+      op[0].partition = end_partition;
+      op[0].word = end_position[LINE_OFFSET_W-1:WORD_INDEX_W];
+      op[0].flags = staging_q[end_partition[INDEX_W-1:0]];
+      op[0].write = end_position[WORD_INDEX_W-1:0] != '0;
+      op[0].flush = 1'b1;
+      op[0].first = end_first;
+      op[0].last = end_position - 1'b1;
+      op[0].advance = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // STATE UPDATE
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position_q <= '0;
+      first_q    <= '0;
+    end else begin
+      for (int part = 0; part < PARTITIONS; part++) begin
+        if (init_valid && !init.last && (init.index[INDEX_W-1:0] == INDEX_W'(part))) begin
+          position_q[part] <= init.start_rows[LINE_OFFSET_W-1:0];
+          first_q[part]    <= init.start_rows[LINE_OFFSET_W-1:0];
+        end else begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (lane_is_last[lane] && lane_select[lane][part]) begin
+              position_q[part] <= LINE_OFFSET_W'(lane_position[lane] + 1'b1);
+              if (lane_position[lane] >= POSITION_W'(LINE_BYTES - 1)) begin
+                first_q[part] <= '0;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int part = 0; part < PARTITIONS; part++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_active[lane] && lane_select[lane][part]) begin
+          staging_q[part][lane_position[lane][WORD_INDEX_W-1:0]] <= lane_flags[lane];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // OPERATION QUEUE
+  // ==========================================================================
+  logic head_valid;
+  null_op_t head;
+  logic head_pop;
+  logic op_parity_error;
+  logic phase_q;  // the word of the head is stored, its line read is next
+  logic stop_q;
+  logic do_write;
+  logic do_read;
+  logic out_room;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic [$clog2(OP_DEPTH+1)-1:0] unused_op_count;
+
+  rh_partition_queue #(
+      .WIDTH ($bits(null_op_t)),
+      .DEPTH (OP_DEPTH),
+      .PUSHES(LANES)
+  ) u_op_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .push_valid  (op_valid),
+      .push_data   (op),
+      .room        (room),
+      .pop_valid   (head_valid),
+      .pop_ready   (head_pop),
+      .pop_data    (head),
+      .count       (unused_op_count),
+      .parity_error(op_parity_error)
+  );
+
+  typedef struct packed {
+    logic                     valid;
+    logic [LINE_OFFSET_W-1:0] first;
+    logic [LINE_OFFSET_W-1:0] last;
+    part_t                    partition;
+  } read_stage_t;
+
+  read_stage_t read_1_q;
+  read_stage_t read_2_q;
+
+  assign out_room = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(read_1_q.valid) +
+      (OUT_COUNT_W + 1)'(read_2_q.valid) < (OUT_COUNT_W + 1)'(OUT_DEPTH);
+  assign do_write = head_valid && head.write && !phase_q && !stop_q;
+  assign do_read = head_valid && head.flush && (phase_q || !head.write) && out_room && !stop_q;
+  assign head_pop = (do_write && !head.flush) || do_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= 1'b0;
+    end else if (flush) begin
+      phase_q <= 1'b0;
+    end else if (do_write && head.flush) begin
+      phase_q <= 1'b1;
+    end else if (do_read) begin
+      phase_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // LINE BUFFER
+  // ==========================================================================
+  logic  [LINE_WORDS-1:0]             bank_read_valid;
+  logic  [LINE_WORDS-1:0][WORD_W-1:0] bank_read_data;
+  logic  [LINE_WORDS-1:0]             bank_correctable;
+  logic  [LINE_WORDS-1:0]             bank_uncorrectable;
+  word_t                              head_bytes;
+
+  always_comb begin
+    for (int byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin
+      head_bytes[byte_index*8+:8] = 8'(head.flags[byte_index]);
+    end
+  end
+
+  for (genvar bank = 0; bank < LINE_WORDS; bank++) begin : g_bank
+    logic write;
+    logic unused_inject_taken;
+
+    assign write = do_write && (head.word == WORD_INDEX_W'(bank));
+
+    rh_ram_1rw #(
+        .DATA_W(WORD_W),
+        .DEPTH (PARTITIONS),
+        .MEMORY(MEM_PARTITION)
+    ) u_ram (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .req               (write || do_read),
+        .write             (write),
+        .address           (head.partition[INDEX_W-1:0]),
+        .write_data        (head_bytes),
+        .inject            ('0),
+        .inject_taken      (unused_inject_taken),
+        .read_valid        (bank_read_valid[bank]),
+        .read_data         (bank_read_data[bank]),
+        .read_correctable  (bank_correctable[bank]),
+        .read_uncorrectable(bank_uncorrectable[bank])
+    );
+  end
+
+  // ==========================================================================
+  // LINE ADDRESSES AND ASSEMBLY
+  // ==========================================================================
+  logic       address_valid;
+  line_addr_t address_line;
+  logic       address_correctable;
+  logic       address_uncorrectable;
+  logic       read_correctable;
+  logic       read_uncorrectable;
+  logic       out_push;
+  part_line_t out_line;
+  logic       unused_out_room;
+  logic       out_parity_error;
+
+  rh_partition_line_table #(
+      .PARTITIONS(PARTITIONS)
+  ) u_line_table (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (flush),
+      .init_valid          (init_valid && !init.last),
+      .init_index          (init.index[INDEX_W-1:0]),
+      .init_line           (init.null_line),
+      .lookup_valid        (do_read),
+      .lookup_index        (head.partition[INDEX_W-1:0]),
+      .lookup_advance      (head.advance),
+      .result_valid        (address_valid),
+      .result_line         (address_line),
+      .result_correctable  (address_correctable),
+      .result_uncorrectable(address_uncorrectable)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_1_q <= '0;
+      read_2_q <= '0;
+    end else if (flush) begin
+      read_1_q <= '0;
+      read_2_q <= '0;
+    end else begin
+      read_1_q.valid     <= do_read;
+      read_1_q.first     <= head.first;
+      read_1_q.last      <= head.last;
+      read_1_q.partition <= head.partition;
+      read_2_q           <= read_1_q;
+    end
+  end
+
+  always_comb begin
+    out_line.line = address_line;
+    out_line.strobe = byte_strobe(read_2_q.first, read_2_q.last);
+    out_line.data = bank_read_data;
+    read_correctable = address_correctable;
+    read_uncorrectable = address_uncorrectable;
+    // Words outside the strobes may never have been written in this job.
+    for (int word = 0; word < LINE_WORDS; word++) begin
+      if ((WORD_INDEX_W'(word) >= read_2_q.first[LINE_OFFSET_W-1:WORD_INDEX_W]) &&
+          (WORD_INDEX_W'(word) <= read_2_q.last[LINE_OFFSET_W-1:WORD_INDEX_W])) begin
+        read_correctable   = read_correctable || bank_correctable[word];
+        read_uncorrectable = read_uncorrectable || bank_uncorrectable[word];
+      end
+    end
+  end
+
+  assign out_push = read_2_q.valid && !read_uncorrectable && !stop_q;
+
+  rh_partition_queue #(
+      .WIDTH ($bits(part_line_t)),
+      .DEPTH (OUT_DEPTH),
+      .PUSHES(1)
+  ) u_out_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .push_valid  (out_push),
+      .push_data   (out_line),
+      .room        (unused_out_room),
+      .pop_valid   (line_valid),
+      .pop_ready   (line_ready),
+      .pop_data    (line),
+      .count       (out_count),
+      .parity_error(out_parity_error)
+  );
+
+  // ==========================================================================
+  // ERRORS AND STATE
+  // ==========================================================================
+  always_comb begin
+    null_event = '0;
+    null_event.address = RAS_ADDRESS_W'({1'b1, read_2_q.partition});
+    if (read_2_q.valid && read_uncorrectable) begin
+      null_event.valid = 1'b1;
+      null_event.kind  = RAS_UNCORRECTABLE;
+    end else if (read_2_q.valid && read_correctable) begin
+      null_event.valid = 1'b1;
+      null_event.kind  = RAS_CORRECTABLE;
+    end
+  end
+
+  assign parity_error = op_parity_error || out_parity_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_q <= 1'b0;
+    end else if (flush) begin
+      stop_q <= 1'b0;
+    end else if ((read_2_q.valid && read_uncorrectable) || parity_error) begin
+      stop_q <= 1'b1;
+    end
+  end
+
+  assign idle = !head_valid && !read_1_q.valid && !read_2_q.valid && !line_valid;
+
+  logic unused_read;
+  assign unused_read = (^bank_read_valid) ^ address_valid;
+
+endmodule

@@ -1,0 +1,89 @@
+// Flop FIFO taking up to PUSHES entries a cycle in lane order, with parity per entry.
+module rh_partition_queue #(
+    parameter  int unsigned WIDTH   = 32,
+    parameter  int unsigned DEPTH   = 8,
+    parameter  int unsigned PUSHES  = 4,
+    localparam int unsigned INDEX_W = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          flush,
+    input  logic [ PUSHES-1:0]            push_valid,
+    input  logic [ PUSHES-1:0][WIDTH-1:0] push_data,
+    output logic                          room,         // PUSHES more entries fit
+    output logic                          pop_valid,
+    input  logic                          pop_ready,
+    output logic [  WIDTH-1:0]            pop_data,
+    output logic [COUNT_W-1:0]            count,
+    output logic                          parity_error  // the entry popped failed parity
+);
+
+  localparam int unsigned STEP_W = $clog2(PUSHES + 1);
+
+  if ((DEPTH < 2) || ((DEPTH & (DEPTH - 1)) != 0)) begin : g_bad_depth
+    $error("rh_partition_queue: DEPTH must be a power of two");
+  end
+  if (PUSHES > DEPTH) begin : g_bad_pushes
+    $error("rh_partition_queue: PUSHES must not exceed DEPTH");
+  end
+
+  logic [  DEPTH-1:0][ WIDTH-1:0] entries_q;
+  logic [  DEPTH-1:0]             parity_q;
+  logic [INDEX_W-1:0]             write_index_q;
+  logic [INDEX_W-1:0]             read_index_q;
+  logic [COUNT_W-1:0]             count_q;
+  logic [COUNT_W-1:0]             count_next;
+  logic                           room_q;
+  logic [ PUSHES-1:0][STEP_W-1:0] lane_rank;
+  logic [ STEP_W-1:0]             push_count;
+  logic                           pop;
+
+  // LANE RANKS
+  always_comb begin
+    push_count = '0;
+    for (int lane = 0; lane < PUSHES; lane++) begin
+      lane_rank[lane] = push_count;
+      push_count = push_count + STEP_W'(push_valid[lane]);
+    end
+  end
+
+  assign pop = pop_valid && pop_ready;
+  assign pop_valid = (count_q != '0);
+  assign pop_data = entries_q[read_index_q];
+  assign count = count_q;
+  assign room = room_q;
+  assign parity_error = pop && (^{parity_q[read_index_q], entries_q[read_index_q]});
+  assign count_next = count_q + COUNT_W'(push_count) - COUNT_W'(pop);
+
+  // POINTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_index_q <= '0;
+      read_index_q  <= '0;
+      count_q       <= '0;
+      room_q        <= 1'b1;
+    end else if (flush) begin
+      write_index_q <= '0;
+      read_index_q  <= '0;
+      count_q       <= '0;
+      room_q        <= 1'b1;
+    end else begin
+      write_index_q <= write_index_q + INDEX_W'(push_count);
+      read_index_q  <= read_index_q + INDEX_W'(pop);
+      count_q       <= count_next;
+      room_q        <= count_next <= COUNT_W'(DEPTH - PUSHES);
+    end
+  end
+
+  // STORAGE
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < PUSHES; lane++) begin
+      if (push_valid[lane]) begin
+        entries_q[write_index_q+INDEX_W'(lane_rank[lane])] <= push_data[lane];
+        parity_q[write_index_q+INDEX_W'(lane_rank[lane])]  <= ^push_data[lane];
+      end
+    end
+  end
+
+endmodule
