@@ -34,15 +34,13 @@ elab:
 
 # MUTANTS: the rows of dv/mutants/mutants.tsv whose units are in CI
 mutants:
-	python3 dv/mutants/run_mutants.py
+	bash dv/mutants/run.sh
 
 # SYNTHESIS (outside CI): full size, ASAP7 slow corner, 600 MHz, macros as black boxes
 SYNTH_TOP ?= rh_qae
 synth:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	mkdir -p build/synth && PARAMS="$(PARAMS)" TOP=$(SYNTH_TOP) yosys -q -l build/synth/$(SYNTH_TOP).yosys.log -c syn/synth.tcl
-	TOP=$(SYNTH_TOP) sta -no_init -exit syn/sta.tcl
-	@grep -q worst_setup_slack_ps build/synth/$(SYNTH_TOP)/summary.txt || { echo "synth: no slack in the report"; exit 1; }
+	python3 syn/synth.py --top $(SYNTH_TOP) --params "$(PARAMS)"
 	cat build/synth/$(SYNTH_TOP)/summary.txt
 
 # PROTOCOL MODELS (outside CI)

@@ -107,7 +107,7 @@ Global registers
    * - 0x0004
      - CAPABILITIES
      - RO
-     - [3:0] rings minus 1 (7), [15:8] bitmap of supported opcodes (bit n for opcode n, 0x7E for FILTER, PARTITION, SORT, BUILD, PROBE and SMJ), [23:16] log2 of table entries (16), [31:24] log2 of read slots (5)
+     - [3:0] rings minus 1 (7), [15:8] bitmap of supported opcodes (bit n for opcode n, 0x36 for FILTER, PARTITION, BUILD and PROBE in this release), [23:16] log2 of table entries (16), [31:24] log2 of read slots (5)
    * - 0x0008
      - CONTROL
      - RW
@@ -393,7 +393,7 @@ A parameter block is 512 bytes (64 words of 64 bits, little-endian), 64-byte ali
 
 Output 0 is at BUFFER2 in ring mode and at word 20 in chain mode. Its capacity is always word 21. For a join, side A is the probe side and the build input of a BUILD. Side B is the build side of an SMJ.
 
-A predicate's configuration word holds [0] ENABLE, [2:1] COLUMN (0 key 0, 1 key 1, 2 filter column), [4:3] OP (0 range LO <= v <= HI, 1 v = LO, 2 v != LO, 3 v is one of the first HI[4:0] set values). Values are compared in normalized form. Enabled predicates are ANDed.
+A predicate's configuration word holds [0] ENABLE, [2:1] COLUMN (0 key 0, 1 key 1, 2 filter column), [4:3] OP (0 range LO <= v <= HI, 1 v = LO, 2 v != LO, 3 v is one of the first HI[4:0] set values). Values are compared in normalized form, so LO, HI and the set values are given normalized, as the column's values would be (a signed filter column with FILTER_SIGNED, for example). Enabled predicates are ANDed.
 
 Column slots
 ~~~~~~~~~~~~
@@ -557,6 +557,8 @@ FANOUT_LOG2 outside 4 to 8, or RADIX_SHIFT + FANOUT_LOG2 above 32, fails the job
 
 SORT
 ~~~~
+
+In this release SORT and SMJ complete with UNSUPPORTED and write nothing but their status, because the sort unit does not yet pass its top-level runs. The rules below are those that the sort unit implements.
 
 SORT reads side A and writes its records to output 0 in the sort order of the section on null keys, with the null array in output 2 when OUTPUT_NULLS is set. Records that are equal in every field may leave in either order, because they cannot be told apart. ROWS_IN and ROWS_OUT both count the rows.
 

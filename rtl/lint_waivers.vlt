@@ -5,7 +5,5 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/common/rh_pkg.sv"
 
 // The recovery controller is not built, so the sequencer's build-record
-// outputs and the second write stream's handshakes have no consumer.
+// outputs have no consumer.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rh_qae.sv" -match "*seq_rcv_build*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rh_qae.sv" -match "*wr_seq_open_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rh_qae.sv" -match "*wr_unit_ready*"

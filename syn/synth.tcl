@@ -1,44 +1,59 @@
 yosys -import
 
+# One unit is synthesized per run. Units named in BLACKBOXES stay as cells, so
+# the hierarchy is kept at unit boundaries and each unit is synthesized once.
 set top $::env(TOP)
-set filelist [expr {[info exists ::env(FILELIST)] ? $::env(FILELIST) : "rtl/$top.f"}]
+set out $::env(OUT)
+set filelist [expr {[info exists ::env(FILELIST)] ? $::env(FILELIST) : "rtl/rh_qae.f"}]
 set params [expr {[info exists ::env(PARAMS)] ? $::env(PARAMS) : ""}]
+set blackboxes [expr {[info exists ::env(BLACKBOXES)] ? $::env(BLACKBOXES) : ""}]
 set clock_ps 1667
-set out build/synth/$top
 set lib_dir build/synth/lib
 file mkdir $out $lib_dir
 
 # PLATFORM LIBRARIES
-# abc reads plain Liberty, so the compressed slow-corner files are unpacked once
-set platform $::env(FLOW_HOME)/platforms/asap7
+# abc reads plain Liberty, so the compressed slow-corner files are unpacked
+# once, through a temporary name because two runs may start together.
+set flow $::env(FLOW_HOME)
+set platform $flow/platforms/asap7
 set cell_libs {}
 foreach group {AO INVBUF OA SEQ SIMPLE} {
   set source [lindex [glob $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*] 0]
-  set target $lib_dir/[file rootname [file tail $source]]
-  if {[file extension $source] ne ".gz"} {
-    set target $lib_dir/[file tail $source]
-    file copy -force $source $target
-  } elseif {![file exists $target]} {
-    exec gzip -dc $source > $target
+  set target $lib_dir/[file tail [string map {.gz {}} $source]]
+  if {![file exists $target]} {
+    set partial $target.[pid]
+    if {[file extension $source] eq ".gz"} {
+      exec gzip -dc $source > $partial
+    } else {
+      file copy -force $source $partial
+    }
+    file rename -force $partial $target
   }
   lappend cell_libs $target
 }
 set seq_lib [lindex [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_*] 0]
+set dont_use {}
+foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  lappend dont_use -dont_use $pattern
+}
 
-set macros {
-  fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34
-  fakeram7_128x64 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21
-  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+set macros {}
+foreach lib [glob $platform/lib/NLDM/fakeram7_*.lib $platform/lib/NLDM/fakeregfile_*.lib] {
+  lappend macros [file rootname [file tail $lib]]
 }
 
 # READ
-# The macro models are read only for their ports; every instance stays a black box.
-set read_args [list --top $top --ignore-assertions]
+# The cell libraries are read as black boxes so that checks see the outputs
+# of the adder cells mapped before abc.
+read_liberty -overwrite -setattr liberty_cell -lib {*}$cell_libs
+# The macro models are read only for their ports, and every instance stays a
+# black box, as the platform's fakeram views do in layout.
+set read_args [list --top $top --ignore-assertions -D SYNTHESIS]
 foreach list $filelist {
   lappend read_args -f $list
 }
-foreach macro $macros {
-  lappend read_args --blackboxed-module $macro
+foreach module [concat $macros $blackboxes] {
+  lappend read_args --blackboxed-module $module
 }
 foreach param $params {
   lappend read_args -G $param
@@ -46,11 +61,69 @@ foreach param $params {
 read_slang {*}$read_args
 hierarchy -check -top $top
 
+# The layout flow drops initial values without a warning, so none may exist
+select -assert-none w:* a:init %i
+
+# UNITS BELOW
+# Each unit cell is listed with its parameters for the driver. The parameters
+# are then removed from the cells because the timer's netlist reader takes none.
+set unit_cells {}
+foreach module $blackboxes {
+  lappend unit_cells t:$module
+}
+set children [open $out/children.txt w]
+set unit_params {}
+if {[llength $unit_cells] > 0} {
+  foreach line [split [tee -q -s result.string dump {*}$unit_cells] "\n"] {
+    if {[regexp {^\s*(cell|parameter) } $line]} {
+      puts $children [string trim $line]
+    }
+    if {[regexp {^\s*parameter \\(\S+) } $line -> name]} {
+      lappend unit_params $name
+    }
+  }
+  foreach name [lsort -unique $unit_params] {
+    setparam -unset $name {*}$unit_cells
+  }
+}
+close $children
+
+# REUSE
+# A unit whose elaborated design and script are unchanged keeps its netlist
+write_rtlil $out/elaborated.il
+set key [lindex [exec sh -c "cat $out/elaborated.il [info script] | md5sum"] 0]
+set key_file $out/synthesis.key
+if {[file exists $key_file] && [file exists $out/$top.v] && [file exists $out/cells.txt]} {
+  set handle [open $key_file]
+  set old_key [string trim [read $handle]]
+  close $handle
+  if {$old_key eq $key} {
+    puts "synth: $top is unchanged, its netlist is kept"
+    return
+  }
+}
+file delete -force $key_file
+
 # SYNTHESIZE
-synth -top $top -flatten
-opt_clean -purge
-dfflibmap -liberty $seq_lib
-# A driver and load for abc turn on its buffering and sizing, as in the platform flow
+# As in the platform flow: coarse synthesis without abc, Kogge-Stone carry
+# chains, the platform adder cells, flops, then abc. The abc pass runs its
+# default delay script once instead of the flow's five rounds, which keeps the
+# largest units to a practical run time, and leaves sizing to the timing step.
+synth -top $top -flatten -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
+chformal -remove
+delete t:\$print
+# Flops take the names of the registers they drive, so timing paths can be read
+yosys rename -wire
+opt -purge
+extract_fa
+techmap -map $platform/yoSys/cells_adders_R.v
+techmap
+opt -fast -purge
+techmap -map $platform/yoSys/cells_latch_R.v
+dfflibmap -liberty $seq_lib {*}$dont_use
+opt
+setundef -zero
+
 set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
@@ -59,10 +132,11 @@ set abc_args [list -D $clock_ps -constr $out/abc.constr]
 foreach lib $cell_libs {
   lappend abc_args -liberty $lib
 }
-abc {*}$abc_args
-setundef -zero
-hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+abc {*}$abc_args {*}$dont_use
+splitnets
 opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+check -assert -mapped
 
 # REPORT
 set stat_args {}
@@ -70,4 +144,8 @@ foreach lib $cell_libs {
   lappend stat_args -liberty $lib
 }
 tee -q -o $out/cells.txt stat {*}$stat_args
-write_verilog -noattr -noexpr $out/$top.v
+write_verilog -noattr -nohex -nodec $out/$top.v
+
+set handle [open $key_file w]
+puts $handle $key
+close $handle

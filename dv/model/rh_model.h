@@ -269,8 +269,11 @@ rh_u64 rh_job_error_address(int job);
 rh_u64 rh_job_output_address(int job);  // output 0
 rh_u64 rh_job_output_length(int job);  // expected bytes in output 0
 int rh_job_output_byte(int job, rh_u64 offset);  // -1 past the end
+rh_u64 rh_job_buffer_address(int job, int index);  // output index RH_OUT_0 to RH_OUT_2
+rh_u64 rh_job_buffer_length(int job, int index);  // expected bytes written
+int rh_job_buffer_byte(int job, int index, rh_u64 offset);  // -1 past the end
 int rh_job_check_status(int job);  // status area only; returns mismatches
-int rh_job_check(int job);  // status area and output bytes; returns mismatches
+int rh_job_check(int job);  // status area and the bytes of outputs 0 to 2; returns mismatches
 void rh_job_free(int job);
 int rh_model_mismatches(void);  // total over every check so far
 
@@ -283,6 +286,8 @@ typedef struct {
   uint64_t rowid;
   unsigned char null0;
   unsigned char null1;
+  uint64_t filter;  // FILTER's filter column, when read
+  unsigned char null_filter;
 } rh_row_t;
 
 // Side A or B rows of a parameter block; returns a completion code and fills

@@ -8,39 +8,6 @@
 // ============================================================================
 // JOB RECORDS
 // ============================================================================
-enum {
-  FIELD_CODE = 1 << 0,
-  FIELD_FLAGS = 1 << 1,
-  FIELD_DETAIL = 1 << 2,
-  FIELD_ROWS_IN = 1 << 3,
-  FIELD_ROWS_OUT = 1 << 4,
-  FIELD_ERROR_ADDRESS = 1 << 5,
-  FIELD_OUTPUT = 1 << 6,
-  FIELD_ALL = (1 << 7) - 1
-};
-
-enum { UNIT_FRONT_END = 0, UNIT_READ = 1, UNIT_DECODER = 2, UNIT_TABLE = 5, UNIT_WRITE = 8, UNIT_SEQUENCER = 10 };
-
-typedef struct {
-  int used;
-  int ring;
-  rh_u64 descriptor;
-  int opcode;
-  int code;
-  int flags;
-  int detail;
-  rh_u64 rows_in;
-  rh_u64 rows_out;
-  rh_u64 error_address;
-  int care;     // fields with a defined value
-  int guessed;  // fields whose rule the model had to choose
-  int corrected;
-  rh_u64 output_address;
-  unsigned char *output;
-  rh_u64 output_length;
-  char note[256];
-} rh_job_t;
-
 static rh_job_t *jobs = NULL;
 static int job_count = 0;
 static int strict_checks = 0;
@@ -63,7 +30,11 @@ void rh_jobs_reset(void) {
   table_seed = 0;
   table_two_keys = 0;
   table_mixed = 0;
-  for (i = 0; i < job_count; i++) free(jobs[i].output);
+  for (i = 0; i < job_count; i++) {
+    free(jobs[i].output);
+    free(jobs[i].extra[0].bytes);
+    free(jobs[i].extra[1].bytes);
+  }
   free(jobs);
   jobs = NULL;
   job_count = 0;
@@ -92,6 +63,50 @@ static int job_new(int ring, rh_u64 descriptor) {
 static void job_fail(rh_job_t *job, int code, int detail) {
   job->code = code;
   job->detail = detail;
+}
+
+void rh_job_set_output(rh_job_t *job, int index, rh_u64 address, const unsigned char *bytes,
+                       rh_u64 length) {
+  unsigned char *copy = (unsigned char *)malloc(length ? (size_t)length : 1);
+  if (length) memcpy(copy, bytes, (size_t)length);
+  if (index == 0) {
+    free(job->output);
+    job->output = copy;
+    job->output_address = address;
+    job->output_length = length;
+  } else {
+    free(job->extra[index - 1].bytes);
+    job->extra[index - 1].bytes = copy;
+    job->extra[index - 1].address = address;
+    job->extra[index - 1].length = length;
+  }
+}
+
+void rh_job_input_failed(rh_job_t *job, const rh_side_result_t *input) {
+  job_fail(job, input->code, input->code == RH_CODE_BUS_ERROR ? UNIT_READ : UNIT_DECODER);
+  job->error_address = input->address;
+  job->care &= ~(FIELD_ROWS_IN | FIELD_ROWS_OUT);
+  if (!input->code_known) job->guessed |= FIELD_CODE;
+  if (!input->address_known) job->care &= ~FIELD_ERROR_ADDRESS;
+}
+
+int rh_job_write_error(const rh_job_t *job, rh_u64 *line_out) {
+  if (rh_bus_error_line(job->output_address, job->output_length, 1, line_out)) return 1;
+  if (rh_bus_error_line(job->extra[0].address, job->extra[0].length, 1, line_out)) return 1;
+  return rh_bus_error_line(job->extra[1].address, job->extra[1].length, 1, line_out);
+}
+
+void rh_job_finish_writes(rh_job_t *job) {
+  rh_u64 line;
+  if (rh_job_write_error(job, &line)) {
+    // A write response covers a whole burst, and the bursts are the engine's choice.
+    job_fail(job, RH_CODE_BUS_ERROR, UNIT_WRITE);
+    job->error_address = line;
+    job->guessed |= FIELD_ERROR_ADDRESS;
+    job->care &= ~(FIELD_ROWS_IN | FIELD_ROWS_OUT);
+  } else {
+    job->care |= FIELD_OUTPUT;
+  }
 }
 
 // ============================================================================
@@ -126,7 +141,7 @@ static void bus_scan(rh_events_t *events, rh_u64 address, rh_u64 length, int is_
   }
 }
 
-static int bus_error_line(rh_u64 address, rh_u64 length, int is_write, rh_u64 *line_out) {
+int rh_bus_error_line(rh_u64 address, rh_u64 length, int is_write, rh_u64 *line_out) {
   rh_u64 line;
   if (!length) return 0;
   for (line = address & ~63ull; line < address + length; line += 64) {
@@ -197,7 +212,7 @@ static int column_decode(rh_events_t *events, rh_u64 address, rh_u64 length, int
       event_add(events, RH_CODE_PAGE_ERROR, page);
       return 1;
     }
-    if (bus_error_line(page, 64, 0, &line)) {
+    if (rh_bus_error_line(page, 64, 0, &line)) {
       event_add(events, RH_CODE_BUS_ERROR, line);
       bus_scan(events, page + 64, length - position - 64, 0);
       return 1;
@@ -219,7 +234,7 @@ static int column_decode(rh_events_t *events, rh_u64 address, rh_u64 length, int
     }
 
     // BODY AND CRC
-    if (bus_error_line(page + 64, (lines - 1) * 64, 0, &line)) {
+    if (rh_bus_error_line(page + 64, (lines - 1) * 64, 0, &line)) {
       event_add(events, RH_CODE_BUS_ERROR, line);
       bus_scan(events, line + 64, address + length - line - 64, 0);
       return 1;
@@ -249,18 +264,7 @@ static int column_decode(rh_events_t *events, rh_u64 address, rh_u64 length, int
   return 0;
 }
 
-typedef struct {
-  int side;
-  int records;
-  int two_keys;
-  int rowid_column;
-  int nulls;
-  rh_u64 rowid_base;
-  rh_u64 slot_address[4];
-  rh_u64 slot_length[4];
-} rh_side_t;
-
-static void side_params(rh_u64 block, int side, rh_side_t *params) {
+void rh_side_params(rh_u64 block, int side, rh_side_t *params) {
   rh_u64 config = rh_param_word(block, RH_PW_CONFIG);
   int base = side ? RH_PW_SIDE_B : RH_PW_SIDE_A;
   int slot;
@@ -277,12 +281,12 @@ static void side_params(rh_u64 block, int side, rh_side_t *params) {
   }
 }
 
-static int record_bytes(int two_keys) { return two_keys ? 24 : 16; }
+int rh_record_bytes(int two_keys) { return two_keys ? 24 : 16; }
 
 // DESC_ERROR rules of a side, checked before any data is read.
-static int side_check(const rh_side_t *params) {
+int rh_side_check(const rh_side_t *params) {
   if (params->records) {
-    rh_u64 size = (rh_u64)record_bytes(params->two_keys);
+    rh_u64 size = (rh_u64)rh_record_bytes(params->two_keys);
     if (params->slot_address[0] & 63) return 1;
     if (params->slot_length[0] % size) return 1;
     if (params->nulls) {
@@ -297,21 +301,13 @@ static int side_check(const rh_side_t *params) {
   return 0;
 }
 
-typedef struct {
-  int code;           // SUCCESS or the error code
-  int code_known;
-  rh_u64 address;
-  int address_known;
-  rh_row_t *rows;     // rows decoded, all of them on success
-  size_t count;
-} rh_side_result_t;
-
-static void side_read(const rh_side_t *params, int key0_signed, int key1_signed,
-                      rh_side_result_t *result) {
+void rh_side_read(const rh_side_t *params, int key0_signed, int key1_signed,
+                  rh_side_result_t *result) {
   rh_events_t events;
   rh_column_t key0;
   rh_column_t key1;
   rh_column_t rowid;
+  rh_column_t filter;
   size_t count;
   size_t i;
   int short_column = 0;
@@ -319,11 +315,12 @@ static void side_read(const rh_side_t *params, int key0_signed, int key1_signed,
   memset(&key0, 0, sizeof key0);
   memset(&key1, 0, sizeof key1);
   memset(&rowid, 0, sizeof rowid);
+  memset(&filter, 0, sizeof filter);
   memset(result, 0, sizeof *result);
 
   if (params->records) {
     // RECORD STREAM
-    rh_u64 size = (rh_u64)record_bytes(params->two_keys);
+    rh_u64 size = (rh_u64)rh_record_bytes(params->two_keys);
     rh_u64 rows = params->slot_length[0] / size;
     bus_scan(&events, params->slot_address[0], params->slot_length[0], 0);
     if (params->nulls) bus_scan(&events, params->slot_address[1], params->slot_length[1], 0);
@@ -343,9 +340,14 @@ static void side_read(const rh_side_t *params, int key0_signed, int key1_signed,
     if (params->rowid_column) {
       column_decode(&events, params->slot_address[2], params->slot_length[2], 0, 0, &rowid);
     }
+    if (params->filter_column) {
+      column_decode(&events, params->slot_address[3], params->slot_length[3], 1,
+                    params->filter_signed, &filter);
+    }
     if (!events.count) {
       if (params->two_keys && key1.count != key0.count) short_column = 1;
       if (params->rowid_column && rowid.count != key0.count) short_column = 1;
+      if (params->filter_column && filter.count != key0.count) short_column = 1;
     }
   }
 
@@ -353,15 +355,21 @@ static void side_read(const rh_side_t *params, int key0_signed, int key1_signed,
   count = key0.count;
   if (params->two_keys && key1.count < count) count = key1.count;
   if (params->rowid_column && !params->records && rowid.count < count) count = rowid.count;
+  if (params->filter_column && filter.count < count) count = filter.count;
   result->rows = (rh_row_t *)calloc(count ? count : 1, sizeof(rh_row_t));
   result->count = count;
   for (i = 0; i < count; i++) {
     rh_row_t *row = &result->rows[i];
-    row->key0 = key0.value[i];
+    // A null value is taken as 0 wherever it is used.
     row->null0 = key0.null[i];
+    row->key0 = row->null0 ? 0 : key0.value[i];
     if (params->two_keys) {
-      row->key1 = key1.value[i];
       row->null1 = key1.null[i];
+      row->key1 = row->null1 ? 0 : key1.value[i];
+    }
+    if (params->filter_column) {
+      row->null_filter = filter.null[i];
+      row->filter = row->null_filter ? 0 : filter.value[i];
     }
     if (params->records || params->rowid_column) {
       row->rowid = rowid.value[i];
@@ -372,6 +380,7 @@ static void side_read(const rh_side_t *params, int key0_signed, int key1_signed,
   column_free(&key0);
   column_free(&key1);
   column_free(&rowid);
+  column_free(&filter);
 
   // OUTCOME
   result->code = RH_CODE_SUCCESS;
@@ -392,14 +401,14 @@ int rh_ref_read_side(rh_u64 block, int side, rh_row_t **rows, size_t *count, rh_
   rh_side_t params;
   rh_side_result_t result;
   rh_u64 config = rh_param_word(block, RH_PW_CONFIG);
-  side_params(block, side, &params);
-  if (side_check(&params)) {
+  rh_side_params(block, side, &params);
+  if (rh_side_check(&params)) {
     *rows = NULL;
     *count = 0;
     *error_address = 0;
     return RH_CODE_DESC_ERROR;
   }
-  side_read(&params, (int)((config >> 1) & 1), (int)((config >> 2) & 1), &result);
+  rh_side_read(&params, (int)((config >> 1) & 1), (int)((config >> 2) & 1), &result);
   *rows = result.rows;
   *count = result.count;
   *error_address = result.address;
@@ -435,7 +444,20 @@ static void rule_add(rh_rules_t *rules, int code, int detail, rh_u64 address) {
 
 static int opcode_known(int opcode) { return opcode >= RH_OP_FILTER && opcode <= RH_OP_SMJ; }
 
-static int opcode_built(int opcode) { return opcode == RH_OP_BUILD || opcode == RH_OP_PROBE; }
+// The specification's CAPABILITIES value lists the opcodes of this release.
+// SORT and SMJ complete with UNSUPPORTED until the sort unit is released, but
+// their predictions stay in place for the runs that exercise them.
+static int opcode_built(int opcode) {
+  switch (opcode) {
+    case RH_OP_FILTER:
+    case RH_OP_PARTITION:
+    case RH_OP_BUILD:
+    case RH_OP_PROBE:
+      return 1;
+    default:
+      return 0;
+  }
+}
 
 // ============================================================================
 // EXECUTOR
@@ -469,8 +491,8 @@ static void build_run(rh_job_t *job, const rh_descriptor_t *descriptor, int ring
   rh_side_result_t input;
   size_t i;
   int overflow = 0;
-  side_params(descriptor->block, 0, &params);
-  side_read(&params, (int)((config >> 1) & 1), (int)((config >> 2) & 1), &input);
+  rh_side_params(descriptor->block, 0, &params);
+  rh_side_read(&params, (int)((config >> 1) & 1), (int)((config >> 2) & 1), &input);
 
   // TABLE TAKE
   if (descriptor->new_table) {
@@ -525,8 +547,8 @@ static void probe_run(rh_job_t *job, const rh_descriptor_t *descriptor, int chai
   size_t output_capacity = 4096;
   rh_u64 line;
   size_t i;
-  side_params(descriptor->block, 0, &params);
-  side_read(&params, (int)((config >> 1) & 1), (int)((config >> 2) & 1), &input);
+  rh_side_params(descriptor->block, 0, &params);
+  rh_side_read(&params, (int)((config >> 1) & 1), (int)((config >> 2) & 1), &input);
   if (table_mixed || seed != table_seed || params.two_keys != table_two_keys) {
     // The table was built with another seed or key count, so bucket lookup and
     // key equality can disagree. The model follows the buckets.
@@ -579,7 +601,7 @@ static void probe_run(rh_job_t *job, const rh_descriptor_t *descriptor, int chai
   } else if (job->output_length > capacity) {
     job_fail(job, RH_CODE_OVERFLOW, UNIT_WRITE);
     job->care &= ~(FIELD_ROWS_IN | FIELD_ROWS_OUT);
-  } else if (bus_error_line(job->output_address, job->output_length, 1, &line)) {
+  } else if (rh_bus_error_line(job->output_address, job->output_length, 1, &line)) {
     // A write response covers a whole burst, and the bursts are the engine's choice.
     job_fail(job, RH_CODE_BUS_ERROR, UNIT_WRITE);
     job->error_address = line;
@@ -619,16 +641,26 @@ int rh_job_predict(int ring, rh_u64 address, int chain_mode) {
   }
   if (descriptor.block & 63) {
     rule_add(&rules, RH_CODE_DESC_ERROR, UNIT_FRONT_END, 0);
-  } else if (bus_error_line(descriptor.block, RH_PARAM_BYTES, 0, &line)) {
+  } else if (rh_bus_error_line(descriptor.block, RH_PARAM_BYTES, 0, &line)) {
     rule_add(&rules, RH_CODE_BUS_ERROR, UNIT_READ, line);
   } else if (opcode_built(descriptor.opcode)) {
     // PARAMETER RULES
     rh_side_t params;
-    side_params(descriptor.block, 0, &params);
-    if (side_check(&params)) rule_add(&rules, RH_CODE_DESC_ERROR, UNIT_FRONT_END, 0);
-    if (descriptor.opcode == RH_OP_PROBE) {
+    rh_side_params(descriptor.block, 0, &params);
+    if (rh_side_check(&params)) rule_add(&rules, RH_CODE_DESC_ERROR, UNIT_FRONT_END, 0);
+    if (descriptor.opcode != RH_OP_BUILD) {
       rh_u64 output = chain_mode ? rh_param_word(descriptor.block, RH_PW_OUTPUT) : descriptor.buffer2;
       if (output & 63) rule_add(&rules, RH_CODE_DESC_ERROR, UNIT_FRONT_END, 0);
+    }
+    if (descriptor.opcode == RH_OP_FILTER || descriptor.opcode == RH_OP_PARTITION) {
+      int verdict = descriptor.opcode == RH_OP_FILTER ? rh_filter_rules(descriptor.block)
+                                                      : rh_partition_rules(descriptor.block);
+      if (verdict) rule_add(&rules, RH_CODE_DESC_ERROR, UNIT_FRONT_END, 0);
+      if (verdict == 2) job->guessed |= FIELD_CODE | FIELD_ROWS_IN | FIELD_ROWS_OUT | FIELD_OUTPUT;
+    }
+    if ((descriptor.opcode == RH_OP_SORT || descriptor.opcode == RH_OP_SMJ) &&
+        rh_sort_rules(descriptor.block, descriptor.opcode)) {
+      rule_add(&rules, RH_CODE_DESC_ERROR, UNIT_FRONT_END, 0);
     }
   }
   if (opcode_known(descriptor.opcode) && !opcode_built(descriptor.opcode)) {
@@ -648,7 +680,6 @@ int rh_job_predict(int ring, rh_u64 address, int chain_mode) {
       job->guessed |= FIELD_CODE;
     } else if (state == RH_TABLE_RECOVERY) {
       rule_add(&rules, RH_CODE_UNSUPPORTED, UNIT_SEQUENCER, 0);
-      job->guessed |= FIELD_CODE;
     }
   }
   if (descriptor.opcode == RH_OP_BUILD && descriptor.new_table && rh_model_table_owner() >= 0 && !holds) {
@@ -681,10 +712,26 @@ int rh_job_predict(int ring, rh_u64 address, int chain_mode) {
         }
       }
     }
-  } else if (descriptor.opcode == RH_OP_BUILD) {
-    build_run(job, &descriptor, ring);
   } else {
-    probe_run(job, &descriptor, chain_mode);
+    rh_u64 output = chain_mode ? rh_param_word(descriptor.block, RH_PW_OUTPUT) : descriptor.buffer2;
+    switch (descriptor.opcode) {
+      case RH_OP_FILTER:
+        rh_filter_run(job, descriptor.block, output);
+        break;
+      case RH_OP_PARTITION:
+        rh_partition_run(job, descriptor.block, output);
+        break;
+      case RH_OP_SORT:
+      case RH_OP_SMJ:
+        rh_sort_run(job, descriptor.block, descriptor.opcode, descriptor.join, output);
+        break;
+      case RH_OP_BUILD:
+        build_run(job, &descriptor, ring);
+        break;
+      default:
+        probe_run(job, &descriptor, chain_mode);
+        break;
+    }
   }
 
   // RELEASE
@@ -789,11 +836,35 @@ int rh_job_output_byte(int id, rh_u64 offset) {
   return job->output[offset];
 }
 
+rh_u64 rh_job_buffer_address(int id, int index) {
+  rh_job_t *job = job_get(id);
+  if (!job || index < 0 || index > 2) return 0;
+  return index ? job->extra[index - 1].address : job->output_address;
+}
+
+rh_u64 rh_job_buffer_length(int id, int index) {
+  rh_job_t *job = job_get(id);
+  if (!job || index < 0 || index > 2) return 0;
+  return index ? job->extra[index - 1].length : job->output_length;
+}
+
+int rh_job_buffer_byte(int id, int index, rh_u64 offset) {
+  rh_job_t *job = job_get(id);
+  if (!job || index < 0 || index > 2) return -1;
+  if (!index) return rh_job_output_byte(id, offset);
+  if (offset >= job->extra[index - 1].length) return -1;
+  return job->extra[index - 1].bytes[offset];
+}
+
 void rh_job_free(int id) {
   rh_job_t *job = job_get(id);
   if (!job) return;
   free(job->output);
+  free(job->extra[0].bytes);
+  free(job->extra[1].bytes);
   job->output = NULL;
+  job->extra[0].bytes = NULL;
+  job->extra[1].bytes = NULL;
   job->used = 0;
 }
 
@@ -869,6 +940,24 @@ int rh_job_check_status(int id) {
   return check.mismatches;
 }
 
+static void buffer_check(rh_check_t *check, int index, rh_u64 address, const unsigned char *expected,
+                         rh_u64 length) {
+  unsigned char *seen;
+  rh_u64 offset;
+  if (!length) return;
+  seen = (unsigned char *)malloc((size_t)length);
+  rh_mem_read_bytes(address, seen, (size_t)length);
+  for (offset = 0; offset < length; offset++) {
+    if (seen[offset] != expected[offset]) {
+      char field[96];
+      snprintf(field, sizeof field, "output %d byte 0x%llx (address 0x%llx)", index, offset,
+               address + offset);
+      mismatch(check, field, expected[offset], seen[offset]);
+    }
+  }
+  free(seen);
+}
+
 int rh_job_check(int id) {
   rh_job_t *job = job_get(id);
   rh_check_t check;
@@ -879,19 +968,10 @@ int rh_job_check(int id) {
   status_check(job, id, &check);
 
   // OUTPUT BYTES
-  if (checked(job, FIELD_OUTPUT) && job->output_length) {
-    unsigned char *seen = (unsigned char *)malloc((size_t)job->output_length);
-    rh_u64 offset;
-    rh_mem_read_bytes(job->output_address, seen, (size_t)job->output_length);
-    for (offset = 0; offset < job->output_length; offset++) {
-      if (seen[offset] != job->output[offset]) {
-        char field[96];
-        snprintf(field, sizeof field, "output byte 0x%llx (address 0x%llx)", offset,
-                 job->output_address + offset);
-        mismatch(&check, field, job->output[offset], seen[offset]);
-      }
-    }
-    free(seen);
+  if (checked(job, FIELD_OUTPUT)) {
+    buffer_check(&check, 0, job->output_address, job->output, job->output_length);
+    buffer_check(&check, 1, job->extra[0].address, job->extra[0].bytes, job->extra[0].length);
+    buffer_check(&check, 2, job->extra[1].address, job->extra[1].bytes, job->extra[1].length);
   }
   if (max_prints > 0 && check.mismatches > max_prints) {
     printf("rh_model: job %d has %d mismatches, %d printed\n", id, check.mismatches, max_prints);
@@ -949,7 +1029,7 @@ void rh_ref_partition(const rh_row_t *rows, size_t count, rh_u64 seed, int two_k
     start[field[i] + 1]++;
   }
   for (i = 0; i < fanout; i++) start[i + 1] += start[i];
-  for (i = 0; i <= fanout; i++) offsets[i] = (uint64_t)start[i] * (uint64_t)record_bytes(two_keys);
+  for (i = 0; i <= fanout; i++) offsets[i] = (uint64_t)start[i] * (uint64_t)rh_record_bytes(two_keys);
   for (i = 0; i < count; i++) out[start[field[i]]++] = rows[i];
   free(start);
   free(field);

@@ -182,6 +182,10 @@ package rh_model_pkg;
   import "DPI-C" function longint unsigned rh_job_output_address(input int job);
   import "DPI-C" function longint unsigned rh_job_output_length(input int job);
   import "DPI-C" function int rh_job_output_byte(input int job, input longint unsigned offset);
+  import "DPI-C" function longint unsigned rh_job_buffer_address(input int job, input int index);
+  import "DPI-C" function longint unsigned rh_job_buffer_length(input int job, input int index);
+  import "DPI-C" function int rh_job_buffer_byte(input int job, input int index,
+                                                 input longint unsigned offset);
   import "DPI-C" function int rh_job_check_status(input int job);
   import "DPI-C" function int rh_job_check(input int job);
   import "DPI-C" function void rh_job_free(input int job);

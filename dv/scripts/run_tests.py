@@ -2,57 +2,99 @@
 """Build every Verilator bench under dv/ and run each line of its runs file."""
 import argparse
 import concurrent.futures as cf
+import contextlib
 import os
 import pathlib
 import subprocess
 import sys
+import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / os.environ.get("RH_BUILD_DIR", "build") / "sim"
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
     "-CFLAGS", "-O1", "--top-module", "tb",
 ]
 
 
+class JobServer:
+    """GNU make job slots shared by every verilation, C++ compile and run.
+
+    A slot is taken for each step and the sub-make gets the same FIFO, so the
+    benches' compiles together never run more jobs than there are slots. The
+    FIFO named by RH_JOB_SLOTS (from .ci/run or the mutant runner) is joined
+    instead of making a new one.
+    """
+
+    def __init__(self, jobs):
+        self.path = os.environ.get("RH_JOB_SLOTS", "")
+        shared = bool(self.path)
+        if not shared:
+            self.folder = tempfile.TemporaryDirectory()
+            self.path = os.path.join(self.folder.name, "slots")
+            os.mkfifo(self.path)
+        self.makeflags = f"-j{jobs} --jobserver-auth=fifo:{self.path}"
+        self.fd = os.open(self.path, os.O_RDWR)
+        if not shared:
+            os.write(self.fd, b"+" * jobs)
+
+    @contextlib.contextmanager
+    def slot(self):
+        token = os.read(self.fd, 1)
+        try:
+            yield
+        finally:
+            os.write(self.fd, token)
+
+
 def benches(selected):
     found = sorted(p.parent for p in ROOT.glob("dv/**/files.f"))
-    if selected:
-        found = [b for b in found if b.name in selected]
-    return found
+    names = {name.split(".", 1)[0] for name in selected}
+    if names:
+        found = [b for b in found if b.name in names]
+    # The top-level bench takes longest to build, so it starts first
+    return sorted(found, key=lambda b: b.parent.name != "dv")
 
 
-def read_runs(bench):
+def read_runs(bench, selected):
     runs = []
     for line in (bench / "runs").read_text().splitlines():
         line = line.split("#", 1)[0].strip()
         if line:
             name, *args = line.split()
-            runs.append((f"{bench.name}.{name}", args))
+            full = f"{bench.name}.{name}"
+            if bench.name in selected or full in selected or not selected:
+                runs.append((full, args))
     return runs
 
 
-def build(bench, jobs):
+def build(bench, server):
     out = BUILD / bench.name
     out.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(out), "-j", str(jobs),
-           "-f", str(bench / "files.f")]
+    cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(out), "-f", str(bench / "files.f")]
     extra = bench / "verilator.args"
     if extra.exists():
         cmd += extra.read_text().split()
     log = out / "build.log"
     with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        with server.slot():
+            result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        if result.returncode == 0:
+            env = dict(os.environ, MAKEFLAGS=server.makeflags)
+            with server.slot():
+                result = subprocess.run(["make", "-C", str(out), "-f", "Vtb.mk", "Vtb"], env=env,
+                                        stdout=handle, stderr=subprocess.STDOUT)
     return result.returncode == 0, log
 
 
-def run(bench, name, args, timeout):
+def run(bench, name, args, timeout, server):
     out = BUILD / bench.name
     log = out / f"{name}.log"
-    cmd = [str(out / "Vtb"), "+verilator+rand+reset+2", "+verilator+seed+7", *args]
+    cmd = [str(out / "Vtb"), "+verilator+rand+reset+2", "+verilator+seed+7",
+           f"+out_dir={out}", f"+run_name={name}", *args]
     try:
-        with open(log, "w") as handle:
+        with open(log, "w") as handle, server.slot():
             result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
                                     timeout=timeout)
         text = log.read_text(errors="replace")
@@ -63,9 +105,18 @@ def run(bench, name, args, timeout):
     return name, ok, reason
 
 
+def build_and_run(bench, selected, opts, server, pool):
+    ok, log = build(bench, server)
+    if not ok:
+        return [pool.submit(lambda: (bench.name + ".build", False,
+                                     f"build failed, see {log.relative_to(ROOT)}"))]
+    return [pool.submit(run, bench, name, args, opts.timeout, server)
+            for name, args in read_runs(bench, selected)]
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("bench", nargs="*")
+    parser.add_argument("select", nargs="*", help="bench or bench.run")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     opts = parser.parse_args()
@@ -77,24 +128,22 @@ def main():
             name, _, why = line.partition(" ")
             known[name] = why.strip()
 
-    selected = benches(opts.bench)
-    if not selected:
+    selected = set(opts.select)
+    found = benches(selected)
+    if not found:
         print("no bench found")
         return 1
 
-    results = []
-    with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
-        built = dict(zip(selected, pool.map(lambda b: build(b, 2), selected)))
-    tasks = []
-    with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        for bench in selected:
-            ok, log = built[bench]
-            if not ok:
-                results.append((bench.name + ".build", False, f"build failed, see {log.relative_to(ROOT)}"))
-                continue
-            for name, args in read_runs(bench):
-                tasks.append(pool.submit(run, bench, name, args, opts.timeout))
-        results += [task.result() for task in tasks]
+    # Slots limit the work, so the pools only need enough threads to wait on them
+    server = JobServer(opts.jobs)
+    with cf.ThreadPoolExecutor(max_workers=len(found)) as builders, \
+            cf.ThreadPoolExecutor(max_workers=4 * opts.jobs) as runners:
+        waves = [builders.submit(build_and_run, bench, selected, opts, server, runners)
+                 for bench in found]
+        results = [task.result() for wave in waves for task in wave.result()]
+    if not results:
+        print("no run selected")
+        return 1
 
     passed = failed = expected = 0
     for name, ok, reason in sorted(results):

@@ -77,6 +77,7 @@ module rh_axi_mem_model #(
     logic [1:0]      resp;
     int unsigned     id;
     longint unsigned cycle;
+    int unsigned     outstanding;  // reads in flight when the beat was sent
   } error_event_t;
 
   typedef struct {
@@ -85,6 +86,7 @@ module rh_axi_mem_model #(
     int unsigned     beats;
     int unsigned     beat;
     longint unsigned ready_cycle;
+    longint unsigned number;       // burst count on its channel, from 1
     logic [1:0]      resp[MAX_BEATS];
   } burst_t;
 
@@ -243,33 +245,47 @@ module rh_axi_mem_model #(
     end
   endfunction
 
-  function automatic void apply_rules(bit write, ref burst_t item, input longint unsigned nth,
-                                      input int unsigned outstanding);
+  function automatic bit rule_hits(error_rule_t rule, burst_t item, int unsigned beat);
+    longint unsigned address = item.address + 64 * beat;
+    bit beat_hit;
+    case (rule.beat)
+      BEAT_LAST:  beat_hit = (beat == item.beats - 1);
+      BEAT_FIRST: beat_hit = (beat == 0);
+      default:    beat_hit = 1'b1;
+    endcase
+    if (rule.match == MATCH_RANGE) return beat_hit && address >= rule.low && address < rule.high;
+    return beat_hit && item.number == rule.nth;
+  endfunction
+
+  // A rule with an outstanding threshold is applied to reads only, when the beat is sent
+  // (late_read_error). The engine keeps its last read slot for descriptor reads, so the
+  // burst that fills the last slot is never a data burst.
+  function automatic void apply_rules(bit write, ref burst_t item);
     for (int i = 0; i < rules.size(); i++) begin
       bit hit;
       if (rules[i].write != write || rules[i].remaining == 0) continue;
-      if (outstanding < rules[i].min_outstanding) continue;
+      if (rules[i].min_outstanding != 0) continue;
       hit = 1'b0;
       for (int beat = 0; beat < item.beats; beat++) begin
-        longint unsigned address = item.address + 64 * beat;
-        bit beat_hit;
-        case (rules[i].beat)
-          BEAT_LAST:  beat_hit = (beat == item.beats - 1);
-          BEAT_FIRST: beat_hit = (beat == 0);
-          default:    beat_hit = 1'b1;
-        endcase
-        if (rules[i].match == MATCH_RANGE) begin
-          beat_hit = beat_hit && address >= rules[i].low && address < rules[i].high;
-        end else begin
-          beat_hit = beat_hit && nth == rules[i].nth;
-        end
-        if (beat_hit) begin
+        if (rule_hits(rules[i], item, beat)) begin
           item.resp[write ? 0 : beat] = rules[i].resp;
           hit = 1'b1;
         end
       end
       if (hit && rules[i].remaining > 0) rules[i].remaining--;
     end
+  endfunction
+
+  // Faults a read beat of a burst already in flight once enough reads are outstanding
+  function automatic logic [1:0] late_read_error(burst_t item);
+    for (int i = 0; i < rules.size(); i++) begin
+      if (rules[i].write || rules[i].remaining == 0 || rules[i].min_outstanding == 0) continue;
+      if (reads_outstanding < rules[i].min_outstanding) continue;
+      if (!rule_hits(rules[i], item, item.beat)) continue;
+      if (rules[i].remaining > 0) rules[i].remaining--;
+      return rules[i].resp;
+    end
+    return item.resp[item.beat];
   endfunction
 
   function automatic void log_error(bit write, longint unsigned address, logic [1:0] resp,
@@ -280,6 +296,7 @@ module rh_axi_mem_model #(
     event_entry.resp = resp;
     event_entry.id = id;
     event_entry.cycle = cycle;
+    event_entry.outstanding = write ? 0 : reads_outstanding;
     error_events.push_back(event_entry);
   endfunction
 
@@ -354,11 +371,12 @@ module rh_axi_mem_model #(
         item.beats = int'(arlen) + 1;
         item.beat = 0;
         item.ready_cycle = cycle + read_latency;
+        item.number = read_bursts;
         foreach (item.resp[k]) item.resp[k] = RESP_OKAY;
         for (int beat = 0; beat < item.beats; beat++) begin
           item.resp[beat] = 2'(rh_mem_response(item.address + 64 * beat, 0));
         end
-        apply_rules(1'b0, item, read_bursts, reads_outstanding);
+        apply_rules(1'b0, item);
         read_queue[arid].push_back(item);
       end
       arready <= chance(arready_percent);
@@ -392,6 +410,8 @@ module rh_axi_mem_model #(
           automatic burst_t head = read_queue[pick][0];
           automatic bit [511:0] line;
           rh_mem_read_line(head.address + 64 * head.beat, line);
+          head.resp[head.beat] = late_read_error(head);
+          read_queue[pick][0].resp[head.beat] = head.resp[head.beat];
           r_active = 1'b1;
           r_active_id = pick;
           rvalid <= 1'b1;
@@ -421,12 +441,13 @@ module rh_axi_mem_model #(
         item.beats = int'(awlen) + 1;
         item.beat = 0;
         item.ready_cycle = 0;
+        item.number = write_bursts;
         foreach (item.resp[k]) item.resp[k] = RESP_OKAY;
         for (int beat = 0; beat < item.beats; beat++) begin
           automatic int response = rh_mem_response(item.address + 64 * beat, 1);
           if (response != 0) item.resp[0] = 2'(response);
         end
-        apply_rules(1'b1, item, write_bursts, 0);
+        apply_rules(1'b1, item);
         last_write_cycle[item.address] = cycle;
         write_address_queue.push_back(item);
       end

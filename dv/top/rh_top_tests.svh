@@ -484,10 +484,15 @@
     // The faulted job is checked with the faulted line in the model's response map
     while (u_mem.error_events.size() == 0 && !status_done(faulted)) @(posedge clk);
     if (u_mem.error_events.size() == 0) begin
-      error($sformatf("the engine never had %0d reads outstanding on the BUILD input, peak %0d",
+      error($sformatf("no BUILD input burst ended while %0d reads were outstanding, peak %0d",
                       outstanding, u_mem.reads_outstanding_peak));
     end else begin
       jobs[faulted].fault_line = u_mem.error_events[0].address;
+      $display("MEASURE slverr_reads_outstanding %0d", u_mem.error_events[0].outstanding);
+      if (u_mem.error_events[0].outstanding < outstanding) begin
+        error($sformatf("the SLVERR beat was sent with %0d reads outstanding",
+                        u_mem.error_events[0].outstanding));
+      end
     end
     complete_jobs(2 + 2 * (NUM_RINGS - 1), 3_000_000);
     if (u_mem.error_events.size() != 0) begin
@@ -1206,7 +1211,7 @@
 
     // Reset values
     axil_expect(REG_ID, ID_VALUE);
-    axil_expect(REG_CAPABILITIES, 32'h0510_3007);
+    axil_expect(REG_CAPABILITIES, 32'h0510_3607);
     axil_expect(REG_CONTROL, 0);
     axil_expect(REG_STATUS, 0, 32'h1F9);
     axil_expect(REG_IRQ_SUMMARY, 0);
@@ -1248,7 +1253,7 @@
     axil_write(REG_ID, 32'h0);
     axil_expect(REG_ID, ID_VALUE);
     axil_write(REG_CAPABILITIES, 32'h0);
-    axil_expect(REG_CAPABILITIES, 32'h0510_3007);
+    axil_expect(REG_CAPABILITIES, 32'h0510_3607);
     axil_write(ring_reg(1, RING_JOBS_DONE), 32'h55);
     axil_expect(ring_reg(1, RING_JOBS_DONE), 0);
     axil_write(ring_reg(1, RING_HEAD), 32'h55);
@@ -1271,64 +1276,119 @@
   // ==========================================================================
   // 20. UNSUPPORTED OPCODES
   // ==========================================================================
+  // Every opcode is built, so the model decides each one, and only the recovery cases are
+  // turned away: a PROBE, or a BUILD without NEW, on a table marked for recovery.
   task automatic test_unsupported_opcodes();
     int opcodes[4] = '{OP_FILTER, OP_PARTITION, OP_SORT, OP_SMJ};
-    longint unsigned outputs[4];
+    longint unsigned descriptors[4];
+    logic [31:0] capabilities;
+    side_t overflow = side_default(rh_keys_new());
     engine_enable();
     setup_ring(0, 8);
+    setup_ring(1, 8);
+    axil_read(REG_CAPABILITIES, capabilities);
+    if (capabilities[15:8] != 8'h36) begin
+      error($sformatf("CAPABILITIES lists opcodes %h", capabilities[15:8]));
+    end
+
     foreach (opcodes[i]) begin
       side_t side = side_default(domain_keys(100, 50, 0));
       longint unsigned param = new_param(64'h1234);
-      outputs[i] = allocate(4096);
-      rh_mem_fill(outputs[i], 4096, 8'h5A);
-      rh_param_set_config(param, place_side_a(param, side));
-      rh_param_set_output(param, 1, allocate(512), 512);
-      rh_param_set_output(param, 3, allocate(4096), 4096);
-      void'(post_job(0, opcodes[i], JOIN_INNER, param, outputs[i], 4096, 1'b0, 1'b0, 1'b0,
-                     CODE_UNSUPPORTED));
+      longint unsigned output_address = allocate(65_536);
+      longint unsigned table_address = allocate(512);
+      longint unsigned scratch = allocate(16_384);
+      longint unsigned config_bits = place_side_a(param, side);
+      if (opcodes[i] == OP_PARTITION) config_bits |= rh_config_field("FANOUT_LOG2", 4);
+      if (opcodes[i] == OP_SMJ) begin
+        longint unsigned bytes;
+        longint unsigned column = place_column(domain_keys(100, 50, 0), 64, 1'b0, 512, bytes);
+        rh_param_set_column(param, 1, 0, column, bytes);
+      end
+      rh_param_set_config(param, config_bits);
+      rh_param_set_output(param, 1, table_address, 512);
+      rh_param_set_output(param, 3, scratch, 16_384);
+      descriptors[i] = post_job(0, opcodes[i], JOIN_INNER, param, output_address, 65_536);
+      u_monitor.add_region(descriptors[i], output_address, 65_536);
+      u_monitor.add_region(descriptors[i], table_address, 512);
+      u_monitor.add_region(descriptors[i], scratch, 16_384);
     end
     doorbell(0);
     complete_jobs(4);
-    foreach (outputs[i]) begin
-      if (rh_mem_count_unlike(outputs[i], 4096, 8'h5A) != 0) error("an unsupported job wrote output");
+    // SORT and SMJ are not in this release's CAPABILITIES and complete with UNSUPPORTED
+    foreach (descriptors[i]) begin
+      int unsigned status_word = rh_desc_status_word(descriptors[i]);
+      bit listed = capabilities[8+opcodes[i]];
+      if (listed && status_word[7:0] == CODE_UNSUPPORTED) begin
+        error($sformatf("opcode %0d completed UNSUPPORTED", opcodes[i]));
+      end
+      if (!listed && status_word[7:0] != CODE_UNSUPPORTED) begin
+        error($sformatf("opcode %0d completed %h, not UNSUPPORTED", opcodes[i], status_word[7:0]));
+      end
     end
-    if (u_monitor.data_write_bursts != 0) error("data writes from unsupported jobs");
-    poll_jobs_done(0, 4);
+
+    // Seventeen keys for one pair of buckets overflow and mark the table for recovery
+    if (rh_keys_gen_targeted(overflow.key0, 17, 64'h5EED, 64, 0, 3, 10, 20, 64'h1) != 17) begin
+      error("no 17 keys found for one pair of buckets");
+    end
+    void'(post_build(1, overflow, 64'h5EED, 1'b1, 1'b0, CODE_SUCCESS));
+    doorbell(1);
+    complete_jobs(1);
+    if (last_job_flags[0] != 1'b1) error("no TABLE_OVERFLOW on the seventeenth key");
+    axil_expect(REG_STATUS, 32'h100, 32'h100);
+
+    // RELEASE still frees the table, whatever the outcome
+    void'(post_probe(1, overflow, 64'h5EED, JOIN_INNER, 1'b0, 1'b0, CODE_UNSUPPORTED));
+    void'(post_build(1, overflow, 64'h5EED, 1'b0, 1'b0, CODE_UNSUPPORTED));
+    void'(post_probe(1, overflow, 64'h5EED, JOIN_SEMI, 1'b1, 1'b0, CODE_UNSUPPORTED));
+    doorbell(1);
+    complete_jobs(3);
+    axil_expect(REG_STATUS, 32'h0, 32'h1 << STATUS_TABLE_HELD);
+
+    // Another ring takes a new table
+    begin
+      int key = domain_keys(100, 50, 0);
+      join_pair(0, side_default(key), side_default(probe_keys_from(key, 80, 64)), JOIN_INNER,
+                64'h77);
+      complete_jobs(2);
+    end
+    poll_jobs_done(0, 6);
     check_jobs_done();
   endtask
 
   task automatic run_test(string name);
     random_state = seed * 2_654_435_761 + 1;
+    // Each test runs in a process of its own, so Verilator emits one C++
+    // function per test instead of inlining every test into one.
     case (name)
-      "build_probe_inner":   test_build_probe(JOIN_INNER);
-      "build_probe_semi":    test_build_probe(JOIN_SEMI);
-      "build_probe_anti":    test_build_probe(JOIN_ANTI);
-      "heavy_duplicates":    test_heavy_duplicates();
-      "multi_ring":          test_multi_ring();
-      "wrr_weights":         test_wrr_weights();
-      "small_rings":         test_small_rings();
-      "wrap_not_owned":      test_wrap_not_owned();
-      "doorbell_race":       test_doorbell_race();
-      "last_job_other_busy": test_last_job_other_busy();
-      "slverr_last_beat":    test_slverr_last_beat();
-      "decerr_read":         test_decerr_read();
-      "bresp_error":         test_bresp_error();
-      "param_read_error":    test_param_read_error();
-      "desc_read_error":     test_desc_read_error();
-      "status_write_error":  test_status_write_error();
-      "page_errors":         test_page_errors();
-      "build_fail_then_probe": test_build_fail_then_probe();
-      "ecc_double_bit":      test_ecc_double_bit();
-      "table_capacity":      test_table_capacity();
-      "half_fill":           test_half_fill();
-      "probe_rate":          test_probe_rate();
-      "reset_rst_n":         test_reset_rst_n();
-      "reset_soft":          test_reset_soft();
-      "reset_ring":          test_reset_ring();
-      "reset_ring_prefetch": test_reset_ring_prefetch();
-      "interrupts":          test_interrupts();
-      "registers":           test_registers();
-      "unsupported_opcodes": test_unsupported_opcodes();
+      "build_probe_inner": fork test_build_probe(JOIN_INNER); join
+      "build_probe_semi": fork test_build_probe(JOIN_SEMI); join
+      "build_probe_anti": fork test_build_probe(JOIN_ANTI); join
+      "heavy_duplicates": fork test_heavy_duplicates(); join
+      "multi_ring": fork test_multi_ring(); join
+      "wrr_weights": fork test_wrr_weights(); join
+      "small_rings": fork test_small_rings(); join
+      "wrap_not_owned": fork test_wrap_not_owned(); join
+      "doorbell_race": fork test_doorbell_race(); join
+      "last_job_other_busy": fork test_last_job_other_busy(); join
+      "slverr_last_beat": fork test_slverr_last_beat(); join
+      "decerr_read": fork test_decerr_read(); join
+      "bresp_error": fork test_bresp_error(); join
+      "param_read_error": fork test_param_read_error(); join
+      "desc_read_error": fork test_desc_read_error(); join
+      "status_write_error": fork test_status_write_error(); join
+      "page_errors": fork test_page_errors(); join
+      "build_fail_then_probe": fork test_build_fail_then_probe(); join
+      "ecc_double_bit": fork test_ecc_double_bit(); join
+      "table_capacity": fork test_table_capacity(); join
+      "half_fill": fork test_half_fill(); join
+      "probe_rate": fork test_probe_rate(); join
+      "reset_rst_n": fork test_reset_rst_n(); join
+      "reset_soft": fork test_reset_soft(); join
+      "reset_ring": fork test_reset_ring(); join
+      "reset_ring_prefetch": fork test_reset_ring_prefetch(); join
+      "interrupts": fork test_interrupts(); join
+      "registers": fork test_registers(); join
+      "unsupported_opcodes": fork test_unsupported_opcodes(); join
       default: error($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -916,6 +916,9 @@ module tb;
   endtask
 
   `include "rh_top_tests.svh"
+  `include "rh_top_part_tests.svh"
+  `include "rh_top_sort_tests.svh"
+  `include "rh_top_mix_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -936,7 +939,13 @@ module tb;
     rh_model_reset();
     heap_next = 64'h0000_0A00_0000_0000 + 64'(seed) * 64'h1_0000_0000;
     apply_reset();
-    run_test(test_name);
+    begin
+      bit found;
+      run_part_test(test_name, found);
+      if (!found) run_sort_test(test_name, found);
+      if (!found) run_mix_test(test_name, found);
+      if (!found) run_test(test_name);
+    end
     finish_test();
   end
 

@@ -8,6 +8,8 @@ module rh_ram_1rw
     // The memory id names the instance for RAS and scripts; the logic does not use it.
     parameter  rh_pkg::mem_e MEMORY = rh_pkg::MEM_NONE,
     // verilator lint_on UNUSEDPARAM
+    // Without ECC the words are stored as given and read out in stage 1
+    parameter  bit           ECC    = 1'b1,
     localparam int unsigned  ADDR_W = $clog2(DEPTH)
 ) (
     input  logic                             clk,
@@ -25,10 +27,10 @@ module rh_ram_1rw
 );
 
   localparam int unsigned WORDS = ecc_words(DATA_W);
-  localparam int unsigned STORED_W = stored_width(DATA_W);
+  localparam int unsigned STORED_W = ECC ? stored_width(DATA_W) : DATA_W;
   localparam bit USE_FLOPS = (DATA_W * DEPTH) <= FLOP_RAM_MAX_BITS;
 
-  if ((DATA_W % ECC_DATA_W) != 0) begin : g_bad_width
+  if (ECC && ((DATA_W % ECC_DATA_W) != 0)) begin : g_bad_width
     $error("rh_ram_1rw: DATA_W must be a multiple of 64");
   end
   if (DEPTH < 2) begin : g_bad_depth
@@ -38,25 +40,35 @@ module rh_ram_1rw
   // ==========================================================================
   // ENCODE AND INJECT
   // ==========================================================================
-  logic [STORED_W-1:0] encoded;
-  logic [STORED_W-1:0] inject_mask;
   logic [STORED_W-1:0] stored_write;
 
-  for (genvar word = 0; word < WORDS; word++) begin : g_encode
-    rh_secded_enc u_enc (
-        .data    (write_data[word*ECC_DATA_W+:ECC_DATA_W]),
-        .codeword(encoded[word*ECC_CODE_W+:ECC_CODE_W])
-    );
-  end
+  if (ECC) begin : g_encode
+    logic [STORED_W-1:0] encoded;
+    logic [STORED_W-1:0] inject_mask;
 
-  always_comb begin
-    inject_mask = '0;
-    inject_mask[INJECT_FIRST_BIT] = inject.single_bit || inject.double_bit;
-    inject_mask[INJECT_SECOND_BIT] = inject.double_bit;
-  end
+    for (genvar word = 0; word < WORDS; word++) begin : g_word
+      rh_secded_enc u_enc (
+          .data    (write_data[word*ECC_DATA_W+:ECC_DATA_W]),
+          .codeword(encoded[word*ECC_CODE_W+:ECC_CODE_W])
+      );
+    end
 
-  assign stored_write = encoded ^ inject_mask;
-  assign inject_taken = req && write && (inject.single_bit || inject.double_bit);
+    always_comb begin
+      inject_mask = '0;
+      inject_mask[INJECT_FIRST_BIT] = inject.single_bit || inject.double_bit;
+      inject_mask[INJECT_SECOND_BIT] = inject.double_bit;
+    end
+
+    assign stored_write = encoded ^ inject_mask;
+    assign inject_taken = req && write && (inject.single_bit || inject.double_bit);
+
+  end else begin : g_plain_write
+    logic unused_inject;
+
+    assign stored_write  = write_data;
+    assign inject_taken  = 1'b0;
+    assign unused_inject = ^inject;
+  end
 
   // ==========================================================================
   // STORAGE
@@ -153,35 +165,43 @@ module rh_ram_1rw
   // ==========================================================================
   // DECODE
   // ==========================================================================
-  logic [DATA_W-1:0] decoded_s1;
-  logic [ WORDS-1:0] word_corrected_s1;
-  logic [ WORDS-1:0] word_uncorrectable_s1;
+  if (ECC) begin : g_decode
+    logic [DATA_W-1:0] decoded_s1;
+    logic [ WORDS-1:0] word_corrected_s1;
+    logic [ WORDS-1:0] word_uncorrectable_s1;
 
-  for (genvar word = 0; word < WORDS; word++) begin : g_decode
-    rh_secded_dec u_dec (
-        .codeword     (stored_read_s1[word*ECC_CODE_W+:ECC_CODE_W]),
-        .data         (decoded_s1[word*ECC_DATA_W+:ECC_DATA_W]),
-        .corrected    (word_corrected_s1[word]),
-        .uncorrectable(word_uncorrectable_s1[word])
-    );
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_valid         <= 1'b0;
-      read_correctable   <= 1'b0;
-      read_uncorrectable <= 1'b0;
-    end else begin
-      read_valid         <= read_pending_s1;
-      read_correctable   <= read_pending_s1 && (|word_corrected_s1);
-      read_uncorrectable <= read_pending_s1 && (|word_uncorrectable_s1);
+    for (genvar word = 0; word < WORDS; word++) begin : g_word
+      rh_secded_dec u_dec (
+          .codeword     (stored_read_s1[word*ECC_CODE_W+:ECC_CODE_W]),
+          .data         (decoded_s1[word*ECC_DATA_W+:ECC_DATA_W]),
+          .corrected    (word_corrected_s1[word]),
+          .uncorrectable(word_uncorrectable_s1[word])
+      );
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (read_pending_s1) begin
-      read_data <= decoded_s1;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_valid         <= 1'b0;
+        read_correctable   <= 1'b0;
+        read_uncorrectable <= 1'b0;
+      end else begin
+        read_valid         <= read_pending_s1;
+        read_correctable   <= read_pending_s1 && (|word_corrected_s1);
+        read_uncorrectable <= read_pending_s1 && (|word_uncorrectable_s1);
+      end
     end
+
+    always_ff @(posedge clk) begin
+      if (read_pending_s1) begin
+        read_data <= decoded_s1;
+      end
+    end
+
+  end else begin : g_plain_read
+    assign read_valid         = read_pending_s1;
+    assign read_data          = stored_read_s1;
+    assign read_correctable   = 1'b0;
+    assign read_uncorrectable = 1'b0;
   end
 
 endmodule

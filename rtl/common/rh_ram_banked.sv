@@ -1,5 +1,7 @@
 // Banked single-port RAM taking one read and one write per cycle, with a write skid per bank.
-module rh_ram_banked #(
+module rh_ram_banked
+  import rh_ram_pkg::*;
+#(
     parameter int unsigned DATA_W = 512,
     parameter int unsigned DEPTH = 1024,
     parameter int unsigned BANKS = 4,
@@ -26,6 +28,8 @@ module rh_ram_banked #(
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned BANK_DEPTH = DEPTH / BANKS;
   localparam int unsigned BANK_ADDR_W = ADDR_W - BANK_W;
+  localparam int unsigned WORDS = ecc_words(DATA_W);
+  localparam int unsigned STORED_W = stored_width(DATA_W);
 
   if ((BANKS < 2) || ((BANKS & (BANKS - 1)) != 0)) begin : g_bad_banks
     $error("rh_ram_banked: BANKS must be a power of two, at least 2");
@@ -36,22 +40,30 @@ module rh_ram_banked #(
   if (SKID_DEPTH < 1) begin : g_bad_skid
     $error("rh_ram_banked: SKID_DEPTH must be at least 1");
   end
+  if ((DATA_W % ECC_DATA_W) != 0) begin : g_bad_width
+    $error("rh_ram_banked: DATA_W must be a multiple of 64");
+  end
 
+  // Skid entries hold the codeword, and the injected bits are flipped when
+  // the entry reaches its bank, so a forwarded read returns the clean word.
   typedef struct packed {
     logic [BANK_ADDR_W-1:0] address;
-    logic [DATA_W-1:0]      data;
+    logic [STORED_W-1:0]    codeword;
     rh_pkg::ras_inject_t    inject;
   } skid_entry_t;
 
   // ==========================================================================
-  // REQUEST DECODE
+  // REQUEST DECODE AND ENCODE
   // ==========================================================================
+  // The banks share one encoder and one decoder, as at most one write is
+  // accepted and one read issued a cycle.
   logic        [     BANK_W-1:0] read_bank_s0;
   logic        [BANK_ADDR_W-1:0] read_row_s0;
   logic        [     BANK_W-1:0] write_bank_s0;
   logic                          write_accept_s0;
   skid_entry_t                   write_entry_s0;
   logic        [      BANKS-1:0] skid_full;
+  logic        [   STORED_W-1:0] encoded_s0;
 
   assign read_bank_s0   = read_address[BANK_W-1:0];
   assign read_row_s0    = read_address[ADDR_W-1:BANK_W];
@@ -61,9 +73,16 @@ module rh_ram_banked #(
   assign write_accept_s0 = write_enable && write_ready;
   assign inject_taken = write_accept_s0 && (inject.single_bit || inject.double_bit);
 
-  assign write_entry_s0.address = write_address[ADDR_W-1:BANK_W];
-  assign write_entry_s0.data = write_data;
-  assign write_entry_s0.inject = inject;
+  for (genvar word = 0; word < WORDS; word++) begin : g_encode
+    rh_secded_enc u_enc (
+        .data    (write_data[word*ECC_DATA_W+:ECC_DATA_W]),
+        .codeword(encoded_s0[word*ECC_CODE_W+:ECC_CODE_W])
+    );
+  end
+
+  assign write_entry_s0.address  = write_address[ADDR_W-1:BANK_W];
+  assign write_entry_s0.codeword = encoded_s0;
+  assign write_entry_s0.inject   = inject;
 
   // ==========================================================================
   // BANKS
@@ -75,11 +94,9 @@ module rh_ram_banked #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BANKS-1:0][SKID_DEPTH-1:0] forward_match_s0;
   logic [BANKS-1:0][SKID_DEPTH-1:0] forward_select_s1;
-  logic [BANKS-1:0][SKID_DEPTH-1:0][DATA_W-1:0] skid_data;
-  logic [BANKS-1:0] bank_read_valid;
-  logic [BANKS-1:0][DATA_W-1:0] bank_read_data;
-  logic [BANKS-1:0] bank_correctable;
-  logic [BANKS-1:0] bank_uncorrectable;
+  logic [BANKS-1:0][SKID_DEPTH-1:0][STORED_W-1:0] skid_codeword;
+  logic [BANKS-1:0] bank_read_s1;
+  logic [BANKS-1:0][STORED_W-1:0] bank_codeword_s1;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic                          read_hit;
@@ -97,7 +114,10 @@ module rh_ram_banked #(
     logic                          ram_write;
     logic        [BANK_ADDR_W-1:0] ram_address;
     skid_entry_t                   ram_entry;
+    logic        [   STORED_W-1:0] ram_codeword;
     logic                          unused_inject_taken;
+    logic                          unused_correctable;
+    logic                          unused_uncorrectable;
 
     assign read_hit = read_enable && (read_bank_s0 == BANK_W'(bank));
     assign write_hit = write_accept_s0 && (write_bank_s0 == BANK_W'(bank));
@@ -147,7 +167,7 @@ module rh_ram_banked #(
 
       assign forward_match_s0[bank][slot] = read_hit && skid_valid_q[slot] &&
           (skid_q[slot].address == read_row_s0);
-      assign skid_data[bank][slot] = skid_q[slot].data;
+      assign skid_codeword[bank][slot] = skid_q[slot].codeword;
     end
 
     // BANK PORT
@@ -156,23 +176,30 @@ module rh_ram_banked #(
     assign ram_entry   = skid_valid_q[0] ? skid_q[0] : write_entry_s0;
     assign ram_address = read_hit ? read_row_s0 : ram_entry.address;
 
+    always_comb begin
+      ram_codeword = ram_entry.codeword;
+      ram_codeword[INJECT_FIRST_BIT] ^= ram_entry.inject.single_bit || ram_entry.inject.double_bit;
+      ram_codeword[INJECT_SECOND_BIT] ^= ram_entry.inject.double_bit;
+    end
+
     rh_ram_1rw #(
-        .DATA_W(DATA_W),
+        .DATA_W(STORED_W),
         .DEPTH (BANK_DEPTH),
-        .MEMORY(MEMORY)
+        .MEMORY(MEMORY),
+        .ECC   (1'b0)
     ) u_ram (
         .clk               (clk),
         .rst_n             (rst_n),
         .req               (ram_req),
         .write             (ram_write),
         .address           (ram_address),
-        .write_data        (ram_entry.data),
-        .inject            (ram_entry.inject),
+        .write_data        (ram_codeword),
+        .inject            ('0),
         .inject_taken      (unused_inject_taken),
-        .read_valid        (bank_read_valid[bank]),
-        .read_data         (bank_read_data[bank]),
-        .read_correctable  (bank_correctable[bank]),
-        .read_uncorrectable(bank_uncorrectable[bank])
+        .read_valid        (bank_read_s1[bank]),
+        .read_data         (bank_codeword_s1[bank]),
+        .read_correctable  (unused_correctable),
+        .read_uncorrectable(unused_uncorrectable)
     );
   end
 
@@ -181,10 +208,7 @@ module rh_ram_banked #(
   // ==========================================================================
   // The youngest matching entry wins. The read holds its bank, so that skid
   // cannot drain and the selected slot keeps its data through stage 1.
-  logic [ BANKS-1:0][SKID_DEPTH-1:0] forward_youngest_s0;
-  logic                              forward_hit_s2;
-  logic [DATA_W-1:0]                 forward_data_s1;
-  logic [DATA_W-1:0]                 forward_data_s2;
+  logic [BANKS-1:0][SKID_DEPTH-1:0] forward_youngest_s0;
 
   always_comb begin
     forward_youngest_s0 = '0;
@@ -200,44 +224,74 @@ module rh_ram_banked #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       forward_select_s1 <= '0;
-      forward_hit_s2    <= 1'b0;
     end else begin
       forward_select_s1 <= forward_youngest_s0;
-      forward_hit_s2    <= |forward_select_s1;
-    end
-  end
-
-  always_comb begin
-    forward_data_s1 = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      for (int slot = 0; slot < SKID_DEPTH; slot++) begin
-        forward_data_s1 |= {DATA_W{forward_select_s1[bank][slot]}} & skid_data[bank][slot];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (|forward_select_s1) begin
-      forward_data_s2 <= forward_data_s1;
     end
   end
 
   // ==========================================================================
   // READ RESULT
   // ==========================================================================
-  logic [DATA_W-1:0] bank_data_s2;
+  // A forwarded read hides the stale array word and any error on it
+  logic                read_s1;
+  logic                forward_s1;
+  logic [STORED_W-1:0] codeword_s1;
+  logic [  DATA_W-1:0] decoded_s1;
+  logic [   WORDS-1:0] word_corrected_s1;
+  logic [   WORDS-1:0] word_uncorrectable_s1;
+
+  assign read_s1 = |bank_read_s1;
+  assign forward_s1 = |forward_select_s1;
 
   always_comb begin
-    bank_data_s2 = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      bank_data_s2 |= {DATA_W{bank_read_valid[bank]}} & bank_read_data[bank];
+    codeword_s1 = '0;
+    if (forward_s1) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int slot = 0; slot < SKID_DEPTH; slot++) begin
+          codeword_s1 |= {STORED_W{forward_select_s1[bank][slot]}} & skid_codeword[bank][slot];
+        end
+      end
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        codeword_s1 |= {STORED_W{bank_read_s1[bank]}} & bank_codeword_s1[bank];
+      end
     end
   end
 
-  // A forwarded read hides the stale array word and any error on it
-  assign read_valid = |bank_read_valid;
-  assign read_data = forward_hit_s2 ? forward_data_s2 : bank_data_s2;
-  assign read_correctable = !forward_hit_s2 && (|bank_correctable);
-  assign read_uncorrectable = !forward_hit_s2 && (|bank_uncorrectable);
+  for (genvar word = 0; word < WORDS; word++) begin : g_decode
+    rh_secded_dec u_dec (
+        .codeword     (codeword_s1[word*ECC_CODE_W+:ECC_CODE_W]),
+        .data         (decoded_s1[word*ECC_DATA_W+:ECC_DATA_W]),
+        .corrected    (word_corrected_s1[word]),
+        .uncorrectable(word_uncorrectable_s1[word])
+    );
+  end
+
+  logic forward_hit_s2;
+  logic corrected_s2;
+  logic uncorrectable_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid       <= 1'b0;
+      forward_hit_s2   <= 1'b0;
+      corrected_s2     <= 1'b0;
+      uncorrectable_s2 <= 1'b0;
+    end else begin
+      read_valid       <= read_s1;
+      forward_hit_s2   <= forward_s1;
+      corrected_s2     <= read_s1 && (|word_corrected_s1);
+      uncorrectable_s2 <= read_s1 && (|word_uncorrectable_s1);
+    end
+  end
+
+  assign read_correctable   = corrected_s2 && !forward_hit_s2;
+  assign read_uncorrectable = uncorrectable_s2 && !forward_hit_s2;
+
+  always_ff @(posedge clk) begin
+    if (read_s1) begin
+      read_data <= decoded_s1;
+    end
+  end
 
 endmodule

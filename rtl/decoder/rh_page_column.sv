@@ -23,6 +23,7 @@ module rh_page_column
     // Lines
     input  logic                            line_valid,
     input  line_t                           line_data,
+    input  logic  [             31:0]       line_crc_term,
     input  logic                            line_error,
     input  logic                            line_poison,
     output logic                            line_ready,
@@ -51,7 +52,8 @@ module rh_page_column
   logic                      crc_valid;
   logic                      crc_first;
   logic                      crc_check;
-  line_t                     crc_data;
+  logic  [             31:0] crc_term;
+  logic  [             31:0] crc_trailer;
   addr_t                     crc_page_address;
   logic                      bitmap_write;
   logic  [BITMAP_ADDR_W-1:0] bitmap_write_address;
@@ -93,13 +95,15 @@ module rh_page_column
       .start_lines      (start_lines),
       .line_valid       (line_valid),
       .line_data        (line_data),
+      .line_crc_term    (line_crc_term),
       .line_error       (line_error),
       .line_poison      (line_poison),
       .line_ready       (line_ready),
       .crc_valid        (crc_valid),
       .crc_first        (crc_first),
       .crc_check        (crc_check),
-      .crc_data         (crc_data),
+      .crc_term         (crc_term),
+      .crc_trailer      (crc_trailer),
       .crc_page_address (crc_page_address),
       .bitmap_write     (bitmap_write),
       .bitmap_address   (bitmap_write_address),
@@ -140,7 +144,8 @@ module rh_page_column
       .line_valid        (crc_valid),
       .line_first        (crc_first),
       .line_check        (crc_check),
-      .line_data         (crc_data),
+      .line_term         (crc_term),
+      .line_trailer      (crc_trailer),
       .line_page_address (crc_page_address),
       .check_valid       (check_valid),
       .check_fail        (check_fail),

@@ -2,18 +2,19 @@
 module rh_page_crc32c
   import rh_pkg::*;
 (
-    input  logic  clk,
-    input  logic  rst_n,
-    input  logic  flush,
-    input  logic  line_valid,
-    input  logic  line_first,          // header line, restarts the CRC
-    input  logic  line_check,          // trailer line, compare bytes 0..3
-    input  line_t line_data,
-    input  addr_t line_page_address,
-    output logic  check_valid,
-    output logic  check_fail,
-    output addr_t check_page_address,
-    output logic  busy
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         flush,
+    input  logic         line_valid,
+    input  logic         line_first,          // header line, restarts the CRC
+    input  logic         line_check,          // trailer line, compare bytes 0..3
+    input  logic  [31:0] line_term,           // data term of the whole line
+    input  logic  [31:0] line_trailer,
+    input  addr_t        line_page_address,
+    output logic         check_valid,
+    output logic         check_fail,
+    output addr_t        check_page_address,
+    output logic         busy
 );
 
   localparam int unsigned CRC_W = 32;
@@ -25,18 +26,6 @@ module rh_page_crc32c
   // ==========================================================================
   function automatic logic [CRC_W-1:0] zero_step(input logic [CRC_W-1:0] state);
     zero_step = (state >> 1) ^ (state[0] ? POLY_REFLECTED : '0);
-  endfunction
-
-  // Row i masks the line bits that feed CRC bit i, starting from a zero state.
-  function automatic logic [CRC_W-1:0][AXI_DATA_W-1:0] data_masks();
-    logic [CRC_W-1:0] column;
-    column = POLY_REFLECTED;
-    for (int bit_index = AXI_DATA_W - 1; bit_index >= 0; bit_index--) begin
-      for (int row = 0; row < CRC_W; row++) begin
-        data_masks[row][bit_index] = column[row];
-      end
-      column = zero_step(column);
-    end
   endfunction
 
   // Row i masks the state bits that feed CRC bit i across one zero line.
@@ -54,7 +43,6 @@ module rh_page_crc32c
     end
   endfunction
 
-  localparam logic [CRC_W-1:0][AXI_DATA_W-1:0] DATA_MASK = data_masks();
   localparam logic [CRC_W-1:0][CRC_W-1:0] STATE_MASK = state_masks();
 
   function automatic logic [CRC_W-1:0] advance_state(input logic [CRC_W-1:0] state);
@@ -68,18 +56,13 @@ module rh_page_crc32c
   // ==========================================================================
   // STAGE 1: DATA TERM
   // ==========================================================================
-  logic  [CRC_W-1:0] data_term;
+  // The term of a line starting from a zero state is computed once for all
+  // columns as the line arrives, and comes here with it.
   logic              term_valid_q;
   logic              term_first_q;
   logic              term_check_q;
   logic  [CRC_W-1:0] term_q;
   addr_t             term_address_q;
-
-  always_comb begin
-    for (int row = 0; row < CRC_W; row++) begin
-      data_term[row] = ^(line_data & DATA_MASK[row]);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,7 +78,7 @@ module rh_page_crc32c
     if (line_valid) begin
       term_first_q   <= line_first;
       term_check_q   <= line_check;
-      term_q         <= line_check ? line_data[CRC_W-1:0] : data_term;
+      term_q         <= line_check ? line_trailer : line_term;
       term_address_q <= line_page_address;
     end
   end

@@ -299,10 +299,35 @@ module rh_page_decoder
   // ==========================================================================
   // READ DATA
   // ==========================================================================
+  // The CRC32C term of a line, from a zero state, is computed here once and
+  // goes to every column with the line. The columns then only advance their
+  // own CRC states.
+  localparam logic [31:0] CRC_POLY_REFLECTED = 32'h82F6_3B78;
+
+  function automatic logic [31:0][AXI_DATA_W-1:0] crc_term_masks();
+    logic [31:0] column;
+    column = CRC_POLY_REFLECTED;
+    for (int bit_index = AXI_DATA_W - 1; bit_index >= 0; bit_index--) begin
+      for (int row = 0; row < 32; row++) begin
+        crc_term_masks[row][bit_index] = column[row];
+      end
+      column = (column >> 1) ^ (column[0] ? CRC_POLY_REFLECTED : '0);
+    end
+  endfunction
+
+  localparam logic [31:0][AXI_DATA_W-1:0] CRC_TERM_MASK = crc_term_masks();
+
+  function automatic logic [31:0] crc_term(input line_t data);
+    for (int row = 0; row < 32; row++) begin
+      crc_term[row] = ^(data & CRC_TERM_MASK[row]);
+    end
+  endfunction
+
   logic                  line_valid_q;
   logic     [PORT_W-1:0] line_port_q;
   job_tag_t              line_job_q;
   line_t                 line_data_q;
+  logic     [      31:0] line_crc_term_q;
   logic                  line_error_q;
   logic                  line_poison_q;
   logic                  line_ours;
@@ -322,6 +347,7 @@ module rh_page_decoder
       line_port_q   <= PORT_W'(rd_dec_data.stream - STREAM_W'(STREAM_SIDE_A));
       line_job_q    <= rd_dec_data.job;
       line_data_q   <= rd_dec_data.data;
+      line_crc_term_q <= crc_term(rd_dec_data.data);
       line_error_q  <= rd_dec_data.error;
       line_poison_q <= rd_dec_data.poison;
     end
@@ -373,6 +399,7 @@ module rh_page_decoder
         .line_valid        (line_ours && (line_port_q[COLUMN_W-1:0] == COLUMN_W'(column))
                             && present_q[column]),
         .line_data(line_data_q),
+        .line_crc_term(line_crc_term_q),
         .line_error(line_error_q),
         .line_poison(line_poison_q),
         .line_ready(column_line_ready[column]),

@@ -19,6 +19,7 @@ module rh_page_parser
     // Lines from the read engine
     input  logic                      line_valid,
     input  line_t                     line_data,
+    input  logic  [             31:0] line_crc_term,
     input  logic                      line_error,
     input  logic                      line_poison,
     output logic                      line_ready,
@@ -26,7 +27,8 @@ module rh_page_parser
     output logic                      crc_valid,
     output logic                      crc_first,
     output logic                      crc_check,
-    output line_t                     crc_data,
+    output logic  [             31:0] crc_term,
+    output logic  [             31:0] crc_trailer,
     output addr_t                     crc_page_address,
     // Bitmap writes
     output logic                      bitmap_write,
@@ -90,6 +92,7 @@ module rh_page_parser
   logic                     fifo_pop_valid;
   logic                     fifo_pop_ready;
   line_t                    fifo_data;
+  logic  [            31:0] fifo_crc_term;
   logic  [FIFO_COUNT_W-1:0] fifo_count;
   logic                     fifo_parity_error;
   logic  [FIFO_COUNT_W-1:0] stale_count_q;
@@ -97,17 +100,17 @@ module rh_page_parser
   logic                     take;
 
   rh_fifo #(
-      .WIDTH(AXI_DATA_W),
+      .WIDTH(AXI_DATA_W + 32),
       .DEPTH(LINE_FIFO_DEPTH)
   ) u_line_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid  (arrival_push),
       .push_ready  (fifo_push_ready),
-      .push_data   (line_data),
+      .push_data   ({line_crc_term, line_data}),
       .pop_valid   (fifo_pop_valid),
       .pop_ready   (fifo_pop_ready),
-      .pop_data    (fifo_data),
+      .pop_data    ({fifo_crc_term, fifo_data}),
       .count       (fifo_count),
       .parity_error(fifo_parity_error)
   );
@@ -256,7 +259,8 @@ module rh_page_parser
   assign crc_valid = take && (walk_q == WALK_PAGES);
   assign crc_first = is_header;
   assign crc_check = is_trailer;
-  assign crc_data = fifo_data;
+  assign crc_term = fifo_crc_term;
+  assign crc_trailer = fifo_data[31:0];
   assign crc_page_address = page_address_q;
 
   assign bitmap_write = take && is_bitmap;

@@ -43,7 +43,6 @@ module rh_page_unpacker
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned OFFSET_W = 9;
   localparam int unsigned STEP_W = 10;
-  localparam int unsigned SHIFT_W = 9;
   localparam int unsigned GROUP_W = 61;
   localparam int unsigned LANE_W = 3;
   localparam int unsigned BYTE_INDEX_W = 6;
@@ -113,32 +112,31 @@ module rh_page_unpacker
   // ==========================================================================
   // PAGE STATE
   // ==========================================================================
-  logic                                 run_q;
-  logic                                 signed_q;
-  logic                                 ignore_nulls_q;
-  logic                                 has_bitmap_q;
-  logic [             6:0]              width_q;
-  logic [      STEP_W-1:0]              step_q;
-  logic [   ROW_LANES-1:0][SHIFT_W-1:0] lane_shift_q;
-  logic [     VALUE_W-1:0]              value_mask_q;
-  logic [     GROUP_W-1:0]              groups_q;
-  logic [      LANE_W-1:0]              tail_q;
-  logic                                 groups_zero_q;
-  logic                                 groups_one_q;
-  logic [    OFFSET_W-1:0]              offset_q;
-  logic [BYTE_INDEX_W-1:0]              byte_index_q;
-  logic [ BITMAP_ADDR_W:0]              bitmap_lines_q;
-  logic [ BITMAP_ADDR_W:0]              bitmap_issued_q;
+  logic                    run_q;
+  logic                    signed_q;
+  logic                    ignore_nulls_q;
+  logic                    has_bitmap_q;
+  logic [             6:0] width_q;
+  logic [      STEP_W-1:0] step_q;
+  logic [     VALUE_W-1:0] value_mask_q;
+  logic [     GROUP_W-1:0] groups_q;
+  logic [      LANE_W-1:0] tail_q;
+  logic                    groups_zero_q;
+  logic                    groups_one_q;
+  logic [    OFFSET_W-1:0] offset_q;
+  logic [BYTE_INDEX_W-1:0] byte_index_q;
+  logic [ BITMAP_ADDR_W:0] bitmap_lines_q;
+  logic [ BITMAP_ADDR_W:0] bitmap_issued_q;
 
-  logic                                 page_load;
-  logic                                 page_skip;
-  logic                                 emit;
-  logic                                 emit_final;
-  logic [             3:0]              emit_count;
-  logic [        STEP_W:0]              offset_sum;
-  logic                                 need_next;
-  logic                                 null_ready;
-  logic                                 credit_ok;
+  logic                    page_load;
+  logic                    page_skip;
+  logic                    emit;
+  logic                    emit_final;
+  logic [             3:0] emit_count;
+  logic [        STEP_W:0] offset_sum;
+  logic                    need_next;
+  logic                    null_ready;
+  logic                    credit_ok;
 
   // A page with no rows has no value lines and is retired without loading.
   assign page_skip = !run_q && info_valid && (info_rows == '0);
@@ -195,9 +193,6 @@ module rh_page_unpacker
       step_q <= STEP_W'({info_width, 3'b000});
       value_mask_q <= (info_width >= 7'd64) ? '1 : ((VALUE_W'(1) << info_width) - 1'b1);
       bitmap_lines_q <= (BITMAP_ADDR_W + 1)'(info_rows[31:9]) + (BITMAP_ADDR_W + 1)'(info_rows[8:0] != '0);
-      for (int lane = 0; lane < ROW_LANES; lane++) begin
-        lane_shift_q[lane] <= SHIFT_W'(lane) * SHIFT_W'(info_width);
-      end
     end
   end
 
@@ -321,11 +316,35 @@ module rh_page_unpacker
   // ==========================================================================
   // EXTRACT AND NORMALIZE
   // ==========================================================================
+  // Lane k starts k widths into the line. The lanes are split off in three
+  // levels, by four widths, then two, then one, so the shifters narrow at each
+  // level instead of each lane shifting the whole line.
+  logic [1:0][4*VALUE_W-1:0] by_four;
+  logic [3:0][2*VALUE_W-1:0] by_two;
+  logic [ROW_LANES-1:0][VALUE_W-1:0] by_one;
+
+  if (ROW_LANES != 8) begin : g_bad_lanes
+    $error("rh_page_unpacker: the lane split is built for eight lanes");
+  end
+
+  always_comb begin
+    by_four[0] = extract_line_q[4*VALUE_W-1:0];
+    by_four[1] = (4 * VALUE_W)'(extract_line_q >> {width_q, 2'b00});
+    for (int half = 0; half < 2; half++) begin
+      by_two[2*half]   = by_four[half][2*VALUE_W-1:0];
+      by_two[2*half+1] = (2 * VALUE_W)'(by_four[half] >> {width_q, 1'b0});
+    end
+    for (int quarter = 0; quarter < 4; quarter++) begin
+      by_one[2*quarter]   = by_two[quarter][VALUE_W-1:0];
+      by_one[2*quarter+1] = VALUE_W'(by_two[quarter] >> width_q);
+    end
+  end
+
   always_comb begin
     for (int lane = 0; lane < ROW_LANES; lane++) begin
       logic [VALUE_W-1:0] raw;
       logic               sign;
-      raw = VALUE_W'(extract_line_q >> lane_shift_q[lane]);
+      raw = by_one[lane];
       sign = raw[6'(width_q-1'b1)];
       out_values[lane] = raw & value_mask_q;
       if (signed_q) begin

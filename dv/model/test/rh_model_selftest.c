@@ -190,6 +190,7 @@ static void page_test(void) {
   for (i = 0; i < count && i < 1000; i++) {
     rh_u64 raw = rh_keys_value(big, (int)i) & 0x1FFF;
     rh_u64 expected = (raw & 0x1000) ? (raw | ~0x1FFFull) ^ (1ull << 63) : raw ^ (1ull << 63);
+    if (rh_keys_is_null(big, (int)i)) expected = 0;  // a null key reads as 0
     if (rows[i].key0 != expected || rows[i].null0 != rh_keys_is_null(big, (int)i) ||
         rows[i].rowid != 5000 + i) {
       EXPECT(0, "row %d decoded as 0x%llx null %d rowid %llu", (int)i, (rh_u64)rows[i].key0,
@@ -344,7 +345,7 @@ static void join_test(void) {
   // DESCRIPTOR RULES
   post_job(4, RH_OP_SORT, 0, 0, 0, param_block(1), OUTPUT_BASE);
   job = rh_job_predict(0, descriptor, 0);
-  EXPECT(rh_job_code(job) == RH_CODE_UNSUPPORTED && rh_job_rows_out(job) == 0, "SORT is unsupported");
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "SORT of pages without scratch");
   post_job(4, 9, 0, 0, 0, param_block(1), OUTPUT_BASE);
   job = rh_job_predict(0, descriptor, 0);
   EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "opcode 9");
@@ -661,6 +662,1030 @@ static void generator_test(void) {
   EXPECT(rh_keys_gen_targeted(keys, 10, 77, 2, 0, -1, -1, -1, 8) == 0, "a 2-bit column has no key left to add");
 }
 
+// ============================================================================
+// PARTITION
+// ============================================================================
+// Expected bytes are built here by scanning the rows once per partition, which
+// is independent of the counting pass of the model.
+typedef struct {
+  int rows;
+  int two_keys;
+  int records;
+  int input_nulls;
+  int output_nulls;
+  int fanout_log2;
+  int radix_shift;
+  int width;
+  int is_signed;
+  int domain;  // keys drawn from 0 to domain - 1, 0 for uniform 64-bit keys
+  rh_u64 seed;
+} part_case_t;
+
+typedef struct {
+  rh_u64 key0;
+  rh_u64 key1;
+  rh_u64 rowid;
+  int flags;
+} part_row_t;
+
+static const rh_u64 OUT1_BASE = 0xC00000;
+static const rh_u64 OUT2_BASE = 0xE00000;
+
+static void put_bytes(unsigned char *bytes, rh_u64 value) {
+  int i;
+  for (i = 0; i < 8; i++) bytes[i] = (unsigned char)(value >> (8 * i));
+}
+
+static int buffer_same(int job, int index, const unsigned char *expected, rh_u64 length) {
+  rh_u64 i;
+  if (rh_job_buffer_length(job, index) != length) return 0;
+  for (i = 0; i < length; i++) {
+    if (rh_job_buffer_byte(job, index, i) != expected[i]) return 0;
+  }
+  return 1;
+}
+
+// Writes the case's side A and parameter block; fills rows with the values the engine sees.
+static void part_setup(const part_case_t *c, rh_u64 block, part_row_t *rows, int key_sets[2]) {
+  rh_u64 config = 0;
+  rh_u64 state = c->seed;
+  int k;
+  int i;
+  for (k = 0; k < 2; k++) {
+    key_sets[k] = rh_keys_new();
+    for (i = 0; i < c->rows; i++) {
+      rh_u64 value = next_random(&state);
+      if (c->domain) value %= (rh_u64)c->domain;
+      rh_keys_push(key_sets[k], value, c->input_nulls && next_random(&state) % 8 == 0);
+    }
+    if (c->width < 64) rh_keys_mask(key_sets[k], c->width);
+  }
+  rh_param_clear(block);
+  rh_param_set_seed(block, c->seed * 7 + 1);
+  rh_param_set_rowid_base(block, 0, 0x100000000ull + c->seed);
+  if (c->two_keys) config |= RH_CFG_KEY1_ENABLE;
+  if (c->output_nulls) config |= RH_CFG_OUTPUT_NULLS;
+  config |= rh_config_field("FANOUT_LOG2", (rh_u64)c->fanout_log2);
+  config |= rh_config_field("RADIX_SHIFT", (rh_u64)c->radix_shift);
+  if (c->records) {
+    rh_u64 length = rh_records_write(DATA_BASE, key_sets[0], c->two_keys ? key_sets[1] : -1, -1,
+                                     0x100000000ull + c->seed, c->width, c->is_signed);
+    config |= RH_CFG_SIDE_A_RECORDS;
+    rh_param_set_column(block, 0, 0, DATA_BASE, length);
+    if (c->input_nulls) {
+      config |= RH_CFG_SIDE_A_NULLS;
+      rh_param_set_column(block, 0, 1, DATA_BASE + 0x80000,
+                          rh_null_array_write(DATA_BASE + 0x80000, key_sets[0], c->two_keys ? key_sets[1] : -1));
+    }
+  } else {
+    if (c->is_signed) config |= RH_CFG_KEY0_SIGNED | RH_CFG_KEY1_SIGNED;
+    rh_param_set_column(block, 0, 0, DATA_BASE, rh_column_write(DATA_BASE, key_sets[0], c->width, c->input_nulls, 97));
+    if (c->two_keys) {
+      rh_param_set_column(block, 0, 1, DATA_BASE + 0x80000,
+                          rh_column_write(DATA_BASE + 0x80000, key_sets[1], c->width, c->input_nulls, 97));
+    }
+  }
+  rh_param_set_config(block, config);
+  for (i = 0; i < c->rows; i++) {
+    int null0 = rh_keys_is_null(key_sets[0], i);
+    int null1 = c->two_keys && rh_keys_is_null(key_sets[1], i);
+    rows[i].key0 = null0 ? 0 : rh_normalize(rh_keys_value(key_sets[0], i), c->width, c->is_signed);
+    rows[i].key1 = !c->two_keys || null1 ? 0 : rh_normalize(rh_keys_value(key_sets[1], i), c->width, c->is_signed);
+    rows[i].rowid = 0x100000000ull + c->seed + (rh_u64)i;
+    rows[i].flags = null0 | (null1 << 1);
+  }
+}
+
+static void part_case(const part_case_t *c) {
+  rh_u64 block = param_block(7);
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 9);
+  rh_u64 size = c->two_keys ? 24 : 16;
+  int fanout = 1 << c->fanout_log2;
+  part_row_t *rows = (part_row_t *)calloc((size_t)c->rows + 1, sizeof(part_row_t));
+  unsigned char *out0 = (unsigned char *)calloc((size_t)((rh_u64)c->rows * size) + 1, 1);
+  unsigned char *out1 = (unsigned char *)calloc((size_t)(fanout + 1) * 8, 1);
+  unsigned char *out2 = (unsigned char *)calloc((size_t)c->rows + 1, 1);
+  int key_sets[2];
+  rh_u64 written = 0;
+  int nonempty = 0;
+  int job;
+  int p;
+  int i;
+  rh_mem_reset();
+  rh_model_reset();
+  part_setup(c, block, rows, key_sets);
+  rh_param_set_output(block, RH_OUT_0, 0, (rh_u64)c->rows * size);
+  rh_param_set_output(block, RH_OUT_1, OUT1_BASE, (rh_u64)(fanout + 1) * 8);
+  rh_param_set_output(block, RH_OUT_2, OUT2_BASE, c->output_nulls ? (rh_u64)c->rows : 0);
+
+  // EXPECTED, ONE SCAN PER PARTITION
+  for (p = 0; p < fanout; p++) {
+    int count = 0;
+    put_bytes(out1 + 8 * p, written * size);
+    for (i = 0; i < c->rows; i++) {
+      rh_u64 hash = rh_hash(c->seed * 7 + 1, rows[i].key0, rows[i].key1, c->two_keys);
+      if ((int)((hash >> (32 + c->radix_shift)) & (rh_u64)(fanout - 1)) != p) continue;
+      put_bytes(out0 + written * size, rows[i].key0);
+      if (c->two_keys) put_bytes(out0 + written * size + 8, rows[i].key1);
+      put_bytes(out0 + written * size + size - 8, rows[i].rowid);
+      out2[written] = (unsigned char)rows[i].flags;
+      written++;
+      count++;
+    }
+    nonempty += count > 0;
+  }
+  put_bytes(out1 + 8 * fanout, written * size);
+
+  post_job(9, RH_OP_PARTITION, 0, 0, 0, block, OUTPUT_BASE);
+  job = rh_job_predict(3, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "PARTITION case seed %llu code 0x%x", c->seed, rh_job_code(job));
+  EXPECT(rh_job_rows_in(job) == (rh_u64)c->rows && rh_job_rows_out(job) == (rh_u64)c->rows,
+         "PARTITION case seed %llu rows %llu %llu", c->seed, rh_job_rows_in(job), rh_job_rows_out(job));
+  EXPECT(buffer_same(job, 0, out0, (rh_u64)c->rows * size), "PARTITION case seed %llu output 0", c->seed);
+  EXPECT(buffer_same(job, 1, out1, (rh_u64)(fanout + 1) * 8), "PARTITION case seed %llu offset table", c->seed);
+  EXPECT(buffer_same(job, 2, out2, c->output_nulls ? (rh_u64)c->rows : 0), "PARTITION case seed %llu null array",
+         c->seed);
+  if (c->rows > 2 * fanout && !c->domain) {
+    EXPECT(nonempty > fanout / 2, "PARTITION case seed %llu fills only %d of %d partitions", c->seed, nonempty, fanout);
+  }
+
+  // THE CHECKER ON OUTPUTS 0 TO 2
+  rh_mem_write_bytes(OUTPUT_BASE, out0, (size_t)((rh_u64)c->rows * size));
+  rh_mem_write_bytes(OUT1_BASE, out1, (size_t)(fanout + 1) * 8);
+  rh_mem_write_bytes(OUT2_BASE, out2, (size_t)c->rows);
+  engine_status(descriptor, RH_CODE_SUCCESS, 0, (rh_u64)c->rows, (rh_u64)c->rows, 0);
+  EXPECT(rh_job_check(job) == 0, "PARTITION case seed %llu checks clean", c->seed);
+  rh_mem_write_u8(OUT1_BASE + 8 * (rh_u64)fanout, rh_mem_read_u8(OUT1_BASE + 8 * (rh_u64)fanout) ^ 1);
+  EXPECT(quiet_check(job) == 1, "PARTITION case seed %llu wrong total offset is caught", c->seed);
+  rh_mem_write_bytes(OUT1_BASE, out1, (size_t)(fanout + 1) * 8);
+  if (c->output_nulls && c->rows) {
+    rh_mem_write_u8(OUT2_BASE + (rh_u64)c->rows - 1, out2[c->rows - 1] ^ 4);
+    EXPECT(quiet_check(job) == 1, "PARTITION case seed %llu wrong null byte is caught", c->seed);
+  }
+  free(rows);
+  free(out0);
+  free(out1);
+  free(out2);
+  rh_model_reset();
+}
+
+// Partition of 64-bit key 0 under seed 0x5EED at fan-out 16, radix shift 0, worked from the
+// hash vectors: keys 0, 1, 2 and 3 with row identifiers 40 to 43.
+static void partition_hand_test(void) {
+  rh_u64 block = param_block(7);
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 9);
+  int keys = rh_keys_new();
+  int field[4];
+  int job;
+  int i;
+  rh_mem_reset();
+  rh_model_reset();
+  rh_keys_gen_sequential(keys, 4, 0, 1);
+  rh_param_clear(block);
+  rh_param_set_seed(block, 0x5EED);
+  rh_param_set_rowid_base(block, 0, 40);
+  rh_param_set_config(block, rh_config_field("FANOUT_LOG2", 4));
+  rh_param_set_column(block, 0, 0, DATA_BASE, rh_column_write(DATA_BASE, keys, 64, 0, 0));
+  rh_param_set_output(block, RH_OUT_0, 0, 64);
+  rh_param_set_output(block, RH_OUT_1, OUT1_BASE, 17 * 8);
+  post_job(9, RH_OP_PARTITION, 0, 0, 0, block, OUTPUT_BASE);
+  for (i = 0; i < 4; i++) field[i] = (int)((rh_hash(0x5EED, (rh_u64)i, 0, 0) >> 32) & 15);
+  job = rh_job_predict(1, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_output_length(job) == 64, "hand PARTITION");
+  for (i = 0; i <= 16; i++) {
+    int before = 0;
+    int k;
+    rh_u64 entry = 0;
+    int byte;
+    for (k = 0; k < 4; k++) before += field[k] < i;
+    for (byte = 7; byte >= 0; byte--) entry = (entry << 8) | (rh_u64)rh_job_buffer_byte(job, 1, 8 * (rh_u64)i + byte);
+    EXPECT(entry == 16 * (rh_u64)before, "hand PARTITION offset %d is %llu", i, entry);
+  }
+  rh_model_reset();
+}
+
+static void partition_rules_test(void) {
+  static const struct {
+    int fanout_log2;
+    int radix_shift;
+    int code;
+  } rule[] = {{3, 0, RH_CODE_DESC_ERROR}, {9, 0, RH_CODE_DESC_ERROR},  {0, 0, RH_CODE_DESC_ERROR},
+              {4, 28, RH_CODE_SUCCESS},   {4, 29, RH_CODE_DESC_ERROR}, {8, 24, RH_CODE_SUCCESS},
+              {8, 25, RH_CODE_DESC_ERROR}, {6, 63, RH_CODE_DESC_ERROR}, {5, 27, RH_CODE_SUCCESS}};
+  rh_u64 block = param_block(7);
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 9);
+  int keys = rh_keys_new();
+  rh_u64 bytes;
+  size_t r;
+  int job;
+  rh_mem_reset();
+  rh_model_reset();
+  rh_keys_gen_sequential(keys, 50, 7, 3);
+  rh_keys_set_nulls(keys, 100, 2);
+  bytes = rh_column_write(DATA_BASE, keys, 20, 1, 16);
+  for (r = 0; r < sizeof rule / sizeof rule[0]; r++) {
+    rh_param_clear(block);
+    rh_param_set_config(block, rh_config_field("FANOUT_LOG2", (rh_u64)rule[r].fanout_log2) |
+                                   rh_config_field("RADIX_SHIFT", (rh_u64)rule[r].radix_shift));
+    rh_param_set_column(block, 0, 0, DATA_BASE, bytes);
+    rh_param_set_output(block, RH_OUT_0, 0, 800);
+    rh_param_set_output(block, RH_OUT_1, OUT1_BASE, 257 * 8);
+    post_job(9, RH_OP_PARTITION, 0, 0, 0, block, OUTPUT_BASE);
+    job = rh_job_predict(1, descriptor, 0);
+    EXPECT(rh_job_code(job) == rule[r].code, "FANOUT_LOG2 %d RADIX_SHIFT %d gave 0x%x", rule[r].fanout_log2,
+           rule[r].radix_shift, rh_job_code(job));
+    if (rule[r].code == RH_CODE_DESC_ERROR) {
+      EXPECT(rh_job_rows_in(job) == 0 && rh_job_rows_out(job) == 0, "rejected PARTITION counts no rows");
+    }
+  }
+
+  // SIZES AT CAPACITY AND ONE BYTE SHORT: 50 rows of 16 bytes, 17 entries, 50 null bytes
+  rh_param_set_config(block, rh_config_field("FANOUT_LOG2", 4) | RH_CFG_OUTPUT_NULLS);
+  rh_param_set_output(block, RH_OUT_0, 0, 800);
+  rh_param_set_output(block, RH_OUT_1, OUT1_BASE, 136);
+  rh_param_set_output(block, RH_OUT_2, OUT2_BASE, 50);
+  job = rh_job_predict(1, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_buffer_length(job, 2) == 50, "every output at capacity");
+  rh_param_set_output(block, RH_OUT_0, 0, 799);
+  job = rh_job_predict(1, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "output 0 one byte short");
+  rh_param_set_output(block, RH_OUT_0, 0, 800);
+  rh_param_set_output(block, RH_OUT_1, OUT1_BASE, 135);
+  job = rh_job_predict(1, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "offset table one byte short");
+  rh_param_set_output(block, RH_OUT_1, OUT1_BASE, 136);
+  rh_param_set_output(block, RH_OUT_2, OUT2_BASE, 49);
+  job = rh_job_predict(1, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "null array one byte short");
+  rh_param_set_config(block, rh_config_field("FANOUT_LOG2", 4));
+  rh_param_set_output(block, RH_OUT_2, OUT2_BASE + 8, 0);
+  job = rh_job_predict(1, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_buffer_length(job, 2) == 0,
+         "output 2 is not used without OUTPUT_NULLS");
+  rh_param_set_output(block, RH_OUT_1, OUT1_BASE + 32, 136);
+  job = rh_job_predict(1, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "misaligned offset table");
+  rh_param_set_output(block, RH_OUT_1, OUT1_BASE, 136);
+
+  // WRITE AND READ ERRORS
+  rh_mem_set_response(OUT1_BASE + 64, 1, RH_RESP_SLVERR);
+  job = rh_job_predict(1, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_BUS_ERROR && rh_job_error_address(job) == OUT1_BASE + 64,
+         "write error on the offset table");
+  rh_mem_clear_responses();
+  rh_mem_set_response(rh_column_page_address(DATA_BASE, 2) + 64, 0, RH_RESP_SLVERR);
+  job = rh_job_predict(1, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_BUS_ERROR &&
+             rh_job_error_address(job) == rh_column_page_address(DATA_BASE, 2) + 64,
+         "read error in the first pass");
+  rh_mem_clear_responses();
+
+  // NO ROWS
+  rh_keys_clear(keys);
+  rh_param_set_column(block, 0, 0, DATA_BASE, rh_column_write(DATA_BASE, keys, 20, 1, 16));
+  rh_param_set_output(block, RH_OUT_0, 0, 0);
+  job = rh_job_predict(1, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_output_length(job) == 0 &&
+             rh_job_buffer_length(job, 1) == 136 && rh_job_buffer_byte(job, 1, 128) == 0,
+         "empty PARTITION writes an offset table of zeros");
+  rh_param_set_output(block, RH_OUT_1, OUT1_BASE, 0);
+  job = rh_job_predict(1, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "empty PARTITION still needs its offset table");
+  rh_model_reset();
+}
+
+static void partition_test(void) {
+  static const part_case_t cases[] = {
+      // rows two_keys records in_nulls out_nulls log2 shift width signed domain seed
+      {700, 0, 0, 0, 0, 4, 0, 64, 0, 0, 1},      {700, 0, 0, 1, 1, 8, 24, 64, 0, 0, 2},
+      {500, 1, 0, 1, 1, 6, 13, 17, 1, 0, 3},     {500, 1, 1, 1, 1, 5, 27, 64, 0, 0, 4},
+      {300, 0, 1, 0, 1, 7, 5, 64, 0, 0, 5},      {200, 0, 0, 1, 0, 4, 28, 8, 1, 3, 6},
+      {600, 1, 1, 0, 0, 8, 0, 64, 0, 40, 7},     {1, 0, 0, 0, 1, 4, 0, 64, 0, 0, 8},
+      {900, 0, 0, 0, 0, 8, 16, 32, 0, 0, 9},     {64, 0, 1, 1, 1, 4, 2, 64, 0, 1, 10}};
+  size_t i;
+  partition_hand_test();
+  partition_rules_test();
+  for (i = 0; i < sizeof cases / sizeof cases[0]; i++) part_case(&cases[i]);
+}
+
+// ============================================================================
+// FILTER BY HAND
+// ============================================================================
+// Eight rows: key 0 signed width 8, key 1 unsigned width 32, filter column
+// unsigned width 16, row identifiers 500 to 507.
+//   row      0    1    2    3    4    5    6    7
+//   key 0   -3    5    0  127 -128 null   2    5
+//   key 1  100  200  300 null  200  300  100  200
+//   filter  10   20 null   40   50   60   70   80
+static const rh_u64 hand_key0[8] = {0xFD, 5, 0, 127, 0x80, 9, 2, 5};
+static const rh_u64 hand_key1[8] = {100, 200, 300, 7, 200, 300, 100, 200};
+static const rh_u64 hand_filter[8] = {10, 20, 33, 40, 50, 60, 70, 80};
+
+static rh_u64 s8(rh_u64 raw) { return rh_normalize(raw, 8, 1); }
+
+static void filter_setup(rh_u64 block, int records) {
+  int key0 = rh_keys_new();
+  int key1 = rh_keys_new();
+  int filter = rh_keys_new();
+  rh_u64 config = RH_CFG_KEY1_ENABLE | RH_CFG_KEY0_SIGNED | RH_CFG_OUTPUT_NULLS;
+  int i;
+  for (i = 0; i < 8; i++) {
+    rh_keys_push(key0, hand_key0[i], i == 5);
+    rh_keys_push(key1, hand_key1[i], i == 3);
+    rh_keys_push(filter, hand_filter[i], i == 2);
+  }
+  rh_param_clear(block);
+  rh_param_set_rowid_base(block, 0, 500);
+  if (records) {
+    // key 1 is written already normalized, so the record writer sees width 8 signed for key 0 only
+    rh_u64 offset = 0;
+    for (i = 0; i < 8; i++, offset += 24) {
+      rh_mem_write_u64(DATA_BASE + offset, s8(hand_key0[i]));
+      rh_mem_write_u64(DATA_BASE + offset + 8, hand_key1[i]);
+      rh_mem_write_u64(DATA_BASE + offset + 16, 500 + (rh_u64)i);
+    }
+    rh_param_set_column(block, 0, 0, DATA_BASE, offset);
+    rh_param_set_column(block, 0, 1, DATA_BASE + 0x10000, rh_null_array_write(DATA_BASE + 0x10000, key0, key1));
+    config |= RH_CFG_SIDE_A_RECORDS | RH_CFG_SIDE_A_NULLS;
+  } else {
+    rh_param_set_column(block, 0, 0, DATA_BASE, rh_column_write(DATA_BASE, key0, 8, 1, 3));
+    rh_param_set_column(block, 0, 1, DATA_BASE + 0x10000, rh_column_write(DATA_BASE + 0x10000, key1, 32, 1, 5));
+    rh_param_set_column(block, 0, 3, DATA_BASE + 0x20000, rh_column_write(DATA_BASE + 0x20000, filter, 16, 1, 0));
+  }
+  rh_param_set_config(block, config);
+  rh_param_set_output(block, RH_OUT_0, 0, 8 * 24);
+  rh_param_set_output(block, RH_OUT_1, OUT1_BASE, 1);
+  rh_param_set_output(block, RH_OUT_2, OUT2_BASE, 8);
+}
+
+static rh_u64 predicate_config(int column, int op) { return 1 | ((rh_u64)column << 1) | ((rh_u64)op << 3); }
+
+// Runs the job and compares it with the rows in the selection mask.
+static void filter_expect(rh_u64 block, int mask, const char *name) {
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 10);
+  unsigned char records[8 * 24];
+  unsigned char nulls[8];
+  rh_u64 selected = 0;
+  int job;
+  int i;
+  for (i = 0; i < 8; i++) {
+    if (!((mask >> i) & 1)) continue;
+    put_bytes(records + 24 * selected, i == 5 ? 0 : s8(hand_key0[i]));
+    put_bytes(records + 24 * selected + 8, i == 3 ? 0 : hand_key1[i]);
+    put_bytes(records + 24 * selected + 16, 500 + (rh_u64)i);
+    nulls[selected] = (unsigned char)((i == 5) | ((i == 3) << 1));
+    selected++;
+  }
+  post_job(10, RH_OP_FILTER, 0, 0, 0, block, OUTPUT_BASE);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "FILTER %s code 0x%x", name, rh_job_code(job));
+  EXPECT(rh_job_rows_in(job) == 8 && rh_job_rows_out(job) == selected, "FILTER %s rows %llu %llu", name,
+         rh_job_rows_in(job), rh_job_rows_out(job));
+  EXPECT(buffer_same(job, 0, records, 24 * selected), "FILTER %s records", name);
+  EXPECT(rh_job_buffer_length(job, 1) == 1 && rh_job_buffer_byte(job, 1, 0) == mask, "FILTER %s bitmap 0x%x", name,
+         rh_job_buffer_byte(job, 1, 0));
+  EXPECT(buffer_same(job, 2, nulls, selected), "FILTER %s null array", name);
+}
+
+static void filter_hand_test(int records) {
+  rh_u64 block = param_block(8);
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 10);
+  int job;
+  int i;
+  rh_mem_reset();
+  rh_model_reset();
+  filter_setup(block, records);
+
+  filter_expect(block, 0xFF, "without predicates");
+  rh_param_set_predicate(block, 2, predicate_config(0, 0), s8(0xFD), s8(5));
+  filter_expect(block, 0xC7, "key 0 from -3 to 5");
+  rh_param_set_predicate(block, 2, predicate_config(0, 2), s8(5), 0);
+  filter_expect(block, 0x5D, "key 0 unequal to 5, a null never holds");
+  rh_param_set_predicate(block, 2, predicate_config(0, 1), s8(0x80), 0);
+  filter_expect(block, 0x10, "key 0 equal to -128");
+  rh_param_set_predicate(block, 2, predicate_config(1, 3), 0, 0);
+  rh_param_set_set_value(block, 0, 100);
+  filter_expect(block, 0x00, "an empty set");
+  rh_param_set_set_value(block, 1, 300);
+  rh_param_set_predicate(block, 2, predicate_config(1, 3), 0, 2);
+  filter_expect(block, 0x65, "key 1 in {100, 300}");
+  for (i = 0; i < 15; i++) rh_param_set_set_value(block, i, 1000 + (rh_u64)i);
+  rh_param_set_set_value(block, 15, 200);
+  rh_param_set_predicate(block, 2, predicate_config(1, 3), 0, 0xFFE0 | 16);
+  filter_expect(block, 0x92, "key 1 matching the sixteenth set value");
+  rh_param_set_predicate(block, 2, predicate_config(1, 3), 0, 15);
+  filter_expect(block, 0x00, "the sixteenth value outside a set of 15");
+  rh_param_set_predicate(block, 2, 0, 0, 0);
+  if (!records) {
+    rh_param_set_predicate(block, 0, predicate_config(2, 1), 50, 0);
+    filter_expect(block, 0x10, "filter column equal to 50");
+    rh_param_set_predicate(block, 0, predicate_config(2, 2), 20, 0);
+    filter_expect(block, 0xF9, "filter column unequal to 20, a null never holds");
+
+    // FOUR PREDICATES
+    rh_param_set_predicate(block, 0, predicate_config(1, 0), 0, ~0ull);
+    rh_param_set_predicate(block, 1, predicate_config(1, 2), 200, 0);
+    rh_param_set_predicate(block, 2, predicate_config(2, 0), 20, 70);
+    rh_param_set_predicate(block, 3, predicate_config(0, 2), s8(0x80), 0);
+    filter_expect(block, 0x40, "four predicates");
+    rh_param_set_predicate(block, 3, predicate_config(0, 2) & ~1ull, s8(0x80), 0);
+    filter_expect(block, 0x60, "a disabled predicate");
+  }
+
+  // OUTPUT SIZES
+  filter_setup(block, records);
+  rh_param_set_output(block, RH_OUT_0, 0, 8 * 24 - 1);
+  post_job(10, RH_OP_FILTER, 0, 0, 0, block, OUTPUT_BASE);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "FILTER output 0 one byte short");
+  rh_param_set_output(block, RH_OUT_0, 0, 8 * 24);
+  rh_param_set_output(block, RH_OUT_2, OUT2_BASE, 7);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "FILTER output 2 one byte short");
+  rh_param_set_output(block, RH_OUT_2, OUT2_BASE, 8);
+  rh_param_set_output(block, RH_OUT_1, OUT1_BASE + 8, 0);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_buffer_length(job, 1) == 0,
+         "FILTER without a bitmap ignores the output 1 address");
+
+  // THE CHECKER ON THE BITMAP
+  rh_param_set_output(block, RH_OUT_1, OUT1_BASE, 1);
+  job = rh_job_predict(5, descriptor, 0);
+  for (i = 0; i < 8 * 24; i++) rh_mem_write_u8(OUTPUT_BASE + (rh_u64)i, rh_job_output_byte(job, (rh_u64)i));
+  for (i = 0; i < 8; i++) rh_mem_write_u8(OUT2_BASE + (rh_u64)i, rh_job_buffer_byte(job, 2, (rh_u64)i));
+  rh_mem_write_u8(OUT1_BASE, 0xFF);
+  engine_status(descriptor, RH_CODE_SUCCESS, 0, 8, 8, 0);
+  EXPECT(rh_job_check(job) == 0, "FILTER checks clean");
+  rh_mem_write_u8(OUT1_BASE, 0x7F);
+  EXPECT(quiet_check(job) == 1, "FILTER wrong bitmap is caught");
+  rh_model_reset();
+}
+
+static void filter_rules_test(void) {
+  rh_u64 block = param_block(8);
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 10);
+  int job;
+  rh_mem_reset();
+  rh_model_reset();
+  filter_setup(block, 0);
+  post_job(10, RH_OP_FILTER, 0, 0, 0, block, OUTPUT_BASE);
+  rh_param_set_predicate(block, 1, predicate_config(3, 0), 0, 0);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR && rh_job_rows_in(job) == 0, "FILTER predicate on column 3");
+  rh_param_set_predicate(block, 1, predicate_config(3, 0) & ~1ull, 0, 0);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "a disabled predicate on column 3 is ignored");
+  rh_param_set_predicate(block, 1, predicate_config(0, 3), 0, 17);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "FILTER set of 17 values");
+  rh_param_set_predicate(block, 1, predicate_config(0, 0), 0, 17);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "a range HI of 17 is no set count");
+  rh_param_set_predicate(block, 1, predicate_config(2, 1), 0, 0);
+  rh_param_set_column(block, 0, 3, DATA_BASE + 0x20000, 0);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "FILTER predicate on an absent filter column");
+  rh_param_set_predicate(block, 1, predicate_config(1, 1), 0, 0);
+  rh_param_set_config(block, RH_CFG_KEY0_SIGNED);
+  rh_param_set_column(block, 0, 1, 0, 0);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "FILTER predicate on key 1 without KEY1_ENABLE");
+  rh_param_set_predicate(block, 1, predicate_config(0, 1), 0, 0);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_output_length(job) == 0, "FILTER of one key");
+  rh_model_reset();
+}
+
+static void filter_test(void) {
+  filter_hand_test(0);
+  filter_hand_test(1);
+  filter_rules_test();
+}
+
+// ============================================================================
+// SORT AND SMJ
+// ============================================================================
+// Expected orders here come from a merge sort on explicit tuples, and join
+// results from a nested loop, both written apart from the model's executor.
+static const rh_u64 SORT_OUT2 = 0xA00000;
+static const rh_u64 SORT_SCRATCH = 0x1000000;
+
+typedef struct {
+  rh_u64 tuple[5];  // key 0 not null, key 0, key 1 not null, key 1, row identifier
+  int flags;
+} sort_entry_t;
+
+static void store_u64(unsigned char *bytes, rh_u64 value) {
+  int i;
+  for (i = 0; i < 8; i++) bytes[i] = (unsigned char)(value >> (8 * i));
+}
+
+static int same_bytes(int job, int index, const unsigned char *expected, rh_u64 length) {
+  rh_u64 i;
+  if (rh_job_buffer_length(job, index) != length) return 0;
+  for (i = 0; i < length; i++) {
+    if (rh_job_buffer_byte(job, index, i) != expected[i]) return 0;
+  }
+  return 1;
+}
+
+static int tuple_before(const sort_entry_t *a, const sort_entry_t *b) {
+  int i;
+  for (i = 0; i < 5; i++) {
+    if (a->tuple[i] != b->tuple[i]) return a->tuple[i] < b->tuple[i];
+  }
+  return 0;
+}
+
+static void tuple_sort(sort_entry_t *entries, int count) {
+  sort_entry_t *buffer = (sort_entry_t *)malloc(sizeof(sort_entry_t) * (size_t)(count + 1));
+  int width;
+  for (width = 1; width < count; width *= 2) {
+    int low;
+    for (low = 0; low < count; low += 2 * width) {
+      int middle = low + width < count ? low + width : count;
+      int high = low + 2 * width < count ? low + 2 * width : count;
+      int left = low;
+      int right = middle;
+      int out = low;
+      while (left < middle && right < high) {
+        buffer[out++] = tuple_before(&entries[right], &entries[left]) ? entries[right++] : entries[left++];
+      }
+      while (left < middle) buffer[out++] = entries[left++];
+      while (right < high) buffer[out++] = entries[right++];
+    }
+    memcpy(entries, buffer, sizeof(sort_entry_t) * (size_t)count);
+  }
+  free(buffer);
+}
+
+static sort_entry_t sort_entry(rh_u64 key0, int null0, rh_u64 key1, int null1, rh_u64 rowid) {
+  sort_entry_t entry;
+  entry.tuple[0] = !null0;
+  entry.tuple[1] = null0 ? 0 : key0;
+  entry.tuple[2] = !null1;
+  entry.tuple[3] = null1 ? 0 : key1;
+  entry.tuple[4] = rowid;
+  entry.flags = null0 | (null1 << 1);
+  return entry;
+}
+
+static void sort_param(rh_u64 block, rh_u64 config, rh_u64 output_capacity, rh_u64 nulls_capacity,
+                       rh_u64 scratch_capacity) {
+  rh_param_clear(block);
+  rh_param_set_config(block, config);
+  rh_param_set_output(block, RH_OUT_0, 0, output_capacity);
+  rh_param_set_output(block, RH_OUT_2, SORT_OUT2, nulls_capacity);
+  rh_param_set_output(block, RH_OUT_SCRATCH, SORT_SCRATCH, scratch_capacity);
+}
+
+static int sort_predict(int opcode, int join, rh_u64 block) {
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 9);
+  rh_desc_write(descriptor, rh_desc_control(opcode, join, 0, 0, 0, 0), block, OUTPUT_BASE, 0);
+  rh_desc_post(descriptor);
+  return rh_job_predict(3, descriptor, 0);
+}
+
+// Signed 8-bit keys with nulls from pages, then two keys from records whose null
+// array marks keys that hold other values in the stream.
+static void sort_hand_test(void) {
+  static const rh_u64 raw[7] = {5, 0xFD, 7, 127, 0x80, 0, 5};
+  static const int nulls[7] = {0, 0, 1, 0, 0, 1, 0};
+  static const rh_u64 sorted_key[7] = {0, 0, 0x7FFFFFFFFFFFFF80ull, 0x7FFFFFFFFFFFFFFDull, 0x8000000000000005ull,
+                                       0x8000000000000005ull, 0x800000000000007Full};
+  static const rh_u64 sorted_rowid[7] = {102, 105, 104, 101, 100, 106, 103};
+  static const rh_u64 stream[6][3] = {{~0ull, 1, 7}, {5, 9, 3}, {5, 0, 3}, {0x1234, 2, 1}, {~0ull, 1, ~0ull}, {5, 4, 2}};
+  static const int stream_nulls[6] = {0, 2, 0, 1, 0, 0};
+  static const rh_u64 stream_sorted[6][3] = {{0, 2, 1}, {5, 0, 3}, {5, 0, 3}, {5, 4, 2}, {~0ull, 1, 7}, {~0ull, 1, ~0ull}};
+  static const unsigned char stream_sorted_nulls[6] = {1, 2, 0, 0, 0, 0};
+  unsigned char expected[7 * 24];
+  unsigned char expected_nulls[7];
+  rh_u64 block = param_block(10);
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 9);
+  int keys = rh_keys_new();
+  int job;
+  int i;
+  rh_mem_reset();
+  rh_model_reset();
+
+  // PAGES, ONE SIGNED KEY
+  for (i = 0; i < 7; i++) rh_keys_push(keys, raw[i], nulls[i]);
+  sort_param(block, RH_CFG_KEY0_SIGNED | RH_CFG_OUTPUT_NULLS, 112, 7, 7 * 17 + 128);
+  rh_param_set_rowid_base(block, 0, 100);
+  rh_param_set_column(block, 0, 0, DATA_BASE, rh_column_write(DATA_BASE, keys, 8, 1, 3));
+  for (i = 0; i < 7; i++) {
+    store_u64(expected + 16 * i, sorted_key[i]);
+    store_u64(expected + 16 * i + 8, sorted_rowid[i]);
+    expected_nulls[i] = (unsigned char)(i < 2);
+  }
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_rows_in(job) == 7 && rh_job_rows_out(job) == 7,
+         "hand SORT code 0x%x rows %llu %llu", rh_job_code(job), rh_job_rows_in(job), rh_job_rows_out(job));
+  EXPECT(same_bytes(job, 0, expected, 112), "hand SORT output 0");
+  EXPECT(rh_job_buffer_address(job, 2) == SORT_OUT2 && same_bytes(job, 2, expected_nulls, 7), "hand SORT output 2");
+  engine_status(descriptor, RH_CODE_SUCCESS, 0, 7, 7, 0);
+  rh_mem_write_bytes(OUTPUT_BASE, expected, 112);
+  rh_mem_write_bytes(SORT_OUT2, expected_nulls, 7);
+  EXPECT(rh_job_check(job) == 0, "hand SORT engine result passes");
+  rh_mem_write_u8(SORT_OUT2 + 1, 0);
+  EXPECT(quiet_check(job) == 1, "a wrong null array byte is caught");
+  rh_mem_write_u8(SORT_OUT2 + 1, 1);
+  rh_mem_write_u64(OUTPUT_BASE + 16 * 4 + 8, 106);
+  EXPECT(quiet_check(job) > 0, "two equal keys out of row identifier order are caught");
+
+  // RECORDS, TWO KEYS, NO SCRATCH AT 256 ROWS OR FEWER
+  for (i = 0; i < 6; i++) {
+    rh_mem_write_u64(DATA_BASE + 0x1000 + 24 * (rh_u64)i, stream[i][0]);
+    rh_mem_write_u64(DATA_BASE + 0x1000 + 24 * (rh_u64)i + 8, stream[i][1]);
+    rh_mem_write_u64(DATA_BASE + 0x1000 + 24 * (rh_u64)i + 16, stream[i][2]);
+    rh_mem_write_u8(DATA_BASE + 0x2000 + (rh_u64)i, stream_nulls[i]);
+    store_u64(expected + 24 * i, stream_sorted[i][0]);
+    store_u64(expected + 24 * i + 8, stream_sorted[i][1]);
+    store_u64(expected + 24 * i + 16, stream_sorted[i][2]);
+  }
+  sort_param(block, RH_CFG_KEY1_ENABLE | RH_CFG_SIDE_A_RECORDS | RH_CFG_SIDE_A_NULLS | RH_CFG_OUTPUT_NULLS, 144,
+             6, 0);
+  rh_param_set_column(block, 0, 0, DATA_BASE + 0x1000, 144);
+  rh_param_set_column(block, 0, 1, DATA_BASE + 0x2000, 6);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "record SORT without scratch, code 0x%x", rh_job_code(job));
+  EXPECT(same_bytes(job, 0, expected, 144), "record SORT output 0, nulls first and all-ones last");
+  EXPECT(same_bytes(job, 2, stream_sorted_nulls, 6), "record SORT output 2");
+  rh_model_reset();
+}
+
+// Each size exactly met and one byte short, and the DESC_ERROR and fault rules.
+static void sort_rules_test(void) {
+  rh_u64 block = param_block(11);
+  rh_u64 stream = DATA_BASE;
+  rh_u64 nulls = DATA_BASE + 0x10000;
+  rh_u64 state = 5;
+  int keys = rh_keys_new();
+  int job;
+  int i;
+  rh_mem_reset();
+  rh_model_reset();
+  for (i = 0; i < 300; i++) {
+    rh_mem_write_u64(stream + 16 * (rh_u64)i, next_random(&state) % 50);
+    rh_mem_write_u64(stream + 16 * (rh_u64)i + 8, (rh_u64)i);
+    rh_mem_write_u8(nulls + (rh_u64)i, i % 7 == 0);
+  }
+
+  // RECORD INPUT SIZES
+  sort_param(block, RH_CFG_SIDE_A_RECORDS, 256 * 16, 0, 0);
+  rh_param_set_column(block, 0, 0, stream, 256 * 16);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "256 records need no scratch");
+  rh_param_set_output(block, RH_OUT_0, 0, 256 * 16 - 1);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "output 0 one byte short");
+  sort_param(block, RH_CFG_SIDE_A_RECORDS | RH_CFG_SIDE_A_NULLS | RH_CFG_OUTPUT_NULLS, 257 * 16, 257,
+             257 * 17 + 128);
+  rh_param_set_column(block, 0, 0, stream, 257 * 16);
+  rh_param_set_column(block, 0, 1, nulls, 257);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_buffer_length(job, 2) == 257,
+         "257 records with exact output 2 and scratch, code 0x%x", rh_job_code(job));
+  rh_param_set_output(block, RH_OUT_SCRATCH, SORT_SCRATCH, 257 * 17 + 127);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "scratch one byte short");
+  rh_param_set_output(block, RH_OUT_SCRATCH, SORT_SCRATCH, 257 * 17 + 128);
+  rh_param_set_output(block, RH_OUT_2, SORT_OUT2, 256);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "output 2 one byte short");
+  rh_param_set_output(block, RH_OUT_2, SORT_OUT2, 257);
+
+  // DESCRIPTOR RULES
+  rh_param_set_column(block, 0, 1, nulls, 256);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "null array shorter than the records");
+  rh_param_set_column(block, 0, 1, nulls, 257);
+  rh_param_set_column(block, 0, 0, stream, 257 * 16 - 8);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "record length not a multiple of 16");
+  rh_param_set_column(block, 0, 0, stream, 257 * 16);
+  rh_param_set_output(block, RH_OUT_2, SORT_OUT2 + 8, 257);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "misaligned output 2");
+  rh_param_set_output(block, RH_OUT_2, SORT_OUT2, 257);
+  rh_param_set_output(block, RH_OUT_SCRATCH, SORT_SCRATCH + 32, 257 * 17 + 128);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "misaligned scratch in use");
+  sort_param(block, RH_CFG_SIDE_A_RECORDS, 4096, 0, 0);
+  rh_param_set_output(block, RH_OUT_SCRATCH, SORT_SCRATCH + 32, 0);
+  rh_param_set_column(block, 0, 0, stream, 100 * 16);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "misaligned scratch not in use");
+
+  // FAULTS
+  sort_param(block, RH_CFG_SIDE_A_RECORDS, 300 * 16, 0, 300 * 17 + 128);
+  rh_param_set_column(block, 0, 0, stream, 300 * 16);
+  rh_mem_set_response(stream + 64 * 30, 0, RH_RESP_DECERR);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_BUS_ERROR && rh_job_error_address(job) == stream + 64 * 30,
+         "read error on the record stream");
+  rh_mem_clear_responses();
+  rh_mem_set_response(OUTPUT_BASE + 64 * 40, 1, RH_RESP_SLVERR);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_BUS_ERROR, "write error on output 0");
+  rh_mem_clear_responses();
+  rh_mem_set_response(SORT_SCRATCH + 64 * 50, 1, RH_RESP_SLVERR);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_BUS_ERROR && rh_job_error_address(job) == SORT_SCRATCH + 64 * 50,
+         "write error on scratch");
+  rh_mem_clear_responses();
+  rh_mem_set_response(SORT_SCRATCH + ((300 * 17 + 128 + 63) & ~63ull), 0, RH_RESP_SLVERR);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "a fault past the scratch a job needs is not met");
+  rh_mem_clear_responses();
+
+  // PAGE INPUT ALWAYS USES SCRATCH
+  sort_param(block, 0, 0, 0, 128);
+  rh_param_set_column(block, 0, 0, DATA_BASE + 0x20000, 0);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_rows_in(job) == 0, "page SORT of no rows");
+  rh_param_set_output(block, RH_OUT_SCRATCH, SORT_SCRATCH, 127);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "page SORT of no rows with 127 bytes of scratch");
+  rh_keys_gen_sequential(keys, 40, 9, 3);
+  sort_param(block, 0, 40 * 16, 0, 40 * 17 + 128);
+  rh_param_set_column(block, 0, 0, DATA_BASE + 0x20000, rh_column_write(DATA_BASE + 0x20000, keys, 20, 0, 16));
+  rh_page_corrupt(rh_column_page_address(DATA_BASE + 0x20000, 1), RH_CORRUPT_CRC);
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_PAGE_ERROR &&
+             rh_job_error_address(job) == rh_column_page_address(DATA_BASE + 0x20000, 1),
+         "page error in a SORT");
+  rh_model_reset();
+}
+
+// Random rows in both input forms against the tuple merge sort.
+static void sort_random_test(int records, rh_u64 seed) {
+  const int rows = records ? 5000 : 3000;
+  int two_keys = !records;
+  rh_u64 size = two_keys ? 24 : 16;
+  rh_u64 block = param_block(12);
+  rh_u64 state = seed;
+  sort_entry_t *entries = (sort_entry_t *)malloc(sizeof(sort_entry_t) * (size_t)rows);
+  unsigned char *expected = (unsigned char *)malloc((size_t)(rows * size));
+  unsigned char *expected_nulls = (unsigned char *)malloc((size_t)rows);
+  int key0 = rh_keys_new();
+  int key1 = rh_keys_new();
+  int rowid = rh_keys_new();
+  rh_u64 config = RH_CFG_OUTPUT_NULLS;
+  int job;
+  int i;
+  rh_mem_reset();
+  rh_model_reset();
+
+  // INPUT
+  for (i = 0; i < rows; i++) {
+    rh_u64 value = records ? next_random(&state) : next_random(&state) % 40;
+    if (i % 97 == 0) value = ~0ull;
+    if (i % 89 == 0) value = 0;
+    rh_keys_push(key0, value, next_random(&state) % 20 == 0);
+    rh_keys_push(key1, next_random(&state) % 4, next_random(&state) % 20 == 0);
+    rh_keys_push(rowid, next_random(&state) % (rh_u64)(rows / 2), 0);
+  }
+  if (records) {
+    rh_u64 length = rh_records_write(DATA_BASE, key0, -1, rowid, 0, 64, 0);
+    rh_u64 nulls = DATA_BASE + 0x100000;
+    config |= RH_CFG_SIDE_A_RECORDS | RH_CFG_SIDE_A_NULLS;
+    sort_param(block, config, (rh_u64)rows * size, (rh_u64)rows, (rh_u64)rows * (size + 1) + 128);
+    rh_param_set_column(block, 0, 0, DATA_BASE, length);
+    rh_param_set_column(block, 0, 1, nulls, rh_null_array_write(nulls, key0, -1));
+  } else {
+    rh_keys_mask(key0, 12);
+    config |= RH_CFG_KEY1_ENABLE | RH_CFG_KEY0_SIGNED | RH_CFG_SIDE_A_ROWID_COL;
+    sort_param(block, config, (rh_u64)rows * size, (rh_u64)rows, (rh_u64)rows * (size + 1) + 128);
+    rh_param_set_column(block, 0, 0, DATA_BASE, rh_column_write(DATA_BASE, key0, 12, 1, 700));
+    rh_param_set_column(block, 0, 1, DATA_BASE + 0x40000, rh_column_write(DATA_BASE + 0x40000, key1, 5, 1, 1000));
+    rh_param_set_column(block, 0, 2, DATA_BASE + 0x80000, rh_column_write(DATA_BASE + 0x80000, rowid, 64, 0, 512));
+  }
+
+  // EXPECTED ORDER
+  for (i = 0; i < rows; i++) {
+    rh_u64 value0 = records ? rh_keys_value(key0, i) : rh_normalize(rh_keys_value(key0, i), 12, 1);
+    entries[i] = sort_entry(value0, rh_keys_is_null(key0, i), two_keys ? rh_keys_value(key1, i) : 0,
+                            two_keys && rh_keys_is_null(key1, i), rh_keys_value(rowid, i));
+  }
+  tuple_sort(entries, rows);
+  for (i = 0; i < rows; i++) {
+    unsigned char *record = expected + (rh_u64)i * size;
+    store_u64(record, entries[i].tuple[1]);
+    if (two_keys) store_u64(record + 8, entries[i].tuple[3]);
+    store_u64(record + size - 8, entries[i].tuple[4]);
+    expected_nulls[i] = (unsigned char)entries[i].flags;
+  }
+
+  job = sort_predict(RH_OP_SORT, 0, block);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_rows_out(job) == (rh_u64)rows, "random SORT %d code 0x%x",
+         records, rh_job_code(job));
+  EXPECT(same_bytes(job, 0, expected, (rh_u64)rows * size), "random SORT %d output 0", records);
+  EXPECT(same_bytes(job, 2, expected_nulls, (rh_u64)rows), "random SORT %d output 2", records);
+  free(entries);
+  free(expected);
+  free(expected_nulls);
+  rh_model_reset();
+}
+
+// Probe keys 7, null, 3, 7, 9, 3 (pages) against build keys 7, 3, 7 and a null
+// that holds 9 in its record.
+static void smj_hand_test(void) {
+  static const rh_u64 probe_keys[6] = {7, 0, 3, 7, 9, 3};
+  static const rh_u64 build_keys[4] = {7, 3, 7, 9};
+  static const rh_u64 build_rowids[4] = {50, 40, 60, 70};
+  static const rh_u64 inner[12] = {202, 40, 205, 40, 200, 50, 200, 60, 203, 50, 203, 60};
+  static const rh_u64 semi[4] = {202, 205, 200, 203};
+  static const rh_u64 anti[2] = {201, 204};
+  static const rh_u64 *expected[3] = {inner, semi, anti};
+  static const int words[3] = {12, 4, 2};
+  rh_u64 block = param_block(13);
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 9);
+  int probe = rh_keys_new();
+  int build = rh_keys_new();
+  int rowids = rh_keys_new();
+  int join;
+  int job;
+  int i;
+  rh_mem_reset();
+  rh_model_reset();
+  for (i = 0; i < 6; i++) rh_keys_push(probe, probe_keys[i], i == 1);
+  for (i = 0; i < 4; i++) {
+    rh_keys_push(build, build_keys[i], i == 3);
+    rh_keys_push(rowids, build_rowids[i], 0);
+  }
+  rh_param_clear(block);
+  rh_param_set_config(block, RH_CFG_SIDE_B_RECORDS | RH_CFG_SIDE_B_NULLS);
+  rh_param_set_rowid_base(block, 0, 200);
+  rh_param_set_column(block, 0, 0, DATA_BASE, rh_column_write(DATA_BASE, probe, 16, 1, 4));
+  rh_param_set_column(block, 1, 0, DATA_BASE + 0x1000, rh_records_write(DATA_BASE + 0x1000, build, -1, rowids, 0, 16, 0));
+  rh_param_set_column(block, 1, 1, DATA_BASE + 0x2000, rh_null_array_write(DATA_BASE + 0x2000, build, -1));
+  rh_param_set_output(block, RH_OUT_0, 0, 96);
+  rh_param_set_output(block, RH_OUT_SCRATCH, SORT_SCRATCH, 1024);
+
+  for (join = RH_JOIN_INNER; join <= RH_JOIN_ANTI; join++) {
+    unsigned char bytes[96];
+    for (i = 0; i < words[join]; i++) store_u64(bytes + 8 * i, expected[join][i]);
+    job = sort_predict(RH_OP_SMJ, join, block);
+    EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_rows_in(job) == 10 &&
+               rh_job_rows_out(job) == (rh_u64)(join == RH_JOIN_INNER ? 6 : words[join]),
+           "hand SMJ %d code 0x%x rows %llu %llu", join, rh_job_code(job), rh_job_rows_in(job), rh_job_rows_out(job));
+    EXPECT(same_bytes(job, 0, bytes, 8 * (rh_u64)words[join]), "hand SMJ %d output in key order", join);
+    EXPECT(rh_job_buffer_length(job, 2) == 0, "SMJ writes no null array");
+  }
+  engine_status(descriptor, RH_CODE_SUCCESS, 0, 10, 2, 0);
+  rh_mem_write_u64(OUTPUT_BASE, 201);
+  rh_mem_write_u64(OUTPUT_BASE + 8, 204);
+  EXPECT(rh_job_check(job) == 0, "hand SMJ anti engine result passes");
+  rh_mem_write_u64(OUTPUT_BASE, 204);
+  rh_mem_write_u64(OUTPUT_BASE + 8, 201);
+  EXPECT(quiet_check(job) > 0, "anti rows in probe order instead of key order are caught");
+
+  // SIZES: parts of 256 bytes hold 6 x 17 + 128
+  rh_param_set_output(block, RH_OUT_SCRATCH, SORT_SCRATCH, 1023);
+  job = sort_predict(RH_OP_SMJ, RH_JOIN_INNER, block);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "SMJ scratch one byte short");
+  rh_param_set_output(block, RH_OUT_SCRATCH, SORT_SCRATCH, 1024);
+  rh_param_set_output(block, RH_OUT_0, 0, 95);
+  job = sort_predict(RH_OP_SMJ, RH_JOIN_INNER, block);
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "SMJ output 0 one byte short");
+  rh_param_set_output(block, RH_OUT_0, 0, 96);
+  rh_param_set_column(block, 1, 1, DATA_BASE + 0x2000, 3);
+  job = sort_predict(RH_OP_SMJ, RH_JOIN_INNER, block);
+  EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "side B null array length");
+  rh_param_set_column(block, 1, 1, DATA_BASE + 0x2000, 4);
+  rh_mem_set_response(SORT_SCRATCH + 512 + 64, 1, RH_RESP_DECERR);
+  job = sort_predict(RH_OP_SMJ, RH_JOIN_INNER, block);
+  EXPECT(rh_job_code(job) == RH_CODE_BUS_ERROR, "write error in scratch part 2");
+  rh_mem_clear_responses();
+  rh_model_reset();
+}
+
+typedef struct {
+  sort_entry_t probe;
+  sort_entry_t build;
+} join_pair_t;
+
+static int pair_compare(const void *a, const void *b) {
+  const join_pair_t *x = (const join_pair_t *)a;
+  const join_pair_t *y = (const join_pair_t *)b;
+  if (tuple_before(&x->probe, &y->probe)) return -1;
+  if (tuple_before(&y->probe, &x->probe)) return 1;
+  if (tuple_before(&x->build, &y->build)) return -1;
+  if (tuple_before(&y->build, &x->build)) return 1;
+  return 0;
+}
+
+// Two narrow keys with nulls on both sides, probe pages against build records.
+static void smj_random_test(rh_u64 seed) {
+  const int probe_rows = 400;
+  const int build_rows = 500;
+  rh_u64 block = param_block(14);
+  rh_u64 state = seed;
+  int probe0 = rh_keys_new();
+  int probe1 = rh_keys_new();
+  int build0 = rh_keys_new();
+  int build1 = rh_keys_new();
+  int build_rowid = rh_keys_new();
+  sort_entry_t *probe = (sort_entry_t *)malloc(sizeof(sort_entry_t) * probe_rows);
+  sort_entry_t *build = (sort_entry_t *)malloc(sizeof(sort_entry_t) * build_rows);
+  join_pair_t *pairs = (join_pair_t *)malloc(sizeof(join_pair_t) * probe_rows * build_rows);
+  unsigned char *expected = (unsigned char *)malloc(16 * (size_t)probe_rows * build_rows);
+  rh_u64 part;
+  int join;
+  int p;
+  int b;
+  rh_mem_reset();
+  rh_model_reset();
+  for (p = 0; p < probe_rows; p++) {
+    rh_keys_push(probe0, next_random(&state) % 16, next_random(&state) % 25 == 0);
+    rh_keys_push(probe1, next_random(&state) % 4, next_random(&state) % 25 == 0);
+  }
+  for (b = 0; b < build_rows; b++) {
+    rh_keys_push(build0, next_random(&state) % 16, next_random(&state) % 25 == 0);
+    rh_keys_push(build1, next_random(&state) % 4, next_random(&state) % 25 == 0);
+    rh_keys_push(build_rowid, next_random(&state) % 300, 0);
+  }
+  part = ((rh_u64)build_rows * 25 + 128 + 63) & ~63ull;
+  rh_param_clear(block);
+  rh_param_set_config(block, RH_CFG_KEY1_ENABLE | RH_CFG_SIDE_B_RECORDS | RH_CFG_SIDE_B_NULLS);
+  rh_param_set_rowid_base(block, 0, 1000);
+  rh_param_set_column(block, 0, 0, DATA_BASE, rh_column_write(DATA_BASE, probe0, 4, 1, 150));
+  rh_param_set_column(block, 0, 1, DATA_BASE + 0x10000, rh_column_write(DATA_BASE + 0x10000, probe1, 2, 1, 64));
+  rh_param_set_column(block, 1, 0, DATA_BASE + 0x20000,
+                      rh_records_write(DATA_BASE + 0x20000, build0, build1, build_rowid, 0, 64, 0));
+  rh_param_set_column(block, 1, 1, DATA_BASE + 0x40000, rh_null_array_write(DATA_BASE + 0x40000, build0, build1));
+  rh_param_set_output(block, RH_OUT_0, 0, 16ull * probe_rows * build_rows);
+  rh_param_set_output(block, RH_OUT_SCRATCH, SORT_SCRATCH, 4 * part);
+  for (p = 0; p < probe_rows; p++) {
+    probe[p] = sort_entry(rh_keys_value(probe0, p), rh_keys_is_null(probe0, p), rh_keys_value(probe1, p),
+                          rh_keys_is_null(probe1, p), 1000 + (rh_u64)p);
+  }
+  for (b = 0; b < build_rows; b++) {
+    build[b] = sort_entry(rh_keys_value(build0, b), rh_keys_is_null(build0, b), rh_keys_value(build1, b),
+                          rh_keys_is_null(build1, b), rh_keys_value(build_rowid, b));
+  }
+
+  for (join = RH_JOIN_INNER; join <= RH_JOIN_ANTI; join++) {
+    size_t count = 0;
+    size_t length = 0;
+    size_t i;
+    int job;
+
+    // NESTED LOOP
+    for (p = 0; p < probe_rows; p++) {
+      int found = 0;
+      for (b = 0; b < build_rows; b++) {
+        if (probe[p].flags || build[b].flags) continue;
+        if (probe[p].tuple[1] != build[b].tuple[1] || probe[p].tuple[3] != build[b].tuple[3]) continue;
+        found++;
+        if (join == RH_JOIN_INNER) {
+          pairs[count].probe = probe[p];
+          pairs[count++].build = build[b];
+        }
+      }
+      if ((join == RH_JOIN_SEMI && found) || (join == RH_JOIN_ANTI && !found)) {
+        pairs[count].probe = probe[p];
+        pairs[count++].build = probe[p];
+      }
+    }
+    qsort(pairs, count, sizeof(join_pair_t), pair_compare);
+    for (i = 0; i < count; i++) {
+      store_u64(expected + length, pairs[i].probe.tuple[4]);
+      length += 8;
+      if (join == RH_JOIN_INNER) {
+        store_u64(expected + length, pairs[i].build.tuple[4]);
+        length += 8;
+      }
+    }
+
+    job = sort_predict(RH_OP_SMJ, join, block);
+    EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_rows_out(job) == (rh_u64)count,
+           "random SMJ %d code 0x%x rows out %llu, nested loop %d", join, rh_job_code(job), rh_job_rows_out(job),
+           (int)count);
+    EXPECT(same_bytes(job, 0, expected, (rh_u64)length), "random SMJ %d output", join);
+    EXPECT(count > 0, "random SMJ %d has output", join);
+  }
+  rh_param_set_output(block, RH_OUT_SCRATCH, SORT_SCRATCH, 4 * part - 1);
+  EXPECT(rh_job_code(sort_predict(RH_OP_SMJ, RH_JOIN_SEMI, block)) == RH_CODE_OVERFLOW,
+         "random SMJ scratch one byte short");
+  free(probe);
+  free(build);
+  free(pairs);
+  free(expected);
+  rh_model_reset();
+}
+
+static void sort_test(void) {
+  sort_hand_test();
+  sort_rules_test();
+  sort_random_test(0, 31);
+  sort_random_test(1, 32);
+  smj_hand_test();
+  smj_random_test(41);
+  smj_random_test(42);
+}
+
 int rh_model_selftest(void) {
   failures = 0;
   rh_model_selftest_core();
@@ -674,6 +1699,9 @@ int rh_model_selftest(void) {
   random_join_test(1);
   random_join_test(2);
   output_error_test();
+  partition_test();
+  filter_test();
+  sort_test();
   printf("selftest: %d failures\n", failures);
   return failures;
 }

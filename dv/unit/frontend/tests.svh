@@ -75,6 +75,11 @@ task automatic test_ring_basic();
   for (int ring = 0; ring < NUM_RINGS; ring++) begin
     if (completions[ring] != 12) fail($sformatf("ring %0d ran %0d jobs", ring, completions[ring]));
     if (ring_status[ring].jobs_done != 12) fail("jobs_done count wrong");
+    // One interrupt event per completion, on the ring that completed
+    if (irq_events[ring] != 12 || irq_errors[ring] != 0) begin
+      fail($sformatf("ring %0d had %0d interrupt events, %0d of them errors", ring,
+                     irq_events[ring], irq_errors[ring]));
+    end
   end
 endtask
 

@@ -838,6 +838,45 @@ module tb;
     probe_and_check("probe after input error", rows, JOIN_INNER, 1'b0);
   endtask
 
+  // A parity error on a bank queue entry fails the probe with a FIFO parity event.
+  // The stored parity bit of the entry at the queue head is flipped while it waits.
+  task automatic test_queue_parity();
+    row_s rows[$];
+    int unsigned previous;
+    build_rows.delete();
+    random_rows(build_rows, 300, 300, 0, 0);
+    build(1'b0);
+    random_rows(rows, 2000, 300, 0, 0);
+    previous = done_count;
+    last_ras = '0;
+    send_command(HT_OP_PROBE, JOIN_INNER, 1'b0);
+    fork
+      drive_rows(rows, 1'b0, 1'b0);
+      begin
+        @(negedge clk);
+        while (u_dut.g_bank[5].u_queue.count_q == 0) @(negedge clk);
+        u_dut.g_bank[5].u_queue.parity_q[u_dut.g_bank[5].u_queue.read_index_q] =
+            !u_dut.g_bank[5].u_queue.parity_q[u_dut.g_bank[5].u_queue.read_index_q];
+      end
+    join_none
+    wait_done(previous, 100_000);
+    if (last_done.code != CC_ECC_ERROR) begin
+      fail($sformatf("probe over a queue parity error gave code %0h", last_done.code));
+    end
+    repeat (20) @(posedge clk);
+    if (last_ras.kind != RAS_PARITY || last_ras.memory != MEM_FIFO) begin
+      fail($sformatf("RAS event kind %0d memory %0d, expected a FIFO parity error", last_ras.kind,
+                     last_ras.memory));
+    end
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    disable fork;
+    in_valid <= 1'b0;
+    @(posedge clk);
+    test_join(JOIN_INNER, 1'b0, 400, 300, 0);
+  endtask
+
   // Probe rate at half fill with uniform random keys
   task automatic test_rate(input int unsigned capacity, input int unsigned probes);
     row_s probe_rows[$];
@@ -921,6 +960,7 @@ module tb;
       "chain_overflow": test_chain_overflow();
       "empty": test_empty();
       "input_error": test_input_error($test$plusargs("poison"));
+      "queue_parity": test_queue_parity();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

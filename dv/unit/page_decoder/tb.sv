@@ -307,6 +307,7 @@ module tb;
   job_tag_t current_job;
   bit       current_side;
   int       read_commands = 0;
+  longint   commanded_lines        [NUM_DEC_PORTS];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,6 +330,7 @@ module tb;
           if (dec_rd_cmd[p].lines == 0) fail("read command of zero lines");
           read_queue[p].push_back(r);
           read_commands++;
+          commanded_lines[p] += longint'(dec_rd_cmd[p].lines);
         end
         rd_dec_cmd_ready[p] <= ($urandom_range(99) < cmd_ready_percent);
       end
@@ -480,6 +482,7 @@ module tb;
     end
     bus_error_address = -1;
     poison_address = -1;
+    foreach (commanded_lines[p]) commanded_lines[p] = 0;
   endtask
 
 
@@ -532,6 +535,14 @@ module tb;
       fail($sformatf("%0d rows never came out", model.expected_rows.size()));
     if (code == CC_SUCCESS && rows_seen != rows_expected)
       fail($sformatf("%0d rows seen, %0d expected", rows_seen, rows_expected));
+    // A column that was read at all was read in full and no further
+    for (int c = 0; c < NUM_COLUMNS; c++) begin
+      automatic int p = int'(current_side) * NUM_COLUMNS + c;
+      automatic longint lines = (longint'(job_cmd.columns[c].length) + 63) / 64;
+      if (code == CC_SUCCESS && commanded_lines[p] != 0 && commanded_lines[p] != lines)
+        fail($sformatf("column %0d: read commands for %0d lines, the column has %0d", c,
+                       commanded_lines[p], lines));
+    end
     // Let any line still in the model's pipe arrive and be dropped.
     clear_read_model();
     repeat (PIPE_DEPTH + 2) @(posedge clk);

@@ -439,9 +439,14 @@ module tb;
     run_job(made, CC_DESC_ERROR, UNIT_SEQUENCER);
     expect_no_units();
 
-    // Filter, partition, sort and merge join run in their units
-    for (int opcode = 1; opcode <= 6; opcode++) begin
-      if (opcode == 4 || opcode == 5) continue;
+    // SORT and SMJ are refused while the sort unit is held back
+    run_job(make_job(1, OP_SORT), CC_UNSUPPORTED, UNIT_SEQUENCER);
+    expect_no_units();
+    run_job(make_job(1, OP_SMJ, 1'b0, 1'b0, 1'b1), CC_UNSUPPORTED, UNIT_SEQUENCER);
+    expect_no_units();
+
+    // Filter and partition run in their units
+    for (int opcode = 1; opcode <= 2; opcode++) begin
       made = make_job(1, opcode_e'(opcode), 1'b0, 1'b0, opcode[0]);
       made.params.config_word.fanout_log2 = 4'd8;
       made.params.config_word.radix_shift = 6'd24;
@@ -452,20 +457,18 @@ module tb;
       if (!exec_seen || dec_seen || ht_build_seen) fail("unit job not handed to its unit alone");
       if (done.rows_in != 64'd321 || done.rows_out != 64'd87) fail("unit rows not reported");
       if (!done.flags[FLAG_CORRECTED]) fail("unit flags lost");
-      if (exec_select_seen != ((opcode == 1) ? EXEC_FILTER
-                               : (opcode == 2) ? EXEC_PARTITION : EXEC_SORT)) begin
+      if (exec_select_seen != ((opcode == 1) ? EXEC_FILTER : EXEC_PARTITION)) begin
         fail("unit select wrong");
       end
     end
     exec_code = CC_OVERFLOW;
-    run_job(make_job(1, OP_SORT), CC_OVERFLOW, UNIT_SORT);
-    if (abort_count == 0) fail("unit failure did not abort");
     run_job(make_job(1, OP_PARTITION), CC_OVERFLOW, UNIT_PARTITION);
+    if (abort_count == 0) fail("unit failure did not abort");
     exec_code = CC_ECC_ERROR;
     run_job(make_job(1, OP_FILTER), CC_ECC_ERROR, UNIT_FILTER);
     exec_code = CC_SUCCESS;
-    run_job(make_job(1, OP_SMJ), CC_ABORTED, UNIT_FRONTEND, 1'b0, 8);
-    run_job(make_job(1, OP_SORT), CC_SUCCESS, UNIT_SEQUENCER);
+    run_job(make_job(1, OP_PARTITION), CC_ABORTED, UNIT_FRONTEND, 1'b0, 8);
+    run_job(make_job(1, OP_FILTER), CC_SUCCESS, UNIT_SEQUENCER);
     made = make_job(2, OP_PROBE);
     made.desc.status.code   = CC_BUS_ERROR;
     made.desc.status.detail = 8'(UNIT_FRONTEND);

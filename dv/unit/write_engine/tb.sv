@@ -554,6 +554,39 @@ module tb;
     check_memory(1'b0);
   endtask
 
+  // Streams of capacity 0 inside buffers with room: each admits nothing and overflows,
+  // and a stream after them on the same buffer writes from the buffer's start
+  task automatic test_zero_capacity();
+    longint unsigned total;
+    register_job(2, big);
+    allowed_low.delete();
+    allowed_high.delete();
+    open_stream(0, 2, job_base(2, 0), 64'd0);
+    queue_stream(0, job_base(2, 0), 64'd700, 64'd0, 1, 64);
+    open_stream(1, 2, job_base(2, 1) + 64'h1C0, 64'd0);
+    queue_stream(1, job_base(2, 1) + 64'h1C0, 64'd64, 64'd0, 64, 64);
+    wait_streams_idle();
+    settle(2);
+    wait_settled(2, 1);
+    check_settled(2, 1'b1, 1'b1, 0, 1'b1);
+    if (aw_count != 0 || w_count != 0) begin
+      fail($sformatf("%0d bursts and %0d beats written for streams of capacity 0", aw_count,
+                     w_count));
+    end
+
+    register_job(2, big);
+    total = 64'($urandom_range(3000, 200));
+    open_stream(0, 2, job_base(2, 0), total);
+    queue_stream(0, job_base(2, 0), total, total, 1, 64);
+    wait_streams_idle();
+    settle(2);
+    wait_settled(2, 2);
+    check_settled(2, 1'b0, 1'b0, total, 1'b1);
+    allowed_low  = '{job_base(2, 0)};
+    allowed_high = '{job_base(2, 0) + total};
+    check_memory(1'b1);
+  endtask
+
   // Single-line writes with strobes, one of them outside the buffers
   task automatic test_lines();
     longint unsigned capacity[4];
@@ -804,6 +837,7 @@ module tb;
     case (mode)
       "streams":  test_streams();
       "overflow": test_overflow();
+      "zero_capacity": test_zero_capacity();
       "lines":    test_lines();
       "errors":   test_errors();
       "abort":    test_abort();

@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# Apply each mutant row to its own copy of the tree and run the row's test there.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+work=build/mutants
+
+# ONE ROW, given as its line of the table
+if [ "${1:-}" = "--row" ]; then
+  IFS=$'\t' read -r id unit class file line operator old new test ci note <<< "$2"
+  copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv "$copy"/
+  OLD=$old NEW=$new awk -v number="$line" '
+    NR == number {
+      text = $0
+      sub(/^[ \t]+/, "", text)
+      if (text != ENVIRON["OLD"]) found = 1
+      match($0, /^[ \t]*/)
+      $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]
+    }
+    { print }
+    END { exit found }' "$copy/$file" > "$copy/$file.mutant" || {
+    echo "gone     $id $file:$line no longer reads as the old text"
+    exit 1
+  }
+  mv "$copy/$file.mutant" "$copy/$file"
+  result=$(RH_BUILD_DIR=build python3 "$copy/dv/scripts/run_tests.py" --timeout 600 "$test" |
+    grep -E "^(PASS|FAIL|KNOWN) $test" || true)
+  case "$result" in
+    "FAIL $test: exit"*) echo "killed   $id by $test" ;;
+    "PASS $test"*) echo "survived $id: $test passes with the mutant"; exit 1 ;;
+    *) echo "survived $id: no kill from $test (${result:-no result})"; exit 1 ;;
+  esac
+  exit 0
+fi
+
+# ALL ROWS IN CI, or the ids given, sharing one set of job slots (see run_tests.py)
+ids=" $* "
+if [ -z "${RH_JOB_SLOTS:-}" ]; then
+  RH_JOB_SLOTS=$(mktemp -u "${TMPDIR:-/tmp}/mutant_slots.XXXXXX")
+  mkfifo "$RH_JOB_SLOTS"
+  trap 'rm -f "$RH_JOB_SLOTS"' EXIT
+  exec 3<>"$RH_JOB_SLOTS"
+  printf "%$(nproc)s" "" | tr " " "+" >&3
+  export RH_JOB_SLOTS
+fi
+mkdir -p "$work"
+status=0
+awk -F "\t" -v ids="$ids" '
+  /^#/ || $1 == "id" { next }
+  ids != "  " { if (index(ids, " " $1 " ")) print; next }
+  $10 == "yes" && $11 !~ /^waived/ { print }
+  $11 ~ /^waived/ { print $1 " waived: " $11 > "/dev/stderr" }' dv/mutants/mutants.tsv |
+  xargs -d "\n" -P 0 -n 1 dv/mutants/run.sh --row |
+  tee "$work/results.txt" || status=1
+killed=$(grep -c "^killed" "$work/results.txt" || true)
+echo "$killed killed, $(($(wc -l < "$work/results.txt") - killed)) not killed"
+exit $status

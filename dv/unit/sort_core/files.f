@@ -1,0 +1,4 @@
+rtl/common/rh_pkg.sv
+-f rtl/sort/rh_sort_core.f
+rtl/sort/rh_sort_core_checker.sv
+dv/unit/sort_core/tb.sv

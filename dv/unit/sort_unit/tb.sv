@@ -1,0 +1,864 @@
+// Unit testbench of the sort unit with decoder, read engine and write engine models.
+module tb;
+
+  import rh_pkg::*;
+
+  localparam longint unsigned OUTPUT0_BASE = 64'h0000_1000_0000;
+  localparam longint unsigned OUTPUT2_BASE = 64'h0000_2000_0000;
+  localparam longint unsigned SCRATCH_BASE = 64'h0000_3000_0000;
+  localparam int unsigned SLOTS = 32;
+  localparam int unsigned BUSY_HOLD = 40;  // cycles a write stays unacknowledged
+
+  typedef struct {
+    bit              key0_null;
+    bit              key1_null;
+    longint unsigned key0;
+    longint unsigned key1;
+    longint unsigned rowid;
+  } row_s;
+
+  typedef logic [193:0] order_t;  // sort order of the specification
+
+  // ==========================================================================
+  // OPTIONS
+  // ==========================================================================
+  string test_name;
+  int unsigned seed;
+  int unsigned rows_a;
+  int unsigned rows_b;
+  int unsigned latency;
+  int unsigned null_percent;
+  int unsigned stall_percent;
+  int unsigned abort_at;
+  bit two_keys;
+  bit page_input;
+  bit page_input_b;
+  bit output_nulls;
+  bit scratch_short;
+  bit measure_rate;
+  bit inject_single;
+  bit inject_double;
+  bit decoder_poison;
+  string pattern;
+  string join_name;
+  real min_rate;
+  longint unsigned watchdog;
+
+  // ==========================================================================
+  // CLOCK, RESET AND DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic                                  job_valid = 1'b0;
+  logic                                  job_ready;
+  unit_job_t                             job = '0;
+  logic                                  abort = 1'b0;
+  logic                                  done_valid;
+  unit_done_t                            done;
+  logic                                  dec_cmd_valid;
+  logic                                  dec_cmd_ready;
+  dec_cmd_t                              dec_cmd;
+  logic                                  dec_done_valid = 1'b0;
+  unit_done_t                            dec_done = '0;
+  logic                                  row_valid = 1'b0;
+  logic                                  row_ready;
+  row_beat_t                             row_beat = '0;
+  logic        [NUM_LEAVES-1:0]          rd_cmd_valid;
+  logic        [NUM_LEAVES-1:0]          rd_cmd_ready;
+  rd_cmd_t     [NUM_LEAVES-1:0]          rd_cmd;
+  logic                                  rd_data_valid = 1'b0;
+  rd_data_t                              rd_data = '0;
+  logic        [NUM_LEAVES-1:0]          rd_ready;
+  logic        [NUM_WR_STREAMS-1:0]      wr_open_valid;
+  logic        [NUM_WR_STREAMS-1:0]      wr_open_ready = '0;
+  wr_open_t    [NUM_WR_STREAMS-1:0]      wr_open;
+  logic        [NUM_WR_STREAMS-1:0]      wr_valid;
+  logic        [NUM_WR_STREAMS-1:0]      wr_ready = '0;
+  wr_bytes_t   [NUM_WR_STREAMS-1:0]      wr_bytes;
+  logic        [NUM_JOB_TAGS-1:0]        wr_job_busy;
+  ras_event_t                            ras_event;
+  ras_inject_t                           ras_inject = '0;
+  logic                                  ras_inject_taken;
+
+  rh_sort_unit u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_sort_job_valid   (job_valid),
+      .sort_seq_job_ready   (job_ready),
+      .seq_sort_job         (job),
+      .seq_sort_abort       (abort),
+      .sort_seq_done_valid  (done_valid),
+      .sort_seq_done        (done),
+      .sort_dec_cmd_valid   (dec_cmd_valid),
+      .dec_sort_cmd_ready   (dec_cmd_ready),
+      .sort_dec_cmd         (dec_cmd),
+      .dec_sort_done_valid  (dec_done_valid),
+      .dec_sort_done        (dec_done),
+      .row_sort_valid       (row_valid),
+      .sort_row_ready       (row_ready),
+      .row_sort_beat        (row_beat),
+      .sort_rd_cmd_valid    (rd_cmd_valid),
+      .rd_sort_cmd_ready    (rd_cmd_ready),
+      .sort_rd_cmd          (rd_cmd),
+      .rd_sort_data_valid   (rd_data_valid),
+      .rd_sort_data         (rd_data),
+      .sort_rd_ready        (rd_ready),
+      .sort_wr_open_valid   (wr_open_valid),
+      .wr_sort_open_ready   (wr_open_ready),
+      .sort_wr_open         (wr_open),
+      .sort_wr_valid        (wr_valid),
+      .wr_sort_ready        (wr_ready),
+      .sort_wr_bytes        (wr_bytes),
+      .wr_sort_job_busy     (wr_job_busy),
+      .sort_ras_event       (ras_event),
+      .ras_sort_inject      (ras_inject),
+      .sort_ras_inject_taken(ras_inject_taken)
+  );
+
+  bind rh_sort_unit rh_sort_unit_checker u_unit_checker (
+      .*,
+      .ram_write_enable(u_run_buffer.write_enable),
+      .ram_write_ready (u_run_buffer.write_ready)
+  );
+
+  // ==========================================================================
+  // BENCH STATE
+  // ==========================================================================
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+  row_s side_rows[2][$];
+  byte unsigned memory[longint unsigned];
+  job_tag_t current_job = '0;
+  bit aborting = 1'b0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic int unsigned random_below(int unsigned limit);
+    return (limit == 0) ? 0 : ($urandom % limit);
+  endfunction
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR (cycle %0d): %s", cycle, message);
+  endtask
+
+  // ==========================================================================
+  // DECODER MODEL
+  // ==========================================================================
+  // Plays the side's rows after each command, up to eight a beat, with short
+  // beats and idle cycles mixed in, then answers with its done.
+  logic dec_busy = 1'b0;
+  int unsigned dec_side = 0;
+  int unsigned dec_next = 0;
+  int unsigned dec_done_delay = 0;
+  bit dec_last_sent = 1'b0;
+
+  assign dec_cmd_ready = !dec_busy && !aborting;
+
+  always @(posedge clk) begin
+    dec_done_valid <= 1'b0;
+    if (aborting) begin
+      dec_busy <= 1'b0;
+      row_valid <= 1'b0;
+    end else if (dec_cmd_valid && dec_cmd_ready) begin
+      dec_busy <= 1'b1;
+      dec_side = dec_cmd.side;
+      dec_next = 0;
+      dec_last_sent = 1'b0;
+      row_valid <= 1'b0;
+      if (dec_cmd.job != current_job) fail("decoder command with another job tag");
+    end else if (dec_busy) begin
+      if (row_valid && row_ready && row_beat.last) begin
+        row_valid <= 1'b0;
+        dec_last_sent = 1'b1;
+        dec_done_delay = 3 + random_below(20);
+      end else if (dec_last_sent) begin
+        if (dec_done_delay == 0) begin
+          dec_done_valid <= 1'b1;
+          dec_done.code <= CC_SUCCESS;
+          dec_done.rows_out <= 64'(side_rows[dec_side].size());
+          dec_busy <= 1'b0;
+        end else begin
+          dec_done_delay--;
+        end
+      end else if (!row_valid || row_ready) begin
+        if (random_below(100) < stall_percent) begin
+          row_valid <= 1'b0;
+        end else begin
+          int unsigned lanes;
+          int unsigned total;
+          row_beat_t beat;
+          total = side_rows[dec_side].size();
+          lanes = (random_below(4) == 0) ? 1 + random_below(ROW_LANES) : ROW_LANES;
+          if (lanes > total - dec_next) lanes = total - dec_next;
+          beat = '0;
+          for (int unsigned lane = 0; lane < lanes; lane++) begin
+            row_s row;
+            row = side_rows[dec_side][dec_next+lane];
+            beat.lane_valid[lane] = 1'b1;
+            beat.rows[lane].key0 = row.key0_null ? '0 : row.key0;
+            beat.rows[lane].key1 = row.key1_null ? '0 : row.key1;
+            beat.rows[lane].key0_null = row.key0_null;
+            beat.rows[lane].key1_null = row.key1_null;
+            beat.rows[lane].rowid = row.rowid;
+          end
+          dec_next += lanes;
+          beat.last = (dec_next == total);
+          beat.poison = decoder_poison && (dec_next >= total / 2) && (dec_next - lanes < total / 2);
+          row_beat <= beat;
+          row_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // READ ENGINE MODEL
+  // ==========================================================================
+  // One command per leaf at a time, cut into bursts of up to 32 lines that
+  // never cross 4 KB, one burst issued every two cycles while a slot is free
+  // beyond the one kept for the front end. A burst's lines return from the
+  // latency on, in order per leaf, one line a cycle on the shared bus.
+  typedef struct {
+    job_tag_t        job;
+    longint unsigned address;
+    int unsigned     lines;
+    longint unsigned ready_at;
+    bit              command_last;
+  } burst_s;
+
+  rd_cmd_t leaf_command[NUM_LEAVES];
+  bit leaf_command_valid[NUM_LEAVES];
+  int unsigned leaf_command_issued[NUM_LEAVES];
+  burst_s leaf_bursts[NUM_LEAVES][$];
+  int unsigned leaf_delivered[NUM_LEAVES];
+  int unsigned slots_used = 0;
+  int unsigned issue_pointer = 0;
+  int unsigned deliver_pointer = 0;
+  bit issue_phase = 1'b0;
+  int unsigned skid_left[NUM_LEAVES];
+  longint unsigned lines_delivered = 0;
+  bit poison_line_armed = 1'b0;
+
+  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_cmd_ready
+    assign rd_cmd_ready[leaf] = !leaf_command_valid[leaf];
+  end
+
+  function automatic line_t memory_line(input longint unsigned address);
+    line_t line;
+    for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+      longint unsigned byte_address;
+      byte_address = address + index;
+      line[index*8+:8] = memory.exists(byte_address) ? memory[byte_address] : 8'hA5;
+    end
+    return line;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int leaf = 0; leaf < NUM_LEAVES; leaf++) begin
+        leaf_command_valid[leaf] = 1'b0;
+        leaf_delivered[leaf] = 0;
+        skid_left[leaf] = RD_DRAIN_SKID;
+      end
+      rd_data_valid <= 1'b0;
+    end else begin
+      // Commands
+      for (int leaf = 0; leaf < NUM_LEAVES; leaf++) begin
+        if (rd_cmd_valid[leaf] && rd_cmd_ready[leaf]) begin
+          if (rd_cmd[leaf].stream != stream_t'(STREAM_LEAF + leaf))
+            fail($sformatf("leaf %0d command on stream %0d", leaf, rd_cmd[leaf].stream));
+          if (rd_cmd[leaf].lines == 0 || rd_cmd[leaf].lines > MAX_BURST_BEATS)
+            fail($sformatf("leaf %0d command of %0d lines", leaf, rd_cmd[leaf].lines));
+          if (rd_cmd[leaf].address[5:0] != 0) fail("unaligned leaf command");
+          if (aborting) fail("leaf command issued after the abort");
+          leaf_command[leaf] = rd_cmd[leaf];
+          leaf_command_valid[leaf] = 1'b1;
+          leaf_command_issued[leaf] = 0;
+        end
+      end
+
+      // Bursts
+      issue_phase = !issue_phase;
+      if (issue_phase && (slots_used < SLOTS - 1)) begin
+        for (int step = 0; step < NUM_LEAVES; step++) begin
+          int leaf;
+          leaf = (issue_pointer + step) % NUM_LEAVES;
+          if (leaf_command_valid[leaf]) begin
+            burst_s burst;
+            longint unsigned address;
+            int unsigned to_page;
+            int unsigned remaining;
+            address = leaf_command[leaf].address + 64 * leaf_command_issued[leaf];
+            remaining = leaf_command[leaf].lines - leaf_command_issued[leaf];
+            to_page = (4096 - (address % 4096)) / 64;
+            burst.job = leaf_command[leaf].job;
+            burst.address = address;
+            burst.lines = (remaining < to_page) ? remaining : to_page;
+            burst.ready_at = cycle + latency;
+            burst.command_last = (burst.lines == remaining);
+            leaf_bursts[leaf].push_back(burst);
+            leaf_command_issued[leaf] += burst.lines;
+            slots_used++;
+            if (burst.command_last) leaf_command_valid[leaf] = 1'b0;
+            issue_pointer = leaf + 1;
+            break;
+          end
+        end
+      end
+
+      // Data
+      rd_data_valid <= 1'b0;
+      for (int leaf = 0; leaf < NUM_LEAVES; leaf++) begin
+        if (rd_ready[leaf]) skid_left[leaf] = RD_DRAIN_SKID;
+      end
+      for (int step = 0; step < NUM_LEAVES; step++) begin
+        int leaf;
+        leaf = (deliver_pointer + step) % NUM_LEAVES;
+        if (leaf_bursts[leaf].size() != 0 && leaf_bursts[leaf][0].ready_at <= cycle &&
+            (rd_ready[leaf] || skid_left[leaf] != 0)) begin
+          burst_s burst;
+          rd_data_t beat;
+          burst = leaf_bursts[leaf][0];
+          if (!rd_ready[leaf]) skid_left[leaf]--;
+          beat = '0;
+          beat.stream = stream_t'(STREAM_LEAF + leaf);
+          beat.job = burst.job;
+          beat.data = memory_line(burst.address + 64 * leaf_delivered[leaf]);
+          beat.last = burst.command_last && (leaf_delivered[leaf] + 1 == burst.lines);
+          beat.poison = poison_line_armed;
+          poison_line_armed = 1'b0;
+          rd_data <= beat;
+          rd_data_valid <= 1'b1;
+          lines_delivered++;
+          leaf_delivered[leaf]++;
+          if (leaf_delivered[leaf] == burst.lines) begin
+            leaf_delivered[leaf] = 0;
+            void'(leaf_bursts[leaf].pop_front());
+            slots_used--;
+          end
+          deliver_pointer = leaf + 1;
+          break;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // WRITE ENGINE MODEL
+  // ==========================================================================
+  // Opens a stream on a buffer of the job, writes its bytes into the bench
+  // memory, refuses every byte past the capacity and keeps the job busy
+  // until its writes would have their responses.
+  typedef struct {
+    longint unsigned base;
+    longint unsigned capacity;
+  } region_s;
+
+  bit stream_open[NUM_WR_STREAMS];
+  longint unsigned stream_base[NUM_WR_STREAMS];
+  longint unsigned stream_capacity[NUM_WR_STREAMS];
+  longint unsigned stream_written[NUM_WR_STREAMS];
+  longint unsigned bytes_to[4];  // bytes written per buffer: output 0, 1, 2, scratch
+  region_s regions[4];
+  int unsigned busy_count = 0;
+  int unsigned refused = 0;
+  int unsigned opens = 0;
+  longint unsigned bytes_total = 0;
+
+  assign wr_job_busy = (busy_count != 0) ? NUM_JOB_TAGS'(1) << current_job : '0;
+
+  function automatic int region_of(input longint unsigned address, input longint unsigned bytes);
+    for (int region = 0; region < 4; region++) begin
+      if (address >= regions[region].base &&
+          address + bytes <= regions[region].base + regions[region].capacity)
+        return region;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < NUM_WR_STREAMS; stream++) stream_open[stream] = 1'b0;
+      wr_open_ready <= '0;
+      wr_ready <= '0;
+    end else begin
+      if (busy_count != 0) busy_count--;
+      for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
+        if (wr_open_valid[stream] && wr_open_ready[stream]) begin
+          if (stream_open[stream]) fail($sformatf("stream %0d opened twice", stream));
+          if (wr_open[stream].job != current_job) fail("stream opened with another job tag");
+          if (wr_open[stream].address[5:0] != 0) fail("unaligned stream");
+          if (aborting) fail("stream opened after the abort");
+          if (region_of(wr_open[stream].address, wr_open[stream].capacity) < 0)
+            fail($sformatf("stream %0d at 0x%0h of %0d bytes outside the buffers", stream,
+                           wr_open[stream].address, wr_open[stream].capacity));
+          stream_open[stream] = 1'b1;
+          stream_base[stream] = wr_open[stream].address;
+          stream_capacity[stream] = wr_open[stream].capacity;
+          stream_written[stream] = 0;
+          opens++;
+          busy_count = BUSY_HOLD;
+        end
+        if (wr_valid[stream] && wr_ready[stream]) begin
+          if (!stream_open[stream]) fail($sformatf("bytes on closed stream %0d", stream));
+          if (wr_bytes[stream].count > 64) fail("beat of more than 64 bytes");
+          for (int unsigned index = 0; index < wr_bytes[stream].count; index++) begin
+            longint unsigned address;
+            int region;
+            address = stream_base[stream] + stream_written[stream];
+            if (stream_written[stream] >= stream_capacity[stream]) begin
+              refused++;
+            end else begin
+              memory[address] = wr_bytes[stream].data[index*8+:8];
+              region = region_of(address, 1);
+              if (region >= 0) bytes_to[region]++;
+            end
+            stream_written[stream]++;
+          end
+          bytes_total += wr_bytes[stream].count;
+          busy_count = BUSY_HOLD;
+          if (wr_bytes[stream].last) stream_open[stream] = 1'b0;
+        end
+        wr_open_ready[stream] <= wr_open_valid[stream] && !wr_open_ready[stream] &&
+            (random_below(4) != 0);
+        wr_ready[stream] <= (random_below(100) >= stall_percent);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // INPUT DATA
+  // ==========================================================================
+  function automatic longint unsigned random_key(input int unsigned index, input int unsigned count);
+    longint unsigned value;
+    value = {$urandom, $urandom};
+    case (pattern)
+      "equal": value = 64'h1234_5678_9ABC_DEF0;
+      "sorted": value = 64'(index) * 64'd3;
+      "reverse": value = 64'(count - index) * 64'd3;
+      "few": value = 64'(random_below(5));
+      "edge": value = (random_below(3) == 0) ? '1 : ((random_below(2) == 0) ? '0 : value);
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  task automatic make_side(input int side, input int unsigned count, input longint unsigned base);
+    longint unsigned identifiers[$];
+    // Identifiers are unique but not in input order
+    for (int unsigned index = 0; index < count; index++) identifiers.push_back(base + index);
+    identifiers.shuffle();
+    side_rows[side].delete();
+    for (int unsigned index = 0; index < count; index++) begin
+      row_s row;
+      row.key0 = random_key(index, count);
+      row.key1 = (pattern == "random" || pattern == "few") ? 64'(random_below(3)) :
+          random_key(index, count);
+      row.key0_null = random_below(100) < null_percent;
+      row.key1_null = two_keys && (random_below(100) < null_percent);
+      if (row.key0_null) row.key0 = 0;
+      if (row.key1_null || !two_keys) row.key1 = 0;
+      row.rowid = identifiers[index];
+      side_rows[side].push_back(row);
+    end
+  endtask
+
+  function automatic order_t order_of(input row_s row);
+    return {!row.key0_null, row.key0_null ? 64'd0 : row.key0,
+            two_keys && !row.key1_null, (two_keys && !row.key1_null) ? row.key1 : 64'd0,
+            row.rowid};
+  endfunction
+
+  function automatic bit keys_match(input row_s a, input row_s b);
+    if (a.key0_null || b.key0_null) return 0;
+    if (two_keys && (a.key1_null || b.key1_null)) return 0;
+    return a.key0 == b.key0 && (!two_keys || a.key1 == b.key1);
+  endfunction
+
+  task automatic sorted_side(input int side, output row_s rows[$]);
+    order_t keys[$];
+    row_s by_key[order_t];
+    foreach (side_rows[side][index]) begin
+      order_t key;
+      key = order_of(side_rows[side][index]);
+      keys.push_back(key);
+      by_key[key] = side_rows[side][index];
+    end
+    keys.sort();
+    rows.delete();
+    foreach (keys[index]) rows.push_back(by_key[keys[index]]);
+  endtask
+
+  // ==========================================================================
+  // JOB
+  // ==========================================================================
+  int unsigned record_bytes;
+  longint unsigned output0_capacity;
+  longint unsigned output2_capacity;
+  longint unsigned scratch_capacity;
+  byte unsigned expected0[$];
+  byte unsigned expected2[$];
+
+  function automatic longint unsigned side_need(input int unsigned count);
+    return 64'(count) * 64'(record_bytes + 1) + 64'(SORT_SCRATCH_SLACK);
+  endfunction
+
+  task automatic push_word(input longint unsigned word);
+    for (int index = 0; index < 8; index++) expected0.push_back(word[index*8+:8]);
+  endtask
+
+  task automatic build_expected(input bit smj, input join_e join_type);
+    row_s sorted_a[$];
+    row_s sorted_b[$];
+    expected0.delete();
+    expected2.delete();
+    sorted_side(0, sorted_a);
+    if (!smj) begin
+      foreach (sorted_a[index]) begin
+        push_word(sorted_a[index].key0);
+        if (two_keys) push_word(sorted_a[index].key1);
+        push_word(sorted_a[index].rowid);
+        expected2.push_back({6'd0, two_keys && sorted_a[index].key1_null, sorted_a[index].key0_null});
+      end
+      return;
+    end
+    sorted_side(1, sorted_b);
+    foreach (sorted_a[index]) begin
+      bit matched;
+      matched = 0;
+      foreach (sorted_b[other]) begin
+        if (keys_match(sorted_a[index], sorted_b[other])) begin
+          matched = 1;
+          if (join_type == JOIN_INNER) begin
+            push_word(sorted_a[index].rowid);
+            push_word(sorted_b[other].rowid);
+          end
+        end
+      end
+      if ((join_type == JOIN_SEMI && matched) || (join_type == JOIN_ANTI && !matched))
+        push_word(sorted_a[index].rowid);
+    end
+  endtask
+
+  task automatic prepare_job(input job_tag_t tag, input bit smj, input join_e join_type);
+    unit_job_t next;
+    longint unsigned part;
+    record_bytes = two_keys ? RECORD2_BYTES : RECORD1_BYTES;
+    build_expected(smj, join_type);
+    output0_capacity = expected0.size();
+    output2_capacity = output_nulls ? expected2.size() : 0;
+    if (smj) begin
+      part = side_need(rows_a) > side_need(rows_b) ? side_need(rows_a) : side_need(rows_b);
+      part = (part + 63) / 64 * 64;
+      scratch_capacity = 4 * part;
+    end else begin
+      scratch_capacity = side_need(rows_a);
+    end
+    if (scratch_short) scratch_capacity = scratch_capacity - 1;
+
+    next = '0;
+    next.job = tag;
+    next.opcode = smj ? OP_SMJ : OP_SORT;
+    next.join_type = join_type;
+    next.output0.address = OUTPUT0_BASE;
+    next.output0.capacity = output0_capacity;
+    next.params.output0 = next.output0;
+    next.params.output2.address = OUTPUT2_BASE;
+    next.params.output2.capacity = output2_capacity;
+    next.params.scratch.address = SCRATCH_BASE;
+    next.params.scratch.capacity = scratch_capacity;
+    next.params.config_word.key1_enable = two_keys;
+    next.params.config_word.side_a_records = !page_input;
+    next.params.config_word.side_b_records = !page_input_b;
+    next.params.config_word.output_nulls = output_nulls;
+    next.params.side_a_columns[0].address = 64'h0000_4000_0000;
+    next.params.side_a_columns[0].length = page_input ? 64'd4096 :
+        64'(rows_a) * 64'(record_bytes);
+    next.params.side_b_columns[0].address = 64'h0000_5000_0000;
+    next.params.side_b_columns[0].length = page_input_b ? 64'd4096 :
+        64'(rows_b) * 64'(record_bytes);
+    job = next;
+
+    regions[0] = '{OUTPUT0_BASE, output0_capacity};
+    regions[1] = '{64'h0000_6000_0000, 0};
+    regions[2] = '{OUTPUT2_BASE, output2_capacity};
+    regions[3] = '{SCRATCH_BASE, scratch_capacity};
+    for (int region = 0; region < 4; region++) bytes_to[region] = 0;
+    memory.delete();
+    refused = 0;
+    opens = 0;
+    bytes_total = 0;
+    current_job = tag;
+  endtask
+
+  task automatic submit();
+    @(posedge clk);
+    job_valid <= 1'b1;
+    do @(posedge clk); while (!job_ready);
+    job_valid <= 1'b0;
+  endtask
+
+  task automatic wait_done(output unit_done_t result);
+    longint unsigned start;
+    start = cycle;
+    while (!done_valid) begin
+      @(posedge clk);
+      if (cycle - start > watchdog) begin
+        fail("watchdog: no done");
+        return;
+      end
+    end
+    result = done;
+  endtask
+
+  task automatic check_bytes(input string name, input longint unsigned base,
+                             input byte unsigned expected[$]);
+    int unsigned shown = 0;
+    foreach (expected[index]) begin
+      longint unsigned address;
+      address = base + index;
+      if (!memory.exists(address) || memory[address] != expected[index]) begin
+        if (shown < 8) begin
+          fail($sformatf("%s byte %0d: 0x%02h, expected 0x%02h", name, index,
+                         memory.exists(address) ? memory[address] : 0, expected[index]));
+        end
+        shown++;
+      end
+    end
+    if (shown != 0) fail($sformatf("%s: %0d bytes differ", name, shown));
+  endtask
+
+  // ==========================================================================
+  // RATE
+  // ==========================================================================
+  // Merge passes are timed from their start to the writer's close, so the
+  // read latency of every pass is inside the figure.
+  longint unsigned merge_cycles = 0;
+  longint unsigned merge_records = 0;
+  longint unsigned merge_lines = 0;
+  longint unsigned merge_tree_beats = 0;
+  longint unsigned merge_tree_stalls = 0;
+  longint unsigned merge_tree_idle = 0;
+  bit in_merge = 1'b0;
+
+  always @(posedge clk) begin
+    if (in_merge) begin
+      if (rd_data_valid) merge_lines <= merge_lines + 1;
+      if (u_dut.tree_out_valid && u_dut.tree_out_ready) merge_tree_beats <= merge_tree_beats + 1;
+      if (u_dut.tree_out_valid && !u_dut.tree_out_ready) merge_tree_stalls <= merge_tree_stalls + 1;
+      if (!u_dut.tree_out_valid) merge_tree_idle <= merge_tree_idle + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_control.state_q == u_dut.u_control.ST_PASS_START) begin
+        in_merge <= 1'b1;
+        merge_records <= merge_records + 64'(u_dut.u_control.rows_q[u_dut.u_control.side_q]);
+      end
+      if (in_merge) merge_cycles <= merge_cycles + 1;
+      if (in_merge && u_dut.u_writer.done) begin
+        in_merge <= 1'b0;
+        if (measure_rate) $display("merge pass ends at cycle %0d", cycle);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // RAS
+  // ==========================================================================
+  int unsigned corrected_events = 0;
+  int unsigned uncorrectable_events = 0;
+
+  bit arm_single = 1'b0;
+  bit arm_double = 1'b0;
+
+  always @(posedge clk) begin
+    if (ras_inject_taken) begin
+      ras_inject <= '0;
+    end else if (arm_single || arm_double) begin
+      ras_inject.single_bit <= arm_single;
+      ras_inject.double_bit <= arm_double;
+      arm_single = 1'b0;
+      arm_double = 1'b0;
+    end
+    if (rst_n && ras_event.valid) begin
+      if (ras_event.unit != UNIT_SORT || ras_event.memory != MEM_RUN_BUFFER)
+        fail("RAS event with the wrong unit or memory");
+      if (ras_event.kind == RAS_CORRECTABLE) corrected_events++;
+      if (ras_event.kind == RAS_UNCORRECTABLE) uncorrectable_events++;
+    end
+  end
+
+  bit debug_trace;
+  longint unsigned trace_from;
+  initial begin
+    debug_trace = $value$plusargs("trace=%d", trace_from);
+  end
+  always @(negedge clk) begin
+    if (debug_trace && (cycle % 500 == 0))
+      $display("%0d state %0d side %0d pass %0d/%0d walker %0d writer %b %b", cycle,
+               u_dut.u_control.state_q, u_dut.u_control.side_q, u_dut.u_control.pass_q,
+               u_dut.u_control.passes_q, u_dut.u_walker.state_q, u_dut.u_writer.active_q,
+               u_dut.u_writer.done);
+    if (debug_trace && u_dut.join_mode && u_dut.drain_valid[0] && u_dut.join_a_ready)
+      $display("%0d A %b %h %h end %b", cycle, u_dut.drain_lane_valid[0],
+               u_dut.drain_records[0][0].key, u_dut.drain_records[0][1].key, u_dut.drain_run_end[0]);
+    if (debug_trace && u_dut.join_mode && u_dut.drain_valid[1] && u_dut.join_b_ready)
+      $display("%0d B %b %h %h end %b", cycle, u_dut.drain_lane_valid[1],
+               u_dut.drain_records[1][0].key, u_dut.drain_records[1][1].key, u_dut.drain_run_end[1]);
+    if (debug_trace && u_dut.g_drain[1].run_push)
+      $display("%0d leaf 1 run: formation %b empty %b group %b blocks %0d last %0d", cycle,
+               u_dut.formation, u_dut.g_drain[1].run_in.empty, u_dut.g_drain[1].run_in.group,
+               u_dut.g_drain[1].run_in.blocks, u_dut.g_drain[1].run_in.last_records);
+    if (debug_trace && u_dut.walker_start)
+      $display("%0d walker start join %b zero %b %b last %0d %0d", cycle, u_dut.walker_join,
+               u_dut.walker_zero, u_dut.walker_zero_b, u_dut.walker_last, u_dut.walker_last_b);
+    if (debug_trace && u_dut.tree_out_valid && u_dut.tree_out_ready && u_dut.tree_out_run_end)
+      $display("%0d tree run end", cycle);
+    if (debug_trace && cycle > trace_from && cycle < trace_from + 40)
+      $display("%0d v=%b r=%b tr=%b lanes=%b end=%b rec0=%h st=%0d free=%b emit=%b hold=%0d pend=%b", cycle,
+        u_dut.drain_valid[1], u_dut.drain_ready[1], u_dut.tree_leaf_ready[1],
+        u_dut.drain_lane_valid[1], u_dut.drain_run_end[1], u_dut.drain_records[1][0],
+        u_dut.g_drain[1].u_drain.state_q, u_dut.g_drain[1].u_drain.out_free,
+        u_dut.g_drain[1].u_drain.emit, u_dut.g_drain[1].u_drain.hold_count_q,
+        u_dut.g_drain[1].u_drain.end_pending_q);
+    if (debug_trace && cycle > trace_from && cycle < trace_from + 40)
+      $display("   beat %h", u_dut.u_tree.u_checker.g_input[1].beat);
+  end
+
+  // ==========================================================================
+  // TESTS
+  // ==========================================================================
+  task automatic run_job(input job_tag_t tag, input bit smj, input join_e join_type,
+                         input bit expect_overflow);
+    unit_done_t result;
+    prepare_job(tag, smj, join_type);
+    arm_single = inject_single;
+    arm_double = inject_double;
+    submit();
+    wait_done(result);
+    repeat (BUSY_HOLD + 4) @(posedge clk);
+    $display("done: code %0h flags %0h rows in %0d rows out %0d, %0d bytes written",
+             result.code, result.flags, result.rows_in, result.rows_out, bytes_total);
+    if (refused != 0) fail($sformatf("%0d bytes refused past a stream's capacity", refused));
+    if (expect_overflow) begin
+      if (result.code != CC_OVERFLOW) fail($sformatf("code %0h, expected OVERFLOW", result.code));
+      if (!page_input && opens != 0) fail("a record-input job that overflows opened a stream");
+      if (bytes_to[0] != 0 || bytes_to[2] != 0) fail("an overflowing job wrote output 0 or 2");
+      return;
+    end
+    if (inject_double || decoder_poison) begin
+      if (result.code != CC_ECC_ERROR) fail($sformatf("code %0h, expected ECC_ERROR", result.code));
+      return;
+    end
+    if (result.code != CC_SUCCESS) fail($sformatf("code %0h, expected SUCCESS", result.code));
+    if (result.rows_in != 64'(rows_a + (smj ? rows_b : 0)))
+      fail($sformatf("rows in %0d, expected %0d", result.rows_in, rows_a + (smj ? rows_b : 0)));
+    if (result.rows_out != 64'(smj ? expected0.size() / ((join_type == JOIN_INNER) ? 16 : 8) : rows_a))
+      fail($sformatf("rows out %0d", result.rows_out));
+    if (inject_single) begin
+      if (!result.flags[FLAG_CORRECTED]) fail("a corrected error did not set CORRECTED");
+      if (corrected_events == 0) fail("no corrected RAS event");
+    end else if (result.flags[FLAG_CORRECTED]) begin
+      fail("CORRECTED set without an error");
+    end
+    check_bytes("output 0", OUTPUT0_BASE, expected0);
+    if (output_nulls && !smj) check_bytes("output 2", OUTPUT2_BASE, expected2);
+  endtask
+
+  task automatic run_abort();
+    unit_done_t unused;
+    longint unsigned abort_cycle;
+    prepare_job(job_tag_t'(1), 1'b0, JOIN_INNER);
+    submit();
+    // Abort inside the first merge pass, with reads in flight
+    while (u_dut.u_control.state_q != u_dut.u_control.ST_PASS_RUN) @(posedge clk);
+    repeat (abort_at) @(posedge clk);
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    aborting = 1'b1;
+    abort_cycle = cycle;
+    while (!job_ready) begin
+      if (done_valid) fail("done after the abort");
+      @(posedge clk);
+    end
+    if (cycle - abort_cycle > 16) fail($sformatf("idle %0d cycles after the abort", cycle - abort_cycle));
+    repeat (4) @(posedge clk);
+    aborting = 1'b0;
+    for (int stream = 0; stream < NUM_WR_STREAMS; stream++) stream_open[stream] = 1'b0;
+    // The next job runs while the aborted job's lines still arrive
+    rows_a = 300;
+    make_side(0, rows_a, 64'h100);
+    run_job(job_tag_t'(2), 1'b0, JOIN_INNER, 1'b0);
+    unused = '0;
+  endtask
+
+  initial begin
+    unit_done_t unused;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sort";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rows=%d", rows_a)) rows_a = 100;
+    if (!$value$plusargs("rows_b=%d", rows_b)) rows_b = 100;
+    if (!$value$plusargs("latency=%d", latency)) latency = 200;
+    if (!$value$plusargs("nulls=%d", null_percent)) null_percent = 0;
+    if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 10;
+    if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 300;
+    if (!$value$plusargs("pattern=%s", pattern)) pattern = "random";
+    if (!$value$plusargs("join=%s", join_name)) join_name = "inner";
+    if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 3.6;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
+    two_keys = $test$plusargs("keys2");
+    page_input = $test$plusargs("pages");
+    page_input_b = $test$plusargs("pages_b");
+    output_nulls = $test$plusargs("output_nulls");
+    scratch_short = $test$plusargs("scratch_short");
+    measure_rate = $test$plusargs("rate");
+    inject_single = $test$plusargs("inject_single");
+    inject_double = $test$plusargs("inject_double");
+    decoder_poison = $test$plusargs("decoder_poison");
+    void'($urandom(seed));
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    make_side(0, rows_a, 64'h1000);
+    make_side(1, rows_b, 64'h8000_0000);
+    case (test_name)
+      "sort": run_job(job_tag_t'(1), 1'b0, JOIN_INNER, scratch_short);
+      "smj": run_job(job_tag_t'(3), 1'b1,
+                     (join_name == "semi") ? JOIN_SEMI : (join_name == "anti") ? JOIN_ANTI :
+                     JOIN_INNER, scratch_short);
+      "abort": run_abort();
+      "two_jobs": begin
+        // A second job behind the first, with nothing reset in between
+        run_job(job_tag_t'(1), 1'b0, JOIN_INNER, 1'b0);
+        rows_a = rows_b;
+        make_side(0, rows_a, 64'h40_0000);
+        run_job(job_tag_t'(2), 1'b0, JOIN_INNER, 1'b0);
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (measure_rate) begin
+      real rate;
+      rate = (merge_cycles == 0) ? 0.0 : real'(merge_records) / real'(merge_cycles);
+      $display("merge rate: %0d records in %0d cycles, %0.3f records per cycle",
+               merge_records, merge_cycles, rate);
+      $display("merge passes: %0d lines read, %0d tree beats, %0d stalled, %0d idle",
+               merge_lines, merge_tree_beats, merge_tree_stalls, merge_tree_idle);
+      if (rate < min_rate) fail($sformatf("merge rate %0.3f below %0.2f", rate, min_rate));
+    end
+    unused = '0;
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

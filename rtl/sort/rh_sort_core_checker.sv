@@ -1,0 +1,263 @@
+// Stream assertions of the bitonic network, the merge nodes and the merge tree.
+// The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
+// synthesized.
+/* verilator lint_off SYNCASYNCNET */
+module rh_sort_core_checker
+  import rh_pkg::*;
+#(
+    parameter int unsigned INPUTS        = 1,
+    parameter bit          INPUT_ORDERED = 1'b1  // inputs are ascending within each run
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       flush,
+    input logic      [    INPUTS-1:0]                 in_valid,
+    input logic      [    INPUTS-1:0]                 in_ready,
+    input sort_rec_t [    INPUTS-1:0][SORT_LANES-1:0] in_records,
+    input logic      [    INPUTS-1:0][SORT_LANES-1:0] in_lane_valid,
+    input logic      [    INPUTS-1:0]                 in_end,
+    input logic                                       out_valid,
+    input logic                                       out_ready,
+    input sort_rec_t [SORT_LANES-1:0]                 out_records,
+    input logic      [SORT_LANES-1:0]                 out_lane_valid,
+    input logic                                       out_end
+);
+
+  localparam int unsigned LANES = SORT_LANES;
+
+  typedef struct packed {
+    sort_rec_t [LANES-1:0] records;
+    logic [LANES-1:0]      lane_valid;
+    logic                  run_end;
+  } beat_t;
+
+  function automatic logic lanes_packed(input logic [LANES-1:0] lane_valid);
+    lanes_packed = ((lane_valid & (lane_valid + 1'b1)) == '0);
+  endfunction
+
+  // Ascending within the beat, and from the last key of the open run
+  function automatic logic beat_ordered(input sort_rec_t [LANES-1:0] records,
+                                        input logic [LANES-1:0] lane_valid, input logic run_open,
+                                        input sort_key_t last_key);
+    beat_ordered = 1'b1;
+    for (int position = 0; position < LANES; position++) begin
+      if (lane_valid[position]) begin
+        if (position == 0) begin
+          if (run_open && (records[position].key < last_key)) begin
+            beat_ordered = 1'b0;
+          end
+        end else if (records[position].key < records[position-1].key) begin
+          beat_ordered = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic sort_key_t beat_last_key(input sort_rec_t [LANES-1:0] records,
+                                              input logic [LANES-1:0] lane_valid,
+                                              input sort_key_t last_key);
+    beat_last_key = last_key;
+    for (int position = 0; position < LANES; position++) begin
+      if (lane_valid[position]) begin
+        beat_last_key = records[position].key;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // INPUT STREAMS
+  // ==========================================================================
+  // Stalled beats are compared with a registered copy rather than through
+  // $stable, which Verilator evaluates wrongly inside generate loops
+  for (genvar stream = 0; stream < INPUTS; stream++) begin : g_input
+    beat_t beat;
+    beat_t beat_q;
+    logic  stalled_q;
+
+    assign beat = '{
+            records: in_records[stream],
+            lane_valid: in_lane_valid[stream],
+            run_end: in_end[stream]
+        };
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stalled_q <= 1'b0;
+      end else begin
+        stalled_q <= in_valid[stream] && !in_ready[stream] && !flush;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      beat_q <= beat;
+    end
+
+    a_in_valid_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_valid[stream]))
+    else $error("sort core: input %0d valid is unknown", stream);
+
+    a_in_valid_held :
+    assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> in_valid[stream] || flush)
+    else $error("sort core: input %0d valid dropped before ready", stream);
+
+    a_in_beat_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> (beat == beat_q) || flush)
+    else $error("sort core: input %0d beat changed while stalled", stream);
+
+    a_in_lanes_packed :
+    assert property (@(posedge clk) disable iff (!rst_n) in_valid[stream] |-> lanes_packed(
+        beat.lane_valid
+    ))
+    else $error("sort core: input %0d lanes not packed from lane 0", stream);
+
+    a_in_full_before_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid[stream] && !beat.run_end |-> &beat.lane_valid)
+    else $error("sort core: input %0d beat short of four records before the end", stream);
+
+    if (INPUT_ORDERED) begin : g_ordered
+      logic      run_open_q;
+      sort_key_t last_key_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          run_open_q <= 1'b0;
+          last_key_q <= '0;
+        end else if (flush) begin
+          run_open_q <= 1'b0;
+        end else if (in_valid[stream] && in_ready[stream]) begin
+          run_open_q <= !in_end[stream];
+          last_key_q <= beat_last_key(in_records[stream], in_lane_valid[stream], last_key_q);
+        end
+      end
+
+      a_in_ascending :
+      assert property (@(posedge clk) disable iff (!rst_n) in_valid[stream] |-> beat_ordered(
+          in_records[stream], in_lane_valid[stream], run_open_q, last_key_q
+      ))
+      else $error("sort core: input %0d run not ascending", stream);
+    end
+  end
+
+  // ==========================================================================
+  // OUTPUT STREAM
+  // ==========================================================================
+  beat_t     out_beat;
+  logic      out_take;
+  logic      out_run_open_q;
+  sort_key_t out_last_key_q;
+
+  assign out_beat = '{records: out_records, lane_valid: out_lane_valid, run_end: out_end};
+  assign out_take = out_valid && out_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_run_open_q <= 1'b0;
+      out_last_key_q <= '0;
+    end else if (flush) begin
+      out_run_open_q <= 1'b0;
+    end else if (out_take) begin
+      out_run_open_q <= !out_end;
+      out_last_key_q <= beat_last_key(out_records, out_lane_valid, out_last_key_q);
+    end
+  end
+
+  a_out_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid))
+  else $error("sort core: output valid is unknown");
+
+  a_out_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready && !flush |=> out_valid || flush)
+  else $error("sort core: output valid dropped before ready");
+
+  a_out_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready && !flush |=> $stable(
+      out_beat
+  ) || flush)
+  else $error("sort core: output beat changed while stalled");
+
+  a_out_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
+      {out_lane_valid, out_end}
+  ))
+  else $error("sort core: output lane valid or end is unknown");
+
+  a_out_lanes_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> lanes_packed(out_lane_valid))
+  else $error("sort core: output lanes not packed from lane 0");
+
+  a_out_full_before_end :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_end |-> &out_lane_valid)
+  else $error("sort core: output beat short of four records before the end");
+
+  a_out_empty_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && (out_lane_valid == '0) |-> !out_run_open_q)
+  else $error("sort core: empty output beat inside a run");
+
+  a_out_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> beat_ordered(
+      out_records, out_lane_valid, out_run_open_q, out_last_key_q
+  ))
+  else $error("sort core: output run not ascending");
+
+endmodule
+
+bind rh_sort_bitonic rh_sort_core_checker #(
+    .INPUTS       (1),
+    .INPUT_ORDERED(1'b0)
+) u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .in_valid      (in_valid),
+    .in_ready      (in_ready),
+    .in_records    (in_records),
+    .in_lane_valid (in_lane_valid),
+    .in_end        (in_group_end),
+    .out_valid     (out_valid),
+    .out_ready     (out_ready),
+    .out_records   (out_records),
+    .out_lane_valid(out_lane_valid),
+    .out_end       (out_group_end)
+);
+
+bind rh_sort_merge_node rh_sort_core_checker #(
+    .INPUTS       (2),
+    .INPUT_ORDERED(1'b1)
+) u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .in_valid      ({right_valid, left_valid}),
+    .in_ready      ({right_ready, left_ready}),
+    .in_records    ({right_records, left_records}),
+    .in_lane_valid ({right_lane_valid, left_lane_valid}),
+    .in_end        ({right_run_end, left_run_end}),
+    .out_valid     (out_valid),
+    .out_ready     (out_ready),
+    .out_records   (out_records),
+    .out_lane_valid(out_lane_valid),
+    .out_end       (out_run_end)
+);
+
+bind rh_sort_merge_tree rh_sort_core_checker #(
+    .INPUTS       (NUM_LEAVES),
+    .INPUT_ORDERED(1'b1)
+) u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .in_valid      (leaf_valid),
+    .in_ready      (leaf_ready),
+    .in_records    (leaf_records),
+    .in_lane_valid (leaf_lane_valid),
+    .in_end        (leaf_run_end),
+    .out_valid     (out_valid),
+    .out_ready     (out_ready),
+    .out_records   (out_records),
+    .out_lane_valid(out_lane_valid),
+    .out_end       (out_run_end)
+);

@@ -1,0 +1,218 @@
+// Merge-join stage of the sort unit for SMJ passes.
+module rh_sort_join
+  import rh_pkg::*;
+  import rh_sort_join_pkg::*;
+#(
+    parameter int unsigned BUFFER_DEPTH = 2048  // build rows replayed on chip
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,  // one-cycle pulse: abort, drop everything
+    input logic start,  // one-cycle pulse: a join pass begins
+    input join_e join_type,  // held from start to done
+    input logic key1_enable,
+    input logic a_valid,  // side A, the probe side, sorted
+    output logic a_ready,
+    input sort_rec_t [SORT_LANES-1:0] a_records,
+    input logic [SORT_LANES-1:0] a_lane_valid,  // packed from lane 0
+    input logic a_end,  // final beat of side A, may carry no record
+    input logic b_valid,  // side B, the build side, sorted
+    output logic b_ready,
+    input sort_rec_t [SORT_LANES-1:0] b_records,
+    input logic [SORT_LANES-1:0] b_lane_valid,
+    input logic b_end,
+    output logic b_rewind_valid,  // deliver side B again from b_rewind_index
+    input logic b_rewind_ready,
+    output logic [39:0] b_rewind_index,
+    output logic out_valid,  // join output as write stream bytes
+    input logic out_ready,
+    output wr_bytes_t out_bytes,
+    output logic done_valid,  // one-cycle pulse after the last out beat is taken
+    output logic [63:0] done_rows_out,  // records written
+    output logic done_poison  // a consumed record carried poison
+);
+
+  localparam int unsigned OUT_DEPTH = 8;
+
+  logic clear;
+
+  assign clear = start || flush;
+
+  // ==========================================================================
+  // SIDES
+  // ==========================================================================
+  logic      join_side_enable;
+  logic      join_a_pop;
+  logic      join_b_pop;
+  logic      join_b_rewind;
+  logic      join_b_drain;
+  logic      a_join_head_valid;
+  join_rec_t a_join_head;
+  logic      a_join_next_valid;
+  join_rec_t a_join_next;
+  logic      a_join_after_valid;
+  join_rec_t a_join_after;
+  logic      a_join_drained;
+  logic      b_join_head_valid;
+  join_rec_t b_join_head;
+  logic      b_join_next_valid;
+  join_rec_t b_join_next;
+  logic      b_join_after_valid;
+  join_rec_t b_join_after;
+  logic      b_join_drained;
+
+  rh_sort_join_side u_side_a (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .join_side_clear      (clear),
+      .join_side_enable     (join_side_enable),
+      .key1_enable          (key1_enable),
+      .join_side_hold       (1'b0),
+      .join_side_rewind     (1'b0),
+      .join_side_drain      (1'b0),
+      .in_valid             (a_valid),
+      .in_ready             (a_ready),
+      .in_records           (a_records),
+      .in_lane_valid        (a_lane_valid),
+      .in_end               (a_end),
+      .join_side_pop        (join_a_pop),
+      .side_join_head_valid (a_join_head_valid),
+      .side_join_head       (a_join_head),
+      .side_join_next_valid (a_join_next_valid),
+      .side_join_next       (a_join_next),
+      .side_join_after_valid(a_join_after_valid),
+      .side_join_after      (a_join_after),
+      .side_join_drained    (a_join_drained)
+  );
+
+  rh_sort_join_side u_side_b (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .join_side_clear      (clear),
+      .join_side_enable     (join_side_enable),
+      .key1_enable          (key1_enable),
+      .join_side_hold       (b_rewind_valid),
+      .join_side_rewind     (join_b_rewind),
+      .join_side_drain      (join_b_drain),
+      .in_valid             (b_valid),
+      .in_ready             (b_ready),
+      .in_records           (b_records),
+      .in_lane_valid        (b_lane_valid),
+      .in_end               (b_end),
+      .join_side_pop        (join_b_pop),
+      .side_join_head_valid (b_join_head_valid),
+      .side_join_head       (b_join_head),
+      .side_join_next_valid (b_join_next_valid),
+      .side_join_next       (b_join_next),
+      .side_join_after_valid(b_join_after_valid),
+      .side_join_after      (b_join_after),
+      .side_join_drained    (b_join_drained)
+  );
+
+  // ==========================================================================
+  // CORE
+  // ==========================================================================
+  logic         join_pack_valid;
+  join_result_t join_pack_result;
+  logic         pack_join_taken;
+  logic         join_pack_finish;
+  logic         pack_join_closed;
+  logic         join_buffer_uncorrectable;
+
+  rh_sort_join_core #(
+      .BUFFER_DEPTH(BUFFER_DEPTH),
+      .OUT_DEPTH   (OUT_DEPTH)
+  ) u_core (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .flush                    (flush),
+      .start                    (start),
+      .join_type                (join_type),
+      .a_join_head_valid        (a_join_head_valid),
+      .a_join_head              (a_join_head),
+      .a_join_next_valid        (a_join_next_valid),
+      .a_join_next              (a_join_next),
+      .a_join_after_valid       (a_join_after_valid),
+      .a_join_after             (a_join_after),
+      .b_join_head_valid        (b_join_head_valid),
+      .b_join_head              (b_join_head),
+      .b_join_next_valid        (b_join_next_valid),
+      .b_join_next              (b_join_next),
+      .b_join_after_valid       (b_join_after_valid),
+      .b_join_after             (b_join_after),
+      .join_side_enable         (join_side_enable),
+      .join_a_pop               (join_a_pop),
+      .join_b_pop               (join_b_pop),
+      .join_b_rewind            (join_b_rewind),
+      .join_b_drain             (join_b_drain),
+      .b_join_drained           (b_join_drained),
+      .b_rewind_valid           (b_rewind_valid),
+      .b_rewind_ready           (b_rewind_ready),
+      .b_rewind_index           (b_rewind_index),
+      .join_pack_valid          (join_pack_valid),
+      .join_pack_result         (join_pack_result),
+      .pack_join_taken          (pack_join_taken),
+      .join_pack_finish         (join_pack_finish),
+      .pack_join_closed         (pack_join_closed),
+      .join_buffer_uncorrectable(join_buffer_uncorrectable),
+      .done_valid               (done_valid)
+  );
+
+  // ==========================================================================
+  // OUTPUT
+  // ==========================================================================
+  rh_sort_join_pack #(
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_pack (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .join_type       (join_type),
+      .join_pack_valid (join_pack_valid),
+      .join_pack_result(join_pack_result),
+      .pack_join_taken (pack_join_taken),
+      .join_pack_finish(join_pack_finish),
+      .pack_join_closed(pack_join_closed),
+      .out_valid       (out_valid),
+      .out_ready       (out_ready),
+      .out_bytes       (out_bytes),
+      .pack_rows_out   (done_rows_out)
+  );
+
+  // ==========================================================================
+  // POISON
+  // ==========================================================================
+  // Taken at the input, so a record dropped by a rewind and delivered again
+  // counts once in effect.
+  logic a_poison_taken;
+  logic b_poison_taken;
+  logic poison_q;
+
+  always_comb begin
+    a_poison_taken = 1'b0;
+    b_poison_taken = 1'b0;
+    for (int unsigned lane = 0; lane < SORT_LANES; lane++) begin
+      a_poison_taken |= a_lane_valid[lane] && a_records[lane].poison;
+      b_poison_taken |= b_lane_valid[lane] && b_records[lane].poison;
+    end
+    a_poison_taken &= a_valid && a_ready;
+    b_poison_taken &= b_valid && b_ready;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_q <= 1'b0;
+    end else if (clear) begin
+      poison_q <= 1'b0;
+    end else if (a_poison_taken || b_poison_taken || join_buffer_uncorrectable) begin
+      poison_q <= 1'b1;
+    end
+  end
+
+  assign done_poison = poison_q;
+
+  // Side A never drains, its end always reaches the core
+  logic unused_side_a;
+  assign unused_side_a = a_join_drained;
+
+endmodule

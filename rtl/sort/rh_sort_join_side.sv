@@ -1,0 +1,312 @@
+// One input side of the merge join: beats to records with their key group flags.
+module rh_sort_join_side
+  import rh_pkg::*;
+  import rh_sort_join_pkg::*;
+#(
+    parameter int unsigned WINDOW_DEPTH = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic join_side_clear,  // pass start or flush
+    input logic join_side_enable,  // pass running
+    input logic key1_enable,
+    input logic join_side_hold,  // rewind requested, take nothing
+    input logic join_side_rewind,  // rewind accepted, drop what was taken
+    input logic join_side_drain,  // discard the rest of the side
+    input logic in_valid,
+    output logic in_ready,
+    input sort_rec_t [SORT_LANES-1:0] in_records,
+    input logic [SORT_LANES-1:0] in_lane_valid,
+    input logic in_end,
+    input logic join_side_pop,
+    output logic side_join_head_valid,
+    output join_rec_t side_join_head,
+    output logic side_join_next_valid,
+    output join_rec_t side_join_next,
+    output logic side_join_after_valid,
+    output join_rec_t side_join_after,
+    output logic side_join_drained
+);
+
+  localparam int unsigned BEAT_SLOTS = 2;
+  localparam int unsigned LANE_W = $clog2(SORT_LANES + 1);
+  localparam int unsigned WINDOW_COUNT_W = $clog2(WINDOW_DEPTH + 1);
+  localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_SLOTS + 1);
+
+  if (WINDOW_DEPTH < 6) begin : g_bad_depth
+    $error("rh_sort_join_side: WINDOW_DEPTH below 6 cannot keep three records ready");
+  end
+
+  typedef struct packed {
+    join_key_t key;
+    logic      null_key;
+    rowid_t    rowid;
+  } lane_t;
+
+  typedef struct packed {
+    lane_t [SORT_LANES-1:0] lanes;
+    logic [SORT_LANES-1:0]  lane_valid;
+    logic                   stream_end;
+  } beat_t;
+
+  logic clear;
+
+  assign clear = join_side_clear || join_side_rewind;
+
+  // ==========================================================================
+  // BEAT QUEUE
+  // ==========================================================================
+  logic                     beat_take;
+  logic                     beat_push;
+  logic                     beat_pop;
+  beat_t                    beat_in;
+  beat_t [  BEAT_SLOTS-1:0] beat_q;
+  logic                     beat_write_slot_q;
+  logic                     beat_read_slot_q;
+  logic  [BEAT_COUNT_W-1:0] beat_count_q;
+  logic                     end_taken_q;
+  beat_t                    beat_head;
+
+  assign in_ready = join_side_enable && !join_side_hold && !end_taken_q &&
+      (join_side_drain || (beat_count_q < BEAT_COUNT_W'(BEAT_SLOTS)));
+  assign beat_take = in_valid && in_ready;
+  assign beat_push = beat_take && !join_side_drain;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < SORT_LANES; lane++) begin
+      beat_in.lanes[lane].key = join_key(
+        in_records[lane].key.key0_present,
+        in_records[lane].key.key0,
+        in_records[lane].key.key1_present,
+        in_records[lane].key.key1,
+        key1_enable
+      );
+      beat_in.lanes[lane].null_key = join_null(in_records[lane].key.key0_present,
+                                               in_records[lane].key.key1_present, key1_enable);
+      beat_in.lanes[lane].rowid = in_records[lane].key.rowid;
+    end
+    beat_in.lane_valid = in_lane_valid;
+    beat_in.stream_end = in_end;
+  end
+
+  for (genvar slot = 0; slot < BEAT_SLOTS; slot++) begin : g_beat
+    always_ff @(posedge clk) begin
+      if (beat_push && (beat_write_slot_q == 1'(slot))) begin
+        beat_q[slot] <= beat_in;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_write_slot_q <= 1'b0;
+      beat_read_slot_q  <= 1'b0;
+      beat_count_q      <= '0;
+      end_taken_q       <= 1'b0;
+    end else if (clear) begin
+      beat_write_slot_q <= 1'b0;
+      beat_read_slot_q  <= 1'b0;
+      beat_count_q      <= '0;
+      end_taken_q       <= 1'b0;
+    end else begin
+      if (beat_push) begin
+        beat_write_slot_q <= !beat_write_slot_q;
+      end
+      if (beat_pop) begin
+        beat_read_slot_q <= !beat_read_slot_q;
+      end
+      if (beat_push != beat_pop) begin
+        beat_count_q <= beat_push ? beat_count_q + 1'b1 : beat_count_q - 1'b1;
+      end
+      if (beat_take && in_end) begin
+        end_taken_q <= 1'b1;
+      end
+    end
+  end
+
+  assign beat_head = beat_q[beat_read_slot_q];
+  assign side_join_drained = end_taken_q;
+
+  // ==========================================================================
+  // SERIALIZER
+  // ==========================================================================
+  // A beat gives its records from lane 0 up, then an end token if it ends
+  // the side. Records leave only against window credit, so the compare
+  // pipeline behind never stalls.
+  logic  [        LANE_W-1:0] lane_q;
+  logic  [     2**LANE_W-1:0] lane_valid_wide;
+  logic                       lane_has_record;
+  logic                       lane_next_record;
+  logic                       beat_ready;
+  logic                       credit;
+  logic                       emit;
+  logic  [WINDOW_COUNT_W-1:0] occupancy_q;
+  logic                       window_pop;
+  lane_t                      lane_record;
+
+  assign lane_valid_wide = (2 ** LANE_W)'(beat_head.lane_valid);
+  assign lane_has_record = lane_valid_wide[lane_q];
+  assign lane_next_record = lane_valid_wide[lane_q+1'b1];
+  assign lane_record = beat_head.lanes[lane_q[LANE_W-2:0]];
+  assign beat_ready = (beat_count_q != '0);
+  assign credit = occupancy_q < WINDOW_COUNT_W'(WINDOW_DEPTH);
+  assign emit = beat_ready && credit && (lane_has_record || beat_head.stream_end);
+
+  // A beat with no record and no end is dropped without a token
+  assign beat_pop = beat_ready && (lane_has_record ? (emit && !lane_next_record &&
+      !beat_head.stream_end) : (emit || !beat_head.stream_end));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_q <= '0;
+    end else if (clear || beat_pop) begin
+      lane_q <= '0;
+    end else if (emit) begin
+      lane_q <= lane_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupancy_q <= '0;
+    end else if (clear) begin
+      occupancy_q <= '0;
+    end else if (emit != window_pop) begin
+      occupancy_q <= emit ? occupancy_q + 1'b1 : occupancy_q - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // GROUP FLAG PIPELINE
+  // ==========================================================================
+  // The first record of a pass starts a group. The first record after a
+  // rewind is the start of the group being replayed, so it continues it.
+  logic                       first_pending_q;
+  logic                       first_continues_q;
+  logic                       valid_s1;
+  logic                       valid_s2;
+  join_rec_t                  record_s1;
+  join_rec_t                  record_s2;
+  logic                       first_s1;
+  logic                       first_s2;
+  logic                       first_continues_s1;
+  logic                       first_continues_s2;
+  join_key_t                  previous_key_q;
+  logic      [KEY_CHUNKS-1:0] equal_s2;
+  join_rec_t                  record_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pending_q   <= 1'b1;
+      first_continues_q <= 1'b0;
+    end else if (clear) begin
+      first_pending_q   <= 1'b1;
+      first_continues_q <= join_side_rewind;
+    end else if (emit) begin
+      first_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+    end else if (clear) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s1 <= emit;
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      previous_key_q       <= record_s1.key;
+      record_s1.stream_end <= !lane_has_record;
+      record_s1.null_key   <= lane_has_record && lane_record.null_key;
+      record_s1.continues  <= 1'b0;
+      record_s1.key        <= lane_record.key;
+      record_s1.rowid      <= lane_record.rowid;
+      first_s1             <= first_pending_q;
+      first_continues_s1   <= first_continues_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      record_s2          <= record_s1;
+      first_s2           <= first_s1;
+      first_continues_s2 <= first_continues_s1;
+      equal_s2           <= equal_chunks(record_s1.key, previous_key_q);
+    end
+  end
+
+  always_comb begin
+    record_done = record_s2;
+    record_done.continues = !record_s2.stream_end && (first_s2 ? first_continues_s2 :
+        ((&equal_s2) && !record_s2.null_key));
+  end
+
+  // ==========================================================================
+  // WINDOW
+  // ==========================================================================
+  // Shift register, so the three records at the head sit in fixed flops for
+  // the cross-side compares.
+  join_rec_t [  WINDOW_DEPTH-1:0] window_q;
+  logic      [WINDOW_COUNT_W-1:0] window_count_q;
+  logic      [WINDOW_COUNT_W-1:0] window_write_slot;
+  logic                           window_push;
+
+  assign window_push = valid_s2;
+  assign window_pop = join_side_pop;
+  assign window_write_slot = window_count_q - WINDOW_COUNT_W'(window_pop);
+
+  for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_window
+    logic write_here;
+
+    assign write_here = window_push && (window_write_slot == WINDOW_COUNT_W'(slot));
+
+    if (slot == WINDOW_DEPTH - 1) begin : g_top
+      always_ff @(posedge clk) begin
+        if (write_here) begin
+          window_q[slot] <= record_done;
+        end
+      end
+    end else begin : g_shift
+      always_ff @(posedge clk) begin
+        if (write_here) begin
+          window_q[slot] <= record_done;
+        end else if (window_pop) begin
+          window_q[slot] <= window_q[slot+1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_count_q <= '0;
+    end else if (clear) begin
+      window_count_q <= '0;
+    end else if (window_push != window_pop) begin
+      window_count_q <= window_push ? window_count_q + 1'b1 : window_count_q - 1'b1;
+    end
+  end
+
+  assign side_join_head_valid  = (window_count_q != '0);
+  assign side_join_next_valid  = (window_count_q > WINDOW_COUNT_W'(1));
+  assign side_join_after_valid = (window_count_q > WINDOW_COUNT_W'(2));
+  assign side_join_head        = window_q[0];
+  assign side_join_next        = window_q[1];
+  assign side_join_after       = window_q[2];
+
+  // Side and run flags belong to the merge tree, and poison is counted by the caller
+  logic [SORT_LANES-1:0] unused_flags;
+
+  for (genvar lane = 0; lane < SORT_LANES; lane++) begin : g_unused
+    assign unused_flags[lane] = ^{in_records[lane].side, in_records[lane].run_last,
+                                  in_records[lane].poison};
+  end
+
+endmodule

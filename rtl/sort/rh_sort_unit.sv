@@ -1,0 +1,614 @@
+// Sort unit: run formation, merge passes through the run buffer and the merge-join pass of SMJ.
+module rh_sort_unit
+  import rh_pkg::*;
+  import rh_sort_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Job
+    input  logic       seq_sort_job_valid,
+    output logic       sort_seq_job_ready,
+    input  unit_job_t  seq_sort_job,
+    input  logic       seq_sort_abort,
+    output logic       sort_seq_done_valid,
+    output unit_done_t sort_seq_done,
+
+    // Decoder
+    output logic       sort_dec_cmd_valid,
+    input  logic       dec_sort_cmd_ready,
+    output dec_cmd_t   sort_dec_cmd,
+    input  logic       dec_sort_done_valid,
+    input  unit_done_t dec_sort_done,
+    input  logic       row_sort_valid,
+    output logic       sort_row_ready,
+    input  row_beat_t  row_sort_beat,
+
+    // Leaf reads
+    output logic     [NUM_LEAVES-1:0] sort_rd_cmd_valid,
+    input  logic     [NUM_LEAVES-1:0] rd_sort_cmd_ready,
+    output rd_cmd_t  [NUM_LEAVES-1:0] sort_rd_cmd,
+    input  logic                      rd_sort_data_valid,
+    input  rd_data_t                  rd_sort_data,
+    output logic     [NUM_LEAVES-1:0] sort_rd_ready,
+
+    // Write streams
+    output logic      [NUM_WR_STREAMS-1:0] sort_wr_open_valid,
+    input  logic      [NUM_WR_STREAMS-1:0] wr_sort_open_ready,
+    output wr_open_t  [NUM_WR_STREAMS-1:0] sort_wr_open,
+    output logic      [NUM_WR_STREAMS-1:0] sort_wr_valid,
+    input  logic      [NUM_WR_STREAMS-1:0] wr_sort_ready,
+    output wr_bytes_t [NUM_WR_STREAMS-1:0] sort_wr_bytes,
+    input  logic      [  NUM_JOB_TAGS-1:0] wr_sort_job_busy,
+
+    // RAS
+    output ras_event_t  sort_ras_event,
+    input  ras_inject_t ras_sort_inject,
+    output logic        sort_ras_inject_taken
+);
+
+  logic abort;
+  assign abort = seq_sort_abort;
+
+  // ==========================================================================
+  // PASS CONTROL
+  // ==========================================================================
+  job_tag_t job;
+  logic wide;
+  logic output_nulls;
+  join_e join_type;
+  logic formation;
+  logic formation_start;
+  logic input_ended;
+  blocks_t input_groups;
+  logic [63:0] input_rows;
+  logic groups_done;
+  logic reading;
+  logic join_mode;
+  leaf_config_t leaf_config;
+  logic walker_start;
+  logic walker_join;
+  logic walker_fan_in_16;
+  logic [RUN_LOG_W-1:0] walker_run_log;
+  store_t walker_source;
+  store_t walker_source_b;
+  logic walker_zero;
+  count_t walker_last;
+  logic walker_zero_b;
+  count_t walker_last_b;
+  logic writer_start;
+  store_t writer_dest;
+  logic writer_runs_known;
+  logic writer_runs_zero;
+  blocks_t writer_last_run;
+  logic writer_done;
+  logic writer_poison;
+  logic join_start;
+  logic join_done;
+  logic [63:0] join_rows_out;
+  logic join_poison;
+  logic corrected;
+  logic control_idle;
+
+  rh_sort_pass_control u_control (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_valid        (seq_sort_job_valid),
+      .job_ready        (sort_seq_job_ready),
+      .job_in           (seq_sort_job),
+      .abort            (abort),
+      .done_valid       (sort_seq_done_valid),
+      .done             (sort_seq_done),
+      .dec_cmd_valid    (sort_dec_cmd_valid),
+      .dec_cmd_ready    (dec_sort_cmd_ready),
+      .dec_cmd          (sort_dec_cmd),
+      .dec_done_valid   (dec_sort_done_valid),
+      .job_busy         (wr_sort_job_busy),
+      .job              (job),
+      .wide             (wide),
+      .output_nulls     (output_nulls),
+      .join_type        (join_type),
+      .formation        (formation),
+      .formation_start  (formation_start),
+      .input_ended      (input_ended),
+      .input_groups     (input_groups),
+      .input_rows       (input_rows),
+      .groups_done      (groups_done),
+      .reading          (reading),
+      .join_mode        (join_mode),
+      .leaf_config      (leaf_config),
+      .walker_start     (walker_start),
+      .walker_join      (walker_join),
+      .walker_fan_in_16 (walker_fan_in_16),
+      .walker_run_log   (walker_run_log),
+      .walker_source    (walker_source),
+      .walker_source_b  (walker_source_b),
+      .walker_zero      (walker_zero),
+      .walker_last      (walker_last),
+      .walker_zero_b    (walker_zero_b),
+      .walker_last_b    (walker_last_b),
+      .writer_start     (writer_start),
+      .writer_dest      (writer_dest),
+      .writer_runs_known(writer_runs_known),
+      .writer_runs_zero (writer_runs_zero),
+      .writer_last_run  (writer_last_run),
+      .writer_done      (writer_done),
+      .writer_poison    (writer_poison),
+      .join_start       (join_start),
+      .join_done        (join_done),
+      .join_rows_out    (join_rows_out),
+      .join_poison      (join_poison),
+      .corrected        (corrected),
+      .idle             (control_idle)
+  );
+
+  // The decoder's own row count is not needed: the unit counts the rows it takes
+  unit_done_t unused_dec_done;
+  assign unused_dec_done = dec_sort_done;
+
+  // ==========================================================================
+  // RUN FORMATION
+  // ==========================================================================
+  logic                       bitonic_in_valid;
+  logic                       bitonic_in_ready;
+  sort_rec_t [SORT_LANES-1:0] bitonic_in_records;
+  logic      [SORT_LANES-1:0] bitonic_in_lane_valid;
+  logic                       bitonic_in_group_end;
+  logic                       bitonic_out_valid;
+  logic                       bitonic_out_ready;
+  sort_rec_t [SORT_LANES-1:0] bitonic_out_records;
+  logic      [SORT_LANES-1:0] bitonic_out_lane_valid;
+  logic                       bitonic_out_group_end;
+
+  rh_sort_record_in u_record_in (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (abort),
+      .start         (formation_start),
+      .key1_enable   (wide),
+      .row_valid     (row_sort_valid),
+      .row_ready     (sort_row_ready),
+      .row_beat      (row_sort_beat),
+      .out_valid     (bitonic_in_valid),
+      .out_ready     (bitonic_in_ready),
+      .out_records   (bitonic_in_records),
+      .out_lane_valid(bitonic_in_lane_valid),
+      .out_group_end (bitonic_in_group_end),
+      .ended         (input_ended),
+      .groups        (input_groups),
+      .rows          (input_rows)
+  );
+
+  rh_sort_bitonic u_bitonic (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (abort),
+      .in_valid      (bitonic_in_valid),
+      .in_ready      (bitonic_in_ready),
+      .in_records    (bitonic_in_records),
+      .in_lane_valid (bitonic_in_lane_valid),
+      .in_group_end  (bitonic_in_group_end),
+      .out_valid     (bitonic_out_valid),
+      .out_ready     (bitonic_out_ready),
+      .out_records   (bitonic_out_records),
+      .out_lane_valid(bitonic_out_lane_valid),
+      .out_group_end (bitonic_out_group_end)
+  );
+
+  leaf_count_t [NUM_LEAVES-1:0] leaf_free;
+  leaf_count_t [NUM_LEAVES-1:0] leaf_lines;
+  logic [NUM_LEAVES-1:0] leaf_settled;
+  logic [NUM_LEAVES-1:0] drain_run_space;
+  logic group_write_valid;
+  leaf_t group_write_leaf;
+  line_t group_write_data;
+  logic [NUM_LEAVES-1:0] group_run_push;
+  drain_run_t group_run;
+
+  rh_sort_group_fill u_group_fill (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (abort),
+      .start         (formation_start),
+      .wide          (wide),
+      .in_valid      (bitonic_out_valid),
+      .in_ready      (bitonic_out_ready),
+      .in_records    (bitonic_out_records),
+      .in_lane_valid (bitonic_out_lane_valid),
+      .in_group_end  (bitonic_out_group_end),
+      .input_ended   (input_ended),
+      .input_groups  (input_groups),
+      .leaf_free     (leaf_free),
+      .leaf_run_space(drain_run_space),
+      .write_valid   (group_write_valid),
+      .write_leaf    (group_write_leaf),
+      .write_data    (group_write_data),
+      .run_push      (group_run_push),
+      .run           (group_run),
+      .done          (groups_done)
+  );
+
+  // ==========================================================================
+  // JOIN REWIND OF SIDE B
+  // ==========================================================================
+  // The handshake clears leaf 1 at once. Its drain stays cleared until the
+  // fill has had its last command taken, then the region and the lines still
+  // in flight are dropped and the walker hands the leaf its new run.
+  typedef enum logic [1:0] {
+    REWIND_IDLE    = 2'd0,
+    REWIND_WAIT    = 2'd1,
+    REWIND_DISCARD = 2'd2,
+    REWIND_WALK    = 2'd3
+  } rewind_e;
+
+  rewind_e rewind_q;
+  logic [39:0] rewind_index_q;
+  logic join_rewind_valid;
+  logic join_rewind_ready;
+  logic [39:0] join_rewind_index;
+  logic rewind_take;
+  logic walker_rewind_ready;
+  logic [NUM_LEAVES-1:0] fill_idle;
+
+  assign join_rewind_ready = (rewind_q == REWIND_IDLE) && walker_rewind_ready && join_mode;
+  assign rewind_take = join_rewind_valid && join_rewind_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewind_q <= REWIND_IDLE;
+    end else if (abort) begin
+      rewind_q <= REWIND_IDLE;
+    end else begin
+      unique case (rewind_q)
+        REWIND_IDLE: begin
+          if (rewind_take) begin
+            rewind_q <= REWIND_WAIT;
+          end
+        end
+        REWIND_WAIT: begin
+          if (fill_idle[1]) begin
+            rewind_q <= REWIND_DISCARD;
+          end
+        end
+        REWIND_DISCARD: rewind_q <= REWIND_WALK;
+        REWIND_WALK: begin
+          if (walker_rewind_ready) begin
+            rewind_q <= REWIND_IDLE;
+          end
+        end
+        default: rewind_q <= REWIND_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rewind_take) begin
+      rewind_index_q <= join_rewind_index;
+    end
+  end
+
+  logic [NUM_LEAVES-1:0] leaf_discard;
+  logic [NUM_LEAVES-1:0] fill_clear;
+  logic [NUM_LEAVES-1:0] drain_clear;
+
+  always_comb begin
+    leaf_discard = '0;
+    fill_clear = '0;
+    drain_clear = {NUM_LEAVES{abort}};
+    leaf_discard[1] = (rewind_q == REWIND_DISCARD);
+    fill_clear[1] = rewind_take;
+    drain_clear[1] = abort || rewind_take || (rewind_q == REWIND_WAIT) ||
+        (rewind_q == REWIND_DISCARD);
+  end
+
+  // ==========================================================================
+  // WALKER AND LEAF FILLS
+  // ==========================================================================
+  logic [NUM_LEAVES-1:0] walker_push;
+  logic [NUM_LEAVES-1:0] fill_run_ready;
+  leaf_run_t walker_run;
+  logic walker_done;
+
+  rh_sort_walker u_walker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .abort         (abort),
+      .start         (walker_start),
+      .join_pass     (walker_join),
+      .fan_in_16     (walker_fan_in_16),
+      .run_log       (walker_run_log),
+      .source        (walker_source),
+      .source_b      (walker_source_b),
+      .records_zero  (walker_zero),
+      .last_record   (walker_last),
+      .records_zero_b(walker_zero_b),
+      .last_record_b (walker_last_b),
+      .block_stride  (leaf_config.block_stride),
+      .rewind_valid  (rewind_q == REWIND_WALK),
+      .rewind_ready  (walker_rewind_ready),
+      .rewind_index  (rewind_index_q),
+      .run_push      (walker_push),
+      .run_ready     (fill_run_ready),
+      .run           (walker_run),
+      .done          (walker_done)
+  );
+
+  logic unused_walker_done;
+  assign unused_walker_done = walker_done ^ (^fill_idle[NUM_LEAVES-1:2]) ^ fill_idle[0];
+
+  // ==========================================================================
+  // READ PRIORITY
+  // ==========================================================================
+  // A leaf the tree has taken from lately is active. An idle leaf reads its
+  // first lines freely, but past those it reads only while some leaf is
+  // active and no active leaf is short of lines. A presorted merge so gives
+  // the read bandwidth to the one leaf being drained instead of filling
+  // fifteen regions ahead of it, and a random merge, where every leaf is
+  // active, is not held at all.
+  logic [NUM_LEAVES-1:0] drain_valid;
+  logic [NUM_LEAVES-1:0] drain_ready;
+
+  localparam int unsigned ACTIVE_WINDOW = 64;
+  localparam int unsigned PRIMED_LINES = 64;
+  localparam int unsigned HUNGRY_FREE = 64;
+
+  logic [NUM_LEAVES-1:0] leaf_active;
+  logic [NUM_LEAVES-1:0] leaf_primed;
+  logic [NUM_LEAVES-1:0] leaf_hungry;
+  logic [NUM_LEAVES-1:0] fill_wants;
+  logic [NUM_LEAVES-1:0] fill_hold;
+  logic active_hungry;
+  logic any_active;
+
+  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_priority
+    logic [$clog2(ACTIVE_WINDOW)-1:0] active_count_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        active_count_q <= '0;
+      end else if (abort) begin
+        active_count_q <= '0;
+      end else if (drain_valid[leaf] && drain_ready[leaf]) begin
+        active_count_q <= '1;
+      end else if (active_count_q != '0) begin
+        active_count_q <= active_count_q - 1'b1;
+      end
+    end
+
+    assign leaf_active[leaf] = (active_count_q != '0);
+    assign leaf_primed[leaf] = (leaf_count_t'(LEAF_LINES) - leaf_free[leaf]) >=
+        leaf_count_t'(PRIMED_LINES);
+    assign leaf_hungry[leaf] = fill_wants[leaf] && (leaf_free[leaf] > leaf_count_t'(HUNGRY_FREE));
+  end
+
+  assign any_active = |leaf_active;
+  assign active_hungry = |(leaf_active & leaf_hungry);
+  assign fill_hold = ~leaf_active & leaf_primed & {NUM_LEAVES{active_hungry || !any_active}};
+
+  logic [NUM_LEAVES-1:0] fill_drain_push;
+  drain_run_t [NUM_LEAVES-1:0] fill_drain_run;
+  logic [NUM_LEAVES-1:0] reserve_valid;
+  logic [NUM_LEAVES-1:0][CMD_LINE_W-1:0] reserve_lines;
+
+  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_fill
+    rh_sort_leaf_fill #(
+        .LEAF(leaf)
+    ) u_fill (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear        (fill_clear[leaf]),
+        .abort        (abort),
+        .job          (job),
+        .config_leaf  (leaf_config),
+        .run_valid    (walker_push[leaf]),
+        .run_ready    (fill_run_ready[leaf]),
+        .run          (walker_run),
+        .drain_space  (drain_run_space[leaf] && !formation),
+        .drain_push   (fill_drain_push[leaf]),
+        .drain_run    (fill_drain_run[leaf]),
+        .free         (leaf_free[leaf]),
+        .hold         (fill_hold[leaf]),
+        .wants        (fill_wants[leaf]),
+        .reserve_valid(reserve_valid[leaf]),
+        .reserve_lines(reserve_lines[leaf]),
+        .cmd_valid    (sort_rd_cmd_valid[leaf]),
+        .cmd_ready    (rd_sort_cmd_ready[leaf]),
+        .cmd          (sort_rd_cmd[leaf]),
+        .idle         (fill_idle[leaf])
+    );
+  end
+
+  // ==========================================================================
+  // RUN BUFFER
+  // ==========================================================================
+  logic [NUM_LEAVES-1:0] read_request;
+  logic [NUM_LEAVES-1:0] read_valid;
+  logic [NUM_LEAVES-1:0][BUFFER_W-1:0] read_data;
+  logic [NUM_LEAVES-1:0] read_poison;
+
+  rh_sort_run_buffer u_run_buffer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .abort            (abort),
+      .job              (job),
+      .accepting        (reading),
+      .rd_data_valid    (rd_sort_data_valid),
+      .rd_data          (rd_sort_data),
+      .rd_ready         (sort_rd_ready),
+      .group_write_valid(group_write_valid),
+      .group_write_leaf (group_write_leaf),
+      .group_write_data (group_write_data),
+      .reserve_valid    (reserve_valid),
+      .reserve_lines    (reserve_lines),
+      .discard          (leaf_discard),
+      .leaf_free        (leaf_free),
+      .leaf_lines       (leaf_lines),
+      .leaf_settled     (leaf_settled),
+      .read_request     (read_request),
+      .read_valid       (read_valid),
+      .read_data        (read_data),
+      .read_poison      (read_poison),
+      .inject           (ras_sort_inject),
+      .inject_taken     (sort_ras_inject_taken),
+      .ras_event        (sort_ras_event),
+      .corrected        (corrected)
+  );
+
+  logic unused_settled;
+  assign unused_settled = ^leaf_settled;
+
+  // ==========================================================================
+  // LEAF DRAINS
+  // ==========================================================================
+  sort_rec_t [NUM_LEAVES-1:0][SORT_LANES-1:0] drain_records;
+  logic      [NUM_LEAVES-1:0][SORT_LANES-1:0] drain_lane_valid;
+  logic      [NUM_LEAVES-1:0]                 drain_run_end;
+  logic      [NUM_LEAVES-1:0]                 drain_idle;
+  logic      [NUM_LEAVES-1:0]                 drain_parity_error;
+  logic      [NUM_LEAVES-1:0]                 tree_leaf_ready;
+  logic                                       join_a_ready;
+  logic                                       join_b_ready;
+
+  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_drain
+    logic       run_push;
+    drain_run_t run_in;
+
+    assign run_push = formation ? group_run_push[leaf] : fill_drain_push[leaf];
+    assign run_in = formation ? group_run : fill_drain_run[leaf];
+
+    rh_sort_leaf_drain u_drain (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clear         (drain_clear[leaf]),
+        .wide          (wide),
+        .side          ((leaf == 1) && join_mode),
+        .run_push      (run_push),
+        .run_in        (run_in),
+        .run_space     (drain_run_space[leaf]),
+        .region_lines  (leaf_lines[leaf]),
+        .read_request  (read_request[leaf]),
+        .read_valid    (read_valid[leaf]),
+        .read_data     (read_data[leaf]),
+        .read_poison   (read_poison[leaf]),
+        .out_valid     (drain_valid[leaf]),
+        .out_ready     (drain_ready[leaf]),
+        .out_records   (drain_records[leaf]),
+        .out_lane_valid(drain_lane_valid[leaf]),
+        .out_run_end   (drain_run_end[leaf]),
+        .idle          (drain_idle[leaf]),
+        .parity_error  (drain_parity_error[leaf])
+    );
+
+    if (leaf == 0) begin : g_side_a
+      assign drain_ready[leaf] = join_mode ? join_a_ready : tree_leaf_ready[leaf];
+    end else if (leaf == 1) begin : g_side_b
+      assign drain_ready[leaf] = join_mode ? join_b_ready : tree_leaf_ready[leaf];
+    end else begin : g_tree_only
+      assign drain_ready[leaf] = !join_mode && tree_leaf_ready[leaf];
+    end
+  end
+
+  // A parity error poisons the line it hit, so it needs no report of its own
+  logic unused_drain;
+  assign unused_drain = ^{drain_idle, drain_parity_error};
+
+  // ==========================================================================
+  // MERGE TREE
+  // ==========================================================================
+  logic                       tree_out_valid;
+  logic                       tree_out_ready;
+  sort_rec_t [SORT_LANES-1:0] tree_out_records;
+  logic      [SORT_LANES-1:0] tree_out_lane_valid;
+  logic                       tree_out_run_end;
+
+  rh_sort_merge_tree u_tree (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (abort),
+      .leaf_valid     (drain_valid & {NUM_LEAVES{!join_mode}}),
+      .leaf_ready     (tree_leaf_ready),
+      .leaf_records   (drain_records),
+      .leaf_lane_valid(drain_lane_valid),
+      .leaf_run_end   (drain_run_end),
+      .out_valid      (tree_out_valid),
+      .out_ready      (tree_out_ready),
+      .out_records    (tree_out_records),
+      .out_lane_valid (tree_out_lane_valid),
+      .out_run_end    (tree_out_run_end)
+  );
+
+  // ==========================================================================
+  // JOIN STAGE
+  // ==========================================================================
+  logic      join_out_valid;
+  logic      join_out_ready;
+  wr_bytes_t join_out_bytes;
+
+  rh_sort_join u_join (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (abort),
+      .start         (join_start),
+      .join_type     (join_type),
+      .key1_enable   (wide),
+      .a_valid       (drain_valid[0] && join_mode),
+      .a_ready       (join_a_ready),
+      .a_records     (drain_records[0]),
+      .a_lane_valid  (drain_lane_valid[0]),
+      .a_end         (drain_run_end[0]),
+      .b_valid       (drain_valid[1] && join_mode && !drain_clear[1]),
+      .b_ready       (join_b_ready),
+      .b_records     (drain_records[1]),
+      .b_lane_valid  (drain_lane_valid[1]),
+      .b_end         (drain_run_end[1]),
+      .b_rewind_valid(join_rewind_valid),
+      .b_rewind_ready(join_rewind_ready),
+      .b_rewind_index(join_rewind_index),
+      .out_valid     (join_out_valid),
+      .out_ready     (join_out_ready),
+      .out_bytes     (join_out_bytes),
+      .done_valid    (join_done),
+      .done_rows_out (join_rows_out),
+      .done_poison   (join_poison)
+  );
+
+  // ==========================================================================
+  // WRITER
+  // ==========================================================================
+  logic writer_active;
+
+  rh_sort_writer u_writer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .start        (writer_start),
+      .job          (job),
+      .dest         (writer_dest),
+      .wide         (wide),
+      .output_nulls (output_nulls),
+      .runs_known   (writer_runs_known),
+      .runs_zero    (writer_runs_zero),
+      .last_run     (writer_last_run),
+      .in_valid     (tree_out_valid),
+      .in_ready     (tree_out_ready),
+      .in_records   (tree_out_records),
+      .in_lane_valid(tree_out_lane_valid),
+      .in_run_end   (tree_out_run_end),
+      .join_valid   (join_out_valid),
+      .join_ready   (join_out_ready),
+      .join_bytes   (join_out_bytes),
+      .open_valid   (sort_wr_open_valid),
+      .open_ready   (wr_sort_open_ready),
+      .open_request (sort_wr_open),
+      .bytes_valid  (sort_wr_valid),
+      .bytes_ready  (wr_sort_ready),
+      .bytes        (sort_wr_bytes),
+      .done         (writer_done),
+      .poison_seen  (writer_poison),
+      .active       (writer_active)
+  );
+
+  logic unused_writer_active;
+  assign unused_writer_active = writer_active ^ control_idle;
+
+endmodule
