@@ -31,12 +31,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - PARTITION of narrow keys writes many times its input bytes, so buffer checks sized on input bytes failed or overflowed.
      - writes past a buffer
      - Every size is rows times record size. PARTITION checks its exact output size before writing. Recovery checks five times rows times record size per side when it starts.
-     - not built yet (PARTITION and recovery); the rule is in the interface specification
+     - partitioner run capacity; top run partition_capacity (outputs 0, 1 and 2 at capacity and one byte short, out-of-buffer monitor on); sort_unit runs scratch_short and scratch_short_pages; recovery is not built yet
    * - R5
      - SMJ on unsorted inputs emits in key order, not probe order.
      - every SMJ mismatches
      - SMJ output order is key, then probe row identifier, then build row identifier.
-     - not built yet (SMJ); the order is in the interface specification and the reference model
+     - sort_join runs inner_random, semi_random and anti_random; sort_unit runs smj_inner, smj_semi and smj_anti; top runs smj_inner, smj_semi and smj_anti fail while SMJ is held back (Known issues)
    * - R6
      - A BUILD failed mid-way left a valid table, and the next PROBE succeeded with rows missing.
      - silent wrong join
@@ -46,7 +46,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Sixteen merge leaves sharing the read slots under a per-stream cap either deadlock or run at about 1.1 records per cycle.
      - deadlock or target missed
      - Credit streams (front end and leaves) get a burst only when their destination has room for all of it. Decoder columns share slots under a cap, and one slot is kept for the front end.
-     - read_engine runs stall and leaf_slots; make model (reassembly, reassembly_fault_last_slot); the merge-pass rate is not measured because the sort unit is not built
+     - read_engine runs stall and leaf_slots; make model (reassembly, reassembly_fault_last_slot); sort_unit runs rate_random, rate_presorted and rate_equal with a behavioral read engine; the top runs sort_rate_random, sort_rate_presorted and sort_rate_equal fail while SORT is held back (Known issues)
    * - R8
      - A per-ring reset in mid-job let the aborted job write status into a descriptor that software had already reposted.
      - write to a descriptor not owned
@@ -61,12 +61,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The partition write-combining buffer with eight banks conflicts in most cycles.
      - rate missed
      - Bank by record slot and partition, 16 banks or more, with a conflict queue per lane.
-     - not built yet (partitioner)
+     - partitioner runs rate_16 and rate_256; top runs partition_rate_16 and partition_rate_256
    * - R11
      - A semi or anti SMJ with all keys equal re-reads the build group for every probe row.
      - unbounded cost
      - Semi and anti joins decide per key group without re-reading.
-     - not built yet (SMJ)
+     - sort_join runs all_equal_semi and all_equal_anti (8,192 rows a side, no rewind, cycle count checked); top runs smj_equal_semi and smj_equal_anti fail while SMJ is held back (Known issues)
    * - R12
      - Two-choice insertion into 4-way buckets, 512 per half, reached its first overflow at 0.50 to 0.59 of capacity on uniform random keys with the specified hash (six seeds), so a half-fill build overflowed on some seeds.
      - target missed
@@ -81,7 +81,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A 64-bit key and a 64-bit row identifier fill a 16-byte record, so a null key read back from a record stream becomes an ordinary key.
      - wrong join or sort
      - Record streams carry a null array of one byte per record beside them, counted in every output and scratch size.
-     - top runs build_probe_inner, build_probe_semi and build_probe_anti with record input and a null array; page_decoder record runs. Record outputs with a null array are not built yet (PARTITION, SORT and recovery)
+     - top runs build_probe_inner, build_probe_semi and build_probe_anti with record input and a null array; page_decoder record runs; partitioner runs nulls and nulls_stall; sort_unit runs keys2_nulls and nulls_output; top runs partition_inputs and filter_outputs with OUTPUT_NULLS
    * - R15
      - Recovery needs the build input of every BUILD since NEW, which nothing kept, and software may reuse completed buffers.
      - silent wrong join
@@ -107,3 +107,18 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - duplicate job, write to a descriptor not owned
      - A prefetch address is also compared with the ring's descriptors already prefetched or being read.
      - make model (ring_fault_prefetch_compare); top run small_rings (a one-descriptor ring and a self-linked chain)
+   * - R20
+     - A SORT of page input learns its row count only when run formation has read every page, so it cannot choose where run formation writes from the parity of the merge passes, and an even number of passes ends in scratch.
+     - wrong output buffer
+     - Run formation of page input writes to scratch, and when an even number of merge passes follows, the first of them copies each run unchanged, so the last pass lands in output 0. Record input chooses from its known row count.
+     - sort_unit runs pages_256, pages_257 and pages_4097
+   * - R21
+     - A null byte read and written beside every 16-byte record in the merge passes takes a sixteenth of the port, which leaves no room above 3.6 records per cycle.
+     - target missed
+     - Scratch holds blocks of 256 records with one line of 2-bit null flags per block, 1.6% of the bandwidth. Scratch needs rows times (record size plus 1) plus 128 bytes.
+     - sort_unit runs keys2_nulls, pages_4097 and rate_random
+   * - R22
+     - Sixteen write-combining banks by 8-byte word and partition must all be busy in every cycle to take four 16-byte records a cycle, so any conflict stalls the scatter pass.
+     - rate missed
+     - The buffer has 32 banks (word slot and partition bit 0), each with a 3-entry conflict queue per lane.
+     - partitioner runs rate_16 and rate_256

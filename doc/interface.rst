@@ -558,7 +558,7 @@ FANOUT_LOG2 outside 4 to 8, or RADIX_SHIFT + FANOUT_LOG2 above 32, fails the job
 SORT
 ~~~~
 
-In this release SORT and SMJ complete with UNSUPPORTED and write nothing but their status, because the sort unit does not yet pass its top-level runs. The rules below are those that the sort unit implements.
+In this release SORT and SMJ complete with UNSUPPORTED and write nothing but their status, because the sort unit is not part of this release's engine. The rules below are those that the sort unit implements.
 
 SORT reads side A and writes its records to output 0 in the sort order of the section on null keys, with the null array in output 2 when OUTPUT_NULLS is set. Records that are equal in every field may leave in either order, because they cannot be told apart. ROWS_IN and ROWS_OUT both count the rows.
 

@@ -40,13 +40,25 @@ Unit benches
      - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, and the probe rate
    * - ``frontend``, ``sequencer``
      - job front end and sequencer
-     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, and the sequencer's checks, table states and error paths
+     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, and the sequencer's checks, table states, error paths and hand-off of unit jobs
    * - ``registers``, ``irq``
      - registers and interrupts
      - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set
    * - ``write_engine``
      - write engine
      - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, and the rate
+   * - ``sort_core``
+     - bitonic network and merge tree of the sort unit
+     - groups of 1 to 16 records, random, presorted, reversed and all-equal runs, null keys and all-ones keys at run ends, one leaf holding every record, empty runs, flush in mid-merge, every record out exactly once against a queue sort, and the rate of the network and the tree (one leaf, 16 random leaves, all equal)
+   * - ``sort_unit``
+     - sort unit, with behavioral decoder, read and write engines
+     - SORT of 0 to 65,537 rows, one and two keys, record and page input, nulls with the null array, equal, presorted and reverse keys, scratch one byte short, abort in a merge pass, run buffer injections, decoder poison, SMJ inner, semi and anti with rewinds of large build groups, and the merge-pass rate at 200-cycle latency
+   * - ``sort_join``
+     - merge-join stage
+     - inner, semi and anti joins against nested loops, duplicates, empty sides, nulls, two keys, all keys equal with 8,192 rows a side and no rewind, build groups larger than the buffer, poison and flush
+   * - ``partitioner``
+     - partitioner, with behavioral decoder and write engine
+     - every fan-out, radix shifts, empty partitions, one partition holding every row, nulls, outputs exactly at capacity and one byte short, zero rows, poison, ECC injection, abort in mid-scatter, random jobs with stalls, and the scatter rate at fan-out 16 and 256
    * - ``model_selftest``
      - reference model
      - hash vectors, CRC32C check values, normalization, page layout, a BUILD and PROBE worked by hand, the table rules and random joins against a nested loop
@@ -64,7 +76,7 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
    * - ``registers``
      - reset values, access types and SLVERR on unmapped addresses at the top
    * - ``unsupported_opcodes``
-     - FILTER, PARTITION, SORT and SMJ complete with UNSUPPORTED and write nothing else
+     - CAPABILITIES lists FILTER, PARTITION, BUILD and PROBE, those jobs do not complete with UNSUPPORTED, SORT and SMJ do, and so does a PROBE on a table marked for recovery
    * - ``build_probe_inner``, ``build_probe_semi``, ``build_probe_anti``
      - BUILD then PROBE for each join type, one and two keys, widths 8, 16, 17, 32 and 64, signed and unsigned, nulls on both sides, implicit row identifiers, record input with and without a null array
    * - ``heavy_duplicates``
@@ -105,6 +117,24 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - each reset in mid-traffic: no status or MSI for aborted jobs, the busy bits, register writes ignored while a ring is reset-busy, ENABLE cleared by a ring reset, a reset with only a descriptor read in flight, and restart
    * - ``interrupts``
      - IOC, coalescing count and watchdog, masks, the MSI after its status write, the MSI sent again after a clear that leaves a flag set, and a set meeting a clear in the same cycle
+   * - ``partition_fanouts``, ``partition_inputs``, ``partition_capacity``, ``partition_rules``
+     - PARTITION at every fan-out and several radix shifts, empty partitions, one partition holding every row, pages and records, one and two keys, nulls with OUTPUT_NULLS, outputs 0, 1 and 2 at capacity and one byte short, and the DESC_ERROR rules, each row checked out exactly once on output 0
+   * - ``partition_numpy``
+     - PARTITION outputs dumped and cross-checked by ``dv/scripts/partition_check.py`` with NumPy (stable argsort on the partition index from the script's own hash, offsets from bincount and cumsum)
+   * - ``partition_rate_16``, ``partition_rate_256``
+     - scatter records per cycle from the AXI write traffic at fan-out 16 and 256
+   * - ``partition_errors``, ``filter_errors``
+     - bus errors, abort and ring reset in mid-PARTITION and mid-FILTER, each followed by a clean job on the same ring
+   * - ``filter_predicates``, ``filter_outputs``
+     - every predicate OP on key 0, key 1 and the filter column, signed and unsigned, set predicates of 0, 1 and 16 values, up to four predicates, nulls, the bitmap on and off, OUTPUT_NULLS, pages and records, DESC_ERROR rules and OVERFLOW
+   * - ``filter_rate``
+     - rows per cycle in on one 64-bit key page column selecting about half
+   * - ``sort_*``, ``smj_*``
+     - SORT of 0 to 257 records and of one, two and three merge passes, widths 8 to 64, nulls and all-ones keys at run ends, equal, presorted and reversed keys, the last leaf holding the remaining records, buffers at size and one byte short, bus errors, abort and resets in mid-pass, the NumPy cross-check of sort outputs (``dv/scripts/sort_check.py``), the merge-pass rate, and SMJ inner, semi and anti joins with the all-keys-equal bound. They fail while SORT and SMJ are held back (Known issues)
+   * - ``mix_random_1`` to ``mix_random_3``, ``mix_fault_isolation``
+     - every opcode on all eight rings with backpressure, reordering, bus errors, injections, aborts, ring resets, a soft reset and quiesce against the model and the monitors, and a faulted ring reporting within 2,000 cycles while the others complete
+   * - ``mix_reset_rst_n``, ``mix_reset_soft``, ``mix_reset_ring``
+     - each reset alone in mid-traffic followed by a register access in the first cycle after it ends
 
 Cover points
 ------------
@@ -125,7 +155,10 @@ The cover points of the plan are these scenarios. Each is reached by the run nam
 * A flag set in the cycle software clears it (``irq`` run ``set_wins``), and a clear that leaves another flag set (``irq`` run ``msi``).
 * A stalled decoder column while other streams drain, and one stream holding 31 slots (``read_engine`` runs ``stall`` and ``leaf_slots``).
 
-Null and all-ones keys meeting the merge tree's sentinels, and all keys equal forcing the sort-merge fallback, are cover points of the sort unit and the recovery controller, which are not built yet.
+* Null keys and all-ones keys at the end of a run in the merge tree (``sort_core`` run ``tree_extremes``, ``sort_unit`` run ``edge_keys``).
+* One leaf holding every remaining record (``sort_core`` runs ``tree_one_leaf`` and ``tree_rate_one_leaf``).
+* A build key group larger than the merge join's buffer (``sort_join`` runs ``big_group`` and ``big_group_key1``, ``sort_unit`` run ``smj_rewind``).
+* All keys equal forcing the sort-merge fallback is a cover point of the recovery controller, which is not built yet.
 
 Protocol models
 ---------------
@@ -147,10 +180,11 @@ The table holds 29 rows after 15 rows left it because their lines moved or chang
 What is not run
 ---------------
 
-* Coverage and formal targets are not built. The requirements add them once every unit runs at the top level, and the filter unit, partitioner, sort unit and recovery controller are not built yet. Cover points are therefore reached by named runs that fail when the scenario does not happen, and no tool measures line or branch coverage.
+* Coverage and formal targets are not built. The requirements add them once every unit runs at the top level, and the sort unit is held back and the recovery controller is not built. Cover points are therefore reached by named runs that fail when the scenario does not happen, and no tool measures line or branch coverage.
 * ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
-* ``make synth`` was run unit by unit at full size, and on the hash table at a quarter of its banks. The whole design at full size, and the full-size hash table, were stopped by the machine's memory limit before abc finished.
-* The NumPy cross-check of sort and partition outputs is not written, because neither job runs yet.
+* ``make synth`` was run unit by unit with the new flow (each unit synthesized once, buffered and sized before placement by OpenROAD, then timed). The run of the whole design did not finish in this release, so the README gives the units that did.
+* The top-level testbench binds none of the units' checker modules, so the concurrent assertions of the units run only in their own benches.
+* The new units (filter unit, partitioner and sort unit) have no rows in the mutant table yet.
 * The protocol models were written while the RTL was being written, not before it. Their findings went into the specification and the RTL before this release.
 
 Known issues
@@ -158,18 +192,17 @@ Known issues
 
 Each line is a feature not yet built, a failing test, a missed or unmeasured target, or a weakness found by a run or by reading the design.
 
-* The filter unit, partitioner, sort unit with its merge tree, recovery controller and scrubber are not built. FILTER, PARTITION, SORT and SMJ complete with UNSUPPORTED, a PROBE on a table marked for recovery completes with UNSUPPORTED, SCRUB_CONTROL has no effect, and record outputs with a null array are not written.
-* The sort merge-pass target (3.6 records per cycle) is not measured, because the sort unit is not built.
-* The top-level run ``slverr_last_beat`` fails (listed in ``dv/known_failures.txt``). Its memory model injects the SLVERR only into a burst accepted while 32 reads are outstanding, and the engine keeps one slot for descriptor reads, so a data burst is never the 32nd. The fault is therefore never injected. The same check at 8 reads outstanding (``slverr_last_beat_8``) passes.
-* Timing at 600 MHz is not shown. Synthesis before placement gives negative setup slack in the sequencer, front end, write engine, read engine, page decoder and hash table (README, Measured results). The worst paths are single small gates driving unbuffered high-fanout enables, which placement buffers, but no layout was run to show it. Two attempts were made: the whole design at full size (stopped by memory), then unit by unit.
-* The whole design and the full-size hash table did not finish synthesis within the machine's memory, so ``make synth`` has not reported on the full-size design. The hash table was timed with 4 of its 16 banks.
+* SORT and SMJ complete with UNSUPPORTED, and CAPABILITIES leaves them out, because the sort unit failed its top-level runs although it passes its own benches, so this release leaves it out of ``rh_qae`` and builds it on its own (``rtl/rh_sort_unit.f``). With it wired in, the top-level simulation ran at about 600 cycles per CPU second. In the top-level runs a SORT completed with SUCCESS without writing output 0, or with OVERFLOW from the write engine where output 0 and scratch had exactly the specified sizes, and in the mixed runs the engine then stopped issuing AXI transfers. In the ``sort_unit`` bench the SMJ join pass found no match. The runs ``sort_*``, ``smj_*`` and ``mix_*`` are listed in ``dv/known_failures.txt``.
+* The sort merge-pass target (3.6 records per cycle) is not shown at the top level. With behavioral read and write engines, the ``sort_unit`` bench measured 3.71 on random and on equal keys and 3.10 on presorted keys, below the target.
+* The merge tree is large. One merge node takes about 44,000 cells before buffering, most of it in its 4-deep record banks, so the 15-node tree is about 660,000 cells. Its banks and queues carry no parity.
+* The partitioner's scatter pass measured 3.90 records per cycle at fan-out 16 and 3.93 at fan-out 256 in its bench, below the 4 records per cycle of the plan. The write port takes one line per cycle, and each partition's partial first line costs a line of its own. Its RAM is about 54 KB (32 KB of write-combining buffer, 16 KB of null staging and small tables), above the 32 KB of the plan.
+* The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED. The scrubber is not built, so SCRUB_CONTROL has no effect.
+* Timing at 600 MHz is shown for some units only. After buffering before placement, the read engine (-488.6 ps) and the job front end (-86.9 ps, on the soft reset input) still fail, and the whole design, the page decoder, the write engine and the hash table were not timed in this release.
 * ``make pnr`` and the gate-level simulation from unknown values were not run.
 * Coverage and formal targets are not built, and no tool measures line, branch or functional coverage.
-* Mutation testing has four survivors (M32, M35, M38 and M42) without a new test, and the table is one row short of 30, so ``make mutants`` is not in CI.
-* The top-level tests access the registers a few cycles after a soft or ring reset ends, not in the first cycle. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks.
+* The mutant table holds 29 rows, one short of 30, and none of them is in the new units.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.55 per cycle) is measured with no backpressure on the manager port.
 * A bank of the hash table holds 2,047 duplicates in its overflow region, one fewer than the 2,048 of the specification, because the row that fills a chunk claims the next one. No top-level run reaches that limit.
 * The front end's FIFOs report parity errors only to their checker, because the front end has no RAS event port. The decoder's bitmap buffers and value queues and the table's retirement buffer report under the datapath FIFO memory id, because the memory id list has no entries for them.
-* ``rh_ram_banked`` misses 600 MHz at synthesis by 1,181 ps on its read enable to macro address path, which is unbuffered fanout.
-* CI takes about 19 minutes (one clean-clone run of .ci/run), over the ten-minute aim, because the top-level bench takes about 16 minutes to compile. Most of that time goes into one 25 MB generated C++ file.
+* The filter unit writes records of two keys at two per cycle (48 bytes), so a FILTER of two-key records that selects more than a quarter of its rows is limited by its output.

@@ -1,7 +1,6 @@
 // One hash table bank: two bucket halves, an overflow region and the insert and probe pipeline.
 module rh_table_bank
   import rh_pkg::*;
-  import rh_ram_pkg::*;
   import rh_table_pkg::*;
 #(
     parameter  int unsigned BUCKETS_PER_HALF = 256,
@@ -46,10 +45,6 @@ module rh_table_bank
 );
 
   localparam int unsigned HALF_W = ENTRY_W * WAYS;
-  localparam int unsigned ENTRY_WORDS = ENTRY_W / ECC_DATA_W;
-  localparam int unsigned HALF_WORDS = ENTRY_WORDS * WAYS;
-  localparam int unsigned ENTRY_CODE_W = ENTRY_WORDS * ECC_CODE_W;
-  localparam int unsigned HALF_CODE_W = ENTRY_CODE_W * WAYS;
   localparam int unsigned CANDIDATES = 2 * WAYS;
   localparam int unsigned WAY_W = $clog2(CANDIDATES);
   localparam int unsigned USED_W = $clog2(WAYS + 1);
@@ -62,7 +57,6 @@ module rh_table_bank
   localparam int unsigned HALF_RIGHT = 1;
 
   typedef entry_t [WAYS-1:0] bucket_t;
-  typedef logic [HALF_WORDS-1:0][ECC_CHECK_W-1:0] bucket_check_t;
 
   typedef enum logic [1:0] {
     APPEND_NONE  = 2'd0,
@@ -82,89 +76,36 @@ module rh_table_bank
   // ==========================================================================
   // BUCKET RAMS
   // ==========================================================================
-  // The bank keeps the SECDED code of the bucket words itself. A bucket write
-  // changes one way, so only that way is encoded, and the other ways go back
-  // with the check bits they were read with.
-  logic          [1:0]                    bucket_req;
-  logic          [1:0]                    bucket_write;
-  logic          [1:0][BUCKET_ADDR_W-1:0] bucket_address;
-  logic          [1:0][  HALF_CODE_W-1:0] bucket_write_code;
-  ras_inject_t   [1:0]                    bucket_inject;
-  logic          [1:0]                    bucket_inject_taken;
-  logic          [1:0]                    bucket_read_s1;
-  logic          [1:0][  HALF_CODE_W-1:0] bucket_read_code_s1;
-  logic          [1:0][       HALF_W-1:0] bucket_read_data;
-  bucket_check_t [1:0]                    bucket_read_check;
-  logic          [1:0]                    bucket_correctable;
-  logic          [1:0]                    bucket_uncorrectable;
+  logic        [1:0]                    bucket_req;
+  logic        [1:0]                    bucket_write;
+  logic        [1:0][BUCKET_ADDR_W-1:0] bucket_address;
+  logic        [1:0][       HALF_W-1:0] bucket_write_data;
+  ras_inject_t [1:0]                    bucket_inject;
+  logic        [1:0]                    bucket_inject_taken;
+  logic        [1:0]                    bucket_read_valid;
+  logic        [1:0][       HALF_W-1:0] bucket_read_data;
+  logic        [1:0]                    bucket_correctable;
+  logic        [1:0]                    bucket_uncorrectable;
 
   for (genvar half = 0; half < 2; half++) begin : g_half
-    logic [HALF_CODE_W-1:0] stored_write;
-    logic [     HALF_W-1:0] decoded_s1;
-    logic [ HALF_WORDS-1:0] word_corrected_s1;
-    logic [ HALF_WORDS-1:0] word_uncorrectable_s1;
-    logic                   unused_inject_taken;
-    logic                   unused_correctable;
-    logic                   unused_uncorrectable;
-
-    always_comb begin
-      stored_write = bucket_write_code[half];
-      stored_write[INJECT_FIRST_BIT] ^= bucket_inject[half].single_bit
-                                        || bucket_inject[half].double_bit;
-      stored_write[INJECT_SECOND_BIT] ^= bucket_inject[half].double_bit;
-    end
-
-    assign bucket_inject_taken[half] = bucket_req[half] && bucket_write[half]
-        && (bucket_inject[half].single_bit || bucket_inject[half].double_bit);
-
     rh_ram_1rw #(
-        .DATA_W(HALF_CODE_W),
+        .DATA_W(HALF_W),
         .DEPTH (BUCKETS_PER_HALF),
-        .MEMORY(MEM_TABLE),
-        .ECC   (1'b0)
+        .MEMORY(MEM_TABLE)
     ) u_bucket_ram (
         .clk               (clk),
         .rst_n             (rst_n),
         .req               (bucket_req[half]),
         .write             (bucket_write[half]),
         .address           (bucket_address[half]),
-        .write_data        (stored_write),
-        .inject            ('0),
-        .inject_taken      (unused_inject_taken),
-        .read_valid        (bucket_read_s1[half]),
-        .read_data         (bucket_read_code_s1[half]),
-        .read_correctable  (unused_correctable),
-        .read_uncorrectable(unused_uncorrectable)
+        .write_data        (bucket_write_data[half]),
+        .inject            (bucket_inject[half]),
+        .inject_taken      (bucket_inject_taken[half]),
+        .read_valid        (bucket_read_valid[half]),
+        .read_data         (bucket_read_data[half]),
+        .read_correctable  (bucket_correctable[half]),
+        .read_uncorrectable(bucket_uncorrectable[half])
     );
-
-    for (genvar word = 0; word < HALF_WORDS; word++) begin : g_decode
-      rh_secded_dec u_dec (
-          .codeword     (bucket_read_code_s1[half][word*ECC_CODE_W+:ECC_CODE_W]),
-          .data         (decoded_s1[word*ECC_DATA_W+:ECC_DATA_W]),
-          .corrected    (word_corrected_s1[word]),
-          .uncorrectable(word_uncorrectable_s1[word])
-      );
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bucket_correctable[half]   <= 1'b0;
-        bucket_uncorrectable[half] <= 1'b0;
-      end else begin
-        bucket_correctable[half]   <= bucket_read_s1[half] && (|word_corrected_s1);
-        bucket_uncorrectable[half] <= bucket_read_s1[half] && (|word_uncorrectable_s1);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (bucket_read_s1[half]) begin
-        bucket_read_data[half] <= decoded_s1;
-        for (int word = 0; word < HALF_WORDS; word++) begin
-          bucket_read_check[half][word] <=
-              bucket_read_code_s1[half][word*ECC_CODE_W+ECC_DATA_W+:ECC_CHECK_W];
-        end
-      end
-    end
   end
 
   // ==========================================================================
@@ -201,49 +142,48 @@ module rh_table_bank
   // ==========================================================================
   // PIPELINE REGISTERS
   // ==========================================================================
-  logic                                        valid_s1;
-  logic                                        valid_s2;
-  logic                                        valid_s3;
-  logic                                        valid_s4;
-  logic                                        read_s1;
-  logic                                        read_s2;
-  logic                                        read_s3;
-  op_t                                         op_s1;
-  op_t                                         op_s2;
+  logic                                  valid_s1;
+  logic                                  valid_s2;
+  logic                                  valid_s3;
+  logic                                  valid_s4;
+  logic                                  read_s1;
+  logic                                  read_s2;
+  logic                                  read_s3;
+  op_t                                   op_s1;
+  op_t                                   op_s2;
   // verilator lint_off UNUSEDSIGNAL
   // A null probe is tracked by read_s3 from stage 3 on.
-  op_t                                         op_s3;
+  op_t                                   op_s3;
   // verilator lint_on UNUSEDSIGNAL
-  bucket_t       [              1:0]           bucket_s3;
-  bucket_check_t [              1:0]           check_s3;
-  logic          [   CANDIDATES-1:0][EQ_W-1:0] equal_s3;
-  logic                                        write_s4;
-  logic                                        write_right_s4;
-  logic          [BUCKET_ADDR_W-1:0]           write_address_s4;
-  logic          [  HALF_CODE_W-1:0]           write_code_s4;
-  logic                                        result_valid_s4;
-  result_t                                     result_s4;
-  logic                                        overflow_s4;
-  append_t                                     append_s4;
-  append_t                                     append_s5;
-  logic                                        chunk_write_s6;
-  logic                                        chunk_write_s7;
-  logic          [      CHUNK_W-1:0]           chunk_address_s6;
-  logic          [      CHUNK_W-1:0]           chunk_address_s7;
-  chunk_t                                      chunk_s6;
-  chunk_t                                      chunk_s7;
+  bucket_t [              1:0]           bucket_s3;
+  logic    [   CANDIDATES-1:0][EQ_W-1:0] equal_s3;
+  logic                                  write_s4;
+  logic                                  write_right_s4;
+  logic    [BUCKET_ADDR_W-1:0]           write_address_s4;
+  bucket_t                               write_bucket_s4;
+  logic                                  result_valid_s4;
+  result_t                               result_s4;
+  logic                                  overflow_s4;
+  append_t                               append_s4;
+  append_t                               append_s5;
+  logic                                  chunk_write_s6;
+  logic                                  chunk_write_s7;
+  logic    [      CHUNK_W-1:0]           chunk_address_s6;
+  logic    [      CHUNK_W-1:0]           chunk_address_s7;
+  chunk_t                                chunk_s6;
+  chunk_t                                chunk_s7;
 
   // ==========================================================================
   // ISSUE
   // ==========================================================================
-  logic                                        issue;
-  logic                                        issue_read;
-  logic                                        hazard;
-  logic                                        port_busy;
-  logic                                        credit_ok;
-  logic                                        discard;
-  logic          [     CREDIT_W-1:0]           outstanding_q;
-  logic                                        result_pop;
+  logic                                  issue;
+  logic                                  issue_read;
+  logic                                  hazard;
+  logic                                  port_busy;
+  logic                                  credit_ok;
+  logic                                  discard;
+  logic    [     CREDIT_W-1:0]           outstanding_q;
+  logic                                  result_pop;
 
   function automatic logic same_bucket(input logic [BUCKET_W-1:0] left,
                                        input logic [BUCKET_W-1:0] right);
@@ -289,7 +229,7 @@ module rh_table_bank
       bucket_req[half]        = ht_bank_clear_valid || issue_read;
       bucket_write[half]      = ht_bank_clear_valid;
       bucket_address[half]    = ht_bank_clear_row;
-      bucket_write_code[half] = '0;
+      bucket_write_data[half] = '0;
       bucket_inject[half]     = '0;
     end
 
@@ -303,7 +243,7 @@ module rh_table_bank
       bucket_req[write_right_s4]        = 1'b1;
       bucket_write[write_right_s4]      = 1'b1;
       bucket_address[write_right_s4]    = write_address_s4;
-      bucket_write_code[write_right_s4] = write_code_s4;
+      bucket_write_data[write_right_s4] = write_bucket_s4;
       bucket_inject[write_right_s4]     = ht_bank_inject_table;
     end else begin
       bucket_inject[HALF_LEFT] = ht_bank_inject_table;
@@ -378,7 +318,6 @@ module rh_table_bank
   always_ff @(posedge clk) begin
     if (read_s2) begin
       bucket_s3 <= bucket_s2;
-      check_s3  <= bucket_read_check;
       equal_s3  <= equal_s2;
     end
   end
@@ -509,38 +448,6 @@ module rh_table_bank
     end
   end
 
-  // Written half: the changed way is encoded, the others keep their codes
-  logic                      write_half;
-  logic   [       WAY_W-2:0] write_way;
-  entry_t                    write_entry;
-  logic   [ENTRY_CODE_W-1:0] write_entry_code;
-  logic   [ HALF_CODE_W-1:0] write_code;
-
-  assign write_half  = any_match ? match_way[WAY_W-1] : choose_right;
-  assign write_way   = any_match ? match_way[WAY_W-2:0] : free_way;
-  assign write_entry = write_bucket[write_way];
-
-  for (genvar word = 0; word < ENTRY_WORDS; word++) begin : g_encode
-    rh_secded_enc u_enc (
-        .data    (write_entry[word*ECC_DATA_W+:ECC_DATA_W]),
-        .codeword(write_entry_code[word*ECC_CODE_W+:ECC_CODE_W])
-    );
-  end
-
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      for (int word = 0; word < ENTRY_WORDS; word++) begin
-        write_code[(way*ENTRY_WORDS+word)*ECC_CODE_W+:ECC_CODE_W] = {
-          check_s3[write_half][way*ENTRY_WORDS+word],
-          bucket_s3[write_half][way][word*ECC_DATA_W+:ECC_DATA_W]
-        };
-      end
-      if (write_way == (WAY_W - 1)'(way)) begin
-        write_code[way*ENTRY_CODE_W+:ENTRY_CODE_W] = write_entry_code;
-      end
-    end
-  end
-
   // Chunk allocator
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -604,10 +511,10 @@ module rh_table_bank
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      write_right_s4 <= write_half;
-      write_address_s4 <= write_half ?
+      write_right_s4 <= any_match ? match_way[WAY_W-1] : choose_right;
+      write_address_s4 <= (any_match ? match_way[WAY_W-1] : choose_right) ?
           op_s3.right[BUCKET_ADDR_W-1:0] : op_s3.left[BUCKET_ADDR_W-1:0];
-      write_code_s4 <= write_code;
+      write_bucket_s4 <= write_bucket;
       result_s4 <= result_next;
     end
   end
@@ -782,5 +689,8 @@ module rh_table_bank
   assign bank_ht_busy = valid_s1 || valid_s2 || valid_s3 || valid_s4 ||
       (append_s5.kind != APPEND_NONE) || chunk_write_s6 || chunk_write_s7 || bank_retire_valid || (outstanding_q != '0);
 
+  // Bucket data of stage 2 is captured only on a read; the rest is unused.
+  logic unused_bucket;
+  assign unused_bucket = ^bucket_read_valid;
 
 endmodule

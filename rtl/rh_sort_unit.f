@@ -1,0 +1,2 @@
+-f rtl/common/rh_common.f
+-f rtl/sort/rh_sort.f

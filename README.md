@@ -18,9 +18,12 @@ Railhead-QAE is a relational query offload engine in SystemVerilog. Software pos
           +------+-------+                  |
                  | lines                    |
           +------v-------+   rows   +-------v------+  results  +-----------+  AXI AW/W/B
-          | page decoder |--------->| hash unit    |---------->| write     |------------>
-          | unpack, CRC  |          | hash table   |           | engine    |
-          +--------------+          +--------------+           +-----------+
+          | page decoder |--------->| filter unit  |---------->| write     |------------>
+          | unpack, CRC  |          | hash unit    |           | engine    |
+          +--------------+          | hash table   |           +-----------+
+                                    | partitioner  |
+                                    | sort unit    |<--- leaf lines from the read engine
+                                    +--------------+
           RAS unit: SECDED on every SRAM, parity on FIFOs, error log, counters, injection
 ```
 
@@ -30,6 +33,8 @@ Built and tested in this release:
 
 - Eight descriptor rings in ring or chain mode, weighted round-robin at job granularity (weights 1 to 16), two-deep descriptor prefetch and parameter-block prefetch, ownership checks with doorbell races handled, status write-back after every data write response, and per-ring level interrupts with coalescing, a watchdog and MSI writes.
 - BUILD and PROBE (inner, semi and anti join) end to end, from descriptor to status write-back.
+- FILTER end to end: 8 lanes of range, equality, inequality and set predicates on key 0, key 1 or a filter column, ANDed, with the compacted records in output 0, the selection bitmap in output 1 and the null array in output 2.
+- PARTITION end to end: a histogram pass, a prefix sum and a size check before any write, then a scatter pass at a fan-out of 16 to 256 through write-combining buffers in 32 SECDED banks, with byte strobes at unaligned partition edges, the offset table in output 1 and the null array in output 2.
 - A read engine with 32 outstanding bursts of up to 2 KB over 8 AXI IDs, a 64 KB SECDED reassembly buffer that restores order, per-stream drain, and a drain of all outstanding responses on abort.
 - A page decoder for bit widths 1 to 64 with null bitmaps and a CRC32C check per page, and record-stream input with a null array.
 - A seeded, multiplier-free 64-bit hash whose partition and table fields are independent.
@@ -38,7 +43,9 @@ Built and tested in this release:
 - Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce.
 - A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt and one-shot error injection into the memories.
 
-Not built yet: FILTER, PARTITION, SORT and SMJ complete with UNSUPPORTED, and so does a PROBE on a table that overflowed, because the filter unit, partitioner, sort unit and recovery controller are not in this release. The scrubber is not built, so SCRUB_CONTROL has no effect.
+Built but held back: the sort unit (a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer in 16 leaf regions, merge passes through memory and a merge-join stage) passes its own benches but failed its top-level runs when it was wired in (Known issues), so this release leaves it out of `rh_qae`. It is linted and elaborated as its own build (`rtl/rh_sort_unit.f`), and SORT and SMJ complete with UNSUPPORTED.
+
+Not built yet: a PROBE on a table that overflowed completes with UNSUPPORTED, because the recovery controller is not in this release. The scrubber is not built, so SCRUB_CONTROL has no effect.
 
 ## Layout of the repository
 
@@ -48,12 +55,12 @@ Not built yet: FILTER, PARTITION, SORT and SMJ complete with UNSUPPORTED, and so
 | `rtl/macros/` | simulation models of the ASAP7 platform's fakeram and fakeregfile macros (synthesis keeps them as black boxes) |
 | `dv/` | unit benches, the top-level testbench, the C reference model, protocol models and mutants |
 | `doc/` | the interface specification, the design review table and the verification plan |
-| `syn/` | Yosys synthesis and OpenSTA timing scripts |
+| `syn/` | the synthesis driver, the Yosys script for one unit and the OpenROAD and OpenSTA timing scripts |
 | `include/` | the C register header |
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Yosys with `read_slang`, Python 3, make and a C++ compiler. `make model` also needs the Debian package `rumur`, and `make synth` needs the OpenROAD flow scripts with the ASAP7 platform in `FLOW_HOME`.
+The checks need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, make and a C++ compiler. `make model` also needs the Debian package `rumur`, and `make synth` needs OpenROAD and the OpenROAD flow scripts with the ASAP7 platform in `FLOW_HOME`.
 
 The test command is:
 
@@ -63,12 +70,12 @@ make lint elab test
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on `rtl/rh_qae.f`, with the waivers and their reasons in `rtl/lint_waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on each build in `rtl/` (`rh_qae.f` and `rh_sort_unit.f`), with the waivers and their reasons in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | every bench under `dv/` that has a `files.f`, each run in its `runs` file, with assertions on and random initial state; runs listed in `dv/known_failures.txt` are reported but do not fail |
+| `make test` | every bench under `dv/` that has a `files.f`, each run in its `runs` file, with assertions on and random initial state, builds and runs sharing one job slot per core; `make test BENCH=top.filter_rate` runs one bench or run; runs listed in `dv/known_failures.txt` are reported but do not fail |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the repository under `build/`) against the runs that must catch them; not in CI yet (Known issues) |
 | `make model` | the Murphi models in `dv/protocol/` under rumur, plus planted model faults that each must be found (outside CI) |
-| `make synth` | full-size synthesis for ASAP7 at 600 MHz with the RAM macros as black boxes, reporting cells and worst slack (outside CI) |
+| `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
 
 ## Measured results
 
@@ -87,31 +94,32 @@ Every figure below was measured in this release by the make target named beside 
 | Read engine lines per cycle, all consumers ready | 1.0 (64 B) | 1.000 | `make test` (read_engine.rate) |
 | Write engine bytes per cycle on one long stream | 64 | 63.41 | `make test` (write_engine.rate) |
 | Decoder rows per cycle, one 64-bit key column | 8 | 7.93 | `make test` (page_decoder.rate) |
-| Sort merge records per cycle | at least 3.6 | not measured, the sort unit is not built | |
+| Sort merge records per cycle, random, equal and presorted keys, behavioral read and write engines | at least 3.6 | 3.71, 3.71, 3.10 | `make test` (sort_unit.rate_random, rate_equal, rate_presorted) |
+| Sort merge records per cycle at the top level | at least 3.6 | not measured, SORT is held back (Known issues) | `make test` (top.sort_rate_random) |
+| Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
+| Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
 
-Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), before placement, with the RAM macros as black boxes and the recovery checks of the unbuffered resets left to layout. Each unit was synthesized on its own, at full size unless the table says otherwise. The read engine changed after its figure was taken (the decoder columns' slot share).
+Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each unit on its own with the RAM macros as black boxes, after the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`), with input and output delays of 333 ps maximum and 166 ps minimum on every port. Data pins only are timed, because resets are unbuffered before placement. These are the units whose run finished in this release.
 
-| Unit | Cells | Macros | Worst setup slack (ps) | Make target |
-| --- | --- | --- | --- | --- |
-| `rh_registers` | 11,809 | 0 | +791.6 | `make synth SYNTH_TOP=rh_registers` |
-| `rh_irq_ctrl` | 4,920 | 0 | +405.7 | `make synth SYNTH_TOP=rh_irq_ctrl` |
-| `rh_ras` | 2,170 | 0 | +492.4 | `make synth SYNTH_TOP=rh_ras` |
-| `rh_hash_unit` | 97,587 | 0 | +383.3 | `make synth SYNTH_TOP=rh_hash_unit` |
-| `rh_job_frontend` | 50,337 | 0 | -42.9 | `make synth SYNTH_TOP=rh_job_frontend` |
-| `rh_job_sequencer` | 17,985 | 19 | -818.6 | `make synth SYNTH_TOP=rh_job_sequencer` |
-| `rh_write_engine` | 175,618 | 18 | -1,256.4 | `make synth SYNTH_TOP=rh_write_engine` |
-| `rh_read_engine` | 116,514 | 72 | -1,574.5 | `make synth SYNTH_TOP=rh_read_engine` |
-| `rh_page_decoder` | 468,652 | 63 | -1,697.6 | `make synth SYNTH_TOP=rh_page_decoder` |
-| `rh_hash_table`, 4 of 16 banks | 700,885 | 168 | -1,601.7 | `make synth SYNTH_TOP=rh_hash_table PARAMS="BANKS=4"` |
-| `rh_qae` and the full-size `rh_hash_table` | | | did not finish, stopped by memory | `make synth` |
+| Unit | Cells before buffering | Cells after | Macros | Worst setup slack (ps) | Make target |
+| --- | --- | --- | --- | --- | --- |
+| `rh_registers` | 12,007 | 13,253 | 0 | +719.5 | `make synth SYNTH_TOP=rh_registers` |
+| `rh_irq_ctrl` | 6,151 | 6,734 | 0 | +333.6 | `make synth SYNTH_TOP=rh_irq_ctrl` |
+| `rh_hash_unit` | 86,910 | 93,830 | 0 | +31.8 | `make synth SYNTH_TOP=rh_hash_unit` |
+| `rh_job_sequencer` | 26,260 | 29,012 | 19 | +593.0 | `make synth SYNTH_TOP=rh_job_sequencer` |
+| `rh_job_frontend` | 52,842 | 58,665 | 0 | -86.9 (soft reset input), +103.1 between flops | `make synth SYNTH_TOP=rh_job_frontend` |
+| `rh_read_engine` | 94,302 | 108,131 | 72 | -488.6 | `make synth SYNTH_TOP=rh_read_engine` |
+| the rest of the units and `rh_qae` | | | | not finished in this release | `make synth` |
 
-The negative slacks come from single small gates driving unbuffered high-fanout enables. Placement and buffering were not run, so 600 MHz is not shown.
+The read engine fell from 116,514 cells to 94,302 in this release, mostly because the banked RAM wrapper now shares one SECDED encoder and decoder among its banks.
 
 ## Known issues
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
-- The filter unit, partitioner, sort unit, recovery controller and scrubber are not built, so FILTER, PARTITION, SORT, SMJ and PROBE after a table overflow complete with UNSUPPORTED.
-- 600 MHz is not shown: synthesis before placement has negative slack in six units, the whole design did not finish synthesis, and no layout was run.
-- The top-level run `slverr_last_beat` fails because its memory model never injects the fault (a testbench fault), and mutation testing has four survivors without a test, so `make mutants` is not in CI.
+- SORT and SMJ complete with UNSUPPORTED: the sort unit passes its own benches, but it failed its top-level runs, and with it the top-level simulation ran at about 600 cycles per second, so this release leaves it out of `rh_qae`. The merge-pass rate on presorted keys (3.10) is under the 3.6 target in its bench.
+- The recovery controller and the scrubber are not built, so a PROBE after a table overflow completes with UNSUPPORTED and SCRUB_CONTROL has no effect.
+- The mixed-traffic runs (`top.mix_*`) fail, because they post SORT and SMJ jobs.
+- 600 MHz is not shown for the whole design: after buffering, the read engine and the front end still fail, and the whole design did not finish synthesis. No layout was run.
+- `make mutants` is not in CI, the mutant table holds 29 rows, and the new units have none.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
