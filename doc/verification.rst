@@ -173,9 +173,9 @@ Each model also runs with planted faults, and the target fails unless every one 
 Mutation testing
 ----------------
 
-``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw_mutants.py``) picked each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, the table was committed before any run, and each row is applied to a copy of the repository under ``build/mutants/`` and run against the test named in the table. A build error or a wall-clock time-out is never a kill.
+``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw.py``) picks each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, the table is committed before any run, and ``dv/mutants/run.sh`` applies each row to a copy of the repository under ``build/mutants/`` and runs the test named in the table. A build error or a wall-clock time-out is never a kill.
 
-The table holds 29 rows after 15 rows left it because their lines moved or changed, as the comment lines in the table record. On the last run of all rows (commit 58391f3, ``make mutants``), 24 were killed, one is waived as equivalent (M26, a reset value written as the constant it already equals), and four survived: M32, M35, M38 and M42. Each survivor needs a new test, which is not written yet, so ``make mutants`` fails and is not part of ``.ci/run`` in this release. The table also falls short of its 30 rows (15 control and 14 datapath rows), and the read engine has no row since its only row was removed. A later draw will add rows.
+The table holds 29 rows. One is waived as equivalent (M26, a reset value written as the constant it already equals). The four rows that survived the last full run (M32, M35, M38 and M42) now each name a new or stronger test: ``hash_table.queue_parity`` injects a parity fault into a bank queue, ``write_engine.zero_capacity`` opens a stream of capacity 0, ``page_decoder`` checks that every column is read in full and no further, and ``frontend.ring_basic`` counts the interrupt events of each ring. The whole table was not run to completion on this release, so ``make mutants`` is not part of ``.ci/run`` yet.
 
 What is not run
 ---------------
@@ -201,6 +201,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * ``make pnr`` and the gate-level simulation from unknown values were not run.
 * Coverage and formal targets are not built, and no tool measures line, branch or functional coverage.
 * The mutant table holds 29 rows, one short of 30, and none of them is in the new units.
+* The passing top-level tests access the registers a few cycles after a soft or ring reset ends. The runs that access them in the first cycle after (``mix_reset_soft`` and ``mix_reset_ring``) are among the failing mixed runs. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.55 per cycle) is measured with no backpressure on the manager port.
 * A bank of the hash table holds 2,047 duplicates in its overflow region, one fewer than the 2,048 of the specification, because the row that fills a chunk claims the next one. No top-level run reaches that limit.
