@@ -263,7 +263,7 @@
     for (int r = 0; r < 4; r++) setup_ring(r, 32, 1'b0, weights[r]);
     for (int r = 0; r < 4; r++) begin
       for (int i = 0; i < per_ring; i++) begin
-        void'(post_job(r, OP_FILTER, JOIN_INNER, new_param(i), 0, 0, 1'b0, 1'b0, 1'b0,
+        void'(post_job(r, OP_SORT, JOIN_INNER, new_param(i), 0, 0, 1'b0, 1'b0, 1'b0,
                        CODE_UNSUPPORTED));
       end
       doorbell(r);
@@ -350,7 +350,7 @@
     engine_enable();
     setup_ring(0, 4);
     for (int i = 0; i < 4; i++) begin
-      void'(post_job(0, OP_FILTER, JOIN_INNER, new_param(i), 0, 0, 1'b0, 1'b0, 1'b0,
+      void'(post_job(0, OP_SORT, JOIN_INNER, new_param(i), 0, 0, 1'b0, 1'b0, 1'b0,
                      CODE_UNSUPPORTED));
     end
     doorbell(0);
@@ -385,7 +385,7 @@
     longint unsigned first;
     longint unsigned second;
     longint unsigned start = cycle;
-    first = post_job(ring, OP_FILTER, JOIN_INNER, new_param(1), 0, 0, 1'b0, 1'b0, 1'b0,
+    first = post_job(ring, OP_SORT, JOIN_INNER, new_param(1), 0, 0, 1'b0, 1'b0, 1'b0,
                      CODE_UNSUPPORTED);
     second = ring_chain[ring] ? chain_tail[ring] : ring_base[ring] + 64 * ring_index[ring];
     doorbell(ring);
@@ -398,7 +398,7 @@
         return;
       end
     end
-    void'(post_job(ring, OP_FILTER, JOIN_INNER, new_param(2), 0, 0, 1'b0, 1'b0, 1'b0,
+    void'(post_job(ring, OP_SORT, JOIN_INNER, new_param(2), 0, 0, 1'b0, 1'b0, 1'b0,
                    CODE_UNSUPPORTED));
     doorbell(ring);
     if (!u_mem.read_in_flight(second)) note("the doorbell landed after the read returned");
@@ -424,7 +424,7 @@
     setup_ring(0, 8);
     setup_ring(1, 32);
     for (int i = 0; i < 24; i++) begin
-      void'(post_job(1, OP_PARTITION, JOIN_INNER, new_param(i), 0, 0, 1'b0, 1'b0, 1'b0,
+      void'(post_job(1, OP_SORT, JOIN_INNER, new_param(i), 0, 0, 1'b0, 1'b0, 1'b0,
                      CODE_UNSUPPORTED));
     end
     doorbell(1);
@@ -608,9 +608,9 @@
     engine_enable();
     setup_ring(0, 8);
     setup_ring(1, 8);
-    first = post_job(0, OP_FILTER, JOIN_INNER, new_param(1), 0, 0, 1'b0, 1'b0, 1'b0,
+    first = post_job(0, OP_SORT, JOIN_INNER, new_param(1), 0, 0, 1'b0, 1'b0, 1'b0,
                      CODE_UNSUPPORTED);
-    void'(post_job(0, OP_FILTER, JOIN_INNER, new_param(2), 0, 0));
+    void'(post_job(0, OP_SORT, JOIN_INNER, new_param(2), 0, 0));
     rh_mem_set_response(first, 1, SLVERR);
     join_pair(1, side_default(domain_keys(50, 20, 0)), side_default(domain_keys(50, 20, 0)),
               JOIN_SEMI, 64'h8, 1'b0);
@@ -897,7 +897,7 @@
     join_pair(0, with_rowids(side_default(key), 0), side_default(probe_keys_from(key, 3000, 64)),
               JOIN_INNER, 64'h17, 1'b0);
     for (int i = 0; i < 6; i++) begin
-      void'(post_job(1, OP_FILTER, JOIN_INNER, new_param(i), 0, 0, 1'b1, 1'b0, 1'b0,
+      void'(post_job(1, OP_SORT, JOIN_INNER, new_param(i), 0, 0, 1'b1, 1'b0, 1'b0,
                      CODE_UNSUPPORTED));
     end
     doorbell(0);
@@ -990,7 +990,7 @@
       int key = domain_keys(200, 100, 0);
       join_pair(0, side_default(key), side_default(probe_keys_from(key, 200, 64)), JOIN_SEMI,
                 64'h19);
-      void'(post_job(1, OP_FILTER, JOIN_INNER, new_param(1), 0, 0, 1'b1, 1'b0, 1'b0,
+      void'(post_job(1, OP_SORT, JOIN_INNER, new_param(1), 0, 0, 1'b1, 1'b0, 1'b0,
                      CODE_UNSUPPORTED));
       doorbell(1);
       complete_jobs(pending_jobs());
