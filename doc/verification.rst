@@ -175,7 +175,7 @@ Mutation testing
 
 ``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw.py``) picks each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, the table is committed before any run, and ``dv/mutants/run.sh`` applies each row to a copy of the repository under ``build/mutants/`` and runs the test named in the table. A build error or a wall-clock time-out is never a kill.
 
-The table holds 29 rows. One is waived as equivalent (M26, a reset value written as the constant it already equals). The four rows that survived the last full run (M32, M35, M38 and M42) now each name a new or stronger test: ``hash_table.queue_parity`` injects a parity fault into a bank queue, ``write_engine.zero_capacity`` opens a stream of capacity 0, ``page_decoder`` checks that every column is read in full and no further, and ``frontend.ring_basic`` counts the interrupt events of each ring. The whole table was not run to completion on this release, so ``make mutants`` is not part of ``.ci/run`` yet.
+The table holds 29 rows. One is waived as equivalent (M26, a reset value written as the constant it already equals). The four rows that survived the last full run (M32, M35, M38 and M42) are each killed by a new or stronger test, run on a copy of the tree before the new units were wired in: ``hash_table.queue_parity`` injects a parity fault into a bank queue, ``write_engine.zero_capacity`` opens a stream of capacity 0, ``page_decoder`` checks that every column is read in full and no further, and ``frontend.ring_basic`` counts the interrupt events of each ring. The whole table was not run to completion on this release, so ``make mutants`` is not part of ``.ci/run`` yet.
 
 What is not run
 ---------------
