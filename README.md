@@ -94,7 +94,8 @@ Every figure below was measured in this release by the make target named beside 
 | Read engine lines per cycle, all consumers ready | 1.0 (64 B) | 1.000 | `make test` (read_engine.rate) |
 | Write engine bytes per cycle on one long stream | 64 | 63.41 | `make test` (write_engine.rate) |
 | Decoder rows per cycle, one 64-bit key column | 8 | 7.93 | `make test` (page_decoder.rate) |
-| Sort merge records per cycle, random, equal and presorted keys, behavioral read and write engines | at least 3.6 | 3.71, 3.71, 3.10 | `make test` (sort_unit.rate_random, rate_equal, rate_presorted) |
+| Sort merge records per cycle, presorted keys, behavioral read and write engines | at least 3.6 | 3.13 | `make test` (sort_unit.rate_presorted) |
+| Same, random and equal keys | at least 3.6 | not finished before this release | `make test` (sort_unit.rate_random, rate_equal) |
 | Sort merge records per cycle at the top level | at least 3.6 | not measured, SORT is held back (Known issues) | `make test` (top.sort_rate_random) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
@@ -117,7 +118,7 @@ The read engine fell from 116,514 cells to 94,302 in this release, mostly becaus
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
-- SORT and SMJ complete with UNSUPPORTED: the sort unit passes its own benches, but it failed its top-level runs, and with it the top-level simulation ran at about 600 cycles per second, so this release leaves it out of `rh_qae`. The merge-pass rate on presorted keys (3.10) is under the 3.6 target in its bench.
+- SORT and SMJ complete with UNSUPPORTED: the sort unit passes its own benches, but it failed its top-level runs, and with it the top-level simulation ran at about 600 cycles per second, so this release leaves it out of `rh_qae`. The merge-pass rate on presorted keys (3.13) is under the 3.6 target in its bench.
 - The recovery controller and the scrubber are not built, so a PROBE after a table overflow completes with UNSUPPORTED and SCRUB_CONTROL has no effect.
 - The mixed-traffic runs (`top.mix_*`) fail, because they post SORT and SMJ jobs.
 - 600 MHz is not shown for the whole design: after buffering, the read engine and the front end still fail, and the whole design did not finish synthesis. No layout was run.
