@@ -1,31 +1,24 @@
-# Buffering and timing of a synthesized unit. Under openroad the netlist is
-# repaired as the flow does before placement and written out buffered. Under
-# OpenSTA a parent's netlist is linked with the buffered netlists of the units
-# below it and timed.
+# Buffering, sizing and timing of a unit with no units below it, as the flow
+# does before placement. The buffered netlist is written for its timing model.
 set top $::env(TOP)
 set out $::env(OUT)
 set platform $::env(FLOW_HOME)/platforms/asap7
 set clock_ps 1667
-set repair [expr {[info commands repair_design] ne ""}]
 
 # PLATFORM
 # The first library read sets the units, so the picosecond cell libraries go
 # before the macros.
-if {[info commands suppress_message] ne ""} {
-  source $platform/liberty_suppressions.tcl
-}
+source $platform/liberty_suppressions.tcl
 foreach group {AO INVBUF OA SIMPLE SEQ} {
   read_liberty [lindex [glob $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*] 0]
 }
 foreach lib [lsort [glob $platform/lib/NLDM/fakeram7_*.lib $platform/lib/NLDM/fakeregfile_*.lib]] {
   read_liberty $lib
 }
-if {$repair} {
-  read_lef $platform/lef/asap7_tech_1x_201209.lef
-  read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-  foreach lef [lsort [glob $platform/lef/fakeram7_*.lef $platform/lef/fakeregfile_*.lef]] {
-    read_lef $lef
-  }
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+foreach lef [lsort [glob $platform/lef/fakeram7_*.lef $platform/lef/fakeregfile_*.lef]] {
+  read_lef $lef
 }
 
 # DESIGN
@@ -61,17 +54,12 @@ set sta_recovery_removal_checks_enabled 0
 
 # REPAIR
 # The buffering and sizing that the flow does before placement
-proc leaf_cells {{filter "is_hierarchical==0"}} {
-  return [llength [get_cells -hierarchical -quiet -filter $filter *]]
-}
-set cells_synthesized [leaf_cells]
-if {$repair} {
-  source $platform/setRC.tcl
-  set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-  repair_design -pre_placement
-  repair_timing -setup -skip_last_gasp -repair_tns 0
-  write_verilog $out/$top.buffered.v
-}
+set cells_synthesized [llength [get_cells *]]
+source $platform/setRC.tcl
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+repair_design -pre_placement
+repair_timing -setup -skip_last_gasp -repair_tns 0
+write_verilog $out/$top.buffered.v
 
 # REPORT
 report_checks -path_delay max -group_path_count 5 -digits 1 -fields {fanout cap slew} > $out/timing.txt
@@ -79,8 +67,8 @@ report_checks -path_delay max -group_path_count 100 -digits 1 -format end > $out
 report_checks -path_delay min -group_path_count 3 -digits 1 > $out/hold.txt
 set summary [open $out/timing_summary.txt w]
 puts $summary "cells_synthesized $cells_synthesized"
-puts $summary "cells_buffered [leaf_cells]"
-puts $summary "macros [leaf_cells "ref_name=~fake*"]"
+puts $summary "cells_buffered [llength [get_cells *]]"
+puts $summary "macros [llength [get_cells -quiet -filter "ref_name=~fake*" *]]"
 puts $summary "worst_setup_slack_ps [format %.1f [worst_slack -max]]"
 puts $summary "total_negative_slack_ps [format %.1f [total_negative_slack -max]]"
 puts $summary "worst_hold_slack_ps [format %.1f [worst_slack -min]]"

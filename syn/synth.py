@@ -68,7 +68,8 @@ def run(command, env, log):
                                 preexec_fn=limit_memory, check=False)
     minutes = (time.time() - start) / 60
     if result.returncode != 0:
-        raise RuntimeError(f"{' '.join(command[:1])} failed after {minutes:.1f} min, see {log}")
+        raise RuntimeError(f"{command[0]} exited with {result.returncode} after {minutes:.1f} min, "
+                           f"see {log}")
     return minutes
 
 
@@ -170,37 +171,37 @@ def main():
         return params
 
     # BUFFERING AND TIMING
-    # A unit without units below it is repaired and timed by openroad. A parent
-    # is timed by OpenSTA, its own netlist linked with the buffered netlists of
-    # every unit below it, which takes far less memory for the largest ones.
-    def below(module):
-        found = []
-        for child in nodes[module].children:
-            for name in [child] + below(child):
-                if name not in found:
-                    found.append(name)
-        return found
+    # A unit without units below it is repaired and timed by openroad, and its
+    # buffered netlist is turned into a timing model by OpenSTA. A parent is
+    # timed by OpenSTA with its own netlist and the models of its units.
+    def run_step(node, tool, script, files, models, mode):
+        out = build / node.module
+        # A step whose inputs and scripts are unchanged keeps its results
+        digest = hashlib.md5()
+        for name in files + models + [script]:
+            digest.update(Path(name).read_bytes())
+        key_file = out / ("openroad.key" if tool == "openroad" else f"{mode}.key")
+        if key_file.exists() and key_file.read_text() == digest.hexdigest():
+            return
+        key_file.unlink(missing_ok=True)
+        step_env = dict(env, TOP=node.module, OUT=str(out), NETLISTS=" ".join(files),
+                        MODELS=" ".join(models), MODE=mode)
+        command = [tool, "-no_init", "-exit"] + (["-threads", "1"] if tool == "openroad" else [])
+        log = out / ("openroad.log" if tool == "openroad" else f"{mode}.log")
+        minutes = run(command + [script], step_env, log)
+        print(f"synth: {node.module} {mode} step done in {minutes:.1f} min", flush=True)
+        key_file.write_text(digest.hexdigest())
 
     def time_unit(node):
         out = build / node.module
-        files = [str(out / f"{node.module}.v")]
-        files += [str(build / name / f"{name}.buffered.v") for name in below(node.module)]
-        tool = "sta" if node.children else "openroad"
-        # A unit whose netlists and script are unchanged keeps its results
-        digest = hashlib.md5()
-        for name in files + ["syn/sta.tcl"]:
-            digest.update(Path(name).read_bytes())
-        key_file = out / f"{tool}.key"
-        if key_file.exists() and key_file.read_text() == digest.hexdigest():
-            print(f"synth: {node.module} is unchanged, its timing is kept", flush=True)
+        netlist = str(out / f"{node.module}.v")
+        if node.children:
+            models = [str(build / child / f"{child}.lib") for child in node.children]
+            run_step(node, "sta", "syn/link.tcl", [netlist], models, "link")
         else:
-            key_file.unlink(missing_ok=True)
-            step_env = dict(env, TOP=node.module, OUT=str(out), NETLISTS=" ".join(files))
-            command = [tool, "-no_init", "-exit"] + (["-threads", "1"] if tool == "openroad" else [])
-            minutes = run(command + ["syn/sta.tcl"], step_env, out / f"{tool}.log")
-            action = "linked" if node.children else "buffered"
-            print(f"synth: {node.module} {action} and timed in {minutes:.1f} min", flush=True)
-            key_file.write_text(digest.hexdigest())
+            run_step(node, "openroad", "syn/sta.tcl", [netlist], [], "repair")
+            buffered = str(out / f"{node.module}.buffered.v")
+            run_step(node, "sta", "syn/link.tcl", [buffered], [], "model")
         node.timing = parse_summary(out / "timing_summary.txt")
 
     # SCHEDULE
@@ -208,6 +209,7 @@ def main():
     # ahead of synthesis so that the first figures come early.
     synthesized = set()
     timed = set()
+    failed = []
     with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
         running = {}
         queued = [("synthesize", args.top)]
@@ -229,7 +231,13 @@ def main():
                 running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 step, module = running.pop(future)
-                result = future.result()
+                # A failed unit stops the units above it, the others go on
+                try:
+                    result = future.result()
+                except (RuntimeError, ValueError, OSError, KeyError) as error:
+                    print(f"synth: {error}", file=sys.stderr, flush=True)
+                    failed.append(module)
+                    continue
                 if step == "time":
                     timed.add(module)
                     continue
@@ -242,14 +250,15 @@ def main():
                     nodes[child] = Node(child, params)
                     queued.append(("synthesize", child))
 
+    if failed:
+        raise RuntimeError(f"failed units: {' '.join(failed)}")
+
     # SUMMARY
     def instances(module):
-        total = {"cells": 0, "flops": 0, "macros": 0}
-        for key in total:
-            total[key] = nodes[module].stats[key]
+        total = dict(nodes[module].stats, buffered=nodes[module].timing["cells_buffered"])
         for child, count in nodes[module].children.items():
             below = instances(child)
-            for key in total:
+            for key in ["cells", "flops", "macros", "buffered"]:
                 total[key] += count * below[key]
         return total
 
@@ -267,8 +276,9 @@ def main():
     for module, node in list(nodes.items()) + [(f"{args.top} total", None)]:
         stats = node.stats if node else total
         timing = node.timing if node else nodes[args.top].timing
+        buffered = total["buffered"] if node is None else timing["cells_buffered"]
         rows.append([module, str(counts.get(module, 1)), str(stats["cells"]), str(stats["flops"]),
-                     str(stats["macros"]), f"{timing['cells_buffered']:.0f}",
+                     str(stats["macros"]), f"{buffered:.0f}",
                      slack(timing["worst_setup_slack_ps"]), slack(timing["total_negative_slack_ps"]),
                      slack(timing["reg2reg_slack_ps"]), slack(timing["in2reg_slack_ps"]),
                      slack(timing["reg2out_slack_ps"]), slack(timing["in2out_slack_ps"]),
@@ -280,8 +290,9 @@ def main():
         "Cells, flops and macros count each netlist without the units below it, and the total",
         "counts every instance. Units are timed after repair_design and repair_timing before",
         "placement. A parent's own netlist keeps the buffering and sizing of abc and is timed",
-        "linked with the buffered units below it. Resets are not buffered before placement,",
-        "so only data pins are timed and recovery checks are left to layout.",
+        "with timing models of its buffered units, so its figures cover the paths between",
+        "them. Resets are not buffered before placement, so only data pins are timed and",
+        "recovery checks are left to layout.",
         "",
     ]
     for row in [header] + rows:
