@@ -99,6 +99,8 @@ Every figure below was measured in this release by the make target named beside 
 | Sort merge records per cycle at the top level | at least 3.6 | not measured, SORT is held back (Known issues) | `make test` (top.sort_rate_random) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
+| Partition scatter records per cycle at the top level, fan-out 16 | 4 | 2.17 | `make test` (top.partition_rate_16) |
+| Filter rows per cycle in, one 64-bit key column, about half selected | 8 | 5.65 | `make test` (top.filter_rate) |
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each unit on its own with the RAM macros as black boxes, after the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`), with input and output delays of 333 ps maximum and 166 ps minimum on every port. Data pins only are timed, because resets are unbuffered before placement. These are the units whose run finished in this release.
 
