@@ -195,7 +195,8 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * SORT and SMJ complete with UNSUPPORTED, and CAPABILITIES leaves them out, because the sort unit failed its top-level runs although it passes its own benches, so this release leaves it out of ``rh_qae`` and builds it on its own (``rtl/rh_sort_unit.f``). With it wired in, the top-level simulation ran at about 600 cycles per CPU second. In the top-level runs a SORT completed with SUCCESS without writing output 0, or with OVERFLOW from the write engine where output 0 and scratch had exactly the specified sizes, and in the mixed runs the engine then stopped issuing AXI transfers. In the ``sort_unit`` bench the SMJ join pass found no match while the unit was being brought up, and only the rewind runs (``smj_rewind``, ``smj_rewind_keys2``) were seen to pass on the released version. The runs ``sort_*``, ``smj_*`` and ``mix_*`` are listed in ``dv/known_failures.txt``.
 * The sort merge-pass target (3.6 records per cycle) is not shown at the top level. With behavioral read and write engines, the ``sort_unit`` bench measured 3.13 on presorted keys, below the target, and its random and equal-key rate runs did not finish before this release.
 * The merge tree is large. One merge node takes about 44,000 cells before buffering, most of it in its 4-deep record banks, so the 15-node tree is about 660,000 cells. Its banks and queues carry no parity.
-* At the top level the scatter pass measured 2.17 records per cycle at fan-out 16 (``partition_rate_16``, listed as failing), and the filter took 5.65 rows per cycle against the unit's 8 (``filter_rate``). Neither cause was found before this release.
+* A ring reset in mid-PARTITION never ends: RESET_BUSY and RUNNING stay set with nothing outstanding (``partition_errors``, listed as failing). The partitioner does not return to idle on that path.
+* At the top level the scatter pass measured 2.17 and 2.19 records per cycle at fan-out 16 and 256, with almost every output burst a single line (``partition_rate_16`` and ``partition_rate_256``, listed as failing), and the filter took 5.65 rows per cycle against the unit's 8 (``filter_rate``). Neither cause was found before this release.
 * The partitioner's scatter pass measured 3.90 records per cycle at fan-out 16 and 3.93 at fan-out 256 in its bench, below the 4 records per cycle of the plan. The write port takes one line per cycle, and each partition's partial first line costs a line of its own. Its RAM is about 54 KB (32 KB of write-combining buffer, 16 KB of null staging and small tables), above the 32 KB of the plan.
 * The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED. The scrubber is not built, so SCRUB_CONTROL has no effect.
 * Timing at 600 MHz is shown for some units only. After buffering before placement, the read engine (-488.6 ps), the write engine (-695.9 ps between flops), a table bank (-198.7 ps), the filter unit (-478.8 ps on its 64-bit row counters) and the job front end (-86.9 ps, on the soft reset input) still fail, and the whole design, the page decoder and the partitioner were not timed in this release. No RTL fix for these paths has been made yet.

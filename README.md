@@ -127,6 +127,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - SORT and SMJ complete with UNSUPPORTED: the sort unit passes its own benches, but it failed its top-level runs, and with it the top-level simulation ran at about 600 cycles per second, so this release leaves it out of `rh_qae`. The merge-pass rate on presorted keys (3.13) is under the 3.6 target in its bench.
 - The recovery controller and the scrubber are not built, so a PROBE after a table overflow completes with UNSUPPORTED and SCRUB_CONTROL has no effect.
 - The mixed-traffic runs (`top.mix_*`) fail, because they post SORT and SMJ jobs.
+- A ring reset in mid-PARTITION never ends (`top.partition_errors`), and the scatter pass at the top level runs at 2.2 records per cycle against 4, because its writes leave as single-line bursts.
 - 600 MHz is not shown for the whole design: after buffering, the read engine and the front end still fail, and the whole design did not finish synthesis. No layout was run.
 - `make mutants` is not in CI, the mutant table holds 29 rows, and the new units have none.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
