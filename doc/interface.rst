@@ -588,17 +588,17 @@ In this release a PROBE on a table marked for recovery completes with UNSUPPORTE
 
 A PROBE whose ring holds a table marked for recovery joins its probe input with the rows of every BUILD since the last NEW through recovery, and its status has FLAGS bit 1 (RECOVERED) set. The engine works in the PROBE's scratch region, with the PROBE's seed and key configuration:
 
-1. It copies the inputs of the saved BUILDs, in BUILD order, into one build record stream with a null array, and then the probe input into one probe record stream with a null array.
+1. It copies the inputs of the saved BUILDs, in BUILD order and each decoded with its own BUILD's configuration word, into one build record stream with a null array, and then the probe input into one probe record stream with a null array.
 2. It clears the table and splits both streams 16 ways at depth 1, as a PARTITION with FANOUT_LOG2 4 and RADIX_SHIFT 0 would (field h[32 +: 4]).
 3. It takes the sub-partitions in ascending index order. For each one it builds the table from the sub-partition's build rows and probes it with the sub-partition's probe rows, appending the results to output 0.
 4. A sub-partition whose build overflows the table is split again 16 ways on the next four hash bits (depth 2 on h[36 +: 4], depth 3 on h[40 +: 4]), and its sub-partitions are taken in the same way before the next sub-partition of the level above.
 5. A depth-3 sub-partition whose build overflows is joined by sort-merge, as an SMJ of its probe rows (side A) and its build rows (side B) with the PROBE's join type, and the PROBE's FLAGS bit 3 (SMJ_FALLBACK) is set.
 
-Output 0 is the concatenation of the sub-partitions' outputs in that order, depth first. The copies and the splits keep the order of their input, so within a sub-partition joined through the table the output is in probe order and the matches of one probe row are in build order. A sub-partition joined by sort-merge is in SMJ order. A probe row with a null key goes to the sub-partition of its normalized key (0), and only an anti join emits it. An empty sub-partition adds nothing.
+Output 0 is the concatenation of the sub-partitions' outputs in that order, depth first. The copies and the splits keep the order of their input, so within a sub-partition joined through the table the output is in probe order and the matches of one probe row are in build order. A sub-partition joined by sort-merge is in SMJ order. A probe row with a null key goes to the sub-partition of its normalized key (0), and only an anti join emits it. A sub-partition with no probe rows is skipped, so it is neither built nor split and adds nothing.
 
 Let B be the sum of the saved BUILDs' ROWS_IN, P the number of probe rows and s the record size plus 1. Recovery needs a scratch capacity of at least 8 x (B + P) x s + 16,384 bytes. The engine checks it before it writes anything when the probe input is a record stream, and after the copies when the probe input is pages. Until then it writes inside its scratch region only. A PROBE with too little scratch fails with SCRATCH, and DETAIL names the recovery controller. An output 0 too small for the join output fails the PROBE with OVERFLOW, and nothing is written outside it.
 
-ROWS_IN counts the probe rows and ROWS_OUT the records written. A recovered PROBE leaves the table marked for recovery, so the next PROBE on it goes through recovery again. A PROBE that fails in recovery, for any reason, leaves the table invalid. An error in any step fails the PROBE with the code of that step (bus, page, ECC, overflow or table error) and DETAIL naming the unit that found it. Abort, ring reset and soft reset in mid-recovery act as in any other job.
+ROWS_IN counts the probe rows and ROWS_OUT the records written. A recovered PROBE leaves the table marked for recovery, so the next PROBE on it goes through recovery again. A PROBE on a table marked for recovery that fails, for any reason and at any point (a descriptor error or a parameter block bus error included), leaves the table invalid. Its scratch address must be 64-byte aligned like every other address, or the PROBE fails with DESC_ERROR. The FLAGS of a PROBE that fails are undefined. An error in any step fails the PROBE with the code of that step (bus, page, ECC, overflow or table error) and DETAIL naming the unit that found it. Abort, ring reset and soft reset in mid-recovery act as in any other job.
 
 Completion
 ----------
