@@ -446,17 +446,16 @@ static int opcode_known(int opcode) { return opcode >= RH_OP_FILTER && opcode <=
 
 // The specification's CAPABILITIES value lists the opcodes of this release.
 // SORT and SMJ complete with UNSUPPORTED until the sort unit is released, but
-// their predictions stay in place for the runs that exercise them.
+// their predictions stay in place for the runs that exercise them, which set
+// the bitmap of a release that has them.
+static unsigned int opcodes_built = RH_OPCODES_RELEASE;
+
+void rh_model_set_opcodes(unsigned int bitmap) { opcodes_built = bitmap; }
+
+unsigned int rh_model_opcodes(void) { return opcodes_built; }
+
 static int opcode_built(int opcode) {
-  switch (opcode) {
-    case RH_OP_FILTER:
-    case RH_OP_PARTITION:
-    case RH_OP_BUILD:
-    case RH_OP_PROBE:
-      return 1;
-    default:
-      return 0;
-  }
+  return opcode_known(opcode) && ((opcodes_built >> opcode) & 1);
 }
 
 // ============================================================================

@@ -1,6 +1,9 @@
 // DPI imports of the C reference model.
 package rh_model_pkg;
 
+  // Opcode bitmap with SORT and SMJ, as CAPABILITIES[15:8] would show it
+  localparam int unsigned RH_OPCODES_ALL = 32'h7E;
+
   // HOST MEMORY
   import "DPI-C" function void rh_mem_reset();
   import "DPI-C" function void rh_mem_read_line(input longint unsigned address,
@@ -162,6 +165,8 @@ package rh_model_pkg;
   import "DPI-C" function int unsigned rh_model_global_status_table();
   import "DPI-C" function void rh_model_set_choice(input int policy);
   import "DPI-C" function void rh_model_set_strict(input int strict);
+  import "DPI-C" function void rh_model_set_opcodes(input int unsigned bitmap);
+  import "DPI-C" function int unsigned rh_model_opcodes();
   import "DPI-C" function void rh_model_set_verbose(input int level);
   import "DPI-C" function void rh_model_set_max_prints(input int count);
 

@@ -1058,7 +1058,18 @@
     drain_checked();
     revoke(8'h02, 1'b1);
     op_jobs[$].checked = 1'b1;
-    wait_ring_reset_end(1);
+    begin
+      logic [31:0] status;
+      longint unsigned start = cycle;
+      do begin
+        axil_read(ring_reg(1, RING_STATUS), status);
+      end while (status[RING_RESET_BUSY] && cycle - start < 50_000);
+      if (status[RING_RESET_BUSY]) begin
+        error("the ring reset in mid-job never ended, so no clean job can follow it");
+        dump_rings();
+        finish_test();
+      end
+    end
     rh_model_ring_reset(1);
     ring_index[1] = 0;
     job = small_job(opcode);

@@ -405,12 +405,12 @@
     else note($sformatf("NumPy cross-check of %0d rows in %s passed", rows, path));
   endtask
 
-  // Write beats into [sort_watch_low, sort_watch_high), for the merge rate
+  // Write beats into [sort_watch_low, sort_watch_high), for the merge rate. Output 0 may
+  // also hold an earlier pass, so the last write of each line marks the last pass.
   longint unsigned sort_watch_low = 0;
   longint unsigned sort_watch_high = 0;
-  longint unsigned sort_watch_first = 0;
-  longint unsigned sort_watch_last = 0;
   longint unsigned sort_watch_beats = 0;
+  longint unsigned sort_watch_line_cycle[longint unsigned];
   longint unsigned sort_write_lines[$];
   longint unsigned sort_write_line;
 
@@ -426,8 +426,7 @@
       if (m_axi_wvalid && m_axi_wready && sort_write_lines.size() != 0) begin
         sort_write_line = sort_write_lines.pop_front();
         if (sort_write_line >= sort_watch_low && sort_write_line < sort_watch_high) begin
-          if (sort_watch_beats == 0) sort_watch_first = cycle;
-          sort_watch_last = cycle;
+          sort_watch_line_cycle[sort_write_line] = cycle;
           sort_watch_beats++;
         end
       end
@@ -1017,6 +1016,8 @@
     int rows = 16 * 256 * 4;
     int key;
     longint unsigned descriptor;
+    longint unsigned first = '1;
+    longint unsigned last = 0;
     real rate;
     string name;
     engine_enable();
@@ -1040,14 +1041,19 @@
     sort_watch_low = sort_jobs[descriptor].output_address;
     sort_watch_high = sort_watch_low + sort_jobs[descriptor].output_bytes;
     sort_watch_beats = 0;
+    sort_watch_line_cycle.delete();
     doorbell(0);
     sort_complete(1, 2_000_000);
+    foreach (sort_watch_line_cycle[line]) begin
+      if (sort_watch_line_cycle[line] < first) first = sort_watch_line_cycle[line];
+      if (sort_watch_line_cycle[line] > last) last = sort_watch_line_cycle[line];
+    end
     $display("MEASURE sort_output_beats_%s %0d", name, sort_watch_beats);
-    if (sort_watch_beats < 64'(rows) / 4) begin
-      error($sformatf("output 0 took %0d write beats, at least %0d expected", sort_watch_beats,
+    if (sort_watch_line_cycle.size() != rows / 4) begin
+      error($sformatf("output 0 has %0d lines written, %0d expected", sort_watch_line_cycle.size(),
                       rows / 4));
     end else begin
-      rate = real'(rows) / real'(sort_watch_last - sort_watch_first + 1);
+      rate = real'(rows) / real'(last - first + 1);
       $display("MEASURE sort_merge_rate_%s %0.2f", name, rate);
       if (rate < 3.6) error($sformatf("last merge pass ran at %0.2f records per cycle, at least 3.6 needed",
                                       rate));
@@ -1058,9 +1064,13 @@
   // ==========================================================================
   // SORT AND SMJ: DISPATCH
   // ==========================================================================
+  // The runs check the specified result, so the model predicts SORT and SMJ even in a release
+  // whose CAPABILITIES leaves them out.
   task automatic run_sort_test(string name, output bit found);
+    int unsigned released = rh_model_opcodes();
     random_state = seed * 2_654_435_761 + 1;
     found = 1'b1;
+    rh_model_set_opcodes(RH_OPCODES_ALL);
     case (name)
       "sort_sizes":          fork test_sort_sizes(); join
       "sort_widths":         fork test_sort_widths(); join
@@ -1085,7 +1095,10 @@
       "smj_big_group":       fork test_smj_big_group(); join
       "smj_equal_semi":      fork test_smj_equal(JOIN_SEMI); join
       "smj_equal_anti":      fork test_smj_equal(JOIN_ANTI); join
-      default:               found = 1'b0;
+      default: begin
+        found = 1'b0;
+        rh_model_set_opcodes(released);
+      end
     endcase
     if (found && sort_jobs.size() == 0) error("no SORT or SMJ job was posted");
   endtask

@@ -1276,8 +1276,8 @@
   // ==========================================================================
   // 20. UNSUPPORTED OPCODES
   // ==========================================================================
-  // Every opcode is built, so the model decides each one, and only the recovery cases are
-  // turned away: a PROBE, or a BUILD without NEW, on a table marked for recovery.
+  // The model decides every opcode that CAPABILITIES lists. The others complete with
+  // UNSUPPORTED, and so do a PROBE, or a BUILD without NEW, on a table marked for recovery.
   task automatic test_unsupported_opcodes();
     int opcodes[4] = '{OP_FILTER, OP_PARTITION, OP_SORT, OP_SMJ};
     longint unsigned descriptors[4];

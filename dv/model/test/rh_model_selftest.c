@@ -345,7 +345,7 @@ static void join_test(void) {
   // DESCRIPTOR RULES
   post_job(4, RH_OP_SORT, 0, 0, 0, param_block(1), OUTPUT_BASE);
   job = rh_job_predict(0, descriptor, 0);
-  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "SORT of pages without scratch");
+  EXPECT(rh_job_code(job) == RH_CODE_UNSUPPORTED, "SORT is held back in this release");
   post_job(4, 9, 0, 0, 0, param_block(1), OUTPUT_BASE);
   job = rh_job_predict(0, descriptor, 0);
   EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "opcode 9");
@@ -1677,6 +1677,7 @@ static void smj_random_test(rh_u64 seed) {
 }
 
 static void sort_test(void) {
+  rh_model_set_opcodes(RH_OPCODES_ALL);
   sort_hand_test();
   sort_rules_test();
   sort_random_test(0, 31);
@@ -1684,6 +1685,7 @@ static void sort_test(void) {
   smj_hand_test();
   smj_random_test(41);
   smj_random_test(42);
+  rh_model_set_opcodes(RH_OPCODES_RELEASE);
 }
 
 int rh_model_selftest(void) {
