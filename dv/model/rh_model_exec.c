@@ -24,12 +24,20 @@ int rh_model_mismatches(void) { return total_mismatches; }
 static rh_u64 table_seed = 0;
 static int table_two_keys = 0;
 static int table_mixed = 0;
+static rh_saved_build_t saved_builds[RH_MAX_BUILDS];
+static int saved_build_count = 0;
+
+// The release documented completes a PROBE on a marked table with UNSUPPORTED.
+static int recovery_built = 0;
+
+void rh_model_set_recovery(int built) { recovery_built = built; }
 
 void rh_jobs_reset(void) {
   int i;
   table_seed = 0;
   table_two_keys = 0;
   table_mixed = 0;
+  saved_build_count = 0;
   for (i = 0; i < job_count; i++) {
     free(jobs[i].output);
     free(jobs[i].extra[0].bytes);
@@ -499,10 +507,18 @@ static void build_run(rh_job_t *job, const rh_descriptor_t *descriptor, int ring
     table_seed = seed;
     table_two_keys = params.two_keys;
     table_mixed = 0;
+    saved_build_count = 0;
   } else if (seed != table_seed || params.two_keys != table_two_keys) {
     table_mixed = 1;
   }
   rh_table_count_build();
+  if (saved_build_count < RH_MAX_BUILDS) {
+    rh_saved_build_t *saved = &saved_builds[saved_build_count++];
+    saved->side = params;
+    saved->key0_signed = (int)((config >> 1) & 1);
+    saved->key1_signed = (int)((config >> 2) & 1);
+    saved->seed = seed;
+  }
 
   // INSERT
   for (i = 0; i < input.count && !overflow; i++) {
@@ -626,6 +642,7 @@ int rh_job_predict(int ring, rh_u64 address, int chain_mode) {
   rh_rules_t rules;
   int holds = rh_model_table_owner() == ring;
   int state = rh_model_table_state();
+  int recovering = 0;
   rh_u64 line;
   descriptor_read(address, &descriptor);
   memset(&rules, 0, sizeof rules);
@@ -688,10 +705,13 @@ int rh_job_predict(int ring, rh_u64 address, int chain_mode) {
   if (descriptor.opcode == RH_OP_PROBE) {
     if (!holds || state == RH_TABLE_INVALID) {
       rule_add(&rules, RH_CODE_TABLE_ERROR, UNIT_SEQUENCER, 0);
-    } else if (state == RH_TABLE_RECOVERY) {
+    } else if (state == RH_TABLE_RECOVERY && !recovery_built) {
       rule_add(&rules, RH_CODE_UNSUPPORTED, UNIT_SEQUENCER, 0);
+    } else if (state == RH_TABLE_RECOVERY && (rh_param_word(descriptor.block, RH_PW_OUTPUT + 6) & 63)) {
+      rule_add(&rules, RH_CODE_DESC_ERROR, UNIT_FRONT_END, 0);
     }
   }
+  recovering = descriptor.opcode == RH_OP_PROBE && holds && state == RH_TABLE_RECOVERY && recovery_built;
 
   if (rules.count) {
     // REJECTED BEFORE ANY DATA
@@ -728,10 +748,18 @@ int rh_job_predict(int ring, rh_u64 address, int chain_mode) {
         build_run(job, &descriptor, ring);
         break;
       default:
-        probe_run(job, &descriptor, chain_mode);
+        if (recovering) {
+          rh_recovery_run(job, descriptor.block, descriptor.join, output, saved_builds, saved_build_count);
+        } else {
+          probe_run(job, &descriptor, chain_mode);
+        }
         break;
     }
   }
+
+  // A PROBE that fails in recovery leaves the table invalid, even when it was turned away
+  // before any data.
+  if (recovering && job->code != RH_CODE_SUCCESS) rh_table_set_state(RH_TABLE_INVALID);
 
   // RELEASE
   if (descriptor.opcode == RH_OP_PROBE && descriptor.release && rh_model_table_owner() == ring) {
@@ -743,7 +771,8 @@ int rh_job_predict(int ring, rh_u64 address, int chain_mode) {
     if (job->code != RH_CODE_BUS_ERROR && job->code != RH_CODE_PAGE_ERROR) job->error_address = 0;
   }
   if (job->code == RH_CODE_SUCCESS) job->detail = 0;
-  if (job->code != RH_CODE_SUCCESS) job->guessed |= FIELD_DETAIL;
+  // Only SCRATCH names its unit in the specification.
+  if (job->code != RH_CODE_SUCCESS && job->code != RH_CODE_SCRATCH) job->guessed |= FIELD_DETAIL;
   if (verbose) job_print(job, id);
   return id;
 }
@@ -767,6 +796,10 @@ int rh_job_predict_forced(int ring, rh_u64 address, int chain_mode, int code) {
       rh_table_count_build();
       rh_table_set_state(RH_TABLE_INVALID);
     }
+  }
+  if (descriptor.opcode == RH_OP_PROBE && recovery_built && rh_model_table_owner() == ring &&
+      rh_model_table_state() == RH_TABLE_RECOVERY) {
+    rh_table_set_state(RH_TABLE_INVALID);
   }
   if (descriptor.opcode == RH_OP_PROBE && descriptor.release && rh_model_table_owner() == ring) {
     rh_table_release();

@@ -112,6 +112,20 @@ int rh_partition_rules(rh_u64 block);
 void rh_partition_run(rh_job_t *job, rh_u64 block, rh_u64 output);
 int rh_sort_rules(rh_u64 block, int opcode);  // SORT and SMJ
 void rh_sort_run(rh_job_t *job, rh_u64 block, int opcode, int join, rh_u64 output);
+unsigned char *rh_smj_rows(rh_row_t *probe, size_t probe_count, rh_row_t *build, size_t build_count,
+                           int two_keys, int join, rh_u64 *length,
+                           rh_u64 *records);  // sorts both sides in place
+
+// Recovery. The parameters of every BUILD since NEW are kept as the engine keeps them.
+typedef struct {
+  rh_side_t side;
+  int key0_signed;
+  int key1_signed;
+  rh_u64 seed;
+} rh_saved_build_t;
+
+void rh_recovery_run(rh_job_t *job, rh_u64 block, int join, rh_u64 output,
+                     const rh_saved_build_t *builds, int build_count);
 
 #ifdef __cplusplus
 }

@@ -167,6 +167,9 @@ package rh_model_pkg;
   import "DPI-C" function void rh_model_set_strict(input int strict);
   import "DPI-C" function void rh_model_set_opcodes(input int unsigned bitmap);
   import "DPI-C" function int unsigned rh_model_opcodes();
+  import "DPI-C" function void rh_model_set_recovery(input int built);
+  import "DPI-C" function int rh_model_recovery_depth();
+  import "DPI-C" function int rh_model_recovery_fallback();
   import "DPI-C" function void rh_model_set_verbose(input int level);
   import "DPI-C" function void rh_model_set_max_prints(input int count);
 

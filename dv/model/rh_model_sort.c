@@ -374,6 +374,14 @@ static void smj_run(rh_job_t *job, rh_u64 block, int join, rh_u64 output) {
   free(build.rows);
 }
 
+// SMJ of rows already read, for the recovery fallback
+unsigned char *rh_smj_rows(rh_row_t *probe, size_t probe_count, rh_row_t *build, size_t build_count,
+                           int two_keys, int join, rh_u64 *length, rh_u64 *records) {
+  rows_sort(probe, probe_count, two_keys);
+  rows_sort(build, build_count, two_keys);
+  return join_rows(probe, probe_count, build, build_count, two_keys, join, length, records);
+}
+
 void rh_sort_run(rh_job_t *job, rh_u64 block, int opcode, int join, rh_u64 output) {
   if (opcode == RH_OP_SMJ) {
     smj_run(job, block, join, output);

@@ -10,3 +10,4 @@ dv/model/rh_model_exec.c
 dv/model/rh_model_filter.c
 dv/model/rh_model_partition.c
 dv/model/rh_model_sort.c
+dv/model/rh_model_recovery.c

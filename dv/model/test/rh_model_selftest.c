@@ -1676,6 +1676,416 @@ static void smj_random_test(rh_u64 seed) {
   rh_model_reset();
 }
 
+// ============================================================================
+// RECOVERY
+// ============================================================================
+// Expected results come from a nested loop over the hand-made rows, put in
+// order by each probe row's sub-partition path, which the case names: the path
+// of one key goes down to deep_depth, and below that every sub-partition is
+// joined through the table. With fallback, the sub-partition of that key at
+// depth 3 is in SMJ order instead.
+static const rh_u64 RECOVERY_SCRATCH = 0x2000000;
+static const rh_u64 RECOVERY_SEED = 0x5EED;
+
+typedef struct {
+  rh_u64 key;
+  int null;
+  rh_u64 rowid;
+} hand_row_t;
+
+typedef struct {
+  hand_row_t build[2200];
+  int builds[3];  // rows of each BUILD, in order
+  int build_count;
+  hand_row_t probe[64];
+  int probe_count;
+  rh_u64 deep_key;
+  int deep_depth;  // 1 when no sub-partition overflows
+  int fallback;
+} recovery_case_t;
+
+typedef struct {
+  int order[3];  // sub-partition path, 0 below the key's depth
+  int smj;
+  int index;
+} probe_place_t;
+
+static int split_of(rh_u64 key, int depth) {
+  return (int)((rh_hash(RECOVERY_SEED, key, 0, 0) >> (32 + 4 * (depth - 1))) & 15);
+}
+
+static void place_probe(const recovery_case_t *c, const hand_row_t *row, int index, probe_place_t *place) {
+  rh_u64 key = row->null ? 0 : row->key;
+  int depth;
+  int along = 1;
+  memset(place, 0, sizeof *place);
+  place->index = index;
+  for (depth = 1; depth <= 3; depth++) {
+    if (depth == 1 || (along && depth <= c->deep_depth)) place->order[depth - 1] = split_of(key, depth);
+    along = along && split_of(key, depth) == split_of(c->deep_key, depth);
+  }
+  place->smj = c->fallback && along;
+}
+
+static int place_before(const probe_place_t *a, const probe_place_t *b, const recovery_case_t *c) {
+  int i;
+  for (i = 0; i < 3; i++) {
+    if (a->order[i] != b->order[i]) return a->order[i] < b->order[i];
+  }
+  if (a->smj && b->smj) {
+    const hand_row_t *x = &c->probe[a->index];
+    const hand_row_t *y = &c->probe[b->index];
+    if (x->null != y->null) return x->null;
+    if (!x->null && x->key != y->key) return x->key < y->key;
+    return x->rowid < y->rowid;
+  }
+  return a->index < b->index;
+}
+
+static rh_u64 recovery_expect(const recovery_case_t *c, int join, unsigned char *bytes) {
+  probe_place_t places[64];
+  rh_u64 length = 0;
+  int i;
+  int j;
+  for (i = 0; i < c->probe_count; i++) place_probe(c, &c->probe[i], i, &places[i]);
+  for (i = 1; i < c->probe_count; i++) {
+    for (j = i; j > 0 && place_before(&places[j], &places[j - 1], c); j--) {
+      probe_place_t swap = places[j];
+      places[j] = places[j - 1];
+      places[j - 1] = swap;
+    }
+  }
+  for (i = 0; i < c->probe_count; i++) {
+    const hand_row_t *probe = &c->probe[places[i].index];
+    int build_total = c->builds[0] + c->builds[1] + c->builds[2];
+    rh_u64 matched[2200];
+    int matches = 0;
+    int b;
+    for (b = 0; b < build_total && !probe->null; b++) {
+      if (!c->build[b].null && c->build[b].key == probe->key) matched[matches++] = c->build[b].rowid;
+    }
+    // The build side of a sort-merge group is in row identifier order, as every key is equal.
+    if (places[i].smj) {
+      for (b = 1; b < matches; b++) {
+        for (j = b; j > 0 && matched[j] < matched[j - 1]; j--) {
+          rh_u64 swap = matched[j];
+          matched[j] = matched[j - 1];
+          matched[j - 1] = swap;
+        }
+      }
+    }
+    if (join == RH_JOIN_INNER) {
+      for (b = 0; b < matches; b++) {
+        store_u64(bytes + length, probe->rowid);
+        store_u64(bytes + length + 8, matched[b]);
+        length += 16;
+      }
+    } else if ((join == RH_JOIN_SEMI) == (matches > 0)) {
+      store_u64(bytes + length, probe->rowid);
+      length += 8;
+    }
+  }
+  return length;
+}
+
+// BUILDs of pages with nulls and row identifier columns, the first with NEW
+static void recovery_builds(const recovery_case_t *c) {
+  rh_u64 address = DATA_BASE;
+  int first = 0;
+  int b;
+  for (b = 0; b < c->build_count; b++) {
+    rh_u64 block = param_block(20 + b);
+    rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 10);
+    int keys = rh_keys_new();
+    int rowids = rh_keys_new();
+    rh_u64 bytes;
+    int i;
+    int job;
+    for (i = first; i < first + c->builds[b]; i++) {
+      rh_keys_push(keys, c->build[i].key, c->build[i].null);
+      rh_keys_push(rowids, c->build[i].rowid, 0);
+    }
+    rh_param_clear(block);
+    rh_param_set_config(block, RH_CFG_SIDE_A_ROWID_COL);
+    rh_param_set_seed(block, RECOVERY_SEED);
+    bytes = rh_column_write(address, keys, 64, 1, 300);
+    rh_param_set_column(block, 0, 0, address, bytes);
+    address += (bytes + 4095) & ~4095ull;
+    bytes = rh_column_write(address, rowids, 64, 0, 300);
+    rh_param_set_column(block, 0, 2, address, bytes);
+    address += (bytes + 4095) & ~4095ull;
+    post_job(10, RH_OP_BUILD, 0, b == 0, 0, block, 0);
+    job = rh_job_predict(5, descriptor, 0);
+    EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "recovery case BUILD %d code 0x%x", b, rh_job_code(job));
+    EXPECT((rh_job_flags(job) == RH_FLAG_TABLE_OVERFLOW) == (b == c->build_count - 1),
+           "recovery case BUILD %d flags 0x%x", b, rh_job_flags(job));
+    first += c->builds[b];
+  }
+}
+
+// The probe side as records with a null array, or as pages
+static void recovery_probe_block(const recovery_case_t *c, rh_u64 block, int records, rh_u64 output_capacity,
+                                 rh_u64 scratch_capacity) {
+  rh_u64 address = DATA_BASE + 0x800000;
+  int keys = rh_keys_new();
+  int rowids = rh_keys_new();
+  int i;
+  for (i = 0; i < c->probe_count; i++) {
+    rh_keys_push(keys, c->probe[i].key, c->probe[i].null);
+    rh_keys_push(rowids, c->probe[i].rowid, 0);
+  }
+  rh_param_clear(block);
+  rh_param_set_seed(block, RECOVERY_SEED);
+  if (records) {
+    rh_u64 bytes = rh_records_write(address, keys, -1, rowids, 0, 64, 0);
+    rh_param_set_config(block, RH_CFG_SIDE_A_RECORDS | RH_CFG_SIDE_A_NULLS);
+    rh_param_set_column(block, 0, 0, address, bytes);
+    rh_param_set_column(block, 0, 1, address + 0x10000, rh_null_array_write(address + 0x10000, keys, -1));
+  } else {
+    rh_u64 bytes = rh_column_write(address, keys, 64, 1, 7);
+    rh_param_set_config(block, RH_CFG_SIDE_A_ROWID_COL);
+    rh_param_set_column(block, 0, 0, address, bytes);
+    rh_param_set_column(block, 0, 2, address + 0x10000, rh_column_write(address + 0x10000, rowids, 64, 0, 7));
+  }
+  rh_param_set_output(block, RH_OUT_0, 0, output_capacity);
+  rh_param_set_output(block, RH_OUT_SCRATCH, RECOVERY_SCRATCH, scratch_capacity);
+}
+
+static rh_u64 recovery_scratch_need(const recovery_case_t *c) {
+  int build_total = c->builds[0] + c->builds[1] + c->builds[2];
+  return 8 * (rh_u64)(build_total + c->probe_count) * 17 + 16384;
+}
+
+// Every join kind on both probe input forms against the nested loop, each PROBE
+// recovering the same marked table again.
+static void recovery_case(const recovery_case_t *c, const char *name) {
+  static unsigned char expected[80000];
+  rh_u64 block = param_block(24);
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 11);
+  int join;
+  rh_mem_reset();
+  rh_model_reset();
+  recovery_builds(c);
+  EXPECT(rh_model_table_state() == RH_TABLE_RECOVERY, "%s: table marked for recovery", name);
+  for (join = RH_JOIN_INNER; join <= RH_JOIN_ANTI; join++) {
+    rh_u64 length = recovery_expect(c, join, expected);
+    int records;
+    for (records = 0; records < 2; records++) {
+      rh_u64 rows_out = join == RH_JOIN_INNER ? length / 16 : length / 8;
+      int flags = RH_FLAG_RECOVERED | (c->fallback ? RH_FLAG_SMJ_FALLBACK : 0);
+      int job;
+      recovery_probe_block(c, block, records, length, recovery_scratch_need(c));
+      post_job(11, RH_OP_PROBE, join, 0, 0, block, OUTPUT_BASE);
+      job = rh_job_predict(5, descriptor, 0);
+      EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_flags(job) == flags,
+             "%s join %d records %d: code 0x%x flags 0x%x", name, join, records, rh_job_code(job), rh_job_flags(job));
+      EXPECT(rh_job_rows_in(job) == (rh_u64)c->probe_count && rh_job_rows_out(job) == rows_out,
+             "%s join %d: rows %llu %llu, expected %d %llu", name, join, rh_job_rows_in(job), rh_job_rows_out(job),
+             c->probe_count, rows_out);
+      EXPECT(rh_model_recovery_depth() == c->deep_depth, "%s: depth %d, expected %d", name,
+             rh_model_recovery_depth(), c->deep_depth);
+      EXPECT(same_bytes(job, 0, expected, length), "%s join %d records %d: output differs from the nested loop",
+             name, join, records);
+      EXPECT(rh_model_table_state() == RH_TABLE_RECOVERY, "%s: still marked after success", name);
+      rh_mem_write_bytes(OUTPUT_BASE, expected, (size_t)length);
+      engine_status(descriptor, RH_CODE_SUCCESS, flags, (rh_u64)c->probe_count, rows_out, 0);
+      EXPECT(rh_job_check(job) == 0, "%s join %d: the status a recovering engine writes passes", name, join);
+      engine_status(descriptor, RH_CODE_SUCCESS, RH_FLAG_RECOVERED ^ flags, (rh_u64)c->probe_count, rows_out, 0);
+      EXPECT(quiet_check(job) == 1, "%s join %d: wrong flags are caught", name, join);
+    }
+  }
+}
+
+static void recovery_add_key(recovery_case_t *c, rh_u64 key, int copies, rh_u64 *rowid) {
+  int i;
+  int b = c->build_count - 1;
+  for (i = 0; i < copies; i++) {
+    hand_row_t *row = &c->build[c->builds[0] + c->builds[1] + c->builds[2]];
+    row->key = key;
+    row->null = 0;
+    row->rowid = (*rowid)++;
+    c->builds[b]++;
+  }
+}
+
+static void recovery_add_probe(recovery_case_t *c, rh_u64 key, int is_null, rh_u64 rowid) {
+  c->probe[c->probe_count].key = is_null ? 0 : key;
+  c->probe[c->probe_count].null = is_null;
+  c->probe[c->probe_count].rowid = rowid;
+  c->probe_count++;
+}
+
+// Two keys of one bank and one path down to depth - 1 that part at depth.
+static void colliding_keys(int depth, rh_u64 *first, rh_u64 *second) {
+  rh_u64 candidate;
+  rh_u64 hash;
+  int level;
+  *first = 0x1000;
+  hash = rh_hash(RECOVERY_SEED, *first, 0, 0);
+  for (candidate = *first + 1;; candidate++) {
+    rh_u64 other = rh_hash(RECOVERY_SEED, candidate, 0, 0);
+    int same = rh_hash_bank(other) == rh_hash_bank(hash);
+    for (level = 1; level < depth; level++) same = same && split_of(candidate, level) == split_of(*first, level);
+    if (same && split_of(candidate, depth) != split_of(*first, depth)) break;
+  }
+  *second = candidate;
+}
+
+static void recovery_hand_test(void) {
+  static recovery_case_t c;
+  int targeted = rh_keys_new();
+  rh_u64 rowid = 1000;
+  rh_u64 first;
+  rh_u64 second;
+  int i;
+
+  // Seventeen keys for one bucket pair over two BUILDs, with duplicates and a null
+  memset(&c, 0, sizeof c);
+  EXPECT(rh_keys_gen_targeted(targeted, 17, RECOVERY_SEED, 64, 0, 3, 10, 20, 1) == 17, "targeted keys");
+  c.build_count = 1;
+  for (i = 0; i < 10; i++) recovery_add_key(&c, rh_keys_value(targeted, i), i == 2 ? 3 : 1, &rowid);
+  c.build_count = 2;
+  for (i = 10; i < 17; i++) recovery_add_key(&c, rh_keys_value(targeted, i), i == 12 ? 2 : 1, &rowid);
+  c.build[c.builds[0] + c.builds[1] - 1].null = 1;
+  recovery_add_key(&c, rh_keys_value(targeted, 16), 1, &rowid);
+  for (i = 0; i < 17; i += 2) recovery_add_probe(&c, rh_keys_value(targeted, 16 - i), 0, 500 - (rh_u64)i);
+  recovery_add_probe(&c, 0, 1, 77);
+  recovery_add_probe(&c, 0x4444, 0, 78);
+  recovery_add_probe(&c, rh_keys_value(targeted, 2), 0, 79);
+  recovery_add_probe(&c, rh_keys_value(targeted, 12), 0, 80);
+  c.deep_key = rh_keys_value(targeted, 0);
+  c.deep_depth = 1;
+  recovery_case(&c, "bucket overflow");
+
+  // Duplicates overflow one bank's region until depth 2, then 3, part the two keys
+  for (i = 2; i <= 3; i++) {
+    char name[32];
+    memset(&c, 0, sizeof c);
+    colliding_keys(i, &first, &second);
+    c.build_count = 1;
+    recovery_add_key(&c, first, 1100, &rowid);
+    recovery_add_key(&c, 0x77, 3, &rowid);
+    recovery_add_key(&c, 0, 2, &rowid);
+    recovery_add_key(&c, 5, 1, &rowid);
+    c.build[c.builds[0] - 1].null = 1;
+    recovery_add_key(&c, second, 1000, &rowid);
+    recovery_add_key(&c, first + 0x10000, 2, &rowid);
+    recovery_add_probe(&c, second, 0, 9);
+    recovery_add_probe(&c, 0x77, 0, 8);
+    recovery_add_probe(&c, 0, 1, 7);
+    recovery_add_probe(&c, first, 0, 6);
+    recovery_add_probe(&c, first + 0x10000, 0, 5);
+    recovery_add_probe(&c, 0x99, 0, 4);
+    recovery_add_probe(&c, 0, 0, 3);
+    c.deep_key = first;
+    c.deep_depth = i;
+    snprintf(name, sizeof name, "depth %d", i);
+    recovery_case(&c, name);
+  }
+
+  // One key 2,100 times overflows at every depth and falls back to sort-merge
+  memset(&c, 0, sizeof c);
+  c.build_count = 1;
+  recovery_add_key(&c, 0x42, 1000, &rowid);
+  recovery_add_key(&c, 0x43, 1, &rowid);
+  recovery_add_key(&c, 0x42, 1100, &rowid);
+  recovery_add_probe(&c, 0x42, 0, 30);
+  recovery_add_probe(&c, 0x43, 0, 31);
+  recovery_add_probe(&c, 0x42, 0, 12);
+  recovery_add_probe(&c, 0, 1, 40);
+  recovery_add_probe(&c, 0x44, 0, 2);
+  c.deep_key = 0x42;
+  c.deep_depth = 3;
+  c.fallback = 1;
+  recovery_case(&c, "sort-merge fallback");
+}
+
+// Scratch and output limits, the table after a failure, and the switch.
+static void recovery_rules_test(void) {
+  static recovery_case_t c;
+  static unsigned char expected[4096];
+  rh_u64 block = param_block(24);
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 11);
+  rh_u64 rowid = 1;
+  rh_u64 length;
+  rh_u64 need;
+  int records;
+  int job;
+  memset(&c, 0, sizeof c);
+  c.build_count = 1;
+  recovery_add_key(&c, 0x42, 2100, &rowid);
+  recovery_add_probe(&c, 0x42, 0, 5);
+  recovery_add_probe(&c, 0x41, 0, 6);
+  c.deep_key = 0x42;
+  c.deep_depth = 3;
+  c.fallback = 1;
+  length = recovery_expect(&c, RH_JOIN_SEMI, expected);
+  need = recovery_scratch_need(&c);
+  EXPECT(need == 8 * 2102 * 17 + 16384, "scratch bound");
+
+  for (records = 0; records < 2; records++) {
+    // SCRATCH one byte short, with DETAIL naming the recovery controller
+    rh_mem_reset();
+    rh_model_reset();
+    recovery_builds(&c);
+    recovery_probe_block(&c, block, records, length, need - 1);
+    post_job(11, RH_OP_PROBE, RH_JOIN_SEMI, 0, 0, block, OUTPUT_BASE);
+    job = rh_job_predict(5, descriptor, 0);
+    EXPECT(rh_job_code(job) == RH_CODE_SCRATCH && rh_job_detail(job) == 9,
+           "scratch one byte short: code 0x%x detail %d", rh_job_code(job), rh_job_detail(job));
+    EXPECT(rh_model_table_state() == RH_TABLE_INVALID, "a failed recovery invalidates the table");
+    engine_status(descriptor, RH_CODE_SCRATCH, 0, 0, 0, 0);
+    rh_mem_write_u8(descriptor + 2, 8);
+    EXPECT(quiet_check(job) == 1, "DETAIL of SCRATCH is checked");
+    job = rh_job_predict(5, descriptor, 0);
+    EXPECT(rh_job_code(job) == RH_CODE_TABLE_ERROR, "the next PROBE finds the table invalid");
+
+    // Exactly enough scratch, then output 0 one record short
+    rh_model_reset();
+    recovery_builds(&c);
+    recovery_probe_block(&c, block, records, length, need);
+    job = rh_job_predict(5, descriptor, 0);
+    EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "exact scratch: code 0x%x", rh_job_code(job));
+    recovery_probe_block(&c, block, records, length - 8, need);
+    job = rh_job_predict(5, descriptor, 0);
+    EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "output 0 short: code 0x%x", rh_job_code(job));
+    EXPECT(rh_model_table_state() == RH_TABLE_INVALID, "OVERFLOW in recovery invalidates the table");
+  }
+
+  // A scratch read error, a forced abort, RELEASE, and the release without recovery
+  rh_model_reset();
+  recovery_builds(&c);
+  recovery_probe_block(&c, block, 1, length, need);
+  rh_mem_set_response(RECOVERY_SCRATCH + 64 * 40, 0, RH_RESP_SLVERR);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_BUS_ERROR, "scratch read error: code 0x%x", rh_job_code(job));
+  EXPECT(rh_model_table_state() == RH_TABLE_INVALID, "bus error in recovery invalidates the table");
+  rh_mem_clear_responses();
+  rh_model_reset();
+  recovery_builds(&c);
+  job = rh_job_predict_forced(5, descriptor, 0, RH_CODE_ABORTED);
+  EXPECT(rh_model_table_state() == RH_TABLE_INVALID, "abort in recovery invalidates the table");
+  rh_model_reset();
+  recovery_builds(&c);
+  post_job(11, RH_OP_PROBE, RH_JOIN_SEMI, 0, 1, block, OUTPUT_BASE);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_model_table_owner() == -1, "RELEASE after recovery");
+  rh_model_set_recovery(0);
+  rh_model_reset();
+  recovery_builds(&c);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_UNSUPPORTED, "without recovery the PROBE is UNSUPPORTED");
+  rh_model_set_recovery(1);
+  rh_model_reset();
+}
+
+static void recovery_test(void) {
+  rh_model_set_recovery(1);
+  recovery_hand_test();
+  recovery_rules_test();
+  rh_model_set_recovery(0);
+}
+
 static void sort_test(void) {
   rh_model_set_opcodes(RH_OPCODES_ALL);
   sort_hand_test();
@@ -1704,6 +2114,7 @@ int rh_model_selftest(void) {
   partition_test();
   filter_test();
   sort_test();
+  recovery_test();
   printf("selftest: %d failures\n", failures);
   return failures;
 }

@@ -6,4 +6,5 @@ dv/model/rh_model_exec.c
 dv/model/rh_model_filter.c
 dv/model/rh_model_partition.c
 dv/model/rh_model_sort.c
+dv/model/rh_model_recovery.c
 dv/model/test/rh_model_selftest.c
