@@ -1066,9 +1066,9 @@
     check_jobs_done();
   endtask
 
-  // Ring 1 resets while it runs a long job; the other rings keep their traffic, including a
-  // BUILD with NEW waiting on ring 0 if ring 1 holds the table.
-  task automatic test_mix_reset_ring();
+  // Ring 1 resets while it runs a long PARTITION or FILTER; the other rings keep their traffic,
+  // including a BUILD with NEW waiting on ring 0 if ring 1 holds the table.
+  task automatic test_mix_reset_ring(int victim);
     longint unsigned descriptor;
     longint unsigned low[$];
     longint unsigned high[$];
@@ -1076,7 +1076,12 @@
     bit reading = 1'b0;
     int watches[$];
     reset_traffic(-1);
-    descriptor = mix_partition(1, 1'b0, 6000);
+    if (victim == OP_FILTER) begin
+      op_job_t job = long_job(OP_FILTER);
+      descriptor = post_op(1, job, '{0, 0, 0}, -1);
+    end else begin
+      descriptor = mix_partition(1, 1'b0, 6000);
+    end
     doorbell(1);
     job_read_ranges(jobs[descriptor].param, low, high);
     foreach (low[i]) watches.push_back(u_mem.add_watch(low[i], high[i]));
@@ -1085,9 +1090,9 @@
       @(posedge clk);
       foreach (watches[i]) if (u_mem.watch_first_read[watches[i]] != 0) reading = 1'b1;
     end
-    if (!reading) error("the long PARTITION on ring 1 never started");
+    if (!reading) error($sformatf("the long opcode %0d job on ring 1 never started", victim));
     wait_cycles(300);
-    if (status_done(descriptor)) error("the long PARTITION ended before the ring reset");
+    if (status_done(descriptor)) error("the long job on ring 1 ended before the ring reset");
     mix_post(0, MIX_JOIN, 1'b0);
     doorbell(0);
     ring_reset_event(1, 1'b1);
@@ -1141,15 +1146,20 @@
     job_read_ranges(jobs[descriptor].param, low, high);
     foreach (low[i]) watches.push_back(u_mem.add_watch(low[i], high[i]));
 
-    // Seven other rings: SORT, PARTITION, joins, SMJ and FILTER
-    void'(mix_sort(1, 1'b0, 2500));
+    // Seven other rings: SORT, PARTITION, joins, SMJ and FILTER. Without SORT and SMJ in the
+    // kinds, PARTITION, joins and FILTER take their places.
+    if (mix_kinds[MIX_SORT]) void'(mix_sort(1, 1'b0, 2500));
+    else void'(mix_partition(1, 1'b0, 2500));
     void'(mix_partition(2, 1'b0, 3000));
     mix_join(3, 1'b0, 800);
-    void'(mix_smj(4, 1'b0));
+    if (mix_kinds[MIX_SMJ]) void'(mix_smj(4, 1'b0));
+    else mix_join(4, 1'b0, 600);
     void'(mix_filter(5, 1'b0));
-    void'(mix_sort(6, 1'b0, 1200));
+    if (mix_kinds[MIX_SORT]) void'(mix_sort(6, 1'b0, 1200));
+    else void'(mix_filter(6, 1'b0));
     void'(mix_partition(7, 1'b0, 1500));
-    void'(mix_smj(7, 1'b0));
+    if (mix_kinds[MIX_SMJ]) void'(mix_smj(7, 1'b0));
+    else void'(mix_filter(7, 1'b0));
     for (int r = 0; r < NUM_RINGS; r++) doorbell(r);
     complete_all(600_000);
 
@@ -1174,8 +1184,8 @@
   task automatic test_mix_fault_isolation();
     engine_enable();
     for (int r = 0; r < NUM_RINGS; r++) setup_ring(r, 16, r == 5, 1 + r % 4);
-    for (int kind = 0; kind < 3; kind++) fault_round(kind);
-    if (sort_outputs_checked == 0) error("no SORT output was checked");
+    for (int kind = 0; kind < 3; kind++) if (kind != 1 || mix_kinds[MIX_SORT]) fault_round(kind);
+    if (sort_outputs_checked == 0 && mix_kinds[MIX_SORT]) error("no SORT output was checked");
     if (op_jobs_verified == 0) error("no PARTITION output was checked");
     check_jobs_done();
   endtask
@@ -1192,7 +1202,8 @@
       "mix_random":          fork test_mix_random(); join
       "mix_reset_rst_n":     fork test_mix_reset_rst_n(); join
       "mix_reset_soft":      fork test_mix_reset_soft(); join
-      "mix_reset_ring":      fork test_mix_reset_ring(); join
+      "mix_reset_ring":      fork test_mix_reset_ring(OP_PARTITION); join
+      "mix_reset_ring_filter": fork test_mix_reset_ring(OP_FILTER); join
       "mix_fault_isolation": fork test_mix_fault_isolation(); join
       default:               found = 1'b0;
     endcase

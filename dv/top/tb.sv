@@ -919,6 +919,7 @@ module tb;
   `include "rh_top_part_tests.svh"
   `include "rh_top_sort_tests.svh"
   `include "rh_top_mix_tests.svh"
+  `include "rh_top_recovery_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -944,6 +945,7 @@ module tb;
       run_part_test(test_name, found);
       if (!found) run_sort_test(test_name, found);
       if (!found) run_mix_test(test_name, found);
+      if (!found) run_recovery_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
