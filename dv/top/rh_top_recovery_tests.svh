@@ -101,12 +101,13 @@
   endtask
 
   // Seventeen keys for one bucket pair overflow the second of two BUILDs, among random keys
-  // with duplicates and nulls.
+  // with duplicates and nulls. Returns a side holding the keys of both, to draw probes from.
   function automatic side_t bucket_overflow_builds(int unsigned ring, longint unsigned hash_seed,
                                                    int unsigned rows);
     int targeted = rh_keys_new();
     int first = domain_keys(rows, rows / 2, 64'h100_0000);
     int second = domain_keys(rows / 2, rows / 4, 64'h200_0000);
+    int both = rh_keys_new();
     side_t side;
     if (rh_keys_gen_targeted(targeted, 17, hash_seed, 64, 0, 5, 33, 200, 64'(seed)) != 17) begin
       error("no 17 keys found for one bucket pair");
@@ -120,7 +121,9 @@
     rh_keys_append(second, targeted);
     side = with_rowids(side_default(second), 64'h9_0000);
     void'(recovery_build(ring, side, hash_seed, 1'b0));
-    return side;
+    rh_keys_append(both, first);
+    rh_keys_append(both, second);
+    return side_default(both);
   endfunction
 
   // Probe keys from both BUILDs, misses and nulls
