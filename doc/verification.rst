@@ -61,7 +61,7 @@ Unit benches
      - every fan-out, radix shifts, empty partitions, one partition holding every row, nulls, outputs exactly at capacity and one byte short, zero rows, poison, ECC injection, abort in mid-scatter, random jobs with stalls, and the scatter rate at fan-out 16 and 256
    * - ``model_selftest``
      - reference model
-     - hash vectors, CRC32C check values, normalization, page layout, a BUILD and PROBE worked by hand, the table rules and random joins against a nested loop
+     - hash vectors, CRC32C check values, normalization, page layout, a BUILD and PROBE worked by hand, the table rules, random joins against a nested loop, and recovery against a nested loop put in sub-partition order
 
 Top-level testbench
 -------------------
@@ -135,6 +135,24 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - every opcode on all eight rings with backpressure, reordering, bus errors, injections, aborts, ring resets, a soft reset and quiesce against the model and the monitors, and a faulted ring reporting within 2,000 cycles while the others complete
    * - ``mix_reset_rst_n``, ``mix_reset_soft``, ``mix_reset_ring``
      - each reset alone in mid-traffic followed by a register access in the first cycle after it ends
+   * - ``reset_first_cycle_rst_n``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``
+     - the same resets under FILTER, PARTITION, BUILD and PROBE traffic only (``+kinds=b``), with the ring reset taken in a long FILTER. After ``rst_n`` a read and a write are presented in the first cycle after release. After a soft or ring reset the busy bit is read back to back, and stamped register writes run beside the polls, so the first access lands in the cycle after the read that saw the bit clear
+   * - ``mix_fault_isolation_no_sort``
+     - the fault isolation run with PARTITION, joins and FILTER in place of SORT and SMJ on the seven other rings
+   * - ``recovery_inner``, ``recovery_semi``, ``recovery_anti``
+     - a PROBE on a table marked for recovery after a bucket overflow spread over two BUILDs, from pages and from records with null arrays, and after duplicates of three key pairs overflowing one bank; FLAGS, ROWS_IN, ROWS_OUT and every output byte in the specified order against the model, and the table still marked afterwards
+   * - ``recovery_depth2``, ``recovery_depth3``
+     - two keys of one bank with 1,100 and 1,000 copies that share their sub-partition path down to depth 1 or 2 and part at the next depth, so one sub-partition per level splits again; the model confirms the depth reached
+   * - ``recovery_smj_fallback``
+     - 2,100 build rows of one all-ones key overflow at every depth and fall back to sort-merge at depth 3, with SMJ_FALLBACK, descending row identifiers on both sides and null probe keys, for the three joins
+   * - ``recovery_capacity``
+     - 65,536 keys that fill every way, probed directly, then the same keys and one more probed through recovery
+   * - ``recovery_scratch``, ``recovery_overflow``
+     - scratch one byte under 8 x (B + P) x (record size + 1) + 16,384 fails with SCRATCH and DETAIL 9 (record and page probe input), exactly enough passes, output 0 one record short fails with OVERFLOW, and each failure leaves the table invalid
+   * - ``recovery_twice``
+     - a recovered table stays marked, so the next PROBE recovers again, until RELEASE
+   * - ``recovery_bus_error``, ``recovery_abort``, ``recovery_reset_ring``
+     - SLVERR on the scratch reads, ABORT and a ring reset in mid-recovery, the table state after each, and a clean job after
 
 Cover points
 ------------
@@ -158,7 +176,7 @@ The cover points of the plan are these scenarios. Each is reached by the run nam
 * Null keys and all-ones keys at the end of a run in the merge tree (``sort_core`` run ``tree_extremes``, ``sort_unit`` run ``edge_keys``).
 * One leaf holding every remaining record (``sort_core`` runs ``tree_one_leaf`` and ``tree_rate_one_leaf``).
 * A build key group larger than the merge join's buffer (``sort_join`` runs ``big_group`` and ``big_group_key1``, ``sort_unit`` run ``smj_rewind``).
-* All keys equal forcing the sort-merge fallback is a cover point of the recovery controller, which is not built yet.
+* All keys equal forcing the sort-merge fallback (``recovery_smj_fallback``), and a build one row past capacity probed through recovery (``recovery_capacity``). Both fail until the recovery controller is built in.
 
 Protocol models
 ---------------

@@ -38,6 +38,7 @@
   int unsigned     mix_codes[int];            // completions by code
   int unsigned     mix_successes[int];        // successful completions by opcode
   int unsigned     mix_events_done[int];
+  int unsigned     mix_posted[NUM_RINGS][MIX_KINDS];  // postings by ring and kind
 
   // Injection window: jobs of the memory's users that complete while it is open
   bit              window_open = 1'b0;
@@ -205,6 +206,7 @@
 
   function automatic void mix_post(int unsigned ring, int kind, bit fault);
     while (!mix_kinds[kind]) kind = (kind + 1) % MIX_KINDS;
+    mix_posted[ring][kind]++;
     case (kind)
       MIX_FILTER:    void'(mix_filter(ring, fault));
       MIX_PARTITION: void'(mix_partition(ring, fault));
@@ -880,6 +882,29 @@
       mix_checker();
     join_none
     for (int i = 0; i < phases && i < events.size(); i++) mix_phase(events[i]);
+
+    // Every kind on every ring: the kinds the random phases left out of a ring are posted now
+    if (phases >= events.size()) begin
+      int unsigned added = 0;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        for (int kind = 0; kind < MIX_KINDS; kind++) begin
+          if (mix_kinds[kind] && mix_posted[r][kind] == 0) begin
+            mix_post(r, kind, 1'b0);
+            added++;
+          end
+        end
+      end
+      $display("MEASURE mix_kinds_added %0d", added);
+      for (int r = 0; r < NUM_RINGS; r++) doorbell(r);
+      wait_all_checked(400_000);
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        for (int kind = 0; kind < MIX_KINDS; kind++) begin
+          if (mix_kinds[kind] && mix_posted[r][kind] == 0) begin
+            error($sformatf("ring %0d ran no job of kind %0d", r, kind));
+          end
+        end
+      end
+    end
     mix_stop = 1'b1;
     wait_cycles(2);
     mix_check_available();
