@@ -757,8 +757,8 @@ int rh_job_predict(int ring, rh_u64 address, int chain_mode) {
     }
   }
 
-  // A PROBE that fails in recovery leaves the table invalid, even when it was turned away
-  // before any data.
+  // A PROBE on a marked table that fails leaves the table invalid, even when it was turned
+  // away before any data.
   if (recovering && job->code != RH_CODE_SUCCESS) rh_table_set_state(RH_TABLE_INVALID);
 
   // RELEASE

@@ -33,8 +33,7 @@ typedef struct {
   rh_u64 records;
   rh_u64 *matches;
   size_t match_capacity;
-  int fallback;           // a depth-3 sub-partition with probe rows went to sort-merge
-  int fallback_unprobed;  // one without probe rows would have
+  int fallback;  // a depth-3 sub-partition went to sort-merge
   int deepest;
 } rh_recovery_t;
 
@@ -116,11 +115,7 @@ static void sort_merge(rh_recovery_t *state, const rh_row_t *build, size_t build
                       &records);
   emit(state, bytes, length);
   state->records += records;
-  if (probe_count) {
-    state->fallback = 1;
-  } else {
-    state->fallback_unprobed = 1;
-  }
+  state->fallback = 1;
   free(bytes);
   free(build_copy);
   free(probe_copy);
@@ -130,7 +125,7 @@ static void sub_partition(rh_recovery_t *state, const rh_row_t *build, size_t bu
                           size_t probe_count, int depth) {
   size_t i;
   int overflow = 0;
-  if (!build_count && !probe_count) return;
+  if (!probe_count) return;
   if (depth > state->deepest) state->deepest = depth;
 
   // BUILD
@@ -308,12 +303,11 @@ void rh_recovery_run(rh_job_t *job, rh_u64 block, int join, rh_u64 output, const
     if (faults.mixed) job->guessed |= FIELD_CODE;
     if (faults.address_unknown) job->care &= ~FIELD_ERROR_ADDRESS;
     if (faults.address_guessed) job->guessed |= FIELD_ERROR_ADDRESS;
-    // Whether a PROBE that fails in recovery shows RECOVERED is not specified.
-    job->guessed |= FIELD_FLAGS;
+    // The FLAGS of a failed PROBE are undefined.
+    job->care &= ~FIELD_FLAGS;
   } else {
     job->flags |= RH_FLAG_RECOVERED;
     if (state.fallback) job->flags |= RH_FLAG_SMJ_FALLBACK;
-    if (state.fallback_unprobed && !state.fallback) job->guessed |= FIELD_FLAGS;
     rh_job_set_output(job, 0, output, state.bytes, state.length);
     job->care |= FIELD_OUTPUT;
   }

@@ -2052,6 +2052,22 @@ static void recovery_rules_test(void) {
     EXPECT(rh_model_table_state() == RH_TABLE_INVALID, "OVERFLOW in recovery invalidates the table");
   }
 
+  // Probe rows only outside the overflowing key's path: its sub-partitions are skipped
+  rh_model_reset();
+  recovery_builds(&c);
+  c.probe_count = 0;
+  recovery_add_probe(&c, 0x41, 0, 6);
+  EXPECT(split_of(0x41, 1) != split_of(0x42, 1) || split_of(0x41, 2) != split_of(0x42, 2) ||
+             split_of(0x41, 3) != split_of(0x42, 3),
+         "0x41 and 0x42 share a sub-partition path");
+  recovery_probe_block(&c, block, 0, 8, need);
+  job = rh_job_predict(5, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_flags(job) == RH_FLAG_RECOVERED && !rh_model_recovery_fallback(),
+         "a sub-partition without probe rows is skipped: flags 0x%x", rh_job_flags(job));
+  c.probe_count = 0;
+  recovery_add_probe(&c, 0x42, 0, 5);
+  recovery_add_probe(&c, 0x41, 0, 6);
+
   // A scratch read error, a forced abort, RELEASE, and the release without recovery
   rh_model_reset();
   recovery_builds(&c);
