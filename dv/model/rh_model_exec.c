@@ -799,6 +799,8 @@ int rh_job_predict_forced(int ring, rh_u64 address, int chain_mode, int code) {
   }
   if (descriptor.opcode == RH_OP_PROBE && recovery_built && rh_model_table_owner() == ring &&
       rh_model_table_state() == RH_TABLE_RECOVERY) {
+    // The FLAGS of a PROBE that fails on a marked table are undefined.
+    job->care &= ~FIELD_FLAGS;
     rh_table_set_state(RH_TABLE_INVALID);
   }
   if (descriptor.opcode == RH_OP_PROBE && descriptor.release && rh_model_table_owner() == ring) {

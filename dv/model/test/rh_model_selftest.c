@@ -2081,6 +2081,8 @@ static void recovery_rules_test(void) {
   recovery_builds(&c);
   job = rh_job_predict_forced(5, descriptor, 0, RH_CODE_ABORTED);
   EXPECT(rh_model_table_state() == RH_TABLE_INVALID, "abort in recovery invalidates the table");
+  engine_status(descriptor, RH_CODE_ABORTED, RH_FLAG_RECOVERED, 0, 0, 0);
+  EXPECT(rh_job_check(job) == 0, "the flags of an aborted recovery are not compared");
   rh_model_reset();
   recovery_builds(&c);
   post_job(11, RH_OP_PROBE, RH_JOIN_SEMI, 0, 1, block, OUTPUT_BASE);
