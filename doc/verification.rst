@@ -216,7 +216,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A ring reset in mid-PARTITION never ends: RESET_BUSY and RUNNING stay set with nothing outstanding (``partition_errors``, listed as failing). The partitioner does not return to idle on that path.
 * At the top level the scatter pass measured 2.17 and 2.19 records per cycle at fan-out 16 and 256, with almost every output burst a single line (``partition_rate_16`` and ``partition_rate_256``, listed as failing), and the filter took 5.65 rows per cycle against the unit's 8 (``filter_rate``). Neither cause was found before this release.
 * The partitioner's scatter pass measured 3.90 records per cycle at fan-out 16 and 3.93 at fan-out 256 in its bench, below the 4 records per cycle of the plan. The write port takes one line per cycle, and each partition's partial first line costs a line of its own. Its RAM is about 54 KB (32 KB of write-combining buffer, 16 KB of null staging and small tables), above the 32 KB of the plan.
-* The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED. The recovery runs (``recovery_*``) check the specified result against the model and are listed as failing. We also ran them against a copy of the design with the recovery controller under development wired in: ``recovery_inner``, ``recovery_anti``, ``recovery_overflow``, ``recovery_bus_error`` and ``recovery_reset_ring`` passed there, while ``recovery_depth2`` and ``recovery_depth3`` ended in OVERFLOW and ``recovery_capacity`` succeeded with wrong records, in each case with copied (key, row identifier) records in output 0. The others had not finished when this was written.
+* The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED. The recovery runs (``recovery_*``) check the specified result against the model and are listed as failing. We also ran them against a copy of the design with the recovery controller under development wired in. There ``recovery_inner``, ``recovery_semi``, ``recovery_anti``, ``recovery_scratch``, ``recovery_overflow``, ``recovery_bus_error`` and ``recovery_reset_ring`` passed. ``recovery_depth2``, ``recovery_depth3`` and the second PROBE of ``recovery_twice`` ended in OVERFLOW, and ``recovery_capacity`` succeeded with wrong records, each with copied (key, row identifier) records in output 0. ``recovery_smj_fallback`` completed with UNSUPPORTED because SMJ is not built, and ``recovery_abort`` failed only because the model compared the flags of the aborted PROBE, which the model no longer does (not run again since).
 * The scrubber is not built, so SCRUB_CONTROL has no effect.
 * Timing at 600 MHz is shown for some units only. After buffering before placement, the read engine (-488.6 ps), the write engine (-695.9 ps between flops), a table bank (-198.7 ps), the filter unit (-478.8 ps on its 64-bit row counters) and the job front end (-86.9 ps, on the soft reset input) still fail, and the whole design, the page decoder and the partitioner were not timed in this release. No RTL fix for these paths has been made yet.
 * ``make pnr`` and the gate-level simulation from unknown values were not run.
