@@ -203,6 +203,7 @@ What is not run
 * ``make synth`` was run unit by unit with the new flow (each unit synthesized once, buffered and sized before placement by OpenROAD, then timed). The run of the whole design did not finish in this release, so the README gives the units that did.
 * The top-level testbench binds none of the units' checker modules, so the concurrent assertions of the units run only in their own benches.
 * The new units (filter unit, partitioner and sort unit) have no rows in the mutant table yet.
+* Of the recovery runs, only ``recovery_inner``, ``recovery_depth2``, ``recovery_smj_fallback``, ``recovery_scratch``, ``recovery_twice``, ``recovery_abort``, ``recovery_reset_ring``, ``recovery_bus_error`` and ``recovery_overflow`` were run on this release's design, where they fail on UNSUPPORTED as listed. ``mix_random_1`` to ``mix_random_3``, ``mix_reset_soft`` and ``mix_reset_ring`` were not run again after the mixed run was changed to post every job kind on every ring.
 * The protocol models were written while the RTL was being written, not before it. Their findings went into the specification and the RTL before this release.
 
 Known issues
