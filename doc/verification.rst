@@ -223,7 +223,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * ``make pnr`` and the gate-level simulation from unknown values were not run.
 * Coverage and formal targets are not built, and no tool measures line, branch or functional coverage.
 * The mutant table holds 29 rows, one short of 30, and none of them is in the new units.
-* The passing top-level tests access the registers a few cycles after a soft or ring reset ends. The runs that access them in the first cycle after (``mix_reset_soft`` and ``mix_reset_ring``) are among the failing mixed runs. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks. Without SORT in the traffic, ``reset_first_cycle_soft`` and ``reset_first_cycle_ring`` still fail. A soft reset taken with FILTER, PARTITION and join jobs in flight never ends, although every outstanding transfer has its response. In the ring reset run the engine goes idle after the opening mix, with a long FILTER posted on ring 1 that never starts, so the reset is never applied. ``reset_first_cycle_rst_n`` is the same run as ``mix_reset_rst_n`` without SORT.
+* The passing top-level tests access the registers a few cycles after a soft or ring reset ends. The runs that access them in the first cycle after (``mix_reset_soft`` and ``mix_reset_ring``) are among the failing mixed runs. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks. Without SORT in the traffic, ``reset_first_cycle_soft`` and ``reset_first_cycle_ring`` still fail. A soft reset taken with FILTER, PARTITION and join jobs in flight never ends, although every outstanding transfer has its response, and the same happens with FILTER and join jobs only. In the ring reset run the engine goes idle after the opening mix, with a long FILTER posted on ring 1 that never starts, so the reset is never applied. ``reset_first_cycle_rst_n`` is the same run as ``mix_reset_rst_n`` without SORT.
 * With SLVERR on an output write of a PARTITION, the faulted job reported 2,182 cycles after its last read response, over the 2,000 of the specification (``mix_fault_isolation_no_sort``). A faulted BUILD in the same run reported after 15 cycles.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.55 per cycle) is measured with no backpressure on the manager port.
