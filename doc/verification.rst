@@ -61,7 +61,7 @@ Unit benches
      - every fan-out, radix shifts, empty partitions, one partition holding every row, nulls, outputs exactly at capacity and one byte short, zero rows, poison, ECC injection, abort in mid-scatter, random jobs with stalls, and the scatter rate at fan-out 16 and 256
    * - ``model_selftest``
      - reference model
-     - hash vectors, CRC32C check values, normalization, page layout, a BUILD and PROBE worked by hand, the table rules and random joins against a nested loop
+     - hash vectors, CRC32C check values, normalization, page layout, a BUILD and PROBE worked by hand, the table rules, random joins against a nested loop, and recovery against a nested loop put in sub-partition order
 
 Top-level testbench
 -------------------
@@ -135,6 +135,24 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - every opcode on all eight rings with backpressure, reordering, bus errors, injections, aborts, ring resets, a soft reset and quiesce against the model and the monitors, and a faulted ring reporting within 2,000 cycles while the others complete
    * - ``mix_reset_rst_n``, ``mix_reset_soft``, ``mix_reset_ring``
      - each reset alone in mid-traffic followed by a register access in the first cycle after it ends
+   * - ``reset_first_cycle_rst_n``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``
+     - the same resets under FILTER, PARTITION, BUILD and PROBE traffic only (``+kinds=b``), with the ring reset taken in a long FILTER. After ``rst_n`` a read and a write are presented in the first cycle after release. After a soft or ring reset the busy bit is read back to back, and stamped register writes run beside the polls, so the first access lands in the cycle after the read that saw the bit clear
+   * - ``mix_fault_isolation_no_sort``
+     - the fault isolation run with PARTITION, joins and FILTER in place of SORT and SMJ on the seven other rings
+   * - ``recovery_inner``, ``recovery_semi``, ``recovery_anti``
+     - a PROBE on a table marked for recovery after a bucket overflow spread over two BUILDs, from pages and from records with null arrays, and after duplicates of three key pairs overflowing one bank; FLAGS, ROWS_IN, ROWS_OUT and every output byte in the specified order against the model, and the table still marked afterwards
+   * - ``recovery_depth2``, ``recovery_depth3``
+     - two keys of one bank with 1,100 and 1,000 copies that share their sub-partition path down to depth 1 or 2 and part at the next depth, so one sub-partition per level splits again; the model confirms the depth reached
+   * - ``recovery_smj_fallback``
+     - 2,100 build rows of one all-ones key overflow at every depth and fall back to sort-merge at depth 3, with SMJ_FALLBACK, descending row identifiers on both sides and null probe keys, for the three joins
+   * - ``recovery_capacity``
+     - 65,536 keys that fill every way, probed directly, then the same keys and one more probed through recovery
+   * - ``recovery_scratch``, ``recovery_overflow``
+     - scratch one byte under 8 x (B + P) x (record size + 1) + 16,384 fails with SCRATCH and DETAIL 9 (record and page probe input), exactly enough passes, output 0 one record short fails with OVERFLOW, and each failure leaves the table invalid
+   * - ``recovery_twice``
+     - a recovered table stays marked, so the next PROBE recovers again, until RELEASE
+   * - ``recovery_bus_error``, ``recovery_abort``, ``recovery_reset_ring``
+     - SLVERR on the scratch reads, ABORT and a ring reset in mid-recovery, the table state after each, and a clean job after
 
 Cover points
 ------------
@@ -158,7 +176,7 @@ The cover points of the plan are these scenarios. Each is reached by the run nam
 * Null keys and all-ones keys at the end of a run in the merge tree (``sort_core`` run ``tree_extremes``, ``sort_unit`` run ``edge_keys``).
 * One leaf holding every remaining record (``sort_core`` runs ``tree_one_leaf`` and ``tree_rate_one_leaf``).
 * A build key group larger than the merge join's buffer (``sort_join`` runs ``big_group`` and ``big_group_key1``, ``sort_unit`` run ``smj_rewind``).
-* All keys equal forcing the sort-merge fallback is a cover point of the recovery controller, which is not built yet.
+* All keys equal forcing the sort-merge fallback (``recovery_smj_fallback``), and a build one row past capacity probed through recovery (``recovery_capacity``). Both fail until the recovery controller is built in.
 
 Protocol models
 ---------------
@@ -185,6 +203,7 @@ What is not run
 * ``make synth`` was run unit by unit with the new flow (each unit synthesized once, buffered and sized before placement by OpenROAD, then timed). The run of the whole design did not finish in this release, so the README gives the units that did.
 * The top-level testbench binds none of the units' checker modules, so the concurrent assertions of the units run only in their own benches.
 * The new units (filter unit, partitioner and sort unit) have no rows in the mutant table yet.
+* Of the recovery runs, only ``recovery_inner``, ``recovery_depth2``, ``recovery_smj_fallback``, ``recovery_scratch``, ``recovery_twice``, ``recovery_abort``, ``recovery_reset_ring``, ``recovery_bus_error`` and ``recovery_overflow`` were run on this release's design, where they fail on UNSUPPORTED as listed. ``mix_random_1`` to ``mix_random_3``, ``mix_reset_soft`` and ``mix_reset_ring`` were not run again after the mixed run was changed to post every job kind on every ring.
 * The protocol models were written while the RTL was being written, not before it. Their findings went into the specification and the RTL before this release.
 
 Known issues
@@ -198,12 +217,14 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A ring reset in mid-PARTITION never ends: RESET_BUSY and RUNNING stay set with nothing outstanding (``partition_errors``, listed as failing). The partitioner does not return to idle on that path.
 * At the top level the scatter pass measured 2.17 and 2.19 records per cycle at fan-out 16 and 256, with almost every output burst a single line (``partition_rate_16`` and ``partition_rate_256``, listed as failing), and the filter took 5.65 rows per cycle against the unit's 8 (``filter_rate``). Neither cause was found before this release.
 * The partitioner's scatter pass measured 3.90 records per cycle at fan-out 16 and 3.93 at fan-out 256 in its bench, below the 4 records per cycle of the plan. The write port takes one line per cycle, and each partition's partial first line costs a line of its own. Its RAM is about 54 KB (32 KB of write-combining buffer, 16 KB of null staging and small tables), above the 32 KB of the plan.
-* The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED. The scrubber is not built, so SCRUB_CONTROL has no effect.
+* The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED. The recovery runs (``recovery_*``) check the specified result against the model and are listed as failing. We also ran them against a copy of the design with the recovery controller under development wired in. There ``recovery_inner``, ``recovery_semi``, ``recovery_anti``, ``recovery_scratch``, ``recovery_overflow``, ``recovery_bus_error`` and ``recovery_reset_ring`` passed. ``recovery_depth2``, ``recovery_depth3`` and the second PROBE of ``recovery_twice`` ended in OVERFLOW, and ``recovery_capacity`` succeeded with wrong records, each with copied (key, row identifier) records in output 0. ``recovery_smj_fallback`` completed with UNSUPPORTED because SMJ is not built, and ``recovery_abort`` failed only because the model compared the flags of the aborted PROBE, which the model no longer does (not run again since).
+* The scrubber is not built, so SCRUB_CONTROL has no effect.
 * Timing at 600 MHz is shown for some units only. After buffering before placement, the read engine (-488.6 ps), the write engine (-695.9 ps between flops), a table bank (-198.7 ps), the filter unit (-478.8 ps on its 64-bit row counters) and the job front end (-86.9 ps, on the soft reset input) still fail, and the whole design, the page decoder and the partitioner were not timed in this release. No RTL fix for these paths has been made yet.
 * ``make pnr`` and the gate-level simulation from unknown values were not run.
 * Coverage and formal targets are not built, and no tool measures line, branch or functional coverage.
 * The mutant table holds 29 rows, one short of 30, and none of them is in the new units.
-* The passing top-level tests access the registers a few cycles after a soft or ring reset ends. The runs that access them in the first cycle after (``mix_reset_soft`` and ``mix_reset_ring``) are among the failing mixed runs. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks.
+* The passing top-level tests access the registers a few cycles after a soft or ring reset ends. The runs that access them in the first cycle after (``mix_reset_soft`` and ``mix_reset_ring``) are among the failing mixed runs. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks. Without SORT in the traffic, ``reset_first_cycle_soft`` and ``reset_first_cycle_ring`` still fail. A soft reset taken with FILTER, PARTITION and join jobs in flight never ends, although every outstanding transfer has its response, and the same happens with FILTER and join jobs only. In the ring reset run the engine goes idle after the opening mix, with a long FILTER posted on ring 1 that never starts, so the reset is never applied. ``reset_first_cycle_rst_n`` is the same run as ``mix_reset_rst_n`` without SORT.
+* With SLVERR on an output write of a PARTITION, the faulted job reported 2,182 cycles after its last read response, over the 2,000 of the specification (``mix_fault_isolation_no_sort``). A faulted BUILD in the same run reported after 15 cycles.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.55 per cycle) is measured with no backpressure on the manager port.
 * A bank of the hash table holds 2,047 duplicates in its overflow region, one fewer than the 2,048 of the specification, because the row that fills a chunk claims the next one. No top-level run reaches that limit.
