@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Add one-line RTL faults to the mutant table, drawn with shuf from a fixed seed."""
 import argparse
 import hashlib
 import pathlib
@@ -94,7 +93,7 @@ def random_source(seed, path):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser()
     parser.add_argument("--commit", default="HEAD")
     parser.add_argument("--seed", default="railhead-mutants-1")
     parser.add_argument("--count", type=int, default=30)
@@ -109,15 +108,18 @@ def main():
     subprocess.run(f"git archive {commit} rtl dv | tar -x -C {work}", shell=True, cwd=ROOT,
                    check=True)
 
-    # Each RTL file belongs to its unit and is tested by the smallest bench that compiles it
-    benches = {path.parent.name: set(bench_files(work, path.relative_to(work)))
-               for path in sorted(work.glob("dv/unit/*/files.f"))}
+    # Each RTL file belongs to its unit and is tested by the smallest bench that compiles it,
+    # which is the top-level bench only where no unit bench compiles the file
+    folders = {path.parent.name: path.parent.relative_to(work)
+               for path in sorted(work.glob("dv/unit/*/files.f")) + [work / "dv/top/files.f"]}
+    benches = {bench: set(bench_files(work, folder / "files.f"))
+               for bench, folder in folders.items()}
     lines, share = [], {}
     for path in sorted(work.glob("rtl/*/*.sv")):
         name = str(path.relative_to(work))
         unit = path.parent.name
         users = sorted((len(files), bench) for bench, files in benches.items() if name in files)
-        if unit == "macros" or name.endswith(("_checker.sv", "_pkg.sv")) or not users:
+        if unit in ("macros", "top") or name.endswith(("_checker.sv", "_pkg.sv")) or not users:
             continue
         code = [re.sub(r"//.*", "", text).rstrip() for text in path.read_text().splitlines()]
         share[unit] = share.get(unit, 0) + sum(1 for text in code if text.strip())
@@ -144,9 +146,11 @@ def main():
     for text in opts.table.read_text().splitlines():
         (header if text.startswith(("#", "id\t")) else rows).append(text)
     taken = set()
+    halves = {"control": opts.count // 2, "datapath": opts.count - opts.count // 2}
     for row in rows:
         fields = row.split("\t")
         room[(fields[1], fields[2])] = room.get((fields[1], fields[2]), 0) - 1
+        halves[fields[2]] -= 1
         taken.add((fields[3], fields[4]))
     used = [int(number) for number in re.findall(r"\bM(\d+)\b", "\n".join(header + rows))]
     next_id = max(used, default=0) + 1
@@ -162,7 +166,7 @@ def main():
         unit, kind, name, number, bench = entry.split("\t")
         if len(rows) + len(added) >= opts.count:
             break
-        if room.get((unit, kind), 0) <= 0 or (name, number) in taken:
+        if room.get((unit, kind), 0) <= 0 or halves[kind] <= 0 or (name, number) in taken:
             continue
         source_lines = (work / name).read_text().splitlines()
         old = source_lines[int(number) - 1]
@@ -175,18 +179,23 @@ def main():
             continue
         source_lines[int(number) - 1] = new
         (work / name).write_text("\n".join(source_lines) + "\n")
+        extra = work / folders[bench] / "verilator.args"
         check = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                                "--timing", "--top-module", "tb", "-f", f"dv/unit/{bench}/files.f"],
+                                "--timing", "--top-module", "tb", "-f", f"{folders[bench]}/files.f",
+                                *(extra.read_text().split() if extra.exists() else [])],
                                cwd=work, capture_output=True)
         source_lines[int(number) - 1] = old
         (work / name).write_text("\n".join(source_lines) + "\n")
         if check.returncode != 0:
             print(f"does not build, skipped: {name}:{number} {operator.__name__}")
             continue
-        runs = (work / "dv" / "unit" / bench / "runs").read_text().split()
+        runs = [text.split()[0] for text in (work / folders[bench] / "runs").read_text().splitlines()
+                if text.split("#", 1)[0].strip()]
+        runs = [run for run in runs if run.startswith(f"{unit}_")] or runs
         added.append([f"M{next_id:02d}", unit, kind, name, number, operator.__name__, old.strip(),
                       new.strip(), f"{bench}.{runs[0]}", "yes" if unit in opts.ci.split(",") else "no", ""])
         room[(unit, kind)] -= 1
+        halves[kind] -= 1
         next_id += 1
 
     header.insert(-1, f"# Draw from commit {commit} with seed {opts.seed} (dv/mutants/draw.py).")
