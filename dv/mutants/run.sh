@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
-# Apply each mutant row to its own copy of the tree and run the row's test there.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 work=build/mutants
+
+# Unoptimized C++ builds faster, and each mutant runs one test
+export RH_CXX_OPT=${RH_CXX_OPT:--O0}
+export RH_RUNTIME_DIR=$PWD/$work/runtime
 
 # ONE ROW, given as its line of the table
 if [ "${1:-}" = "--row" ]; then
@@ -26,7 +29,7 @@ if [ "${1:-}" = "--row" ]; then
   }
   mv "$copy/$file.mutant" "$copy/$file"
   result=$(RH_BUILD_DIR=build python3 "$copy/dv/scripts/run_tests.py" --timeout 600 "$test" |
-    grep -E "^(PASS|FAIL|KNOWN) $test" || true)
+    grep -E "^(PASS|FAIL|KNOWN) ($test|${test%%.*}\.build)" || true)
   case "$result" in
     "FAIL $test: exit"*) echo "killed   $id by $test" ;;
     "PASS $test"*) echo "survived $id: $test passes with the mutant"; exit 1 ;;
@@ -50,8 +53,9 @@ status=0
 awk -F "\t" -v ids="$ids" '
   /^#/ || $1 == "id" { next }
   ids != "  " { if (index(ids, " " $1 " ")) print; next }
-  $10 == "yes" && $11 !~ /^waived/ { print }
-  $11 ~ /^waived/ { print $1 " waived: " $11 > "/dev/stderr" }' dv/mutants/mutants.tsv |
+  $11 ~ /^waived/ { print $1 " " $11 > "/dev/stderr"; next }
+  $10 != "yes" { print $1 " not run: unit " $2 " is not in CI" > "/dev/stderr"; next }
+  { print }' dv/mutants/mutants.tsv |
   xargs -d "\n" -P 0 -n 1 dv/mutants/run.sh --row |
   tee "$work/results.txt" || status=1
 killed=$(grep -c "^killed" "$work/results.txt" || true)

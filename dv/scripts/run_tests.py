@@ -3,18 +3,25 @@
 import argparse
 import concurrent.futures as cf
 import contextlib
+import hashlib
 import os
 import pathlib
+import re
+import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / os.environ.get("RH_BUILD_DIR", "build") / "sim"
+RUNTIME = pathlib.Path(os.environ.get("RH_RUNTIME_DIR", BUILD / "runtime"))
+VERSION = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
+TIMES = {}
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    "-CFLAGS", "-O1", "--top-module", "tb",
+    "-CFLAGS", os.environ.get("RH_CXX_OPT", "-O1"), "--top-module", "tb",
 ]
 
 
@@ -72,19 +79,37 @@ def read_runs(bench, selected):
 def build(bench, server):
     out = BUILD / bench.name
     out.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(out), "-f", str(bench / "files.f")]
     extra = bench / "verilator.args"
-    if extra.exists():
-        cmd += extra.read_text().split()
+    flags = VERILATOR_FLAGS + (extra.read_text().split() if extra.exists() else [])
+    cmd = ["verilator", "--Mdir", str(out), "-f", str(bench / "files.f"), *flags]
     log = out / "build.log"
     with open(log, "w") as handle:
         with server.slot():
+            start = time.monotonic()
             result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-        if result.returncode == 0:
-            env = dict(os.environ, MAKEFLAGS=server.makeflags)
-            with server.slot():
-                result = subprocess.run(["make", "-C", str(out), "-f", "Vtb.mk", "Vtb"], env=env,
-                                        stdout=handle, stderr=subprocess.STDOUT)
+            TIMES[(bench.name, "verilate")] = time.monotonic() - start
+        if result.returncode != 0:
+            return False, log
+
+        # The Verilator runtime objects depend only on the flags, so one build of each is
+        # copied into every bench with the same flags, newer than the makefile.
+        runtime = RUNTIME / hashlib.sha256(" ".join([VERSION, *flags]).encode()).hexdigest()[:16]
+        classes = (out / "Vtb_classes.mk").read_text()
+        names = re.findall(r"\w+", classes.split("VM_GLOBAL_FAST +=", 1)[1].split("\n\n", 1)[0])
+        for name in names:
+            if (runtime / f"{name}.o").exists():
+                shutil.copy(runtime / f"{name}.o", out / f"{name}.o")
+        env = dict(os.environ, MAKEFLAGS=server.makeflags)
+        with server.slot():
+            start = time.monotonic()
+            result = subprocess.run(["make", "-C", str(out), "-f", "Vtb.mk", "Vtb"], env=env,
+                                    stdout=handle, stderr=subprocess.STDOUT)
+            TIMES[(bench.name, "compile")] = time.monotonic() - start
+        runtime.mkdir(parents=True, exist_ok=True)
+        for name in names:
+            if result.returncode == 0 and not (runtime / f"{name}.o").exists():
+                shutil.copy(out / f"{name}.o", out / f"{name}.o.shared")
+                os.replace(out / f"{name}.o.shared", runtime / f"{name}.o")
     return result.returncode == 0, log
 
 
@@ -95,8 +120,12 @@ def run(bench, name, args, timeout, server):
            f"+out_dir={out}", f"+run_name={name}", *args]
     try:
         with open(log, "w") as handle, server.slot():
-            result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
+            start = time.monotonic()
+            try:
+                result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                        timeout=timeout)
+            finally:
+                TIMES[(name, "run")] = time.monotonic() - start
         text = log.read_text(errors="replace")
         ok = result.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
         reason = "" if ok else f"exit {result.returncode}, see {log.relative_to(ROOT)}"
@@ -157,6 +186,15 @@ def main():
         else:
             failed += 1
             print(f"FAIL {name}: {reason}")
+
+    # Seconds inside a job slot for each step, to see where the time goes
+    for bench in found:
+        runs = {name: TIMES[(name, "run")] for name, _ in read_runs(bench, selected)
+                if (name, "run") in TIMES}
+        longest = max(runs, key=runs.get, default="")
+        print(f"TIME {bench.name}: verilate {TIMES.get((bench.name, 'verilate'), 0):.0f} s, "
+              f"compile {TIMES.get((bench.name, 'compile'), 0):.0f} s, runs {sum(runs.values()):.0f} s"
+              + (f" (longest {longest} {runs[longest]:.0f} s)" if longest else ""))
     print(f"known failures not counted: {expected}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
