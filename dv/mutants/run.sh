@@ -28,8 +28,8 @@ if [ "${1:-}" = "--row" ]; then
     exit 1
   }
   mv "$copy/$file.mutant" "$copy/$file"
-  result=$(RH_BUILD_DIR=build python3 "$copy/dv/scripts/run_tests.py" --timeout 600 "$test" |
-    grep -E "^(PASS|FAIL|KNOWN) ($test|${test%%.*}\.build)" || true)
+  RH_BUILD_DIR=build python3 "$copy/dv/scripts/run_tests.py" --timeout 600 "$test" > "$copy/run.log" || true
+  result=$(grep -E "^(PASS|FAIL|KNOWN) ($test|${test%%.*}\.build)" "$copy/run.log" || true)
   case "$result" in
     "FAIL $test: exit"*) echo "killed   $id by $test" ;;
     "PASS $test"*) echo "survived $id: $test passes with the mutant"; exit 1 ;;

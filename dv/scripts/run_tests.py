@@ -18,6 +18,13 @@ BUILD = ROOT / os.environ.get("RH_BUILD_DIR", "build") / "sim"
 RUNTIME = pathlib.Path(os.environ.get("RH_RUNTIME_DIR", BUILD / "runtime"))
 VERSION = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
 TIMES = {}
+
+
+def timed(key, start):
+    """Keep the seconds of one step, also in a file so that an interrupted pass keeps them."""
+    TIMES[key] = time.monotonic() - start
+    with open(BUILD / "times.txt", "a") as handle:
+        handle.write(f"{key[0]} {key[1]} {TIMES[key]:.1f}\n")
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
@@ -87,14 +94,17 @@ def build(bench, server):
         with server.slot():
             start = time.monotonic()
             result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-            TIMES[(bench.name, "verilate")] = time.monotonic() - start
+            timed((bench.name, "verilate"), start)
         if result.returncode != 0:
             return False, log
 
-        # The Verilator runtime objects depend only on the flags, so one build of each is
-        # copied into every bench with the same flags, newer than the makefile.
-        runtime = RUNTIME / hashlib.sha256(" ".join([VERSION, *flags]).encode()).hexdigest()[:16]
+        # The Verilator runtime objects depend only on the model's switches and the C++
+        # flags, so one build of each is copied into every bench that has the same ones.
         classes = (out / "Vtb_classes.mk").read_text()
+        cflags = (out / "Vtb.mk").read_text().split("VM_USER_CFLAGS", 1)[1].split("\n\n", 1)[0]
+        switches = classes.split("### Object file lists", 1)[0]
+        key = hashlib.sha256("\n".join([VERSION, cflags, switches]).encode()).hexdigest()[:16]
+        runtime = RUNTIME / key
         names = re.findall(r"\w+", classes.split("VM_GLOBAL_FAST +=", 1)[1].split("\n\n", 1)[0])
         for name in names:
             if (runtime / f"{name}.o").exists():
@@ -104,7 +114,7 @@ def build(bench, server):
             start = time.monotonic()
             result = subprocess.run(["make", "-C", str(out), "-f", "Vtb.mk", "Vtb"], env=env,
                                     stdout=handle, stderr=subprocess.STDOUT)
-            TIMES[(bench.name, "compile")] = time.monotonic() - start
+            timed((bench.name, "compile"), start)
         runtime.mkdir(parents=True, exist_ok=True)
         for name in names:
             if result.returncode == 0 and not (runtime / f"{name}.o").exists():
@@ -125,7 +135,7 @@ def run(bench, name, args, timeout, server):
                 result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
                                         timeout=timeout)
             finally:
-                TIMES[(name, "run")] = time.monotonic() - start
+                timed((name, "run"), start)
         text = log.read_text(errors="replace")
         ok = result.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
         reason = "" if ok else f"exit {result.returncode}, see {log.relative_to(ROOT)}"

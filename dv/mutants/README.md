@@ -4,7 +4,7 @@ We check the unit benches by planting one-line faults in the RTL and running the
 
 ## Running
 
-`make mutants` runs `run.sh`, which takes every row marked for CI that is not waived, copies the tree for it, replaces the row's line with its new text and runs the row's test in the copy with `dv/scripts/run_tests.py`. All rows start at once and share one GNU make job server with a slot per core (the one named by `RH_JOB_SLOTS` when it is set), so the builds and runs together keep every core busy and no more. The mutant builds skip C++ optimization, which takes about 40 percent off their compile time and costs little in a single run. `run.sh M32 M35` runs only the rows named.
+`make mutants` runs `run.sh`, which takes every row marked for CI that is not waived, copies the tree for it, replaces the row's line with its new text and runs the row's test in the copy with `dv/scripts/run_tests.py`. All rows start at once and share one GNU make job server with a slot per core (the one named by `RH_JOB_SLOTS` when it is set), so the builds and runs together keep every core busy and no more. The mutant builds skip C++ optimization to shorten their compile, because each of them runs a single test. `run.sh M32 M35` runs only the rows named.
 
 | Result | Meaning |
 | --- | --- |
@@ -34,7 +34,7 @@ The table is committed before any of its rows is run. A row leaves the table onl
 
 ## Drawing
 
-`draw.py` adds rows until the table holds 30. It reads the RTL of a commit (`--commit`, HEAD by default), not the working tree, and takes as candidates every statement line of a unit's RTL that a bench compiles, leaving out checkers and packages. The lines are shuffled once with `shuf`, fed from SHA-256 in counter mode over the seed, so a draw is reproducible. The 30 rows are shared among the units by lines of RTL, and each unit's share is split between control lines (an `if`, or a state, handshake, counter or enable signal) and datapath lines, so that the table holds 15 of each.
+`draw.py` adds rows until the table holds 30. It reads the RTL of a commit (`--commit`, HEAD by default), not the working tree, and takes as candidates every statement line of a unit's RTL that a bench compiles, leaving out checkers, packages, the macro models and the top-level wiring in `rtl/top/`. The lines are shuffled once with `shuf`, fed from SHA-256 in counter mode over the seed, so a draw is reproducible. The 30 rows are shared among the units by lines of RTL, and each unit's share is split between control lines (an `if`, or a state, handshake, counter or enable signal) and datapath lines, so that the table holds 15 of each.
 
 Each line takes its fault from this fixed list, starting at the line's place in the shuffled order and using the first operator that changes it:
 
@@ -47,4 +47,4 @@ Each line takes its fault from this fixed list, starting at the line's place in 
 - `swap_mux_operands`: swap the arms of a `?:`
 - `stuck_at_zero`: assign `'0`
 
-A fault is kept only when Verilator still reads its bench without an error. The row names the first run of the smallest bench that compiles the file. A row that survives there is pointed at a run of the unit's benches that kills it, with the first run named in the note, or it gets a new test in the unit's bench.
+A fault is kept only when Verilator still reads its bench without an error. The row names the first run of the smallest bench that compiles the file. A unit with no bench of its own (the filter unit) is tested in the top-level bench, and its row names the first top-level run whose name starts with the unit's name (`top.filter_predicates`). A row that survives there is pointed at a run of the unit's benches that kills it, with the first run named in the note, or it gets a new test in the unit's bench.
