@@ -175,7 +175,25 @@ Mutation testing
 
 ``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw.py``) picks each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, the table is committed before any run, and ``dv/mutants/run.sh`` applies each row to a copy of the repository under ``build/mutants/`` and runs the test named in the table. A build error or a wall-clock time-out is never a kill.
 
-The table holds 29 rows. One is waived as equivalent (M26, a reset value written as the constant it already equals). The four rows that survived the last full run (M32, M35, M38 and M42) are each killed by a new or stronger test, run on a copy of the tree before the new units were wired in: ``hash_table.queue_parity`` injects a parity fault into a bank queue, ``write_engine.zero_capacity`` opens a stream of capacity 0, ``page_decoder`` checks that every column is read in full and no further, and ``frontend.ring_basic`` counts the interrupt events of each ring. The whole table was not run to completion on this release, so ``make mutants`` is not part of ``.ci/run`` yet.
+The table holds 30 rows, 15 in control logic and 15 in the datapath, shared among the units by their lines of RTL. Three rows (M18, M33 and M34) left it because their lines moved, and four rows were then drawn at the current design with the same seed, now across every unit: M45 in the read engine, M46 in the partitioner, M47 in the sort unit and M48 in the filter unit. The filter unit has no bench of its own, so M48 runs in the top-level bench (``top.filter_predicates``). A row in the top-level bench is built without C++ optimization, and a row in a unit bench is built as ``make test`` builds it.
+
+We ran the 28 rows marked for CI on the current design, each built without C++ optimization. 27 were killed by the run named in the table, so no row needed a new test or a new target in this draw. M27 was not killed, because ``hash_table.join_random`` reached the wall-clock limit of 600 s with no output in the unoptimized build, and a time-out is no kill. Unit benches have since gone back to the usual optimization for their mutants, and M27 was not run again with it before this release, so ``make mutants`` is not part of ``.ci/run`` yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed
+     - M03, M04, M06, M08, M10, M11, M12, M13, M17, M19, M20, M23, M28, M31, M32, M35, M37, M38, M39, M40, M41, M42, M43, M44, M45, M46, M48
+   * - wall-clock time-out, not a kill
+     - M27
+   * - waived as equivalent
+     - M26 (a reset value written as the constant it already equals, ``AXI_RESP_OKAY`` being ``2'b00``)
+   * - not in CI
+     - M47, because the ``sort_unit`` bench still has listed failures
+
+Measured by ``make mutants`` on a loaded machine, the filter row (M48) took 173 s to verilate the top-level bench and 843 s to compile it without C++ optimization, and ``top.filter_predicates`` then ran 234 s before it failed with 74 errors. The same run takes 33 s in the optimized build of ``make test``, whose top-level compile took 1,955 s, also under load.
 
 What is not run
 ---------------
@@ -184,7 +202,6 @@ What is not run
 * ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
 * ``make synth`` was run unit by unit with the new flow (each unit synthesized once, buffered and sized before placement by OpenROAD, then timed). The run of the whole design did not finish in this release, so the README gives the units that did.
 * The top-level testbench binds none of the units' checker modules, so the concurrent assertions of the units run only in their own benches.
-* The new units (filter unit, partitioner and sort unit) have no rows in the mutant table yet.
 * The protocol models were written while the RTL was being written, not before it. Their findings went into the specification and the RTL before this release.
 
 Known issues
@@ -202,7 +219,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * Timing at 600 MHz is shown for some units only. After buffering before placement, the read engine (-488.6 ps), the write engine (-695.9 ps between flops), a table bank (-198.7 ps), the filter unit (-478.8 ps on its 64-bit row counters) and the job front end (-86.9 ps, on the soft reset input) still fail, and the whole design, the page decoder and the partitioner were not timed in this release. No RTL fix for these paths has been made yet.
 * ``make pnr`` and the gate-level simulation from unknown values were not run.
 * Coverage and formal targets are not built, and no tool measures line, branch or functional coverage.
-* The mutant table holds 29 rows, one short of 30, and none of them is in the new units.
+* Mutant M27 was not killed: its run reached the 600 s wall-clock limit in a build without C++ optimization and was not run again with optimization before this release, so ``make mutants`` is not part of ``.ci/run``. The sort unit's row (M47) is not run until its bench passes.
 * The passing top-level tests access the registers a few cycles after a soft or ring reset ends. The runs that access them in the first cycle after (``mix_reset_soft`` and ``mix_reset_ring``) are among the failing mixed runs. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.55 per cycle) is measured with no backpressure on the manager port.

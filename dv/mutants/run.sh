@@ -3,8 +3,6 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 work=build/mutants
 
-# Unoptimized C++ builds faster, and each mutant runs one test
-export RH_CXX_OPT=${RH_CXX_OPT:--O0}
 export RH_RUNTIME_DIR=$PWD/$work/runtime
 
 # ONE ROW, given as its line of the table
@@ -28,6 +26,12 @@ if [ "${1:-}" = "--row" ]; then
     exit 1
   }
   mv "$copy/$file.mutant" "$copy/$file"
+
+  # The top-level bench compiles in less than half the time without C++ optimization, which
+  # outweighs its slower single run. A unit bench keeps it, because its runs are the longer part.
+  if [ "${test%%.*}" = top ]; then
+    export RH_CXX_OPT=${RH_CXX_OPT:--O0}
+  fi
   RH_BUILD_DIR=build python3 "$copy/dv/scripts/run_tests.py" --timeout 600 "$test" > "$copy/run.log" || true
   result=$(grep -E "^(PASS|FAIL|KNOWN) ($test|${test%%.*}\.build)" "$copy/run.log" || true)
   case "$result" in

@@ -129,5 +129,5 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - The mixed-traffic runs (`top.mix_*`) fail, because they post SORT and SMJ jobs.
 - A ring reset in mid-PARTITION never ends (`top.partition_errors`), and the scatter pass at the top level runs at 2.2 records per cycle against 4, because its writes leave as single-line bursts.
 - 600 MHz is not shown for the whole design: after buffering, the read engine and the front end still fail, and the whole design did not finish synthesis. No layout was run.
-- `make mutants` is not in CI, the mutant table holds 29 rows, and the new units have none.
+- `make mutants` is not in CI yet. Of the 28 rows it runs, 27 were killed, and M27 reached the wall-clock limit in an unoptimized build and was not run again before this release. The sort unit's row is not run until the sort unit's bench passes.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
