@@ -177,7 +177,7 @@ Mutation testing
 
 The table holds 30 rows, 15 in control logic and 15 in the datapath, shared among the units by their lines of RTL. Three rows (M18, M33 and M34) left it because their lines moved, and four rows were then drawn at the current design with the same seed, now across every unit: M45 in the read engine, M46 in the partitioner, M47 in the sort unit and M48 in the filter unit. The filter unit has no bench of its own, so M48 runs in the top-level bench (``top.filter_predicates``). A row in the top-level bench is built without C++ optimization, and a row in a unit bench is built as ``make test`` builds it.
 
-We ran the 28 rows marked for CI on the current design, each built without C++ optimization. 27 were killed by the run named in the table, so no row needed a new test or a new target in this draw. M27 was not killed, because ``hash_table.join_random`` reached the wall-clock limit of 600 s with no output in the unoptimized build, and a time-out is no kill. Unit benches have since gone back to the usual optimization for their mutants, and M27 was not run again with it before this release, so ``make mutants`` is not part of ``.ci/run`` yet.
+We ran the 28 rows marked for CI on the current design, each built without C++ optimization. 27 were killed by the run named in the table, so no row needed a new test or a new target in this draw. M27 was not killed, because ``hash_table.join_random`` reached the wall-clock limit of 600 s with no output in the unoptimized build, and a time-out is no kill. The same run killed it in the previous release, built with optimization. Unit benches have since gone back to the usual optimization for their mutants, and M27 was not run again with it before this release, so ``make mutants`` is not part of ``.ci/run`` yet.
 
 .. list-table::
    :header-rows: 1
