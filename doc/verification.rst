@@ -193,7 +193,25 @@ Mutation testing
 
 ``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw.py``) picks each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, the table is committed before any run, and ``dv/mutants/run.sh`` applies each row to a copy of the repository under ``build/mutants/`` and runs the test named in the table. A build error or a wall-clock time-out is never a kill.
 
-The table holds 29 rows. One is waived as equivalent (M26, a reset value written as the constant it already equals). The four rows that survived the last full run (M32, M35, M38 and M42) are each killed by a new or stronger test, run on a copy of the tree before the new units were wired in: ``hash_table.queue_parity`` injects a parity fault into a bank queue, ``write_engine.zero_capacity`` opens a stream of capacity 0, ``page_decoder`` checks that every column is read in full and no further, and ``frontend.ring_basic`` counts the interrupt events of each ring. The whole table was not run to completion on this release, so ``make mutants`` is not part of ``.ci/run`` yet.
+The table holds 30 rows, 15 in control logic and 15 in the datapath, shared among the units by their lines of RTL. Three rows (M18, M33 and M34) left it because their lines moved, and four rows were then drawn at the current design with the same seed, now across every unit: M45 in the read engine, M46 in the partitioner, M47 in the sort unit and M48 in the filter unit. The filter unit has no bench of its own, so M48 runs in the top-level bench (``top.filter_predicates``). A row in the top-level bench is built without C++ optimization, and a row in a unit bench is built as ``make test`` builds it.
+
+We ran the 28 rows marked for CI on the current design, each built without C++ optimization. 27 were killed by the run named in the table, so no row needed a new test or a new target in this draw. M27 was not killed, because ``hash_table.join_random`` reached the wall-clock limit of 600 s with no output in the unoptimized build, and a time-out is no kill. The same run killed it in the previous release, built with optimization. Unit benches have since gone back to the usual optimization for their mutants, and M27 was not run again with it before this release, so ``make mutants`` is not part of ``.ci/run`` yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed
+     - M03, M04, M06, M08, M10, M11, M12, M13, M17, M19, M20, M23, M28, M31, M32, M35, M37, M38, M39, M40, M41, M42, M43, M44, M45, M46, M48
+   * - wall-clock time-out, not a kill
+     - M27
+   * - waived as equivalent
+     - M26 (a reset value written as the constant it already equals, ``AXI_RESP_OKAY`` being ``2'b00``)
+   * - not in CI
+     - M47, because the ``sort_unit`` bench still has listed failures
+
+Measured by ``make mutants`` on a loaded machine, the filter row (M48) took 173 s to verilate the top-level bench and 843 s to compile it without C++ optimization, and ``top.filter_predicates`` then ran 234 s before it failed with 74 errors. The same run takes 33 s in the optimized build of ``make test``, whose top-level compile took 1,955 s, also under load.
 
 What is not run
 ---------------
@@ -225,6 +243,8 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The mutant table holds 29 rows, one short of 30, and none of them is in the new units.
 * The passing top-level tests access the registers a few cycles after a soft or ring reset ends. The runs that access them in the first cycle after (``mix_reset_soft`` and ``mix_reset_ring``) are among the failing mixed runs. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks. Without SORT in the traffic, ``reset_first_cycle_soft`` and ``reset_first_cycle_ring`` still fail. A soft reset taken with FILTER, PARTITION and join jobs in flight never ends, although every outstanding transfer has its response, and the same happens with FILTER and join jobs only. In the ring reset run the engine goes idle after the opening mix, with a long FILTER posted on ring 1 that never starts, so the reset is never applied. ``reset_first_cycle_rst_n`` is the same run as ``mix_reset_rst_n`` without SORT.
 * With SLVERR on an output write of a PARTITION, the faulted job reported 2,182 cycles after its last read response, over the 2,000 of the specification (``mix_fault_isolation_no_sort``). A faulted BUILD in the same run reported after 15 cycles.
+* Mutant M27 was not killed: its run reached the 600 s wall-clock limit in a build without C++ optimization and was not run again with optimization before this release, so ``make mutants`` is not part of ``.ci/run``. The sort unit's row (M47) is not run until its bench passes.
+* The passing top-level tests access the registers a few cycles after a soft or ring reset ends. The runs that access them in the first cycle after (``mix_reset_soft`` and ``mix_reset_ring``) are among the failing mixed runs. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.55 per cycle) is measured with no backpressure on the manager port.
 * A bank of the hash table holds 2,047 duplicates in its overflow region, one fewer than the 2,048 of the specification, because the row that fills a chunk claims the next one. No top-level run reaches that limit.
