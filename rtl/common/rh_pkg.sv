@@ -412,7 +412,13 @@ package rh_pkg;
     MEM_OVERFLOW    = 4'd2,
     MEM_RUN_BUFFER  = 4'd3,
     MEM_PARTITION   = 4'd4,
-    MEM_FIFO        = 4'd5,
+    MEM_FIFO        = 4'd5,   // other datapath FIFOs
+    MEM_RETIRE      = 4'd6,
+    MEM_BITMAP      = 4'd7,   // decoder null bitmap buffers
+    MEM_VALUE_QUEUE = 4'd8,
+    MEM_FRONTEND    = 4'd9,   // descriptor and status FIFOs
+    MEM_BUILD_LIST  = 4'd10,  // saved BUILD inputs for recovery
+    MEM_MERGE_GROUP = 4'd11,  // merge-join build group buffer
     MEM_NONE        = 4'd15
   } mem_e;
 

@@ -40,6 +40,7 @@ module rh_page_column
     output addr_t                           last_page_address,
     output logic                            corrected,
     output logic                            ras_parity,
+    output logic                            ras_queue_parity,
     output logic                            ras_correctable,
     output logic                            ras_uncorrectable
 );
@@ -170,7 +171,7 @@ module rh_page_column
     rh_ram_1rw #(
         .DATA_W(AXI_DATA_W),
         .DEPTH (BITMAP_LINES),
-        .MEMORY(MEM_FIFO)
+        .MEMORY(MEM_BITMAP)
     ) u_bitmap (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -197,7 +198,8 @@ module rh_page_column
     assign bitmap_uncorrectable = 1'b0;
   end
 
-  assign ras_parity        = parser_parity_error || queue_parity_error;
+  assign ras_parity        = parser_parity_error;
+  assign ras_queue_parity  = queue_parity_error;
   assign ras_correctable   = bitmap_correctable;
   assign ras_uncorrectable = bitmap_uncorrectable;
 

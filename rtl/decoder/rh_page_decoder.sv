@@ -375,6 +375,7 @@ module rh_page_decoder
   addr_t [NUM_COLUMNS-1:0]                          column_page_address;
   logic  [NUM_COLUMNS-1:0]                          column_corrected;
   logic  [NUM_COLUMNS-1:0]                          column_parity;
+  logic  [NUM_COLUMNS-1:0]                          column_queue_parity;
   logic  [NUM_COLUMNS-1:0]                          column_correctable;
   logic  [NUM_COLUMNS-1:0]                          column_uncorrectable;
 
@@ -414,6 +415,7 @@ module rh_page_decoder
         .last_page_address(column_page_address[column]),
         .corrected(column_corrected[column]),
         .ras_parity(column_parity[column]),
+        .ras_queue_parity(column_queue_parity[column]),
         .ras_correctable(column_correctable[column]),
         .ras_uncorrectable(column_uncorrectable[column])
     );
@@ -587,16 +589,18 @@ module rh_page_decoder
           dec_ras_event.valid <= 1'b1;
           dec_ras_event.kind <= RAS_CORRECTABLE;
           dec_ras_event.unit <= UNIT_DECODER;
-          dec_ras_event.memory <= MEM_FIFO;
+          dec_ras_event.memory <= MEM_BITMAP;
           dec_ras_event.address <= 24'(column);
         end
       end
       for (int column = NUM_COLUMNS - 1; column >= 0; column--) begin
-        if (column_parity[column] || column_uncorrectable[column]) begin
+        if (column_parity[column] || column_queue_parity[column] ||
+            column_uncorrectable[column]) begin
           dec_ras_event.valid <= 1'b1;
-          dec_ras_event.kind <= column_parity[column] ? RAS_PARITY : RAS_UNCORRECTABLE;
+          dec_ras_event.kind <= column_uncorrectable[column] ? RAS_UNCORRECTABLE : RAS_PARITY;
           dec_ras_event.unit <= UNIT_DECODER;
-          dec_ras_event.memory <= MEM_FIFO;
+          dec_ras_event.memory <= column_uncorrectable[column] ? MEM_BITMAP :
+              (column_queue_parity[column] ? MEM_VALUE_QUEUE : MEM_FIFO);
           dec_ras_event.address <= 24'(column);
         end
       end

@@ -58,7 +58,10 @@ module rh_job_frontend
     // Interrupt controller and soft reset
     output logic       fe_irq_event_valid,
     output irq_event_t fe_irq_event,
-    output logic       fe_soft_reset
+    output logic       fe_soft_reset,
+
+    // RAS
+    output ras_event_t fe_ras_event
 );
 
   // ==========================================================================
@@ -209,15 +212,14 @@ module rh_job_frontend
   logic         [                 NUM_RINGS-1:0] eligible;
   logic                                          table_held_q;
   ring_t                                         table_owner_q;
+  logic                                          queue_parity_error;
   // verilator lint_off UNUSEDSIGNAL
-  // Left to the bound checker. The front end has no RAS event port for the
-  // queue parity flag.
+  // Left to the bound checker.
   logic                                          cmd_load;
   logic                                          param_request;
   ring_t                                         desc_pick;
   logic                                          queue_push_ready;
   logic                                          queue_pop_valid;
-  logic                                          queue_parity_error;
   // verilator lint_on UNUSEDSIGNAL
 
   rh_frontend_fetch u_fetch (
@@ -412,9 +414,9 @@ module rh_job_frontend
   logic                                        ack_status;
   job_tag_t                                    ack_tag;
   logic     [               NUM_RINGS-1:0][31:0] jobs_done_q;
+  logic                                        status_parity_error;
   // verilator lint_off UNUSEDSIGNAL
   // Left to the bound checker.
-  logic                                        status_parity_error;
   logic     [                   NUM_RINGS-1:0] status_busy_q;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -590,5 +592,22 @@ module rh_job_frontend
   assign fe_reg_global_status.table_owner = table_owner_q;
   assign fe_reg_global_status.table_invalid = seq_fe_table_invalid;
   assign fe_reg_global_status.table_recovery = seq_fe_table_recovery;
+
+  // ==========================================================================
+  // RAS
+  // ==========================================================================
+  // The address names the FIFO: 0 the stream 0 read queue, 1 the status queue
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      fe_ras_event <= '0;
+    end else begin
+      fe_ras_event         <= '0;
+      fe_ras_event.valid   <= queue_parity_error || status_parity_error;
+      fe_ras_event.kind    <= RAS_PARITY;
+      fe_ras_event.unit    <= UNIT_FRONTEND;
+      fe_ras_event.memory  <= MEM_FRONTEND;
+      fe_ras_event.address <= queue_parity_error ? 24'd0 : 24'd1;
+    end
+  end
 
 endmodule

@@ -575,7 +575,7 @@ module rh_job_sequencer
   rh_ram_1r1w #(
       .DATA_W(BUILD_RECORD_W),
       .DEPTH (MAX_BUILDS),
-      .MEMORY(MEM_NONE)
+      .MEMORY(MEM_BUILD_LIST)
   ) u_build_records (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -443,7 +443,8 @@ module rh_sort_join_core
 
   rh_ram_1rw #(
       .DATA_W($bits(rowid_t)),
-      .DEPTH (BUFFER_DEPTH)
+      .DEPTH (BUFFER_DEPTH),
+      .MEMORY(MEM_MERGE_GROUP)
   ) u_group_buffer (
       .clk               (clk),
       .rst_n             (rst_n),

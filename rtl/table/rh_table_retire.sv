@@ -139,7 +139,7 @@ module rh_table_retire
     rh_ram_1r1w #(
         .DATA_W(RETIRE_WORD_W),
         .DEPTH (SUB_DEPTH),
-        .MEMORY(MEM_FIFO)
+        .MEMORY(MEM_RETIRE)
     ) u_ram (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -324,7 +324,7 @@ module rh_table_retire
       if (read_valid[sub] && read_correctable[sub] && !event_next.valid) begin
         event_next.valid = 1'b1;
         event_next.kind = RAS_CORRECTABLE;
-        event_next.memory = MEM_FIFO;
+        event_next.memory = MEM_RETIRE;
         event_next.address.index = CHUNK_W'({read_address_s2[sub], SUBARRAY_W'(sub)});
       end
     end
@@ -332,7 +332,7 @@ module rh_table_retire
       if (read_valid[sub] && read_uncorrectable[sub]) begin
         event_next.valid = 1'b1;
         event_next.kind = RAS_UNCORRECTABLE;
-        event_next.memory = MEM_FIFO;
+        event_next.memory = MEM_RETIRE;
         event_next.address.index = CHUNK_W'({read_address_s2[sub], SUBARRAY_W'(sub)});
       end
     end
