@@ -261,7 +261,7 @@ module rh_frontend_fetch
     if (select_fire) begin
       pb_job_q <= ring_head[arb_pick_ring];
     end else if (pb_error_beat && (pb_job_q.fail_code == CC_PENDING)) begin
-      pb_job_q.fail_code <= CC_BUS_ERROR;
+      pb_job_q.fail_code <= rd_fe_data.error ? CC_BUS_ERROR : CC_ECC_ERROR;
     end
   end
 
