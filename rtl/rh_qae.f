@@ -31,6 +31,7 @@ rtl/table/rh_table_fifo.sv
 rtl/table/rh_table_counter.sv
 rtl/table/rh_table_ras.sv
 rtl/table/rh_table_bank_queue.sv
+rtl/table/rh_table_bank_chunk.sv
 rtl/table/rh_table_bank.sv
 rtl/table/rh_table_retire.sv
 rtl/table/rh_table_emit.sv

@@ -18,6 +18,7 @@ module rh_ras
     input  logic        [NUM_MEMORIES-1:0] inject_taken,
     output ras_status_t                    status,
     output logic                           irq_ras,
+    output logic                           scrub_tick,
     output ras_inject_t [NUM_MEMORIES-1:0] inject
 );
 
@@ -33,9 +34,8 @@ module rh_ras
     logic [23:0] address;
   } log_entry_t;
 
-  // The scrubber fields are used by the scrubber, not here
-  logic unused_scrub_cfg;
-  assign unused_scrub_cfg = ^{cfg.scrub_enable, cfg.scrub_interval, cfg.reserved};
+  logic unused_cfg;
+  assign unused_cfg = ^cfg.reserved;
 
   // ==========================================================================
   // STAGE 1: CAPTURE
@@ -193,6 +193,29 @@ module rh_ras
   end
 
   assign irq_ras = |(irq_status_q & irq_enable);
+
+  // ==========================================================================
+  // SCRUB TICKS
+  // ==========================================================================
+  // Every memory takes at most one scrub read per tick, one tick every
+  // INTERVAL + 1 cycles.
+  logic [15:0] scrub_countdown_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_countdown_q <= '0;
+      scrub_tick        <= 1'b0;
+    end else if (!cfg.scrub_enable) begin
+      scrub_countdown_q <= '0;
+      scrub_tick        <= 1'b0;
+    end else if (scrub_countdown_q == '0) begin
+      scrub_countdown_q <= cfg.scrub_interval;
+      scrub_tick        <= 1'b1;
+    end else begin
+      scrub_countdown_q <= scrub_countdown_q - 1'b1;
+      scrub_tick        <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // INJECTION

@@ -31,6 +31,7 @@ module rh_hash_table
     output ras_event_t   ht_ras_event,
     input  ras_inject_t  ras_ht_inject_table,
     input  ras_inject_t  ras_ht_inject_overflow,
+    input  logic         ras_ht_scrub_tick,
     output logic         ht_ras_inject_taken_table,
     output logic         ht_ras_inject_taken_overflow
 );
@@ -43,6 +44,11 @@ module rh_hash_table
   localparam int unsigned STEP_W = $clog2(BANKS + 1);
   localparam int unsigned SOURCES = BANKS + 2;
   localparam int unsigned SETTLE_CYCLES = 2;
+  localparam int unsigned CHUNK_ADDR_W = $clog2(OVERFLOW_CHUNKS);
+  localparam int unsigned CLEAR_W = (BUCKET_ADDR_W > CHUNK_ADDR_W) ? BUCKET_ADDR_W : CHUNK_ADDR_W;
+  localparam int unsigned CLEAR_ROWS = (BUCKETS_PER_HALF > OVERFLOW_CHUNKS) ?
+      BUCKETS_PER_HALF : OVERFLOW_CHUNKS;
+  localparam int unsigned CLEAR_WAIT = 8;  // last scrub write-back lands before the clear
 
   if (BANKS > (1 << BANK_W)) begin : g_bad_banks
     $error("rh_hash_table: at most 16 banks");
@@ -94,7 +100,10 @@ module rh_hash_table
   logic                       drained;
   logic   [              7:0] code_q;
   addr_t                      error_address_q;
-  logic   [BUCKET_ADDR_W-1:0] clear_row_q;
+  logic   [      CLEAR_W-1:0] clear_row_q;
+  logic   [              3:0] clear_wait_q;
+  logic                       clearing;
+  logic                       cleared_q;  // every word holds a valid codeword
   logic   [              1:0] settle_q;
 
   assign flush = seq_ht_abort;
@@ -103,6 +112,7 @@ module rh_hash_table
   assign job_active = (state_q == HT_RUN) || (state_q == HT_FINISH) || (state_q == HT_DRAIN);
   assign job_held = (state_q != HT_IDLE) && (state_q != HT_CLEAR);
   assign build_mode = job_held && (op_q == HT_OP_BUILD);
+  assign clearing = (state_q == HT_CLEAR) && (clear_wait_q == '0);
   assign probe_mode = job_held && (op_q == HT_OP_PROBE);
 
   // ==========================================================================
@@ -243,6 +253,10 @@ module rh_hash_table
   logic         [  BANKS-1:0] bank_inserted;
   logic         [  BANKS-1:0] bank_overflow;
   logic         [  BANKS-1:0] bank_busy;
+  // verilator lint_off UNUSEDSIGNAL
+  // Scrub occupancy is for the checker; the clear waits a fixed time instead.
+  logic         [  BANKS-1:0] bank_scrub_busy;
+  // verilator lint_on UNUSEDSIGNAL
   table_event_t [  BANKS-1:0] bank_event;
   logic         [  BANKS-1:0] bank_parity_error;
   logic                       bank_stop;
@@ -285,8 +299,10 @@ module rh_hash_table
         .ht_bank_inner                (join_q == JOIN_INNER),
         .ht_bank_stop                 (bank_stop),
         .ht_bank_allocator_reset      (command_take && (seq_ht_cmd.op == HT_OP_CLEAR)),
-        .ht_bank_clear_valid          (state_q == HT_CLEAR),
+        .ht_bank_clear_valid          (clearing),
         .ht_bank_clear_row            (clear_row_q),
+        .ht_bank_scrub_tick           (ras_ht_scrub_tick),
+        .ht_bank_scrub_hold           (!cleared_q || (state_q == HT_CLEAR)),
         .queue_bank_valid             (queue_valid[bank]),
         .bank_queue_ready             (queue_ready[bank]),
         .queue_bank_op                (queue_op[bank]),
@@ -306,6 +322,7 @@ module rh_hash_table
         .bank_ht_inserted             (bank_inserted[bank]),
         .bank_ht_overflow             (bank_overflow[bank]),
         .bank_ht_busy                 (bank_busy[bank]),
+        .bank_ht_scrub_busy           (bank_scrub_busy[bank]),
         .bank_ht_event                (bank_event[bank]),
         .bank_ht_parity_error         (bank_parity_error[bank])
     );
@@ -466,11 +483,14 @@ module rh_hash_table
     ras_source[BANKS+1].valid = parity_error;
     ras_source[BANKS+1].kind = RAS_PARITY;
     ras_source[BANKS+1].memory = MEM_FIFO;
+    // Scrubber findings are logged but belong to no job
     for (int source = SOURCES - 1; source >= 0; source--) begin
-      if (ras_source[source].valid && (ras_source[source].kind != RAS_CORRECTABLE)) begin
+      if (ras_source[source].valid && !ras_source[source].background &&
+          (ras_source[source].kind != RAS_CORRECTABLE)) begin
         fail_event = ras_source[source];
       end
-      if (ras_source[source].valid && (ras_source[source].kind == RAS_CORRECTABLE)) begin
+      if (ras_source[source].valid && !ras_source[source].background &&
+          (ras_source[source].kind == RAS_CORRECTABLE)) begin
         corrected_now = 1'b1;
       end
     end
@@ -514,6 +534,8 @@ module rh_hash_table
       code_q          <= CC_SUCCESS;
       error_address_q <= '0;
       clear_row_q     <= '0;
+      clear_wait_q    <= '0;
+      cleared_q       <= 1'b0;
       settle_q        <= '0;
     end else if (flush) begin
       state_q        <= HT_IDLE;
@@ -546,6 +568,7 @@ module rh_hash_table
             code_q          <= CC_SUCCESS;
             error_address_q <= '0;
             clear_row_q     <= '0;
+            clear_wait_q    <= 4'(CLEAR_WAIT);
             case (seq_ht_cmd.op)
               HT_OP_CLEAR: state_q <= HT_CLEAR;
               HT_OP_BUILD, HT_OP_PROBE: state_q <= HT_RUN;
@@ -558,8 +581,13 @@ module rh_hash_table
           end
         end
         HT_CLEAR: begin
-          clear_row_q <= clear_row_q + 1'b1;
-          if (clear_row_q == BUCKET_ADDR_W'(BUCKETS_PER_HALF - 1)) begin
+          if (!clearing) begin
+            clear_wait_q <= clear_wait_q - 1'b1;
+          end else begin
+            clear_row_q <= clear_row_q + 1'b1;
+          end
+          if (clearing && (clear_row_q == CLEAR_W'(CLEAR_ROWS - 1))) begin
+            cleared_q <= 1'b1;
             settle_q <= '0;
             state_q  <= HT_SETTLE;
           end

@@ -7,7 +7,9 @@ module rh_table_bank
     parameter  int unsigned WAYS             = 8,
     parameter  int unsigned OVERFLOW_CHUNKS  = 512,
     parameter  int unsigned RESULT_DEPTH     = 8,
-    localparam int unsigned BUCKET_ADDR_W    = $clog2(BUCKETS_PER_HALF)
+    localparam int unsigned BUCKET_ADDR_W    = $clog2(BUCKETS_PER_HALF),
+    localparam int unsigned CLEAR_W          = (BUCKET_ADDR_W > $clog2(OVERFLOW_CHUNKS)) ?
+        BUCKET_ADDR_W : $clog2(OVERFLOW_CHUNKS)
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -20,7 +22,9 @@ module rh_table_bank
     input  logic                             ht_bank_stop,
     input  logic                             ht_bank_allocator_reset,
     input  logic                             ht_bank_clear_valid,
-    input  logic         [BUCKET_ADDR_W-1:0] ht_bank_clear_row,
+    input  logic         [      CLEAR_W-1:0] ht_bank_clear_row,
+    input  logic                             ht_bank_scrub_tick,
+    input  logic                             ht_bank_scrub_hold,
     input  logic                             queue_bank_valid,
     output logic                             bank_queue_ready,
     input  op_t                              queue_bank_op,
@@ -40,6 +44,7 @@ module rh_table_bank
     output logic                             bank_ht_inserted,
     output logic                             bank_ht_overflow,
     output logic                             bank_ht_busy,
+    output logic                             bank_ht_scrub_busy,
     output table_event_t                     bank_ht_event,
     output logic                             bank_ht_parity_error
 );
@@ -55,23 +60,11 @@ module rh_table_bank
   localparam int unsigned EQ_W = 4;  // key 0 low, key 0 high, key 1 low, key 1 high
   localparam int unsigned HALF_LEFT = 0;
   localparam int unsigned HALF_RIGHT = 1;
+  localparam int unsigned SCRUB_W = (BUCKET_ADDR_W + 1 > CHUNK_ADDR_W) ?
+      BUCKET_ADDR_W + 1 : CHUNK_ADDR_W;
 
   typedef entry_t [WAYS-1:0] bucket_t;
 
-  typedef enum logic [1:0] {
-    APPEND_NONE  = 2'd0,
-    APPEND_FRESH = 2'd1,  // first row of a chunk, written without a read
-    APPEND_MERGE = 2'd2   // read the tail chunk and add one row
-  } append_e;
-
-  typedef struct packed {
-    append_e            kind;
-    logic [FILL_W-1:0]  slot;
-    logic               link;     // the chunk fills up, write the next index
-    logic [CHUNK_W-1:0] address;
-    logic [CHUNK_W-1:0] next;
-    rowid_t             rowid;
-  } append_t;
 
   // ==========================================================================
   // BUCKET RAMS
@@ -109,37 +102,6 @@ module rh_table_bank
   end
 
   // ==========================================================================
-  // OVERFLOW RAM
-  // ==========================================================================
-  logic                      chunk_req;
-  logic                      chunk_write;
-  logic   [CHUNK_ADDR_W-1:0] chunk_address;
-  chunk_t                    chunk_write_data;
-  logic                      chunk_read_valid;
-  chunk_t                    chunk_read_data;
-  logic                      chunk_correctable;
-  logic                      chunk_uncorrectable;
-
-  rh_ram_1rw #(
-      .DATA_W(CHUNK_DATA_W),
-      .DEPTH (OVERFLOW_CHUNKS),
-      .MEMORY(MEM_OVERFLOW)
-  ) u_chunk_ram (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .req               (chunk_req),
-      .write             (chunk_write),
-      .address           (chunk_address),
-      .write_data        (chunk_write_data),
-      .inject            (ht_bank_inject_overflow),
-      .inject_taken      (bank_ht_inject_taken_overflow),
-      .read_valid        (chunk_read_valid),
-      .read_data         (chunk_read_data),
-      .read_correctable  (chunk_correctable),
-      .read_uncorrectable(chunk_uncorrectable)
-  );
-
-  // ==========================================================================
   // PIPELINE REGISTERS
   // ==========================================================================
   logic                                  valid_s1;
@@ -149,6 +111,14 @@ module rh_table_bank
   logic                                  read_s1;
   logic                                  read_s2;
   logic                                  read_s3;
+  logic                                  scrub_s1;
+  logic                                  scrub_s2;
+  logic                                  scrub_s3;
+  logic                                  scrub_s4;
+  logic    [      SCRUB_W-1:0]           scrub_address_s1;
+  logic    [      SCRUB_W-1:0]           scrub_address_s2;
+  logic    [      SCRUB_W-1:0]           scrub_address_s3;
+  logic    [      SCRUB_W-1:0]           scrub_address_s4;
   op_t                                   op_s1;
   op_t                                   op_s2;
   // verilator lint_off UNUSEDSIGNAL
@@ -157,7 +127,10 @@ module rh_table_bank
   // verilator lint_on UNUSEDSIGNAL
   bucket_t [              1:0]           bucket_s3;
   logic    [   CANDIDATES-1:0][EQ_W-1:0] equal_s3;
+  logic                                  scrub_fix_s3;
+  logic                                  key1_enable_q;
   logic                                  write_s4;
+  logic                                  scrub_write_s4;
   logic                                  write_right_s4;
   logic    [BUCKET_ADDR_W-1:0]           write_address_s4;
   bucket_t                               write_bucket_s4;
@@ -165,13 +138,40 @@ module rh_table_bank
   result_t                               result_s4;
   logic                                  overflow_s4;
   append_t                               append_s4;
-  append_t                               append_s5;
-  logic                                  chunk_write_s6;
-  logic                                  chunk_write_s7;
-  logic    [      CHUNK_W-1:0]           chunk_address_s6;
-  logic    [      CHUNK_W-1:0]           chunk_address_s7;
-  chunk_t                                chunk_s6;
-  chunk_t                                chunk_s7;
+
+  // ==========================================================================
+  // SCRUB REQUESTS
+  // ==========================================================================
+  // One scrub address covers one bucket half of a row and one overflow chunk.
+  logic                     scrub_pending_q;
+  logic [      SCRUB_W-1:0] scrub_address_q;
+  logic                     scrub_issue;
+  logic [BUCKET_ADDR_W-1:0] scrub_row;
+  logic                     scrub_half;
+
+  function automatic logic scrub_bucket_in_range(input logic [SCRUB_W-1:0] address);
+    scrub_bucket_in_range = ({1'b0, address} < (SCRUB_W + 1)'(2 * BUCKETS_PER_HALF));
+  endfunction
+
+  function automatic logic scrub_chunk_in_range(input logic [SCRUB_W-1:0] address);
+    scrub_chunk_in_range = ({1'b0, address} < (SCRUB_W + 1)'(OVERFLOW_CHUNKS));
+  endfunction
+
+  assign scrub_row  = scrub_address_q[BUCKET_ADDR_W-1:0];
+  assign scrub_half = scrub_address_q[BUCKET_ADDR_W];
+
+  // A tick that finds the previous request still waiting is merged with it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_pending_q <= 1'b0;
+      scrub_address_q <= '0;
+    end else begin
+      scrub_pending_q <= ht_bank_scrub_tick || (scrub_pending_q && !scrub_issue);
+      if (scrub_issue) begin
+        scrub_address_q <= scrub_address_q + 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // ISSUE
@@ -179,16 +179,24 @@ module rh_table_bank
   logic                                  issue;
   logic                                  issue_read;
   logic                                  hazard;
+  logic                                  scrub_hazard;
   logic                                  port_busy;
   logic                                  credit_ok;
   logic                                  discard;
   logic    [     CREDIT_W-1:0]           outstanding_q;
   logic                                  result_pop;
+  op_t                                   issue_op;
 
   function automatic logic same_bucket(input logic [BUCKET_W-1:0] left,
                                        input logic [BUCKET_W-1:0] right);
     same_bucket = (queue_bank_op.left[BUCKET_ADDR_W-1:0] == left[BUCKET_ADDR_W-1:0]) ||
         (queue_bank_op.right[BUCKET_ADDR_W-1:0] == right[BUCKET_ADDR_W-1:0]);
+  endfunction
+
+  function automatic logic scrub_same_bucket(input logic [BUCKET_W-1:0] left,
+                                             input logic [BUCKET_W-1:0] right);
+    scrub_same_bucket = scrub_half ? (scrub_row == right[BUCKET_ADDR_W-1:0]) :
+        (scrub_row == left[BUCKET_ADDR_W-1:0]);
   endfunction
 
   // A build operation may not read a bucket that an older one will still
@@ -202,7 +210,17 @@ module rh_table_bank
   )) || (valid_s3 && same_bucket(
       op_s3.left, op_s3.right
   )));
-  assign port_busy = ht_bank_build && valid_s4;
+
+  // The scrub write-back must not overtake a build write to the same half
+  assign scrub_hazard = ht_bank_build && ((valid_s1 && scrub_same_bucket(
+      op_s1.left, op_s1.right
+  )) || (valid_s2 && scrub_same_bucket(
+      op_s2.left, op_s2.right
+  )) || (valid_s3 && scrub_same_bucket(
+      op_s3.left, op_s3.right
+  )));
+
+  assign port_busy = (ht_bank_build && valid_s4) || scrub_write_s4;
   assign credit_ok = !ht_bank_probe || (outstanding_q != CREDIT_W'(RESULT_DEPTH));
   assign discard = queue_bank_valid && ht_bank_stop;
 
@@ -210,6 +228,21 @@ module rh_table_bank
       !hazard && !port_busy && credit_ok && !ht_bank_clear_valid;
   assign issue_read = issue && !queue_bank_op.null_key;
   assign bank_queue_ready = issue || discard;
+
+  // Scrub reads take only cycles that the queue leaves empty
+  assign scrub_issue = scrub_pending_q && !queue_bank_valid && !ht_bank_scrub_hold &&
+      !ht_bank_clear_valid && !scrub_hazard && !port_busy;
+
+  // Selected by the queue level rather than by issue, to keep the hazard
+  // compare off the RAM address
+  always_comb begin
+    issue_op = queue_bank_op;
+    if (!queue_bank_valid) begin
+      issue_op       = '0;
+      issue_op.left  = BUCKET_W'(scrub_row);
+      issue_op.right = BUCKET_W'(scrub_row);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,22 +257,28 @@ module rh_table_bank
   // ==========================================================================
   // BUCKET PORTS
   // ==========================================================================
+  // The clear walks the longer of the bucket and chunk arrays
+  logic bucket_clear;
+
+  assign bucket_clear = ht_bank_clear_valid &&
+      ({1'b0, ht_bank_clear_row} < (CLEAR_W + 1)'(BUCKETS_PER_HALF));
+
   always_comb begin
     for (int half = 0; half < 2; half++) begin
-      bucket_req[half]        = ht_bank_clear_valid || issue_read;
-      bucket_write[half]      = ht_bank_clear_valid;
-      bucket_address[half]    = ht_bank_clear_row;
+      bucket_req[half]        = bucket_clear || issue_read || scrub_issue;
+      bucket_write[half]      = bucket_clear;
+      bucket_address[half]    = BUCKET_ADDR_W'(ht_bank_clear_row);
       bucket_write_data[half] = '0;
       bucket_inject[half]     = '0;
     end
 
-    if (!ht_bank_clear_valid) begin
-      bucket_address[HALF_LEFT]  = queue_bank_op.left[BUCKET_ADDR_W-1:0];
-      bucket_address[HALF_RIGHT] = queue_bank_op.right[BUCKET_ADDR_W-1:0];
+    if (!bucket_clear) begin
+      bucket_address[HALF_LEFT]  = issue_op.left[BUCKET_ADDR_W-1:0];
+      bucket_address[HALF_RIGHT] = issue_op.right[BUCKET_ADDR_W-1:0];
     end
 
     // Bucket write of the op issued four cycles ago
-    if (write_s4) begin
+    if (write_s4 || scrub_write_s4) begin
       bucket_req[write_right_s4]        = 1'b1;
       bucket_write[write_right_s4]      = 1'b1;
       bucket_address[write_right_s4]    = write_address_s4;
@@ -250,7 +289,7 @@ module rh_table_bank
     end
   end
 
-  assign bank_ht_table_writing = write_s4 || ht_bank_clear_valid;
+  assign bank_ht_table_writing = write_s4 || bucket_clear;
   assign bank_ht_inject_taken_table = |bucket_inject_taken;
 
   // ==========================================================================
@@ -264,6 +303,9 @@ module rh_table_bank
       read_s1  <= 1'b0;
       read_s2  <= 1'b0;
       read_s3  <= 1'b0;
+      scrub_s1 <= 1'b0;
+      scrub_s2 <= 1'b0;
+      scrub_s3 <= 1'b0;
     end else if (ht_bank_flush) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
@@ -271,25 +313,48 @@ module rh_table_bank
       read_s1  <= 1'b0;
       read_s2  <= 1'b0;
       read_s3  <= 1'b0;
+      scrub_s1 <= 1'b0;
+      scrub_s2 <= 1'b0;
+      scrub_s3 <= 1'b0;
     end else begin
-      valid_s1 <= issue;
+      valid_s1 <= issue || scrub_issue;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
-      read_s1  <= issue_read;
+      read_s1  <= issue_read || scrub_issue;
       read_s2  <= read_s1;
       read_s3  <= read_s2;
+      scrub_s1 <= scrub_issue;
+      scrub_s2 <= scrub_s1;
+      scrub_s3 <= scrub_s2;
+    end
+  end
+
+  // The enable is held for a whole job, so a registered copy is early enough
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key1_enable_q <= 1'b0;
+    end else begin
+      key1_enable_q <= ht_bank_key1_enable;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue) begin
-      op_s1 <= queue_bank_op;
+    if (issue || scrub_issue) begin
+      op_s1 <= issue_op;
+    end
+    if (scrub_issue) begin
+      scrub_address_s1 <= scrub_address_q;
     end
     if (valid_s1) begin
       op_s2 <= op_s1;
+      scrub_address_s2 <= scrub_address_s1;
     end
     if (valid_s2) begin
       op_s3 <= op_s2;
+      scrub_address_s3 <= scrub_address_s2;
+    end
+    if (valid_s3) begin
+      scrub_address_s4 <= scrub_address_s3;
     end
   end
 
@@ -298,6 +363,8 @@ module rh_table_bank
   // ==========================================================================
   bucket_t [           1:0]           bucket_s2;
   logic    [CANDIDATES-1:0][EQ_W-1:0] equal_s2;
+  logic                               scrub_half_s2;
+  logic                               scrub_fix_s2;
 
   assign bucket_s2[HALF_LEFT]  = bucket_t'(bucket_read_data[HALF_LEFT]);
   assign bucket_s2[HALF_RIGHT] = bucket_t'(bucket_read_data[HALF_RIGHT]);
@@ -315,10 +382,28 @@ module rh_table_bank
     end
   end
 
+  // A scrubbed half is written back only when its one-bit error was corrected
+  assign scrub_half_s2 = scrub_address_s2[BUCKET_ADDR_W];
+  assign scrub_fix_s2 = scrub_s2 && scrub_bucket_in_range(scrub_address_s2) &&
+      bucket_correctable[scrub_half_s2] && !bucket_uncorrectable[scrub_half_s2];
+
   always_ff @(posedge clk) begin
     if (read_s2) begin
       bucket_s3 <= bucket_s2;
-      equal_s3  <= equal_s2;
+      for (int way = 0; way < CANDIDATES; way++) begin
+        equal_s3[way][1:0] <= equal_s2[way][1:0];
+        equal_s3[way][3:2] <= equal_s2[way][3:2] | {2{!key1_enable_q}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_fix_s3 <= 1'b0;
+    end else if (ht_bank_flush) begin
+      scrub_fix_s3 <= 1'b0;
+    end else begin
+      scrub_fix_s3 <= scrub_fix_s2;
     end
   end
 
@@ -340,6 +425,8 @@ module rh_table_bank
   logic    [     WAY_W-2:0] free_way;
   logic                     bucket_full;
   logic                     has_chain;
+  logic                     last_slot;
+  logic                     exhausted;
   logic                     need_alloc;
   logic                     alloc_fail;
   logic    [   ALLOC_W-1:0] allocated_q;
@@ -350,8 +437,10 @@ module rh_table_bank
   append_t                  append_next;
   entry_t                   new_entry;
   bucket_t                  write_bucket;
+  logic                     scrub_half_s3;
 
-  assign build_s3 = valid_s3 && ht_bank_build;
+  assign build_s3 = valid_s3 && !scrub_s3 && ht_bank_build;
+  assign scrub_half_s3 = scrub_address_s3[BUCKET_ADDR_W];
 
   always_comb begin
     any_match  = 1'b0;
@@ -360,8 +449,7 @@ module rh_table_bank
     used_right = '0;
     for (int way = CANDIDATES - 1; way >= 0; way--) begin
       way_valid[way] = read_s3 && bucket_s3[way/WAYS][way%WAYS].meta.valid;
-      way_match[way] = way_valid[way] && (&equal_s3[way][1:0]) &&
-          (!ht_bank_key1_enable || (&equal_s3[way][3:2]));
+      way_match[way] = way_valid[way] && (&equal_s3[way]);
       if (way_match[way]) begin
         any_match = 1'b1;
         match_way = WAY_W'(way);
@@ -390,10 +478,13 @@ module rh_table_bank
 
   // A chain is linked one chunk ahead: the row that fills a chunk also takes
   // the next one, so the tail always has room and an append never needs two
-  // chunk writes.
+  // chunk writes. When the region is used up, the row that fills a chunk
+  // closes the chain instead, so the last chunk of the region holds four rows.
   assign has_chain   = (match_meta.count != COUNT_W'(1));
-  assign need_alloc  = !has_chain || (match_meta.fill == FILL_W'(CHUNK_ROWS - 1));
-  assign alloc_fail  = need_alloc && (allocated_q == ALLOC_W'(OVERFLOW_CHUNKS));
+  assign last_slot   = has_chain && (match_meta.fill == FILL_W'(CHUNK_ROWS - 1));
+  assign exhausted   = (allocated_q == ALLOC_W'(OVERFLOW_CHUNKS));
+  assign need_alloc  = !has_chain || last_slot;
+  assign alloc_fail  = match_meta.closed || (!has_chain && exhausted);
   assign overflow_s3 = build_s3 && (any_match ? alloc_fail : bucket_full);
   assign append_s3   = build_s3 && any_match && !alloc_fail;
   assign insert_s3   = build_s3 && !any_match && !bucket_full;
@@ -412,7 +503,7 @@ module rh_table_bank
         append_next.kind = APPEND_FRESH;
       end else begin
         append_next.kind = APPEND_MERGE;
-        append_next.link = (match_meta.fill == FILL_W'(CHUNK_ROWS - 1));
+        append_next.link = last_slot && !exhausted;
       end
     end
   end
@@ -436,7 +527,10 @@ module rh_table_bank
           write_bucket[way].meta.head = CHUNK_W'(allocated_q);
           write_bucket[way].meta.tail = CHUNK_W'(allocated_q);
           write_bucket[way].meta.fill = FILL_W'(1);
-        end else if (match_meta.fill == FILL_W'(CHUNK_ROWS - 1)) begin
+        end else if (last_slot && exhausted) begin
+          write_bucket[way].meta.fill   = '0;
+          write_bucket[way].meta.closed = 1'b1;
+        end else if (last_slot) begin
           write_bucket[way].meta.tail = CHUNK_W'(allocated_q);
           write_bucket[way].meta.fill = '0;
         end else begin
@@ -454,7 +548,7 @@ module rh_table_bank
       allocated_q <= '0;
     end else if (ht_bank_allocator_reset) begin
       allocated_q <= '0;
-    end else if (append_s3 && need_alloc) begin
+    end else if (append_s3 && need_alloc && !exhausted) begin
       allocated_q <= allocated_q + 1'b1;
     end
   end
@@ -481,40 +575,43 @@ module rh_table_bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s4        <= 1'b0;
+      scrub_s4        <= 1'b0;
       write_s4        <= 1'b0;
+      scrub_write_s4  <= 1'b0;
       result_valid_s4 <= 1'b0;
       overflow_s4     <= 1'b0;
       append_s4       <= '0;
-      append_s5       <= '0;
-      chunk_write_s6  <= 1'b0;
-      chunk_write_s7  <= 1'b0;
     end else if (ht_bank_flush) begin
       valid_s4        <= 1'b0;
+      scrub_s4        <= 1'b0;
       write_s4        <= 1'b0;
+      scrub_write_s4  <= 1'b0;
       result_valid_s4 <= 1'b0;
       overflow_s4     <= 1'b0;
       append_s4       <= '0;
-      append_s5       <= '0;
-      chunk_write_s6  <= 1'b0;
-      chunk_write_s7  <= 1'b0;
     end else begin
       valid_s4        <= valid_s3;
+      scrub_s4        <= scrub_s3;
       write_s4        <= insert_s3 || append_s3;
-      result_valid_s4 <= valid_s3 && ht_bank_probe;
+      scrub_write_s4  <= scrub_fix_s3;
+      result_valid_s4 <= valid_s3 && !scrub_s3 && ht_bank_probe;
       overflow_s4     <= overflow_s3;
       append_s4       <= append_next;
-      append_s5       <= append_s4;
-      chunk_write_s6  <= (append_s5.kind != APPEND_NONE);
-      chunk_write_s7  <= chunk_write_s6;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      write_right_s4 <= any_match ? match_way[WAY_W-1] : choose_right;
-      write_address_s4 <= (any_match ? match_way[WAY_W-1] : choose_right) ?
-          op_s3.right[BUCKET_ADDR_W-1:0] : op_s3.left[BUCKET_ADDR_W-1:0];
-      write_bucket_s4 <= write_bucket;
+      if (scrub_s3) begin
+        write_right_s4   <= scrub_half_s3;
+        write_address_s4 <= scrub_address_s3[BUCKET_ADDR_W-1:0];
+        write_bucket_s4  <= bucket_s3[scrub_half_s3];
+      end else begin
+        write_right_s4 <= any_match ? match_way[WAY_W-1] : choose_right;
+        write_address_s4 <= (any_match ? match_way[WAY_W-1] : choose_right) ?
+            op_s3.right[BUCKET_ADDR_W-1:0] : op_s3.left[BUCKET_ADDR_W-1:0];
+        write_bucket_s4 <= write_bucket;
+      end
       result_s4 <= result_next;
     end
   end
@@ -553,127 +650,91 @@ module rh_table_bank
   assign result_pop = bank_retire_valid && retire_bank_ready;
 
   // ==========================================================================
-  // CHUNK APPEND
+  // OVERFLOW CHUNKS
   // ==========================================================================
-  // The merge read is issued from stage 3 and its write from stage 7, the
-  // same four-cycle spacing as the bucket read and write.
-  logic chunk_merge_read;
+  table_event_t chunk_event;
+  logic         chunk_busy;
+  logic         chunk_scrub_busy;
 
-  assign chunk_merge_read = (append_next.kind == APPEND_MERGE);
-
-  chunk_t chunk_merged;
-
-  // The tail chunk read returns in stage 5, so the row is merged there.
-  always_comb begin
-    chunk_merged = chunk_read_data;
-    if (append_s5.kind == APPEND_FRESH) begin
-      chunk_merged = '0;
-    end
-    chunk_merged.rowids[append_s5.slot] = append_s5.rowid;
-    if (append_s5.link) begin
-      chunk_merged.next = append_s5.next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (append_s5.kind != APPEND_NONE) begin
-      chunk_s6         <= chunk_merged;
-      chunk_address_s6 <= append_s5.address;
-    end
-    if (chunk_write_s6) begin
-      chunk_s7         <= chunk_s6;
-      chunk_address_s7 <= chunk_address_s6;
-    end
-  end
-
-  always_comb begin
-    chunk_req        = 1'b0;
-    chunk_write      = 1'b0;
-    chunk_address    = CHUNK_ADDR_W'(append_next.address);
-    chunk_write_data = chunk_s7;
-    if (chunk_write_s7) begin
-      chunk_req     = 1'b1;
-      chunk_write   = 1'b1;
-      chunk_address = CHUNK_ADDR_W'(chunk_address_s7);
-    end else if (chunk_merge_read) begin
-      chunk_req = 1'b1;
-    end else if (ht_bank_probe && walk_bank_read) begin
-      chunk_req     = 1'b1;
-      chunk_address = CHUNK_ADDR_W'(walk_bank_address);
-    end
-  end
-
-  assign bank_ht_overflow_writing = chunk_write_s7;
-  assign bank_walk_valid = chunk_read_valid && ht_bank_probe;
-  assign bank_walk_chunk = chunk_read_data;
+  rh_table_bank_chunk #(
+      .OVERFLOW_CHUNKS(OVERFLOW_CHUNKS),
+      .SCRUB_W        (SCRUB_W),
+      .CLEAR_W        (CLEAR_W)
+  ) u_chunk (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .ht_bank_index              (ht_bank_index),
+      .ht_bank_flush              (ht_bank_flush),
+      .ht_bank_probe              (ht_bank_probe),
+      .ht_bank_clear_valid        (ht_bank_clear_valid),
+      .ht_bank_clear_row          (ht_bank_clear_row),
+      .bank_chunk_append_s4       (append_s4),
+      .bank_chunk_scrub_s4        (scrub_s4),
+      .bank_chunk_scrub_address_s4(scrub_address_s4),
+      .walk_bank_read             (walk_bank_read),
+      .walk_bank_address          (walk_bank_address),
+      .bank_walk_valid            (bank_walk_valid),
+      .bank_walk_chunk            (bank_walk_chunk),
+      .chunk_ht_writing           (bank_ht_overflow_writing),
+      .ht_chunk_inject            (ht_bank_inject_overflow),
+      .chunk_ht_inject_taken      (bank_ht_inject_taken_overflow),
+      .chunk_bank_event           (chunk_event),
+      .chunk_bank_busy            (chunk_busy),
+      .chunk_bank_scrub_busy      (chunk_scrub_busy)
+  );
 
   // ==========================================================================
   // ERRORS
   // ==========================================================================
-  logic         [1:0][CHUNK_W-1:0] chunk_read_address_q;
-  logic         [1:0]              chunk_read_q;
-  logic                            chunk_error;
-  logic         [1:0]              bucket_error;
-  table_event_t                    event_next;
+  logic         [1:0] report_half;
+  logic               scrub_bucket_s2;
+  table_event_t       bucket_event;
+  table_event_t       event_next;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chunk_read_q <= '0;
-    end else if (ht_bank_flush) begin
-      chunk_read_q <= '0;
-    end else begin
-      chunk_read_q <= {chunk_read_q[0], chunk_req && !chunk_write};
-    end
-  end
+  // A scrub read reports only the half it scrubs
+  assign scrub_bucket_s2 = scrub_bucket_in_range(scrub_address_s2);
+  assign report_half[HALF_LEFT] = read_s2 && (!scrub_s2 || (scrub_bucket_s2 && !scrub_half_s2));
+  assign report_half[HALF_RIGHT] = read_s2 && (!scrub_s2 || (scrub_bucket_s2 && scrub_half_s2));
 
-  always_ff @(posedge clk) begin
-    chunk_read_address_q <= {chunk_read_address_q[0], CHUNK_W'(chunk_address)};
-  end
-
-  assign bucket_error[HALF_LEFT] = read_s2 && (bucket_correctable[HALF_LEFT] ||
-      bucket_uncorrectable[HALF_LEFT]);
-  assign bucket_error[HALF_RIGHT] = read_s2 && (bucket_correctable[HALF_RIGHT] ||
-      bucket_uncorrectable[HALF_RIGHT]);
-  assign chunk_error = chunk_read_q[1] && (chunk_correctable || chunk_uncorrectable);
-
-  // One event a cycle, uncorrectable first
+  // Bucket event, uncorrectable first
   always_comb begin
-    event_next              = '0;
-    event_next.address.bank = ht_bank_index;
-    if (read_s2 && bucket_uncorrectable[HALF_LEFT]) begin
-      event_next.valid         = 1'b1;
-      event_next.kind          = RAS_UNCORRECTABLE;
-      event_next.memory        = MEM_TABLE;
-      event_next.address.index = CHUNK_W'(op_s2.left[BUCKET_ADDR_W-1:0]);
-    end else if (read_s2 && bucket_uncorrectable[HALF_RIGHT]) begin
-      event_next.valid         = 1'b1;
-      event_next.kind          = RAS_UNCORRECTABLE;
-      event_next.memory        = MEM_TABLE;
-      event_next.address.right = 1'b1;
-      event_next.address.index = CHUNK_W'(op_s2.right[BUCKET_ADDR_W-1:0]);
-    end else if (chunk_read_q[1] && chunk_uncorrectable) begin
-      event_next.valid         = 1'b1;
-      event_next.kind          = RAS_UNCORRECTABLE;
-      event_next.memory        = MEM_OVERFLOW;
-      event_next.address.index = chunk_read_address_q[1];
-    end else if (bucket_error[HALF_LEFT]) begin
-      event_next.valid         = 1'b1;
-      event_next.kind          = RAS_CORRECTABLE;
-      event_next.memory        = MEM_TABLE;
-      event_next.address.index = CHUNK_W'(op_s2.left[BUCKET_ADDR_W-1:0]);
-    end else if (bucket_error[HALF_RIGHT]) begin
-      event_next.valid         = 1'b1;
-      event_next.kind          = RAS_CORRECTABLE;
-      event_next.memory        = MEM_TABLE;
-      event_next.address.right = 1'b1;
-      event_next.address.index = CHUNK_W'(op_s2.right[BUCKET_ADDR_W-1:0]);
-    end else if (chunk_error) begin
-      event_next.valid         = 1'b1;
-      event_next.kind          = RAS_CORRECTABLE;
-      event_next.memory        = MEM_OVERFLOW;
-      event_next.address.index = chunk_read_address_q[1];
+    bucket_event              = '0;
+    bucket_event.background   = scrub_s2;
+    bucket_event.memory       = MEM_TABLE;
+    bucket_event.address.bank = ht_bank_index;
+    if (report_half[HALF_LEFT] && bucket_uncorrectable[HALF_LEFT]) begin
+      bucket_event.valid         = 1'b1;
+      bucket_event.kind          = RAS_UNCORRECTABLE;
+      bucket_event.address.index = CHUNK_W'(op_s2.left[BUCKET_ADDR_W-1:0]);
+    end else if (report_half[HALF_RIGHT] && bucket_uncorrectable[HALF_RIGHT]) begin
+      bucket_event.valid         = 1'b1;
+      bucket_event.kind          = RAS_UNCORRECTABLE;
+      bucket_event.address.right = 1'b1;
+      bucket_event.address.index = CHUNK_W'(op_s2.right[BUCKET_ADDR_W-1:0]);
+    end else if (report_half[HALF_LEFT] && bucket_correctable[HALF_LEFT]) begin
+      bucket_event.valid         = 1'b1;
+      bucket_event.kind          = RAS_CORRECTABLE;
+      bucket_event.address.index = CHUNK_W'(op_s2.left[BUCKET_ADDR_W-1:0]);
+    end else if (report_half[HALF_RIGHT] && bucket_correctable[HALF_RIGHT]) begin
+      bucket_event.valid         = 1'b1;
+      bucket_event.kind          = RAS_CORRECTABLE;
+      bucket_event.address.right = 1'b1;
+      bucket_event.address.index = CHUNK_W'(op_s2.right[BUCKET_ADDR_W-1:0]);
     end
   end
+
+  // One event a cycle: a job's uncorrectable error first, then the scrubber's,
+  // then corrected ones, the bucket winning ties
+  logic [2:0] bucket_rank;
+  logic [2:0] chunk_rank;
+
+  assign bucket_rank = {
+    bucket_event.valid, bucket_event.kind == RAS_UNCORRECTABLE, !bucket_event.background
+  };
+  assign chunk_rank = {
+    chunk_event.valid, chunk_event.kind == RAS_UNCORRECTABLE, !chunk_event.background
+  };
+  assign event_next = (chunk_rank > bucket_rank) ? chunk_event : bucket_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -686,8 +747,10 @@ module rh_table_bank
   end
 
   assign bank_ht_parity_error = result_parity_error;
-  assign bank_ht_busy = valid_s1 || valid_s2 || valid_s3 || valid_s4 ||
-      (append_s5.kind != APPEND_NONE) || chunk_write_s6 || chunk_write_s7 || bank_retire_valid || (outstanding_q != '0);
+  assign bank_ht_busy = (valid_s1 && !scrub_s1) || (valid_s2 && !scrub_s2) ||
+      (valid_s3 && !scrub_s3) || (valid_s4 && !scrub_s4) || chunk_busy || bank_retire_valid ||
+      (outstanding_q != '0);
+  assign bank_ht_scrub_busy = scrub_s1 || scrub_s2 || scrub_s3 || scrub_s4 || chunk_scrub_busy;
 
   // Bucket data of stage 2 is captured only on a read; the rest is unused.
   logic unused_bucket;

@@ -13,10 +13,17 @@ module rh_table_bank_checker #(
     input logic                rst_n,
     input logic                ht_bank_probe,
     input logic                ht_bank_clear_valid,
+    input logic                ht_bank_build,
+    input logic                ht_bank_scrub_hold,
+    input logic                issue,
     input logic                issue_read,
+    input logic                scrub_issue,
     input logic                write_s4,
-    input logic                chunk_write_s7,
-    input logic                chunk_merge_read,
+    input logic                scrub_write_s4,
+    input logic                scrub_s1,
+    input logic                scrub_s2,
+    input logic                scrub_s3,
+    input logic                scrub_s4,
     input logic                walk_bank_read,
     input logic                valid_s3,
     input logic [  2*WAYS-1:0] way_match,
@@ -30,21 +37,15 @@ module rh_table_bank_checker #(
   // RAM PORTS
   // ==========================================================================
   property p_bucket_port;
-    @(posedge clk) disable iff (!rst_n) issue_read |-> !write_s4 && !ht_bank_clear_valid;
+    @(posedge clk) disable iff (!rst_n)
+    issue_read || scrub_issue |-> !write_s4 && !scrub_write_s4 && !ht_bank_clear_valid;
   endproperty
   a_bucket_port :
   assert property (p_bucket_port)
   else $error("bucket read and write in the same cycle");
 
-  property p_chunk_port;
-    @(posedge clk) disable iff (!rst_n) chunk_write_s7 |-> !chunk_merge_read;
-  endproperty
-  a_chunk_port :
-  assert property (p_chunk_port)
-  else $error("chunk read and write in the same cycle");
-
   property p_probe_read_only;
-    @(posedge clk) disable iff (!rst_n) ht_bank_probe |-> !write_s4 && !chunk_write_s7;
+    @(posedge clk) disable iff (!rst_n) ht_bank_probe |-> !write_s4;
   endproperty
   a_probe_read_only :
   assert property (p_probe_read_only)
@@ -58,10 +59,56 @@ module rh_table_bank_checker #(
   else $error("chain walk outside a probe");
 
   // ==========================================================================
+  // SCRUB
+  // ==========================================================================
+  property p_scrub_low_priority;
+    @(posedge clk) disable iff (!rst_n) scrub_issue |-> !issue;
+  endproperty
+  a_scrub_low_priority :
+  assert property (p_scrub_low_priority)
+  else $error("scrub read issued together with a queue operation");
+
+  property p_scrub_held;
+    @(posedge clk) disable iff (!rst_n) scrub_issue |-> !ht_bank_scrub_hold && !ht_bank_clear_valid;
+  endproperty
+  a_scrub_held :
+  assert property (p_scrub_held)
+  else $error("scrub read issued while the table is being cleared");
+
+  property p_scrub_write_alone;
+    @(posedge clk) disable iff (!rst_n) scrub_write_s4 |-> !write_s4 && !ht_bank_clear_valid;
+  endproperty
+  a_scrub_write_alone :
+  assert property (p_scrub_write_alone)
+  else $error("scrub write-back met a build write or a clear on the bucket port");
+
+  property p_scrub_write_own_slot;
+    @(posedge clk) disable iff (!rst_n) scrub_write_s4 |-> scrub_s4;
+  endproperty
+  a_scrub_write_own_slot :
+  assert property (p_scrub_write_own_slot)
+  else $error("scrub write-back without a scrub operation in stage 4");
+
+  property p_clear_without_scrub;
+    @(posedge clk) disable iff (!rst_n)
+    ht_bank_clear_valid |-> !scrub_s1 && !scrub_s2 && !scrub_s3 && !scrub_s4;
+  endproperty
+  a_clear_without_scrub :
+  assert property (p_clear_without_scrub)
+  else $error("bucket clear while a scrub operation is in the bank pipeline");
+
+  property p_build_after_scrub;
+    @(posedge clk) disable iff (!rst_n) ht_bank_build && scrub_s4 |-> !issue;
+  endproperty
+  a_build_after_scrub :
+  assert property (p_build_after_scrub)
+  else $error("build operation issued into the chunk slot of a scrub operation");
+
+  // ==========================================================================
   // TABLE CONTENTS
   // ==========================================================================
   property p_one_match;
-    @(posedge clk) disable iff (!rst_n) valid_s3 |-> $onehot0(
+    @(posedge clk) disable iff (!rst_n) valid_s3 && !scrub_s3 |-> $onehot0(
         way_match
     );
   endproperty

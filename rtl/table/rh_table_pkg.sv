@@ -23,7 +23,8 @@ package rh_table_pkg;
   // BUCKET ENTRY (32 bytes, key 0 in word 0)
   // ==========================================================================
   typedef struct packed {
-    logic [WORD_W-2-COUNT_W-2*CHUNK_W-FILL_W:0] reserved;
+    logic [WORD_W-3-COUNT_W-2*CHUNK_W-FILL_W:0] reserved;
+    logic                                       closed;    // tail chunk full, region used up
     logic [FILL_W-1:0]                          fill;      // rows in the tail chunk
     logic [CHUNK_W-1:0]                         tail;
     logic [CHUNK_W-1:0]                         head;
@@ -50,6 +51,24 @@ package rh_table_pkg;
   } chunk_t;
 
   localparam int unsigned CHUNK_DATA_W = $bits(chunk_t);
+
+  // ==========================================================================
+  // CHUNK APPEND
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    APPEND_NONE  = 2'd0,
+    APPEND_FRESH = 2'd1,  // first row of a chunk, written without a read
+    APPEND_MERGE = 2'd2   // read the tail chunk and add one row
+  } append_e;
+
+  typedef struct packed {
+    append_e            kind;
+    logic [FILL_W-1:0]  slot;
+    logic               link;     // the chunk fills up, write the next index
+    logic [CHUNK_W-1:0] address;
+    logic [CHUNK_W-1:0] next;
+    rowid_t             rowid;
+  } append_t;
 
   // ==========================================================================
   // BANK OPERATION AND RESULT
@@ -100,6 +119,7 @@ package rh_table_pkg;
 
   typedef struct packed {
     logic         valid;
+    logic         background;  // found by the scrubber, not by a job
     ras_kind_e    kind;
     mem_e         memory;
     ras_address_t address;

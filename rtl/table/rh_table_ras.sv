@@ -44,6 +44,10 @@ module rh_table_ras
     end
   end
 
+  // The log does not tell scrubber findings from a job's
+  logic unused_background;
+  assign unused_background = chosen.background;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ht_ras_event <= '0;

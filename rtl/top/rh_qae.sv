@@ -78,7 +78,7 @@ module rh_qae
     output logic                 irq_ras
 );
 
-  localparam int unsigned NUM_RAS_SOURCES = 5;
+  localparam int unsigned NUM_RAS_SOURCES = 6;
   localparam int unsigned NUM_MEMORIES = 6;
 
   // ==========================================================================
@@ -281,12 +281,14 @@ module rh_qae
   ras_inject_t [NUM_MEMORIES-1:0]    ras_mem_inject;
   logic        [NUM_MEMORIES-1:0]    mem_ras_inject_taken;
   ras_event_t                        rd_ras_event;
+  ras_event_t                        fe_ras_event;
   ras_event_t                        dec_ras_event;
   ras_event_t                        ht_ras_event;
   ras_event_t                        wr_ras_event;
   logic                              rd_ras_inject_taken;
   logic                              ht_ras_inject_taken_table;
   logic                              ht_ras_inject_taken_overflow;
+  logic                              ras_scrub_tick;
 
   // ==========================================================================
   // REGISTERS AND INTERRUPTS
@@ -395,7 +397,8 @@ module rh_qae
       .fe_seq_table_release_invalidate (fe_seq_table_release_invalidate),
       .seq_fe_table_invalid            (seq_fe_table_invalid),
       .seq_fe_table_recovery           (seq_fe_table_recovery),
-      .fe_soft_reset        (fe_soft_reset)
+      .fe_soft_reset        (fe_soft_reset),
+      .fe_ras_event         (fe_ras_event)
   );
 
   rh_job_sequencer u_sequencer (
@@ -631,6 +634,7 @@ module rh_qae
       .ht_ras_event                 (ht_ras_event),
       .ras_ht_inject_table          (ras_mem_inject[MEM_TABLE]),
       .ras_ht_inject_overflow       (ras_mem_inject[MEM_OVERFLOW]),
+      .ras_ht_scrub_tick            (ras_scrub_tick),
       .ht_ras_inject_taken_table    (ht_ras_inject_taken_table),
       .ht_ras_inject_taken_overflow (ht_ras_inject_taken_overflow)
   );
@@ -783,7 +787,7 @@ module rh_qae
   // RAS
   // ==========================================================================
   assign unit_ras_event = {
-    part_ras_event, wr_ras_event, ht_ras_event, dec_ras_event, rd_ras_event
+    fe_ras_event, part_ras_event, wr_ras_event, ht_ras_event, dec_ras_event, rd_ras_event
   };
 
   always_comb begin
@@ -811,6 +815,7 @@ module rh_qae
       .inject_taken      (mem_ras_inject_taken),
       .status            (ras_reg_status),
       .irq_ras           (irq_ras),
+      .scrub_tick        (ras_scrub_tick),
       .inject            (ras_mem_inject)
   );
 

@@ -33,6 +33,7 @@ module tb;
   logic         out_ready = 1'b0;
   ras_inject_t  inject_table = '0;
   ras_inject_t  inject_overflow = '0;
+  logic         scrub_tick = 1'b0;
   logic         cmd_ready;
   logic         in_ready;
   logic         out_valid;
@@ -66,6 +67,7 @@ module tb;
       .ht_ras_event                (ras_event),
       .ras_ht_inject_table         (inject_table),
       .ras_ht_inject_overflow      (inject_overflow),
+      .ras_ht_scrub_tick           (scrub_tick),
       .ht_ras_inject_taken_table   (taken_table),
       .ht_ras_inject_taken_overflow(taken_overflow)
   );
@@ -95,6 +97,25 @@ module tb;
     $display("ERROR at cycle %0d: %s", cycle, text);
     errors++;
   endfunction
+
+  // Scrub ticks every scrub_interval + 1 cycles while scrub_on is set
+  // or until scrub_budget ticks have been sent
+  bit                     scrub_on = 1'b0;
+  int unsigned            scrub_interval = 0;
+  int unsigned            scrub_countdown = 0;
+  int unsigned            scrub_budget = 0;
+  int unsigned            ras_by_memory[ras_kind_e][mem_e];
+
+  always @(posedge clk) begin
+    if ((scrub_on || scrub_budget != 0) && scrub_countdown == 0) begin
+      scrub_tick <= 1'b1;
+      scrub_countdown <= scrub_interval;
+      if (scrub_budget != 0) scrub_budget <= scrub_budget - 1;
+    end else begin
+      scrub_tick <= 1'b0;
+      if (scrub_countdown != 0) scrub_countdown <= scrub_countdown - 1;
+    end
+  end
 
   longint unsigned watchdog_cycles = WATCHDOG_CYCLES;
   initial void'($value$plusargs("watchdog=%d", watchdog_cycles));
@@ -164,6 +185,7 @@ module tb;
     end
     if (ras_event.valid) begin
       last_ras = ras_event;
+      ras_by_memory[ras_event.kind][ras_event.memory]++;
       if (ras_event.kind == RAS_UNCORRECTABLE) begin
         ras_uncorrectable++;
       end
@@ -780,9 +802,8 @@ module tb;
     end
     run_job(HT_OP_CLEAR, JOIN_INNER, 1'b0, rows);
     run_job(HT_OP_BUILD, JOIN_INNER, 1'b0, rows);
-    // The row that fills a chunk also takes the next one, so the region holds
-    // one row less than its chunks, plus the entry itself.
-    landed = CHUNK_ROWS * OVERFLOW_CHUNKS;
+    // The entry holds the first row and the region one duplicate per chunk row
+    landed = CHUNK_ROWS * OVERFLOW_CHUNKS + 1;
     check_done("chain overflow", CC_SUCCESS, rows.size(), landed, 8'h01);
   endtask
 
@@ -877,6 +898,145 @@ module tb;
     test_join(JOIN_INNER, 1'b0, 400, 300, 0);
   endtask
 
+  // Exactly the region's duplicates of one key, or one more
+  task automatic test_duplicates(input bit one_more);
+    row_s probe_rows[$];
+    row_s extra[$];
+    logic [63:0] key;
+    int unsigned stored;
+    key = random_word();
+    stored = 1 + CHUNK_ROWS * OVERFLOW_CHUNKS;
+    build_rows.delete();
+    for (int index = 0; index < int'(stored); index++) begin
+      build_rows.push_back(make_row(key, 0, 0));
+    end
+    if (one_more) begin
+      extra = build_rows;
+      extra.push_back(make_row(key, 0, 0));
+      run_job(HT_OP_CLEAR, JOIN_INNER, 1'b0, extra);
+      run_job(HT_OP_BUILD, JOIN_INNER, 1'b0, extra);
+      check_done("one duplicate past the region", CC_SUCCESS, extra.size(), stored, 8'h01);
+    end else begin
+      build(1'b0);
+      $display("%0d duplicates of one key stored without overflow", stored - 1);
+    end
+    probe_rows.push_back(make_row(key, 0, 0));
+    probe_rows.push_back(make_row(key ^ 64'h1, 0, 0));
+    probe_rows.push_back(make_row(key, 0, 0));
+    probe_and_check("probe of the duplicated key", probe_rows, JOIN_INNER, 1'b0);
+  endtask
+
+  // Sends one scrub pass: a tick for every scrub address of a bank, so each
+  // bucket half and chunk is read once, then lets the last events arrive.
+  task automatic scrub_pass();
+    ras_by_memory.delete();
+    scrub_budget = 2 * BUCKETS_PER_HALF;
+    @(posedge clk);
+    while (scrub_budget != 0) @(posedge clk);
+    repeat (64) @(posedge clk);
+  endtask
+
+  function automatic int unsigned ras_count(input ras_kind_e kind, input mem_e memory);
+    if (!ras_by_memory.exists(kind)) return 0;
+    if (!ras_by_memory[kind].exists(memory)) return 0;
+    return ras_by_memory[kind][memory];
+  endfunction
+
+  // An error injected on one write is found by the scrubber. A corrected word
+  // is written back, so the next pass and the probe find nothing; an
+  // uncorrectable one is left and fails the probe that reads it.
+  task automatic test_scrub(input mem_e memory, input bit double_bit);
+    row_s one[$];
+    row_s probe_rows[$];
+    int unsigned previous;
+    int unsigned pass_count[2];
+    ras_kind_e kind;
+    kind = double_bit ? RAS_UNCORRECTABLE : RAS_CORRECTABLE;
+    scrub_interval = 3;
+    build_rows.delete();
+    random_rows(build_rows, 300, 200, 0, 0);
+    build(1'b0);
+
+    if (memory == MEM_TABLE) begin
+      one.push_back(make_row(random_word(), 0, 0));
+      inject_table.single_bit <= !double_bit;
+      inject_table.double_bit <= double_bit;
+    end else begin
+      one.push_back(build_rows[0]);
+      one[0].rowid = 64'hD0D0;
+      inject_overflow.single_bit <= !double_bit;
+      inject_overflow.double_bit <= double_bit;
+    end
+    fork
+      begin
+        @(posedge clk);
+        while (!(taken_table || taken_overflow)) @(posedge clk);
+        inject_table <= '0;
+        inject_overflow <= '0;
+      end
+    join_none
+    run_job(HT_OP_BUILD, JOIN_INNER, 1'b0, one);
+    check_done("build with injection", CC_SUCCESS, 1, 1, 8'h00);
+    if (inject_table != '0 || inject_overflow != '0) begin
+      fail("injection not taken");
+    end
+    build_rows.push_back(one[0]);
+
+    previous = done_count;
+    for (int pass = 0; pass < 2; pass++) begin
+      scrub_pass();
+      pass_count[pass] = ras_count(kind, memory);
+      $display("scrub pass %0d: %0d %s events in %s, %0d in all", pass + 1, pass_count[pass],
+               kind.name(), memory.name(), ras_count(RAS_CORRECTABLE, MEM_TABLE) +
+               ras_count(RAS_CORRECTABLE, MEM_OVERFLOW) +
+               ras_count(RAS_UNCORRECTABLE, MEM_TABLE) +
+               ras_count(RAS_UNCORRECTABLE, MEM_OVERFLOW));
+      if (pass_count[pass] != (pass == 0 || double_bit ? 1 : 0)) begin
+        fail($sformatf("scrub pass %0d found the injected word %0d times", pass + 1,
+                       pass_count[pass]));
+      end
+      if (ras_count(RAS_UNCORRECTABLE, MEM_TABLE) + ras_count(RAS_UNCORRECTABLE, MEM_OVERFLOW) +
+          ras_count(RAS_CORRECTABLE, MEM_TABLE) + ras_count(RAS_CORRECTABLE, MEM_OVERFLOW) !=
+          pass_count[pass]) begin
+        fail($sformatf("scrub pass %0d reported other words", pass + 1));
+      end
+      if (last_ras.valid && pass_count[pass] != 0 && last_ras.unit != UNIT_TABLE) begin
+        fail("scrub event does not name the hash table");
+      end
+    end
+    if (done_count != previous) begin
+      fail("the scrubber ended a job");
+    end
+
+    probe_rows = build_rows;
+    probe_rows.shuffle();
+    if (double_bit) begin
+      previous = done_count;
+      send_command(HT_OP_PROBE, JOIN_INNER, 1'b0);
+      fork
+        drive_rows(probe_rows, 1'b0, 1'b0);
+      join_none
+      wait_done(previous, 100_000);
+      if (last_done.code != CC_ECC_ERROR || last_done.error_address[27:24] != memory) begin
+        fail($sformatf("probe over a word the scrubber left gave code %0h address %0h",
+                       last_done.code, last_done.error_address));
+      end
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+      disable fork;
+      in_valid <= 1'b0;
+      @(posedge clk);
+    end else begin
+      logic [7:0] expected[$];
+      longint unsigned records;
+      expected_output(probe_rows, JOIN_INNER, 1'b0, expected, records);
+      run_job(HT_OP_PROBE, JOIN_INNER, 1'b0, probe_rows);
+      check_done("probe after the scrub", CC_SUCCESS, probe_rows.size(), records, 8'h00);
+      check_output("probe after the scrub", expected);
+    end
+  endtask
+
   // Probe rate at half fill with uniform random keys
   task automatic test_rate(input int unsigned capacity, input int unsigned probes);
     row_s probe_rows[$];
@@ -932,6 +1092,7 @@ module tb;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
     if (!$value$plusargs("rows=%d", rows)) rows = 1000;
+    if ($value$plusargs("scrub=%d", scrub_interval)) scrub_on = 1'b1;
     process::self().srandom(seed_arg);
     seed = {$urandom, $urandom};
     reset_dut();
@@ -961,6 +1122,9 @@ module tb;
       "empty": test_empty();
       "input_error": test_input_error($test$plusargs("poison"));
       "queue_parity": test_queue_parity();
+      "duplicates": test_duplicates($test$plusargs("one_more"));
+      "scrub": test_scrub($test$plusargs("chunk") ? MEM_OVERFLOW : MEM_TABLE,
+                          $test$plusargs("double"));
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -22,6 +22,7 @@ module tb;
   ras_status_t                status;
   logic                       irq_ras;
   ras_inject_t [MEMORIES-1:0] inject;
+  logic                       scrub_tick;
 
   rh_ras #(
       .NUM_SOURCES (SOURCES),
@@ -40,6 +41,7 @@ module tb;
       .inject_taken     (inject_taken),
       .status           (status),
       .irq_ras          (irq_ras),
+      .scrub_tick       (scrub_tick),
       .inject           (inject)
   );
 
@@ -60,6 +62,9 @@ module tb;
   int                         multi_logs;
   int                         handoffs;
   int                         irq_raised;
+  logic                       model_scrub_tick;
+  logic        [        15:0] model_scrub_countdown;
+  int                         scrub_ticks;
 
   task automatic fail(string message);
     errors++;
@@ -75,6 +80,8 @@ module tb;
   task automatic model_reset();
     model = '0;
     model_inject = '0;
+    model_scrub_tick = 1'b0;
+    model_scrub_countdown = '0;
     foreach (history[stage]) history[stage] = '0;
   endtask
 
@@ -137,6 +144,18 @@ module tb;
     if (corrected > 0) model.irq_status[0] = 1'b1;
     if (uncorrected > 0) model.irq_status[1] = 1'b1;
 
+    // Scrub ticks
+    if (!cfg.scrub_enable) begin
+      model_scrub_countdown = '0;
+      model_scrub_tick = 1'b0;
+    end else if (model_scrub_countdown == '0) begin
+      model_scrub_countdown = cfg.scrub_interval;
+      model_scrub_tick = 1'b1;
+    end else begin
+      model_scrub_countdown = model_scrub_countdown - 1'b1;
+      model_scrub_tick = 1'b0;
+    end
+
     // Injection
     for (int memory = 0; memory < MEMORIES; memory++) begin
       if ((inject_arm_single || inject_arm_double) && int'(cfg.inject_memory) == memory) begin
@@ -158,6 +177,10 @@ module tb;
       fail($sformatf("irq_ras %b, status %b, enable %b", irq_ras, model.irq_status, irq_enable));
     end
     if (irq_ras) irq_raised++;
+    if (scrub_tick !== model_scrub_tick) begin
+      fail($sformatf("scrub_tick %b, expected %b", scrub_tick, model_scrub_tick));
+    end
+    if (scrub_tick) scrub_ticks++;
   endtask
 
   // ==========================================================================
@@ -205,6 +228,10 @@ module tb;
     clear_counters <= allow_counter_clear && ($urandom_range(999, 0) < 5);
     clear_irq <= 2'($urandom_range(99, 0) < 5 ? $urandom_range(3, 1) : 0);
     if ($urandom_range(99, 0) < 2) irq_enable <= 2'($urandom_range(3, 0));
+    if ($urandom_range(999, 0) < 3) cfg.scrub_enable <= !cfg.scrub_enable;
+    if ($urandom_range(999, 0) < 3) begin
+      cfg.scrub_interval <= ($urandom_range(3, 0) == 0) ? 16'($urandom) : 16'($urandom_range(20, 0));
+    end
     inject_arm_single <= $urandom_range(99, 0) < 3;
     inject_arm_double <= $urandom_range(99, 0) < 3;
     cfg.inject_memory <= mem_e'($urandom_range(7, 0));
@@ -226,6 +253,7 @@ module tb;
 
     cfg = '0;
     cfg.scrub_interval = 16'd100;
+    cfg.scrub_enable = 1'b1;
     irq_enable = 2'b11;
     event_percent = 5;
     drive_idle();
@@ -243,7 +271,7 @@ module tb;
         #3 rst_n = 1'b0;
         model_reset();
         @(posedge clk);
-        if (status !== '0 || inject !== '0 || irq_ras) fail("state survived reset");
+        if (status !== '0 || inject !== '0 || irq_ras || scrub_tick) fail("state survived reset");
         #2 rst_n = 1'b1;
       end
       cycle(1'b1);
@@ -269,9 +297,10 @@ module tb;
     if (multi_logs == 0) fail("never logged one of several errors in a cycle");
     if (handoffs == 0) fail("no injection was handed off");
     if (irq_raised == 0) fail("irq_ras never rose");
+    if (scrub_ticks == 0) fail("no scrub tick was seen");
     $display("ras: %0d overruns, %0d saturating updates, %0d logs among several errors,", overruns,
-             saturations, multi_logs, " %0d injection hand-offs, %0d irq cycles", handoffs,
-             irq_raised);
+             saturations, multi_logs, " %0d injection hand-offs, %0d irq cycles, %0d scrub ticks", handoffs,
+             irq_raised, scrub_ticks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
