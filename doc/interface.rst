@@ -162,13 +162,71 @@ RAS registers
    * - 0x011C
      - SCRUB_CONTROL
      - RW
-     - [0] ENABLE, [31:16] INTERVAL in idle cycles
+     - [0] ENABLE, [31:16] INTERVAL. A scrub request goes to every scrubbed memory once every INTERVAL + 1 cycles while ENABLE is set (section Scrubbing)
    * - 0x0120
      - INJECT
      - RW
      - [0] SINGLE (W1S), [1] DOUBLE (W1S), [7:4] MEMORY (RW). A set SINGLE or DOUBLE arms a one-shot flip of one or two data bits on the next write to the selected memory. Reads return the armed state of the selected memory in [1:0].
 
-KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. MEMORY is 0 reassembly buffer, 1 hash table buckets, 2 hash table overflow chunks, 3 run buffer, 4 partition buffers, 5 datapath FIFOs. UNIT is the completion detail unit number below. The first error is logged and held until RAS_CLEAR. A later error while the log is valid sets LOG_OVERRUN.
+KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the completion detail unit number below, and MEMORY names the memory as in the table below. The first error is logged and held until RAS_CLEAR. A later error while the log is valid sets LOG_OVERRUN. Errors found by the scrubber are logged and counted like those that a job finds.
+
+.. list-table:: Memory identifiers
+   :header-rows: 1
+
+   * - MEMORY
+     - Memory
+     - Protection
+     - RAS_LOG_ADDRESS
+   * - 0
+     - read engine reassembly buffer
+     - SECDED
+     - line
+   * - 1
+     - hash table buckets
+     - SECDED
+     - [13:10] bank, [9] half (1 right), [8:0] bucket row
+   * - 2
+     - hash table overflow chunks
+     - SECDED
+     - [13:10] bank, [8:0] chunk
+   * - 3
+     - sort run buffer
+     - SECDED
+     - line
+   * - 4
+     - partition buffers
+     - SECDED
+     - word
+   * - 5
+     - other datapath FIFOs (table input, bank and result queues, page parser FIFOs, write engine FIFOs and line buffer)
+     - parity, SECDED in the write engine line buffer
+     - FIFO number inside its unit
+   * - 6
+     - hash table retirement buffer
+     - SECDED
+     - retirement index
+   * - 7
+     - page decoder null bitmap buffers
+     - SECDED
+     - column slot
+   * - 8
+     - page decoder value queues
+     - parity
+     - column slot
+   * - 9
+     - front end stream 0 read queue and status queue
+     - parity
+     - 0 read queue, 1 status queue
+   * - 10
+     - sequencer list of saved BUILDs
+     - SECDED
+     - entry
+   * - 11
+     - merge-join build group buffer
+     - SECDED
+     - entry
+
+Values 12 to 15 are not used.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -515,7 +573,13 @@ PROBE must use the seed and key configuration of the BUILDs that filled the tabl
 
 The input parameters of every BUILD since the last NEW are kept for recovery, up to eight. A ninth BUILD without NEW fails with TABLE_ERROR and invalidates the table. Software must leave those input buffers unchanged until the table is released.
 
-The table holds 65,536 distinct keys (16 banks, two halves of 256 buckets, 8 ways). A key can go only to its two candidate buckets, so the fill at the first overflow depends on the keys. Duplicates of a stored key take no way: each bank holds 2,048 of them in its overflow region.
+The table holds 65,536 distinct keys (16 banks, two halves of 256 buckets, 8 ways). A key can go only to its two candidate buckets, so the fill at the first overflow depends on the keys. Duplicates of a stored key take no way. They go to their bank's overflow region of 512 chunks, each holding four row identifiers, in build order:
+
+* a key's first duplicate takes a free chunk, and overflows if none is left;
+* the duplicate that fills a chunk (the 4th, 8th, and so on of its key) also takes the key's next chunk, or closes the key's chain when no chunk is left;
+* a duplicate of a key whose chain is closed overflows.
+
+One key alone can therefore store 2,048 duplicates in its bank, and its 2,049th overflows. Keys that share a bank share its chunks.
 
 PROBE
 ~~~~~
@@ -666,6 +730,8 @@ Every error is contained to its job. The job stops, its reads drain and its writ
      - the ring's ERROR flag is set
    * - an uncorrectable error in the hash table
      - the job fails with ECC_ERROR and the table is invalid
+   * - an uncorrectable error or a parity error in other data of a job
+     - the job that consumes the data fails with ECC_ERROR (section Poison)
    * - a correctable error
      - corrected, counted, logged, and FLAGS bit 2 set
    * - ring ABORT
@@ -674,6 +740,53 @@ Every error is contained to its job. The job stops, its reads drain and its writ
      - no new job starts, the running job finishes, STATUS.QUIESCED is set once nothing is outstanding
 
 A faulted job reports within 2,000 cycles of its last outstanding read response.
+
+Poison
+~~~~~~
+
+Data read with an uncorrectable error, or popped from a FIFO with a parity error, is poisoned. The error is counted in RAS_UNCORRECTED and logged when it is found. Poison travels with the data only as far as the first unit that acts on it, and that unit fails the job with ECC_ERROR and DETAIL naming itself. No unit passes poisoned data on as good data, and the failed job's output buffers are undefined like those of every failed job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where the error is found
+     - What happens
+   * - reassembly buffer, a descriptor line
+     - handled as a bus error on a descriptor read: the ring stops, because no job has started yet
+   * - reassembly buffer, a parameter block line
+     - the job fails with ECC_ERROR, DETAIL the front end, ERROR_ADDRESS the line
+   * - reassembly buffer, a page or record line
+     - the page decoder drops the line and fails the job with ECC_ERROR, ERROR_ADDRESS the line
+   * - reassembly buffer, a merge leaf line
+     - the line's records carry the poison through the merge tree, and the sort unit fails the job when one of them reaches its writer
+   * - null bitmap buffer or value queue
+     - the page decoder fails the job with ECC_ERROR, ERROR_ADDRESS the page
+   * - hash table bucket, overflow chunk, retirement buffer, or a table FIFO
+     - the hash table fails the job with ECC_ERROR. ERROR_ADDRESS holds MEMORY in [27:24] and the log address below it. A bucket or chunk error also makes the table invalid
+   * - partition buffers or partitioner queues
+     - the partitioner fails the job with ECC_ERROR
+   * - run buffer
+     - the records read carry the poison as for a merge leaf line
+   * - write engine FIFOs or line buffer
+     - the write engine fails the job with ECC_ERROR. A burst whose address was already issued still gets all its data beats
+
+The filter unit, the hash unit, the partitioner and the hash table also accept a poison flag on the row beats that the page decoder sends. The filter unit and the partitioner fail the job on it, and the hash table stops taking rows. The page decoder in this release fails the job itself instead of sending poisoned rows.
+
+Scrubbing
+~~~~~~~~~
+
+While SCRUB_CONTROL.ENABLE is set, the RAS unit sends a scrub request every INTERVAL + 1 cycles. Each scrubbed memory holds one request and serves it with one scrub read in a cycle in which its own port is idle. A request that arrives while the previous one is still waiting is merged with it. A scrub read that finds a corrected error writes the corrected word back, counts it in RAS_CORRECTED and logs it. One that finds an uncorrectable error counts and logs it and leaves the word as it is, so the job that next reads the word fails. Scrub findings belong to no job: they never fail a job, set FLAGS bit 2 or end a job early.
+
+In this release the hash table is scrubbed. Each bank walks 512 scrub addresses in order and wraps. Scrub address a reads bucket row a[7:0] of half a[8] (1 right) and overflow chunk a, and only errors of that half and that chunk are reported. A bank issues a scrub read only in a cycle in which its operation queue is empty, as an operation of its own pipeline, so a correction never races an insert or a probe:
+
+* the corrected bucket half is written back four cycles after its read, a build operation on that bucket waits for it, and the scrub read waits for older build writes to that bucket;
+* the corrected chunk is written back four cycles after its read, unless an insert wrote that chunk in between, in which case the newer data stands;
+* a chunk scrub read or write-back that meets a probe's chain walk in its cycle is dropped, and that chunk is scrubbed again on the next pass;
+* no scrub read is issued while the table is being cleared, nor before its first clear after a reset, because until then the table holds words that were never written.
+
+The clear writes every bucket and every overflow chunk, so that a scrub never finds an error in a word that the engine did not write.
+
+On an idle table with INTERVAL 0, one pass over every bank takes 512 cycles. The other SECDED memories are not scrubbed in this release. For them the rule will be the same as for a chunk: the RAM wrapper reads a word in a cycle in which its port is idle and writes the corrected word back only if no write reached that address in between.
 
 Interrupts
 ----------

@@ -41,11 +41,11 @@ Built and tested in this release:
 - A hash table of 16 SECDED banks holding 64K entries in two-choice 8-way buckets, an overflow region for duplicates, 4 probe lanes, and a retirement buffer that keeps matches in probe order and duplicates in build order.
 - A write engine with write combining, 4 KB splitting, per-job B-response tracking, buffer bounds checks and overflow errors.
 - Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce.
-- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt and one-shot error injection into the memories.
+- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and a scrubber that walks the hash table banks and writes corrected words back.
 
 Built but held back: the sort unit (a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer in 16 leaf regions, merge passes through memory and a merge-join stage) passes its own benches but failed its top-level runs when it was wired in (Known issues), so this release leaves it out of `rh_qae`. It is linted and elaborated as its own build (`rtl/rh_sort_unit.f`), and SORT and SMJ complete with UNSUPPORTED.
 
-Not built yet: a PROBE on a table that overflowed completes with UNSUPPORTED, because the recovery controller is not in this release. The scrubber is not built, so SCRUB_CONTROL has no effect.
+Not built yet: a PROBE on a table that overflowed completes with UNSUPPORTED, because the recovery controller is not in this release. The scrubber covers the hash table only.
 
 ## Layout of the repository
 
@@ -125,7 +125,7 @@ The read engine fell from 116,514 cells to 94,302 in this release, mostly becaus
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
 - SORT and SMJ complete with UNSUPPORTED: the sort unit passes its own benches, but it failed its top-level runs, and with it the top-level simulation ran at about 600 cycles per second, so this release leaves it out of `rh_qae`. The merge-pass rate on presorted keys (3.13) is under the 3.6 target in its bench.
-- The recovery controller and the scrubber are not built, so a PROBE after a table overflow completes with UNSUPPORTED and SCRUB_CONTROL has no effect.
+- The recovery controller is not built, so a PROBE after a table overflow completes with UNSUPPORTED. The scrubber covers the hash table only.
 - The mixed-traffic runs (`top.mix_*`) fail, because they post SORT and SMJ jobs.
 - A ring reset in mid-PARTITION never ends (`top.partition_errors`), and the scatter pass at the top level runs at 2.2 records per cycle against 4, because its writes leave as single-line bursts.
 - 600 MHz is not shown for the whole design: after buffering, the read engine and the front end still fail, and the whole design did not finish synthesis. No layout was run.
