@@ -105,6 +105,7 @@ module tb;
   int unsigned            scrub_countdown = 0;
   int unsigned            scrub_budget = 0;
   int unsigned            ras_by_memory[ras_kind_e][mem_e];
+  int unsigned            ras_shown = 4;  // events printed in this scrub pass
 
   always @(posedge clk) begin
     if ((scrub_on || scrub_budget != 0) && scrub_countdown == 0) begin
@@ -186,6 +187,11 @@ module tb;
     if (ras_event.valid) begin
       last_ras = ras_event;
       ras_by_memory[ras_event.kind][ras_event.memory]++;
+      if (ras_shown < 4) begin
+        $display("RAS event: %s in %s at %h", ras_event.kind.name(), ras_event.memory.name(),
+                 ras_event.address);
+        ras_shown++;
+      end
       if (ras_event.kind == RAS_UNCORRECTABLE) begin
         ras_uncorrectable++;
       end
@@ -930,6 +936,7 @@ module tb;
   // bucket half and chunk is read once, then lets the last events arrive.
   task automatic scrub_pass();
     ras_by_memory.delete();
+    ras_shown = 0;
     scrub_budget = 2 * BUCKETS_PER_HALF;
     @(posedge clk);
     while (scrub_budget != 0) @(posedge clk);
