@@ -200,7 +200,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The partitioner's scatter pass measured 3.90 records per cycle at fan-out 16 and 3.93 at fan-out 256 in its bench, below the 4 records per cycle of the plan. The write port takes one line per cycle, and each partition's partial first line costs a line of its own. Its RAM is about 54 KB (32 KB of write-combining buffer, 16 KB of null staging and small tables), above the 32 KB of the plan.
 * The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED.
 * The scrubber walks the hash table only. The other SECDED memories (reassembly buffer, run buffer, partition buffers, null bitmap buffers, retirement buffer, write engine line buffer, saved BUILD list and merge-join group buffer) are not scrubbed, because their RAM wrappers have no scrub port yet. No top-level run enables SCRUB_CONTROL.
-* Timing at 600 MHz is shown for some units only. After buffering before placement, the read engine (-488.6 ps), the write engine (-695.9 ps between flops), a table bank (-198.7 ps), the filter unit (-478.8 ps on its 64-bit row counters) and the job front end (-86.9 ps, on the soft reset input) still fail, and the whole design, the page decoder and the partitioner were not timed in this release. No RTL fix for these paths has been made yet.
+* Timing at 600 MHz is shown for some units only. After buffering before placement, the read engine (-488.6 ps), the write engine (-695.9 ps between flops), the hash table outside its banks (-809.6 ps), the filter unit (-478.8 ps on its 64-bit row counters) and the job front end (-86.9 ps, on the soft reset input) still fail, and the whole design, the page decoder and the partitioner were not timed in this release. In the hash table the worst path runs from one bank's result queue through the retirement buffer's ready into another bank's result queue, whose parity flag then reaches the error capture, and the lane steering into the bank queues fails as well. A table bank meets timing (+0.3 ps) since its key 1 enable is registered and its chunk merge read is issued from a register, and no other of these paths has an RTL fix yet.
 * ``make pnr`` and the gate-level simulation from unknown values were not run.
 * Coverage and formal targets are not built, and no tool measures line, branch or functional coverage.
 * The mutant table holds 29 rows, one short of 30, and none of them is in the new units.

@@ -113,10 +113,11 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each uni
 | `rh_job_frontend` | 52,842 | 58,665 | 0 | -86.9 (soft reset input), +103.1 between flops | `make synth SYNTH_TOP=rh_job_frontend` |
 | `rh_read_engine` | 94,302 | 108,131 | 72 | -488.6 | `make synth SYNTH_TOP=rh_read_engine` |
 | `rh_write_engine` | 172,082 | | 18 | -695.9 | `make synth SYNTH_TOP=rh_write_engine` |
-| `rh_table_bank`, one of 16 | 110,956 | | 42 | -198.7 (key 1 enable input), -25.1 between flops | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_table_bank`, one of 16 | 118,300 | 132,745 | 42 | +0.3 | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_hash_table` without its banks | 502,191 | | 0 | -809.6 (retirement ready into the bank result queues, then their parity flag into the error capture) | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_filter_unit` | 88,522 | | 0 | -478.8 (row counters) | `make synth SYNTH_TOP=rh_filter_unit` |
 | `rh_page_decoder` | 427,649 | | 63 | not timed, buffering stopped | `make synth SYNTH_TOP=rh_page_decoder` |
-| `rh_ras`, `rh_partitioner`, `rh_hash_table` as a whole and `rh_qae` | | | | not finished in this release | `make synth` |
+| `rh_ras`, `rh_partitioner` and `rh_qae` | | | | not finished in this release | `make synth` |
 
 The read engine fell from 116,514 cells to 94,302 in this release, mostly because the banked RAM wrapper now shares one SECDED encoder and decoder among its banks.
 
