@@ -210,6 +210,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The front end's FIFOs report parity errors to the RAS unit but fail no job. A parity error in the stream 0 read queue or the status queue leaves the ring of the line or the tag of the job unknown, so the job that consumes it cannot be named yet. No run injects such an error.
 * The write engine logs parity errors of its FIFOs but fails no job on them, and it does not report errors of its line buffer, against the specification (section Poison).
 * The sequencer's saved BUILD list and the merge-join group buffer have memory ids but send no RAS events.
+* The reference model lets a bank hold 2,048 duplicates whatever their keys, while the engine fills its overflow region by chunks of four per key with one chunk taken ahead (interface specification, section BUILD). The two agree for one key, but for several duplicated keys in one bank the engine can overflow first. No top-level run comes near the region's limit.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only by their own benches.
 * Scrub events of the 16 banks share the table's one RAS event port, one pending event per bank. A correctable event that finds its bank's previous one still waiting is dropped from the log and the counter, although the word is still written back.
 * The filter unit writes records of two keys at two per cycle (48 bytes), so a FILTER of two-key records that selects more than a quarter of its rows is limited by its output.
