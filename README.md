@@ -90,7 +90,8 @@ Every figure below was measured in this release by the make target named beside 
 | Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 9, measured before the filter unit and partitioner were wired in | `make test` (top.slverr_last_beat) |
 | Table fill at the first overflow, uniform random keys | well past half | 0.779 | `make test` (top.half_fill_1) |
 | Table fill at the first overflow, three seeds | well past half | 0.783, 0.800, 0.800 | `make test` (hash_table.fill_seed1 to fill_seed3) |
-| Table clear | at most 1,024 cycles | 260 cycles | `make test` (hash_table.clear) |
+| Table clear, buckets and overflow chunks | at most 1,024 cycles | 524 cycles | `make test` (hash_table.clear) |
+| Probes per cycle in the hash table alone, half full, a scrub request every 16 cycles | | 3.96 | `make test` (hash_table.rate_half_fill_scrub) |
 | Read engine lines per cycle, all consumers ready | 1.0 (64 B) | 1.000 | `make test` (read_engine.rate) |
 | Write engine bytes per cycle on one long stream | 64 | 63.41 | `make test` (write_engine.rate) |
 | Decoder rows per cycle, one 64-bit key column | 8 | 7.93 | `make test` (page_decoder.rate) |
