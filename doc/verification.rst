@@ -37,7 +37,7 @@ Unit benches
      - the hash against a testbench implementation written from the specification, and uniformity of the table fields within one partition
    * - ``hash_table``
      - hash table
-     - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, and the probe rate
+     - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, and joins and the probe rate with scrub requests running
    * - ``frontend``, ``sequencer``
      - job front end and sequencer
      - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, and the sequencer's checks, table states, error paths and hand-off of unit jobs
@@ -238,6 +238,9 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED. The recovery runs (``recovery_*``) check the specified result against the model and are listed as failing. We also ran them against a copy of the design with the recovery controller under development wired in. There ``recovery_inner``, ``recovery_semi``, ``recovery_anti``, ``recovery_scratch``, ``recovery_overflow``, ``recovery_bus_error`` and ``recovery_reset_ring`` passed. ``recovery_depth2``, ``recovery_depth3`` and the second PROBE of ``recovery_twice`` ended in OVERFLOW, and ``recovery_capacity`` succeeded with wrong records, each with copied (key, row identifier) records in output 0. ``recovery_smj_fallback`` completed with UNSUPPORTED because SMJ is not built, and ``recovery_abort`` failed only because the model compared the flags of the aborted PROBE, which the model no longer does (not run again since).
 * The scrubber is not built, so SCRUB_CONTROL has no effect.
 * Timing at 600 MHz is shown for some units only. After buffering before placement, the read engine (-488.6 ps), the write engine (-695.9 ps between flops), a table bank (-198.7 ps), the filter unit (-478.8 ps on its 64-bit row counters) and the job front end (-86.9 ps, on the soft reset input) still fail, and the whole design, the page decoder and the partitioner were not timed in this release. No RTL fix for these paths has been made yet.
+* The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED.
+* The scrubber walks the hash table only. The other SECDED memories (reassembly buffer, run buffer, partition buffers, null bitmap buffers, retirement buffer, write engine line buffer, saved BUILD list and merge-join group buffer) are not scrubbed, because their RAM wrappers have no scrub port yet. No top-level run enables SCRUB_CONTROL.
+* Timing at 600 MHz is shown for some units only. After buffering before placement, the read engine (-488.6 ps), the write engine (-695.9 ps between flops), the hash table outside its banks (-809.6 ps), the filter unit (-478.8 ps on its 64-bit row counters) and the job front end (-86.9 ps, on the soft reset input) still fail, and the whole design, the page decoder and the partitioner were not timed in this release. In the hash table the worst path runs from one bank's result queue through the retirement buffer's ready into another bank's result queue, whose parity flag then reaches the error capture, and the lane steering into the bank queues fails as well. A table bank meets timing (+0.3 ps) since its key 1 enable is registered and its chunk merge read is issued from a register, and no other of these paths has an RTL fix yet.
 * ``make pnr`` and the gate-level simulation from unknown values were not run.
 * Coverage and formal targets are not built, and no tool measures line, branch or functional coverage.
 * The mutant table holds 29 rows, one short of 30, and none of them is in the new units.
@@ -247,6 +250,10 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The passing top-level tests access the registers a few cycles after a soft or ring reset ends. The runs that access them in the first cycle after (``mix_reset_soft`` and ``mix_reset_ring``) are among the failing mixed runs. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.55 per cycle) is measured with no backpressure on the manager port.
-* A bank of the hash table holds 2,047 duplicates in its overflow region, one fewer than the 2,048 of the specification, because the row that fills a chunk claims the next one. No top-level run reaches that limit.
-* The front end's FIFOs report parity errors only to their checker, because the front end has no RAS event port. The decoder's bitmap buffers and value queues and the table's retirement buffer report under the datapath FIFO memory id, because the memory id list has no entries for them.
+* The front end's FIFOs report parity errors to the RAS unit but fail no job. A parity error in the stream 0 read queue or the status queue leaves the ring of the line or the tag of the job unknown, so the job that consumes it cannot be named yet. No run injects such an error.
+* The write engine logs parity errors of its FIFOs but fails no job on them, and it does not report errors of its line buffer, against the specification (section Poison).
+* The sequencer's saved BUILD list and the merge-join group buffer have memory ids but send no RAS events.
+* The reference model lets a bank hold 2,048 duplicates whatever their keys, while the engine fills its overflow region by chunks of four per key with one chunk taken ahead (interface specification, section BUILD). The two agree for one key, but for several duplicated keys in one bank the engine can overflow first. No top-level run comes near the region's limit.
+* The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only by their own benches.
+* Scrub events of the 16 banks share the table's one RAS event port, one pending event per bank. A correctable event that finds its bank's previous one still waiting is dropped from the log and the counter, although the word is still written back.
 * The filter unit writes records of two keys at two per cycle (48 bytes), so a FILTER of two-key records that selects more than a quarter of its rows is limited by its output.

@@ -41,11 +41,11 @@ Built and tested in this release:
 - A hash table of 16 SECDED banks holding 64K entries in two-choice 8-way buckets, an overflow region for duplicates, 4 probe lanes, and a retirement buffer that keeps matches in probe order and duplicates in build order.
 - A write engine with write combining, 4 KB splitting, per-job B-response tracking, buffer bounds checks and overflow errors.
 - Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce.
-- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt and one-shot error injection into the memories.
+- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and a scrubber that walks the hash table banks and writes corrected words back.
 
 Built but held back: the sort unit (a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer in 16 leaf regions, merge passes through memory and a merge-join stage) passes its own benches but failed its top-level runs when it was wired in (Known issues), so this release leaves it out of `rh_qae`. It is linted and elaborated as its own build (`rtl/rh_sort_unit.f`), and SORT and SMJ complete with UNSUPPORTED.
 
-Not built yet: a PROBE on a table that overflowed completes with UNSUPPORTED, because the recovery controller is not in this release. The scrubber is not built, so SCRUB_CONTROL has no effect.
+Not built yet: a PROBE on a table that overflowed completes with UNSUPPORTED, because the recovery controller is not in this release. The scrubber covers the hash table only.
 
 ## Layout of the repository
 
@@ -90,7 +90,8 @@ Every figure below was measured in this release by the make target named beside 
 | Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 9, measured before the filter unit and partitioner were wired in | `make test` (top.slverr_last_beat) |
 | Table fill at the first overflow, uniform random keys | well past half | 0.779 | `make test` (top.half_fill_1) |
 | Table fill at the first overflow, three seeds | well past half | 0.783, 0.800, 0.800 | `make test` (hash_table.fill_seed1 to fill_seed3) |
-| Table clear | at most 1,024 cycles | 260 cycles | `make test` (hash_table.clear) |
+| Table clear, buckets and overflow chunks | at most 1,024 cycles | 524 cycles | `make test` (hash_table.clear) |
+| Probes per cycle in the hash table alone, half full, a scrub request every 16 cycles | | 3.96 | `make test` (hash_table.rate_half_fill_scrub) |
 | Read engine lines per cycle, all consumers ready | 1.0 (64 B) | 1.000 | `make test` (read_engine.rate) |
 | Write engine bytes per cycle on one long stream | 64 | 63.41 | `make test` (write_engine.rate) |
 | Decoder rows per cycle, one 64-bit key column | 8 | 7.93 | `make test` (page_decoder.rate) |
@@ -113,10 +114,11 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each uni
 | `rh_job_frontend` | 52,842 | 58,665 | 0 | -86.9 (soft reset input), +103.1 between flops | `make synth SYNTH_TOP=rh_job_frontend` |
 | `rh_read_engine` | 94,302 | 108,131 | 72 | -488.6 | `make synth SYNTH_TOP=rh_read_engine` |
 | `rh_write_engine` | 172,082 | | 18 | -695.9 | `make synth SYNTH_TOP=rh_write_engine` |
-| `rh_table_bank`, one of 16 | 110,956 | | 42 | -198.7 (key 1 enable input), -25.1 between flops | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_table_bank`, one of 16 | 118,300 | 132,745 | 42 | +0.3 | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_hash_table` without its banks | 502,191 | | 0 | -809.6 (retirement ready into the bank result queues, then their parity flag into the error capture) | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_filter_unit` | 88,522 | | 0 | -478.8 (row counters) | `make synth SYNTH_TOP=rh_filter_unit` |
 | `rh_page_decoder` | 427,649 | | 63 | not timed, buffering stopped | `make synth SYNTH_TOP=rh_page_decoder` |
-| `rh_ras`, `rh_partitioner`, `rh_hash_table` as a whole and `rh_qae` | | | | not finished in this release | `make synth` |
+| `rh_ras`, `rh_partitioner` and `rh_qae` | | | | not finished in this release | `make synth` |
 
 The read engine fell from 116,514 cells to 94,302 in this release, mostly because the banked RAM wrapper now shares one SECDED encoder and decoder among its banks.
 
@@ -125,7 +127,7 @@ The read engine fell from 116,514 cells to 94,302 in this release, mostly becaus
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
 - SORT and SMJ complete with UNSUPPORTED: the sort unit passes its own benches, but it failed its top-level runs, and with it the top-level simulation ran at about 600 cycles per second, so this release leaves it out of `rh_qae`. The merge-pass rate on presorted keys (3.13) is under the 3.6 target in its bench.
-- The recovery controller and the scrubber are not built, so a PROBE after a table overflow completes with UNSUPPORTED and SCRUB_CONTROL has no effect.
+- The recovery controller is not built, so a PROBE after a table overflow completes with UNSUPPORTED. The scrubber covers the hash table only.
 - The mixed-traffic runs (`top.mix_*`) fail, because they post SORT and SMJ jobs.
 - A ring reset in mid-PARTITION never ends (`top.partition_errors`), and the scatter pass at the top level runs at 2.2 records per cycle against 4, because its writes leave as single-line bursts.
 - 600 MHz is not shown for the whole design: after buffering, the read engine and the front end still fail, and the whole design did not finish synthesis. No layout was run.
