@@ -107,7 +107,7 @@ Global registers
    * - 0x0004
      - CAPABILITIES
      - RO
-     - [3:0] rings minus 1 (7), [15:8] bitmap of supported opcodes (bit n for opcode n, 0x36 for FILTER, PARTITION, BUILD and PROBE in this release), [23:16] log2 of table entries (16), [31:24] log2 of read slots (5)
+     - [3:0] rings minus 1 (7), [15:8] bitmap of supported opcodes (bit n for opcode n, 0x7E for FILTER, PARTITION, SORT, BUILD, PROBE and SMJ), [23:16] log2 of table entries (16), [31:24] log2 of read slots (5)
    * - 0x0008
      - CONTROL
      - RW
@@ -557,8 +557,6 @@ FANOUT_LOG2 outside 4 to 8, or RADIX_SHIFT + FANOUT_LOG2 above 32, fails the job
 
 SORT
 ~~~~
-
-In this release SORT and SMJ complete with UNSUPPORTED and write nothing but their status, because the sort unit is not part of this release's engine. The rules below are those that the sort unit implements.
 
 SORT reads side A and writes its records to output 0 in the sort order of the section on null keys, with the null array in output 2 when OUTPUT_NULLS is set. Records that are equal in every field may leave in either order, because they cannot be told apart. ROWS_IN and ROWS_OUT both count the rows.
 

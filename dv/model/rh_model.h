@@ -26,6 +26,12 @@ enum {
   RH_PAGE_MAGIC = 0x47504852
 };
 
+// Opcode bitmaps of CAPABILITIES[15:8]
+enum {
+  RH_OPCODES_RELEASE = 0x7E,  // every opcode
+  RH_OPCODES_ALL = 0x7E
+};
+
 // Opcodes and join kinds
 enum {
   RH_OP_FILTER = 1,
@@ -244,6 +250,7 @@ int rh_model_table_builds(void);  // BUILDs since NEW
 unsigned int rh_model_global_status_table(void);  // expected STATUS bits 8:3, in place
 void rh_model_set_choice(int policy);  // RH_CHOICE_*, default RH_CHOICE_LESS_FULL
 void rh_model_set_strict(int strict);  // also check fields whose rule the model had to guess
+void rh_model_set_opcodes(unsigned int bitmap);  // opcodes built, as CAPABILITIES[15:8]; default RH_OPCODES_RELEASE
 void rh_model_set_verbose(int level);
 void rh_model_set_max_prints(int count);  // mismatches printed per check, default 16
 

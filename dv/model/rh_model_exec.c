@@ -445,19 +445,12 @@ static void rule_add(rh_rules_t *rules, int code, int detail, rh_u64 address) {
 static int opcode_known(int opcode) { return opcode >= RH_OP_FILTER && opcode <= RH_OP_SMJ; }
 
 // The specification's CAPABILITIES value lists the opcodes of this release.
-// SORT and SMJ complete with UNSUPPORTED until the sort unit is released, but
-// their predictions stay in place for the runs that exercise them.
-static int opcode_built(int opcode) {
-  switch (opcode) {
-    case RH_OP_FILTER:
-    case RH_OP_PARTITION:
-    case RH_OP_BUILD:
-    case RH_OP_PROBE:
-      return 1;
-    default:
-      return 0;
-  }
-}
+// An opcode left out of the bitmap completes with UNSUPPORTED.
+static unsigned int opcodes_built = RH_OPCODES_RELEASE;
+
+void rh_model_set_opcodes(unsigned int bitmap) { opcodes_built = bitmap; }
+
+static int opcode_built(int opcode) { return opcode_known(opcode) && ((opcodes_built >> opcode) & 1); }
 
 // ============================================================================
 // EXECUTOR

@@ -162,6 +162,7 @@ package rh_model_pkg;
   import "DPI-C" function int unsigned rh_model_global_status_table();
   import "DPI-C" function void rh_model_set_choice(input int policy);
   import "DPI-C" function void rh_model_set_strict(input int strict);
+  import "DPI-C" function void rh_model_set_opcodes(input int unsigned bitmap);
   import "DPI-C" function void rh_model_set_verbose(input int level);
   import "DPI-C" function void rh_model_set_max_prints(input int count);
 

@@ -135,10 +135,6 @@ module rh_job_check
       check_code = CC_DESC_ERROR;
     end else if ((opcode == OP_PARTITION) && fanout_bad) begin
       check_code = CC_DESC_ERROR;
-    end else if ((opcode == OP_SORT) || (opcode == OP_SMJ)) begin
-      // The sort unit does not pass its top-level runs yet, so its jobs are
-      // refused rather than run with outputs that cannot be trusted.
-      check_code = CC_UNSUPPORTED;
     end else if (is_build && !takes_table) begin
       if (!holder || (build_count == BUILD_COUNT_W'(MAX_BUILDS))
           || (table_state == TABLE_INVALID)) begin

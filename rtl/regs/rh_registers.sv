@@ -60,7 +60,7 @@ module rh_registers
   localparam int unsigned MAX_WEIGHT = 16;
 
   localparam logic [31:0] ID_VALUE = 32'h5248_0100;
-  localparam logic [31:0] CAPABILITIES_VALUE = {8'd5, 8'd16, 8'h36, 4'h0, 4'(NUM_RINGS - 1)};
+  localparam logic [31:0] CAPABILITIES_VALUE = {8'd5, 8'd16, 8'h7E, 4'h0, 4'(NUM_RINGS - 1)};
 
   typedef enum logic [WORD_ADDR_W-1:0] {
     GLOBAL_ID           = WORD_ADDR_W'('h0000 >> 2),

@@ -78,7 +78,7 @@ module rh_qae
     output logic                 irq_ras
 );
 
-  localparam int unsigned NUM_RAS_SOURCES = 5;
+  localparam int unsigned NUM_RAS_SOURCES = 6;
   localparam int unsigned NUM_MEMORIES = 6;
 
   // ==========================================================================
@@ -237,6 +237,7 @@ module rh_qae
   logic       table_path;
   logic       filter_path;
   logic       part_path;
+  logic       sort_path;
   logic       dec_cmd_valid;
   logic       dec_cmd_ready;
   dec_cmd_t   dec_cmd;
@@ -270,6 +271,24 @@ module rh_qae
   wr_line_t   part_wr_line;
   ras_event_t part_ras_event;
   logic       part_ras_inject_taken;
+
+  // Sort unit
+  logic                                   seq_sort_job_valid;
+  logic                                   sort_seq_job_ready;
+  logic                                   sort_seq_done_valid;
+  unit_done_t                             sort_seq_done;
+  logic                                   sort_dec_cmd_valid;
+  dec_cmd_t                               sort_dec_cmd;
+  logic                                   sort_row_ready;
+  logic       [NUM_LEAVES-1:0]            sort_rd_cmd_valid;
+  rd_cmd_t    [NUM_LEAVES-1:0]            sort_rd_cmd;
+  logic       [NUM_LEAVES-1:0]            sort_rd_ready;
+  logic       [NUM_WR_STREAMS-1:0]        sort_wr_open_valid;
+  wr_open_t   [NUM_WR_STREAMS-1:0]        sort_wr_open;
+  logic       [NUM_WR_STREAMS-1:0]        sort_wr_valid;
+  wr_bytes_t  [NUM_WR_STREAMS-1:0]        sort_wr_bytes;
+  ras_event_t                             sort_ras_event;
+  logic                                   sort_ras_inject_taken;
 
   // Interrupt controller
   logic     irq_wr_line_valid;
@@ -466,8 +485,7 @@ module rh_qae
   // ==========================================================================
   // READ PATH
   // ==========================================================================
-  // Stream 0 is the front end and 1 to 8 the decoder columns. The sort unit
-  // is not in this release, so the leaf streams stay idle.
+  // Stream 0 is the front end, 1 to 8 the decoder columns, 9 to 24 the sort leaves.
   always_comb begin
     unit_rd_cmd_valid = '0;
     unit_rd_cmd       = '0;
@@ -479,6 +497,11 @@ module rh_qae
       unit_rd_cmd_valid[STREAM_SIDE_A+port] = dec_rd_cmd_valid[port];
       unit_rd_cmd[STREAM_SIDE_A+port]       = dec_rd_cmd[port];
       unit_rd_ready[STREAM_SIDE_A+port]     = dec_rd_ready[port];
+    end
+    for (int leaf = 0; leaf < NUM_LEAVES; leaf++) begin
+      unit_rd_cmd_valid[STREAM_LEAF+leaf] = sort_rd_cmd_valid[leaf];
+      unit_rd_cmd[STREAM_LEAF+leaf]       = sort_rd_cmd[leaf];
+      unit_rd_ready[STREAM_LEAF+leaf]     = sort_rd_ready[leaf];
     end
   end
 
@@ -527,14 +550,16 @@ module rh_qae
   assign table_path  = seq_exec_select == EXEC_TABLE;
   assign filter_path = seq_exec_select == EXEC_FILTER;
   assign part_path   = seq_exec_select == EXEC_PARTITION;
+  assign sort_path   = seq_exec_select == EXEC_SORT;
 
   assign seq_filter_job_valid = seq_exec_job_valid && filter_path;
   assign seq_part_job_valid   = seq_exec_job_valid && part_path;
+  assign seq_sort_job_valid   = seq_exec_job_valid && sort_path;
 
   always_comb begin
     exec_seq_job_ready  = 1'b0;
     exec_seq_done_valid = 1'b0;
-    exec_seq_done       = '0;
+    exec_seq_done       = sort_seq_done;
     dec_cmd_valid       = seq_dec_cmd_valid;
     dec_cmd             = seq_dec_cmd;
     unique case (seq_exec_select)
@@ -552,6 +577,13 @@ module rh_qae
         dec_cmd_valid       = part_dec_cmd_valid;
         dec_cmd             = part_dec_cmd;
       end
+      EXEC_SORT: begin
+        exec_seq_job_ready  = sort_seq_job_ready;
+        exec_seq_done_valid = sort_seq_done_valid;
+        exec_seq_done       = sort_seq_done;
+        dec_cmd_valid       = sort_dec_cmd_valid;
+        dec_cmd             = sort_dec_cmd;
+      end
       default: begin
       end
     endcase
@@ -563,6 +595,7 @@ module rh_qae
   always_comb begin
     unique case (seq_exec_select)
       EXEC_FILTER: row_dec_ready = filter_row_ready;
+      EXEC_SORT:   row_dec_ready = sort_row_ready;
       default:     row_dec_ready = hash_row_ready;
     endcase
   end
@@ -693,10 +726,45 @@ module rh_qae
       .part_ras_inject_taken (part_ras_inject_taken)
   );
 
+  rh_sort_unit u_sort_unit (
+      .clk                   (clk),
+      .rst_n                 (unit_rst_n),
+      .seq_sort_job_valid    (seq_sort_job_valid),
+      .sort_seq_job_ready    (sort_seq_job_ready),
+      .seq_sort_job          (seq_exec_job),
+      .seq_sort_abort        (seq_exec_abort),
+      .sort_seq_done_valid   (sort_seq_done_valid),
+      .sort_seq_done         (sort_seq_done),
+      .sort_dec_cmd_valid    (sort_dec_cmd_valid),
+      .dec_sort_cmd_ready    (dec_cmd_ready && sort_path),
+      .sort_dec_cmd          (sort_dec_cmd),
+      .dec_sort_done_valid   (dec_seq_done_valid && sort_path),
+      .dec_sort_done         (dec_seq_done),
+      .row_sort_valid        (dec_row_valid && sort_path),
+      .sort_row_ready        (sort_row_ready),
+      .row_sort_beat         (dec_row_beat),
+      .sort_rd_cmd_valid     (sort_rd_cmd_valid),
+      .rd_sort_cmd_ready     (rd_unit_cmd_ready[STREAM_LEAF+:NUM_LEAVES]),
+      .sort_rd_cmd           (sort_rd_cmd),
+      .rd_sort_data_valid    (rd_unit_data_valid),
+      .rd_sort_data          (rd_unit_data),
+      .sort_rd_ready         (sort_rd_ready),
+      .sort_wr_open_valid    (sort_wr_open_valid),
+      .wr_sort_open_ready    (wr_seq_open_ready & {NUM_WR_STREAMS{sort_path}}),
+      .sort_wr_open          (sort_wr_open),
+      .sort_wr_valid         (sort_wr_valid),
+      .wr_sort_ready         (wr_unit_ready & {NUM_WR_STREAMS{sort_path}}),
+      .sort_wr_bytes         (sort_wr_bytes),
+      .wr_sort_job_busy      (wr_fe_job_busy),
+      .sort_ras_event        (sort_ras_event),
+      .ras_sort_inject       (ras_mem_inject[MEM_RUN_BUFFER]),
+      .sort_ras_inject_taken (sort_ras_inject_taken)
+  );
+
   // ==========================================================================
   // WRITE PATH
   // ==========================================================================
-  // Stream 0 carries join and filter records, stream 1 null arrays and
+  // Stream 0 carries join, filter and sort records, stream 1 null arrays and
   // the selection bitmap, and the data line port partition scatter writes.
   always_comb begin
     seq_wr_open_valid = '0;
@@ -709,6 +777,12 @@ module rh_qae
         seq_wr_open       = filter_wr_open;
         unit_wr_valid     = filter_wr_valid;
         unit_wr_bytes     = filter_wr_bytes;
+      end
+      EXEC_SORT: begin
+        seq_wr_open_valid = sort_wr_open_valid;
+        seq_wr_open       = sort_wr_open;
+        unit_wr_valid     = sort_wr_valid;
+        unit_wr_bytes     = sort_wr_bytes;
       end
       default: begin
         seq_wr_open_valid[0] = seq_wr_open0_valid;
@@ -783,7 +857,7 @@ module rh_qae
   // RAS
   // ==========================================================================
   assign unit_ras_event = {
-    part_ras_event, wr_ras_event, ht_ras_event, dec_ras_event, rd_ras_event
+    part_ras_event, sort_ras_event, wr_ras_event, ht_ras_event, dec_ras_event, rd_ras_event
   };
 
   always_comb begin
@@ -791,6 +865,7 @@ module rh_qae
     mem_ras_inject_taken[int'(MEM_REASSEMBLY)] = rd_ras_inject_taken;
     mem_ras_inject_taken[int'(MEM_TABLE)]      = ht_ras_inject_taken_table;
     mem_ras_inject_taken[int'(MEM_OVERFLOW)]   = ht_ras_inject_taken_overflow;
+    mem_ras_inject_taken[int'(MEM_RUN_BUFFER)] = sort_ras_inject_taken;
     mem_ras_inject_taken[int'(MEM_PARTITION)]  = part_ras_inject_taken;
   end
 
