@@ -799,6 +799,58 @@ module tb;
     unused = '0;
   endtask
 
+  // One job of a back-to-back sequence
+  typedef struct {
+    bit          smj;
+    join_e       join_type;
+    int unsigned rows_a;
+    int unsigned rows_b;
+    bit          pages;
+    bit          pages_b;
+    bit          keys2;
+    bit          nulls;
+    string       pattern;
+    bit          short_scratch;
+  } step_s;
+
+  // Every kind of job behind every other, with nothing reset in between
+  task automatic run_sequence();
+    step_s steps[$];
+    steps.push_back('{0, JOIN_INNER, 0, 0, 0, 0, 0, 1, "random", 0});
+    steps.push_back('{0, JOIN_INNER, 0, 0, 1, 0, 0, 1, "random", 0});
+    steps.push_back('{0, JOIN_INNER, 1, 0, 0, 0, 0, 1, "random", 0});
+    steps.push_back('{0, JOIN_INNER, 300, 0, 0, 0, 0, 0, "random", 0});
+    steps.push_back('{1, JOIN_INNER, 300, 500, 0, 0, 0, 0, "few", 0});
+    steps.push_back('{0, JOIN_INNER, 1, 0, 0, 0, 0, 1, "random", 0});
+    steps.push_back('{0, JOIN_INNER, 1000, 0, 1, 0, 1, 1, "random", 0});
+    steps.push_back('{1, JOIN_SEMI, 600, 300, 1, 0, 0, 0, "few", 0});
+    steps.push_back('{1, JOIN_ANTI, 100, 0, 0, 0, 0, 0, "random", 0});
+    steps.push_back('{0, JOIN_INNER, 1000, 0, 0, 0, 0, 0, "random", 1});
+    steps.push_back('{0, JOIN_INNER, 4500, 0, 0, 0, 0, 1, "sorted", 0});
+    steps.push_back('{1, JOIN_INNER, 5, 2600, 0, 0, 0, 0, "equal", 0});
+    steps.push_back('{1, JOIN_INNER, 200, 300, 1, 0, 1, 0, "few", 0});
+    steps.push_back('{0, JOIN_INNER, 257, 0, 1, 0, 0, 1, "random", 0});
+    steps.push_back('{1, JOIN_SEMI, 40, 3000, 0, 0, 0, 0, "equal", 0});
+    steps.push_back('{0, JOIN_INNER, 4097, 0, 0, 0, 1, 1, "random", 0});
+    foreach (steps[index]) begin
+      step_s step;
+      step = steps[index];
+      rows_a = step.rows_a;
+      rows_b = step.rows_b;
+      page_input = step.pages;
+      page_input_b = step.pages_b;
+      two_keys = step.keys2;
+      output_nulls = step.nulls && !step.smj;
+      null_percent = step.nulls ? 10 : 0;
+      pattern = step.pattern;
+      scratch_short = step.short_scratch;
+      make_side(0, rows_a, 64'h1000 + 64'(index) * 64'h10_0000);
+      make_side(1, rows_b, 64'h8000_0000 + 64'(index) * 64'h10_0000);
+      $display("job %0d: %s rows %0d %0d", index, step.smj ? "SMJ" : "SORT", rows_a, rows_b);
+      run_job(job_tag_t'(1 + index % 3), step.smj, step.join_type, step.short_scratch);
+    end
+  endtask
+
   initial begin
     unit_done_t unused;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sort";
@@ -836,6 +888,7 @@ module tb;
                      (join_name == "semi") ? JOIN_SEMI : (join_name == "anti") ? JOIN_ANTI :
                      JOIN_INNER, scratch_short);
       "abort": run_abort();
+      "sequence": run_sequence();
       "two_jobs": begin
         // A second job behind the first, with nothing reset in between
         run_job(job_tag_t'(1), 1'b0, JOIN_INNER, 1'b0);

@@ -35,6 +35,7 @@ Built and tested in this release:
 - BUILD and PROBE (inner, semi and anti join) end to end, from descriptor to status write-back.
 - FILTER end to end: 8 lanes of range, equality, inequality and set predicates on key 0, key 1 or a filter column, ANDed, with the compacted records in output 0, the selection bitmap in output 1 and the null array in output 2.
 - PARTITION end to end: a histogram pass, a prefix sum and a size check before any write, then a scatter pass at a fan-out of 16 to 256 through write-combining buffers in 32 SECDED banks, with byte strobes at unaligned partition edges, the offset table in output 1 and the null array in output 2.
+- SORT and SMJ end to end: runs of 256 records formed on chip, 16-way merge passes through the scratch region, the sorted records in output 0 with the null array in output 2, and the merge join of two sorted sides in key, probe row and build row order.
 - A read engine with 32 outstanding bursts of up to 2 KB over 8 AXI IDs, a 64 KB SECDED reassembly buffer that restores order, per-stream drain, and a drain of all outstanding responses on abort.
 - A page decoder for bit widths 1 to 64 with null bitmaps and a CRC32C check per page, and record-stream input with a null array.
 - A seeded, multiplier-free 64-bit hash whose partition and table fields are independent.
@@ -43,7 +44,7 @@ Built and tested in this release:
 - Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce.
 - A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt and one-shot error injection into the memories.
 
-Built but held back: the sort unit (a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer in 16 leaf regions, merge passes through memory and a merge-join stage) passes its own benches but failed its top-level runs when it was wired in (Known issues), so this release leaves it out of `rh_qae`. It is linted and elaborated as its own build (`rtl/rh_sort_unit.f`), and SORT and SMJ complete with UNSUPPORTED.
+The sort unit is part of `rh_qae`: a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer in 16 leaf regions, merge passes through memory and a merge-join stage, for SORT and for SMJ (inner, semi and anti join). It is also linted and elaborated as its own build (`rtl/rh_sort_unit.f`).
 
 Not built yet: a PROBE on a table that overflowed completes with UNSUPPORTED, because the recovery controller is not in this release. The scrubber is not built, so SCRUB_CONTROL has no effect.
 
@@ -95,8 +96,8 @@ Every figure below was measured in this release by the make target named beside 
 | Write engine bytes per cycle on one long stream | 64 | 63.41 | `make test` (write_engine.rate) |
 | Decoder rows per cycle, one 64-bit key column | 8 | 7.93 | `make test` (page_decoder.rate) |
 | Sort merge records per cycle, presorted keys, behavioral read and write engines | at least 3.6 | 3.13 | `make test` (sort_unit.rate_presorted) |
-| Same, random and equal keys | at least 3.6 | not finished before this release | `make test` (sort_unit.rate_random, rate_equal) |
-| Sort merge records per cycle at the top level | at least 3.6 | not measured, SORT is held back (Known issues) | `make test` (top.sort_rate_random) |
+| Same, random and equal keys | at least 3.6 | 3.74, 3.75 | `make test` (sort_unit.rate_random, rate_equal) |
+| Sort merge records per cycle at the top level | at least 3.6 | not measured, the run's window spans the whole job (Known issues) | `make test` (top.sort_rate_random) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
 | Partition scatter records per cycle at the top level, fan-out 16 | 4 | 2.17 | `make test` (top.partition_rate_16) |
@@ -124,9 +125,9 @@ The read engine fell from 116,514 cells to 94,302 in this release, mostly becaus
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
-- SORT and SMJ complete with UNSUPPORTED: the sort unit passes its own benches, but it failed its top-level runs, and with it the top-level simulation ran at about 600 cycles per second, so this release leaves it out of `rh_qae`. The merge-pass rate on presorted keys (3.13) is under the 3.6 target in its bench.
+- The merge-pass rate on presorted keys (3.13) is under the 3.6 target in the sort unit's bench, and the top-level merge rate is not measured yet, because the window of `top.sort_rate_*` spans the whole job.
 - The recovery controller and the scrubber are not built, so a PROBE after a table overflow completes with UNSUPPORTED and SCRUB_CONTROL has no effect.
-- The mixed-traffic runs (`top.mix_*`) fail, because they post SORT and SMJ jobs.
+- The mixed-traffic runs with a ring reset or a soft reset (`top.mix_reset_ring`, `top.mix_reset_soft`, `top.mix_random_2`, `top.mix_random_3`) hang after the reset with nothing outstanding, and in `top.mix_fault_isolation` a PARTITION failed by a write SLVERR reports 2,412 cycles after its last read response.
 - A ring reset in mid-PARTITION never ends (`top.partition_errors`), and the scatter pass at the top level runs at 2.2 records per cycle against 4, because its writes leave as single-line bursts.
 - 600 MHz is not shown for the whole design: after buffering, the read engine and the front end still fail, and the whole design did not finish synthesis. No layout was run.
 - `make mutants` is not in CI, the mutant table holds 29 rows, and the new units have none.
