@@ -47,8 +47,10 @@ module rh_sort_unit
     output logic        sort_ras_inject_taken
 );
 
-  logic abort;
-  assign abort = seq_sort_abort;
+  // The datapath is cleared on an abort and again as each job is taken, so
+  // that no count or pointer of one job can outlive it into the next.
+  logic datapath_clear;
+  assign datapath_clear = seq_sort_abort || (seq_sort_job_valid && sort_seq_job_ready);
 
   // ==========================================================================
   // PASS CONTROL
@@ -96,7 +98,7 @@ module rh_sort_unit
       .job_valid        (seq_sort_job_valid),
       .job_ready        (sort_seq_job_ready),
       .job_in           (seq_sort_job),
-      .abort            (abort),
+      .abort            (seq_sort_abort),
       .done_valid       (sort_seq_done_valid),
       .done             (sort_seq_done),
       .dec_cmd_valid    (sort_dec_cmd_valid),
@@ -163,7 +165,7 @@ module rh_sort_unit
   rh_sort_record_in u_record_in (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear         (abort),
+      .clear         (datapath_clear),
       .start         (formation_start),
       .key1_enable   (wide),
       .row_valid     (row_sort_valid),
@@ -182,7 +184,7 @@ module rh_sort_unit
   rh_sort_bitonic u_bitonic (
       .clk           (clk),
       .rst_n         (rst_n),
-      .flush         (abort),
+      .flush         (datapath_clear),
       .in_valid      (bitonic_in_valid),
       .in_ready      (bitonic_in_ready),
       .in_records    (bitonic_in_records),
@@ -208,7 +210,7 @@ module rh_sort_unit
   rh_sort_group_fill u_group_fill (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear         (abort),
+      .clear         (datapath_clear),
       .start         (formation_start),
       .wide          (wide),
       .in_valid      (bitonic_out_valid),
@@ -256,7 +258,7 @@ module rh_sort_unit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rewind_q <= REWIND_IDLE;
-    end else if (abort) begin
+    end else if (datapath_clear) begin
       rewind_q <= REWIND_IDLE;
     end else begin
       unique case (rewind_q)
@@ -294,10 +296,10 @@ module rh_sort_unit
   always_comb begin
     leaf_discard = '0;
     fill_clear = '0;
-    drain_clear = {NUM_LEAVES{abort}};
+    drain_clear = {NUM_LEAVES{datapath_clear}};
     leaf_discard[1] = (rewind_q == REWIND_DISCARD);
     fill_clear[1] = rewind_take;
-    drain_clear[1] = abort || rewind_take || (rewind_q == REWIND_WAIT) ||
+    drain_clear[1] = datapath_clear || rewind_take || (rewind_q == REWIND_WAIT) ||
         (rewind_q == REWIND_DISCARD);
   end
 
@@ -312,7 +314,7 @@ module rh_sort_unit
   rh_sort_walker u_walker (
       .clk           (clk),
       .rst_n         (rst_n),
-      .abort         (abort),
+      .abort         (datapath_clear),
       .start         (walker_start),
       .join_pass     (walker_join),
       .fan_in_16     (walker_fan_in_16),
@@ -341,12 +343,14 @@ module rh_sort_unit
   // ==========================================================================
   // A leaf the tree has taken from lately is active. An idle leaf reads its
   // first lines freely, but past those it reads only while some leaf is
-  // active and no active leaf is short of lines. A presorted merge so gives
-  // the read bandwidth to the one leaf being drained instead of filling
-  // fifteen regions ahead of it, and a random merge, where every leaf is
-  // active, is not held at all.
+  // active and no active leaf is short of lines, and then only if its head
+  // is the smallest among the idle leaves. A presorted merge so gives the
+  // read bandwidth to the leaf being drained and then to the one that will
+  // follow it, instead of filling fifteen regions ahead of it. A random
+  // merge, where every leaf is active, is not held at all.
   logic [NUM_LEAVES-1:0] drain_valid;
   logic [NUM_LEAVES-1:0] drain_ready;
+  sort_rec_t [NUM_LEAVES-1:0] drain_head;
 
   localparam int unsigned ACTIVE_WINDOW = 64;
   localparam int unsigned PRIMED_LINES = 64;
@@ -366,7 +370,7 @@ module rh_sort_unit
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         active_count_q <= '0;
-      end else if (abort) begin
+      end else if (datapath_clear) begin
         active_count_q <= '0;
       end else if (drain_valid[leaf] && drain_ready[leaf]) begin
         active_count_q <= '1;
@@ -381,9 +385,26 @@ module rh_sort_unit
     assign leaf_hungry[leaf] = fill_wants[leaf] && (leaf_free[leaf] > leaf_count_t'(HUNGRY_FREE));
   end
 
+  logic forecast_valid;
+  logic [NUM_LEAVES-1:0] forecast;
+  logic [NUM_LEAVES-1:0] behind_forecast;
+
+  rh_sort_forecast u_forecast (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (datapath_clear),
+      .candidate     (fill_wants & ~leaf_active),
+      .head_valid    (drain_valid),
+      .head          (drain_head),
+      .forecast_valid(forecast_valid),
+      .forecast      (forecast)
+  );
+
   assign any_active = |leaf_active;
   assign active_hungry = |(leaf_active & leaf_hungry);
-  assign fill_hold = ~leaf_active & leaf_primed & {NUM_LEAVES{active_hungry || !any_active}};
+  assign behind_forecast = ~forecast & {NUM_LEAVES{forecast_valid && any_active}};
+  assign fill_hold = ~leaf_active & leaf_primed &
+      ({NUM_LEAVES{active_hungry || !any_active}} | behind_forecast);
 
   logic [NUM_LEAVES-1:0] fill_drain_push;
   drain_run_t [NUM_LEAVES-1:0] fill_drain_run;
@@ -397,7 +418,7 @@ module rh_sort_unit
         .clk          (clk),
         .rst_n        (rst_n),
         .clear        (fill_clear[leaf]),
-        .abort        (abort),
+        .abort        (datapath_clear),
         .job          (job),
         .config_leaf  (leaf_config),
         .run_valid    (walker_push[leaf]),
@@ -429,7 +450,7 @@ module rh_sort_unit
   rh_sort_run_buffer u_run_buffer (
       .clk              (clk),
       .rst_n            (rst_n),
-      .abort            (abort),
+      .abort            (datapath_clear),
       .job              (job),
       .accepting        (reading),
       .rd_data_valid    (rd_sort_data_valid),
@@ -499,6 +520,8 @@ module rh_sort_unit
         .parity_error  (drain_parity_error[leaf])
     );
 
+    assign drain_head[leaf] = drain_records[leaf][0];
+
     if (leaf == 0) begin : g_side_a
       assign drain_ready[leaf] = join_mode ? join_a_ready : tree_leaf_ready[leaf];
     end else if (leaf == 1) begin : g_side_b
@@ -524,7 +547,7 @@ module rh_sort_unit
   rh_sort_merge_tree u_tree (
       .clk            (clk),
       .rst_n          (rst_n),
-      .flush          (abort),
+      .flush          (datapath_clear),
       .leaf_valid     (drain_valid & {NUM_LEAVES{!join_mode}}),
       .leaf_ready     (tree_leaf_ready),
       .leaf_records   (drain_records),
@@ -547,7 +570,7 @@ module rh_sort_unit
   rh_sort_join u_join (
       .clk           (clk),
       .rst_n         (rst_n),
-      .flush         (abort),
+      .flush         (datapath_clear),
       .start         (join_start),
       .join_type     (join_type),
       .key1_enable   (wide),
@@ -580,7 +603,7 @@ module rh_sort_unit
   rh_sort_writer u_writer (
       .clk          (clk),
       .rst_n        (rst_n),
-      .abort        (abort),
+      .abort        (datapath_clear),
       .start        (writer_start),
       .job          (job),
       .dest         (writer_dest),
