@@ -95,7 +95,7 @@ Every figure below was measured in this release by the make target named beside 
 | Read engine lines per cycle, all consumers ready | 1.0 (64 B) | 1.000 | `make test` (read_engine.rate) |
 | Write engine bytes per cycle on one long stream | 64 | 63.41 | `make test` (write_engine.rate) |
 | Decoder rows per cycle, one 64-bit key column | 8 | 7.93 | `make test` (page_decoder.rate) |
-| Sort merge records per cycle, presorted keys, behavioral read and write engines | at least 3.6 | 3.13 | `make test` (sort_unit.rate_presorted) |
+| Sort merge records per cycle, presorted keys, behavioral read and write engines | at least 3.6 | 3.40 | `make test` (sort_unit.rate_presorted) |
 | Same, random and equal keys | at least 3.6 | 3.74, 3.75 | `make test` (sort_unit.rate_random, rate_equal) |
 | Sort merge records per cycle at the top level | at least 3.6 | not measured, the run's window spans the whole job (Known issues) | `make test` (top.sort_rate_random) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
@@ -125,7 +125,7 @@ The read engine fell from 116,514 cells to 94,302 in this release, mostly becaus
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
-- The merge-pass rate on presorted keys (3.13) is under the 3.6 target in the sort unit's bench, and the top-level merge rate is not measured yet, because the window of `top.sort_rate_*` spans the whole job.
+- The merge-pass rate on presorted keys (3.40) is under the 3.6 target in the sort unit's bench, and the top-level merge rate is not measured yet, because the window of `top.sort_rate_*` spans the whole job.
 - Runs that post filler SORT jobs expecting UNSUPPORTED (`top.wrap_not_owned`, `top.doorbell_race`, `top.reset_soft`, `top.reset_ring_prefetch`) and `top.unsupported_opcodes`, which expects the old CAPABILITIES value, fail on those expectations alone, since SORT and SMJ now run.
 - The recovery controller and the scrubber are not built, so a PROBE after a table overflow completes with UNSUPPORTED and SCRUB_CONTROL has no effect.
 - The mixed-traffic runs with a ring reset or a soft reset (`top.mix_reset_ring`, `top.mix_reset_soft`, `top.mix_random_2`, `top.mix_random_3`) hang after the reset with nothing outstanding, and in `top.mix_fault_isolation` a PARTITION failed by a write SLVERR reports 2,412 cycles after its last read response.
