@@ -126,7 +126,7 @@ The read engine fell from 116,514 cells to 94,302 in this release, mostly becaus
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
 - The merge-pass rate on presorted keys (3.40) is under the 3.6 target in the sort unit's bench, and the top-level merge rate is not measured yet, because the window of `top.sort_rate_*` spans the whole job.
-- Runs that post filler SORT jobs expecting UNSUPPORTED (`top.wrap_not_owned`, `top.doorbell_race`, `top.reset_soft`, `top.reset_ring_prefetch`) and `top.unsupported_opcodes`, which expects the old CAPABILITIES value, fail on those expectations alone, since SORT and SMJ now run.
+- Runs that post filler SORT jobs expecting UNSUPPORTED (`top.wrr_weights`, `top.wrap_not_owned`, `top.doorbell_race`, `top.last_job_other_busy`, `top.desc_read_error`, `top.reset_soft`, `top.reset_ring`, `top.reset_ring_prefetch`) and `top.unsupported_opcodes`, which expects the old CAPABILITIES value, fail on those expectations alone, since SORT and SMJ now run.
 - The recovery controller and the scrubber are not built, so a PROBE after a table overflow completes with UNSUPPORTED and SCRUB_CONTROL has no effect.
 - The mixed-traffic runs with a ring reset or a soft reset (`top.mix_reset_ring`, `top.mix_reset_soft`, `top.mix_random_2`, `top.mix_random_3`) hang after the reset with nothing outstanding, and in `top.mix_fault_isolation` a PARTITION failed by a write SLVERR reports 2,412 cycles after its last read response.
 - A ring reset in mid-PARTITION never ends (`top.partition_errors`), and the scatter pass at the top level runs at 2.2 records per cycle against 4, because its writes leave as single-line bursts.
