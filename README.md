@@ -96,7 +96,7 @@ Every figure below was measured in this release by the make target named beside 
 | Write engine bytes per cycle on one long stream | 64 | 63.41 | `make test` (write_engine.rate) |
 | Decoder rows per cycle, one 64-bit key column | 8 | 7.93 | `make test` (page_decoder.rate) |
 | Sort merge records per cycle, presorted keys, behavioral read and write engines | at least 3.6 | 3.40 | `make test` (sort_unit.rate_presorted) |
-| Same, random and equal keys | at least 3.6 | 3.74, 3.75 | `make test` (sort_unit.rate_random, rate_equal) |
+| Same, random and equal keys | at least 3.6 | 3.74, and 3.75 measured before the read-ahead forecast | `make test` (sort_unit.rate_random, rate_equal) |
 | Sort merge records per cycle at the top level | at least 3.6 | not measured, the run's window spans the whole job (Known issues) | `make test` (top.sort_rate_random) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
