@@ -28,7 +28,7 @@ enum {
 
 // Opcode bitmaps of CAPABILITIES[15:8]
 enum {
-  RH_OPCODES_RELEASE = 0x36,  // FILTER, PARTITION, BUILD and PROBE
+  RH_OPCODES_RELEASE = 0x7E,  // every opcode
   RH_OPCODES_ALL = 0x7E       // with SORT and SMJ
 };
 
