@@ -264,7 +264,7 @@
     for (int r = 0; r < 4; r++) begin
       for (int i = 0; i < per_ring; i++) begin
         void'(post_job(r, OP_SORT, JOIN_INNER, new_param(i), 0, 0, 1'b0, 1'b0, 1'b0,
-                       CODE_UNSUPPORTED));
+                       CODE_OVERFLOW));
       end
       doorbell(r);
     end
@@ -303,7 +303,7 @@
         longint unsigned next = slots[(i + 1) % slots.size()];
         if (jobs.exists(descriptor)) wait_checked(descriptor);
         void'(post_descriptor(ring, descriptor, next, OP_SORT, JOIN_INNER, new_param(k), 0, 0,
-                              1'b0, 1'b0, 1'b0, CODE_UNSUPPORTED));
+                              1'b0, 1'b0, 1'b0, CODE_OVERFLOW));
         doorbell(ring);
       end
     end
@@ -351,7 +351,7 @@
     setup_ring(0, 4);
     for (int i = 0; i < 4; i++) begin
       void'(post_job(0, OP_SORT, JOIN_INNER, new_param(i), 0, 0, 1'b0, 1'b0, 1'b0,
-                     CODE_UNSUPPORTED));
+                     CODE_OVERFLOW));
     end
     doorbell(0);
     complete_jobs(4);
@@ -386,7 +386,7 @@
     longint unsigned second;
     longint unsigned start = cycle;
     first = post_job(ring, OP_SORT, JOIN_INNER, new_param(1), 0, 0, 1'b0, 1'b0, 1'b0,
-                     CODE_UNSUPPORTED);
+                     CODE_OVERFLOW);
     second = ring_chain[ring] ? chain_tail[ring] : ring_base[ring] + 64 * ring_index[ring];
     doorbell(ring);
 
@@ -399,7 +399,7 @@
       end
     end
     void'(post_job(ring, OP_SORT, JOIN_INNER, new_param(2), 0, 0, 1'b0, 1'b0, 1'b0,
-                   CODE_UNSUPPORTED));
+                   CODE_OVERFLOW));
     doorbell(ring);
     if (!u_mem.read_in_flight(second)) note("the doorbell landed after the read returned");
     complete_jobs(2, 50_000);
@@ -425,7 +425,7 @@
     setup_ring(1, 32);
     for (int i = 0; i < 24; i++) begin
       void'(post_job(1, OP_SORT, JOIN_INNER, new_param(i), 0, 0, 1'b0, 1'b0, 1'b0,
-                     CODE_UNSUPPORTED));
+                     CODE_OVERFLOW));
     end
     doorbell(1);
     wait_cycles(300);
@@ -575,7 +575,7 @@
     void'(post_build(0, side_default(key), 64'h6, 1'b1, 1'b0, CODE_SUCCESS));
     for (int i = 0; i < 6; i++) begin
       void'(post_job(2, OP_SORT, JOIN_INNER, new_param(i), 0, 0, 1'b0, 1'b0, 1'b0,
-                     CODE_UNSUPPORTED));
+                     CODE_OVERFLOW));
     end
     doorbell(0);
     doorbell(2);
@@ -609,7 +609,7 @@
     setup_ring(0, 8);
     setup_ring(1, 8);
     first = post_job(0, OP_SORT, JOIN_INNER, new_param(1), 0, 0, 1'b0, 1'b0, 1'b0,
-                     CODE_UNSUPPORTED);
+                     CODE_OVERFLOW);
     void'(post_job(0, OP_SORT, JOIN_INNER, new_param(2), 0, 0));
     rh_mem_set_response(first, 1, SLVERR);
     join_pair(1, side_default(domain_keys(50, 20, 0)), side_default(domain_keys(50, 20, 0)),
@@ -898,7 +898,7 @@
               JOIN_INNER, 64'h17, 1'b0);
     for (int i = 0; i < 6; i++) begin
       void'(post_job(1, OP_SORT, JOIN_INNER, new_param(i), 0, 0, 1'b1, 1'b0, 1'b0,
-                     CODE_UNSUPPORTED));
+                     CODE_OVERFLOW));
     end
     doorbell(0);
     doorbell(1);
@@ -991,7 +991,7 @@
       join_pair(0, side_default(key), side_default(probe_keys_from(key, 200, 64)), JOIN_SEMI,
                 64'h19);
       void'(post_job(1, OP_SORT, JOIN_INNER, new_param(1), 0, 0, 1'b1, 1'b0, 1'b0,
-                     CODE_UNSUPPORTED));
+                     CODE_OVERFLOW));
       doorbell(1);
       complete_jobs(pending_jobs());
     end
@@ -1075,7 +1075,7 @@
     ring_index[2] = 0;
     axil_expect(ring_reg(2, RING_CONTROL), 32'h0, 32'h7);
     void'(post_job(2, OP_SORT, JOIN_INNER, new_param(2), 0, 0, 1'b0, 1'b0, 1'b0,
-                   CODE_UNSUPPORTED));
+                   CODE_OVERFLOW));
     axil_write(ring_reg(2, RING_CONTROL), 32'h1);
     doorbell(2);
     complete_jobs(1);
@@ -1287,8 +1287,8 @@
     setup_ring(0, 8);
     setup_ring(1, 8);
     axil_read(REG_CAPABILITIES, capabilities);
-    if (capabilities[15:8] != 8'h36) begin
-      error($sformatf("CAPABILITIES lists opcodes %h", capabilities[15:8]));
+    if (capabilities[15:8] != 8'(rh_model_opcodes())) begin
+      error($sformatf("CAPABILITIES lists opcodes %h, not %h", capabilities[15:8], 8'(rh_model_opcodes())));
     end
 
     foreach (opcodes[i]) begin
@@ -1314,7 +1314,7 @@
     end
     doorbell(0);
     complete_jobs(4);
-    // SORT and SMJ are not in this release's CAPABILITIES and complete with UNSUPPORTED
+    // An opcode left out of CAPABILITIES completes with UNSUPPORTED
     foreach (descriptors[i]) begin
       int unsigned status_word = rh_desc_status_word(descriptors[i]);
       bit listed = capabilities[8+opcodes[i]];
