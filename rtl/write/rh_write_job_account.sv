@@ -12,17 +12,17 @@ module rh_write_job_account
     input job_tag_t register_tag,
 
     // Writes queued, issued, dropped and answered
-    input logic     [NUM_WR_STREAMS-1:0] burst_push,
-    input job_tag_t [NUM_WR_STREAMS-1:0] burst_push_job,
-    input logic                          data_line_push,
-    input job_tag_t                      data_line_push_job,
-    input logic     [  NUM_JOB_TAGS-1:0] discard_job,
-    input logic                          bytes_add_valid,
-    input logic     [ BURST_BYTES_W-1:0] bytes_add,
-    input job_tag_t                      grant_job,
-    input logic       [NUM_JOB_TAGS-1:0] track_pop,
-    input line_addr_t [NUM_JOB_TAGS-1:0] track_head,
-    input logic                          b_error,
+    input logic       [NUM_WR_STREAMS-1:0] burst_push,
+    input job_tag_t   [NUM_WR_STREAMS-1:0] burst_push_job,
+    input logic                            data_line_push,
+    input job_tag_t                        data_line_push_job,
+    input logic       [  NUM_JOB_TAGS-1:0] discard_job,
+    input logic                            bytes_add_valid,
+    input logic       [ BURST_BYTES_W-1:0] bytes_add,
+    input job_tag_t                        grant_job,
+    input logic       [  NUM_JOB_TAGS-1:0] track_pop,
+    input line_addr_t [  NUM_JOB_TAGS-1:0] track_head,
+    input logic                            b_error,
 
     // Overflow and busy sources
     input logic     [NUM_WR_STREAMS-1:0] stream_overflow_valid,
@@ -62,37 +62,54 @@ module rh_write_job_account
   end
 
   for (genvar job = 0; job < NUM_JOB_TAGS; job++) begin : g_job
-    logic [PENDING_W-1:0] pending_q;
-    logic [PENDING_W-1:0] pending_add;
-    logic                 pending_remove;
-    logic                 overflow_q;
-    logic                 bad_response_q;
-    logic                 error_seen_q;
-    addr_t                error_address_q;
-    logic [31:0]          bytes_low_q;
-    logic [31:0]          bytes_high_q;
-    logic                 bytes_carry_q;
-    logic                 settle_q;
-    logic                 aborted_job_q;
-    logic                 job_register;
-    logic                 overflow_event;
-    addr_t                overflow_event_address;
-    logic                 bad_event;
-    logic                 stream_busy;
-    logic [32:0]          bytes_sum;
+    logic  [     PENDING_W-1:0] pending_q;
+    logic  [     PENDING_W-1:0] pending_add;
+    logic                       pending_remove;
+    logic                       overflow_q;
+    logic                       bad_response_q;
+    logic                       error_seen_q;
+    addr_t                      error_address_q;
+    logic  [              31:0] bytes_low_q;
+    logic  [              31:0] bytes_high_q;
+    logic                       bytes_carry_q;
+    logic                       settle_q;
+    logic                       aborted_job_q;
+    logic                       job_register;
+    logic                       overflow_event;
+    addr_t                      overflow_event_address;
+    logic                       bad_event;
+    logic                       stream_busy;
+    logic  [              32:0] bytes_sum;
+    logic  [NUM_WR_STREAMS-1:0] pending_stream_add_q;
+    logic                       pending_line_add_q;
+    logic                       bytes_add_valid_q;
+    logic  [ BURST_BYTES_W-1:0] bytes_add_q;
 
     assign job_register = register_s2 && register_tag == job_tag_t'(job);
 
-    // Writes enter the count when queued and leave it at their B or when dropped
+    // Writes enter the count when queued and leave it at their B or when dropped.
+    // Pushes are counted a cycle late to keep the tag compares off the adder,
+    // and job_busy covers the cycle in between.
     always_comb begin
       pending_add = '0;
       for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
-        pending_add = pending_add + PENDING_W'(burst_push[stream] &&
-                                               burst_push_job[stream] == job_tag_t'(job));
+        pending_add = pending_add + PENDING_W'(pending_stream_add_q[stream]);
       end
-      pending_add    = pending_add + PENDING_W'(data_line_push &&
-                                                data_line_push_job == job_tag_t'(job));
+      pending_add    = pending_add + PENDING_W'(pending_line_add_q);
       pending_remove = track_pop[job] || discard_job[job];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_stream_add_q <= '0;
+        pending_line_add_q   <= 1'b0;
+      end else begin
+        for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
+          pending_stream_add_q[stream] <= burst_push[stream] &&
+              burst_push_job[stream] == job_tag_t'(job);
+        end
+        pending_line_add_q <= data_line_push && data_line_push_job == job_tag_t'(job);
+      end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -149,10 +166,24 @@ module rh_write_job_account
       end
     end
 
-    // The byte count carries into its upper word one cycle late, which no
-    // reader can see because a settle waits for at least one B.
-    assign bytes_sum = {1'b0, bytes_low_q} +
-        ((bytes_add_valid && grant_job == job_tag_t'(job)) ? 33'(bytes_add) : '0);
+    // BYTE COUNT
+    // The granted burst is registered before the add because the grant is
+    // decided late in the cycle from awready. The count then carries into its
+    // upper word one cycle later. No reader sees either step, because job_busy
+    // holds a settle back until both are done.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bytes_add_valid_q <= 1'b0;
+        bytes_add_q       <= '0;
+      end else begin
+        bytes_add_valid_q <= bytes_add_valid && grant_job == job_tag_t'(job);
+        if (bytes_add_valid) begin
+          bytes_add_q <= bytes_add;
+        end
+      end
+    end
+
+    assign bytes_sum = {1'b0, bytes_low_q} + (bytes_add_valid_q ? 33'(bytes_add_q) : '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -204,12 +235,13 @@ module rh_write_job_account
     end
 
     assign job_busy[job] = pending_q != '0 || stream_busy || data_line_check_busy[job] ||
-        registering[job] || bytes_carry_q;
+        registering[job] || bytes_carry_q || bytes_add_valid_q || pending_stream_add_q != '0 ||
+        pending_line_add_q;
     assign settle_requested[job] = settle_q;
 
-    assign job_report[job].job           = job_tag_t'(job);
-    assign job_report[job].error         = bad_response_q || overflow_q;
-    assign job_report[job].overflow      = overflow_q;
+    assign job_report[job].job = job_tag_t'(job);
+    assign job_report[job].error = bad_response_q || overflow_q;
+    assign job_report[job].overflow = overflow_q;
     assign job_report[job].error_address = error_address_q;
     assign job_report[job].bytes_written = {bytes_high_q, bytes_low_q};
   end
