@@ -41,8 +41,8 @@ module rh_page_unpacker
 
   localparam int unsigned WINDOW_SLOTS = 3;
   localparam int unsigned SLOT_W = 2;
-  localparam int unsigned OFFSET_W = 9;
-  localparam int unsigned STEP_W = 10;
+  localparam int unsigned OFFSET_W = 6;  // bytes into the current line
+  localparam int unsigned STEP_W = 7;  // bytes per group of eight values
   localparam int unsigned GROUP_W = 61;
   localparam int unsigned LANE_W = 3;
   localparam int unsigned BYTE_INDEX_W = 6;
@@ -190,7 +190,7 @@ module rh_page_unpacker
       has_bitmap_q <= info_bitmap;
       page_address <= info_address;
       width_q <= info_width;
-      step_q <= STEP_W'({info_width, 3'b000});
+      step_q <= STEP_W'(info_width);
       value_mask_q <= (info_width >= 7'd64) ? '1 : ((VALUE_W'(1) << info_width) - 1'b1);
       bitmap_lines_q <= (BITMAP_ADDR_W + 1)'(info_rows[31:9]) + (BITMAP_ADDR_W + 1)'(info_rows[8:0] != '0);
     end
@@ -266,12 +266,14 @@ module rh_page_unpacker
   logic  [             7:0] null_byte;
   logic  [2*AXI_DATA_W-1:0] window_bits;
 
+  // A group of eight values spans eight widths of bits, a whole number of
+  // bytes, so the offset and the window shift count bytes.
   assign emit_final = groups_zero_q || (groups_one_q && (tail_q == '0));
   assign emit_count = groups_zero_q ? {1'b0, tail_q} : 4'd8;
   assign offset_sum = {2'b00, offset_q} + {1'b0, step_q};
 
   // The final group may cross into the next line unless this one is the last.
-  assign need_next = emit_final ? !current_last : (offset_sum > (STEP_W + 1)'(AXI_DATA_W));
+  assign need_next = emit_final ? !current_last : (offset_sum > (STEP_W + 1)'(LINE_BYTES));
 
   assign reserved = (QUEUE_COUNT_W + 1)'(queue_count)
                     + (QUEUE_COUNT_W + 1)'(extract_valid_q ? extract_count_q : 4'd0);
@@ -284,7 +286,7 @@ module rh_page_unpacker
     if (emit) begin
       if (emit_final) begin
         window_pop = current_last ? 2'd1 : 2'd2;
-      end else if (offset_sum >= (STEP_W + 1)'(AXI_DATA_W)) begin
+      end else if (offset_sum >= (STEP_W + 1)'(LINE_BYTES)) begin
         window_pop = 2'd1;
       end
     end
@@ -308,7 +310,7 @@ module rh_page_unpacker
   always_ff @(posedge clk) begin
     if (emit) begin
       extract_count_q <= emit_count;
-      extract_line_q  <= AXI_DATA_W'(window_bits >> offset_q);
+      extract_line_q  <= AXI_DATA_W'(window_bits >> {offset_q, 3'b000});
       extract_nulls_q <= (has_bitmap_q && !ignore_nulls_q) ? null_byte : '0;
     end
   end
