@@ -306,7 +306,7 @@ package rh_pkg;
   localparam int unsigned STREAM_LEAF = 9;  // 9..24 sort leaves
   localparam int unsigned NUM_STREAMS = STREAM_LEAF + NUM_LEAVES;
   localparam int unsigned STREAM_W = 5;
-  localparam int unsigned RD_DRAIN_SKID = 4;  // lines a ready consumer must still take
+  localparam int unsigned RD_DRAIN_SKID = 5;  // lines a ready consumer must still take
   typedef logic [STREAM_W-1:0] stream_t;
 
   typedef struct packed {

@@ -2,7 +2,7 @@
 module rh_page_decoder
   import rh_pkg::*;
 #(
-    parameter int unsigned LINE_FIFO_DEPTH = 7,
+    parameter int unsigned LINE_FIFO_DEPTH = 8,
     parameter int unsigned BITMAP_LINES    = 64,
     parameter int unsigned QUEUE_DEPTH     = 32
 ) (

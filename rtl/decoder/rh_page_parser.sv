@@ -2,7 +2,7 @@
 module rh_page_parser
   import rh_pkg::*;
 #(
-    parameter int unsigned LINE_FIFO_DEPTH = 7,
+    parameter int unsigned LINE_FIFO_DEPTH = 8,
     parameter int unsigned BITMAP_LINES = 64,
     localparam int unsigned BITMAP_ADDR_W = $clog2(BITMAP_LINES)
 ) (

@@ -18,30 +18,18 @@ module rh_read_arbiter #(
   assign masked_request = request & priority_mask_q;
 
   // FIRST REQUEST SEARCH
-  always_comb begin
-    masked_grant = '0;
-    plain_grant  = '0;
-    for (int unsigned index = 0; index < REQUESTS; index++) begin
-      if (masked_request[index] && (masked_grant == '0)) begin
-        masked_grant[index] = 1'b1;
-      end
-      if (request[index] && (plain_grant == '0)) begin
-        plain_grant[index] = 1'b1;
-      end
-    end
-  end
+  // The lowest set bit is isolated with an add, which maps to a prefix carry
+  // tree instead of a chain through every request.
+  assign masked_grant = masked_request & (~masked_request + REQUESTS'(1));
+  assign plain_grant = request & (~request + REQUESTS'(1));
 
   assign grant = (masked_request != '0) ? masked_grant : plain_grant;
 
   // PRIORITY UPDATE
+  // Every request above the grant, and none for an empty grant
   logic [REQUESTS-1:0] priority_mask_d;
 
-  always_comb begin
-    priority_mask_d = '0;
-    for (int unsigned index = 1; index < REQUESTS; index++) begin
-      priority_mask_d[index] = priority_mask_d[index-1] | grant[index-1];
-    end
-  end
+  assign priority_mask_d = ~(grant | (grant - REQUESTS'(1)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -14,38 +14,38 @@ module rh_read_drain
     input logic rst_n,
 
     // Slot table
-    input logic     [SLOTS-1:0]               slot_valid_q,
-    input stream_t  [SLOTS-1:0]               slot_stream_q,
-    input job_tag_t [SLOTS-1:0]               slot_job_q,
-    input logic     [SLOTS-1:0][ COUNT_W-1:0] slot_lines_q,
-    input logic     [SLOTS-1:0][ COUNT_W-1:0] slot_received_q,
-    input logic     [SLOTS-1:0][ COUNT_W-1:0] slot_drained_q,
-    input logic     [SLOTS-1:0]               slot_discard_q,
-    input logic     [SLOTS-1:0]               slot_command_last_q,
-    input logic     [SLOTS-1:0]               slot_error_q,
-    input logic     [SLOTS-1:0][  LINE_W-1:0] slot_error_line_q,
-    input logic     [SLOTS-1:0]               slot_stream_head_q,
-    input logic     [SLOTS-1:0]               slot_stream_linked_q,
-    input logic     [SLOTS-1:0][  SLOT_W-1:0] slot_stream_next_q,
+    input logic     [SLOTS-1:0]              slot_valid_q,
+    input stream_t  [SLOTS-1:0]              slot_stream_q,
+    input job_tag_t [SLOTS-1:0]              slot_job_q,
+    input logic     [SLOTS-1:0][COUNT_W-1:0] slot_lines_q,
+    input logic     [SLOTS-1:0][COUNT_W-1:0] slot_received_q,
+    input logic     [SLOTS-1:0][COUNT_W-1:0] slot_drained_q,
+    input logic     [SLOTS-1:0]              slot_discard_q,
+    input logic     [SLOTS-1:0]              slot_command_last_q,
+    input logic     [SLOTS-1:0]              slot_error_q,
+    input logic     [SLOTS-1:0][ LINE_W-1:0] slot_error_line_q,
+    input logic     [SLOTS-1:0]              slot_stream_head_q,
+    input logic     [SLOTS-1:0]              slot_stream_linked_q,
+    input logic     [SLOTS-1:0][ SLOT_W-1:0] slot_stream_next_q,
 
-    input logic     [NUM_STREAMS-1:0] unit_rd_ready,
-    input logic                       abort_valid,
-    input job_tag_t                   abort_job,
+    input logic     [SLOTS-1:0] slot_ready_q,  // the slot's consumer was ready
+    input logic                 abort_valid,
+    input job_tag_t             abort_job,
 
     // Drained line
-    output logic                 drain_pick,
-    output logic     [SLOTS-1:0] drain_grant,
-    output logic                 drain_free,
-    output logic                 drain_linked,
+    output logic                  drain_pick,
+    output logic     [ SLOTS-1:0] drain_grant,
+    output logic                  drain_free,
+    output logic                  drain_linked,
     output logic     [SLOT_W-1:0] drain_next,
-    output stream_t              drain_stream,
-    output job_tag_t             drain_job,
+    output stream_t               drain_stream,
+    output job_tag_t              drain_job,
 
     // Beat writes into the buffer
-    input  logic                     beat_write,
-    input  logic [SLOT_W+LINE_W-1:0] beat_address,
-    input  line_t                    beat_data,
-    output logic                     ram_write_ready,
+    input  logic                      beat_write,
+    input  logic  [SLOT_W+LINE_W-1:0] beat_address,
+    input  line_t                     beat_data,
+    output logic                      ram_write_ready,
 
     // Stream data
     output logic     rd_unit_data_valid,
@@ -77,25 +77,24 @@ module rh_read_drain
   // ==========================================================================
   // DRAIN PICK
   // ==========================================================================
-  logic     [ SLOTS-1:0] drain_request;
-  slot_t                 drain_slot;
-  logic     [LINE_W-1:0] drain_line;
-  logic                  drain_drop;
-  logic                  drain_final;
-  logic                  drain_last;
-  logic                  drain_error;
+  logic  [ SLOTS-1:0] drain_request;
+  slot_t              drain_slot;
+  logic  [LINE_W-1:0] drain_line;
+  logic               drain_drop;
+  logic               drain_final;
+  logic               drain_last;
+  logic               drain_error;
 
   // A discarded slot leaves its list whole once its last beat is in, without
-  // waiting for its consumer.
+  // waiting for its consumer. Consumer ready is taken a cycle late, which the
+  // drain skid of the consumers covers.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_drain_request
     logic has_line;
     logic complete;
-    logic consumer_ready;
     assign has_line = (slot_received_q[slot] != slot_drained_q[slot]);
     assign complete = (slot_received_q[slot] == slot_lines_q[slot]);
-    assign consumer_ready = unit_rd_ready[slot_stream_q[slot]];
     assign drain_request[slot] = slot_valid_q[slot] && slot_stream_head_q[slot] &&
-        (slot_discard_q[slot] ? complete : (has_line && consumer_ready));
+        (slot_discard_q[slot] ? complete : (has_line && slot_ready_q[slot]));
   end
 
   rh_read_arbiter #(
@@ -121,22 +120,23 @@ module rh_read_drain
     drain_job    = '0;
     drain_last   = 1'b0;
     drain_error  = 1'b0;
+    // The grant is one-hot, so its fields are selected by AND-OR
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (drain_grant[slot]) begin
-        drain_slot = slot_t'(slot);
-        drain_line = slot_drained_q[slot][LINE_W-1:0];
-        drain_drop = slot_discard_q[slot];
-        drain_final  = slot_discard_q[slot] ||
-            (slot_drained_q[slot] + count_t'(1) == slot_lines_q[slot]);
-        drain_linked = slot_stream_linked_q[slot];
-        drain_next = slot_stream_next_q[slot];
-        drain_stream = slot_stream_q[slot];
-        drain_job = slot_job_q[slot];
-        drain_last   = slot_command_last_q[slot] &&
-            (slot_drained_q[slot] + count_t'(1) == slot_lines_q[slot]);
-        drain_error  = slot_error_q[slot] &&
-            (slot_drained_q[slot] >= count_t'(slot_error_line_q[slot]));
-      end
+      logic grant;
+      logic ends;
+      grant = drain_grant[slot];
+      ends = (slot_drained_q[slot] + count_t'(1) == slot_lines_q[slot]);
+      drain_slot = drain_slot | ({SLOT_W{grant}} & slot_t'(slot));
+      drain_line = drain_line | ({LINE_W{grant}} & slot_drained_q[slot][LINE_W-1:0]);
+      drain_drop = drain_drop | (grant & slot_discard_q[slot]);
+      drain_final = drain_final | (grant & (slot_discard_q[slot] || ends));
+      drain_linked = drain_linked | (grant & slot_stream_linked_q[slot]);
+      drain_next = drain_next | ({SLOT_W{grant}} & slot_stream_next_q[slot]);
+      drain_stream = drain_stream | ({STREAM_W{grant}} & slot_stream_q[slot]);
+      drain_job = drain_job | ({JOB_TAG_W{grant}} & slot_job_q[slot]);
+      drain_last = drain_last | (grant & slot_command_last_q[slot] && ends);
+      drain_error = drain_error | (grant & slot_error_q[slot] &&
+          (slot_drained_q[slot] >= count_t'(slot_error_line_q[slot])));
     end
   end
 
@@ -176,7 +176,7 @@ module rh_read_drain
       deliver_valid_d1_q <= drain_pick && !drain_drop && !aborted(drain_stream, drain_job);
       deliver_valid_d2_q <= deliver_valid_d1_q && !aborted(line_d1_q.stream, line_d1_q.job);
       deliver_valid_d3_q <= deliver_valid_d2_q && !aborted(line_d2_q.stream, line_d2_q.job);
-      read_issued_d2_q <= deliver_valid_d1_q;
+      read_issued_d2_q   <= deliver_valid_d1_q;
     end
   end
 

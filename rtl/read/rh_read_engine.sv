@@ -95,9 +95,9 @@ module rh_read_engine
   // ==========================================================================
   // ABORT MATCHING
   // ==========================================================================
-  logic                       abort_valid;
-  job_tag_t                   abort_job;
-  logic     [      SLOTS-1:0] abort_hits_slot;
+  logic                 abort_valid;
+  job_tag_t             abort_job;
+  logic     [SLOTS-1:0] abort_hits_slot;
 
   assign abort_valid = seq_rd_abort_valid;
   assign abort_job   = seq_rd_abort_job;
@@ -115,6 +115,7 @@ module rh_read_engine
   logic          [       SLOTS-1:0]             slot_discard_q;
   logic          [       SLOTS-1:0]             slot_command_last_q;  // burst ends its command
   logic          [       SLOTS-1:0]             slot_error_q;
+  logic          [       SLOTS-1:0]             slot_ready_q;  // consumer ready, a cycle late
   logic          [       SLOTS-1:0][LINE_W-1:0] slot_error_line_q;  // first bad beat
   line_address_t [       SLOTS-1:0]             slot_address_q;
 
@@ -199,21 +200,13 @@ module rh_read_engine
   slot_t             alloc_slot;
   logic              alloc_valid;
 
-  always_comb begin
-    alloc_onehot = '0;
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (!slot_valid_q[slot] && (alloc_onehot == '0)) begin
-        alloc_onehot[slot] = 1'b1;
-      end
-    end
-  end
+  // Lowest free slot
+  assign alloc_onehot = ~slot_valid_q & (slot_valid_q + SLOTS'(1));
 
   always_comb begin
     alloc_slot = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (alloc_onehot[slot]) begin
-        alloc_slot = slot_t'(slot);
-      end
+      alloc_slot = alloc_slot | ({SLOT_W{alloc_onehot[slot]}} & slot_t'(slot));
     end
   end
 
@@ -223,19 +216,19 @@ module rh_read_engine
   // R CHANNEL AND BEAT WRITE
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
-  logic                           beat_valid;  // left to the checker
+  logic                        beat_valid;  // left to the checker
   // verilator lint_on UNUSEDSIGNAL
-  logic [              SLOTS-1:0] beat_onehot;
-  logic                           beat_hit;
-  slot_t                          beat_slot;
-  logic [SLOT_W+LINE_W-1:0]       beat_buffer_address;
-  logic                           beat_final;
-  logic                           beat_accept;
-  logic                           beat_write;
-  axi_id_t                        beat_head_id;
-  line_t                          beat_head_data;
-  logic                           beat_head_error;
-  logic                           ram_write_ready;
+  logic    [        SLOTS-1:0] beat_onehot;
+  logic                        beat_hit;
+  slot_t                       beat_slot;
+  logic    [SLOT_W+LINE_W-1:0] beat_buffer_address;
+  logic                        beat_final;
+  logic                        beat_accept;
+  logic                        beat_write;
+  axi_id_t                     beat_head_id;
+  line_t                       beat_head_data;
+  logic                        beat_head_error;
+  logic                        ram_write_ready;
 
   rh_read_receive #(
       .SLOTS     (SLOTS),
@@ -313,7 +306,7 @@ module rh_read_engine
       .slot_stream_head_q  (slot_stream_head_q),
       .slot_stream_linked_q(slot_stream_linked_q),
       .slot_stream_next_q  (slot_stream_next_q),
-      .unit_rd_ready       (unit_rd_ready),
+      .slot_ready_q        (slot_ready_q),
       .abort_valid         (abort_valid),
       .abort_job           (abort_job),
       .drain_pick          (drain_pick),
@@ -336,16 +329,63 @@ module rh_read_engine
       .rd_ras_inject_taken (rd_ras_inject_taken)
   );
 
+  // FREED SLOT
+  // Slot counts take a freed slot a cycle late, because the drain pick that
+  // frees it settles late in the cycle. Every count errs on the busy side.
+  logic     free_count_q;
+  stream_t  free_stream_q;
+  job_tag_t free_job_q;
+  logic     free_linked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q  <= 1'b0;
+      free_stream_q <= '0;
+      free_job_q    <= '0;
+      free_linked_q <= 1'b0;
+    end else begin
+      free_count_q <= drain_free;
+      if (drain_free) begin
+        free_stream_q <= drain_stream;
+        free_job_q    <= drain_job;
+        free_linked_q <= drain_linked;
+      end
+    end
+  end
+
   // ==========================================================================
   // SLOT UPDATE
   // ==========================================================================
-  logic stream_append_to_tail;
-  logic id_append_to_tail;
-  logic beat_pops_id;
+  logic    stream_append_to_tail;
+  logic    id_append_to_tail;
+  logic    beat_pops_id;
+  logic    append_tail_q;
+  stream_t append_stream_q;
+  slot_t   append_slot_q;
+  logic    append_orphan;
 
-  // An append goes behind the tail unless that tail leaves in the same cycle
-  assign stream_append_to_tail = stream_listed_q[issue_stream_q] &&
-      !(drain_free && (drain_stream == issue_stream_q) && !drain_linked);
+  // A stream append always goes behind the tail, to keep the drain pick off
+  // the link enables. When that tail left unlinked in the same cycle, the new
+  // slot is made the head in the next one, found from the registered append
+  // and free.
+  assign stream_append_to_tail = stream_listed_q[issue_stream_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_tail_q   <= 1'b0;
+      append_stream_q <= '0;
+      append_slot_q   <= '0;
+    end else begin
+      append_tail_q <= alloc_valid && stream_append_to_tail;
+      if (alloc_valid) begin
+        append_stream_q <= issue_stream_q;
+        append_slot_q   <= alloc_slot;
+      end
+    end
+  end
+
+  assign append_orphan = append_tail_q && free_count_q && (free_stream_q == append_stream_q) &&
+      !free_linked_q;
   assign beat_pops_id = beat_accept && beat_hit && beat_final;
   assign id_append_to_tail = id_listed_q[ar_id_q] &&
       !(beat_pops_id && (beat_head_id == ar_id_q) && !slot_id_linked_q[beat_slot]);
@@ -423,7 +463,8 @@ module rh_read_engine
           slot_stream_head_q[slot]   <= 1'b0;
           slot_stream_linked_q[slot] <= 1'b0;
         end else begin
-          if (drain_free && drain_linked && (drain_next == slot_t'(slot))) begin
+          if ((drain_free && drain_linked && (drain_next == slot_t'(slot))) ||
+              (append_orphan && (append_slot_q == slot_t'(slot)))) begin
             slot_stream_head_q[slot] <= 1'b1;
           end
           if (alloc_valid && stream_append_to_tail &&
@@ -458,14 +499,25 @@ module rh_read_engine
         slot_address_q[slot] <= ar_line_q;
       end
     end
+
+    // The consumer mux sits before the flop to keep the input off the drain pick
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_ready_q[slot] <= 1'b0;
+      end else begin
+        slot_ready_q[slot] <= unit_rd_ready[allocate?issue_stream_q : slot_stream_q[slot]];
+      end
+    end
   end
 
   // STREAM LISTS AND COUNTS
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream_list
     logic append_here;
     logic free_here;
-    assign append_here = alloc_valid && (issue_stream_q == stream_t'(stream));
-    assign free_here   = drain_free && (drain_stream == stream_t'(stream));
+    logic count_free_here;
+    assign append_here     = alloc_valid && (issue_stream_q == stream_t'(stream));
+    assign free_here       = drain_free && (drain_stream == stream_t'(stream));
+    assign count_free_here = free_count_q && (free_stream_q == stream_t'(stream));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -479,9 +531,9 @@ module rh_read_engine
         end else if (free_here && !drain_linked) begin
           stream_listed_q[stream] <= 1'b0;
         end
-        if (append_here && !free_here) begin
+        if (append_here && !count_free_here) begin
           stream_slots_q[stream] <= stream_slots_q[stream] + slot_count_t'(1);
-        end else if (!append_here && free_here) begin
+        end else if (!append_here && count_free_here) begin
           stream_slots_q[stream] <= stream_slots_q[stream] - slot_count_t'(1);
         end
       end
@@ -515,24 +567,24 @@ module rh_read_engine
   logic job_free;
 
   assign job_alloc = alloc_valid && issue_owned;
-  assign job_free  = drain_free && (drain_stream != stream_t'(STREAM_FRONTEND));
+  assign job_free  = free_count_q && (free_stream_q != stream_t'(STREAM_FRONTEND));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_slots_q <= slot_count_t'(SLOTS);
       job_slots_q  <= '0;
     end else begin
-      if (alloc_valid && !drain_free) begin
+      if (alloc_valid && !free_count_q) begin
         free_slots_q <= free_slots_q - slot_count_t'(1);
-      end else if (!alloc_valid && drain_free) begin
+      end else if (!alloc_valid && free_count_q) begin
         free_slots_q <= free_slots_q + slot_count_t'(1);
       end
       for (int unsigned job = 0; job < NUM_JOB_TAGS; job++) begin
         if ((job_alloc && (issue_job_q == job_tag_t'(job))) &&
-            !(job_free && (drain_job == job_tag_t'(job)))) begin
+            !(job_free && (free_job_q == job_tag_t'(job)))) begin
           job_slots_q[job] <= job_slots_q[job] + slot_count_t'(1);
         end else if (!(job_alloc && (issue_job_q == job_tag_t'(job))) &&
-                     (job_free && (drain_job == job_tag_t'(job)))) begin
+                     (job_free && (free_job_q == job_tag_t'(job)))) begin
           job_slots_q[job] <= job_slots_q[job] - slot_count_t'(1);
         end
       end

@@ -13,17 +13,17 @@ module rh_read_issue
     input logic active_q,
 
     // Stream commands
-    input  logic    [NUM_STREAMS-1:0] unit_rd_cmd_valid,
-    output logic    [NUM_STREAMS-1:0] rd_unit_cmd_ready,
-    input  rd_cmd_t [NUM_STREAMS-1:0] unit_rd_cmd,
-    input  logic                      abort_valid,
-    input  job_tag_t                  abort_job,
+    input  logic     [NUM_STREAMS-1:0] unit_rd_cmd_valid,
+    output logic     [NUM_STREAMS-1:0] rd_unit_cmd_ready,
+    input  rd_cmd_t  [NUM_STREAMS-1:0] unit_rd_cmd,
+    input  logic                       abort_valid,
+    input  job_tag_t                   abort_job,
 
     // Slot occupancy
-    input logic [SLOT_COUNT_W-1:0]                  free_slots_q,
+    input logic [SLOT_COUNT_W-1:0]                   free_slots_q,
     // verilator lint_off UNUSEDSIGNAL
     // Only decoder streams have a cap, so the other counts are not read here.
-    input logic [NUM_STREAMS-1:0][SLOT_COUNT_W-1:0] stream_slots_q,
+    input logic [ NUM_STREAMS-1:0][SLOT_COUNT_W-1:0] stream_slots_q,
     // verilator lint_on UNUSEDSIGNAL
 
     // AXI read address
@@ -36,13 +36,13 @@ module rh_read_issue
     output logic    [          1:0] m_axi_arburst,
 
     // Issued burst, allocated in the cycle after the pick
-    output axi_id_t                      ar_id_q,
-    output logic     [LINE_ADDR_W-1:0]   ar_line_q,
-    output logic     [    BURST_W-1:0]   ar_burst_q,
-    output logic                         issue_valid_q,
-    output stream_t                      issue_stream_q,
-    output job_tag_t                     issue_job_q,
-    output logic                         issue_command_last_q,
+    output axi_id_t                    ar_id_q,
+    output logic     [LINE_ADDR_W-1:0] ar_line_q,
+    output logic     [    BURST_W-1:0] ar_burst_q,
+    output logic                       issue_valid_q,
+    output stream_t                    issue_stream_q,
+    output job_tag_t                   issue_job_q,
+    output logic                       issue_command_last_q,
 
     // Commands still holding lines to issue
     output logic     [NUM_STREAMS-1:0] command_valid_q,
@@ -60,7 +60,7 @@ module rh_read_issue
     return (stream >= STREAM_SIDE_A) && (stream < STREAM_LEAF);
   endfunction
 
-  logic [NUM_STREAMS-1:0] abort_hits_command;
+  logic          [NUM_STREAMS-1:0]       abort_hits_command;
 
   // ==========================================================================
   // STREAM COMMANDS
@@ -122,10 +122,33 @@ module rh_read_issue
   end
 
   // ==========================================================================
+  // BURST LENGTH
+  // ==========================================================================
+  // Each command's next burst is cut from its own registers, beside the
+  // arbiter, so the pick only has to select it: the remaining lines, capped by
+  // the slot and the 4 KB page.
+  logic [NUM_STREAMS-1:0][BURST_W-1:0] stream_burst;
+  logic [NUM_STREAMS-1:0]              stream_fits;
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_burst_length
+    logic [BURST_W-1:0] to_page;
+    logic [BURST_W-1:0] cap;
+    assign to_page = BURST_W'(PAGE_4K_LINES) - BURST_W'(command_line_q[stream][PAGE_LINE_W-1:0]);
+    assign cap = (to_page > BURST_W'(BURST_MAX)) ? BURST_W'(BURST_MAX) : to_page;
+    assign stream_fits[stream] = (command_remaining_q[stream][31:BURST_W] == '0) &&
+        (command_remaining_q[stream][BURST_W-1:0] <= cap);
+    assign stream_burst[stream] = stream_fits[stream] ?
+        command_remaining_q[stream][BURST_W-1:0] : cap;
+  end
+
+  // ==========================================================================
   // BURST PICK
   // ==========================================================================
   // A pick loads the AR register and the slot is allocated in the next cycle,
   // while the AR register is still full, so one burst leaves every two cycles.
+  // An abort of the granted stream's job cancels the pick after arbitration
+  // rather than masking the request, which keeps the abort input off the
+  // arbiter.
   logic                   ar_valid_q;
   logic [NUM_STREAMS-1:0] stream_has_room;
   logic [NUM_STREAMS-1:0] issue_request;
@@ -142,7 +165,7 @@ module rh_read_issue
       assign stream_has_room[stream] = (free_slots_q > slot_count_t'(1));
     end
     assign issue_request[stream] = !ar_valid_q && command_valid_q[stream] &&
-        stream_has_room[stream] && !abort_hits_command[stream];
+        stream_has_room[stream];
   end
 
   rh_read_arbiter #(
@@ -155,40 +178,35 @@ module rh_read_issue
       .grant  (issue_grant)
   );
 
-  assign issue_pick = (issue_grant != '0);
+  assign issue_pick = (issue_grant != '0) && ((issue_grant & abort_hits_command) == '0);
 
   // Winner fields
-  stream_t              pick_stream;
-  job_tag_t             pick_job;
-  line_address_t        pick_line;
-  logic          [31:0] pick_remaining;
+  stream_t                     pick_stream;
+  job_tag_t                    pick_job;
+  line_address_t               pick_line;
+  logic          [       31:0] pick_remaining;
+  logic                        pick_fits;
+  logic          [BURST_W-1:0] pick_burst;
 
   always_comb begin
     pick_stream    = '0;
     pick_job       = '0;
     pick_line      = '0;
     pick_remaining = '0;
+    pick_fits      = 1'b0;
+    pick_burst     = '0;
+    // The grant is one-hot, so its fields are selected by AND-OR
     for (int unsigned stream = 0; stream < NUM_STREAMS; stream++) begin
-      if (issue_grant[stream]) begin
-        pick_stream    = stream_t'(stream);
-        pick_job       = command_job_q[stream];
-        pick_line      = command_line_q[stream];
-        pick_remaining = command_remaining_q[stream];
-      end
+      logic grant;
+      grant          = issue_grant[stream];
+      pick_stream    = pick_stream | ({STREAM_W{grant}} & stream_t'(stream));
+      pick_job       = pick_job | ({JOB_TAG_W{grant}} & command_job_q[stream]);
+      pick_line      = pick_line | ({LINE_ADDR_W{grant}} & command_line_q[stream]);
+      pick_remaining = pick_remaining | ({32{grant}} & command_remaining_q[stream]);
+      pick_fits      = pick_fits | (grant & stream_fits[stream]);
+      pick_burst     = pick_burst | ({BURST_W{grant}} & stream_burst[stream]);
     end
   end
-
-  // Burst length: remaining lines, capped by the slot and the 4 KB page
-  logic [BURST_W-1:0] pick_to_page;
-  logic [BURST_W-1:0] pick_cap;
-  logic               pick_fits;
-  logic [BURST_W-1:0] pick_burst;
-
-  assign pick_to_page = BURST_W'(PAGE_4K_LINES) - BURST_W'(pick_line[PAGE_LINE_W-1:0]);
-  assign pick_cap = (pick_to_page > BURST_W'(BURST_MAX)) ? BURST_W'(BURST_MAX) : pick_to_page;
-  assign pick_fits = (pick_remaining[31:BURST_W] == '0) &&
-      (pick_remaining[BURST_W-1:0] <= pick_cap);
-  assign pick_burst = pick_fits ? pick_remaining[BURST_W-1:0] : pick_cap;
 
   // ==========================================================================
   // AR REGISTER AND ISSUE STAGE

@@ -39,17 +39,17 @@ module rh_read_receive
     input logic     ram_write_ready,
 
     // Head beat and its slot
-    output logic                                beat_valid,
-    output logic    [              SLOTS-1:0]   beat_onehot,
-    output logic                                beat_hit,
-    output logic    [             SLOT_W-1:0]   beat_slot,
-    output logic    [SLOT_W+LINE_W-1:0]         beat_buffer_address,
-    output logic                                beat_final,
-    output logic                                beat_accept,
-    output logic                                beat_write,
-    output axi_id_t                             beat_head_id,
-    output line_t                               beat_head_data,
-    output logic                                beat_head_error,
+    output logic                        beat_valid,
+    output logic    [        SLOTS-1:0] beat_onehot,
+    output logic                        beat_hit,
+    output logic    [       SLOT_W-1:0] beat_slot,
+    output logic    [SLOT_W+LINE_W-1:0] beat_buffer_address,
+    output logic                        beat_final,
+    output logic                        beat_accept,
+    output logic                        beat_write,
+    output axi_id_t                     beat_head_id,
+    output line_t                       beat_head_data,
+    output logic                        beat_head_error,
 
     // Bus faults
     output logic      rd_seq_fault_valid,
@@ -136,11 +136,21 @@ module rh_read_receive
 
   assign beat_valid = (beat_count_q != '0);
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_beat_match
-    assign beat_onehot[slot] = slot_valid_q[slot] && slot_id_head_q[slot] &&
-        (slot_id_q[slot] == beat_head.id);
+  // Both entries are matched and the read index picks one at the end, because
+  // the index also steers the wide data mux and arrives late.
+  logic [BEAT_ENTRIES-1:0][SLOTS-1:0] entry_onehot;
+
+  for (genvar entry = 0; entry < BEAT_ENTRIES; entry++) begin : g_entry_match
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      assign entry_onehot[entry][slot] = slot_valid_q[slot] && slot_id_head_q[slot] &&
+          (slot_id_q[slot] == beat_entry_q[entry].id);
+    end
   end
 
+  assign beat_onehot = entry_onehot[beat_read_index_q];
+
+  // The match is one-hot, so its fields are selected by AND-OR rather than by
+  // a priority chain
   always_comb begin
     beat_slot    = '0;
     beat_line    = '0;
@@ -150,15 +160,13 @@ module rh_read_receive
     beat_job     = '0;
     beat_base    = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (beat_onehot[slot]) begin
-        beat_slot    = slot_t'(slot);
-        beat_line    = slot_received_q[slot];
-        beat_lines   = slot_lines_q[slot];
-        beat_discard = slot_discard_q[slot];
-        beat_stream  = slot_stream_q[slot];
-        beat_job     = slot_job_q[slot];
-        beat_base    = slot_address_q[slot];
-      end
+      beat_slot    = beat_slot | ({SLOT_W{beat_onehot[slot]}} & slot_t'(slot));
+      beat_line    = beat_line | ({COUNT_W{beat_onehot[slot]}} & slot_received_q[slot]);
+      beat_lines   = beat_lines | ({COUNT_W{beat_onehot[slot]}} & slot_lines_q[slot]);
+      beat_discard = beat_discard | (beat_onehot[slot] & slot_discard_q[slot]);
+      beat_stream  = beat_stream | ({STREAM_W{beat_onehot[slot]}} & slot_stream_q[slot]);
+      beat_job     = beat_job | ({JOB_TAG_W{beat_onehot[slot]}} & slot_job_q[slot]);
+      beat_base    = beat_base | ({LINE_ADDR_W{beat_onehot[slot]}} & slot_address_q[slot]);
     end
   end
 
@@ -177,13 +185,10 @@ module rh_read_receive
   // ==========================================================================
   logic          [NUM_JOB_TAGS-1:0] job_fault_sent_q;
   logic                             fault_valid_q;
-  rd_fault_t                        fault_q;
+  job_tag_t                         fault_job_q;
+  line_address_t                    fault_base_q;
+  logic          [      LINE_W-1:0] fault_line_q;
   logic                             fault_raise;
-  line_address_t                    beat_address;
-
-  assign beat_address = {
-    beat_base[LINE_ADDR_W-1:PAGE_LINE_W], beat_base[PAGE_LINE_W-1:0] + PAGE_LINE_W'(beat_line)
-  };
   // A stream 0 read belongs to no job. Its error goes to the front end with
   // the line, and no job fault is raised for it.
   assign fault_raise = beat_accept && beat_hit && !beat_discard && beat_head.error &&
@@ -194,7 +199,9 @@ module rh_read_receive
     if (!rst_n) begin
       job_fault_sent_q <= '0;
       fault_valid_q    <= 1'b0;
-      fault_q          <= '0;
+      fault_job_q      <= '0;
+      fault_base_q     <= '0;
+      fault_line_q     <= '0;
     end else begin
       for (int unsigned job = 0; job < NUM_JOB_TAGS; job++) begin
         if (abort_valid && (abort_job == job_tag_t'(job))) begin
@@ -205,13 +212,21 @@ module rh_read_receive
       end
       fault_valid_q <= fault_raise;
       if (fault_raise) begin
-        fault_q.job     <= beat_job;
-        fault_q.address <= {beat_address, {LINE_OFFSET_W{1'b0}}};
+        fault_job_q  <= beat_job;
+        fault_base_q <= beat_base;
+        fault_line_q <= beat_line[LINE_W-1:0];
       end
     end
   end
 
+  // The beat's line is added to the burst base after the register. A burst
+  // never crosses a page, so the add stays within the page.
   assign rd_seq_fault_valid = fault_valid_q;
-  assign rd_seq_fault       = fault_q;
+  assign rd_seq_fault.job = fault_job_q;
+  assign rd_seq_fault.address = {
+    fault_base_q[LINE_ADDR_W-1:PAGE_LINE_W],
+    fault_base_q[PAGE_LINE_W-1:0] + PAGE_LINE_W'(fault_line_q),
+    {LINE_OFFSET_W{1'b0}}
+  };
 
 endmodule
