@@ -22,10 +22,26 @@ module rh_frontend_soft_reset
   logic        [SOFT_COUNT_W-1:0] soft_count_q;
   logic                           soft_pulse_q;
   logic                           soft_clear_q;
+  logic                           soft_begin;
+  logic                           soft_start_q;
   logic                           local_reset_in_n;
 
-  assign soft_start  = reg_fe_soft_reset && (soft_state_q == SOFT_IDLE);
+  assign soft_begin  = reg_fe_soft_reset && (soft_state_q == SOFT_IDLE);
   assign soft_active = soft_state_q != SOFT_IDLE;
+
+  // The ring resets of the start go out a cycle after the sequence leaves
+  // idle, because they fan out to every ring and to the arbiter. Fetch and job
+  // selection are already held by soft_active in that cycle, and the drain
+  // waits for the resets to be taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_start_q <= 1'b0;
+    end else begin
+      soft_start_q <= soft_begin;
+    end
+  end
+
+  assign soft_start = soft_start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -34,12 +50,12 @@ module rh_frontend_soft_reset
     end else begin
       unique case (soft_state_q)
         SOFT_IDLE: begin
-          if (soft_start) begin
+          if (soft_begin) begin
             soft_state_q <= SOFT_DRAIN;
           end
         end
         SOFT_DRAIN: begin
-          if (drained) begin
+          if (drained && !soft_start_q) begin
             soft_state_q <= SOFT_PULSE;
             soft_count_q <= '0;
           end
@@ -77,7 +93,7 @@ module rh_frontend_soft_reset
       soft_pulse_q <= 1'b0;
       soft_clear_q <= 1'b0;
     end else begin
-      soft_pulse_q <= (soft_state_q == SOFT_DRAIN && drained)
+      soft_pulse_q <= (soft_state_q == SOFT_DRAIN && drained && !soft_start_q)
                     || (soft_state_q == SOFT_PULSE
                         && soft_count_q != SOFT_COUNT_W'(SOFT_PULSE_CYCLES - 1));
       soft_clear_q <= (soft_state_q == SOFT_SETTLE)
