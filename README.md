@@ -102,23 +102,24 @@ Every figure below was measured in this release by the make target named beside 
 | Partition scatter records per cycle at the top level, fan-out 16 | 4 | 2.17 | `make test` (top.partition_rate_16) |
 | Filter rows per cycle in, one 64-bit key column, about half selected | 8 | 5.65 | `make test` (top.filter_rate) |
 
-Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each unit on its own with the RAM macros as black boxes, after the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`), with input and output delays of 333 ps maximum and 166 ps minimum on every port. Data pins only are timed, because resets are unbuffered before placement. These are the units whose run finished in this release.
+Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each unit on its own at full size with the RAM macros as black boxes, after the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`), with input and output delays of 333 ps maximum and 166 ps minimum on every port. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit. `make synth` with no top runs every unit and then links them to time `rh_qae`. That run did not reach the link step in this release, so the whole design is not timed.
 
-| Unit | Cells before buffering | Cells after | Macros | Worst setup slack (ps) | Make target |
-| --- | --- | --- | --- | --- | --- |
-| `rh_registers` | 12,007 | 13,253 | 0 | +719.5 | `make synth SYNTH_TOP=rh_registers` |
-| `rh_irq_ctrl` | 6,151 | 6,734 | 0 | +333.6 | `make synth SYNTH_TOP=rh_irq_ctrl` |
-| `rh_hash_unit` | 86,910 | 93,830 | 0 | +31.8 | `make synth SYNTH_TOP=rh_hash_unit` |
-| `rh_job_sequencer` | 26,260 | 29,012 | 19 | +593.0 | `make synth SYNTH_TOP=rh_job_sequencer` |
-| `rh_job_frontend` | 52,842 | 58,665 | 0 | -86.9 (soft reset input), +103.1 between flops | `make synth SYNTH_TOP=rh_job_frontend` |
-| `rh_read_engine` | 94,302 | 108,131 | 72 | -488.6 | `make synth SYNTH_TOP=rh_read_engine` |
-| `rh_write_engine` | 172,082 | | 18 | -695.9 | `make synth SYNTH_TOP=rh_write_engine` |
-| `rh_table_bank`, one of 16 | 110,956 | | 42 | -198.7 (key 1 enable input), -25.1 between flops | `make synth SYNTH_TOP=rh_hash_table` |
-| `rh_filter_unit` | 88,522 | | 0 | -478.8 (row counters) | `make synth SYNTH_TOP=rh_filter_unit` |
-| `rh_page_decoder` | 427,649 | | 63 | not timed, buffering stopped | `make synth SYNTH_TOP=rh_page_decoder` |
-| `rh_ras`, `rh_partitioner`, `rh_hash_table` as a whole and `rh_qae` | | | | not finished in this release | `make synth` |
+| Unit | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `rh_registers` | 12,007 | 13,253 | 1,663 | 0 | +719.5 | +83.5 | `make synth SYNTH_TOP=rh_registers` |
+| `rh_irq_ctrl` | 6,151 | 6,734 | 958 | 0 | +333.6 | +80.4 | `make synth SYNTH_TOP=rh_irq_ctrl` |
+| `rh_job_frontend` | 52,736 | 58,561 | 9,737 | 0 | -58.6 (ring configuration and ring reset inputs), +119.2 between flops | +67.2 | `make synth SYNTH_TOP=rh_job_frontend` |
+| `rh_job_sequencer` | 26,260 | 29,012 | 5,377 | 19 | +593.0 | +80.5 | `make synth SYNTH_TOP=rh_job_sequencer` |
+| `rh_read_engine` | 98,544 | 113,272 | 16,492 | 72 | +0.5 | +75.6 | `make synth SYNTH_TOP=rh_read_engine` |
+| `rh_page_decoder` | 431,567 | 481,556 after `repair_design` | 50,650 | 63 | -2,290.9 after `repair_design`, `repair_timing` not finished | not measured | `make synth SYNTH_TOP=rh_page_decoder` |
+| `rh_hash_unit` | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 | `make synth SYNTH_TOP=rh_hash_unit` |
+| `rh_table_bank`, one of 16 | 110,956 | 123,951 | 13,666 | 42 | -198.7 (key 1 enable input), -25.1 between flops | +71.5 | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_hash_table` without its banks | 502,009 | not buffered | 61,921 | 0 | not timed | not timed | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_filter_unit` | 88,522 | 101,237 | 7,639 | 0 | -478.8 (row counters) | +79.3 | `make synth SYNTH_TOP=rh_filter_unit` |
+| `rh_write_engine` | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
+| `rh_ras`, `rh_partitioner` and `rh_qae` | | | | | not finished in this release | | `make synth` |
 
-The read engine fell from 116,514 cells to 94,302 in this release, mostly because the banked RAM wrapper now shares one SECDED encoder and decoder among its banks.
+The page decoder is the largest unit. Nearly all of its flip-flops hold lines and values: 17,440 in the four columns' line FIFOs, 12,224 in the unpackers, 8,416 in the value queues and 3,685 in the zipper. Counted by operator width before mapping, most of its logic is in the unpackers' window shifters and lane splits and in the SECDED decoders of the bitmap buffers. The reasons and the cuts not yet made are in the verification plan (Known issues).
 
 ## Known issues
 
@@ -128,6 +129,6 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - The recovery controller and the scrubber are not built, so a PROBE after a table overflow completes with UNSUPPORTED and SCRUB_CONTROL has no effect.
 - The mixed-traffic runs (`top.mix_*`) fail, because they post SORT and SMJ jobs.
 - A ring reset in mid-PARTITION never ends (`top.partition_errors`), and the scatter pass at the top level runs at 2.2 records per cycle against 4, because its writes leave as single-line bursts.
-- 600 MHz is not shown for the whole design: after buffering, the read engine and the front end still fail, and the whole design did not finish synthesis. No layout was run.
+- 600 MHz is not shown for the whole design. After buffering, the read and write engines meet it, while the page decoder, the front end (on two input paths), a table bank and the filter unit still fail, and the partitioner, the RAS unit and the whole design were not timed. No layout was run.
 - `make mutants` is not in CI, the mutant table holds 29 rows, and the new units have none.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
