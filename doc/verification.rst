@@ -182,7 +182,7 @@ What is not run
 
 * Coverage and formal targets are not built. The requirements add them once every unit runs at the top level, and the sort unit is held back and the recovery controller is not built. Cover points are therefore reached by named runs that fail when the scenario does not happen, and no tool measures line or branch coverage.
 * ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
-* ``make synth`` was run unit by unit (each unit synthesized once, buffered and sized before placement by OpenROAD, then timed). The run of the whole design did not reach the link step in this release. The page decoder's ``repair_timing`` was stopped after about 20 minutes, before it reported its first iteration, the partitioner's synthesis was stopped after about 12 minutes, and the RAS unit was not started. The README gives the units that finished.
+* ``make synth`` was run unit by unit (each unit synthesized once, buffered and sized before placement by OpenROAD, then timed). The run of the whole design did not reach the link step in this release. The page decoder's ``repair_timing`` was stopped after about 20 minutes, before it reported its first iteration, and the partitioner's synthesis was stopped after about 12 minutes. The RAS unit was then run on its own. The README gives the units that finished.
 * The top-level testbench binds none of the units' checker modules, so the concurrent assertions of the units run only in their own benches.
 * The new units (filter unit, partitioner and sort unit) have no rows in the mutant table yet.
 * The protocol models were written while the RTL was being written, not before it. Their findings went into the specification and the RTL before this release.
@@ -199,7 +199,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * At the top level the scatter pass measured 2.17 and 2.19 records per cycle at fan-out 16 and 256, with almost every output burst a single line (``partition_rate_16`` and ``partition_rate_256``, listed as failing), and the filter took 5.65 rows per cycle against the unit's 8 (``filter_rate``). Neither cause was found before this release.
 * The partitioner's scatter pass measured 3.90 records per cycle at fan-out 16 and 3.93 at fan-out 256 in its bench, below the 4 records per cycle of the plan. The write port takes one line per cycle, and each partition's partial first line costs a line of its own. Its RAM is about 54 KB (32 KB of write-combining buffer, 16 KB of null staging and small tables), above the 32 KB of the plan.
 * The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED. The scrubber is not built, so SCRUB_CONTROL has no effect.
-* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the job front end fails by 58.6 ps on paths from its ring configuration and ring reset inputs into the fetch addresses and the arbiter (its paths between flops have +119.2 ps), a table bank by 198.7 ps on its key 1 enable input and by 25.1 ps between flops, and the filter unit by 478.8 ps on its 64-bit row counters (``make synth SYNTH_TOP=`` with ``rh_job_frontend``, ``rh_hash_table`` and ``rh_filter_unit``). The read and write engines meet it with +0.5 ps and +2.7 ps. The partitioner, the RAS unit and the hash table as a whole were not timed.
+* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the job front end fails by 58.6 ps on paths from its ring configuration and ring reset inputs into the fetch addresses and the arbiter (its paths between flops have +119.2 ps), a table bank by 198.7 ps on its key 1 enable input and by 25.1 ps between flops, the filter unit by 478.8 ps on its 64-bit row counters, and the RAS unit by 4.1 ps from its counter clear input into its 32-bit corrected count (``make synth SYNTH_TOP=`` with ``rh_job_frontend``, ``rh_hash_table``, ``rh_filter_unit`` and ``rh_ras``). The read and write engines meet it with +0.5 ps and +2.7 ps. The partitioner and the hash table as a whole were not timed.
 * The page decoder fails 600 MHz by 2,290.9 ps after ``repair_design`` (``make synth SYNTH_TOP=rh_page_decoder``), and its ``repair_timing`` did not finish. Its worst endpoint after ``repair_design`` is the zipper's beat counter (``u_zipper.full_beats_q``). In a timing of the netlist before buffering, the worst paths ran from one column's line FIFO read pointer through a long XOR tree and the column flush into the bitmap buffer macro enables of another column. A register stage on the column flush and on the end and error flags that the columns send to the zipper is the likely fix, and it is not made in this release.
 * The page decoder is 431,567 cells before buffering, 3,918 more than the 427,649 of the previous run. Its 50,650 flip-flops are nearly all line and value storage: 17,440 in the four columns' line FIFOs (eight lines of 545 bits each), 12,224 in the unpackers (a three-line window, the extracted group and two bitmap lines per column), 8,416 in the value queues, 3,685 in the zipper and 1,545 in the bitmap buffers' read registers. Counted by operator width before mapping, most of its logic is in the unpackers, which shift the window to the group and split it into eight lanes in every column at one group per cycle, and in the 24 SECDED decoders of the three bitmap buffers. The window shift now counts bytes, because a group of eight values is a whole number of bytes, which takes three of its nine levels out. The line FIFOs grew from seven lines to eight because the read engine now takes consumer ready a cycle late, so the drain skid is five lines. The cuts that would matter are structural and not made: the four line FIFOs could share one buffer, since the decoder takes at most one line per cycle for all its columns, and a bitmap line could be checked one 64-bit word at a time as the unpacker uses it. The FIFOs stay in flops because a two-port macro version needs a SECDED decoder on every word it reads.
 * ``make pnr`` and the gate-level simulation from unknown values were not run.

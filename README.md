@@ -117,7 +117,8 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each uni
 | `rh_hash_table` without its banks | 502,009 | not buffered | 61,921 | 0 | not timed | not timed | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_filter_unit` | 88,522 | 101,237 | 7,639 | 0 | -478.8 (row counters) | +79.3 | `make synth SYNTH_TOP=rh_filter_unit` |
 | `rh_write_engine` | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
-| `rh_ras`, `rh_partitioner` and `rh_qae` | | | | | not finished in this release | | `make synth` |
+| `rh_ras` | 1,960 | 2,123 | 437 | 0 | -4.1 (counter clear input) | +82.9 | `make synth SYNTH_TOP=rh_ras` |
+| `rh_partitioner` and `rh_qae` | | | | | not finished in this release | | `make synth` |
 
 The page decoder is the largest unit. Nearly all of its flip-flops hold lines and values: 17,440 in the four columns' line FIFOs, 12,224 in the unpackers, 8,416 in the value queues and 3,685 in the zipper. Counted by operator width before mapping, most of its logic is in the unpackers' window shifters and lane splits and in the SECDED decoders of the bitmap buffers. The reasons and the cuts not yet made are in the verification plan (Known issues).
 
@@ -129,6 +130,6 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - The recovery controller and the scrubber are not built, so a PROBE after a table overflow completes with UNSUPPORTED and SCRUB_CONTROL has no effect.
 - The mixed-traffic runs (`top.mix_*`) fail, because they post SORT and SMJ jobs.
 - A ring reset in mid-PARTITION never ends (`top.partition_errors`), and the scatter pass at the top level runs at 2.2 records per cycle against 4, because its writes leave as single-line bursts.
-- 600 MHz is not shown for the whole design. After buffering, the read and write engines meet it, while the page decoder, the front end (on two input paths), a table bank and the filter unit still fail, and the partitioner, the RAS unit and the whole design were not timed. No layout was run.
+- 600 MHz is not shown for the whole design. After buffering, the read and write engines meet it, while the page decoder, the front end and the RAS unit (on input paths), a table bank and the filter unit still fail, and the partitioner and the whole design were not timed. No layout was run.
 - `make mutants` is not in CI, the mutant table holds 29 rows, and the new units have none.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
