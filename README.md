@@ -83,11 +83,11 @@ Every figure below was measured in this release by the make target named beside 
 
 | Figure | Target | Measured | Make target (run) |
 | --- | --- | --- | --- |
-| Probes per cycle, uniform random 64-bit keys, table half full, row identifier column | at least 3.2 | 3.55 | `make test` (top.probe_rate) |
+| Probes per cycle, uniform random 64-bit keys, table half full, row identifier column | at least 3.2 | 3.52 | `make test` (top.probe_rate) |
 | Probes per cycle in the hash table alone, half full | | 3.95 | `make test` (hash_table.rate_half_fill) |
 | Inserts per cycle in the hash table alone, empty to half full | | 3.99 | `make test` (hash_table.rate_half_fill) |
 | Cycles from a faulted job's last read response to its status write | at most 2,000 | 13 | `make test` (top.slverr_last_beat_8) |
-| Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 9, measured before the filter unit and partitioner were wired in | `make test` (top.slverr_last_beat) |
+| Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 10 | `make test` (top.slverr_last_beat) |
 | Table fill at the first overflow, uniform random keys | well past half | 0.779 | `make test` (top.half_fill_1) |
 | Table fill at the first overflow, three seeds | well past half | 0.783, 0.800, 0.800 | `make test` (hash_table.fill_seed1 to fill_seed3) |
 | Table clear | at most 1,024 cycles | 260 cycles | `make test` (hash_table.clear) |
