@@ -182,7 +182,7 @@ What is not run
 
 * Coverage and formal targets are not built. The requirements add them once every unit runs at the top level, and the sort unit is held back and the recovery controller is not built. Cover points are therefore reached by named runs that fail when the scenario does not happen, and no tool measures line or branch coverage.
 * ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
-* ``make synth`` was run unit by unit (each unit synthesized once, buffered and sized before placement by OpenROAD, then timed). The run of the whole design did not reach the link step in this release. The page decoder's ``repair_timing`` was stopped after about 20 minutes, before it reported its first iteration, and the partitioner's synthesis was stopped after about 12 minutes. The RAS unit was then run on its own. The README gives the units that finished.
+* ``make synth`` was run unit by unit (each unit synthesized once, buffered and sized before placement by OpenROAD, then timed). The run of the whole design did not reach the link step in this release. The page decoder's ``repair_timing`` was stopped after about 20 minutes, before it reported its first iteration, and the partitioner's synthesis, run on its own, was stopped after about 60 minutes in its technology mapping. The RAS unit was run on its own. The README gives the units that finished.
 * The top-level testbench binds none of the units' checker modules, so the concurrent assertions of the units run only in their own benches.
 * The new units (filter unit, partitioner and sort unit) have no rows in the mutant table yet.
 * The protocol models were written while the RTL was being written, not before it. Their findings went into the specification and the RTL before this release.
