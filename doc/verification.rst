@@ -218,7 +218,7 @@ What is not run
 
 * Coverage and formal targets are not built. The requirements add them once every unit runs at the top level, and the sort unit is held back and the recovery controller is not built. Cover points are therefore reached by named runs that fail when the scenario does not happen, and no tool measures line or branch coverage.
 * ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
-* ``make synth`` was run unit by unit with the new flow (each unit synthesized once, buffered and sized before placement by OpenROAD, then timed). The run of the whole design did not finish in this release, so the README gives the units that did.
+* ``make synth`` was run unit by unit (each unit synthesized once, buffered and sized before placement by OpenROAD, then timed). The run of the whole design did not reach the link step in this release. The page decoder's ``repair_timing`` was stopped after about 20 minutes, before it reported its first iteration, and the partitioner's synthesis, run on its own, was stopped after about 60 minutes in its technology mapping. The RAS unit was run on its own. The README gives the units that finished.
 * The top-level testbench binds none of the units' checker modules, so the concurrent assertions of the units run only in their own benches.
 * The new units (filter unit, partitioner and sort unit) have no rows in the mutant table yet.
 * Of the recovery runs, only ``recovery_inner``, ``recovery_depth2``, ``recovery_smj_fallback``, ``recovery_scratch``, ``recovery_twice``, ``recovery_abort``, ``recovery_reset_ring``, ``recovery_bus_error`` and ``recovery_overflow`` were run on this release's design, where they fail on UNSUPPORTED as listed. ``mix_random_1`` to ``mix_random_3``, ``mix_reset_soft`` and ``mix_reset_ring`` were not run again after the mixed run was changed to post every job kind on every ring.
@@ -241,6 +241,10 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED.
 * The scrubber walks the hash table only. The other SECDED memories (reassembly buffer, run buffer, partition buffers, null bitmap buffers, retirement buffer, write engine line buffer, saved BUILD list and merge-join group buffer) are not scrubbed, because their RAM wrappers have no scrub port yet. No top-level run enables SCRUB_CONTROL.
 * Timing at 600 MHz is shown for some units only. After buffering before placement, the read engine (-488.6 ps), the write engine (-695.9 ps between flops), the hash table outside its banks (-809.6 ps), the filter unit (-478.8 ps on its 64-bit row counters) and the job front end (-86.9 ps, on the soft reset input) still fail, and the whole design, the page decoder and the partitioner were not timed in this release. In the hash table the worst path runs from one bank's result queue through the retirement buffer's ready into another bank's result queue, whose parity flag then reaches the error capture, and the lane steering into the bank queues fails as well. A table bank meets timing (+0.3 ps) since its key 1 enable is registered and its chunk merge read is issued from a register, and no other of these paths has an RTL fix yet.
+* The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED. The scrubber is not built, so SCRUB_CONTROL has no effect.
+* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the job front end fails by 58.6 ps on paths from its ring configuration and ring reset inputs into the fetch addresses and the arbiter (its paths between flops have +119.2 ps), a table bank by 198.7 ps on its key 1 enable input and by 25.1 ps between flops, the filter unit by 478.8 ps on its 64-bit row counters, and the RAS unit by 4.1 ps from its counter clear input into its 32-bit corrected count (``make synth SYNTH_TOP=`` with ``rh_job_frontend``, ``rh_hash_table``, ``rh_filter_unit`` and ``rh_ras``). The read and write engines meet it with +0.5 ps and +2.7 ps. The partitioner and the hash table as a whole were not timed.
+* The page decoder fails 600 MHz by 2,290.9 ps after ``repair_design`` (``make synth SYNTH_TOP=rh_page_decoder``), and its ``repair_timing`` did not finish. Its worst endpoint after ``repair_design`` is the zipper's beat counter (``u_zipper.full_beats_q``). In a timing of the netlist before buffering, the worst paths ran from one column's line FIFO read pointer through a long XOR tree and the column flush into the bitmap buffer macro enables of another column. A register stage on the column flush and on the end and error flags that the columns send to the zipper is the likely fix, and it is not made in this release.
+* The page decoder is 431,567 cells before buffering, 3,918 more than the 427,649 of the previous run. Its 50,650 flip-flops are nearly all line and value storage: 17,440 in the four columns' line FIFOs (eight lines of 545 bits each), 12,224 in the unpackers (a three-line window, the extracted group and two bitmap lines per column), 8,416 in the value queues, 3,685 in the zipper and 1,545 in the bitmap buffers' read registers. Counted by operator width before mapping, most of its logic is in the unpackers, which shift the window to the group and split it into eight lanes in every column at one group per cycle, and in the 24 SECDED decoders of the three bitmap buffers. The window shift now counts bytes, because a group of eight values is a whole number of bytes, which takes three of its nine levels out. The line FIFOs grew from seven lines to eight because the read engine now takes consumer ready a cycle late, so the drain skid is five lines. The cuts that would matter are structural and not made: the four line FIFOs could share one buffer, since the decoder takes at most one line per cycle for all its columns, and a bitmap line could be checked one 64-bit word at a time as the unpacker uses it. The FIFOs stay in flops because a two-port macro version needs a SECDED decoder on every word it reads.
 * ``make pnr`` and the gate-level simulation from unknown values were not run.
 * Coverage and formal targets are not built, and no tool measures line, branch or functional coverage.
 * The mutant table holds 29 rows, one short of 30, and none of them is in the new units.
@@ -256,4 +260,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The reference model lets a bank hold 2,048 duplicates whatever their keys, while the engine fills its overflow region by chunks of four per key with one chunk taken ahead (interface specification, section BUILD). The two agree for one key, but for several duplicated keys in one bank the engine can overflow first. No top-level run comes near the region's limit.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only by their own benches.
 * Scrub events of the 16 banks share the table's one RAS event port, one pending event per bank. A correctable event that finds its bank's previous one still waiting is dropped from the log and the counter, although the word is still written back.
+* The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.
+* A bank of the hash table holds 2,047 duplicates in its overflow region, one fewer than the 2,048 of the specification, because the row that fills a chunk claims the next one. No top-level run reaches that limit.
+* The front end's FIFOs report parity errors only to their checker, because the front end has no RAS event port. The decoder's bitmap buffers and value queues and the table's retirement buffer report under the datapath FIFO memory id, because the memory id list has no entries for them.
 * The filter unit writes records of two keys at two per cycle (48 bytes), so a FILTER of two-key records that selects more than a quarter of its rows is limited by its output.
