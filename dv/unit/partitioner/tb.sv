@@ -724,6 +724,77 @@ module tb;
     test_nulls(1'b1, 400);
   endtask
 
+  // Abort once the unit has reached a given phase, check that it goes quiet
+  // and idle, then run a clean job. Phases are the partitioner's states, and
+  // OFFSET_PHASE stands for the first offset table line being handed over.
+  localparam int OFFSET_PHASE = 16;
+
+  function automatic bit phase_reached(input int phase);
+    if (phase == OFFSET_PHASE) begin
+      return line_valid && line_ready && (line.address >= out1) && (line.address < out1 + cap1);
+    end
+    return int'(u_dut.state_q) == phase;
+  endfunction
+
+  task automatic abort_in_phase(input int phase, input string name);
+    bit reached;
+    fanout_log2 = 8;
+    radix_shift = 2;
+    key1 = $urandom_range(1);
+    make_rows(1500 + $urandom_range(500), 10, none);
+    setup_job(8, 2, key1, 1'b1, $urandom_range(1));
+    memory.delete();
+    written.delete();
+    lines_written = 0;
+    commands_seen = 0;
+    job = job_word();
+    send_job();
+    source_run = 1'b1;
+    fork
+      row_source();
+    join_none
+    reached = 1'b0;
+    while (!reached) begin
+      @(negedge clk);
+      if (done_valid) break;
+      reached = phase_reached(phase);
+    end
+    if (!reached) begin
+      fail($sformatf("job ended before the %s phase", name));
+      @(posedge clk);
+    end else begin
+      // Raised at the falling edge, so the unit sees it in the phase just observed
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+    end
+    source_run = 1'b0;
+    in_valid <= 1'b0;
+    quiet = 1'b1;
+    repeat (ABORT_IDLE_CYCLES) @(posedge clk);
+    if (!job_ready) fail($sformatf("not ready for a job 16 cycles after an abort in %s", name));
+    if (int'(u_dut.state_q) != 0) fail($sformatf("not idle after an abort in %s", name));
+    repeat (50) @(posedge clk);
+    quiet = 1'b0;
+    $display("abort in %s: unit idle again at cycle %0d", name, cycle);
+  endtask
+
+  task automatic test_abort_phases();
+    stall_percent = 40;
+    abort_in_phase(1, "decoder command");
+    abort_in_phase(2, "histogram pass");
+    abort_in_phase(3, "histogram settle");
+    abort_in_phase(4, "size check");
+    abort_in_phase(5, "prefix sum");
+    abort_in_phase(OFFSET_PHASE, "offset table");
+    abort_in_phase(6, "scatter pass");
+    abort_in_phase(7, "flush of open lines");
+    abort_in_phase(8, "drain");
+    stall_percent = 0;
+    test_nulls(1'b1, 900);
+    test_basic(500);
+  endtask
+
   // A page error ends the side. The unit waits for the sequencer's abort and
   // reports nothing itself.
   task automatic test_input_error();
@@ -837,6 +908,7 @@ module tb;
       "ecc_single": test_ecc(1'b0);
       "ecc_double": test_ecc(1'b1);
       "abort": test_abort();
+      "abort_phases": test_abort_phases();
       "input_error": test_input_error();
       "rate_16": test_rate(4, 32768, min_rate);
       "rate_256": test_rate(8, 65536, min_rate);
