@@ -1,1 +1,0 @@
-rtl/filter/rh_filter_unit_checker.sv
