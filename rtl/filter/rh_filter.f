@@ -1,4 +1,3 @@
-rtl/filter/rh_filter_counter.sv
 rtl/filter/rh_filter_eval.sv
 rtl/filter/rh_filter_bitmap.sv
 rtl/filter/rh_filter_unit.sv

@@ -53,21 +53,14 @@ module rh_filter_unit
   localparam int unsigned TWO_KEY_WORDS = RECORD2_BYTES / 8;
   localparam int unsigned ONE_KEY_CHUNK = LINE_BYTES / RECORD1_BYTES;  // 4 records per beat
   localparam int unsigned TWO_KEY_CHUNK = LINE_BYTES / RECORD2_BYTES;  // 2 records per beat
-  localparam int unsigned BUFFER_DEPTH = 32;
-  localparam int unsigned BUFFER_INDEX_W = $clog2(BUFFER_DEPTH);
-  localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DEPTH + 1);
-  localparam int unsigned BANKS = 4;
-  localparam int unsigned BANK_ROWS = BUFFER_DEPTH / BANKS;
-  localparam int unsigned BANK_ROW_W = $clog2(BANK_ROWS);
 
   typedef enum logic [2:0] {
     FILTER_IDLE   = 3'd0,
     FILTER_OPEN   = 3'd1,
     FILTER_DECODE = 3'd2,
     FILTER_RUN    = 3'd3,
-    FILTER_DRAIN  = 3'd4,
-    FILTER_CLOSE  = 3'd5,
-    FILTER_DONE   = 3'd6
+    FILTER_CLOSE  = 3'd4,
+    FILTER_DONE   = 3'd5
   } filter_state_e;
 
   // ==========================================================================
@@ -175,234 +168,140 @@ module rh_filter_unit
   );
 
   // ==========================================================================
-  // COMPACTION BUFFER
+  // RECORD CHUNKS
   // ==========================================================================
-  // Selected rows of every beat are appended to a circular buffer, and full
-  // stream beats of four (or two) records leave from its head. Rows of one
-  // beat therefore share a stream beat with rows of the next.
-  typedef struct packed {
-    logic   key1_null;
-    logic   key0_null;
-    rowid_t rowid;
-    key_t   key1;
-    key_t   key0;
-  } record_entry_t;
-
-  logic                                  beat_take;
-  logic                                  last_taken_q;  // the side's last beat is in the buffer
-  logic                                  poison_q;
-  logic                                  bitmap_take_ready;
-  logic                                  bitmap_taken_q;
-  logic                                  bitmap_ok;
-  logic          [ROW_LANES-1:0][COUNT_W-1:0] lane_rank;
-  logic          [COUNT_W-1:0]           push_count;
-  record_entry_t [BANKS-1:0][BANK_ROWS-1:0] entry_q;
-  record_entry_t [BANKS-1:0]            bank_head;
-  logic          [BUFFER_INDEX_W-1:0]    write_index_q;
-  logic          [BUFFER_INDEX_W-1:0]    read_index_q;
-  logic          [BUFFER_COUNT_W-1:0]    count_q;
-  logic          [BUFFER_COUNT_W-1:0]    count_next;
-  logic                                  room_q;
-  logic          [BUFFER_COUNT_W-1:0]    chunk_limit;
-  logic          [BUFFER_COUNT_W-1:0]    pop_count;
-  logic                                  pop;
-  logic                                  out_free;
-
-  assign bitmap_ok   = bitmap_taken_q || bitmap_take_ready;
-  assign beat_take   = eval_valid && rows_open && room_q && bitmap_ok;
-  assign eval_ready  = beat_take;
-  assign chunk_limit = two_keys ? BUFFER_COUNT_W'(TWO_KEY_CHUNK) : BUFFER_COUNT_W'(ONE_KEY_CHUNK);
-
-  always_comb begin
-    push_count = '0;
-    for (int lane = 0; lane < ROW_LANES; lane++) begin
-      lane_rank[lane] = push_count;
-      push_count = push_count + COUNT_W'(eval_select[lane]);
-    end
-  end
-
-  // A partial stream beat goes out only once the side has ended.
-  always_comb begin
-    pop_count = '0;
-    if (count_q >= chunk_limit) begin
-      pop_count = chunk_limit;
-    end else if (last_taken_q) begin
-      pop_count = count_q;
-    end
-  end
-
-  assign pop = (state_q == FILTER_DRAIN || state_q == FILTER_RUN) && out_free && (pop_count != '0);
-  assign count_next = count_q + BUFFER_COUNT_W'(beat_take ? push_count : '0) -
-      (pop ? pop_count : '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_index_q  <= '0;
-      read_index_q   <= '0;
-      count_q        <= '0;
-      room_q         <= 1'b1;
-      last_taken_q   <= 1'b0;
-      poison_q       <= 1'b0;
-      bitmap_taken_q <= 1'b0;
-    end else if (accept || seq_filter_abort) begin
-      write_index_q  <= '0;
-      read_index_q   <= '0;
-      count_q        <= '0;
-      room_q         <= 1'b1;
-      last_taken_q   <= 1'b0;
-      poison_q       <= 1'b0;
-      bitmap_taken_q <= 1'b0;
-    end else begin
-      count_q <= count_next;
-      room_q  <= count_next <= BUFFER_COUNT_W'(BUFFER_DEPTH - ROW_LANES);
-      if (beat_take) begin
-        write_index_q <= write_index_q + BUFFER_INDEX_W'(push_count);
-        last_taken_q  <= eval_beat.last && !eval_beat.error;
-        poison_q      <= poison_q || eval_beat.poison;
-      end
-      if (pop) begin
-        read_index_q <= read_index_q + BUFFER_INDEX_W'(pop_count);
-      end
-      if (beat_take) begin
-        bitmap_taken_q <= 1'b0;
-      end else if (eval_valid && rows_open) begin
-        bitmap_taken_q <= bitmap_ok;
-      end
-    end
-  end
-
-  // The selected rows are first packed to the front, then rotated onto the
-  // four banks. Eight consecutive entries hold exactly two of every bank, so
-  // each bank writes at most two rows a cycle.
-  record_entry_t [ ROW_LANES-1:0] packed_record;
-  logic          [BANK_ROW_W-1:0] write_row;
-  logic          [           1:0] write_offset;
-
-  always_comb begin
-    packed_record = '0;
-    for (int slot = 0; slot < ROW_LANES; slot++) begin
-      for (int lane = 0; lane < ROW_LANES; lane++) begin
-        if (eval_select[lane] && (lane_rank[lane] == COUNT_W'(slot))) begin
-          packed_record[slot].key0      = eval_beat.rows[lane].key0;
-          packed_record[slot].key1      = eval_beat.rows[lane].key1;
-          packed_record[slot].rowid     = eval_beat.rows[lane].rowid;
-          packed_record[slot].key0_null = eval_beat.rows[lane].key0_null;
-          packed_record[slot].key1_null = eval_beat.rows[lane].key1_null && two_keys;
-        end
-      end
-    end
-  end
-
-  assign write_offset = write_index_q[1:0];
-  assign write_row    = write_index_q[BUFFER_INDEX_W-1:2];
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic [           1:0] first;  // packed slot of the bank's first write
-    logic                  first_wraps;
-    logic [BANK_ROW_W-1:0] first_row;
-    logic                  write_first;
-    logic                  write_second;
-
-    assign first = 2'(bank) - write_offset;
-    assign first_wraps = ({1'b0, write_offset} + {1'b0, first}) >= 3'd4;
-    assign first_row = write_row + BANK_ROW_W'(first_wraps);
-    assign write_first = beat_take && (COUNT_W'(first) < push_count);
-    assign write_second = beat_take && (COUNT_W'(first) + COUNT_W'(BANKS) < push_count);
-
-    always_ff @(posedge clk) begin
-      for (int row = 0; row < BANK_ROWS; row++) begin
-        if (write_first && (first_row == BANK_ROW_W'(row))) begin
-          entry_q[bank][row] <= packed_record[first];
-        end else if (write_second && (first_row + 1'b1 == BANK_ROW_W'(row))) begin
-          entry_q[bank][row] <= packed_record[{1'b1, first}];
-        end
-      end
-    end
-
-    // Head row of the bank
-    logic                  lead_wraps;
-    logic [BANK_ROW_W-1:0] lead_row;
-
-    assign lead_wraps = ({1'b0, read_index_q[1:0]} + {1'b0, 2'(bank) - read_index_q[1:0]}) >= 3'd4;
-    assign lead_row = read_index_q[BUFFER_INDEX_W-1:2] + BANK_ROW_W'(lead_wraps);
-    assign bank_head[bank] = entry_q[bank][lead_row];
-  end
-
-  // ==========================================================================
-  // STREAM BEATS
-  // ==========================================================================
-  // Record bytes: key 0, key 1 when present, row identifier
-  line_t                  record_data;
-  line_t                  null_data;
-  logic                   close_load;
-  logic                   close_sent_q;
+  // Each cycle the first selected lanes still left in the beat leave as one
+  // stream beat of up to 64 bytes, with their null bytes on stream 1.
+  logic [ROW_LANES-1:0] remaining_q;
+  logic                 beat_started_q;
+  logic [ROW_LANES-1:0] remaining;
+  logic [ROW_LANES-1:0] chunk_lanes;
+  logic [  COUNT_W-1:0] chunk_count;
+  logic [ROW_LANES-1:0][COUNT_W-1:0] lane_rank;
+  logic                 chunk_valid;
+  logic                 chunk_take;
+  logic                 beat_done;
+  logic                 bitmap_take_ready;
+  logic                 bitmap_taken_q;
+  logic                 bitmap_ok;
+  logic [NUM_WR_STREAMS-1:0] stream_taken_q;
   logic [NUM_WR_STREAMS-1:0] stream_needs;
-  logic [NUM_WR_STREAMS-1:0] out_valid_q;
-  wr_bytes_t [NUM_WR_STREAMS-1:0] out_bytes_q;
+  logic                 poison_q;
+  logic [ROWS_W-1:0]    rows_in_q;
+  logic [ROWS_W-1:0]    rows_out_q;
+  logic [  COUNT_W-1:0] chunk_limit;
+  line_t                record_data;
+  line_t                null_data;
 
-  assign stream_needs = {with_nulls, 1'b1};
-  assign out_free = &(~out_valid_q | wr_filter_ready);
-  assign close_load = (state_q == FILTER_CLOSE) && !close_sent_q && out_free;
+  assign remaining   = beat_started_q ? remaining_q : eval_select;
+  assign chunk_limit = two_keys ? COUNT_W'(TWO_KEY_CHUNK) : COUNT_W'(ONE_KEY_CHUNK);
 
+  always_comb begin
+    chunk_lanes = '0;
+    chunk_count = '0;
+    for (int lane = 0; lane < ROW_LANES; lane++) begin
+      lane_rank[lane] = '0;
+      for (int lower = 0; lower < lane; lower++) begin
+        lane_rank[lane] = lane_rank[lane] + COUNT_W'(remaining[lower]);
+      end
+      if (remaining[lane] && (lane_rank[lane] < chunk_limit)) begin
+        chunk_lanes[lane] = 1'b1;
+        chunk_count = chunk_count + 1'b1;
+      end
+    end
+  end
+
+  // Record bytes: key 0, key 1 when present, row identifier
   always_comb begin
     record_data = '0;
     null_data   = '0;
-    for (int slot = 0; slot < ONE_KEY_CHUNK; slot++) begin
-      record_entry_t head;
-      head = bank_head[2'(slot)+read_index_q[1:0]];
-      if (BUFFER_COUNT_W'(slot) < pop_count) begin
-        if (two_keys) begin
-          if (slot < TWO_KEY_CHUNK) begin
-            record_data[slot*TWO_KEY_WORDS*WORD_BITS+:WORD_BITS]     = head.key0;
-            record_data[(slot*TWO_KEY_WORDS+1)*WORD_BITS+:WORD_BITS] = head.key1;
-            record_data[(slot*TWO_KEY_WORDS+2)*WORD_BITS+:WORD_BITS] = head.rowid;
+    for (int lane = 0; lane < ROW_LANES; lane++) begin
+      for (int slot = 0; slot < ONE_KEY_CHUNK; slot++) begin
+        if (chunk_lanes[lane] && (lane_rank[lane] == COUNT_W'(slot))) begin
+          if (two_keys) begin
+            if (slot < TWO_KEY_CHUNK) begin
+              record_data[slot*TWO_KEY_WORDS*WORD_BITS+:WORD_BITS] = eval_beat.rows[lane].key0;
+              record_data[(slot*TWO_KEY_WORDS+1)*WORD_BITS+:WORD_BITS] =
+                  eval_beat.rows[lane].key1;
+              record_data[(slot*TWO_KEY_WORDS+2)*WORD_BITS+:WORD_BITS] =
+                  eval_beat.rows[lane].rowid;
+            end
+          end else begin
+            record_data[slot*ONE_KEY_WORDS*WORD_BITS+:WORD_BITS] = eval_beat.rows[lane].key0;
+            record_data[(slot*ONE_KEY_WORDS+1)*WORD_BITS+:WORD_BITS] =
+                eval_beat.rows[lane].rowid;
           end
-        end else begin
-          record_data[slot*ONE_KEY_WORDS*WORD_BITS+:WORD_BITS]     = head.key0;
-          record_data[(slot*ONE_KEY_WORDS+1)*WORD_BITS+:WORD_BITS] = head.rowid;
+          null_data[slot*8+:8] = {6'd0, eval_beat.rows[lane].key1_null && two_keys,
+                                  eval_beat.rows[lane].key0_null};
         end
-        null_data[slot*8+:8] = {6'd0, head.key1_null, head.key0_null};
       end
+    end
+  end
+
+  // A beat first hands its selections to the bitmap, then leaves in chunks.
+  assign bitmap_ok    = bitmap_taken_q || bitmap_take_ready;
+  assign stream_needs = {with_nulls, 1'b1};
+  assign chunk_valid  = eval_valid && (state_q == FILTER_RUN || state_q == FILTER_DECODE)
+                      && (chunk_lanes != '0);
+  assign chunk_take   = chunk_valid
+                      && (&(stream_taken_q | (filter_wr_valid & wr_filter_ready) | ~stream_needs));
+  assign beat_done    = eval_valid && bitmap_ok
+                      && ((chunk_lanes == '0) || (chunk_take && (remaining == chunk_lanes)));
+  assign eval_ready   = beat_done;
+
+  always_comb begin
+    filter_wr_valid = '0;
+    filter_wr_bytes = '0;
+    for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
+      filter_wr_valid[stream] = stream_needs[stream]
+                              && ((chunk_valid && bitmap_ok && !stream_taken_q[stream])
+                                  || (state_q == FILTER_CLOSE && !stream_taken_q[stream]));
+    end
+    if (state_q == FILTER_CLOSE) begin
+      filter_wr_bytes[STREAM_RECORDS].last = 1'b1;
+      filter_wr_bytes[STREAM_NULLS].last   = 1'b1;
+    end else begin
+      filter_wr_bytes[STREAM_RECORDS].data  = record_data;
+      filter_wr_bytes[STREAM_RECORDS].count =
+          two_keys ? WR_COUNT_W'(chunk_count * RECORD2_BYTES)
+                   : WR_COUNT_W'(chunk_count * RECORD1_BYTES);
+      filter_wr_bytes[STREAM_NULLS].data    = null_data;
+      filter_wr_bytes[STREAM_NULLS].count   = WR_COUNT_W'(chunk_count);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q  <= '0;
-      close_sent_q <= 1'b0;
+      stream_taken_q <= '0;
+      remaining_q    <= '0;
+      beat_started_q <= 1'b0;
+      bitmap_taken_q <= 1'b0;
     end else if (accept || seq_filter_abort) begin
-      out_valid_q  <= '0;
-      close_sent_q <= 1'b0;
+      stream_taken_q <= '0;
+      remaining_q    <= '0;
+      beat_started_q <= 1'b0;
+      bitmap_taken_q <= 1'b0;
+    end else if (state_q == FILTER_CLOSE) begin
+      stream_taken_q <= stream_taken_q | (filter_wr_valid & wr_filter_ready);
     end else begin
-      if (pop || close_load) begin
-        out_valid_q <= stream_needs;
-      end else begin
-        out_valid_q <= out_valid_q & ~wr_filter_ready;
+      if (chunk_take || (chunk_lanes == '0)) begin
+        stream_taken_q <= '0;
+      end else if (chunk_valid && bitmap_ok) begin
+        stream_taken_q <= stream_taken_q | (filter_wr_valid & wr_filter_ready);
       end
-      if (close_load) begin
-        close_sent_q <= 1'b1;
+
+      if (beat_done) begin
+        beat_started_q <= 1'b0;
+        bitmap_taken_q <= 1'b0;
+      end else if (eval_valid) begin
+        bitmap_taken_q <= bitmap_ok;
+        if (chunk_take) begin
+          beat_started_q <= 1'b1;
+          remaining_q    <= remaining & ~chunk_lanes;
+        end
       end
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (pop) begin
-      out_bytes_q[STREAM_RECORDS].data  <= record_data;
-      out_bytes_q[STREAM_RECORDS].count <= two_keys ? WR_COUNT_W'(pop_count * RECORD2_BYTES) :
-          WR_COUNT_W'(pop_count * RECORD1_BYTES);
-      out_bytes_q[STREAM_RECORDS].last  <= 1'b0;
-      out_bytes_q[STREAM_NULLS].data    <= null_data;
-      out_bytes_q[STREAM_NULLS].count   <= WR_COUNT_W'(pop_count);
-      out_bytes_q[STREAM_NULLS].last    <= 1'b0;
-    end else if (close_load) begin
-      out_bytes_q <= '0;
-      out_bytes_q[STREAM_RECORDS].last <= 1'b1;
-      out_bytes_q[STREAM_NULLS].last   <= 1'b1;
-    end
-  end
-
-  assign filter_wr_valid = out_valid_q;
-  assign filter_wr_bytes = out_bytes_q;
 
   // ==========================================================================
   // BITMAP
@@ -431,40 +330,29 @@ module rh_filter_unit
   // ==========================================================================
   // COUNTS
   // ==========================================================================
-  logic [ROWS_W-1:0] rows_in;
-  logic [ROWS_W-1:0] rows_out;
-  logic              rows_in_settled;
-  logic              rows_out_settled;
-
-  rh_filter_counter #(
-      .WIDTH (ROWS_W),
-      .STEP_W(COUNT_W)
-  ) u_rows_in (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (accept),
-      .step_valid(beat_take),
-      .step      (COUNT_W'($countones(eval_beat.lane_valid))),
-      .value     (rows_in),
-      .settled   (rows_in_settled)
-  );
-
-  rh_filter_counter #(
-      .WIDTH (ROWS_W),
-      .STEP_W(COUNT_W)
-  ) u_rows_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (accept),
-      .step_valid(beat_take),
-      .step      (push_count),
-      .value     (rows_out),
-      .settled   (rows_out_settled)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_in_q  <= '0;
+      rows_out_q <= '0;
+      poison_q   <= 1'b0;
+    end else if (accept) begin
+      rows_in_q  <= '0;
+      rows_out_q <= '0;
+      poison_q   <= 1'b0;
+    end else if (beat_done) begin
+      rows_in_q  <= rows_in_q + ROWS_W'($countones(eval_beat.lane_valid));
+      rows_out_q <= rows_out_q + ROWS_W'($countones(eval_select));
+      poison_q   <= poison_q || eval_beat.poison;
+    end
+  end
 
   // ==========================================================================
   // SEQUENCE
   // ==========================================================================
+  logic streams_closed;
+
+  assign streams_closed = &(stream_taken_q | (filter_wr_valid & wr_filter_ready) | ~stream_needs);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= FILTER_IDLE;
@@ -490,18 +378,12 @@ module rh_filter_unit
         // A page error ends the side with an error beat, and the sequencer
         // aborts the job, so the unit waits here for the abort.
         FILTER_RUN: begin
-          if (beat_take && eval_beat.last && !eval_beat.error) begin
-            state_q <= FILTER_DRAIN;
-          end
-        end
-        FILTER_DRAIN: begin
-          if ((count_q == '0) && !pop) begin
+          if (beat_done && eval_beat.last && !eval_beat.error) begin
             state_q <= FILTER_CLOSE;
           end
         end
         FILTER_CLOSE: begin
-          if (close_sent_q && (out_valid_q == '0) && bitmap_finished && rows_in_settled &&
-              rows_out_settled) begin
+          if (streams_closed && bitmap_finished) begin
             state_q <= FILTER_DONE;
           end
         end
@@ -520,8 +402,8 @@ module rh_filter_unit
   always_comb begin
     filter_seq_done          = '0;
     filter_seq_done.code     = poison_q ? CC_ECC_ERROR : CC_SUCCESS;
-    filter_seq_done.rows_in  = 64'(rows_in);
-    filter_seq_done.rows_out = 64'(rows_out);
+    filter_seq_done.rows_in  = 64'(rows_in_q);
+    filter_seq_done.rows_out = 64'(rows_out_q);
   end
 
 endmodule
