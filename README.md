@@ -135,6 +135,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each uni
 | `rh_write_engine` | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
 | `rh_ras` | 1,960 | 2,123 | 437 | 0 | -4.1 (counter clear input) | +82.9 | `make synth SYNTH_TOP=rh_ras` |
 | `rh_partitioner` and `rh_qae` | | | | | not finished in this release | | `make synth` |
+| `rh_ras`, `rh_partitioner`, `rh_hash_table` as a whole and `rh_qae` | | | | not finished in this release (`rh_partitioner` was stopped in technology mapping after 40 minutes) | `make synth` |
 
 The page decoder is the largest unit. Nearly all of its flip-flops hold lines and values: 17,440 in the four columns' line FIFOs, 12,224 in the unpackers, 8,416 in the value queues and 3,685 in the zipper. Counted by operator width before mapping, most of its logic is in the unpackers' window shifters and lane splits and in the SECDED decoders of the bitmap buffers. The reasons and the cuts not yet made are in the verification plan (Known issues).
 
@@ -150,6 +151,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - The recovery controller and the scrubber are not built, so a PROBE after a table overflow completes with UNSUPPORTED and SCRUB_CONTROL has no effect.
 - The mixed-traffic runs with a ring reset or a soft reset (`top.mix_reset_ring`, `top.mix_reset_soft`, `top.mix_random_2`, `top.mix_random_3`) hang after the reset with nothing outstanding, and in `top.mix_fault_isolation` a PARTITION failed by a write SLVERR reports 2,412 cycles after its last read response.
 - A ring reset in mid-PARTITION never ends (`top.partition_errors`), and the scatter pass at the top level runs at 2.2 records per cycle against 4, because its writes leave as single-line bursts.
+- A ring reset in mid-PARTITION never ends (`top.partition_errors`), although the partitioner alone goes idle after an abort in each of its phases (`partitioner.abort_phases`). The scatter pass at the top level runs at 2.2 records per cycle against 4. Its writes leave as single-line bursts, and the write engine tracks at most 32 bursts per job. With the model's write latency of 50 cycles and a few cycles in the engine, that allows about 0.54 lines a cycle, which matches the measured rate. This bound was worked out from the design and was not confirmed with a larger tracker.
 - 600 MHz is not shown for the whole design: after buffering, the read engine and the front end still fail, and the whole design did not finish synthesis. No layout was run.
 - `make mutants` is not in CI yet. Of the 28 rows it runs, 27 were killed, and M27 reached the wall-clock limit in an unoptimized build and was not run again before this release. The sort unit's row is not run until the sort unit's bench passes.
 - 600 MHz is not shown for the whole design. After buffering, the read and write engines meet it, while the page decoder, the front end and the RAS unit (on input paths), a table bank and the filter unit still fail, and the partitioner and the whole design were not timed. No layout was run.
