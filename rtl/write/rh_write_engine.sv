@@ -4,7 +4,7 @@ module rh_write_engine
   import rh_write_pkg::*;
 #(
     parameter int unsigned STREAM_BUFFER_LINES = 64,
-    parameter int unsigned TRACK_DEPTH = 32,  // outstanding data writes per job
+    parameter int unsigned TRACK_DEPTH = 64,  // outstanding data writes per job
     parameter int unsigned RING_TRACK_DEPTH = 8
 ) (
     input logic clk,

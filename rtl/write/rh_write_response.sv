@@ -3,7 +3,7 @@ module rh_write_response
   import rh_pkg::*;
   import rh_write_pkg::*;
 #(
-    parameter int unsigned TRACK_DEPTH = 32,
+    parameter int unsigned TRACK_DEPTH = 64,
     parameter int unsigned RING_TRACK_DEPTH = 8
 ) (
     input logic clk,
