@@ -4,10 +4,6 @@
 // which belong to units that this release does not build yet.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/rh_pkg.sv"
 
-// The recovery controller is not built, so the sequencer's build-record
-// outputs have no consumer.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rh_qae.sv" -match "*seq_rcv_build*"
-
 // The RAM package names every macro the wrappers can choose, so a build that
 // uses no register-file wrapper (the sort unit alone) leaves those entries unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/rh_ram_pkg.sv" -match "*REGFILE_*"

@@ -6,10 +6,11 @@ module rh_job_sequencer
     input logic clk,
     input logic rst_n,
 
-    // Front end
+    // Front end, or the recovery controller's internal jobs
     input  logic          fe_seq_job_valid,
     output logic          seq_fe_job_ready,
     input  job_dispatch_t fe_seq_job,
+    input  logic          rcv_seq_job_internal,
     output logic          seq_fe_done_valid,
     output job_done_t     seq_fe_done,
     input  logic          fe_seq_abort_valid,
@@ -23,6 +24,7 @@ module rh_job_sequencer
     // verilator lint_on UNUSEDSIGNAL
     output logic          seq_fe_table_invalid,
     output logic          seq_fe_table_recovery,
+    input  logic          rcv_seq_table_invalidate,
 
     // Page decoder
     output logic       seq_dec_cmd_valid,
@@ -110,6 +112,7 @@ module rh_job_sequencer
   // JOB REGISTER
   // ==========================================================================
   logic holder_q;
+  logic internal_q;  // issued by the recovery controller
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -119,9 +122,11 @@ module rh_job_sequencer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      holder_q <= 1'b0;
+      holder_q   <= 1'b0;
+      internal_q <= 1'b0;
     end else if (accept) begin
-      holder_q <= fe_seq_table_held && (fe_seq_table_owner == fe_seq_job.ring);
+      holder_q   <= fe_seq_table_held && (fe_seq_table_owner == fe_seq_job.ring);
+      internal_q <= rcv_seq_job_internal;
     end
   end
 
@@ -155,11 +160,13 @@ module rh_job_sequencer
   assign params = job_q.params;
   assign opcode = desc.control.opcode;
 
+  // Internal jobs work on the table that the recovered PROBE's ring holds,
+  // so they pass the table checks.
   rh_job_check u_check (
       .job              (job_q),
-      .holder           (holder_q),
-      .table_state      (table_state_q),
-      .build_count      (build_count_q),
+      .holder           (holder_q || internal_q),
+      .table_state      (internal_q ? TABLE_VALID : table_state_q),
+      .build_count      (internal_q ? '0 : build_count_q),
       .check_code       (check_code),
       .check_detail     (check_detail),
       .check_invalidate (check_invalidate),
@@ -483,7 +490,9 @@ module rh_job_sequencer
   // TABLE STATE UPDATE
   // ==========================================================================
   // A job's own update wins over a release in the same cycle. Once its
-  // table has been released, a job leaves the table state alone.
+  // table has been released, a job leaves the table state alone. Internal
+  // jobs of recovery leave it alone too, and the controller invalidates the
+  // table when the recovered PROBE fails.
   logic         report_build;
   logic         build_good;
   logic         record_write;
@@ -505,14 +514,20 @@ module rh_job_sequencer
     end
   end
 
-  assign report_build = (state_q == SEQ_REPORT) && is_build && started_q && !released_q;
+  assign report_build = (state_q == SEQ_REPORT) && is_build && started_q && !released_q
+                      && !internal_q;
   assign build_good   = code_q == CC_SUCCESS;
-  assign record_write = (state_q == SEQ_START) && is_build;
+  assign record_write = (state_q == SEQ_START) && is_build && !internal_q;
 
   always_comb begin
     table_update = 1'b0;
     table_next   = table_state_q;
-    if ((state_q == SEQ_CHECK) && check_invalidate && !released_q) begin
+    if (rcv_seq_table_invalidate) begin
+      table_update = 1'b1;
+      table_next   = TABLE_INVALID;
+    end else if (internal_q) begin
+      table_update = 1'b0;
+    end else if ((state_q == SEQ_CHECK) && check_invalidate && !released_q) begin
       table_update = 1'b1;
       table_next   = TABLE_INVALID;
     end else if ((state_q == SEQ_START) && takes_table && !released_q) begin
@@ -549,7 +564,7 @@ module rh_job_sequencer
     end else if (record_write) begin
       build_count_q <= takes_table ? BUILD_COUNT_W'(1) : build_count_q + 1'b1;
     end else if (fe_seq_table_release_valid
-                 || ((state_q == SEQ_CHECK) && check_invalidate && takes_table)) begin
+                 || ((state_q == SEQ_CHECK) && check_invalidate && takes_table && !internal_q)) begin
       build_count_q <= '0;
     end
   end

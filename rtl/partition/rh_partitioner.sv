@@ -34,7 +34,11 @@ module rh_partitioner
     // RAS
     output ras_event_t                      part_ras_event,
     input  ras_inject_t                     ras_part_inject,
-    output logic                            part_ras_inject_taken
+    output logic                            part_ras_inject_taken,
+    // Row offset of each partition, then the total, for the recovery controller
+    output logic                            part_rcv_start_valid,
+    output logic         [        PART_W:0] part_rcv_start_index,
+    output logic         [       COUNT_W-1:0] part_rcv_start_rows
 );
 
   if ((MAX_FANOUT_LOG2 < 4) || (MAX_FANOUT_LOG2 > PART_W)) begin : g_bad_fanout
@@ -338,6 +342,10 @@ module rh_partitioner
       .hist_event  (hist_event),
       .parity_error(hist_parity_error)
   );
+
+  assign part_rcv_start_valid = init_valid;
+  assign part_rcv_start_index = init.index;
+  assign part_rcv_start_rows  = init.start_rows;
 
   // ==========================================================================
   // SIZE CHECK

@@ -1,0 +1,5 @@
+rtl/recovery/rh_recovery_pkg.sv
+rtl/recovery/rh_recovery_arith.sv
+rtl/recovery/rh_recovery_row_filter.sv
+rtl/recovery/rh_recovery_splice.sv
+rtl/recovery/rh_recovery_controller.sv

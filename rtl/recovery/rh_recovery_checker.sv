@@ -1,0 +1,124 @@
+// Handshake and sequencing assertions of the recovery controller.
+/* verilator lint_off SYNCASYNCNET */
+// Whole structs come in by port for the bind, and only some fields are checked.
+/* verilator lint_off UNUSEDSIGNAL */
+module rh_recovery_checker
+  import rh_pkg::*;
+  import rh_recovery_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [3:0]             state_q,
+    input logic                   busy,
+    input logic [RCV_LEVEL_W-1:0] level_q,
+
+    input logic          fe_rcv_job_valid,
+    input logic          rcv_fe_job_ready,
+    input logic          rcv_fe_done_valid,
+    input job_done_t     rcv_fe_done,
+    input logic          rcv_seq_job_valid,
+    input logic          seq_rcv_job_ready,
+    input job_dispatch_t rcv_seq_job,
+    input logic          rcv_seq_job_internal,
+    input logic          seq_rcv_done_valid,
+    input logic          rcv_seq_table_invalidate,
+
+    input rcv_field_t                      rcv_filter_field,
+    input logic       [NUM_WR_STREAMS-1:0] rcv_splice_arm
+);
+
+  localparam logic [3:0] STATE_ISSUE = 4'd8;
+  localparam logic [3:0] STATE_WAIT = 4'd9;
+  localparam logic [3:0] STATE_REPORT = 4'd14;
+
+  // ==========================================================================
+  // INTERNAL JOB HANDSHAKE
+  // ==========================================================================
+  a_issue_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && rcv_seq_job_valid && !seq_rcv_job_ready |=> rcv_seq_job_valid)
+  else $error("recovery: internal job withdrawn");
+
+  a_issue_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && rcv_seq_job_valid && !seq_rcv_job_ready |=> $stable(rcv_seq_job))
+  else $error("recovery: internal job changed while stalled");
+
+  a_internal_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_seq_job_valid && seq_rcv_job_ready |-> rcv_seq_job_internal == busy)
+  else $error("recovery: job handed over with the wrong origin");
+
+  a_one_internal_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == STATE_WAIT) |-> !rcv_seq_job_valid)
+  else $error("recovery: second internal job while one runs");
+
+  a_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && seq_rcv_done_valid |-> (state_q == STATE_WAIT))
+  else $error("recovery: done of an internal job that was not issued");
+
+  // ==========================================================================
+  // FRONT END
+  // ==========================================================================
+  a_no_take_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !rcv_fe_job_ready)
+  else $error("recovery: front end job taken during recovery");
+
+  a_done_only_at_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && rcv_fe_done_valid |-> (state_q == STATE_REPORT))
+  else $error("recovery: done to the front end before recovery ended");
+
+  a_report_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && rcv_fe_done_valid |-> rcv_fe_done.code != CC_PENDING
+                                    && rcv_fe_done.flags[FLAG_RECOVERED])
+  else $error("recovery: done without a code or without RECOVERED");
+
+  a_invalidate_on_failure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_seq_table_invalidate |-> (state_q == STATE_REPORT) && (rcv_fe_done.code != CC_SUCCESS))
+  else $error("recovery: table invalidated outside a failed report");
+
+  // ==========================================================================
+  // INVARIANTS
+  // ==========================================================================
+  a_split_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && rcv_seq_job_valid && (rcv_seq_job.desc.control.opcode == OP_PARTITION)
+      |-> (rcv_seq_job.params.config_word.fanout_log2 == 4'(RCV_FANOUT_LOG2))
+          && (rcv_seq_job.params.config_word.radix_shift == 6'({level_q, 2'b00}))
+          && (level_q != RCV_LEVEL_W'(RCV_LEVELS)))
+  else $error("recovery: split past depth 3 or on the wrong field");
+
+  a_filter_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !rcv_filter_field.enable)
+  else $error("recovery: row filter on outside recovery");
+
+  a_splice_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> (rcv_splice_arm == '0))
+  else $error("recovery: splice armed outside recovery");
+
+  a_filter_from_level_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_filter_field.enable |-> rcv_filter_field.shift <= 6'd8)
+  else $error("recovery: row filter on a field past depth 3");
+
+  c_recovery_report :
+  cover property (@(posedge clk) disable iff (!rst_n) busy && rcv_fe_done_valid);
+
+  c_depth_two :
+  cover property (@(posedge clk) disable iff (!rst_n) level_q == RCV_LEVEL_W'(2));
+
+  c_issue_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) (state_q == STATE_ISSUE) && !seq_rcv_job_ready);
+
+endmodule
+
+bind rh_recovery_controller rh_recovery_checker u_checker (
+    .*,
+    .state_q(state_q)
+);

@@ -1,0 +1,1 @@
+rtl/recovery/rh_recovery_checker.sv
