@@ -494,6 +494,7 @@ module rh_job_sequencer
   // jobs of recovery leave it alone too, and the controller invalidates the
   // table when the recovered PROBE fails.
   logic         report_build;
+  logic         probe_on_recovery;
   logic         build_good;
   logic         record_write;
   logic         started_q;
@@ -514,6 +515,11 @@ module rh_job_sequencer
     end
   end
 
+  // A PROBE of the holder that fails its checks on a table marked for
+  // recovery leaves the table invalid, like one that fails in recovery.
+  assign probe_on_recovery = is_probe && holder_q && (table_state_q == TABLE_RECOVERY)
+                           && (check_code != CC_PENDING);
+
   assign report_build = (state_q == SEQ_REPORT) && is_build && started_q && !released_q
                       && !internal_q;
   assign build_good   = code_q == CC_SUCCESS;
@@ -527,7 +533,8 @@ module rh_job_sequencer
       table_next   = TABLE_INVALID;
     end else if (internal_q) begin
       table_update = 1'b0;
-    end else if ((state_q == SEQ_CHECK) && check_invalidate && !released_q) begin
+    end else if ((state_q == SEQ_CHECK) && !released_q
+                 && (check_invalidate || probe_on_recovery)) begin
       table_update = 1'b1;
       table_next   = TABLE_INVALID;
     end else if ((state_q == SEQ_START) && takes_table && !released_q) begin

@@ -28,6 +28,15 @@ module rh_recovery_checker
     input logic       [NUM_WR_STREAMS-1:0] rcv_splice_arm
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it.
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam logic [3:0] STATE_ISSUE = 4'd8;
   localparam logic [3:0] STATE_WAIT = 4'd9;
   localparam logic [3:0] STATE_REPORT = 4'd14;
@@ -36,27 +45,27 @@ module rh_recovery_checker
   // INTERNAL JOB HANDSHAKE
   // ==========================================================================
   a_issue_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       busy && rcv_seq_job_valid && !seq_rcv_job_ready |=> rcv_seq_job_valid)
   else $error("recovery: internal job withdrawn");
 
   a_issue_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       busy && rcv_seq_job_valid && !seq_rcv_job_ready |=> $stable(rcv_seq_job))
   else $error("recovery: internal job changed while stalled");
 
   a_internal_marked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rcv_seq_job_valid && seq_rcv_job_ready |-> rcv_seq_job_internal == busy)
   else $error("recovery: job handed over with the wrong origin");
 
   a_one_internal_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (state_q == STATE_WAIT) |-> !rcv_seq_job_valid)
   else $error("recovery: second internal job while one runs");
 
   a_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       busy && seq_rcv_done_valid |-> (state_q == STATE_WAIT))
   else $error("recovery: done of an internal job that was not issued");
 
@@ -64,22 +73,22 @@ module rh_recovery_checker
   // FRONT END
   // ==========================================================================
   a_no_take_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !rcv_fe_job_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) busy |-> !rcv_fe_job_ready)
   else $error("recovery: front end job taken during recovery");
 
   a_done_only_at_report :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       busy && rcv_fe_done_valid |-> (state_q == STATE_REPORT))
   else $error("recovery: done to the front end before recovery ended");
 
   a_report_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       busy && rcv_fe_done_valid |-> rcv_fe_done.code != CC_PENDING
                                     && rcv_fe_done.flags[FLAG_RECOVERED])
   else $error("recovery: done without a code or without RECOVERED");
 
   a_invalidate_on_failure :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rcv_seq_table_invalidate |-> (state_q == STATE_REPORT) && (rcv_fe_done.code != CC_SUCCESS))
   else $error("recovery: table invalidated outside a failed report");
 
@@ -87,7 +96,7 @@ module rh_recovery_checker
   // INVARIANTS
   // ==========================================================================
   a_split_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       busy && rcv_seq_job_valid && (rcv_seq_job.desc.control.opcode == OP_PARTITION)
       |-> (rcv_seq_job.params.config_word.fanout_log2 == 4'(RCV_FANOUT_LOG2))
           && (rcv_seq_job.params.config_word.radix_shift == 6'({level_q, 2'b00}))
@@ -95,26 +104,26 @@ module rh_recovery_checker
   else $error("recovery: split past depth 3 or on the wrong field");
 
   a_filter_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !rcv_filter_field.enable)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !busy |-> !rcv_filter_field.enable)
   else $error("recovery: row filter on outside recovery");
 
   a_splice_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> (rcv_splice_arm == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !busy |-> (rcv_splice_arm == '0))
   else $error("recovery: splice armed outside recovery");
 
   a_filter_from_level_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rcv_filter_field.enable |-> rcv_filter_field.shift <= 6'd8)
   else $error("recovery: row filter on a field past depth 3");
 
   c_recovery_report :
-  cover property (@(posedge clk) disable iff (!rst_n) busy && rcv_fe_done_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) busy && rcv_fe_done_valid);
 
   c_depth_two :
-  cover property (@(posedge clk) disable iff (!rst_n) level_q == RCV_LEVEL_W'(2));
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) level_q == RCV_LEVEL_W'(2));
 
   c_issue_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) (state_q == STATE_ISSUE) && !seq_rcv_job_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) (state_q == STATE_ISSUE) && !seq_rcv_job_ready);
 
 endmodule
 

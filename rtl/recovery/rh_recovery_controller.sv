@@ -299,7 +299,6 @@ module rh_recovery_controller
   // verilator lint_on UNUSEDSIGNAL
   logic     [BUILD_COUNT_W-1:0] build_count_q;
   logic                         last_build;
-  logic                         build_empty;
   logic                         probe_empty;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -313,7 +312,6 @@ module rh_recovery_controller
   logic        smj_used_q;
 
   assign last_build  = BUILD_COUNT_W'(build_index_q) + 1'b1 >= build_count_q;
-  assign build_empty = range_first[SIDE_BUILD] == range_after[SIDE_BUILD];
   assign probe_empty = range_first[SIDE_PROBE] == range_after[SIDE_PROBE];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -552,7 +550,7 @@ module rh_recovery_controller
         RCV_VISIT: begin
           if (abort_q) begin
             state_q <= RCV_FAIL;
-          end else if (probe_empty || (build_empty && (join_type != JOIN_ANTI))) begin
+          end else if (probe_empty) begin
             state_q <= RCV_ADVANCE;
           end else begin
             fallback_q <= 1'b0;
@@ -644,12 +642,19 @@ module rh_recovery_controller
   rcv_field_t    field_q;
   logic          reads_level;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The saved record holds more configuration than the copy needs.
-  job_config_t build_config;
-  // verilator lint_on UNUSEDSIGNAL
+  job_config_t build_decode;
 
-  assign build_config = build_q.config_word;
+  // A build input is decoded as its own BUILD decoded it. Seed and KEY1_ENABLE
+  // are the PROBE's, which must match by rule.
+  always_comb begin
+    build_decode                   = '0;
+    build_decode.key1_enable       = key1_enable;
+    build_decode.key0_signed       = build_q.config_word.key0_signed;
+    build_decode.key1_signed       = build_q.config_word.key1_signed;
+    build_decode.side_a_records    = build_q.config_word.side_a_records;
+    build_decode.side_a_rowid_col  = build_q.config_word.side_a_rowid_col;
+    build_decode.side_a_nulls      = build_q.config_word.side_a_nulls;
+  end
   assign reads_level  = (job_kind_q == JOB_BUILD) || (job_kind_q == JOB_PROBE)
                       || (job_kind_q == JOB_SMJ) || (job_kind_q == JOB_SPLIT_BUILD)
                       || (job_kind_q == JOB_SPLIT_PROBE);
@@ -689,11 +694,9 @@ module rh_recovery_controller
       JOB_COUNT_BUILD, JOB_COUNT_PROBE: begin
         job_next.desc.control.opcode = OP_FILTER;
         if (job_kind_q == JOB_COUNT_BUILD) begin
-          job_next.params.side_a_columns              = build_q.columns;
-          job_next.params.side_a_rowid_base           = build_q.rowid_base;
-          job_next.params.config_word.side_a_records   = build_config.side_a_records;
-          job_next.params.config_word.side_a_rowid_col = build_config.side_a_rowid_col;
-          job_next.params.config_word.side_a_nulls     = build_config.side_a_nulls;
+          job_next.params.side_a_columns    = build_q.columns;
+          job_next.params.side_a_rowid_base = build_q.rowid_base;
+          job_next.params.config_word       = build_decode;
         end else begin
           job_next.params.side_a_columns              = probe_q.params.side_a_columns;
           job_next.params.side_a_rowid_base           = probe_q.params.side_a_rowid_base;
@@ -712,9 +715,7 @@ module rh_recovery_controller
         job_next.desc.control.opcode                 = OP_FILTER;
         job_next.params.side_a_columns               = build_q.columns;
         job_next.params.side_a_rowid_base            = build_q.rowid_base;
-        job_next.params.config_word.side_a_records   = build_config.side_a_records;
-        job_next.params.config_word.side_a_rowid_col = build_config.side_a_rowid_col;
-        job_next.params.config_word.side_a_nulls     = build_config.side_a_nulls;
+        job_next.params.config_word                  = build_decode;
         job_next.params.config_word.output_nulls     = 1'b1;
         output0 = make_buffer(work[R_BRADDR], work[R_CRCAP]);
         job_next.params.output2 = make_buffer(work[R_BNADDR], work[R_CNCAP]);
@@ -784,6 +785,9 @@ module rh_recovery_controller
         output0 = make_buffer(work[R_OADDR], work[R_OCAP]);
       end
     endcase
+
+    // A BUILD or PROBE ignores slot 3, so a copy must not take it as a filter column
+    job_next.params.side_a_columns[COL_FILTER] = '0;
 
     // Internal jobs run in ring mode, so output 0 is BUFFER2 and word 20 both
     job_next.desc.buffer2        = output0.address;
