@@ -820,10 +820,11 @@ module rh_recovery_controller
   // WRITE STREAM SPLICE
   // ==========================================================================
   // The build copies append to one stream pair, and the sub-partition joins
-  // to output 0. The probe copy and the first join start on a fresh line.
+  // to output 0. The tails left by the probe copy are dropped, so the first
+  // join starts on a fresh line.
   assign rcv_splice_track = busy;
   assign rcv_splice_clear = (state_q == RCV_BEGIN)
-                          || ((state_q == RCV_PREPARE) && (job_kind_q == JOB_COPY_PROBE));
+                          || ((state_q == RCV_RESULT) && (job_kind_q == JOB_COPY_PROBE));
 
   always_comb begin
     rcv_splice_arm = '0;
