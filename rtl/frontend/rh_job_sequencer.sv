@@ -516,9 +516,12 @@ module rh_job_sequencer
   end
 
   // A PROBE of the holder that fails its checks on a table marked for
-  // recovery leaves the table invalid, like one that fails in recovery.
+  // recovery leaves the table invalid, like one that fails in recovery. The
+  // recovery controller takes every such PROBE that passes them, so one that
+  // reaches the sequencer with UNSUPPORTED found no controller and leaves
+  // the table marked.
   assign probe_on_recovery = is_probe && holder_q && (table_state_q == TABLE_RECOVERY)
-                           && (check_code != CC_PENDING);
+                           && (check_code != CC_PENDING) && (check_code != CC_UNSUPPORTED);
 
   assign report_build = (state_q == SEQ_REPORT) && is_build && started_q && !released_q
                       && !internal_q;
