@@ -809,7 +809,7 @@ module rh_recovery_controller
       field_q <= '0;
     end else if (state_q == RCV_PREPARE) begin
       field_q <= field_next;
-    end else if (!busy) begin
+    end else if ((state_q == RCV_REPORT) || !busy) begin
       field_q <= '0;
     end
   end
