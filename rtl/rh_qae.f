@@ -43,5 +43,4 @@ rtl/write/rh_write_job_account.sv
 rtl/write/rh_write_engine.sv
 -f rtl/filter/rh_filter.f
 -f rtl/partition/rh_partition.f
--f rtl/recovery/rh_recovery.f
 rtl/top/rh_qae.sv
