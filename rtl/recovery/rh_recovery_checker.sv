@@ -83,9 +83,10 @@ module rh_recovery_checker
 
   a_report_code :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      busy && rcv_fe_done_valid |-> rcv_fe_done.code != CC_PENDING
-                                    && rcv_fe_done.flags[FLAG_RECOVERED])
-  else $error("recovery: done without a code or without RECOVERED");
+      busy && rcv_fe_done_valid |-> (rcv_fe_done.code != CC_PENDING)
+                                    && ((rcv_fe_done.code == CC_SUCCESS)
+                                        == rcv_fe_done.flags[FLAG_RECOVERED]))
+  else $error("recovery: done without a code, or RECOVERED not set on success alone");
 
   a_invalidate_on_failure :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -863,9 +863,9 @@ module rh_recovery_controller
       rcv_fe_done.job             = probe_q.job;
       rcv_fe_done.code            = report_fail ? code_q : CC_SUCCESS;
       rcv_fe_done.detail          = report_fail ? detail_q : '0;
-      rcv_fe_done.flags[FLAG_RECOVERED]    = 1'b1;
-      rcv_fe_done.flags[FLAG_CORRECTED]    = corrected_q;
-      rcv_fe_done.flags[FLAG_SMJ_FALLBACK] = smj_used_q;
+      rcv_fe_done.flags[FLAG_RECOVERED]    = !report_fail;
+      rcv_fe_done.flags[FLAG_CORRECTED]    = !report_fail && corrected_q;
+      rcv_fe_done.flags[FLAG_SMJ_FALLBACK] = !report_fail && smj_used_q;
       rcv_fe_done.rows_in         = work[R_PCNT];
       rcv_fe_done.rows_out        = work[R_OUTR];
       rcv_fe_done.error_address   = ((code_q == CC_BUS_ERROR) || (code_q == CC_PAGE_ERROR))
