@@ -426,6 +426,7 @@ module rh_qae
       .fe_seq_job_valid      (fe_seq_job_valid),
       .seq_fe_job_ready      (seq_fe_job_ready),
       .fe_seq_job            (fe_seq_job),
+      .rcv_seq_job_internal  (1'b0),
       .seq_fe_done_valid     (seq_fe_done_valid),
       .seq_fe_done           (seq_fe_done),
       .fe_seq_abort_valid    (fe_seq_abort_valid),
@@ -436,7 +437,8 @@ module rh_qae
       .fe_seq_table_release_invalidate (fe_seq_table_release_invalidate),
       .seq_fe_table_invalid            (seq_fe_table_invalid),
       .seq_fe_table_recovery           (seq_fe_table_recovery),
-      // The recovery controller is not built, so nothing reads the build records
+      .rcv_seq_table_invalidate        (1'b0),
+      // The recovery controller is left out, so nothing reads the build records
       .rcv_seq_build_read_valid        (1'b0),
       .rcv_seq_build_read_index        ('0),
       .seq_rcv_build_valid             (),
@@ -727,7 +729,10 @@ module rh_qae
       .wr_part_job_busy      (wr_fe_job_busy),
       .part_ras_event        (part_ras_event),
       .ras_part_inject       (ras_mem_inject[MEM_PARTITION]),
-      .part_ras_inject_taken (part_ras_inject_taken)
+      .part_ras_inject_taken (part_ras_inject_taken),
+      .part_rcv_start_valid  (),
+      .part_rcv_start_index  (),
+      .part_rcv_start_rows   ()
   );
 
   rh_sort_unit u_sort_unit (
