@@ -45,4 +45,5 @@ rtl/write/rh_write_engine.sv
 -f rtl/filter/rh_filter.f
 -f rtl/partition/rh_partition.f
 -f rtl/sort/rh_sort.f
+-f rtl/recovery/rh_recovery.f
 rtl/top/rh_qae.sv

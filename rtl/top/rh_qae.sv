@@ -166,6 +166,36 @@ module rh_qae
   logic          seq_fe_table_invalid;
   logic          seq_fe_table_recovery;
 
+  // Recovery controller
+  logic                                  rcv_seq_job_valid;
+  logic                                  seq_rcv_job_ready;
+  job_dispatch_t                         rcv_seq_job;
+  logic                                  rcv_seq_job_internal;
+  logic                                  seq_rcv_done_valid;
+  job_done_t                             seq_rcv_done;
+  logic                                  rcv_seq_abort_valid;
+  logic                                  rcv_seq_abort_silent;
+  logic                                  rcv_seq_table_invalidate;
+  logic                                  rcv_seq_build_read_valid;
+  logic [rh_frontend_pkg::BUILD_INDEX_W-1:0] rcv_seq_build_read_index;
+  logic                                  seq_rcv_build_valid;
+  rh_frontend_pkg::build_record_t        seq_rcv_build;
+  logic                                  seq_rcv_build_uncorrectable;
+  logic [rh_frontend_pkg::BUILD_COUNT_W-1:0] seq_rcv_build_count;
+  rh_recovery_pkg::rcv_field_t           rcv_filter_field;
+  logic                                  rcv_splice_track;
+  logic                                  rcv_splice_clear;
+  logic [NUM_WR_STREAMS-1:0]             rcv_splice_arm;
+  logic                                  part_rcv_start_valid;
+  logic [rh_partition_pkg::PART_W:0]     part_rcv_start_index;
+  logic [rh_partition_pkg::COUNT_W-1:0]  part_rcv_start_rows;
+  logic                                  filter_hash_ready;
+  logic                                  filter_unit_valid;
+  hashed_beat_t                          filter_unit_beat;
+  logic      [NUM_WR_STREAMS-1:0]        splice_wr_valid;
+  logic      [NUM_WR_STREAMS-1:0]        wr_splice_ready;
+  wr_bytes_t [NUM_WR_STREAMS-1:0]        splice_wr_bytes;
+
   // Decoder and hash unit
   logic                            seq_dec_cmd_valid;
   logic                            dec_seq_cmd_ready;
@@ -420,31 +450,70 @@ module rh_qae
       .fe_ras_event         (fe_ras_event)
   );
 
+  // Recovery sits between the front end and the sequencer. Ring jobs pass
+  // through, and a PROBE on a table marked for recovery is run as internal jobs.
+  rh_recovery_controller u_recovery (
+      .clk                         (clk),
+      .rst_n                       (unit_rst_n),
+      .fe_rcv_job_valid            (fe_seq_job_valid),
+      .rcv_fe_job_ready            (seq_fe_job_ready),
+      .fe_rcv_job                  (fe_seq_job),
+      .rcv_fe_done_valid           (seq_fe_done_valid),
+      .rcv_fe_done                 (seq_fe_done),
+      .fe_rcv_abort_valid          (fe_seq_abort_valid),
+      .fe_rcv_abort_silent         (fe_seq_abort_silent),
+      .fe_rcv_table_held           (fe_seq_table_held),
+      .fe_rcv_table_owner          (fe_seq_table_owner),
+      .rcv_seq_job_valid           (rcv_seq_job_valid),
+      .seq_rcv_job_ready           (seq_rcv_job_ready),
+      .rcv_seq_job                 (rcv_seq_job),
+      .rcv_seq_job_internal        (rcv_seq_job_internal),
+      .seq_rcv_done_valid          (seq_rcv_done_valid),
+      .seq_rcv_done                (seq_rcv_done),
+      .rcv_seq_abort_valid         (rcv_seq_abort_valid),
+      .rcv_seq_abort_silent        (rcv_seq_abort_silent),
+      .rcv_seq_table_invalidate    (rcv_seq_table_invalidate),
+      .seq_rcv_table_invalid       (seq_fe_table_invalid),
+      .seq_rcv_table_recovery      (seq_fe_table_recovery),
+      .rcv_seq_build_read_valid    (rcv_seq_build_read_valid),
+      .rcv_seq_build_read_index    (rcv_seq_build_read_index),
+      .seq_rcv_build_valid         (seq_rcv_build_valid),
+      .seq_rcv_build               (seq_rcv_build),
+      .seq_rcv_build_uncorrectable (seq_rcv_build_uncorrectable),
+      .seq_rcv_build_count         (seq_rcv_build_count),
+      .part_rcv_start_valid        (part_rcv_start_valid),
+      .part_rcv_start_index        (part_rcv_start_index),
+      .part_rcv_start_rows         (part_rcv_start_rows),
+      .rcv_filter_field            (rcv_filter_field),
+      .rcv_splice_track            (rcv_splice_track),
+      .rcv_splice_clear            (rcv_splice_clear),
+      .rcv_splice_arm              (rcv_splice_arm)
+  );
+
   rh_job_sequencer u_sequencer (
       .clk                   (clk),
       .rst_n                 (unit_rst_n),
-      .fe_seq_job_valid      (fe_seq_job_valid),
-      .seq_fe_job_ready      (seq_fe_job_ready),
-      .fe_seq_job            (fe_seq_job),
-      .rcv_seq_job_internal  (1'b0),
-      .seq_fe_done_valid     (seq_fe_done_valid),
-      .seq_fe_done           (seq_fe_done),
-      .fe_seq_abort_valid    (fe_seq_abort_valid),
-      .fe_seq_abort_silent   (fe_seq_abort_silent),
+      .fe_seq_job_valid      (rcv_seq_job_valid),
+      .seq_fe_job_ready      (seq_rcv_job_ready),
+      .fe_seq_job            (rcv_seq_job),
+      .rcv_seq_job_internal  (rcv_seq_job_internal),
+      .seq_fe_done_valid     (seq_rcv_done_valid),
+      .seq_fe_done           (seq_rcv_done),
+      .fe_seq_abort_valid    (rcv_seq_abort_valid),
+      .fe_seq_abort_silent   (rcv_seq_abort_silent),
       .fe_seq_table_held               (fe_seq_table_held),
       .fe_seq_table_owner              (fe_seq_table_owner),
       .fe_seq_table_release_valid      (fe_seq_table_release_valid),
       .fe_seq_table_release_invalidate (fe_seq_table_release_invalidate),
       .seq_fe_table_invalid            (seq_fe_table_invalid),
       .seq_fe_table_recovery           (seq_fe_table_recovery),
-      .rcv_seq_table_invalidate        (1'b0),
-      // The recovery controller is left out, so nothing reads the build records
-      .rcv_seq_build_read_valid        (1'b0),
-      .rcv_seq_build_read_index        ('0),
-      .seq_rcv_build_valid             (),
-      .seq_rcv_build                   (),
-      .seq_rcv_build_uncorrectable     (),
-      .seq_rcv_build_count             (),
+      .rcv_seq_table_invalidate        (rcv_seq_table_invalidate),
+      .rcv_seq_build_read_valid        (rcv_seq_build_read_valid),
+      .rcv_seq_build_read_index        (rcv_seq_build_read_index),
+      .seq_rcv_build_valid             (seq_rcv_build_valid),
+      .seq_rcv_build                   (seq_rcv_build),
+      .seq_rcv_build_uncorrectable     (seq_rcv_build_uncorrectable),
+      .seq_rcv_build_count             (seq_rcv_build_count),
       .seq_dec_cmd_valid     (seq_dec_cmd_valid),
       .dec_seq_cmd_ready     (dec_seq_cmd_ready && table_path),
       .seq_dec_cmd           (seq_dec_cmd),
@@ -607,6 +676,17 @@ module rh_qae
 
   assign hash_out_ready = part_path ? part_hash_ready : ht_hash_ready;
 
+  // Rows read for a recovery sub-partition are narrowed to its hash field
+  rh_recovery_row_filter u_recovery_row_filter (
+      .rcv_filter_field  (rcv_filter_field),
+      .hash_filter_valid (hash_ht_valid),
+      .filter_hash_ready (filter_hash_ready),
+      .hash_filter_beat  (hash_ht_beat),
+      .filter_unit_valid (filter_unit_valid),
+      .unit_filter_ready (hash_out_ready),
+      .filter_unit_beat  (filter_unit_beat)
+  );
+
   rh_page_decoder u_decoder (
       .clk                (clk),
       .rst_n              (unit_rst_n),
@@ -641,7 +721,7 @@ module rh_qae
       .hash_row_ready       (hash_row_ready),
       .row_hash_beat        (dec_row_beat),
       .hash_ht_valid        (hash_ht_valid),
-      .ht_hash_ready        (hash_out_ready),
+      .ht_hash_ready        (filter_hash_ready),
       .hash_ht_beat         (hash_ht_beat)
   );
 
@@ -658,9 +738,9 @@ module rh_qae
       .ht_seq_cmd_ready             (ht_seq_cmd_ready),
       .seq_ht_cmd                   (seq_ht_cmd),
       .seq_ht_abort                 (seq_ht_abort),
-      .hash_ht_valid                (hash_ht_valid && table_path),
+      .hash_ht_valid                (filter_unit_valid && table_path),
       .ht_hash_ready                (ht_hash_ready),
-      .hash_ht_beat                 (hash_ht_beat),
+      .hash_ht_beat                 (filter_unit_beat),
       .ht_wr_valid                  (ht_wr_valid),
       .wr_ht_ready                  (wr_ht_ready),
       .ht_wr_bytes                  (ht_wr_bytes),
@@ -720,9 +800,9 @@ module rh_qae
       .part_dec_cmd          (part_dec_cmd),
       .dec_part_done_valid   (dec_seq_done_valid && part_path),
       .dec_part_done         (dec_seq_done),
-      .hash_part_valid       (hash_ht_valid && part_path),
+      .hash_part_valid       (filter_unit_valid && part_path),
       .part_hash_ready       (part_hash_ready),
-      .hash_part_beat        (hash_ht_beat),
+      .hash_part_beat        (filter_unit_beat),
       .part_wr_line_valid    (part_wr_line_valid),
       .wr_part_line_ready    (wr_unit_line_ready[WR_PORT_DATA] && part_path),
       .part_wr_line          (part_wr_line),
@@ -730,9 +810,9 @@ module rh_qae
       .part_ras_event        (part_ras_event),
       .ras_part_inject       (ras_mem_inject[MEM_PARTITION]),
       .part_ras_inject_taken (part_ras_inject_taken),
-      .part_rcv_start_valid  (),
-      .part_rcv_start_index  (),
-      .part_rcv_start_rows   ()
+      .part_rcv_start_valid  (part_rcv_start_valid),
+      .part_rcv_start_index  (part_rcv_start_index),
+      .part_rcv_start_rows   (part_rcv_start_rows)
   );
 
   rh_sort_unit u_sort_unit (
@@ -816,6 +896,20 @@ module rh_qae
   assign wr_fe_line_ready   = wr_unit_line_ready[WR_PORT_STATUS];
   assign wr_irq_line_ready  = wr_unit_line_ready[WR_PORT_MSI];
 
+  rh_recovery_splice u_recovery_splice (
+      .clk               (clk),
+      .rst_n             (unit_rst_n),
+      .rcv_splice_track  (rcv_splice_track),
+      .rcv_splice_clear  (rcv_splice_clear),
+      .rcv_splice_arm    (rcv_splice_arm),
+      .unit_splice_valid (unit_wr_valid),
+      .splice_unit_ready (wr_unit_ready),
+      .unit_splice_bytes (unit_wr_bytes),
+      .splice_wr_valid   (splice_wr_valid),
+      .wr_splice_ready   (wr_splice_ready),
+      .splice_wr_bytes   (splice_wr_bytes)
+  );
+
   rh_write_engine u_write_engine (
       .clk                  (clk),
       .rst_n                (unit_rst_n),
@@ -838,9 +932,9 @@ module rh_qae
       .seq_wr_open_valid    (seq_wr_open_valid),
       .wr_seq_open_ready    (wr_seq_open_ready),
       .seq_wr_open          (seq_wr_open),
-      .unit_wr_valid        (unit_wr_valid),
-      .wr_unit_ready        (wr_unit_ready),
-      .unit_wr_bytes        (unit_wr_bytes),
+      .unit_wr_valid        (splice_wr_valid),
+      .wr_unit_ready        (wr_splice_ready),
+      .unit_wr_bytes        (splice_wr_bytes),
       .unit_wr_line_valid   (unit_wr_line_valid),
       .wr_unit_line_ready   (wr_unit_line_ready),
       .unit_wr_line         (unit_wr_line),
