@@ -590,7 +590,7 @@ PROBE reads side A, looks each row up in the table that its ring holds, and writ
 * Semi: the probe row identifier once for a probe row with at least one match, in probe order.
 * Anti: the probe row identifier of every probe row with no match, including every row whose key is null, in probe order.
 
-Rows match when key 0 (and key 1 with KEY1_ENABLE) are equal and neither is null. ROWS_IN counts the probe rows and ROWS_OUT the records written. A PROBE fails with TABLE_ERROR when its ring does not hold the table or the table is invalid. A PROBE on a table that its ring holds but that holds no rows finds no matches. A PROBE on a table marked for recovery completes with UNSUPPORTED in this release (section Recovery).
+Rows match when key 0 (and key 1 with KEY1_ENABLE) are equal and neither is null. ROWS_IN counts the probe rows and ROWS_OUT the records written. A PROBE fails with TABLE_ERROR when its ring does not hold the table or the table is invalid. A PROBE on a table that its ring holds but that holds no rows finds no matches. A PROBE on a table marked for recovery goes through recovery (section Recovery).
 
 Null keys
 ~~~~~~~~~
@@ -646,8 +646,6 @@ A semi or anti SMJ reads each build key group once in its join pass, so its time
 Recovery
 ~~~~~~~~
 
-In this release a PROBE on a table marked for recovery completes with UNSUPPORTED and writes nothing but its status, because the recovery controller is not part of this release's engine. The rules below are those that the recovery controller implements.
-
 A PROBE whose ring holds a table marked for recovery joins its probe input with the rows of every BUILD since the last NEW through recovery, and its status has FLAGS bit 1 (RECOVERED) set. The engine works in the PROBE's scratch region, with the PROBE's seed and key configuration:
 
 1. It copies the inputs of the saved BUILDs, in BUILD order and each decoded with its own BUILD's configuration word, into one build record stream with a null array, and then the probe input into one probe record stream with a null array.
@@ -655,6 +653,8 @@ A PROBE whose ring holds a table marked for recovery joins its probe input with 
 3. It takes the sub-partitions in ascending index order. For each one it builds the table from the sub-partition's build rows and probes it with the sub-partition's probe rows, appending the results to output 0.
 4. A sub-partition whose build overflows the table is split again 16 ways on the next four hash bits (depth 2 on h[36 +: 4], depth 3 on h[40 +: 4]), and its sub-partitions are taken in the same way before the next sub-partition of the level above.
 5. A depth-3 sub-partition whose build overflows is joined by sort-merge, as an SMJ of its probe rows (side A) and its build rows (side B) with the PROBE's join type, and the PROBE's FLAGS bit 3 (SMJ_FALLBACK) is set.
+
+In this release step 5 is not built. A PROBE whose recovery needs the sort-merge fallback fails with UNSUPPORTED, DETAIL names the recovery controller, and the table is left invalid.
 
 Output 0 is the concatenation of the sub-partitions' outputs in that order, depth first. The copies and the splits keep the order of their input, so within a sub-partition joined through the table the output is in probe order and the matches of one probe row are in build order. A sub-partition joined by sort-merge is in SMJ order. A probe row with a null key goes to the sub-partition of its normalized key (0), and only an anti join emits it. A sub-partition with no probe rows is skipped, so it is neither built nor split and adds nothing.
 
@@ -700,7 +700,7 @@ Completion
      - the scratch region is too small for recovery
    * - 0x0A
      - UNSUPPORTED
-     - the opcode, or recovery, is not built in this release
+     - the opcode is not built, a BUILD without NEW on a table marked for recovery, or a recovery that needs the sort-merge fallback, which this release does not build
 
 ERROR_ADDRESS is the address of the failing line for a read error, the address of the page's header line for a page error, and the address of the first line of the failing burst for a write error. When one job meets more than one fault, which of them is reported, and which code, is free, but such a job never reports SUCCESS. ROWS_IN and ROWS_OUT of a job that failed after it started reading are undefined.
 

@@ -252,7 +252,7 @@ void rh_model_set_choice(int policy);  // RH_CHOICE_*, default RH_CHOICE_LESS_FU
 void rh_model_set_strict(int strict);  // also check fields whose rule the model had to guess
 void rh_model_set_opcodes(unsigned int bitmap);  // opcodes built, as CAPABILITIES[15:8]; default RH_OPCODES_RELEASE
 unsigned int rh_model_opcodes(void);
-void rh_model_set_recovery(int built);  // 1 when PROBE recovers a marked table, default 0 (UNSUPPORTED)
+void rh_model_set_recovery(int built);  // 1 when PROBE recovers a marked table (default), 0 for UNSUPPORTED
 int rh_model_recovery_depth(void);  // deepest split of the last recovered PROBE predicted, 0 for none
 int rh_model_recovery_fallback(void);  // 1 when it fell back to sort-merge
 void rh_model_set_verbose(int level);

@@ -27,8 +27,7 @@ static int table_mixed = 0;
 static rh_saved_build_t saved_builds[RH_MAX_BUILDS];
 static int saved_build_count = 0;
 
-// The release documented completes a PROBE on a marked table with UNSUPPORTED.
-static int recovery_built = 0;
+static int recovery_built = 1;
 
 void rh_model_set_recovery(int built) { recovery_built = built; }
 

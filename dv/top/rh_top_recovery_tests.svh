@@ -1,7 +1,6 @@
   // ==========================================================================
   // RECOVERY: HELPERS
   // ==========================================================================
-  localparam int CODE_SCRATCH = 8'h09;
   localparam int FLAG_TABLE_OVERFLOW = 8'h01;
   localparam int FLAG_RECOVERED = 8'h02;
   localparam int FLAG_SMJ_FALLBACK = 8'h08;
@@ -559,8 +558,6 @@
   // ==========================================================================
   // RECOVERY: DISPATCH
   // ==========================================================================
-  // Recovery runs check the specified result, so the model recovers even though this
-  // release completes such a PROBE with UNSUPPORTED.
   task automatic run_recovery_test(string name, output bit found);
     random_state = seed * 2_654_435_761 + 1;
     found = 1'b1;
@@ -579,9 +576,6 @@
       "recovery_bus_error":    fork test_recovery_bus_error(); join
       "recovery_abort":        fork test_recovery_abort(); join
       "recovery_reset_ring":   fork test_recovery_reset_ring(); join
-      default: begin
-        found = 1'b0;
-        rh_model_set_recovery(0);
-      end
+      default: found = 1'b0;
     endcase
   endtask

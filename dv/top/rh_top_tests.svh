@@ -799,13 +799,13 @@
     complete_jobs(2, 3_000_000);
     if (last_job_flags != 0) error($sformatf("flags %h on the build at capacity", last_job_flags));
 
-    // One key more overflows, and the marked table turns PROBE away
+    // One key more overflows, and a PROBE without scratch cannot recover
     void'(post_build(0, side_default(sequential_keys(1, 64'hFFFF_FFFF_FFFF_0000, 1)), hash_seed,
                      1'b0, 1'b0, CODE_SUCCESS));
     doorbell(0);
     complete_jobs(1);
     if (last_job_flags[0] != 1'b1) error("no TABLE_OVERFLOW on the key past capacity");
-    void'(post_probe(0, probe, hash_seed, JOIN_SEMI, 1'b1, 1'b0, CODE_UNSUPPORTED, 0));
+    void'(post_probe(0, probe, hash_seed, JOIN_SEMI, 1'b1, 1'b0, CODE_SCRATCH, 0));
     doorbell(0);
     complete_jobs(1);
     check_jobs_done();
@@ -1277,7 +1277,7 @@
   // 20. UNSUPPORTED OPCODES
   // ==========================================================================
   // The model decides every opcode that CAPABILITIES lists. The others complete with
-  // UNSUPPORTED, and so do a PROBE, or a BUILD without NEW, on a table marked for recovery.
+  // UNSUPPORTED, and so does a BUILD without NEW on a table marked for recovery.
   task automatic test_unsupported_opcodes();
     int opcodes[4] = '{OP_FILTER, OP_PARTITION, OP_SORT, OP_SMJ};
     longint unsigned descriptors[4];
@@ -1337,9 +1337,10 @@
     axil_expect(REG_STATUS, 32'h100, 32'h100);
 
     // RELEASE still frees the table, whatever the outcome
-    void'(post_probe(1, overflow, 64'h5EED, JOIN_INNER, 1'b0, 1'b0, CODE_UNSUPPORTED));
+    // A BUILD without NEW is refused, and a PROBE without scratch fails recovery
     void'(post_build(1, overflow, 64'h5EED, 1'b0, 1'b0, CODE_UNSUPPORTED));
-    void'(post_probe(1, overflow, 64'h5EED, JOIN_SEMI, 1'b1, 1'b0, CODE_UNSUPPORTED));
+    void'(post_probe(1, overflow, 64'h5EED, JOIN_INNER, 1'b0, 1'b0, CODE_SCRATCH));
+    void'(post_probe(1, overflow, 64'h5EED, JOIN_SEMI, 1'b1, 1'b0));
     doorbell(1);
     complete_jobs(3);
     axil_expect(REG_STATUS, 32'h0, 32'h1 << STATUS_TABLE_HELD);

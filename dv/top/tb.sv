@@ -89,6 +89,7 @@ module tb;
   localparam int CODE_ECC_ERROR = 8'h05;
   localparam int CODE_TABLE_ERROR = 8'h06;
   localparam int CODE_OVERFLOW = 8'h07;
+  localparam int CODE_SCRATCH = 8'h09;
   localparam int CODE_ABORTED = 8'h08;
   localparam int CODE_UNSUPPORTED = 8'h0A;
 

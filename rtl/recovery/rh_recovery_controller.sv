@@ -524,19 +524,22 @@ module rh_recovery_controller
                 state_q              <= RCV_VISIT;
               end
               JOB_BUILD: begin
-                if (result_q.flags[FLAG_TABLE_OVERFLOW]) begin
-                  if (level_q == LAST_LEVEL) begin
-                    fallback_q <= 1'b1;
-                    program_q  <= PROG_OUT_PREP;
-                  end else begin
-                    splitting_q <= 1'b1;
-                    program_q   <= PROG_SIDE_BUILD;
-                  end
+                if (result_q.flags[FLAG_TABLE_OVERFLOW] && (level_q == LAST_LEVEL)) begin
+                  // The sort unit reads its input without the row filter, so a depth-3
+                  // sort-merge would see rows of the sub-partitions below it. Such a
+                  // PROBE is refused rather than joined wrongly.
+                  code_q   <= CC_UNSUPPORTED;
+                  detail_q <= 8'(UNIT_RECOVERY);
+                  state_q  <= RCV_FAIL;
+                end else if (result_q.flags[FLAG_TABLE_OVERFLOW]) begin
+                  splitting_q <= 1'b1;
+                  program_q   <= PROG_SIDE_BUILD;
+                  state_q     <= RCV_CALC;
                 end else begin
                   fallback_q <= 1'b0;
                   program_q  <= PROG_OUT_PREP;
+                  state_q    <= RCV_CALC;
                 end
-                state_q <= RCV_CALC;
               end
               default: begin
                 program_q <= PROG_OUT_ACC;

@@ -425,7 +425,7 @@ static void capacity_test(void) {
   EXPECT(rh_model_table_state() == RH_TABLE_RECOVERY, "table marked for recovery");
   post_job(6, RH_OP_PROBE, RH_JOIN_INNER, 0, 0, block, OUTPUT_BASE);
   job = rh_job_predict(4, descriptor, 0);
-  EXPECT(rh_job_code(job) == RH_CODE_UNSUPPORTED, "PROBE on a table marked for recovery");
+  EXPECT(rh_job_code(job) == RH_CODE_SCRATCH, "PROBE on a marked table without scratch, code 0x%x", rh_job_code(job));
 
   // one key 2,050 times: one way and 2,048 duplicates fit
   rh_model_reset();
@@ -2101,7 +2101,6 @@ static void recovery_test(void) {
   rh_model_set_recovery(1);
   recovery_hand_test();
   recovery_rules_test();
-  rh_model_set_recovery(0);
 }
 
 static void sort_test(void) {

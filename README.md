@@ -66,7 +66,7 @@ The checks need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with N
 The test command is:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 | Target | What it runs |
