@@ -1211,7 +1211,7 @@
 
     // Reset values
     axil_expect(REG_ID, ID_VALUE);
-    axil_expect(REG_CAPABILITIES, 32'h0510_3607);
+    axil_expect(REG_CAPABILITIES, {16'h0510, 8'(rh_model_opcodes()), 8'h07});
     axil_expect(REG_CONTROL, 0);
     axil_expect(REG_STATUS, 0, 32'h1F9);
     axil_expect(REG_IRQ_SUMMARY, 0);
@@ -1253,7 +1253,7 @@
     axil_write(REG_ID, 32'h0);
     axil_expect(REG_ID, ID_VALUE);
     axil_write(REG_CAPABILITIES, 32'h0);
-    axil_expect(REG_CAPABILITIES, 32'h0510_3607);
+    axil_expect(REG_CAPABILITIES, {16'h0510, 8'(rh_model_opcodes()), 8'h07});
     axil_write(ring_reg(1, RING_JOBS_DONE), 32'h55);
     axil_expect(ring_reg(1, RING_JOBS_DONE), 0);
     axil_write(ring_reg(1, RING_HEAD), 32'h55);

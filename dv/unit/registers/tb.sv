@@ -150,7 +150,7 @@ module tb;
     end
     case (address)
       'h0000: return 32'h5248_0100;
-      'h0004: return 32'h0510_3607;
+      'h0004: return 32'h0510_7E07;
       'h000C: return {23'h0, fe_reg_global_status.table_recovery, fe_reg_global_status.table_invalid,
                       fe_reg_global_status.table_owner, fe_reg_global_status.table_held,
                       fe_reg_global_status.idle, fe_reg_global_status.quiesced,

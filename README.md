@@ -46,7 +46,9 @@ Built and tested in this release:
 
 The sort unit is part of `rh_qae`: a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer in 16 leaf regions, merge passes through memory and a merge-join stage, for SORT and for SMJ (inner, semi and anti join). It is also linted and elaborated as its own build (`rtl/rh_sort_unit.f`).
 
-Not built yet: a PROBE on a table that overflowed completes with UNSUPPORTED, because the recovery controller is not in this release. The scrubber covers the hash table only.
+The recovery controller sits between the front end and the sequencer. A PROBE on a table marked for recovery runs as a series of internal jobs: copies of the saved BUILD inputs and the probe input into scratch, 16-way splits on the next hash bits down to depth 3, and a BUILD and PROBE per sub-partition, appended to output 0 in the specified order. A row filter after the hash unit keeps a sub-partition read from a line boundary to its own rows, and a write splice joins each internal job's output to the last one.
+
+Not built yet: the sort-merge fallback past depth 3 (such a PROBE fails with UNSUPPORTED), and scrubbing of the memories other than the hash table banks.
 
 ## Layout of the repository
 
@@ -74,7 +76,7 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang on each build in `rtl/` (`rh_qae.f` and `rh_sort_unit.f`), with the waivers and their reasons in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | every bench under `dv/` that has a `files.f`, each run in its `runs` file, with assertions on and random initial state, builds and runs sharing one job slot per core; `make test BENCH=top.filter_rate` runs one bench or run; runs listed in `dv/known_failures.txt` are reported but do not fail |
-| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the repository under `build/`) against the runs that must catch them; not in CI yet (Known issues) |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the repository under `build/`) against the runs that must catch them, the rows of units whose own tests pass; part of the test command |
 | `make model` | the Murphi models in `dv/protocol/` under rumur, plus planted model faults that each must be found (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
 
@@ -106,20 +108,6 @@ Every figure below was measured in this release by the make target named beside 
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each unit on its own at full size with the RAM macros as black boxes, after the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`), with input and output delays of 333 ps maximum and 166 ps minimum on every port. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit. `make synth` with no top runs every unit and then links them to time `rh_qae`. That run did not reach the link step in this release, so the whole design is not timed.
 
-| Unit | Cells before buffering | Cells after | Macros | Worst setup slack (ps) | Make target |
-| --- | --- | --- | --- | --- | --- |
-| `rh_registers` | 12,007 | 13,253 | 0 | +719.5 | `make synth SYNTH_TOP=rh_registers` |
-| `rh_irq_ctrl` | 6,151 | 6,734 | 0 | +333.6 | `make synth SYNTH_TOP=rh_irq_ctrl` |
-| `rh_hash_unit` | 86,910 | 93,830 | 0 | +31.8 | `make synth SYNTH_TOP=rh_hash_unit` |
-| `rh_job_sequencer` | 26,260 | 29,012 | 19 | +593.0 | `make synth SYNTH_TOP=rh_job_sequencer` |
-| `rh_job_frontend` | 52,842 | 58,665 | 0 | -86.9 (soft reset input), +103.1 between flops | `make synth SYNTH_TOP=rh_job_frontend` |
-| `rh_read_engine` | 94,302 | 108,131 | 72 | -488.6 | `make synth SYNTH_TOP=rh_read_engine` |
-| `rh_write_engine` | 172,082 | | 18 | -695.9 | `make synth SYNTH_TOP=rh_write_engine` |
-| `rh_table_bank`, one of 16 | 118,300 | 132,745 | 42 | +0.3 | `make synth SYNTH_TOP=rh_hash_table` |
-| `rh_hash_table` without its banks | 502,191 | | 0 | -809.6 (retirement ready into the bank result queues, then their parity flag into the error capture) | `make synth SYNTH_TOP=rh_hash_table` |
-| `rh_filter_unit` | 88,522 | | 0 | -478.8 (row counters) | `make synth SYNTH_TOP=rh_filter_unit` |
-| `rh_page_decoder` | 427,649 | | 63 | not timed, buffering stopped | `make synth SYNTH_TOP=rh_page_decoder` |
-| `rh_ras`, `rh_partitioner` and `rh_qae` | | | | not finished in this release | `make synth` |
 | Unit | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `rh_registers` | 12,007 | 13,253 | 1,663 | 0 | +719.5 | +83.5 | `make synth SYNTH_TOP=rh_registers` |
@@ -129,13 +117,12 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each uni
 | `rh_read_engine` | 98,544 | 113,272 | 16,492 | 72 | +0.5 | +75.6 | `make synth SYNTH_TOP=rh_read_engine` |
 | `rh_page_decoder` | 431,567 | 481,556 after `repair_design` | 50,650 | 63 | -2,290.9 after `repair_design`, `repair_timing` not finished | not measured | `make synth SYNTH_TOP=rh_page_decoder` |
 | `rh_hash_unit` | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 | `make synth SYNTH_TOP=rh_hash_unit` |
-| `rh_table_bank`, one of 16 | 110,956 | 123,951 | 13,666 | 42 | -198.7 (key 1 enable input), -25.1 between flops | +71.5 | `make synth SYNTH_TOP=rh_hash_table` |
-| `rh_hash_table` without its banks | 502,009 | not buffered | 61,921 | 0 | not timed | not timed | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_table_bank`, one of 16 | 118,300 | 132,745 | not counted | 42 | +0.3 | not measured | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_hash_table` without its banks | 502,009 | not counted | 61,921 | 0 | -809.6 (retirement ready into the bank result queues, then their parity flag into the error capture) | not measured | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_filter_unit` | 88,522 | 101,237 | 7,639 | 0 | -478.8 (row counters) | +79.3 | `make synth SYNTH_TOP=rh_filter_unit` |
-| `rh_write_engine` | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
+| `rh_write_engine`, with 32 tracked writes per job (not run again with 64) | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
 | `rh_ras` | 1,960 | 2,123 | 437 | 0 | -4.1 (counter clear input) | +82.9 | `make synth SYNTH_TOP=rh_ras` |
-| `rh_partitioner` and `rh_qae` | | | | | not finished in this release | | `make synth` |
-| `rh_ras`, `rh_partitioner`, `rh_hash_table` as a whole and `rh_qae` | | | | not finished in this release (`rh_partitioner` was stopped in technology mapping after 40 minutes) | `make synth` |
+| `rh_partitioner`, `rh_sort_unit`, `rh_recovery_controller` and `rh_qae` | | | | | not finished in this release (`rh_partitioner` was stopped in technology mapping after 40 minutes, the others were not started) | | `make synth` |
 
 The page decoder is the largest unit. Nearly all of its flip-flops hold lines and values: 17,440 in the four columns' line FIFOs, 12,224 in the unpackers, 8,416 in the value queues and 3,685 in the zipper. Counted by operator width before mapping, most of its logic is in the unpackers' window shifters and lane splits and in the SECDED decoders of the bitmap buffers. The reasons and the cuts not yet made are in the verification plan (Known issues).
 
