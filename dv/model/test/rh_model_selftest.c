@@ -345,7 +345,7 @@ static void join_test(void) {
   // DESCRIPTOR RULES
   post_job(4, RH_OP_SORT, 0, 0, 0, param_block(1), OUTPUT_BASE);
   job = rh_job_predict(0, descriptor, 0);
-  EXPECT(rh_job_code(job) == RH_CODE_UNSUPPORTED, "SORT is held back in this release");
+  EXPECT(rh_job_code(job) == RH_CODE_OVERFLOW, "SORT of pages without scratch");
   post_job(4, 9, 0, 0, 0, param_block(1), OUTPUT_BASE);
   job = rh_job_predict(0, descriptor, 0);
   EXPECT(rh_job_code(job) == RH_CODE_DESC_ERROR, "opcode 9");

@@ -441,11 +441,13 @@ module tb;
     run_job(made, CC_DESC_ERROR, UNIT_SEQUENCER);
     expect_no_units();
 
-    // SORT and SMJ are refused while the sort unit is held back
-    run_job(make_job(1, OP_SORT), CC_UNSUPPORTED, UNIT_SEQUENCER);
-    expect_no_units();
-    run_job(make_job(1, OP_SMJ, 1'b0, 1'b0, 1'b1), CC_UNSUPPORTED, UNIT_SEQUENCER);
-    expect_no_units();
+    // SORT and SMJ run in the sort unit
+    run_job(make_job(1, OP_SORT), CC_SUCCESS, UNIT_SEQUENCER);
+    if (!exec_seen || dec_seen || ht_build_seen) fail("SORT not handed to the sort unit alone");
+    if (exec_select_seen != EXEC_SORT) fail("SORT select wrong");
+    run_job(make_job(1, OP_SMJ, 1'b0, 1'b0, 1'b1), CC_SUCCESS, UNIT_SEQUENCER);
+    if (!exec_seen || dec_seen || ht_build_seen) fail("SMJ not handed to the sort unit alone");
+    if (exec_select_seen != EXEC_SORT) fail("SMJ select wrong");
 
     // Filter and partition run in their units
     for (int opcode = 1; opcode <= 2; opcode++) begin
