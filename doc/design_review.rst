@@ -30,23 +30,23 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - R4
      - PARTITION of narrow keys writes many times its input bytes, so buffer checks sized on input bytes failed or overflowed.
      - writes past a buffer
-     - Every size is rows times record size. PARTITION checks its exact output size before writing. Recovery checks five times rows times record size per side when it starts.
-     - partitioner run capacity; top run partition_capacity (outputs 0, 1 and 2 at capacity and one byte short, out-of-buffer monitor on); sort_unit runs scratch_short and scratch_short_pages; recovery is not built yet
+     - Every size is rows times record size. PARTITION checks its exact output size before writing. Recovery checks 8 x (B + P) x (record size + 1) + 16,384 bytes of scratch before it writes anything outside its copies.
+     - partitioner run capacity; top run partition_capacity (outputs 0, 1 and 2 at capacity and one byte short, out-of-buffer monitor on); sort_unit runs scratch_short and scratch_short_pages; top run recovery_scratch (scratch exactly at the bound and one byte short)
    * - R5
      - SMJ on unsorted inputs emits in key order, not probe order.
      - every SMJ mismatches
      - SMJ output order is key, then probe row identifier, then build row identifier.
-     - sort_join runs inner_random, semi_random and anti_random; sort_unit runs smj_inner, smj_semi and smj_anti; top runs smj_inner, smj_semi and smj_anti fail while SMJ is held back (Known issues)
+     - sort_join runs inner_random, semi_random and anti_random; sort_unit runs smj_inner, smj_semi and smj_anti; top runs smj_inner, smj_semi and smj_anti
    * - R6
      - A BUILD failed mid-way left a valid table, and the next PROBE succeeded with rows missing.
      - silent wrong join
      - A BUILD that does not succeed, and a PROBE failing after recovery cleared the table, mark the table invalid. A PROBE on an invalid table fails with TABLE_ERROR.
-     - top run build_fail_then_probe; sequencer run directed_s1
+     - top run build_fail_then_probe; sequencer run directed_s1; top runs recovery_bus_error, recovery_abort and recovery_reset_ring (table invalid after a failed recovery)
    * - R7
      - Sixteen merge leaves sharing the read slots under a per-stream cap either deadlock or run at about 1.1 records per cycle.
      - deadlock or target missed
      - Credit streams (front end and leaves) get a burst only when their destination has room for all of it. Decoder columns share slots under a cap, and one slot is kept for the front end.
-     - read_engine runs stall and leaf_slots; make model (reassembly, reassembly_fault_last_slot); sort_unit runs rate_random, rate_presorted and rate_equal with a behavioral read engine; the top runs sort_rate_random, sort_rate_presorted and sort_rate_equal fail while SORT is held back (Known issues)
+     - read_engine runs stall and leaf_slots; make model (reassembly, reassembly_fault_last_slot); sort_unit runs rate_random, rate_presorted and rate_equal with a behavioral read engine; the top runs sort_rate_random, sort_rate_presorted and sort_rate_equal (the last two fail, Known issues)
    * - R8
      - A per-ring reset in mid-job let the aborted job write status into a descriptor that software had already reposted.
      - write to a descriptor not owned
@@ -66,7 +66,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A semi or anti SMJ with all keys equal re-reads the build group for every probe row.
      - unbounded cost
      - Semi and anti joins decide per key group without re-reading.
-     - sort_join runs all_equal_semi and all_equal_anti (8,192 rows a side, no rewind, cycle count checked); top runs smj_equal_semi and smj_equal_anti fail while SMJ is held back (Known issues)
+     - sort_join runs all_equal_semi and all_equal_anti (8,192 rows a side, no rewind, cycle count checked); top runs smj_equal_semi and smj_equal_anti
    * - R12
      - Two-choice insertion into 4-way buckets, 512 per half, reached its first overflow at 0.50 to 0.59 of capacity on uniform random keys with the specified hash (six seeds), so a half-fill build overflowed on some seeds.
      - target missed
@@ -86,7 +86,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Recovery needs the build input of every BUILD since NEW, which nothing kept, and software may reuse completed buffers.
      - silent wrong join
      - The parameters of up to eight BUILDs since NEW are kept, a ninth BUILD fails, and software must keep those buffers until the table is released.
-     - sequencer run directed_s1 (eight BUILDs recorded, the ninth fails); the recovery controller that reads them is not built yet
+     - sequencer run directed_s1 (eight BUILDs recorded, the ninth fails); top runs recovery_inner, recovery_semi and recovery_anti (two BUILDs read again by recovery)
    * - R16
      - A ring stopped by a bus error keeps the hash table, and BUILDs with NEW on every other ring wait for ever.
      - hang of other rings

@@ -76,7 +76,7 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
    * - ``registers``
      - reset values, access types and SLVERR on unmapped addresses at the top
    * - ``unsupported_opcodes``
-     - CAPABILITIES lists FILTER, PARTITION, BUILD and PROBE, those jobs do not complete with UNSUPPORTED, SORT and SMJ do, and so does a PROBE on a table marked for recovery
+     - CAPABILITIES lists every opcode of the release and none of them completes with UNSUPPORTED, while a BUILD without NEW on a table marked for recovery does
    * - ``build_probe_inner``, ``build_probe_semi``, ``build_probe_anti``
      - BUILD then PROBE for each join type, one and two keys, widths 8, 16, 17, 32 and 64, signed and unsigned, nulls on both sides, implicit row identifiers, record input with and without a null array
    * - ``heavy_duplicates``
@@ -130,7 +130,7 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
    * - ``filter_rate``
      - rows per cycle in on one 64-bit key page column selecting about half
    * - ``sort_*``, ``smj_*``
-     - SORT of 0 to 257 records and of one, two and three merge passes, widths 8 to 64, nulls and all-ones keys at run ends, equal, presorted and reversed keys, the last leaf holding the remaining records, buffers at size and one byte short, bus errors, abort and resets in mid-pass, the NumPy cross-check of sort outputs (``dv/scripts/sort_check.py``), the merge-pass rate, and SMJ inner, semi and anti joins with the all-keys-equal bound. They fail while SORT and SMJ are held back (Known issues)
+     - SORT of 0 to 257 records and of one, two and three merge passes, widths 8 to 64, nulls and all-ones keys at run ends, equal, presorted and reversed keys, the last leaf holding the remaining records, buffers at size and one byte short, bus errors, abort and resets in mid-pass, the NumPy cross-check of sort outputs (``dv/scripts/sort_check.py``), the merge-pass rate, and SMJ inner, semi and anti joins with the all-keys-equal bound. The presorted and equal-key rate runs fail (Known issues)
    * - ``mix_random_1`` to ``mix_random_3``, ``mix_fault_isolation``
      - every opcode on all eight rings with backpressure, reordering, bus errors, injections, aborts, ring resets, a soft reset and quiesce against the model and the monitors, and a faulted ring reporting within 2,000 cycles while the others complete
    * - ``mix_reset_rst_n``, ``mix_reset_soft``, ``mix_reset_ring``
@@ -176,7 +176,7 @@ The cover points of the plan are these scenarios. Each is reached by the run nam
 * Null keys and all-ones keys at the end of a run in the merge tree (``sort_core`` run ``tree_extremes``, ``sort_unit`` run ``edge_keys``).
 * One leaf holding every remaining record (``sort_core`` runs ``tree_one_leaf`` and ``tree_rate_one_leaf``).
 * A build key group larger than the merge join's buffer (``sort_join`` runs ``big_group`` and ``big_group_key1``, ``sort_unit`` run ``smj_rewind``).
-* All keys equal forcing the sort-merge fallback (``recovery_smj_fallback``), and a build one row past capacity probed through recovery (``recovery_capacity``). Both fail until the recovery controller is built in.
+* All keys equal forcing the sort-merge fallback (``recovery_smj_fallback``, failing while the fallback is not built), and a build one row past capacity probed through recovery (``recovery_capacity``).
 
 Protocol models
 ---------------
@@ -195,7 +195,7 @@ Mutation testing
 
 The table holds 30 rows, 15 in control logic and 15 in the datapath, shared among the units by their lines of RTL. Three rows (M18, M33 and M34) left it because their lines moved, and four rows were then drawn at the current design with the same seed, now across every unit: M45 in the read engine, M46 in the partitioner, M47 in the sort unit and M48 in the filter unit. The filter unit has no bench of its own, so M48 runs in the top-level bench (``top.filter_predicates``). A row in the top-level bench is built without C++ optimization, and a row in a unit bench is built as ``make test`` builds it.
 
-We ran the 28 rows marked for CI on the current design, each built without C++ optimization. 27 were killed by the run named in the table, so no row needed a new test or a new target in this draw. M27 was not killed, because ``hash_table.join_random`` reached the wall-clock limit of 600 s with no output in the unoptimized build, and a time-out is no kill. The same run killed it in the previous release, built with optimization. Unit benches have since gone back to the usual optimization for their mutants, and M27 was not run again with it before this release, so ``make mutants`` is not part of ``.ci/run`` yet.
+The 28 rows marked for CI are part of the test command (``make lint elab test mutants``), and ``.ci/run`` runs them beside the tests on one set of job slots. In the run on this release's design all 28 were killed by the run named in the table. M27 had reached the 600 s wall-clock limit in an earlier run built without C++ optimization, which is no kill, and it was killed once its unit bench was built with optimization again.
 
 .. list-table::
    :header-rows: 1
@@ -203,64 +203,44 @@ We ran the 28 rows marked for CI on the current design, each built without C++ o
    * - Result
      - Rows
    * - killed
-     - M03, M04, M06, M08, M10, M11, M12, M13, M17, M19, M20, M23, M28, M31, M32, M35, M37, M38, M39, M40, M41, M42, M43, M44, M45, M46, M48
-   * - wall-clock time-out, not a kill
-     - M27
+     - M03, M04, M06, M08, M10, M11, M12, M13, M17, M19, M20, M23, M27, M28, M31, M32, M35, M37, M38, M39, M40, M41, M42, M43, M44, M45, M46, M48
    * - waived as equivalent
      - M26 (a reset value written as the constant it already equals, ``AXI_RESP_OKAY`` being ``2'b00``)
    * - not in CI
-     - M47, because the ``sort_unit`` bench still has listed failures
+     - M47, in the sort unit, whose bench still lists ``sort_unit.rate_presorted``; it was not run
 
-Measured by ``make mutants`` on a loaded machine, the filter row (M48) took 173 s to verilate the top-level bench and 843 s to compile it without C++ optimization, and ``top.filter_predicates`` then ran 234 s before it failed with 74 errors. The same run takes 33 s in the optimized build of ``make test``, whose top-level compile took 1,955 s, also under load.
+Measured under load, the filter row (M48) took 173 s to verilate the top-level bench and 843 s to compile it without C++ optimization, and ``top.filter_predicates`` then ran 234 s before it failed with 74 errors.
 
 What is not run
 ---------------
 
-* Coverage and formal targets are not built. The requirements add them once every unit runs at the top level, and the sort unit is held back and the recovery controller is not built. Cover points are therefore reached by named runs that fail when the scenario does not happen, and no tool measures line or branch coverage.
+* Coverage and formal targets are not built, so no tool measures line, branch or functional coverage. Cover points are reached by named runs that fail when the scenario does not happen.
 * ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
-* ``make synth`` was run unit by unit (each unit synthesized once, buffered and sized before placement by OpenROAD, then timed). The run of the whole design did not reach the link step in this release. The page decoder's ``repair_timing`` was stopped after about 20 minutes, before it reported its first iteration, and the partitioner's synthesis, run on its own, was stopped after about 60 minutes in its technology mapping. The RAS unit was run on its own. The README gives the units that finished.
-* The top-level testbench binds none of the units' checker modules, so the concurrent assertions of the units run only in their own benches.
-* The new units (filter unit, partitioner and sort unit) have no rows in the mutant table yet.
-* Of the recovery runs, only ``recovery_inner``, ``recovery_depth2``, ``recovery_smj_fallback``, ``recovery_scratch``, ``recovery_twice``, ``recovery_abort``, ``recovery_reset_ring``, ``recovery_bus_error`` and ``recovery_overflow`` were run on this release's design, where they fail on UNSUPPORTED as listed. ``mix_random_1`` to ``mix_random_3``, ``mix_reset_soft`` and ``mix_reset_ring`` were not run again after the mixed run was changed to post every job kind on every ring.
-* The protocol models were written while the RTL was being written, not before it. Their findings went into the specification and the RTL before this release.
+* ``make synth`` was run unit by unit. The run of the whole design did not reach the link step. The page decoder's ``repair_timing`` was stopped after about 20 minutes, the partitioner's synthesis was stopped after about 60 minutes in technology mapping, and the sort unit and the recovery controller were not synthesized. The write engine was synthesized before its tracked writes per job went from 32 to 64.
+* The top-level testbench binds none of the units' checker modules, so their concurrent assertions run only in their own benches. The recovery controller has no bench of its own, so its checker (``rh_recovery_checker``) ran only in a top-level build made while it was written, and it runs in no committed bench.
+* No top-level run enables SCRUB_CONTROL. The scrubber is checked in the ``hash_table`` and ``ras`` benches.
+* The protocol models were written while the RTL was being written, not before it.
 
 Known issues
 ------------
 
 Each line is a feature not yet built, a failing test, a missed or unmeasured target, or a weakness found by a run or by reading the design.
 
-* SORT and SMJ complete with UNSUPPORTED, and CAPABILITIES leaves them out, because the sort unit failed its top-level runs although it passes its own benches, so this release leaves it out of ``rh_qae`` and builds it on its own (``rtl/rh_sort_unit.f``). With it wired in, the top-level simulation ran at about 600 cycles per CPU second. In the top-level runs a SORT completed with SUCCESS without writing output 0, or with OVERFLOW from the write engine where output 0 and scratch had exactly the specified sizes, and in the mixed runs the engine then stopped issuing AXI transfers. In the ``sort_unit`` bench the SMJ join pass found no match while the unit was being brought up, and only the rewind runs (``smj_rewind``, ``smj_rewind_keys2``) were seen to pass on the released version. The runs ``sort_*``, ``smj_*`` and ``mix_*`` are listed in ``dv/known_failures.txt``.
-* The sort merge-pass target (3.6 records per cycle) is not shown at the top level. With behavioral read and write engines, the ``sort_unit`` bench measured 3.13 on presorted keys, below the target, and its random and equal-key rate runs did not finish before this release.
-* The merge tree is large. One merge node takes about 44,000 cells before buffering, most of it in its 4-deep record banks, so the 15-node tree is about 660,000 cells. Its banks and queues carry no parity.
-* A ring reset in mid-PARTITION never ends: RESET_BUSY and RUNNING stay set with nothing outstanding (``partition_errors``, listed as failing). The partitioner does not return to idle on that path.
-* At the top level the scatter pass measured 2.17 and 2.19 records per cycle at fan-out 16 and 256, with almost every output burst a single line (``partition_rate_16`` and ``partition_rate_256``, listed as failing), and the filter took 5.65 rows per cycle against the unit's 8 (``filter_rate``). Neither cause was found before this release.
-* The partitioner's scatter pass measured 3.90 records per cycle at fan-out 16 and 3.93 at fan-out 256 in its bench, below the 4 records per cycle of the plan. The write port takes one line per cycle, and each partition's partial first line costs a line of its own. Its RAM is about 54 KB (32 KB of write-combining buffer, 16 KB of null staging and small tables), above the 32 KB of the plan.
-* The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED. The recovery runs (``recovery_*``) check the specified result against the model and are listed as failing. We also ran them against a copy of the design with the recovery controller under development wired in. There ``recovery_inner``, ``recovery_semi``, ``recovery_anti``, ``recovery_scratch``, ``recovery_overflow``, ``recovery_bus_error`` and ``recovery_reset_ring`` passed. ``recovery_depth2``, ``recovery_depth3`` and the second PROBE of ``recovery_twice`` ended in OVERFLOW, and ``recovery_capacity`` succeeded with wrong records, each with copied (key, row identifier) records in output 0. ``recovery_smj_fallback`` completed with UNSUPPORTED because SMJ is not built, and ``recovery_abort`` failed only because the model compared the flags of the aborted PROBE, which the model no longer does (not run again since).
-* The scrubber is not built, so SCRUB_CONTROL has no effect.
-* Timing at 600 MHz is shown for some units only. After buffering before placement, the read engine (-488.6 ps), the write engine (-695.9 ps between flops), a table bank (-198.7 ps), the filter unit (-478.8 ps on its 64-bit row counters) and the job front end (-86.9 ps, on the soft reset input) still fail, and the whole design, the page decoder and the partitioner were not timed in this release. No RTL fix for these paths has been made yet.
-* The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED.
-* The scrubber walks the hash table only. The other SECDED memories (reassembly buffer, run buffer, partition buffers, null bitmap buffers, retirement buffer, write engine line buffer, saved BUILD list and merge-join group buffer) are not scrubbed, because their RAM wrappers have no scrub port yet. No top-level run enables SCRUB_CONTROL.
-* Timing at 600 MHz is shown for some units only. After buffering before placement, the read engine (-488.6 ps), the write engine (-695.9 ps between flops), the hash table outside its banks (-809.6 ps), the filter unit (-478.8 ps on its 64-bit row counters) and the job front end (-86.9 ps, on the soft reset input) still fail, and the whole design, the page decoder and the partitioner were not timed in this release. In the hash table the worst path runs from one bank's result queue through the retirement buffer's ready into another bank's result queue, whose parity flag then reaches the error capture, and the lane steering into the bank queues fails as well. A table bank meets timing (+0.3 ps) since its key 1 enable is registered and its chunk merge read is issued from a register, and no other of these paths has an RTL fix yet.
-* The recovery controller is not built, so a PROBE on a table marked for recovery completes with UNSUPPORTED. The scrubber is not built, so SCRUB_CONTROL has no effect.
-* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the job front end fails by 58.6 ps on paths from its ring configuration and ring reset inputs into the fetch addresses and the arbiter (its paths between flops have +119.2 ps), a table bank by 198.7 ps on its key 1 enable input and by 25.1 ps between flops, the filter unit by 478.8 ps on its 64-bit row counters, and the RAS unit by 4.1 ps from its counter clear input into its 32-bit corrected count (``make synth SYNTH_TOP=`` with ``rh_job_frontend``, ``rh_hash_table``, ``rh_filter_unit`` and ``rh_ras``). The read and write engines meet it with +0.5 ps and +2.7 ps. The partitioner and the hash table as a whole were not timed.
-* The page decoder fails 600 MHz by 2,290.9 ps after ``repair_design`` (``make synth SYNTH_TOP=rh_page_decoder``), and its ``repair_timing`` did not finish. Its worst endpoint after ``repair_design`` is the zipper's beat counter (``u_zipper.full_beats_q``). In a timing of the netlist before buffering, the worst paths ran from one column's line FIFO read pointer through a long XOR tree and the column flush into the bitmap buffer macro enables of another column. A register stage on the column flush and on the end and error flags that the columns send to the zipper is the likely fix, and it is not made in this release.
-* The page decoder is 431,567 cells before buffering, 3,918 more than the 427,649 of the previous run. Its 50,650 flip-flops are nearly all line and value storage: 17,440 in the four columns' line FIFOs (eight lines of 545 bits each), 12,224 in the unpackers (a three-line window, the extracted group and two bitmap lines per column), 8,416 in the value queues, 3,685 in the zipper and 1,545 in the bitmap buffers' read registers. Counted by operator width before mapping, most of its logic is in the unpackers, which shift the window to the group and split it into eight lanes in every column at one group per cycle, and in the 24 SECDED decoders of the three bitmap buffers. The window shift now counts bytes, because a group of eight values is a whole number of bytes, which takes three of its nine levels out. The line FIFOs grew from seven lines to eight because the read engine now takes consumer ready a cycle late, so the drain skid is five lines. The cuts that would matter are structural and not made: the four line FIFOs could share one buffer, since the decoder takes at most one line per cycle for all its columns, and a bitmap line could be checked one 64-bit word at a time as the unpacker uses it. The FIFOs stay in flops because a two-port macro version needs a SECDED decoder on every word it reads.
-* ``make pnr`` and the gate-level simulation from unknown values were not run.
-* Coverage and formal targets are not built, and no tool measures line, branch or functional coverage.
-* The mutant table holds 29 rows, one short of 30, and none of them is in the new units.
-* The passing top-level tests access the registers a few cycles after a soft or ring reset ends. The runs that access them in the first cycle after (``mix_reset_soft`` and ``mix_reset_ring``) are among the failing mixed runs. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks. Without SORT in the traffic, ``reset_first_cycle_soft`` and ``reset_first_cycle_ring`` still fail. A soft reset taken with FILTER, PARTITION and join jobs in flight never ends, although every outstanding transfer has its response, and the same happens with FILTER and join jobs only. In the ring reset run the engine goes idle after the opening mix, with a long FILTER posted on ring 1 that never starts, so the reset is never applied. ``reset_first_cycle_rst_n`` is the same run as ``mix_reset_rst_n`` without SORT.
-* With SLVERR on an output write of a PARTITION, the faulted job reported 2,182 cycles after its last read response, over the 2,000 of the specification (``mix_fault_isolation_no_sort``). A faulted BUILD in the same run reported after 15 cycles.
-* Mutant M27 was not killed: its run reached the 600 s wall-clock limit in a build without C++ optimization and was not run again with optimization before this release, so ``make mutants`` is not part of ``.ci/run``. The sort unit's row (M47) is not run until its bench passes.
-* The passing top-level tests access the registers a few cycles after a soft or ring reset ends. The runs that access them in the first cycle after (``mix_reset_soft`` and ``mix_reset_ring``) are among the failing mixed runs. The first cycle after ``rst_n`` is checked at the top, and the unit benches check it for their blocks.
+* A ring reset in mid-PARTITION never ends (``partition_errors``). RESET_BUSY stays set with nothing outstanding on the AXI port. The partitioner alone goes quiet and idle after an abort in each of its phases (``partitioner.abort_phases``), and the sequencer waits for the read and write engines rather than for the unit, so the cause is outside the partitioner. It was not found.
+* A soft reset taken with reads and writes outstanding under FILTER, PARTITION and join traffic never ends (``reset_first_cycle_soft``, ``mix_reset_soft``), although every outstanding transfer gets its response. The plain soft reset runs (``reset_soft``, ``sort_reset_soft``) pass. In ``reset_first_cycle_ring`` the engine goes idle after the opening mix, with a long FILTER posted on ring 1 that never starts, so the ring reset is never applied. The random mixed runs (``mix_random_1`` to ``mix_random_3``) and ``mix_reset_ring`` stop completing after their ring reset events. So the first register access after a soft or ring reset in mid-traffic is checked only in the runs that pass (``reset_soft``, ``reset_ring``), a few cycles after the busy bit clears. The first cycle after ``rst_n`` is checked at the top (``reset_first_cycle_rst_n``, ``mix_reset_rst_n``).
+* Recovery's sort-merge fallback past depth 3 is not built. The recovery row filter keeps a sub-partition's rows apart on the table and partitioner paths, but not on the sort unit's input, so a depth-3 SMJ would see rows of the sub-partitions below it. The controller therefore fails such a PROBE with UNSUPPORTED and leaves the table invalid (``recovery_smj_fallback``, listed). Its SMJ issue path is kept for when the filter covers the sort unit.
+* The recovery controller reads every input twice (a counting pass, then the copy), its row filter sits between the hash unit and its consumers with no register stage, and it was not synthesized or timed.
+* The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.86 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This is the second attempt at the rate (3.13 before the leaf read-ahead forecast).
+* The merge tree is large: one merge node is about 44,000 cells before buffering, most of it in its 4-deep record banks, so the 15-node tree is about 660,000 cells. Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
+* The top-level scatter pass measured 3.58 and 3.62 records per cycle at fan-out 16 and 256 (``partition_rate_16`` is listed, against the run's 3.6 and the plan's 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency; they went from 32 to 64 in this release, which lifted the rate from 2.17. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
+* The filter takes 5.64 rows per cycle at the top level against 8 (``filter_rate``, which passes because it checks results only). A beat with more than four selected rows takes two cycles. A compaction buffer that packs rows across beats was tried and left out because it was not verified. The filter unit writes records of two keys at two per cycle, so a FILTER of two-key records that selects more than a quarter of its rows is limited by its output. The filter unit has no checker module.
+* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the page decoder fails by 2,290.9 ps after ``repair_design`` (its ``repair_timing`` did not finish; the worst endpoint is the zipper's beat counter), the hash table outside its banks by 809.6 ps (retirement ready into the bank result queues, then their parity flag into the error capture), the filter unit by 478.8 ps on its 64-bit row counters, the front end by 58.6 ps on its ring configuration and ring reset inputs, and the RAS unit by 4.1 ps from its counter clear input. The read engine (+0.5 ps), the write engine (+2.7 ps) and a table bank (+0.3 ps) meet it after the second attempt. Each figure is from ``make synth SYNTH_TOP=`` with the unit named in the README.
+* The page decoder is 431,567 cells before buffering. Its 50,650 flip-flops are nearly all line and value storage: 17,440 in the four columns' line FIFOs, 12,224 in the unpackers, 8,416 in the value queues and 3,685 in the zipper. By operator width before mapping, most of its logic is in the unpackers and in the 24 SECDED decoders of the bitmap buffers. The cuts that would matter are not made: one line buffer shared by the four columns, and bitmap lines checked one word at a time.
+* The scrubber walks the hash table banks only. The other SECDED memories are not scrubbed, because their RAM wrappers have no scrub port. Scrub events of the 16 banks share one pending event per bank, so a correctable event that finds its bank's previous one still waiting is dropped from the log and the counter, although the word is still written back.
+* The front end's FIFOs report parity errors to the RAS unit but fail no job, because a corrupted entry no longer names its ring or job. The write engine logs parity errors of its FIFOs but fails no job on them and does not report errors of its line buffer. The saved BUILD list and the merge-join group buffer have memory ids but send no events. No run injects these errors.
+* The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
+* The reference model lets a bank hold 2,048 duplicates whatever their keys, while the engine fills its overflow region by chunks per key with one chunk taken ahead. The two agree for one key, but for several duplicated keys in one bank the engine can overflow first. No top-level run comes near the limit.
+* CI took about 40 minutes on this machine from a clean clone (``.ci/run``, tests and mutants side by side), against the aim of ten minutes for the test targets and half an hour once mutants, coverage and formal join. The top-level bench took 264 s to verilate and 816 s to compile, and its runs 4,389 s of CPU, the longest being the runs that end at the 400,000-cycle watchdog.
+* ``make pnr`` and the gate-level simulation from unknown values were not run. Coverage and formal targets are not built.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
-* The probe rate (3.55 per cycle) is measured with no backpressure on the manager port.
-* The front end's FIFOs report parity errors to the RAS unit but fail no job. A parity error in the stream 0 read queue or the status queue leaves the ring of the line or the tag of the job unknown, so the job that consumes it cannot be named yet. No run injects such an error.
-* The write engine logs parity errors of its FIFOs but fails no job on them, and it does not report errors of its line buffer, against the specification (section Poison).
-* The sequencer's saved BUILD list and the merge-join group buffer have memory ids but send no RAS events.
-* The reference model lets a bank hold 2,048 duplicates whatever their keys, while the engine fills its overflow region by chunks of four per key with one chunk taken ahead (interface specification, section BUILD). The two agree for one key, but for several duplicated keys in one bank the engine can overflow first. No top-level run comes near the region's limit.
-* The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only by their own benches.
-* Scrub events of the 16 banks share the table's one RAS event port, one pending event per bank. A correctable event that finds its bank's previous one still waiting is dropped from the log and the counter, although the word is still written back.
 * The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.
-* A bank of the hash table holds 2,047 duplicates in its overflow region, one fewer than the 2,048 of the specification, because the row that fills a chunk claims the next one. No top-level run reaches that limit.
-* The front end's FIFOs report parity errors only to their checker, because the front end has no RAS event port. The decoder's bitmap buffers and value queues and the table's retirement buffer report under the datapath FIFO memory id, because the memory id list has no entries for them.
-* The filter unit writes records of two keys at two per cycle (48 bytes), so a FILTER of two-key records that selects more than a quarter of its rows is limited by its output.

@@ -89,7 +89,8 @@ Every figure below was measured in this release by the make target named beside 
 | Probes per cycle, uniform random 64-bit keys, table half full, row identifier column | at least 3.2 | 3.52 | `make test` (top.probe_rate) |
 | Probes per cycle in the hash table alone, half full | | 3.95 | `make test` (hash_table.rate_half_fill) |
 | Inserts per cycle in the hash table alone, empty to half full | | 3.99 | `make test` (hash_table.rate_half_fill) |
-| Cycles from a faulted job's last read response to its status write | at most 2,000 | 13 | `make test` (top.slverr_last_beat_8) |
+| Cycles from a faulted job's last read response to its status write | at most 2,000 | 14 | `make test` (top.slverr_last_beat_8) |
+| Same, with SORT, SMJ, PARTITION, FILTER and join jobs on the other seven rings, which complete with every row | at most 2,000 | 1,738 (worst of three faulted jobs) | `make test` (top.mix_fault_isolation) |
 | Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 10 | `make test` (top.slverr_last_beat) |
 | Table fill at the first overflow, uniform random keys | well past half | 0.779 | `make test` (top.half_fill_1) |
 | Table fill at the first overflow, three seeds | well past half | 0.783, 0.800, 0.800 | `make test` (hash_table.fill_seed1 to fill_seed3) |
@@ -99,12 +100,13 @@ Every figure below was measured in this release by the make target named beside 
 | Write engine bytes per cycle on one long stream | 64 | 63.41 | `make test` (write_engine.rate) |
 | Decoder rows per cycle, one 64-bit key column | 8 | 7.93 | `make test` (page_decoder.rate) |
 | Sort merge records per cycle, presorted keys, behavioral read and write engines | at least 3.6 | 3.40 | `make test` (sort_unit.rate_presorted) |
-| Same, random and equal keys | at least 3.6 | 3.74, and 3.75 measured before the read-ahead forecast | `make test` (sort_unit.rate_random, rate_equal) |
-| Sort merge records per cycle at the top level | at least 3.6 | not measured, the run's window spans the whole job (Known issues) | `make test` (top.sort_rate_random) |
+| Same, random and equal keys | at least 3.6 | 3.74, 3.75 | `make test` (sort_unit.rate_random, rate_equal) |
+| Last merge pass records per cycle at the top level, random, presorted and equal keys | at least 3.6 | 3.83, 2.86, 2.86 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
+| Cycles of a semi and an anti SMJ of equal keys | | 30,510 and 30,327, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
-| Partition scatter records per cycle at the top level, fan-out 16 | 4 | 2.17 | `make test` (top.partition_rate_16) |
-| Filter rows per cycle in, one 64-bit key column, about half selected | 8 | 5.65 | `make test` (top.filter_rate) |
+| Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.58, 3.62 | `make test` (top.partition_rate_16, partition_rate_256) |
+| Filter rows per cycle in, one 64-bit key column, about half selected | 8 | 5.64 | `make test` (top.filter_rate) |
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each unit on its own at full size with the RAM macros as black boxes, after the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`), with input and output delays of 333 ps maximum and 166 ps minimum on every port. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit. `make synth` with no top runs every unit and then links them to time `rh_qae`. That run did not reach the link step in this release, so the whole design is not timed.
 
@@ -130,17 +132,10 @@ The page decoder is the largest unit. Nearly all of its flip-flops hold lines an
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
-- SORT and SMJ complete with UNSUPPORTED: the sort unit passes its own benches, but it failed its top-level runs, and with it the top-level simulation ran at about 600 cycles per second, so this release leaves it out of `rh_qae`. The merge-pass rate on presorted keys (3.13) is under the 3.6 target in its bench.
-- The recovery controller is not built, so a PROBE after a table overflow completes with UNSUPPORTED. The scrubber covers the hash table only.
-- The mixed-traffic runs (`top.mix_*`) fail, because they post SORT and SMJ jobs.
-- The merge-pass rate on presorted keys (3.40) is under the 3.6 target in the sort unit's bench, and the top-level merge rate is not measured yet, because the window of `top.sort_rate_*` spans the whole job.
-- Runs that post filler SORT jobs expecting UNSUPPORTED (`top.wrr_weights`, `top.wrap_not_owned`, `top.doorbell_race`, `top.last_job_other_busy`, `top.desc_read_error`, `top.reset_soft`, `top.reset_ring`, `top.reset_ring_prefetch`) and `top.unsupported_opcodes`, which expects the old CAPABILITIES value, fail on those expectations alone, since SORT and SMJ now run.
-- The recovery controller and the scrubber are not built, so a PROBE after a table overflow completes with UNSUPPORTED and SCRUB_CONTROL has no effect.
-- The mixed-traffic runs with a ring reset or a soft reset (`top.mix_reset_ring`, `top.mix_reset_soft`, `top.mix_random_2`, `top.mix_random_3`) hang after the reset with nothing outstanding, and in `top.mix_fault_isolation` a PARTITION failed by a write SLVERR reports 2,412 cycles after its last read response.
-- A ring reset in mid-PARTITION never ends (`top.partition_errors`), and the scatter pass at the top level runs at 2.2 records per cycle against 4, because its writes leave as single-line bursts.
-- A ring reset in mid-PARTITION never ends (`top.partition_errors`), although the partitioner alone goes idle after an abort in each of its phases (`partitioner.abort_phases`). The scatter pass at the top level runs at 2.2 records per cycle against 4. Its writes leave as single-line bursts, and the write engine tracks at most 32 bursts per job. With the model's write latency of 50 cycles and a few cycles in the engine, that allows about 0.54 lines a cycle, which matches the measured rate. This bound was worked out from the design and was not confirmed with a larger tracker.
-- 600 MHz is not shown for the whole design: after buffering, the read engine and the front end still fail, and the whole design did not finish synthesis. No layout was run.
-- `make mutants` is not in CI yet. Of the 28 rows it runs, 27 were killed, and M27 reached the wall-clock limit in an unoptimized build and was not run again before this release. The sort unit's row is not run until the sort unit's bench passes.
-- 600 MHz is not shown for the whole design. After buffering, the read and write engines meet it, while the page decoder, the front end and the RAS unit (on input paths), a table bank and the filter unit still fail, and the partitioner and the whole design were not timed. No layout was run.
-- `make mutants` is not in CI, the mutant table holds 29 rows, and the new units have none.
+- Resets in mid-traffic can hang the engine. A ring reset in mid-PARTITION never ends (`top.partition_errors`), a soft reset under FILTER, PARTITION and join traffic never ends (`top.reset_first_cycle_soft`), and the mixed runs with reset events stop completing after the reset (`top.mix_*` except `mix_reset_rst_n` and `mix_fault_isolation`). The causes were not found.
+- Recovery's sort-merge fallback past depth 3 is not built, so such a PROBE fails with UNSUPPORTED (`top.recovery_smj_fallback`). The recovery controller was not synthesized.
+- Missed rates: the last merge pass at the top level reaches 2.86 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.58 and 3.62 records per cycle and the filter 5.64 rows per cycle, against 4 and 8.
+- 600 MHz is not shown for the whole design. After buffering, the page decoder, the hash table outside its banks, the filter unit, the front end and the RAS unit still fail, the partitioner, sort unit, recovery controller and the whole design were not timed, and no layout was run. The page decoder (431,567 cells) was not cut down.
+- The scrubber walks the hash table banks only, and some FIFO parity errors are logged without failing the job that consumes the data.
+- CI took about 40 minutes on this machine (`.ci/run`, with the mutants), against the aim of ten minutes for the test targets and half an hour once the mutants join. The top-level bench's C++ compile and its long runs take most of it.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
