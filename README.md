@@ -8,7 +8,8 @@ Railhead-QAE is a relational query offload engine in SystemVerilog. Software pos
           +-----v------+    +------------------+                |
           | registers  |<-->| job front end    |--- status, MSI +
           | interrupts |    | rings, WRR,      |
-          +------------+    | sequencer        |
+          +------------+    | recovery ctrl,   |
+                            | sequencer        |
                             +--+------------+--+
         descriptors, params    |            |
    AXI R  +--------------+     |            |
@@ -24,7 +25,7 @@ Railhead-QAE is a relational query offload engine in SystemVerilog. Software pos
                                     | partitioner  |
                                     | sort unit    |<--- leaf lines from the read engine
                                     +--------------+
-          RAS unit: SECDED on every SRAM, parity on FIFOs, error log, counters, injection
+          RAS unit: SECDED on every SRAM, parity on FIFOs, error log, counters, injection, table scrubber
 ```
 
 ## Features
