@@ -12,19 +12,25 @@ if [ "${1:-}" = "--row" ]; then
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv "$copy"/
-  OLD=$old NEW=$new awk -v number="$line" '
+  # The old text is looked for at the row's line, else at its nearest line in the file
+  at=$(OLD=$old awk -v number="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text) }
+    text == ENVIRON["OLD"] {
+      distance = NR > number ? NR - number : number - NR
+      if (best == "" || distance < best) { best = distance; found = NR }
+    }
+    END { print found }' "$copy/$file")
+  if [ -z "$at" ]; then
+    echo "gone     $id $file:$line no longer reads as the old text"
+    exit 1
+  fi
+  [ "$at" = "$line" ] || echo "moved    $id $file:$line is now line $at" >&2
+  NEW=$new awk -v number="$at" '
     NR == number {
-      text = $0
-      sub(/^[ \t]+/, "", text)
-      if (text != ENVIRON["OLD"]) found = 1
       match($0, /^[ \t]*/)
       $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]
     }
-    { print }
-    END { exit found }' "$copy/$file" > "$copy/$file.mutant" || {
-    echo "gone     $id $file:$line no longer reads as the old text"
-    exit 1
-  }
+    { print }' "$copy/$file" > "$copy/$file.mutant"
   mv "$copy/$file.mutant" "$copy/$file"
 
   # The top-level bench compiles in less than half the time without C++ optimization, which
