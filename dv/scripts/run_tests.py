@@ -27,6 +27,7 @@ def timed(key, start):
         handle.write(f"{key[0]} {key[1]} {TIMES[key]:.1f}\n")
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "-Wno-IMPURE",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
     "-CFLAGS", os.environ.get("RH_CXX_OPT", "-O1"), "--top-module", "tb",
 ]

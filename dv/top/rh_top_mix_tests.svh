@@ -277,6 +277,7 @@
   endfunction
 
   task automatic mix_checker();
+    /*verilator no_inline_task*/
     while (!mix_stop) begin
       mix_check_available();
       @(posedge clk);
@@ -309,6 +310,7 @@
 
   // pending_jobs walks every posting, so the waits below look every 64 cycles.
   task automatic wait_all_checked(longint unsigned limit);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (pending_jobs() != 0) begin
       wait_cycles(64);
@@ -322,6 +324,7 @@
 
   // Checks completions in the calling process, for the tests without a checker process.
   task automatic complete_all(longint unsigned limit);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (pending_jobs() != 0) begin
       for (int i = 0; i < 64; i++) begin
@@ -343,6 +346,7 @@
   // Reads one busy bit back to back until it reads clear, then reads each after address. Each
   // read is presented in the cycle after the previous read's data.
   task automatic poll_until_clear(logic [15:0] address, int busy_bit, logic [15:0] after[$]);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     int unsigned waited;
     int index = 0;
@@ -392,6 +396,7 @@
   // Writes one byte lane at a time, back to back, until stop_after writes were accepted after
   // the first poll that read clear.
   task automatic stamp_writes(int unsigned ring, int unsigned stop_after);
+    /*verilator no_inline_task*/
     int unsigned after = 0;
     int unsigned responses = 0;
     int unsigned issued = 0;
@@ -443,6 +448,7 @@
   endtask
 
   task automatic read_slots(int unsigned ring);
+    /*verilator no_inline_task*/
     logic [31:0] word;
     foreach (stamp_before[s]) begin
       axil_read(ring_reg(ring, SLOT_OFFSET[s]), word);
@@ -454,6 +460,7 @@
   // The port is held for the whole probe.
   task automatic reset_probe(logic [15:0] address, int busy_bit, logic [15:0] after[$],
                              int stamp_ring);
+    /*verilator no_inline_task*/
     axil_lock.get(1);
     if (stamp_ring < 0) begin
       poll_until_clear(address, busy_bit, after);
@@ -469,6 +476,7 @@
   // Which stamped writes took effect, from the last write to each slot. Writes that were ignored
   // leave the byte as it was before the probe.
   task automatic stamp_effects(int unsigned ring, output bit effective[$], output int first);
+    /*verilator no_inline_task*/
     byte unsigned final_byte[MIX_SLOTS];
     int count = stamp_accept.size() < MIX_SLOTS ? stamp_accept.size() : MIX_SLOTS;
     first = stamp_accept.size() - count;
@@ -492,6 +500,7 @@
   // Ring reset: a write is ignored exactly while RESET_BUSY is set. The polls and the writes
   // are compared with two cycles of slack for the register read's sampling point.
   task automatic check_ring_probe(int unsigned ring, bit expect_busy);
+    /*verilator no_inline_task*/
     bit effective[$];
     int first;
     int first_effective = -1;
@@ -536,6 +545,7 @@
 
   // Soft reset: register writes are accepted throughout.
   task automatic check_soft_probe(int unsigned ring);
+    /*verilator no_inline_task*/
     bit effective[$];
     int first;
     stamp_effects(ring, effective, first);
@@ -550,6 +560,7 @@
 
   // Ring reset in mid-traffic, with software taking the ring back at once.
   task automatic ring_reset_event(int unsigned ring, bit expect_busy);
+    /*verilator no_inline_task*/
     logic [15:0] after[$];
     int unsigned statuses;
     after.push_back(ring_reg(ring, RING_CONTROL));
@@ -584,6 +595,7 @@
   // Soft reset in mid-traffic. The first reads after SOFT_RESET_BUSY falls must see the ring
   // state at its reset value.
   task automatic soft_reset_event(int stamp_ring);
+    /*verilator no_inline_task*/
     int unsigned watched_ring = 0;
     logic [15:0] after[$];
     for (int r = 0; r < NUM_RINGS; r++) if (ring_good[r] > ring_good[watched_ring]) watched_ring = r;
@@ -625,6 +637,7 @@
   // RANDOM RUN: EVENTS
   // ==========================================================================
   task automatic abort_event();
+    /*verilator no_inline_task*/
     int unsigned ring = next_random() % NUM_RINGS;
     longint unsigned descriptor;
     longint unsigned low[$];
@@ -654,6 +667,7 @@
   endtask
 
   task automatic quiesce_event();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     int unsigned completions;
     int unsigned bursts;
@@ -683,6 +697,7 @@
 
   // A flip armed on the hash table buckets lands on the one insert of a second BUILD.
   task automatic bucket_event(int unsigned ring, bit double_bit);
+    /*verilator no_inline_task*/
     side_t first = side_default(domain_keys(300, 300, 64'h77));
     side_t second = side_default(sequential_keys(1, 64'h0BAD_F00D, 1));
     side_t probe = side_default(rh_keys_new());
@@ -722,6 +737,7 @@
 
   // A flip armed on a datapath memory lands in whichever job of its users writes it next.
   task automatic open_window(int memory, bit double_bit);
+    /*verilator no_inline_task*/
     axil_write(REG_RAS_CLEAR, 32'h1);
     axil_write(REG_RAS_IRQ_STATUS, 32'h3);
     window_memory = memory;
@@ -732,6 +748,7 @@
   endtask
 
   task automatic close_window();
+    /*verilator no_inline_task*/
     logic [31:0] ras;
     axil_read(REG_INJECT, ras);
     window_open = 1'b0;
@@ -764,6 +781,7 @@
   int unsigned mix_fault_percent = 12;
 
   task automatic mix_setup_rings();
+    /*verilator no_inline_task*/
     for (int r = 0; r < NUM_RINGS; r++) begin
       setup_ring(r, 16, r % 3 == 2, 1 + next_random() % 4);
       if (r % 2 == 0) setup_msi(r);
@@ -772,6 +790,7 @@
 
   // Posts one to three units on every ring, except joins while the table is in use.
   task automatic post_traffic(bit joins, int skip_ring = -1);
+    /*verilator no_inline_task*/
     int unsigned order[NUM_RINGS];
     foreach (order[r]) order[r] = r;
     for (int i = NUM_RINGS - 1; i > 0; i--) begin
@@ -796,6 +815,7 @@
   endtask
 
   task automatic wait_traffic(int unsigned bursts);
+    /*verilator no_inline_task*/
     int unsigned initial_bursts = u_monitor.data_write_bursts;
     longint unsigned start = cycle;
     while (u_monitor.data_write_bursts < initial_bursts + bursts && cycle - start < 200_000) begin
@@ -805,6 +825,7 @@
   endtask
 
   task automatic mix_phase(int event_kind);
+    /*verilator no_inline_task*/
     int unsigned table_ring = next_random() % NUM_RINGS;
     bit table_event = event_kind == EVENT_BUCKET_DOUBLE || event_kind == EVENT_BUCKET_SINGLE;
     int unsigned fault_percent = mix_fault_percent;
@@ -863,6 +884,7 @@
   endtask
 
   task automatic test_mix_random();
+    /*verilator no_inline_task*/
     int events[$] = '{EVENT_NONE, EVENT_ABORT, EVENT_BUCKET_DOUBLE, EVENT_RING_RESET,
                       EVENT_RUN_SINGLE, EVENT_QUIESCE, EVENT_PARTITION_DOUBLE, EVENT_SOFT_RESET,
                       EVENT_BUCKET_SINGLE, EVENT_RING_RESET, EVENT_ABORT, EVENT_NONE};
@@ -933,6 +955,7 @@
   // ==========================================================================
   // Traffic on every ring but the idle one, and the in-flight counts to reset under.
   task automatic reset_traffic(int idle_ring);
+    /*verilator no_inline_task*/
     engine_enable();
     for (int r = 0; r < NUM_RINGS; r++) begin
       if (r == idle_ring) begin
@@ -951,6 +974,7 @@
   endtask
 
   task automatic wait_in_flight();
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     wait_traffic(3);
     while (!(u_mem.reads_outstanding >= 4 && u_mem.outstanding_writes() != 0) &&
@@ -964,6 +988,7 @@
   // rst_n released with a read and a write presented in the first cycle after. Neither may be
   // accepted in that cycle, and both must complete from the next.
   task automatic rst_n_probe();
+    /*verilator no_inline_task*/
     longint unsigned released;
     longint unsigned read_at = 0;
     longint unsigned write_at = 0;
@@ -1050,6 +1075,7 @@
   endtask
 
   task automatic test_mix_reset_rst_n();
+    /*verilator no_inline_task*/
     reset_traffic(-1);
     wait_in_flight();
     mix_check_available();
@@ -1079,6 +1105,7 @@
   endtask
 
   task automatic test_mix_reset_soft();
+    /*verilator no_inline_task*/
     reset_traffic(7);
     wait_in_flight();
     soft_reset_event(7);
@@ -1094,6 +1121,7 @@
   // Ring 1 resets while it runs a long PARTITION or FILTER; the other rings keep their traffic,
   // including a BUILD with NEW waiting on ring 0 if ring 1 holds the table.
   task automatic test_mix_reset_ring(int victim);
+    /*verilator no_inline_task*/
     longint unsigned descriptor;
     longint unsigned low[$];
     longint unsigned high[$];
@@ -1138,6 +1166,7 @@
   // The faulted job on ring 0 must report within the specification's 2,000 cycles of its last
   // read response, and every job of the seven other rings must complete with its rows.
   task automatic fault_round(int kind);
+    /*verilator no_inline_task*/
     longint unsigned descriptor;
     longint unsigned line = 0;
     longint unsigned low[$];
@@ -1207,6 +1236,7 @@
   endtask
 
   task automatic test_mix_fault_isolation();
+    /*verilator no_inline_task*/
     engine_enable();
     for (int r = 0; r < NUM_RINGS; r++) setup_ring(r, 16, r == 5, 1 + r % 4);
     for (int kind = 0; kind < 3; kind++) if (kind != 1 || mix_kinds[MIX_SORT]) fault_round(kind);
@@ -1219,6 +1249,7 @@
   // MIXED TRAFFIC: DISPATCH
   // ==========================================================================
   task automatic run_mix_test(string name, output bit found);
+    /*verilator no_inline_task*/
     random_state = seed * 2_654_435_761 + 1;
     found = 1'b1;
     void'($value$plusargs("kinds=%h", mix_kinds));

@@ -413,6 +413,7 @@
   endfunction
 
   task automatic complete_op_jobs(int unsigned count, longint unsigned limit = 300_000);
+    /*verilator no_inline_task*/
     complete_jobs(count, limit);
     verify_op_jobs();
   endtask
@@ -446,6 +447,7 @@
   // 21. PARTITION FAN-OUTS AND SHIFTS
   // ==========================================================================
   task automatic test_partition_fanouts();
+    /*verilator no_inline_task*/
     int unsigned shifts[5] = '{0, 7, 13, 24, 28};
     engine_enable();
     setup_ring(0, 16);
@@ -489,6 +491,7 @@
   // 22. PARTITION INPUTS
   // ==========================================================================
   task automatic test_partition_inputs();
+    /*verilator no_inline_task*/
     int unsigned widths[5] = '{8, 13, 16, 32, 64};
     engine_enable();
     setup_ring(0, 16);
@@ -532,6 +535,7 @@
   // 23. PARTITION OUTPUT SIZES
   // ==========================================================================
   task automatic test_partition_capacity();
+    /*verilator no_inline_task*/
     engine_enable();
     setup_ring(0, 16);
     for (int records = 0; records < 2; records++) begin
@@ -574,6 +578,7 @@
   // 24. PARTITION PARAMETER RULES
   // ==========================================================================
   task automatic test_partition_rules();
+    /*verilator no_inline_task*/
     int unsigned rules[5][2] = '{'{3, 0}, '{9, 0}, '{4, 29}, '{8, 25}, '{6, 63}};
     engine_enable();
     setup_ring(0, 16);
@@ -642,6 +647,7 @@
   endfunction
 
   task automatic test_partition_numpy();
+    /*verilator no_inline_task*/
     string out_dir = "build";
     string run_name = "partition_numpy";
     string paths = "";
@@ -714,6 +720,7 @@
   end
 
   task automatic test_partition_rate(int unsigned fanout_log2);
+    /*verilator no_inline_task*/
     side_t side = part_side(32_768, 64, 1'b0, 1'b1);
     longint unsigned descriptor;
     real rate;
@@ -738,6 +745,7 @@
   endtask
 
   task automatic test_filter_rate();
+    /*verilator no_inline_task*/
     side_t side = side_default(uniform_keys(65_536, 64'hF117));
     op_job_t job;
     longint unsigned column;
@@ -836,6 +844,7 @@
   endfunction
 
   task automatic test_filter_predicates();
+    /*verilator no_inline_task*/
     int unsigned widths[6] = '{8, 16, 32, 64, 64, 24};
     bit signs[6] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
     int set_counts[3] = '{0, 1, 16};
@@ -888,6 +897,7 @@
   // 28. FILTER OUTPUTS AND RULES
   // ==========================================================================
   task automatic test_filter_outputs();
+    /*verilator no_inline_task*/
     engine_enable();
     setup_ring(0, 16);
 
@@ -993,6 +1003,7 @@
   endfunction
 
   task automatic wait_output_writes(op_job_t job, longint unsigned limit = 200_000);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     rate_low = job.address[0];
     rate_high = job.address[0] + job.capacity[0];
@@ -1003,6 +1014,7 @@
   endtask
 
   task automatic test_op_errors(int opcode);
+    /*verilator no_inline_task*/
     op_job_t job;
     longint unsigned descriptor;
     longint unsigned line;
@@ -1083,9 +1095,8 @@
   // ==========================================================================
   // DISPATCH
   // ==========================================================================
-  // Each test runs in a branch of its own, so that Verilator emits it as a function of its
-  // own rather than inlining every test into one coroutine.
   task automatic run_part_test(string name, output bit found);
+    /*verilator no_inline_task*/
     random_state = seed * 2_654_435_761 + 1;
     found = 1'b1;
     if (spec_mix(0) != 64'h7609_5B8B_B5E0_E358) error("the testbench hash misses its vector");

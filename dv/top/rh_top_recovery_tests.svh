@@ -86,6 +86,7 @@
 
   // The status flags of the last completion, and the table bits of STATUS against the model
   task automatic expect_recovered(int flags);
+    /*verilator no_inline_task*/
     if (last_job_id_code == CODE_SUCCESS && last_job_flags != flags) begin
       error($sformatf("recovered PROBE flags %h, expected %h", last_job_flags, flags));
     end
@@ -93,6 +94,7 @@
   endtask
 
   task automatic expect_depth(int depth, bit fallback);
+    /*verilator no_inline_task*/
     if (rh_model_recovery_depth() != depth || rh_model_recovery_fallback() != int'(fallback)) begin
       error($sformatf("the model's recovery reached depth %0d (fallback %0d), the run aims at %0d",
                       rh_model_recovery_depth(), rh_model_recovery_fallback(), depth));
@@ -148,6 +150,7 @@
   // A bucket overflow over two BUILDs, probed from pages and from records, then three pairs of
   // two keys whose duplicates overflow one bank and part at depth 1.
   task automatic test_recovery_join(int join_kind);
+    /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'h7EC0_0000 + 64'(join_kind);
     side_t build;
     side_t probe;
@@ -225,6 +228,7 @@
   // Two keys of one bank, 1,100 and 1,000 copies, share the path down to the depth above and
   // part at depth, so exactly one sub-partition per level overflows again.
   task automatic test_recovery_depth(int depth);
+    /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'hDEE9_0000 + 64'(depth);
     longint unsigned first = 64'h1234_5678_0000 + 64'(seed);
     longint unsigned second = parting_key(hash_seed, first, depth);
@@ -265,6 +269,7 @@
   // Every build key equal (all ones, against the merge sentinels), more rows than a bank's
   // overflow region holds, so each depth overflows again and depth 3 falls back to sort-merge.
   task automatic test_recovery_smj_fallback();
+    /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'h5A1E;
     longint unsigned all_ones = '1;
     int key = rh_keys_new();
@@ -300,6 +305,7 @@
 
   // The table at capacity probed directly, then the same keys and one more through recovery
   task automatic test_recovery_capacity();
+    /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'hCAFE;
     int key = capacity_keys(hash_seed);
     int more = rh_keys_new();
@@ -339,6 +345,7 @@
   // Scratch one byte short fails with SCRATCH and leaves the table invalid; exactly enough
   // passes. Record input is checked before any write, page input after the copies.
   task automatic test_recovery_scratch();
+    /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'h5C7A;
     side_t build;
     side_t probe;
@@ -376,6 +383,7 @@
   // Output 0 one record short fails with OVERFLOW, writes nothing outside it, and leaves the
   // table invalid until RELEASE.
   task automatic test_recovery_overflow();
+    /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'h0F10;
     side_t build;
     side_t probe;
@@ -398,6 +406,7 @@
 
   // A recovered table stays marked, so each PROBE recovers again until RELEASE.
   task automatic test_recovery_twice();
+    /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'h2A2A;
     side_t build;
     side_t probe;
@@ -424,6 +433,7 @@
   // SLVERR on every scratch read: the copies are written, the first read back fails. The
   // PROBE reports BUS_ERROR at a scratch line and the table is invalid.
   task automatic test_recovery_bus_error();
+    /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'hB0E5;
     side_t build;
     side_t probe;
@@ -475,6 +485,7 @@
   endfunction
 
   task automatic wait_recovery_writes(longint unsigned descriptor);
+    /*verilator no_inline_task*/
     longint unsigned scratch = recovery_scratch_base[descriptor];
     int watch = u_mem.add_watch(scratch, scratch + recovery_scratch_bytes[descriptor]);
     longint unsigned start = cycle;
@@ -490,6 +501,7 @@
 
   // ABORT in mid-recovery: ABORTED, the table invalid, and the job behind it runs.
   task automatic test_recovery_abort();
+    /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'hAB07;
     side_t probe;
     longint unsigned descriptor;
@@ -519,6 +531,7 @@
   // Ring reset in mid-recovery: no status, the table released once RESET_BUSY is clear, and
   // the ring runs again from BASE.
   task automatic test_recovery_reset_ring();
+    /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'h2E5E;
     side_t probe;
     longint unsigned descriptor;
@@ -559,6 +572,7 @@
   // RECOVERY: DISPATCH
   // ==========================================================================
   task automatic run_recovery_test(string name, output bit found);
+    /*verilator no_inline_task*/
     random_state = seed * 2_654_435_761 + 1;
     found = 1'b1;
     rh_model_set_recovery(1);

@@ -356,12 +356,14 @@
   endfunction
 
   task automatic sort_complete(int unsigned count, longint unsigned limit = 300_000);
+    /*verilator no_inline_task*/
     complete_jobs(count, limit);
     sort_check_done();
   endtask
 
   // Dumps the input rows and output 0 of a SORT, and checks them with NumPy.
   task automatic sort_numpy_check(longint unsigned descriptor);
+    /*verilator no_inline_task*/
     sort_job_t job = sort_jobs[descriptor];
     bit two_keys = job.side.key1 >= 0;
     bit input_nulls = job.side.records ? job.side.record_nulls : job.side.nulls;
@@ -435,6 +437,7 @@
 
   // Waits until the job reads back its scratch region, which it does only in a merge pass.
   task automatic sort_wait_merge(longint unsigned descriptor, int watch, longint unsigned delay);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (u_mem.watch_first_read[watch] == 0 && !status_done(descriptor) && cycle - start < 500_000) begin
       @(posedge clk);
@@ -450,6 +453,7 @@
   // SORT SIZES, WIDTHS AND PASSES
   // ==========================================================================
   task automatic test_sort_sizes();
+    /*verilator no_inline_task*/
     int counts[8] = '{0, 1, 15, 16, 17, 255, 256, 257};
     engine_enable();
     setup_ring(0, 32);
@@ -474,6 +478,7 @@
   endtask
 
   task automatic test_sort_widths();
+    /*verilator no_inline_task*/
     int widths[6] = '{8, 13, 16, 32, 63, 64};
     engine_enable();
     setup_ring(0, 32);
@@ -506,6 +511,7 @@
 
   // One merge pass (4,000 rows), two (20,000) or three (66,000).
   task automatic test_sort_passes(int unsigned passes);
+    /*verilator no_inline_task*/
     side_t side;
     engine_enable();
     setup_ring(0, 8);
@@ -556,6 +562,7 @@
   endfunction
 
   task automatic test_sort_extremes();
+    /*verilator no_inline_task*/
     engine_enable();
     setup_ring(0, 16);
 
@@ -585,6 +592,7 @@
 
   // All keys equal, presorted and reverse-sorted input, with one or two merge passes
   task automatic test_sort_orders();
+    /*verilator no_inline_task*/
     side_t side;
     int key;
     engine_enable();
@@ -615,6 +623,7 @@
   // The last leaf of a merge holds every record that remains: a tiny last run, and input
   // whose last runs hold keys larger than everything before them.
   task automatic test_sort_last_leaf();
+    /*verilator no_inline_task*/
     side_t side;
     int key;
     engine_enable();
@@ -650,6 +659,7 @@
   // SORT AND SMJ BUFFER SIZES
   // ==========================================================================
   task automatic test_sort_overflow();
+    /*verilator no_inline_task*/
     int shorts[4] = '{SORT_SHORT_NONE, SORT_SHORT_OUTPUT, SORT_SHORT_NULLS, SORT_SHORT_SCRATCH};
     int unsigned posted = 0;
     engine_enable();
@@ -702,6 +712,7 @@
 
   // Other rings keep running a BUILD and PROBE pair and a small SORT meanwhile.
   task automatic sort_other_rings(output int unsigned posted);
+    /*verilator no_inline_task*/
     int key = domain_keys(400, 300, 0);
     join_pair(1, with_rowids(side_default(key), 0), side_default(probe_keys_from(key, 400, 64)),
               JOIN_INNER, 64'h5077, 1'b0);
@@ -713,6 +724,7 @@
 
   // Faults on a data read and a data write, each followed by a clean SORT on the ring.
   task automatic test_sort_bus_errors();
+    /*verilator no_inline_task*/
     engine_enable();
     setup_ring(0, 16);
     setup_ring(1, 16);
@@ -772,6 +784,7 @@
   endtask
 
   task automatic test_sort_abort();
+    /*verilator no_inline_task*/
     longint unsigned descriptor;
     int unsigned posted;
     int watch;
@@ -794,6 +807,7 @@
   endtask
 
   task automatic test_sort_reset_ring();
+    /*verilator no_inline_task*/
     longint unsigned descriptor;
     int unsigned posted;
     int watch;
@@ -826,6 +840,7 @@
   endtask
 
   task automatic test_sort_reset_soft();
+    /*verilator no_inline_task*/
     longint unsigned descriptor;
     int watch;
     engine_enable();
@@ -865,6 +880,7 @@
   // Unsorted inputs of both sides in every mix of pages and records, nulls on both sides,
   // duplicates on both sides, and one or two keys.
   task automatic test_smj_joins(int join_kind);
+    /*verilator no_inline_task*/
     int unsigned posted = 0;
     engine_enable();
     setup_ring(0, 32);
@@ -923,6 +939,7 @@
 
   // An inner join whose build key group is larger than the on-chip buffer
   task automatic test_smj_big_group();
+    /*verilator no_inline_task*/
     int build_key = rh_keys_new();
     int probe_key = rh_keys_new();
     side_t build;
@@ -947,6 +964,7 @@
 
   // All keys equal, 8,192 rows a side: a semi or anti join must not pay for the square.
   task automatic test_smj_equal(int join_kind);
+    /*verilator no_inline_task*/
     int rows = 8192;
     int probe_key = rh_keys_new();
     int build_key = rh_keys_new();
@@ -983,6 +1001,7 @@
   // NUMPY CROSS-CHECK AND MERGE RATE
   // ==========================================================================
   task automatic test_sort_numpy();
+    /*verilator no_inline_task*/
     longint unsigned first;
     longint unsigned second;
     longint unsigned third;
@@ -1013,6 +1032,7 @@
 
   // 16 x 256 x 4 records of 16 bytes: two merge passes, the last one merging four runs.
   task automatic test_sort_rate(int unsigned order);
+    /*verilator no_inline_task*/
     int rows = 16 * 256 * 4;
     int key;
     longint unsigned descriptor;
@@ -1067,6 +1087,7 @@
   // The runs check the specified result, so the model predicts SORT and SMJ even in a release
   // whose CAPABILITIES leaves them out.
   task automatic run_sort_test(string name, output bit found);
+    /*verilator no_inline_task*/
     int unsigned released = rh_model_opcodes();
     random_state = seed * 2_654_435_761 + 1;
     found = 1'b1;

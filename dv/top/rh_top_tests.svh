@@ -59,6 +59,7 @@
 
   // Waits until the checker process has checked the job at this descriptor.
   task automatic wait_checked(longint unsigned descriptor, longint unsigned limit = 300_000);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (!(jobs.exists(descriptor) && jobs[descriptor].checked)) begin
       @(posedge clk);
@@ -72,6 +73,7 @@
   // One BUILD with NEW and one PROBE with RELEASE on a ring
   task automatic join_pair(int unsigned ring, side_t build, side_t probe, int join_kind,
                            longint unsigned hash_seed, bit ring_doorbell = 1'b1);
+    /*verilator no_inline_task*/
     void'(post_build(ring, build, hash_seed, 1'b1, 1'b0, CODE_SUCCESS));
     table_add(build, 1'b1);
     void'(post_probe(ring, probe, hash_seed, join_kind, 1'b1, 1'b0, CODE_SUCCESS));
@@ -87,6 +89,7 @@
   // 1. BUILD AND PROBE
   // ==========================================================================
   task automatic test_build_probe(int join_kind);
+    /*verilator no_inline_task*/
     int widths[4] = '{8, 16, 32, 17};
     side_t build;
     side_t probe;
@@ -192,6 +195,7 @@
   // 2. HEAVY DUPLICATES
   // ==========================================================================
   task automatic test_heavy_duplicates();
+    /*verilator no_inline_task*/
     side_t build;
     side_t probe;
     int key = rh_keys_new();
@@ -227,6 +231,7 @@
   // 3. MULTI RING
   // ==========================================================================
   task automatic test_multi_ring();
+    /*verilator no_inline_task*/
     u_mem.set_backpressure(70);
     engine_enable();
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -254,6 +259,7 @@
   // 4. WEIGHTED ROUND-ROBIN
   // ==========================================================================
   task automatic test_wrr_weights();
+    /*verilator no_inline_task*/
     int unsigned weights[4] = '{1, 2, 3, 4};
     int unsigned per_ring = 16;
     int unsigned round_counts[4];
@@ -297,6 +303,7 @@
   // 5. SMALL RINGS AND LOOPED CHAINS
   // ==========================================================================
   task automatic repost_loop(int unsigned ring, longint unsigned slots[$], int unsigned rounds);
+    /*verilator no_inline_task*/
     for (int k = 0; k < rounds; k++) begin
       foreach (slots[i]) begin
         longint unsigned descriptor = slots[i];
@@ -310,6 +317,7 @@
   endtask
 
   task automatic test_small_rings();
+    /*verilator no_inline_task*/
     longint unsigned slots[5][$];
     int unsigned rounds = 4;
     int unsigned total = 0;
@@ -345,6 +353,7 @@
   // 6. RING WRAPS ONTO A DESCRIPTOR SOFTWARE OWNS
   // ==========================================================================
   task automatic test_wrap_not_owned();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     longint unsigned descriptor;
     engine_enable();
@@ -382,6 +391,7 @@
   // 7. DOORBELL RACING A NOT-OWNED READ
   // ==========================================================================
   task automatic race_one(int unsigned ring);
+    /*verilator no_inline_task*/
     longint unsigned first;
     longint unsigned second;
     longint unsigned start = cycle;
@@ -406,6 +416,7 @@
   endtask
 
   task automatic test_doorbell_race();
+    /*verilator no_inline_task*/
     engine_enable();
     setup_ring(0, 4);
     setup_ring(1, 1, 1'b1);
@@ -419,6 +430,7 @@
   // 8. LAST JOB OF A BATCH WHILE ANOTHER RING IS BUSY
   // ==========================================================================
   task automatic test_last_job_other_busy();
+    /*verilator no_inline_task*/
     int key = domain_keys(2000, 1500, 0);
     engine_enable();
     setup_ring(0, 8);
@@ -440,6 +452,7 @@
   // 9. SLVERR ON THE LAST BEAT WITH 31 OTHERS OUTSTANDING
   // ==========================================================================
   task automatic test_slverr_last_beat();
+    /*verilator no_inline_task*/
     int key = uniform_keys(24_000, seed);
     side_t build = side_default(key);
     longint unsigned param;
@@ -510,6 +523,7 @@
   // 10. BUS AND DESCRIPTOR ERRORS
   // ==========================================================================
   task automatic test_decerr_read();
+    /*verilator no_inline_task*/
     int key = domain_keys(300, 100, 0);
     side_t probe = with_rowids(side_default(probe_keys_from(key, 2000, 64)), 0);
     longint unsigned descriptor;
@@ -531,6 +545,7 @@
   endtask
 
   task automatic test_bresp_error();
+    /*verilator no_inline_task*/
     int key = domain_keys(300, 50, 0);
     side_t probe = side_default(probe_keys_from(key, 1000, 64));
     longint unsigned descriptor;
@@ -548,6 +563,7 @@
   endtask
 
   task automatic test_param_read_error();
+    /*verilator no_inline_task*/
     int key = domain_keys(100, 50, 0);
     longint unsigned descriptor;
     engine_enable();
@@ -563,6 +579,7 @@
   endtask
 
   task automatic test_desc_read_error();
+    /*verilator no_inline_task*/
     int key = domain_keys(100, 50, 0);
     longint unsigned bad;
     logic [31:0] status;
@@ -603,6 +620,7 @@
   endtask
 
   task automatic test_status_write_error();
+    /*verilator no_inline_task*/
     longint unsigned first;
     logic [31:0] status;
     engine_enable();
@@ -631,6 +649,7 @@
   // 11. PAGE ERRORS
   // ==========================================================================
   task automatic test_page_errors();
+    /*verilator no_inline_task*/
     int kinds[4] = '{1, 3, 6, 2};  // CRC, magic, length, data with a stale CRC
     engine_enable();
     setup_ring(0, 16);
@@ -665,6 +684,7 @@
   // 12. FAILED BUILD, THEN PROBE
   // ==========================================================================
   task automatic test_build_fail_then_probe();
+    /*verilator no_inline_task*/
     side_t build = side_default(domain_keys(2000, 900, 0));
     longint unsigned descriptor;
     longint unsigned column;
@@ -696,6 +716,7 @@
   // 13. ECC ON THE HASH TABLE
   // ==========================================================================
   task automatic ecc_case(bit double_bit);
+    /*verilator no_inline_task*/
     side_t first = side_default(domain_keys(300, 300, 0));
     side_t second = side_default(sequential_keys(1, 64'h0BAD_F00D, 1));
     side_t probe = side_default(rh_keys_new());
@@ -749,6 +770,7 @@
   endtask
 
   task automatic test_ecc_double_bit();
+    /*verilator no_inline_task*/
     engine_enable();
     setup_ring(0, 16);
     ecc_case(1'b1);
@@ -784,6 +806,7 @@
   endfunction
 
   task automatic test_table_capacity();
+    /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'hCAFE;
     int key = capacity_keys(hash_seed);
     side_t build = side_default(key);
@@ -815,6 +838,7 @@
   // 15. HALF FILL
   // ==========================================================================
   task automatic test_half_fill();
+    /*verilator no_inline_task*/
     side_t build = side_default(uniform_keys(32_768, seed * 7919));
     logic [63:0] rows_out;
     engine_enable();
@@ -841,6 +865,7 @@
   // 16. PROBE RATE
   // ==========================================================================
   task automatic test_probe_rate();
+    /*verilator no_inline_task*/
     int key = uniform_keys(32_768, 64'hABCD);
     side_t probe = with_rowids(side_default(probe_keys_from(key, 32_768, 64)), 0);
     longint unsigned descriptor;
@@ -889,6 +914,7 @@
   endfunction
 
   task automatic start_traffic();
+    /*verilator no_inline_task*/
     int key = domain_keys(3000, 2000, 0);
     setup_ring(0, 8);
     setup_ring(1, 8, 1'b1);
@@ -906,10 +932,12 @@
 
   // Jobs that already completed are checked, then the rest are dropped.
   task automatic drain_checked();
+    /*verilator no_inline_task*/
     while (completion_cursor < u_monitor.completions.size()) complete_jobs(1, 10);
   endtask
 
   task automatic restart_and_join(int unsigned ring);
+    /*verilator no_inline_task*/
     int key = domain_keys(200, 100, 0);
     setup_ring(ring, 8);
     join_pair(ring, side_default(key), side_default(probe_keys_from(key, 200, 64)), JOIN_INNER,
@@ -918,6 +946,7 @@
   endtask
 
   task automatic test_reset_rst_n();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     engine_enable();
     start_traffic();
@@ -946,6 +975,7 @@
   endtask
 
   task automatic wait_soft_reset_end();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     longint unsigned start = cycle;
     do begin
@@ -958,6 +988,7 @@
   endtask
 
   task automatic test_reset_soft();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     engine_enable();
     start_traffic();
@@ -999,6 +1030,7 @@
   endtask
 
   task automatic wait_until_writes();
+    /*verilator no_inline_task*/
     int unsigned initial_bursts = u_monitor.data_write_bursts;
     longint unsigned start = cycle;
     while (u_monitor.data_write_bursts < initial_bursts + 3 && cycle - start < 100_000) @(posedge clk);
@@ -1006,6 +1038,7 @@
   endtask
 
   task automatic wait_ring_reset_end(int unsigned ring);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     longint unsigned start = cycle;
     do begin
@@ -1018,6 +1051,7 @@
   endtask
 
   task automatic test_reset_ring();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     int key = domain_keys(200, 100, 0);
     engine_enable();
@@ -1056,6 +1090,7 @@
   endtask
 
   task automatic test_reset_ring_prefetch();
+    /*verilator no_inline_task*/
     longint unsigned descriptor;
     longint unsigned start = cycle;
     engine_enable();
@@ -1089,6 +1124,7 @@
   // ==========================================================================
   // A small BUILD with NEW succeeds; opcode 0 fails with DESC_ERROR.
   task automatic one_job(int unsigned ring, bit ioc, bit fail = 1'b0);
+    /*verilator no_inline_task*/
     if (fail) begin
       void'(post_job(ring, 0, JOIN_INNER, new_param(1), 0, 0, ioc, 1'b0, 1'b0, CODE_DESC_ERROR));
     end else begin
@@ -1101,6 +1137,7 @@
   endtask
 
   task automatic expect_msis(int unsigned ring, int unsigned count);
+    /*verilator no_inline_task*/
     wait_cycles(400);
     if (u_monitor.msi_count[ring] != count) begin
       error($sformatf("ring %0d sent %0d MSIs, expected %0d", ring, u_monitor.msi_count[ring],
@@ -1109,6 +1146,7 @@
   endtask
 
   task automatic test_interrupts();
+    /*verilator no_inline_task*/
     longint unsigned start;
     longint unsigned descriptor;
     engine_enable();
@@ -1198,6 +1236,7 @@
   // 19. REGISTERS
   // ==========================================================================
   task automatic rw_check(logic [15:0] address, logic [31:0] mask);
+    /*verilator no_inline_task*/
     axil_write(address, 32'hFFFF_FFFF);
     axil_expect(address, mask);
     axil_write(address, 32'h0);
@@ -1205,6 +1244,7 @@
   endtask
 
   task automatic test_registers();
+    /*verilator no_inline_task*/
     logic [15:0] unmapped[7] = '{16'h0014, 16'h00FC, 16'h0124, 16'h0800, 16'h1054, 16'h1400,
                                  16'hFFFC};
     logic [31:0] data;
@@ -1279,6 +1319,7 @@
   // The model decides every opcode that CAPABILITIES lists. The others complete with
   // UNSUPPORTED, and so does a BUILD without NEW on a table marked for recovery.
   task automatic test_unsupported_opcodes();
+    /*verilator no_inline_task*/
     int opcodes[4] = '{OP_FILTER, OP_PARTITION, OP_SORT, OP_SMJ};
     longint unsigned descriptors[4];
     logic [31:0] capabilities;
@@ -1357,9 +1398,8 @@
   endtask
 
   task automatic run_test(string name);
+    /*verilator no_inline_task*/
     random_state = seed * 2_654_435_761 + 1;
-    // Each test runs in a process of its own, so Verilator emits one C++
-    // function per test instead of inlining every test into one.
     case (name)
       "build_probe_inner": fork test_build_probe(JOIN_INNER); join
       "build_probe_semi": fork test_build_probe(JOIN_SEMI); join

@@ -316,6 +316,7 @@ module tb;
   endfunction
 
   task automatic wait_cycles(int unsigned count);
+    /*verilator no_inline_task*/
     repeat (count) @(posedge clk);
   endtask
 
@@ -342,6 +343,7 @@ module tb;
 
   task automatic axil_write(input logic [15:0] address, input logic [31:0] data,
                             input logic [3:0] strobe = 4'hF, input logic [1:0] expect_resp = OKAY);
+    /*verilator no_inline_task*/
     bit aw_done = 1'b0;
     bit w_done = 1'b0;
     int unsigned waited = 0;
@@ -386,6 +388,7 @@ module tb;
 
   task automatic axil_read(input logic [15:0] address, output logic [31:0] data,
                            input logic [1:0] expect_resp = OKAY);
+    /*verilator no_inline_task*/
     int unsigned waited = 0;
     axil_lock.get(1);
     s_axil_arvalid <= 1'b1;
@@ -418,6 +421,7 @@ module tb;
 
   task automatic axil_expect(input logic [15:0] address, input logic [31:0] expected,
                              input logic [31:0] mask = '1, input logic [1:0] expect_resp = OKAY);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     axil_read(address, data, expect_resp);
     if ((data & mask) != (expected & mask)) begin
@@ -464,6 +468,7 @@ module tb;
   bit [31:0]       ring_msi_data[NUM_RINGS];
 
   task automatic apply_reset(int unsigned cycles = 10);
+    /*verilator no_inline_task*/
     rst_n <= 1'b0;
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid <= 1'b0;
@@ -486,11 +491,13 @@ module tb;
   endtask
 
   task automatic engine_enable(bit enable = 1'b1);
+    /*verilator no_inline_task*/
     axil_write(REG_CONTROL, {31'd0, enable});
   endtask
 
   task automatic setup_ring(int unsigned ring, int unsigned count, bit chain = 1'b0,
                             int unsigned weight = 1, bit enable = 1'b1);
+    /*verilator no_inline_task*/
     longint unsigned base;
     if (chain) begin
       base = allocate(64);
@@ -513,6 +520,7 @@ module tb;
   endtask
 
   task automatic setup_msi(int unsigned ring, bit enable = 1'b1);
+    /*verilator no_inline_task*/
     longint unsigned address = msi_base + 64 * ring + 4 * (ring % 4);
     ring_msi_data[ring] = 32'hC0DE_0000 | ring;
     u_monitor.set_msi(ring, enable, address, ring_msi_data[ring]);
@@ -523,6 +531,7 @@ module tb;
   endtask
 
   task automatic doorbell(int unsigned ring);
+    /*verilator no_inline_task*/
     axil_write(ring_reg(ring, RING_DOORBELL), 32'h1);
   endtask
 
@@ -827,6 +836,7 @@ module tb;
 
   // Waits for count more good status writes and checks each job in completion order.
   task automatic complete_jobs(int unsigned count, longint unsigned limit = 300_000);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     int unsigned seen = 0;
     while (seen < count) begin
@@ -856,6 +866,7 @@ module tb;
   // Polls JOBS_DONE until the ring has count good completions.
   task automatic poll_jobs_done(int unsigned ring, int unsigned count,
                                 longint unsigned limit = 300_000);
+    /*verilator no_inline_task*/
     logic [31:0] done;
     longint unsigned start = cycle;
     do begin
@@ -869,6 +880,7 @@ module tb;
   endtask
 
   task automatic dump_rings();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     logic [31:0] head;
     logic [31:0] done;
@@ -885,12 +897,14 @@ module tb;
   endtask
 
   task automatic check_jobs_done();
+    /*verilator no_inline_task*/
     for (int r = 0; r < NUM_RINGS; r++) begin
       axil_expect(ring_reg(r, RING_JOBS_DONE), ring_good[r]);
     end
   endtask
 
   task automatic wait_ring_idle(int unsigned ring, longint unsigned limit = 200_000);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     longint unsigned start = cycle;
     do begin
@@ -903,6 +917,7 @@ module tb;
   endtask
 
   task automatic finish_test();
+    /*verilator no_inline_task*/
     wait_cycles(200);
     if (u_mem.protocol_errors != 0) error("AXI protocol errors seen by the memory model");
     if (u_monitor.failures != 0) error($sformatf("%0d monitor failures", u_monitor.failures));
@@ -916,6 +931,9 @@ module tb;
     $finish;
   endtask
 
+  // Every task of the bench carries no_inline_task, so that Verilator compiles it once as a
+  // C++ function of its own. Inlined, each test became one coroutine of several megabytes,
+  // which the C++ compiler cannot split and which held up the whole build.
   `include "rh_top_tests.svh"
   `include "rh_top_part_tests.svh"
   `include "rh_top_sort_tests.svh"

@@ -205,6 +205,7 @@ module tb;
   // DRIVERS
   // ==========================================================================
   task automatic reset_dut();
+    /*verilator no_inline_task*/
     rst_n     <= 1'b0;
     cmd_valid <= 1'b0;
     in_valid  <= 1'b0;
@@ -218,6 +219,7 @@ module tb;
   endtask
 
   task automatic send_command(input ht_op_e op, input join_e join_type, input bit key1_enable);
+    /*verilator no_inline_task*/
     cmd_valid       <= 1'b1;
     cmd.op          <= op;
     cmd.join_type   <= join_type;
@@ -229,6 +231,7 @@ module tb;
   endtask
 
   task automatic drive_rows(input row_s rows[$], input bit key1_enable, input bit empty_last);
+    /*verilator no_inline_task*/
     int unsigned index = 0;
     first_in_cycle = 0;
     while (index < rows.size() || empty_last) begin
@@ -277,6 +280,7 @@ module tb;
   endtask
 
   task automatic wait_done(input int unsigned previous, input longint unsigned limit);
+    /*verilator no_inline_task*/
     longint unsigned start;
     start = cycle;
     while (done_count == previous) begin
@@ -294,6 +298,7 @@ module tb;
   // Runs one job and returns when its done report arrives.
   task automatic run_job(input ht_op_e op, input join_e join_type, input bit key1_enable,
                          input row_s rows[$]);
+    /*verilator no_inline_task*/
     int unsigned previous;
     previous = done_count;
     out_bytes_q.delete();
@@ -384,6 +389,7 @@ module tb;
   endfunction
 
   task automatic check_output(input string what, input logic [7:0] expected[$]);
+    /*verilator no_inline_task*/
     if (out_lasts != 1) begin
       fail($sformatf("%s: %0d closing beats", what, out_lasts));
     end
@@ -409,6 +415,7 @@ module tb;
 
   // Builds the model's rows into a cleared table.
   task automatic build(input bit key1_enable);
+    /*verilator no_inline_task*/
     run_job(HT_OP_CLEAR, JOIN_INNER, 1'b0, build_rows);
     check_done("clear", CC_SUCCESS, 0, 0, 8'h00);
     run_job(HT_OP_BUILD, JOIN_INNER, key1_enable, build_rows);
@@ -418,6 +425,7 @@ module tb;
 
   task automatic probe_and_check(input string what, input row_s probe_rows[$],
                                  input join_e join_type, input bit key1_enable);
+    /*verilator no_inline_task*/
     logic [7:0] expected[$];
     longint unsigned records;
     expected_output(probe_rows, join_type, key1_enable, expected, records);
@@ -463,6 +471,7 @@ module tb;
   // TESTS
   // ==========================================================================
   task automatic test_clear();
+    /*verilator no_inline_task*/
     longint unsigned start;
     row_s none[$];
     start = cycle;
@@ -476,6 +485,7 @@ module tb;
 
   task automatic test_join(input join_e join_type, input bit key1_enable, input int unsigned rows,
                            input int unsigned pool, input int unsigned null_percent);
+    /*verilator no_inline_task*/
     row_s probe_rows[$];
     build_rows.delete();
     random_rows(build_rows, rows, pool, 0, null_percent);
@@ -488,6 +498,7 @@ module tb;
   // Equal keys next to each other in one beat and across beats, and keys
   // equal in key 0 only
   task automatic test_adjacent(input bit key1_enable);
+    /*verilator no_inline_task*/
     row_s probe_rows[$];
     build_rows.delete();
     for (int group = 0; group < 40; group++) begin
@@ -514,6 +525,7 @@ module tb;
 
   // Full-table capacity: every way of every bucket, then one more key
   task automatic test_capacity();
+    /*verilator no_inline_task*/
     row_s by_bucket[int][$];
     row_s extra[$];
     row_s probe_rows[$];
@@ -591,6 +603,7 @@ module tb;
 
   // Uniform random keys until the first overflow
   task automatic test_fill(input int unsigned capacity);
+    /*verilator no_inline_task*/
     int unsigned previous;
     row_s rows[$];
     real fill;
@@ -616,6 +629,7 @@ module tb;
 
   // Double-bit error injected on one insert, then found by a probe
   task automatic test_ecc(input bit double_bit);
+    /*verilator no_inline_task*/
     row_s one[$];
     row_s probe_rows[$];
     logic [63:0] hash;
@@ -695,6 +709,7 @@ module tb;
 
   // Double-bit error in an overflow chunk, found by the chain walk
   task automatic test_ecc_chunk();
+    /*verilator no_inline_task*/
     row_s duplicate[$];
     row_s probe_rows[$];
     int unsigned previous;
@@ -739,6 +754,7 @@ module tb;
 
   // Abort in mid-probe, then a clean job
   task automatic test_abort();
+    /*verilator no_inline_task*/
     row_s probe_rows[$];
     int unsigned previous;
     build_rows.delete();
@@ -774,6 +790,7 @@ module tb;
 
   // Reset in mid-build or mid-probe, then a clean job
   task automatic test_reset(input bit in_probe);
+    /*verilator no_inline_task*/
     row_s rows[$];
     build_rows.delete();
     random_rows(build_rows, 3000, 1000, 0, 0);
@@ -799,6 +816,7 @@ module tb;
 
   // One key repeated past the overflow region of its bank
   task automatic test_chain_overflow();
+    /*verilator no_inline_task*/
     row_s rows[$];
     logic [63:0] key;
     int unsigned landed;
@@ -815,6 +833,7 @@ module tb;
 
   // Probes of a cleared table find nothing
   task automatic test_empty();
+    /*verilator no_inline_task*/
     row_s probe_rows[$];
     build_rows.delete();
     random_rows(probe_rows, 300, 300, 0, 10);
@@ -825,6 +844,7 @@ module tb;
 
   // A beat flagged as failed upstream stops the job without a done report
   task automatic test_input_error(input bit poison);
+    /*verilator no_inline_task*/
     row_s rows[$];
     int unsigned previous;
     hashed_beat_t beat;
@@ -906,6 +926,7 @@ module tb;
 
   // Exactly the region's duplicates of one key, or one more
   task automatic test_duplicates(input bit one_more);
+    /*verilator no_inline_task*/
     row_s probe_rows[$];
     row_s extra[$];
     logic [63:0] key;
@@ -953,6 +974,7 @@ module tb;
   // is written back, so the next pass and the probe find nothing; an
   // uncorrectable one is left and fails the probe that reads it.
   task automatic test_scrub(input mem_e memory, input bit double_bit);
+    /*verilator no_inline_task*/
     row_s one[$];
     row_s probe_rows[$];
     int unsigned previous;
@@ -1046,6 +1068,7 @@ module tb;
 
   // Probe rate at half fill with uniform random keys
   task automatic test_rate(input int unsigned capacity, input int unsigned probes);
+    /*verilator no_inline_task*/
     row_s probe_rows[$];
     longint unsigned start;
     real rate;

@@ -225,6 +225,7 @@ module tb;
   endfunction
 
   task automatic pulse_decoder_done();
+    /*verilator no_inline_task*/
     dec_done_valid <= 1'b1;
     dec_done <= '0;
     dec_done.code <= CC_SUCCESS;
@@ -236,6 +237,7 @@ module tb;
   // One side after each decoder command: the rows in order, then the
   // decoder's done, which may come before the hash unit lets the last beat go.
   task automatic play_pass(input int pass);
+    /*verilator no_inline_task*/
     int unsigned next = 0;
     int unsigned beat_index = 0;
     bit          done_early;
@@ -294,6 +296,7 @@ module tb;
   // The beat presented at the last rising edge is taken at the next rising
   // edge whose falling edge before it saw ready.
   task automatic wait_handshake_in();
+    /*verilator no_inline_task*/
     bit taken;
     do begin
       @(negedge clk);
@@ -303,6 +306,7 @@ module tb;
   endtask
 
   task automatic row_source();
+    /*verilator no_inline_task*/
     for (int pass = 0; pass < 2; pass++) begin
       while (source_run && (commands_seen <= pass)) @(posedge clk);
       if (!source_run) return;
@@ -329,6 +333,7 @@ module tb;
   // table from the counts and the null array in record order.
   task automatic expected_outputs(output logic [7:0] data[$], output logic [7:0] offsets[$],
                                   output logic [7:0] null_bytes[$]);
+    /*verilator no_inline_task*/
     int unsigned fanout;
     int unsigned counts[];
     longint unsigned start;
@@ -357,6 +362,7 @@ module tb;
 
   task automatic check_region(input string what, input logic [63:0] base,
                               input logic [7:0] bytes[$]);
+    /*verilator no_inline_task*/
     int unsigned bad = 0;
     foreach (bytes[index]) begin
       longint unsigned address;
@@ -379,6 +385,7 @@ module tb;
   endtask
 
   task automatic check_outputs();
+    /*verilator no_inline_task*/
     logic [7:0] data[$];
     logic [7:0] offsets[$];
     logic [7:0] null_bytes[$];
@@ -400,6 +407,7 @@ module tb;
   // JOBS
   // ==========================================================================
   task automatic reset_dut();
+    /*verilator no_inline_task*/
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -409,6 +417,7 @@ module tb;
   // Output buffers sized exactly, unless a test changes them afterwards
   task automatic setup_job(input int unsigned fanout, input int unsigned shift, input bit two_keys,
                            input bit with_nulls, input bit odd_base);
+    /*verilator no_inline_task*/
     fanout_log2 = fanout;
     radix_shift = shift;
     key1 = two_keys;
@@ -469,6 +478,7 @@ module tb;
 
   task automatic make_rows(input int unsigned count, input int unsigned null_percent,
                            input int unsigned choices[$]);
+    /*verilator no_inline_task*/
     rows = {};
     for (int index = 0; index < count; index++) begin
       rows.push_back(random_row(index, null_percent, choices));
@@ -476,6 +486,7 @@ module tb;
   endtask
 
   task automatic send_job();
+    /*verilator no_inline_task*/
     bit taken;
     job_valid <= 1'b1;
     do begin
@@ -491,6 +502,7 @@ module tb;
   // when no_writes is set.
   task automatic run_job(input ccode_e expect_code, input bit no_writes,
                          input bit expect_corrected);
+    /*verilator no_inline_task*/
     unit_done_t result;
     longint unsigned start_cycle;
     memory.delete();
@@ -534,6 +546,7 @@ module tb;
 
   // The sequencer aborts the units after a failed job.
   task automatic abort_pulse();
+    /*verilator no_inline_task*/
     abort <= 1'b1;
     @(posedge clk);
     abort <= 1'b0;
@@ -545,6 +558,7 @@ module tb;
   int unsigned none[$];
 
   task automatic test_basic(input int unsigned count);
+    /*verilator no_inline_task*/
     setup_job(4, 0, 1'b0, 1'b0, 1'b0);
     make_rows(count, 0, none);
     setup_job(4, 0, 1'b0, 1'b0, 1'b0);
@@ -552,6 +566,7 @@ module tb;
   endtask
 
   task automatic test_fanouts(input int unsigned count);
+    /*verilator no_inline_task*/
     for (int fanout = 4; fanout <= 8; fanout++) begin
       bit two_keys;
       int unsigned shift;
@@ -567,6 +582,7 @@ module tb;
   endtask
 
   task automatic test_shifts();
+    /*verilator no_inline_task*/
     int unsigned shifts[4] = '{0, 7, 13, 27};
     foreach (shifts[index]) begin
       fanout_log2 = 5;
@@ -578,6 +594,7 @@ module tb;
   endtask
 
   task automatic test_empty_partitions(input bit two_keys);
+    /*verilator no_inline_task*/
     int unsigned used[$] = '{3, 17, 18, 40, 63};
     fanout_log2 = 6;
     radix_shift = 9;
@@ -588,6 +605,7 @@ module tb;
   endtask
 
   task automatic test_one_partition(input bit two_keys, input bit with_nulls);
+    /*verilator no_inline_task*/
     for (int fanout = 4; fanout <= 8; fanout += 4) begin
       int unsigned only[$];
       only = '{$urandom_range((1 << fanout) - 1)};
@@ -601,6 +619,7 @@ module tb;
   endtask
 
   task automatic test_nulls(input bit two_keys, input int unsigned count);
+    /*verilator no_inline_task*/
     fanout_log2 = 7;
     radix_shift = 3;
     key1 = two_keys;
@@ -612,6 +631,7 @@ module tb;
   // Each output exactly at capacity passes, and one byte short fails with
   // OVERFLOW before anything is written.
   task automatic test_capacity();
+    /*verilator no_inline_task*/
     for (int output_index = 0; output_index < 3; output_index++) begin
       for (int short_by = 0; short_by < 2; short_by++) begin
         fanout_log2 = 5;
@@ -639,6 +659,7 @@ module tb;
   endtask
 
   task automatic test_zero_rows();
+    /*verilator no_inline_task*/
     for (int fanout = 4; fanout <= 8; fanout += 4) begin
       rows = {};
       setup_job(fanout, 0, fanout == 8, 1'b1, 1'b0);
@@ -647,6 +668,7 @@ module tb;
   endtask
 
   task automatic test_poison();
+    /*verilator no_inline_task*/
     for (int pass = 0; pass < 2; pass++) begin
       fanout_log2 = 5;
       radix_shift = 0;
@@ -663,6 +685,7 @@ module tb;
   endtask
 
   task automatic test_ecc(input bit double_bit);
+    /*verilator no_inline_task*/
     fanout_log2 = 6;
     radix_shift = 2;
     key1 = 1'b0;
@@ -689,6 +712,7 @@ module tb;
 
   // Abort in the middle of the scatter pass, then a clean job
   task automatic test_abort();
+    /*verilator no_inline_task*/
     unit_done_t unused;
     fanout_log2 = 8;
     radix_shift = 4;
@@ -737,6 +761,7 @@ module tb;
   endfunction
 
   task automatic abort_in_phase(input int phase, input string name);
+    /*verilator no_inline_task*/
     bit reached;
     fanout_log2 = 8;
     radix_shift = 2;
@@ -780,6 +805,7 @@ module tb;
   endtask
 
   task automatic test_abort_phases();
+    /*verilator no_inline_task*/
     stall_percent = 40;
     abort_in_phase(1, "decoder command");
     abort_in_phase(2, "histogram pass");
@@ -798,6 +824,7 @@ module tb;
   // A page error ends the side. The unit waits for the sequencer's abort and
   // reports nothing itself.
   task automatic test_input_error();
+    /*verilator no_inline_task*/
     for (int pass = 0; pass < 2; pass++) begin
       fanout_log2 = 6;
       radix_shift = 5;
@@ -837,6 +864,7 @@ module tb;
 
   task automatic test_rate(input int unsigned fanout, input int unsigned count,
                            input real min_rate);
+    /*verilator no_inline_task*/
     real rate;
     full_beats = 1'b1;
     stall_percent = 0;
@@ -854,6 +882,7 @@ module tb;
   endtask
 
   task automatic test_random(input int unsigned jobs);
+    /*verilator no_inline_task*/
     for (int index = 0; index < jobs; index++) begin
       int unsigned fanout;
       int unsigned shift;

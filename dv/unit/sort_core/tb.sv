@@ -423,6 +423,7 @@ module tb;
   // SEQUENCING
   // ==========================================================================
   task automatic reset_dut();
+    /*verilator no_inline_task*/
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -431,6 +432,7 @@ module tb;
 
   // Every group and merge queued so far has come out, and nothing else follows
   task automatic drain(input string what);
+    /*verilator no_inline_task*/
     longint unsigned limit = cycle + 200_000;
     @(posedge clk);
     while (!drained && (cycle < limit)) @(posedge clk);
@@ -442,6 +444,7 @@ module tb;
   endtask
 
   task automatic do_flush();
+    /*verilator no_inline_task*/
     flush_done = 1'b0;
     flush_request = 1'b1;
     while (!flush_done) @(posedge clk);
@@ -469,6 +472,7 @@ module tb;
   // BITONIC TESTS
   // ==========================================================================
   task automatic test_bitonic_random(input int unsigned groups);
+    /*verilator no_inline_task*/
     make_pool(24);
     for (int group = 0; group < groups; group++) begin
       add_random_group(SORT_GROUP, ($urandom_range(3) == 0) ? KEYS_POOL : KEYS_RANDOM);
@@ -477,6 +481,7 @@ module tb;
   endtask
 
   task automatic test_bitonic_partial(input int unsigned groups);
+    /*verilator no_inline_task*/
     int unsigned sizes[7] = '{0, 1, 3, 4, 8, 15, 16};
     make_pool(8);
     for (int group = 0; group < groups; group++) begin
@@ -492,6 +497,7 @@ module tb;
   endtask
 
   task automatic test_bitonic_patterns(input int unsigned rounds);
+    /*verilator no_inline_task*/
     sort_rec_t records[$];
     make_pool(1);
     for (int round = 0; round < rounds; round++) begin
@@ -519,6 +525,7 @@ module tb;
   endtask
 
   task automatic test_bitonic_flush(input int unsigned rounds);
+    /*verilator no_inline_task*/
     for (int round = 0; round < rounds; round++) begin
       int unsigned target = bitonic_records_out + 20 + $urandom_range(60);
       for (int group = 0; group < 40; group++) begin
@@ -535,6 +542,7 @@ module tb;
   endtask
 
   task automatic test_bitonic_rate(input int unsigned groups);
+    /*verilator no_inline_task*/
     for (int group = 0; group < groups; group++) begin
       add_random_group(SORT_GROUP, KEYS_RANDOM);
     end
@@ -546,6 +554,7 @@ module tb;
   // TREE TESTS
   // ==========================================================================
   task automatic test_tree_random(input int unsigned merges, input int unsigned longest);
+    /*verilator no_inline_task*/
     make_pool(40);
     for (int merge = 0; merge < merges; merge++) begin
       for (int leaf = 0; leaf < LEAVES; leaf++) begin
@@ -559,6 +568,7 @@ module tb;
   // Leaf blocks of consecutive keys, in leaf order or reversed
   task automatic test_tree_ordered(input int unsigned merges, input int unsigned length,
                                    input bit reverse);
+    /*verilator no_inline_task*/
     sort_rec_t records[$];
     for (int merge = 0; merge < merges; merge++) begin
       records.delete();
@@ -578,6 +588,7 @@ module tb;
   endtask
 
   task automatic test_tree_equal(input int unsigned merges, input int unsigned longest);
+    /*verilator no_inline_task*/
     make_pool(1);
     for (int merge = 0; merge < merges; merge++) begin
       for (int leaf = 0; leaf < LEAVES; leaf++) begin
@@ -590,6 +601,7 @@ module tb;
 
   // Null keys open the runs and all-ones keys close them
   task automatic test_tree_extremes(input int unsigned merges);
+    /*verilator no_inline_task*/
     for (int merge = 0; merge < merges; merge++) begin
       for (int leaf = 0; leaf < LEAVES; leaf++) begin
         int unsigned nulls = $urandom_range(5);
@@ -609,6 +621,7 @@ module tb;
   endtask
 
   task automatic test_tree_one_leaf(input int unsigned merges, input int unsigned longest);
+    /*verilator no_inline_task*/
     make_pool(16);
     for (int merge = 0; merge < merges; merge++) begin
       int unsigned holder = $urandom_range(LEAVES - 1);
@@ -620,6 +633,7 @@ module tb;
   endtask
 
   task automatic test_tree_empty(input int unsigned merges);
+    /*verilator no_inline_task*/
     for (int merge = 0; merge < merges; merge++) begin
       int unsigned busy = (merge % 3 == 0) ? 0 : $urandom_range(3);
       for (int index = 0; index < busy; index++) begin
@@ -631,6 +645,7 @@ module tb;
   endtask
 
   task automatic test_tree_partial(input int unsigned merges);
+    /*verilator no_inline_task*/
     int unsigned sizes[5] = '{1, 3, 15, 16, 17};
     for (int merge = 0; merge < merges; merge++) begin
       for (int leaf = 0; leaf < LEAVES; leaf++) begin
@@ -642,6 +657,7 @@ module tb;
   endtask
 
   task automatic test_tree_flush(input int unsigned rounds);
+    /*verilator no_inline_task*/
     for (int round = 0; round < rounds; round++) begin
       int unsigned target = tree_records_out + 100 + $urandom_range(800);
       for (int merge = 0; merge < 2; merge++) begin
@@ -664,6 +680,7 @@ module tb;
   // Rates are taken from the first to the last output beat with no stalls
   task automatic test_tree_rate(input string shape, input int unsigned merges,
                                 input int unsigned length);
+    /*verilator no_inline_task*/
     make_pool(1);
     for (int merge = 0; merge < merges; merge++) begin
       case (shape)

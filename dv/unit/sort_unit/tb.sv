@@ -141,6 +141,7 @@ module tb;
   endfunction
 
   task automatic fail(input string message);
+    /*verilator no_inline_task*/
     errors++;
     $display("ERROR (cycle %0d): %s", cycle, message);
   endtask
@@ -448,6 +449,7 @@ module tb;
   endfunction
 
   task automatic make_side(input int side, input int unsigned count, input longint unsigned base);
+    /*verilator no_inline_task*/
     longint unsigned identifiers[$];
     // Identifiers are unique but not in input order
     for (int unsigned index = 0; index < count; index++) identifiers.push_back(base + index);
@@ -480,6 +482,7 @@ module tb;
   endfunction
 
   task automatic sorted_side(input int side, output row_s rows[$]);
+    /*verilator no_inline_task*/
     order_t keys[$];
     row_s by_key[order_t];
     foreach (side_rows[side][index]) begin
@@ -508,10 +511,12 @@ module tb;
   endfunction
 
   task automatic push_word(input longint unsigned word);
+    /*verilator no_inline_task*/
     for (int index = 0; index < 8; index++) expected0.push_back(word[index*8+:8]);
   endtask
 
   task automatic build_expected(input bit smj, input join_e join_type);
+    /*verilator no_inline_task*/
     row_s sorted_a[$];
     row_s sorted_b[$];
     expected0.delete();
@@ -545,6 +550,7 @@ module tb;
   endtask
 
   task automatic prepare_job(input job_tag_t tag, input bit smj, input join_e join_type);
+    /*verilator no_inline_task*/
     unit_job_t next;
     longint unsigned part;
     record_bytes = two_keys ? RECORD2_BYTES : RECORD1_BYTES;
@@ -596,6 +602,7 @@ module tb;
   endtask
 
   task automatic submit();
+    /*verilator no_inline_task*/
     @(posedge clk);
     job_valid <= 1'b1;
     do @(posedge clk); while (!job_ready);
@@ -603,6 +610,7 @@ module tb;
   endtask
 
   task automatic wait_done(output unit_done_t result);
+    /*verilator no_inline_task*/
     longint unsigned start;
     start = cycle;
     while (!done_valid) begin
@@ -617,6 +625,7 @@ module tb;
 
   task automatic check_bytes(input string name, input longint unsigned base,
                              input byte unsigned expected[$]);
+    /*verilator no_inline_task*/
     int unsigned shown = 0;
     foreach (expected[index]) begin
       longint unsigned address;
@@ -736,6 +745,7 @@ module tb;
   // ==========================================================================
   task automatic run_job(input job_tag_t tag, input bit smj, input join_e join_type,
                          input bit expect_overflow);
+    /*verilator no_inline_task*/
     unit_done_t result;
     prepare_job(tag, smj, join_type);
     arm_single = inject_single;
@@ -772,6 +782,7 @@ module tb;
   endtask
 
   task automatic run_abort();
+    /*verilator no_inline_task*/
     unit_done_t unused;
     longint unsigned abort_cycle;
     prepare_job(job_tag_t'(1), 1'b0, JOIN_INNER);
@@ -815,6 +826,7 @@ module tb;
 
   // Every kind of job behind every other, with nothing reset in between
   task automatic run_sequence();
+    /*verilator no_inline_task*/
     step_s steps[$];
     steps.push_back('{0, JOIN_INNER, 0, 0, 0, 0, 0, 1, "random", 0});
     steps.push_back('{0, JOIN_INNER, 0, 0, 1, 0, 0, 1, "random", 0});
