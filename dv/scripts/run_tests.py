@@ -2,8 +2,9 @@
 """Build every Verilator bench under dv/ and run each line of its runs file."""
 import argparse
 import concurrent.futures as cf
-import contextlib
 import hashlib
+import heapq
+import itertools
 import os
 import pathlib
 import re
@@ -11,26 +12,80 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / os.environ.get("RH_BUILD_DIR", "build") / "sim"
 RUNTIME = pathlib.Path(os.environ.get("RH_RUNTIME_DIR", BUILD / "runtime"))
+CCACHE = pathlib.Path(os.environ.get("RH_CCACHE_DIR", BUILD / "ccache"))
 VERSION = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
 TIMES = {}
+CPU = {}
+TIMES_LOCK = threading.Lock()
 
-
-def timed(key, start):
-    """Keep the seconds of one step, also in a file so that an interrupted pass keeps them."""
-    TIMES[key] = time.monotonic() - start
-    with open(BUILD / "times.txt", "a") as handle:
-        handle.write(f"{key[0]} {key[1]} {TIMES[key]:.1f}\n")
+# The testbench tasks carry no_inline_task, so that each one becomes a C++ function of its own
+# instead of a copy inside every test that calls it. Verilator reports IMPURE for every such task
+# that touches the bench's variables, which is intended here.
+# Large model functions are cut at 4,000 statements so that no single one dominates the compile.
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-Wno-IMPURE",
-    "--x-assign", "unique", "--x-initial", "unique", "-O2",
+    "-Wno-IMPURE", "--x-assign", "unique", "--x-initial", "unique", "-O2",
+    "--output-split-cfuncs", "4000",
     "-CFLAGS", os.environ.get("RH_CXX_OPT", "-O1"), "--top-module", "tb",
 ]
+
+# Runs with no time on record are ordered by their cycle limit, top-level runs first
+TOP_RUN_GUESS = 120.0
+UNIT_RUN_GUESS = 20.0
+DEFAULT_MAX_CYCLES = 600_000
+
+
+def timed(key, start, cpu):
+    """Keep the seconds of one step, also in a file so that an interrupted pass keeps them."""
+    with TIMES_LOCK:
+        TIMES[key] = time.monotonic() - start
+        CPU[key] = cpu
+        with open(BUILD / "times.txt", "a") as handle:
+            handle.write(f"{key[0]} {key[1]} {TIMES[key]:.1f} {cpu:.1f}\n")
+
+
+def execute(key, cmd, timeout=None, **options):
+    """Run one step and keep its wall-clock and CPU seconds, the CPU of its children included."""
+    start = time.monotonic()
+    process = subprocess.Popen(cmd, **options)
+    cpu = 0.0
+    try:
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                cpu = usage.ru_utime + usage.ru_stime
+                process.returncode = os.waitstatus_to_exitcode(status)
+                return process.returncode
+            if timeout is not None and time.monotonic() - start > timeout:
+                process.kill()
+                _, _, usage = os.wait4(process.pid, 0)
+                cpu = usage.ru_utime + usage.ru_stime
+                process.returncode = -9
+                raise subprocess.TimeoutExpired(cmd, timeout)
+            time.sleep(0.05)
+    finally:
+        timed(key, start, cpu)
+
+
+def recorded_times():
+    """Seconds of each step from earlier passes, the latest of each."""
+    record = {}
+    path = BUILD / "times.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            parts = line.split()
+            if len(parts) >= 3:
+                try:
+                    record[(parts[0], parts[1])] = float(parts[2])
+                except ValueError:
+                    pass
+    return record
 
 
 class JobServer:
@@ -54,13 +109,57 @@ class JobServer:
         if not shared:
             os.write(self.fd, b"+" * jobs)
 
-    @contextlib.contextmanager
-    def slot(self):
-        token = os.read(self.fd, 1)
+
+class Queue:
+    """Starts the waiting step of highest priority each time a job slot comes free.
+
+    A slot is only taken while a step is waiting, so an idle pass holds none. The
+    step keeps its slot to the end, and a compile's sub-make takes more from the FIFO.
+    """
+
+    def __init__(self, server):
+        self.server = server
+        self.waiting = []
+        self.order = itertools.count()
+        self.ready = threading.Condition()
+        self.started = False
+
+    def submit(self, priority, function, *args):
+        future = cf.Future()
+        with self.ready:
+            heapq.heappush(self.waiting, (-priority, next(self.order), future, function, args))
+            self.ready.notify()
+        return future
+
+    def start(self):
+        if not self.started:
+            self.started = True
+            threading.Thread(target=self.dispatch, daemon=True).start()
+
+    def dispatch(self):
+        while True:
+            with self.ready:
+                while not self.waiting:
+                    self.ready.wait()
+            token = os.read(self.server.fd, 1)
+            with self.ready:
+                _, _, future, function, args = heapq.heappop(self.waiting)
+            threading.Thread(target=self.work, args=(token, future, function, args),
+                             daemon=True).start()
+
+    def work(self, token, future, function, args):
         try:
-            yield
+            future.set_result(function(*args))
+        except BaseException as error:
+            future.set_exception(error)
         finally:
-            os.write(self.fd, token)
+            os.write(self.server.fd, token)
+
+
+def done(result):
+    future = cf.Future()
+    future.set_result(result)
+    return future
 
 
 def benches(selected):
@@ -68,8 +167,22 @@ def benches(selected):
     names = {name.split(".", 1)[0] for name in selected}
     if names:
         found = [b for b in found if b.name in names]
-    # The top-level bench takes longest to build, so it starts first
-    return sorted(found, key=lambda b: b.parent.name != "dv")
+    return found
+
+
+def source_bytes(listing, seen=None):
+    """Size of every file a file list names, through nested lists, as a guess of build time."""
+    seen = set() if seen is None else seen
+    total = 0
+    for word in listing.read_text().split():
+        if word.startswith(("+", "-")) and word != "-f":
+            continue
+        path = ROOT / word
+        if word == "-f" or path in seen or not path.is_file():
+            continue
+        seen.add(path)
+        total += source_bytes(path, seen) if path.suffix == ".f" else path.stat().st_size
+    return total
 
 
 def read_runs(bench, selected):
@@ -84,6 +197,23 @@ def read_runs(bench, selected):
     return runs
 
 
+def run_priority(bench, name, args, record):
+    if (name, "run") in record:
+        return record[(name, "run")]
+    cycles = DEFAULT_MAX_CYCLES
+    for arg in args:
+        if arg.startswith("+max_cycles="):
+            cycles = int(arg.split("=", 1)[1])
+    guess = TOP_RUN_GUESS if bench.parent.name == "dv" else UNIT_RUN_GUESS
+    return guess * cycles / DEFAULT_MAX_CYCLES
+
+
+def build_priority(bench, record):
+    # Every build goes ahead of every run, the longest build first
+    measured = sum(record.get((bench.name, step), 0.0) for step in ("verilate", "compile"))
+    return 1e9 + (measured * 1e6 if measured else source_bytes(bench / "files.f") / 1e3)
+
+
 def build(bench, server):
     out = BUILD / bench.name
     out.mkdir(parents=True, exist_ok=True)
@@ -92,11 +222,8 @@ def build(bench, server):
     cmd = ["verilator", "--Mdir", str(out), "-f", str(bench / "files.f"), *flags]
     log = out / "build.log"
     with open(log, "w") as handle:
-        with server.slot():
-            start = time.monotonic()
-            result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-            timed((bench.name, "verilate"), start)
-        if result.returncode != 0:
+        if execute((bench.name, "verilate"), cmd, cwd=ROOT, stdout=handle,
+                   stderr=subprocess.STDOUT) != 0:
             return False, log
 
         # The Verilator runtime objects depend only on the model's switches and the C++
@@ -111,46 +238,50 @@ def build(bench, server):
             if (runtime / f"{name}.o").exists():
                 shutil.copy(runtime / f"{name}.o", out / f"{name}.o")
         env = dict(os.environ, MAKEFLAGS=server.makeflags)
-        with server.slot():
-            start = time.monotonic()
-            result = subprocess.run(["make", "-C", str(out), "-f", "Vtb.mk", "Vtb"], env=env,
-                                    stdout=handle, stderr=subprocess.STDOUT)
-            timed((bench.name, "compile"), start)
+
+        # Verilator rewrites every file on each pass, so make alone would compile them all
+        # again. ccache compiles only the files whose text changed, which after a one-line
+        # edit (a mutant, say) is a few. The precompiled headers need the sloppiness setting.
+        if shutil.which("ccache"):
+            env.update(OBJCACHE="ccache", CCACHE_DIR=str(CCACHE), CCACHE_BASEDIR=str(ROOT),
+                       CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="8G",
+                       CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,"
+                                         "include_file_ctime")
+        status = execute((bench.name, "compile"), ["make", "-C", str(out), "-f", "Vtb.mk", "Vtb"],
+                         env=env, stdout=handle, stderr=subprocess.STDOUT)
         runtime.mkdir(parents=True, exist_ok=True)
         for name in names:
-            if result.returncode == 0 and not (runtime / f"{name}.o").exists():
+            if status == 0 and not (runtime / f"{name}.o").exists():
                 shutil.copy(out / f"{name}.o", out / f"{name}.o.shared")
                 os.replace(out / f"{name}.o.shared", runtime / f"{name}.o")
-    return result.returncode == 0, log
+    return status == 0, log
 
 
-def run(bench, name, args, timeout, server):
+def run(bench, name, args, timeout):
     out = BUILD / bench.name
     log = out / f"{name}.log"
     cmd = [str(out / "Vtb"), "+verilator+rand+reset+2", "+verilator+seed+7",
            f"+out_dir={out}", f"+run_name={name}", *args]
     try:
-        with open(log, "w") as handle, server.slot():
-            start = time.monotonic()
-            try:
-                result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                        timeout=timeout)
-            finally:
-                timed((name, "run"), start)
+        with open(log, "w") as handle:
+            status = execute((name, "run"), cmd, timeout, cwd=ROOT, stdout=handle,
+                             stderr=subprocess.STDOUT)
         text = log.read_text(errors="replace")
-        ok = result.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-        reason = "" if ok else f"exit {result.returncode}, see {log.relative_to(ROOT)}"
+        ok = status == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+        reason = "" if ok else f"exit {status}, see {log.relative_to(ROOT)}"
     except subprocess.TimeoutExpired:
         ok, reason = False, f"wall-clock time-out after {timeout} s"
     return name, ok, reason
 
 
-def build_and_run(bench, selected, opts, server, pool):
+def build_and_queue(bench, selected, opts, server, queue, record):
+    """Build one bench in its slot, then queue its runs, the longest first."""
     ok, log = build(bench, server)
     if not ok:
-        return [pool.submit(lambda: (bench.name + ".build", False,
-                                     f"build failed, see {log.relative_to(ROOT)}"))]
-    return [pool.submit(run, bench, name, args, opts.timeout, server)
+        return [done((bench.name + ".build", False,
+                      f"build failed, see {log.relative_to(ROOT)}"))]
+    return [queue.submit(run_priority(bench, name, args, record), run, bench, name, args,
+                         opts.timeout)
             for name, args in read_runs(bench, selected)]
 
 
@@ -174,13 +305,16 @@ def main():
         print("no bench found")
         return 1
 
-    # Slots limit the work, so the pools only need enough threads to wait on them
+    # Every build is queued before the first slot is taken, so the longest starts first
+    BUILD.mkdir(parents=True, exist_ok=True)
+    record = recorded_times()
     server = JobServer(opts.jobs)
-    with cf.ThreadPoolExecutor(max_workers=len(found)) as builders, \
-            cf.ThreadPoolExecutor(max_workers=4 * opts.jobs) as runners:
-        waves = [builders.submit(build_and_run, bench, selected, opts, server, runners)
-                 for bench in found]
-        results = [task.result() for wave in waves for task in wave.result()]
+    queue = Queue(server)
+    waves = [queue.submit(build_priority(bench, record), build_and_queue, bench, selected, opts,
+                          server, queue, record)
+             for bench in found]
+    queue.start()
+    results = [task.result() for wave in waves for task in wave.result()]
     if not results:
         print("no run selected")
         return 1
@@ -198,14 +332,16 @@ def main():
             failed += 1
             print(f"FAIL {name}: {reason}")
 
-    # Seconds inside a job slot for each step, to see where the time goes
+    # Seconds inside a job slot for each step, wall clock and CPU, to see where the time goes
     for bench in found:
-        runs = {name: TIMES[(name, "run")] for name, _ in read_runs(bench, selected)
-                if (name, "run") in TIMES}
-        longest = max(runs, key=runs.get, default="")
-        print(f"TIME {bench.name}: verilate {TIMES.get((bench.name, 'verilate'), 0):.0f} s, "
-              f"compile {TIMES.get((bench.name, 'compile'), 0):.0f} s, runs {sum(runs.values()):.0f} s"
-              + (f" (longest {longest} {runs[longest]:.0f} s)" if longest else ""))
+        names = [name for name, _ in read_runs(bench, selected) if (name, "run") in TIMES]
+        longest = max(names, key=lambda name: TIMES[(name, "run")], default="")
+        steps = [f"{step} {TIMES.get((bench.name, step), 0):.0f} s "
+                 f"(CPU {CPU.get((bench.name, step), 0):.0f} s)" for step in ("verilate", "compile")]
+        steps.append(f"runs {sum(TIMES[(name, 'run')] for name in names):.0f} s "
+                     f"(CPU {sum(CPU[(name, 'run')] for name in names):.0f} s)")
+        print(f"TIME {bench.name}: " + ", ".join(steps)
+              + (f", longest {longest} {TIMES[(longest, 'run')]:.0f} s" if longest else ""))
     print(f"known failures not counted: {expected}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
