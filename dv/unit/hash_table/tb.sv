@@ -974,7 +974,6 @@ module tb;
   // is written back, so the next pass and the probe find nothing; an
   // uncorrectable one is left and fails the probe that reads it.
   task automatic test_scrub(input mem_e memory, input bit double_bit);
-    /*verilator no_inline_task*/
     row_s one[$];
     row_s probe_rows[$];
     int unsigned previous;
