@@ -887,6 +887,8 @@ module tb;
 
   // A parity error on a bank queue entry fails the probe with a FIFO parity event.
   // The stored parity bit of the entry at the queue head is flipped while it waits.
+  // This task stays inline because Verilator refuses a blocking write to a flop of the
+  // design from a task of its own.
   task automatic test_queue_parity();
     row_s rows[$];
     int unsigned previous;
@@ -955,6 +957,8 @@ module tb;
 
   // Sends one scrub pass: a tick for every scrub address of a bank, so each
   // bucket half and chunk is read once, then lets the last events arrive.
+  // This task and its caller stay inline because Verilator refuses, from a task of its own,
+  // a blocking write to scrub_budget, which the always block above also assigns.
   task automatic scrub_pass();
     ras_by_memory.delete();
     ras_shown = 0;
