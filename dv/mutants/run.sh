@@ -4,7 +4,6 @@ cd "$(dirname "$0")/../.."
 work=build/mutants
 
 export RH_RUNTIME_DIR=$PWD/$work/runtime
-export RH_CCACHE_DIR=${RH_CCACHE_DIR:-$PWD/${RH_BUILD_DIR:-build}/sim/ccache}
 
 # ONE ROW, given as its line of the table
 if [ "${1:-}" = "--row" ]; then
@@ -60,28 +59,15 @@ if [ -z "${RH_JOB_SLOTS:-}" ]; then
   export RH_JOB_SLOTS
 fi
 mkdir -p "$work"
-rm -f "$work"/bench.*
+status=0
 awk -F "\t" -v ids="$ids" '
   /^#/ || $1 == "id" { next }
   ids != "  " { if (index(ids, " " $1 " ")) print; next }
   $11 ~ /^waived/ { print $1 " " $11 > "/dev/stderr"; next }
   $10 != "yes" { print $1 " not run: unit " $2 " is not in CI" > "/dev/stderr"; next }
-  { print }' dv/mutants/mutants.tsv > "$work/rows.tsv"
-
-# The first row of each bench builds it alone, and the bench's other rows start when it is
-# done, so that they find the unchanged part of the model in the compiler cache.
-for bench in $(cut -f 9 "$work/rows.tsv" | cut -d . -f 1 | sort -u); do
-  rows=$work/bench.$bench.rows
-  awk -F "\t" -v bench="$bench" '$9 ~ "^" bench "\\." ' "$work/rows.tsv" > "$rows"
-  (
-    head -n 1 "$rows" | xargs -d "\n" -n 1 dv/mutants/run.sh --row || true
-    tail -n +2 "$rows" | xargs -d "\n" -P 0 -n 1 dv/mutants/run.sh --row || true
-  ) > "$work/bench.$bench.txt" &
-done
-wait
-cat "$work"/bench.*.txt 2>/dev/null | sort -b -k 2,2 > "$work/results.txt"
-cat "$work/results.txt"
-rows=$(wc -l < "$work/rows.tsv")
+  { print }' dv/mutants/mutants.tsv |
+  xargs -d "\n" -P 0 -n 1 dv/mutants/run.sh --row |
+  tee "$work/results.txt" || status=1
 killed=$(grep -c "^killed" "$work/results.txt" || true)
-echo "$killed killed, $((rows - killed)) not killed"
-[ "$rows" -gt 0 ] && [ "$killed" -eq "$rows" ]
+echo "$killed killed, $(($(wc -l < "$work/results.txt") - killed)) not killed"
+exit $status

@@ -4,7 +4,7 @@ We check the unit benches by planting one-line faults in the RTL and running the
 
 ## Running
 
-`make mutants` runs `run.sh`, which takes every row marked for CI that is not waived, copies the tree for it, replaces the row's line with its new text (when edits have moved that line, the line nearest to it that reads as the old text, and the run says so) and runs the row's test in the copy with `dv/scripts/run_tests.py`. The rows share one GNU make job server with a slot per core (the one named by `RH_JOB_SLOTS` when it is set), so the builds and runs together keep every core busy and no more. The first row of each bench is built alone and the bench's other rows start together when it is done. Every build compiles through ccache, with one cache in `build/sim/ccache` for the tests and all mutant copies, so a mutant recompiles only the generated C++ files that its changed line alters, once the first row or `make test` has compiled the rest. A mutant of the top-level bench is built without C++ optimization, because that build compiles in less than half the time and the slower single run costs less than the time saved. Unit benches keep the usual optimization, because without it their runs take several times longer and can reach the wall-clock limit of 600 s. `run.sh M32 M35` runs only the rows named.
+`make mutants` runs `run.sh`, which takes every row marked for CI that is not waived, copies the tree for it, replaces the row's line with its new text (when edits have moved that line, the line nearest to it that reads as the old text, and the run says so) and runs the row's test in the copy with `dv/scripts/run_tests.py`. All rows start at once and share one GNU make job server with a slot per core (the one named by `RH_JOB_SLOTS` when it is set), so the builds and runs together keep every core busy and no more. A mutant of the top-level bench is built without C++ optimization, because that build compiles in less than half the time and the slower single run costs less than the time saved. Unit benches keep the usual optimization, because without it their runs take several times longer and can reach the wall-clock limit of 600 s. `run.sh M32 M35` runs only the rows named.
 
 | Result | Meaning |
 | --- | --- |
