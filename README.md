@@ -64,7 +64,7 @@ Not built yet: the sort-merge fallback past depth 3 (such a PROBE fails with UNS
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, make and a C++ compiler. The builds compile through ccache when it is installed (`.ci/run` installs it), so that a rebuild or a mutant recompiles only the generated files that changed. `make model` also needs the Debian package `rumur`, and `make synth` needs OpenROAD and the OpenROAD flow scripts with the ASAP7 platform in `FLOW_HOME`.
+The checks need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, make and a C++ compiler. `make model` also needs the Debian package `rumur`, and `make synth` needs OpenROAD and the OpenROAD flow scripts with the ASAP7 platform in `FLOW_HOME`.
 
 The test command is:
 
