@@ -18,7 +18,6 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / os.environ.get("RH_BUILD_DIR", "build") / "sim"
 RUNTIME = pathlib.Path(os.environ.get("RH_RUNTIME_DIR", BUILD / "runtime"))
-CCACHE = pathlib.Path(os.environ.get("RH_CCACHE_DIR", BUILD / "ccache"))
 VERSION = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
 TIMES = {}
 CPU = {}
@@ -239,14 +238,6 @@ def build(bench, server):
                 shutil.copy(runtime / f"{name}.o", out / f"{name}.o")
         env = dict(os.environ, MAKEFLAGS=server.makeflags)
 
-        # Verilator rewrites every file on each pass, so make alone would compile them all
-        # again. ccache compiles only the files whose text changed, which after a one-line
-        # edit (a mutant, say) is a few. The precompiled headers need the sloppiness setting.
-        if shutil.which("ccache"):
-            env.update(OBJCACHE="ccache", CCACHE_DIR=str(CCACHE), CCACHE_BASEDIR=str(ROOT),
-                       CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="8G",
-                       CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,"
-                                         "include_file_ctime")
         status = execute((bench.name, "compile"), ["make", "-C", str(out), "-f", "Vtb.mk", "Vtb"],
                          env=env, stdout=handle, stderr=subprocess.STDOUT)
         runtime.mkdir(parents=True, exist_ok=True)
