@@ -62,6 +62,7 @@
   // MIXED TRAFFIC: JOB PLACEMENT
   // ==========================================================================
   function automatic int unsigned mix_width();
+    /*verilator no_inline_task*/
     int unsigned widths[7] = '{8, 16, 17, 32, 64, 64, 64};
     return widths[next_random() % 7];
   endfunction
@@ -69,6 +70,7 @@
   // Read ranges of a placed job: its side A and side B columns and its scratch region
   function automatic void job_read_ranges(longint unsigned param, output longint unsigned low[$],
                                           output longint unsigned high[$]);
+    /*verilator no_inline_task*/
     low.delete();
     high.delete();
     for (int word = 4; word < 20; word += 2) begin
@@ -86,6 +88,7 @@
 
   // SLVERR or DECERR on one line of key column 0
   function automatic longint unsigned fault_read(longint unsigned descriptor);
+    /*verilator no_inline_task*/
     longint unsigned column = rh_param_word(jobs[descriptor].param, 4);
     longint unsigned lines = (rh_param_word(jobs[descriptor].param, 5) + 63) / 64;
     longint unsigned line = column + 64 * (next_random64() % lines);
@@ -96,12 +99,14 @@
   // SLVERR or DECERR on one line of the bytes a job writes to output 0
   function automatic void fault_write(longint unsigned descriptor, longint unsigned address,
                                       longint unsigned bytes);
+    /*verilator no_inline_task*/
     if (bytes == 0) return;
     rh_mem_set_response(address + 64 * (next_random64() % ((bytes + 63) / 64)), 1,
                         next_random() % 2 ? SLVERR : DECERR);
   endfunction
 
   function automatic longint unsigned mix_filter(int unsigned ring, bit fault);
+    /*verilator no_inline_task*/
     bit records = next_random() % 4 == 0;
     op_job_t job = filter_job(60 + next_random() % 400, mix_width(), next_random() % 2, records);
     int column = int'(next_random() % (records ? 2 : 3));
@@ -123,6 +128,7 @@
 
   function automatic longint unsigned mix_partition(int unsigned ring, bit fault,
                                                     int unsigned rows = 0);
+    /*verilator no_inline_task*/
     side_t side = part_side(rows != 0 ? rows : 100 + next_random() % 700, mix_width(),
                             next_random() % 3 == 0, next_random() % 3 == 0, next_random() % 2);
     longint unsigned descriptor = post_partition(ring, side, 4 + next_random() % 5,
@@ -137,6 +143,7 @@
 
   function automatic side_t mix_sort_side(int count, int unsigned width, bit is_signed,
                                           longint unsigned domain, bit records);
+    /*verilator no_inline_task*/
     bit nulls = next_random() % 3 == 0;
     int key = sort_keys(count, width, domain, nulls ? 80 : 0);
     return records ? sort_record_side(key, width, is_signed, nulls)
@@ -144,6 +151,7 @@
   endfunction
 
   function automatic longint unsigned mix_sort(int unsigned ring, bit fault, int unsigned rows = 0);
+    /*verilator no_inline_task*/
     int count = rows != 0 ? rows : 50 + next_random() % 900;
     int unsigned width = mix_width();
     side_t side = mix_sort_side(count, width, next_random() % 2,
@@ -162,6 +170,7 @@
   endfunction
 
   function automatic longint unsigned mix_smj(int unsigned ring, bit fault);
+    /*verilator no_inline_task*/
     int unsigned width = next_random() % 2 ? 64 : 32;
     bit is_signed = next_random() % 2;
     longint unsigned domain = 64'(60 + next_random() % 300);
@@ -180,6 +189,7 @@
 
   // BUILD with NEW and PROBE with RELEASE; a fault goes on the BUILD input or the PROBE output
   function automatic void mix_join(int unsigned ring, bit fault, int unsigned build_rows = 0);
+    /*verilator no_inline_task*/
     int key = domain_keys(build_rows != 0 ? build_rows : 60 + next_random() % 400,
                           50 + next_random() % 400, 64'(ring) << 40);
     side_t build = with_rowids(side_default(key), 64'(ring) * 100_000);
@@ -205,6 +215,7 @@
   endfunction
 
   function automatic void mix_post(int unsigned ring, int kind, bit fault);
+    /*verilator no_inline_task*/
     while (!mix_kinds[kind]) kind = (kind + 1) % MIX_KINDS;
     mix_posted[ring][kind]++;
     case (kind)
@@ -220,6 +231,7 @@
   // MIXED TRAFFIC: COMPLETIONS
   // ==========================================================================
   function automatic bit window_user(int opcode);
+    /*verilator no_inline_task*/
     if (window_memory == MEM_RUN_BUFFER) return opcode == OP_SORT || opcode == OP_SMJ;
     if (window_memory == MEM_PARTITION) return opcode == OP_PARTITION;
     return 1'b0;
@@ -228,6 +240,7 @@
   // Forced predictions for what the model cannot see: an abort that hit, and the one job
   // that met an injected error while its window was open.
   function automatic void mix_prepare(longint unsigned descriptor);
+    /*verilator no_inline_task*/
     int unsigned status_word = rh_desc_status_word(descriptor);
     if (!jobs.exists(descriptor) || jobs[descriptor].revoked) return;
     if (mix_abort_target.exists(descriptor)) begin
@@ -249,6 +262,7 @@
   endfunction
 
   function automatic void mix_check_available();
+    /*verilator no_inline_task*/
     while (completion_cursor < u_monitor.completions.size()) begin
       longint unsigned address = u_monitor.completions[completion_cursor].address;
       int unsigned ring = u_monitor.completions[completion_cursor].ring;
@@ -286,6 +300,7 @@
 
   // Output checks of the SORT and PARTITION helpers must not see a posting software took back.
   function automatic void forget_revoked();
+    /*verilator no_inline_task*/
     longint unsigned keep[$];
     foreach (sort_pending[i]) begin
       if (!(jobs.exists(sort_pending[i]) && jobs[sort_pending[i]].revoked)) begin
@@ -301,6 +316,7 @@
   endfunction
 
   function automatic void close_revoked(int unsigned ring);
+    /*verilator no_inline_task*/
     foreach (jobs[descriptor]) begin
       if (jobs[descriptor].revoked && jobs[descriptor].ring == ring) begin
         u_monitor.close_regions(descriptor);
@@ -390,6 +406,7 @@
   endtask
 
   function automatic byte unsigned slot_byte(logic [31:0] word, int slot);
+    /*verilator no_inline_task*/
     return word[8*SLOT_LANE[slot]+:8];
   endfunction
 

@@ -55,6 +55,7 @@
   // dumps do not depend on the C model.
   function automatic longint unsigned normal_value(longint unsigned raw, int unsigned width,
                                                    bit is_signed);
+    /*verilator no_inline_task*/
     longint unsigned value = raw;
     if (width < 64) begin
       value = raw & ((64'h1 << width) - 1);
@@ -64,10 +65,12 @@
   endfunction
 
   function automatic longint unsigned rotate_left(longint unsigned value, int unsigned amount);
+    /*verilator no_inline_task*/
     return (value << amount) | (value >> (64 - amount));
   endfunction
 
   function automatic longint unsigned spec_mix(longint unsigned value);
+    /*verilator no_inline_task*/
     int unsigned rotate_a[4] = '{11, 23, 37, 47};
     int unsigned rotate_b[4] = '{29, 13, 41, 19};
     longint unsigned constant[4] = '{64'h9E3779B97F4A7C15, 64'hC2B2AE3D27D4EB4F,
@@ -83,6 +86,7 @@
                                                longint unsigned key1, bit two_keys,
                                                int unsigned radix_shift,
                                                int unsigned fanout_log2);
+    /*verilator no_inline_task*/
     longint unsigned hash = spec_mix(hash_seed ^ key0);
     if (two_keys) hash = spec_mix(hash ^ key1);
     return int'((hash >> (32 + radix_shift)) & ((64'h1 << fanout_log2) - 1));
@@ -100,6 +104,7 @@
   } input_row_t;
 
   function automatic input_row_t input_row(op_job_t job, int index);
+    /*verilator no_inline_task*/
     input_row_t row;
     side_t side = job.side;
     bit record_input = side.records;
@@ -140,6 +145,7 @@
 
   function automatic bit predicate_holds(predicate_t predicate, longint unsigned set_value[16],
                                          input_row_t row);
+    /*verilator no_inline_task*/
     longint unsigned value;
     bit is_null;
     case (predicate.column)
@@ -171,6 +177,7 @@
   endfunction
 
   function automatic bit row_selected(op_job_t job, int index);
+    /*verilator no_inline_task*/
     input_row_t row = input_row(job, index);
     foreach (job.predicate[p]) begin
       if (job.predicate[p].enable && !predicate_holds(job.predicate[p], job.set_value, row)) begin
@@ -181,6 +188,7 @@
   endfunction
 
   function automatic int unsigned selected_rows(op_job_t job);
+    /*verilator no_inline_task*/
     int unsigned total = 0;
     for (int i = 0; i < int'(job.rows); i++) total += row_selected(job, i);
     return total;
@@ -190,6 +198,7 @@
   // JOB PLACEMENT
   // ==========================================================================
   function automatic op_job_t op_job_default(side_t side);
+    /*verilator no_inline_task*/
     op_job_t job;
     job.descriptor = 0;
     job.opcode = OP_PARTITION;
@@ -219,6 +228,7 @@
   endfunction
 
   function automatic longint unsigned fill_buffer(longint unsigned bytes);
+    /*verilator no_inline_task*/
     longint unsigned address = allocate(bytes == 0 ? 64 : bytes);
     rh_mem_fill(address, (bytes + 63) & ~64'h3F, FILL_PATTERN);
     return address;
@@ -226,6 +236,7 @@
 
   function automatic predicate_t predicate_new(int column, int op, longint unsigned lo,
                                                longint unsigned hi);
+    /*verilator no_inline_task*/
     predicate_t predicate;
     predicate.enable = 1'b1;
     predicate.column = column;
@@ -240,6 +251,7 @@
   function automatic longint unsigned post_op(int unsigned ring, ref op_job_t job,
                                               input int shortfall[3],
                                               input int expect_code = -1);
+    /*verilator no_inline_task*/
     longint unsigned param = new_param(job.hash_seed);
     longint unsigned config_bits = place_side_a(param, job.side);
     longint unsigned exact[3];
@@ -293,6 +305,7 @@
                                                      longint unsigned hash_seed,
                                                      bit output_nulls = 1'b0,
                                                      int expect_code = CODE_SUCCESS);
+    /*verilator no_inline_task*/
     op_job_t job = op_job_default(side);
     job.fanout_log2 = fanout_log2;
     job.radix_shift = radix_shift;
@@ -305,12 +318,14 @@
   // CHECKS AFTER COMPLETION
   // ==========================================================================
   function automatic longint unsigned read_word(longint unsigned address);
+    /*verilator no_inline_task*/
     return rh_mem_read_u64(address);
   endfunction
 
   // Every input row leaves a PARTITION exactly once, in the partition its keys hash to, and
   // the offset table and null array agree with output 0.
   function automatic void partition_invariant(op_job_t job);
+    /*verilator no_inline_task*/
     int unsigned fanout = 1 << job.fanout_log2;
     longint unsigned offset[$];
     int index_of[longint unsigned];
@@ -383,6 +398,7 @@
 
   // Runs the checks of the testbench on every completed job it placed.
   function automatic void verify_op_jobs();
+    /*verilator no_inline_task*/
     foreach (op_jobs[j]) begin
       op_job_t job = op_jobs[j];
       int unsigned status_word;
@@ -422,6 +438,7 @@
   // KEY SETS
   // ==========================================================================
   function automatic int masked_keys(int count, int unsigned width, longint unsigned key_seed);
+    /*verilator no_inline_task*/
     int set = uniform_keys(count, key_seed);
     if (width < 64) rh_keys_mask(set, width);
     return set;
@@ -429,6 +446,7 @@
 
   function automatic side_t part_side(int rows, int unsigned width = 64, bit two_keys = 1'b0,
                                       bit records = 1'b0, bit nulls = 1'b0);
+    /*verilator no_inline_task*/
     side_t side = side_default(masked_keys(rows, width, next_random64()), width);
     if (two_keys) side.key1 = masked_keys(rows, width, next_random64());
     side.rowid_base = 64'h0100_0000_0000 + 64'(next_random());
@@ -621,6 +639,7 @@
   // Dumps the input rows and the outputs of each job, then has a short script redo the
   // partition with a stable argsort on the partition index.
   function automatic void partition_dump(op_job_t job, string path);
+    /*verilator no_inline_task*/
     int file = $fopen(path, "w");
     int unsigned fanout = 1 << job.fanout_log2;
     bit two_keys = job.side.key1 >= 0;
@@ -785,6 +804,7 @@
   // Key 0, key 1 and the filter column drawn from a small domain around the corners of the
   // width, each with nulls.
   function automatic int corner_keys(int count, int unsigned width, bit is_signed);
+    /*verilator no_inline_task*/
     int set = rh_keys_new();
     rh_keys_gen_corners(set, count / 4, width, is_signed, next_random64());
     for (int i = count / 4; i < count; i++) rh_keys_push(set, next_random() % 12, 0);
@@ -796,6 +816,7 @@
 
   function automatic op_job_t filter_job(int rows, int unsigned width, bit is_signed,
                                          bit records = 1'b0);
+    /*verilator no_inline_task*/
     side_t side = side_default(corner_keys(rows, width, is_signed), width);
     op_job_t job;
     side.key1 = corner_keys(rows, width, !is_signed);
@@ -819,6 +840,7 @@
 
   // A value of the column taken from a random row, null rows read as 0
   function automatic longint unsigned column_value(op_job_t job, int column);
+    /*verilator no_inline_task*/
     input_row_t row = input_row(job, int'(next_random() % job.rows));
     case (column)
       COLUMN_KEY0: return row.key0;
@@ -829,6 +851,7 @@
 
   function automatic predicate_t random_predicate(ref op_job_t job, input int column, int op,
                                                   int set_count = 1);
+    /*verilator no_inline_task*/
     longint unsigned a = column_value(job, column);
     longint unsigned b = column_value(job, column);
     case (op)
@@ -977,6 +1000,7 @@
   // ==========================================================================
   // A PARTITION or FILTER large enough to be caught in its scatter or write phase
   function automatic op_job_t long_job(int opcode);
+    /*verilator no_inline_task*/
     op_job_t job;
     if (opcode == OP_PARTITION) begin
       job = op_job_default(part_side(12_000, 64, 1'b0, 1'b0, 1'b1));
@@ -991,6 +1015,7 @@
   endfunction
 
   function automatic op_job_t small_job(int opcode);
+    /*verilator no_inline_task*/
     op_job_t job;
     if (opcode == OP_PARTITION) begin
       job = op_job_default(part_side(500, 32, 1'b1));

@@ -15,6 +15,7 @@
 
   // Scratch that recovery needs for the saved BUILDs and this probe side
   function automatic longint unsigned recovery_need(side_t probe);
+    /*verilator no_inline_task*/
     longint unsigned record_size = (probe.key1 >= 0) ? 24 : 16;
     return 8 * (64'(recovery_build_rows) + 64'(rh_keys_count(probe.key0))) * (record_size + 1) +
         RECOVERY_FIXED;
@@ -22,6 +23,7 @@
 
   function automatic longint unsigned recovery_build(int unsigned ring, side_t side,
                                                      longint unsigned hash_seed, bit new_table);
+    /*verilator no_inline_task*/
     if (new_table) recovery_build_rows = 0;
     recovery_build_rows += rh_keys_count(side.key0);
     table_add(side, new_table);
@@ -36,6 +38,7 @@
                                                      bit release_table = 1'b0,
                                                      longint signed scratch_delta = 0,
                                                      longint unsigned output_short = 0);
+    /*verilator no_inline_task*/
     longint unsigned param = new_param(hash_seed);
     longint unsigned bytes = probe_bytes(side, join_kind) - output_short;
     longint unsigned output_address = allocate(bytes == 0 ? 64 : bytes);
@@ -56,6 +59,7 @@
   function automatic longint unsigned split_field(longint unsigned hash_seed,
                                                   longint unsigned key0, longint unsigned key1,
                                                   bit two_keys, int depth);
+    /*verilator no_inline_task*/
     longint unsigned hash = rh_hash(hash_seed, key0, key1, two_keys);
     return (hash >> (32 + 4 * (depth - 1))) & 64'hF;
   endfunction
@@ -63,6 +67,7 @@
   // A key of first's bank whose sub-partition path matches first's above depth and parts at it
   function automatic longint unsigned parting_key(longint unsigned hash_seed,
                                                   longint unsigned first, int depth);
+    /*verilator no_inline_task*/
     int bank = rh_hash_bank(rh_hash(hash_seed, first, 0, 0));
     for (longint unsigned candidate = first + 1; candidate < first + 64'd10_000_000; candidate++)
     begin
@@ -81,6 +86,7 @@
   endfunction
 
   function automatic void push_copies(int set, longint unsigned key, int unsigned copies);
+    /*verilator no_inline_task*/
     for (int unsigned i = 0; i < copies; i++) rh_keys_push(set, key, 0);
   endfunction
 
@@ -105,6 +111,7 @@
   // with duplicates and nulls. Returns a side holding the keys of both, to draw probes from.
   function automatic side_t bucket_overflow_builds(int unsigned ring, longint unsigned hash_seed,
                                                    int unsigned rows);
+    /*verilator no_inline_task*/
     int targeted = rh_keys_new();
     int first = domain_keys(rows, rows / 2, 64'h100_0000);
     int second = domain_keys(rows / 2, rows / 4, 64'h200_0000);
@@ -130,6 +137,7 @@
   // Probe keys from both BUILDs, misses and nulls
   function automatic side_t recovery_probe_side(side_t build, int unsigned rows, bit records,
                                                 longint unsigned rowid_start);
+    /*verilator no_inline_task*/
     side_t probe = side_default(probe_keys_from(build.key0, rows, 64));
     rh_keys_set_nulls(probe.key0, 60, next_random64());
     if (records) begin
@@ -479,6 +487,7 @@
   // A recovery long enough to abort or reset in its copies: 20,000 build rows
   function automatic side_t long_recovery(int unsigned ring, longint unsigned hash_seed,
                                           output side_t probe);
+    /*verilator no_inline_task*/
     side_t build = bucket_overflow_builds(ring, hash_seed, 20_000);
     probe = recovery_probe_side(build, 4000, 1'b0, 64'h74_0000);
     return build;

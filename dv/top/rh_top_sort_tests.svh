@@ -48,15 +48,18 @@
   // SORT AND SMJ: REFERENCE ARITHMETIC
   // ==========================================================================
   function automatic longint unsigned sort_record_bytes(bit two_keys);
+    /*verilator no_inline_task*/
     return two_keys ? 24 : 16;
   endfunction
 
   function automatic longint unsigned sort_scratch_need(longint unsigned rows, bit two_keys);
+    /*verilator no_inline_task*/
     return rows * (sort_record_bytes(two_keys) + 1) + 128;
   endfunction
 
   function automatic longint unsigned sort_normalize(longint unsigned raw, int unsigned width,
                                                      bit is_signed);
+    /*verilator no_inline_task*/
     longint unsigned mask = (width >= 64) ? ~64'h0 : (64'h1 << width) - 1;
     longint unsigned value = raw & mask;
     if (!is_signed) return value;
@@ -67,6 +70,7 @@
   // Row i of a side: a null key only exists where the input carries null flags, and it is
   // taken as 0. Record keys were normalized with the first key's width and sign.
   function automatic sort_row_t sort_row(side_t side, int index);
+    /*verilator no_inline_task*/
     sort_row_t row;
     bit flags = side.records ? side.record_nulls : side.nulls;
     int unsigned width1 = side.records ? side.width0 : side.width1;
@@ -88,10 +92,12 @@
 
   // (key 0 not null, key 0, key 1 not null, key 1, row identifier) as one unsigned number
   function automatic bit [193:0] sort_tuple(sort_row_t row);
+    /*verilator no_inline_task*/
     return {~row.null0, row.key0, ~row.null1, row.key1, row.rowid};
   endfunction
 
   function automatic longint unsigned smj_bytes(side_t probe, side_t build, int join_kind);
+    /*verilator no_inline_task*/
     int unsigned groups[bit [127:0]];
     longint unsigned total = 0;
     for (int i = 0; i < rh_keys_count(build.key0); i++) begin
@@ -122,6 +128,7 @@
   // Keys of one column below a domain (0 for the whole width), a share of them null
   function automatic int sort_keys(int count, int unsigned width, longint unsigned domain = 0,
                                    int unsigned null_permille = 0);
+    /*verilator no_inline_task*/
     int set = rh_keys_new();
     for (int i = 0; i < count; i++) begin
       longint unsigned value = next_random64();
@@ -135,6 +142,7 @@
 
   // Row identifiers below count / 2, so that some rows are equal in every field
   function automatic int sort_rowids(int count);
+    /*verilator no_inline_task*/
     int set = rh_keys_new();
     for (int i = 0; i < count; i++) rh_keys_push(set, next_random() % (count / 2 + 1), 0);
     return set;
@@ -142,6 +150,7 @@
 
   function automatic side_t sort_page_side(int key0, int unsigned width0, bit signed0,
                                            bit nulls = 1'b0);
+    /*verilator no_inline_task*/
     side_t side = side_default(key0, width0);
     side.signed0 = signed0;
     side.nulls = nulls;
@@ -152,6 +161,7 @@
 
   function automatic side_t sort_record_side(int key0, int unsigned width0, bit signed0,
                                              bit nulls = 1'b0);
+    /*verilator no_inline_task*/
     side_t side = side_default(key0, width0);
     side.signed0 = signed0;
     side.records = 1'b1;
@@ -162,6 +172,7 @@
 
   // Side B of an SMJ, laid out as place_side_a lays out side A
   function automatic longint unsigned sort_place_side_b(longint unsigned param, side_t side);
+    /*verilator no_inline_task*/
     longint unsigned config_bits = 0;
     longint unsigned address;
     longint unsigned bytes;
@@ -198,6 +209,7 @@
   endfunction
 
   function automatic longint unsigned sort_buffer(longint unsigned bytes);
+    /*verilator no_inline_task*/
     longint unsigned address = allocate(bytes == 0 ? 64 : bytes);
     rh_mem_fill(address, (bytes + 63) & ~64'h3F, SORT_FILL);
     return address;
@@ -205,6 +217,7 @@
 
   // Registers the job and the exact extent of every buffer it may write.
   function automatic void sort_register(sort_job_t job);
+    /*verilator no_inline_task*/
     u_monitor.add_region(job.descriptor, job.output_address, job.output_bytes);
     if (job.output_nulls) u_monitor.add_region(job.descriptor, job.nulls_address, job.nulls_bytes);
     u_monitor.add_region(job.descriptor, job.scratch_address, job.scratch_bytes);
@@ -219,6 +232,7 @@
                                                 int expect_code = CODE_SUCCESS,
                                                 int short_buffer = SORT_SHORT_NONE,
                                                 longint scratch_bytes = -1);
+    /*verilator no_inline_task*/
     longint unsigned param = new_param(64'h50F7);
     longint unsigned rows = rh_keys_count(side.key0);
     bit two_keys = side.key1 >= 0;
@@ -256,6 +270,7 @@
   function automatic longint unsigned post_smj(int unsigned ring, side_t probe, side_t build,
                                                int join_kind, int expect_code = CODE_SUCCESS,
                                                int short_buffer = SORT_SHORT_NONE);
+    /*verilator no_inline_task*/
     longint unsigned param = new_param(64'h53A1);
     bit two_keys = probe.key1 >= 0;
     longint unsigned need_a = sort_scratch_need(rh_keys_count(probe.key0), two_keys);
@@ -291,6 +306,7 @@
   // Every input row leaves exactly once: the records of output 0 (with their null flags when
   // output 2 has them) must be the multiset of input rows, and in the specification's order.
   function automatic void sort_check_output(sort_job_t job);
+    /*verilator no_inline_task*/
     int unsigned counts[bit [193:0]];
     bit two_keys = job.side.key1 >= 0;
     longint unsigned size = sort_record_bytes(two_keys);
@@ -339,6 +355,7 @@
 
   // Output checks of the SORTs that have been checked against the model
   function automatic void sort_check_done();
+    /*verilator no_inline_task*/
     longint unsigned waiting[$];
     foreach (sort_pending[i]) begin
       longint unsigned descriptor = sort_pending[i];
@@ -544,6 +561,7 @@
   // Null keys, zero keys and all-ones keys and row identifiers in one record stream, so that
   // real records look like whatever the merge tree uses to mark the end of a run.
   function automatic side_t sort_extreme_side(int count, bit two_keys);
+    /*verilator no_inline_task*/
     int key0 = rh_keys_new();
     int key1 = rh_keys_new();
     int rowid = rh_keys_new();
@@ -705,6 +723,7 @@
   // ==========================================================================
   // A two-pass SORT whose merge passes last long enough to be hit in the middle
   function automatic side_t sort_long_side();
+    /*verilator no_inline_task*/
     side_t side = sort_page_side(sort_keys(12_000, 64), 64, 1'b0);
     side.rows_per_page = 2048;
     return side;

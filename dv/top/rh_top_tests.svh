@@ -4,6 +4,7 @@
   int unsigned random_state = 1;
 
   function automatic int unsigned next_random();
+    /*verilator no_inline_task*/
     random_state ^= random_state << 13;
     random_state ^= random_state >> 17;
     random_state ^= random_state << 5;
@@ -11,11 +12,13 @@
   endfunction
 
   function automatic longint unsigned next_random64();
+    /*verilator no_inline_task*/
     return {next_random(), next_random()};
   endfunction
 
   // Build keys drawn from a small domain so that probes find duplicates and misses.
   function automatic int domain_keys(int count, int unsigned domain, longint unsigned offset);
+    /*verilator no_inline_task*/
     int set = rh_keys_new();
     for (int i = 0; i < count; i++) rh_keys_push(set, offset + next_random() % domain, 0);
     return set;
@@ -23,12 +26,14 @@
 
   function automatic int sequential_keys(int count, longint unsigned start,
                                          longint unsigned step);
+    /*verilator no_inline_task*/
     int set = rh_keys_new();
     rh_keys_gen_sequential(set, count, start, step);
     return set;
   endfunction
 
   function automatic int uniform_keys(int count, longint unsigned key_seed);
+    /*verilator no_inline_task*/
     int set = rh_keys_new();
     rh_keys_gen_uniform(set, count, key_seed);
     return set;
@@ -36,6 +41,7 @@
 
   // Half of the probe keys come from the build set and half are new.
   function automatic int probe_keys_from(int build, int count, int unsigned width);
+    /*verilator no_inline_task*/
     int set = rh_keys_new();
     int build_count = rh_keys_count(build);
     for (int i = 0; i < count; i++) begin
@@ -54,6 +60,7 @@
   // JOB HELPERS
   // ==========================================================================
   function automatic bit status_done(longint unsigned descriptor);
+    /*verilator no_inline_task*/
     return u_monitor.descriptors.exists(descriptor) && u_monitor.descriptors[descriptor].status_done;
   endfunction
 
@@ -81,6 +88,7 @@
   endtask
 
   function automatic side_t with_rowids(side_t side, longint unsigned start);
+    /*verilator no_inline_task*/
     side.rowid = sequential_keys(rh_keys_count(side.key0), start, 3);
     return side;
   endfunction
@@ -783,6 +791,7 @@
   // ==========================================================================
   // Picks distinct keys whose greedy two-choice placement fills every way exactly.
   function automatic int capacity_keys(longint unsigned hash_seed);
+    /*verilator no_inline_task*/
     int set = rh_keys_new();
     byte unsigned fill[16][2][256];
     int unsigned placed = 0;
@@ -897,6 +906,7 @@
   // the OWN bits are cleared in memory as well.
   function automatic void revoke(bit [NUM_RINGS-1:0] rings, bit clear_own,
                                  bit close_buffers = 1'b0);
+    /*verilator no_inline_task*/
     foreach (jobs[descriptor]) begin
       if (!jobs[descriptor].checked && rings[jobs[descriptor].ring]) begin
         u_monitor.revoke(descriptor);
@@ -908,6 +918,7 @@
   endfunction
 
   function automatic int unsigned pending_jobs();
+    /*verilator no_inline_task*/
     int unsigned total = 0;
     foreach (jobs[descriptor]) if (!jobs[descriptor].checked && !jobs[descriptor].revoked) total++;
     return total;
@@ -1226,6 +1237,7 @@
   endtask
 
   function automatic longint unsigned completion_b_time(longint unsigned descriptor);
+    /*verilator no_inline_task*/
     foreach (u_monitor.completions[i]) begin
       if (u_monitor.completions[i].address == descriptor) return u_monitor.completions[i].stamp;
     end

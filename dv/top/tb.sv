@@ -312,6 +312,7 @@ module tb;
   endfunction
 
   function automatic void note(string text);
+    /*verilator no_inline_task*/
     $display("[%0d] %s", cycle, text);
   endfunction
 
@@ -332,11 +333,13 @@ module tb;
   int unsigned     axil_r_seen = 0;
 
   function automatic logic [15:0] ring_reg(int unsigned ring, logic [15:0] offset);
+    /*verilator no_inline_task*/
     return RING_BLOCK + RING_STRIDE * 16'(ring) + offset;
   endfunction
 
   // Ring index of a register address, or -1 for a global register
   function automatic int ring_of(logic [15:0] address);
+    /*verilator no_inline_task*/
     if (address < RING_BLOCK || address >= RING_BLOCK + RING_STRIDE * NUM_RINGS) return -1;
     return int'((address - RING_BLOCK) / RING_STRIDE);
   endfunction
@@ -450,6 +453,7 @@ module tb;
 
   function automatic longint unsigned allocate(longint unsigned bytes,
                                                longint unsigned align = 64);
+    /*verilator no_inline_task*/
     longint unsigned address = (heap_next + align - 1) & ~(align - 1);
     heap_next = address + ((bytes + 63) & ~64'h3F) + 64;  // a guard line between buffers
     return address;
@@ -578,6 +582,7 @@ module tb;
   } side_t;
 
   function automatic side_t side_default(int key0, int unsigned width = 64);
+    /*verilator no_inline_task*/
     side_t side;
     side.key0 = key0;
     side.key1 = -1;
@@ -598,6 +603,7 @@ module tb;
   function automatic longint unsigned place_column(int set, int unsigned width, bit nulls,
                                                    int unsigned rows_per_page,
                                                    output longint unsigned bytes);
+    /*verilator no_inline_task*/
     longint unsigned address;
     bytes = rh_column_bytes(rh_keys_count(set), width, nulls, rows_per_page);
     address = allocate(bytes);
@@ -607,6 +613,7 @@ module tb;
 
   // Places side A of a job and returns its configuration bits.
   function automatic longint unsigned place_side_a(longint unsigned param, side_t side);
+    /*verilator no_inline_task*/
     longint unsigned config_bits = 0;
     longint unsigned address;
     longint unsigned bytes;
@@ -650,6 +657,7 @@ module tb;
   int unsigned table_counts[pair_t];
 
   function automatic pair_t normalized_pair(side_t side, int index, output bit is_null);
+    /*verilator no_inline_task*/
     longint unsigned key0;
     longint unsigned key1 = 0;
     is_null = rh_keys_is_null(side.key0, index) != 0;
@@ -664,6 +672,7 @@ module tb;
   endfunction
 
   function automatic void table_add(side_t side, bit new_table);
+    /*verilator no_inline_task*/
     if (new_table) table_counts.delete();
     for (int i = 0; i < rh_keys_count(side.key0); i++) begin
       bit is_null;
@@ -676,6 +685,7 @@ module tb;
   endfunction
 
   function automatic longint unsigned probe_bytes(side_t side, int join_kind);
+    /*verilator no_inline_task*/
     longint unsigned total = 0;
     for (int i = 0; i < rh_keys_count(side.key0); i++) begin
       bit is_null;
@@ -691,6 +701,7 @@ module tb;
   endfunction
 
   function automatic longint unsigned new_param(longint unsigned hash_seed);
+    /*verilator no_inline_task*/
     longint unsigned param = allocate(512);
     rh_param_clear(param);
     rh_param_set_seed(param, hash_seed);
@@ -707,6 +718,7 @@ module tb;
                                                       bit ioc = 1'b0, bit new_table = 1'b0,
                                                       bit release_table = 1'b0,
                                                       int expect_code = -1);
+    /*verilator no_inline_task*/
     job_t job;
     longint unsigned control;
     control = rh_desc_control(opcode, join_kind, ioc, ring_chain[ring], new_table, release_table);
@@ -750,6 +762,7 @@ module tb;
                                                longint unsigned output_bytes, bit ioc = 1'b0,
                                                bit new_table = 1'b0, bit release_table = 1'b0,
                                                int expect_code = -1);
+    /*verilator no_inline_task*/
     longint unsigned descriptor;
     longint unsigned next = 0;
     if (ring_chain[ring]) begin
@@ -769,6 +782,7 @@ module tb;
   function automatic longint unsigned post_build(int unsigned ring, side_t side,
                                                  longint unsigned hash_seed, bit new_table,
                                                  bit ioc = 1'b0, int expect_code = -1);
+    /*verilator no_inline_task*/
     longint unsigned param = new_param(hash_seed);
     rh_param_set_config(param, place_side_a(param, side));
     return post_job(ring, OP_BUILD, JOIN_INNER, param, 0, 0, ioc, new_table, 1'b0, expect_code);
@@ -779,6 +793,7 @@ module tb;
                                                  bit release_table, bit ioc = 1'b0,
                                                  int expect_code = -1,
                                                  longint unsigned extra_bytes = 0);
+    /*verilator no_inline_task*/
     longint unsigned param = new_param(hash_seed);
     longint unsigned bytes = probe_bytes(side, join_kind) + extra_bytes;
     longint unsigned output_address = allocate(bytes == 0 ? 64 : bytes);
@@ -793,6 +808,7 @@ module tb;
   // ==========================================================================
   // Checks one completed job against the model, in completion order.
   function automatic void check_job(longint unsigned descriptor);
+    /*verilator no_inline_task*/
     job_t job;
     int id;
     int mismatches;
@@ -931,9 +947,11 @@ module tb;
     $finish;
   endtask
 
-  // Every task of the bench carries no_inline_task, so that Verilator compiles it once as a
-  // C++ function of its own. Inlined, each test became one coroutine of several megabytes,
-  // which the C++ compiler cannot split and which held up the whole build.
+  // Every task and function of the bench carries no_inline_task, so that Verilator compiles it
+  // once as a C++ function of its own. Inlined, each test became one coroutine of several
+  // megabytes, which the C++ compiler cannot split and which held up the whole build. The
+  // functions that the always blocks call (error, report_progress) stay inline, because
+  // Verilator orders an always block by the variables it sees in its own body.
   `include "rh_top_tests.svh"
   `include "rh_top_part_tests.svh"
   `include "rh_top_sort_tests.svh"
