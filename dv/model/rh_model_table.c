@@ -13,6 +13,8 @@ typedef struct {
   rh_u64 key1;
   int head;  // first build row of the key
   int tail;
+  int duplicates;
+  int closed;  // no chunk was left when the key filled its last one
 } rh_entry_t;
 
 typedef struct {
@@ -28,7 +30,8 @@ static int table_builds = 0;
 static int choice_policy = RH_CHOICE_LESS_FULL;
 static int bucket_fill[RH_BANKS][2][RH_BUCKETS];
 static int bucket_way[RH_BANKS][2][RH_BUCKETS][RH_WAYS];
-static int overflow_fill[RH_BANKS];
+static int chunks_taken[RH_BANKS];
+static int overflow_rows_held[RH_BANKS];
 static rh_entry_t *entries = NULL;
 static int entry_count = 0;
 static int entry_capacity = 0;
@@ -38,7 +41,8 @@ static int build_row_capacity = 0;
 
 void rh_table_clear(void) {
   memset(bucket_fill, 0, sizeof bucket_fill);
-  memset(overflow_fill, 0, sizeof overflow_fill);
+  memset(chunks_taken, 0, sizeof chunks_taken);
+  memset(overflow_rows_held, 0, sizeof overflow_rows_held);
   entry_count = 0;
   build_row_count = 0;
 }
@@ -140,13 +144,25 @@ int rh_table_insert(rh_u64 seed, int two_keys, rh_u64 key0, rh_u64 key1, rh_u64 
   for (half = 0; half < 2 && found < 0; half++) found = entry_find(bank, half, bucket[half], key0, key1);
 
   // DUPLICATE
+  // The first duplicate takes a chunk, and the one that fills a chunk takes the key's next
+  // chunk at once, so a key can hold an empty chunk while other keys of its bank run out.
   if (found >= 0) {
+    rh_entry_t *entry = &entries[found];
     int row;
-    if (overflow_fill[bank] == RH_OVERFLOW_ROWS) return 1;
-    overflow_fill[bank]++;
+    if (entry->closed) return 1;
+    if (entry->duplicates == 0) {
+      if (chunks_taken[bank] == RH_CHUNKS) return 1;
+      chunks_taken[bank]++;
+    }
+    entry->duplicates++;
+    overflow_rows_held[bank]++;
+    if (entry->duplicates % RH_CHUNK_ROWS == 0) {
+      if (chunks_taken[bank] == RH_CHUNKS) entry->closed = 1;
+      else chunks_taken[bank]++;
+    }
     row = build_row_add(key0, key1, rowid);
-    build_rows[entries[found].tail].next = row;
-    entries[found].tail = row;
+    build_rows[entry->tail].next = row;
+    entry->tail = row;
     return 0;
   }
 
@@ -171,6 +187,8 @@ int rh_table_insert(rh_u64 seed, int two_keys, rh_u64 key0, rh_u64 key1, rh_u64 
     entries[entry_count].key1 = key1;
     entries[entry_count].head = row;
     entries[entry_count].tail = row;
+    entries[entry_count].duplicates = 0;
+    entries[entry_count].closed = 0;
     bucket_way[bank][chosen][bucket[chosen]][bucket_fill[bank][chosen][bucket[chosen]]++] = entry_count;
     entry_count++;
     return 0;
@@ -231,7 +249,7 @@ void rh_table_entry_counts(int *keys, int *overflow_rows) {
   int bank;
   *keys = entry_count;
   *overflow_rows = 0;
-  for (bank = 0; bank < RH_BANKS; bank++) *overflow_rows += overflow_fill[bank];
+  for (bank = 0; bank < RH_BANKS; bank++) *overflow_rows += overflow_rows_held[bank];
 }
 
 int rh_table_bucket_fill(int bank, int half, int bucket) { return bucket_fill[bank][half][bucket]; }

@@ -11,7 +11,8 @@ enum {
   RH_BANKS = 16,
   RH_BUCKETS = 256,
   RH_WAYS = 8,
-  RH_OVERFLOW_ROWS = 2048,
+  RH_CHUNKS = 512,    // overflow chunks per bank
+  RH_CHUNK_ROWS = 4,  // row identifiers per chunk
   RH_MAX_BUILDS = 8
 };
 

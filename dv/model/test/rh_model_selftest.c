@@ -452,6 +452,120 @@ static void capacity_test(void) {
 }
 
 // ============================================================================
+// OVERFLOW CHUNKS SHARED BY SEVERAL KEYS
+// ============================================================================
+static const rh_u64 CHUNK_SEED = 0x5EED;
+
+// Keys of one bank, which share its 512 overflow chunks
+static void same_bank_keys(rh_u64 *keys, int count) {
+  rh_u64 candidate = 1000;
+  int bank = rh_hash_bank(rh_hash(CHUNK_SEED, candidate, 0, 0));
+  int found = 0;
+  for (; found < count; candidate++) {
+    if (rh_hash_bank(rh_hash(CHUNK_SEED, candidate, 0, 0)) == bank) keys[found++] = candidate;
+  }
+}
+
+// Rows of keys[i] repeated copies[i] times, key by key, with row identifiers from base
+static rh_u64 chunk_block(int index, const rh_u64 *keys, const int *copies, int count, rh_u64 base) {
+  int set = rh_keys_new();
+  rh_u64 block = param_block(index);
+  rh_u64 column = DATA_BASE + 0x100000 * (rh_u64)index;
+  int i;
+  int j;
+  for (i = 0; i < count; i++) {
+    for (j = 0; j < copies[i]; j++) rh_keys_push(set, keys[i], 0);
+  }
+  rh_param_clear(block);
+  rh_param_set_config(block, 0);
+  rh_param_set_seed(block, CHUNK_SEED);
+  rh_param_set_rowid_base(block, 0, base);
+  rh_param_set_column(block, 0, 0, column, rh_column_write(column, set, 64, 0, 512));
+  return block;
+}
+
+static int chunk_build(int index, int new_table, const rh_u64 *keys, const int *copies, int count,
+                       rh_u64 base) {
+  rh_u64 block = chunk_block(index, keys, copies, count, base);
+  post_job(index, RH_OP_BUILD, 0, new_table, 0, block, 0);
+  return rh_job_predict(5, rh_ring_desc_address(RING_BASE, index), 0);
+}
+
+// Worked by hand from the rules of the overflow region. K1 with 4 duplicates holds two
+// chunks (the 4th fills the first and takes the second), K2 with 1 holds one, and K3 with
+// 2,036 holds the other 509, so every chunk is taken although the bank holds 2,041
+// duplicates. K1 and K2 can then fill their open chunks, and the duplicate that fills each
+// closes its chain. A first duplicate of K4 finds no chunk.
+static void chunk_rule_test(void) {
+  rh_u64 keys[5];
+  static const int first_copies[3] = {5, 2, 2037};
+  static const int second_copies[3] = {3, 2, 1};
+  static const int third_copies[2] = {1, 1};
+  static const int probe_copies[5] = {1, 1, 1, 1, 1};
+  static const rh_u64 k1_rowids[9] = {0x1000, 0x1001, 0x1002, 0x1003, 0x1004, 0x2000, 0x2001, 0x2002, 0x3000};
+  int over_copies[3] = {5, 2, 2038};
+  rh_u64 block;
+  int job;
+  int i;
+  rh_mem_reset();
+  rh_model_reset();
+  same_bank_keys(keys, 5);
+
+  // TAKING EVERY CHUNK
+  job = chunk_build(0, 1, keys, first_copies, 3, 0x1000);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_flags(job) == 0 && rh_job_rows_out(job) == 2044,
+         "512 chunks for three keys, code 0x%x flags 0x%x rows %llu", rh_job_code(job), rh_job_flags(job),
+         rh_job_rows_out(job));
+  job = chunk_build(1, 0, keys + 0, second_copies, 2, 0x2000);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_flags(job) == 0, "open chunks of K1 and K2 take rows, flags 0x%x",
+         rh_job_flags(job));
+  {
+    rh_u64 k4[1];
+    int one[1] = {1};
+    k4[0] = keys[3];
+    job = chunk_build(2, 0, k4, one, 1, 0x2100);
+    EXPECT(rh_job_flags(job) == 0, "a new key takes a way with every chunk taken, flags 0x%x", rh_job_flags(job));
+  }
+  job = chunk_build(3, 0, keys, third_copies, 2, 0x3000);
+  EXPECT(rh_job_flags(job) == 0 && rh_job_rows_out(job) == 2, "the duplicates that fill the last chunks fit, flags 0x%x",
+         rh_job_flags(job));
+
+  // PROBE OF EVERY KEY AND A MISS
+  block = chunk_block(4, keys, probe_copies, 5, 0x9000);
+  rh_param_set_output(block, RH_OUT_0, 0, 0x10000);
+  post_job(4, RH_OP_PROBE, RH_JOIN_INNER, 0, 0, block, OUTPUT_BASE);
+  job = rh_job_predict(5, rh_ring_desc_address(RING_BASE, 4), 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_rows_out(job) == 9 + 5 + 2037 + 1,
+         "PROBE after the chains closed, code 0x%x rows %llu", rh_job_code(job), rh_job_rows_out(job));
+  for (i = 0; i < 9; i++) {
+    rh_u64 build_rowid = 0;
+    int b;
+    for (b = 7; b >= 0; b--) build_rowid = (build_rowid << 8) | (rh_u64)rh_job_output_byte(job, 16 * (rh_u64)i + 8 + (rh_u64)b);
+    EXPECT(build_rowid == k1_rowids[i], "K1 match %d is build row 0x%llx", i, build_rowid);
+  }
+
+  // CLOSED CHAINS AND NO FREE CHUNK
+  job = chunk_build(5, 0, keys, third_copies, 1, 0x4000);
+  EXPECT(rh_job_flags(job) == RH_FLAG_TABLE_OVERFLOW, "a duplicate of K1 after its chain closed overflows, flags 0x%x",
+         rh_job_flags(job));
+  rh_model_reset();
+  job = chunk_build(0, 1, keys, first_copies, 3, 0x1000);
+  {
+    rh_u64 k4[1];
+    int two[1] = {2};
+    k4[0] = keys[3];
+    job = chunk_build(1, 0, k4, two, 1, 0x5000);
+    EXPECT(rh_job_flags(job) == RH_FLAG_TABLE_OVERFLOW && rh_job_rows_out(job) == 1,
+           "the first duplicate of K4 finds no chunk, flags 0x%x rows %llu", rh_job_flags(job), rh_job_rows_out(job));
+  }
+  rh_model_reset();
+  job = chunk_build(0, 1, keys, over_copies, 3, 0x1000);
+  EXPECT(rh_job_flags(job) == RH_FLAG_TABLE_OVERFLOW && rh_job_rows_out(job) == 2044,
+         "the 2,037th duplicate of K3 overflows, flags 0x%x rows %llu", rh_job_flags(job), rh_job_rows_out(job));
+  rh_model_reset();
+}
+
+// ============================================================================
 // SORT AND PARTITION
 // ============================================================================
 static void reference_test(void) {
@@ -2124,6 +2238,7 @@ int rh_model_selftest(void) {
   join_test();
   record_test();
   capacity_test();
+  chunk_rule_test();
   reference_test();
   random_join_test(1);
   random_join_test(2);
