@@ -270,6 +270,7 @@ int rh_job_predict(int ring, rh_u64 descriptor, int chain_mode);
 // rh_model_table_invalidate.
 int rh_job_predict_forced(int ring, rh_u64 descriptor, int chain_mode, int code);
 void rh_job_expect_corrected(int job, int corrected);  // 1 or 0, -1 for either; default 0
+void rh_job_expect_error_address(int job, rh_u64 address);  // a forced failure's ERROR_ADDRESS
 int rh_job_code(int job);
 int rh_job_flags(int job);
 int rh_job_detail(int job);

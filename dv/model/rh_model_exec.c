@@ -817,6 +817,15 @@ void rh_job_expect_corrected(int id, int corrected) {
   if (job) job->corrected = corrected;
 }
 
+// The model cannot see where an injected error was found, so a test that knows names it.
+void rh_job_expect_error_address(int id, rh_u64 address) {
+  rh_job_t *job = job_get(id);
+  if (!job) return;
+  job->error_address = address;
+  job->care |= FIELD_ERROR_ADDRESS;
+  job->guessed &= ~FIELD_ERROR_ADDRESS;
+}
+
 int rh_job_code(int id) {
   rh_job_t *job = job_get(id);
   return job ? job->code : -1;

@@ -180,6 +180,8 @@ package rh_model_pkg;
                                                     input longint unsigned descriptor,
                                                     input int chain_mode, input int code);
   import "DPI-C" function void rh_job_expect_corrected(input int job, input int corrected);
+  import "DPI-C" function void rh_job_expect_error_address(input int job,
+                                                            input longint unsigned address);
   import "DPI-C" function int rh_job_code(input int job);
   import "DPI-C" function int rh_job_flags(input int job);
   import "DPI-C" function int rh_job_detail(input int job);

@@ -771,6 +771,109 @@
     check_jobs_done();
   endtask
 
+  // A quarter of the rows selected: 8 rows of 8 bytes come in per beat and 2 records of 16
+  // bytes leave, with 1 byte of bitmap, so the output stays under the 64 bytes per cycle of
+  // the write port and the input side sets the rate. The input is timed on the column's own
+  // read beats, header and trailer lines included, so the read latency does not count.
+  task automatic test_filter_rate_quarter();
+    side_t side = side_default(uniform_keys(65_536, 64'hF118));
+    op_job_t job;
+    longint unsigned column;
+    longint unsigned column_bytes;
+    int watch;
+    real input_rate;
+    real rate;
+    engine_enable();
+    setup_ring(0, 8);
+    side.rows_per_page = 4096;
+    job = op_job_default(side);
+    job.opcode = OP_FILTER;
+    job.bitmap = 1'b1;
+    job.predicate[0] = predicate_new(COLUMN_KEY0, PREDICATE_RANGE, 0, 64'h3FFF_FFFF_FFFF_FFFF);
+    void'(post_op(0, job, '{0, 0, 0}, CODE_SUCCESS));
+    column = rh_param_word(jobs[op_jobs[$].descriptor].param, 4);
+    column_bytes = rh_param_word(jobs[op_jobs[$].descriptor].param, 5);
+    watch = u_mem.add_watch(column, column + column_bytes);
+    rate_low = op_jobs[$].address[0];
+    rate_high = rate_low + op_jobs[$].capacity[0];
+    rate_first = 0;
+    rate_bytes = 0;
+    doorbell(0);
+    complete_op_jobs(1, 2_000_000);
+
+    if (rate_bytes == 0 || u_mem.watch_last_read[watch] <= u_mem.watch_first_read[watch]) begin
+      error("the FILTER read or wrote nothing, so its rate is not measured");
+    end else begin
+      input_rate = real'(column_bytes) /
+          real'(u_mem.watch_last_read[watch] - u_mem.watch_first_read[watch] + 1);
+      rate = 65_536.0 / real'(rate_last - u_mem.watch_first_read[watch] + 1);
+      $display("MEASURE filter_input_bytes_per_cycle_quarter %0.2f (selected %0d of 65536)",
+               input_rate, rh_mem_read_u64(op_jobs[$].descriptor + 16));
+      $display("MEASURE filter_rows_per_cycle_quarter %0.2f, first read to last record", rate);
+      if (input_rate < 64.0) begin
+        error($sformatf("FILTER input %0.2f bytes per cycle with its output under the port rate, target 64",
+                        input_rate));
+      end
+    end
+    check_jobs_done();
+  endtask
+
+  // Predicates that would hold on the value 0 never hold on a null, which reads as 0. Key 0,
+  // key 1 and the filter column carry zeros and nulls, from pages and from records.
+  function automatic int zero_keys(int count, int unsigned width);
+    int set = rh_keys_new();
+    longint unsigned values[4] = '{0, 1, 2, 64'hFF};
+    for (int i = 0; i < count; i++) rh_keys_push(set, values[next_random() % 4], 0);
+    rh_keys_mask(set, width);
+    rh_keys_set_nulls(set, 300, next_random64());
+    return set;
+  endfunction
+
+  task automatic test_filter_nulls();
+    int posted = 0;
+    engine_enable();
+    setup_ring(0, 16);
+    for (int records = 0; records < 2; records++) begin
+      for (int column = 0; column < (records ? 2 : 3); column++) begin
+        for (int op = 0; op < 4; op++) begin
+          int unsigned width = records ? 32 : 16;
+          side_t side = side_default(zero_keys(180, width), width);
+          op_job_t job;
+          side.key1 = zero_keys(180, width);
+          side.signed0 = records;
+          side.signed1 = records;
+          side.nulls = !records;
+          side.records = records;
+          side.record_nulls = records;
+          side.rows_per_page = 61;
+          job = op_job_default(side);
+          job.opcode = OP_FILTER;
+          if (!records) begin
+            job.filter = zero_keys(180, width);
+            job.filter_width = width;
+            job.filter_nulls = 1'b1;
+          end
+          case (op)
+            PREDICATE_RANGE:   job.predicate[op] = predicate_new(column, op, 0, 64'h1);
+            PREDICATE_EQUAL:   job.predicate[op] = predicate_new(column, op, 0, 0);
+            PREDICATE_UNEQUAL: job.predicate[op] = predicate_new(column, op, 64'h2, 0);
+            default: begin
+              job.set_value[0] = 64'h2;
+              job.set_value[1] = 0;
+              job.predicate[op] = predicate_new(column, op, 0, 64'h2);
+            end
+          endcase
+          job.output_nulls = 1'b1;
+          void'(post_op(0, job, '{0, 0, 0}, CODE_SUCCESS));
+          posted++;
+        end
+      end
+      doorbell(0);
+      complete_op_jobs(records ? 8 : 12);
+    end
+    check_jobs_done();
+  endtask
+
   // ==========================================================================
   // 27. FILTER PREDICATES
   // ==========================================================================
@@ -1101,6 +1204,8 @@
       "filter_predicates":  fork test_filter_predicates(); join
       "filter_outputs":     fork test_filter_outputs(); join
       "filter_rate":        fork test_filter_rate(); join
+      "filter_rate_quarter": fork test_filter_rate_quarter(); join
+      "filter_nulls":       fork test_filter_nulls(); join
       "filter_errors":      fork test_op_errors(OP_FILTER); join
       default:              found = 1'b0;
     endcase

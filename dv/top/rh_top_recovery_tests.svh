@@ -298,6 +298,94 @@
     check_jobs_done();
   endtask
 
+  // One random key 2,100 times among keys of other sub-partitions, probed from records with a
+  // null array, for one join type per run.
+  task automatic test_recovery_smj_fallback_join(int join_kind);
+    longint unsigned hash_seed = 64'h5A1F + 64'(join_kind);
+    longint unsigned heavy = next_random64();
+    int key = rh_keys_new();
+    side_t build;
+    side_t probe = side_default(rh_keys_new());
+    engine_enable();
+    setup_ring(0, 16);
+    push_copies(key, heavy, 2100);
+    rh_keys_append(key, domain_keys(600, 400, 64'hA000));
+    rh_keys_shuffle(key, 64'(seed) + 11);
+    rh_keys_set_nulls(key, 20, 64'(seed) + 12);
+    build = with_rowids(side_default(key), 64'h4_0000);
+    build.nulls = 1'b1;
+    build.rows_per_page = 257;
+    void'(recovery_build(0, build, hash_seed, 1'b1));
+    doorbell(0);
+    complete_jobs(1);
+    if (!last_job_flags[0]) error("no TABLE_OVERFLOW on 2,100 copies of one key");
+
+    // The heavy key, other stored keys, misses and nulls, in record form
+    for (int i = 0; i < 20; i++) rh_keys_push(probe.key0, heavy, 0);
+    rh_keys_append(probe.key0, probe_keys_from(key, 120, 64));
+    for (int i = 0; i < 5; i++) rh_keys_push(probe.key0, 0, 1);
+    rh_keys_shuffle(probe.key0, 64'(seed) + 13);
+    probe.records = 1'b1;
+    probe.record_nulls = 1'b1;
+    probe.rowid = sequential_keys(rh_keys_count(probe.key0), 64'h7_0000, 64'hFFFF_FFFF_FFFF_FFF9);
+    void'(recovery_probe(0, probe, hash_seed, join_kind, CODE_SUCCESS, 1'b1));
+    doorbell(0);
+    complete_jobs(1, 2_000_000);
+    expect_recovered(FLAG_RECOVERED | FLAG_SMJ_FALLBACK);
+    expect_depth(3, 1'b1);
+    check_jobs_done();
+  endtask
+
+  // Four keys of one bank: F (2,100 copies) and G (1,000) share their path to depth 2 and part
+  // at depth 3, H (500) parts from them at depth 2 and I (300) at depth 1. Only F's depth-3
+  // sub-partition falls back to sort-merge, and G's is joined through the table.
+  task automatic test_recovery_smj_fallback_partial();
+    longint unsigned hash_seed = 64'h5A2E;
+    longint unsigned heavy = 64'h0F0F_0000 + 64'(seed);
+    longint unsigned third = parting_key(hash_seed, heavy, 3);
+    longint unsigned second = parting_key(hash_seed, heavy, 2);
+    longint unsigned first = parting_key(hash_seed, heavy, 1);
+    int key = rh_keys_new();
+    int joins[2] = '{JOIN_INNER, JOIN_ANTI};
+    side_t build;
+    side_t probe = side_default(rh_keys_new());
+    engine_enable();
+    setup_ring(0, 16);
+    push_copies(key, heavy, 2100);
+    push_copies(key, third, 1000);
+    push_copies(key, second, 500);
+    push_copies(key, first, 300);
+    rh_keys_append(key, domain_keys(300, 200, 64'hB000));
+    rh_keys_shuffle(key, 64'(seed) + 21);
+    build = with_rowids(side_default(key), 64'h5_0000);
+    build.rows_per_page = 411;
+    void'(recovery_build(0, build, hash_seed, 1'b1));
+    doorbell(0);
+    complete_jobs(1);
+    if (!last_job_flags[0]) error("no TABLE_OVERFLOW on the BUILD of four heavy keys");
+
+    for (int i = 0; i < 6; i++) begin
+      rh_keys_push(probe.key0, heavy, 0);
+      rh_keys_push(probe.key0, third, 0);
+      rh_keys_push(probe.key0, second, 0);
+      rh_keys_push(probe.key0, first, 0);
+    end
+    rh_keys_append(probe.key0, probe_keys_from(key, 100, 64));
+    rh_keys_shuffle(probe.key0, 64'(seed) + 22);
+    rh_keys_set_nulls(probe.key0, 30, 64'(seed) + 23);
+    probe = with_rowids(probe, 64'h8_0000);
+    probe.nulls = 1'b1;
+    probe.rows_per_page = 50;
+    foreach (joins[j]) begin
+      void'(recovery_probe(0, probe, hash_seed, joins[j], CODE_SUCCESS, j == 1));
+      doorbell(0);
+      complete_jobs(1, 2_000_000);
+      expect_recovered(FLAG_RECOVERED | FLAG_SMJ_FALLBACK);
+      expect_depth(3, 1'b1);
+    end
+    check_jobs_done();
+  endtask
+
   // The table at capacity probed directly, then the same keys and one more through recovery
   task automatic test_recovery_capacity();
     longint unsigned hash_seed = 64'hCAFE;
@@ -569,6 +657,9 @@
       "recovery_depth2":       fork test_recovery_depth(2); join
       "recovery_depth3":       fork test_recovery_depth(3); join
       "recovery_smj_fallback": fork test_recovery_smj_fallback(); join
+      "recovery_smj_fallback_semi": fork test_recovery_smj_fallback_join(JOIN_SEMI); join
+      "recovery_smj_fallback_anti": fork test_recovery_smj_fallback_join(JOIN_ANTI); join
+      "recovery_smj_fallback_partial": fork test_recovery_smj_fallback_partial(); join
       "recovery_capacity":     fork test_recovery_capacity(); join
       "recovery_scratch":      fork test_recovery_scratch(); join
       "recovery_overflow":     fork test_recovery_overflow(); join

@@ -223,6 +223,110 @@
     check_jobs_done();
   endtask
 
+  // Several keys of one bank share its 512 overflow chunks. K1 with 4 duplicates holds two
+  // chunks (the 4th takes the second at once), K2 with 1 holds one and K3 with 2,036 holds
+  // the other 509, with 2,041 duplicates stored. K1 and K2 then fill their open chunks and
+  // close their chains, a new key still takes a way, and its first duplicate overflows.
+  // Rows of other banks are mixed in between.
+  function automatic int bank_rows(int set, longint unsigned key, int copies,
+                                   int filler, ref int taken);
+    for (int i = 0; i < copies; i++) begin
+      rh_keys_push(set, key, 0);
+      if (next_random() % 4 == 0 && taken < rh_keys_count(filler)) begin
+        rh_keys_push(set, rh_keys_value(filler, taken), 0);
+        taken++;
+      end
+    end
+    return set;
+  endfunction
+
+  task automatic test_duplicates_several_keys();
+    longint unsigned hash_seed = 64'hC4C4;
+    longint unsigned bank_key[5];
+    int bank = rh_hash_bank(rh_hash(hash_seed, 64'h100, 0, 0));
+    int found = 0;
+    int filler = rh_keys_new();
+    int taken = 0;
+    int set;
+    int joins[3] = '{JOIN_INNER, JOIN_SEMI, JOIN_ANTI};
+    side_t build;
+    side_t probe = side_default(rh_keys_new());
+    engine_enable();
+    setup_ring(0, 16);
+    for (longint unsigned candidate = 64'h100; found < 5; candidate++) begin
+      if (rh_hash_bank(rh_hash(hash_seed, candidate, 0, 0)) == bank) bank_key[found++] = candidate;
+    end
+    while (rh_keys_count(filler) < 1200) begin
+      longint unsigned key = 64'h5_0000 + 64'(next_random() % 800);
+      if (rh_hash_bank(rh_hash(hash_seed, key, 0, 0)) != bank) rh_keys_push(filler, key, 0);
+    end
+
+    // Every chunk taken without an overflow
+    set = rh_keys_new();
+    void'(bank_rows(set, bank_key[0], 5, filler, taken));
+    void'(bank_rows(set, bank_key[1], 2, filler, taken));
+    void'(bank_rows(set, bank_key[2], 2037, filler, taken));
+    build = with_rowids(side_default(set), 64'h1_0000);
+    build.rows_per_page = 333;
+    void'(post_build(0, build, hash_seed, 1'b1, 1'b0, CODE_SUCCESS));
+    table_add(build, 1'b1);
+    doorbell(0);
+    complete_jobs(1);
+    if (last_job_flags != 0) error($sformatf("flags %h with the last chunk taken", last_job_flags));
+
+    // Open chunks of K1 and K2 fill and close, and K4 takes a way
+    set = rh_keys_new();
+    void'(bank_rows(set, bank_key[0], 4, filler, taken));
+    void'(bank_rows(set, bank_key[1], 3, filler, taken));
+    void'(bank_rows(set, bank_key[3], 1, filler, taken));
+    build = with_rowids(side_default(set), 64'h2_0000);
+    void'(post_build(0, build, hash_seed, 1'b0, 1'b0, CODE_SUCCESS));
+    table_add(build, 1'b0);
+    doorbell(0);
+    complete_jobs(1);
+    if (last_job_flags != 0) error($sformatf("flags %h when the open chunks filled", last_job_flags));
+
+    // Every key of the bank, a miss in it, and rows of other banks
+    for (int k = 0; k < 5; k++) begin
+      rh_keys_push(probe.key0, bank_key[k], 0);
+      rh_keys_push(probe.key0, bank_key[k], 0);
+    end
+    for (int i = 0; i < 150; i++) rh_keys_push(probe.key0, 64'h5_0000 + 64'(next_random() % 900), 0);
+    rh_keys_push(probe.key0, 0, 1);
+    rh_keys_shuffle(probe.key0, 64'(seed) + 3);
+    probe = with_rowids(probe, 64'h9_0000);
+    probe.nulls = 1'b1;
+    foreach (joins[j]) void'(post_probe(0, probe, hash_seed, joins[j], 1'b0, 1'b0, CODE_SUCCESS));
+    doorbell(0);
+    complete_jobs(3);
+
+    // K1 past its closed chain, then K4's first duplicate with no chunk left
+    set = rh_keys_new();
+    rh_keys_push(set, bank_key[0], 0);
+    void'(post_build(0, side_default(set), hash_seed, 1'b0, 1'b0, CODE_SUCCESS));
+    doorbell(0);
+    complete_jobs(1);
+    if (last_job_flags[0] != 1'b1) error("no TABLE_OVERFLOW on a duplicate past a closed chain");
+    void'(post_probe(0, probe, hash_seed, JOIN_SEMI, 1'b1, 1'b0, CODE_SCRATCH));
+    doorbell(0);
+    complete_jobs(1);
+
+    set = rh_keys_new();
+    void'(bank_rows(set, bank_key[0], 5, filler, taken));
+    void'(bank_rows(set, bank_key[1], 2, filler, taken));
+    void'(bank_rows(set, bank_key[2], 2037, filler, taken));
+    void'(bank_rows(set, bank_key[3], 2, filler, taken));
+    build = with_rowids(side_default(set), 64'h3_0000);
+    void'(post_build(0, build, hash_seed, 1'b1, 1'b0, CODE_SUCCESS));
+    doorbell(0);
+    complete_jobs(1);
+    if (last_job_flags[0] != 1'b1) error("no TABLE_OVERFLOW on a first duplicate with no chunk left");
+    void'(post_probe(0, probe, hash_seed, JOIN_INNER, 1'b1, 1'b0, CODE_SCRATCH));
+    doorbell(0);
+    complete_jobs(1);
+    check_jobs_done();
+  endtask
+
   // ==========================================================================
   // 3. MULTI RING
   // ==========================================================================
@@ -1365,6 +1469,7 @@
       "build_probe_semi": fork test_build_probe(JOIN_SEMI); join
       "build_probe_anti": fork test_build_probe(JOIN_ANTI); join
       "heavy_duplicates": fork test_heavy_duplicates(); join
+      "duplicates_several_keys": fork test_duplicates_several_keys(); join
       "multi_ring": fork test_multi_ring(); join
       "wrr_weights": fork test_wrr_weights(); join
       "small_rings": fork test_small_rings(); join
