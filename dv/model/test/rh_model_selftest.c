@@ -2045,6 +2045,87 @@ static void colliding_keys(int depth, rh_u64 *first, rh_u64 *second) {
   *second = candidate;
 }
 
+// The sort-merge fallback with its answer written out from the Recovery and SMJ sections.
+// A heavy key and two near keys share one depth-3 sub-partition, and no other one has probe
+// rows. The heavy key overflows at every depth, so the whole sub-partition is joined by
+// sort-merge: keys in order (the near keys are the smaller ones), then probe row
+// identifiers, then build row identifiers, which the BUILD gives in descending order.
+static void recovery_fallback_known_answer(void) {
+  static recovery_case_t c;
+  static unsigned char expected[16 * 4300];
+  static const int flags = RH_FLAG_RECOVERED | RH_FLAG_SMJ_FALLBACK;
+  rh_u64 heavy = 0x42000000;
+  rh_u64 near[2];
+  rh_u64 candidate;
+  rh_u64 block = param_block(25);
+  rh_u64 descriptor = rh_ring_desc_address(RING_BASE, 11);
+  int found = 0;
+  int join;
+  int i;
+  memset(&c, 0, sizeof c);
+  for (candidate = 1; found < 2; candidate++) {
+    int depth;
+    int same = 1;
+    for (depth = 1; depth <= 3; depth++) same = same && split_of(candidate, depth) == split_of(heavy, depth);
+    if (same) near[found++] = candidate;
+  }
+  EXPECT(near[1] < heavy, "near keys 0x%llx and 0x%llx below the heavy key", near[0], near[1]);
+
+  c.build_count = 1;
+  for (i = 0; i < 2100; i++) {
+    c.build[i].key = heavy;
+    c.build[i].rowid = 9099 - (rh_u64)i;
+  }
+  c.build[2100].key = near[1];
+  c.build[2100].rowid = 900;
+  c.builds[0] = 2101;
+  recovery_add_probe(&c, heavy, 0, 30);
+  recovery_add_probe(&c, near[0], 0, 20);
+  recovery_add_probe(&c, near[1], 0, 25);
+  recovery_add_probe(&c, heavy, 0, 12);
+  rh_mem_reset();
+  rh_model_reset();
+  recovery_builds(&c);
+
+  for (join = RH_JOIN_INNER; join <= RH_JOIN_ANTI; join++) {
+    rh_u64 length = 0;
+    int job;
+    if (join == RH_JOIN_INNER) {
+      static const rh_u64 probe_order[2] = {12, 30};
+      int p;
+      store_u64(expected, 25);
+      store_u64(expected + 8, 900);
+      length = 16;
+      for (p = 0; p < 2; p++) {
+        for (i = 0; i < 2100; i++) {
+          store_u64(expected + length, probe_order[p]);
+          store_u64(expected + length + 8, 7000 + (rh_u64)i);
+          length += 16;
+        }
+      }
+    } else if (join == RH_JOIN_SEMI) {
+      store_u64(expected, 25);
+      store_u64(expected + 8, 12);
+      store_u64(expected + 16, 30);
+      length = 24;
+    } else {
+      store_u64(expected, 20);
+      length = 8;
+    }
+    recovery_probe_block(&c, block, join == RH_JOIN_SEMI, length, recovery_scratch_need(&c));
+    post_job(11, RH_OP_PROBE, join, 0, 0, block, OUTPUT_BASE);
+    job = rh_job_predict(5, descriptor, 0);
+    EXPECT(rh_job_code(job) == RH_CODE_SUCCESS && rh_job_flags(job) == flags,
+           "fallback known answer join %d: code 0x%x flags 0x%x", join, rh_job_code(job), rh_job_flags(job));
+    EXPECT(rh_model_recovery_depth() == 3 && rh_model_recovery_fallback() == 1,
+           "fallback known answer join %d: depth %d fallback %d", join, rh_model_recovery_depth(),
+           rh_model_recovery_fallback());
+    EXPECT(rh_job_output_length(job) == length && same_bytes(job, 0, expected, length),
+           "fallback known answer join %d: output differs from the written answer", join);
+  }
+  rh_model_reset();
+}
+
 static void recovery_hand_test(void) {
   static recovery_case_t c;
   int targeted = rh_keys_new();
@@ -2214,6 +2295,7 @@ static void recovery_rules_test(void) {
 static void recovery_test(void) {
   rh_model_set_recovery(1);
   recovery_hand_test();
+  recovery_fallback_known_answer();
   recovery_rules_test();
 }
 
