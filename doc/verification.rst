@@ -61,7 +61,7 @@ Unit benches
      - every fan-out, radix shifts, empty partitions, one partition holding every row, nulls, outputs exactly at capacity and one byte short, zero rows, poison, ECC injection, abort in mid-scatter, random jobs with stalls, and the scatter rate at fan-out 16 and 256
    * - ``model_selftest``
      - reference model
-     - hash vectors, CRC32C check values, normalization, page layout, a BUILD and PROBE worked by hand, the table rules, random joins against a nested loop, and recovery against a nested loop put in sub-partition order
+     - hash vectors, CRC32C check values, normalization, page layout, a BUILD and PROBE worked by hand, the table rules, three keys sharing one bank's overflow chunks up to the last one worked by hand, random joins against a nested loop, recovery against a nested loop put in sub-partition order, and the sort-merge fallback against an answer written out from the specification
 
 Top-level testbench
 -------------------
@@ -81,6 +81,8 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - BUILD then PROBE for each join type, one and two keys, widths 8, 16, 17, 32 and 64, signed and unsigned, nulls on both sides, implicit row identifiers, record input with and without a null array
    * - ``heavy_duplicates``
      - chains of hundreds of duplicates, probe order and build order
+   * - ``duplicates_several_keys``
+     - three keys of one bank take every overflow chunk with 2,041 duplicates stored (one key with 4 duplicates holds an empty chunk), two of them then fill their open chunks and close their chains, a new key still takes a way, the three joins over every key of the bank, then a duplicate past a closed chain and a first duplicate with no chunk left each overflow
    * - ``multi_ring``
      - eight rings with BUILD and PROBE pairs, unequal weights, ring and chain modes, 70% backpressure
    * - ``wrr_weights``
@@ -107,6 +109,16 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - a BUILD failed mid-way by a CRC error and one by SLVERR, each followed by a PROBE that must fail with TABLE_ERROR
    * - ``ecc_double_bit``
      - a double-bit error injected into the buckets fails the PROBE with ECC_ERROR, and a single-bit error is corrected with FLAGS bit 2, with the RAS log, counters and interrupt checked
+   * - ``scrub_corrects_bucket``
+     - a single-bit flip in a bucket half found by the scrubber at INTERVAL 0: RAS_CORRECTED 1, the log (KIND, UNIT, MEMORY and the bank, half and row address), the interrupt, no new finding on three more passes, and PROBEs that return the right rows with FLAGS bit 2 clear
+   * - ``scrub_leaves_uncorrectable``
+     - a double-bit flip in a bucket half counted again on every pass with LOG_OVERRUN, a PROBE of the other banks running meanwhile succeeds, the table stays valid until the PROBE that reads the word fails with ECC_ERROR (DETAIL 5, ERROR_ADDRESS of MEMORY and log address), after which the table is invalid
+   * - ``scrub_under_traffic``
+     - the probe-rate run with the scrubber at INTERVAL 0 through the BUILD and the PROBE: the rate against 3.2, the results and no RAS finding
+   * - ``scrub_control_register``
+     - SCRUB_CONTROL reset value, fields, byte strobes, no finding with ENABLE clear, the pass time at INTERVAL 0, 3 and 12 from two findings of one uncorrectable word (512 x (INTERVAL + 1) cycles, within 32), findings stop when ENABLE clears, the value kept over a soft reset and cleared by rst_n
+   * - ``descriptor_poison``
+     - a double-bit flip armed on the reassembly buffer while only a parameter block read is in flight: the job fails with ECC_ERROR, DETAIL 0 and ERROR_ADDRESS of the poisoned line, the ring does not stop and runs its next job, RAS_UNCORRECTED is 1, and joins, SORTs and an SMJ on three other rings complete
    * - ``table_capacity``
      - a BUILD of 65,536 keys chosen to fill every way of every bucket, probed back, then one more key overflowing, then a PROBE on the marked table
    * - ``half_fill_1`` to ``half_fill_3``
@@ -129,6 +141,10 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - every predicate OP on key 0, key 1 and the filter column, signed and unsigned, set predicates of 0, 1 and 16 values, up to four predicates, nulls, the bitmap on and off, OUTPUT_NULLS, pages and records, DESC_ERROR rules and OVERFLOW
    * - ``filter_rate``
      - rows per cycle in on one 64-bit key page column selecting about half
+   * - ``filter_rate_quarter``
+     - the same column selecting about a quarter, so the output (two 16-byte records and one bitmap byte per 64-byte beat in) stays under the write port's 64 bytes per cycle; the input bytes per cycle over the column's own read beats against 64
+   * - ``filter_nulls``
+     - predicates that would hold on the value 0 (a range from 0, EQUAL 0, UNEQUAL 2 and a set holding 0) on key 0, key 1 and the filter column, with zeros and nulls in every column, from pages and from records with null arrays
    * - ``sort_*``, ``smj_*``
      - SORT of 0 to 257 records and of one, two and three merge passes, widths 8 to 64, nulls and all-ones keys at run ends, equal, presorted and reversed keys, the last leaf holding the remaining records, buffers at size and one byte short, bus errors, abort and resets in mid-pass, the NumPy cross-check of sort outputs (``dv/scripts/sort_check.py``), the merge-pass rate, and SMJ inner, semi and anti joins with the all-keys-equal bound. The presorted and equal-key rate runs fail (Known issues)
    * - ``mix_random_1`` to ``mix_random_3``, ``mix_fault_isolation``
@@ -145,6 +161,12 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - two keys of one bank with 1,100 and 1,000 copies that share their sub-partition path down to depth 1 or 2 and part at the next depth, so one sub-partition per level splits again; the model confirms the depth reached
    * - ``recovery_smj_fallback``
      - 2,100 build rows of one all-ones key overflow at every depth and fall back to sort-merge at depth 3, with SMJ_FALLBACK, descending row identifiers on both sides and null probe keys, for the three joins
+   * - ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti``
+     - one random key 2,100 times among other keys and nulls, probed from records with a null array and descending row identifiers, one join type per run
+   * - ``recovery_smj_fallback_partial``
+     - four keys of one bank that part at depths 1, 2 and 3, so only one of two depth-3 sub-partitions with probe rows falls back to sort-merge and the other is joined through the table, for inner and anti joins
+   * - ``recovery_eight_builds``
+     - eight BUILDs since NEW with pages, records, null bitmaps and null arrays, the eighth overflowing, read again by two recovering PROBEs; then eight BUILDs that fit and a ninth that fails with TABLE_ERROR and leaves the table invalid until RELEASE
    * - ``recovery_capacity``
      - 65,536 keys that fill every way, probed directly, then the same keys and one more probed through recovery
    * - ``recovery_scratch``, ``recovery_overflow``
@@ -176,7 +198,9 @@ The cover points of the plan are these scenarios. Each is reached by the run nam
 * Null keys and all-ones keys at the end of a run in the merge tree (``sort_core`` run ``tree_extremes``, ``sort_unit`` run ``edge_keys``).
 * One leaf holding every remaining record (``sort_core`` runs ``tree_one_leaf`` and ``tree_rate_one_leaf``).
 * A build key group larger than the merge join's buffer (``sort_join`` runs ``big_group`` and ``big_group_key1``, ``sort_unit`` run ``smj_rewind``).
-* All keys equal forcing the sort-merge fallback (``recovery_smj_fallback``, failing while the fallback is not built), and a build one row past capacity probed through recovery (``recovery_capacity``).
+* All keys equal forcing the sort-merge fallback (``recovery_smj_fallback``, ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti`` and ``recovery_smj_fallback_partial``, failing while the fallback is not built), and a build one row past capacity probed through recovery (``recovery_capacity``).
+* A bank's overflow chunks all taken by several keys, with chains closed (``duplicates_several_keys``).
+* A scrub read finding a corrected and an uncorrectable bucket word (``scrub_corrects_bucket``, ``scrub_leaves_uncorrectable``).
 
 Protocol models
 ---------------

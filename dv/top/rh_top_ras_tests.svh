@@ -143,7 +143,7 @@
 
     // RAS_CLEAR empties the log and both counters
     axil_write(REG_RAS_CLEAR, 32'h1);
-    axil_expect(REG_RAS_STATUS, 0);
+    axil_expect(REG_RAS_STATUS, 0, 32'h3);
     axil_expect(REG_RAS_CORRECTED, 0);
     axil_write(REG_RAS_IRQ_STATUS, 32'h1);
     wait_cycles(4);
@@ -232,7 +232,7 @@
     if (rate < 3.2) error($sformatf("probe rate %0.2f per cycle while scrubbing, target 3.2", rate));
     axil_expect(REG_RAS_CORRECTED, 0);
     axil_expect(REG_RAS_UNCORRECTED, 0);
-    axil_expect(REG_RAS_STATUS, 0);
+    axil_expect(REG_RAS_STATUS, 0, 32'h3);
     axil_write(REG_SCRUB_CONTROL, 32'h0);
     check_jobs_done();
   endtask
@@ -309,7 +309,7 @@
     rh_model_reset();
     axil_expect(REG_SCRUB_CONTROL, 0);
     axil_expect(REG_RAS_UNCORRECTED, 0);
-    axil_expect(REG_RAS_STATUS, 0);
+    axil_expect(REG_RAS_STATUS, 0, 32'h3);
   endtask
 
   // ==========================================================================

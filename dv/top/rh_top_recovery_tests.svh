@@ -386,6 +386,71 @@
     check_jobs_done();
   endtask
 
+  // Eight BUILDs since NEW, with pages, records and their own configuration words. When the
+  // eighth overflows, a recovering PROBE reads all eight again. When none overflows, a ninth
+  // BUILD fails with TABLE_ERROR and leaves the table invalid.
+  task automatic eight_builds(longint unsigned hash_seed, bit overflow, output side_t all);
+    all = side_default(rh_keys_new());
+    for (int b = 0; b < 8; b++) begin
+      int key = domain_keys(150, 120, 64'h10_0000 * (b % 3));
+      side_t build;
+      if (b == 7 && overflow) begin
+        int targeted = rh_keys_new();
+        if (rh_keys_gen_targeted(targeted, 17, hash_seed, 64, 0, 9, 17, 140, 64'(seed)) != 17) begin
+          error("no 17 keys found for one bucket pair");
+        end
+        rh_keys_append(key, targeted);
+      end
+      if (b == 2 || b == 3) rh_keys_set_nulls(key, 40, 64'(seed) + 64'(b));
+      build = with_rowids(side_default(key), 64'h100_0000 * (b + 1));
+      if (b % 2 == 1) begin
+        build.records = 1'b1;
+        build.record_nulls = b == 3;
+      end else begin
+        build.nulls = b == 2;
+        build.rows_per_page = 40 + 13 * b;
+      end
+      void'(recovery_build(0, build, hash_seed, b == 0));
+      rh_keys_append(all.key0, key);
+    end
+    doorbell(0);
+    complete_jobs(8);
+    if (last_job_flags[0] != overflow) error($sformatf("flags %h on the eighth BUILD", last_job_flags));
+    axil_expect(REG_STATUS, rh_model_global_status_table(), STATUS_TABLE_BITS);
+  endtask
+
+  task automatic test_recovery_eight_builds();
+    longint unsigned hash_seed = 64'h8B01;
+    side_t all;
+    side_t probe;
+    engine_enable();
+    setup_ring(0, 32);
+    eight_builds(hash_seed, 1'b1, all);
+    probe = recovery_probe_side(all, 400, 1'b0, 64'h77_0000);
+    void'(recovery_probe(0, probe, hash_seed, JOIN_INNER, CODE_SUCCESS));
+    void'(recovery_probe(0, probe, hash_seed, JOIN_ANTI, CODE_SUCCESS, 1'b1));
+    doorbell(0);
+    complete_jobs(2, 2_000_000);
+    expect_recovered(FLAG_RECOVERED);
+    axil_expect(REG_STATUS, 32'h0, STATUS_TABLE_BITS);
+
+    // A ninth BUILD on a table that is not marked
+    eight_builds(hash_seed + 1, 1'b0, all);
+    probe = recovery_probe_side(all, 300, 1'b1, 64'h78_0000);
+    void'(post_probe(0, probe, hash_seed + 1, JOIN_SEMI, 1'b0, 1'b0, CODE_SUCCESS));
+    void'(post_build(0, side_default(domain_keys(20, 20, 0)), hash_seed + 1, 1'b0, 1'b0,
+                     CODE_TABLE_ERROR));
+    doorbell(0);
+    complete_jobs(2);
+    if (rh_model_table_state() != 3) error("the model keeps the table valid after a ninth BUILD");
+    axil_expect(REG_STATUS, rh_model_global_status_table(), STATUS_TABLE_BITS);
+    void'(post_probe(0, probe, hash_seed + 1, JOIN_INNER, 1'b1, 1'b0, CODE_TABLE_ERROR));
+    doorbell(0);
+    complete_jobs(1);
+    axil_expect(REG_STATUS, 32'h0, STATUS_TABLE_BITS);
+    check_jobs_done();
+  endtask
+
   // The table at capacity probed directly, then the same keys and one more through recovery
   task automatic test_recovery_capacity();
     longint unsigned hash_seed = 64'hCAFE;
@@ -661,6 +726,7 @@
       "recovery_smj_fallback_anti": fork test_recovery_smj_fallback_join(JOIN_ANTI); join
       "recovery_smj_fallback_partial": fork test_recovery_smj_fallback_partial(); join
       "recovery_capacity":     fork test_recovery_capacity(); join
+      "recovery_eight_builds": fork test_recovery_eight_builds(); join
       "recovery_scratch":      fork test_recovery_scratch(); join
       "recovery_overflow":     fork test_recovery_overflow(); join
       "recovery_twice":        fork test_recovery_twice(); join
