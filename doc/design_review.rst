@@ -31,7 +31,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - PARTITION of narrow keys writes many times its input bytes, so buffer checks sized on input bytes failed or overflowed.
      - writes past a buffer
      - Every size is rows times record size. PARTITION checks its exact output size before writing. Recovery checks 8 x (B + P) x (record size + 1) + 16,384 bytes of scratch before it writes anything outside its copies.
-     - partitioner run capacity; top run partition_capacity (outputs 0, 1 and 2 at capacity and one byte short, out-of-buffer monitor on); sort_unit runs scratch_short and scratch_short_pages; top run recovery_scratch (scratch exactly at the bound and one byte short)
+     - partitioner run capacity; top runs partition_capacity (outputs 0, 1 and 2 at capacity and one byte short, out-of-buffer monitor on) and partition_capacity_narrow (8-bit and 32-bit key pages with implicit row identifiers, output 0 at rows times 16 bytes and one record short, nothing written); sort_unit runs scratch_short and scratch_short_pages; top run recovery_scratch (scratch exactly at the bound and one byte short, record and page probe input)
    * - R5
      - SMJ on unsorted inputs emits in key order, not probe order.
      - every SMJ mismatches
@@ -41,7 +41,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A BUILD failed mid-way left a valid table, and the next PROBE succeeded with rows missing.
      - silent wrong join
      - A BUILD that does not succeed, and a PROBE failing after recovery cleared the table, mark the table invalid. A PROBE on an invalid table fails with TABLE_ERROR.
-     - top run build_fail_then_probe; sequencer run directed_s1; top runs recovery_bus_error, recovery_abort and recovery_reset_ring (table invalid after a failed recovery)
+     - top run build_fail_then_probe (a BUILD failed by a CRC error and one by SLVERR, each followed by a PROBE that fails with TABLE_ERROR); sequencer run directed_s1; top runs recovery_bus_error, recovery_abort, recovery_scratch and recovery_overflow (table invalid after a failed recovery); top run scrub_leaves_uncorrectable (a PROBE failed by an uncorrectable bucket word leaves the table invalid and the next PROBE fails with TABLE_ERROR, listed as a known failure for its ERROR_ADDRESS)
    * - R7
      - Sixteen merge leaves sharing the read slots under a per-stream cap either deadlock or run at about 1.1 records per cycle.
      - deadlock or target missed
@@ -61,7 +61,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The partition write-combining buffer with eight banks conflicts in most cycles.
      - rate missed
      - Bank by record slot and partition, 16 banks or more, with a conflict queue per lane.
-     - partitioner runs rate_16 and rate_256; top runs partition_rate_16 and partition_rate_256
+     - partitioner runs rate_16 and rate_256; top runs partition_rate_16 and partition_rate_256 (the first is a known failure at 3.58 records per cycle against 3.6)
    * - R11
      - A semi or anti SMJ with all keys equal re-reads the build group for every probe row.
      - unbounded cost
@@ -86,7 +86,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Recovery needs the build input of every BUILD since NEW, which nothing kept, and software may reuse completed buffers.
      - silent wrong join
      - The parameters of up to eight BUILDs since NEW are kept, a ninth BUILD fails, and software must keep those buffers until the table is released.
-     - sequencer run directed_s1 (eight BUILDs recorded, the ninth fails); top runs recovery_inner, recovery_semi and recovery_anti (two BUILDs read again by recovery)
+     - sequencer run directed_s1 (eight BUILDs recorded, the ninth fails); top run recovery_eight_builds (eight BUILDs of pages and records read again by two recovering PROBEs, then a ninth BUILD that fails with TABLE_ERROR and leaves the table invalid); top runs recovery_inner, recovery_semi and recovery_anti (two BUILDs read again by recovery)
    * - R16
      - A ring stopped by a bus error keeps the hash table, and BUILDs with NEW on every other ring wait for ever.
      - hang of other rings

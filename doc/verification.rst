@@ -131,6 +131,8 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - IOC, coalescing count and watchdog, masks, the MSI after its status write, the MSI sent again after a clear that leaves a flag set, and a set meeting a clear in the same cycle
    * - ``partition_fanouts``, ``partition_inputs``, ``partition_capacity``, ``partition_rules``
      - PARTITION at every fan-out and several radix shifts, empty partitions, one partition holding every row, pages and records, one and two keys, nulls with OUTPUT_NULLS, outputs 0, 1 and 2 at capacity and one byte short, and the DESC_ERROR rules, each row checked out exactly once on output 0
+   * - ``partition_capacity_narrow``
+     - 8-bit and 32-bit key pages with implicit row identifiers, which write 16 and 4 times their input bytes, at exact output size and with output 0 one record short or outputs 1 and 2 one byte short, nothing written then
    * - ``partition_numpy``
      - PARTITION outputs dumped and cross-checked by ``dv/scripts/partition_check.py`` with NumPy (stable argsort on the partition index from the script's own hash, offsets from bincount and cumsum)
    * - ``partition_rate_16``, ``partition_rate_256``

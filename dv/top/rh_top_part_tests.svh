@@ -874,6 +874,34 @@
     check_jobs_done();
   endtask
 
+  // Pages of 8-bit and 32-bit keys with implicit row identifiers write 16 and 4 times their
+  // input bytes, so output 0 is sized from rows times the record size and nothing else.
+  task automatic test_partition_capacity_narrow();
+    int unsigned widths[2] = '{8, 32};
+    engine_enable();
+    setup_ring(0, 16);
+    foreach (widths[w]) begin
+      side_t side = part_side(1500, widths[w], 1'b0, 1'b0, w == 1);
+      op_job_t job = op_job_default(side);
+      side.rows_per_page = 700;
+      job.side = side;
+      job.fanout_log2 = 8;
+      job.output_nulls = w == 1;
+      void'(post_op(0, job, '{0, 0, 0}, CODE_SUCCESS));
+      for (int i = 0; i < 3; i++) begin
+        int shortfall[3] = '{0, 0, 0};
+        if (i == 2 && !job.output_nulls) continue;
+        shortfall[i] = i == 0 ? 16 : 1;
+        job.untouched = 1'b1;
+        void'(post_op(0, job, shortfall, CODE_OVERFLOW));
+        job.untouched = 1'b0;
+      end
+      doorbell(0);
+      complete_op_jobs(w == 1 ? 4 : 3);
+    end
+    check_jobs_done();
+  endtask
+
   // ==========================================================================
   // 27. FILTER PREDICATES
   // ==========================================================================
@@ -1196,6 +1224,7 @@
       "partition_fanouts":  fork test_partition_fanouts(); join
       "partition_inputs":   fork test_partition_inputs(); join
       "partition_capacity": fork test_partition_capacity(); join
+      "partition_capacity_narrow": fork test_partition_capacity_narrow(); join
       "partition_rules":    fork test_partition_rules(); join
       "partition_numpy":    fork test_partition_numpy(); join
       "partition_rate_16":  fork test_partition_rate(4); join
