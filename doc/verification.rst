@@ -254,7 +254,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * A ring reset in mid-PARTITION never ends (``partition_errors``). RESET_BUSY stays set with nothing outstanding on the AXI port. The partitioner alone goes quiet and idle after an abort in each of its phases (``partitioner.abort_phases``), and the sequencer waits for the read and write engines rather than for the unit, so the cause is outside the partitioner. It was not found.
 * A soft reset taken with reads and writes outstanding under FILTER, PARTITION and join traffic never ends (``reset_first_cycle_soft``, ``mix_reset_soft``), although every outstanding transfer gets its response. The plain soft reset runs (``reset_soft``, ``sort_reset_soft``) pass. In ``reset_first_cycle_ring`` the engine goes idle after the opening mix, with a long FILTER posted on ring 1 that never starts, so the ring reset is never applied. The random mixed runs (``mix_random_1`` to ``mix_random_3``) and ``mix_reset_ring`` stop completing after their ring reset events. So the first register access after a soft or ring reset in mid-traffic is checked only in the runs that pass (``reset_soft``, ``reset_ring``), a few cycles after the busy bit clears. The first cycle after ``rst_n`` is checked at the top (``reset_first_cycle_rst_n``, ``mix_reset_rst_n``).
-* Recovery's sort-merge fallback past depth 3 is not built. The recovery row filter keeps a sub-partition's rows apart on the table and partitioner paths, but not on the sort unit's input, so a depth-3 SMJ would see rows of the sub-partitions below it. The controller therefore fails such a PROBE with UNSUPPORTED and leaves the table invalid (``recovery_smj_fallback``, listed). Its SMJ issue path is kept for when the filter covers the sort unit.
+* Recovery's sort-merge fallback past depth 3 is not built. The recovery row filter keeps a sub-partition's rows apart on the table and partitioner paths, but not on the sort unit's input, so a depth-3 SMJ would see rows of the sub-partitions below it. The controller therefore fails such a PROBE with UNSUPPORTED and leaves the table invalid (``recovery_smj_fallback``, listed). Its SMJ issue path is kept for when the filter covers the sort unit. The runs ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti`` and ``recovery_smj_fallback_partial`` are listed for the same reason.
 * The recovery controller reads every input twice (a counting pass, then the copy), its row filter sits between the hash unit and its consumers with no register stage, and it was not synthesized or timed.
 * The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.86 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This is the second attempt at the rate (3.13 before the leaf read-ahead forecast).
 * The merge tree is large: one merge node is about 44,000 cells before buffering, most of it in its 4-deep record banks, so the 15-node tree is about 660,000 cells. Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
@@ -265,6 +265,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The scrubber walks the hash table banks only. The other SECDED memories are not scrubbed, because their RAM wrappers have no scrub port. Scrub events of the 16 banks share one pending event per bank, so a correctable event that finds its bank's previous one still waiting is dropped from the log and the counter, although the word is still written back.
 * The front end's FIFOs report parity errors to the RAS unit but fail no job, because a corrupted entry no longer names its ring or job. The write engine logs parity errors of its FIFOs but fails no job on them and does not report errors of its line buffer. The saved BUILD list and the merge-join group buffer have memory ids but send no events. No run injects these errors.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
+* A job failed by a poisoned parameter block line writes ERROR_ADDRESS 0 instead of the line's address (``descriptor_poison``). Its code, DETAIL, the RAS log and the other rings are as specified.
 * A PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``). ``ecc_double_bit`` passes because it expects the model's ERROR_ADDRESS of 0 for a forced ECC_ERROR, so it does not check this field.
 * CI took 2,749 s (about 46 minutes) for its make targets on this machine from a clean clone (``.ci/run``, tests and mutants side by side, 320 runs passed and 28 mutants killed), against the aim of ten minutes for the test targets and half an hour once mutants, coverage and formal join. The top-level bench took 264 s to verilate and 816 s to compile, and its runs 4,389 s of CPU, the longest being the runs that end at the 400,000-cycle watchdog.
 * ``make pnr`` and the gate-level simulation from unknown values were not run. Coverage and formal targets are not built.
