@@ -61,7 +61,7 @@ Unit benches
      - every fan-out, radix shifts, empty partitions, one partition holding every row, nulls, outputs exactly at capacity and one byte short, zero rows, poison, ECC injection, abort in mid-scatter, random jobs with stalls, and the scatter rate at fan-out 16 and 256
    * - ``model_selftest``
      - reference model
-     - hash vectors, CRC32C check values, normalization, page layout, a BUILD and PROBE worked by hand, the table rules, random joins against a nested loop, and recovery against a nested loop put in sub-partition order
+     - hash vectors, CRC32C check values, normalization, page layout, a BUILD and PROBE worked by hand, the table rules, three keys sharing one bank's overflow chunks up to the last one worked by hand, random joins against a nested loop, recovery against a nested loop put in sub-partition order, and the sort-merge fallback against an answer written out from the specification
 
 Top-level testbench
 -------------------
@@ -81,6 +81,8 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - BUILD then PROBE for each join type, one and two keys, widths 8, 16, 17, 32 and 64, signed and unsigned, nulls on both sides, implicit row identifiers, record input with and without a null array
    * - ``heavy_duplicates``
      - chains of hundreds of duplicates, probe order and build order
+   * - ``duplicates_several_keys``
+     - three keys of one bank take every overflow chunk with 2,041 duplicates stored (one key with 4 duplicates holds an empty chunk), two of them then fill their open chunks and close their chains, a new key still takes a way, the three joins over every key of the bank, then a duplicate past a closed chain and a first duplicate with no chunk left each overflow
    * - ``multi_ring``
      - eight rings with BUILD and PROBE pairs, unequal weights, ring and chain modes, 70% backpressure
    * - ``wrr_weights``
@@ -107,6 +109,16 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - a BUILD failed mid-way by a CRC error and one by SLVERR, each followed by a PROBE that must fail with TABLE_ERROR
    * - ``ecc_double_bit``
      - a double-bit error injected into the buckets fails the PROBE with ECC_ERROR, and a single-bit error is corrected with FLAGS bit 2, with the RAS log, counters and interrupt checked
+   * - ``scrub_corrects_bucket``
+     - a single-bit flip in a bucket half found by the scrubber at INTERVAL 0: RAS_CORRECTED 1, the log (KIND, UNIT, MEMORY and the bank, half and row address), the interrupt, no new finding on three more passes, and PROBEs that return the right rows with FLAGS bit 2 clear
+   * - ``scrub_leaves_uncorrectable``
+     - a double-bit flip in a bucket half counted again on every pass with LOG_OVERRUN, a PROBE of the other banks running meanwhile succeeds, the table stays valid until the PROBE that reads the word fails with ECC_ERROR (DETAIL 5, ERROR_ADDRESS of MEMORY and log address), after which the table is invalid
+   * - ``scrub_under_traffic``
+     - the probe-rate run with the scrubber at INTERVAL 0 through the BUILD and the PROBE: the rate against 3.2, the results and no RAS finding
+   * - ``scrub_control_register``
+     - SCRUB_CONTROL reset value, fields, byte strobes, no finding with ENABLE clear, the pass time at INTERVAL 0, 3 and 12 from two findings of one uncorrectable word (512 x (INTERVAL + 1) cycles, within 32), findings stop when ENABLE clears, the value kept over a soft reset and cleared by rst_n
+   * - ``descriptor_poison``
+     - a double-bit flip armed on the reassembly buffer while only a parameter block read is in flight: the job fails with ECC_ERROR, DETAIL 0 and ERROR_ADDRESS of the poisoned line, the ring does not stop and runs its next job, RAS_UNCORRECTED is 1, and joins, SORTs and an SMJ on three other rings complete
    * - ``table_capacity``
      - a BUILD of 65,536 keys chosen to fill every way of every bucket, probed back, then one more key overflowing, then a PROBE on the marked table
    * - ``half_fill_1`` to ``half_fill_3``
@@ -119,6 +131,8 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - IOC, coalescing count and watchdog, masks, the MSI after its status write, the MSI sent again after a clear that leaves a flag set, and a set meeting a clear in the same cycle
    * - ``partition_fanouts``, ``partition_inputs``, ``partition_capacity``, ``partition_rules``
      - PARTITION at every fan-out and several radix shifts, empty partitions, one partition holding every row, pages and records, one and two keys, nulls with OUTPUT_NULLS, outputs 0, 1 and 2 at capacity and one byte short, and the DESC_ERROR rules, each row checked out exactly once on output 0
+   * - ``partition_capacity_narrow``
+     - 8-bit and 32-bit key pages with implicit row identifiers, which write 16 and 4 times their input bytes, at exact output size and with output 0 one record short or outputs 1 and 2 one byte short, nothing written then
    * - ``partition_numpy``
      - PARTITION outputs dumped and cross-checked by ``dv/scripts/partition_check.py`` with NumPy (stable argsort on the partition index from the script's own hash, offsets from bincount and cumsum)
    * - ``partition_rate_16``, ``partition_rate_256``
@@ -129,6 +143,10 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - every predicate OP on key 0, key 1 and the filter column, signed and unsigned, set predicates of 0, 1 and 16 values, up to four predicates, nulls, the bitmap on and off, OUTPUT_NULLS, pages and records, DESC_ERROR rules and OVERFLOW
    * - ``filter_rate``
      - rows per cycle in on one 64-bit key page column selecting about half
+   * - ``filter_rate_quarter``
+     - the same column selecting about a quarter, so the output (two 16-byte records and one bitmap byte per 64-byte beat in) stays under the write port's 64 bytes per cycle; the input bytes per cycle over the column's own read beats against 64
+   * - ``filter_nulls``
+     - predicates that would hold on the value 0 (a range from 0, EQUAL 0, UNEQUAL 2 and a set holding 0) on key 0, key 1 and the filter column, with zeros and nulls in every column, from pages and from records with null arrays
    * - ``sort_*``, ``smj_*``
      - SORT of 0 to 257 records and of one, two and three merge passes, widths 8 to 64, nulls and all-ones keys at run ends, equal, presorted and reversed keys, the last leaf holding the remaining records, buffers at size and one byte short, bus errors, abort and resets in mid-pass, the NumPy cross-check of sort outputs (``dv/scripts/sort_check.py``), the merge-pass rate, and SMJ inner, semi and anti joins with the all-keys-equal bound. The presorted and equal-key rate runs fail (Known issues)
    * - ``mix_random_1`` to ``mix_random_3``, ``mix_fault_isolation``
@@ -145,6 +163,12 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - two keys of one bank with 1,100 and 1,000 copies that share their sub-partition path down to depth 1 or 2 and part at the next depth, so one sub-partition per level splits again; the model confirms the depth reached
    * - ``recovery_smj_fallback``
      - 2,100 build rows of one all-ones key overflow at every depth and fall back to sort-merge at depth 3, with SMJ_FALLBACK, descending row identifiers on both sides and null probe keys, for the three joins
+   * - ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti``
+     - one random key 2,100 times among other keys and nulls, probed from records with a null array and descending row identifiers, one join type per run
+   * - ``recovery_smj_fallback_partial``
+     - four keys of one bank that part at depths 1, 2 and 3, so only one of two depth-3 sub-partitions with probe rows falls back to sort-merge and the other is joined through the table, for inner and anti joins
+   * - ``recovery_eight_builds``
+     - eight BUILDs since NEW with pages, records, null bitmaps and null arrays, the eighth overflowing, read again by two recovering PROBEs; then eight BUILDs that fit and a ninth that fails with TABLE_ERROR and leaves the table invalid until RELEASE
    * - ``recovery_capacity``
      - 65,536 keys that fill every way, probed directly, then the same keys and one more probed through recovery
    * - ``recovery_scratch``, ``recovery_overflow``
@@ -176,7 +200,9 @@ The cover points of the plan are these scenarios. Each is reached by the run nam
 * Null keys and all-ones keys at the end of a run in the merge tree (``sort_core`` run ``tree_extremes``, ``sort_unit`` run ``edge_keys``).
 * One leaf holding every remaining record (``sort_core`` runs ``tree_one_leaf`` and ``tree_rate_one_leaf``).
 * A build key group larger than the merge join's buffer (``sort_join`` runs ``big_group`` and ``big_group_key1``, ``sort_unit`` run ``smj_rewind``).
-* All keys equal forcing the sort-merge fallback (``recovery_smj_fallback``, failing while the fallback is not built), and a build one row past capacity probed through recovery (``recovery_capacity``).
+* All keys equal forcing the sort-merge fallback (``recovery_smj_fallback``, ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti`` and ``recovery_smj_fallback_partial``, failing while the fallback is not built), and a build one row past capacity probed through recovery (``recovery_capacity``).
+* A bank's overflow chunks all taken by several keys, with chains closed (``duplicates_several_keys``).
+* A scrub read finding a corrected and an uncorrectable bucket word (``scrub_corrects_bucket``, ``scrub_leaves_uncorrectable``).
 
 Protocol models
 ---------------
@@ -218,7 +244,7 @@ What is not run
 * ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
 * ``make synth`` was run unit by unit. The run of the whole design did not reach the link step. The page decoder's ``repair_timing`` was stopped after about 20 minutes, the partitioner's synthesis was stopped after about 60 minutes in technology mapping, and the sort unit and the recovery controller were not synthesized. The write engine was synthesized before its tracked writes per job went from 32 to 64.
 * The top-level testbench binds none of the units' checker modules, so their concurrent assertions run only in their own benches. The recovery controller has no bench of its own, so its checker (``rh_recovery_checker``) ran only in a top-level build made while it was written, and it runs in no committed bench.
-* No top-level run enables SCRUB_CONTROL. The scrubber is checked in the ``hash_table`` and ``ras`` benches.
+* The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
 * The protocol models were written while the RTL was being written, not before it.
 
 Known issues
@@ -228,7 +254,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * A ring reset in mid-PARTITION never ends (``partition_errors``). RESET_BUSY stays set with nothing outstanding on the AXI port. The partitioner alone goes quiet and idle after an abort in each of its phases (``partitioner.abort_phases``), and the sequencer waits for the read and write engines rather than for the unit, so the cause is outside the partitioner. It was not found.
 * A soft reset taken with reads and writes outstanding under FILTER, PARTITION and join traffic never ends (``reset_first_cycle_soft``, ``mix_reset_soft``), although every outstanding transfer gets its response. The plain soft reset runs (``reset_soft``, ``sort_reset_soft``) pass. In ``reset_first_cycle_ring`` the engine goes idle after the opening mix, with a long FILTER posted on ring 1 that never starts, so the ring reset is never applied. The random mixed runs (``mix_random_1`` to ``mix_random_3``) and ``mix_reset_ring`` stop completing after their ring reset events. So the first register access after a soft or ring reset in mid-traffic is checked only in the runs that pass (``reset_soft``, ``reset_ring``), a few cycles after the busy bit clears. The first cycle after ``rst_n`` is checked at the top (``reset_first_cycle_rst_n``, ``mix_reset_rst_n``).
-* Recovery's sort-merge fallback past depth 3 is not built. The recovery row filter keeps a sub-partition's rows apart on the table and partitioner paths, but not on the sort unit's input, so a depth-3 SMJ would see rows of the sub-partitions below it. The controller therefore fails such a PROBE with UNSUPPORTED and leaves the table invalid (``recovery_smj_fallback``, listed). Its SMJ issue path is kept for when the filter covers the sort unit.
+* Recovery's sort-merge fallback past depth 3 is not built. The recovery row filter keeps a sub-partition's rows apart on the table and partitioner paths, but not on the sort unit's input, so a depth-3 SMJ would see rows of the sub-partitions below it. The controller therefore fails such a PROBE with UNSUPPORTED and leaves the table invalid (``recovery_smj_fallback``, listed). Its SMJ issue path is kept for when the filter covers the sort unit. The runs ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti`` and ``recovery_smj_fallback_partial`` are listed for the same reason.
 * The recovery controller reads every input twice (a counting pass, then the copy), its row filter sits between the hash unit and its consumers with no register stage, and it was not synthesized or timed.
 * The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.86 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This is the second attempt at the rate (3.13 before the leaf read-ahead forecast).
 * The merge tree is large: one merge node is about 44,000 cells before buffering, most of it in its 4-deep record banks, so the 15-node tree is about 660,000 cells. Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
@@ -239,7 +265,8 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The scrubber walks the hash table banks only. The other SECDED memories are not scrubbed, because their RAM wrappers have no scrub port. Scrub events of the 16 banks share one pending event per bank, so a correctable event that finds its bank's previous one still waiting is dropped from the log and the counter, although the word is still written back.
 * The front end's FIFOs report parity errors to the RAS unit but fail no job, because a corrupted entry no longer names its ring or job. The write engine logs parity errors of its FIFOs but fails no job on them and does not report errors of its line buffer. The saved BUILD list and the merge-join group buffer have memory ids but send no events. No run injects these errors.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
-* The reference model lets a bank hold 2,048 duplicates whatever their keys, while the engine fills its overflow region by chunks per key with one chunk taken ahead. The two agree for one key, but for several duplicated keys in one bank the engine can overflow first. No top-level run comes near the limit.
+* A job failed by a poisoned parameter block line writes ERROR_ADDRESS 0 instead of the line's address (``descriptor_poison``). Its code, DETAIL, the RAS log and the other rings are as specified.
+* A PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``). ``ecc_double_bit`` passes because it expects the model's ERROR_ADDRESS of 0 for a forced ECC_ERROR, so it does not check this field.
 * CI took 2,749 s (about 46 minutes) for its make targets on this machine from a clean clone (``.ci/run``, tests and mutants side by side, 320 runs passed and 28 mutants killed), against the aim of ten minutes for the test targets and half an hour once mutants, coverage and formal join. The top-level bench took 264 s to verilate and 816 s to compile, and its runs 4,389 s of CPU, the longest being the runs that end at the 400,000-cycle watchdog.
 * ``make pnr`` and the gate-level simulation from unknown values were not run. Coverage and formal targets are not built.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
