@@ -64,7 +64,7 @@ module rh_write_job_account
   for (genvar job = 0; job < NUM_JOB_TAGS; job++) begin : g_job
     logic  [     PENDING_W-1:0] pending_q;
     logic  [     PENDING_W-1:0] pending_add;
-    logic                       pending_remove;
+    logic  [               1:0] pending_remove;
     logic                       overflow_q;
     logic                       bad_response_q;
     logic                       error_seen_q;
@@ -96,7 +96,9 @@ module rh_write_job_account
         pending_add = pending_add + PENDING_W'(pending_stream_add_q[stream]);
       end
       pending_add    = pending_add + PENDING_W'(pending_line_add_q);
-      pending_remove = track_pop[job] || discard_job[job];
+      // After an abort a B and a dropped burst of the same job can come in
+      // the same cycle, and both must leave the count.
+      pending_remove = 2'(track_pop[job]) + 2'(discard_job[job]);
     end
 
     always_ff @(posedge clk or negedge rst_n) begin

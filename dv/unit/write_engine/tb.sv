@@ -704,6 +704,52 @@ module tb;
     end
   endtask
 
+  // Abort with data-port lines still queued while the job's B responses come back, so that
+  // dropped lines and B responses of the same job land in the same cycles
+  task automatic test_abort_lines();
+    int unsigned aw_before;
+    latency_min = 2;
+    latency_max = 12;
+    register_job(2, big);
+    for (int index = 0; index < 64; index++) begin
+      line_queue[WR_PORT_DATA].push_back(make_line(WR_KIND_DATA, 2, 0,
+                                                   job_base(2, 0) + 64 * index, '1));
+    end
+    w_hold = 1'b1;
+    aw_before = aw_count;
+    while (aw_count < aw_before + 4) @(posedge clk);
+    aw_ready_percent = 0;
+    wait_cycles(20);
+    @(posedge clk);
+    seq_wr_abort_valid <= 1'b1;
+    seq_wr_abort_job   <= 2'd2;
+    @(posedge clk);
+    seq_wr_abort_valid <= 1'b0;
+    aw_ready_percent = 100;
+    w_hold = 1'b0;
+    wait_settled(2, 1);
+    if (line_queue[WR_PORT_DATA].size() != 0) fail("lines of the aborted job were not taken");
+    if (aw_queue.size() != 0) fail("an issued AW did not get its W data");
+    wait_cycles(5);
+    if (wr_fe_job_busy[2]) fail("job 2 still busy after its abort settled");
+    $display("abort_lines: %0d AWs issued before the settle", aw_count - aw_before);
+
+    // The tag is used again at once and writes correctly
+    register_job(2, big);
+    for (int index = 0; index < 20; index++) begin
+      wr_line_t line;
+      line = make_line(WR_KIND_DATA, 2, 0, job_base(2, 1) + 64 * index, '1);
+      expect_line(line);
+      line_queue[WR_PORT_DATA].push_back(line);
+    end
+    while (line_queue[WR_PORT_DATA].size() != 0) @(posedge clk);
+    wait_cycles(10);
+    settle(2);
+    wait_settled(2, 2);
+    check_settled(2, 1'b0, 1'b0, 64'd1280, 1'b1);
+    check_memory(1'b0);
+  endtask
+
   // A status write must pass a data stream whose producer has stalled
   task automatic test_status_bypass();
     longint unsigned start;
@@ -841,6 +887,7 @@ module tb;
       "lines":    test_lines();
       "errors":   test_errors();
       "abort":    test_abort();
+      "abort_lines": test_abort_lines();
       "bypass":   test_status_bypass();
       "rate":     test_rate();
       "reset":    test_reset();
