@@ -65,6 +65,25 @@ module rh_job_frontend
 );
 
   // ==========================================================================
+  // REGISTER INPUTS
+  // ==========================================================================
+  // Ring configuration and ring reset come straight from the register decode
+  // and fan out to every ring, so they are flopped once here. They use the
+  // port reset because a soft reset must keep the configuration.
+  ring_cfg_t [NUM_RINGS-1:0] ring_cfg_q;
+  logic      [NUM_RINGS-1:0] ring_reset_request_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_cfg_q           <= '0;
+      ring_reset_request_q <= '0;
+    end else begin
+      ring_cfg_q           <= reg_fe_ring_cfg;
+      ring_reset_request_q <= reg_fe_ring_reset;
+    end
+  end
+
+  // ==========================================================================
   // SOFT RESET SEQUENCE
   // ==========================================================================
   logic soft_start;
@@ -95,7 +114,7 @@ module rh_job_frontend
 
   // A soft reset resets every ring, so its jobs are aborted silently, its
   // queued status writes are dropped and its table is released.
-  assign ring_reset    = reg_fe_ring_reset | {NUM_RINGS{soft_start}};
+  assign ring_reset    = ring_reset_request_q | {NUM_RINGS{soft_start}};
   assign global_enable = reg_fe_global_cfg.enable;
   assign quiesce       = reg_fe_global_cfg.quiesce;
   assign fetch_hold    = quiesce || soft_active;
@@ -155,7 +174,7 @@ module rh_job_frontend
     rh_frontend_ring u_ring (
         .clk                   (clk),
         .rst_n                 (local_rst_n),
-        .fe_ring_cfg           (reg_fe_ring_cfg[ring]),
+        .fe_ring_cfg           (ring_cfg_q[ring]),
         .fe_ring_global_enable (global_enable),
         .fe_ring_fetch_hold    (fetch_hold),
         .fe_ring_doorbell      (reg_fe_doorbell[ring]),
@@ -268,8 +287,8 @@ module rh_job_frontend
 
   always_comb begin
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
-      ring_weight[ring] = reg_fe_ring_cfg[ring].weight;
-      eligible[ring]    = reg_fe_ring_cfg[ring].enable && ring_head_valid[ring]
+      ring_weight[ring] = ring_cfg_q[ring].weight;
+      eligible[ring]    = ring_cfg_q[ring].enable && ring_head_valid[ring]
                         && !reset_busy_q[ring] && !ring_reset[ring] && !ring_flush[ring]
                         && !ring_stopped[ring];
       // A BUILD that takes a new table waits while another ring holds it.
