@@ -259,7 +259,7 @@ Ring r (0 to 7) has its block at 0x1000 + 0x80 * r.
    * - +0x10
      - CONTROL
      - RW
-     - [0] ENABLE, [1] ABORT (W1S), [2] RESET (W1S)
+     - [0] ENABLE, [1] ABORT (W1S), [2] RESET (W1S). A write that sets RESET clears ENABLE, whatever its bit 0, and ENABLE is still clear when RESET_BUSY clears.
    * - +0x14
      - DOORBELL
      - WO
@@ -704,7 +704,7 @@ Completion
 
 ERROR_ADDRESS is the address of the failing line for a read error, the address of the page's header line for a page error, and the address of the first line of the failing burst for a write error. When one job meets more than one fault, which of them is reported, and which code, is free, but such a job never reports SUCCESS. ROWS_IN and ROWS_OUT of a job that failed after it started reading are undefined.
 
-A BUILD with NEW that fails for any reason leaves its ring holding an invalid table. A released table is free and not invalid. A BUILD without NEW on a table marked for recovery completes with UNSUPPORTED.
+A BUILD with NEW that fails for any reason leaves its ring holding an invalid table. A released table is free and not invalid. A BUILD without NEW on a table marked for recovery completes with UNSUPPORTED, also when it is the ninth, and the table stays marked.
 
 DETAIL holds the unit that failed the job in [3:0]: 0 front end, 1 read engine, 2 page decoder, 3 filter, 4 hash unit, 5 hash table, 6 partitioner, 7 sort unit, 8 write engine, 9 recovery controller, 10 sequencer. FLAGS are [0] TABLE_OVERFLOW, [1] RECOVERED, [2] CORRECTED (a correctable ECC error was corrected during the job), [3] SMJ_FALLBACK.
 

@@ -687,14 +687,14 @@ int rh_job_predict(int ring, rh_u64 address, int chain_mode) {
     if (!holds) {
       rule_add(&rules, RH_CODE_TABLE_ERROR, UNIT_SEQUENCER, 0);
       rules.table_reject = 1;
+    } else if (state == RH_TABLE_RECOVERY) {
+      rule_add(&rules, RH_CODE_UNSUPPORTED, UNIT_SEQUENCER, 0);
     } else if (rh_model_table_builds() >= RH_MAX_BUILDS) {
       rule_add(&rules, RH_CODE_TABLE_ERROR, UNIT_SEQUENCER, 0);
       rules.ninth_build = 1;
     } else if (state == RH_TABLE_INVALID) {
       rule_add(&rules, RH_CODE_TABLE_ERROR, UNIT_SEQUENCER, 0);
       job->guessed |= FIELD_CODE;
-    } else if (state == RH_TABLE_RECOVERY) {
-      rule_add(&rules, RH_CODE_UNSUPPORTED, UNIT_SEQUENCER, 0);
     }
   }
   if (descriptor.opcode == RH_OP_BUILD && descriptor.new_table && rh_model_table_owner() >= 0 && !holds) {

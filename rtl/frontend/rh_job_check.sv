@@ -136,11 +136,14 @@ module rh_job_check
     end else if ((opcode == OP_PARTITION) && fanout_bad) begin
       check_code = CC_DESC_ERROR;
     end else if (is_build && !takes_table) begin
-      if (!holder || (build_count == BUILD_COUNT_W'(MAX_BUILDS))
-          || (table_state == TABLE_INVALID)) begin
+      // A marked table goes before the build count, so a ninth BUILD on it
+      // leaves the table marked rather than invalid.
+      if (!holder || (table_state == TABLE_INVALID)) begin
         check_code = CC_TABLE_ERROR;
       end else if (table_state == TABLE_RECOVERY) begin
         check_code = CC_UNSUPPORTED;
+      end else if (build_count == BUILD_COUNT_W'(MAX_BUILDS)) begin
+        check_code = CC_TABLE_ERROR;
       end
     end else if (is_probe) begin
       if (!holder || (table_state == TABLE_INVALID)) begin

@@ -517,6 +517,17 @@ module tb;
     run_job(make_job(0, OP_BUILD), CC_UNSUPPORTED, UNIT_SEQUENCER);
     expect_table(1'b0, 1'b1);
 
+    // A ninth BUILD on a table marked for recovery is UNSUPPORTED and leaves it marked
+    run_job(make_job(0, OP_BUILD, 1'b1), CC_SUCCESS, UNIT_SEQUENCER);
+    for (int build = 0; build < 7; build++) begin
+      if (build == 6) ht_flags = 8'(1 << FLAG_TABLE_OVERFLOW);
+      run_job(make_job(0, OP_BUILD), CC_SUCCESS, UNIT_SEQUENCER);
+    end
+    ht_flags = '0;
+    expect_table(1'b0, 1'b1);
+    run_job(make_job(0, OP_BUILD), CC_UNSUPPORTED, UNIT_SEQUENCER);
+    expect_table(1'b0, 1'b1);
+
     // A decoder error aborts every unit and invalidates the table
     run_job(make_job(3, OP_BUILD, 1'b1), CC_SUCCESS, UNIT_SEQUENCER);
     dec_code = CC_PAGE_ERROR;
