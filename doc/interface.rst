@@ -654,8 +654,6 @@ A PROBE whose ring holds a table marked for recovery joins its probe input with 
 4. A sub-partition whose build overflows the table is split again 16 ways on the next four hash bits (depth 2 on h[36 +: 4], depth 3 on h[40 +: 4]), and its sub-partitions are taken in the same way before the next sub-partition of the level above.
 5. A depth-3 sub-partition whose build overflows is joined by sort-merge, as an SMJ of its probe rows (side A) and its build rows (side B) with the PROBE's join type, and the PROBE's FLAGS bit 3 (SMJ_FALLBACK) is set.
 
-In this release step 5 is not built. A PROBE whose recovery needs the sort-merge fallback fails with UNSUPPORTED, DETAIL names the recovery controller, and the table is left invalid.
-
 Output 0 is the concatenation of the sub-partitions' outputs in that order, depth first. The copies and the splits keep the order of their input, so within a sub-partition joined through the table the output is in probe order and the matches of one probe row are in build order. A sub-partition joined by sort-merge is in SMJ order. A probe row with a null key goes to the sub-partition of its normalized key (0), and only an anti join emits it. A sub-partition with no probe rows is skipped, so it is neither built nor split and adds nothing.
 
 Let B be the sum of the saved BUILDs' ROWS_IN, P the number of probe rows and s the record size plus 1. Recovery needs a scratch capacity of at least 8 x (B + P) x s + 16,384 bytes. The engine checks it before it writes anything when the probe input is a record stream, and after the copies when the probe input is pages. Until then it writes inside its scratch region only. A PROBE with too little scratch fails with SCRATCH, and DETAIL names the recovery controller. An output 0 too small for the join output fails the PROBE with OVERFLOW, and nothing is written outside it.
@@ -700,7 +698,7 @@ Completion
      - the scratch region is too small for recovery
    * - 0x0A
      - UNSUPPORTED
-     - the opcode is not built, a BUILD without NEW on a table marked for recovery, or a recovery that needs the sort-merge fallback, which this release does not build
+     - the opcode is not built, or a BUILD without NEW on a table marked for recovery
 
 ERROR_ADDRESS is the address of the failing line for a read error, the address of the page's header line for a page error, and the address of the first line of the failing burst for a write error. When one job meets more than one fault, which of them is reported, and which code, is free, but such a job never reports SUCCESS. ROWS_IN and ROWS_OUT of a job that failed after it started reading are undefined.
 

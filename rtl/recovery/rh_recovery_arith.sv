@@ -159,6 +159,24 @@ module rh_recovery_arith
           default: step = make_step(R_SB2, R_BASE_N, R_X3, SH_0, 1'b0, 1'b0, 1'b0, 1'b1);
         endcase
       end
+      PROG_GATHER_BUILD: begin
+        unique case (index)
+          5'd0:    step = make_step(R_BRADDR, R_SB0, R_ZERO, SH_0, 1'b0, 1'b0, 1'b0, 1'b0);
+          5'd1:    step = make_step(R_BRLEN, R_ZERO, R_RIN, SH_4, 1'b0, 1'b0, 1'b0, 1'b0);
+          5'd2:    step = make_step(R_BRLEN, R_BRLEN, R_RIN, SH_3, 1'b1, 1'b0, 1'b0, 1'b0);
+          5'd3:    step = make_step(R_BNADDR, R_SB2, R_ZERO, SH_0, 1'b0, 1'b0, 1'b0, 1'b0);
+          default: step = make_step(R_BNLEN, R_RIN, R_ZERO, SH_0, 1'b0, 1'b0, 1'b0, 1'b1);
+        endcase
+      end
+      PROG_GATHER_PROBE: begin
+        unique case (index)
+          5'd0:    step = make_step(R_PRADDR, R_SB0, R_ZERO, SH_0, 1'b0, 1'b0, 1'b0, 1'b0);
+          5'd1:    step = make_step(R_PRLEN, R_ZERO, R_RIN, SH_4, 1'b0, 1'b0, 1'b0, 1'b0);
+          5'd2:    step = make_step(R_PRLEN, R_PRLEN, R_RIN, SH_3, 1'b1, 1'b0, 1'b0, 1'b0);
+          5'd3:    step = make_step(R_PNADDR, R_SB2, R_ZERO, SH_0, 1'b0, 1'b0, 1'b0, 1'b0);
+          default: step = make_step(R_PNLEN, R_RIN, R_ZERO, SH_0, 1'b0, 1'b0, 1'b0, 1'b1);
+        endcase
+      end
       PROG_OUT_PREP: begin
         unique case (index)
           5'd0:    step = make_step(R_OA, R_OUTB, R_ZERO, SH_0, 1'b0, 1'b0, 1'b1, 1'b0);
@@ -184,11 +202,13 @@ module rh_recovery_arith
   function automatic logic [63:0] level_base(input logic [RCV_LEVEL_W:0] which,
                                              input logic [63:0] scratch, input logic [63:0] base1,
                                              input logic [63:0] base2, input logic [63:0] base3);
+    // The whole copied stream is read only by the depth-1 split, so its
+    // region is taken again below depth 3 for the sort-merge gather.
     unique case (which)
-      3'd0:    return scratch;
       3'd1:    return base1;
       3'd2:    return base2;
-      default: return base3;
+      3'd3:    return base3;
+      default: return scratch;
     endcase
   endfunction
 

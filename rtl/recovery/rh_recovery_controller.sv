@@ -47,6 +47,9 @@ module rh_recovery_controller
     input logic [PART_INDEX_W-1:0] part_rcv_start_index,
     input logic [ PART_ROWS_W-1:0] part_rcv_start_rows,
 
+    // Sort unit in its merge-join pass
+    input logic sort_rcv_join_active,
+
     // Row filter and write stream splice
     output rcv_field_t                      rcv_filter_field,
     output logic                            rcv_splice_track,
@@ -433,6 +436,14 @@ module rh_recovery_controller
                 job_kind_q <= JOB_SPLIT_BUILD;
                 state_q    <= RCV_PREPARE;
               end
+              PROG_GATHER_BUILD: begin
+                program_q <= PROG_SPLIT_PROBE;
+                state_q   <= RCV_CALC;
+              end
+              PROG_GATHER_PROBE: begin
+                program_q <= PROG_OUT_PREP;
+                state_q   <= RCV_CALC;
+              end
               PROG_SPLIT_PROBE: begin
                 job_kind_q <= JOB_SPLIT_PROBE;
                 state_q    <= RCV_PREPARE;
@@ -514,23 +525,27 @@ module rh_recovery_controller
                 end
               end
               JOB_SPLIT_BUILD: begin
-                program_q <= PROG_SIDE_PROBE;
+                program_q <= fallback_q ? PROG_GATHER_BUILD : PROG_SIDE_PROBE;
                 state_q   <= RCV_CALC;
               end
               JOB_SPLIT_PROBE: begin
-                splitting_q          <= 1'b0;
-                level_q              <= level_q + 1'b1;
-                index_q[level_q+1'b1] <= '0;
-                state_q              <= RCV_VISIT;
+                if (fallback_q) begin
+                  program_q <= PROG_GATHER_PROBE;
+                  state_q   <= RCV_CALC;
+                end else begin
+                  splitting_q           <= 1'b0;
+                  level_q               <= level_q + 1'b1;
+                  index_q[level_q+1'b1] <= '0;
+                  state_q               <= RCV_VISIT;
+                end
               end
               JOB_BUILD: begin
                 if (result_q.flags[FLAG_TABLE_OVERFLOW] && (level_q == LAST_LEVEL)) begin
-                  // The sort unit reads its input without the row filter, so a depth-3
-                  // sort-merge would see rows of the sub-partitions below it. Such a
-                  // PROBE is refused rather than joined wrongly.
-                  code_q   <= CC_UNSUPPORTED;
-                  detail_q <= 8'(UNIT_RECOVERY);
-                  state_q  <= RCV_FAIL;
+                  // The sort unit reads without the row filter, so the pair is first
+                  // gathered into the level-0 region, exactly its own rows from row 0.
+                  fallback_q <= 1'b1;
+                  program_q  <= PROG_SPLIT_BUILD;
+                  state_q    <= RCV_CALC;
                 end else if (result_q.flags[FLAG_TABLE_OVERFLOW]) begin
                   splitting_q <= 1'b1;
                   program_q   <= PROG_SIDE_BUILD;
@@ -562,6 +577,7 @@ module rh_recovery_controller
           end
         end
         RCV_ADVANCE: begin
+          fallback_q <= 1'b0;
           if (abort_q) begin
             state_q <= RCV_FAIL;
           end else if (index_q[level_q] != LAST_INDEX) begin
@@ -632,7 +648,7 @@ module rh_recovery_controller
   assign rcv_seq_build_read_index = build_index_q;
 
   // Offsets of the split now running
-  assign capture = (state_q == RCV_WAIT) && part_rcv_start_valid
+  assign capture = (state_q == RCV_WAIT) && part_rcv_start_valid && !fallback_q
                  && ((job_kind_q == JOB_SPLIT_BUILD) || (job_kind_q == JOB_SPLIT_PROBE));
   assign capture_side = job_kind_q == JOB_SPLIT_PROBE;
 
@@ -644,6 +660,7 @@ module rh_recovery_controller
   rcv_field_t    field_next;
   rcv_field_t    field_q;
   logic          reads_level;
+  logic [5:0]    gather_shift;
 
   job_config_t build_decode;
 
@@ -659,8 +676,11 @@ module rh_recovery_controller
     build_decode.side_a_nulls      = build_q.config_word.side_a_nulls;
   end
   assign reads_level  = (job_kind_q == JOB_BUILD) || (job_kind_q == JOB_PROBE)
-                      || (job_kind_q == JOB_SMJ) || (job_kind_q == JOB_SPLIT_BUILD)
-                      || (job_kind_q == JOB_SPLIT_PROBE);
+                      || (job_kind_q == JOB_SPLIT_BUILD) || (job_kind_q == JOB_SPLIT_PROBE);
+
+  // The gather splits on the field it filters on, so every kept row lands in
+  // one partition and the copy keeps its order.
+  assign gather_shift = 6'({level_q - 1'b1, 2'b00});
 
   function automatic column_t make_column(input logic [63:0] address, input logic [63:0] length);
     column_t column;
@@ -742,7 +762,8 @@ module rh_recovery_controller
         job_next.params.config_word.side_a_nulls   = 1'b1;
         job_next.params.config_word.output_nulls   = 1'b1;
         job_next.params.config_word.fanout_log2    = 4'(RCV_FANOUT_LOG2);
-        job_next.params.config_word.radix_shift    = 6'({level_q, 2'b00});
+        job_next.params.config_word.radix_shift    = fallback_q ? gather_shift
+                                                                : 6'({level_q, 2'b00});
         job_next.params.output1 = make_buffer(work[R_SB1], 64'(RCV_TABLE_BYTES));
         if (job_kind_q == JOB_SPLIT_BUILD) begin
           job_next.params.side_a_columns[COL_KEY0] = make_column(work[R_BRADDR], work[R_BRLEN]);
@@ -825,7 +846,24 @@ module rh_recovery_controller
   // The build copies append to one stream pair, and the sub-partition joins
   // to output 0. The tails left by the probe copy are dropped, so the first
   // join starts on a fresh line.
-  assign rcv_splice_track = busy;
+  logic join_active_q;
+  logic smj_running;
+  logic join_begins;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_active_q <= 1'b0;
+    end else begin
+      join_active_q <= sort_rcv_join_active;
+    end
+  end
+
+  // The sort unit writes its own scratch runs on the same streams before its
+  // join pass, so the splice follows an SMJ only from its join pass on.
+  assign smj_running = (job_kind_q == JOB_SMJ) && ((state_q == RCV_ISSUE) || (state_q == RCV_WAIT));
+  assign join_begins = smj_running && sort_rcv_join_active && !join_active_q;
+
+  assign rcv_splice_track = busy && !(smj_running && !sort_rcv_join_active);
   assign rcv_splice_clear = (state_q == RCV_BEGIN)
                           || ((state_q == RCV_RESULT) && (job_kind_q == JOB_COPY_PROBE));
 
@@ -836,9 +874,12 @@ module rh_recovery_controller
         rcv_splice_arm[STREAM_RECORDS] = 1'b1;
         rcv_splice_arm[STREAM_NULLS]   = 1'b1;
       end
-      if ((job_kind_q == JOB_PROBE) || (job_kind_q == JOB_SMJ)) begin
+      if (job_kind_q == JOB_PROBE) begin
         rcv_splice_arm[STREAM_RECORDS] = 1'b1;
       end
+    end
+    if (join_begins) begin
+      rcv_splice_arm[STREAM_RECORDS] = 1'b1;
     end
   end
 

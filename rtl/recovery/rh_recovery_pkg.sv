@@ -121,7 +121,9 @@ package rh_recovery_pkg;
     PROG_SPLIT_BUILD = 4'd8,
     PROG_SPLIT_PROBE = 4'd9,
     PROG_OUT_PREP    = 4'd10,
-    PROG_OUT_ACC     = 4'd11
+    PROG_OUT_ACC     = 4'd11,
+    PROG_GATHER_BUILD = 4'd12,
+    PROG_GATHER_PROBE = 4'd13
   } rcv_prog_e;
 
   localparam int unsigned RCV_STEP_W = 5;

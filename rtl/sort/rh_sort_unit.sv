@@ -44,7 +44,10 @@ module rh_sort_unit
     // RAS
     output ras_event_t  sort_ras_event,
     input  ras_inject_t ras_sort_inject,
-    output logic        sort_ras_inject_taken
+    output logic        sort_ras_inject_taken,
+
+    // Recovery controller
+    output logic sort_rcv_join_active
 );
 
   // The datapath is cleared on an abort and again as each job is taken, so
@@ -143,6 +146,8 @@ module rh_sort_unit
       .corrected        (corrected),
       .idle             (control_idle)
   );
+
+  assign sort_rcv_join_active = join_mode;
 
   // The decoder's own row count is not needed: the unit counts the rows it takes
   unit_done_t unused_dec_done;

@@ -319,6 +319,7 @@ module rh_qae
   wr_bytes_t  [NUM_WR_STREAMS-1:0]        sort_wr_bytes;
   ras_event_t                             sort_ras_event;
   logic                                   sort_ras_inject_taken;
+  logic                                   sort_rcv_join_active;
 
   // Interrupt controller
   logic     irq_wr_line_valid;
@@ -484,6 +485,7 @@ module rh_qae
       .part_rcv_start_valid        (part_rcv_start_valid),
       .part_rcv_start_index        (part_rcv_start_index),
       .part_rcv_start_rows         (part_rcv_start_rows),
+      .sort_rcv_join_active        (sort_rcv_join_active),
       .rcv_filter_field            (rcv_filter_field),
       .rcv_splice_track            (rcv_splice_track),
       .rcv_splice_clear            (rcv_splice_clear),
@@ -847,7 +849,8 @@ module rh_qae
       .wr_sort_job_busy      (wr_fe_job_busy),
       .sort_ras_event        (sort_ras_event),
       .ras_sort_inject       (ras_mem_inject[MEM_RUN_BUFFER]),
-      .sort_ras_inject_taken (sort_ras_inject_taken)
+      .sort_ras_inject_taken (sort_ras_inject_taken),
+      .sort_rcv_join_active  (sort_rcv_join_active)
   );
 
   // ==========================================================================

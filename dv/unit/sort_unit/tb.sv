@@ -82,6 +82,7 @@ module tb;
   ras_event_t                            ras_event;
   ras_inject_t                           ras_inject = '0;
   logic                                  ras_inject_taken;
+  logic                                  join_active;
 
   rh_sort_unit u_dut (
       .clk                  (clk),
@@ -115,7 +116,8 @@ module tb;
       .wr_sort_job_busy     (wr_job_busy),
       .sort_ras_event       (ras_event),
       .ras_sort_inject      (ras_inject),
-      .sort_ras_inject_taken(ras_inject_taken)
+      .sort_ras_inject_taken(ras_inject_taken),
+      .sort_rcv_join_active (join_active)
   );
 
   bind rh_sort_unit rh_sort_unit_checker u_unit_checker (
@@ -393,6 +395,11 @@ module tb;
           if (wr_open[stream].job != current_job) fail("stream opened with another job tag");
           if (wr_open[stream].address[5:0] != 0) fail("unaligned stream");
           if (aborting) fail("stream opened after the abort");
+          // The join flag tells recovery which opens carry output 0 of an SMJ
+          if (join_active != ((job.opcode == OP_SMJ) && (stream == 0) &&
+                              (wr_open[stream].address == OUTPUT0_BASE)))
+            fail($sformatf("stream %0d opened at 0x%0h with the join flag %0b", stream,
+                           wr_open[stream].address, join_active));
           if (region_of(wr_open[stream].address, wr_open[stream].capacity) < 0)
             fail($sformatf("stream %0d at 0x%0h of %0d bytes outside the buffers", stream,
                            wr_open[stream].address, wr_open[stream].capacity));
