@@ -79,7 +79,8 @@ module rh_recovery_controller
     RCV_VISIT     = 4'd11,
     RCV_ADVANCE   = 4'd12,
     RCV_FAIL      = 4'd13,
-    RCV_REPORT    = 4'd14
+    RCV_REPORT    = 4'd14,
+    RCV_SEEK      = 4'd15
   } rcv_state_e;
 
   rcv_state_e state_q;
@@ -218,6 +219,8 @@ module rh_recovery_controller
   logic           [RCV_INDEX_W-1:0]                    index;
   logic           [          1:0][RCV_ROWS_W-1:0]      range_first;
   logic           [          1:0][RCV_ROWS_W-1:0]      range_after;
+  logic           [          1:0][RCV_ROWS_W-1:0]      range_first_q;
+  logic           [          1:0][RCV_ROWS_W-1:0]      range_after_q;
   logic                                                 capture;
   logic                                                 capture_side;
 
@@ -238,6 +241,18 @@ module rh_recovery_controller
         range_first[side] = offsets_q[level_q][side][index];
         range_after[side] = offsets_q[level_q][side][RCV_ENTRY_W'(index)+1'b1];
       end
+    end
+  end
+
+  // The offset lookup is registered, so a step of the walk passes through
+  // RCV_SEEK before its range is read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_first_q <= '0;
+      range_after_q <= '0;
+    end else begin
+      range_first_q <= range_first;
+      range_after_q <= range_after;
     end
   end
 
@@ -276,8 +291,8 @@ module rh_recovery_controller
       .output0_address  (probe_output0.address),
       .output0_capacity (probe_output0.capacity),
       .rows_reported    (rows_q),
-      .range_start      (range_first[calc_side]),
-      .range_end        (range_after[calc_side]),
+      .range_start      (range_first_q[calc_side]),
+      .range_end        (range_after_q[calc_side]),
       .level            (level_q),
       .key1_enable      (key1_enable),
       .inner_join       (join_type == JOIN_INNER),
@@ -315,7 +330,7 @@ module rh_recovery_controller
   logic        smj_used_q;
 
   assign last_build  = BUILD_COUNT_W'(build_index_q) + 1'b1 >= build_count_q;
-  assign probe_empty = range_first[SIDE_PROBE] == range_after[SIDE_PROBE];
+  assign probe_empty = range_first_q[SIDE_PROBE] == range_after_q[SIDE_PROBE];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -536,7 +551,7 @@ module rh_recovery_controller
                   splitting_q           <= 1'b0;
                   level_q               <= level_q + 1'b1;
                   index_q[level_q+1'b1] <= '0;
-                  state_q               <= RCV_VISIT;
+                  state_q               <= RCV_SEEK;
                 end
               end
               JOB_BUILD: begin
@@ -565,6 +580,9 @@ module rh_recovery_controller
         end
 
         // Depth-first walk over the sub-partitions
+        RCV_SEEK: begin
+          state_q <= RCV_VISIT;
+        end
         RCV_VISIT: begin
           if (abort_q) begin
             state_q <= RCV_FAIL;
@@ -582,7 +600,7 @@ module rh_recovery_controller
             state_q <= RCV_FAIL;
           end else if (index_q[level_q] != LAST_INDEX) begin
             index_q[level_q] <= index_q[level_q] + 1'b1;
-            state_q          <= RCV_VISIT;
+            state_q          <= RCV_SEEK;
           end else if (level_q == RCV_LEVEL_W'(1)) begin
             state_q <= RCV_REPORT;
           end else begin
