@@ -3,6 +3,10 @@ module rh_recovery_row_filter
   import rh_pkg::*;
   import rh_recovery_pkg::*;
 (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
     input  rcv_field_t   rcv_filter_field,
     input  logic         hash_filter_valid,
     output logic         filter_hash_ready,
@@ -12,12 +16,18 @@ module rh_recovery_row_filter
     output hashed_beat_t filter_unit_beat
 );
 
+  localparam int unsigned SLOT_W = $clog2(HASH_LANES);
+
+  // ==========================================================================
+  // LANE SELECT
+  // ==========================================================================
   // A sub-partition is read from the null array line that holds its first
   // record, so up to 63 rows of lower sub-partitions come first. Their field
   // differs from the one read, so they are dropped here before any unit sees them.
-  logic [HASH_LANES-1:0] lane_keep;
-  logic                  beat_empty;
-  logic                  beat_drop;
+  logic         [HASH_LANES-1:0] lane_keep;
+  hashed_beat_t                  packed_beat;
+  logic                          beat_empty;
+  logic                          beat_drop;
 
   always_comb begin
     for (int lane = 0; lane < HASH_LANES; lane++) begin
@@ -33,14 +43,14 @@ module rh_recovery_row_filter
   // Kept lanes stay packed from lane 0
   always_comb begin
     logic [$clog2(HASH_LANES+1)-1:0] slot;
-    slot                        = '0;
-    filter_unit_beat            = hash_filter_beat;
-    filter_unit_beat.lane_valid = '0;
+    slot                   = '0;
+    packed_beat            = hash_filter_beat;
+    packed_beat.lane_valid = '0;
     for (int lane = 0; lane < HASH_LANES; lane++) begin
       if (lane_keep[lane]) begin
-        filter_unit_beat.rows[slot[$clog2(HASH_LANES)-1:0]]       = hash_filter_beat.rows[lane];
-        filter_unit_beat.lane_valid[slot[$clog2(HASH_LANES)-1:0]] = 1'b1;
-        slot                                                      = slot + 1'b1;
+        packed_beat.rows[slot[SLOT_W-1:0]]       = hash_filter_beat.rows[lane];
+        packed_beat.lane_valid[slot[SLOT_W-1:0]] = 1'b1;
+        slot                                     = slot + 1'b1;
       end
     end
   end
@@ -49,7 +59,35 @@ module rh_recovery_row_filter
   assign beat_drop  = beat_empty && !hash_filter_beat.last && !hash_filter_beat.error
                     && !hash_filter_beat.poison;
 
-  assign filter_unit_valid = hash_filter_valid && !beat_drop;
-  assign filter_hash_ready = unit_filter_ready || beat_drop;
+  // ==========================================================================
+  // OUTPUT REGISTER
+  // ==========================================================================
+  logic         out_valid_q;
+  hashed_beat_t out_beat_q;
+  logic         take;
+  logic         load;
+
+  assign filter_hash_ready = !out_valid_q || unit_filter_ready;
+  assign take              = hash_filter_valid && filter_hash_ready;
+  assign load              = take && !beat_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (flush) begin
+      out_valid_q <= 1'b0;
+    end else if (filter_hash_ready) begin
+      out_valid_q <= load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      out_beat_q <= packed_beat;
+    end
+  end
+
+  assign filter_unit_valid = out_valid_q;
+  assign filter_unit_beat  = out_beat_q;
 
 endmodule

@@ -680,6 +680,9 @@ module rh_qae
 
   // Rows read for a recovery sub-partition are narrowed to its hash field
   rh_recovery_row_filter u_recovery_row_filter (
+      .clk               (clk),
+      .rst_n             (unit_rst_n),
+      .flush             (seq_hash_abort),
       .rcv_filter_field  (rcv_filter_field),
       .hash_filter_valid (hash_ht_valid),
       .filter_hash_ready (filter_hash_ready),
