@@ -12,6 +12,9 @@ module rh_recovery_checker
     input logic [3:0]             state_q,
     input logic                   busy,
     input logic [RCV_LEVEL_W-1:0] level_q,
+    input logic                   fallback_q,
+    input logic                   capture,
+    input logic                   sort_rcv_join_active,
 
     input logic          fe_rcv_job_valid,
     input logic          rcv_fe_job_ready,
@@ -37,6 +40,7 @@ module rh_recovery_checker
     end
   end
 
+  localparam logic [3:0] STATE_BEGIN = 4'd1;
   localparam logic [3:0] STATE_ISSUE = 4'd8;
   localparam logic [3:0] STATE_WAIT = 4'd9;
   localparam logic [3:0] STATE_REPORT = 4'd14;
@@ -99,10 +103,36 @@ module rh_recovery_checker
   a_split_shape :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       busy && rcv_seq_job_valid && (rcv_seq_job.desc.control.opcode == OP_PARTITION)
+      && !fallback_q
       |-> (rcv_seq_job.params.config_word.fanout_log2 == 4'(RCV_FANOUT_LOG2))
           && (rcv_seq_job.params.config_word.radix_shift == 6'({level_q, 2'b00}))
           && (level_q != RCV_LEVEL_W'(RCV_LEVELS)))
   else $error("recovery: split past depth 3 or on the wrong field");
+
+  // The gather ahead of a sort-merge filters and splits on the field of depth 3
+  a_gather_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      busy && rcv_seq_job_valid && (rcv_seq_job.desc.control.opcode == OP_PARTITION)
+      && fallback_q
+      |-> (level_q == RCV_LEVEL_W'(RCV_LEVELS))
+          && (rcv_seq_job.params.config_word.radix_shift == rcv_filter_field.shift)
+          && rcv_filter_field.enable)
+  else $error("recovery: gather away from depth 3 or off its own field");
+
+  a_smj_at_depth_three :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      busy && rcv_seq_job_valid && (rcv_seq_job.desc.control.opcode == OP_SMJ)
+      |-> fallback_q && (level_q == RCV_LEVEL_W'(RCV_LEVELS)) && !rcv_filter_field.enable)
+  else $error("recovery: sort-merge outside the depth-3 fallback");
+
+  a_gather_keeps_offsets :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fallback_q |-> !capture)
+  else $error("recovery: gather offsets written into the work stack");
+
+  a_join_only_in_smj :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      busy && (rcv_splice_arm != '0) && (state_q != STATE_ISSUE) |-> sort_rcv_join_active)
+  else $error("recovery: splice armed outside a job hand-over or a join pass");
 
   a_filter_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !busy |-> !rcv_filter_field.enable)
@@ -117,11 +147,68 @@ module rh_recovery_checker
       rcv_filter_field.enable |-> rcv_filter_field.shift <= 6'd8)
   else $error("recovery: row filter on a field past depth 3");
 
+  // ==========================================================================
+  // WORK STACK
+  // ==========================================================================
+  // A push is the step from a split into its first sub-partition, a pop the
+  // step back after the last one. Level 0 is the copied stream, never popped to.
+  localparam logic [3:0] STATE_RESULT = 4'd10;
+  localparam logic [3:0] STATE_ADVANCE = 4'd12;
+
+  logic [RCV_LEVEL_W-1:0] level_prev_q;
+  logic [            3:0] state_prev_q;
+  logic                   busy_prev_q;
+  logic                   fallback_prev_q;
+  logic [  RCV_LEVEL_W:0] level_wide;
+  logic [  RCV_LEVEL_W:0] level_before;
+  logic                   stack_moved;
+  logic                   stack_check;
+
+  always_ff @(posedge clk) begin
+    level_prev_q    <= level_q;
+    state_prev_q    <= state_q;
+    busy_prev_q     <= busy && rst_n;
+    fallback_prev_q <= fallback_q;
+  end
+
+  assign level_wide   = {1'b0, level_q};
+  assign level_before = {1'b0, level_prev_q};
+  assign stack_moved  = level_q != level_prev_q;
+  assign stack_check  = busy && busy_prev_q && (state_prev_q != STATE_BEGIN);
+
+  a_push_pop_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      stack_check && stack_moved
+      |-> (level_wide == level_before + 1'b1) || (level_wide + 1'b1 == level_before))
+  else $error("recovery: work stack moved by more than one level");
+
+  a_push_after_split :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      stack_check && (level_wide == level_before + 1'b1)
+      |-> (state_prev_q == STATE_RESULT) && !fallback_prev_q)
+  else $error("recovery: push other than into a finished split");
+
+  a_no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      stack_check && (level_wide + 1'b1 == level_before)
+      |-> (state_prev_q == STATE_ADVANCE) && (level_before > 3'd1))
+  else $error("recovery: pop below depth 1 or outside the walk");
+
+  // Every push is matched by a pop before a recovery succeeds
+  a_balanced_at_report :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      busy && rcv_fe_done_valid && (rcv_fe_done.code == CC_SUCCESS)
+      |-> level_q <= RCV_LEVEL_W'(1))
+  else $error("recovery: success reported with the work stack not unwound");
+
   c_recovery_report :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) busy && rcv_fe_done_valid);
 
   c_depth_two :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) level_q == RCV_LEVEL_W'(2));
+
+  c_fallback_join :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) busy && sort_rcv_join_active);
 
   c_issue_stalled :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) (state_q == STATE_ISSUE) && !seq_rcv_job_ready);

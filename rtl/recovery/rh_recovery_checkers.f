@@ -1,1 +1,2 @@
 rtl/recovery/rh_recovery_checker.sv
+rtl/recovery/rh_recovery_filter_checker.sv
