@@ -47,6 +47,9 @@ module rh_recovery_controller
     input logic [PART_INDEX_W-1:0] part_rcv_start_index,
     input logic [ PART_ROWS_W-1:0] part_rcv_start_rows,
 
+    // Sort unit in its merge-join pass
+    input logic sort_rcv_join_active,
+
     // Row filter and write stream splice
     output rcv_field_t                      rcv_filter_field,
     output logic                            rcv_splice_track,
@@ -76,7 +79,8 @@ module rh_recovery_controller
     RCV_VISIT     = 4'd11,
     RCV_ADVANCE   = 4'd12,
     RCV_FAIL      = 4'd13,
-    RCV_REPORT    = 4'd14
+    RCV_REPORT    = 4'd14,
+    RCV_SEEK      = 4'd15
   } rcv_state_e;
 
   rcv_state_e state_q;
@@ -215,6 +219,8 @@ module rh_recovery_controller
   logic           [RCV_INDEX_W-1:0]                    index;
   logic           [          1:0][RCV_ROWS_W-1:0]      range_first;
   logic           [          1:0][RCV_ROWS_W-1:0]      range_after;
+  logic           [          1:0][RCV_ROWS_W-1:0]      range_first_q;
+  logic           [          1:0][RCV_ROWS_W-1:0]      range_after_q;
   logic                                                 capture;
   logic                                                 capture_side;
 
@@ -235,6 +241,18 @@ module rh_recovery_controller
         range_first[side] = offsets_q[level_q][side][index];
         range_after[side] = offsets_q[level_q][side][RCV_ENTRY_W'(index)+1'b1];
       end
+    end
+  end
+
+  // The offset lookup is registered, so a step of the walk passes through
+  // RCV_SEEK before its range is read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_first_q <= '0;
+      range_after_q <= '0;
+    end else begin
+      range_first_q <= range_first;
+      range_after_q <= range_after;
     end
   end
 
@@ -273,8 +291,8 @@ module rh_recovery_controller
       .output0_address  (probe_output0.address),
       .output0_capacity (probe_output0.capacity),
       .rows_reported    (rows_q),
-      .range_start      (range_first[calc_side]),
-      .range_end        (range_after[calc_side]),
+      .range_start      (range_first_q[calc_side]),
+      .range_end        (range_after_q[calc_side]),
       .level            (level_q),
       .key1_enable      (key1_enable),
       .inner_join       (join_type == JOIN_INNER),
@@ -312,7 +330,7 @@ module rh_recovery_controller
   logic        smj_used_q;
 
   assign last_build  = BUILD_COUNT_W'(build_index_q) + 1'b1 >= build_count_q;
-  assign probe_empty = range_first[SIDE_PROBE] == range_after[SIDE_PROBE];
+  assign probe_empty = range_first_q[SIDE_PROBE] == range_after_q[SIDE_PROBE];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,6 +451,14 @@ module rh_recovery_controller
                 job_kind_q <= JOB_SPLIT_BUILD;
                 state_q    <= RCV_PREPARE;
               end
+              PROG_GATHER_BUILD: begin
+                program_q <= PROG_SPLIT_PROBE;
+                state_q   <= RCV_CALC;
+              end
+              PROG_GATHER_PROBE: begin
+                program_q <= PROG_OUT_PREP;
+                state_q   <= RCV_CALC;
+              end
               PROG_SPLIT_PROBE: begin
                 job_kind_q <= JOB_SPLIT_PROBE;
                 state_q    <= RCV_PREPARE;
@@ -514,23 +540,27 @@ module rh_recovery_controller
                 end
               end
               JOB_SPLIT_BUILD: begin
-                program_q <= PROG_SIDE_PROBE;
+                program_q <= fallback_q ? PROG_GATHER_BUILD : PROG_SIDE_PROBE;
                 state_q   <= RCV_CALC;
               end
               JOB_SPLIT_PROBE: begin
-                splitting_q          <= 1'b0;
-                level_q              <= level_q + 1'b1;
-                index_q[level_q+1'b1] <= '0;
-                state_q              <= RCV_VISIT;
+                if (fallback_q) begin
+                  program_q <= PROG_GATHER_PROBE;
+                  state_q   <= RCV_CALC;
+                end else begin
+                  splitting_q           <= 1'b0;
+                  level_q               <= level_q + 1'b1;
+                  index_q[level_q+1'b1] <= '0;
+                  state_q               <= RCV_SEEK;
+                end
               end
               JOB_BUILD: begin
                 if (result_q.flags[FLAG_TABLE_OVERFLOW] && (level_q == LAST_LEVEL)) begin
-                  // The sort unit reads its input without the row filter, so a depth-3
-                  // sort-merge would see rows of the sub-partitions below it. Such a
-                  // PROBE is refused rather than joined wrongly.
-                  code_q   <= CC_UNSUPPORTED;
-                  detail_q <= 8'(UNIT_RECOVERY);
-                  state_q  <= RCV_FAIL;
+                  // The sort unit reads without the row filter, so the pair is first
+                  // gathered into the level-0 region, exactly its own rows from row 0.
+                  fallback_q <= 1'b1;
+                  program_q  <= PROG_SPLIT_BUILD;
+                  state_q    <= RCV_CALC;
                 end else if (result_q.flags[FLAG_TABLE_OVERFLOW]) begin
                   splitting_q <= 1'b1;
                   program_q   <= PROG_SIDE_BUILD;
@@ -550,6 +580,9 @@ module rh_recovery_controller
         end
 
         // Depth-first walk over the sub-partitions
+        RCV_SEEK: begin
+          state_q <= RCV_VISIT;
+        end
         RCV_VISIT: begin
           if (abort_q) begin
             state_q <= RCV_FAIL;
@@ -562,11 +595,12 @@ module rh_recovery_controller
           end
         end
         RCV_ADVANCE: begin
+          fallback_q <= 1'b0;
           if (abort_q) begin
             state_q <= RCV_FAIL;
           end else if (index_q[level_q] != LAST_INDEX) begin
             index_q[level_q] <= index_q[level_q] + 1'b1;
-            state_q          <= RCV_VISIT;
+            state_q          <= RCV_SEEK;
           end else if (level_q == RCV_LEVEL_W'(1)) begin
             state_q <= RCV_REPORT;
           end else begin
@@ -632,7 +666,7 @@ module rh_recovery_controller
   assign rcv_seq_build_read_index = build_index_q;
 
   // Offsets of the split now running
-  assign capture = (state_q == RCV_WAIT) && part_rcv_start_valid
+  assign capture = (state_q == RCV_WAIT) && part_rcv_start_valid && !fallback_q
                  && ((job_kind_q == JOB_SPLIT_BUILD) || (job_kind_q == JOB_SPLIT_PROBE));
   assign capture_side = job_kind_q == JOB_SPLIT_PROBE;
 
@@ -644,6 +678,7 @@ module rh_recovery_controller
   rcv_field_t    field_next;
   rcv_field_t    field_q;
   logic          reads_level;
+  logic [5:0]    gather_shift;
 
   job_config_t build_decode;
 
@@ -659,8 +694,11 @@ module rh_recovery_controller
     build_decode.side_a_nulls      = build_q.config_word.side_a_nulls;
   end
   assign reads_level  = (job_kind_q == JOB_BUILD) || (job_kind_q == JOB_PROBE)
-                      || (job_kind_q == JOB_SMJ) || (job_kind_q == JOB_SPLIT_BUILD)
-                      || (job_kind_q == JOB_SPLIT_PROBE);
+                      || (job_kind_q == JOB_SPLIT_BUILD) || (job_kind_q == JOB_SPLIT_PROBE);
+
+  // The gather splits on the field it filters on, so every kept row lands in
+  // one partition and the copy keeps its order.
+  assign gather_shift = 6'({level_q - 1'b1, 2'b00});
 
   function automatic column_t make_column(input logic [63:0] address, input logic [63:0] length);
     column_t column;
@@ -742,7 +780,8 @@ module rh_recovery_controller
         job_next.params.config_word.side_a_nulls   = 1'b1;
         job_next.params.config_word.output_nulls   = 1'b1;
         job_next.params.config_word.fanout_log2    = 4'(RCV_FANOUT_LOG2);
-        job_next.params.config_word.radix_shift    = 6'({level_q, 2'b00});
+        job_next.params.config_word.radix_shift    = fallback_q ? gather_shift
+                                                                : 6'({level_q, 2'b00});
         job_next.params.output1 = make_buffer(work[R_SB1], 64'(RCV_TABLE_BYTES));
         if (job_kind_q == JOB_SPLIT_BUILD) begin
           job_next.params.side_a_columns[COL_KEY0] = make_column(work[R_BRADDR], work[R_BRLEN]);
@@ -825,7 +864,24 @@ module rh_recovery_controller
   // The build copies append to one stream pair, and the sub-partition joins
   // to output 0. The tails left by the probe copy are dropped, so the first
   // join starts on a fresh line.
-  assign rcv_splice_track = busy;
+  logic join_active_q;
+  logic smj_running;
+  logic join_begins;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_active_q <= 1'b0;
+    end else begin
+      join_active_q <= sort_rcv_join_active;
+    end
+  end
+
+  // The sort unit writes its own scratch runs on the same streams before its
+  // join pass, so the splice follows an SMJ only from its join pass on.
+  assign smj_running = (job_kind_q == JOB_SMJ) && ((state_q == RCV_ISSUE) || (state_q == RCV_WAIT));
+  assign join_begins = smj_running && sort_rcv_join_active && !join_active_q;
+
+  assign rcv_splice_track = busy && !(smj_running && !sort_rcv_join_active);
   assign rcv_splice_clear = (state_q == RCV_BEGIN)
                           || ((state_q == RCV_RESULT) && (job_kind_q == JOB_COPY_PROBE));
 
@@ -836,9 +892,12 @@ module rh_recovery_controller
         rcv_splice_arm[STREAM_RECORDS] = 1'b1;
         rcv_splice_arm[STREAM_NULLS]   = 1'b1;
       end
-      if ((job_kind_q == JOB_PROBE) || (job_kind_q == JOB_SMJ)) begin
+      if (job_kind_q == JOB_PROBE) begin
         rcv_splice_arm[STREAM_RECORDS] = 1'b1;
       end
+    end
+    if (join_begins) begin
+      rcv_splice_arm[STREAM_RECORDS] = 1'b1;
     end
   end
 
