@@ -14,6 +14,8 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/common/rh_secded_enc.sv
 rtl/common/rh_secded_dec.sv
+rtl/common/rh_ram_scrub.sv
+rtl/ras/rh_ras_collect.sv
 rtl/common/rh_sram_tile.sv
 rtl/common/rh_regfile_tile.sv
 rtl/common/rh_ram_1rw.sv

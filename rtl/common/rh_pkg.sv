@@ -368,8 +368,9 @@ package rh_pkg;
 
   typedef struct packed {
     job_tag_t    job;
-    logic        error;         // bad B response or overflow
+    logic        error;         // bad B response, overflow or poisoned data
     logic        overflow;
+    logic        poisoned;      // a write engine FIFO found a parity error
     addr_t       error_address;
     logic [63:0] bytes_written;
   } wr_settled_t;
@@ -441,6 +442,20 @@ package rh_pkg;
     logic single_bit;  // flip one data bit on the next write
     logic double_bit;  // flip two data bits on the next write
   } ras_inject_t;
+
+  typedef struct packed {
+    logic enable;   // SCRUB_CONTROL.ENABLE
+    logic request;  // one scrub read may be issued
+  } ras_scrub_t;
+
+  localparam int unsigned RAS_TALLY_W = 6;
+
+  // Events of several sources in one cycle: one is offered to the log, all are counted
+  typedef struct packed {
+    ras_event_t             first;
+    logic [RAS_TALLY_W-1:0] corrected;
+    logic [RAS_TALLY_W-1:0] uncorrected;
+  } ras_report_t;
 
   // ==========================================================================
   // REGISTER FIELDS

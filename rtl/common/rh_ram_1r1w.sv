@@ -5,9 +5,10 @@ module rh_ram_1r1w
     parameter  int unsigned  DATA_W = 64,
     parameter  int unsigned  DEPTH  = 64,
     // verilator lint_off UNUSEDPARAM
-    // The memory id names the instance for RAS and scripts; the logic does not use it.
+    // The memory id names the instance in scrub events and scripts
     parameter  rh_pkg::mem_e MEMORY = rh_pkg::MEM_NONE,
     // verilator lint_on UNUSEDPARAM
+    parameter  bit           SCRUB  = 1'b1,
     localparam int unsigned  ADDR_W = $clog2(DEPTH)
 ) (
     input  logic                             clk,
@@ -17,6 +18,8 @@ module rh_ram_1r1w
     input  logic                [DATA_W-1:0] write_data,
     input  rh_pkg::ras_inject_t              inject,
     output logic                             inject_taken,
+    input  rh_pkg::ras_scrub_t               scrub,
+    output rh_pkg::ras_event_t               scrub_event,
     input  logic                             read_enable,
     input  logic                [ADDR_W-1:0] read_address,
     output logic                             read_valid,
@@ -37,23 +40,91 @@ module rh_ram_1r1w
   end
 
   // ==========================================================================
+  // SCRUB
+  // ==========================================================================
+  logic              scrub_read;
+  logic [ADDR_W-1:0] scrub_address;
+  logic              scrub_read_s1;
+  logic              writeback;
+  logic [ADDR_W-1:0] writeback_address;
+  logic [DATA_W-1:0] writeback_data;
+  logic [DATA_W-1:0] decoded_s1;
+  logic              corrected_s1;
+  logic              uncorrectable_s1;
+
+  if (SCRUB) begin : g_scrub
+    logic unused_busy;
+
+    rh_ram_scrub #(
+        .DATA_W(DATA_W),
+        .DEPTH (DEPTH),
+        .MEMORY(MEMORY)
+    ) u_scrub (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .scrub             (scrub),
+        .read_idle         (!read_enable),
+        .write_idle        (!write_enable),
+        .user_write        (write_enable),
+        .user_write_address(write_address),
+        .decoded_s1        (decoded_s1),
+        .corrected_s1      (corrected_s1),
+        .uncorrectable_s1  (uncorrectable_s1),
+        .scrub_read        (scrub_read),
+        .scrub_address     (scrub_address),
+        .scrub_read_s1     (scrub_read_s1),
+        .writeback         (writeback),
+        .writeback_address (writeback_address),
+        .writeback_data    (writeback_data),
+        .busy              (unused_busy),
+        .scrub_event       (scrub_event)
+    );
+
+  end else begin : g_no_scrub
+    logic unused_scrub;
+
+    assign scrub_read        = 1'b0;
+    assign scrub_address     = '0;
+    assign scrub_read_s1     = 1'b0;
+    assign writeback         = 1'b0;
+    assign writeback_address = '0;
+    assign writeback_data    = '0;
+    assign scrub_event       = '0;
+    assign unused_scrub      = ^{scrub, decoded_s1, corrected_s1, uncorrectable_s1};
+  end
+
+  // The scrubber takes each port only in cycles the user leaves it idle
+  logic              ram_write_enable;
+  logic [ADDR_W-1:0] ram_write_address;
+  logic              ram_read_enable;
+  logic [ADDR_W-1:0] ram_read_address;
+
+  assign ram_write_enable  = write_enable || writeback;
+  assign ram_write_address = write_enable ? write_address : writeback_address;
+  assign ram_read_enable   = read_enable || scrub_read;
+  assign ram_read_address  = read_enable ? read_address : scrub_address;
+
+  // ==========================================================================
   // ENCODE AND INJECT
   // ==========================================================================
+  logic [  DATA_W-1:0] encode_data;
   logic [STORED_W-1:0] encoded;
   logic [STORED_W-1:0] inject_mask;
   logic [STORED_W-1:0] stored_write;
 
+  assign encode_data = writeback ? writeback_data : write_data;
+
   for (genvar word = 0; word < WORDS; word++) begin : g_encode
     rh_secded_enc u_enc (
-        .data    (write_data[word*ECC_DATA_W+:ECC_DATA_W]),
+        .data    (encode_data[word*ECC_DATA_W+:ECC_DATA_W]),
         .codeword(encoded[word*ECC_CODE_W+:ECC_CODE_W])
     );
   end
 
   always_comb begin
     inject_mask = '0;
-    inject_mask[INJECT_FIRST_BIT] = inject.single_bit || inject.double_bit;
-    inject_mask[INJECT_SECOND_BIT] = inject.double_bit;
+    inject_mask[INJECT_FIRST_BIT] = write_enable && (inject.single_bit || inject.double_bit);
+    inject_mask[INJECT_SECOND_BIT] = write_enable && inject.double_bit;
   end
 
   assign stored_write = encoded ^ inject_mask;
@@ -71,7 +142,7 @@ module rh_ram_1r1w
 
     for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
       always_ff @(posedge clk) begin
-        if (write_enable && (write_address == ADDR_W'(entry))) begin
+        if (ram_write_enable && (ram_write_address == ADDR_W'(entry))) begin
           entries_q[entry] <= stored_write;
         end
       end
@@ -79,8 +150,8 @@ module rh_ram_1r1w
 
     // Reads the array before this cycle's write lands, as the macro does
     always_ff @(posedge clk) begin
-      if (read_enable) begin
-        stored_read_q <= entries_q[read_address];
+      if (ram_read_enable) begin
+        stored_read_q <= entries_q[ram_read_address];
       end
     end
 
@@ -105,8 +176,8 @@ module rh_ram_1r1w
     logic [ROWS-1:0][PADDED_W-1:0] tile_read;
     logic [PADDED_W-1:0] padded_read;
 
-    assign write_address_full = (ROW_W + TILE_ADDR_W)'(write_address);
-    assign read_address_full = (ROW_W + TILE_ADDR_W)'(read_address);
+    assign write_address_full = (ROW_W + TILE_ADDR_W)'(ram_write_address);
+    assign read_address_full = (ROW_W + TILE_ADDR_W)'(ram_read_address);
     assign write_row = write_address_full[ROW_W+TILE_ADDR_W-1:TILE_ADDR_W];
     assign read_row_s0 = read_address_full[ROW_W+TILE_ADDR_W-1:TILE_ADDR_W];
     assign padded_write = PADDED_W'(stored_write);
@@ -117,10 +188,10 @@ module rh_ram_1r1w
             .MACRO(MACRO)
         ) u_tile (
             .clk          (clk),
-            .write_enable (write_enable && (write_row == ROW_W'(row))),
+            .write_enable (ram_write_enable && (write_row == ROW_W'(row))),
             .write_address(write_address_full[TILE_ADDR_W-1:0]),
             .write_data   (padded_write[column*TILE_W+:TILE_W]),
-            .read_enable  (read_enable && (read_row_s0 == ROW_W'(row))),
+            .read_enable  (ram_read_enable && (read_row_s0 == ROW_W'(row))),
             .read_address (read_address_full[TILE_ADDR_W-1:0]),
             .read_data    (tile_read[row][column*TILE_W+:TILE_W])
         );
@@ -130,7 +201,7 @@ module rh_ram_1r1w
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         read_row_q <= '0;
-      end else if (read_enable) begin
+      end else if (ram_read_enable) begin
         read_row_q <= read_row_s0;
       end
     end
@@ -148,14 +219,14 @@ module rh_ram_1r1w
     if (!rst_n) begin
       read_pending_s1 <= 1'b0;
     end else begin
-      read_pending_s1 <= read_enable;
+      read_pending_s1 <= ram_read_enable;
     end
   end
 
   // ==========================================================================
   // DECODE
   // ==========================================================================
-  logic [DATA_W-1:0] decoded_s1;
+  logic              user_read_s1;
   logic [ WORDS-1:0] word_corrected_s1;
   logic [ WORDS-1:0] word_uncorrectable_s1;
 
@@ -168,20 +239,26 @@ module rh_ram_1r1w
     );
   end
 
+  assign corrected_s1 = |word_corrected_s1;
+  assign uncorrectable_s1 = |word_uncorrectable_s1;
+
+  // Scrub reads stay inside the wrapper and leave read_data as it was
+  assign user_read_s1 = read_pending_s1 && !scrub_read_s1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid         <= 1'b0;
       read_correctable   <= 1'b0;
       read_uncorrectable <= 1'b0;
     end else begin
-      read_valid         <= read_pending_s1;
-      read_correctable   <= read_pending_s1 && (|word_corrected_s1);
-      read_uncorrectable <= read_pending_s1 && (|word_uncorrectable_s1);
+      read_valid         <= user_read_s1;
+      read_correctable   <= user_read_s1 && corrected_s1;
+      read_uncorrectable <= user_read_s1 && uncorrectable_s1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_pending_s1) begin
+    if (user_read_s1) begin
       read_data <= decoded_s1;
     end
   end

@@ -5,11 +5,13 @@ module rh_ram_1rw
     parameter  int unsigned  DATA_W = 512,
     parameter  int unsigned  DEPTH  = 256,
     // verilator lint_off UNUSEDPARAM
-    // The memory id names the instance for RAS and scripts; the logic does not use it.
+    // The memory id names the instance in scrub events and scripts
     parameter  rh_pkg::mem_e MEMORY = rh_pkg::MEM_NONE,
     // verilator lint_on UNUSEDPARAM
     // Without ECC the words are stored as given and read out in stage 1
     parameter  bit           ECC    = 1'b1,
+    // Memories that scrub through their own pipeline turn the wrapper's off
+    parameter  bit           SCRUB  = 1'b1,
     localparam int unsigned  ADDR_W = $clog2(DEPTH)
 ) (
     input  logic                             clk,
@@ -20,6 +22,8 @@ module rh_ram_1rw
     input  logic                [DATA_W-1:0] write_data,
     input  rh_pkg::ras_inject_t              inject,
     output logic                             inject_taken,
+    input  rh_pkg::ras_scrub_t               scrub,
+    output rh_pkg::ras_event_t               scrub_event,
     output logic                             read_valid,
     output logic                [DATA_W-1:0] read_data,
     output logic                             read_correctable,
@@ -38,25 +42,97 @@ module rh_ram_1rw
   end
 
   // ==========================================================================
+  // SCRUB
+  // ==========================================================================
+  logic              scrub_read;
+  logic [ADDR_W-1:0] scrub_address;
+  logic              scrub_read_s1;
+  logic              writeback;
+  logic [ADDR_W-1:0] writeback_address;
+  logic [DATA_W-1:0] writeback_data;
+  logic [DATA_W-1:0] decoded_s1;
+  logic              corrected_s1;
+  logic              uncorrectable_s1;
+
+  if (ECC && SCRUB) begin : g_scrub
+    logic unused_busy;
+
+    rh_ram_scrub #(
+        .DATA_W(DATA_W),
+        .DEPTH (DEPTH),
+        .MEMORY(MEMORY)
+    ) u_scrub (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .scrub             (scrub),
+        .read_idle         (!req),
+        .write_idle        (!req),
+        .user_write        (req && write),
+        .user_write_address(address),
+        .decoded_s1        (decoded_s1),
+        .corrected_s1      (corrected_s1),
+        .uncorrectable_s1  (uncorrectable_s1),
+        .scrub_read        (scrub_read),
+        .scrub_address     (scrub_address),
+        .scrub_read_s1     (scrub_read_s1),
+        .writeback         (writeback),
+        .writeback_address (writeback_address),
+        .writeback_data    (writeback_data),
+        .busy              (unused_busy),
+        .scrub_event       (scrub_event)
+    );
+
+  end else begin : g_no_scrub
+    logic unused_scrub;
+
+    assign scrub_read        = 1'b0;
+    assign scrub_address     = '0;
+    assign scrub_read_s1     = 1'b0;
+    assign writeback         = 1'b0;
+    assign writeback_address = '0;
+    assign writeback_data    = '0;
+    assign scrub_event       = '0;
+    assign unused_scrub      = ^{scrub, decoded_s1, corrected_s1, uncorrectable_s1};
+  end
+
+  // The scrubber uses the port only in cycles the user leaves idle
+  logic              ram_req;
+  logic              ram_write;
+  logic [ADDR_W-1:0] ram_address;
+
+  assign ram_req = req || scrub_read || writeback;
+  assign ram_write = req ? write : writeback;
+
+  always_comb begin
+    ram_address = address;
+    if (!req) begin
+      ram_address = writeback ? writeback_address : scrub_address;
+    end
+  end
+
+  // ==========================================================================
   // ENCODE AND INJECT
   // ==========================================================================
   logic [STORED_W-1:0] stored_write;
 
   if (ECC) begin : g_encode
+    logic [  DATA_W-1:0] encode_data;
     logic [STORED_W-1:0] encoded;
     logic [STORED_W-1:0] inject_mask;
 
+    assign encode_data = writeback ? writeback_data : write_data;
+
     for (genvar word = 0; word < WORDS; word++) begin : g_word
       rh_secded_enc u_enc (
-          .data    (write_data[word*ECC_DATA_W+:ECC_DATA_W]),
+          .data    (encode_data[word*ECC_DATA_W+:ECC_DATA_W]),
           .codeword(encoded[word*ECC_CODE_W+:ECC_CODE_W])
       );
     end
 
     always_comb begin
       inject_mask = '0;
-      inject_mask[INJECT_FIRST_BIT] = inject.single_bit || inject.double_bit;
-      inject_mask[INJECT_SECOND_BIT] = inject.double_bit;
+      inject_mask[INJECT_FIRST_BIT] = req && (inject.single_bit || inject.double_bit);
+      inject_mask[INJECT_SECOND_BIT] = req && inject.double_bit;
     end
 
     assign stored_write = encoded ^ inject_mask;
@@ -67,7 +143,7 @@ module rh_ram_1rw
 
     assign stored_write  = write_data;
     assign inject_taken  = 1'b0;
-    assign unused_inject = ^inject;
+    assign unused_inject = ^{inject, writeback_data};
   end
 
   // ==========================================================================
@@ -77,7 +153,7 @@ module rh_ram_1rw
   logic                read_pending_s1;
   logic [STORED_W-1:0] stored_read_s1;
 
-  assign read_s0 = req && !write;
+  assign read_s0 = ram_req && !ram_write;
 
   if (USE_FLOPS) begin : g_flops
     logic [DEPTH-1:0][STORED_W-1:0] entries_q;
@@ -85,7 +161,7 @@ module rh_ram_1rw
 
     for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
       always_ff @(posedge clk) begin
-        if (req && write && (address == ADDR_W'(entry))) begin
+        if (ram_req && ram_write && (ram_address == ADDR_W'(entry))) begin
           entries_q[entry] <= stored_write;
         end
       end
@@ -94,7 +170,7 @@ module rh_ram_1rw
     // Stands in for the macro output register
     always_ff @(posedge clk) begin
       if (read_s0) begin
-        stored_read_q <= entries_q[address];
+        stored_read_q <= entries_q[ram_address];
       end
     end
 
@@ -117,7 +193,7 @@ module rh_ram_1rw
     logic [ROWS-1:0][PADDED_W-1:0] tile_read;
     logic [PADDED_W-1:0] padded_read;
 
-    assign address_full = (ROW_W + TILE_ADDR_W)'(address);
+    assign address_full = (ROW_W + TILE_ADDR_W)'(ram_address);
     assign row_s0 = address_full[ROW_W+TILE_ADDR_W-1:TILE_ADDR_W];
     assign padded_write = PADDED_W'(stored_write);
 
@@ -127,8 +203,8 @@ module rh_ram_1rw
             .MACRO(MACRO)
         ) u_tile (
             .clk         (clk),
-            .chip_enable (req && (row_s0 == ROW_W'(row))),
-            .write_enable(write),
+            .chip_enable (ram_req && (row_s0 == ROW_W'(row))),
+            .write_enable(ram_write),
             .address     (address_full[TILE_ADDR_W-1:0]),
             .write_data  (padded_write[column*TILE_W+:TILE_W]),
             .read_data   (tile_read[row][column*TILE_W+:TILE_W])
@@ -166,7 +242,7 @@ module rh_ram_1rw
   // DECODE
   // ==========================================================================
   if (ECC) begin : g_decode
-    logic [DATA_W-1:0] decoded_s1;
+    logic              user_read_s1;
     logic [ WORDS-1:0] word_corrected_s1;
     logic [ WORDS-1:0] word_uncorrectable_s1;
 
@@ -179,25 +255,37 @@ module rh_ram_1rw
       );
     end
 
+    assign corrected_s1 = |word_corrected_s1;
+    assign uncorrectable_s1 = |word_uncorrectable_s1;
+
+    // Scrub reads stay inside the wrapper and leave read_data as it was
+    assign user_read_s1 = read_pending_s1 && !scrub_read_s1;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         read_valid         <= 1'b0;
         read_correctable   <= 1'b0;
         read_uncorrectable <= 1'b0;
       end else begin
-        read_valid         <= read_pending_s1;
-        read_correctable   <= read_pending_s1 && (|word_corrected_s1);
-        read_uncorrectable <= read_pending_s1 && (|word_uncorrectable_s1);
+        read_valid         <= user_read_s1;
+        read_correctable   <= user_read_s1 && corrected_s1;
+        read_uncorrectable <= user_read_s1 && uncorrectable_s1;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (read_pending_s1) begin
+      if (user_read_s1) begin
         read_data <= decoded_s1;
       end
     end
 
   end else begin : g_plain_read
+    logic unused_scrub_read_s1;
+
+    assign decoded_s1         = '0;
+    assign corrected_s1       = 1'b0;
+    assign uncorrectable_s1   = 1'b0;
+    assign unused_scrub_read_s1 = scrub_read_s1;
     assign read_valid         = read_pending_s1;
     assign read_data          = stored_read_s1;
     assign read_correctable   = 1'b0;

@@ -7,6 +7,7 @@ module rh_ram_banked
     parameter int unsigned BANKS = 4,
     parameter int unsigned SKID_DEPTH = 2,
     parameter rh_pkg::mem_e MEMORY = rh_pkg::MEM_NONE,
+    parameter bit SCRUB = 1'b1,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic                             clk,
@@ -19,6 +20,8 @@ module rh_ram_banked
     input  logic                [DATA_W-1:0] write_data,
     input  rh_pkg::ras_inject_t              inject,
     output logic                             inject_taken,
+    input  rh_pkg::ras_scrub_t               scrub,
+    output rh_pkg::ras_event_t               scrub_event,
     output logic                             read_valid,
     output logic                [DATA_W-1:0] read_data,
     output logic                             read_correctable,
@@ -53,36 +56,107 @@ module rh_ram_banked
   } skid_entry_t;
 
   // ==========================================================================
+  // SCRUB
+  // ==========================================================================
+  // A write-back enters the bank's skid like a user write, so it stays in
+  // order with the user writes accepted before and after it.
+  logic              scrub_read;
+  logic [ADDR_W-1:0] scrub_address;
+  logic              scrub_read_s1;
+  logic              writeback;
+  logic [ADDR_W-1:0] writeback_address;
+  logic [DATA_W-1:0] writeback_data;
+  logic [DATA_W-1:0] decoded_s1;
+  logic              corrected_s1;
+  logic              uncorrectable_s1;
+  logic              forward_s1;
+  logic [BANKS-1:0]  skid_full;
+  logic              user_write_accept;
+
+  assign user_write_accept = write_enable && !skid_full[write_address[BANK_W-1:0]];
+
+  if (SCRUB) begin : g_scrub
+    logic unused_busy;
+
+    rh_ram_scrub #(
+        .DATA_W(DATA_W),
+        .DEPTH (DEPTH),
+        .MEMORY(MEMORY)
+    ) u_scrub (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .scrub             (scrub),
+        .read_idle         (!read_enable),
+        .write_idle        (!write_enable && !skid_full[writeback_address[BANK_W-1:0]]),
+        .user_write        (user_write_accept),
+        .user_write_address(write_address),
+        .decoded_s1        (decoded_s1),
+        .corrected_s1      (corrected_s1 && !forward_s1),
+        .uncorrectable_s1  (uncorrectable_s1 && !forward_s1),
+        .scrub_read        (scrub_read),
+        .scrub_address     (scrub_address),
+        .scrub_read_s1     (scrub_read_s1),
+        .writeback         (writeback),
+        .writeback_address (writeback_address),
+        .writeback_data    (writeback_data),
+        .busy              (unused_busy),
+        .scrub_event       (scrub_event)
+    );
+
+  end else begin : g_no_scrub
+    logic unused_scrub;
+
+    assign scrub_read        = 1'b0;
+    assign scrub_address     = '0;
+    assign scrub_read_s1     = 1'b0;
+    assign writeback         = 1'b0;
+    assign writeback_address = '0;
+    assign writeback_data    = '0;
+    assign scrub_event       = '0;
+    assign unused_scrub      = ^{scrub, decoded_s1};
+  end
+
+  // ==========================================================================
   // REQUEST DECODE AND ENCODE
   // ==========================================================================
   // The banks share one encoder and one decoder, as at most one write is
   // accepted and one read issued a cycle.
+  logic                          port_read;
+  logic        [     ADDR_W-1:0] port_read_address;
+  logic                          port_write;
+  logic        [     ADDR_W-1:0] port_write_address;
+  logic        [     DATA_W-1:0] port_write_data;
   logic        [     BANK_W-1:0] read_bank_s0;
   logic        [BANK_ADDR_W-1:0] read_row_s0;
   logic        [     BANK_W-1:0] write_bank_s0;
   logic                          write_accept_s0;
   skid_entry_t                   write_entry_s0;
-  logic        [      BANKS-1:0] skid_full;
   logic        [   STORED_W-1:0] encoded_s0;
 
-  assign read_bank_s0   = read_address[BANK_W-1:0];
-  assign read_row_s0    = read_address[ADDR_W-1:BANK_W];
-  assign write_bank_s0  = write_address[BANK_W-1:0];
+  assign port_read          = read_enable || scrub_read;
+  assign port_read_address  = read_enable ? read_address : scrub_address;
+  assign port_write         = write_enable || writeback;
+  assign port_write_address = write_enable ? write_address : writeback_address;
+  assign port_write_data    = write_enable ? write_data : writeback_data;
 
-  assign write_ready = !skid_full[write_bank_s0];
-  assign write_accept_s0 = write_enable && write_ready;
-  assign inject_taken = write_accept_s0 && (inject.single_bit || inject.double_bit);
+  assign read_bank_s0   = port_read_address[BANK_W-1:0];
+  assign read_row_s0    = port_read_address[ADDR_W-1:BANK_W];
+  assign write_bank_s0  = port_write_address[BANK_W-1:0];
+
+  assign write_ready = !skid_full[write_address[BANK_W-1:0]];
+  assign write_accept_s0 = port_write && !skid_full[write_bank_s0];
+  assign inject_taken = user_write_accept && (inject.single_bit || inject.double_bit);
 
   for (genvar word = 0; word < WORDS; word++) begin : g_encode
     rh_secded_enc u_enc (
-        .data    (write_data[word*ECC_DATA_W+:ECC_DATA_W]),
+        .data    (port_write_data[word*ECC_DATA_W+:ECC_DATA_W]),
         .codeword(encoded_s0[word*ECC_CODE_W+:ECC_CODE_W])
     );
   end
 
-  assign write_entry_s0.address  = write_address[ADDR_W-1:BANK_W];
+  assign write_entry_s0.address  = port_write_address[ADDR_W-1:BANK_W];
   assign write_entry_s0.codeword = encoded_s0;
-  assign write_entry_s0.inject   = inject;
+  assign write_entry_s0.inject   = write_enable ? inject : '0;
 
   // ==========================================================================
   // BANKS
@@ -116,10 +190,11 @@ module rh_ram_banked
     skid_entry_t                   ram_entry;
     logic        [   STORED_W-1:0] ram_codeword;
     logic                          unused_inject_taken;
+    rh_pkg::ras_event_t            unused_scrub_event;
     logic                          unused_correctable;
     logic                          unused_uncorrectable;
 
-    assign read_hit = read_enable && (read_bank_s0 == BANK_W'(bank));
+    assign read_hit = port_read && (read_bank_s0 == BANK_W'(bank));
     assign write_hit = write_accept_s0 && (write_bank_s0 == BANK_W'(bank));
 
     // Reads win the bank; a write waits behind older skid entries to keep order
@@ -186,7 +261,8 @@ module rh_ram_banked
         .DATA_W(STORED_W),
         .DEPTH (BANK_DEPTH),
         .MEMORY(MEMORY),
-        .ECC   (1'b0)
+        .ECC   (1'b0),
+        .SCRUB (1'b0)
     ) u_ram (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -196,6 +272,8 @@ module rh_ram_banked
         .write_data        (ram_codeword),
         .inject            ('0),
         .inject_taken      (unused_inject_taken),
+        .scrub             ('0),
+        .scrub_event       (unused_scrub_event),
         .read_valid        (bank_read_s1[bank]),
         .read_data         (bank_codeword_s1[bank]),
         .read_correctable  (unused_correctable),
@@ -234,14 +312,14 @@ module rh_ram_banked
   // ==========================================================================
   // A forwarded read hides the stale array word and any error on it
   logic                read_s1;
-  logic                forward_s1;
+  logic                user_read_s1;
   logic [STORED_W-1:0] codeword_s1;
-  logic [  DATA_W-1:0] decoded_s1;
   logic [   WORDS-1:0] word_corrected_s1;
   logic [   WORDS-1:0] word_uncorrectable_s1;
 
   assign read_s1 = |bank_read_s1;
   assign forward_s1 = |forward_select_s1;
+  assign user_read_s1 = read_s1 && !scrub_read_s1;
 
   always_comb begin
     codeword_s1 = '0;
@@ -271,6 +349,9 @@ module rh_ram_banked
   logic corrected_s2;
   logic uncorrectable_s2;
 
+  assign corrected_s1 = |word_corrected_s1;
+  assign uncorrectable_s1 = |word_uncorrectable_s1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid       <= 1'b0;
@@ -278,10 +359,10 @@ module rh_ram_banked
       corrected_s2     <= 1'b0;
       uncorrectable_s2 <= 1'b0;
     end else begin
-      read_valid       <= read_s1;
+      read_valid       <= user_read_s1;
       forward_hit_s2   <= forward_s1;
-      corrected_s2     <= read_s1 && (|word_corrected_s1);
-      uncorrectable_s2 <= read_s1 && (|word_uncorrectable_s1);
+      corrected_s2     <= user_read_s1 && corrected_s1;
+      uncorrectable_s2 <= user_read_s1 && uncorrectable_s1;
     end
   end
 
@@ -289,7 +370,7 @@ module rh_ram_banked
   assign read_uncorrectable = uncorrectable_s2 && !forward_hit_s2;
 
   always_ff @(posedge clk) begin
-    if (read_s1) begin
+    if (user_read_s1) begin
       read_data <= decoded_s1;
     end
   end

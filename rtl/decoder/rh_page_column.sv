@@ -42,7 +42,9 @@ module rh_page_column
     output logic                            ras_parity,
     output logic                            ras_queue_parity,
     output logic                            ras_correctable,
-    output logic                            ras_uncorrectable
+    output logic                            ras_uncorrectable,
+    input  ras_scrub_t                      scrub,
+    output ras_event_t                      scrub_event
 );
 
   localparam int unsigned BITMAP_ADDR_W = $clog2(BITMAP_LINES);
@@ -181,6 +183,8 @@ module rh_page_column
         .write_data        (bitmap_write_data),
         .inject            ('0),
         .inject_taken      (unused_inject_taken),
+        .scrub             (scrub),
+        .scrub_event       (scrub_event),
         .read_valid        (bitmap_read_valid),
         .read_data         (bitmap_read_data),
         .read_correctable  (bitmap_correctable),
@@ -190,7 +194,8 @@ module rh_page_column
     // The row identifier column ignores nulls, so its bitmap lines are dropped.
     logic unused_bitmap;
     assign unused_bitmap = ^{bitmap_write, bitmap_write_address, bitmap_write_data, bitmap_read,
-                             bitmap_read_address};
+                             bitmap_read_address, scrub};
+    assign scrub_event = '0;
     assign unused_inject_taken = 1'b0;
     assign bitmap_read_valid = 1'b0;
     assign bitmap_read_data = '0;

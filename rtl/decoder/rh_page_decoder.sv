@@ -27,11 +27,14 @@ module rh_page_decoder
     input  logic                           row_dec_ready,
     output row_beat_t                      dec_row_beat,
     // RAS
-    output ras_event_t                     dec_ras_event
+    output ras_event_t                     dec_ras_event,
+    input  ras_scrub_t                     ras_dec_scrub,
+    output ras_event_t [NUM_COLUMNS-1:0]   dec_ras_scrub_event
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned COLUMN_W = $clog2(NUM_COLUMNS);
+  localparam int unsigned BITMAP_ADDR_W = $clog2(BITMAP_LINES);
   localparam int unsigned PORT_W = $clog2(NUM_DEC_PORTS);
   localparam int unsigned CHUNK_LINES_W = 31;  // lines per read command, at most 2^31
   localparam int unsigned CHUNK_BYTES_W = CHUNK_LINES_W + LINE_OFFSET_W;
@@ -380,6 +383,8 @@ module rh_page_decoder
   logic  [NUM_COLUMNS-1:0]                          column_uncorrectable;
 
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_column
+    ras_event_t column_scrub_event;
+
     rh_page_column #(
         .LINE_FIFO_DEPTH(LINE_FIFO_DEPTH),
         .BITMAP_LINES   (BITMAP_LINES),
@@ -417,8 +422,17 @@ module rh_page_decoder
         .ras_parity(column_parity[column]),
         .ras_queue_parity(column_queue_parity[column]),
         .ras_correctable(column_correctable[column]),
-        .ras_uncorrectable(column_uncorrectable[column])
+        .ras_uncorrectable(column_uncorrectable[column]),
+        .scrub(ras_dec_scrub),
+        .scrub_event(column_scrub_event)
     );
+
+    // Log the column slot above the bitmap line
+    always_comb begin
+      dec_ras_scrub_event[column] = column_scrub_event;
+      dec_ras_scrub_event[column].address = 24'({COLUMN_W'(column),
+                                                 column_scrub_event.address[BITMAP_ADDR_W-1:0]});
+    end
   end
 
   always_comb begin

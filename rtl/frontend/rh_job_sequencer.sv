@@ -93,7 +93,12 @@ module rh_job_sequencer
     output logic                              seq_rcv_build_valid,
     output build_record_t                     seq_rcv_build,
     output logic                              seq_rcv_build_uncorrectable,
-    output logic          [BUILD_COUNT_W-1:0] seq_rcv_build_count
+    output logic          [BUILD_COUNT_W-1:0] seq_rcv_build_count,
+
+    // RAS
+    output ras_event_t                        seq_ras_event,
+    input  ras_scrub_t                        ras_seq_scrub,
+    output ras_event_t                        seq_ras_scrub_event
 );
 
   localparam int unsigned OUTPUT0 = 0;
@@ -254,7 +259,8 @@ module rh_job_sequencer
       fault_detail  = 8'(UNIT_READ);
       fault_address = 64'(rd_seq_fault.address);
     end else if (write_error) begin
-      fault_code    = wr_seq_settled.overflow ? CC_OVERFLOW : CC_BUS_ERROR;
+      fault_code    = wr_seq_settled.overflow ? CC_OVERFLOW :
+          (wr_seq_settled.poisoned ? CC_ECC_ERROR : CC_BUS_ERROR);
       fault_detail  = 8'(UNIT_WRITE);
       fault_address = 64'(wr_seq_settled.error_address);
     end
@@ -596,7 +602,9 @@ module rh_job_sequencer
   end
 
   // verilator lint_off PINCONNECTEMPTY
-  // No fault is injected into the record array, and correctable reads need no action here.
+  // No fault is injected into the record array
+  logic build_correctable;
+
   rh_ram_1r1w #(
       .DATA_W(BUILD_RECORD_W),
       .DEPTH (MAX_BUILDS),
@@ -609,14 +617,41 @@ module rh_job_sequencer
       .write_data        (record),
       .inject            ('0),
       .inject_taken      (),
+      .scrub             (ras_seq_scrub),
+      .scrub_event       (seq_ras_scrub_event),
       .read_enable       (rcv_seq_build_read_valid),
       .read_address      (rcv_seq_build_read_index),
       .read_valid        (seq_rcv_build_valid),
       .read_data         (seq_rcv_build),
-      .read_correctable  (),
+      .read_correctable  (build_correctable),
       .read_uncorrectable(seq_rcv_build_uncorrectable)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // Record errors are logged here, and the recovery controller fails the job
+  // on an uncorrectable one
+  logic [BUILD_INDEX_W-1:0] build_read_index_s1;
+  logic [BUILD_INDEX_W-1:0] build_read_index_s2;
+
+  always_ff @(posedge clk) begin
+    if (rcv_seq_build_read_valid) begin
+      build_read_index_s1 <= rcv_seq_build_read_index;
+    end
+    build_read_index_s2 <= build_read_index_s1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_ras_event <= '0;
+    end else begin
+      seq_ras_event.valid   <= seq_rcv_build_valid &&
+          (build_correctable || seq_rcv_build_uncorrectable);
+      seq_ras_event.kind    <= seq_rcv_build_uncorrectable ? RAS_UNCORRECTABLE : RAS_CORRECTABLE;
+      seq_ras_event.unit    <= UNIT_SEQUENCER;
+      seq_ras_event.memory  <= MEM_BUILD_LIST;
+      seq_ras_event.address <= 24'(build_read_index_s2);
+    end
+  end
 
   assign seq_rcv_build_count = build_count_q;
 

@@ -40,7 +40,9 @@ module rh_partition_combine
     output logic                               inject_taken,
     output part_event_t                        combine_event,
     output logic                               parity_error,
-    output logic                               idle
+    output logic                               idle,
+    input  ras_scrub_t                         scrub,
+    output ras_event_t [BANKS:0]               scrub_events  // banks, then the line table
 );
 
   localparam int unsigned ROWS = PARTITIONS / 2;
@@ -355,6 +357,8 @@ module rh_partition_combine
     logic             read;
     logic [ROW_W-1:0] address;
 
+    ras_event_t       scrub_event;
+
     assign read = issue && head_bank[bank];
     assign address = read ? head_row : bank_write_row[bank];
 
@@ -371,11 +375,18 @@ module rh_partition_combine
         .write_data        (bank_write_data[bank]),
         .inject            (bank_inject[bank]),
         .inject_taken      (bank_inject_taken[bank]),
+        .scrub             (scrub),
+        .scrub_event       (scrub_event),
         .read_valid        (bank_read_valid[bank]),
         .read_data         (bank_read_data[bank]),
         .read_correctable  (bank_correctable[bank]),
         .read_uncorrectable(bank_uncorrectable[bank])
     );
+
+    always_comb begin
+      scrub_events[bank] = scrub_event;
+      scrub_events[bank].address = 24'({BANK_W'(bank), scrub_event.address[ROW_W-1:0]});
+    end
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       logic               pop;
@@ -447,7 +458,9 @@ module rh_partition_combine
       .result_valid        (address_valid),
       .result_line         (address_line),
       .result_correctable  (address_correctable),
-      .result_uncorrectable(address_uncorrectable)
+      .result_uncorrectable(address_uncorrectable),
+      .scrub               (scrub),
+      .scrub_event         (scrub_events[BANKS])
   );
 
   // ==========================================================================

@@ -33,7 +33,9 @@ module rh_partition_histogram
     output part_line_t                              offset_line,
     // Errors
     output part_event_t                             hist_event,
-    output logic                                    parity_error
+    output logic                                    parity_error,
+    input  ras_scrub_t                              scrub,
+    output ras_event_t                              scrub_event
 );
 
   localparam int unsigned LOW_W = 8;
@@ -167,6 +169,8 @@ module rh_partition_histogram
       .write_data        (WORD_W'(high_next)),
       .inject            ('0),
       .inject_taken      (unused_inject_taken),
+      .scrub             (scrub),
+      .scrub_event       (scrub_event),
       .read_enable       (ram_read),
       .read_address      (ram_read_index),
       .read_valid        (ram_read_valid),

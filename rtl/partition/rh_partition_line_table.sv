@@ -18,7 +18,9 @@ module rh_partition_line_table
     output logic                     result_valid,         // two cycles after the lookup
     output line_addr_t               result_line,
     output logic                     result_correctable,
-    output logic                     result_uncorrectable
+    output logic                     result_uncorrectable,
+    input  ras_scrub_t               scrub,
+    output ras_event_t               scrub_event
 );
 
   typedef struct packed {
@@ -71,6 +73,8 @@ module rh_partition_line_table
       .write_data        (WORD_W'(write_line)),
       .inject            ('0),
       .inject_taken      (unused_inject_taken),
+      .scrub             (scrub),
+      .scrub_event       (scrub_event),
       .read_enable       (lookup_valid),
       .read_address      (lookup_index),
       .read_valid        (ram_read_valid),

@@ -34,7 +34,9 @@ module rh_partition_nulls
     // Errors and state
     output part_event_t                             null_event,
     output logic                                    parity_error,
-    output logic                                    idle
+    output logic                                    idle,
+    input  ras_scrub_t                              scrub,
+    output ras_event_t  [LINE_WORDS:0]              scrub_events  // banks, then the line table
 );
 
   localparam int unsigned POSITION_W = LINE_OFFSET_W + 1;
@@ -236,8 +238,9 @@ module rh_partition_nulls
   end
 
   for (genvar bank = 0; bank < LINE_WORDS; bank++) begin : g_bank
-    logic write;
-    logic unused_inject_taken;
+    logic       write;
+    logic       unused_inject_taken;
+    ras_event_t scrub_event;
 
     assign write = do_write && (head.word == WORD_INDEX_W'(bank));
 
@@ -254,11 +257,18 @@ module rh_partition_nulls
         .write_data        (head_bytes),
         .inject            ('0),
         .inject_taken      (unused_inject_taken),
+        .scrub             (scrub),
+        .scrub_event       (scrub_event),
         .read_valid        (bank_read_valid[bank]),
         .read_data         (bank_read_data[bank]),
         .read_correctable  (bank_correctable[bank]),
         .read_uncorrectable(bank_uncorrectable[bank])
     );
+
+    always_comb begin
+      scrub_events[bank] = scrub_event;
+      scrub_events[bank].address = 24'({WORD_INDEX_W'(bank), scrub_event.address[INDEX_W-1:0]});
+    end
   end
 
   // ==========================================================================
@@ -290,7 +300,9 @@ module rh_partition_nulls
       .result_valid        (address_valid),
       .result_line         (address_line),
       .result_correctable  (address_correctable),
-      .result_uncorrectable(address_uncorrectable)
+      .result_uncorrectable(address_uncorrectable),
+      .scrub               (scrub),
+      .scrub_event         (scrub_events[LINE_WORDS])
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -35,6 +35,8 @@ module rh_partitioner
     output ras_event_t                      part_ras_event,
     input  ras_inject_t                     ras_part_inject,
     output logic                            part_ras_inject_taken,
+    input  ras_scrub_t                      ras_part_scrub,
+    output ras_report_t                     part_ras_scrub_report,
     // Row offset of each partition, then the total, for the recovery controller
     output logic                            part_rcv_start_valid,
     output logic         [        PART_W:0] part_rcv_start_index,
@@ -309,6 +311,7 @@ module rh_partitioner
   part_line_t        offset_line;
   part_event_t       hist_event;
   logic              hist_parity_error;
+  ras_event_t        hist_scrub_event;
   logic        [1:0] check_step_q;
   logic              check_fail;
 
@@ -340,7 +343,9 @@ module rh_partitioner
       .offset_ready(offset_ready),
       .offset_line (offset_line),
       .hist_event  (hist_event),
-      .parity_error(hist_parity_error)
+      .parity_error(hist_parity_error),
+      .scrub       (ras_part_scrub),
+      .scrub_event (hist_scrub_event)
   );
 
   assign part_rcv_start_valid = init_valid;
@@ -431,6 +436,8 @@ module rh_partitioner
   part_event_t null_event;
   logic        null_parity_error;
   logic        null_idle;
+  ras_event_t  [BANKS:0] combine_scrub_events;
+  ras_event_t  [LINE_WORDS:0] null_scrub_events;
 
   rh_partition_combine #(
       .PARTITIONS(PARTITIONS)
@@ -459,7 +466,9 @@ module rh_partitioner
       .inject_taken     (part_ras_inject_taken),
       .combine_event    (combine_event),
       .parity_error     (combine_parity_error),
-      .idle             (combine_idle)
+      .idle             (combine_idle),
+      .scrub            (ras_part_scrub),
+      .scrub_events     (combine_scrub_events)
   );
 
   rh_partition_nulls #(
@@ -484,7 +493,9 @@ module rh_partitioner
       .line          (nulls_line),
       .null_event    (null_event),
       .parity_error  (null_parity_error),
-      .idle          (null_idle)
+      .idle          (null_idle),
+      .scrub         (ras_part_scrub),
+      .scrub_events  (null_scrub_events)
   );
 
   // ==========================================================================
@@ -558,6 +569,16 @@ module rh_partitioner
       .source_event  (source_event),
       .source_memory (source_memory),
       .part_ras_event(part_ras_event)
+  );
+
+  // Scrub findings belong to no job and are only reported
+  rh_ras_collect #(
+      .SOURCES(BANKS + LINE_WORDS + 3)
+  ) u_scrub_collect (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .events({null_scrub_events, combine_scrub_events, hist_scrub_event}),
+      .report(part_ras_scrub_report)
   );
 
   assign job_running = (state_q != PART_IDLE) && (state_q != PART_FAIL) &&

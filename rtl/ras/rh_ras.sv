@@ -3,11 +3,13 @@ module rh_ras
   import rh_pkg::*;
 #(
     parameter int unsigned NUM_SOURCES  = 8,
+    parameter int unsigned NUM_REPORTS  = 1,
     parameter int unsigned NUM_MEMORIES = 6
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
     input  ras_event_t  [ NUM_SOURCES-1:0] events,
+    input  ras_report_t [ NUM_REPORTS-1:0] reports,
     input  ras_cfg_t                       cfg,
     input  logic                           clear_log,
     input  logic                           clear_counters,
@@ -22,7 +24,7 @@ module rh_ras
     output ras_inject_t [NUM_MEMORIES-1:0] inject
 );
 
-  localparam int unsigned TALLY_W = $clog2(NUM_SOURCES + 1);
+  localparam int unsigned TALLY_W = $clog2(NUM_SOURCES + NUM_REPORTS * ((1 << RAS_TALLY_W) - 1) + 1);
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned IRQ_CORRECTED = 0;
   localparam int unsigned IRQ_UNCORRECTED = 1;
@@ -40,8 +42,17 @@ module rh_ras
   // ==========================================================================
   // STAGE 1: CAPTURE
   // ==========================================================================
-  logic       [NUM_SOURCES-1:0] event_valid_s1;
-  ras_event_t [NUM_SOURCES-1:0] events_s1;
+  logic        [NUM_SOURCES-1:0] event_valid_s1;
+  ras_event_t  [NUM_SOURCES-1:0] events_s1;
+  ras_report_t [NUM_REPORTS-1:0] reports_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reports_s1 <= '0;
+    end else begin
+      reports_s1 <= reports;
+    end
+  end
 
   for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_capture
     always_ff @(posedge clk or negedge rst_n) begin
@@ -79,12 +90,25 @@ module rh_ras
       corrected_tally_s1 += TALLY_W'(corrected_s1[source]);
       uncorrected_tally_s1 += TALLY_W'(uncorrected_s1[source]);
     end
+    for (int report = 0; report < NUM_REPORTS; report++) begin
+      corrected_tally_s1 += TALLY_W'(reports_s1[report].corrected);
+      uncorrected_tally_s1 += TALLY_W'(reports_s1[report].uncorrected);
+    end
   end
 
-  // Lowest-numbered source wins the log
+  // Lowest-numbered source wins the log, single events ahead of reports
   always_comb begin
     pick_valid_s1 = 1'b0;
     pick_s1 = '0;
+    for (int report = NUM_REPORTS - 1; report >= 0; report--) begin
+      if (reports_s1[report].first.valid) begin
+        pick_valid_s1   = 1'b1;
+        pick_s1.kind    = reports_s1[report].first.kind;
+        pick_s1.unit    = reports_s1[report].first.unit;
+        pick_s1.memory  = reports_s1[report].first.memory;
+        pick_s1.address = reports_s1[report].first.address;
+      end
+    end
     for (int source = NUM_SOURCES - 1; source >= 0; source--) begin
       if (event_valid_s1[source]) begin
         pick_valid_s1   = 1'b1;
@@ -153,22 +177,23 @@ module rh_ras
   // ==========================================================================
   // STAGE 3: COUNTERS
   // ==========================================================================
+  // A clear keeps the errors of its own cycle. The clear selects after the
+  // add, so the register write does not sit on the adder's path.
   logic [COUNT_W-1:0] corrected_count_q;
   logic [COUNT_W-1:0] uncorrected_count_q;
-  logic [COUNT_W-1:0] corrected_base;
-  logic [COUNT_W-1:0] uncorrected_base;
   logic [  COUNT_W:0] corrected_sum;
   logic [  COUNT_W:0] uncorrected_sum;
 
-  assign corrected_base   = clear_counters ? '0 : corrected_count_q;
-  assign uncorrected_base = clear_counters ? '0 : uncorrected_count_q;
-  assign corrected_sum    = {1'b0, corrected_base} + (COUNT_W + 1)'(corrected_tally_s2);
-  assign uncorrected_sum  = {1'b0, uncorrected_base} + (COUNT_W + 1)'(uncorrected_tally_s2);
+  assign corrected_sum   = {1'b0, corrected_count_q} + (COUNT_W + 1)'(corrected_tally_s2);
+  assign uncorrected_sum = {1'b0, uncorrected_count_q} + (COUNT_W + 1)'(uncorrected_tally_s2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corrected_count_q   <= '0;
       uncorrected_count_q <= '0;
+    end else if (clear_counters) begin
+      corrected_count_q   <= COUNT_W'(corrected_tally_s2);
+      uncorrected_count_q <= COUNT_W'(uncorrected_tally_s2);
     end else begin
       corrected_count_q   <= corrected_sum[COUNT_W] ? '1 : corrected_sum[COUNT_W-1:0];
       uncorrected_count_q <= uncorrected_sum[COUNT_W] ? '1 : uncorrected_sum[COUNT_W-1:0];

@@ -56,7 +56,9 @@ module rh_read_drain
     // RAS
     output ras_event_t  rd_ras_event,
     input  ras_inject_t ras_rd_inject,
-    output logic        rd_ras_inject_taken
+    output logic        rd_ras_inject_taken,
+    input  ras_scrub_t  ras_rd_scrub,
+    output ras_event_t  rd_ras_scrub_event
 );
 
   localparam int unsigned BUFFER_LINES = SLOTS * SLOT_LINES;
@@ -216,6 +218,8 @@ module rh_read_drain
       .write_ready       (ram_write_ready),
       .inject            (ras_rd_inject),
       .inject_taken      (rd_ras_inject_taken),
+      .scrub             (ras_rd_scrub),
+      .scrub_event       (rd_ras_scrub_event),
       .read_valid        (ram_read_valid),
       .read_data         (ram_read_data),
       .read_correctable  (ram_read_correctable),

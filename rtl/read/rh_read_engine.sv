@@ -51,7 +51,9 @@ module rh_read_engine
     // RAS
     output ras_event_t  rd_ras_event,
     input  ras_inject_t ras_rd_inject,
-    output logic        rd_ras_inject_taken
+    output logic        rd_ras_inject_taken,
+    input  ras_scrub_t  ras_rd_scrub,
+    output ras_event_t  rd_ras_scrub_event
 );
 
   // ==========================================================================
@@ -326,7 +328,9 @@ module rh_read_engine
       .ram_read_valid      (ram_read_valid),
       .rd_ras_event        (rd_ras_event),
       .ras_rd_inject       (ras_rd_inject),
-      .rd_ras_inject_taken (rd_ras_inject_taken)
+      .rd_ras_inject_taken (rd_ras_inject_taken),
+      .ras_rd_scrub        (ras_rd_scrub),
+      .rd_ras_scrub_event  (rd_ras_scrub_event)
   );
 
   // FREED SLOT

@@ -29,7 +29,10 @@ module rh_sort_join
     output wr_bytes_t out_bytes,
     output logic done_valid,  // one-cycle pulse after the last out beat is taken
     output logic [63:0] done_rows_out,  // records written
-    output logic done_poison  // a consumed record carried poison
+    output logic done_poison,  // a consumed record carried poison
+    output ras_event_t join_ras_event,
+    input ras_scrub_t ras_join_scrub,
+    output ras_event_t join_ras_scrub_event
 );
 
   localparam int unsigned OUT_DEPTH = 8;
@@ -155,6 +158,9 @@ module rh_sort_join
       .join_pack_finish         (join_pack_finish),
       .pack_join_closed         (pack_join_closed),
       .join_buffer_uncorrectable(join_buffer_uncorrectable),
+      .join_ras_event           (join_ras_event),
+      .ras_join_scrub           (ras_join_scrub),
+      .join_ras_scrub_event     (join_ras_scrub_event),
       .done_valid               (done_valid)
   );
 

@@ -42,6 +42,9 @@ module rh_sort_join_core
     output logic                join_pack_finish,           // no result will follow
     input  logic                pack_join_closed,           // final beat taken
     output logic                join_buffer_uncorrectable,
+    output ras_event_t          join_ras_event,
+    input  ras_scrub_t          ras_join_scrub,
+    output ras_event_t          join_ras_scrub_event,
     output logic                done_valid
 );
 
@@ -454,6 +457,8 @@ module rh_sort_join_core
       .write_data        (b_join_head.rowid),
       .inject            ('0),
       .inject_taken      (buffer_inject_taken),
+      .scrub             (ras_join_scrub),
+      .scrub_event       (join_ras_scrub_event),
       .read_valid        (buffer_read_valid),
       .read_data         (buffer_read_data),
       .read_correctable  (buffer_correctable),
@@ -532,9 +537,33 @@ module rh_sort_join_core
     end
   end
 
-  // Correctable errors are repaired in the wrapper and have no report here
+  // ==========================================================================
+  // GROUP BUFFER ERRORS
+  // ==========================================================================
+  logic [BUFFER_ADDR_W-1:0] buffer_read_address_s1;
+  logic [BUFFER_ADDR_W-1:0] buffer_read_address_s2;
+
+  always_ff @(posedge clk) begin
+    if (buffer_request && !buffer_write) begin
+      buffer_read_address_s1 <= buffer_address;
+    end
+    buffer_read_address_s2 <= buffer_read_address_s1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_ras_event <= '0;
+    end else begin
+      join_ras_event.valid   <= buffer_read_valid && (buffer_correctable || buffer_uncorrectable);
+      join_ras_event.kind    <= buffer_uncorrectable ? RAS_UNCORRECTABLE : RAS_CORRECTABLE;
+      join_ras_event.unit    <= UNIT_SORT;
+      join_ras_event.memory  <= MEM_MERGE_GROUP;
+      join_ras_event.address <= 24'(buffer_read_address_s2);
+    end
+  end
+
   logic unused_buffer;
-  assign unused_buffer = ^{buffer_correctable, buffer_inject_taken, buffer_read_valid};
+  assign unused_buffer = buffer_inject_taken;
 
   // Only keys and group flags of the records behind the heads matter
   logic unused_next;

@@ -39,6 +39,8 @@ module rh_sort_run_buffer
     input  ras_inject_t inject,
     output logic        inject_taken,
     output ras_event_t  ras_event,
+    input  ras_scrub_t  scrub,
+    output ras_event_t  [NUM_LEAVES-1:0] scrub_events,
     output logic        corrected
 );
 
@@ -173,6 +175,7 @@ module rh_sort_run_buffer
   for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_ram
     logic [BUFFER_W-1:0] ram_read_data;
     ras_inject_t         leaf_inject;
+    ras_event_t          scrub_event;
 
     assign leaf_inject = write_enable[leaf] ? inject : '0;
 
@@ -193,6 +196,8 @@ module rh_sort_run_buffer
         .write_data        ({write_side, write_line}),
         .inject            (leaf_inject),
         .inject_taken      (leaf_inject_taken[leaf]),
+        .scrub             (scrub),
+        .scrub_event       (scrub_event),
         .read_valid        (read_valid[leaf]),
         .read_data         (ram_read_data),
         .read_correctable  (leaf_correctable[leaf]),
@@ -200,6 +205,12 @@ module rh_sort_run_buffer
     );
 
     assign read_data[leaf] = ram_read_data;
+
+    // Log the leaf and its line, as for a job's read
+    always_comb begin
+      scrub_events[leaf] = scrub_event;
+      scrub_events[leaf].address = 24'({leaf_t'(leaf), leaf_addr_t'(scrub_event.address)});
+    end
     assign read_poison[leaf] = leaf_uncorrectable[leaf] || ram_read_data[AXI_DATA_W+SIDE_POISON];
 
     always_ff @(posedge clk) begin

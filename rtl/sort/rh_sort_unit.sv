@@ -42,9 +42,10 @@ module rh_sort_unit
     input  logic      [  NUM_JOB_TAGS-1:0] wr_sort_job_busy,
 
     // RAS
-    output ras_event_t  sort_ras_event,
+    output ras_report_t sort_ras_report,
     input  ras_inject_t ras_sort_inject,
-    output logic        sort_ras_inject_taken
+    output logic        sort_ras_inject_taken,
+    input  ras_scrub_t  ras_sort_scrub
 );
 
   // The datapath is cleared on an abort and again as each job is taken, so
@@ -446,6 +447,8 @@ module rh_sort_unit
   logic [NUM_LEAVES-1:0] read_valid;
   logic [NUM_LEAVES-1:0][BUFFER_W-1:0] read_data;
   logic [NUM_LEAVES-1:0] read_poison;
+  ras_event_t run_ras_event;
+  ras_event_t [NUM_LEAVES-1:0] run_scrub_events;
 
   rh_sort_run_buffer u_run_buffer (
       .clk              (clk),
@@ -471,7 +474,9 @@ module rh_sort_unit
       .read_poison      (read_poison),
       .inject           (ras_sort_inject),
       .inject_taken     (sort_ras_inject_taken),
-      .ras_event        (sort_ras_event),
+      .ras_event        (run_ras_event),
+      .scrub            (ras_sort_scrub),
+      .scrub_events     (run_scrub_events),
       .corrected        (corrected)
   );
 
@@ -563,6 +568,8 @@ module rh_sort_unit
   // ==========================================================================
   // JOIN STAGE
   // ==========================================================================
+  ras_event_t join_ras_event;
+  ras_event_t join_scrub_event;
   logic      join_out_valid;
   logic      join_out_ready;
   wr_bytes_t join_out_bytes;
@@ -592,7 +599,22 @@ module rh_sort_unit
       .out_bytes     (join_out_bytes),
       .done_valid    (join_done),
       .done_rows_out (join_rows_out),
-      .done_poison   (join_poison)
+      .done_poison   (join_poison),
+      .join_ras_event      (join_ras_event),
+      .ras_join_scrub      (ras_sort_scrub),
+      .join_ras_scrub_event(join_scrub_event)
+  );
+
+  // ==========================================================================
+  // RAS REPORT
+  // ==========================================================================
+  rh_ras_collect #(
+      .SOURCES(NUM_LEAVES + 3)
+  ) u_ras_collect (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .events({join_scrub_event, run_scrub_events, join_ras_event, run_ras_event}),
+      .report(sort_ras_report)
   );
 
   // ==========================================================================

@@ -28,10 +28,10 @@ module rh_hash_table
     output wr_bytes_t    ht_wr_bytes,
     output logic         ht_seq_done_valid,
     output unit_done_t   ht_seq_done,
-    output ras_event_t   ht_ras_event,
+    output ras_report_t  ht_ras_report,
     input  ras_inject_t  ras_ht_inject_table,
     input  ras_inject_t  ras_ht_inject_overflow,
-    input  logic         ras_ht_scrub_tick,
+    input  ras_scrub_t   ras_ht_scrub,
     output logic         ht_ras_inject_taken_table,
     output logic         ht_ras_inject_taken_overflow
 );
@@ -301,8 +301,8 @@ module rh_hash_table
         .ht_bank_allocator_reset      (command_take && (seq_ht_cmd.op == HT_OP_CLEAR)),
         .ht_bank_clear_valid          (clearing),
         .ht_bank_clear_row            (clear_row_q),
-        .ht_bank_scrub_tick           (ras_ht_scrub_tick),
-        .ht_bank_scrub_hold           (!cleared_q || (state_q == HT_CLEAR)),
+        .ht_bank_scrub_tick           (ras_ht_scrub.request),
+        .ht_bank_scrub_hold           (!cleared_q || (state_q == HT_CLEAR) || !ras_ht_scrub.enable),
         .queue_bank_valid             (queue_valid[bank]),
         .bank_queue_ready             (queue_ready[bank]),
         .queue_bank_op                (queue_op[bank]),
@@ -364,6 +364,7 @@ module rh_hash_table
   logic                group_ready;
   retire_group_t       group;
   table_event_t        retire_event;
+  ras_event_t    [SUBARRAYS-1:0] retire_scrub_event;
   logic                retire_parity_error;
   logic                emit_idle;
   logic                emit_empty;
@@ -388,6 +389,8 @@ module rh_hash_table
       .emit_retire_ready     (group_ready),
       .retire_emit_group     (group),
       .retire_ht_event       (retire_event),
+      .ras_retire_scrub      (ras_ht_scrub),
+      .retire_ras_scrub_event(retire_scrub_event),
       .retire_ht_parity_error(retire_parity_error)
   );
 
@@ -499,12 +502,14 @@ module rh_hash_table
   assign fail_now = job_active && fail_event.valid && !failed_q;
 
   rh_table_ras #(
-      .SOURCES(SOURCES)
+      .SOURCES      (SOURCES),
+      .SCRUB_SOURCES(SUBARRAYS)
   ) u_ras (
       .clk             (clk),
       .rst_n           (rst_n),
       .source_ras_event(ras_source),
-      .ht_ras_event    (ht_ras_event)
+      .scrub_ras_event (retire_scrub_event),
+      .ht_ras_report   (ht_ras_report)
   );
 
   // ==========================================================================

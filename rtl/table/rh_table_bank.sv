@@ -80,11 +80,15 @@ module rh_table_bank
   logic        [1:0]                    bucket_correctable;
   logic        [1:0]                    bucket_uncorrectable;
 
+  // The bank scrubs its buckets as operations of its own pipeline
   for (genvar half = 0; half < 2; half++) begin : g_half
+    ras_event_t unused_scrub_event;
+
     rh_ram_1rw #(
         .DATA_W(HALF_W),
         .DEPTH (BUCKETS_PER_HALF),
-        .MEMORY(MEM_TABLE)
+        .MEMORY(MEM_TABLE),
+        .SCRUB (1'b0)
     ) u_bucket_ram (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -94,6 +98,8 @@ module rh_table_bank
         .write_data        (bucket_write_data[half]),
         .inject            (bucket_inject[half]),
         .inject_taken      (bucket_inject_taken[half]),
+        .scrub             ('0),
+        .scrub_event       (unused_scrub_event),
         .read_valid        (bucket_read_valid[half]),
         .read_data         (bucket_read_data[half]),
         .read_correctable  (bucket_correctable[half]),
@@ -160,13 +166,15 @@ module rh_table_bank
   assign scrub_row  = scrub_address_q[BUCKET_ADDR_W-1:0];
   assign scrub_half = scrub_address_q[BUCKET_ADDR_W];
 
-  // A tick that finds the previous request still waiting is merged with it
+  // A tick that finds the previous request still waiting is merged with it.
+  // A hold drops the request, so none is left over when scrubbing is enabled again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_pending_q <= 1'b0;
       scrub_address_q <= '0;
     end else begin
-      scrub_pending_q <= ht_bank_scrub_tick || (scrub_pending_q && !scrub_issue);
+      scrub_pending_q <= ht_bank_scrub_tick ||
+          (scrub_pending_q && !scrub_issue && !ht_bank_scrub_hold);
       if (scrub_issue) begin
         scrub_address_q <= scrub_address_q + 1'b1;
       end

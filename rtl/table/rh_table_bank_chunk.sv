@@ -41,11 +41,13 @@ module rh_table_bank_chunk
   chunk_t                    chunk_read_data;
   logic                      chunk_correctable;
   logic                      chunk_uncorrectable;
+  ras_event_t                unused_scrub_event;  // scrubbed by the bank pipeline
 
   rh_ram_1rw #(
       .DATA_W(CHUNK_DATA_W),
       .DEPTH (OVERFLOW_CHUNKS),
-      .MEMORY(MEM_OVERFLOW)
+      .MEMORY(MEM_OVERFLOW),
+      .SCRUB (1'b0)
   ) u_chunk_ram (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -55,6 +57,8 @@ module rh_table_bank_chunk
       .write_data        (chunk_write_data),
       .inject            (ht_chunk_inject),
       .inject_taken      (chunk_ht_inject_taken),
+      .scrub             ('0),
+      .scrub_event       (unused_scrub_event),
       .read_valid        (chunk_read_valid),
       .read_data         (chunk_read_data),
       .read_correctable  (chunk_correctable),

@@ -1,63 +1,46 @@
-// Collects table error events onto the single RAS event port.
+// Counts the table's error events and offers the first of each cycle to the log.
 module rh_table_ras
   import rh_pkg::*;
   import rh_table_pkg::*;
 #(
-    parameter int unsigned SOURCES = 18
+    parameter int unsigned SOURCES = 18,
+    parameter int unsigned SCRUB_SOURCES = 4
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  table_event_t [SOURCES-1:0] source_ras_event,
-    output ras_event_t                 ht_ras_event
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  table_event_t [      SOURCES-1:0] source_ras_event,
+    input  ras_event_t   [SCRUB_SOURCES-1:0] scrub_ras_event,
+    output ras_report_t                      ht_ras_report
 );
 
-  // A source keeps one event until it is sent. A second event from the same
-  // source meanwhile is dropped, which only matters for correctable errors
-  // because an uncorrectable one also fails the job.
-  table_event_t [SOURCES-1:0] pending_q;
-  logic         [SOURCES-1:0] grant;
-  table_event_t               chosen;
-
-  always_comb begin
-    grant  = '0;
-    chosen = '0;
-    for (int source = SOURCES - 1; source >= 0; source--) begin
-      if (pending_q[source].valid) begin
-        grant = '0;
-        grant[source] = 1'b1;
-        chosen = pending_q[source];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q <= '0;
-    end else begin
-      for (int source = 0; source < SOURCES; source++) begin
-        if (grant[source]) begin
-          pending_q[source] <= source_ras_event[source];
-        end else if (!pending_q[source].valid) begin
-          pending_q[source] <= source_ras_event[source];
-        end
-      end
-    end
-  end
+  // Every source reaches the counters in the cycle after its event, so a
+  // burst of scrub findings from all banks is never thinned out.
+  ras_event_t [SOURCES+SCRUB_SOURCES-1:0] events;
 
   // The log does not tell scrubber findings from a job's
-  logic unused_background;
-  assign unused_background = chosen.background;
+  logic [SOURCES-1:0] unused_background;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ht_ras_event <= '0;
-    end else begin
-      ht_ras_event.valid   <= chosen.valid;
-      ht_ras_event.kind    <= chosen.kind;
-      ht_ras_event.unit    <= UNIT_TABLE;
-      ht_ras_event.memory  <= chosen.memory;
-      ht_ras_event.address <= chosen.address;
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      events[source].valid     = source_ras_event[source].valid;
+      events[source].kind      = source_ras_event[source].kind;
+      events[source].unit      = UNIT_TABLE;
+      events[source].memory    = source_ras_event[source].memory;
+      events[source].address   = 24'(source_ras_event[source].address);
+      unused_background[source] = source_ras_event[source].background;
+    end
+    for (int source = 0; source < SCRUB_SOURCES; source++) begin
+      events[SOURCES+source] = scrub_ras_event[source];
     end
   end
+
+  rh_ras_collect #(
+      .SOURCES(SOURCES + SCRUB_SOURCES)
+  ) u_collect (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .events(events),
+      .report(ht_ras_report)
+  );
 
 endmodule

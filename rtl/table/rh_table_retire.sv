@@ -20,6 +20,8 @@ module rh_table_retire
     input  logic                      emit_retire_ready,
     output retire_group_t             retire_emit_group,
     output table_event_t              retire_ht_event,
+    input  ras_scrub_t                ras_retire_scrub,
+    output ras_event_t [SUBARRAYS-1:0] retire_ras_scrub_event,
     output logic                      retire_ht_parity_error
 );
 
@@ -136,6 +138,8 @@ module rh_table_retire
   logic [SUBARRAYS-1:0]                    read_uncorrectable;
 
   for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_sub
+    ras_event_t scrub_event;
+
     rh_ram_1r1w #(
         .DATA_W(RETIRE_WORD_W),
         .DEPTH (SUB_DEPTH),
@@ -148,6 +152,8 @@ module rh_table_retire
         .write_data        (RETIRE_WORD_W'(write_entry_q[sub])),
         .inject            ('0),
         .inject_taken      (inject_taken[sub]),
+        .scrub             (ras_retire_scrub),
+        .scrub_event       (scrub_event),
         .read_enable       (read_enable[sub]),
         .read_address      (read_address[sub]),
         .read_valid        (read_valid[sub]),
@@ -155,6 +161,13 @@ module rh_table_retire
         .read_correctable  (read_correctable[sub]),
         .read_uncorrectable(read_uncorrectable[sub])
     );
+
+    // Log the retirement index, whose low bits pick the subarray
+    always_comb begin
+      retire_ras_scrub_event[sub] = scrub_event;
+      retire_ras_scrub_event[sub].address = 24'({scrub_event.address[SUB_ADDR_W-1:0],
+                                                 SUBARRAY_W'(sub)});
+    end
   end
 
   // ==========================================================================

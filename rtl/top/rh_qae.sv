@@ -78,7 +78,9 @@ module rh_qae
     output logic                 irq_ras
 );
 
-  localparam int unsigned NUM_RAS_SOURCES = 7;
+  localparam int unsigned NUM_RAS_SOURCES = 6;
+  localparam int unsigned NUM_RAS_REPORTS = 4;
+  localparam int unsigned NUM_SCRUB_SOURCES = NUM_COLUMNS + NUM_WR_STREAMS + 2;
   localparam int unsigned NUM_MEMORIES = 6;
 
   // ==========================================================================
@@ -317,7 +319,7 @@ module rh_qae
   wr_open_t   [NUM_WR_STREAMS-1:0]        sort_wr_open;
   logic       [NUM_WR_STREAMS-1:0]        sort_wr_valid;
   wr_bytes_t  [NUM_WR_STREAMS-1:0]        sort_wr_bytes;
-  ras_event_t                             sort_ras_event;
+  ras_report_t                            sort_ras_report;
   logic                                   sort_ras_inject_taken;
 
   // Interrupt controller
@@ -332,12 +334,21 @@ module rh_qae
   ras_event_t                        rd_ras_event;
   ras_event_t                        fe_ras_event;
   ras_event_t                        dec_ras_event;
-  ras_event_t                        ht_ras_event;
+  ras_report_t                       ht_ras_report;
   ras_event_t                        wr_ras_event;
+  ras_event_t                        seq_ras_event;
   logic                              rd_ras_inject_taken;
   logic                              ht_ras_inject_taken_table;
   logic                              ht_ras_inject_taken_overflow;
   logic                              ras_scrub_tick;
+  ras_scrub_t                        ras_scrub;
+  ras_report_t [NUM_RAS_REPORTS-1:0] unit_ras_report;
+  ras_report_t                       part_ras_scrub_report;
+  ras_report_t                       misc_ras_scrub_report;
+  ras_event_t                        rd_ras_scrub_event;
+  ras_event_t [NUM_COLUMNS-1:0]      dec_ras_scrub_event;
+  ras_event_t                        seq_ras_scrub_event;
+  ras_event_t [NUM_WR_STREAMS-1:0]   wr_ras_scrub_event;
 
   // ==========================================================================
   // REGISTERS AND INTERRUPTS
@@ -514,6 +525,9 @@ module rh_qae
       .seq_rcv_build                   (seq_rcv_build),
       .seq_rcv_build_uncorrectable     (seq_rcv_build_uncorrectable),
       .seq_rcv_build_count             (seq_rcv_build_count),
+      .seq_ras_event                   (seq_ras_event),
+      .ras_seq_scrub                   (ras_scrub),
+      .seq_ras_scrub_event             (seq_ras_scrub_event),
       .seq_dec_cmd_valid     (seq_dec_cmd_valid),
       .dec_seq_cmd_ready     (dec_seq_cmd_ready && table_path),
       .seq_dec_cmd           (seq_dec_cmd),
@@ -613,7 +627,9 @@ module rh_qae
       .rd_seq_job_busy      (rd_seq_job_busy),
       .rd_ras_event         (rd_ras_event),
       .ras_rd_inject        (ras_mem_inject[MEM_REASSEMBLY]),
-      .rd_ras_inject_taken  (rd_ras_inject_taken)
+      .rd_ras_inject_taken  (rd_ras_inject_taken),
+      .ras_rd_scrub         (ras_scrub),
+      .rd_ras_scrub_event   (rd_ras_scrub_event)
   );
 
   // ==========================================================================
@@ -705,7 +721,9 @@ module rh_qae
       .dec_row_valid      (dec_row_valid),
       .row_dec_ready      (row_dec_ready),
       .dec_row_beat       (dec_row_beat),
-      .dec_ras_event      (dec_ras_event)
+      .dec_ras_event      (dec_ras_event),
+      .ras_dec_scrub      (ras_scrub),
+      .dec_ras_scrub_event(dec_ras_scrub_event)
   );
 
   // ==========================================================================
@@ -746,10 +764,10 @@ module rh_qae
       .ht_wr_bytes                  (ht_wr_bytes),
       .ht_seq_done_valid            (ht_seq_done_valid),
       .ht_seq_done                  (ht_seq_done),
-      .ht_ras_event                 (ht_ras_event),
+      .ht_ras_report                (ht_ras_report),
       .ras_ht_inject_table          (ras_mem_inject[MEM_TABLE]),
       .ras_ht_inject_overflow       (ras_mem_inject[MEM_OVERFLOW]),
-      .ras_ht_scrub_tick            (ras_scrub_tick),
+      .ras_ht_scrub                 (ras_scrub),
       .ht_ras_inject_taken_table    (ht_ras_inject_taken_table),
       .ht_ras_inject_taken_overflow (ht_ras_inject_taken_overflow)
   );
@@ -810,6 +828,8 @@ module rh_qae
       .part_ras_event        (part_ras_event),
       .ras_part_inject       (ras_mem_inject[MEM_PARTITION]),
       .part_ras_inject_taken (part_ras_inject_taken),
+      .ras_part_scrub        (ras_scrub),
+      .part_ras_scrub_report (part_ras_scrub_report),
       .part_rcv_start_valid  (part_rcv_start_valid),
       .part_rcv_start_index  (part_rcv_start_index),
       .part_rcv_start_rows   (part_rcv_start_rows)
@@ -845,9 +865,10 @@ module rh_qae
       .wr_sort_ready         (wr_unit_ready & {NUM_WR_STREAMS{sort_path}}),
       .sort_wr_bytes         (sort_wr_bytes),
       .wr_sort_job_busy      (wr_fe_job_busy),
-      .sort_ras_event        (sort_ras_event),
+      .sort_ras_report       (sort_ras_report),
       .ras_sort_inject       (ras_mem_inject[MEM_RUN_BUFFER]),
-      .sort_ras_inject_taken (sort_ras_inject_taken)
+      .sort_ras_inject_taken (sort_ras_inject_taken),
+      .ras_sort_scrub        (ras_scrub)
   );
 
   // ==========================================================================
@@ -953,15 +974,33 @@ module rh_qae
       .wr_irq_ack           (wr_irq_ack),
       .wr_fe_ring_busy      (wr_fe_ring_busy),
       .wr_fe_job_busy       (wr_fe_job_busy),
-      .wr_ras_event         (wr_ras_event)
+      .wr_ras_event         (wr_ras_event),
+      .ras_wr_scrub         (ras_scrub),
+      .wr_ras_scrub_event   (wr_ras_scrub_event)
   );
 
   // ==========================================================================
   // RAS
   // ==========================================================================
   assign unit_ras_event = {
-    fe_ras_event, part_ras_event, sort_ras_event, wr_ras_event, ht_ras_event, dec_ras_event, rd_ras_event
+    seq_ras_event, fe_ras_event, part_ras_event, wr_ras_event, dec_ras_event, rd_ras_event
   };
+
+  assign ras_scrub.enable  = reg_ras_cfg.scrub_enable;
+  assign ras_scrub.request = ras_scrub_tick;
+
+  // Scrub findings of the units without a report of their own
+  rh_ras_collect #(
+      .SOURCES(NUM_SCRUB_SOURCES)
+  ) u_scrub_collect (
+      .clk   (clk),
+      .rst_n (core_rst_n),
+      .events({wr_ras_scrub_event, seq_ras_scrub_event, dec_ras_scrub_event, rd_ras_scrub_event}),
+      .report(misc_ras_scrub_report)
+  );
+
+  assign unit_ras_report = {misc_ras_scrub_report, part_ras_scrub_report, sort_ras_report,
+                            ht_ras_report};
 
   always_comb begin
     mem_ras_inject_taken                 = '0;
@@ -974,11 +1013,13 @@ module rh_qae
 
   rh_ras #(
       .NUM_SOURCES  (NUM_RAS_SOURCES),
+      .NUM_REPORTS  (NUM_RAS_REPORTS),
       .NUM_MEMORIES (NUM_MEMORIES)
   ) u_ras (
       .clk               (clk),
       .rst_n             (core_rst_n),
       .events            (unit_ras_event),
+      .reports           (unit_ras_report),
       .cfg               (reg_ras_cfg),
       .clear_log         (reg_ras_clear),
       .clear_counters    (reg_ras_clear),

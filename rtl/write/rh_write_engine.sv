@@ -59,11 +59,15 @@ module rh_write_engine
     output wr_ack_t                     wr_irq_ack,
     output logic       [   NUM_RINGS-1:0] wr_fe_ring_busy,
     output logic       [NUM_JOB_TAGS-1:0] wr_fe_job_busy,
-    output ras_event_t                    wr_ras_event
+    output ras_event_t                    wr_ras_event,
+    input  ras_scrub_t                    ras_wr_scrub,
+    output ras_event_t [NUM_WR_STREAMS-1:0] wr_ras_scrub_event
 );
 
   localparam int unsigned HALF_W = 24;
   localparam int unsigned NUM_PARITY = 11;
+  localparam int unsigned WR_STREAM_W = (NUM_WR_STREAMS > 1) ? $clog2(NUM_WR_STREAMS) : 1;
+  localparam int unsigned BUFFER_ADDR_W = $clog2(STREAM_BUFFER_LINES);
 
   // ==========================================================================
   // RESET RELEASE AND JOB REGISTRATION
@@ -161,6 +165,8 @@ module rh_write_engine
   logic      [NUM_WR_STREAMS-1:0] stream_parity_error;
 
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream
+    ras_event_t stream_scrub_event;
+
     rh_write_packer #(
         .BUFFER_LINES (STREAM_BUFFER_LINES)
     ) u_packer (
@@ -192,8 +198,17 @@ module rh_write_engine
         .overflow_address (stream_overflow_address[stream]),
         .stream_active    (stream_active[stream]),
         .stream_job       (stream_job[stream]),
-        .parity_error     (stream_parity_error[stream])
+        .parity_error     (stream_parity_error[stream]),
+        .scrub            (ras_wr_scrub),
+        .scrub_event      (stream_scrub_event)
     );
+
+    // Log the stream above the buffer line
+    always_comb begin
+      wr_ras_scrub_event[stream] = stream_scrub_event;
+      wr_ras_scrub_event[stream].address = 24'({WR_STREAM_W'(stream),
+                                               stream_scrub_event.address[BUFFER_ADDR_W-1:0]});
+    end
   end
 
   // ==========================================================================
@@ -414,6 +429,8 @@ module rh_write_engine
   // ==========================================================================
   // PER-JOB ACCOUNTING AND SETTLE
   // ==========================================================================
+  logic [NUM_PARITY-1:0] parity_error;
+
   rh_write_job_account u_job_account (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -431,6 +448,7 @@ module rh_write_engine
       .track_pop                 (track_pop),
       .track_head                (track_head),
       .b_error                   (b_error_q),
+      .parity_error              (parity_error != '0),
       .stream_overflow_valid     (stream_overflow_valid),
       .stream_overflow_job       (stream_overflow_job),
       .stream_overflow_address   (stream_overflow_address),
@@ -453,8 +471,6 @@ module rh_write_engine
   // ==========================================================================
   // RAS
   // ==========================================================================
-  logic [NUM_PARITY-1:0] parity_error;
-
   assign parity_error = {
     stream_parity_error,
     data_line_parity_error,

@@ -23,6 +23,7 @@ module rh_write_job_account
     input logic       [  NUM_JOB_TAGS-1:0] track_pop,
     input line_addr_t [  NUM_JOB_TAGS-1:0] track_head,
     input logic                            b_error,
+    input logic                            parity_error,  // any FIFO of the engine, this cycle
 
     // Overflow and busy sources
     input logic     [NUM_WR_STREAMS-1:0] stream_overflow_valid,
@@ -67,6 +68,7 @@ module rh_write_job_account
     logic                       pending_remove;
     logic                       overflow_q;
     logic                       bad_response_q;
+    logic                       poisoned_q;
     logic                       error_seen_q;
     addr_t                      error_address_q;
     logic  [              31:0] bytes_low_q;
@@ -142,14 +144,21 @@ module rh_write_job_account
       if (!rst_n) begin
         overflow_q      <= 1'b0;
         bad_response_q  <= 1'b0;
+        poisoned_q      <= 1'b0;
         error_seen_q    <= 1'b0;
         error_address_q <= '0;
       end else if (job_register) begin
         overflow_q      <= 1'b0;
         bad_response_q  <= 1'b0;
+        poisoned_q      <= 1'b0;
         error_seen_q    <= 1'b0;
         error_address_q <= '0;
       end else begin
+        // The job tag of a damaged entry cannot be trusted, so every job with
+        // writes in the engine takes the error
+        if (parity_error && job_busy[job]) begin
+          poisoned_q <= 1'b1;
+        end
         if (overflow_event) begin
           overflow_q <= 1'b1;
         end
@@ -240,8 +249,9 @@ module rh_write_job_account
     assign settle_requested[job] = settle_q;
 
     assign job_report[job].job = job_tag_t'(job);
-    assign job_report[job].error = bad_response_q || overflow_q;
+    assign job_report[job].error = bad_response_q || overflow_q || poisoned_q;
     assign job_report[job].overflow = overflow_q;
+    assign job_report[job].poisoned = poisoned_q;
     assign job_report[job].error_address = error_address_q;
     assign job_report[job].bytes_written = {bytes_high_q, bytes_low_q};
   end

@@ -45,7 +45,9 @@ module rh_write_packer
     output addr_t    overflow_address,
     output logic     stream_active,
     output job_tag_t stream_job,
-    output logic     parity_error
+    output logic     parity_error,
+    input  ras_scrub_t scrub,
+    output ras_event_t scrub_event
 );
 
   localparam int unsigned HALF_W = 24;  // wide adds and compares are split in two stages
@@ -451,10 +453,10 @@ module rh_write_packer
   logic                            read_correctable;
   logic                            read_uncorrectable;
 
-  // The line buffer's ECC results are not reported, as only datapath FIFO
-  // parity goes from this unit to the RAS unit.
+  // An uncorrectable line leaves on the parity path of the engine, which
+  // fails the jobs with writes in flight. Corrected lines need nothing.
   logic unused_ram;
-  assign unused_ram = ^{burst_count, inject_taken, read_correctable, read_uncorrectable};
+  assign unused_ram = ^{burst_count, inject_taken, read_correctable};
 
   rh_fifo #(
       .WIDTH ($bits(wr_burst_t)),
@@ -493,6 +495,8 @@ module rh_write_packer
       .write_data         (token_data_q),
       .inject             ('0),
       .inject_taken       (inject_taken),
+      .scrub              (scrub),
+      .scrub_event        (scrub_event),
       .read_enable        (read_enable),
       .read_address       (read_pointer_q[POINTER_W-2:0]),
       .read_valid         (read_valid),
@@ -501,6 +505,6 @@ module rh_write_packer
       .read_uncorrectable (read_uncorrectable)
   );
 
-  assign parity_error = burst_parity_error;
+  assign parity_error = burst_parity_error || (read_valid && read_uncorrectable);
 
 endmodule

@@ -61,6 +61,8 @@ module rh_tb_ram_banked #(
       .write_data        (write_data),
       .inject            (inject),
       .inject_taken      (inject_taken),
+      .scrub             (scrub),
+      .scrub_event       (scrub_event),
       .read_valid        (read_valid),
       .read_data         (read_data),
       .read_correctable  (read_correctable),
@@ -69,6 +71,7 @@ module rh_tb_ram_banked #(
 
   logic    [DATA_W-1:0] model              [  DEPTH];
   bit                   known              [  DEPTH];
+  damage_e              damage             [  DEPTH];
   expect_t              pipe               [LATENCY];
   bit                   after_reset;
   bit                   read_back;
@@ -78,6 +81,97 @@ module rh_tb_ram_banked #(
   int                   same_bank;
   int                   corrected_seen;
   int                   uncorrectable_seen;
+
+  // ==========================================================================
+  // SCRUB
+  // ==========================================================================
+  // Requests come at random while scrub_on is set. The monitor samples at the
+  // falling edge, when the model holds every write accepted before this cycle.
+  bit                   scrub_on;
+  int                   scrub_percent;
+  rh_pkg::ras_scrub_t   scrub;
+  rh_pkg::ras_event_t   scrub_event;
+  int                   scrub_reads;
+  int                   scrub_writebacks;
+  int                   scrub_events;
+  bit                   scrub_expect_valid [2];
+  logic    [ADDR_W-1:0] scrub_expect_address [2];
+  damage_e              scrub_expect_damage [2];
+  bit                   scrub_expect_skip [2];
+  bit                   writeback_seen [DEPTH];
+  bit                   corrected_seen_at [DEPTH];
+
+  always @(posedge clk) begin
+    scrub.enable  <= scrub_on;
+    scrub.request <= scrub_on && ($urandom_range(99, 0) < scrub_percent);
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      scrub_expect_valid[0] = 1'b0;
+      scrub_expect_valid[1] = 1'b0;
+    end else begin
+      // Event of the read issued two cycles ago
+      if (scrub_event.valid) begin
+        scrub_events++;
+        if (scrub_event.kind == rh_pkg::RAS_CORRECTABLE) begin
+          corrected_seen_at[ADDR_W'(scrub_event.address)] = 1'b1;
+        end
+      end
+      if (scrub_expect_valid[1] && !scrub_expect_skip[1]) begin
+        if (scrub_event.valid !== (scrub_expect_damage[1] != CLEAN)) begin
+          fail($sformatf("scrub of address %0d: event %b, damage %s", scrub_expect_address[1],
+                         scrub_event.valid, scrub_expect_damage[1].name()));
+        end else if (scrub_event.valid && ((scrub_event.address != 24'(scrub_expect_address[1]))
+                     || (scrub_event.kind != ((scrub_expect_damage[1] == SINGLE) ?
+                     rh_pkg::RAS_CORRECTABLE : rh_pkg::RAS_UNCORRECTABLE))
+                     || (scrub_event.memory != rh_pkg::MEM_NONE))) begin
+          fail($sformatf("scrub event %p, expected address %0d damage %s", scrub_event,
+                         scrub_expect_address[1], scrub_expect_damage[1].name()));
+        end
+      end else if (!scrub_expect_valid[1] && scrub_event.valid) begin
+        fail("scrub event without a scrub read");
+      end
+      scrub_expect_valid[1] = scrub_expect_valid[0];
+      scrub_expect_address[1] = scrub_expect_address[0];
+      scrub_expect_damage[1] = scrub_expect_damage[0];
+      scrub_expect_skip[1] = scrub_expect_skip[0];
+
+      // Reads only of words written since reset, and only while enabled
+      scrub_expect_valid[0] = u_dut.g_scrub.u_scrub.scrub_read;
+      if (u_dut.g_scrub.u_scrub.scrub_read) begin
+        scrub_reads++;
+        scrub_expect_address[0] = u_dut.g_scrub.u_scrub.scrub_address;
+        scrub_expect_damage[0] = damage[u_dut.g_scrub.u_scrub.scrub_address];
+        scrub_expect_skip[0] = 1'b0;
+        if (!known[u_dut.g_scrub.u_scrub.scrub_address]) begin
+          fail($sformatf("scrub read of address %0d, never written",
+                         u_dut.g_scrub.u_scrub.scrub_address));
+        end
+        if (!scrub.enable) fail("scrub read while disabled");
+      end
+
+      // A write-back must carry the newest data, so a racing write wins
+      if (u_dut.g_scrub.u_scrub.writeback) begin
+        scrub_writebacks++;
+        writeback_seen[u_dut.g_scrub.u_scrub.writeback_address] = 1'b1;
+        if (u_dut.g_scrub.u_scrub.writeback_data !== model[u_dut.g_scrub.u_scrub.writeback_address])
+        begin
+          fail($sformatf("scrub wrote back %h to address %0d, which holds %h",
+                         u_dut.g_scrub.u_scrub.writeback_data,
+                         u_dut.g_scrub.u_scrub.writeback_address,
+                         model[u_dut.g_scrub.u_scrub.writeback_address]));
+        end
+        if (damage[u_dut.g_scrub.u_scrub.writeback_address] != SINGLE) begin
+          fail($sformatf("scrub wrote back address %0d, damage %s",
+                         u_dut.g_scrub.u_scrub.writeback_address,
+                         damage[u_dut.g_scrub.u_scrub.writeback_address].name()));
+        end
+        damage[u_dut.g_scrub.u_scrub.writeback_address] = CLEAN;
+        if (!scrub.enable) fail("scrub write-back while disabled");
+      end
+    end
+  end
 
   function automatic logic [DATA_W-1:0] random_data();
     logic [DATA_W-1:0] value;
@@ -187,6 +281,7 @@ module rh_tb_ram_banked #(
     if (write_enable && write_ready) begin
       model[write_address] = write_data;
       known[write_address] = 1'b1;
+      damage[write_address] = inject.double_bit ? DOUBLE : (inject.single_bit ? SINGLE : CLEAN);
       accepted = 1'b1;
     end else if (write_enable) begin
       stalls++;
@@ -224,6 +319,67 @@ module rh_tb_ram_banked #(
     repeat (count) step(1'b0, '0, 1'b0, '0, '0, CLEAN, accepted);
   endtask
 
+  // Waits, with requests every cycle, until the scrubber reads the word
+  task automatic wait_scrub_read(input logic [ADDR_W-1:0] target, input string what);
+    int waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(u_dut.g_scrub.u_scrub.scrub_read &&
+                 u_dut.g_scrub.u_scrub.scrub_address == target) && waited < 4 * DEPTH + 16);
+    if (waited >= 4 * DEPTH + 16) fail($sformatf("%s: the scrubber never read address %0d", what,
+                                                 target));
+  endtask
+
+  // A corrected word is written back and reads clean. A write that meets the
+  // scrub of its word wins over the write-back.
+  task automatic scrub_directed();
+    logic [ADDR_W-1:0] target;
+    bit accepted;
+    rh_pkg::ras_inject_t flip;
+    flip = '{single_bit: 1'b1, double_bit: 1'b0};
+    target = ADDR_W'((STREAM * 5 + 3) % DEPTH);
+
+    scrub_on = 1'b0;
+    step(1'b0, '0, 1'b1, target, flip, CLEAN, accepted);
+    idle(SKID_DEPTH + 2);
+    writeback_seen[target] = 1'b0;
+    corrected_seen_at[target] = 1'b0;
+    scrub_percent = 100;
+    scrub_on = 1'b1;
+    wait_scrub_read(target, "repair");
+    repeat (4) @(negedge clk);
+    if (!writeback_seen[target] || damage[target] != CLEAN) begin
+      fail($sformatf("repair: address %0d was not written back", target));
+    end
+    if (!corrected_seen_at[target]) begin
+      fail($sformatf("repair: no corrected event for address %0d", target));
+    end
+    scrub_on = 1'b0;
+    idle(SKID_DEPTH + 2);
+    step(1'b1, target, 1'b0, '0, '0, CLEAN, accepted);
+    idle(LATENCY);
+
+    target = ADDR_W'((STREAM * 7 + 5) % DEPTH);
+    step(1'b0, '0, 1'b1, target, flip, CLEAN, accepted);
+    idle(SKID_DEPTH + 2);
+    writeback_seen[target] = 1'b0;
+    corrected_seen_at[target] = 1'b0;
+    scrub_on = 1'b1;
+    wait_scrub_read(target, "race");
+    step(1'b0, '0, 1'b1, target, '0, CLEAN, accepted);
+    idle(SKID_DEPTH + 4);
+    if (writeback_seen[target]) fail("race: the stale word was written back");
+    if (!corrected_seen_at[target]) begin
+      fail($sformatf("race: no corrected event for address %0d", target));
+    end
+    scrub_on = 1'b0;
+    idle(SKID_DEPTH + 2);
+    step(1'b1, target, 1'b0, '0, '0, CLEAN, accepted);
+    idle(LATENCY);
+  endtask
+
   initial begin
     int iteration;
     bit accepted;
@@ -244,6 +400,8 @@ module rh_tb_ram_banked #(
     read_back = 1'b0;
     foreach (known[index]) known[index] = 1'b0;
     foreach (pipe[index]) pipe[index].valid = 1'b0;
+    scrub_on = 1'b1;
+    scrub_percent = 30;
 
     // RANDOM TRAFFIC
     iteration = 0;
@@ -271,6 +429,7 @@ module rh_tb_ram_banked #(
       step(do_read, next_read_address, do_write, next_write_address, '0, CLEAN, accepted);
       if (rst_n) iteration++;
     end
+    scrub_on = 1'b0;
     idle(SKID_DEPTH + LATENCY + 2);
 
     // INJECTION THROUGH THE SKID
@@ -302,6 +461,12 @@ module rh_tb_ram_banked #(
     step(1'b1, target, 1'b0, '0, '0, CLEAN, accepted);
     idle(SKID_DEPTH + LATENCY + 2);
 
+    // SCRUB
+    scrub_directed();
+    if (scrub_reads == 0 || scrub_writebacks == 0 || scrub_events == 0) begin
+      fail("the scrubber read, wrote back or reported nothing");
+    end
+
     if (reads_checked == 0) fail("no read was checked");
     if (forwarded == 0) fail("no read was forwarded from a skid");
     if (stalls == 0) fail("write_ready was never low");
@@ -310,6 +475,8 @@ module rh_tb_ram_banked #(
     $display("ram_banked %0d (%0dx%0d, %0d banks, skid %0d): %0d reads checked,", STREAM, DEPTH,
              DATA_W, BANKS, SKID_DEPTH, reads_checked, " %0d forwarded, %0d write stalls,",
              forwarded, stalls, " %0d same-bank pairs", same_bank);
+    $display("ram_banked %0d: %0d scrub reads, %0d write-backs, %0d scrub events", STREAM,
+             scrub_reads, scrub_writebacks, scrub_events);
     done = 1'b1;
   end
 

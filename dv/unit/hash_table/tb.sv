@@ -40,7 +40,10 @@ module tb;
   wr_bytes_t    out_bytes;
   logic         done_valid;
   unit_done_t   done;
+  ras_report_t  ras_report;
   ras_event_t   ras_event;
+
+  assign ras_event = ras_report.first;
   logic         taken_table;
   logic         taken_overflow;
 
@@ -64,10 +67,10 @@ module tb;
       .ht_wr_bytes                 (out_bytes),
       .ht_seq_done_valid           (done_valid),
       .ht_seq_done                 (done),
-      .ht_ras_event                (ras_event),
+      .ht_ras_report               (ras_report),
       .ras_ht_inject_table         (inject_table),
       .ras_ht_inject_overflow      (inject_overflow),
-      .ras_ht_scrub_tick           (scrub_tick),
+      .ras_ht_scrub                ({1'b1, scrub_tick}),
       .ht_ras_inject_taken_table   (taken_table),
       .ht_ras_inject_taken_overflow(taken_overflow)
   );
@@ -184,20 +187,25 @@ module tb;
       last_done  = done;
       done_cycle = cycle;
     end
+    // The report counts every event of a cycle and names the first one
     if (ras_event.valid) begin
       last_ras = ras_event;
-      ras_by_memory[ras_event.kind][ras_event.memory]++;
+      if (ras_report.corrected != 0) begin
+        ras_by_memory[RAS_CORRECTABLE][ras_event.memory] += ras_report.corrected;
+      end
+      if (ras_report.uncorrected != 0) begin
+        ras_by_memory[ras_event.kind == RAS_CORRECTABLE ? RAS_UNCORRECTABLE : ras_event.kind]
+            [ras_event.memory] += ras_report.uncorrected;
+      end
       if (ras_shown < 4) begin
         $display("RAS event: %s in %s at %h", ras_event.kind.name(), ras_event.memory.name(),
                  ras_event.address);
         ras_shown++;
       end
       if (ras_event.kind == RAS_UNCORRECTABLE) begin
-        ras_uncorrectable++;
+        ras_uncorrectable += ras_report.uncorrected;
       end
-      if (ras_event.kind == RAS_CORRECTABLE) begin
-        ras_correctable++;
-      end
+      ras_correctable += ras_report.corrected;
     end
   end
 

@@ -45,7 +45,9 @@ module tb;
       .dec_row_valid     (dec_row_valid),
       .row_dec_ready     (row_dec_ready),
       .dec_row_beat      (dec_row_beat),
-      .dec_ras_event     (dec_ras_event)
+      .dec_ras_event     (dec_ras_event),
+      .ras_dec_scrub     ('0),
+      .dec_ras_scrub_event()
   );
 
   // ==========================================================================

@@ -70,7 +70,9 @@ module tb;
       .wr_part_job_busy     (job_busy),
       .part_ras_event       (ras_event),
       .ras_part_inject      (inject),
-      .part_ras_inject_taken(inject_taken)
+      .part_ras_inject_taken(inject_taken),
+      .ras_part_scrub       ('0),
+      .part_ras_scrub_report()
   );
 
   // ==========================================================================

@@ -3,6 +3,7 @@ module tb;
   import rh_pkg::*;
 
   localparam int unsigned SOURCES = 6;
+  localparam int unsigned REPORTS = 2;
   localparam int unsigned MEMORIES = 6;
   localparam int unsigned EVENT_DELAY = 3;  // edges from an event to its status update
   localparam int unsigned WATCHDOG_CYCLES = 100_000;
@@ -11,6 +12,7 @@ module tb;
   logic                       clk;
   logic                       rst_n;
   ras_event_t  [ SOURCES-1:0] events;
+  ras_report_t [ REPORTS-1:0] reports;
   ras_cfg_t                   cfg;
   logic                       clear_log;
   logic                       clear_counters;
@@ -26,11 +28,13 @@ module tb;
 
   rh_ras #(
       .NUM_SOURCES (SOURCES),
+      .NUM_REPORTS (REPORTS),
       .NUM_MEMORIES(MEMORIES)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .events           (events),
+      .reports          (reports),
       .cfg              (cfg),
       .clear_log        (clear_log),
       .clear_counters   (clear_counters),
@@ -56,6 +60,7 @@ module tb;
   ras_status_t                model;
   ras_inject_t [MEMORIES-1:0] model_inject;
   ras_event_t  [ SOURCES-1:0] history      [EVENT_DELAY];
+  ras_report_t [ REPORTS-1:0] report_history[EVENT_DELAY];
   int                         errors;
   int                         overruns;
   int                         saturations;
@@ -83,11 +88,13 @@ module tb;
     model_scrub_tick = 1'b0;
     model_scrub_countdown = '0;
     foreach (history[stage]) history[stage] = '0;
+    foreach (report_history[stage]) report_history[stage] = '0;
   endtask
 
   // Advance the model by one edge using the inputs of the cycle before it
   task automatic model_edge();
     ras_event_t [SOURCES-1:0] arrived;
+    ras_report_t [REPORTS-1:0] arrived_reports;
     int unsigned corrected;
     int unsigned uncorrected;
     int unsigned errors_now;
@@ -95,6 +102,11 @@ module tb;
     for (int stage = EVENT_DELAY - 1; stage > 0; stage--) history[stage] = history[stage-1];
     history[0] = events;
     arrived = history[EVENT_DELAY-1];
+    for (int stage = EVENT_DELAY - 1; stage > 0; stage--) begin
+      report_history[stage] = report_history[stage-1];
+    end
+    report_history[0] = reports;
+    arrived_reports = report_history[EVENT_DELAY-1];
 
     corrected = 0;
     uncorrected = 0;
@@ -103,6 +115,10 @@ module tb;
       if (arrived[source].valid && (arrived[source].kind == RAS_UNCORRECTABLE ||
                                     arrived[source].kind == RAS_PARITY))
         uncorrected++;
+    end
+    for (int report = 0; report < REPORTS; report++) begin
+      corrected += arrived_reports[report].corrected;
+      uncorrected += arrived_reports[report].uncorrected;
     end
     errors_now = corrected + uncorrected;
 
@@ -124,6 +140,22 @@ module tb;
           model.log_unit = arrived[source].unit;
           model.log_memory = arrived[source].memory;
           model.log_address = arrived[source].address;
+          if (errors_now > 1) multi_logs++;
+        end
+      end
+    end
+    for (int report = 0; report < REPORTS; report++) begin
+      if (!logged && arrived_reports[report].first.valid) begin
+        logged = 1'b1;
+        if (model.log_valid) begin
+          model.log_overrun = 1'b1;
+          overruns++;
+        end else begin
+          model.log_valid = 1'b1;
+          model.log_kind = arrived_reports[report].first.kind;
+          model.log_unit = arrived_reports[report].first.unit;
+          model.log_memory = arrived_reports[report].first.memory;
+          model.log_address = arrived_reports[report].first.address;
           if (errors_now > 1) multi_logs++;
         end
       end
@@ -199,8 +231,26 @@ module tb;
     return value;
   endfunction
 
+  // A report names one event of its cycle and counts that one with any others
+  function automatic ras_report_t random_report();
+    ras_report_t value;
+    value = '0;
+    if ($urandom_range(99, 0) < event_percent) begin
+      value.first = random_event();
+      value.first.valid = 1'b1;
+      if (value.first.kind == RAS_NONE) value.first.kind = RAS_CORRECTABLE;
+      value.corrected = RAS_TALLY_W'($urandom_range(3, 0));
+      value.uncorrected = RAS_TALLY_W'($urandom_range(3, 0));
+      if (value.first.kind == RAS_CORRECTABLE && value.corrected == 0) value.corrected = 1;
+      if (value.first.kind != RAS_CORRECTABLE && value.uncorrected == 0) value.uncorrected = 1;
+      if ($urandom_range(999, 0) < 5) value.corrected = '1;
+    end
+    return value;
+  endfunction
+
   task automatic drive_idle();
     events <= '0;
+    reports <= '0;
     clear_log <= 1'b0;
     clear_counters <= 1'b0;
     clear_irq <= '0;
@@ -224,6 +274,7 @@ module tb;
       return;
     end
     for (int source = 0; source < SOURCES; source++) events[source] <= random_event();
+    for (int report = 0; report < REPORTS; report++) reports[report] <= random_report();
     clear_log <= $urandom_range(99, 0) < 4;
     clear_counters <= allow_counter_clear && ($urandom_range(999, 0) < 5);
     clear_irq <= 2'($urandom_range(99, 0) < 5 ? $urandom_range(3, 1) : 0);

@@ -75,7 +75,9 @@ module tb;
       .rd_seq_job_busy     (rd_seq_job_busy),
       .rd_ras_event        (rd_ras_event),
       .ras_rd_inject       (ras_rd_inject),
-      .rd_ras_inject_taken (rd_ras_inject_taken)
+      .rd_ras_inject_taken (rd_ras_inject_taken),
+      .ras_rd_scrub        ('0),
+      .rd_ras_scrub_event  ()
   );
 
   // ==========================================================================

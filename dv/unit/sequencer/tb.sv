@@ -160,7 +160,10 @@ module tb;
       .seq_rcv_build_valid             (),
       .seq_rcv_build                   (),
       .seq_rcv_build_uncorrectable     (),
-      .seq_rcv_build_count             ()
+      .seq_rcv_build_count             (),
+      .seq_ras_event                   (),
+      .ras_seq_scrub                   ('0),
+      .seq_ras_scrub_event             ()
   );
 
   // ==========================================================================

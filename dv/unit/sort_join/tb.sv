@@ -72,7 +72,10 @@ module tb;
       .out_bytes     (out_bytes),
       .done_valid    (done_valid),
       .done_rows_out (done_rows_out),
-      .done_poison   (done_poison)
+      .done_poison   (done_poison),
+      .join_ras_event(),
+      .ras_join_scrub('0),
+      .join_ras_scrub_event()
   );
 
   // ==========================================================================

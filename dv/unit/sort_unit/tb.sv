@@ -79,7 +79,10 @@ module tb;
   logic        [NUM_WR_STREAMS-1:0]      wr_ready = '0;
   wr_bytes_t   [NUM_WR_STREAMS-1:0]      wr_bytes;
   logic        [NUM_JOB_TAGS-1:0]        wr_job_busy;
+  ras_report_t                           ras_report;
   ras_event_t                            ras_event;
+
+  assign ras_event = ras_report.first;
   ras_inject_t                           ras_inject = '0;
   logic                                  ras_inject_taken;
 
@@ -113,9 +116,10 @@ module tb;
       .wr_sort_ready        (wr_ready),
       .sort_wr_bytes        (wr_bytes),
       .wr_sort_job_busy     (wr_job_busy),
-      .sort_ras_event       (ras_event),
+      .sort_ras_report      (ras_report),
       .ras_sort_inject      (ras_inject),
-      .sort_ras_inject_taken(ras_inject_taken)
+      .sort_ras_inject_taken(ras_inject_taken),
+      .ras_sort_scrub       ('0)
   );
 
   bind rh_sort_unit rh_sort_unit_checker u_unit_checker (
@@ -689,8 +693,8 @@ module tb;
     if (rst_n && ras_event.valid) begin
       if (ras_event.unit != UNIT_SORT || ras_event.memory != MEM_RUN_BUFFER)
         fail("RAS event with the wrong unit or memory");
-      if (ras_event.kind == RAS_CORRECTABLE) corrected_events++;
-      if (ras_event.kind == RAS_UNCORRECTABLE) uncorrectable_events++;
+      corrected_events += ras_report.corrected;
+      uncorrectable_events += ras_report.uncorrected;
     end
   end
 

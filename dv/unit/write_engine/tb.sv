@@ -99,7 +99,9 @@ module tb;
       .wr_irq_ack           (wr_irq_ack),
       .wr_fe_ring_busy      (wr_fe_ring_busy),
       .wr_fe_job_busy       (wr_fe_job_busy),
-      .wr_ras_event         (wr_ras_event)
+      .wr_ras_event         (wr_ras_event),
+      .ras_wr_scrub         ('0),
+      .wr_ras_scrub_event   ()
   );
 
   // ==========================================================================
@@ -515,6 +517,39 @@ module tb;
     check_memory(1'b1);
   endtask
 
+  // A parity error popped from stream 0's burst queue fails job 0, which has
+  // writes in the engine, and leaves job 1, which has none yet, alone. The
+  // check output of the queue is forced for one pop.
+  task automatic test_parity();
+    longint unsigned total = 64'd20000;
+    register_job(0, big);
+    register_job(1, big);
+    open_stream(0, 0, job_base(0, 0), 64'h100_0000);
+    queue_stream(0, job_base(0, 0), total, total, 1, 64);
+    do @(negedge clk);
+    while (!(u_dut.g_stream[0].u_packer.u_burst_queue.pop_valid &&
+             u_dut.g_stream[0].u_packer.u_burst_queue.pop_ready));
+    force u_dut.g_stream[0].u_packer.u_burst_queue.parity_error = 1'b1;
+    @(negedge clk);
+    release u_dut.g_stream[0].u_packer.u_burst_queue.parity_error;
+    wait_streams_idle();
+    settle(0);
+    wait_settled(0, 1);
+    check_settled(0, 1'b1, 1'b0, total, 1'b0);
+    if (!settled[0].poisoned) fail("job 0 settled without the parity error");
+    if (ras_events == 0) fail("no parity event");
+    ras_events = 0;
+
+    total = 64'd3000;
+    open_stream(1, 1, job_base(1, 2), 64'h100_0000);
+    queue_stream(1, job_base(1, 2), total, total, 1, 64);
+    wait_streams_idle();
+    settle(1);
+    wait_settled(1, 1);
+    check_settled(1, 1'b0, 1'b0, total, 1'b1);
+    if (settled[1].poisoned) fail("job 1 took a parity error from before its writes");
+  endtask
+
   // A stream past its capacity, and one whose buffer is smaller than its capacity
   task automatic test_overflow();
     longint unsigned capacity[4];
@@ -840,6 +875,7 @@ module tb;
       "zero_capacity": test_zero_capacity();
       "lines":    test_lines();
       "errors":   test_errors();
+      "parity":   test_parity();
       "abort":    test_abort();
       "bypass":   test_status_bypass();
       "rate":     test_rate();
