@@ -168,7 +168,7 @@ RAS registers
      - RW
      - [0] SINGLE (W1S), [1] DOUBLE (W1S), [7:4] MEMORY (RW). A set SINGLE or DOUBLE arms a one-shot flip of one or two data bits on the next write to the selected memory. Reads return the armed state of the selected memory in [1:0].
 
-KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the completion detail unit number below, and MEMORY names the memory as in the table below. The first error is logged and held until RAS_CLEAR. A later error while the log is valid sets LOG_OVERRUN. Errors found by the scrubber are logged and counted like those that a job finds.
+KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the completion detail unit number below, and MEMORY names the memory as in the table below. The first error is logged and held until RAS_CLEAR. A later error while the log is valid sets LOG_OVERRUN. Errors found by the scrubber are logged and counted like those that a job finds, and UNIT then names the unit that holds the memory.
 
 .. list-table:: Memory identifiers
    :header-rows: 1
@@ -765,26 +765,91 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
      - the partitioner fails the job with ECC_ERROR
    * - run buffer
      - the records read carry the poison as for a merge leaf line
-   * - write engine FIFOs or line buffer
-     - the write engine fails the job with ECC_ERROR. A burst whose address was already issued still gets all its data beats
+   * - write engine FIFOs
+     - the write engine fails with ECC_ERROR every job that has writes in the engine when the error is found, because the job tag of the damaged entry cannot be trusted. DETAIL is the write engine and ERROR_ADDRESS is undefined. A burst whose address was already issued still gets all its data beats
+   * - saved BUILD list
+     - the recovery controller fails the PROBE with ECC_ERROR
+   * - merge-join build group buffer
+     - the sort unit fails the SMJ job with ECC_ERROR
+
+In the write engine, an uncorrectable error in a line buffer is handled like a FIFO parity error and logged with KIND 3. A corrected line buffer error is not counted. A parity error in the status or MSI queues fails the jobs that have writes in the engine at that time, and the status or MSI line itself is written as it stands.
+
+In this release a parity error in the front end's stream 0 read queue or status queue (MEMORY 9) is logged and counted but fails no job, and the line or status is used as it stands.
 
 The filter unit, the hash unit, the partitioner and the hash table also accept a poison flag on the row beats that the page decoder sends. The filter unit and the partitioner fail the job on it, and the hash table stops taking rows. The page decoder in this release fails the job itself instead of sending poisoned rows.
 
 Scrubbing
 ~~~~~~~~~
 
-While SCRUB_CONTROL.ENABLE is set, the RAS unit sends a scrub request every INTERVAL + 1 cycles. Each scrubbed memory holds one request and serves it with one scrub read in a cycle in which its own port is idle. A request that arrives while the previous one is still waiting is merged with it. A scrub read that finds a corrected error writes the corrected word back, counts it in RAS_CORRECTED and logs it. One that finds an uncorrectable error counts and logs it and leaves the word as it is, so the job that next reads the word fails. Scrub findings belong to no job: they never fail a job, set FLAGS bit 2 or end a job early.
+While SCRUB_CONTROL.ENABLE is set, the RAS unit sends a scrub request every INTERVAL + 1 cycles to every SECDED memory. Each memory holds one request and serves it with one scrub read in a cycle in which its own read port is idle. A request that arrives while the previous one is still waiting is merged with it. A scrub read that finds a corrected error writes the corrected word back, counts it in RAS_CORRECTED and logs it. One that finds an uncorrectable error counts and logs it and leaves the word as it is, so the job that next reads the word fails. Scrub findings belong to no job: they never fail a job, set FLAGS bit 2 or end a job early.
 
-In this release the hash table is scrubbed. Each bank walks 512 scrub addresses in order and wraps. Scrub address a reads bucket row a[7:0] of half a[8] (1 right) and overflow chunk a, and only errors of that half and that chunk are reported. A bank issues a scrub read only in a cycle in which its operation queue is empty, as an operation of its own pipeline, so a correction never races an insert or a probe:
+From the cycle after ENABLE is cleared, no memory issues a scrub read and every held request is dropped. A write-back of a word read before that may still be written. Changing INTERVAL takes effect at the next request.
+
+Every finding is counted, also when many memories or banks find errors in the same cycle. The log keeps the first error as for any other error. When several errors reach the log in one cycle, one of them is logged, the choice among them is free, and LOG_OVERRUN is not set by the others.
+
+Hash table
+^^^^^^^^^^
+
+Each bank walks 512 scrub addresses in order and wraps. Scrub address a reads bucket row a[7:0] of half a[8] (1 right) and overflow chunk a, and only errors of that half and that chunk are reported. A bank issues a scrub read only in a cycle in which its operation queue is empty, as an operation of its own pipeline, so a correction never races an insert or a probe:
 
 * the corrected bucket half is written back four cycles after its read, a build operation on that bucket waits for it, and the scrub read waits for older build writes to that bucket;
 * the corrected chunk is written back four cycles after its read, unless an insert wrote that chunk in between, in which case the newer data stands;
 * a chunk scrub read or write-back that meets a probe's chain walk in its cycle is dropped, and that chunk is scrubbed again on the next pass;
-* no scrub read is issued while the table is being cleared, nor before its first clear after a reset, because until then the table holds words that were never written.
+* no scrub read is issued while the table is being cleared, nor before its first clear after a reset, because until then the table holds words that were never written. A request that arrives then is dropped.
 
-The clear writes every bucket and every overflow chunk, so that a scrub never finds an error in a word that the engine did not write.
+The clear writes every bucket and every overflow chunk, so that a scrub never finds an error in a word that the engine did not write. On an idle table with INTERVAL 0, one pass over every bank takes 512 cycles.
 
-On an idle table with INTERVAL 0, one pass over every bank takes 512 cycles. The other SECDED memories are not scrubbed in this release. For them the rule will be the same as for a chunk: the RAM wrapper reads a word in a cycle in which its port is idle and writes the corrected word back only if no write reached that address in between.
+Other memories
+^^^^^^^^^^^^^^
+
+Every other SECDED memory is scrubbed inside its RAM wrapper. The memory walks its words from address 0 in order and wraps, one word per request, and has at most one scrub operation open at a time:
+
+* a word that was not written since reset is skipped, and its request is used up without a read, because it holds no valid codeword;
+* the scrub read is issued in a cycle in which the read port is idle, and its result is checked one cycle later;
+* a corrected word is written back in the first cycle after the check in which the write port is idle;
+* if a write of the engine reaches the word after the scrub read and before the write-back, the write-back is dropped and the newer data stands;
+* a read of the engine is never delayed by a scrub. In the reassembly buffer and the run buffer, which take writes through a skid per bank, a scrub read or write-back can hold a bank's skid for a cycle and so lower its write ready.
+
+An idle memory of N words with INTERVAL 0 is scrubbed once in about 2N cycles. The scrubbed memories and the log address of a scrub finding are listed below. Job reads log the addresses given in the memory identifier table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - MEMORY
+     - Memory
+     - RAS_LOG_ADDRESS of a scrub finding
+   * - 0
+     - read engine reassembly buffer
+     - line
+   * - 3
+     - sort run buffer
+     - leaf (4 bits) above the leaf's line, as for a job read
+   * - 4
+     - partition write-combining banks
+     - bank (5 bits) above the bank row
+   * - 4
+     - partition null array banks
+     - word slot (3 bits) above the partition
+   * - 4
+     - partition line tables and histogram counts
+     - partition
+   * - 5
+     - write engine line buffers
+     - stream above the buffer line
+   * - 6
+     - hash table retirement buffer
+     - retirement index
+   * - 7
+     - page decoder null bitmap buffers
+     - column slot (2 bits) above the bitmap line
+   * - 10
+     - sequencer list of saved BUILDs
+     - entry
+   * - 11
+     - merge-join build group buffer
+     - entry
+
+The page decoder value queues and the front end queues carry parity only and are not scrubbed.
 
 Interrupts
 ----------
