@@ -742,7 +742,7 @@ A faulted job reports within 2,000 cycles of its last outstanding read response.
 Poison
 ~~~~~~
 
-Data read with an uncorrectable error, or popped from a FIFO with a parity error, is poisoned. The error is counted in RAS_UNCORRECTED and logged when it is found. Poison travels with the data only as far as the first unit that acts on it, and that unit fails the job with ECC_ERROR and DETAIL naming itself. No unit passes poisoned data on as good data, and the failed job's output buffers are undefined like those of every failed job.
+Data read with an uncorrectable error, or popped from a FIFO with a parity error, is poisoned. The error is counted in RAS_UNCORRECTED and logged when it is found. The log names the unit that found it, which for the reassembly buffer is always the read engine (UNIT 1), whatever the line holds, while DETAIL names the unit that fails the job. Poison travels with the data only as far as the first unit that acts on it, and that unit fails the job with ECC_ERROR and DETAIL naming itself. No unit passes poisoned data on as good data, and the failed job's output buffers are undefined like those of every failed job.
 
 .. list-table::
    :header-rows: 1
