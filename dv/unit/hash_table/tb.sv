@@ -957,6 +957,45 @@ module tb;
     return ras_by_memory[kind][memory];
   endfunction
 
+  // A flip on the first retirement buffer write of a probe is corrected when
+  // the result retires, and the scrubber repairs the stored word once. The
+  // wrapper's inject port is forced, as the table has no injection into this
+  // buffer.
+  task automatic test_scrub_retire();
+    row_s probe_rows[$];
+    logic [7:0] expected[$];
+    longint unsigned records;
+    scrub_interval = 3;
+    build_rows.delete();
+    random_rows(build_rows, 300, 200, 0, 0);
+    build(1'b0);
+    for (int index = 0; index < 40; index++) probe_rows.push_back(build_rows[index]);
+    expected_output(probe_rows, JOIN_INNER, 1'b0, expected, records);
+    fork
+      begin
+        force u_dut.u_retire.g_sub[0].u_ram.inject = '{single_bit: 1'b1, double_bit: 1'b0};
+        do @(negedge clk); while (!u_dut.u_retire.g_sub[0].u_ram.inject_taken);
+        release u_dut.u_retire.g_sub[0].u_ram.inject;
+      end
+    join_none
+    run_job(HT_OP_PROBE, JOIN_INNER, 1'b0, probe_rows);
+    check_done("probe with a flipped retirement word", CC_SUCCESS, probe_rows.size(), records,
+               8'h04);
+    check_output("probe with a flipped retirement word", expected);
+    for (int pass = 0; pass < 2; pass++) begin
+      scrub_pass();
+      if (ras_count(RAS_CORRECTABLE, MEM_RETIRE) != ((pass == 0) ? 1 : 0) ||
+          ras_count(RAS_UNCORRECTABLE, MEM_RETIRE) != 0) begin
+        fail($sformatf("scrub pass %0d: %0d corrected retirement words", pass + 1,
+                       ras_count(RAS_CORRECTABLE, MEM_RETIRE)));
+      end
+      if (pass == 0 && last_ras.address[2:0] != 3'd0) begin
+        fail($sformatf("scrub logged retirement index %0h, not in subarray 0", last_ras.address));
+      end
+    end
+    probe_and_check("probe after the scrub", probe_rows, JOIN_INNER, 1'b0);
+  endtask
+
   // An error injected on one write is found by the scrubber. A corrected word
   // is written back, so the next pass and the probe find nothing; an
   // uncorrectable one is left and fails the probe that reads it.
@@ -1140,6 +1179,7 @@ module tb;
       "duplicates": test_duplicates($test$plusargs("one_more"));
       "scrub": test_scrub($test$plusargs("chunk") ? MEM_OVERFLOW : MEM_TABLE,
                           $test$plusargs("double"));
+      "scrub_retire": test_scrub_retire();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -38,6 +38,8 @@ module tb;
   ras_event_t                     rd_ras_event;
   ras_inject_t                    ras_rd_inject;
   logic                           rd_ras_inject_taken;
+  ras_scrub_t                     ras_rd_scrub = '0;
+  ras_event_t                     rd_ras_scrub_event;
 
   always #1 clk = !clk;
 
@@ -76,8 +78,8 @@ module tb;
       .rd_ras_event        (rd_ras_event),
       .ras_rd_inject       (ras_rd_inject),
       .rd_ras_inject_taken (rd_ras_inject_taken),
-      .ras_rd_scrub        ('0),
-      .rd_ras_scrub_event  ()
+      .ras_rd_scrub        (ras_rd_scrub),
+      .rd_ras_scrub_event  (rd_ras_scrub_event)
   );
 
   // ==========================================================================
@@ -299,6 +301,8 @@ module tb;
   int       faults_seen;
   int       error_lines_seen;
   int       ras_correctable;
+  int       scrub_corrected;
+  int       scrub_uncorrectable;
   int       ras_uncorrectable;
 
   task automatic add_command(input int stream, input job_tag_t job, input int lines,
@@ -538,6 +542,15 @@ module tb;
         else fail("RAS event of an unexpected kind");
       end
       if (rd_ras_inject_taken) inject_taken_count++;
+      if (rd_ras_scrub_event.valid) begin
+        if (rd_ras_scrub_event.unit != UNIT_READ || rd_ras_scrub_event.memory != MEM_REASSEMBLY)
+        begin
+          fail("scrub event names the wrong unit or memory");
+        end
+        if (rd_ras_scrub_event.kind == RAS_CORRECTABLE) scrub_corrected++;
+        else if (rd_ras_scrub_event.kind == RAS_UNCORRECTABLE) scrub_uncorrectable++;
+        else fail("scrub event of an unexpected kind");
+      end
     end
   end
 
@@ -990,6 +1003,48 @@ module tb;
     check_idle("ecc");
   endtask
 
+  // Requests every cycle on an idle engine. One pass over the buffer's 1,024
+  // lines takes at most two cycles a line and a write-back.
+  task automatic scrub_cycles(input int cycles);
+    @(negedge clk);
+    ras_rd_scrub = '{enable: 1'b1, request: 1'b1};
+    repeat (cycles) @(negedge clk);
+    ras_rd_scrub = '0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // A line damaged after the job read it is repaired once, or counted on
+  // every pass when it cannot be repaired
+  task automatic test_scrub();
+    set_consumers(100, 0);
+    poison_allowed = 1;
+    add_command(STREAM_LEAF, 1, 64);
+    while (lines_total < 10) @(posedge clk);
+    inject_error(0);
+    wait_done("scrub single", 10_000);
+    scrub_cycles(2 * (2 * SLOTS * SLOT_LINES + 16));
+    if (scrub_corrected != 1 || scrub_uncorrectable != 0) begin
+      fail($sformatf("single-bit error: %0d corrected and %0d uncorrectable scrub events",
+                     scrub_corrected, scrub_uncorrectable));
+    end
+
+    add_command(STREAM_SIDE_A, 1, 64);
+    while (lines_total < 74) @(posedge clk);
+    inject_error(1);
+    wait_done("scrub double", 10_000);
+    scrub_corrected = 0;
+    scrub_cycles(2 * (2 * SLOTS * SLOT_LINES + 16));
+    if (scrub_corrected != 0 || scrub_uncorrectable < 2) begin
+      fail($sformatf("double-bit error: %0d corrected and %0d uncorrectable scrub events",
+                     scrub_corrected, scrub_uncorrectable));
+    end
+    if (ras_correctable != 1 || ras_uncorrectable != 1) begin
+      fail($sformatf("job reads found %0d corrected and %0d uncorrectable errors",
+                     ras_correctable, ras_uncorrectable));
+    end
+    check_idle("scrub");
+  endtask
+
   // ==========================================================================
   // MAIN
   // ==========================================================================
@@ -1043,6 +1098,7 @@ module tb;
       "reset": test_reset();
       "frontend_job": test_frontend_job();
       "ecc": test_ecc();
+      "scrub": test_scrub();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -44,6 +44,35 @@ module tb;
   logic                       done_valid;
   logic      [          63:0] done_rows_out;
   logic                       done_poison;
+  ras_event_t                 join_ras_event;
+  ras_scrub_t                 ras_join_scrub = '0;
+  ras_event_t                 join_ras_scrub_event;
+  int unsigned                read_corrected;
+  int unsigned                scrub_corrected;
+  int unsigned                scrub_other;
+
+  // Group buffer errors found by replays and by the scrubber
+  always @(posedge clk) begin
+    if (rst_n && join_ras_event.valid) begin
+      if (join_ras_event.memory != MEM_MERGE_GROUP || join_ras_event.unit != UNIT_SORT ||
+          join_ras_event.kind != RAS_CORRECTABLE) begin
+        $display("unexpected group buffer event %p", join_ras_event);
+        scrub_other++;
+      end else begin
+        read_corrected++;
+      end
+    end
+    if (rst_n && join_ras_scrub_event.valid) begin
+      if (join_ras_scrub_event.memory != MEM_MERGE_GROUP || join_ras_scrub_event.unit != UNIT_SORT
+          || join_ras_scrub_event.kind != RAS_CORRECTABLE || join_ras_scrub_event.address != 0)
+      begin
+        $display("unexpected scrub event %p", join_ras_scrub_event);
+        scrub_other++;
+      end else begin
+        scrub_corrected++;
+      end
+    end
+  end
 
   always #1 clk = ~clk;
 
@@ -73,9 +102,9 @@ module tb;
       .done_valid    (done_valid),
       .done_rows_out (done_rows_out),
       .done_poison   (done_poison),
-      .join_ras_event(),
-      .ras_join_scrub('0),
-      .join_ras_scrub_event()
+      .join_ras_event(join_ras_event),
+      .ras_join_scrub(ras_join_scrub),
+      .join_ras_scrub_event(join_ras_scrub_event)
   );
 
   // ==========================================================================
@@ -628,6 +657,41 @@ module tb;
     end
   endtask
 
+  // A flip injected on the first group buffer write is corrected by each
+  // replay read, then repaired once by the scrubber, which walks the written
+  // words with a request every cycle. The inject port is forced, because the
+  // unit has no injection of its own into this buffer.
+  task automatic test_scrub();
+    side_b.delete();
+    side_a.delete();
+    for (int index = 0; index < 5; index++) side_b.push_back(make_record(31, 1, 1'b0, 0));
+    for (int index = 0; index < 3; index++) side_a.push_back(make_record(31, 1, 1'b0, 0));
+    fork
+      begin
+        force u_dut.u_core.u_group_buffer.inject = '{single_bit: 1'b1, double_bit: 1'b0};
+        do @(negedge clk); while (!u_dut.u_core.u_group_buffer.inject_taken);
+        release u_dut.u_core.u_group_buffer.inject;
+      end
+    join_none
+    run_pass("group with a flipped word", JOIN_INNER, 1'b0, 0);
+    if (read_corrected != 2) fail($sformatf("%0d corrected replay reads, expected 2",
+                                            read_corrected));
+    for (int pass = 0; pass < 2; pass++) begin
+      @(negedge clk);
+      ras_join_scrub = '{enable: 1'b1, request: 1'b1};
+      repeat (4 * BUFFER_DEPTH + 16) @(negedge clk);
+      ras_join_scrub = '0;
+      repeat (4) @(negedge clk);
+      if (scrub_corrected != 1) begin
+        fail($sformatf("after scrub period %0d: %0d corrected scrub events, expected 1", pass,
+                       scrub_corrected));
+      end
+    end
+    if (scrub_other != 0) fail("group buffer events of another kind or address");
+    run_pass("group after the scrub", JOIN_INNER, 1'b0, 0);
+    if (read_corrected != 2) fail("a replay read after the scrub found an error");
+  endtask
+
   // Flush at a random point of a pass, then a clean pass. Inner passes over
   // a group past the buffer are flushed with a rewind pending or while a
   // rewound group streams.
@@ -727,6 +791,7 @@ module tb;
       "nulls": test_nulls($test$plusargs("key1"));
       "poison": test_poison();
       "flush": test_flush(passes);
+      "scrub": test_scrub();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
