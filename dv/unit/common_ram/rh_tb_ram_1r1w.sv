@@ -40,6 +40,8 @@ module rh_tb_ram_1r1w #(
   logic                [DATA_W-1:0] read_data;
   logic                             read_correctable;
   logic                             read_uncorrectable;
+  rh_pkg::ras_scrub_t               scrub;
+  rh_pkg::ras_event_t               scrub_event;
 
   rh_ram_1r1w #(
       .DATA_W(DATA_W),
@@ -83,8 +85,6 @@ module rh_tb_ram_1r1w #(
   // cycle and no later one.
   bit                   scrub_on;
   int                   scrub_percent;
-  rh_pkg::ras_scrub_t   scrub;
-  rh_pkg::ras_event_t   scrub_event;
   int                   scrub_reads;
   int                   scrub_writebacks;
   int                   scrub_events;

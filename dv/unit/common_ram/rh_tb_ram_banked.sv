@@ -43,6 +43,8 @@ module rh_tb_ram_banked #(
   logic                [DATA_W-1:0] read_data;
   logic                             read_correctable;
   logic                             read_uncorrectable;
+  rh_pkg::ras_scrub_t               scrub;
+  rh_pkg::ras_event_t               scrub_event;
 
   rh_ram_banked #(
       .DATA_W    (DATA_W),
@@ -89,8 +91,6 @@ module rh_tb_ram_banked #(
   // falling edge, when the model holds every write accepted before this cycle.
   bit                   scrub_on;
   int                   scrub_percent;
-  rh_pkg::ras_scrub_t   scrub;
-  rh_pkg::ras_event_t   scrub_event;
   int                   scrub_reads;
   int                   scrub_writebacks;
   int                   scrub_events;

@@ -289,7 +289,8 @@ module tb;
     if (settle_due >= 0 && cycle >= settle_due) begin
       wr_settled_valid <= 1'b1;
       wr_settled       <= '{job: job.job, error: settle_code != CC_SUCCESS,
-                            overflow: settle_code == CC_OVERFLOW, error_address: 48'h7777_0000,
+                            overflow: settle_code == CC_OVERFLOW,
+                            poisoned: settle_code == CC_ECC_ERROR, error_address: 48'h7777_0000,
                             bytes_written: 0};
       settled_sent = 1'b1;
       settle_due = -1;
