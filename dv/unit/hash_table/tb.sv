@@ -40,7 +40,10 @@ module tb;
   wr_bytes_t    out_bytes;
   logic         done_valid;
   unit_done_t   done;
+  ras_report_t  ras_report;
   ras_event_t   ras_event;
+
+  assign ras_event = ras_report.first;
   logic         taken_table;
   logic         taken_overflow;
 
@@ -64,10 +67,10 @@ module tb;
       .ht_wr_bytes                 (out_bytes),
       .ht_seq_done_valid           (done_valid),
       .ht_seq_done                 (done),
-      .ht_ras_event                (ras_event),
+      .ht_ras_report               (ras_report),
       .ras_ht_inject_table         (inject_table),
       .ras_ht_inject_overflow      (inject_overflow),
-      .ras_ht_scrub_tick           (scrub_tick),
+      .ras_ht_scrub                ({1'b1, scrub_tick}),
       .ht_ras_inject_taken_table   (taken_table),
       .ht_ras_inject_taken_overflow(taken_overflow)
   );
@@ -184,20 +187,25 @@ module tb;
       last_done  = done;
       done_cycle = cycle;
     end
+    // The report counts every event of a cycle and names the first one
     if (ras_event.valid) begin
       last_ras = ras_event;
-      ras_by_memory[ras_event.kind][ras_event.memory]++;
+      if (ras_report.corrected != 0) begin
+        ras_by_memory[RAS_CORRECTABLE][ras_event.memory] += ras_report.corrected;
+      end
+      if (ras_report.uncorrected != 0) begin
+        ras_by_memory[ras_event.kind == RAS_CORRECTABLE ? RAS_UNCORRECTABLE : ras_event.kind]
+            [ras_event.memory] += ras_report.uncorrected;
+      end
       if (ras_shown < 4) begin
         $display("RAS event: %s in %s at %h", ras_event.kind.name(), ras_event.memory.name(),
                  ras_event.address);
         ras_shown++;
       end
       if (ras_event.kind == RAS_UNCORRECTABLE) begin
-        ras_uncorrectable++;
+        ras_uncorrectable += ras_report.uncorrected;
       end
-      if (ras_event.kind == RAS_CORRECTABLE) begin
-        ras_correctable++;
-      end
+      ras_correctable += ras_report.corrected;
     end
   end
 
@@ -974,6 +982,45 @@ module tb;
     return ras_by_memory[kind][memory];
   endfunction
 
+  // A flip on the first retirement buffer write of a probe is corrected when
+  // the result retires, and the scrubber repairs the stored word once. The
+  // wrapper's inject port is forced, as the table has no injection into this
+  // buffer.
+  task automatic test_scrub_retire();
+    row_s probe_rows[$];
+    logic [7:0] expected[$];
+    longint unsigned records;
+    scrub_interval = 3;
+    build_rows.delete();
+    random_rows(build_rows, 300, 200, 0, 0);
+    build(1'b0);
+    for (int index = 0; index < 40; index++) probe_rows.push_back(build_rows[index]);
+    expected_output(probe_rows, JOIN_INNER, 1'b0, expected, records);
+    fork
+      begin
+        force u_dut.u_retire.g_sub[0].u_ram.inject = '{single_bit: 1'b1, double_bit: 1'b0};
+        do @(negedge clk); while (!u_dut.u_retire.g_sub[0].u_ram.inject_taken);
+        release u_dut.u_retire.g_sub[0].u_ram.inject;
+      end
+    join_none
+    run_job(HT_OP_PROBE, JOIN_INNER, 1'b0, probe_rows);
+    check_done("probe with a flipped retirement word", CC_SUCCESS, probe_rows.size(), records,
+               8'h04);
+    check_output("probe with a flipped retirement word", expected);
+    for (int pass = 0; pass < 2; pass++) begin
+      scrub_pass();
+      if (ras_count(RAS_CORRECTABLE, MEM_RETIRE) != ((pass == 0) ? 1 : 0) ||
+          ras_count(RAS_UNCORRECTABLE, MEM_RETIRE) != 0) begin
+        fail($sformatf("scrub pass %0d: %0d corrected retirement words", pass + 1,
+                       ras_count(RAS_CORRECTABLE, MEM_RETIRE)));
+      end
+      if (pass == 0 && last_ras.address[2:0] != 3'd0) begin
+        fail($sformatf("scrub logged retirement index %0h, not in subarray 0", last_ras.address));
+      end
+    end
+    probe_and_check("probe after the scrub", probe_rows, JOIN_INNER, 1'b0);
+  endtask
+
   // An error injected on one write is found by the scrubber. A corrected word
   // is written back, so the next pass and the probe find nothing; an
   // uncorrectable one is left and fails the probe that reads it.
@@ -1158,6 +1205,7 @@ module tb;
       "duplicates": test_duplicates($test$plusargs("one_more"));
       "scrub": test_scrub($test$plusargs("chunk") ? MEM_OVERFLOW : MEM_TABLE,
                           $test$plusargs("double"));
+      "scrub_retire": test_scrub_retire();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

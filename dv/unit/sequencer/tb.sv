@@ -160,7 +160,10 @@ module tb;
       .seq_rcv_build_valid             (),
       .seq_rcv_build                   (),
       .seq_rcv_build_uncorrectable     (),
-      .seq_rcv_build_count             ()
+      .seq_rcv_build_count             (),
+      .seq_ras_event                   (),
+      .ras_seq_scrub                   ('0),
+      .seq_ras_scrub_event             ()
   );
 
   // ==========================================================================
@@ -286,7 +289,8 @@ module tb;
     if (settle_due >= 0 && cycle >= settle_due) begin
       wr_settled_valid <= 1'b1;
       wr_settled       <= '{job: job.job, error: settle_code != CC_SUCCESS,
-                            overflow: settle_code == CC_OVERFLOW, error_address: 48'h7777_0000,
+                            overflow: settle_code == CC_OVERFLOW,
+                            poisoned: settle_code == CC_ECC_ERROR, error_address: 48'h7777_0000,
                             bytes_written: 0};
       settled_sent = 1'b1;
       settle_due = -1;
