@@ -1,5 +1,5 @@
-# Buffering, sizing and timing of a unit with no units below it, as the flow
-# does before placement. The buffered netlist is written for its timing model.
+# Buffering, sizing and timing of one unit before placement, as the flow does.
+# Units below it are cells with their timing models and placeholder LEF views.
 set top $::env(TOP)
 set out $::env(OUT)
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -15,16 +15,20 @@ foreach group {AO INVBUF OA SIMPLE SEQ} {
 foreach lib [lsort [glob $platform/lib/NLDM/fakeram7_*.lib $platform/lib/NLDM/fakeregfile_*.lib]] {
   read_liberty $lib
 }
+foreach model $::env(MODELS) {
+  read_liberty $model
+}
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach lef [lsort [glob $platform/lef/fakeram7_*.lef $platform/lef/fakeregfile_*.lef]] {
   read_lef $lef
 }
+foreach lef $::env(LEFS) {
+  read_lef $lef
+}
 
 # DESIGN
-foreach netlist $::env(NETLISTS) {
-  read_verilog $netlist
-}
+read_verilog $out/$top.v
 link_design $top
 
 # CONSTRAINTS
@@ -54,7 +58,8 @@ set sta_recovery_removal_checks_enabled 0
 
 # REPAIR
 # The buffering and sizing that the flow does before placement
-set cells_synthesized [llength [get_cells *]]
+set units [get_cells -quiet -filter "ref_name=~rh_*" *]
+set cells_synthesized [expr {[llength [get_cells *]] - [llength $units]}]
 source $platform/setRC.tcl
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 repair_design -pre_placement
@@ -67,7 +72,7 @@ report_checks -path_delay max -group_path_count 100 -digits 1 -format end > $out
 report_checks -path_delay min -group_path_count 3 -digits 1 > $out/hold.txt
 set summary [open $out/timing_summary.txt w]
 puts $summary "cells_synthesized $cells_synthesized"
-puts $summary "cells_buffered [llength [get_cells *]]"
+puts $summary "cells_buffered [expr {[llength [get_cells *]] - [llength $units]}]"
 puts $summary "macros [llength [get_cells -quiet -filter "ref_name=~fake*" *]]"
 puts $summary "worst_setup_slack_ps [format %.1f [worst_slack -max]]"
 puts $summary "total_negative_slack_ps [format %.1f [total_negative_slack -max]]"

@@ -1,8 +1,7 @@
 #!/usr/bin/env python3
-"""Synthesize a design unit by unit, buffer and time every unit and the top."""
+"""Synthesize a design unit by unit, then buffer, size and time each unit up to the top."""
 
 import argparse
-import concurrent.futures
 import hashlib
 import os
 import re
@@ -14,6 +13,9 @@ from pathlib import Path
 
 # Units synthesized on their own. Each one below the top is a black box in
 # its parent, and a unit used again with the same parameters is built once.
+# The largest blocks of the partitioner and the sort unit, and the table's
+# bank queues, are units too, which keeps each run of abc to a few hundred
+# thousand cells.
 UNITS = [
     "rh_registers",
     "rh_irq_ctrl",
@@ -25,19 +27,23 @@ UNITS = [
     "rh_hash_unit",
     "rh_hash_table",
     "rh_table_bank",
+    "rh_table_bank_queue",
     "rh_write_engine",
     "rh_filter_unit",
     "rh_partitioner",
+    "rh_partition_combine",
+    "rh_partition_nulls",
+    "rh_partition_scatter",
     "rh_sort_unit",
+    "rh_sort_merge_node",
     "rh_recovery_controller",
 ]
 
-MEMORY_LIMIT = 10 * 1024**3
-JOBS = 2
+# Steps run one at a time, each within a standard 24 GB machine
+MEMORY_LIMIT = 20 * 1024**3
 SUMMARY_KEYS = [
     "cells_synthesized",
     "cells_buffered",
-    "macros",
     "worst_setup_slack_ps",
     "total_negative_slack_ps",
     "worst_hold_slack_ps",
@@ -48,29 +54,22 @@ SUMMARY_KEYS = [
 ]
 
 
-class Node:
-    def __init__(self, module, params):
-        self.module = module
-        self.params = params
-        self.children = {}  # module name to instance count
-        self.stats = {}
-        self.timing = {}
-
-
 def limit_memory():
     resource.setrlimit(resource.RLIMIT_AS, (MEMORY_LIMIT, MEMORY_LIMIT))
 
 
 def run(command, env, log):
+    """Run one tool and return its minutes and memory peak in GB."""
     start = time.time()
     with open(log, "w") as handle:
-        result = subprocess.run(command, env=env, stdout=handle, stderr=subprocess.STDOUT,
-                                preexec_fn=limit_memory, check=False)
+        process = subprocess.Popen(command, env=env, stdout=handle, stderr=subprocess.STDOUT,
+                                   preexec_fn=limit_memory)
+        _, status, usage = os.wait4(process.pid, 0)
     minutes = (time.time() - start) / 60
-    if result.returncode != 0:
-        raise RuntimeError(f"{command[0]} exited with {result.returncode} after {minutes:.1f} min, "
-                           f"see {log}")
-    return minutes
+    code = os.waitstatus_to_exitcode(status)
+    if code != 0:
+        raise RuntimeError(f"{command[0]} exited with {code} after {minutes:.1f} min, see {log}")
+    return minutes, usage.ru_maxrss / 1024**2
 
 
 def parse_value(text):
@@ -141,6 +140,45 @@ def parse_summary(path):
     return values
 
 
+def write_stub_lef(netlist, module, path):
+    """A placeholder LEF view of a unit, so that its parent links in OpenROAD.
+
+    Buffering before placement needs only the pin names and directions, which
+    are taken from the unit's own netlist. The size and pin shapes are dummies.
+    """
+    pins = []
+    for direction, high, low, name in re.findall(
+            r"^  (input|output|inout) (?:\[(\d+):(\d+)\] )?\\?(\S+) ?;", netlist.read_text(), re.M):
+        if high:
+            step = 1 if int(low) <= int(high) else -1
+            pins += [(direction, f"{name}[{bit}]") for bit in range(int(low), int(high) + step, step)]
+        else:
+            pins.append((direction, name))
+    pitch = 0.144
+    height = max(10.0, pitch * (len(pins) + 1))
+    lines = ["VERSION 5.8 ;", 'BUSBITCHARS "[]" ;', 'DIVIDERCHAR "/" ;', "",
+             f"MACRO {module}", "  CLASS BLOCK ;", "  ORIGIN 0 0 ;",
+             f"  SIZE 10.0 BY {height:.3f} ;"]
+    for index, (direction, name) in enumerate(pins):
+        y = pitch * index
+        lines += [f"  PIN {name}", f"    DIRECTION {direction.upper()} ;",
+                  f"    USE {'CLOCK' if name == 'clk' else 'SIGNAL'} ;", "    PORT",
+                  "      LAYER M4 ;", f"        RECT 0.000 {y:.3f} 0.024 {y + 0.024:.3f} ;",
+                  "    END", f"  END {name}"]
+    lines += [f"END {module}", "", "END LIBRARY", ""]
+    path.write_text("\n".join(lines))
+
+
+class Unit:
+    def __init__(self, module, params):
+        self.module = module
+        self.params = params
+        self.children = {}  # module name to instance count
+        self.stats = {}
+        self.timing = {}
+        self.peak = 0.0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--top", default="rh_qae")
@@ -150,149 +188,123 @@ def main():
 
     build = Path(args.build)
     env = dict(os.environ, TMPDIR="/tmp")
-    nodes = {args.top: Node(args.top, args.params.split())}
+    units = {args.top: Unit(args.top, args.params.split())}
 
-    # SYNTHESIS, parents first because they name their units' parameters
-    def synthesize(node):
-        out = build / node.module
+    # SYNTHESIS
+    # Parents go first because they name their units' parameters
+    pending = [args.top]
+    while pending:
+        unit = units[pending.pop(0)]
+        out = build / unit.module
         out.mkdir(parents=True, exist_ok=True)
-        below = [unit for unit in UNITS if unit != node.module]
-        unit_env = dict(env, TOP=node.module, OUT=str(out), PARAMS=" ".join(node.params),
+        below = [name for name in UNITS if name != unit.module]
+        step_env = dict(env, TOP=unit.module, OUT=str(out), PARAMS=" ".join(unit.params),
                         BLACKBOXES=" ".join(below))
-        minutes = run(["yosys", "-q", "-l", str(out / "yosys.log"), "-c", "syn/synth.tcl"],
-                      unit_env, out / "yosys.stdout")
+        minutes, peak = run(["yosys", "-q", "-l", str(out / "yosys.log"), "-c", "syn/synth.tcl"],
+                            step_env, out / "yosys.stdout")
+        unit.peak = max(unit.peak, peak)
         if "is unchanged" in (out / "yosys.stdout").read_text():
-            print(f"synth: {node.module} is unchanged, its netlist is kept", flush=True)
+            print(f"synth: {unit.module} is unchanged, its netlist is kept", flush=True)
         else:
-            print(f"synth: {node.module} synthesized in {minutes:.1f} min", flush=True)
-        node.stats = parse_cells(out / "cells.txt")
-        counts, params = parse_children(out / "children.txt")
-        node.children = counts
-        return params
+            print(f"synth: {unit.module} synthesized in {minutes:.1f} min, {peak:.1f} GB",
+                  flush=True)
+        unit.stats = parse_cells(out / "cells.txt")
+        unit.children, params = parse_children(out / "children.txt")
+        for child, child_params in params.items():
+            if child not in units:
+                units[child] = Unit(child, child_params)
+                pending.append(child)
+            elif units[child].params != child_params:
+                raise ValueError(f"{child} is used with two parameter sets")
 
-    # BUFFERING AND TIMING
-    # A unit without units below it is repaired and timed by openroad, and its
-    # buffered netlist is turned into a timing model by OpenSTA. A parent is
-    # timed by OpenSTA with its own netlist and the models of its units.
-    def run_step(node, tool, script, files, models, mode):
-        out = build / node.module
-        # A step whose inputs and scripts are unchanged keeps its results
+    # BUFFERING, SIZING AND TIMING
+    # Units go bottom up. OpenROAD repairs and times each netlist with the
+    # timing models of the units below it, and OpenSTA turns the buffered
+    # netlist into the model that its parent uses.
+    def step(unit, tool, script, inputs, mode):
+        out = build / unit.module
         digest = hashlib.md5()
-        for name in files + models + [script]:
+        for name in inputs + [script]:
             digest.update(Path(name).read_bytes())
-        key_file = out / ("openroad.key" if tool == "openroad" else f"{mode}.key")
+        key_file = out / f"{mode}.key"
         if key_file.exists() and key_file.read_text() == digest.hexdigest():
             return
         key_file.unlink(missing_ok=True)
-        step_env = dict(env, TOP=node.module, OUT=str(out), NETLISTS=" ".join(files),
-                        MODELS=" ".join(models), MODE=mode)
+        models = [str(build / child / f"{child}.lib") for child in unit.children]
+        lefs = [str(build / child / f"{child}.stub.lef") for child in unit.children]
+        step_env = dict(env, TOP=unit.module, OUT=str(out), MODELS=" ".join(models),
+                        LEFS=" ".join(lefs))
         command = [tool, "-no_init", "-exit"] + (["-threads", "1"] if tool == "openroad" else [])
-        log = out / ("openroad.log" if tool == "openroad" else f"{mode}.log")
-        minutes = run(command + [script], step_env, log)
-        print(f"synth: {node.module} {mode} step done in {minutes:.1f} min", flush=True)
+        minutes, peak = run(command + [script], step_env, out / f"{mode}.log")
+        unit.peak = max(unit.peak, peak)
+        print(f"synth: {unit.module} {mode} done in {minutes:.1f} min, {peak:.1f} GB", flush=True)
         key_file.write_text(digest.hexdigest())
 
-    def time_unit(node):
-        out = build / node.module
-        netlist = str(out / f"{node.module}.v")
-        if node.children:
-            models = [str(build / child / f"{child}.lib") for child in node.children]
-            run_step(node, "sta", "syn/link.tcl", [netlist], models, "link")
-        else:
-            run_step(node, "openroad", "syn/sta.tcl", [netlist], [], "repair")
-            buffered = str(out / f"{node.module}.buffered.v")
-            run_step(node, "sta", "syn/link.tcl", [buffered], [], "model")
-        node.timing = parse_summary(out / "timing_summary.txt")
+    done = set()
 
-    # SCHEDULE
-    # A unit is timed once it and every unit below it are done. Timing goes
-    # ahead of synthesis so that the first figures come early.
-    synthesized = set()
-    timed = set()
-    failed = []
-    with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
-        running = {}
-        queued = [("synthesize", args.top)]
-        while True:
-            for module in nodes:
-                ready = (module in synthesized and module not in timed
-                         and ("time", module) not in queued
-                         and all(child in timed for child in nodes[module].children)
-                         and ("time", module) not in running.values())
-                if ready:
-                    queued.insert(0, ("time", module))
-            while queued and len(running) < JOBS:
-                step, module = queued.pop(0)
-                work = synthesize if step == "synthesize" else time_unit
-                running[pool.submit(work, nodes[module])] = (step, module)
-            if not running:
-                break
-            done, _ = concurrent.futures.wait(
-                running, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                step, module = running.pop(future)
-                # A failed unit stops the units above it, the others go on
-                try:
-                    result = future.result()
-                except (RuntimeError, ValueError, OSError, KeyError) as error:
-                    print(f"synth: {error}", file=sys.stderr, flush=True)
-                    failed.append(module)
-                    continue
-                if step == "time":
-                    timed.add(module)
-                    continue
-                synthesized.add(module)
-                for child, params in result.items():
-                    if child in nodes:
-                        if nodes[child].params != params:
-                            raise ValueError(f"{child} is used with two parameter sets")
-                        continue
-                    nodes[child] = Node(child, params)
-                    queued.append(("synthesize", child))
+    def finish(module):
+        unit = units[module]
+        for child in unit.children:
+            if child not in done:
+                finish(child)
+        out = build / module
+        netlist = out / f"{module}.v"
+        models = [build / child / f"{child}.lib" for child in unit.children]
+        step(unit, "openroad", "syn/sta.tcl", [str(netlist)] + [str(m) for m in models], "repair")
+        unit.timing = parse_summary(out / "timing_summary.txt")
+        if module != args.top:
+            step(unit, "sta", "syn/model.tcl", [str(out / f"{module}.buffered.v")]
+                 + [str(m) for m in models], "model")
+            write_stub_lef(netlist, module, out / f"{module}.stub.lef")
+        done.add(module)
 
-    if failed:
-        raise RuntimeError(f"failed units: {' '.join(failed)}")
+    finish(args.top)
 
     # SUMMARY
-    def instances(module):
-        total = dict(nodes[module].stats, buffered=nodes[module].timing["cells_buffered"])
-        for child, count in nodes[module].children.items():
-            below = instances(child)
+    counts = {args.top: 1}
+    for module in units:
+        for child, count in units[module].children.items():
+            counts[child] = counts.get(child, 0) + count * counts[module]
+
+    def total(module):
+        unit = units[module]
+        sums = dict(unit.stats, buffered=unit.timing["cells_buffered"])
+        for child, count in unit.children.items():
+            below = total(child)
             for key in ["cells", "flops", "macros", "buffered"]:
-                total[key] += count * below[key]
-        return total
+                sums[key] += count * below[key]
+        return sums
 
     def slack(value):
         return "-" if value is None else f"{value:.1f}"
 
     header = ["unit", "instances", "cells", "flops", "macros", "buffered", "wns_ps", "tns_ps",
-              "reg2reg_ps", "in2reg_ps", "reg2out_ps", "in2out_ps", "hold_ps"]
-    counts = {args.top: 1}
-    for module in nodes:
-        for child, count in nodes[module].children.items():
-            counts[child] = counts.get(child, 0) + count * counts[module]
-    total = instances(args.top)
+              "reg2reg_ps", "in2reg_ps", "reg2out_ps", "in2out_ps", "hold_ps", "peak_gb"]
     rows = []
-    for module, node in list(nodes.items()) + [(f"{args.top} total", None)]:
-        stats = node.stats if node else total
-        timing = node.timing if node else nodes[args.top].timing
-        buffered = total["buffered"] if node is None else timing["cells_buffered"]
-        rows.append([module, str(counts.get(module, 1)), str(stats["cells"]), str(stats["flops"]),
-                     str(stats["macros"]), f"{buffered:.0f}",
-                     slack(timing["worst_setup_slack_ps"]), slack(timing["total_negative_slack_ps"]),
+    for module, unit in units.items():
+        timing = unit.timing
+        rows.append([module, str(counts[module]), str(unit.stats["cells"]),
+                     str(unit.stats["flops"]), str(unit.stats["macros"]),
+                     f"{timing['cells_buffered']:.0f}",
+                     slack(timing["worst_setup_slack_ps"]),
+                     slack(timing["total_negative_slack_ps"]),
                      slack(timing["reg2reg_slack_ps"]), slack(timing["in2reg_slack_ps"]),
                      slack(timing["reg2out_slack_ps"]), slack(timing["in2out_slack_ps"]),
-                     slack(timing["worst_hold_slack_ps"])])
+                     slack(timing["worst_hold_slack_ps"]), f"{unit.peak:.1f}"])
+    sums = total(args.top)
+    rows.append([f"{args.top} total", "1", str(sums["cells"]), str(sums["flops"]),
+                 str(sums["macros"]), f"{sums['buffered']:.0f}"] + rows[0][6:13]
+                + [f"{max(unit.peak for unit in units.values()):.1f}"])
     widths = [max(len(row[column]) for row in [header] + rows) for column in range(len(header))]
     lines = [
         f"ASAP7 slow corner, {args.top} {args.params}".rstrip(),
         "Clock 1667 ps. Every port has input and output delays of 333 ps (max) and 166 ps (min).",
         "Cells, flops and macros count each netlist without the units below it, and the total",
-        "counts every instance. Units are timed after repair_design and repair_timing before",
-        "placement. A parent's own netlist keeps the buffering and sizing of abc and is timed",
-        "with timing models of its buffered units, so its figures cover the paths between",
-        "them. Resets are not buffered before placement, so only data pins are timed and",
-        "recovery checks are left to layout.",
+        "counts every instance. Every netlist is timed after repair_design and repair_timing",
+        "before placement, with timing models of the buffered units below it, so a parent's",
+        "figures cover the paths between its units. Resets are not buffered before placement,",
+        "so only data pins are timed and recovery checks are left to layout. peak_gb is the",
+        "largest resident memory of any step of the unit.",
         "",
     ]
     for row in [header] + rows:
