@@ -43,7 +43,7 @@ module rh_hash_table
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned STEP_W = $clog2(BANKS + 1);
   localparam int unsigned SOURCES = BANKS + 2;
-  localparam int unsigned SETTLE_CYCLES = 2;
+  localparam int unsigned SETTLE_CYCLES = 3;  // counters take two cycles after their last step
   localparam int unsigned CHUNK_ADDR_W = $clog2(OVERFLOW_CHUNKS);
   localparam int unsigned CLEAR_W = (BUCKET_ADDR_W > CHUNK_ADDR_W) ? BUCKET_ADDR_W : CHUNK_ADDR_W;
   localparam int unsigned CLEAR_ROWS = (BUCKETS_PER_HALF > OVERFLOW_CHUNKS) ?
@@ -159,6 +159,7 @@ module rh_hash_table
   logic [       LANES-1:0]                    lane_push;
   logic [       LANES-1:0][BANK_SELECT_W-1:0] lane_bank;
   op_t  [       LANES-1:0]                    lane_op;
+  logic [       LANES-1:0]                    lane_parity;
   logic [LANE_COUNT_W-1:0]                    lane_count;
   logic [       BANKS-1:0][ LANE_COUNT_W-1:0] bank_need;
   logic [       BANKS-1:0][        LANES-1:0] bank_push;
@@ -189,6 +190,7 @@ module rh_hash_table
       lane_op[lane].key0 = row.key0;
       lane_op[lane].key1 = key1_enable_q ? row.key1 : '0;
       lane_count = lane_count + LANE_COUNT_W'(in_beat.lane_valid[lane]);
+      lane_parity[lane] = ^lane_op[lane];
     end
   end
 
@@ -213,13 +215,9 @@ module rh_hash_table
   assign in_take = in_valid && (state_q == HT_RUN) && !failed_q &&
       (halt_beat || dropping || (banks_fit && retire_fit));
 
-  logic [BANKS-1:0][LANES-1:0] queue_push;
+  logic queue_take;
 
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      queue_push[bank] = (in_take && !halt_beat) ? bank_push[bank] : '0;
-    end
-  end
+  assign queue_take = in_take && !halt_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,8 +272,10 @@ module rh_hash_table
         .clk                  (clk),
         .rst_n                (rst_n),
         .flush                (flush),
-        .steer_queue_push     (queue_push[bank]),
+        .steer_queue_push     (bank_push[bank]),
+        .steer_queue_take     (queue_take),
         .steer_queue_op       (lane_op),
+        .steer_queue_parity   (lane_parity),
         .queue_steer_free     (queue_free[bank]),
         .queue_bank_valid     (queue_valid[bank]),
         .bank_queue_ready     (queue_ready[bank]),
@@ -466,11 +466,30 @@ module rh_hash_table
   // Only the memory and address of the failing event are reported.
   table_event_t               fail_event;
   // verilator lint_on UNUSEDSIGNAL
+  logic [2*BANKS+2:0]         parity_flags_q;
   logic                       parity_error;
   logic                       corrected_now;
 
-  assign parity_error = in_parity_error || (|queue_parity_error) || (|bank_parity_error) ||
-      retire_parity_error || emit_parity_error;
+  // The parity flags follow the pops, which sit at the end of the retire and
+  // steering arbitration, so each one is registered before they are combined
+  // for the error capture.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_flags_q <= '0;
+    end else if (flush) begin
+      parity_flags_q <= '0;
+    end else begin
+      parity_flags_q <= {
+        in_parity_error,
+        queue_parity_error,
+        bank_parity_error,
+        retire_parity_error,
+        emit_parity_error
+      };
+    end
+  end
+
+  assign parity_error = |parity_flags_q;
 
   always_comb begin
     fail_event = '0;

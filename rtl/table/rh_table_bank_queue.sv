@@ -9,8 +9,10 @@ module rh_table_bank_queue
     input  logic              clk,
     input  logic              rst_n,
     input  logic              flush,
-    input  logic [ LANES-1:0] steer_queue_push,
+    input  logic [ LANES-1:0] steer_queue_push,  // lanes for this bank, if the beat is taken
+    input  logic              steer_queue_take,
     input  op_t  [ LANES-1:0] steer_queue_op,
+    input  logic [ LANES-1:0] steer_queue_parity,  // even parity of each lane's op
     output logic [FREE_W-1:0] queue_steer_free,
     output logic              queue_bank_valid,
     input  logic              bank_queue_ready,
@@ -19,24 +21,35 @@ module rh_table_bank_queue
 );
 
   localparam int unsigned RANK_W = $clog2(LANES + 1);
+  localparam int unsigned COLUMN_W = $clog2(LANES);
+  localparam int unsigned OP_W = $bits(op_t);
 
-  logic [  DEPTH-1:0][$bits(op_t)-1:0] entries_q;
+  if ((DEPTH % LANES) != 0 || (DEPTH & (DEPTH - 1)) != 0) begin : g_bad_depth
+    $error("rh_table_bank_queue: DEPTH must be a power of two and a multiple of the lanes");
+  end
+
+  logic [  DEPTH-1:0][       OP_W-1:0] entries_q;
   logic [  DEPTH-1:0]                  parity_q;
   logic [INDEX_W-1:0]                  write_index_q;
   logic [INDEX_W-1:0]                  read_index_q;
   logic [ FREE_W-1:0]                  count_q;
   logic [  LANES-1:0][     RANK_W-1:0] lane_rank;
+  logic [ RANK_W-1:0]                  offer_count;
   logic [ RANK_W-1:0]                  push_count;
   logic                                pop;
 
   // LANE RANKS
+  // Everything up to the entry enables is worked out from the offered lanes,
+  // because the take decision arrives late in the cycle.
   always_comb begin
-    push_count = '0;
+    offer_count = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_rank[lane] = push_count;
-      push_count = push_count + RANK_W'(steer_queue_push[lane]);
+      lane_rank[lane] = offer_count;
+      offer_count = offer_count + RANK_W'(steer_queue_push[lane]);
     end
   end
+
+  assign push_count = steer_queue_take ? offer_count : '0;
 
   assign pop = queue_bank_valid && bank_queue_ready;
   assign queue_bank_valid = (count_q != '0);
@@ -61,12 +74,42 @@ module rh_table_bank_queue
     end
   end
 
+  // COLUMN STEERING
+  // Entry e sits in column e mod LANES. The pushed lanes land on consecutive
+  // entries, so every column takes at most one lane a cycle and the lane mux
+  // is built once per column instead of once per entry.
+  logic [LANES-1:0]                    column_offer;
+  logic [LANES-1:0][  INDEX_W-1:0]     column_index;
+  logic [LANES-1:0][     OP_W-1:0]     column_op;
+  logic [LANES-1:0]                    column_parity;
+
+  always_comb begin
+    for (int column = 0; column < LANES; column++) begin
+      logic [COLUMN_W-1:0] offset;
+      offset = COLUMN_W'(column) - write_index_q[COLUMN_W-1:0];
+      column_offer[column] = 1'b0;
+      column_index[column] = write_index_q + INDEX_W'(offset);
+      column_op[column] = '0;
+      column_parity[column] = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (steer_queue_push[lane] && (lane_rank[lane] == RANK_W'(offset))) begin
+          column_offer[column] = 1'b1;
+          column_op[column] = column_op[column] | steer_queue_op[lane];
+          column_parity[column] = column_parity[column] | steer_queue_parity[lane];
+        end
+      end
+    end
+  end
+
   // STORAGE
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (steer_queue_push[lane]) begin
-        entries_q[write_index_q+INDEX_W'(lane_rank[lane])] <= steer_queue_op[lane];
-        parity_q[write_index_q+INDEX_W'(lane_rank[lane])]  <= ^steer_queue_op[lane];
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    localparam int unsigned COLUMN = entry % LANES;
+
+    always_ff @(posedge clk) begin
+      if (steer_queue_take && column_offer[COLUMN] &&
+          (column_index[COLUMN] == INDEX_W'(entry))) begin
+        entries_q[entry] <= column_op[COLUMN];
+        parity_q[entry]  <= column_parity[COLUMN];
       end
     end
   end

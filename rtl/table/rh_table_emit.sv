@@ -26,24 +26,50 @@ module rh_table_emit
     output wr_bytes_t                   ht_wr_bytes
 );
 
-  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_DEPTH = 3;  // two beats and the staged one
   localparam int unsigned RECORD_BITS = 128;
   localparam int unsigned ROWID_BITS = 64;
   localparam int unsigned RANK_W = $clog2(LANES + 1);
 
   typedef enum logic [1:0] {
-    WALK_IDLE = 2'd0,
-    WALK_READ = 2'd1,  // chunk read in flight
-    WALK_HOLD = 2'd2   // chunk held until the output takes it
+    WALK_IDLE  = 2'd0,
+    WALK_READ  = 2'd1,  // chunk read in flight
+    WALK_HOLD  = 2'd2,  // chunk held until the output takes it
+    WALK_START = 2'd3   // first chunk read goes out
   } walk_e;
 
   // ==========================================================================
   // OUTPUT QUEUE
   // ==========================================================================
+  // Beats pass a register before the queue, so that the queue's parity is
+  // taken from flops rather than from the end of the group decode. The queue
+  // keeps room for the staged beat.
   logic                                out_push;
   logic                                out_ready;
   wr_bytes_t                           out_beat;
+  logic                                stage_valid_q;
+  wr_bytes_t                           stage_beat_q;
+  logic                                unused_push_ready;
   logic      [$clog2(OUT_DEPTH+1)-1:0] out_count;
+
+  assign out_ready = ({1'b0, out_count} + ($bits(out_count) + 1)'(stage_valid_q)) <
+      ($bits(out_count) + 1)'(OUT_DEPTH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else if (ht_emit_flush) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= out_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_push) begin
+      stage_beat_q <= out_beat;
+    end
+  end
 
   rh_table_fifo #(
       .WIDTH($bits(wr_bytes_t)),
@@ -52,9 +78,9 @@ module rh_table_emit
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (ht_emit_flush),
-      .push_valid  (out_push),
-      .push_ready  (out_ready),
-      .push_data   (out_beat),
+      .push_valid  (stage_valid_q),
+      .push_ready  (unused_push_ready),
+      .push_data   (stage_beat_q),
       .pop_valid   (ht_wr_valid),
       .pop_ready   (wr_ht_ready),
       .pop_data    (ht_wr_bytes),
@@ -62,7 +88,7 @@ module rh_table_emit
       .parity_error(emit_ht_parity_error)
   );
 
-  assign emit_ht_empty = (out_count == '0);
+  assign emit_ht_empty = (out_count == '0) && !stage_valid_q;
 
   // ==========================================================================
   // GROUP RECORDS
@@ -125,6 +151,7 @@ module rh_table_emit
   logic      [COUNT_W-1:0] walk_remaining_q;  // chained rows still to emit
   logic      [ BANK_W-1:0] walk_bank_q;
   rowid_t                  walk_probe_q;
+  logic      [CHUNK_W-1:0] walk_head_q;
   // verilator lint_off UNUSEDSIGNAL
   // Reserved chunk bits
   chunk_t                  walk_chunk_q;
@@ -161,8 +188,11 @@ module rh_table_emit
       case (walk_state_q)
         WALK_IDLE: begin
           if (group_take && group_walk) begin
-            walk_state_q <= WALK_READ;
+            walk_state_q <= WALK_START;
           end
+        end
+        WALK_START: begin
+          walk_state_q <= WALK_READ;
         end
         WALK_READ: begin
           if (walk_emit_valid) begin
@@ -183,6 +213,7 @@ module rh_table_emit
     if (group_take && group_walk) begin
       walk_remaining_q <= walk_lane.count - 1'b1;
       walk_bank_q      <= walk_lane.bank;
+      walk_head_q      <= walk_lane.head;
       walk_probe_q     <= walk_lane.probe_rowid;
     end else if (chunk_push) begin
       walk_remaining_q <= walk_remaining_q - chunk_rows;
@@ -192,11 +223,13 @@ module rh_table_emit
     end
   end
 
-  // The first read goes to the entry's head, later ones follow the held chunk.
-  assign emit_walk_read = (group_take && group_walk) ||
+  // The first read goes to the entry's head a cycle after the group is taken,
+  // which keeps the group decode off the bank's write arbitration. Later reads
+  // follow the held chunk.
+  assign emit_walk_read = (walk_state_q == WALK_START) ||
       (chunk_push && (walk_remaining_q > COUNT_W'(CHUNK_ROWS)));
-  assign emit_walk_bank = (walk_state_q == WALK_IDLE) ? walk_lane.bank : walk_bank_q;
-  assign emit_walk_address = (walk_state_q == WALK_IDLE) ? walk_lane.head : walk_chunk_q.next;
+  assign emit_walk_bank = walk_bank_q;
+  assign emit_walk_address = (walk_state_q == WALK_START) ? walk_head_q : walk_chunk_q.next;
 
   // ==========================================================================
   // OUTPUT SELECT

@@ -25,6 +25,11 @@ module rh_table_retire
 
   localparam int unsigned SUB_DEPTH = RETIRE_DEPTH / SUBARRAYS;
   localparam int unsigned SUB_ADDR_W = $clog2(SUB_DEPTH);
+  // The subarrays are declared at least 32 deep, twice what a full buffer
+  // uses, so that the wrapper builds them from register files rather than
+  // flops. The upper half is never addressed.
+  localparam int unsigned RAM_DEPTH = (SUB_DEPTH < 32) ? 32 : SUB_DEPTH;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned SOURCE_W = $clog2(BANKS);
   localparam int unsigned SKID_DEPTH = 4;
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
@@ -50,21 +55,33 @@ module rh_table_retire
     end
   end
 
+  // First requester at or above the pointer, else the first below it
+  function automatic logic [BANKS-1:0] first_set(input logic [BANKS-1:0] bits);
+    logic [BANKS-1:0] seen;
+    seen = '0;
+    for (int bank = 1; bank < BANKS; bank++) begin
+      seen[bank] = seen[bank-1] | bits[bank-1];
+    end
+    return bits & ~seen;
+  endfunction
+
   always_comb begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
-      logic [SOURCE_W-1:0] candidate;
-      grant[sub] = '0;
-      granted[sub] = 1'b0;
-      grant_source[sub] = '0;
-      for (int offset = BANKS - 1; offset >= 0; offset--) begin
-        candidate = priority_q[sub] + SOURCE_W'(offset);
-        if (request[sub][candidate]) begin
-          granted[sub] = 1'b1;
-          grant_source[sub] = candidate;
-        end
+      logic [BANKS-1:0] upper;
+      logic [BANKS-1:0] upper_first;
+      logic [BANKS-1:0] lower_first;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        upper[bank] = request[sub][bank] && (SOURCE_W'(bank) >= priority_q[sub]);
       end
-      if (granted[sub]) begin
-        grant[sub][grant_source[sub]] = 1'b1;
+      upper_first = first_set(upper);
+      lower_first = first_set(request[sub]);
+      grant[sub] = (|upper) ? upper_first : lower_first;
+      granted[sub] = |request[sub];
+      grant_source[sub] = '0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (grant[sub][bank]) begin
+          grant_source[sub] = grant_source[sub] | SOURCE_W'(bank);
+        end
       end
     end
   end
@@ -111,7 +128,10 @@ module rh_table_retire
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
       if (granted[sub]) begin
         result_t chosen;
-        chosen = bank_retire_result[grant_source[sub]];
+        chosen = '0;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          chosen = chosen | (grant[sub][bank] ? bank_retire_result[bank] : '0);
+        end
         write_index_q[sub] <= chosen.seq[INDEX_W-1:0];
         write_address_q[sub] <= chosen.seq[INDEX_W-1:SUBARRAY_W];
         write_entry_q[sub] <= chosen.entry;
@@ -138,18 +158,18 @@ module rh_table_retire
   for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_sub
     rh_ram_1r1w #(
         .DATA_W(RETIRE_WORD_W),
-        .DEPTH (SUB_DEPTH),
+        .DEPTH (RAM_DEPTH),
         .MEMORY(MEM_RETIRE)
     ) u_ram (
         .clk               (clk),
         .rst_n             (rst_n),
         .write_enable      (write_valid_q[sub]),
-        .write_address     (write_address_q[sub]),
+        .write_address     (RAM_ADDR_W'(write_address_q[sub])),
         .write_data        (RETIRE_WORD_W'(write_entry_q[sub])),
         .inject            ('0),
         .inject_taken      (inject_taken[sub]),
         .read_enable       (read_enable[sub]),
-        .read_address      (read_address[sub]),
+        .read_address      (RAM_ADDR_W'(read_address[sub])),
         .read_valid        (read_valid[sub]),
         .read_data         (read_data[sub]),
         .read_correctable  (read_correctable[sub]),
