@@ -947,11 +947,11 @@ module tb;
     $finish;
   endtask
 
-  // Every task and function of the bench carries no_inline_task, so that Verilator compiles it
-  // once as a C++ function of its own. Inlined, each test became one coroutine of several
+  // Every task and function of the bench carries no_inline_task, so that it is compiled once
+  // as a C++ function of its own. Inlined, each test became one coroutine of several
   // megabytes, which the C++ compiler cannot split and which held up the whole build. The
-  // functions that the always blocks call (error, report_progress) stay inline, because
-  // Verilator orders an always block by the variables it sees in its own body.
+  // functions that the always blocks call (error, report_progress) stay inline, because the
+  // simulator orders an always block by the variables it sees in its own body.
   `include "rh_top_tests.svh"
   `include "rh_top_part_tests.svh"
   `include "rh_top_sort_tests.svh"
