@@ -76,7 +76,7 @@ make lint elab test mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each build in `rtl/` (`rh_qae.f` and `rh_sort_unit.f`), with the waivers and their reasons in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | every bench under `dv/` that has a `files.f`, each run in its `runs` file, with assertions on and random initial state, builds and runs sharing one job slot per core; `make test BENCH=top.filter_rate` runs one bench or run; runs listed in `dv/known_failures.txt` are reported but do not fail |
+| `make test` | every bench under `dv/` that has a `files.f`, each run in its `runs` file, with assertions on and random initial state, builds and runs sharing one job slot per core, every build ahead of every run and the longest of each first (by the times recorded in `build/sim/times.txt`, else by size and cycle limit); `make test BENCH=top.filter_rate` runs one bench or run; runs listed in `dv/known_failures.txt` are reported but do not fail |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the repository under `build/`) against the runs that must catch them, the rows of units whose own tests pass; part of the test command |
 | `make model` | the Murphi models in `dv/protocol/` under rumur, plus planted model faults that each must be found (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
