@@ -211,6 +211,8 @@ The 28 rows marked for CI are part of the test command (``make lint elab test mu
 
 Measured under load, the filter row (M48) took 173 s to verilate the top-level bench and 843 s to compile it without C++ optimization, and ``top.filter_predicates`` then ran 234 s before it failed with 74 errors.
 
+Every row verilates and compiles its bench again in a copy of its own, so the mutant target costs about as much as 28 bench builds, and the five hash table rows cost most. Most of the hash table bench's C++ is the code of each RAM instance of the 16 banks, which Verilator emits once per instance. We tried to share the unchanged objects between the rows of a bench through ccache and it gave no hits: a changed line renumbers the temporaries that Verilator declares in the model's headers, so the precompiled header differs and with it every file. Building all rows of a bench once, with each fault selected at run time in the copy, would cut the builds to one per bench and was not done.
+
 What is not run
 ---------------
 
