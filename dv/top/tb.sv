@@ -951,7 +951,9 @@ module tb;
   // as a C++ function of its own. Inlined, each test became one coroutine of several
   // megabytes, which the C++ compiler cannot split and which held up the whole build. The
   // functions that the always blocks call (error, report_progress) stay inline, because the
-  // simulator orders an always block by the variables it sees in its own body.
+  // simulator orders an always block by the variables it sees in its own body. A task that
+  // ends its forked processes with disable fork must stay inline too, because out of line
+  // such tasks hung in the hash table bench.
   `include "rh_top_tests.svh"
   `include "rh_top_part_tests.svh"
   `include "rh_top_sort_tests.svh"
