@@ -138,5 +138,5 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - Missed rates: the last merge pass at the top level reaches 2.86 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.58 and 3.62 records per cycle and the filter 5.64 rows per cycle, against 4 and 8.
 - 600 MHz is not shown for the whole design. After buffering, the page decoder, the hash table outside its banks, the filter unit, the front end and the RAS unit still fail, the partitioner, sort unit, recovery controller and the whole design were not timed, and no layout was run. The page decoder (431,567 cells) was not cut down.
 - The scrubber walks the hash table banks only, and some FIFO parity errors are logged without failing the job that consumes the data.
-- CI took 2,749 s (about 46 minutes) for its make targets on this machine (`.ci/run`, with the mutants), against the aim of ten minutes for the test targets and half an hour once the mutants join. The top-level bench's C++ compile and its long runs take most of it.
+- CI took 2,749 s (about 46 minutes) for its make targets on this machine (`.ci/run`, with the mutants), against the aim of ten minutes for the test targets and half an hour once the mutants join. The top-level bench's C++ compile and its long runs took most of it. That was measured before the testbench compiled its tasks out of line, and CI has not been timed to the end since.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
