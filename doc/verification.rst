@@ -242,7 +242,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The front end's FIFOs report parity errors to the RAS unit but fail no job, because a corrupted entry no longer names its ring or job. The write engine logs parity errors of its FIFOs but fails no job on them and does not report errors of its line buffer. The saved BUILD list and the merge-join group buffer have memory ids but send no events. No run injects these errors.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * The reference model lets a bank hold 2,048 duplicates whatever their keys, while the engine fills its overflow region by chunks per key with one chunk taken ahead. The two agree for one key, but for several duplicated keys in one bank the engine can overflow first. No top-level run comes near the limit.
-* CI took 2,749 s (about 46 minutes) for its make targets on this machine from a clean clone (``.ci/run``, tests and mutants side by side, 320 runs passed and 28 mutants killed), against the aim of ten minutes for the test targets and half an hour once mutants, coverage and formal join. The top-level bench took 264 s to verilate and 816 s to compile, and its runs 4,389 s of CPU, the longest being the runs that end at the 400,000-cycle watchdog. That compile was held up by three test coroutines of about 12 MB each. The testbench tasks and functions are now compiled out of line, which leaves no generated function above 3 MB in the top-level bench, and CI was not timed again to the end on this design.
+* CI took 2,749 s (about 46 minutes) for its make targets on this machine from a clean clone (``.ci/run``, tests and mutants side by side, 320 runs passed and 28 mutants killed), against the aim of ten minutes for the test targets and half an hour once mutants, coverage and formal join. The top-level bench took 264 s to verilate and 816 s to compile, and its runs 4,389 s of CPU, the longest being the runs that end at the 400,000-cycle watchdog. That compile was held up by three test coroutines of about 12 MB each. The testbench tasks and functions are now compiled out of line, so the largest generated functions are the design's own, and CI was not timed again to the end on this design.
 * ``make pnr`` and the gate-level simulation from unknown values were not run. Coverage and formal targets are not built.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.
