@@ -237,6 +237,8 @@ The 28 rows marked for CI are part of the test command (``make lint elab test mu
 
 Measured under load, the filter row (M48) took 173 s to verilate the top-level bench and 843 s to compile it without C++ optimization, and ``top.filter_predicates`` then ran 234 s before it failed with 74 errors.
 
+Every row verilates and compiles its bench again in a copy of its own, so the mutant target costs about as much as 28 bench builds, and the five hash table rows cost most. Most of the hash table bench's C++ is the code of each RAM instance of the 16 banks, which Verilator emits once per instance. We tried to share the unchanged objects between the rows of a bench through ccache and it gave no hits: a changed line renumbers the temporaries that Verilator declares in the model's headers, so the precompiled header differs and with it every file. Building all rows of a bench once, with each fault selected at run time in the copy, would cut the builds to one per bench and was not done.
+
 What is not run
 ---------------
 
@@ -267,7 +269,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A job failed by a poisoned parameter block line writes ERROR_ADDRESS 0 instead of the line's address (``descriptor_poison``). Its code, DETAIL, the RAS log and the other rings are as specified.
 * A PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``). ``ecc_double_bit`` passes because it expects the model's ERROR_ADDRESS of 0 for a forced ECC_ERROR, so it does not check this field.
-* CI took 2,749 s (about 46 minutes) for its make targets on this machine from a clean clone (``.ci/run``, tests and mutants side by side, 320 runs passed and 28 mutants killed), against the aim of ten minutes for the test targets and half an hour once mutants, coverage and formal join. The top-level bench took 264 s to verilate and 816 s to compile, and its runs 4,389 s of CPU, the longest being the runs that end at the 400,000-cycle watchdog.
+* CI took 2,749 s (about 46 minutes) for its make targets on this machine from a clean clone (``.ci/run``, tests and mutants side by side, 320 runs passed and 28 mutants killed), against the aim of ten minutes for the test targets and half an hour once mutants, coverage and formal join. The top-level bench took 264 s to verilate and 816 s to compile, and its runs 4,389 s of CPU, the longest being the runs that end at the 400,000-cycle watchdog. That compile was held up by three test coroutines of about 12 MB each. The testbench tasks and functions are now compiled out of line, so the largest generated functions are the design's own, and CI was not timed again to the end on this design.
 * ``make pnr`` and the gate-level simulation from unknown values were not run. Coverage and formal targets are not built.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.

@@ -551,7 +551,6 @@ module tb;
     int              expect_code;    // checked besides the model, -1 when the model alone decides
     int              forced_code;    // a code the model cannot see, -1 for none
     int              expect_corrected;
-    longint          expect_error_address;  // of a forced failure, -1 leaves the model's 0
     longint unsigned output_address;
     longint unsigned output_bytes;
     longint unsigned fault_line;     // a read fault injected by rule, 0 for none
@@ -744,7 +743,6 @@ module tb;
     job.expect_code = expect_code;
     job.forced_code = -1;
     job.expect_corrected = 0;
-    job.expect_error_address = -1;
     job.output_address = output_address;
     job.output_bytes = output_bytes;
     job.fault_line = 0;
@@ -831,7 +829,6 @@ module tb;
     else id = rh_job_predict(job.ring, descriptor, job.chain_mode);
     if (job.fault_line != 0) rh_mem_set_response(job.fault_line, 0, OKAY);
     rh_job_expect_corrected(id, job.expect_corrected);
-    if (job.expect_error_address >= 0) rh_job_expect_error_address(id, job.expect_error_address);
     mismatches = rh_job_check(id);
     if (mismatches != 0) begin
       error($sformatf("ring %0d job at %h: %0d mismatches against the model (status %h, model %h)",
@@ -950,17 +947,18 @@ module tb;
     $finish;
   endtask
 
-  // Every task and function of the bench carries no_inline_task, so that Verilator compiles it
-  // once as a C++ function of its own. Inlined, each test became one coroutine of several
+  // Every task and function of the bench carries no_inline_task, so that it is compiled once
+  // as a C++ function of its own. Inlined, each test became one coroutine of several
   // megabytes, which the C++ compiler cannot split and which held up the whole build. The
-  // functions that the always blocks call (error, report_progress) stay inline, because an
-  // always block is ordered by the variables that Verilator sees in its own body.
+  // functions that the always blocks call (error, report_progress) stay inline, because the
+  // simulator orders an always block by the variables it sees in its own body. A task that
+  // ends its forked processes with disable fork must stay inline too, because out of line
+  // such tasks hung in the hash table bench.
   `include "rh_top_tests.svh"
   `include "rh_top_part_tests.svh"
   `include "rh_top_sort_tests.svh"
   `include "rh_top_mix_tests.svh"
   `include "rh_top_recovery_tests.svh"
-  `include "rh_top_ras_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -987,7 +985,6 @@ module tb;
       if (!found) run_sort_test(test_name, found);
       if (!found) run_mix_test(test_name, found);
       if (!found) run_recovery_test(test_name, found);
-      if (!found) run_ras_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();

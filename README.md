@@ -76,7 +76,7 @@ make lint elab test mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each build in `rtl/` (`rh_qae.f` and `rh_sort_unit.f`), with the waivers and their reasons in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | every bench under `dv/` that has a `files.f`, each run in its `runs` file, with assertions on and random initial state, builds and runs sharing one job slot per core; `make test BENCH=top.filter_rate` runs one bench or run; runs listed in `dv/known_failures.txt` are reported but do not fail |
+| `make test` | every bench under `dv/` that has a `files.f`, each run in its `runs` file, with assertions on and random initial state, builds and runs sharing one job slot per core, every build ahead of every run and the longest of each first (by the times recorded in `build/sim/times.txt`, else by size and cycle limit); `make test BENCH=top.filter_rate` runs one bench or run; runs listed in `dv/known_failures.txt` are reported but do not fail |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the repository under `build/`) against the runs that must catch them, the rows of units whose own tests pass; part of the test command |
 | `make model` | the Murphi models in `dv/protocol/` under rumur, plus planted model faults that each must be found (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
@@ -138,5 +138,5 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - Missed rates: the last merge pass at the top level reaches 2.86 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.58 and 3.62 records per cycle and the filter 5.64 rows per cycle, against 4 and 8.
 - 600 MHz is not shown for the whole design. After buffering, the page decoder, the hash table outside its banks, the filter unit, the front end and the RAS unit still fail, the partitioner, sort unit, recovery controller and the whole design were not timed, and no layout was run. The page decoder (431,567 cells) was not cut down.
 - The scrubber walks the hash table banks only, and some FIFO parity errors are logged without failing the job that consumes the data.
-- CI took 2,749 s (about 46 minutes) for its make targets on this machine (`.ci/run`, with the mutants), against the aim of ten minutes for the test targets and half an hour once the mutants join. The top-level bench's C++ compile and its long runs take most of it.
+- CI took 2,749 s (about 46 minutes) for its make targets on this machine (`.ci/run`, with the mutants), against the aim of ten minutes for the test targets and half an hour once the mutants join. The top-level bench's C++ compile and its long runs took most of it. That was measured before the testbench compiled its tasks out of line, and CI has not been timed to the end since.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
