@@ -114,11 +114,13 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
    * - ``scrub_leaves_uncorrectable``
      - a double-bit flip in a bucket half counted again on every pass with LOG_OVERRUN, a PROBE of the other banks running meanwhile succeeds, the table stays valid until the PROBE that reads the word fails with ECC_ERROR (DETAIL 5, ERROR_ADDRESS of MEMORY and log address), after which the table is invalid
    * - ``scrub_under_traffic``
-     - the probe-rate run with the scrubber at INTERVAL 0 through the BUILD and the PROBE: the rate against 3.2, the results and no RAS finding
+     - the probe-rate run with the scrubber at INTERVAL 0 through the BUILD and the PROBE: the rate against 3.2, the results and no RAS finding, then joins of long duplicate chains for the three join types with the scrubber still on
    * - ``scrub_control_register``
      - SCRUB_CONTROL reset value, fields, byte strobes, no finding with ENABLE clear, the pass time at INTERVAL 0, 3 and 12 from two findings of one uncorrectable word (512 x (INTERVAL + 1) cycles, within 32), findings stop when ENABLE clears, the value kept over a soft reset and cleared by rst_n
    * - ``descriptor_poison``
-     - a double-bit flip armed on the reassembly buffer while only a parameter block read is in flight: the job fails with ECC_ERROR, DETAIL 0 and ERROR_ADDRESS of the poisoned line, the ring does not stop and runs its next job, RAS_UNCORRECTED is 1, and joins, SORTs and an SMJ on three other rings complete
+     - a double-bit flip armed on the reassembly buffer while only a parameter block read is in flight: the job fails with ECC_ERROR, DETAIL 0 and ERROR_ADDRESS of the poisoned line, the ring does not stop and runs its next job, RAS_UNCORRECTED is 1 with KIND 2, UNIT 1 and MEMORY 0 logged, and joins, SORTs and an SMJ on three other rings complete
+   * - ``descriptor_line_poison``
+     - a double-bit flip on the one descriptor line of a ring stops that ring as a descriptor read error would (STOPPED, ERROR flag, ERROR_ADDR, no status written), another ring completes a join, and a ring reset lets the ring run again
    * - ``table_capacity``
      - a BUILD of 65,536 keys chosen to fill every way of every bucket, probed back, then one more key overflowing, then a PROBE on the marked table
    * - ``half_fill_1`` to ``half_fill_3``

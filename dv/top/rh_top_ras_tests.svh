@@ -3,6 +3,7 @@
   // ==========================================================================
   localparam int MEM_REASSEMBLY = 0;
   localparam int UNIT_FRONT_END = 0;
+  localparam int UNIT_READ_ENGINE = 1;
   localparam int UNIT_HASH_TABLE = 5;
   localparam int KIND_CORRECTED = 1;
   localparam int KIND_UNCORRECTABLE = 2;
@@ -230,6 +231,25 @@
     rate = 32_768.0 / real'(u_mem.last_write_cycle[descriptor] - u_mem.watch_first_read[watch]);
     $display("MEASURE probe_rate_scrubbing %0.2f", rate);
     if (rate < 3.2) error($sformatf("probe rate %0.2f per cycle while scrubbing, target 3.2", rate));
+
+    // Long duplicate chains joined with the scrubber still running
+    begin
+      int set = rh_keys_new();
+      side_t build;
+      side_t heavy_probe = side_default(rh_keys_new());
+      int joins[3] = '{JOIN_INNER, JOIN_SEMI, JOIN_ANTI};
+      for (int i = 0; i < 900; i++) rh_keys_push(set, 64'h11 + 64'(next_random() % 4), 0);
+      rh_keys_append(set, domain_keys(300, 200, 64'h1000));
+      rh_keys_shuffle(set, 64'(seed) + 9);
+      build = with_rowids(side_default(set), 64'h50);
+      for (int i = 0; i < 40; i++) rh_keys_push(heavy_probe.key0, 64'h10 + 64'(i % 6), 0);
+      rh_keys_append(heavy_probe.key0, probe_keys_from(set, 200, 64));
+      heavy_probe = with_rowids(heavy_probe, 64'h9_0000);
+      foreach (joins[j]) begin
+        join_pair(0, build, heavy_probe, joins[j], 64'hD00D + 64'(j));
+        complete_jobs(2);
+      end
+    end
     axil_expect(REG_RAS_CORRECTED, 0);
     axil_expect(REG_RAS_UNCORRECTED, 0);
     axil_expect(REG_RAS_STATUS, 0, 32'h3);
@@ -397,13 +417,57 @@
     if (status[19:16] != UNIT_FRONT_END) error($sformatf("ECC_ERROR with DETAIL %0d", status[19:16]));
     axil_expect(ring_reg(0, RING_IRQ_STATUS), 32'h2, 32'h2);
     axil_expect(ring_reg(0, RING_STATUS), 32'h0, 32'h1 << RING_STOPPED);
-    expect_ras_log(KIND_UNCORRECTABLE, MEM_REASSEMBLY, -1, 1'b0, -1);
+    expect_ras_log(KIND_UNCORRECTABLE, MEM_REASSEMBLY, UNIT_READ_ENGINE, 1'b0, -1);
 
     // Ring 0 goes on with its next descriptor
     void'(mix_sort(0, 1'b0, 200));
     doorbell(0);
     complete_jobs(1);
     if (last_job_id_code != CODE_SUCCESS) error("the job behind the poisoned one did not succeed");
+    axil_expect(REG_RAS_UNCORRECTED, 1);
+    check_jobs_done();
+  endtask
+
+  // A poisoned descriptor line is handled as a bus error on a descriptor read: the ring
+  // stops with no status written, and the other rings go on. Nothing is in flight when the
+  // flip is armed and ring 0 has one descriptor, so its one descriptor read takes the flip.
+  task automatic test_descriptor_line_poison();
+    longint unsigned descriptor;
+    logic [31:0] status;
+    engine_enable();
+    setup_ring(0, 1);
+    setup_ring(1, 8);
+    rh_model_set_opcodes(RH_OPCODES_ALL);
+    ras_clear();
+    wait_cycles(2 * u_mem.read_latency);
+
+    axil_write(REG_INJECT, {24'd0, 4'(MEM_REASSEMBLY), 2'b00, 1'b1, 1'b0});
+    descriptor = post_build(0, side_default(domain_keys(50, 40, 0)), 64'h9, 1'b1);
+    doorbell(0);
+    wait_cycles(3 * u_mem.read_latency);
+    axil_expect(REG_INJECT, {24'd0, 4'(MEM_REASSEMBLY), 4'd0});
+    axil_read(ring_reg(0, RING_STATUS), status);
+    if (!status[RING_STOPPED]) error($sformatf("ring 0 STATUS %h after a poisoned descriptor line", status));
+    axil_expect(ring_reg(0, RING_ERROR_ADDR_LO), descriptor[31:0]);
+    axil_expect(ring_reg(0, RING_ERROR_ADDR_HI), {16'd0, descriptor[47:32]});
+    axil_expect(ring_reg(0, RING_IRQ_STATUS), 32'h2, 32'h2);
+    axil_expect(REG_RAS_UNCORRECTED, 1);
+    expect_ras_log(KIND_UNCORRECTABLE, MEM_REASSEMBLY, UNIT_READ_ENGINE, 1'b0, -1);
+    if (status_done(descriptor)) error("a status was written into the poisoned descriptor");
+
+    // Another ring runs, then a ring reset restarts ring 0
+    mix_join(1, 1'b0);
+    doorbell(1);
+    complete_jobs(2);
+    revoke(8'h01, 1'b1);
+    axil_write(ring_reg(0, RING_CONTROL), 32'h5);
+    wait_ring_reset_end(0);
+    ring_index[0] = 0;
+    void'(mix_sort(0, 1'b0, 200));
+    axil_write(ring_reg(0, RING_CONTROL), 32'h1);
+    doorbell(0);
+    complete_jobs(1);
+    if (last_job_id_code != CODE_SUCCESS) error("ring 0 did not run a job after its reset");
     axil_expect(REG_RAS_UNCORRECTED, 1);
     check_jobs_done();
   endtask
@@ -420,6 +484,7 @@
       "scrub_under_traffic":       fork test_scrub_under_traffic(); join
       "scrub_control_register":    fork test_scrub_control_register(); join
       "descriptor_poison":         fork test_descriptor_poison(); join
+      "descriptor_line_poison":    fork test_descriptor_line_poison(); join
       default: found = 1'b0;
     endcase
   endtask
