@@ -562,6 +562,34 @@ static void chunk_rule_test(void) {
   job = chunk_build(0, 1, keys, over_copies, 3, 0x1000);
   EXPECT(rh_job_flags(job) == RH_FLAG_TABLE_OVERFLOW && rh_job_rows_out(job) == 2044,
          "the 2,037th duplicate of K3 overflows, flags 0x%x rows %llu", rh_job_flags(job), rh_job_rows_out(job));
+
+  // A key with 5 duplicates holds two chunks, so one with 2,041 gets 510 and stores 2,040
+  {
+    int pair_copies[2] = {6, 2042};
+    rh_model_reset();
+    job = chunk_build(0, 1, keys, pair_copies, 2, 0x1000);
+    EXPECT(rh_job_flags(job) == RH_FLAG_TABLE_OVERFLOW && rh_job_rows_out(job) == 6 + 2041,
+           "2,041st duplicate beside a key of 5, flags 0x%x rows %llu", rh_job_flags(job), rh_job_rows_out(job));
+    pair_copies[1] = 2041;
+    rh_model_reset();
+    job = chunk_build(0, 1, keys, pair_copies, 2, 0x1000);
+    EXPECT(rh_job_flags(job) == 0, "2,040 duplicates beside a key of 5 fit, flags 0x%x", rh_job_flags(job));
+  }
+
+  // 513 keys of one bank with one duplicate each: the 513th finds no chunk
+  {
+    static rh_u64 many[513];
+    static int twice[513];
+    int k;
+    same_bank_keys(many, 513);
+    for (k = 0; k < 513; k++) twice[k] = 2;
+    rh_model_reset();
+    job = chunk_build(0, 1, many, twice, 513, 0x1000);
+    EXPECT(rh_job_flags(job) == RH_FLAG_TABLE_OVERFLOW && rh_job_rows_out(job) == 1025,
+           "513 keys with one duplicate each, flags 0x%x rows %llu", rh_job_flags(job), rh_job_rows_out(job));
+    job = chunk_build(1, 1, many, twice, 512, 0x1000);
+    EXPECT(rh_job_flags(job) == 0, "512 keys with one duplicate each fit, flags 0x%x", rh_job_flags(job));
+  }
   rh_model_reset();
 }
 
