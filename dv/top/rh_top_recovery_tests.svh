@@ -304,14 +304,17 @@
     longint unsigned hash_seed = 64'h5A1F + 64'(join_kind);
     longint unsigned heavy = next_random64();
     int key = rh_keys_new();
+    int others = domain_keys(600, 400, 64'hA000);
     side_t build;
     side_t probe = side_default(rh_keys_new());
     engine_enable();
     setup_ring(0, 16);
+
+    // Nulls only among the other keys, so that every heavy row is inserted
+    rh_keys_set_nulls(others, 40, 64'(seed) + 12);
     push_copies(key, heavy, 2100);
-    rh_keys_append(key, domain_keys(600, 400, 64'hA000));
+    rh_keys_append(key, others);
     rh_keys_shuffle(key, 64'(seed) + 11);
-    rh_keys_set_nulls(key, 20, 64'(seed) + 12);
     build = with_rowids(side_default(key), 64'h4_0000);
     build.nulls = 1'b1;
     build.rows_per_page = 257;
