@@ -180,6 +180,31 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
    * - ``recovery_bus_error``, ``recovery_abort``, ``recovery_reset_ring``
      - SLVERR on the scratch reads, ABORT and a ring reset in mid-recovery, the table state after each, and a clean job after
 
+Runs of the RAS, overflow chunk, fallback and filter additions
+--------------------------------------------------------------
+
+These runs were added for scrubbing and poison at the top, the rules of the overflow region, the sort-merge fallback and the filter. We ran them on this release's RTL with ``python3 dv/scripts/run_tests.py top.<run>`` (the runner of ``make test``), with the top-level bench built without C++ optimization (``RH_CXX_OPT=-O0``). Cycle counts do not depend on that setting. The model self-test ran in ``model_selftest``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``model_selftest.selftest``
+     - passes
+   * - ``duplicates_several_keys``, ``filter_nulls``, ``scrub_control_register``
+     - pass. The scrub pass measured 510, 2,049 and 6,657 cycles at INTERVAL 0, 3 and 12 against 512, 2,048 and 6,656
+   * - ``scrub_under_traffic``
+     - passes at 3.52 probes per cycle, the same as ``probe_rate``
+   * - ``scrub_leaves_uncorrectable``, ``descriptor_poison``
+     - fail on ERROR_ADDRESS only (Known issues)
+   * - ``filter_rate_quarter``
+     - fails at 62.65 bytes per cycle in (Known issues)
+   * - ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_partial``
+     - fail with UNSUPPORTED, because the fallback is not built
+   * - ``scrub_corrects_bucket``, ``recovery_smj_fallback_anti``
+     - failed on test defects, since fixed (RAS_STATUS compared in full after RAS_CLEAR, and nulls on the heavy key that kept its depth-2 sub-partition under the overflow limit on one seed)
+
 Cover points
 ------------
 
@@ -261,7 +286,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.86 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This is the second attempt at the rate (3.13 before the leaf read-ahead forecast).
 * The merge tree is large: one merge node is about 44,000 cells before buffering, most of it in its 4-deep record banks, so the 15-node tree is about 660,000 cells. Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
 * The top-level scatter pass measured 3.58 and 3.62 records per cycle at fan-out 16 and 256 (``partition_rate_16`` is listed, against the run's 3.6 and the plan's 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency; they went from 32 to 64 in this release, which lifted the rate from 2.17. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
-* The filter takes 5.64 rows per cycle at the top level against 8 (``filter_rate``, which passes because it checks results only). A beat with more than four selected rows takes two cycles. A compaction buffer that packs rows across beats was tried and left out because it was not verified. The filter unit writes records of two keys at two per cycle, so a FILTER of two-key records that selects more than a quarter of its rows is limited by its output. The filter unit has no checker module.
+* The filter takes 5.64 rows per cycle at the top level against 8 (``filter_rate``, which passes because it checks results only). A beat with more than four selected rows takes two cycles. A compaction buffer that packs rows across beats was tried and left out because it was not verified. The filter unit writes records of two keys at two per cycle, so a FILTER of two-key records that selects more than a quarter of its rows is limited by its output. At a quarter selected on one 64-bit key, where the output fits the write port, the input measured 62.65 bytes per cycle against 64 (``filter_rate_quarter``, listed). The filter unit has no checker module.
 * Timing at 600 MHz is not shown for the whole design. After buffering before placement, the page decoder fails by 2,290.9 ps after ``repair_design`` (its ``repair_timing`` did not finish; the worst endpoint is the zipper's beat counter), the hash table outside its banks by 809.6 ps (retirement ready into the bank result queues, then their parity flag into the error capture), the filter unit by 478.8 ps on its 64-bit row counters, the front end by 58.6 ps on its ring configuration and ring reset inputs, and the RAS unit by 4.1 ps from its counter clear input. The read engine (+0.5 ps), the write engine (+2.7 ps) and a table bank (+0.3 ps) meet it after the second attempt. Each figure is from ``make synth SYNTH_TOP=`` with the unit named in the README.
 * The page decoder is 431,567 cells before buffering. Its 50,650 flip-flops are nearly all line and value storage: 17,440 in the four columns' line FIFOs, 12,224 in the unpackers, 8,416 in the value queues and 3,685 in the zipper. By operator width before mapping, most of its logic is in the unpackers and in the 24 SECDED decoders of the bitmap buffers. The cuts that would matter are not made: one line buffer shared by the four columns, and bitmap lines checked one word at a time.
 * The scrubber walks the hash table banks only. The other SECDED memories are not scrubbed, because their RAM wrappers have no scrub port. Scrub events of the 16 banks share one pending event per bank, so a correctable event that finds its bank's previous one still waiting is dropped from the log and the counter, although the word is still written back.
