@@ -205,6 +205,10 @@ These runs were added for scrubbing and poison at the top, the rules of the over
    * - ``scrub_corrects_bucket``, ``recovery_smj_fallback_anti``
      - failed on test defects, since fixed (RAS_STATUS compared in full after RAS_CLEAR, and nulls on the heavy key that kept its depth-2 sub-partition under the overflow limit on one seed)
 
+Beside them, ``registers``, ``heavy_duplicates``, ``ecc_double_bit``, ``probe_rate``, ``reset_soft``, ``reset_ring``, ``reset_first_cycle_rst_n``, ``filter_predicates`` and ``filter_rate`` passed on the same build. The long runs that end at the watchdog on this design (``mix_reset_soft``, ``mix_reset_ring``, ``mix_fault_isolation``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``) were stopped before their end, as were ``mix_reset_rst_n``, ``table_capacity``, ``recovery_depth3`` and ``recovery_smj_fallback``, so they were not run again for these additions.
+
+The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of the mixed runs were read again against the specification: each reset is taken alone with reads and writes in flight, the first access after ``rst_n`` is presented in the first cycle after release and after a soft or ring reset in the cycle after the poll that reads the busy bit clear, and the monitors fail a run on a status write before its data writes' responses, a write to a descriptor not read as owned after its last posting, a data write outside the job's buffers, and a SORT or PARTITION row lost or repeated. No test defect was found in them. Their failures are the engine hangs listed below.
+
 Cover points
 ------------
 
