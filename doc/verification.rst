@@ -203,7 +203,9 @@ These runs were added for scrubbing and poison at the top, the rules of the over
    * - ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_partial``
      - fail with UNSUPPORTED, because the fallback is not built
    * - ``scrub_corrects_bucket``, ``recovery_smj_fallback_anti``
-     - failed on test defects, since fixed (RAS_STATUS compared in full after RAS_CLEAR, and nulls on the heavy key that kept its depth-2 sub-partition under the overflow limit on one seed)
+     - failed on test defects, since fixed and not run again (RAS_STATUS compared in full after RAS_CLEAR, and nulls on the heavy key that kept its depth-2 sub-partition under the overflow limit on one seed, where the engine's recovery to depth 2 matched the model)
+   * - ``recovery_eight_builds``, ``partition_capacity_narrow``, ``descriptor_line_poison``
+     - written after that build and not run. The same holds for the UNIT check of ``descriptor_poison`` and the duplicate-chain joins of ``scrub_under_traffic``, which were added after their runs
 
 Beside them, ``registers``, ``heavy_duplicates``, ``ecc_double_bit``, ``probe_rate``, ``reset_soft``, ``reset_ring``, ``reset_first_cycle_rst_n``, ``filter_predicates`` and ``filter_rate`` passed on the same build. The long runs that end at the watchdog on this design (``mix_reset_soft``, ``mix_reset_ring``, ``mix_fault_isolation``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``) were stopped before their end, as were ``mix_reset_rst_n``, ``table_capacity``, ``recovery_depth3`` and ``recovery_smj_fallback``, so they were not run again for these additions.
 
