@@ -31,7 +31,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - PARTITION of narrow keys writes many times its input bytes, so buffer checks sized on input bytes failed or overflowed.
      - writes past a buffer
      - Every size is rows times record size. PARTITION checks its exact output size before writing. Recovery checks 8 x (B + P) x (record size + 1) + 16,384 bytes of scratch before it writes anything outside its copies.
-     - partitioner run capacity; top runs partition_capacity (outputs 0, 1 and 2 at capacity and one byte short, out-of-buffer monitor on) and partition_capacity_narrow (8-bit and 32-bit key pages with implicit row identifiers, output 0 at rows times 16 bytes and one record short, nothing written); sort_unit runs scratch_short and scratch_short_pages; top run recovery_scratch (scratch exactly at the bound and one byte short, record and page probe input)
+     - partitioner run capacity; top runs partition_capacity (outputs 0, 1 and 2 at capacity and one byte short, out-of-buffer monitor on) and partition_capacity_narrow (8-bit and 32-bit key pages with implicit row identifiers, output 0 at rows times 16 bytes and one record short, nothing written, not yet run); sort_unit runs scratch_short and scratch_short_pages; top run recovery_scratch (scratch exactly at the bound and one byte short, record and page probe input)
    * - R5
      - SMJ on unsorted inputs emits in key order, not probe order.
      - every SMJ mismatches
@@ -86,7 +86,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Recovery needs the build input of every BUILD since NEW, which nothing kept, and software may reuse completed buffers.
      - silent wrong join
      - The parameters of up to eight BUILDs since NEW are kept, a ninth BUILD fails, and software must keep those buffers until the table is released.
-     - sequencer run directed_s1 (eight BUILDs recorded, the ninth fails); top run recovery_eight_builds (eight BUILDs of pages and records read again by two recovering PROBEs, then a ninth BUILD that fails with TABLE_ERROR and leaves the table invalid); top runs recovery_inner, recovery_semi and recovery_anti (two BUILDs read again by recovery)
+     - sequencer run directed_s1 (eight BUILDs recorded, the ninth fails); top run recovery_eight_builds (eight BUILDs of pages and records read again by two recovering PROBEs, then a ninth BUILD that fails with TABLE_ERROR and leaves the table invalid, not yet run); top runs recovery_inner, recovery_semi and recovery_anti (two BUILDs read again by recovery)
    * - R16
      - A ring stopped by a bus error keeps the hash table, and BUILDs with NEW on every other ring wait for ever.
      - hang of other rings
