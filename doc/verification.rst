@@ -114,11 +114,13 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
    * - ``scrub_leaves_uncorrectable``
      - a double-bit flip in a bucket half counted again on every pass with LOG_OVERRUN, a PROBE of the other banks running meanwhile succeeds, the table stays valid until the PROBE that reads the word fails with ECC_ERROR (DETAIL 5, ERROR_ADDRESS of MEMORY and log address), after which the table is invalid
    * - ``scrub_under_traffic``
-     - the probe-rate run with the scrubber at INTERVAL 0 through the BUILD and the PROBE: the rate against 3.2, the results and no RAS finding
+     - the probe-rate run with the scrubber at INTERVAL 0 through the BUILD and the PROBE: the rate against 3.2, the results and no RAS finding, then joins of long duplicate chains for the three join types with the scrubber still on
    * - ``scrub_control_register``
      - SCRUB_CONTROL reset value, fields, byte strobes, no finding with ENABLE clear, the pass time at INTERVAL 0, 3 and 12 from two findings of one uncorrectable word (512 x (INTERVAL + 1) cycles, within 32), findings stop when ENABLE clears, the value kept over a soft reset and cleared by rst_n
    * - ``descriptor_poison``
-     - a double-bit flip armed on the reassembly buffer while only a parameter block read is in flight: the job fails with ECC_ERROR, DETAIL 0 and ERROR_ADDRESS of the poisoned line, the ring does not stop and runs its next job, RAS_UNCORRECTED is 1, and joins, SORTs and an SMJ on three other rings complete
+     - a double-bit flip armed on the reassembly buffer while only a parameter block read is in flight: the job fails with ECC_ERROR, DETAIL 0 and ERROR_ADDRESS of the poisoned line, the ring does not stop and runs its next job, RAS_UNCORRECTED is 1 with KIND 2, UNIT 1 and MEMORY 0 logged, and joins, SORTs and an SMJ on three other rings complete
+   * - ``descriptor_line_poison``
+     - a double-bit flip on the one descriptor line of a ring stops that ring as a descriptor read error would (STOPPED, ERROR flag, ERROR_ADDR, no status written), another ring completes a join, and a ring reset lets the ring run again
    * - ``table_capacity``
      - a BUILD of 65,536 keys chosen to fill every way of every bucket, probed back, then one more key overflowing, then a PROBE on the marked table
    * - ``half_fill_1`` to ``half_fill_3``
@@ -177,6 +179,37 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - a recovered table stays marked, so the next PROBE recovers again, until RELEASE
    * - ``recovery_bus_error``, ``recovery_abort``, ``recovery_reset_ring``
      - SLVERR on the scratch reads, ABORT and a ring reset in mid-recovery, the table state after each, and a clean job after
+
+Runs of the RAS, overflow chunk, fallback and filter additions
+--------------------------------------------------------------
+
+These runs were added for scrubbing and poison at the top, the rules of the overflow region, the sort-merge fallback and the filter. We ran them on this release's RTL with ``python3 dv/scripts/run_tests.py top.<run>`` (the runner of ``make test``), with the top-level bench built without C++ optimization (``RH_CXX_OPT=-O0``). Cycle counts do not depend on that setting. The model self-test ran in ``model_selftest``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``model_selftest.selftest``
+     - passes
+   * - ``duplicates_several_keys``, ``filter_nulls``, ``scrub_control_register``
+     - pass. The scrub pass measured 510, 2,049 and 6,657 cycles at INTERVAL 0, 3 and 12 against 512, 2,048 and 6,656
+   * - ``scrub_under_traffic``
+     - passes at 3.52 probes per cycle, the same as ``probe_rate``
+   * - ``scrub_leaves_uncorrectable``, ``descriptor_poison``
+     - fail on ERROR_ADDRESS only (Known issues)
+   * - ``filter_rate_quarter``
+     - fails at 62.65 bytes per cycle in (Known issues)
+   * - ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_partial``
+     - fail with UNSUPPORTED, because the fallback is not built
+   * - ``scrub_corrects_bucket``, ``recovery_smj_fallback_anti``
+     - failed on test defects, since fixed and not run again (RAS_STATUS compared in full after RAS_CLEAR, and nulls on the heavy key that kept its depth-2 sub-partition under the overflow limit on one seed, where the engine's recovery to depth 2 matched the model)
+   * - ``recovery_eight_builds``, ``partition_capacity_narrow``, ``descriptor_line_poison``
+     - written after that build and not run. The same holds for the UNIT check of ``descriptor_poison`` and the duplicate-chain joins of ``scrub_under_traffic``, which were added after their runs
+
+Beside them, ``registers``, ``heavy_duplicates``, ``ecc_double_bit``, ``probe_rate``, ``reset_soft``, ``reset_ring``, ``reset_first_cycle_rst_n``, ``filter_predicates`` and ``filter_rate`` passed on the same build. The long runs that end at the watchdog on this design (``mix_reset_soft``, ``mix_reset_ring``, ``mix_fault_isolation``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``) were stopped before their end, as were ``mix_reset_rst_n``, ``table_capacity``, ``recovery_depth3`` and ``recovery_smj_fallback``, so they were not run again for these additions.
+
+The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of the mixed runs were read again against the specification: each reset is taken alone with reads and writes in flight, the first access after ``rst_n`` is presented in the first cycle after release and after a soft or ring reset in the cycle after the poll that reads the busy bit clear, and the monitors fail a run on a status write before its data writes' responses, a write to a descriptor not read as owned after its last posting, a data write outside the job's buffers, and a SORT or PARTITION row lost or repeated. No test defect was found in them. Their failures are the engine hangs listed below.
 
 Cover points
 ------------
@@ -261,7 +294,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.86 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This is the second attempt at the rate (3.13 before the leaf read-ahead forecast).
 * The merge tree is large: one merge node is about 44,000 cells before buffering, most of it in its 4-deep record banks, so the 15-node tree is about 660,000 cells. Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
 * The top-level scatter pass measured 3.58 and 3.62 records per cycle at fan-out 16 and 256 (``partition_rate_16`` is listed, against the run's 3.6 and the plan's 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency; they went from 32 to 64 in this release, which lifted the rate from 2.17. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
-* The filter takes 5.64 rows per cycle at the top level against 8 (``filter_rate``, which passes because it checks results only). A beat with more than four selected rows takes two cycles. A compaction buffer that packs rows across beats was tried and left out because it was not verified. The filter unit writes records of two keys at two per cycle, so a FILTER of two-key records that selects more than a quarter of its rows is limited by its output. The filter unit has no checker module.
+* The filter takes 5.64 rows per cycle at the top level against 8 (``filter_rate``, which passes because it checks results only). A beat with more than four selected rows takes two cycles. A compaction buffer that packs rows across beats was tried and left out because it was not verified. The filter unit writes records of two keys at two per cycle, so a FILTER of two-key records that selects more than a quarter of its rows is limited by its output. At a quarter selected on one 64-bit key, where the output fits the write port, the input measured 62.65 bytes per cycle against 64 (``filter_rate_quarter``, listed). The filter unit has no checker module.
 * Timing at 600 MHz is not shown for the whole design. After buffering before placement, the page decoder fails by 2,290.9 ps after ``repair_design`` (its ``repair_timing`` did not finish; the worst endpoint is the zipper's beat counter), the hash table outside its banks by 809.6 ps (retirement ready into the bank result queues, then their parity flag into the error capture), the filter unit by 478.8 ps on its 64-bit row counters, the front end by 58.6 ps on its ring configuration and ring reset inputs, and the RAS unit by 4.1 ps from its counter clear input. The read engine (+0.5 ps), the write engine (+2.7 ps) and a table bank (+0.3 ps) meet it after the second attempt. Each figure is from ``make synth SYNTH_TOP=`` with the unit named in the README.
 * The page decoder is 431,567 cells before buffering. Its 50,650 flip-flops are nearly all line and value storage: 17,440 in the four columns' line FIFOs, 12,224 in the unpackers, 8,416 in the value queues and 3,685 in the zipper. By operator width before mapping, most of its logic is in the unpackers and in the 24 SECDED decoders of the bitmap buffers. The cuts that would matter are not made: one line buffer shared by the four columns, and bitmap lines checked one word at a time.
 * The scrubber walks the hash table banks only. The other SECDED memories are not scrubbed, because their RAM wrappers have no scrub port. Scrub events of the 16 banks share one pending event per bank, so a correctable event that finds its bank's previous one still waiting is dropped from the log and the counter, although the word is still written back.
