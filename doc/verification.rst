@@ -231,10 +231,13 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * Recovery's sort-merge fallback past depth 3 is not built. The recovery row filter keeps a sub-partition's rows apart on the table and partitioner paths, but not on the sort unit's input, so a depth-3 SMJ would see rows of the sub-partitions below it. The controller therefore fails such a PROBE with UNSUPPORTED and leaves the table invalid (``recovery_smj_fallback``, listed). Its SMJ issue path is kept for when the filter covers the sort unit.
 * The recovery controller reads every input twice (a counting pass, then the copy), its row filter sits between the hash unit and its consumers with no register stage, and it was not synthesized or timed.
 * The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.86 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This is the second attempt at the rate (3.13 before the leaf read-ahead forecast).
-* The merge tree is large: one merge node is about 44,000 cells before buffering, most of it in its 4-deep record banks, so the 15-node tree is about 660,000 cells. Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
+* The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
 * The top-level scatter pass measured 3.58 and 3.62 records per cycle at fan-out 16 and 256 (``partition_rate_16`` is listed, against the run's 3.6 and the plan's 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency; they went from 32 to 64 in this release, which lifted the rate from 2.17. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
 * The filter takes 5.64 rows per cycle at the top level against 8 (``filter_rate``, which passes because it checks results only). A beat with more than four selected rows takes two cycles. A compaction buffer that packs rows across beats was tried and left out because it was not verified. The filter unit writes records of two keys at two per cycle, so a FILTER of two-key records that selects more than a quarter of its rows is limited by its output. The filter unit has no checker module.
-* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the page decoder fails by 2,290.9 ps after ``repair_design`` (its ``repair_timing`` did not finish; the worst endpoint is the zipper's beat counter), the hash table outside its banks by 809.6 ps (retirement ready into the bank result queues, then their parity flag into the error capture), the filter unit by 478.8 ps on its 64-bit row counters, the front end by 58.6 ps on its ring configuration and ring reset inputs, and the RAS unit by 4.1 ps from its counter clear input. The read engine (+0.5 ps), the write engine (+2.7 ps) and a table bank (+0.3 ps) meet it after the second attempt. Each figure is from ``make synth SYNTH_TOP=`` with the unit named in the README.
+* Timing at 600 MHz is not shown for the whole design, because ``make synth`` was not run on ``rh_qae`` in this release. Each figure below is from ``make synth SYNTH_TOP=`` with the unit named in the README, after buffering before placement. The page decoder fails by 2,290.9 ps after ``repair_design`` (its ``repair_timing`` did not finish; the worst endpoint is the zipper's beat counter), the filter unit by 478.8 ps on its 64-bit row counters, the front end by 58.6 ps on its ring configuration and ring reset inputs, and the RAS unit by 4.1 ps from its counter clear input. The read engine (+0.5 ps), the write engine (+2.7 ps), a table bank (+0.3 ps) and a merge node (+64.0 ps) meet it.
+* The hash table outside its banks failed by 809.6 ps on retirement ready into the bank result queues and then their parity flag into the error capture. After the first round of changes (registered parity flag, prefix-mask retire arbiter) it failed by 754.3 ps, worst on the input handshake into the 64-bit row counters, then by 437.6 ps on the take of an input beat into the bank queues, 312.9 ps from the retirement skid through the join record packing to the output queue's parity, 283.3 ps from the skid through the first chain read and the bank's overflow write to the injection acknowledgement, and 235.5 ps on the OR of the bank parity flags. The second round (registered counter steps, each parity flag registered before the OR, the take split from the lane steering in the bank queues, the first chain read a cycle after its group, and a register ahead of the output queue) was not synthesized again, because the shared synthesis slot was taken, so its result is not known.
+* The partitioner's scatter stage fails by 177.5 ps between flops, from the partition state through the four-lane placement back to the state, and by 553.0 ps from its row select inputs through lane placement to its lane outputs under the 333 ps port budgets. Only the first attempt was made. Its combine and null stages and its own netlist were synthesized but not buffered or timed, and the sort unit without its merge nodes was not synthesized.
+* The partitioner is 447,565 cells before buffering, most of them in its combine stage (240,685 cells, 33,279 flip-flops, 196 macros) and null stage (117,157 cells). In the combine stage nearly all flip-flops are the conflict queues (32 banks by four lanes by three records of 71 bits), each with its own parity tree on the shared record words. In the null, scatter and histogram stages each of the four lanes reads and writes the 256 partitions' state through its own one-hot select. The cuts that would matter are not made: one parity per record word shared by the 128 conflict queues, and the per-partition state of the three stages held once.
 * The page decoder is 431,567 cells before buffering. Its 50,650 flip-flops are nearly all line and value storage: 17,440 in the four columns' line FIFOs, 12,224 in the unpackers, 8,416 in the value queues and 3,685 in the zipper. By operator width before mapping, most of its logic is in the unpackers and in the 24 SECDED decoders of the bitmap buffers. The cuts that would matter are not made: one line buffer shared by the four columns, and bitmap lines checked one word at a time.
 * The scrubber walks the hash table banks only. The other SECDED memories are not scrubbed, because their RAM wrappers have no scrub port. Scrub events of the 16 banks share one pending event per bank, so a correctable event that finds its bank's previous one still waiting is dropped from the log and the counter, although the word is still written back.
 * The front end's FIFOs report parity errors to the RAS unit but fail no job, because a corrupted entry no longer names its ring or job. The write engine logs parity errors of its FIFOs but fails no job on them and does not report errors of its line buffer. The saved BUILD list and the merge-join group buffer have memory ids but send no events. No run injects these errors.

@@ -109,7 +109,7 @@ Every figure below was measured in this release by the make target named beside 
 | Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.58, 3.62 | `make test` (top.partition_rate_16, partition_rate_256) |
 | Filter rows per cycle in, one 64-bit key column, about half selected | 8 | 5.64 | `make test` (top.filter_rate) |
 
-Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each unit on its own at full size with the RAM macros as black boxes, after the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`), with input and output delays of 333 ps maximum and 166 ps minimum on every port. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit. `make synth` with no top runs every unit and then links them to time `rh_qae`. That run did not reach the link step in this release, so the whole design is not timed.
+Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized once on its own, and the units below it stay cells, so the hierarchy is kept at unit boundaries. The table's bank queues, the partitioner's scatter, combine and null stages and the sort unit's merge node are units of their own, which keeps every abc run to a few hundred thousand cells. Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is repaired and timed with the timing models of its buffered units, so its figures include the paths between them. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit without the units below it. `make synth` with no top runs every unit bottom up and then times `rh_qae` in the same way. That run was not made in this release, so the whole design is not timed.
 
 | Unit | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -120,12 +120,27 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each uni
 | `rh_read_engine` | 98,544 | 113,272 | 16,492 | 72 | +0.5 | +75.6 | `make synth SYNTH_TOP=rh_read_engine` |
 | `rh_page_decoder` | 431,567 | 481,556 after `repair_design` | 50,650 | 63 | -2,290.9 after `repair_design`, `repair_timing` not finished | not measured | `make synth SYNTH_TOP=rh_page_decoder` |
 | `rh_hash_unit` | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 | `make synth SYNTH_TOP=rh_hash_unit` |
-| `rh_table_bank`, one of 16 | 118,300 | 132,745 | not counted | 42 | +0.3 | not measured | `make synth SYNTH_TOP=rh_hash_table` |
-| `rh_hash_table` without its banks | 502,009 | not counted | 61,921 | 0 | -809.6 (retirement ready into the bank result queues, then their parity flag into the error capture) | not measured | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_table_bank`, one of 16 | 118,300 | 132,745 | 13,841 | 42 | +0.3 | +71.5 | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_table_bank_queue`, one of 16 | 11,340 | 12,754 | 1,754 | 0 | +425.4 | +99.4 | `make synth SYNTH_TOP=rh_table_bank_queue` |
+| `rh_hash_table` without its banks and bank queues | 92,903 | 108,909 | 9,657 | 40 | -754.3 (input handshake into the row counters), measured before the last timing changes, which were not synthesized again | +69.6 | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_filter_unit` | 88,522 | 101,237 | 7,639 | 0 | -478.8 (row counters) | +79.3 | `make synth SYNTH_TOP=rh_filter_unit` |
 | `rh_write_engine`, with 32 tracked writes per job (not run again with 64) | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
 | `rh_ras` | 1,960 | 2,123 | 437 | 0 | -4.1 (counter clear input) | +82.9 | `make synth SYNTH_TOP=rh_ras` |
-| `rh_partitioner`, `rh_sort_unit`, `rh_recovery_controller` and `rh_qae` | | | | | not finished in this release (`rh_partitioner` was stopped in technology mapping after 40 minutes, the others were not started) | | `make synth` |
+| `rh_partition_scatter` | 30,671 | 34,723 | 2,313 | 0 | -553.0 (row select inputs through lane placement to the lane outputs), -177.5 between flops (partition state through lane placement back to the state) | +105.3 | `make synth SYNTH_TOP=rh_partitioner` |
+| `rh_partition_combine` | 240,685 | not finished | 33,279 | 196 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
+| `rh_partition_nulls` | 117,157 | not finished | 10,788 | 0 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
+| `rh_partitioner` without the three above | 59,052 | not finished | 11,006 | 4 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
+| `rh_sort_merge_node`, one of 15 | 50,599 | 54,633 | 8,272 | 0 | +64.0 | +84.4 | `make synth SYNTH_TOP=rh_sort_merge_node` |
+| `rh_sort_unit` without its merge nodes, `rh_recovery_controller` and `rh_qae` | | | | | not run in this release | | `make synth` |
+
+Every synthesis, buffering and timing step of the table, partitioner and merge node runs above peaked under 1 GB of memory. The partitioner's synthesis finished in 46 minutes on a shared machine, where it had been stopped in technology mapping after 40 minutes as one flat netlist. Its buffering and timing were stopped after the scatter stage so that other runs could have the machine, so the combine and null stages and the partitioner's own netlist are not timed.
+
+The hash table outside its banks was cut as follows. The bank queues wrote every entry from a four-way lane mux, and now steer lanes to four columns, so each entry loads from one column. The retirement buffer's eight subarrays were flip-flop arrays of 3,072 bits, under the threshold at which the RAM wrapper uses macros, and are now declared 32 deep so that each maps to five 32x46 register files.
+
+| Hash table outside its banks | Cells before buffering | Flip-flops | Macros | Worst setup slack (ps) | Make target |
+| --- | --- | --- | --- | --- | --- |
+| Previous release, one flat netlist | 502,009 | 61,921 | 0 | -809.6 | `make synth SYNTH_TOP=rh_hash_table` |
+| This release, its own netlist and 16 bank queues, before the last timing changes | 285,207 | 37,721 | 40 | -754.3 | `make synth SYNTH_TOP=rh_hash_table` |
 
 The page decoder is the largest unit. Nearly all of its flip-flops hold lines and values: 17,440 in the four columns' line FIFOs, 12,224 in the unpackers, 8,416 in the value queues and 3,685 in the zipper. Counted by operator width before mapping, most of its logic is in the unpackers' window shifters and lane splits and in the SECDED decoders of the bitmap buffers. The reasons and the cuts not yet made are in the verification plan (Known issues).
 
@@ -136,7 +151,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - Resets in mid-traffic can hang the engine. A ring reset in mid-PARTITION never ends (`top.partition_errors`), a soft reset under FILTER, PARTITION and join traffic never ends (`top.reset_first_cycle_soft`), and the mixed runs with reset events stop completing after the reset (`top.mix_*` except `mix_reset_rst_n` and `mix_fault_isolation`). The causes were not found.
 - Recovery's sort-merge fallback past depth 3 is not built, so such a PROBE fails with UNSUPPORTED (`top.recovery_smj_fallback`). The recovery controller was not synthesized.
 - Missed rates: the last merge pass at the top level reaches 2.86 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.58 and 3.62 records per cycle and the filter 5.64 rows per cycle, against 4 and 8.
-- 600 MHz is not shown for the whole design. After buffering, the page decoder, the hash table outside its banks, the filter unit, the front end and the RAS unit still fail, the partitioner, sort unit, recovery controller and the whole design were not timed, and no layout was run. The page decoder (431,567 cells) was not cut down.
+- 600 MHz is not shown for the whole design. After buffering, the page decoder, the hash table outside its banks (its last changes not synthesized again), the partitioner's scatter stage, the filter unit, the front end and the RAS unit still fail. The rest of the partitioner, the sort unit without its merge nodes, the recovery controller and the whole design were not timed, and no layout was run. The page decoder (431,567 cells) and the partitioner (447,565 cells) were not cut down.
 - The scrubber walks the hash table banks only, and some FIFO parity errors are logged without failing the job that consumes the data.
 - CI took 2,749 s (about 46 minutes) for its make targets on this machine (`.ci/run`, with the mutants), against the aim of ten minutes for the test targets and half an hour once the mutants join. The top-level bench's C++ compile and its long runs take most of it.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
