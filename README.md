@@ -135,7 +135,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 
 Every synthesis, buffering and timing step of the table, partitioner and merge node runs above peaked under 1 GB of memory. The partitioner's synthesis finished in 46 minutes on a shared machine, where it had been stopped in technology mapping after 40 minutes as one flat netlist. Its buffering and timing were stopped after the scatter stage so that other runs could have the machine, so the combine and null stages and the partitioner's own netlist are not timed.
 
-The hash table outside its banks was cut as follows. The bank queues wrote every entry from a four-way lane mux, and now steer lanes to four columns, so each entry loads from one column. The retirement buffer's eight subarrays were flip-flop arrays of 3,072 bits, under the threshold at which the RAM wrapper uses macros, and are now declared 32 deep so that each maps to five 32x46 register files.
+The hash table outside its banks was cut as follows. The bank queues wrote every entry from a four-way lane mux, and now steer lanes to four columns, so each entry loads from one column, and they take each lane's parity from the table instead of each computing it. The retirement buffer's eight subarrays were flip-flop arrays of 3,072 bits, under the threshold at which the RAM wrapper uses macros, and are now declared 32 deep so that each maps to five 32x46 register files.
 
 | Hash table outside its banks | Cells before buffering | Flip-flops | Macros | Worst setup slack (ps) | Make target |
 | --- | --- | --- | --- | --- | --- |
