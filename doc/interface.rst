@@ -198,8 +198,8 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
      - SECDED
      - word
    * - 5
-     - other datapath FIFOs (table input, bank and result queues, page parser FIFOs, write engine FIFOs and line buffer)
-     - parity, SECDED in the write engine line buffer
+     - other datapath FIFOs (table input, bank and result queues, page decoder line buffer and page description FIFOs, write engine FIFOs and line buffer)
+     - parity, SECDED in the page decoder and write engine line buffers
      - FIFO number inside its unit
    * - 6
      - hash table retirement buffer

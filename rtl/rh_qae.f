@@ -21,6 +21,8 @@ rtl/read/rh_read_drain.sv
 rtl/read/rh_read_engine.sv
 rtl/decoder/rh_page_crc32c.sv
 rtl/decoder/rh_page_parser.sv
+rtl/decoder/rh_page_line_buffer.sv
+rtl/decoder/rh_page_shift_right.sv
 rtl/decoder/rh_page_unpacker.sv
 rtl/decoder/rh_page_value_queue.sv
 rtl/decoder/rh_page_column.sv

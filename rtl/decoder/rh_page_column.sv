@@ -2,11 +2,12 @@
 module rh_page_column
   import rh_pkg::*;
 #(
-    parameter int unsigned LINE_FIFO_DEPTH = 8,
+    parameter int unsigned LINE_CAPACITY = 16,
     parameter int unsigned BITMAP_LINES = 64,
     parameter int unsigned QUEUE_DEPTH = 32,
     parameter bit NULL_BITMAP = 1'b1,  // 0: the column's nulls are ignored
-    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
+    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1),
+    localparam int unsigned LINE_COUNT_W = $clog2(LINE_CAPACITY + 1)
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -22,11 +23,17 @@ module rh_page_column
     input  logic                            start_ignore_nulls,
     // Lines
     input  logic                            line_valid,
-    input  line_t                           line_data,
-    input  logic  [             31:0]       line_crc_term,
     input  logic                            line_error,
     input  logic                            line_poison,
     output logic                            line_ready,
+    // Line buffer
+    output logic                            buffer_push,
+    input  logic                            buffer_valid,
+    output logic                            buffer_ready,
+    input  line_t                           buffer_data,
+    input  logic  [             31:0]       buffer_crc_term,
+    input  logic                            buffer_error,
+    input  logic  [ LINE_COUNT_W-1:0]       buffer_count,
     // Values to the zipper
     input  logic  [              3:0]       pop_count,
     output logic  [    ROW_LANES-1:0][63:0] pop_values,
@@ -82,8 +89,8 @@ module rh_page_column
   addr_t                     parser_error_address;
 
   rh_page_parser #(
-      .LINE_FIFO_DEPTH(LINE_FIFO_DEPTH),
-      .BITMAP_LINES   (BITMAP_LINES)
+      .LINE_CAPACITY(LINE_CAPACITY),
+      .BITMAP_LINES (BITMAP_LINES)
   ) u_parser (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -95,11 +102,16 @@ module rh_page_column
       .start_address    (start_address),
       .start_lines      (start_lines),
       .line_valid       (line_valid),
-      .line_data        (line_data),
-      .line_crc_term    (line_crc_term),
       .line_error       (line_error),
       .line_poison      (line_poison),
       .line_ready       (line_ready),
+      .buffer_push      (buffer_push),
+      .buffer_valid     (buffer_valid),
+      .buffer_ready     (buffer_ready),
+      .buffer_data      (buffer_data),
+      .buffer_crc_term  (buffer_crc_term),
+      .buffer_error     (buffer_error),
+      .buffer_count     (buffer_count),
       .crc_valid        (crc_valid),
       .crc_first        (crc_first),
       .crc_check        (crc_check),
@@ -157,43 +169,101 @@ module rh_page_column
   // ==========================================================================
   // BITMAP BUFFER
   // ==========================================================================
-  logic                      bitmap_read;
-  logic  [BITMAP_ADDR_W-1:0] bitmap_read_address;
-  line_t                     bitmap_read_data;
-  logic                      bitmap_read_valid;
-  logic                      bitmap_correctable;
-  logic                      bitmap_uncorrectable;
-  logic                      unused_inject_taken;
+  // The buffer stores whole SECDED codewords, and only the word the unpacker
+  // is using is decoded.
+  localparam int unsigned BITMAP_WORDS = AXI_DATA_W / rh_ram_pkg::ECC_DATA_W;
+  localparam int unsigned BITMAP_STORED_W = BITMAP_WORDS * rh_ram_pkg::ECC_CODE_W;
+
+  logic                     bitmap_read;
+  logic [BITMAP_ADDR_W-1:0] bitmap_read_address;
+  logic [              2:0] bitmap_word;
+  logic                     bitmap_word_check;
+  logic [             63:0] bitmap_word_data;
+  logic                     bitmap_correctable;
+  logic                     bitmap_uncorrectable;
 
   // Writes and reads never meet: a page's bitmap is written before its first
   // value line, and the next page's waits until this one is unpacked.
   if (NULL_BITMAP) begin : g_bitmap
+    ras_inject_t                                                   bitmap_inject;
+    logic        [BITMAP_STORED_W-1:0]                             encoded;
+    logic        [BITMAP_STORED_W-1:0]                             inject_mask;
+    logic        [BITMAP_STORED_W-1:0]                             stored;
+    logic        [   BITMAP_WORDS-1:0][rh_ram_pkg::ECC_CODE_W-1:0] stored_words;
+    logic                                                          word_corrected;
+    logic                                                          word_uncorrectable;
+    logic                                                          correctable_q;
+    logic                                                          uncorrectable_q;
+    logic                                                          unused_inject_taken;
+    logic        [                2:0]                             unused_read_flags;
+    logic                                                          unused_signals;
+
+    // Only the testbench drives the injection
+    assign bitmap_inject = '0;
+
+    for (genvar word = 0; word < BITMAP_WORDS; word++) begin : g_encode
+      rh_secded_enc u_enc (
+          .data    (bitmap_write_data[word*rh_ram_pkg::ECC_DATA_W+:rh_ram_pkg::ECC_DATA_W]),
+          .codeword(encoded[word*rh_ram_pkg::ECC_CODE_W+:rh_ram_pkg::ECC_CODE_W])
+      );
+    end
+
+    always_comb begin
+      inject_mask = '0;
+      inject_mask[rh_ram_pkg::INJECT_FIRST_BIT] = bitmap_inject.single_bit
+                                                  || bitmap_inject.double_bit;
+      inject_mask[rh_ram_pkg::INJECT_SECOND_BIT] = bitmap_inject.double_bit;
+    end
+
     rh_ram_1rw #(
-        .DATA_W(AXI_DATA_W),
+        .DATA_W(BITMAP_STORED_W),
         .DEPTH (BITMAP_LINES),
-        .MEMORY(MEM_BITMAP)
+        .MEMORY(MEM_BITMAP),
+        .ECC   (1'b0)
     ) u_bitmap (
         .clk               (clk),
         .rst_n             (rst_n),
         .req               (bitmap_write || bitmap_read),
         .write             (bitmap_write),
         .address           (bitmap_write ? bitmap_write_address : bitmap_read_address),
-        .write_data        (bitmap_write_data),
+        .write_data        (encoded ^ inject_mask),
         .inject            ('0),
         .inject_taken      (unused_inject_taken),
-        .read_valid        (bitmap_read_valid),
-        .read_data         (bitmap_read_data),
-        .read_correctable  (bitmap_correctable),
-        .read_uncorrectable(bitmap_uncorrectable)
+        .read_valid        (unused_read_flags[0]),
+        .read_data         (stored),
+        .read_correctable  (unused_read_flags[1]),
+        .read_uncorrectable(unused_read_flags[2])
     );
+
+    assign stored_words = stored;
+
+    rh_secded_dec u_dec (
+        .codeword     (stored_words[bitmap_word]),
+        .data         (bitmap_word_data),
+        .corrected    (word_corrected),
+        .uncorrectable(word_uncorrectable)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        correctable_q   <= 1'b0;
+        uncorrectable_q <= 1'b0;
+      end else begin
+        correctable_q   <= bitmap_word_check && word_corrected && !flush;
+        uncorrectable_q <= bitmap_word_check && word_uncorrectable && !flush;
+      end
+    end
+
+    assign bitmap_correctable   = correctable_q;
+    assign bitmap_uncorrectable = uncorrectable_q;
+    assign unused_signals       = ^{unused_inject_taken, unused_read_flags};
+
   end else begin : g_no_bitmap
     // The row identifier column ignores nulls, so its bitmap lines are dropped.
     logic unused_bitmap;
     assign unused_bitmap = ^{bitmap_write, bitmap_write_address, bitmap_write_data, bitmap_read,
-                             bitmap_read_address};
-    assign unused_inject_taken = 1'b0;
-    assign bitmap_read_valid = 1'b0;
-    assign bitmap_read_data = '0;
+                             bitmap_read_address, bitmap_word, bitmap_word_check};
+    assign bitmap_word_data = '0;
     assign bitmap_correctable = 1'b0;
     assign bitmap_uncorrectable = 1'b0;
   end
@@ -235,7 +305,9 @@ module rh_page_column
       .page_address       (unpack_page_address),
       .bitmap_read        (bitmap_read),
       .bitmap_read_address(bitmap_read_address),
-      .bitmap_read_data   (bitmap_read_data),
+      .bitmap_word        (bitmap_word),
+      .bitmap_word_check  (bitmap_word_check),
+      .bitmap_word_data   (bitmap_word_data),
       .out_valid          (out_valid),
       .out_count          (out_count),
       .out_values         (out_values),
@@ -340,6 +412,6 @@ module rh_page_column
                  && !crc_busy && unpacker_idle && !error_q && !new_error;
 
   logic unused_signals;
-  assign unused_signals = ^{unused_inject_taken, bitmap_read_valid, info_count};
+  assign unused_signals = ^{info_count};
 
 endmodule

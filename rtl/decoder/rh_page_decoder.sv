@@ -2,9 +2,9 @@
 module rh_page_decoder
   import rh_pkg::*;
 #(
-    parameter int unsigned LINE_FIFO_DEPTH = 8,
-    parameter int unsigned BITMAP_LINES    = 64,
-    parameter int unsigned QUEUE_DEPTH     = 32
+    parameter int unsigned LINE_BUFFER_LINES = 16,
+    parameter int unsigned BITMAP_LINES      = 64,
+    parameter int unsigned QUEUE_DEPTH       = 32
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -31,6 +31,7 @@ module rh_page_decoder
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned LINE_COUNT_W = $clog2(LINE_BUFFER_LINES + 1);
   localparam int unsigned COLUMN_W = $clog2(NUM_COLUMNS);
   localparam int unsigned PORT_W = $clog2(NUM_DEC_PORTS);
   localparam int unsigned CHUNK_LINES_W = 31;  // lines per read command, at most 2^31
@@ -379,12 +380,58 @@ module rh_page_decoder
   logic  [NUM_COLUMNS-1:0]                          column_correctable;
   logic  [NUM_COLUMNS-1:0]                          column_uncorrectable;
 
+  // ==========================================================================
+  // LINE BUFFER
+  // ==========================================================================
+  logic  [NUM_COLUMNS-1:0]                          buffer_push;
+  logic  [NUM_COLUMNS-1:0]                          buffer_valid;
+  logic  [NUM_COLUMNS-1:0]                          buffer_ready;
+  line_t [NUM_COLUMNS-1:0]                          buffer_data;
+  logic  [NUM_COLUMNS-1:0][             31:0]       buffer_crc_term;
+  logic  [NUM_COLUMNS-1:0]                          buffer_error;
+  logic  [NUM_COLUMNS-1:0][ LINE_COUNT_W-1:0]       buffer_count;
+  logic                                             buffer_correctable;
+  logic                                             buffer_uncorrectable;
+  logic  [   COLUMN_W-1:0]                          buffer_ras_column;
+  logic  [NUM_COLUMNS-1:0]                          buffer_corrected_q;
+
+  rh_page_line_buffer #(
+      .COLUMN_LINES(LINE_BUFFER_LINES)
+  ) u_line_buffer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (column_flush),
+      .push_valid       (|buffer_push),
+      .push_column      (line_port_q[COLUMN_W-1:0]),
+      .push_data        (line_data_q),
+      .push_crc_term    (line_crc_term_q),
+      .pop_valid        (buffer_valid),
+      .pop_ready        (buffer_ready),
+      .pop_data         (buffer_data),
+      .pop_crc_term     (buffer_crc_term),
+      .pop_error        (buffer_error),
+      .count            (buffer_count),
+      .ras_correctable  (buffer_correctable),
+      .ras_uncorrectable(buffer_uncorrectable),
+      .ras_column       (buffer_ras_column)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_corrected_q <= '0;
+    end else if (column_start) begin
+      buffer_corrected_q <= '0;
+    end else if (buffer_correctable) begin
+      buffer_corrected_q[buffer_ras_column] <= 1'b1;
+    end
+  end
+
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_column
     rh_page_column #(
-        .LINE_FIFO_DEPTH(LINE_FIFO_DEPTH),
-        .BITMAP_LINES   (BITMAP_LINES),
-        .QUEUE_DEPTH    (QUEUE_DEPTH),
-        .NULL_BITMAP    (column != COL_ROWID)
+        .LINE_CAPACITY(LINE_BUFFER_LINES),
+        .BITMAP_LINES (BITMAP_LINES),
+        .QUEUE_DEPTH  (QUEUE_DEPTH),
+        .NULL_BITMAP  (column != COL_ROWID)
     ) u_column (
         .clk(clk),
         .rst_n(rst_n),
@@ -399,11 +446,16 @@ module rh_page_decoder
         .start_ignore_nulls(start_ignore_nulls[column]),
         .line_valid        (line_ours && (line_port_q[COLUMN_W-1:0] == COLUMN_W'(column))
                             && present_q[column]),
-        .line_data(line_data_q),
-        .line_crc_term(line_crc_term_q),
         .line_error(line_error_q),
         .line_poison(line_poison_q),
         .line_ready(column_line_ready[column]),
+        .buffer_push(buffer_push[column]),
+        .buffer_valid(buffer_valid[column]),
+        .buffer_ready(buffer_ready[column]),
+        .buffer_data(buffer_data[column]),
+        .buffer_crc_term(buffer_crc_term[column]),
+        .buffer_error(buffer_error[column]),
+        .buffer_count(buffer_count[column]),
         .pop_count(column_pop[column]),
         .pop_values(column_values[column]),
         .pop_nulls(column_nulls[column]),
@@ -568,7 +620,7 @@ module rh_page_decoder
       dec_seq_done.code <= (state_q == DEC_VERIFY) ? CC_DESC_ERROR
                            : (run_error ? run_error_code : CC_SUCCESS);
       dec_seq_done.flags <= '0;
-      dec_seq_done.flags[FLAG_CORRECTED] <= |(column_corrected & present_q);
+      dec_seq_done.flags[FLAG_CORRECTED] <= |((column_corrected | buffer_corrected_q) & present_q);
       dec_seq_done.rows_in <= (state_q == DEC_VERIFY) ? '0 : zip_rows;
       dec_seq_done.rows_out <= (state_q == DEC_VERIFY) ? '0 : zip_rows;
       dec_seq_done.error_address <= (state_q == DEC_VERIFY) ? desc_error_address
@@ -592,6 +644,20 @@ module rh_page_decoder
           dec_ras_event.memory <= MEM_BITMAP;
           dec_ras_event.address <= 24'(column);
         end
+      end
+      if (buffer_correctable) begin
+        dec_ras_event.valid <= 1'b1;
+        dec_ras_event.kind <= RAS_CORRECTABLE;
+        dec_ras_event.unit <= UNIT_DECODER;
+        dec_ras_event.memory <= MEM_FIFO;
+        dec_ras_event.address <= 24'(buffer_ras_column);
+      end
+      if (buffer_uncorrectable) begin
+        dec_ras_event.valid <= 1'b1;
+        dec_ras_event.kind <= RAS_UNCORRECTABLE;
+        dec_ras_event.unit <= UNIT_DECODER;
+        dec_ras_event.memory <= MEM_FIFO;
+        dec_ras_event.address <= 24'(buffer_ras_column);
       end
       for (int column = NUM_COLUMNS - 1; column >= 0; column--) begin
         if (column_parity[column] || column_queue_parity[column] ||

@@ -2,9 +2,10 @@
 module rh_page_parser
   import rh_pkg::*;
 #(
-    parameter int unsigned LINE_FIFO_DEPTH = 8,
+    parameter int unsigned LINE_CAPACITY = 16,  // lines the column's share of the line buffer holds
     parameter int unsigned BITMAP_LINES = 64,
-    localparam int unsigned BITMAP_ADDR_W = $clog2(BITMAP_LINES)
+    localparam int unsigned BITMAP_ADDR_W = $clog2(BITMAP_LINES),
+    localparam int unsigned LINE_COUNT_W = $clog2(LINE_CAPACITY + 1)
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -18,11 +19,17 @@ module rh_page_parser
     input  logic  [             63:0] start_lines,
     // Lines from the read engine
     input  logic                      line_valid,
-    input  line_t                     line_data,
-    input  logic  [             31:0] line_crc_term,
     input  logic                      line_error,
     input  logic                      line_poison,
     output logic                      line_ready,
+    // Line buffer
+    output logic                      buffer_push,
+    input  logic                      buffer_valid,
+    output logic                      buffer_ready,
+    input  line_t                     buffer_data,
+    input  logic  [             31:0] buffer_crc_term,
+    input  logic                      buffer_error,
+    input  logic  [ LINE_COUNT_W-1:0] buffer_count,
     // CRC feed
     output logic                      crc_valid,
     output logic                      crc_first,
@@ -57,7 +64,6 @@ module rh_page_parser
     output logic                      parity_error
 );
 
-  localparam int unsigned FIFO_COUNT_W = $clog2(LINE_FIFO_DEPTH + 1);
   localparam int unsigned INFO_DEPTH = 2;
   localparam int unsigned INFO_W = AXI_ADDR_W + 64 + 7 + 1;
   localparam int unsigned ROWS_PER_BITMAP_LINE_W = 9;
@@ -84,55 +90,19 @@ module rh_page_parser
   end
 
   // ==========================================================================
-  // LINE FIFO
+  // LINE BUFFER
   // ==========================================================================
-  // rh_fifo has no flush. After a flush the entries still held are counted as
-  // stale and popped without use ahead of any new line.
-  logic                     fifo_push_ready;
-  logic                     fifo_pop_valid;
-  logic                     fifo_pop_ready;
-  line_t                    fifo_data;
-  logic  [            31:0] fifo_crc_term;
-  logic  [FIFO_COUNT_W-1:0] fifo_count;
-  logic                     fifo_parity_error;
-  logic  [FIFO_COUNT_W-1:0] stale_count_q;
-  logic                     stale_head;
-  logic                     take;
+  logic line_ecc_error;
+  logic take;
 
-  rh_fifo #(
-      .WIDTH(AXI_DATA_W + 32),
-      .DEPTH(LINE_FIFO_DEPTH)
-  ) u_line_fifo (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid  (arrival_push),
-      .push_ready  (fifo_push_ready),
-      .push_data   ({line_crc_term, line_data}),
-      .pop_valid   (fifo_pop_valid),
-      .pop_ready   (fifo_pop_ready),
-      .pop_data    ({fifo_crc_term, fifo_data}),
-      .count       (fifo_count),
-      .parity_error(fifo_parity_error)
-  );
-
-  assign stale_head = (stale_count_q != '0);
-  assign fifo_pop_ready = stale_head || take;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stale_count_q <= '0;
-    end else if (flush) begin
-      stale_count_q <= fifo_count - FIFO_COUNT_W'(fifo_pop_valid && fifo_pop_ready)
-                       + FIFO_COUNT_W'(arrival_push && fifo_push_ready);
-    end else if (stale_head && fifo_pop_valid) begin
-      stale_count_q <= stale_count_q - 1'b1;
-    end
-  end
+  assign buffer_push = arrival_push;
+  assign buffer_ready = take;
+  assign line_ecc_error = take && buffer_error;
 
   // The read engine may deliver RD_DRAIN_SKID lines after ready falls. The
   // line in the decoder's input register is counted as held.
-  assign line_ready = ((fifo_count + FIFO_COUNT_W'(line_valid))
-                       <= FIFO_COUNT_W'(LINE_FIFO_DEPTH - RD_DRAIN_SKID));
+  assign line_ready = ((buffer_count + LINE_COUNT_W'(line_valid))
+                       <= LINE_COUNT_W'(LINE_CAPACITY - RD_DRAIN_SKID));
 
   // ==========================================================================
   // PAGE WALK
@@ -165,14 +135,14 @@ module rh_page_parser
   logic bitmap_clear;
   logic short_page;
 
-  assign header = page_header_t'(fifo_data);
+  assign header = page_header_t'(buffer_data);
   assign header_has_bitmap = header.page_flags[0];
   assign header_bitmap_lines = header_has_bitmap
       ? (32'(header.row_count[31:ROWS_PER_BITMAP_LINE_W])
          + 32'(header.row_count[ROWS_PER_BITMAP_LINE_W-1:0] != '0))
       : '0;
 
-  assign head_valid = fifo_pop_valid && !stale_head && (lines_left_q != '0);
+  assign head_valid = buffer_valid && (lines_left_q != '0);
   assign is_header = (walk_q == WALK_PAGES) && !page_open_q;
   assign is_trailer = (walk_q == WALK_PAGES) && page_open_q && (page_remaining_q == 32'd1);
   assign is_bitmap = (walk_q == WALK_PAGES) && page_open_q && !is_trailer && (bitmap_left_q != '0);
@@ -259,16 +229,16 @@ module rh_page_parser
   assign crc_valid = take && (walk_q == WALK_PAGES);
   assign crc_first = is_header;
   assign crc_check = is_trailer;
-  assign crc_term = fifo_crc_term;
-  assign crc_trailer = fifo_data[31:0];
+  assign crc_term = buffer_crc_term;
+  assign crc_trailer = buffer_data[31:0];
   assign crc_page_address = page_address_q;
 
   assign bitmap_write = take && is_bitmap;
   assign bitmap_address = bitmap_index_q;
-  assign bitmap_data = fifo_data;
+  assign bitmap_data = buffer_data;
 
   assign value_valid = head_valid && is_value;
-  assign value_data = fifo_data;
+  assign value_data = buffer_data;
   assign value_last = (walk_q == WALK_RAW) ? (lines_left_q == 64'd1) : (page_remaining_q == 32'd2);
 
   // ==========================================================================
@@ -492,7 +462,7 @@ module rh_page_parser
       error_valid = 1'b1;
       error_code = line_error ? CC_BUS_ERROR : CC_ECC_ERROR;
       error_address = arrival_address_q;
-    end else if ((fifo_parity_error && !stale_head) || (info_parity_error && !info_stale)) begin
+    end else if (line_ecc_error || (info_parity_error && !info_stale)) begin
       error_valid = 1'b1;
       error_code = CC_ECC_ERROR;
       error_address = line_address_q;
@@ -507,6 +477,6 @@ module rh_page_parser
     end
   end
 
-  assign parity_error = fifo_parity_error || info_parity_error;
+  assign parity_error = info_parity_error;
 
 endmodule

@@ -28,7 +28,9 @@ module rh_page_unpacker
     // Bitmap reads
     output logic                            bitmap_read,
     output logic  [BITMAP_ADDR_W-1:0]       bitmap_read_address,
-    input  line_t                           bitmap_read_data,
+    output logic  [              2:0]       bitmap_word,
+    output logic                            bitmap_word_check,
+    input  logic  [             63:0]       bitmap_word_data,
     // Values to the queue
     output logic                            out_valid,
     output logic  [              3:0]       out_count,
@@ -46,7 +48,6 @@ module rh_page_unpacker
   localparam int unsigned GROUP_W = 61;
   localparam int unsigned LANE_W = 3;
   localparam int unsigned BYTE_INDEX_W = 6;
-  localparam int unsigned NULL_SLOTS = 2;
   localparam int unsigned VALUE_W = 64;
 
   // ==========================================================================
@@ -112,31 +113,28 @@ module rh_page_unpacker
   // ==========================================================================
   // PAGE STATE
   // ==========================================================================
-  logic                    run_q;
-  logic                    signed_q;
-  logic                    ignore_nulls_q;
-  logic                    has_bitmap_q;
-  logic [             6:0] width_q;
-  logic [      STEP_W-1:0] step_q;
-  logic [     VALUE_W-1:0] value_mask_q;
-  logic [     GROUP_W-1:0] groups_q;
-  logic [      LANE_W-1:0] tail_q;
-  logic                    groups_zero_q;
-  logic                    groups_one_q;
-  logic [    OFFSET_W-1:0] offset_q;
-  logic [BYTE_INDEX_W-1:0] byte_index_q;
-  logic [ BITMAP_ADDR_W:0] bitmap_lines_q;
-  logic [ BITMAP_ADDR_W:0] bitmap_issued_q;
+  logic                     run_q;
+  logic                     signed_q;
+  logic                     ignore_nulls_q;
+  logic                     has_bitmap_q;
+  logic [              6:0] width_q;
+  logic [       STEP_W-1:0] step_q;
+  logic [      GROUP_W-1:0] groups_q;
+  logic [       LANE_W-1:0] tail_q;
+  logic                     groups_zero_q;
+  logic                     groups_one_q;
+  logic [     OFFSET_W-1:0] offset_q;
+  logic [ BYTE_INDEX_W-1:0] byte_index_q;
+  logic [BITMAP_ADDR_W-1:0] bitmap_line_q;
 
-  logic                    page_load;
-  logic                    page_skip;
-  logic                    emit;
-  logic                    emit_final;
-  logic [             3:0] emit_count;
-  logic [        STEP_W:0] offset_sum;
-  logic                    need_next;
-  logic                    null_ready;
-  logic                    credit_ok;
+  logic                     page_load;
+  logic                     page_skip;
+  logic                     emit;
+  logic                     emit_final;
+  logic [              3:0] emit_count;
+  logic [         STEP_W:0] offset_sum;
+  logic                     need_next;
+  logic                     credit_ok;
 
   // A page with no rows has no value lines and is retired without loading.
   assign page_skip = !run_q && info_valid && (info_rows == '0);
@@ -191,80 +189,45 @@ module rh_page_unpacker
       page_address <= info_address;
       width_q <= info_width;
       step_q <= STEP_W'(info_width);
-      value_mask_q <= (info_width >= 7'd64) ? '1 : ((VALUE_W'(1) << info_width) - 1'b1);
-      bitmap_lines_q <= (BITMAP_ADDR_W + 1)'(info_rows[31:9]) + (BITMAP_ADDR_W + 1)'(info_rows[8:0] != '0);
     end
   end
 
   // ==========================================================================
   // NULL BITMAP LINES
   // ==========================================================================
-  // Bitmap lines are read ahead into two slots. Reads return two cycles after
-  // issue; a flush drops the ones in flight by clearing their tags.
-  line_t       null_slot_q   [NULL_SLOTS];
-  logic        null_head_q;
-  logic        null_tail_q;
-  logic  [1:0] null_count_q;
-  logic  [1:0] read_tag_q;
-  logic  [1:0] null_inflight;
-  logic        null_pop;
-  logic        null_fill;
+  // The bitmap buffer output holds the line in use. The first line is read as
+  // the page loads and each next one with the emit that finishes the line
+  // before it, so the data is there for the following emit. Nothing writes
+  // the buffer while a page is unpacked, so the output stays put.
+  logic bitmap_next;
 
-  assign null_inflight = 2'(read_tag_q[0]) + 2'(read_tag_q[1]);
-  assign bitmap_read = run_q && has_bitmap_q && !flush
-                       && ((null_count_q + null_inflight) < 2'(NULL_SLOTS))
-                       && (bitmap_issued_q < bitmap_lines_q);
-  assign bitmap_read_address = bitmap_issued_q[BITMAP_ADDR_W-1:0];
-  assign null_fill = read_tag_q[1];
+  assign bitmap_next = emit && has_bitmap_q && !emit_final && (byte_index_q == '1);
+  assign bitmap_read = (page_load && info_bitmap) || bitmap_next;
+  assign bitmap_read_address = page_load ? '0 : bitmap_line_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_tag_q      <= '0;
-      null_head_q     <= 1'b0;
-      null_tail_q     <= 1'b0;
-      null_count_q    <= '0;
-      bitmap_issued_q <= '0;
-    end else if (flush) begin
-      read_tag_q   <= '0;
-      null_head_q  <= 1'b0;
-      null_tail_q  <= 1'b0;
-      null_count_q <= '0;
-    end else begin
-      read_tag_q   <= {read_tag_q[0], bitmap_read};
-      null_count_q <= null_count_q + 2'(null_fill) - 2'(null_pop);
-      if (null_fill) begin
-        null_tail_q <= !null_tail_q;
-      end
-      if (null_pop) begin
-        null_head_q <= !null_head_q;
-      end
-      if (page_load) begin
-        bitmap_issued_q <= '0;
-      end else if (bitmap_read) begin
-        bitmap_issued_q <= bitmap_issued_q + 1'b1;
-      end
+      bitmap_line_q <= '0;
+    end else if (page_load) begin
+      bitmap_line_q <= '0;
+    end else if (bitmap_next) begin
+      bitmap_line_q <= bitmap_line_q + 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (null_fill) begin
-      null_slot_q[null_tail_q] <= bitmap_read_data;
-    end
-  end
-
-  assign null_ready = !has_bitmap_q || (null_count_q != '0);
-  assign null_pop   = emit && has_bitmap_q && (emit_final || (byte_index_q == '1));
+  // Each 64-bit word is checked once, when its first byte is used
+  assign bitmap_word = byte_index_q[5:3];
+  assign bitmap_word_check = emit && has_bitmap_q && (byte_index_q[2:0] == '0);
 
   // ==========================================================================
   // EMIT
   // ==========================================================================
-  logic  [ QUEUE_COUNT_W:0] reserved;
-  logic                     extract_valid_q;
-  logic  [             3:0] extract_count_q;
-  line_t                    extract_line_q;
-  logic  [   ROW_LANES-1:0] extract_nulls_q;
+  logic  [ QUEUE_COUNT_W:0] credit_limit;
+  logic                     split_valid_q;
+  logic  [             3:0] split_count_q;
   logic  [             7:0] null_byte;
   logic  [2*AXI_DATA_W-1:0] window_bits;
+  line_t                    window_aligned;
 
   // A group of eight values spans eight widths of bits, a whole number of
   // bytes, so the offset and the window shift count bytes.
@@ -275,11 +238,15 @@ module rh_page_unpacker
   // The final group may cross into the next line unless this one is the last.
   assign need_next = emit_final ? !current_last : (offset_sum > (STEP_W + 1)'(LINE_BYTES));
 
-  assign reserved = (QUEUE_COUNT_W + 1)'(queue_count)
-                    + (QUEUE_COUNT_W + 1)'(extract_valid_q ? extract_count_q : 4'd0);
-  assign credit_ok = (reserved <= (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH - ROW_LANES));
+  // The group in flight is counted as a full one, which keeps the add out of
+  // the emit path. The queue then still holds the residue of a page's final
+  // group (up to 7 values) beside two full groups, so the rate holds.
+  assign credit_limit = split_valid_q ? (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH - 2 * ROW_LANES)
+                                      : (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH - ROW_LANES);
 
-  assign emit = run_q && current_valid && (!need_next || next_valid) && null_ready && credit_ok;
+  assign credit_ok = ((QUEUE_COUNT_W + 1)'(queue_count) <= credit_limit);
+
+  assign emit = run_q && current_valid && (!need_next || next_valid) && credit_ok;
 
   always_comb begin
     window_pop = 2'd0;
@@ -295,50 +262,115 @@ module rh_page_unpacker
   assign info_pop = page_skip || (emit && emit_final);
 
   assign window_bits = {next_line, current_line};
-  assign null_byte = null_slot_q[null_head_q][byte_index_q*8+:8];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      extract_valid_q <= 1'b0;
-    end else if (flush) begin
-      extract_valid_q <= 1'b0;
-    end else begin
-      extract_valid_q <= emit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (emit) begin
-      extract_count_q <= emit_count;
-      extract_line_q  <= AXI_DATA_W'(window_bits >> {offset_q, 3'b000});
-      extract_nulls_q <= (has_bitmap_q && !ignore_nulls_q) ? null_byte : '0;
-    end
-  end
+  rh_page_shift_right #(
+      .IN_W    (2 * AXI_DATA_W),
+      .OUT_W   (AXI_DATA_W),
+      .AMOUNT_W(OFFSET_W),
+      .STEP    (8)
+  ) u_window_shift (
+      .data   (window_bits),
+      .amount (offset_q),
+      .shifted(window_aligned)
+  );
+  assign null_byte = bitmap_word_data[byte_index_q[2:0]*8+:8];
 
   // ==========================================================================
-  // EXTRACT AND NORMALIZE
+  // LANE SPLIT
   // ==========================================================================
-  // Lane k starts k widths into the line. The lanes are split off in three
-  // levels, by four widths, then two, then one, so the shifters narrow at each
-  // level instead of each lane shifting the whole line.
+  // Lane k starts k widths into the aligned group. The lanes are split off in
+  // three levels, by four widths, then two, then one, so the shifters narrow
+  // at each level instead of each lane shifting the whole line. The first two
+  // levels follow the window shift in the emit cycle, and the last one goes
+  // with the normalize after the register. The width goes along because the
+  // next page may load meanwhile.
   logic [1:0][4*VALUE_W-1:0] by_four;
   logic [3:0][2*VALUE_W-1:0] by_two;
+  logic [3:0][2*VALUE_W-1:0] split_q;
+  logic [ROW_LANES-1:0] split_nulls_q;
+  logic [6:0] split_width_q;
   logic [ROW_LANES-1:0][VALUE_W-1:0] by_one;
 
   if (ROW_LANES != 8) begin : g_bad_lanes
     $error("rh_page_unpacker: the lane split is built for eight lanes");
   end
 
-  always_comb begin
-    by_four[0] = extract_line_q[4*VALUE_W-1:0];
-    by_four[1] = (4 * VALUE_W)'(extract_line_q >> {width_q, 2'b00});
-    for (int half = 0; half < 2; half++) begin
-      by_two[2*half]   = by_four[half][2*VALUE_W-1:0];
-      by_two[2*half+1] = (2 * VALUE_W)'(by_four[half] >> {width_q, 1'b0});
+  assign by_four[0] = window_aligned[4*VALUE_W-1:0];
+
+  rh_page_shift_right #(
+      .IN_W    (AXI_DATA_W),
+      .OUT_W   (4 * VALUE_W),
+      .AMOUNT_W(7),
+      .STEP    (4)
+  ) u_by_four (
+      .data   (window_aligned),
+      .amount (width_q),
+      .shifted(by_four[1])
+  );
+
+  for (genvar half = 0; half < 2; half++) begin : g_by_two
+    assign by_two[2*half] = by_four[half][2*VALUE_W-1:0];
+
+    rh_page_shift_right #(
+        .IN_W    (4 * VALUE_W),
+        .OUT_W   (2 * VALUE_W),
+        .AMOUNT_W(7),
+        .STEP    (2)
+    ) u_shift (
+        .data   (by_four[half]),
+        .amount (width_q),
+        .shifted(by_two[2*half+1])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_valid_q <= 1'b0;
+    end else if (flush) begin
+      split_valid_q <= 1'b0;
+    end else begin
+      split_valid_q <= emit;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      split_q       <= by_two;
+      split_count_q <= emit_count;
+      split_nulls_q <= (has_bitmap_q && !ignore_nulls_q) ? null_byte : '0;
+      split_width_q <= width_q;
+    end
+  end
+
+  // ==========================================================================
+  // NORMALIZE
+  // ==========================================================================
+  logic [VALUE_W-1:0] split_mask;
+
+  assign split_mask = (split_width_q >= 7'd64) ? '1 : ((VALUE_W'(1) << split_width_q) - 1'b1);
+
+  for (genvar quarter = 0; quarter < 4; quarter++) begin : g_by_one
+    assign by_one[2*quarter] = split_q[quarter][VALUE_W-1:0];
+
+    rh_page_shift_right #(
+        .IN_W    (2 * VALUE_W),
+        .OUT_W   (VALUE_W),
+        .AMOUNT_W(7),
+        .STEP    (1)
+    ) u_shift (
+        .data   (split_q[quarter]),
+        .amount (split_width_q),
+        .shifted(by_one[2*quarter+1])
+    );
+  end
+
+  // The sign bits are picked from the register, beside the last shift
+  logic [ROW_LANES-1:0] sign_bits;
+
+  always_comb begin
     for (int quarter = 0; quarter < 4; quarter++) begin
-      by_one[2*quarter]   = by_two[quarter][VALUE_W-1:0];
-      by_one[2*quarter+1] = VALUE_W'(by_two[quarter] >> width_q);
+      sign_bits[2*quarter]   = split_q[quarter][7'(split_width_q-1'b1)];
+      sign_bits[2*quarter+1] = split_q[quarter][7'({split_width_q, 1'b0}-1'b1)];
     end
   end
 
@@ -347,21 +379,21 @@ module rh_page_unpacker
       logic [VALUE_W-1:0] raw;
       logic               sign;
       raw = by_one[lane];
-      sign = raw[6'(width_q-1'b1)];
-      out_values[lane] = raw & value_mask_q;
+      sign = sign_bits[lane];
+      out_values[lane] = raw & split_mask;
       if (signed_q) begin
         if (sign) begin
-          out_values[lane] = out_values[lane] | ~value_mask_q;
+          out_values[lane] = out_values[lane] | ~split_mask;
         end
         out_values[lane][VALUE_W-1] = !out_values[lane][VALUE_W-1];
       end
-      out_nulls[lane] = extract_nulls_q[lane] && (4'(lane) < extract_count_q);
+      out_nulls[lane] = split_nulls_q[lane] && (4'(lane) < split_count_q);
     end
   end
 
-  assign out_valid = extract_valid_q;
-  assign out_count = extract_count_q;
+  assign out_valid = split_valid_q;
+  assign out_count = split_count_q;
 
-  assign idle = !run_q && !extract_valid_q && !info_valid && (window_count_q == '0);
+  assign idle = !run_q && !split_valid_q && !info_valid && (window_count_q == '0);
 
 endmodule

@@ -54,8 +54,30 @@ module rh_page_value_queue
   // BANKS
   // ==========================================================================
   // Value i of a push goes to bank (write pointer + i) mod 8, so every bank
-  // takes at most one value a cycle.
+  // takes at most one value a cycle. The lanes are rotated onto the banks in
+  // three mux levels, and rotated back the same way on the read side.
+  logic [ROW_LANES-1:0][ENTRY_W-1:0] push_entries;
+  logic [ROW_LANES-1:0][ENTRY_W-1:0] bank_write;
   logic [ROW_LANES-1:0][ENTRY_W-1:0] bank_read;
+  logic [ROW_LANES-1:0][ENTRY_W-1:0] popped;
+
+  always_comb begin
+    for (int lane = 0; lane < ROW_LANES; lane++) begin
+      push_entries[lane] = {
+        ^{push_nulls[lane], push_values[lane]}, push_nulls[lane], push_values[lane]
+      };
+    end
+    bank_write = push_entries;
+    for (int level = 0; level < LANE_W; level++) begin
+      logic [ROW_LANES-1:0][ENTRY_W-1:0] shifted;
+      for (int bank = 0; bank < ROW_LANES; bank++) begin
+        shifted[bank] = bank_write[LANE_W'(bank-(1<<level))];
+      end
+      if (write_pointer_q[level]) begin
+        bank_write = shifted;
+      end
+    end
+  end
 
   for (genvar bank = 0; bank < ROW_LANES; bank++) begin : g_bank
     logic [ENTRY_W-1:0] entry_q  [ROWS];
@@ -70,9 +92,7 @@ module rh_page_value_queue
 
     always_ff @(posedge clk) begin
       if (write) begin
-        entry_q[row] <= {
-          ^{push_nulls[lane], push_values[lane]}, push_nulls[lane], push_values[lane]
-        };
+        entry_q[row] <= bank_write[bank];
       end
     end
 
@@ -84,12 +104,20 @@ module rh_page_value_queue
   end
 
   always_comb begin
+    popped = bank_read;
+    for (int level = 0; level < LANE_W; level++) begin
+      logic [ROW_LANES-1:0][ENTRY_W-1:0] shifted;
+      for (int lane = 0; lane < ROW_LANES; lane++) begin
+        shifted[lane] = popped[LANE_W'(lane+(1<<level))];
+      end
+      if (read_pointer_q[level]) begin
+        popped = shifted;
+      end
+    end
     parity_error = 1'b0;
     for (int lane = 0; lane < ROW_LANES; lane++) begin
-      logic [LANE_W-1:0] bank;
-      bank = LANE_W'(lane) + read_pointer_q[LANE_W-1:0];
-      {pop_nulls[lane], pop_values[lane]} = bank_read[bank][ENTRY_W-2:0];
-      if ((4'(lane) < pop_count) && (^bank_read[bank])) begin
+      {pop_nulls[lane], pop_values[lane]} = popped[lane][ENTRY_W-2:0];
+      if ((4'(lane) < pop_count) && (^popped[lane])) begin
         parity_error = 1'b1;
       end
     end

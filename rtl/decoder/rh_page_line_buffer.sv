@@ -1,0 +1,241 @@
+// Line buffer of one side's columns: one register-file RAM and a short prefetch per column.
+module rh_page_line_buffer
+  import rh_pkg::*;
+#(
+    parameter int unsigned COLUMN_LINES = 16,  // RAM lines held for each column
+    localparam int unsigned COLUMN_W = $clog2(NUM_COLUMNS),
+    localparam int unsigned COUNT_W = $clog2(COLUMN_LINES + 1)
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 flush,
+    // Lines in
+    input  logic                                 push_valid,
+    input  logic  [   COLUMN_W-1:0]              push_column,
+    input  line_t                                push_data,
+    input  logic  [           31:0]              push_crc_term,
+    // Lines out
+    output logic  [NUM_COLUMNS-1:0]              pop_valid,
+    input  logic  [NUM_COLUMNS-1:0]              pop_ready,
+    output line_t [NUM_COLUMNS-1:0]              pop_data,
+    output logic  [NUM_COLUMNS-1:0][       31:0] pop_crc_term,
+    output logic  [NUM_COLUMNS-1:0]              pop_error,          // head line failed its ECC
+    output logic  [NUM_COLUMNS-1:0][COUNT_W-1:0] count,
+    // RAS
+    output logic                                 ras_correctable,
+    output logic                                 ras_uncorrectable,
+    output logic  [   COLUMN_W-1:0]              ras_column
+);
+
+  localparam int unsigned PREFETCH_LINES = 3;
+  localparam int unsigned PREFETCH_W = 2;
+  localparam int unsigned SLOT_W = $clog2(COLUMN_LINES);
+  localparam int unsigned RAM_DEPTH = NUM_COLUMNS * COLUMN_LINES;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned ENTRY_W = AXI_DATA_W + 32;
+  localparam int unsigned RAM_DATA_W = AXI_DATA_W + 64;  // whole ECC words, the top 32 bits unused
+
+  if ((1 << SLOT_W) != COLUMN_LINES) begin : g_bad_lines
+    $error("rh_page_line_buffer: COLUMN_LINES must be a power of two");
+  end
+
+  // ==========================================================================
+  // RAM
+  // ==========================================================================
+  logic                                ram_read;
+  logic [ RAM_ADDR_W-1:0]              ram_read_address;
+  logic [ RAM_ADDR_W-1:0]              ram_write_address;
+  logic                                ram_read_valid;
+  logic [ RAM_DATA_W-1:0]              ram_read_data;
+  logic                                ram_correctable;
+  logic                                ram_uncorrectable;
+  logic                                unused_inject_taken;
+  logic                                push;
+
+  logic [NUM_COLUMNS-1:0][ SLOT_W-1:0] write_slot_q;
+  logic [NUM_COLUMNS-1:0][ SLOT_W-1:0] read_slot_q;
+  logic [NUM_COLUMNS-1:0][COUNT_W-1:0] stored_q;  // lines in the RAM, not yet read
+  logic [   COLUMN_W-1:0]              read_column;
+
+  assign push = push_valid && !flush;
+  assign ram_write_address = {push_column, write_slot_q[push_column]};
+  assign ram_read_address = {read_column, read_slot_q[read_column]};
+
+  rh_ram_1r1w #(
+      .DATA_W(RAM_DATA_W),
+      .DEPTH (RAM_DEPTH),
+      .MEMORY(MEM_FIFO)
+  ) u_ram (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .write_enable      (push),
+      .write_address     (ram_write_address),
+      .write_data        (RAM_DATA_W'({push_crc_term, push_data})),
+      .inject            ('0),
+      .inject_taken      (unused_inject_taken),
+      .read_enable       (ram_read),
+      .read_address      (ram_read_address),
+      .read_valid        (ram_read_valid),
+      .read_data         (ram_read_data),
+      .read_correctable  (ram_correctable),
+      .read_uncorrectable(ram_uncorrectable)
+  );
+
+  // ==========================================================================
+  // READ ISSUE
+  // ==========================================================================
+  // One RAM read a cycle goes to the columns in turn. A column is served while
+  // its prefetch slots, counting reads still in flight, have room.
+  logic [NUM_COLUMNS-1:0]                 eligible;
+  logic [NUM_COLUMNS-1:0][PREFETCH_W-1:0] held;
+  logic [NUM_COLUMNS-1:0][PREFETCH_W-1:0] inflight;
+  logic [   COLUMN_W-1:0]                 last_column_q;
+  logic                                   read_valid_s1;
+  logic [   COLUMN_W-1:0]                 read_column_s1;
+  logic                                   read_valid_s2;
+  logic [   COLUMN_W-1:0]                 read_column_s2;
+
+  always_comb begin
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      inflight[column] = PREFETCH_W'(read_valid_s1 && (read_column_s1 == COLUMN_W'(column)))
+          + PREFETCH_W'(read_valid_s2 && (read_column_s2 == COLUMN_W'(column)));
+      eligible[column] = (stored_q[column] != '0)
+          && ((3'(held[column]) + 3'(inflight[column])) < 3'(PREFETCH_LINES));
+    end
+  end
+
+  // Round robin from the column after the last one served
+  always_comb begin
+    ram_read = 1'b0;
+    read_column = last_column_q;
+    for (int step = NUM_COLUMNS; step >= 1; step--) begin
+      logic [COLUMN_W-1:0] candidate;
+      candidate = last_column_q + COLUMN_W'(step);
+      if (eligible[candidate]) begin
+        ram_read = !flush;
+        read_column = candidate;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_column_q  <= '0;
+      read_valid_s1  <= 1'b0;
+      read_valid_s2  <= 1'b0;
+      read_column_s1 <= '0;
+      read_column_s2 <= '0;
+    end else begin
+      if (ram_read) begin
+        last_column_q <= read_column;
+      end
+      read_valid_s1  <= ram_read;
+      read_valid_s2  <= read_valid_s1 && !flush;
+      read_column_s1 <= read_column;
+      read_column_s2 <= read_column_s1;
+    end
+  end
+
+  // ==========================================================================
+  // RAM POINTERS
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_slot_q <= '0;
+      read_slot_q  <= '0;
+      stored_q     <= '0;
+    end else if (flush) begin
+      write_slot_q <= '0;
+      read_slot_q  <= '0;
+      stored_q     <= '0;
+    end else begin
+      for (int column = 0; column < NUM_COLUMNS; column++) begin
+        logic write_here;
+        logic read_here;
+        write_here = push && (push_column == COLUMN_W'(column));
+        read_here  = ram_read && (read_column == COLUMN_W'(column));
+        if (write_here) begin
+          write_slot_q[column] <= write_slot_q[column] + 1'b1;
+        end
+        if (read_here) begin
+          read_slot_q[column] <= read_slot_q[column] + 1'b1;
+        end
+        stored_q[column] <= stored_q[column] + COUNT_W'(write_here) - COUNT_W'(read_here);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // PREFETCH
+  // ==========================================================================
+  // The RAM output goes straight to an empty column's head, so a column
+  // streams one line a cycle with three slots.
+  line_t        ram_line;
+  logic  [31:0] ram_crc_term;
+
+  assign ram_line = ram_read_data[AXI_DATA_W-1:0];
+  assign ram_crc_term = ram_read_data[AXI_DATA_W+:32];
+
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_prefetch
+    logic [ENTRY_W:0] slot_q[PREFETCH_LINES];  // ECC failure in the top bit
+    logic [PREFETCH_W-1:0] head_q;
+    logic [PREFETCH_W-1:0] tail_q;
+    logic [PREFETCH_W-1:0] held_q;
+    logic [ENTRY_W:0] head_entry;
+    logic arriving;
+    logic bypass;
+    logic pop;
+    logic fill;
+
+    assign arriving = read_valid_s2 && (read_column_s2 == COLUMN_W'(column));
+    assign held[column] = held_q;
+    assign bypass = (held_q == '0);
+    assign head_entry = bypass ? {ram_uncorrectable, ram_crc_term, ram_line} : slot_q[head_q];
+    assign pop_valid[column] = !bypass || arriving;
+    assign pop = pop_valid[column] && pop_ready[column];
+    assign fill = arriving && !(bypass && pop);
+
+    assign pop_data[column] = head_entry[AXI_DATA_W-1:0];
+    assign pop_crc_term[column] = head_entry[AXI_DATA_W+:32];
+    assign pop_error[column] = head_entry[ENTRY_W];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q <= '0;
+        tail_q <= '0;
+        held_q <= '0;
+      end else if (flush) begin
+        head_q <= '0;
+        tail_q <= '0;
+        held_q <= '0;
+      end else begin
+        if (fill) begin
+          tail_q <= (tail_q == PREFETCH_W'(PREFETCH_LINES - 1)) ? '0 : tail_q + 1'b1;
+        end
+        if (pop && !bypass) begin
+          head_q <= (head_q == PREFETCH_W'(PREFETCH_LINES - 1)) ? '0 : head_q + 1'b1;
+        end
+        held_q <= held_q + PREFETCH_W'(fill) - PREFETCH_W'(pop && !bypass);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fill) begin
+        slot_q[tail_q] <= {ram_uncorrectable, ram_crc_term, ram_line};
+      end
+    end
+
+    assign count[column] = stored_q[column] + COUNT_W'(inflight[column]) + COUNT_W'(held_q);
+  end
+
+  // ==========================================================================
+  // RAS
+  // ==========================================================================
+  assign ras_correctable = read_valid_s2 && ram_correctable;
+  assign ras_uncorrectable = read_valid_s2 && ram_uncorrectable;
+  assign ras_column = read_column_s2;
+
+  logic unused_signals;
+  assign unused_signals = ^{unused_inject_taken, ram_read_valid, ram_read_data[RAM_DATA_W-1:ENTRY_W]};
+
+endmodule
