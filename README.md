@@ -127,7 +127,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each uni
 | `rh_ras` | 1,960 | 2,123 | 437 | 0 | -4.1 (counter clear input) | +82.9 | `make synth SYNTH_TOP=rh_ras` |
 | `rh_partitioner`, `rh_sort_unit`, `rh_recovery_controller` and `rh_qae` | | | | | not finished in this release (`rh_partitioner` was stopped in technology mapping after 40 minutes, the others were not started) | | `make synth` |
 
-The page decoder is the largest unit. Nearly all of its flip-flops hold lines and values: 17,440 in the four columns' line FIFOs, 12,224 in the unpackers, 8,416 in the value queues and 3,685 in the zipper. Counted by operator width before mapping, most of its logic is in the unpackers' window shifters and lane splits and in the SECDED decoders of the bitmap buffers. The reasons and the cuts not yet made are in the verification plan (Known issues).
+The page decoder is the largest unit. Its lines wait in one SECDED register-file RAM shared by the four columns, with three prefetch lines per column, its null bitmaps are checked one 64-bit word at a time as the unpacker uses them, and its window shift and lane split are built largest step first. Its row in the table is from before these changes, which were not synthesized in this release (Known issues in the verification plan).
 
 ## Known issues
 
@@ -136,7 +136,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - Resets in mid-traffic can hang the engine. A ring reset in mid-PARTITION never ends (`top.partition_errors`), a soft reset under FILTER, PARTITION and join traffic never ends (`top.reset_first_cycle_soft`), and the mixed runs with reset events stop completing after the reset (`top.mix_*` except `mix_reset_rst_n` and `mix_fault_isolation`). The causes were not found.
 - Recovery's sort-merge fallback past depth 3 is not built, so such a PROBE fails with UNSUPPORTED (`top.recovery_smj_fallback`). The recovery controller was not synthesized.
 - Missed rates: the last merge pass at the top level reaches 2.86 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.58 and 3.62 records per cycle and the filter 5.64 rows per cycle, against 4 and 8.
-- 600 MHz is not shown for the whole design. After buffering, the page decoder, the hash table outside its banks, the filter unit, the front end and the RAS unit still fail, the partitioner, sort unit, recovery controller and the whole design were not timed, and no layout was run. The page decoder (431,567 cells) was not cut down.
+- 600 MHz is not shown for the whole design. After buffering, the page decoder, the hash table outside its banks, the filter unit, the front end and the RAS unit still fail, the partitioner, sort unit, recovery controller and the whole design were not timed, and no layout was run. The page decoder was cut down but not synthesized again.
 - The scrubber walks the hash table banks only, and some FIFO parity errors are logged without failing the job that consumes the data.
 - CI took 2,749 s (about 46 minutes) for its make targets on this machine (`.ci/run`, with the mutants), against the aim of ten minutes for the test targets and half an hour once the mutants join. The top-level bench's C++ compile and its long runs take most of it.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
