@@ -118,7 +118,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each uni
 | `rh_job_frontend` | 52,736 | 58,561 | 9,737 | 0 | -58.6 (ring configuration and ring reset inputs), +119.2 between flops | +67.2 | `make synth SYNTH_TOP=rh_job_frontend` |
 | `rh_job_sequencer` | 26,260 | 29,012 | 5,377 | 19 | +593.0 | +80.5 | `make synth SYNTH_TOP=rh_job_sequencer` |
 | `rh_read_engine` | 98,544 | 113,272 | 16,492 | 72 | +0.5 | +75.6 | `make synth SYNTH_TOP=rh_read_engine` |
-| `rh_page_decoder` | 306,798 | 349,617 after `repair_design` | 35,449 | 74 | -893.7 after `repair_design` (value queue entry parity), `repair_timing` not finished | not measured | `make synth SYNTH_TOP=rh_page_decoder` |
+| `rh_page_decoder` | 306,798 | 349,735 | 35,449 | 74 | -592.6 (value queue entry parity, after the last lane split level and the normalize) | +69.7 | `make synth SYNTH_TOP=rh_page_decoder` |
 | `rh_hash_unit` | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 | `make synth SYNTH_TOP=rh_hash_unit` |
 | `rh_table_bank`, one of 16 | 118,300 | 132,745 | not counted | 42 | +0.3 | not measured | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_hash_table` without its banks | 502,009 | not counted | 61,921 | 0 | -809.6 (retirement ready into the bank result queues, then their parity flag into the error capture) | not measured | `make synth SYNTH_TOP=rh_hash_table` |
@@ -136,7 +136,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - Resets in mid-traffic can hang the engine. A ring reset in mid-PARTITION never ends (`top.partition_errors`), a soft reset under FILTER, PARTITION and join traffic never ends (`top.reset_first_cycle_soft`), and the mixed runs with reset events stop completing after the reset (`top.mix_*` except `mix_reset_rst_n` and `mix_fault_isolation`). The causes were not found.
 - Recovery's sort-merge fallback past depth 3 is not built, so such a PROBE fails with UNSUPPORTED (`top.recovery_smj_fallback`). The recovery controller was not synthesized.
 - Missed rates: the last merge pass at the top level reaches 2.86 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.58 and 3.62 records per cycle and the filter 5.64 rows per cycle, against 4 and 8.
-- 600 MHz is not shown for the whole design. After buffering, the page decoder, the hash table outside its banks, the filter unit, the front end and the RAS unit still fail, the partitioner, sort unit, recovery controller and the whole design were not timed, and no layout was run. The page decoder is 306,798 cells and fails by 893.7 ps after `repair_design`.
+- 600 MHz is not shown for the whole design. After buffering, the page decoder, the hash table outside its banks, the filter unit, the front end and the RAS unit still fail, the partitioner, sort unit, recovery controller and the whole design were not timed, and no layout was run. The page decoder is 306,798 cells and fails by 592.6 ps.
 - The scrubber walks the hash table banks only, and some FIFO parity errors are logged without failing the job that consumes the data.
 - CI took 2,749 s (about 46 minutes) for its make targets on this machine (`.ci/run`, with the mutants), against the aim of ten minutes for the test targets and half an hour once the mutants join. The top-level bench's C++ compile and its long runs take most of it.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
