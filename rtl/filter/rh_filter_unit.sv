@@ -47,12 +47,7 @@ module rh_filter_unit
   localparam int unsigned STREAM_RECORDS = 0;
   localparam int unsigned STREAM_NULLS = 1;
   localparam int unsigned COUNT_W = $clog2(ROW_LANES + 1);
-  localparam int unsigned ROWS_W = 48;
-  localparam int unsigned WORD_BITS = 64;
-  localparam int unsigned ONE_KEY_WORDS = RECORD1_BYTES / 8;
-  localparam int unsigned TWO_KEY_WORDS = RECORD2_BYTES / 8;
-  localparam int unsigned ONE_KEY_CHUNK = LINE_BYTES / RECORD1_BYTES;  // 4 records per beat
-  localparam int unsigned TWO_KEY_CHUNK = LINE_BYTES / RECORD2_BYTES;  // 2 records per beat
+  localparam int unsigned HALF_ROWS_W = 24;  // row counts are 48 bits
 
   typedef enum logic [2:0] {
     FILTER_IDLE   = 3'd0,
@@ -168,138 +163,75 @@ module rh_filter_unit
   );
 
   // ==========================================================================
-  // RECORD CHUNKS
+  // COMPACTION
   // ==========================================================================
-  // Each cycle the first selected lanes still left in the beat leave as one
-  // stream beat of up to 64 bytes, with their null bytes on stream 1.
-  logic [ROW_LANES-1:0] remaining_q;
-  logic                 beat_started_q;
-  logic [ROW_LANES-1:0] remaining;
-  logic [ROW_LANES-1:0] chunk_lanes;
-  logic [  COUNT_W-1:0] chunk_count;
-  logic [ROW_LANES-1:0][COUNT_W-1:0] lane_rank;
-  logic                 chunk_valid;
-  logic                 chunk_take;
-  logic                 beat_done;
-  logic                 bitmap_take_ready;
-  logic                 bitmap_taken_q;
-  logic                 bitmap_ok;
-  logic [NUM_WR_STREAMS-1:0] stream_taken_q;
+  logic                      compact_ready;
+  logic                      compact_empty;
+  logic                      bitmap_take_ready;
+  logic                      eval_take;
+  logic                      rows_done;
+  logic                      drain;
   logic [NUM_WR_STREAMS-1:0] stream_needs;
-  logic                 poison_q;
-  logic [ROWS_W-1:0]    rows_in_q;
-  logic [ROWS_W-1:0]    rows_out_q;
-  logic [  COUNT_W-1:0] chunk_limit;
-  line_t                record_data;
-  line_t                null_data;
+  logic [NUM_WR_STREAMS-1:0] stream_taken_q;
+  logic [NUM_WR_STREAMS-1:0] data_valid;
+  logic [NUM_WR_STREAMS-1:0] close_valid;
+  wr_bytes_t [NUM_WR_STREAMS-1:0] data_bytes;
 
-  assign remaining   = beat_started_q ? remaining_q : eval_select;
-  assign chunk_limit = two_keys ? COUNT_W'(TWO_KEY_CHUNK) : COUNT_W'(ONE_KEY_CHUNK);
+  // The bitmap and the compaction take each beat in the same cycle.
+  assign eval_ready = rows_open && compact_ready && bitmap_take_ready;
+  assign eval_take  = eval_valid && eval_ready;
+  assign rows_done  = state_q == FILTER_CLOSE;
+  assign drain      = rows_done;
 
-  always_comb begin
-    chunk_lanes = '0;
-    chunk_count = '0;
-    for (int lane = 0; lane < ROW_LANES; lane++) begin
-      lane_rank[lane] = '0;
-      for (int lower = 0; lower < lane; lower++) begin
-        lane_rank[lane] = lane_rank[lane] + COUNT_W'(remaining[lower]);
-      end
-      if (remaining[lane] && (lane_rank[lane] < chunk_limit)) begin
-        chunk_lanes[lane] = 1'b1;
-        chunk_count = chunk_count + 1'b1;
-      end
-    end
-  end
+  rh_filter_compact u_compact (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (accept || seq_filter_abort),
+      .two_keys    (two_keys),
+      .with_nulls  (with_nulls),
+      .in_valid    (eval_valid && rows_open && bitmap_take_ready),
+      .in_ready    (compact_ready),
+      .in_beat     (eval_beat),
+      .in_select   (eval_select),
+      .drain       (drain),
+      .empty       (compact_empty),
+      .record_valid(data_valid[STREAM_RECORDS]),
+      .record_ready(wr_filter_ready[STREAM_RECORDS]),
+      .record_bytes(data_bytes[STREAM_RECORDS]),
+      .null_valid  (data_valid[STREAM_NULLS]),
+      .null_ready  (wr_filter_ready[STREAM_NULLS]),
+      .null_bytes  (data_bytes[STREAM_NULLS])
+  );
 
-  // Record bytes: key 0, key 1 when present, row identifier
-  always_comb begin
-    record_data = '0;
-    null_data   = '0;
-    for (int lane = 0; lane < ROW_LANES; lane++) begin
-      for (int slot = 0; slot < ONE_KEY_CHUNK; slot++) begin
-        if (chunk_lanes[lane] && (lane_rank[lane] == COUNT_W'(slot))) begin
-          if (two_keys) begin
-            if (slot < TWO_KEY_CHUNK) begin
-              record_data[slot*TWO_KEY_WORDS*WORD_BITS+:WORD_BITS] = eval_beat.rows[lane].key0;
-              record_data[(slot*TWO_KEY_WORDS+1)*WORD_BITS+:WORD_BITS] =
-                  eval_beat.rows[lane].key1;
-              record_data[(slot*TWO_KEY_WORDS+2)*WORD_BITS+:WORD_BITS] =
-                  eval_beat.rows[lane].rowid;
-            end
-          end else begin
-            record_data[slot*ONE_KEY_WORDS*WORD_BITS+:WORD_BITS] = eval_beat.rows[lane].key0;
-            record_data[(slot*ONE_KEY_WORDS+1)*WORD_BITS+:WORD_BITS] =
-                eval_beat.rows[lane].rowid;
-          end
-          null_data[slot*8+:8] = {6'd0, eval_beat.rows[lane].key1_null && two_keys,
-                                  eval_beat.rows[lane].key0_null};
-        end
-      end
-    end
-  end
-
-  // A beat first hands its selections to the bitmap, then leaves in chunks.
-  assign bitmap_ok    = bitmap_taken_q || bitmap_take_ready;
+  // ==========================================================================
+  // STREAM BEATS
+  // ==========================================================================
+  // Once the buffers are empty, each stream ends with a beat of no bytes and
+  // the last flag.
   assign stream_needs = {with_nulls, 1'b1};
-  assign chunk_valid  = eval_valid && (state_q == FILTER_RUN || state_q == FILTER_DECODE)
-                      && (chunk_lanes != '0);
-  assign chunk_take   = chunk_valid
-                      && (&(stream_taken_q | (filter_wr_valid & wr_filter_ready) | ~stream_needs));
-  assign beat_done    = eval_valid && bitmap_ok
-                      && ((chunk_lanes == '0) || (chunk_take && (remaining == chunk_lanes)));
-  assign eval_ready   = beat_done;
 
   always_comb begin
     filter_wr_valid = '0;
     filter_wr_bytes = '0;
     for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
-      filter_wr_valid[stream] = stream_needs[stream]
-                              && ((chunk_valid && bitmap_ok && !stream_taken_q[stream])
-                                  || (state_q == FILTER_CLOSE && !stream_taken_q[stream]));
-    end
-    if (state_q == FILTER_CLOSE) begin
-      filter_wr_bytes[STREAM_RECORDS].last = 1'b1;
-      filter_wr_bytes[STREAM_NULLS].last   = 1'b1;
-    end else begin
-      filter_wr_bytes[STREAM_RECORDS].data  = record_data;
-      filter_wr_bytes[STREAM_RECORDS].count =
-          two_keys ? WR_COUNT_W'(chunk_count * RECORD2_BYTES)
-                   : WR_COUNT_W'(chunk_count * RECORD1_BYTES);
-      filter_wr_bytes[STREAM_NULLS].data    = null_data;
-      filter_wr_bytes[STREAM_NULLS].count   = WR_COUNT_W'(chunk_count);
+      close_valid[stream] = rows_done && compact_empty && stream_needs[stream]
+                          && !stream_taken_q[stream];
+      filter_wr_valid[stream] = data_valid[stream] || close_valid[stream];
+      if (data_valid[stream]) begin
+        filter_wr_bytes[stream] = data_bytes[stream];
+      end else begin
+        filter_wr_bytes[stream].last = 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_taken_q <= '0;
-      remaining_q    <= '0;
-      beat_started_q <= 1'b0;
-      bitmap_taken_q <= 1'b0;
     end else if (accept || seq_filter_abort) begin
       stream_taken_q <= '0;
-      remaining_q    <= '0;
-      beat_started_q <= 1'b0;
-      bitmap_taken_q <= 1'b0;
-    end else if (state_q == FILTER_CLOSE) begin
-      stream_taken_q <= stream_taken_q | (filter_wr_valid & wr_filter_ready);
     end else begin
-      if (chunk_take || (chunk_lanes == '0)) begin
-        stream_taken_q <= '0;
-      end else if (chunk_valid && bitmap_ok) begin
-        stream_taken_q <= stream_taken_q | (filter_wr_valid & wr_filter_ready);
-      end
-
-      if (beat_done) begin
-        beat_started_q <= 1'b0;
-        bitmap_taken_q <= 1'b0;
-      end else if (eval_valid) begin
-        bitmap_taken_q <= bitmap_ok;
-        if (chunk_take) begin
-          beat_started_q <= 1'b1;
-          remaining_q    <= remaining & ~chunk_lanes;
-        end
-      end
+      stream_taken_q <= stream_taken_q | (close_valid & wr_filter_ready);
     end
   end
 
@@ -316,11 +248,11 @@ module rh_filter_unit
       .enable      (with_bitmap),
       .job         (job_q.job),
       .base        (job_q.params.output1.address[AXI_ADDR_W-1:0]),
-      .take_valid  (eval_valid && !bitmap_taken_q && rows_open),
+      .take_valid  (eval_valid && rows_open && compact_ready),
       .take_ready  (bitmap_take_ready),
       .take_select (eval_select),
       .take_count  (COUNT_W'($countones(eval_beat.lane_valid))),
-      .finish      (state_q == FILTER_CLOSE),
+      .finish      (rows_done),
       .finished    (bitmap_finished),
       .line_valid  (filter_wr_line_valid),
       .line_ready  (wr_filter_line_ready),
@@ -330,19 +262,70 @@ module rh_filter_unit
   // ==========================================================================
   // COUNTS
   // ==========================================================================
+  // The 48-bit counts add in two halves, the carry of the low half reaching
+  // the high half a cycle later, to keep the add inside one cycle.
+  logic                 count_valid_q;
+  logic [  COUNT_W-1:0] beat_in_q;
+  logic [  COUNT_W-1:0] beat_out_q;
+  logic [HALF_ROWS_W-1:0] rows_in_low_q;
+  logic [HALF_ROWS_W-1:0] rows_in_high_q;
+  logic [HALF_ROWS_W-1:0] rows_out_low_q;
+  logic [HALF_ROWS_W-1:0] rows_out_high_q;
+  logic                 carry_in_q;
+  logic                 carry_out_q;
+  logic                 poison_q;
+  logic                 counts_settled;
+  logic [HALF_ROWS_W:0] rows_in_low_sum;
+  logic [HALF_ROWS_W:0] rows_out_low_sum;
+
+  assign rows_in_low_sum  = {1'b0, rows_in_low_q} + (HALF_ROWS_W + 1)'(beat_in_q);
+  assign rows_out_low_sum = {1'b0, rows_out_low_q} + (HALF_ROWS_W + 1)'(beat_out_q);
+  assign counts_settled   = !count_valid_q && !carry_in_q && !carry_out_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rows_in_q  <= '0;
-      rows_out_q <= '0;
-      poison_q   <= 1'b0;
+      count_valid_q   <= 1'b0;
+      beat_in_q       <= '0;
+      beat_out_q      <= '0;
+      rows_in_low_q   <= '0;
+      rows_in_high_q  <= '0;
+      rows_out_low_q  <= '0;
+      rows_out_high_q <= '0;
+      carry_in_q      <= 1'b0;
+      carry_out_q     <= 1'b0;
+      poison_q        <= 1'b0;
     end else if (accept) begin
-      rows_in_q  <= '0;
-      rows_out_q <= '0;
-      poison_q   <= 1'b0;
-    end else if (beat_done) begin
-      rows_in_q  <= rows_in_q + ROWS_W'($countones(eval_beat.lane_valid));
-      rows_out_q <= rows_out_q + ROWS_W'($countones(eval_select));
-      poison_q   <= poison_q || eval_beat.poison;
+      count_valid_q   <= 1'b0;
+      beat_in_q       <= '0;
+      beat_out_q      <= '0;
+      rows_in_low_q   <= '0;
+      rows_in_high_q  <= '0;
+      rows_out_low_q  <= '0;
+      rows_out_high_q <= '0;
+      carry_in_q      <= 1'b0;
+      carry_out_q     <= 1'b0;
+      poison_q        <= 1'b0;
+    end else begin
+      count_valid_q <= eval_take;
+      if (eval_take) begin
+        beat_in_q  <= COUNT_W'($countones(eval_beat.lane_valid));
+        beat_out_q <= COUNT_W'($countones(eval_select));
+        poison_q   <= poison_q || eval_beat.poison;
+      end
+
+      if (count_valid_q) begin
+        rows_in_low_q  <= rows_in_low_sum[HALF_ROWS_W-1:0];
+        rows_out_low_q <= rows_out_low_sum[HALF_ROWS_W-1:0];
+      end
+      carry_in_q  <= count_valid_q && rows_in_low_sum[HALF_ROWS_W];
+      carry_out_q <= count_valid_q && rows_out_low_sum[HALF_ROWS_W];
+
+      if (carry_in_q) begin
+        rows_in_high_q <= rows_in_high_q + 1'b1;
+      end
+      if (carry_out_q) begin
+        rows_out_high_q <= rows_out_high_q + 1'b1;
+      end
     end
   end
 
@@ -351,7 +334,7 @@ module rh_filter_unit
   // ==========================================================================
   logic streams_closed;
 
-  assign streams_closed = &(stream_taken_q | (filter_wr_valid & wr_filter_ready) | ~stream_needs);
+  assign streams_closed = &(stream_taken_q | ~stream_needs);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,12 +361,12 @@ module rh_filter_unit
         // A page error ends the side with an error beat, and the sequencer
         // aborts the job, so the unit waits here for the abort.
         FILTER_RUN: begin
-          if (beat_done && eval_beat.last && !eval_beat.error) begin
+          if (eval_take && eval_beat.last && !eval_beat.error) begin
             state_q <= FILTER_CLOSE;
           end
         end
         FILTER_CLOSE: begin
-          if (streams_closed && bitmap_finished) begin
+          if (streams_closed && bitmap_finished && counts_settled) begin
             state_q <= FILTER_DONE;
           end
         end
@@ -402,8 +385,8 @@ module rh_filter_unit
   always_comb begin
     filter_seq_done          = '0;
     filter_seq_done.code     = poison_q ? CC_ECC_ERROR : CC_SUCCESS;
-    filter_seq_done.rows_in  = 64'(rows_in_q);
-    filter_seq_done.rows_out = 64'(rows_out_q);
+    filter_seq_done.rows_in  = 64'({rows_in_high_q, rows_in_low_q});
+    filter_seq_done.rows_out = 64'({rows_out_high_q, rows_out_low_q});
   end
 
 endmodule
