@@ -608,6 +608,26 @@ FILTER reads side A and evaluates the enabled predicates on every row. A row is 
 
 A predicate with COLUMN 3, with COLUMN 1 without KEY1_ENABLE, with COLUMN 2 when the filter column's length is 0, or a set predicate whose count HI[4:0] is above 16, fails the job with DESC_ERROR before it reads any data. A set predicate with a count of 0 never holds. ROWS_IN counts the rows read and ROWS_OUT the rows selected. An output too small for what the job writes fails the job with OVERFLOW, and nothing is written outside it.
 
+FILTER takes eight rows per cycle while the bytes that those rows write fit the 64 bytes per cycle of the AXI write channel. Every selected row writes its record and, with OUTPUT_NULLS, one null byte, and every row writes one bit of the bitmap when output 1 has capacity. For a selected fraction s of the rows, eight rows per cycle write the following bytes per cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Keys
+     - Bitmap
+     - Bitmap and null array
+     - s at which 64 bytes per cycle are reached
+   * - one
+     - 128 s + 1
+     - 136 s + 1
+     - 0.49, or 0.46 with the null array
+   * - two
+     - 192 s + 1
+     - 200 s + 1
+     - 0.33, or 0.31 with the null array
+
+At a higher s the write channel sets the rate and the rows are held back, none lost. The read side sets its own bound, because a page's header and trailer lines take read cycles without rows.
+
 PARTITION
 ~~~~~~~~~
 

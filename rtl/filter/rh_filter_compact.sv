@@ -13,7 +13,10 @@ module rh_filter_compact
     // Rows with their selection
     input  logic                 in_valid,
     output logic                 in_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // Lane valid bits and the beat flags are the unit's concern.
     input  row_beat_t            in_beat,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [ROW_LANES-1:0] in_select,
 
     // No more rows, so short last beats may leave
