@@ -98,6 +98,7 @@ module tb;
   int unsigned     gap_percent = 0;  // the row source holds a beat back
   int unsigned     partial_percent = 10;  // a beat carries fewer than eight rows
   int unsigned     null_percent = 10;
+  int unsigned     enable_percent = 67;  // a predicate is enabled
   bit              allow_empty_last = 1'b1;  // the last beat may carry no rows
   int              poison_beat = -1;
   int              error_beat = -1;
@@ -471,7 +472,7 @@ module tb;
     logic [63:0] a;
     logic [63:0] b;
     predicate = '0;
-    predicate.enable = ($urandom_range(2) != 0);
+    predicate.enable = ($urandom_range(99) < enable_percent);
     predicate.op = pred_op_e'($urandom_range(3));
     predicate.column = 2'($urandom_range(2));
     if ((predicate.column == 2'd1) && !two_keys) predicate.column = 2'd0;
@@ -659,6 +660,7 @@ module tb;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("stall=%d", stall_percent));
     void'($value$plusargs("gap=%d", gap_percent));
+    void'($value$plusargs("enable=%d", enable_percent));
     if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 8.0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;

@@ -108,6 +108,8 @@ Every figure below was measured in this release by the make target named beside 
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
 | Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.58, 3.62 | `make test` (top.partition_rate_16, partition_rate_256) |
 | Filter rows per cycle in, one 64-bit key column, about half selected | 8 | 5.64 | `make test` (top.filter_rate) |
+| Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
+| Same, two key columns, a quarter selected | 8 | 8.00 | `make test` (filter_unit.rate_two_keys) |
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each unit on its own at full size with the RAM macros as black boxes, after the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`), with input and output delays of 333 ps maximum and 166 ps minimum on every port. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit. `make synth` with no top runs every unit and then links them to time `rh_qae`. That run did not reach the link step in this release, so the whole design is not timed.
 
@@ -122,7 +124,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each uni
 | `rh_hash_unit` | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 | `make synth SYNTH_TOP=rh_hash_unit` |
 | `rh_table_bank`, one of 16 | 118,300 | 132,745 | not counted | 42 | +0.3 | not measured | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_hash_table` without its banks | 502,009 | not counted | 61,921 | 0 | -809.6 (retirement ready into the bank result queues, then their parity flag into the error capture) | not measured | `make synth SYNTH_TOP=rh_hash_table` |
-| `rh_filter_unit` | 88,522 | 101,237 | 7,639 | 0 | -478.8 (row counters) | +79.3 | `make synth SYNTH_TOP=rh_filter_unit` |
+| `rh_filter_unit` | 143,482 | 163,084 | 15,170 | 0 | +312.4 | +79.3 | `make synth SYNTH_TOP=rh_filter_unit` |
 | `rh_write_engine`, with 32 tracked writes per job (not run again with 64) | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
 | `rh_ras` | 1,960 | 2,123 | 437 | 0 | -4.1 (counter clear input) | +82.9 | `make synth SYNTH_TOP=rh_ras` |
 | `rh_partitioner`, `rh_sort_unit`, `rh_recovery_controller` and `rh_qae` | | | | | not finished in this release (`rh_partitioner` was stopped in technology mapping after 40 minutes, the others were not started) | | `make synth` |
@@ -135,8 +137,8 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 
 - Resets in mid-traffic can hang the engine. A ring reset in mid-PARTITION never ends (`top.partition_errors`), a soft reset under FILTER, PARTITION and join traffic never ends (`top.reset_first_cycle_soft`), and the mixed runs with reset events stop completing after the reset (`top.mix_*` except `mix_reset_rst_n` and `mix_fault_isolation`). The causes were not found.
 - Recovery's sort-merge fallback past depth 3 is not built, so such a PROBE fails with UNSUPPORTED (`top.recovery_smj_fallback`). The recovery controller was not synthesized.
-- Missed rates: the last merge pass at the top level reaches 2.86 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.58 and 3.62 records per cycle and the filter 5.64 rows per cycle, against 4 and 8.
-- 600 MHz is not shown for the whole design. After buffering, the page decoder, the hash table outside its banks, the filter unit, the front end and the RAS unit still fail, the partitioner, sort unit, recovery controller and the whole design were not timed, and no layout was run. The page decoder (431,567 cells) was not cut down.
+- Missed rates: the last merge pass at the top level reaches 2.86 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.58 and 3.62 records per cycle, against 4. The filter unit alone takes 7.90 rows per cycle at half selection on one key column against 8, because its records then fill the 64-byte write stream exactly on average, and at the top level the bitmap adds one byte per cycle, so that run needs 65 bytes per cycle of the 64-byte write channel.
+- 600 MHz is not shown for the whole design. After buffering, the page decoder, the hash table outside its banks, the front end and the RAS unit still fail, the partitioner, sort unit, recovery controller and the whole design were not timed, and no layout was run. The page decoder (431,567 cells) was not cut down.
 - The scrubber walks the hash table banks only, and some FIFO parity errors are logged without failing the job that consumes the data.
 - CI took 2,749 s (about 46 minutes) for its make targets on this machine (`.ci/run`, with the mutants), against the aim of ten minutes for the test targets and half an hour once the mutants join. The top-level bench's C++ compile and its long runs take most of it.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
