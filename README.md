@@ -109,7 +109,7 @@ Every figure below was measured in this release by the make target named beside 
 | Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.58, 3.62 | `make test` (top.partition_rate_16, partition_rate_256) |
 | Filter rows per cycle in, one 64-bit key column, about half selected | 8 | 5.64 | `make test` (top.filter_rate) |
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
-| Same, two key columns, a quarter selected | 8 | 8.00 | `make test` (filter_unit.rate_two_keys) |
+| Same, a quarter selected, one and two key columns | 8 | 8.00, 8.00 | `make test` (filter_unit.rate_quarter, rate_two_keys) |
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), each unit on its own at full size with the RAM macros as black boxes, after the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`), with input and output delays of 333 ps maximum and 166 ps minimum on every port. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit. `make synth` with no top runs every unit and then links them to time `rh_qae`. That run did not reach the link step in this release, so the whole design is not timed.
 
