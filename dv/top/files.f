@@ -1,5 +1,4 @@
 -f rtl/rh_qae.f
-rtl/filter/rh_filter_unit_checker.sv
 dv/model/rh_model_pkg.sv
 dv/top/rh_axi_mem_model.sv
 dv/top/rh_top_monitor.sv
