@@ -231,19 +231,12 @@ module rh_page_column
         .write_data        (encoded ^ inject_mask),
         .inject            ('0),
         .inject_taken      (unused_inject_taken),
-<<<<<<< HEAD
         .scrub             (scrub),
         .scrub_event       (scrub_event),
-        .read_valid        (bitmap_read_valid),
-        .read_data         (bitmap_read_data),
-        .read_correctable  (bitmap_correctable),
-        .read_uncorrectable(bitmap_uncorrectable)
-=======
         .read_valid        (unused_read_flags[0]),
         .read_data         (stored),
         .read_correctable  (unused_read_flags[1]),
         .read_uncorrectable(unused_read_flags[2])
->>>>>>> h/decoder
     );
 
     assign stored_words = stored;
@@ -273,16 +266,9 @@ module rh_page_column
     // The row identifier column ignores nulls, so its bitmap lines are dropped.
     logic unused_bitmap;
     assign unused_bitmap = ^{bitmap_write, bitmap_write_address, bitmap_write_data, bitmap_read,
-<<<<<<< HEAD
-                             bitmap_read_address, scrub};
+                             bitmap_read_address, bitmap_word, bitmap_word_check, scrub};
     assign scrub_event = '0;
-    assign unused_inject_taken = 1'b0;
-    assign bitmap_read_valid = 1'b0;
-    assign bitmap_read_data = '0;
-=======
-                             bitmap_read_address, bitmap_word, bitmap_word_check};
     assign bitmap_word_data = '0;
->>>>>>> h/decoder
     assign bitmap_correctable = 1'b0;
     assign bitmap_uncorrectable = 1'b0;
   end

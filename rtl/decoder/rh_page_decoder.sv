@@ -398,6 +398,8 @@ module rh_page_decoder
   logic  [   COLUMN_W-1:0]                          buffer_ras_column;
   logic  [NUM_COLUMNS-1:0]                          buffer_corrected_q;
 
+  ras_event_t line_scrub_event;
+
   rh_page_line_buffer #(
       .COLUMN_LINES(LINE_BUFFER_LINES)
   ) u_line_buffer (
@@ -416,7 +418,9 @@ module rh_page_decoder
       .count            (buffer_count),
       .ras_correctable  (buffer_correctable),
       .ras_uncorrectable(buffer_uncorrectable),
-      .ras_column       (buffer_ras_column)
+      .ras_column       (buffer_ras_column),
+      .scrub            (ras_dec_scrub),
+      .scrub_event      (line_scrub_event)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -479,11 +483,16 @@ module rh_page_decoder
         .scrub_event(column_scrub_event)
     );
 
-    // Log the column slot above the bitmap line
+    // Log the column slot above the bitmap line. The row identifier column has no bitmap, so
+    // its slot carries the line buffer's events.
     always_comb begin
-      dec_ras_scrub_event[column] = column_scrub_event;
-      dec_ras_scrub_event[column].address = 24'({COLUMN_W'(column),
-                                                 column_scrub_event.address[BITMAP_ADDR_W-1:0]});
+      if (column == COL_ROWID) begin
+        dec_ras_scrub_event[column] = line_scrub_event;
+      end else begin
+        dec_ras_scrub_event[column] = column_scrub_event;
+        dec_ras_scrub_event[column].address = 24'({COLUMN_W'(column),
+                                                   column_scrub_event.address[BITMAP_ADDR_W-1:0]});
+      end
     end
   end
 

@@ -24,7 +24,9 @@ module rh_page_line_buffer
     // RAS
     output logic                                 ras_correctable,
     output logic                                 ras_uncorrectable,
-    output logic  [   COLUMN_W-1:0]              ras_column
+    output logic  [   COLUMN_W-1:0]              ras_column,
+    input  ras_scrub_t                           scrub,
+    output ras_event_t                           scrub_event
 );
 
   localparam int unsigned PREFETCH_LINES = 3;
@@ -73,6 +75,8 @@ module rh_page_line_buffer
       .write_data        (RAM_DATA_W'({push_crc_term, push_data})),
       .inject            ('0),
       .inject_taken      (unused_inject_taken),
+      .scrub             (scrub),
+      .scrub_event       (scrub_event),
       .read_enable       (ram_read),
       .read_address      (ram_read_address),
       .read_valid        (ram_read_valid),
