@@ -551,6 +551,7 @@ module tb;
     int              expect_code;    // checked besides the model, -1 when the model alone decides
     int              forced_code;    // a code the model cannot see, -1 for none
     int              expect_corrected;
+    longint          expect_error_address;  // of a forced failure, -1 leaves the model's 0
     longint unsigned output_address;
     longint unsigned output_bytes;
     longint unsigned fault_line;     // a read fault injected by rule, 0 for none
@@ -743,6 +744,7 @@ module tb;
     job.expect_code = expect_code;
     job.forced_code = -1;
     job.expect_corrected = 0;
+    job.expect_error_address = -1;
     job.output_address = output_address;
     job.output_bytes = output_bytes;
     job.fault_line = 0;
@@ -829,6 +831,7 @@ module tb;
     else id = rh_job_predict(job.ring, descriptor, job.chain_mode);
     if (job.fault_line != 0) rh_mem_set_response(job.fault_line, 0, OKAY);
     rh_job_expect_corrected(id, job.expect_corrected);
+    if (job.expect_error_address >= 0) rh_job_expect_error_address(id, job.expect_error_address);
     mismatches = rh_job_check(id);
     if (mismatches != 0) begin
       error($sformatf("ring %0d job at %h: %0d mismatches against the model (status %h, model %h)",
@@ -959,6 +962,7 @@ module tb;
   `include "rh_top_sort_tests.svh"
   `include "rh_top_mix_tests.svh"
   `include "rh_top_recovery_tests.svh"
+  `include "rh_top_ras_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -985,6 +989,7 @@ module tb;
       if (!found) run_sort_test(test_name, found);
       if (!found) run_mix_test(test_name, found);
       if (!found) run_recovery_test(test_name, found);
+      if (!found) run_ras_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();

@@ -43,13 +43,13 @@ Built and tested in this release:
 - A hash table of 16 SECDED banks holding 64K entries in two-choice 8-way buckets, an overflow region for duplicates, 4 probe lanes, and a retirement buffer that keeps matches in probe order and duplicates in build order.
 - A write engine with write combining, 4 KB splitting, per-job B-response tracking, buffer bounds checks and overflow errors.
 - Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce.
-- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and a scrubber that walks the hash table banks and writes corrected words back.
+- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper reads idle words and writes a corrected word back when no write reached it in between. Parity errors of the write engine's FIFOs fail the jobs with writes in the engine.
 
 The sort unit is part of `rh_qae`: a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer in 16 leaf regions, merge passes through memory and a merge-join stage, for SORT and for SMJ (inner, semi and anti join). It is also linted and elaborated as its own build (`rtl/rh_sort_unit.f`).
 
-The recovery controller sits between the front end and the sequencer. A PROBE on a table marked for recovery runs as a series of internal jobs: copies of the saved BUILD inputs and the probe input into scratch, 16-way splits on the next hash bits down to depth 3, and a BUILD and PROBE per sub-partition, appended to output 0 in the specified order. A row filter after the hash unit keeps a sub-partition read from a line boundary to its own rows, and a write splice joins each internal job's output to the last one.
+The recovery controller sits between the front end and the sequencer. A PROBE on a table marked for recovery runs as a series of internal jobs: copies of the saved BUILD inputs and the probe input into scratch, 16-way splits on the next hash bits down to depth 3, and a BUILD and PROBE per sub-partition, appended to output 0 in the specified order. A depth-3 sub-partition that overflows again is copied into scratch through the row filter and joined by the sort unit as a sort-merge join, with FLAGS SMJ_FALLBACK. A row filter after the hash unit keeps a sub-partition read from a line boundary to its own rows, and a write splice joins each internal job's output to the last one.
 
-Not built yet: the sort-merge fallback past depth 3 (such a PROBE fails with UNSUPPORTED), and scrubbing of the memories other than the hash table banks.
+Not built yet: scrubbing of the page decoder's null bitmap buffers (they hold codewords that only their reader decodes), and parity of the front end's FIFOs failing a job.
 
 ## Layout of the repository
 
@@ -117,24 +117,26 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `rh_registers` | 12,007 | 13,253 | 1,663 | 0 | +719.5 | +83.5 | `make synth SYNTH_TOP=rh_registers` |
 | `rh_irq_ctrl` | 6,151 | 6,734 | 958 | 0 | +333.6 | +80.4 | `make synth SYNTH_TOP=rh_irq_ctrl` |
-| `rh_job_frontend` | 52,736 | 58,561 | 9,737 | 0 | -58.6 (ring configuration and ring reset inputs), +119.2 between flops | +67.2 | `make synth SYNTH_TOP=rh_job_frontend` |
+| `rh_job_frontend` | 54,147 | 59,924 | 10,337 | 0 | +0.2 (+102.3 from inputs) | +67.2 | `make synth SYNTH_TOP=rh_job_frontend` |
 | `rh_job_sequencer` | 26,260 | 29,012 | 5,377 | 19 | +593.0 | +80.5 | `make synth SYNTH_TOP=rh_job_sequencer` |
 | `rh_read_engine` | 98,544 | 113,272 | 16,492 | 72 | +0.5 | +75.6 | `make synth SYNTH_TOP=rh_read_engine` |
 | `rh_page_decoder` | 306,798 | 349,735 | 35,449 | 74 | -592.6 (value queue entry parity, after the last lane split level and the normalize) | +69.7 | `make synth SYNTH_TOP=rh_page_decoder` |
 | `rh_hash_unit` | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 | `make synth SYNTH_TOP=rh_hash_unit` |
 | `rh_table_bank`, one of 16 | 118,300 | 132,745 | not counted | 42 | +0.3 | not measured | `make synth SYNTH_TOP=rh_hash_table` |
-| `rh_hash_table` without its banks | 502,009 | not counted | 61,921 | 0 | -809.6 (retirement ready into the bank result queues, then their parity flag into the error capture) | not measured | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_hash_table` without its banks and bank queues, before the last timing changes | 92,903 | 108,909 | 9,657 | 40 | -754.3 (input handshake into the row counters, take decision into the queues, output queue parity) | +69.6 | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_table_bank_queue`, one of 16 | 11,340 | 12,754 | 1,754 | 0 | +425.4 | +99.4 | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_filter_unit` | 143,482 | 163,084 | 15,170 | 0 | +312.4 | +79.3 | `make synth SYNTH_TOP=rh_filter_unit` |
 | `rh_write_engine`, with 32 tracked writes per job (not run again with 64) | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
-| `rh_ras` | 1,960 | 2,123 | 437 | 0 | -4.1 (counter clear input) | +82.9 | `make synth SYNTH_TOP=rh_ras` |
+| `rh_ras`, at the top's parameters | 2,360 | 2,525 | 582 | 0 | +663.5 | +82.8 | `make synth SYNTH_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
 | `rh_partition_scatter` | 30,671 | 34,723 | 2,313 | 0 | -553.0 (row select inputs through lane placement to the lane outputs), -177.5 between flops (partition state through lane placement back to the state) | +105.3 | `make synth SYNTH_TOP=rh_partitioner` |
 | `rh_partition_combine` | 240,685 | not finished | 33,279 | 196 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
 | `rh_partition_nulls` | 117,157 | not finished | 10,788 | 0 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
 | `rh_partitioner` without the three above | 59,052 | not finished | 11,006 | 4 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
 | `rh_sort_merge_node`, one of 15 | 50,599 | 54,633 | 8,272 | 0 | +64.0 | +84.4 | `make synth SYNTH_TOP=rh_sort_merge_node` |
-| `rh_sort_unit` without its merge nodes, `rh_recovery_controller` and `rh_qae` | | | | | not run in this release | | `make synth` |
+| `rh_recovery_controller` | 60,340 | 67,263 | 10,516 | 0 | +192.4 | +78.2 | `make synth SYNTH_TOP=rh_recovery_controller` |
+| `rh_sort_unit` without its merge nodes, and `rh_qae` | | | | | not run in this release | | `make synth` |
 
-Every synthesis, buffering and timing step of the table, partitioner and merge node runs above peaked under 1 GB of memory. The partitioner's synthesis finished in 46 minutes on a shared machine, where it had been stopped in technology mapping after 40 minutes as one flat netlist. Its buffering and timing were stopped after the scatter stage so that other runs could have the machine, so the combine and null stages and the partitioner's own netlist are not timed.
+The scrubbers in the RAM wrappers were merged after every row above was measured, so no figure includes them (their written-word flags add about 18,000 flip-flops across the design), and the page decoder's line buffer was given its scrubber in that merge. Every synthesis, buffering and timing step of the table, partitioner and merge node runs above peaked under 1 GB of memory. The partitioner's synthesis finished in 46 minutes on a shared machine, where it had been stopped in technology mapping after 40 minutes as one flat netlist. Its buffering and timing were stopped after the scatter stage so that other runs could have the machine, so the combine and null stages and the partitioner's own netlist are not timed.
 
 The hash table outside its banks was cut as follows. The bank queues wrote every entry from a four-way lane mux, and now steer lanes to four columns, so each entry loads from one column, and they take each lane's parity from the table instead of each computing it. The retirement buffer's eight subarrays were flip-flop arrays of 3,072 bits, under the threshold at which the RAM wrapper uses macros, and are now declared 32 deep so that each maps to five 32x46 register files.
 
