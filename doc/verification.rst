@@ -183,31 +183,21 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
 Runs of the RAS, overflow chunk, fallback and filter additions
 --------------------------------------------------------------
 
-These runs were added for scrubbing and poison at the top, the rules of the overflow region, the sort-merge fallback and the filter. We ran them on this release's RTL with ``python3 dv/scripts/run_tests.py top.<run>`` (the runner of ``make test``), with the top-level bench built without C++ optimization (``RH_CXX_OPT=-O0``). Cycle counts do not depend on that setting. The model self-test ran in ``model_selftest``.
+These runs were added for scrubbing and poison at the top, the rules of the overflow region, the sort-merge fallback and the filter. The results below are from the whole test command on a clean clone of this release (the CI rehearsal), except where a line says otherwise.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``model_selftest.selftest``
-     - passes
-   * - ``duplicates_several_keys``, ``filter_nulls``, ``scrub_control_register``
-     - pass. The scrub pass measured 510, 2,049 and 6,657 cycles at INTERVAL 0, 3 and 12 against 512, 2,048 and 6,656
-   * - ``scrub_under_traffic``
-     - passes at 3.52 probes per cycle, the same as ``probe_rate``
-   * - ``scrub_leaves_uncorrectable``, ``descriptor_poison``
-     - fail on ERROR_ADDRESS only (Known issues)
+   * - ``model_selftest.selftest``, ``duplicates_several_keys``, ``filter_nulls``, ``partition_capacity_narrow``, ``recovery_eight_builds``
+     - pass
+   * - ``recovery_smj_fallback``, ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti``, ``recovery_smj_fallback_partial``
+     - pass
    * - ``filter_rate_quarter``
-     - fails at 62.65 bytes per cycle in (Known issues)
-   * - ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_partial``
-     - fail with UNSUPPORTED, because the fallback is not built
-   * - ``scrub_corrects_bucket``, ``recovery_smj_fallback_anti``
-     - failed on test defects, since fixed and not run again (RAS_STATUS compared in full after RAS_CLEAR, and nulls on the heavy key that kept its depth-2 sub-partition under the overflow limit on one seed, where the engine's recovery to depth 2 matched the model)
-   * - ``recovery_eight_builds``, ``partition_capacity_narrow``, ``descriptor_line_poison``
-     - written after that build and not run. The same holds for the UNIT check of ``descriptor_poison`` and the duplicate-chain joins of ``scrub_under_traffic``, which were added after their runs
-
-Beside them, ``registers``, ``heavy_duplicates``, ``ecc_double_bit``, ``probe_rate``, ``reset_soft``, ``reset_ring``, ``reset_first_cycle_rst_n``, ``filter_predicates`` and ``filter_rate`` passed on the same build. The long runs that end at the watchdog on this design (``mix_reset_soft``, ``mix_reset_ring``, ``mix_fault_isolation``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``) were stopped before their end, as were ``mix_reset_rst_n``, ``table_capacity``, ``recovery_depth3`` and ``recovery_smj_fallback``, so they were not run again for these additions.
+     - passes at 64.00 bytes per cycle in
+   * - ``scrub_corrects_bucket``, ``scrub_control_register``, ``scrub_under_traffic``, ``scrub_leaves_uncorrectable``, ``descriptor_poison``, ``descriptor_line_poison``
+     - not dispatched by the bench in the rehearsal after a merge slip, then run again on their own (results in Known issues and the known-failures list)
 
 The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of the mixed runs were read again against the specification: each reset is taken alone with reads and writes in flight, the first access after ``rst_n`` is presented in the first cycle after release and after a soft or ring reset in the cycle after the poll that reads the busy bit clear, and the monitors fail a run on a status write before its data writes' responses, a write to a descriptor not read as owned after its last posting, a data write outside the job's buffers, and a SORT or PARTITION row lost or repeated. No test defect was found in them. Their failures are the engine hangs listed below.
 
@@ -233,7 +223,7 @@ The cover points of the plan are these scenarios. Each is reached by the run nam
 * Null keys and all-ones keys at the end of a run in the merge tree (``sort_core`` run ``tree_extremes``, ``sort_unit`` run ``edge_keys``).
 * One leaf holding every remaining record (``sort_core`` runs ``tree_one_leaf`` and ``tree_rate_one_leaf``).
 * A build key group larger than the merge join's buffer (``sort_join`` runs ``big_group`` and ``big_group_key1``, ``sort_unit`` run ``smj_rewind``).
-* All keys equal forcing the sort-merge fallback (``recovery_smj_fallback``, ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti`` and ``recovery_smj_fallback_partial``, failing while the fallback is not built), and a build one row past capacity probed through recovery (``recovery_capacity``).
+* All keys equal forcing the sort-merge fallback (``recovery_smj_fallback``, ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti`` and ``recovery_smj_fallback_partial``), and a build one row past capacity probed through recovery (``recovery_capacity``).
 * A bank's overflow chunks all taken by several keys, with chains closed (``duplicates_several_keys``).
 * A scrub read finding a corrected and an uncorrectable bucket word (``scrub_corrects_bucket``, ``scrub_leaves_uncorrectable``).
 
@@ -266,7 +256,7 @@ The 28 rows marked for CI are part of the test command (``make lint elab test mu
    * - waived as equivalent
      - M26 (a reset value written as the constant it already equals, ``AXI_RESP_OKAY`` being ``2'b00``)
    * - not in CI
-     - M47, in the sort unit, whose bench still lists ``sort_unit.rate_presorted``; it was not run
+     - M47, in the sort unit, whose bench still lists ``sort_unit.rate_presorted``; run once outside CI on this release's starting point, where ``sort_join.inner_random`` killed it
 
 Measured under load, the filter row (M48) took 173 s to verilate the top-level bench and 843 s to compile it without C++ optimization, and ``top.filter_predicates`` then ran 234 s before it failed with 74 errors.
 
@@ -287,22 +277,20 @@ Known issues
 
 Each line is a feature not yet built, a failing test, a missed or unmeasured target, or a weakness found by a run or by reading the design.
 
-* A ring reset in mid-PARTITION never ends (``partition_errors``). RESET_BUSY stays set with nothing outstanding on the AXI port. The partitioner alone goes quiet and idle after an abort in each of its phases (``partitioner.abort_phases``), and the sequencer waits for the read and write engines rather than for the unit, so the cause is outside the partitioner. It was not found.
-* A soft reset taken with reads and writes outstanding under FILTER, PARTITION and join traffic never ends (``reset_first_cycle_soft``, ``mix_reset_soft``), although every outstanding transfer gets its response. The plain soft reset runs (``reset_soft``, ``sort_reset_soft``) pass. In ``reset_first_cycle_ring`` the engine goes idle after the opening mix, with a long FILTER posted on ring 1 that never starts, so the ring reset is never applied. The random mixed runs (``mix_random_1`` to ``mix_random_3``) and ``mix_reset_ring`` stop completing after their ring reset events. So the first register access after a soft or ring reset in mid-traffic is checked only in the runs that pass (``reset_soft``, ``reset_ring``), a few cycles after the busy bit clears. The first cycle after ``rst_n`` is checked at the top (``reset_first_cycle_rst_n``, ``mix_reset_rst_n``).
-* Recovery's sort-merge fallback past depth 3 is not built. The recovery row filter keeps a sub-partition's rows apart on the table and partitioner paths, but not on the sort unit's input, so a depth-3 SMJ would see rows of the sub-partitions below it. The controller therefore fails such a PROBE with UNSUPPORTED and leaves the table invalid (``recovery_smj_fallback``, listed). Its SMJ issue path is kept for when the filter covers the sort unit. The runs ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti`` and ``recovery_smj_fallback_partial`` are listed for the same reason.
-* The recovery controller reads every input twice (a counting pass, then the copy), its row filter sits between the hash unit and its consumers with no register stage, and it was not synthesized or timed.
-* The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.86 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This is the second attempt at the rate (3.13 before the leaf read-ahead forecast).
+* ``mix_random_3`` fails: its write monitor saw a write of a job aborted by the soft reset reach memory after the reset (cycle 35,129). The cause was not found. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
+* The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
+* The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.82 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This was the second attempt at the rate (3.13 before the leaf read-ahead forecast).
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
-* The top-level scatter pass measured 3.58 and 3.62 records per cycle at fan-out 16 and 256 (``partition_rate_16`` is listed, against the run's 3.6 and the plan's 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency; they went from 32 to 64 in this release, which lifted the rate from 2.17. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
-* The filter takes 5.64 rows per cycle at the top level against 8 (``filter_rate``, which passes because it checks results only). A beat with more than four selected rows takes two cycles. A compaction buffer that packs rows across beats was tried and left out because it was not verified. The filter unit writes records of two keys at two per cycle, so a FILTER of two-key records that selects more than a quarter of its rows is limited by its output. The filter unit has no checker module.
-* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the page decoder fails by 592.6 ps after ``repair_timing`` (893.7 ps after ``repair_design``, and 2,290.9 ps after ``repair_design`` before the cuts described below; the worst endpoint is a value queue entry's parity bit, after the last lane split level, the normalize, the parity tree and the bank rotation in one cycle, and its hold slack is +69.7 ps), the hash table outside its banks by 809.6 ps (retirement ready into the bank result queues, then their parity flag into the error capture), the filter unit by 478.8 ps on its 64-bit row counters, the front end by 58.6 ps on its ring configuration and ring reset inputs, and the RAS unit by 4.1 ps from its counter clear input. The read engine (+0.5 ps), the write engine (+2.7 ps) and a table bank (+0.3 ps) meet it after the second attempt. Each figure is from ``make synth SYNTH_TOP=`` with the unit named in the README.
+* The top-level scatter pass measured 3.69 and 3.60 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
+* FILTER measured 7.13 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8. At half selection the 16-byte records alone fill the 64-byte write stream on average, and at the top the bitmap adds a byte per cycle, so that run needs 65 bytes per cycle of the 64-byte write channel. At a quarter selected the filter takes 64.00 bytes per cycle in at the top (``filter_rate_quarter``) and 8.00 rows per cycle in its bench (``filter_unit.rate_quarter``, ``rate_two_keys``). The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
+* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the page decoder fails by 592.6 ps after ``repair_timing`` (the worst endpoint is a value queue entry's parity bit, after the last lane split level, the normalize, the parity tree and the bank rotation in one cycle; 2,290.9 ps after ``repair_design`` before this release's cuts), the hash table outside its banks and bank queues by 754.3 ps (input handshake into the row counters, the take decision into the queues, output queue parity; measured before its last timing changes, which were not synthesized again), and the partitioner's scatter stage by 553.0 ps from its inputs and 177.5 ps between flops (a one-cycle read-modify-write of the partition state across four lanes; one attempt). The partitioner's combine and null stages and its own netlist, the sort unit without its merge nodes and ``rh_qae`` were not timed, and ``make synth`` did not run end to end. The front end (+0.2 ps), the RAS unit (+663.5 ps), the filter unit (+312.4 ps), the recovery controller (+192.4 ps), the read engine (+0.5 ps), the write engine (+2.7 ps, before it tracked 64 writes per job) and a table bank (+0.3 ps) meet it. The RAM wrappers' scrubbers were merged after every figure was taken. Each figure is from ``make synth SYNTH_TOP=`` with the unit named in the README.
 * The page decoder is 306,798 cells before buffering (431,567 before the cuts), with 35,449 flip-flops (50,650) and 74 macros (63). The line FIFOs are now one SECDED register-file RAM shared by the four columns with three prefetch lines per column, the bitmap buffers decode only the word the unpacker uses and hold no copy in the unpacker, and the window shift and the lane split are built largest step first. The unpackers' shifters remain the largest part of the logic. Sharing them between columns would lower the rate of narrow multi-column jobs, and a register between the normalize and the value queue would need a deeper queue to keep 8 rows per cycle.
-* The scrubber walks the hash table banks only. The other SECDED memories are not scrubbed, because their RAM wrappers have no scrub port. Scrub events of the 16 banks share one pending event per bank, so a correctable event that finds its bank's previous one still waiting is dropped from the log and the counter, although the word is still written back.
-* The front end's FIFOs report parity errors to the RAS unit but fail no job, because a corrupted entry no longer names its ring or job. The write engine logs parity errors of its FIFOs but fails no job on them and does not report errors of its line buffer. The saved BUILD list and the merge-join group buffer have memory ids but send no events. No run injects these errors.
+* The page decoder's null bitmap buffers hold codewords that only their reader decodes, so the RAM wrapper cannot scrub them, and they are not scrubbed. The other SECDED memories scrub in their RAM wrappers, whose written-word flags add about 18,000 flip-flops across the design.
+* The front end's FIFOs report parity errors to the RAS unit but fail no job, because a corrupted entry no longer names its ring or job. A write engine status or MSI queue parity error fails the jobs with writes in the engine at that moment rather than the job that owns the entry, and a corrected error of its line buffer is not counted. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
-* A job failed by a poisoned parameter block line writes ERROR_ADDRESS 0 instead of the line's address (``descriptor_poison``). Its code, DETAIL, the RAS log and the other rings are as specified.
-* A PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``). ``ecc_double_bit`` passes because it expects the model's ERROR_ADDRESS of 0 for a forced ECC_ERROR, so it does not check this field.
-* CI took 2,749 s (about 46 minutes) for its make targets on this machine from a clean clone (``.ci/run``, tests and mutants side by side, 320 runs passed and 28 mutants killed), against the aim of ten minutes for the test targets and half an hour once mutants, coverage and formal join. The top-level bench took 264 s to verilate and 816 s to compile, and its runs 4,389 s of CPU, the longest being the runs that end at the 400,000-cycle watchdog. That compile was held up by three test coroutines of about 12 MB each. The testbench tasks and functions are now compiled out of line, so the largest generated functions are the design's own, and CI was not timed again to the end on this design.
+* A job failed by a poisoned parameter block line writes ERROR_ADDRESS 0 instead of the line's address (``descriptor_poison``), and a PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``). Their codes, DETAIL and RAS logs are as specified. ``ecc_double_bit`` passes because it expects the model's ERROR_ADDRESS of 0 for a forced ECC_ERROR, so it does not check this field.
+* The scrub runs of the retirement buffer (``hash_table.scrub_retire``) and of the merge-join group buffer (``sort_join.scrub``) fail: a flip forced on the wrapper's inject port never shows as a corrected read and the scrub finds no corrected word. Whether the bench's forced flip reaches the RAM was not analysed.
+* CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone, tests and mutants side by side (352 runs passed and 28 mutants killed; 5 runs failed there that are answered since: four RAS runs that the bench did not dispatch after a merge slip, fixed and run again on their own, and ``sort_join.scrub``, now listed), against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile (1,289 CPU-s) beside the mutants' builds, its runs 3,992 CPU-s, and the hash table bench 1,048 s to compile. The testbench tasks now compile out of line, which removed the three 12 MB test coroutines, so the top-level compile spreads over the cores. The five hash table mutants each rebuild that bench.
 * ``make pnr`` and the gate-level simulation from unknown values were not run. Coverage and formal targets are not built.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.

@@ -90,24 +90,25 @@ Every figure below was measured in this release by the make target named beside 
 | Probes per cycle, uniform random 64-bit keys, table half full, row identifier column | at least 3.2 | 3.52 | `make test` (top.probe_rate) |
 | Probes per cycle in the hash table alone, half full | | 3.95 | `make test` (hash_table.rate_half_fill) |
 | Inserts per cycle in the hash table alone, empty to half full | | 3.99 | `make test` (hash_table.rate_half_fill) |
-| Cycles from a faulted job's last read response to its status write | at most 2,000 | 14 | `make test` (top.slverr_last_beat_8) |
-| Same, with SORT, SMJ, PARTITION, FILTER and join jobs on the other seven rings, which complete with every row | at most 2,000 | 1,738 (worst of three faulted jobs) | `make test` (top.mix_fault_isolation) |
-| Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 10 | `make test` (top.slverr_last_beat) |
+| Cycles from a faulted job's last read response to its status write | at most 2,000 | 13 | `make test` (top.slverr_last_beat_8) |
+| Same, with SORT, SMJ, PARTITION, FILTER and join jobs on the other seven rings, which complete with every row | at most 2,000 | 1,750 (worst of three faulted jobs) | `make test` (top.mix_fault_isolation) |
+| Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 14 | `make test` (top.slverr_last_beat) |
 | Table fill at the first overflow, uniform random keys | well past half | 0.779 | `make test` (top.half_fill_1) |
 | Table fill at the first overflow, three seeds | well past half | 0.783, 0.800, 0.800 | `make test` (hash_table.fill_seed1 to fill_seed3) |
-| Table clear, buckets and overflow chunks | at most 1,024 cycles | 524 cycles | `make test` (hash_table.clear) |
-| Probes per cycle in the hash table alone, half full, a scrub request every 16 cycles | | 3.96 | `make test` (hash_table.rate_half_fill_scrub) |
+| Table clear, buckets and overflow chunks | at most 1,024 cycles | 525 cycles | `make test` (hash_table.clear) |
+| Probes per cycle in the hash table alone, half full, a scrub request every 16 cycles | | 3.95 | `make test` (hash_table.rate_half_fill_scrub) |
 | Read engine lines per cycle, all consumers ready | 1.0 (64 B) | 1.000 | `make test` (read_engine.rate) |
 | Write engine bytes per cycle on one long stream | 64 | 63.41 | `make test` (write_engine.rate) |
 | Decoder rows per cycle, one 64-bit key column | 8 | 7.93 | `make test` (page_decoder.rate) |
 | Sort merge records per cycle, presorted keys, behavioral read and write engines | at least 3.6 | 3.40 | `make test` (sort_unit.rate_presorted) |
 | Same, random and equal keys | at least 3.6 | 3.74, 3.75 | `make test` (sort_unit.rate_random, rate_equal) |
-| Last merge pass records per cycle at the top level, random, presorted and equal keys | at least 3.6 | 3.83, 2.86, 2.86 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
-| Cycles of a semi and an anti SMJ of equal keys | | 30,510 and 30,327, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
+| Last merge pass records per cycle at the top level, random, presorted and equal keys | at least 3.6 | 3.83, 2.82, 2.82 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
+| Cycles of a semi and an anti SMJ of equal keys | | 30,587 and 31,364, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
-| Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.58, 3.62 | `make test` (top.partition_rate_16, partition_rate_256) |
-| Filter rows per cycle in, one 64-bit key column, about half selected | 8 | 5.64 | `make test` (top.filter_rate) |
+| Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.69, 3.60 | `make test` (top.partition_rate_16, partition_rate_256) |
+| Filter rows per cycle in, one 64-bit key column, about half selected (the 16-byte records and the bitmap need 65 bytes per cycle of the 64-byte write channel at 8 rows per cycle) | 8 | 7.13 | `make test` (top.filter_rate) |
+| Filter input bytes per cycle, a quarter selected, so that the output fits the write channel | 64 | 64.00 | `make test` (top.filter_rate_quarter) |
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
 | Same, a quarter selected, one and two key columns | 8 | 8.00, 8.00 | `make test` (filter_unit.rate_quarter, rate_two_keys) |
 
@@ -151,10 +152,11 @@ The page decoder is the largest unit. Its lines wait in one SECDED register-file
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
-- Resets in mid-traffic can hang the engine. A ring reset in mid-PARTITION never ends (`top.partition_errors`), a soft reset under FILTER, PARTITION and join traffic never ends (`top.reset_first_cycle_soft`), and the mixed runs with reset events stop completing after the reset (`top.mix_*` except `mix_reset_rst_n` and `mix_fault_isolation`). The causes were not found.
-- Recovery's sort-merge fallback past depth 3 is not built, so such a PROBE fails with UNSUPPORTED (`top.recovery_smj_fallback`). The recovery controller was not synthesized.
-- Missed rates: the last merge pass at the top level reaches 2.86 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.58 and 3.62 records per cycle, against 4. The filter unit alone takes 7.90 rows per cycle at half selection on one key column against 8, because its records then fill the 64-byte write stream exactly on average, and at the top level the bitmap adds one byte per cycle, so that run needs 65 bytes per cycle of the 64-byte write channel.
-- 600 MHz is not shown for the whole design. After buffering, the page decoder, the hash table outside its banks, the front end and the RAS unit still fail, the partitioner, sort unit, recovery controller and the whole design were not timed, and no layout was run. The page decoder (431,567 cells) was not cut down.
-- The scrubber walks the hash table banks only, and some FIFO parity errors are logged without failing the job that consumes the data.
-- CI took 2,749 s (about 46 minutes) for its make targets on this machine (`.ci/run`, with the mutants), against the aim of ten minutes for the test targets and half an hour once the mutants join. The top-level bench's C++ compile and its long runs took most of it. That was measured before the testbench compiled its tasks out of line, and CI has not been timed to the end since.
+- One mixed random run still fails: in `top.mix_random_3` a write of a job aborted by the soft reset reached memory after the reset. The other reset hangs of the previous release (a ring reset in mid-PARTITION, a soft reset under traffic, the other mixed runs) came from the write engine losing a count when a B response and a dropped line of one job met in one cycle, and those runs now pass.
+- Missed rates: the last merge pass at the top level reaches 2.82 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.69 and 3.60 records per cycle, against 4. FILTER reaches 7.13 rows per cycle at the top level and 7.90 in its own bench at half selection on one key column, against 8, because the records alone then fill the 64-byte write stream on average and at the top the bitmap adds a byte per cycle. At a quarter selected the filter takes 64 bytes per cycle in.
+- 600 MHz is not shown for the whole design. After buffering, the page decoder (-592.6 ps), the hash table outside its banks (-754.3 ps, measured before its last timing changes) and the partitioner's scatter stage (-553.0 ps) still fail, the partitioner's other stages, the sort unit without its merge nodes and the whole design were not timed, no unit was synthesized again with the RAM wrappers' scrubbers, and no layout was run.
+- The page decoder's null bitmap buffers are not scrubbed, and the front end's FIFO parity errors are logged without failing a job. A write engine status or MSI queue parity error fails the jobs in the engine at that moment rather than the job that owns the entry.
+- A job failed by a poisoned parameter line or by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.descriptor_poison`, `top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
+- The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
+- CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone with the mutants, against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile beside the mutants' builds, and the hash table bench 1,048 s.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
