@@ -238,6 +238,13 @@ def build(bench, server):
                 shutil.copy(runtime / f"{name}.o", out / f"{name}.o")
         env = dict(os.environ, MAKEFLAGS=server.makeflags)
 
+        # A rebuild after a small RTL change, or a mutant's copy, recompiles only the files
+        # whose text changed, because Verilator groups its output by dependency set
+        if shutil.which("ccache"):
+            env["OBJCACHE"] = "ccache"
+            env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+            env.setdefault("CCACHE_BASEDIR", str(ROOT))
+
         status = execute((bench.name, "compile"), ["make", "-C", str(out), "-f", "Vtb.mk", "Vtb"],
                          env=env, stdout=handle, stderr=subprocess.STDOUT)
         runtime.mkdir(parents=True, exist_ok=True)
