@@ -138,6 +138,18 @@ module rh_axi_mem_model #(
   longint unsigned watch_first_read[$];
   longint unsigned last_write_cycle[longint unsigned];
 
+  // Bursts accepted inside the logged ranges, in acceptance order
+  typedef struct {
+    bit              write;
+    longint unsigned address;
+    int unsigned     beats;
+    longint unsigned cycle;
+  } log_entry_t;
+
+  longint unsigned log_low[$];
+  longint unsigned log_high[$];
+  log_entry_t      burst_log[$];
+
   // CONFIGURATION FUNCTIONS
   function automatic void set_seed(int unsigned seed);
     random_state = seed ^ 32'h9E37_79B9;
@@ -180,6 +192,20 @@ module rh_axi_mem_model #(
     watch_last_read.push_back(0);
     watch_first_read.push_back(0);
     return watch_low.size() - 1;
+  endfunction
+
+  function automatic void add_log(longint unsigned low, longint unsigned high);
+    log_low.push_back(low);
+    log_high.push_back(high);
+  endfunction
+
+  function automatic void note_burst(bit write, burst_t item);
+    foreach (log_low[i]) begin
+      if (item.address >= log_low[i] && item.address < log_high[i]) begin
+        burst_log.push_back('{write, item.address, item.beats, cycle});
+        return;
+      end
+    end
   endfunction
 
   // Drops every queued transaction. Used only while the engine is held in rst_n.
@@ -377,6 +403,7 @@ module rh_axi_mem_model #(
           item.resp[beat] = 2'(rh_mem_response(item.address + 64 * beat, 0));
         end
         apply_rules(1'b0, item);
+        note_burst(1'b0, item);
         read_queue[arid].push_back(item);
       end
       arready <= chance(arready_percent);
@@ -449,6 +476,7 @@ module rh_axi_mem_model #(
         end
         apply_rules(1'b1, item);
         last_write_cycle[item.address] = cycle;
+        note_burst(1'b1, item);
         write_address_queue.push_back(item);
       end
       awready <= chance(awready_percent);

@@ -960,6 +960,7 @@ module tb;
   `include "rh_top_tests.svh"
   `include "rh_top_part_tests.svh"
   `include "rh_top_sort_tests.svh"
+  `include "rh_top_sort_rate_tests.svh"
   `include "rh_top_mix_tests.svh"
   `include "rh_top_recovery_tests.svh"
   `include "rh_top_ras_tests.svh"
@@ -987,6 +988,7 @@ module tb;
       bit found;
       run_part_test(test_name, found);
       if (!found) run_sort_test(test_name, found);
+      if (!found) run_sort_rate_test(test_name, found);
       if (!found) run_mix_test(test_name, found);
       if (!found) run_recovery_test(test_name, found);
       if (!found) run_ras_test(test_name, found);
