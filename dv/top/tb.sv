@@ -938,6 +938,11 @@ module tb;
   task automatic finish_test();
     /*verilator no_inline_task*/
     wait_cycles(200);
+
+    // Every input row of a completed SORT or PARTITION left it exactly once, also in the runs
+    // that completed their jobs without these checks
+    sort_check_done();
+    verify_op_jobs();
     if (u_mem.protocol_errors != 0) error("AXI protocol errors seen by the memory model");
     if (u_monitor.failures != 0) error($sformatf("%0d monitor failures", u_monitor.failures));
     if (rh_model_mismatches() != 0) begin
