@@ -68,6 +68,8 @@ Top-level testbench
 
 The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite port and serves the manager port from an AXI4 memory model with a 200-cycle default latency, random backpressure on every channel, out-of-order responses across IDs, and SLVERR or DECERR injected on chosen beats. The host memory lives in the C reference model, which both the memory model and the executor use. Monitors fail a run when a status write is issued while a data write of that job has no response, when the engine writes a descriptor it did not read as owned after its last posting, or once more per posting, when any write falls outside the job's buffers, its status area or an MSI address, and when an MSI comes before its status write's response. Each completed job is predicted by the model and compared byte for byte.
 
+When a run ends, the testbench also checks the output of every SORT and PARTITION that completed with SUCCESS and had not been checked yet: every input row must leave exactly once, and a SORT's records must be in the specified order. This covers the SORTs of the RAS runs, whose tests complete their jobs without the per-opcode checks.
+
 .. list-table:: Top-level runs
    :header-rows: 1
 
@@ -151,6 +153,16 @@ The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite por
      - predicates that would hold on the value 0 (a range from 0, EQUAL 0, UNEQUAL 2 and a set holding 0) on key 0, key 1 and the filter column, with zeros and nulls in every column, from pages and from records with null arrays
    * - ``sort_*``, ``smj_*``
      - SORT of 0 to 257 records and of one, two and three merge passes, widths 8 to 64, nulls and all-ones keys at run ends, equal, presorted and reversed keys, the last leaf holding the remaining records, buffers at size and one byte short, bus errors, abort and resets in mid-pass, the NumPy cross-check of sort outputs (``dv/scripts/sort_check.py``), the merge-pass rate, and SMJ inner, semi and anti joins with the all-keys-equal bound. The presorted and equal-key rate runs fail (Known issues)
+   * - ``sort_merge_two_random``, ``sort_merge_two_presorted``, ``sort_merge_two_reverse``, ``sort_merge_two_equal``, ``sort_merge_two_few``
+     - the last merge pass of a two-pass SORT of 16,384 records (64 runs of 256, so each leaf of the first pass takes four runs) with one 64-bit key, a null array with about one row in 64 null, and OUTPUT_NULLS, on random, presorted, reverse-sorted, all-equal and 16-value keys, at 200-cycle latency with no backpressure. The rate is taken from the last write of each output 0 line and checked against 3.6 records per cycle, and the output is checked against the model, by the testbench's exactly-once and order check and by the NumPy cross-check
+   * - ``sort_merge_three_random``, ``sort_merge_three_presorted``, ``sort_merge_three_reverse``, ``sort_merge_three_equal``, ``sort_merge_three_few``
+     - the same for a three-pass SORT of 69,632 records, whose first pass gives each leaf 17 runs and whose last pass merges a run of 65,536 records with one of 4,096
+   * - ``sort_merge_far_random``, ``sort_merge_far_presorted``
+     - the two-pass random and presorted runs at 900 cycles of read latency (1.5 us at 600 MHz)
+   * - ``smj_group_reread``
+     - an inner SMJ whose build group of one key holds 2,600 records (41,600 bytes, above the 32 KB on-chip buffer) between smaller and larger keys, with four probe rows of that key. Besides the model's check of the output, the memory model's burst log is read: the group is found in the part of scratch that holds the sorted build side, each re-read must read every line of the group and at most one 2 KB burst (32 lines) outside it before it jumps back, and there may be no more re-reads than probe rows of the key. Pairs per cycle over the join pass are printed
+   * - ``smj_rate_presorted``
+     - an inner SMJ of two presorted sides of 16,384 records with 12,288 pairs. Records and pairs per cycle over the join pass (from the first scratch read after the last scratch write to the last output burst) are printed and not checked, because the specification sets no target for them
    * - ``mix_random_1`` to ``mix_random_3``, ``mix_fault_isolation``
      - every opcode on all eight rings with backpressure, reordering, bus errors, injections, aborts, ring resets, a soft reset and quiesce against the model and the monitors, and a faulted ring reporting within 2,000 cycles while the others complete
    * - ``mix_reset_rst_n``, ``mix_reset_soft``, ``mix_reset_ring``

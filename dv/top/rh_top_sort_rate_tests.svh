@@ -11,6 +11,7 @@
   localparam int MERGE_FEW = 4;
   localparam int MERGE_FEW_VALUES = 16;
   localparam int unsigned BURST_LINES = 32;             // one 2 KB burst
+  localparam longint unsigned REREAD_JUMP = 8192;       // bytes back that start a re-read
 
   // ==========================================================================
   // MERGE PASS RATE: SORT
@@ -145,6 +146,36 @@
     return pass;
   endfunction
 
+  // Writes the logged bursts of the job to a file beside the run's log, by region and offset
+  function automatic void smj_dump_bursts(sort_job_t job);
+    /*verilator no_inline_task*/
+    longint unsigned part = (job.scratch_bytes / 4) & ~64'h3F;
+    string out_dir;
+    string run_name;
+    int file;
+    if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = "build";
+    if (!$value$plusargs("run_name=%s", run_name)) run_name = test_name;
+    file = $fopen($sformatf("%s/%s.bursts.txt", out_dir, run_name), "w");
+    if (file == 0) return;
+    $fdisplay(file, "cycle kind region offset beats (scratch parts of %0d bytes)", part);
+    foreach (u_mem.burst_log[i]) begin
+      longint unsigned address = u_mem.burst_log[i].address;
+      string region;
+      longint unsigned offset;
+      if (address >= job.output_address && address < job.output_address + job.output_bytes) begin
+        region = "output";
+        offset = address - job.output_address;
+      end else begin
+        offset = address - job.scratch_address;
+        region = $sformatf("part%0d", offset / part);
+        offset = offset % part;
+      end
+      $fdisplay(file, "%0d %s %s %h %0d", u_mem.burst_log[i].cycle,
+                u_mem.burst_log[i].write ? "W" : "R", region, offset, u_mem.burst_log[i].beats);
+    end
+    $fclose(file);
+  endfunction
+
   function automatic void smj_log_job(sort_job_t job);
     /*verilator no_inline_task*/
     u_mem.burst_log.delete();
@@ -172,6 +203,7 @@
     pairs = sort_jobs[descriptor].output_bytes / 16;
     if (pairs != 3 * rows / 4) error($sformatf("%0d pairs expected, the key sets give %0d", 3 * rows / 4, pairs));
     pass = smj_join_pass(sort_jobs[descriptor]);
+    smj_dump_bursts(sort_jobs[descriptor]);
     if (pass.stop > pass.start) begin
       cycles = pass.stop - pass.start + 1;
       $display("MEASURE smj_join_pass_presorted cycles %0d rows %0d records_per_cycle %0.2f pairs_per_cycle %0.2f",
@@ -310,13 +342,18 @@
       end
     end
 
-    // A read below the one before it starts a new window. Window 0 is the first read of the
+    // A read more than REREAD_JUMP below the highest line read so far starts a new window,
+    // because lines a few apart may be read out of order. Window 0 is the first read of the
     // side, every later window a re-read. Reads past the group are bounded in every window
     // that ends with a jump back, and the last window may go on to the next keys.
+    smj_dump_bursts(job);
     begin
       int first = 0;
+      longint unsigned highest = reads.size() != 0 ? reads[0].address : 0;
       for (int i = 1; i <= reads.size(); i++) begin
-        if (i == reads.size() || reads[i].address < reads[i - 1].address) begin
+        if (i < reads.size() && reads[i].address + REREAD_JUMP >= highest) begin
+          if (reads[i].address > highest) highest = reads[i].address;
+        end else begin
           bit read_lines[longint unsigned];
           int unsigned lines_before = 0;
           int unsigned lines_after = 0;
@@ -346,6 +383,7 @@
           end
           windows++;
           first = i;
+          if (i < reads.size()) highest = reads[i].address;
         end
       end
     end
