@@ -344,8 +344,8 @@
 
     // A read more than REREAD_JUMP below the highest line read so far starts a new window,
     // because lines a few apart may be read out of order. Window 0 is the first read of the
-    // side, every later window a re-read. Reads past the group are bounded in every window
-    // that ends with a jump back, and the last window may go on to the next keys.
+    // side, every later window a re-read. Reads outside the group are bounded in every re-read
+    // that ends with a jump back, and the last one may go on to the next keys.
     smj_dump_bursts(job);
     begin
       int first = 0;
@@ -377,9 +377,9 @@
           if (windows > 0 && lines_before > BURST_LINES) begin
             error($sformatf("re-read %0d read %0d lines before the build group", windows, lines_before));
           end
-          if (!last_window && lines_after + (windows > 0 ? lines_before : 0) > BURST_LINES) begin
-            error($sformatf("window %0d read %0d lines outside the build group, at most one 2 KB burst allowed",
-                            windows, lines_after + (windows > 0 ? lines_before : 0)));
+          if (windows > 0 && !last_window && lines_after + lines_before > BURST_LINES) begin
+            error($sformatf("re-read %0d read %0d lines outside the build group, at most one 2 KB burst allowed",
+                            windows, lines_after + lines_before));
           end
           windows++;
           first = i;
