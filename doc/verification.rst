@@ -213,6 +213,77 @@ These runs were added for scrubbing and poison at the top, the rules of the over
 
 The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of the mixed runs were read again against the specification: each reset is taken alone with reads and writes in flight, the first access after ``rst_n`` is presented in the first cycle after release and after a soft or ring reset in the cycle after the poll that reads the busy bit clear, and the monitors fail a run on a status write before its data writes' responses, a write to a descriptor not read as owned after its last posting, a data write outside the job's buffers, and a SORT or PARTITION row lost or repeated. No test defect was found in them. Their failures are the engine hangs listed below.
 
+Merge-pass rate and SMJ runs
+----------------------------
+
+These runs were run once each on this release's design, on their own, with no backpressure. The rate of a SORT is that of its last merge pass, taken from the last write of each output 0 line. In every run the output matched the model, and every SORT output also passed the testbench's exactly-once and order check and the NumPy cross-check, so where a run fails, it fails on the figure alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Latency
+     - Measured
+     - Result
+   * - ``sort_merge_two_random``
+     - 200
+     - 3.57 records per cycle
+     - fails (3.6 needed)
+   * - ``sort_merge_two_presorted``
+     - 200
+     - 2.87
+     - fails
+   * - ``sort_merge_two_reverse``
+     - 200
+     - 2.92
+     - fails
+   * - ``sort_merge_two_equal``
+     - 200
+     - 2.83
+     - fails
+   * - ``sort_merge_two_few``
+     - 200
+     - 3.60
+     - passes
+   * - ``sort_merge_three_random``
+     - 200
+     - 3.63
+     - passes
+   * - ``sort_merge_three_presorted``
+     - 200
+     - 3.64
+     - passes
+   * - ``sort_merge_three_reverse``
+     - 200
+     - 3.64
+     - passes
+   * - ``sort_merge_three_equal``
+     - 200
+     - 3.63
+     - passes
+   * - ``sort_merge_three_few``
+     - 200
+     - 3.67
+     - passes
+   * - ``sort_merge_far_random``
+     - 900
+     - 2.19
+     - fails
+   * - ``sort_merge_far_presorted``
+     - 900
+     - 1.66
+     - fails
+   * - ``smj_group_reread``
+     - 200
+     - 3 re-reads of 886 lines each for a group of 660 lines, 0.81 pairs per cycle
+     - fails (at most 32 lines outside the group)
+   * - ``smj_rate_presorted``
+     - 200
+     - 1.96 records and 0.74 pairs per cycle over a join pass of 16,681 cycles
+     - passes (figures printed only)
+
+``smj_rate_presorted`` writes the burst log of the job beside its run log (``.bursts.txt``), and so does ``smj_group_reread``. In the latter the sorted build side is stored in blocks of 64 record lines followed by one line of null flags, and the join reads a block's null line before its records. Each re-read starts at the null line of the block that holds the group's first record and runs on to the end of side B.
+
 Cover points
 ------------
 
@@ -292,6 +363,8 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * ``mix_random_3`` fails: its write monitor saw a write of a job aborted by the soft reset reach memory after the reset (cycle 35,129). The cause was not found. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
 * The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.82 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This was the second attempt at the rate (3.13 before the leaf read-ahead forecast).
+* With a null array and OUTPUT_NULLS, the last merge pass of a two-pass SORT of 16,384 records measured 3.57 (random), 2.87 (presorted), 2.92 (reverse-sorted) and 2.83 (equal keys) records per cycle at 200-cycle latency, and 2.19 (random) and 1.66 (presorted) at 900-cycle latency, against 3.6 (``sort_merge_two_random``, ``sort_merge_two_presorted``, ``sort_merge_two_reverse``, ``sort_merge_two_equal``, ``sort_merge_far_random``, ``sort_merge_far_presorted``). The 16-value keys reach 3.60, and the last pass of a three-pass SORT of 69,632 records, which merges two runs, holds 3.63 to 3.67 on every key order.
+* An inner SMJ re-reads a build group larger than the on-chip buffer from the start of the group's 4 KB block to the end of side B, 47 lines before the group and 179 after it in ``smj_group_reread``, where at most one 2 KB burst outside the group is allowed.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
 * The top-level scatter pass measured 3.69 and 3.60 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
 * FILTER measured 7.13 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8. At half selection the 16-byte records alone fill the 64-byte write stream on average, and at the top the bitmap adds a byte per cycle, so that run needs 65 bytes per cycle of the 64-byte write channel. At a quarter selected the filter takes 64.00 bytes per cycle in at the top (``filter_rate_quarter``) and 8.00 rows per cycle in its bench (``filter_unit.rate_quarter``, ``rate_two_keys``). The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
