@@ -3,7 +3,7 @@
   // ==========================================================================
   localparam real MERGE_RATE_TARGET = 3.6;
   localparam int MERGE_ROWS_TWO_PASS = 4 * 16 * 256;     // 64 runs, four on each leaf
-  localparam int MERGE_ROWS_THREE_PASS = 17 * 16 * 256;  // 17 runs of 4,096 lines_after the first pass
+  localparam int MERGE_ROWS_THREE_PASS = 17 * 16 * 256;  // 17 runs of 4,096 after the first pass
   localparam int MERGE_RANDOM = 0;
   localparam int MERGE_PRESORTED = 1;
   localparam int MERGE_REVERSE = 2;
@@ -110,12 +110,12 @@
   // MERGE PASS RATE: SMJ
   // ==========================================================================
   typedef struct {
-    longint unsigned start;  // first scratch read lines_after the last scratch write
+    longint unsigned start;  // first scratch read after the last scratch write
     longint unsigned stop;   // last output 0 burst
     longint unsigned last_scratch_write;
   } join_pass_t;
 
-  // The join pass runs from the first read of scratch lines_after its last write to the last
+  // The join pass runs from the first read of scratch after its last write to the last
   // output burst, in the memory model's cycles.
   function automatic join_pass_t smj_join_pass(sort_job_t job);
     /*verilator no_inline_task*/
@@ -234,7 +234,7 @@
   bit smj_group_lines[longint unsigned];  // lines of the chosen part with a record of the group
   bit smj_part_lines[longint unsigned];
 
-  // Finds the build group in parts 2 and 3 of scratch lines_after the job. The part that holds
+  // Finds the build group in parts 2 and 3 of scratch after the job. The part that holds
   // every record of the group in the shortest span is the sorted side that the join read.
   function automatic group_place_t smj_find_group(sort_job_t job, longint unsigned group_key);
     /*verilator no_inline_task*/
