@@ -216,7 +216,7 @@ The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of
 Merge-pass rate and SMJ runs
 ----------------------------
 
-These runs were run once each on this release's design, on their own, with no backpressure. The rate of a SORT is that of its last merge pass, taken from the last write of each output 0 line. In every run the output matched the model, and every SORT output also passed the testbench's exactly-once and order check and the NumPy cross-check, so where a run fails, it fails on the figure alone.
+Each of these runs was run once on this release's design, on its own, with no backpressure. The rate of a SORT is that of its last merge pass, taken from the last write of each output 0 line. In every run the output matched the model, and every SORT output also passed the testbench's exactly-once and order check and the NumPy cross-check, so where a run fails, it fails on the figure alone.
 
 .. list-table::
    :header-rows: 1
