@@ -243,6 +243,8 @@ void rh_model_soft_reset(void);  // global soft reset: table free
 void rh_model_ring_reset(int ring);  // releases the table if the ring holds it
 void rh_model_ring_stopped(int ring);  // invalidates and releases the table if the ring holds it
 void rh_model_table_invalidate(void);  // e.g. after an uncorrectable error in the table
+void rh_model_inject_buckets(void);  // a double flip armed on the buckets, as INJECT does
+int rh_model_poisoned_bucket(void);  // its log address, -1 for none, -2 when the model lost it
 int rh_model_table_owner(void);  // ring, or -1
 int rh_model_table_state(void);  // RH_TABLE_*
 int rh_model_table_rows(void);  // build rows stored since NEW
@@ -271,6 +273,9 @@ int rh_job_predict(int ring, rh_u64 descriptor, int chain_mode);
 int rh_job_predict_forced(int ring, rh_u64 descriptor, int chain_mode, int code);
 void rh_job_expect_corrected(int job, int corrected);  // 1 or 0, -1 for either; default 0
 void rh_job_expect_error_address(int job, rh_u64 address);  // a forced failure's ERROR_ADDRESS
+// ECC_ERROR found in memory (INJECT.MEMORY numbering) by unit, at a line, page or log address
+// where: DETAIL and ERROR_ADDRESS as the poison rules give them
+void rh_job_expect_poison(int job, int memory, int unit, rh_u64 where);
 int rh_job_code(int job);
 int rh_job_flags(int job);
 int rh_job_detail(int job);

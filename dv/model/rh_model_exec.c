@@ -490,6 +490,16 @@ static void descriptor_read(rh_u64 address, rh_descriptor_t *descriptor) {
   descriptor->release = (int)((descriptor->control >> 11) & 1);
 }
 
+// An uncorrectable bucket word read by a BUILD or PROBE fails it in the hash table, with
+// MEMORY 1 above the word's log address, and leaves the table invalid.
+static void table_poison_fail(rh_job_t *job, int word) {
+  job_fail(job, RH_CODE_ECC_ERROR, UNIT_TABLE);
+  job->error_address = ((rh_u64)1 << 24) | (rh_u64)word;
+  job->poison = 1;
+  job->care &= ~(FIELD_ROWS_IN | FIELD_ROWS_OUT | FIELD_OUTPUT);
+  rh_table_set_state(RH_TABLE_INVALID);
+}
+
 static void build_run(rh_job_t *job, const rh_descriptor_t *descriptor, int ring) {
   rh_u64 config = rh_param_word(descriptor->block, RH_PW_CONFIG);
   rh_u64 seed = rh_param_word(descriptor->block, RH_PW_SEED);
@@ -497,6 +507,8 @@ static void build_run(rh_job_t *job, const rh_descriptor_t *descriptor, int ring
   rh_side_result_t input;
   size_t i;
   int overflow = 0;
+  int poisoned = 0;
+  int poison_word = -1;
   rh_side_params(descriptor->block, 0, &params);
   rh_side_read(&params, (int)((config >> 1) & 1), (int)((config >> 2) & 1), &input);
 
@@ -520,9 +532,14 @@ static void build_run(rh_job_t *job, const rh_descriptor_t *descriptor, int ring
   }
 
   // INSERT
-  for (i = 0; i < input.count && !overflow; i++) {
+  for (i = 0; i < input.count && !overflow && !poisoned; i++) {
     const rh_row_t *row = &input.rows[i];
     if (row->null0 || (params.two_keys && row->null1)) continue;
+    poison_word = rh_table_poison_read(seed, params.two_keys, row->key0, row->key1);
+    if (poison_word >= 0) {
+      poisoned = 1;
+      break;
+    }
     if (rh_table_insert(seed, params.two_keys, row->key0, row->key1, row->rowid)) {
       overflow = 1;
     } else {
@@ -531,7 +548,9 @@ static void build_run(rh_job_t *job, const rh_descriptor_t *descriptor, int ring
   }
   job->rows_in = input.count;
 
-  if (input.code != RH_CODE_SUCCESS) {
+  if (poisoned) {
+    table_poison_fail(job, poison_word);
+  } else if (input.code != RH_CODE_SUCCESS) {
     job_fail(job, input.code, input.code == RH_CODE_BUS_ERROR ? UNIT_READ : UNIT_DECODER);
     job->error_address = input.address;
     job->care &= ~(FIELD_ROWS_IN | FIELD_ROWS_OUT);
@@ -561,6 +580,7 @@ static void probe_run(rh_job_t *job, const rh_descriptor_t *descriptor, int chai
   size_t output_capacity = 4096;
   rh_u64 line;
   size_t i;
+  int poison_word = -1;
   rh_side_params(descriptor->block, 0, &params);
   rh_side_read(&params, (int)((config >> 1) & 1), (int)((config >> 2) & 1), &input);
   if (table_mixed || seed != table_seed || params.two_keys != table_two_keys) {
@@ -572,11 +592,13 @@ static void probe_run(rh_job_t *job, const rh_descriptor_t *descriptor, int chai
   job->output = (unsigned char *)malloc(output_capacity);
 
   // LOOKUP
-  for (i = 0; i < input.count; i++) {
+  for (i = 0; i < input.count && poison_word < 0; i++) {
     const rh_row_t *row = &input.rows[i];
     size_t found = 0;
     size_t match;
     if (!row->null0 && !(params.two_keys && row->null1)) {
+      poison_word = rh_table_poison_read(seed, params.two_keys, row->key0, row->key1);
+      if (poison_word >= 0) break;
       found = rh_table_lookup(seed, params.two_keys, row->key0, row->key1, &matches, &match_capacity);
     }
     while (job->output_length + 16 * (found ? found : 1) > output_capacity) {
@@ -606,7 +628,9 @@ static void probe_run(rh_job_t *job, const rh_descriptor_t *descriptor, int chai
   free(matches);
 
   // OUTCOME
-  if (input.code != RH_CODE_SUCCESS) {
+  if (poison_word >= 0) {
+    table_poison_fail(job, poison_word);
+  } else if (input.code != RH_CODE_SUCCESS) {
     job_fail(job, input.code, input.code == RH_CODE_BUS_ERROR ? UNIT_READ : UNIT_DECODER);
     job->error_address = input.address;
     job->care &= ~(FIELD_ROWS_IN | FIELD_ROWS_OUT);
@@ -767,11 +791,15 @@ int rh_job_predict(int ring, rh_u64 address, int chain_mode) {
 
   if (job->code != RH_CODE_SUCCESS) {
     job->flags = 0;
-    if (job->code != RH_CODE_BUS_ERROR && job->code != RH_CODE_PAGE_ERROR) job->error_address = 0;
+    if (job->code != RH_CODE_BUS_ERROR && job->code != RH_CODE_PAGE_ERROR && !job->poison) {
+      job->error_address = 0;
+    }
   }
   if (job->code == RH_CODE_SUCCESS) job->detail = 0;
-  // Only SCRATCH names its unit in the specification.
-  if (job->code != RH_CODE_SUCCESS && job->code != RH_CODE_SCRATCH) job->guessed |= FIELD_DETAIL;
+  // Only SCRATCH and the poison rules name the unit in the specification.
+  if (job->code != RH_CODE_SUCCESS && job->code != RH_CODE_SCRATCH && !job->poison) {
+    job->guessed |= FIELD_DETAIL;
+  }
   if (verbose) job_print(job, id);
   return id;
 }
@@ -824,6 +852,61 @@ void rh_job_expect_error_address(int id, rh_u64 address) {
   job->error_address = address;
   job->care |= FIELD_ERROR_ADDRESS;
   job->guessed &= ~FIELD_ERROR_ADDRESS;
+}
+
+// Page of a side A or B column that holds the line, walked from the parameter block
+static rh_u64 page_of_line(rh_u64 descriptor, rh_u64 line) {
+  rh_u64 block = rh_mem_read_u64(descriptor + 40);
+  int side;
+  int slot;
+  for (side = 0; side < 2; side++) {
+    for (slot = 0; slot < 4; slot++) {
+      rh_u64 column = rh_param_word(block, 4 + 8 * side + 2 * slot);
+      rh_u64 end = column + rh_param_word(block, 5 + 8 * side + 2 * slot);
+      rh_u64 page = column;
+      while (page < end) {
+        rh_u64 lines = rh_mem_read_u32(page + 12);
+        if (!lines) break;
+        if (line >= page && line < page + 64 * lines) return page;
+        page += 64 * lines;
+      }
+    }
+  }
+  return line;
+}
+
+void rh_job_expect_poison(int id, int memory, int unit, rh_u64 where) {
+  rh_job_t *job = job_get(id);
+  if (!job) return;
+  job->code = RH_CODE_ECC_ERROR;
+  job->detail = unit;
+  job->poison = 1;
+  job->flags = 0;
+  job->care |= FIELD_CODE | FIELD_DETAIL | FIELD_ERROR_ADDRESS;
+  job->care &= ~(FIELD_ROWS_IN | FIELD_ROWS_OUT | FIELD_OUTPUT);
+  job->guessed &= ~(FIELD_CODE | FIELD_DETAIL | FIELD_ERROR_ADDRESS);
+  switch (memory) {
+    case 0:  // reassembly buffer: a parameter, page or record line names itself
+      if (unit == UNIT_FRONT_END || unit == UNIT_DECODER) job->error_address = where;
+      else job->care &= ~FIELD_ERROR_ADDRESS;
+      break;
+    case 7:  // null bitmap buffers and value queues name the page
+    case 8:
+      job->error_address = page_of_line(job->descriptor, where);
+      break;
+    case 1:  // hash table memories: MEMORY above the log address
+    case 2:
+    case 6:
+      job->error_address = ((rh_u64)memory << 24) | (where & 0xFFFFFF);
+      break;
+    case 5:  // table FIFOs as the table memories, write engine FIFOs undefined
+      if (unit == UNIT_TABLE) job->error_address = ((rh_u64)memory << 24) | (where & 0xFFFFFF);
+      else job->care &= ~FIELD_ERROR_ADDRESS;
+      break;
+    default:
+      job->error_address = 0;
+      break;
+  }
 }
 
 int rh_job_code(int id) {

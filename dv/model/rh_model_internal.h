@@ -61,6 +61,7 @@ typedef struct {
   int care;     // fields with a defined value
   int guessed;  // fields whose rule the model had to choose
   int corrected;
+  int poison;   // DETAIL and ERROR_ADDRESS set by the poison rules
   rh_u64 output_address;
   unsigned char *output;
   rh_u64 output_length;

@@ -158,6 +158,8 @@ package rh_model_pkg;
   import "DPI-C" function void rh_model_ring_reset(input int ring);
   import "DPI-C" function void rh_model_ring_stopped(input int ring);
   import "DPI-C" function void rh_model_table_invalidate();
+  import "DPI-C" function void rh_model_inject_buckets();
+  import "DPI-C" function int rh_model_poisoned_bucket();
   import "DPI-C" function int rh_model_table_owner();
   import "DPI-C" function int rh_model_table_state();
   import "DPI-C" function int rh_model_table_rows();
@@ -182,6 +184,8 @@ package rh_model_pkg;
   import "DPI-C" function void rh_job_expect_corrected(input int job, input int corrected);
   import "DPI-C" function void rh_job_expect_error_address(input int job,
                                                             input longint unsigned address);
+  import "DPI-C" function void rh_job_expect_poison(input int job, input int memory, input int unit,
+                                                    input longint unsigned where);
   import "DPI-C" function int rh_job_code(input int job);
   import "DPI-C" function int rh_job_flags(input int job);
   import "DPI-C" function int rh_job_detail(input int job);

@@ -39,12 +39,18 @@ static rh_build_row_t *build_rows = NULL;
 static int build_row_count = 0;
 static int build_row_capacity = 0;
 
+// Uncorrectable bucket word left by an armed double flip, as its RAS log address
+static int poison_armed = 0;
+static int poison_word = -1;
+static int poison_lost = 0;  // the flip went to a word the model cannot name
+
 void rh_table_clear(void) {
   memset(bucket_fill, 0, sizeof bucket_fill);
   memset(chunks_taken, 0, sizeof chunks_taken);
   memset(overflow_rows_held, 0, sizeof overflow_rows_held);
   entry_count = 0;
   build_row_count = 0;
+  poison_word = -1;
 }
 
 void rh_model_reset(void) {
@@ -98,6 +104,38 @@ void rh_table_take(int ring) {
   table_state = RH_TABLE_VALID;
   table_builds = 0;
   rh_table_clear();
+
+  // The clear writes every bucket, so a flip armed before it lands on a cleared word.
+  if (poison_armed) poison_lost = 1;
+  poison_armed = 0;
+}
+
+// ============================================================================
+// INJECTED BUCKET ERRORS
+// ============================================================================
+// A double flip armed on the buckets lands on the next bucket write, which is the insert of
+// the next new key. A duplicate writes its chunk, and whether it also writes the bucket is
+// not specified, so a flip armed ahead of a duplicate is lost to the model.
+void rh_model_inject_buckets(void) {
+  poison_armed = 1;
+  poison_lost = 0;
+}
+
+int rh_model_poisoned_bucket(void) { return poison_lost ? -2 : poison_word; }
+
+static int bucket_word(int bank, int half, int bucket) { return (bank << 10) | (half << 9) | bucket; }
+
+// Log address of the poisoned word when a row of this key reads it, else -1
+int rh_table_poison_read(rh_u64 seed, int two_keys, rh_u64 key0, rh_u64 key1) {
+  rh_u64 hash;
+  int bank;
+  if (poison_word < 0) return -1;
+  if (!two_keys) key1 = 0;
+  hash = rh_hash(seed, key0, key1, two_keys);
+  bank = rh_hash_bank(hash);
+  if (poison_word == bucket_word(bank, 0, rh_hash_left(hash))) return poison_word;
+  if (poison_word == bucket_word(bank, 1, rh_hash_right(hash))) return poison_word;
+  return -1;
 }
 
 void rh_table_set_state(int state) { table_state = state; }
@@ -149,6 +187,10 @@ int rh_table_insert(rh_u64 seed, int two_keys, rh_u64 key0, rh_u64 key1, rh_u64 
   if (found >= 0) {
     rh_entry_t *entry = &entries[found];
     int row;
+    if (poison_armed) {
+      poison_armed = 0;
+      poison_lost = 1;
+    }
     if (entry->closed) return 1;
     if (entry->duplicates == 0) {
       if (chunks_taken[bank] == RH_CHUNKS) return 1;
@@ -190,6 +232,10 @@ int rh_table_insert(rh_u64 seed, int two_keys, rh_u64 key0, rh_u64 key1, rh_u64 
     entries[entry_count].duplicates = 0;
     entries[entry_count].closed = 0;
     bucket_way[bank][chosen][bucket[chosen]][bucket_fill[bank][chosen][bucket[chosen]]++] = entry_count;
+    if (poison_armed) {
+      poison_armed = 0;
+      poison_word = bucket_word(bank, chosen, bucket[chosen]);
+    }
     entry_count++;
     return 0;
   }

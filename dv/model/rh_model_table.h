@@ -26,6 +26,7 @@ size_t rh_table_lookup(rh_u64 seed, int two_keys, rh_u64 key0, rh_u64 key1, rh_u
                        size_t *capacity);
 void rh_table_entry_counts(int *keys, int *overflow_rows);
 int rh_table_bucket_fill(int bank, int half, int bucket);
+int rh_table_poison_read(rh_u64 seed, int two_keys, rh_u64 key0, rh_u64 key1);  // log address or -1
 void rh_jobs_reset(void);
 
 #ifdef __cplusplus

@@ -3,6 +3,7 @@
 #include <string.h>
 
 #include "../rh_model.h"
+#include "../rh_model_table.h"
 
 static int failures = 0;
 
@@ -2339,6 +2340,86 @@ static void sort_test(void) {
   rh_model_set_opcodes(RH_OPCODES_RELEASE);
 }
 
+// ============================================================================
+// POISON RULES
+// ============================================================================
+// A double flip armed before a BUILD of keys 5 and 7 lands on the bucket of key 5, the first
+// insert. Key 5 goes to its left bucket in an empty bank. A PROBE of 6, 7 and 5 then fails
+// at key 5 with MEMORY 1 above the bucket's log address, and the table is invalid.
+static void poison_test(void) {
+  int build_keys = rh_keys_new();
+  int probe_keys = rh_keys_new();
+  rh_u64 descriptor;
+  rh_u64 hash = rh_hash(0x5EED, 5, 0, 0);
+  rh_u64 word = ((rh_u64)rh_hash_bank(hash) << 10) | (rh_u64)rh_hash_left(hash);
+  rh_u64 page;
+  int job;
+  rh_mem_reset();
+  rh_model_reset();
+  rh_keys_push(build_keys, 5, 0);
+  rh_keys_push(build_keys, 7, 0);
+  rh_keys_push(probe_keys, 6, 0);
+  rh_keys_push(probe_keys, 7, 0);
+  rh_keys_push(probe_keys, 5, 0);
+  page_job(param_block(0), DATA_BASE, build_keys, 100);
+  page_job(param_block(1), DATA_BASE + 0x10000, probe_keys, 200);
+
+  // BUILD, then PROBE of the poisoned word
+  post_job(0, RH_OP_BUILD, 0, 1, 0, param_block(0), 0);
+  job = rh_job_predict(0, rh_ring_desc_address(RING_BASE, 0), 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "BUILD with no flip armed succeeds");
+  rh_job_free(job);
+  rh_model_inject_buckets();
+  post_job(1, RH_OP_BUILD, 0, 1, 0, param_block(0), 0);
+  job = rh_job_predict(0, rh_ring_desc_address(RING_BASE, 1), 0);
+  EXPECT(rh_job_code(job) == RH_CODE_SUCCESS, "the BUILD that takes the flip succeeds");
+  EXPECT(rh_model_poisoned_bucket() == -2, "a flip armed ahead of the clear of NEW is lost");
+  rh_job_free(job);
+  rh_model_inject_buckets();
+  post_job(2, RH_OP_BUILD, 0, 0, 0, param_block(0), 0);
+  job = rh_job_predict(0, rh_ring_desc_address(RING_BASE, 2), 0);
+  EXPECT(rh_model_poisoned_bucket() == -2, "a flip armed ahead of a duplicate is lost");
+  rh_job_free(job);
+
+  rh_model_reset();
+  rh_table_take(0);
+  rh_model_inject_buckets();
+  EXPECT(rh_table_insert(0x5EED, 0, 5, 0, 100) == 0 && rh_model_poisoned_bucket() == (int)word,
+         "the flip lands on key 5's left bucket %d, model %d", (int)word, rh_model_poisoned_bucket());
+  EXPECT(rh_table_insert(0x5EED, 0, 7, 0, 101) == 0, "key 7 inserted");
+  descriptor = rh_ring_desc_address(RING_BASE, 3);
+  post_job(3, RH_OP_PROBE, RH_JOIN_INNER, 0, 0, param_block(1), OUTPUT_BASE);
+  job = rh_job_predict(0, descriptor, 0);
+  EXPECT(rh_job_code(job) == RH_CODE_ECC_ERROR && rh_job_detail(job) == 5,
+         "PROBE reading the word fails with ECC_ERROR in the hash table, code %x detail %d",
+         rh_job_code(job), rh_job_detail(job));
+  EXPECT(rh_job_error_address(job) == (((rh_u64)1 << 24) | word), "ERROR_ADDRESS %llx",
+         rh_job_error_address(job));
+  EXPECT(rh_model_table_state() == RH_TABLE_INVALID, "the table is invalid");
+  engine_status(descriptor, RH_CODE_ECC_ERROR, 0, 0, 0, ((rh_u64)1 << 24) | word);
+  rh_mem_write_u8(descriptor + 2, 5);
+  EXPECT(rh_job_check(job) == 0, "matching ECC_ERROR status passes");
+  rh_mem_write_u64(descriptor + 24, 0);
+  EXPECT(quiet_check(job) == 1, "ERROR_ADDRESS 0 is caught");
+  rh_job_free(job);
+
+  // A line of the second page of a column names that page
+  page = rh_column_page_address(DATA_BASE + 0x10000, 1);
+  post_job(4, RH_OP_PROBE, RH_JOIN_INNER, 0, 0, param_block(1), OUTPUT_BASE);
+  job = rh_job_predict_forced(0, rh_ring_desc_address(RING_BASE, 4), 0, RH_CODE_ECC_ERROR);
+  rh_job_expect_poison(job, 8, 2, page + 64);
+  EXPECT(rh_job_error_address(job) == page, "a value queue error names its page %llx, model %llx",
+         page, rh_job_error_address(job));
+  rh_job_expect_poison(job, 0, 2, page + 64);
+  EXPECT(rh_job_error_address(job) == page + 64, "a reassembly error names its line");
+  rh_job_expect_poison(job, 5, 8, page);
+  engine_status(rh_ring_desc_address(RING_BASE, 4), RH_CODE_ECC_ERROR, 0, 0, 0, 0x1234);
+  rh_mem_write_u8(rh_ring_desc_address(RING_BASE, 4) + 2, 8);
+  EXPECT(rh_job_check(job) == 0, "a write engine FIFO error leaves ERROR_ADDRESS open");
+  rh_job_free(job);
+  rh_model_reset();
+}
+
 int rh_model_selftest(void) {
   failures = 0;
   rh_model_selftest_core();
@@ -2357,6 +2438,7 @@ int rh_model_selftest(void) {
   filter_test();
   sort_test();
   recovery_test();
+  poison_test();
   printf("selftest: %d failures\n", failures);
   return failures;
 }
