@@ -4,6 +4,8 @@ dv/model/rh_model_pkg.sv
 dv/top/rh_axi_mem_model.sv
 dv/top/rh_top_monitor.sv
 dv/top/tb.sv
+// The coverage module follows the bench: a covergroup parsed ahead of it hides std::semaphore from Verilator
+dv/top/rh_top_coverage.sv
 dv/model/rh_model_mem.c
 dv/model/rh_model_data.c
 dv/model/rh_model_table.c

@@ -845,20 +845,22 @@
     doorbell(0);
     complete_jobs(1);
 
-    // The armed flip lands on the single insert of the second BUILD
+    // The armed flip lands on the single insert of the second BUILD, and the model follows
+    // it to the bucket word, which names the ERROR_ADDRESS of the PROBE that reads it
+    if (double_bit) rh_model_inject_buckets();
     axil_write(REG_INJECT, {24'd0, 4'(MEM_BUCKETS), 2'b00, double_bit, !double_bit});
     axil_expect(REG_INJECT, {24'd0, 4'(MEM_BUCKETS), 2'b00, double_bit, !double_bit});
     descriptor = post_build(0, second, 64'h31, 1'b0, 1'b0, CODE_SUCCESS);
     jobs[descriptor].expect_corrected = -1;
     doorbell(0);
     complete_jobs(1);
+    if (double_bit && rh_model_poisoned_bucket() < 0) error("the model lost the bucket flip");
     axil_expect(REG_INJECT, {24'd0, 4'(MEM_BUCKETS), 4'd0});
     table_add(first, 1'b1);
     table_add(second, 1'b0);
     descriptor = post_probe(0, probe, 64'h31, JOIN_INNER, 1'b1, 1'b0,
                             double_bit ? CODE_ECC_ERROR : CODE_SUCCESS);
-    if (double_bit) jobs[descriptor].forced_code = CODE_ECC_ERROR;
-    else jobs[descriptor].expect_corrected = 1;
+    if (!double_bit) jobs[descriptor].expect_corrected = 1;
     doorbell(0);
     complete_jobs(1);
 

@@ -279,6 +279,29 @@ module tb;
       .irq_ring(irq_ring)
   );
 
+  rh_top_coverage u_coverage (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp)
+  );
+
   // ==========================================================================
   // CLOCK, WATCHDOG AND FAILURES
   // ==========================================================================
@@ -373,6 +396,7 @@ module tb;
       end
     end
     axil_last_accept_time = $time;
+    u_coverage.sample_register_write(address, data, strobe);
     if (ring_of(address) >= 0) u_monitor.note_register_write(ring_of(address));
     waited = 0;
     do begin
@@ -473,6 +497,7 @@ module tb;
 
   task automatic apply_reset(int unsigned cycles = 10);
     /*verilator no_inline_task*/
+    u_coverage.sample_reset(0);
     rst_n <= 1'b0;
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid <= 1'b0;
@@ -511,6 +536,7 @@ module tb;
       base = allocate(64 * count, 4096);
       for (int i = 0; i < count; i++) rh_desc_write(base + 64 * i, 0, 0, 0, 0);
     end
+    if (!chain) for (int i = 0; i < count; i++) u_coverage.note_job(base + 64 * i, 0, ring);
     ring_base[ring]  = base;
     ring_count[ring] = count;
     ring_chain[ring] = chain;
@@ -753,6 +779,7 @@ module tb;
     jobs[descriptor] = job;
     rh_desc_post(descriptor);
     u_monitor.post(descriptor, ring);
+    u_coverage.note_job(descriptor, param, ring);
     ring_posted[ring]++;
     return descriptor;
   endfunction
@@ -832,7 +859,9 @@ module tb;
     if (job.fault_line != 0) rh_mem_set_response(job.fault_line, 0, OKAY);
     rh_job_expect_corrected(id, job.expect_corrected);
     if (job.expect_error_address >= 0) rh_job_expect_error_address(id, job.expect_error_address);
+    closure_prepare(descriptor, id);
     mismatches = rh_job_check(id);
+    u_coverage.sample_completion(descriptor, status_word);
     if (mismatches != 0) begin
       error($sformatf("ring %0d job at %h: %0d mismatches against the model (status %h, model %h)",
                       job.ring, descriptor, mismatches, status_word, rh_job_status_word(id)));
@@ -963,6 +992,7 @@ module tb;
   `include "rh_top_mix_tests.svh"
   `include "rh_top_recovery_tests.svh"
   `include "rh_top_ras_tests.svh"
+  `include "rh_top_closure_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -990,6 +1020,7 @@ module tb;
       if (!found) run_mix_test(test_name, found);
       if (!found) run_recovery_test(test_name, found);
       if (!found) run_ras_test(test_name, found);
+      if (!found) run_closure_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
