@@ -12,6 +12,7 @@
   localparam int PHASE_READ = 1;
   localparam int PHASE_WRITE = 2;
   localparam int PHASE_STATUS = 3;
+  localparam logic [31:0] TABLE_STATE_BITS = 32'h188;  // TABLE_HELD, TABLE_INVALID, TABLE_RECOVERY
 
   // Poison expectations by descriptor, handed to the model's prediction in check_job
   int              expected_poison_memory[longint unsigned];
@@ -143,11 +144,12 @@
     axil_write(REG_CONTROL, 32'h101);
     drain_checked();
     revoke('1, 1'b1, 1'b1);
+    forget_revoked();
     u_monitor.clear_causes();
     wait_soft_reset_end();
     skip_completions();
     if (status_done(descriptor)) error("the PROBE aborted by the soft reset wrote its status");
-    axil_expect(REG_STATUS, 32'h0, STATUS_TABLE_BITS);
+    axil_expect(REG_STATUS, 32'h0, TABLE_STATE_BITS);
     rh_model_soft_reset();
     foreach (ring_good[r]) ring_good[r] = 0;
     check_jobs_done();
@@ -163,7 +165,7 @@
     other_ring_jobs();
     other_ring_doorbells();
     closure_complete(pending_jobs());
-    axil_expect(REG_STATUS, 32'h0, STATUS_TABLE_BITS);
+    axil_expect(REG_STATUS, 32'h0, TABLE_STATE_BITS);
     check_jobs_done();
   endtask
 
@@ -194,7 +196,7 @@
     other_ring_doorbells();
     closure_complete(pending_jobs(), 2_000_000);
     axil_expect(ring_reg(0, RING_IRQ_STATUS), 32'h2, 32'h2);
-    axil_expect(REG_STATUS, 32'h0, STATUS_TABLE_BITS);
+    axil_expect(REG_STATUS, 32'h0, TABLE_STATE_BITS);
 
     // A new table on another ring
     begin
@@ -235,13 +237,14 @@
     axil_write(ring_reg(0, RING_CONTROL), 32'h5);
     drain_checked();
     revoke(8'h01, 1'b1);
+    forget_revoked();
     rh_model_ring_reset(0);
     wait_ring_reset_end(0);
     axil_expect(ring_reg(0, RING_STATUS), 32'h0, 32'h1 << RING_HOLDS_TABLE);
     axil_expect(ring_reg(0, RING_CONTROL), 32'h0, 32'h1);
     closure_complete(pending_jobs());
     if (status_done(descriptor)) error("the PROBE taken back by the ring reset wrote its status");
-    axil_expect(REG_STATUS, 32'h0, STATUS_TABLE_BITS);
+    axil_expect(REG_STATUS, 32'h0, TABLE_STATE_BITS);
 
     // Ring 0 runs again from BASE
     ring_index[0] = 0;
@@ -378,7 +381,7 @@
                       rh_mem_read_u64(descriptor + 24), logged));
     end
     closure_complete(pending_jobs());
-    axil_expect(REG_STATUS, 32'h0, STATUS_TABLE_BITS);
+    axil_expect(REG_STATUS, 32'h0, TABLE_STATE_BITS);
 
     // A new table works
     begin
@@ -483,6 +486,7 @@
     longint unsigned descriptor;
     ras_clear();
     axil_write(REG_INJECT, {24'd0, 4'(memory), 4'(kind == KIND_PARITY ? 2'b01 : 2'b10)});
+    axil_expect(REG_INJECT, {24'd0, 4'(memory), 4'(kind == KIND_PARITY ? 2'b01 : 2'b10)});
     descriptor = post_build(0, side, hash_seed, 1'b1, 1'b0, CODE_ECC_ERROR);
     expect_poison(descriptor, memory, UNIT_PAGE_DECODER, rh_param_word(jobs[descriptor].param, 4));
     doorbell(0);
@@ -571,6 +575,7 @@
     wait_cycles(500);
 
     axil_write(REG_INJECT, {24'd0, 4'(MEM_DATAPATH_FIFOS), 4'b0001});
+    axil_expect(REG_INJECT, {24'd0, 4'(MEM_DATAPATH_FIFOS), 4'b0001});
     descriptor = post_job(0, 0, JOIN_INNER, new_param(1), 0, 0, 1'b0, 1'b0, 1'b0,
                           CODE_DESC_ERROR);
     jobs[descriptor].revoked = 1'b1;
@@ -609,6 +614,7 @@
     wait_cycles(2 * u_mem.read_latency);
 
     axil_write(REG_INJECT, {24'd0, 4'(MEM_FRONT_END_QUEUES), 4'b0001});
+    axil_expect(REG_INJECT, {24'd0, 4'(MEM_FRONT_END_QUEUES), 4'b0001});
     descriptor = post_job(0, OP_SORT, JOIN_INNER, new_param(3), 0, 0, 1'b0, 1'b0, 1'b0);
     jobs[descriptor].revoked = 1'b1;
     doorbell(0);
@@ -762,6 +768,7 @@
     end
     skip_completions();
     revoke(8'hF0, 1'b1);
+    forget_revoked();
     rh_mem_clear_responses();
     check_jobs_done();
   endtask
@@ -824,6 +831,7 @@
       0: begin
         drain_checked();
         revoke('1, 1'b1);
+        forget_revoked();
         apply_reset();
         completion_cursor = u_monitor.completions.size();
         rh_model_reset();
@@ -832,6 +840,7 @@
         axil_write(REG_CONTROL, 32'h101);
         drain_checked();
         revoke('1, 1'b1, 1'b1);
+        forget_revoked();
         u_monitor.clear_causes();
         wait_soft_reset_end();
         skip_completions();
@@ -842,6 +851,7 @@
         axil_write(ring_reg(1, RING_CONTROL), 32'h5);
         drain_checked();
         revoke(8'h02, 1'b1);
+        forget_revoked();
         wait_ring_reset_end(1);
         skip_completions();
         rh_model_ring_reset(1);

@@ -228,12 +228,8 @@ module rh_top_coverage #(
   // ==========================================================================
   // BUS TRAFFIC IN FLIGHT
   // ==========================================================================
-  typedef struct {
-    longint unsigned address;
-    int unsigned     beat;
-  } read_burst_t;
-
-  read_burst_t     reads[NUM_IDS][$];
+  longint unsigned reads[NUM_IDS][$];
+  int unsigned     read_beat[NUM_IDS];
   longint unsigned writes[NUM_IDS][$];
   int unsigned     data_reads = 0;
   int unsigned     data_writes = 0;
@@ -253,8 +249,10 @@ module rh_top_coverage #(
   endfunction
 
   always @(posedge clk) begin
+    longint unsigned line;
     if (!rst_n) begin
       foreach (reads[i]) reads[i].delete();
+      foreach (read_beat[i]) read_beat[i] = 0;
       foreach (writes[i]) writes[i].delete();
       data_reads = 0;
       data_writes = 0;
@@ -262,7 +260,7 @@ module rh_top_coverage #(
       status_writes.delete();
     end else begin
       if (arvalid && arready) begin
-        reads[arid].push_back('{address: longint'(araddr), beat: 0});
+        reads[arid].push_back(longint'(araddr));
         count_burst(longint'(araddr), 1'b0, 1);
       end
       if (awvalid && awready) begin
@@ -270,12 +268,13 @@ module rh_top_coverage #(
         count_burst(longint'(awaddr), 1'b1, 1);
       end
       if (rvalid && rready && reads[rid].size() != 0) begin
-        longint unsigned line = reads[rid][0].address + 64 * reads[rid][0].beat;
+        line = reads[rid][0] + 64 * longint'(read_beat[rid]);
         if (rresp[1]) bus_error.sample(channel_of(line, 1'b0), rresp[0]);
-        reads[rid][0].beat++;
+        read_beat[rid]++;
         if (rlast) begin
-          count_burst(reads[rid][0].address, 1'b0, -1);
+          count_burst(reads[rid][0], 1'b0, -1);
           void'(reads[rid].pop_front());
+          read_beat[rid] = 0;
         end
       end
       if (bvalid && bready && writes[bid].size() != 0) begin
