@@ -204,7 +204,7 @@ The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of
 Cover points
 ------------
 
-The cover points of the plan are these scenarios. Each is reached by the run named beside it, which fails when the scenario did not happen. Functional coverage is not collected by a tool in this release.
+The cover points of the plan are these scenarios. Each is reached by the run named beside it, which fails when the scenario did not happen. The covergroups below count them again from the runs.
 
 * A descriptor read returns not owned while a doorbell arrives (``doorbell_race``).
 * A prefetch address equals a running, prefetched or status-pending descriptor (``small_rings``).
@@ -226,6 +226,41 @@ The cover points of the plan are these scenarios. Each is reached by the run nam
 * All keys equal forcing the sort-merge fallback (``recovery_smj_fallback``, ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti`` and ``recovery_smj_fallback_partial``), and a build one row past capacity probed through recovery (``recovery_capacity``).
 * A bank's overflow chunks all taken by several keys, with chains closed (``duplicates_several_keys``).
 * A scrub read finding a corrected and an uncorrectable bucket word (``scrub_corrects_bucket``, ``scrub_leaves_uncorrectable``).
+
+Covergroups
+~~~~~~~~~~~
+
+The top-level bench also carries covergroups (``dv/top/rh_top_coverage.sv``), built with ``--coverage-user`` so that Verilator writes their bins to the coverage data file of each run. They are sampled from what the bench itself sees: the descriptors it posts, the status areas it reads back after the model has predicted the job, the register writes that start a soft or ring reset, the ``rst_n`` it applies, and the error beats that its memory model returns. A small bus monitor in the same module keeps the reads and writes in flight by ID, so that each error beat and each reset can be given its channel or phase. Every cross is a plain cross of two or three coverpoints, and no bin is excluded, so the coverpoints were chosen to hold only reachable values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Sampled at
+     - Bins
+   * - ``job_kind_cg``
+     - every completion with a valid opcode and join, except DESC_ERROR
+     - the operation (FILTER, PARTITION, SORT, BUILD, PROBE and SMJ with each join kind, 10 values) crossed with side A as pages or records and with nulls present or not (the null array flag of a record side, the null bitmap flag of the first page of key column 0 otherwise), 40 crosses
+   * - ``completion_cg``
+     - every completion
+     - the ten completion codes
+   * - ``fanout_cg``
+     - every successful PARTITION
+     - fan-outs 16, 32, 64, 128 and 256
+   * - ``merge_passes_cg``
+     - every successful SORT of more than 256 rows
+     - one, two and three merge passes, worked out from ROWS_IN with runs of 256 records merged 16 at a time
+   * - ``recovery_cg``
+     - every successful PROBE with RECOVERED set
+     - split depth 1, 2 and 3 as the model predicted it for the job, and SMJ_FALLBACK
+   * - ``reset_cg``
+     - every ``rst_n`` the bench applies and every soft or ring reset it writes
+     - the reset kind crossed with the phase on the bus at that moment: a descriptor read of the ring (any ring for a global reset), a data or parameter read, a data write, or a status write of the ring without its response. Data traffic is not owned by a ring on the bus, so a ring reset counts the data phase of whichever job runs, 12 crosses
+   * - ``bus_error_cg``
+     - every SLVERR or DECERR beat the memory model returns
+     - data read, data write, parameter read, descriptor read and status write, crossed with SLVERR and DECERR, 10 crosses
+
+The bins are reached by these runs. ``job_kinds`` hits all 40 operation crosses, every fan-out and one and two merge passes, ``reset_phases`` all 12 reset crosses, and ``bus_error_channels`` all 10 error crosses. The rest come from existing runs: three merge passes from ``sort_three_pass``, the recovery depths from ``recovery_inner``, ``recovery_depth2`` and ``recovery_depth3``, SMJ_FALLBACK from ``recovery_smj_fallback``, PAGE_ERROR from ``page_errors``, DESC_ERROR from ``interrupts``, and SCRATCH and UNSUPPORTED from ``unsupported_opcodes``.
 
 Protocol models
 ---------------

@@ -45,6 +45,14 @@
     sort_check_done();
   endtask
 
+  // Jobs that completed before a reset get every check before their slots are posted again
+  task automatic drain_verified();
+    /*verilator no_inline_task*/
+    drain_checked();
+    verify_op_jobs();
+    sort_check_done();
+  endtask
+
   // Completions of revoked jobs and answered status writes, counted for JOBS_DONE only
   function automatic void skip_completions();
     /*verilator no_inline_task*/
@@ -142,7 +150,7 @@
     doorbell(0);
     wait_scratch_writes(descriptor, 20);
     axil_write(REG_CONTROL, 32'h101);
-    drain_checked();
+    drain_verified();
     revoke('1, 1'b1, 1'b1);
     forget_revoked();
     u_monitor.clear_causes();
@@ -235,7 +243,7 @@
     other_ring_doorbells();
     wait_scratch_writes(descriptor, 10);
     axil_write(ring_reg(0, RING_CONTROL), 32'h5);
-    drain_checked();
+    drain_verified();
     revoke(8'h01, 1'b1);
     forget_revoked();
     rh_model_ring_reset(0);
@@ -829,7 +837,7 @@
     if (!burst_watch_seen) error($sformatf("phase %0d of the SORT never seen", phase));
     case (kind)
       0: begin
-        drain_checked();
+        drain_verified();
         revoke('1, 1'b1);
         forget_revoked();
         apply_reset();
@@ -838,7 +846,7 @@
       end
       1: begin
         axil_write(REG_CONTROL, 32'h101);
-        drain_checked();
+        drain_verified();
         revoke('1, 1'b1, 1'b1);
         forget_revoked();
         u_monitor.clear_causes();
@@ -849,7 +857,7 @@
       end
       default: begin
         axil_write(ring_reg(1, RING_CONTROL), 32'h5);
-        drain_checked();
+        drain_verified();
         revoke(8'h02, 1'b1);
         forget_revoked();
         wait_ring_reset_end(1);
