@@ -201,6 +201,55 @@ These runs were added for scrubbing and poison at the top, the rules of the over
 
 The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of the mixed runs were read again against the specification: each reset is taken alone with reads and writes in flight, the first access after ``rst_n`` is presented in the first cycle after release and after a soft or ring reset in the cycle after the poll that reads the busy bit clear, and the monitors fail a run on a status write before its data writes' responses, a write to a descriptor not read as owned after its last posting, a data write outside the job's buffers, and a SORT or PARTITION row lost or repeated. No test defect was found in them. Their failures are the engine hangs listed below.
 
+Containment and coverage runs
+-----------------------------
+
+These runs check the containment rules of the Errors, Poison, Reset and Recovery sections of the interface specification, and reach the covergroup bins that no earlier run reached. Every job is checked against the model and the monitors. A forced failure (ABORTED or ECC_ERROR) is predicted through the model's poison rules, which give DETAIL and ERROR_ADDRESS from the memory, the finding unit and the line, page or log address. The model follows a double flip armed on the buckets to the bucket word that the next new key takes, so a PROBE or BUILD that reads the word is predicted with ECC_ERROR, DETAIL 5 and MEMORY 1 above the word's log address, and ``ecc_double_bit`` now uses that prediction. ``model_selftest.selftest`` checks the new rules by hand: a flip lost to the clear of NEW or to a duplicate, the word of a key's left bucket, the PROBE that reads it, the page of a value queue error, the line of a reassembly error, and a write engine FIFO error that leaves ERROR_ADDRESS open.
+
+Each run was run once on this release's design, and ``model_selftest.selftest`` passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What it checks
+     - Result
+   * - ``recovery_soft_reset``
+     - a soft reset while a PROBE recovers, with SORT, SMJ, FILTER and PARTITION jobs on three other rings (one in chain mode): no status from any aborted job, the table neither held nor invalid, JOBS_DONE 0, and every ring running again from BASE
+     - pass
+   * - ``recovery_abort_rings``
+     - ABORT of a recovering PROBE with the other rings busy: ABORTED, the table invalid, the PROBE behind it TABLE_ERROR and releasing it, the other rings' jobs and a new table on ring 1
+     - pass
+   * - ``recovery_reset_ring_rings``
+     - a ring reset of a recovering PROBE while ring 1 waits with a BUILD with NEW: no status, HOLDS_TABLE and ENABLE clear, ring 1 takes the released table, the other rings complete, and ring 0 runs again from BASE
+     - pass
+   * - ``recovery_table_ecc``
+     - a double flip armed on the buckets when the recovery first reads back a scratch line that its split wrote, which is the build of the one sub-partition with probe rows: the PROBE fails with ECC_ERROR, DETAIL 5 and MEMORY 1 above the logged word, the word is a candidate bucket of a key of that sub-partition, the table is invalid until the next PROBE releases it, and the other rings complete
+     - fails on ERROR_ADDRESS (Known issues)
+   * - ``ecc_error_address``
+     - a double flip on the first returned line of a BUILD's page input and of its record input in the reassembly buffer (ERROR_ADDRESS the line), a double flip on the null bitmap buffers and a single flip on the value queues before a BUILD (ERROR_ADDRESS the first page), each with ECC_ERROR, DETAIL 2 and its RAS log
+     - fails (Known issues)
+   * - ``ecc_double_bit``
+     - changed to take the PROBE's ERROR_ADDRESS from the model
+     - fails on ERROR_ADDRESS (Known issues)
+   * - ``parity_write_status``
+     - a single flip armed on MEMORY 5 with the engine idle, then a job that fails with DESC_ERROR and writes no data, so that its status entry is the next write: logged with KIND 3 and UNIT 8 and counted, no job failed because none has writes in the engine, the status within two bits of the model's, and the other rings' jobs before and after
+     - fails (Known issues)
+   * - ``parity_front_end``
+     - a single flip armed on MEMORY 9 before a job on ring 0: logged with KIND 3, UNIT 0 and log address 0 or 1, counted, no job failed and the ring not stopped, and the other rings' jobs against the model
+     - fails (Known issues)
+   * - ``job_kinds``
+     - every operation from pages and from records, with and without nulls, PARTITION at every fan-out, and SORTs of one and two merge passes
+     - pass
+   * - ``bus_error_channels``
+     - SLVERR and DECERR on a data read, a data write and a parameter read (BUS_ERROR), and on a descriptor read and a status write (the ring stops with ERROR_ADDR and the ERROR flag)
+     - pass
+   * - ``reset_phases``
+     - ``rst_n``, a soft reset and a ring reset each taken when a SORT's descriptor read, first input read, first scratch write or status write is accepted on the bus, each followed by a join against the model
+     - fails on JOBS_DONE after a ring reset with a status write in flight (Known issues)
+
+The write engine and front end rows follow the specification as it stands: a parity error in the write engine's status or MSI queue fails every job with writes in the engine, and one in the front end's stream 0 queues fails no job. A user expects the job that owns a damaged entry to fail when its tag is intact. The specification does not state that yet, so the runs do not expect it.
+
 Cover points
 ------------
 
@@ -261,6 +310,8 @@ The top-level bench also carries covergroups (``dv/top/rh_top_coverage.sv``), bu
      - data read, data write, parameter read, descriptor read and status write, crossed with SLVERR and DECERR, 10 crosses
 
 The bins are reached by these runs. ``job_kinds`` hits all 40 operation crosses, every fan-out and one and two merge passes, ``reset_phases`` all 12 reset crosses, and ``bus_error_channels`` all 10 error crosses. The rest come from existing runs: three merge passes from ``sort_three_pass``, the recovery depths from ``recovery_inner``, ``recovery_depth2`` and ``recovery_depth3``, SMJ_FALLBACK from ``recovery_smj_fallback``, PAGE_ERROR from ``page_errors``, DESC_ERROR from ``interrupts``, and SCRATCH and UNSUPPORTED from ``unsupported_opcodes``.
+
+We ran the new and changed runs and those eight existing runs once with the covergroups built in, and every one of the 112 coverpoint and cross bins was hit at least once. The eight existing runs pass with the new bench. Every run writes ``coverage.dat`` into the directory it runs in, so runs started side by side overwrite each other's file. We read each file as its run ended. No other run was measured.
 
 Protocol models
 ---------------
@@ -323,7 +374,11 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The page decoder's null bitmap buffers hold codewords that only their reader decodes, so the RAM wrapper cannot scrub them, and they are not scrubbed. The other SECDED memories scrub in their RAM wrappers, whose written-word flags add about 18,000 flip-flops across the design.
 * The front end's FIFOs report parity errors to the RAS unit but fail no job, because a corrupted entry no longer names its ring or job. A write engine status or MSI queue parity error fails the jobs with writes in the engine at that moment rather than the job that owns the entry, and a corrected error of its line buffer is not counted. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
-* A job failed by a poisoned parameter block line writes ERROR_ADDRESS 0 instead of the line's address (``descriptor_poison``), and a PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``). Their codes, DETAIL and RAS logs are as specified. ``ecc_double_bit`` passes because it expects the model's ERROR_ADDRESS of 0 for a forced ECC_ERROR, so it does not check this field.
+* A job failed by a poisoned parameter block line writes ERROR_ADDRESS 0 instead of the line's address (``descriptor_poison``), and so does a BUILD failed by a poisoned page line or record line (``ecc_error_address``). A PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``, ``ecc_double_bit``, where the model gives 0x10018C7, and ``recovery_table_ecc``, a sub-partition build inside recovery, where the log names word 0x18F3 and the rules give 0x10018F3). Their codes, DETAIL and RAS logs are as specified.
+* INJECT does not arm MEMORY 7 (null bitmap buffers), 8 (value queues) or 9 (front end queues): right after SINGLE or DOUBLE is written, INJECT reads the MEMORY field with [1:0] clear, and the job that follows succeeds with nothing logged (``ecc_error_address``, ``parity_front_end``). The specification lists all three as selectable.
+* A single flip armed on MEMORY 5 while the engine is idle is still armed after the status write of a job that fails with DESC_ERROR and writes no data, and nothing is logged (``parity_write_status``). The status of such a job reaches the bus without passing a write engine queue that takes the flip, so the status and MSI queue rule of the poison section could not be shown at the top.
+* A status write that was already issued when its ring reset came completes with OKAY, but the ring's JOBS_DONE stays 0 (``reset_phases``, ring reset taken when a SORT's status write is accepted). JOBS_DONE counts status writes with a good response, and the specification clears it on a soft reset only.
+* The poison section still says that a parity error in the write engine's status or MSI queue fails every job with writes in the engine, and that one in the front end's stream 0 queues fails no job and is used as it stands, which lets a damaged status or descriptor line through silently. A user expects exactly the job that owns the entry to fail when the entry's tag is intact. The runs follow the specification until it states that rule.
 * The scrub runs of the retirement buffer (``hash_table.scrub_retire``) and of the merge-join group buffer (``sort_join.scrub``) fail: a flip forced on the wrapper's inject port never shows as a corrected read and the scrub finds no corrected word. Whether the bench's forced flip reaches the RAM was not analysed.
 * CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone, tests and mutants side by side (352 runs passed and 28 mutants killed; 5 runs failed there that are answered since: four RAS runs that the bench did not dispatch after a merge slip, fixed and run again on their own, and ``sort_join.scrub``, now listed), against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile (1,289 CPU-s) beside the mutants' builds, its runs 3,992 CPU-s, and the hash table bench 1,048 s to compile. The testbench tasks now compile out of line, which removed the three 12 MB test coroutines, so the top-level compile spreads over the cores. The five hash table mutants each rebuild that bench.
 * ``make pnr`` and the gate-level simulation from unknown values were not run. Coverage and formal targets are not built.
