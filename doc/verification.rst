@@ -253,7 +253,7 @@ The write engine and front end rows follow the specification as it stands: a par
 Cover points
 ------------
 
-The cover points of the plan are these scenarios. Each is reached by the run named beside it, which fails when the scenario did not happen. The covergroups below count them again from the runs.
+The cover points of the plan are these scenarios. Each is reached by the run named beside it, which fails when the scenario did not happen. The covergroups below add bins that are counted in every run.
 
 * A descriptor read returns not owned while a doorbell arrives (``doorbell_race``).
 * A prefetch address equals a running, prefetched or status-pending descriptor (``small_rings``).
