@@ -5,16 +5,19 @@
 module rh_fifo_checker #(
     parameter  int unsigned WIDTH   = 32,
     parameter  int unsigned DEPTH   = 4,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic               clk,
     input logic               rst_n,
     input logic               push_valid,
     input logic               push_ready,
+    input logic [  WIDTH-1:0] push_data,
     input logic               pop_valid,
     input logic               pop_ready,
     input logic [  WIDTH-1:0] pop_data,
-    input logic [COUNT_W-1:0] count
+    input logic [COUNT_W-1:0] count,
+    input logic               parity_error
 );
 
   logic push;
@@ -51,6 +54,44 @@ module rh_fifo_checker #(
       (pop_valid == (count != '0)) && (push_ready == (count != COUNT_W'(DEPTH))))
   else $error("fifo: ready or valid disagrees with count");
 
+  // ORDER AGAINST A REFERENCE QUEUE
+  logic [  DEPTH-1:0][WIDTH-1:0] model_entry_q;
+  logic [INDEX_W-1:0]            model_head_q;
+  logic [INDEX_W-1:0]            model_tail_q;
+  logic [COUNT_W-1:0]            model_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_head_q  <= '0;
+      model_tail_q  <= '0;
+      model_count_q <= '0;
+    end else begin
+      if (push) begin
+        model_tail_q <= (model_tail_q == INDEX_W'(DEPTH - 1)) ? '0 : model_tail_q + 1'b1;
+      end
+      if (pop) begin
+        model_head_q <= (model_head_q == INDEX_W'(DEPTH - 1)) ? '0 : model_head_q + 1'b1;
+      end
+      model_count_q <= model_count_q + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      model_entry_q[model_tail_q] <= push_data;
+    end
+  end
+
+  // An entry damaged in place must leave flagged, and every other one unchanged
+  a_pop_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> parity_error || (pop_data == model_entry_q[model_head_q]))
+  else $error("fifo: popped entry is not the oldest one pushed");
+
+  a_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) count == model_count_q)
+  else $error("fifo: count %0d differs from %0d entries held", count, model_count_q);
+
   // POP SIDE
   rh_handshake_checker #(
       .WIDTH(WIDTH)
@@ -68,12 +109,14 @@ bind rh_fifo rh_fifo_checker #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_fifo_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(push_valid),
-    .push_ready(push_ready),
-    .pop_valid (pop_valid),
-    .pop_ready (pop_ready),
-    .pop_data  (pop_data),
-    .count     (count)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid  (push_valid),
+    .push_ready  (push_ready),
+    .push_data   (push_data),
+    .pop_valid   (pop_valid),
+    .pop_ready   (pop_ready),
+    .pop_data    (pop_data),
+    .count       (count),
+    .parity_error(parity_error)
 );
