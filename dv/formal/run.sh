@@ -91,7 +91,8 @@ for sby in dv/formal/*.sby; do
 done
 
 # CPU time of every tool run, from the shell's child times (minutes and seconds each)
-times | tail -1 | awk '{
+times > "$work/times.txt"
+tail -1 "$work/times.txt" | awk '{
   total = 0
   for (field = 1; field <= 2; field++) {
     split($field, part, "m")
