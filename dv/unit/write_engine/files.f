@@ -7,4 +7,5 @@ rtl/write/rh_write_response.sv
 rtl/write/rh_write_job_account.sv
 rtl/write/rh_write_engine.sv
 rtl/write/rh_write_engine_checker.sv
+rtl/write/rh_write_job_account_checker.sv
 dv/unit/write_engine/tb.sv
