@@ -2,12 +2,12 @@
 module rh_frontend_arbiter_formal
   import rh_pkg::*;
 (
-    input logic                               clk,
-    input logic                               reset_request,
-    input logic [NUM_RINGS-1:0]               eligible,
-    input logic [NUM_RINGS-1:0][WEIGHT_W-1:0] weight,
-    input logic                               enable,
-    input ring_t                              watched  // the ring whose wait is counted
+    input logic                                clk,
+    input logic                                reset_request,
+    input logic  [NUM_RINGS-1:0]               eligible,
+    input logic  [NUM_RINGS-1:0][WEIGHT_W-1:0] weight,
+    input logic                                enable,
+    input ring_t                               watched         // the ring whose wait is counted
 );
 
   localparam int unsigned WAIT_W = 7;
@@ -43,9 +43,9 @@ module rh_frontend_arbiter_formal
   // WEIGHTS AND WATCHED RING
   // Weights are held from reset on, because a register write starts the count afresh. Any one
   // ring may be the watched one, which covers them all.
-  logic [NUM_RINGS-1:0][WEIGHT_W-1:0] weight_q;
-  ring_t                              watched_q;
-  logic [NUM_RINGS-1:0][WAIT_W-1:0]   weight_effective;
+  logic  [NUM_RINGS-1:0][WEIGHT_W-1:0] weight_q;
+  ring_t                               watched_q;
+  logic  [NUM_RINGS-1:0][  WAIT_W-1:0] weight_effective;
 
   always_ff @(posedge clk) begin
     weight_q  <= weight;

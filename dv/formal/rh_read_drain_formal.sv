@@ -8,7 +8,7 @@ module rh_read_drain_formal
     localparam int unsigned LINE_W     = $clog2(SLOT_LINES),
     localparam int unsigned COUNT_W    = LINE_W + 1,
     localparam int unsigned WAIT_W     = SLOT_W + 2,
-    localparam int unsigned STAGES     = 3  // pick to output
+    localparam int unsigned STAGES     = 3                    // pick to output
 ) (
     input logic clk,
     input logic reset_request,
@@ -30,11 +30,11 @@ module rh_read_drain_formal
     input logic                              abort_valid,
     input job_tag_t                          abort_job,
 
-    input logic                       beat_write,
-    input logic  [SLOT_W+LINE_W-1:0] beat_address,
-    input line_t                      beat_data,
-    input ras_inject_t                ras_rd_inject,
-    input ras_scrub_t                 ras_rd_scrub
+    input logic                            beat_write,
+    input logic        [SLOT_W+LINE_W-1:0] beat_address,
+    input line_t                           beat_data,
+    input ras_inject_t                     ras_rd_inject,
+    input ras_scrub_t                      ras_rd_scrub
 );
 
   // RESET
@@ -48,21 +48,21 @@ module rh_read_drain_formal
   assign rst_n = started_q && !reset_request;
 
   // UNIT
-  logic                  drain_pick;
-  logic     [ SLOTS-1:0] drain_grant;
-  logic                  drain_free;
-  logic                  drain_linked;
-  logic     [SLOT_W-1:0] drain_next;
-  stream_t               drain_stream;
-  job_tag_t              drain_job;
-  logic                  ram_write_ready;
-  logic                  rd_unit_data_valid;
-  rd_data_t              rd_unit_data;
-  logic                  deliver_valid_d3_q;
-  logic                  ram_read_valid;
-  ras_event_t            rd_ras_event;
-  logic                  rd_ras_inject_taken;
-  ras_event_t            rd_ras_scrub_event;
+  logic                    drain_pick;
+  logic       [ SLOTS-1:0] drain_grant;
+  logic                    drain_free;
+  logic                    drain_linked;
+  logic       [SLOT_W-1:0] drain_next;
+  stream_t                 drain_stream;
+  job_tag_t                drain_job;
+  logic                    ram_write_ready;
+  logic                    rd_unit_data_valid;
+  rd_data_t                rd_unit_data;
+  logic                    deliver_valid_d3_q;
+  logic                    ram_read_valid;
+  ras_event_t              rd_ras_event;
+  logic                    rd_ras_inject_taken;
+  ras_event_t              rd_ras_scrub_event;
 
   rh_read_drain #(
       .SLOTS     (SLOTS),

@@ -7,14 +7,14 @@ module rh_table_retire_formal
     parameter  int unsigned RETIRE_DEPTH = 16,
     localparam int unsigned INDEX_W      = $clog2(RETIRE_DEPTH)
 ) (
-    input logic                  clk,
-    input logic                  reset_request,
-    input logic                  ht_retire_flush,
-    input logic                  ht_retire_inner,
-    input logic    [BANKS-1:0]   bank_retire_valid,
-    input result_t [BANKS-1:0]   bank_retire_result,
-    input logic                  emit_retire_ready,
-    input ras_scrub_t            ras_retire_scrub
+    input logic                   clk,
+    input logic                   reset_request,
+    input logic                   ht_retire_flush,
+    input logic                   ht_retire_inner,
+    input logic       [BANKS-1:0] bank_retire_valid,
+    input result_t    [BANKS-1:0] bank_retire_result,
+    input logic                   emit_retire_ready,
+    input ras_scrub_t             ras_retire_scrub
 );
 
   localparam int unsigned TOTAL_W = 8;
@@ -30,14 +30,14 @@ module rh_table_retire_formal
   assign rst_n = started_q && !reset_request;
 
   // UNIT
-  logic          [        BANKS-1:0] retire_bank_ready;
-  logic          [          INDEX_W:0] retire_ht_head;
-  logic                              retire_ht_busy;
-  logic                              retire_emit_valid;
-  retire_group_t                     retire_emit_group;
-  table_event_t                      retire_ht_event;
-  ras_event_t    [    SUBARRAYS-1:0] retire_ras_scrub_event;
-  logic                              retire_ht_parity_error;
+  logic          [    BANKS-1:0] retire_bank_ready;
+  logic          [    INDEX_W:0] retire_ht_head;
+  logic                          retire_ht_busy;
+  logic                          retire_emit_valid;
+  retire_group_t                 retire_emit_group;
+  table_event_t                  retire_ht_event;
+  ras_event_t    [SUBARRAYS-1:0] retire_ras_scrub_event;
+  logic                          retire_ht_parity_error;
 
   rh_table_retire #(
       .BANKS       (BANKS),
@@ -64,10 +64,10 @@ module rh_table_retire_formal
   // RESULTS
   // A bank holds its result until it is taken, and a retirement index has one result at a time,
   // as the hash table's own accounting keeps it.
-  logic [    RETIRE_DEPTH-1:0] written_q;  // result taken and not yet retired
-  logic [    RETIRE_DEPTH-1:0] written_set;
-  logic [    RETIRE_DEPTH-1:0] retired;
-  logic [BANKS-1:0][INDEX_W-1:0] offered_index;
+  logic [RETIRE_DEPTH-1:0]              written_q;  // result taken and not yet retired
+  logic [RETIRE_DEPTH-1:0]              written_set;
+  logic [RETIRE_DEPTH-1:0]              retired;
+  logic [       BANKS-1:0][INDEX_W-1:0] offered_index;
 
   always_comb begin
     written_set = '0;
@@ -119,7 +119,7 @@ module rh_table_retire_formal
     retired_count = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (u_retire.take[lane]) begin
-        retired[INDEX_W'(u_retire.head_q[INDEX_W-1:0] + INDEX_W'(lane))] = 1'b1;
+        retired[INDEX_W'(u_retire.head_q[INDEX_W-1:0]+INDEX_W'(lane))] = 1'b1;
         retired_count = retired_count + 1'b1;
       end
     end
@@ -194,10 +194,10 @@ module rh_table_retire_formal
 
   always_comb begin
     logic [LANES-1:0] lane_valid;
-    in_flight = (u_retire.issue_s1 ? lanes_of(u_retire.lanes_s1) : '0)
-        + (u_retire.issue_s2 ? lanes_of(u_retire.lanes_s2) : '0);
-    flight_prefix = (!u_retire.issue_s1 || prefix(u_retire.lanes_s1))
-        && (!u_retire.issue_s2 || prefix(u_retire.lanes_s2));
+    in_flight = (u_retire.issue_s1 ? lanes_of(u_retire.lanes_s1) : '0) +
+        (u_retire.issue_s2 ? lanes_of(u_retire.lanes_s2) : '0);
+    flight_prefix = (!u_retire.issue_s1 || prefix(u_retire.lanes_s1)) &&
+        (!u_retire.issue_s2 || prefix(u_retire.lanes_s2));
     for (int slot = 0; slot < SKID_DEPTH; slot++) begin
       lane_valid = u_retire.u_skid.entries_q[slot][GROUP_W-1-:LANES];
       if (2'(slot - u_retire.u_skid.read_index_q) < u_retire.u_skid.count_q) begin

@@ -50,10 +50,10 @@ module rh_write_job_account_formal
   assign rst_n = started_q && !reset_request;
 
   // UNIT
-  logic                    settled_valid;
-  wr_settled_t             settled;
-  logic [NUM_JOB_TAGS-1:0] job_aborted;
-  logic [NUM_JOB_TAGS-1:0] job_busy;
+  logic                           settled_valid;
+  wr_settled_t                    settled;
+  logic        [NUM_JOB_TAGS-1:0] job_aborted;
+  logic        [NUM_JOB_TAGS-1:0] job_busy;
 
   rh_write_job_account u_account (
       .clk                      (clk),
