@@ -2,16 +2,26 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
-module rh_table_retire_checker #(
-    parameter int unsigned RETIRE_DEPTH = 128
+module rh_table_retire_checker
+  import rh_table_pkg::*;
+#(
+    parameter  int unsigned RETIRE_DEPTH = 128,
+    localparam int unsigned INDEX_W      = $clog2(RETIRE_DEPTH)
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic [RETIRE_DEPTH-1:0] done_q,
-    input logic [RETIRE_DEPTH-1:0] done_set,
-    input logic [RETIRE_DEPTH-1:0] done_clear,
-    input logic                    issue_s2,
-    input logic                    skid_push_ready
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic          [RETIRE_DEPTH-1:0] done_q,
+    input logic          [RETIRE_DEPTH-1:0] done_set,
+    input logic          [RETIRE_DEPTH-1:0] done_clear,
+    input logic                             issue_s2,
+    input logic                             skid_push_ready,
+    input logic                             ht_retire_flush,
+    input logic          [       INDEX_W:0] head_q,
+    input logic          [       LANES-1:0] take,
+    input logic                             retire_ht_busy,
+    input logic                             retire_emit_valid,
+    input logic                             emit_retire_ready,
+    input retire_group_t                    retire_emit_group
 );
 
   property p_single_result;
@@ -34,6 +44,66 @@ module rh_table_retire_checker #(
   a_skid_room :
   assert property (p_skid_room)
   else $error("retired group pushed into a full skid");
+
+  // PROBE ORDER
+  // Lane l takes entry head + l, where head counts every entry retired since reset or flush,
+  // and every retired entry leaves in exactly one emitted lane.
+  localparam int unsigned TOTAL_W = 32;
+
+  function automatic logic lanes_packed(input logic [LANES-1:0] lane_valid);
+    return (lane_valid & (lane_valid + 1'b1)) == '0;
+  endfunction
+
+  function automatic logic [TOTAL_W-1:0] lanes_of(input logic [LANES-1:0] lane_valid);
+    lanes_of = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lanes_of = lanes_of + TOTAL_W'(lane_valid[lane]);
+    end
+  endfunction
+
+  logic [TOTAL_W-1:0] retired_q;
+  logic [TOTAL_W-1:0] emitted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= '0;
+      emitted_q <= '0;
+    end else if (ht_retire_flush) begin
+      retired_q <= '0;
+      emitted_q <= '0;
+    end else begin
+      retired_q <= retired_q + lanes_of(take);
+      if (retire_emit_valid && emit_retire_ready) begin
+        emitted_q <= emitted_q + lanes_of(retire_emit_group.lane_valid);
+      end
+    end
+  end
+
+  property p_take_in_order;
+    @(posedge clk) disable iff (!rst_n) take != '0 |-> lanes_packed(
+        take
+    ) && (head_q[INDEX_W-1:0] == INDEX_W'(retired_q));
+  endproperty
+  a_take_in_order :
+  assert property (p_take_in_order)
+  else $error("retire: take %b at head %0d after %0d retired", take, head_q, retired_q);
+
+  property p_emit_packed;
+    @(posedge clk) disable iff (!rst_n) retire_emit_valid |-> lanes_packed(
+        retire_emit_group.lane_valid
+    );
+  endproperty
+  a_emit_packed :
+  assert property (p_emit_packed)
+  else $error("retire: emitted lanes %b not packed", retire_emit_group.lane_valid);
+
+  property p_lanes_counted;
+    @(posedge clk) disable iff (!rst_n)
+        (emitted_q <= retired_q) && (retire_ht_busy || (emitted_q == retired_q));
+  endproperty
+  a_lanes_counted :
+  assert property (p_lanes_counted)
+  else $error("retire: %0d lanes emitted for %0d entries retired", emitted_q, retired_q);
 
 endmodule
 
