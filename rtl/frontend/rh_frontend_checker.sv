@@ -47,6 +47,8 @@ module rh_frontend_checker
     input logic    [NUM_RINGS-1:0] status_busy_q,
 
     input logic  take_table,
+    input logic  release_reset,
+    input logic  soft_active,
     input logic  table_held_q,
     input ring_t table_owner_q,
     input ring_t pb_ring_q,
@@ -178,6 +180,14 @@ module rh_frontend_checker
   assert property (@(posedge clk) disable iff (!local_rst_n)
       take_table |-> !table_held_q || (table_owner_q == pb_ring_q))
   else $error("frontend: BUILD with NEW dispatched while another ring holds the table");
+
+  a_take_kept :
+  assert property (@(posedge clk) disable iff (!local_rst_n)
+      take_table && !release_reset && !soft_active
+      |=> table_held_q && (table_owner_q == $past(
+      pb_ring_q
+  )))
+  else $error("frontend: BUILD with NEW dispatched and its ring does not hold the table");
 
   a_soft_pulse_length :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(fe_soft_reset) |=> fe_soft_reset)
