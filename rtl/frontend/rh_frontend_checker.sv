@@ -189,6 +189,59 @@ module rh_frontend_checker
   )))
   else $error("frontend: BUILD with NEW dispatched and its ring does not hold the table");
 
+  // ==========================================================================
+  // DESCRIPTOR OWNERSHIP
+  // ==========================================================================
+  // Stream 0 lines are matched to their read commands in order, and every status write must
+  // answer an earlier read of its descriptor with OWN set.
+  typedef struct {
+    addr_t       address;
+    logic [31:0] lines;
+  } read_command_t;
+
+  read_command_t read_commands[     $];
+  int unsigned   line_offset;
+  int unsigned   owned_reads  [addr_t];
+  int unsigned   owned_now;
+  logic          status_write;
+
+  assign status_write = fe_wr_line_valid && wr_fe_line_ready && (fe_wr_line.kind == WR_KIND_STATUS);
+
+  always_comb begin
+    owned_now = owned_reads.exists(fe_wr_line.address) ? owned_reads[fe_wr_line.address] : 0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_commands.delete();
+      owned_reads.delete();
+      line_offset <= 0;
+    end else begin
+      if (fe_rd_cmd_valid && rd_fe_cmd_ready) begin
+        read_commands.push_back('{address: fe_rd_cmd.address, lines: fe_rd_cmd.lines});
+      end
+      if (rd_fe_data_valid && (rd_fe_data.stream == STREAM_W'(STREAM_FRONTEND))
+          && (read_commands.size() != 0)) begin
+        if (rd_fe_data.data[31] && !rd_fe_data.error && !rd_fe_data.poison) begin
+          owned_reads[read_commands[0].address+addr_t'(line_offset*LINE_BYTES)]++;
+        end
+        if (line_offset + 1 == read_commands[0].lines) begin
+          void'(read_commands.pop_front());
+          line_offset <= 0;
+        end else begin
+          line_offset <= line_offset + 1;
+        end
+      end
+      if (status_write && (owned_now != 0)) begin
+        owned_reads[fe_wr_line.address]--;
+      end
+    end
+  end
+
+  a_status_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) status_write |-> owned_now != 0)
+  else $error("frontend: status write to %h, which was not read with OWN set", fe_wr_line.address);
+
   a_soft_pulse_length :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(fe_soft_reset) |=> fe_soft_reset)
   else $error("frontend: soft reset pulse shorter than two cycles");
