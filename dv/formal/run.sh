@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Runs every proof of dv/formal and its planted fault, and fails unless every proof passes and
-# every fault is caught by a counterexample.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 work=build/formal
