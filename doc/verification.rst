@@ -237,6 +237,83 @@ Protocol models
 
 Each model also runs with planted faults, and the target fails unless every one of them is found. What the models decided is in the interface specification: a ring reset clears the ring's ENABLE (without it the model ran a job twice), and the reset-busy state waits for descriptor reads in flight.
 
+Formal proofs
+-------------
+
+``make formal`` runs ``dv/formal/run.sh``, which runs every SymbiYosys proof in ``dv/formal/`` on the unit as built, at the small parameters below, and then the proof's planted fault. A fault is one line of ``dv/formal/faults.tsv`` (proof, file, old text, new text), applied to a copy of the repository under ``build/formal/fault/``, and it counts as found only when the proof returns a counterexample. A time-out, an undecided induction or a tool error counts as a failure for both. The script prints one line per proof and per fault with the kind of proof, the CPU seconds of all tool runs, and ``N passed, N failed``, and exits non-zero unless every proof passes and every fault is found.
+
+Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, drives its inputs under assumptions, and holds the properties as immediate or single-expression assertions, because the ``read_slang`` frontend reads no SVA implication or sequence. The induction invariants read the unit's own registers by hierarchical name. Each property, except those of the read engine proof, also has a concurrent SVA twin in a bound checker module, which runs in the unit's bench in Verilator. Most assumptions about a unit's neighbours are assertions in its checker too (``a_answer_expected``, ``a_request_held``, ``a_single_result``, ``a_done_running`` and ``a_ack_expected``, and the input checks of ``rh_sort_core_checker``), so the benches check what the proofs assumed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Kind and depth
+     - Result
+     - Planted fault
+   * - ``fifo`` (``rh_fifo``, 4 bits wide, 3 deep)
+     - Every pop returns the oldest entry pushed and not yet popped, against a reference queue. Valid, ready and count agree with the entries held, and no undamaged entry fails parity.
+     - induction, depth 20
+     - pass
+     - the full flag set one entry late, so a push overwrites
+   * - ``frontend_arbiter`` (``rh_frontend_arbiter``, 8 rings, any weights held from reset)
+     - A pick goes only to an eligible ring and is made whenever a ring is eligible. While a ring stays eligible, every other ring takes at most twice its effective weight, so a ring waits at most twice the sum of the other weights, counted in jobs.
+     - induction, depth 8
+     - pass
+     - the credit of the picked ring never decremented
+   * - ``write_job_account`` (``rh_write_job_account``)
+     - A job's settle report leaves only when every burst and data line queued for the job has had its response or was dropped, and the job is busy while any is outstanding.
+     - induction, depth 6
+     - pass
+     - busy no longer includes the pending-write count
+   * - ``read_engine`` (``rh_read_engine``, 4 slots of 4 lines, commands of 1 to 3 lines on streams 0 and 1)
+     - Each stream gets the lines of its commands in command order, each line once, the last line of each command marked, while the memory model returns every AXI ID's bursts in order and interleaves the IDs at will. Each beat carries its own line address as data.
+     - bounded, depth 16
+     - pass
+     - the drain reads line 0 of a slot for every line
+   * - ``read_drain`` (``rh_read_drain``, 4 slots of 4 lines, reassembly RAM cut out)
+     - A discarded slot whose responses are all in is freed within 4 cycles (one turn of the round robin), and its grant always frees it. A line of a job aborted in the 3 cycles after its pick never reaches its stream. At most one grant, and only to a requesting slot.
+     - induction, depth 10
+     - pass
+     - the abort check of the second drain stage removed
+   * - ``table_retire`` (``rh_table_retire``, 4 banks, 16 entries, subarray RAMs cut out)
+     - Lane l of a retire takes entry head + l, where head counts the entries retired since reset or flush, so entries leave in probe order, and only once their result is in. Taken and emitted lanes are packed, every retired entry leaves in exactly one emitted lane, and the skid never overfills.
+     - induction, depth 8
+     - pass
+     - a retire skips an entry whose result is not in
+   * - ``job_frontend_table`` (``rh_job_frontend``, every input free under the assumptions below)
+     - A BUILD with NEW is dispatched only while no other ring holds the table, and its ring holds the table from the next cycle on unless an abort, a ring reset or a soft reset takes it back, so one ring at most holds the table.
+     - bounded, depth 60
+     - pass
+     - the eligibility check of a BUILD with NEW against the table holder removed
+   * - ``job_frontend_status`` (``rh_job_frontend``, one watched descriptor address)
+     - Every status write to the watched descriptor answers an earlier read of it that returned OWN set without an error.
+     - bounded, depth 16
+     - pass
+     - a descriptor read without OWN is queued as a job
+   * - ``sort_merge_node`` (``rh_sort_merge_node``, 2 free key bits)
+     - The output is ascending within a run. An output run end comes only after both inputs ended that run, and when the node holds nothing every run ended on both sides has left.
+     - bounded, depth 10
+     - pass
+     - the cleaner swaps on less instead of on greater
+
+The twins are ``a_pop_order`` and ``a_count_exact`` in ``rh_fifo_checker`` (every bench that binds the common checkers), ``rh_frontend_arbiter_checker`` (``frontend``), ``rh_write_job_account_checker`` (``write_engine``), ``rh_read_drain_checker`` (``read_engine``), ``a_take_in_order``, ``a_emit_packed`` and ``a_lanes_counted`` in ``rh_table_retire_checker`` (``hash_table``), ``a_out_ascending`` in ``rh_sort_core_checker`` with ``rh_sort_merge_node_checker`` (``sort_core``), and ``a_table_exclusive``, ``a_take_kept`` and ``a_status_owned`` in ``rh_frontend_checker`` (``frontend``). The FIFO twin accepts a popped entry that differs from the reference only when it is flagged by parity, because the FIFO bench damages entries on purpose.
+
+In the run on this release ``make formal`` printed ``18 passed, 0 failed`` (nine proofs and their nine faults) and took 338 CPU seconds, 7 minutes 15 seconds of wall-clock time on a shared machine with a load of about 22 on 8 cores. The merge node and read engine proofs and their faults take most of it.
+
+The proofs make these assumptions, each stated in its harness:
+
+* The arbiter's weights and the watched ring are held from reset on, so the wait bound says nothing across a weight change. The bench twin starts its counts afresh on a change.
+* The write accounting sees a stream active while it queues a burst, a data line in the check stages of its job when it is queued, and no response or drop for a job with nothing outstanding.
+* The read drain's slot table keeps a discarded, complete slot at its stream head until it is freed. The proof covers one slot at a time, so the drain of a stream of k slots is bounded by k turns only through the slot table, which is not in the proof.
+* The retirement buffer gets one result per entry until it retires, a bank holds its result until it is taken, and no result comes in the flush cycle. The subarray RAMs are cut out, so the proof shows the order of retirement indices and emitted lanes, and the data read for each index is covered by the RAM wrapper's own checks and the hash table bench.
+* The read engine gets no abort, no bus error and no RAM error, its commands stay within the first 4 KB page and two bursts per ID are outstanding at most. Flops without reset start at zero and the upper data bits are zero. The first line reaches its stream at depth 10 and a command's second line at depth 12, so depth 16 covers the first few lines of each stream only, and it reaches no two bursts of one ID out at once (a planted fault in the ID head match was not found at depth 16, and depth 24 did not finish in 600 s). This proof has no SVA twin yet. The read engine bench checks the same order with its scoreboard.
+* The front end sees stream 0 lines return in command order with the last line of each command marked, at most 4 commands out, a sequencer that runs one job at a time and reports a done only for the job it runs, and write responses only for status and MSI lines still out. The descriptor data, the registers and every other input are free. A descriptor read twice with OWN set may have its status written twice, which the protocol model rules out for a single ring, and a parameter block line at the watched address counts as a read of it. The status proof stops at depth 16 because depth 17 alone took 350 s, and a job's status write is first reached at depth 14.
+* The merge node is fed packed beats of ascending keys, full until the run end, held until taken. Flush is held low, the flops without reset start at zero, every key field but two bits of key 0 is zero, and at most 3 runs are followed on each side. Depth 10 reaches the first few output beats only. With a third free key bit, step 8 alone took 60 s, so the proof keeps two.
+
+Not proven: the partitioner's write-combining slots, which was not started, and the read engine's order beyond depth 16, where two bursts of one ID are out at once. The protocol model of the reassembly covers the latter at message level.
+
 Mutation testing
 ----------------
 
@@ -265,7 +342,7 @@ Every row verilates and compiles its bench again in a copy of its own, so the mu
 What is not run
 ---------------
 
-* Coverage and formal targets are not built, so no tool measures line, branch or functional coverage. Cover points are reached by named runs that fail when the scenario does not happen.
+* The coverage target is not built, so no tool measures line, branch or functional coverage. Cover points are reached by named runs that fail when the scenario does not happen.
 * ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
 * ``make synth`` was run unit by unit. The run of the whole design did not reach the link step. The page decoder's ``repair_timing`` was stopped after about 20 minutes, the partitioner's synthesis was stopped after about 60 minutes in technology mapping, and the sort unit and the recovery controller were not synthesized. The write engine was synthesized before its tracked writes per job went from 32 to 64.
 * The top-level testbench binds none of the units' checker modules, so their concurrent assertions run only in their own benches. The recovery controller has no bench of its own, so its checker (``rh_recovery_checker``) ran only in a top-level build made while it was written, and it runs in no committed bench.
@@ -291,6 +368,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A job failed by a poisoned parameter block line writes ERROR_ADDRESS 0 instead of the line's address (``descriptor_poison``), and a PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``). Their codes, DETAIL and RAS logs are as specified. ``ecc_double_bit`` passes because it expects the model's ERROR_ADDRESS of 0 for a forced ECC_ERROR, so it does not check this field.
 * The scrub runs of the retirement buffer (``hash_table.scrub_retire``) and of the merge-join group buffer (``sort_join.scrub``) fail: a flip forced on the wrapper's inject port never shows as a corrected read and the scrub finds no corrected word. Whether the bench's forced flip reaches the RAM was not analysed.
 * CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone, tests and mutants side by side (352 runs passed and 28 mutants killed; 5 runs failed there that are answered since: four RAS runs that the bench did not dispatch after a merge slip, fixed and run again on their own, and ``sort_join.scrub``, now listed), against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile (1,289 CPU-s) beside the mutants' builds, its runs 3,992 CPU-s, and the hash table bench 1,048 s to compile. The testbench tasks now compile out of line, which removed the three 12 MB test coroutines, so the top-level compile spreads over the cores. The five hash table mutants each rebuild that bench.
-* ``make pnr`` and the gate-level simulation from unknown values were not run. Coverage and formal targets are not built.
+* ``make pnr`` and the gate-level simulation from unknown values were not run. The coverage target is not built.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.
+* The partitioner's write-combining slots have no formal proof. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once, and has no SVA twin. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).

@@ -111,6 +111,7 @@ Every figure below was measured in this release by the make target named beside 
 | Filter input bytes per cycle, a quarter selected, so that the output fits the write channel | 64 | 64.00 | `make test` (top.filter_rate_quarter) |
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
 | Same, a quarter selected, one and two key columns | 8 | 8.00, 8.00 | `make test` (filter_unit.rate_quarter, rate_two_keys) |
+| Formal proofs passing and planted faults found (Verification plan, Formal proofs) | every one | 9 of 9 proofs and 9 of 9 faults, 338 CPU seconds | `make formal` |
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized once on its own, and the units below it stay cells, so the hierarchy is kept at unit boundaries. The table's bank queues, the partitioner's scatter, combine and null stages and the sort unit's merge node are units of their own, which keeps every abc run to a few hundred thousand cells. Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is repaired and timed with the timing models of its buffered units, so its figures include the paths between them. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit without the units below it. `make synth` with no top runs every unit bottom up and then times `rh_qae` in the same way. That run was not made in this release, so the whole design is not timed.
 
@@ -159,4 +160,4 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - A job failed by a poisoned parameter line or by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.descriptor_poison`, `top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
 - The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
 - CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone with the mutants, against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile beside the mutants' builds, and the hash table bench 1,048 s.
-- Coverage, formal proofs, layout and gate-level simulation are not run yet.
+- Coverage, layout and gate-level simulation are not run yet. The formal proofs leave out the partitioner's write-combining slots, and the read engine, merge node and front-end proofs are bounded at small depths.
