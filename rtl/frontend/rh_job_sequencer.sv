@@ -419,6 +419,7 @@ module rh_job_sequencer
   logic [63:0] error_address_q;
   logic        silent_q;
   logic        ecc_q;
+  logic        line_named_q;  // a poisoned parameter block line
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -430,6 +431,7 @@ module rh_job_sequencer
       error_address_q <= '0;
       silent_q        <= 1'b0;
       ecc_q           <= 1'b0;
+      line_named_q    <= 1'b0;
     end else if (accept) begin
       code_q          <= CC_PENDING;
       detail_q        <= '0;
@@ -439,6 +441,7 @@ module rh_job_sequencer
       error_address_q <= '0;
       silent_q        <= 1'b0;
       ecc_q           <= 1'b0;
+      line_named_q    <= 1'b0;
     end else begin
       if (fe_abort && fe_seq_abort_silent) begin
         silent_q <= 1'b1;
@@ -450,6 +453,7 @@ module rh_job_sequencer
           detail_q        <= check_detail;
           error_address_q <= (desc.status.code != CC_PENDING) ? desc.error_address
                                                               : 64'(job_q.desc_address);
+          line_named_q    <= desc.status.code == CC_ECC_ERROR;
         end else if (fe_abort) begin
           code_q   <= CC_ABORTED;
           detail_q <= 8'(UNIT_FRONTEND);
@@ -487,9 +491,10 @@ module rh_job_sequencer
   assign seq_fe_done.detail        = detail_q;
   assign seq_fe_done.rows_in       = rows_in_q;
   assign seq_fe_done.rows_out      = rows_out_q;
-  // Only bus and page errors name an address; every other outcome reports 0
-  assign seq_fe_done.error_address = ((code_q == CC_BUS_ERROR) || (code_q == CC_PAGE_ERROR)) ?
-      error_address_q : 64'd0;
+  // Bus and page errors and a poisoned parameter block line name an address,
+  // and every other outcome reports 0
+  assign seq_fe_done.error_address = ((code_q == CC_BUS_ERROR) || (code_q == CC_PAGE_ERROR)
+                                      || line_named_q) ? error_address_q : 64'd0;
   assign seq_fe_done.silent        = silent_q;
 
   // ==========================================================================
