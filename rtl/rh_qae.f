@@ -43,6 +43,7 @@ rtl/write/rh_write_packer.sv
 rtl/write/rh_write_issue.sv
 rtl/write/rh_write_response.sv
 rtl/write/rh_write_job_account.sv
+rtl/write/rh_write_ring_queue.sv
 rtl/write/rh_write_engine.sv
 -f rtl/filter/rh_filter.f
 -f rtl/partition/rh_partition.f

@@ -55,6 +55,7 @@ module rh_write_engine
     // Acknowledgements and busy flags
     output logic                        wr_fe_ack_valid,
     output wr_ack_t                     wr_fe_ack,
+    output logic                        wr_fe_ack_poisoned,  // the status line was replaced
     output logic                        wr_irq_ack_valid,
     output wr_ack_t                     wr_irq_ack,
     output logic       [   NUM_RINGS-1:0] wr_fe_ring_busy,
@@ -163,6 +164,8 @@ module rh_write_engine
   logic      [NUM_WR_STREAMS-1:0] stream_active;
   job_tag_t  [NUM_WR_STREAMS-1:0] stream_job;
   logic      [NUM_WR_STREAMS-1:0] stream_parity_error;
+  logic      [NUM_WR_STREAMS-1:0] stream_job_lost;
+  logic      [NUM_WR_STREAMS-1:0] stream_buffer_error;
 
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream
     ras_event_t stream_scrub_event;
@@ -198,7 +201,9 @@ module rh_write_engine
         .overflow_address (stream_overflow_address[stream]),
         .stream_active    (stream_active[stream]),
         .stream_job       (stream_job[stream]),
-        .parity_error     (stream_parity_error[stream]),
+        .burst_parity_error   (stream_parity_error[stream]),
+        .burst_job_lost       (stream_job_lost[stream]),
+        .buffer_uncorrectable (stream_buffer_error[stream]),
         .scrub            (ras_wr_scrub),
         .scrub_event      (stream_scrub_event)
     );
@@ -224,6 +229,7 @@ module rh_write_engine
   addr_t                   data_line_refused_address;
   logic [NUM_JOB_TAGS-1:0] data_line_check_busy;
   logic                    data_line_parity_error;
+  logic                    data_line_job_lost;
 
   rh_write_line_check u_line_check (
       .clk             (clk),
@@ -243,59 +249,66 @@ module rh_write_engine
       .refused_job     (data_line_refused_job),
       .refused_address (data_line_refused_address),
       .check_busy      (data_line_check_busy),
-      .parity_error    (data_line_parity_error)
+      .parity_error    (data_line_parity_error),
+      .queue_job_lost  (data_line_job_lost)
   );
 
   // Status and MSI lines have queues of their own, so a stalled data path
   // never holds them back.
-  logic     status_push_ready;
-  logic     status_valid;
-  logic     status_ready;
-  wr_line_t status_line;
-  logic     status_parity_error;
-  logic     msi_push_ready;
-  logic     msi_valid;
-  logic     msi_ready;
-  wr_line_t msi_line;
-  logic     msi_parity_error;
-  logic     status_accept;
-  logic     msi_accept;
-  logic [1:0] status_count;
-  logic [1:0] msi_count;
+  logic       status_push_ready;
+  logic       status_valid;
+  logic       status_ready;
+  wr_line_t   status_line;
+  logic       status_poisoned;
+  logic       status_lost;
+  logic       status_parity_error;
+  logic       msi_push_ready;
+  logic       msi_valid;
+  logic       msi_ready;
+  wr_line_t   msi_line;
+  logic       msi_poisoned;
+  logic       msi_lost;
+  logic       msi_parity_error;
+  logic       status_accept;
+  logic       msi_accept;
+  logic [2:0] status_count;
+  logic [2:0] msi_count;
 
   assign wr_unit_line_ready[WR_PORT_STATUS] = alive_q && status_push_ready;
   assign wr_unit_line_ready[WR_PORT_MSI]    = alive_q && msi_push_ready;
   assign status_accept = unit_wr_line_valid[WR_PORT_STATUS] && wr_unit_line_ready[WR_PORT_STATUS];
   assign msi_accept    = unit_wr_line_valid[WR_PORT_MSI] && wr_unit_line_ready[WR_PORT_MSI];
 
-  rh_fifo #(
-      .WIDTH ($bits(wr_line_t)),
-      .DEPTH (2)
+  rh_write_ring_queue #(
+      .STATUS (1'b1)
   ) u_status_queue (
       .clk          (clk),
       .rst_n        (rst_n),
       .push_valid   (status_accept),
       .push_ready   (status_push_ready),
-      .push_data    (unit_wr_line[WR_PORT_STATUS]),
+      .push_line    (unit_wr_line[WR_PORT_STATUS]),
       .pop_valid    (status_valid),
       .pop_ready    (status_ready),
-      .pop_data     (status_line),
+      .pop_line     (status_line),
+      .pop_poisoned (status_poisoned),
+      .pop_lost     (status_lost),
       .count        (status_count),
       .parity_error (status_parity_error)
   );
 
-  rh_fifo #(
-      .WIDTH ($bits(wr_line_t)),
-      .DEPTH (2)
+  rh_write_ring_queue #(
+      .STATUS (1'b0)
   ) u_msi_queue (
       .clk          (clk),
       .rst_n        (rst_n),
       .push_valid   (msi_accept),
       .push_ready   (msi_push_ready),
-      .push_data    (unit_wr_line[WR_PORT_MSI]),
+      .push_line    (unit_wr_line[WR_PORT_MSI]),
       .pop_valid    (msi_valid),
       .pop_ready    (msi_ready),
-      .pop_data     (msi_line),
+      .pop_line     (msi_line),
+      .pop_poisoned (msi_poisoned),
+      .pop_lost     (msi_lost),
       .count        (msi_count),
       .parity_error (msi_parity_error)
   );
@@ -312,6 +325,7 @@ module rh_write_engine
   logic                           msi_track_push;
   line_addr_t                     track_line;
   ring_t                          track_ring;
+  logic                           track_poisoned;
   logic       [NUM_JOB_TAGS-1:0]  discard_job;
   logic                           bytes_add_valid;
   logic       [BURST_BYTES_W-1:0] bytes_add;
@@ -329,6 +343,8 @@ module rh_write_engine
       .msi_valid            (msi_valid),
       .msi_ready            (msi_ready),
       .msi_line             (msi_line),
+      .status_poisoned      (status_poisoned),
+      .msi_poisoned         (msi_poisoned),
       .data_line_valid      (data_line_valid),
       .data_line_ready      (data_line_ready),
       .data_line_entry      (data_line_entry),
@@ -344,6 +360,7 @@ module rh_write_engine
       .msi_track_push       (msi_track_push),
       .track_line           (track_line),
       .track_ring           (track_ring),
+      .track_poisoned       (track_poisoned),
       .discard_job          (discard_job),
       .bytes_add_valid      (bytes_add_valid),
       .bytes_add            (bytes_add),
@@ -384,6 +401,7 @@ module rh_write_engine
   logic                          status_track_parity_error;
   logic                          msi_track_valid;
   logic                          msi_track_parity_error;
+  logic                          ring_track_lost;
 
   rh_write_response #(
       .TRACK_DEPTH      (TRACK_DEPTH),
@@ -415,12 +433,15 @@ module rh_write_engine
       .msi_track_valid           (msi_track_valid),
       .msi_track_parity_error    (msi_track_parity_error),
       .track_ring                (track_ring),
+      .track_poisoned            (track_poisoned),
+      .ring_track_lost           (ring_track_lost),
       .status_accept             (status_accept),
       .status_accept_ring        (unit_wr_line[WR_PORT_STATUS].ring),
       .msi_accept                (msi_accept),
       .msi_accept_ring           (unit_wr_line[WR_PORT_MSI].ring),
       .wr_fe_ack_valid           (wr_fe_ack_valid),
       .wr_fe_ack                 (wr_fe_ack),
+      .wr_fe_ack_poisoned        (wr_fe_ack_poisoned),
       .wr_irq_ack_valid          (wr_irq_ack_valid),
       .wr_irq_ack                (wr_irq_ack),
       .wr_fe_ring_busy           (wr_fe_ring_busy)
@@ -429,7 +450,10 @@ module rh_write_engine
   // ==========================================================================
   // PER-JOB ACCOUNTING AND SETTLE
   // ==========================================================================
-  logic [NUM_PARITY-1:0] parity_error;
+  logic [  NUM_PARITY-1:0] parity_error;
+  logic [NUM_JOB_TAGS-1:0] poison_job;
+  logic                    poison_all;
+  logic                    poison_pending;
 
   rh_write_job_account u_job_account (
       .clk                       (clk),
@@ -448,7 +472,9 @@ module rh_write_engine
       .track_pop                 (track_pop),
       .track_head                (track_head),
       .b_error                   (b_error_q),
-      .parity_error              (parity_error != '0),
+      .poison_job                (poison_job),
+      .poison_all                (poison_all),
+      .poison_pending            (poison_pending),
       .stream_overflow_valid     (stream_overflow_valid),
       .stream_overflow_job       (stream_overflow_job),
       .stream_overflow_address   (stream_overflow_address),
@@ -472,18 +498,84 @@ module rh_write_engine
   // RAS
   // ==========================================================================
   assign parity_error = {
-    stream_parity_error,
+    stream_parity_error | stream_buffer_error,
     data_line_parity_error,
     status_parity_error,
     msi_parity_error,
     w_burst_parity_error,
     w_line_parity_error,
     w_out_parity_error,
-    track_parity_error[0] | track_parity_error[1] | track_parity_error[2] | track_parity_error[3],
+    track_parity_error != '0,
     status_track_parity_error,
     msi_track_parity_error
   };
 
+  // PARITY ERRORS TO JOBS
+  // A popped entry with a good copy of its job tag fails that job. One whose
+  // copies are both damaged, or one from a queue whose entries carry no tag,
+  // fails every job with writes in the engine. The pops are registered first
+  // to keep the tag decode off the grant path.
+  logic     [NUM_WR_STREAMS-1:0] burst_error_q;
+  logic     [NUM_WR_STREAMS-1:0] burst_lost_q;
+  job_tag_t [NUM_WR_STREAMS-1:0] burst_job_q;
+  logic                          line_error_q;
+  logic                          line_lost_q;
+  job_tag_t                      line_job_q;
+  logic     [  NUM_JOB_TAGS-1:0] track_error_q;
+  logic                          untagged_error_q;
+  logic                          lost_owner;
+
+  // A status or MSI line, or its tracking entry, with a good copy of its owner
+  // fails only that owner, through the replaced line and the ack.
+  assign lost_owner = (status_lost && status_ready) || (msi_lost && msi_ready) || ring_track_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_error_q    <= '0;
+      line_error_q     <= 1'b0;
+      track_error_q    <= '0;
+      untagged_error_q <= 1'b0;
+    end else begin
+      burst_error_q    <= stream_parity_error;
+      line_error_q     <= data_line_parity_error;
+      track_error_q    <= track_parity_error;
+      untagged_error_q <= (stream_buffer_error != '0) || w_burst_parity_error ||
+          w_line_parity_error || w_out_parity_error || lost_owner;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
+      burst_lost_q[stream] <= stream_job_lost[stream];
+      burst_job_q[stream]    <= burst[stream].job;
+    end
+    line_lost_q <= data_line_job_lost;
+    line_job_q    <= data_line_entry.line.job;
+  end
+
+  always_comb begin
+    poison_job = track_error_q;
+    poison_all = untagged_error_q;
+    for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
+      if (burst_error_q[stream] && !burst_lost_q[stream]) begin
+        poison_job[burst_job_q[stream]] = 1'b1;
+      end
+      if (burst_error_q[stream] && burst_lost_q[stream]) begin
+        poison_all = 1'b1;
+      end
+    end
+    if (line_error_q && !line_lost_q) begin
+      poison_job[line_job_q] = 1'b1;
+    end
+    if (line_error_q && line_lost_q) begin
+      poison_all = 1'b1;
+    end
+  end
+
+  assign poison_pending = (burst_error_q != '0) || line_error_q || (track_error_q != '0) ||
+      untagged_error_q;
+
+  // RAS EVENT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ras_event <= '0;

@@ -13,6 +13,8 @@ module rh_write_issue
     input  logic                           msi_valid,
     output logic                           msi_ready,
     input  wr_line_t                       msi_line,
+    input  logic                           status_poisoned,
+    input  logic                           msi_poisoned,
     input  logic                           data_line_valid,
     output logic                           data_line_ready,
     input  line_entry_t                    data_line_entry,
@@ -30,6 +32,7 @@ module rh_write_issue
     output logic                          msi_track_push,
     output line_addr_t                    track_line,
     output ring_t                         track_ring,
+    output logic                          track_poisoned,
 
     // Job accounting
     output logic     [NUM_JOB_TAGS-1:0] discard_job,
@@ -193,6 +196,7 @@ module rh_write_issue
     msi_track_push    = 1'b0;
     track_line        = '0;
     track_ring        = '0;
+    track_poisoned    = 1'b0;
     discard_job       = '0;
     bytes_add_valid   = 1'b0;
     bytes_add         = '0;
@@ -210,6 +214,7 @@ module rh_write_issue
         status_track_push        = grant == GRANT_STATUS;
         msi_track_push           = grant == GRANT_MSI;
         track_ring               = issue_line.ring;
+        track_poisoned           = (grant == GRANT_STATUS) ? status_poisoned : msi_poisoned;
       end
       GRANT_LINE: begin
         if (grant_discard) begin

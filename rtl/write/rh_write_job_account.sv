@@ -23,7 +23,11 @@ module rh_write_job_account
     input logic       [  NUM_JOB_TAGS-1:0] track_pop,
     input line_addr_t [  NUM_JOB_TAGS-1:0] track_head,
     input logic                            b_error,
-    input logic                            parity_error,  // any FIFO of the engine, this cycle
+
+    // Parity errors, a cycle after their pop
+    input logic       [  NUM_JOB_TAGS-1:0] poison_job,    // the entry named this job
+    input logic                            poison_all,    // no tag, or a damaged one
+    input logic                            poison_pending,
 
     // Overflow and busy sources
     input logic     [NUM_WR_STREAMS-1:0] stream_overflow_valid,
@@ -53,6 +57,8 @@ module rh_write_job_account
   logic [NUM_JOB_TAGS-1:0] settle_requested;
   logic [NUM_JOB_TAGS-1:0] settle_pick;
   logic [NUM_JOB_TAGS-1:0] registering;
+  logic [NUM_JOB_TAGS-1:0] job_active;
+  logic [NUM_JOB_TAGS-1:0] job_active_q;  // as seen in the cycle of a parity error
   wr_settled_t [NUM_JOB_TAGS-1:0] job_report;
 
   always_comb begin
@@ -156,9 +162,9 @@ module rh_write_job_account
         error_seen_q    <= 1'b0;
         error_address_q <= '0;
       end else begin
-        // The job tag of a damaged entry cannot be trusted, so every job with
-        // writes in the engine takes the error
-        if (parity_error && job_busy[job]) begin
+        // An entry without a tag, or with a damaged one, fails every job
+        // that had writes in the engine when it was popped
+        if (poison_job[job] || (poison_all && job_active_q[job])) begin
           poisoned_q <= 1'b1;
         end
         if (overflow_event) begin
@@ -245,9 +251,10 @@ module rh_write_job_account
       end
     end
 
-    assign job_busy[job] = pending_q != '0 || stream_busy || data_line_check_busy[job] ||
+    assign job_active[job] = pending_q != '0 || stream_busy || data_line_check_busy[job] ||
         registering[job] || bytes_carry_q || bytes_add_valid_q || pending_stream_add_q != '0 ||
         pending_line_add_q;
+    assign job_busy[job] = job_active[job] || poison_pending;
     assign settle_requested[job] = settle_q;
 
     assign job_report[job].job = job_tag_t'(job);
@@ -256,6 +263,14 @@ module rh_write_job_account
     assign job_report[job].poisoned = poisoned_q;
     assign job_report[job].error_address = error_address_q;
     assign job_report[job].bytes_written = {bytes_high_q, bytes_low_q};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_active_q <= '0;
+    end else begin
+      job_active_q <= job_active;
+    end
   end
 
   always_comb begin

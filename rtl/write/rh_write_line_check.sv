@@ -27,7 +27,8 @@ module rh_write_line_check
     output job_tag_t                refused_job,
     output addr_t                   refused_address,
     output logic [NUM_JOB_TAGS-1:0] check_busy,  // jobs with a line in the check stages
-    output logic                    parity_error
+    output logic                    parity_error,
+    output logic                    queue_job_lost  // both copies of the popped job tag are bad
 );
 
   localparam int unsigned HALF_W = 24;
@@ -181,27 +182,44 @@ module rh_write_line_check
   // ==========================================================================
   line_entry_t push_entry;
   logic        unused_push_ready;
+  job_copy_t   push_copy;
+  job_copy_t   pop_copy;
+  line_entry_t queue_head;
+  logic        head_good;
 
   assign push_entry.line  = line_s3_q;
   assign push_entry.bytes = bytes_s3_q;
+  assign push_copy        = make_job_copy(line_s3_q.job);
 
   // The credit count above keeps the queue from overflowing.
   assign unused_push_ready = queue_push_ready;
 
   rh_fifo #(
-      .WIDTH ($bits(line_entry_t)),
+      .WIDTH ($bits(job_copy_t) + $bits(line_entry_t)),
       .DEPTH (QUEUE_DEPTH)
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
       .push_valid   (queue_push),
       .push_ready   (queue_push_ready),
-      .push_data    (push_entry),
+      .push_data    ({push_copy, push_entry}),
       .pop_valid    (queue_valid),
       .pop_ready    (queue_ready),
-      .pop_data     (queue_entry),
+      .pop_data     ({pop_copy, queue_head}),
       .count        (queue_count),
       .parity_error (parity_error)
   );
+
+  // A line whose own job field fails its parity takes the job from the copy
+  assign head_good = pop_copy.head_check == ^queue_head.line.job;
+
+  always_comb begin
+    queue_entry = queue_head;
+    if (!head_good && copy_good(pop_copy.job, pop_copy.check)) begin
+      queue_entry.line.job = pop_copy.job;
+    end
+  end
+
+  assign queue_job_lost = !head_good && !copy_good(pop_copy.job, pop_copy.check);
 
 endmodule

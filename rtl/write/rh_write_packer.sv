@@ -45,7 +45,9 @@ module rh_write_packer
     output addr_t    overflow_address,
     output logic     stream_active,
     output job_tag_t stream_job,
-    output logic     parity_error,
+    output logic     burst_parity_error,  // the burst popped this cycle failed parity
+    output logic     burst_job_lost,      // both copies of its job tag failed their parity
+    output logic     buffer_uncorrectable,
     input  ras_scrub_t scrub,
     output ras_event_t scrub_event
 );
@@ -447,8 +449,11 @@ module rh_write_packer
   // ==========================================================================
   // BURST QUEUE AND LINE BUFFER
   // ==========================================================================
-  logic                            burst_parity_error;
   logic [$clog2(BURST_QUEUE_DEPTH + 1)-1:0] burst_count;
+  job_copy_t                       burst_push_copy;
+  job_copy_t                       burst_pop_copy;
+  wr_burst_t                       burst_head;
+  logic                            burst_head_good;
   logic                            inject_taken;
   logic                            read_correctable;
   logic                            read_uncorrectable;
@@ -458,21 +463,37 @@ module rh_write_packer
   logic unused_ram;
   assign unused_ram = ^{burst_count, inject_taken, read_correctable};
 
+  // Each entry holds a second copy of its job tag, and each copy has a parity
+  // bit of its own. One flipped bit leaves a good copy, so the burst is still
+  // counted against its own job and the parity error fails that job alone.
+  assign burst_push_copy = make_job_copy(burst_push_data.job);
+
   rh_fifo #(
-      .WIDTH ($bits(wr_burst_t)),
+      .WIDTH ($bits(job_copy_t) + $bits(wr_burst_t)),
       .DEPTH (BURST_QUEUE_DEPTH)
   ) u_burst_queue (
       .clk          (clk),
       .rst_n        (rst_n),
       .push_valid   (burst_push),
       .push_ready   (burst_queue_ready),
-      .push_data    (burst_push_data),
+      .push_data    ({burst_push_copy, burst_push_data}),
       .pop_valid    (burst_valid),
       .pop_ready    (burst_ready),
-      .pop_data     (burst),
+      .pop_data     ({burst_pop_copy, burst_head}),
       .count        (burst_count),
       .parity_error (burst_parity_error)
   );
+
+  assign burst_head_good = burst_pop_copy.head_check == ^burst_head.job;
+
+  always_comb begin
+    burst = burst_head;
+    if (!burst_head_good && copy_good(burst_pop_copy.job, burst_pop_copy.check)) begin
+      burst.job = burst_pop_copy.job;
+    end
+  end
+
+  assign burst_job_lost = !burst_head_good && !copy_good(burst_pop_copy.job, burst_pop_copy.check);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -505,6 +526,6 @@ module rh_write_packer
       .read_uncorrectable (read_uncorrectable)
   );
 
-  assign parity_error = burst_parity_error || (read_valid && read_uncorrectable);
+  assign buffer_uncorrectable = read_valid && read_uncorrectable;
 
 endmodule

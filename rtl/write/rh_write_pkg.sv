@@ -41,6 +41,66 @@ package rh_write_pkg;
     logic [LINE_COUNT_W-1:0] bytes;
   } line_entry_t;
 
+  // Job tag protection of a queue entry: a parity bit for the tag in the
+  // entry, and a second copy of the tag with its own parity bit
+  typedef struct packed {
+    logic     head_check;
+    job_tag_t job;
+    logic     check;
+  } job_copy_t;
+
+  function automatic job_copy_t make_job_copy(input job_tag_t job);
+    job_copy_t copy;
+    copy.head_check = ^job;
+    copy.job        = job;
+    copy.check      = ^job;
+    return copy;
+  endfunction
+
+  function automatic logic copy_good(input job_tag_t job, input logic check);
+    return check == ^job;
+  endfunction
+
+  // Owner protection of a status or MSI line, in the same way
+  typedef struct packed {
+    logic       head_check;
+    job_tag_t   job;
+    ring_t      ring;
+    line_addr_t line;
+    logic       check;
+  } owner_copy_t;
+
+  function automatic logic owner_parity(input job_tag_t job, input ring_t ring,
+                                        input line_addr_t line);
+    return ^{job, ring, line};
+  endfunction
+
+  function automatic owner_copy_t make_owner_copy(input job_tag_t job, input ring_t ring,
+                                                  input line_addr_t line);
+    owner_copy_t copy;
+    copy.head_check = owner_parity(job, ring, line);
+    copy.job        = job;
+    copy.ring       = ring;
+    copy.line       = line;
+    copy.check      = owner_parity(job, ring, line);
+    return copy;
+  endfunction
+
+  // Ring protection of a status or MSI response tracking entry
+  typedef struct packed {
+    logic  head_check;
+    ring_t ring;
+    logic  check;
+  } ring_copy_t;
+
+  function automatic ring_copy_t make_ring_copy(input ring_t ring);
+    ring_copy_t copy;
+    copy.head_check = ^ring;
+    copy.ring       = ring;
+    copy.check      = ^ring;
+    return copy;
+  endfunction
+
   // Byte strobes for the first count bytes of a line.
   function automatic strb_t strobe_below(input logic [LINE_COUNT_W-1:0] count);
     strb_t mask;

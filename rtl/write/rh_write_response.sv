@@ -40,6 +40,8 @@ module rh_write_response
     output logic  msi_track_valid,
     output logic  msi_track_parity_error,
     input  ring_t track_ring,
+    input  logic  track_poisoned,   // the line was replaced after a parity error
+    output logic  ring_track_lost,  // both ring copies of a popped entry are bad
 
     // Status and MSI lines accepted from the units
     input logic  status_accept,
@@ -49,6 +51,7 @@ module rh_write_response
 
     output logic                    wr_fe_ack_valid,
     output wr_ack_t                 wr_fe_ack,
+    output logic                    wr_fe_ack_poisoned,
     output logic                    wr_irq_ack_valid,
     output wr_ack_t                 wr_irq_ack,
     output logic    [NUM_RINGS-1:0] wr_fe_ring_busy
@@ -58,12 +61,30 @@ module rh_write_response
   localparam axi_id_t MSI_ID = axi_id_t'(NUM_JOB_TAGS + 1);
   localparam int unsigned RING_COUNT_W = 4;
 
+  typedef struct packed {
+    ring_copy_t copy;
+    logic       poisoned;
+    ring_t      ring;
+  } ring_track_t;
+
+  function automatic logic ring_lost(input ring_copy_t copy, input ring_t ring);
+    return copy.head_check != ^ring && copy.check != ^copy.ring;
+  endfunction
+
+  function automatic ring_t recover_ring(input ring_copy_t copy, input ring_t ring);
+    return (copy.head_check != ^ring && copy.check == ^copy.ring) ? copy.ring : ring;
+  endfunction
+
   logic                                   b_valid_q;
   axi_id_t                                b_id_q;
   logic                                   b_error_q;
   logic       [NUM_JOB_TAGS-1:0][$clog2(TRACK_DEPTH + 1)-1:0] track_count_all;
   ring_t                                  status_track_head;
   ring_t                                  msi_track_head;
+  logic                                   status_track_poisoned;
+  logic                                   msi_track_poisoned;
+  logic                                   status_track_lost;
+  logic                                   msi_track_lost;
   logic                                   status_b;
   logic                                   msi_b;
 
@@ -107,54 +128,78 @@ module rh_write_response
 
   logic [$clog2(RING_TRACK_DEPTH + 1)-1:0] status_track_count;
   logic [$clog2(RING_TRACK_DEPTH + 1)-1:0] msi_track_count;
+  ring_track_t                             track_push_entry;
+  ring_track_t                             status_track_entry;
+  ring_track_t                             msi_track_entry;
+
+  // Each entry keeps a second copy of its ring, so an ack goes to its own
+  // ring after one flipped bit and reports the error there.
+  assign track_push_entry.copy     = make_ring_copy(track_ring);
+  assign track_push_entry.poisoned = track_poisoned;
+  assign track_push_entry.ring     = track_ring;
 
   rh_fifo #(
-      .WIDTH (RING_W),
+      .WIDTH ($bits(ring_track_t)),
       .DEPTH (RING_TRACK_DEPTH)
   ) u_status_track (
       .clk          (clk),
       .rst_n        (rst_n),
       .push_valid   (status_track_push),
       .push_ready   (status_track_ready),
-      .push_data    (track_ring),
+      .push_data    (track_push_entry),
       .pop_valid    (status_track_valid),
       .pop_ready    (status_b),
-      .pop_data     (status_track_head),
+      .pop_data     (status_track_entry),
       .count        (status_track_count),
       .parity_error (status_track_parity_error)
   );
 
   rh_fifo #(
-      .WIDTH (RING_W),
+      .WIDTH ($bits(ring_track_t)),
       .DEPTH (RING_TRACK_DEPTH)
   ) u_msi_track (
       .clk          (clk),
       .rst_n        (rst_n),
       .push_valid   (msi_track_push),
       .push_ready   (msi_track_ready),
-      .push_data    (track_ring),
+      .push_data    (track_push_entry),
       .pop_valid    (msi_track_valid),
       .pop_ready    (msi_b),
-      .pop_data     (msi_track_head),
+      .pop_data     (msi_track_entry),
       .count        (msi_track_count),
       .parity_error (msi_track_parity_error)
   );
 
+  always_comb begin
+    status_track_head = recover_ring(status_track_entry.copy, status_track_entry.ring);
+    msi_track_head    = recover_ring(msi_track_entry.copy, msi_track_entry.ring);
+  end
+
+  assign status_track_poisoned = status_track_entry.poisoned || status_track_parity_error;
+  assign msi_track_poisoned    = msi_track_entry.poisoned || msi_track_parity_error;
+  assign status_track_lost     = status_track_parity_error && ring_lost(status_track_entry.copy,
+                                                                status_track_entry.ring);
+  assign msi_track_lost        = msi_track_parity_error && ring_lost(msi_track_entry.copy,
+                                                             msi_track_entry.ring);
+  assign ring_track_lost       = status_track_lost || msi_track_lost;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_fe_ack_valid  <= 1'b0;
-      wr_fe_ack        <= '0;
-      wr_irq_ack_valid <= 1'b0;
-      wr_irq_ack       <= '0;
+      wr_fe_ack_valid    <= 1'b0;
+      wr_fe_ack          <= '0;
+      wr_fe_ack_poisoned <= 1'b0;
+      wr_irq_ack_valid   <= 1'b0;
+      wr_irq_ack         <= '0;
     end else begin
-      wr_fe_ack_valid  <= status_b;
-      wr_fe_ack.kind   <= WR_KIND_STATUS;
-      wr_fe_ack.ring   <= status_track_head;
-      wr_fe_ack.error  <= b_error_q;
-      wr_irq_ack_valid <= msi_b;
-      wr_irq_ack.kind  <= WR_KIND_MSI;
-      wr_irq_ack.ring  <= msi_track_head;
-      wr_irq_ack.error <= b_error_q;
+      wr_fe_ack_valid    <= status_b;
+      wr_fe_ack.kind     <= WR_KIND_STATUS;
+      wr_fe_ack.ring     <= status_track_head;
+      wr_fe_ack.error    <= b_error_q;
+      wr_fe_ack_poisoned <= status_b && status_track_poisoned;
+      wr_irq_ack_valid   <= msi_b;
+      wr_irq_ack.kind    <= WR_KIND_MSI;
+      wr_irq_ack.ring    <= msi_track_head;
+      wr_irq_ack.error   <= b_error_q || msi_track_poisoned;
     end
   end
 

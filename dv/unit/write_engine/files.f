@@ -5,6 +5,7 @@ rtl/write/rh_write_line_check.sv
 rtl/write/rh_write_issue.sv
 rtl/write/rh_write_response.sv
 rtl/write/rh_write_job_account.sv
+rtl/write/rh_write_ring_queue.sv
 rtl/write/rh_write_engine.sv
 rtl/write/rh_write_engine_checker.sv
 dv/unit/write_engine/tb.sv

@@ -50,6 +50,7 @@ module tb;
   job_tag_t                              seq_wr_abort_job;
   logic                                  wr_fe_ack_valid;
   wr_ack_t                               wr_fe_ack;
+  logic                                  wr_fe_ack_poisoned;
   logic                                  wr_irq_ack_valid;
   wr_ack_t                               wr_irq_ack;
   logic        [NUM_RINGS-1:0]           wr_fe_ring_busy;
@@ -95,6 +96,7 @@ module tb;
       .seq_wr_abort_job     (seq_wr_abort_job),
       .wr_fe_ack_valid      (wr_fe_ack_valid),
       .wr_fe_ack            (wr_fe_ack),
+      .wr_fe_ack_poisoned   (wr_fe_ack_poisoned),
       .wr_irq_ack_valid     (wr_irq_ack_valid),
       .wr_irq_ack           (wr_irq_ack),
       .wr_fe_ring_busy      (wr_fe_ring_busy),
@@ -313,6 +315,9 @@ module tb;
   int unsigned settled_count [NUM_JOB_TAGS];
   int unsigned fe_acks = 0;
   int unsigned fe_ack_errors = 0;
+  int unsigned fe_ack_poisoned = 0;
+  ring_t       fe_ack_ring;
+  ring_t       irq_ack_ring;
   int unsigned irq_acks = 0;
   int unsigned irq_ack_errors = 0;
   int unsigned ras_events = 0;
@@ -331,11 +336,14 @@ module tb;
     if (rst_n && wr_fe_ack_valid) begin
       fe_acks++;
       if (wr_fe_ack.error) fe_ack_errors++;
+      if (wr_fe_ack_poisoned) fe_ack_poisoned++;
+      fe_ack_ring = wr_fe_ack.ring;
       if (wr_fe_ack.kind != WR_KIND_STATUS) fail("status ack of the wrong kind");
     end
     if (rst_n && wr_irq_ack_valid) begin
       irq_acks++;
       if (wr_irq_ack.error) irq_ack_errors++;
+      irq_ack_ring = wr_irq_ack.ring;
       if (wr_irq_ack.kind != WR_KIND_MSI) fail("MSI ack of the wrong kind");
     end
     if (rst_n && wr_ras_event.valid) ras_events++;
@@ -515,6 +523,219 @@ module tb;
     wait_settled(0, 2);
     check_settled(0, 1'b0, 1'b0, total0, 1'b1);
     check_memory(1'b1);
+  endtask
+
+  // ==========================================================================
+  // PARITY ERRORS TO THEIR OWNERS
+  // ==========================================================================
+  // A flip is made by forcing the head of a queue to its value with chosen bits
+  // inverted until that entry is popped, so the FIFO's own parity and the copies
+  // of the tag see the same damaged word.
+  `define FLIP_HEAD(FIFO, MASK) \
+    begin \
+      logic [1023:0] flip_value; \
+      do @(negedge clk); while (!FIFO.pop_valid); \
+      flip_value = 1024'(FIFO.head) ^ (MASK); \
+      force FIFO.head = flip_value[$bits(FIFO.head)-1:0]; \
+      #0; \
+      while (!(FIFO.pop_valid && FIFO.pop_ready)) @(negedge clk); \
+      @(negedge clk); \
+      release FIFO.head; \
+    end
+
+  // Bits of a queue entry, from the top: the FIFO parity, the tag parity of the
+  // entry's own field, the second copy of the tag and its parity
+  function automatic logic [1023:0] bit_at(input int index);
+    return 1024'(1) << index;
+  endfunction
+
+  // Jobs 0 and 1 write on both streams, job 2 on the line port, and one flip
+  // lands in the queue named by place. Exactly the jobs in want fail.
+  task automatic parity_round(input int place, input bit [2:0] want, input int round);
+    longint unsigned total0, total1;
+    int unsigned     top;
+    longint unsigned line_bytes = 0;
+    register_job(0, big);
+    register_job(1, big);
+    register_job(2, big);
+    total0 = 64'($urandom_range(20000, 8000));
+    total1 = 64'($urandom_range(20000, 8000));
+    open_stream(0, 0, job_base(0, 0), 64'h100_0000);
+    open_stream(1, 1, job_base(1, 1), 64'h100_0000);
+    queue_stream(0, job_base(0, 0), total0, total0, 1, 64);
+    queue_stream(1, job_base(1, 1), total1, total1, 1, 64);
+    for (int index = 0; index < 40; index++) begin
+      wr_line_t line;
+      line = make_line(WR_KIND_DATA, 2, 0, job_base(2, 2) + 64 * index, '1);
+      expect_line(line);
+      line_bytes += 64;
+      line_queue[WR_PORT_DATA].push_back(line);
+    end
+    // Every job has writes in the engine before the flip
+    wait_cycles(40);
+    case (place)
+      // stream 0 burst: a byte count bit, then the job field, then both tag parities
+      0: begin
+        top = $bits(u_dut.g_stream[0].u_packer.u_burst_queue.head) - 1;
+        `FLIP_HEAD(u_dut.g_stream[0].u_packer.u_burst_queue, bit_at(0))
+      end
+      1: begin
+        top = $bits(u_dut.g_stream[0].u_packer.u_burst_queue.head) - 1;
+        `FLIP_HEAD(u_dut.g_stream[0].u_packer.u_burst_queue, bit_at(top - 5))
+      end
+      2: begin
+        top = $bits(u_dut.g_stream[0].u_packer.u_burst_queue.head) - 1;
+        `FLIP_HEAD(u_dut.g_stream[0].u_packer.u_burst_queue,
+                   bit_at(top - 1) | bit_at(top - 4) | bit_at(0))
+      end
+      // data line: a strobe bit, then the job field, then both tag parities
+      3: begin
+        top = $bits(u_dut.u_line_check.u_queue.head) - 1;
+        `FLIP_HEAD(u_dut.u_line_check.u_queue, bit_at(rh_write_pkg::LINE_COUNT_W))
+      end
+      4: begin
+        top = $bits(u_dut.u_line_check.u_queue.head) - 1;
+        `FLIP_HEAD(u_dut.u_line_check.u_queue, bit_at(top - 8))
+      end
+      5: begin
+        top = $bits(u_dut.u_line_check.u_queue.head) - 1;
+        `FLIP_HEAD(u_dut.u_line_check.u_queue,
+                   bit_at(top - 1) | bit_at(top - 4) | bit_at(rh_write_pkg::LINE_COUNT_W))
+      end
+      // job 1's response tracking, whose queue is the tag
+      6: `FLIP_HEAD(u_dut.u_response.g_track[1].u_track, bit_at(3))
+      // the W beat queue, whose entries carry no tag
+      default: `FLIP_HEAD(u_dut.u_issue.u_w_out, bit_at(5))
+    endcase
+    wait_streams_idle();
+    while (line_queue[WR_PORT_DATA].size() != 0) @(posedge clk);
+    wait_cycles(10);
+    settle(0);
+    settle(1);
+    settle(2);
+    wait_settled(0, round);
+    wait_settled(1, round);
+    wait_settled(2, round);
+    for (int job = 0; job < 3; job++) begin
+      if (settled[job].poisoned != want[job] || settled[job].error != want[job]) begin
+        fail($sformatf("flip %0d: job %0d settled error %0d poisoned %0d, expected %0d", place,
+                       job, settled[job].error, settled[job].poisoned, want[job]));
+      end
+    end
+    if (!want[0]) check_settled(0, 1'b0, 1'b0, total0, 1'b1);
+    if (!want[1]) check_settled(1, 1'b0, 1'b0, total1, 1'b1);
+    if (!want[2]) check_settled(2, 1'b0, 1'b0, line_bytes, 1'b1);
+    if (ras_events == 0) fail($sformatf("flip %0d: no parity event", place));
+    ras_events = 0;
+    // The bytes of the jobs that did not fail are all in memory
+    foreach (expected[address]) begin
+      if (job_of(address) >= 0 && !want[job_of(address)] &&
+          (!memory.exists(address) || memory[address] != expected[address])) begin
+        fail($sformatf("flip %0d: byte at %h of a job that did not fail", place, address));
+        break;
+      end
+    end
+    expected.delete();
+    memory.delete();
+  endtask
+
+  task automatic test_parity_jobs();
+    parity_round(0, 3'b001, 1);
+    parity_round(1, 3'b001, 2);
+    parity_round(2, 3'b111, 3);
+    parity_round(3, 3'b100, 4);
+    parity_round(4, 3'b100, 5);
+    parity_round(5, 3'b111, 6);
+    parity_round(6, 3'b010, 7);
+    parity_round(7, 3'b111, 8);
+  endtask
+
+  // A damaged status line is written to its own descriptor as a failed status
+  // and acked as poisoned. A damaged MSI line writes nothing and is acked as an
+  // error. A damaged tracking entry acks its own ring. No data job fails.
+  task automatic ring_round(input int place, input int round);
+    wr_line_t        line;
+    longint unsigned address;
+    longint unsigned total;
+    int unsigned     top;
+    int unsigned     status_before;
+    int unsigned     irq_before;
+    int unsigned     poisoned_before;
+    int unsigned     errors_before;
+    int unsigned     irq_errors_before;
+    bit              msi;
+    msi = place == 3;
+    register_job(0, big);
+    total = 64'($urandom_range(8000, 2000));
+    open_stream(0, 0, job_base(0, 0), 64'h100_0000);
+    queue_stream(0, job_base(0, 0), total, total, 1, 64);
+    address = (msi ? MSI_REGION : STATUS_REGION) + 64'h40 * (round + 1);
+    allowed_low.push_back(STATUS_REGION);
+    allowed_high.push_back(MSI_REGION + 64'h1000);
+    line = make_line(msi ? WR_KIND_MSI : WR_KIND_STATUS, 2, 5, address,
+                     msi ? 64'hF : DESC_STATUS_STRB);
+    status_before     = fe_acks;
+    irq_before        = irq_acks;
+    poisoned_before   = fe_ack_poisoned;
+    errors_before     = fe_ack_errors;
+    irq_errors_before = irq_ack_errors;
+    w_hold = 1'b1;
+    line_queue[msi ? WR_PORT_MSI : WR_PORT_STATUS].push_back(line);
+    fork
+      begin
+        wait_cycles(20);
+        w_hold = 1'b0;
+      end
+    join_none
+    case (place)
+      // a data bit of the status line, then an address bit
+      0: `FLIP_HEAD(u_dut.u_status_queue.u_queue, bit_at(70))
+      1: begin
+        top = $bits(u_dut.u_status_queue.u_queue.head) - 1;
+        `FLIP_HEAD(u_dut.u_status_queue.u_queue, bit_at(64 + 512 + 9))
+      end
+      // the ring of the status tracking entry
+      2: `FLIP_HEAD(u_dut.u_response.u_status_track, bit_at(1))
+      default: `FLIP_HEAD(u_dut.u_msi_queue.u_queue, bit_at(100))
+    endcase
+    while ((msi ? irq_acks : fe_acks) == (msi ? irq_before : status_before)) @(posedge clk);
+    wait_streams_idle();
+    settle(0);
+    wait_settled(0, round);
+    check_settled(0, 1'b0, 1'b0, total, 1'b1);
+    if (ras_events == 0) fail($sformatf("ring flip %0d: no parity event", place));
+    ras_events = 0;
+    if (msi) begin
+      if (irq_ack_errors != irq_errors_before + 1) fail("damaged MSI not acked as an error");
+      if (irq_ack_ring != ring_t'(5)) fail($sformatf("MSI ack to ring %0d", irq_ack_ring));
+      for (int lane = 0; lane < 64; lane++) begin
+        if (memory.exists(address + lane)) fail("a damaged MSI line wrote a byte");
+      end
+    end else begin
+      if (fe_ack_poisoned != poisoned_before + 1) fail("damaged status not acked as poisoned");
+      if (fe_ack_errors != errors_before) fail("damaged status acked as a bus error");
+      if (fe_ack_ring != ring_t'(5)) fail($sformatf("status ack to ring %0d", fe_ack_ring));
+      for (int lane = 0; lane < 32; lane++) begin
+        byte unsigned want;
+        want = (place == 2) ? line.data[lane*8+:8] : 8'h00;
+        if (place != 2 && lane == 0) want = CC_ECC_ERROR;
+        if (place != 2 && lane == 2) want = 8'(UNIT_WRITE);
+        if (!memory.exists(address + lane) || memory[address+lane] != want) begin
+          fail($sformatf("ring flip %0d: status byte %0d is %h, expected %h", place, lane,
+                         memory.exists(address + lane) ? memory[address+lane] : 8'hxx, want));
+          break;
+        end
+      end
+    end
+    memory.delete();
+    expected.delete();
+  endtask
+
+  task automatic test_parity_rings();
+    ring_round(0, 1);
+    ring_round(1, 2);
+    ring_round(2, 3);
+    ring_round(3, 4);
   endtask
 
   // A parity error popped from stream 0's burst queue fails job 0, which has
@@ -922,6 +1143,8 @@ module tb;
       "lines":    test_lines();
       "errors":   test_errors();
       "parity":   test_parity();
+      "parity_jobs": test_parity_jobs();
+      "parity_rings": test_parity_rings();
       "abort":    test_abort();
       "abort_lines": test_abort_lines();
       "bypass":   test_status_bypass();
