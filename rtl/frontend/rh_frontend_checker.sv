@@ -103,12 +103,19 @@ module rh_frontend_checker
       rd_fe_data_valid && (rd_fe_data.stream == STREAM_W'(STREAM_FRONTEND)) |-> queue_pop_valid)
   else $error("frontend: stream 0 line with no read outstanding");
 
+  // A bench that flips queue bits on purpose turns these two off
+  bit parity_injected;
+
+  initial parity_injected = $test$plusargs("inject_parity");
+
   a_queue_parity :
-  assert property (@(posedge clk) disable iff (!local_rst_n) !queue_parity_error)
+  assert property (@(posedge clk) disable iff (!local_rst_n || parity_injected)
+      !queue_parity_error)
   else $error("frontend: parity error in the stream 0 queue");
 
   a_status_parity :
-  assert property (@(posedge clk) disable iff (!local_rst_n) !status_parity_error)
+  assert property (@(posedge clk) disable iff (!local_rst_n || parity_injected)
+      !status_parity_error)
   else $error("frontend: parity error in the status queue");
 
   // ==========================================================================

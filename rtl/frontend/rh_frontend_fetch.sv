@@ -69,6 +69,8 @@ module rh_frontend_fetch
   read_entry_t queue_push_entry;
   logic        queue_pop;
   read_entry_t queue_head;
+  read_slot_t  queue_push_slot;
+  read_slot_t  queue_slot;
 
   assign cmd_free      = !cmd_valid_q || rd_fe_cmd_ready;
   assign param_request = (pb_state_q == PB_REQUEST) && !pb_drop;
@@ -133,21 +135,31 @@ module rh_frontend_fetch
   // Destinations are reserved before a command is issued, so lines are always taken.
   assign fe_rd_ready           = 1'b1;
 
+  assign queue_push_slot.head_check = ^queue_push_entry;
+  assign queue_push_slot.copy       = queue_push_entry;
+  assign queue_push_slot.copy_check = ^queue_push_entry;
+  assign queue_push_slot.entry      = queue_push_entry;
+
   rh_fifo #(
-      .WIDTH($bits(read_entry_t)),
+      .WIDTH($bits(read_slot_t)),
       .DEPTH(READ_QUEUE_DEPTH)
   ) u_read_queue (
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid  (cmd_load),
       .push_ready  (queue_push_ready),
-      .push_data   (queue_push_entry),
+      .push_data   (queue_push_slot),
       .pop_valid   (queue_pop_valid),
       .pop_ready   (queue_pop),
-      .pop_data    (queue_head),
+      .pop_data    (queue_slot),
       .count       (queue_count),
       .parity_error(queue_parity_error)
   );
+
+  // Every beat of a read goes where the good copy of its entry says
+  assign queue_head = ((queue_slot.head_check != ^queue_slot.entry)
+                       && (queue_slot.copy_check == ^queue_slot.copy))
+                    ? queue_slot.copy : queue_slot.entry;
 
   // ==========================================================================
   // STREAM 0 RETURN
@@ -162,7 +174,10 @@ module rh_frontend_fetch
                            && queue_pop_valid;
   assign queue_pop = beat_valid && rd_fe_data.last;
   assign desc_return_valid = beat_valid && (queue_head.kind == READ_DESC);
-  assign desc_return_error = rd_fe_data.error || rd_fe_data.poison;
+  // A parity error of the queue entry is found as its last beat pops, and
+  // poisons that line, so a descriptor line stops its ring and a parameter
+  // block line fails its job.
+  assign desc_return_error = rd_fe_data.error || rd_fe_data.poison || queue_parity_error;
   assign desc_return_ring = queue_head.ring;
   assign param_beat = beat_valid && (queue_head.kind == READ_PARAM);
   assign param_beat_live = param_beat && (param_stale_q == '0);
@@ -255,7 +270,7 @@ module rh_frontend_fetch
   logic                      pb_error_beat;
 
   assign pb_error_beat = param_beat_live && (pb_state_q == PB_LOADING)
-                       && (rd_fe_data.error || rd_fe_data.poison);
+                       && (rd_fe_data.error || rd_fe_data.poison || queue_parity_error);
 
   always_ff @(posedge clk) begin
     if (select_fire) begin

@@ -38,6 +38,22 @@ package rh_frontend_pkg;
     ring_t      ring;
   } read_entry_t;
 
+  // Queue entries keep a second copy of their tag, and the tag in the entry
+  // and the copy each have a parity bit, so one flipped bit leaves a good copy.
+  typedef struct packed {
+    logic        head_check;
+    read_entry_t copy;
+    logic        copy_check;
+    read_entry_t entry;
+  } read_slot_t;
+
+  typedef struct packed {
+    logic     head_check;
+    job_tag_t copy;
+    logic     copy_check;
+    job_tag_t job;
+  } status_slot_t;
+
   typedef enum logic [1:0] {
     PB_EMPTY   = 2'd0,
     PB_REQUEST = 2'd1,

@@ -40,6 +40,7 @@ module rh_frontend_status
     output wr_line_t fe_wr_line,
     input  logic     wr_fe_ack_valid,
     input  wr_ack_t  wr_fe_ack,
+    input  logic     wr_fe_ack_poisoned,  // the write engine replaced the status line
 
     // Status responses
     output logic                   ack_status,
@@ -74,24 +75,36 @@ module rh_frontend_status
                       && !status_busy_q[head_ring] && line_free && !soft_active;
   assign status_pop = status_drop || status_issue;
 
+  status_slot_t status_push_slot;
+  status_slot_t status_slot;
+
+  assign status_push_slot.head_check = ^seq_fe_done.job;
+  assign status_push_slot.copy       = seq_fe_done.job;
+  assign status_push_slot.copy_check = ^seq_fe_done.job;
+  assign status_push_slot.job        = seq_fe_done.job;
+
   // verilator lint_off PINCONNECTEMPTY
   // The queue holds at most one entry per tag, so it is never full.
   rh_fifo #(
-      .WIDTH(JOB_TAG_W),
+      .WIDTH($bits(status_slot_t)),
       .DEPTH(STATUS_QUEUE_DEPTH)
   ) u_status_queue (
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid  (status_push),
       .push_ready  (),
-      .push_data   (seq_fe_done.job),
+      .push_data   (status_push_slot),
       .pop_valid   (status_head_valid),
       .pop_ready   (status_pop),
-      .pop_data    (status_head),
+      .pop_data    (status_slot),
       .count       (status_count),
       .parity_error(status_parity_error)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  assign status_head = ((status_slot.head_check != ^status_slot.job)
+                        && (status_slot.copy_check == ^status_slot.copy))
+                     ? status_slot.copy : status_slot.job;
 
   // ==========================================================================
   // STATUS LINE
@@ -109,12 +122,28 @@ module rh_frontend_status
     status_desc.error_address = tag_data_q[status_head].error_address;
   end
 
+  // A status whose queue entry failed parity is written as a failure of its
+  // job. The line is replaced on its way out, because the parity result comes
+  // late in the issue cycle.
+  logic  line_poisoned_q;
+  line_t failed_line;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_valid_q <= 1'b0;
+      line_valid_q    <= 1'b0;
+      line_poisoned_q <= 1'b0;
     end else if (line_free) begin
-      line_valid_q <= status_issue;
+      line_valid_q    <= status_issue;
+      line_poisoned_q <= status_issue && status_parity_error;
     end
+  end
+
+  always_comb begin
+    descriptor_t failed_desc;
+    failed_desc               = '0;
+    failed_desc.status.code   = CC_ECC_ERROR;
+    failed_desc.status.detail = 8'(UNIT_FRONTEND);
+    failed_line               = line_t'(failed_desc);
   end
 
   always_ff @(posedge clk) begin
@@ -129,7 +158,13 @@ module rh_frontend_status
   end
 
   assign fe_wr_line_valid = line_valid_q;
-  assign fe_wr_line       = line_q;
+
+  always_comb begin
+    fe_wr_line = line_q;
+    if (line_poisoned_q) begin
+      fe_wr_line.data = failed_line;
+    end
+  end
 
   // ==========================================================================
   // STATUS RESPONSES
@@ -146,15 +181,19 @@ module rh_frontend_status
   assign ack_good   = ack_status && !ack_quiet && !wr_fe_ack.error;
   assign ack_bad    = ack_status && !ack_quiet && wr_fe_ack.error;
 
+  logic [NUM_RINGS-1:0] status_failed_q;  // the status in flight was replaced
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      status_busy_q <= '0;
-      status_tag_q  <= '0;
+      status_busy_q   <= '0;
+      status_tag_q    <= '0;
+      status_failed_q <= '0;
     end else begin
       for (int ring = 0; ring < NUM_RINGS; ring++) begin
         if (status_issue && (head_ring == RING_W'(ring))) begin
-          status_busy_q[ring] <= 1'b1;
-          status_tag_q[ring]  <= status_head;
+          status_busy_q[ring]   <= 1'b1;
+          status_tag_q[ring]    <= status_head;
+          status_failed_q[ring] <= status_parity_error;
         end else if (ack_status && (ack_ring == RING_W'(ring))) begin
           status_busy_q[ring] <= 1'b0;
         end
@@ -217,7 +256,8 @@ module rh_frontend_status
       if (ack_good || ack_bad) begin
         event_q.ring  <= ack_ring;
         event_q.ioc   <= tag_data_q[ack_tag].ioc;
-        event_q.error <= ack_bad || (tag_data_q[ack_tag].code != CC_SUCCESS);
+        event_q.error <= ack_bad || wr_fe_ack_poisoned || status_failed_q[ack_ring]
+                      || (tag_data_q[ack_tag].code != CC_SUCCESS);
       end else begin
         event_q.ring  <= stop_pick;
         event_q.ioc   <= 1'b0;

@@ -250,6 +250,7 @@ module rh_qae
   job_tag_t                            seq_wr_abort_job;
   logic                                wr_fe_ack_valid;
   wr_ack_t                             wr_fe_ack;
+  logic                                wr_fe_ack_poisoned;
   logic                                wr_irq_ack_valid;
   wr_ack_t                             wr_irq_ack;
   logic        [NUM_RINGS-1:0]         wr_fe_ring_busy;
@@ -440,6 +441,7 @@ module rh_qae
       .fe_wr_line           (fe_wr_line),
       .wr_fe_ack_valid      (wr_fe_ack_valid),
       .wr_fe_ack            (wr_fe_ack),
+      .wr_fe_ack_poisoned   (wr_fe_ack_poisoned),
       .wr_fe_ring_busy      (wr_fe_ring_busy),
       .rd_fe_job_busy       (rd_seq_job_busy),
       .wr_fe_job_busy       (wr_fe_job_busy),
@@ -976,6 +978,7 @@ module rh_qae
       .seq_wr_abort_job     (seq_wr_abort_job),
       .wr_fe_ack_valid      (wr_fe_ack_valid),
       .wr_fe_ack            (wr_fe_ack),
+      .wr_fe_ack_poisoned   (wr_fe_ack_poisoned),
       .wr_irq_ack_valid     (wr_irq_ack_valid),
       .wr_irq_ack           (wr_irq_ack),
       .wr_fe_ring_busy      (wr_fe_ring_busy),

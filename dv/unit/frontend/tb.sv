@@ -70,6 +70,7 @@ module tb;
   wr_line_t                          fe_wr_line;
   logic                              wr_fe_ack_valid;
   wr_ack_t                           wr_fe_ack;
+  logic                              wr_fe_ack_poisoned = 1'b0;
   logic           [   NUM_RINGS-1:0] wr_fe_ring_busy;
   logic           [NUM_JOB_TAGS-1:0] rd_fe_job_busy;
   logic           [NUM_JOB_TAGS-1:0] wr_fe_job_busy;
@@ -109,6 +110,7 @@ module tb;
       .fe_wr_line                      (fe_wr_line),
       .wr_fe_ack_valid                 (wr_fe_ack_valid),
       .wr_fe_ack                       (wr_fe_ack),
+      .wr_fe_ack_poisoned              (wr_fe_ack_poisoned),
       .wr_fe_ring_busy                 (wr_fe_ring_busy),
       .rd_fe_job_busy                  (rd_fe_job_busy),
       .wr_fe_job_busy                  (wr_fe_job_busy),
@@ -499,6 +501,13 @@ module tb;
       irq_events[fe_irq_event.ring]++;
       if (fe_irq_event.error) irq_errors[fe_irq_event.ring]++;
     end
+  end
+
+  // Parity events that the front end sends to the RAS unit
+  int ras_events = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.fe_ras_event.valid) ras_events++;
   end
 
   // ==========================================================================

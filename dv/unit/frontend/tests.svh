@@ -526,6 +526,102 @@ task automatic test_random();
 endtask
 
 // ============================================================================
+// PARITY
+// ============================================================================
+// A flip is made by forcing a queue head to its value with chosen bits
+// inverted until that entry pops, so the FIFO parity and the copies of the
+// tag see the same damaged word.
+`define FE_FLIP_HEAD(FIFO, MASK) \
+  begin \
+    logic [63:0] flip_value; \
+    flip_value = 64'(FIFO.head) ^ 64'(MASK); \
+    force FIFO.head = flip_value[$bits(FIFO.head)-1:0]; \
+    #0; \
+    while (!(FIFO.pop_valid && FIFO.pop_ready)) @(negedge clk); \
+    @(negedge clk); \
+    release FIFO.head; \
+  end
+
+// A status queue entry with one flipped bit: its own job's status is written
+// as ECC_ERROR and raises its ring's error flag, and every other job succeeds.
+task automatic status_flip(int mask);
+  job_tag_t tag;
+  addr_t    address;
+  int       id;
+  int       ring;
+  int       errors_before;
+  do @(negedge clk); while (!u_dut.u_status.u_status_queue.pop_valid);
+  tag     = u_dut.u_status.u_status_queue.pop_data[JOB_TAG_W-1:0];
+  address = u_dut.tag_data_q[tag].address;
+  if (!status_due.exists(address)) begin
+    fail($sformatf("status queue head %0d names no due status", tag));
+    return;
+  end
+  id            = status_due[address];
+  ring          = plan_ring[id];
+  errors_before = irq_errors[ring];
+  plan_code[id] = CC_ECC_ERROR;
+  plan_error[id] = '0;
+  `FE_FLIP_HEAD(u_dut.u_status.u_status_queue, mask)
+  while (status_due.exists(address) || status_unacked.exists(address)) @(posedge clk);
+  wait_cycles(20);
+  if (irq_errors[ring] != errors_before + 1) begin
+    fail($sformatf("job %0d on ring %0d: %0d error events after its failed status", id, ring,
+                   irq_errors[ring] - errors_before));
+  end
+endtask
+
+// A stream 0 read queue entry with one flipped bit: a parameter block read
+// fails its job with ECC_ERROR and the address of the block's last line, and
+// a descriptor read stops its ring as a poisoned descriptor line would.
+task automatic read_flip(rh_frontend_pkg::read_kind_e kind, int mask, output int ring);
+  addr_t address;
+  int    id;
+  do @(negedge clk);
+  while (!(u_dut.u_fetch.u_read_queue.pop_valid && u_dut.u_fetch.queue_head.kind == kind));
+  ring = int'(u_dut.u_fetch.queue_head.ring);
+  if (kind == rh_frontend_pkg::READ_PARAM) begin
+    address        = u_dut.pb_job_q.address;
+    id             = read_id[address];
+    plan_code[id]  = CC_ECC_ERROR;
+    plan_error[id] = param_base + addr_t'(512 * id + 64 * (PARAM_LINES - 1));
+  end
+  `FE_FLIP_HEAD(u_dut.u_fetch.u_read_queue, mask)
+endtask
+
+task automatic test_parity();
+  int ring;
+  for (int r = 0; r < 4; r++) begin
+    setup_ring(r, r[0], 4);
+    start_auto(r, 8);
+  end
+  for (int r = 0; r < 4; r++) enable_ring(r);
+
+  // The job field of the entry, then the second copy
+  status_flip(1 << 0);
+  status_flip(1 << (JOB_TAG_W + 1));
+
+  // The ring field of a parameter read, then the kind of the second copy
+  read_flip(rh_frontend_pkg::READ_PARAM, 1 << 0, ring);
+  read_flip(rh_frontend_pkg::READ_PARAM, 1 << (2 * RING_W + 2), ring);
+  for (int r = 0; r < 4; r++) wait_until_done(r, 200000);
+  if (ras_events == 0) fail("no parity event");
+
+  // A descriptor read last, because its ring stops
+  setup_ring(5, 1'b0, 4);
+  start_auto(5, 4);
+  enable_ring(5);
+  read_flip(rh_frontend_pkg::READ_DESC, 1 << 1, ring);
+  if (ring != 5) fail($sformatf("descriptor flip landed on ring %0d", ring));
+  wait_cycles(2000);
+  if (!ring_status[5].stopped) fail("ring 5 did not stop after its damaged descriptor entry");
+  if (irq_errors[5] == 0) fail("no error event for ring 5");
+  for (int r = 0; r < 4; r++) begin
+    if (ring_status[r].stopped) fail($sformatf("ring %0d stopped", r));
+  end
+endtask
+
+// ============================================================================
 // DISPATCH
 // ============================================================================
 task automatic run_test(string name);
@@ -544,6 +640,7 @@ task automatic run_test(string name);
     "desc_errors":   test_desc_errors();
     "table":         test_table();
     "random":        test_random();
+    "parity":        test_parity();
     default:         fail($sformatf("unknown test %s", name));
   endcase
 endtask
