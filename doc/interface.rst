@@ -783,16 +783,38 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
      - the partitioner fails the job with ECC_ERROR
    * - run buffer
      - the records read carry the poison as for a merge leaf line
-   * - write engine FIFOs
-     - the write engine fails with ECC_ERROR every job that has writes in the engine when the error is found, because the job tag of the damaged entry cannot be trusted. DETAIL is the write engine and ERROR_ADDRESS is undefined. A burst whose address was already issued still gets all its data beats
+   * - write engine and front end queues
+     - the job or ring that owns the damaged entry takes the error, as described below the table
    * - saved BUILD list
      - the recovery controller fails the PROBE with ECC_ERROR
    * - merge-join build group buffer
      - the sort unit fails the SMJ job with ECC_ERROR
 
-In the write engine, an uncorrectable error in a line buffer is handled like a FIFO parity error and logged with KIND 3. A corrected line buffer error is not counted. A parity error in the status or MSI queues fails the jobs that have writes in the engine at that time, and the status or MSI line itself is written as it stands.
+Each entry of a write engine or front end queue that belongs to a job or a ring holds its tag twice, and each copy has a parity bit of its own. The tag is the job tag of a data write, the job, ring and line address of a status or MSI line, the ring of a status or MSI response, and the kind and ring of a front end read. One flipped bit always leaves a good copy, so the error is charged to the owner that the good copy names and the entry still goes where it belongs. What the user sees is listed below.
 
-In this release a parity error in the front end's stream 0 read queue or status queue (MEMORY 9) is logged and counted but fails no job, and the line or status is used as it stands.
+.. list-table::
+   :header-rows: 1
+
+   * - Damaged entry
+     - Outcome
+   * - write engine stream burst queue, data line queue, or a job's write response tracking
+     - that job fails with ECC_ERROR, DETAIL 8 (write engine) and ERROR_ADDRESS 0. Other jobs with writes in the engine complete normally. The burst or line itself is issued as it stands
+   * - write engine W burst, W line or W beat queue, or an uncorrectable word of a stream line buffer
+     - these carry no tag, so every job that has writes in the engine when the entry is popped fails with ECC_ERROR, DETAIL 8 and ERROR_ADDRESS 0. A burst whose address was already issued still gets all its data beats
+   * - write engine status queue
+     - the status is written to its own descriptor as a failure of its job: code ECC_ERROR, FLAGS 0, DETAIL 8, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0, with the usual strobes on bytes 0 to 31. The ring's ERROR flag is raised when the write has its response, and the job counts in JOBS_DONE
+   * - write engine MSI queue
+     - the MSI write is issued with every byte strobe off, so it writes nothing, and the ring's ERROR flag is set as for an MSI write that failed
+   * - write engine status or MSI response tracking
+     - the status or MSI as written stands, and the ring's ERROR flag is set
+   * - front end stream 0 read queue
+     - the last line of that read is poisoned. A descriptor read stops its ring as a poisoned descriptor line does, and a parameter block read fails its job with ECC_ERROR, DETAIL 0 and ERROR_ADDRESS the block's last line
+   * - front end status queue
+     - the status of the job that the good copy names is written as a failure: code ECC_ERROR, FLAGS 0, DETAIL 0, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0. The ring's ERROR flag is raised when the write has its response
+
+An entry whose two copies both fail their parity has at least three flipped bits. In the write engine every job with writes in the engine then fails as for a queue without a tag, and a status or MSI line is written with every strobe off. In the front end the tag as stored is used. Every such error is logged and counted like any other parity error (KIND 3, MEMORY 5 in the write engine and 9 in the front end).
+
+In the write engine, an uncorrectable error in a line buffer is logged with KIND 3. A corrected line buffer error is not counted.
 
 The filter unit, the hash unit, the partitioner and the hash table also accept a poison flag on the row beats that the page decoder sends. The filter unit and the partitioner fail the job on it, and the hash table stops taking rows. The page decoder in this release fails the job itself instead of sending poisoned rows.
 
