@@ -90,6 +90,7 @@ module rh_qae
   logic unit_rst_n;
   logic unit_reset_in_n;
   logic fe_soft_reset;
+  logic fe_wr_hold;
 
   rh_reset_sync u_core_reset_sync (
       .clk       (clk),
@@ -461,6 +462,7 @@ module rh_qae
       .seq_fe_table_invalid            (seq_fe_table_invalid),
       .seq_fe_table_recovery           (seq_fe_table_recovery),
       .fe_soft_reset        (fe_soft_reset),
+      .fe_wr_hold           (fe_wr_hold),
       .fe_ras_event         (fe_ras_event)
   );
 
@@ -942,6 +944,7 @@ module rh_qae
   rh_write_engine u_write_engine (
       .clk                  (clk),
       .rst_n                (unit_rst_n),
+      .fe_wr_hold           (fe_wr_hold),
       .m_axi_awvalid        (m_axi_awvalid),
       .m_axi_awready        (m_axi_awready),
       .m_axi_awid           (m_axi_awid),

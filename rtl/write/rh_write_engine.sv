@@ -9,6 +9,7 @@ module rh_write_engine
 ) (
     input logic clk,
     input logic rst_n,
+    input logic fe_wr_hold,  // soft reset: every job counts as aborted
 
     // AXI4 manager write channels
     output logic                 m_axi_awvalid,
@@ -166,6 +167,7 @@ module rh_write_engine
   logic      [NUM_WR_STREAMS-1:0] stream_parity_error;
   logic      [NUM_WR_STREAMS-1:0] stream_job_lost;
   logic      [NUM_WR_STREAMS-1:0] stream_buffer_error;
+  logic      [NUM_WR_STREAMS-1:0] stream_buffer_corrected;
 
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream
     ras_event_t stream_scrub_event;
@@ -204,6 +206,7 @@ module rh_write_engine
         .burst_parity_error   (stream_parity_error[stream]),
         .burst_job_lost       (stream_job_lost[stream]),
         .buffer_uncorrectable (stream_buffer_error[stream]),
+        .buffer_correctable   (stream_buffer_corrected[stream]),
         .scrub            (ras_wr_scrub),
         .scrub_event      (stream_scrub_event)
     );
@@ -337,6 +340,7 @@ module rh_write_engine
   rh_write_issue u_issue (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .hold                 (fe_wr_hold),
       .status_valid         (status_valid),
       .status_ready         (status_ready),
       .status_line          (status_line),
@@ -576,15 +580,26 @@ module rh_write_engine
       untagged_error_q;
 
   // RAS EVENT
+  // A corrected line buffer read is logged under its stream's FIFO number
+  // when no parity error comes in the same cycle.
+  localparam int unsigned STREAM_FIFO_FIRST = NUM_PARITY - NUM_WR_STREAMS;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ras_event <= '0;
     end else begin
-      wr_ras_event.valid   <= parity_error != '0;
-      wr_ras_event.kind    <= RAS_PARITY;
+      wr_ras_event.valid   <= parity_error != '0 || stream_buffer_corrected != '0;
+      wr_ras_event.kind    <= (parity_error != '0) ? RAS_PARITY : RAS_CORRECTABLE;
       wr_ras_event.unit    <= UNIT_WRITE;
       wr_ras_event.memory  <= MEM_FIFO;
       wr_ras_event.address <= '0;
+      if (parity_error == '0) begin
+        for (int stream = NUM_WR_STREAMS - 1; stream >= 0; stream--) begin
+          if (stream_buffer_corrected[stream]) begin
+            wr_ras_event.address <= 24'(STREAM_FIFO_FIRST + stream);
+          end
+        end
+      end
       for (int index = NUM_PARITY - 1; index >= 0; index--) begin
         if (parity_error[index]) begin
           wr_ras_event.address <= 24'(index);

@@ -5,6 +5,7 @@ module rh_write_issue
 (
     input logic clk,
     input logic rst_n,
+    input logic hold,  // soft reset requested or running
 
     // Heads waiting for issue
     input  logic                           status_valid,
@@ -107,17 +108,24 @@ module rh_write_issue
 
   assign aw_slot_free = !m_axi_awvalid || m_axi_awready;
 
+  // A soft reset aborts every job, and the engine drops their writes from the
+  // cycle it is requested instead of from the sequencer's abort a few cycles
+  // later, so no data write is issued once the request is answered.
+  logic [NUM_JOB_TAGS-1:0] job_dropped;
+
+  assign job_dropped = job_aborted | {NUM_JOB_TAGS{hold}};
+
   // A head whose job was aborted is dropped instead of issued
   always_comb begin
     data_request = '0;
     if (data_line_valid) begin
-      data_request[0] = job_aborted[data_line_entry.line.job] ||
+      data_request[0] = job_dropped[data_line_entry.line.job] ||
           (aw_slot_free && w_burst_push_ready && w_line_push_ready &&
            track_ready[data_line_entry.line.job]);
     end
     for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
       if (burst_valid[stream]) begin
-        data_request[1+stream] = w_burst_push_ready && (job_aborted[burst[stream].job] ||
+        data_request[1+stream] = w_burst_push_ready && (job_dropped[burst[stream].job] ||
             (aw_slot_free && track_ready[burst[stream].job]));
       end
     end
@@ -140,15 +148,15 @@ module rh_write_issue
     end else if (data_grant[0]) begin
       grant         = GRANT_LINE;
       grant_job     = data_line_entry.line.job;
-      grant_discard = job_aborted[grant_job];
+      grant_discard = job_dropped[grant_job];
     end else if (data_grant[1]) begin
       grant         = GRANT_STREAM0;
       grant_job     = burst[0].job;
-      grant_discard = job_aborted[grant_job];
+      grant_discard = job_dropped[grant_job];
     end else if (data_grant[2]) begin
       grant         = GRANT_STREAM1;
       grant_job     = burst[1].job;
-      grant_discard = job_aborted[grant_job];
+      grant_discard = job_dropped[grant_job];
     end
   end
 
@@ -431,8 +439,21 @@ module rh_write_issue
       .parity_error (w_out_parity_error)
   );
 
+  // Beats owed to addresses issued before a soft reset still go out, but a
+  // beat first presented after the request carries no strobe. The mask only
+  // changes between beats, so a presented beat stays as it was.
+  logic w_mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_mask_q <= 1'b0;
+    end else if (!m_axi_wvalid || m_axi_wready) begin
+      w_mask_q <= hold;
+    end
+  end
+
   assign m_axi_wdata = w_out_head.data;
-  assign m_axi_wstrb = w_out_head.strobe;
+  assign m_axi_wstrb = w_mask_q ? '0 : w_out_head.strobe;
   assign m_axi_wlast = w_out_head.last;
 
   // Levels that only the checkers look at

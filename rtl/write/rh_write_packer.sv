@@ -48,6 +48,7 @@ module rh_write_packer
     output logic     burst_parity_error,  // the burst popped this cycle failed parity
     output logic     burst_job_lost,      // both copies of its job tag failed their parity
     output logic     buffer_uncorrectable,
+    output logic     buffer_correctable,
     input  ras_scrub_t scrub,
     output ras_event_t scrub_event
 );
@@ -459,9 +460,9 @@ module rh_write_packer
   logic                            read_uncorrectable;
 
   // An uncorrectable line leaves on the parity path of the engine, which
-  // fails the jobs with writes in flight. Corrected lines need nothing.
+  // fails the jobs with writes in flight. A corrected line is only counted.
   logic unused_ram;
-  assign unused_ram = ^{burst_count, inject_taken, read_correctable};
+  assign unused_ram = ^{burst_count, inject_taken};
 
   // Each entry holds a second copy of its job tag, and each copy has a parity
   // bit of its own. One flipped bit leaves a good copy, so the burst is still
@@ -527,5 +528,6 @@ module rh_write_packer
   );
 
   assign buffer_uncorrectable = read_valid && read_uncorrectable;
+  assign buffer_correctable   = read_valid && read_correctable;
 
 endmodule

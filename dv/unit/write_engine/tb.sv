@@ -57,9 +57,12 @@ module tb;
   logic        [NUM_JOB_TAGS-1:0]        wr_fe_job_busy;
   ras_event_t                            wr_ras_event;
 
+  logic fe_wr_hold = 1'b0;
+
   rh_write_engine u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .fe_wr_hold           (fe_wr_hold),
       .m_axi_awvalid        (m_axi_awvalid),
       .m_axi_awready        (m_axi_awready),
       .m_axi_awid           (m_axi_awid),
@@ -321,6 +324,8 @@ module tb;
   int unsigned irq_acks = 0;
   int unsigned irq_ack_errors = 0;
   int unsigned ras_events = 0;
+  int unsigned ras_corrected = 0;
+  ras_event_t  ras_last;
 
   always @(posedge clk) begin
     if (rst_n && wr_seq_settled_valid) begin
@@ -346,7 +351,11 @@ module tb;
       irq_ack_ring = wr_irq_ack.ring;
       if (wr_irq_ack.kind != WR_KIND_MSI) fail("MSI ack of the wrong kind");
     end
-    if (rst_n && wr_ras_event.valid) ras_events++;
+    if (rst_n && wr_ras_event.valid) begin
+      ras_events++;
+      ras_last = wr_ras_event;
+      if (wr_ras_event.kind == RAS_CORRECTABLE) ras_corrected++;
+    end
   end
 
   // ==========================================================================
@@ -736,6 +745,117 @@ module tb;
     ring_round(1, 2);
     ring_round(2, 3);
     ring_round(3, 4);
+  endtask
+
+  // A single-bit flip stored in stream 1's line buffer is corrected on the
+  // way out: the bytes land as written, the job succeeds, and the corrected
+  // read is logged as a corrected error of that stream's FIFO.
+  task automatic test_corrected();
+    longint unsigned total = 64'd6000;
+    register_job(1, big);
+    open_stream(1, 1, job_base(1, 0), 64'h100_0000);
+    queue_stream(1, job_base(1, 0), total, total, 64, 64);
+    do @(negedge clk); while (!u_dut.g_stream[1].u_packer.line_write);
+    force u_dut.g_stream[1].u_packer.u_line_buffer.inject = 2'b10;
+    @(negedge clk);
+    release u_dut.g_stream[1].u_packer.u_line_buffer.inject;
+    wait_streams_idle();
+    settle(1);
+    wait_settled(1, 1);
+    check_settled(1, 1'b0, 1'b0, total, 1'b1);
+    check_memory(1'b1);
+    if (ras_corrected != 1 || ras_events != 1) begin
+      fail($sformatf("%0d corrected of %0d events, expected 1 of 1", ras_corrected, ras_events));
+    end else if (ras_last.memory != MEM_FIFO || ras_last.unit != UNIT_WRITE ||
+                 ras_last.address != 24'd10) begin
+      fail($sformatf("corrected read logged as memory %0d unit %0d address %0d", ras_last.memory,
+                     ras_last.unit, ras_last.address));
+    end
+    ras_events = 0;
+  endtask
+
+  // SOFT RESET HOLD
+  // The soft reset request reaches the engine as a hold a few cycles before
+  // the sequencer's abort. From the first held cycle no address is issued
+  // unless it was already presented, and every beat first presented after it
+  // carries no strobe, so nothing of the aborted job reaches memory.
+  longint unsigned hold_cycle = 0;
+  bit              hold_watch = 1'b0;
+  bit              aw_grace;
+  bit              w_grace;
+  int unsigned     late_aws = 0;
+  int unsigned     late_bytes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && hold_watch) begin
+      if (cycle == hold_cycle) begin
+        aw_grace = m_axi_awvalid && !m_axi_awready;
+        w_grace  = m_axi_wvalid && !m_axi_wready;
+      end else if (cycle > hold_cycle) begin
+        if (m_axi_awvalid && m_axi_awready) begin
+          if (aw_grace) aw_grace = 1'b0;
+          else late_aws++;
+        end
+        if (m_axi_wvalid && m_axi_wready) begin
+          if (w_grace) w_grace = 1'b0;
+          else if (m_axi_wstrb != '0) late_bytes += $countones(m_axi_wstrb);
+        end
+      end
+    end
+  end
+
+  task automatic test_soft_hold();
+    int unsigned aw_before;
+    register_job(2, big);
+    for (int index = 0; index < 200; index++) begin
+      line_queue[WR_PORT_DATA].push_back(make_line(WR_KIND_DATA, 2, 0,
+                                                   job_base(2, 0) + 64 * index, '1));
+    end
+    open_stream(0, 2, job_base(2, 1), 64'h100_0000);
+    queue_stream(0, job_base(2, 1), 64'd30000, 64'd0, 64, 64);
+    aw_before = aw_count;
+    while (aw_count < aw_before + 20) @(posedge clk);
+    @(negedge clk);
+    fe_wr_hold = 1'b1;
+    hold_cycle = cycle + 1;
+    hold_watch = 1'b1;
+    // The sequencer's abort follows three cycles later
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    seq_wr_abort_valid = 1'b1;
+    seq_wr_abort_job   = 2'd2;
+    @(negedge clk);
+    seq_wr_abort_valid = 1'b0;
+    wait_settled(2, 1);
+    wait_cycles(50);
+    hold_watch = 1'b0;
+    if (late_aws != 0) fail($sformatf("%0d addresses issued after the hold", late_aws));
+    if (late_bytes != 0) fail($sformatf("%0d bytes written after the hold", late_bytes));
+    if (aw_queue.size() != 0) fail("an issued address did not get its data beats");
+    if (line_queue[WR_PORT_DATA].size() != 0) fail("lines of the held job were not taken");
+    if (wr_fe_job_busy != '0) fail("a job is still busy after the hold");
+
+    // The soft reset ends with a reset of the engine, after which it writes again
+    rst_n <= 1'b0;
+    @(posedge clk);
+    fe_wr_hold = 1'b0;
+    beat_queue[0].delete();
+    memory.delete();
+    expected.delete();
+    settled_count = '{default: 0};
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    wait_cycles(3);
+    register_job(2, big);
+    open_stream(0, 2, job_base(2, 2), 64'h10_0000);
+    queue_stream(0, job_base(2, 2), 64'd4000, 64'd4000, 1, 64);
+    wait_streams_idle();
+    settle(2);
+    wait_settled(2, 1);
+    check_settled(2, 1'b0, 1'b0, 64'd4000, 1'b1);
+    allowed_low  = '{job_base(2, 2)};
+    allowed_high = '{job_base(2, 2) + 64'd4000};
+    check_memory(1'b1);
   endtask
 
   // A parity error popped from stream 0's burst queue fails job 0, which has
@@ -1145,6 +1265,8 @@ module tb;
       "parity":   test_parity();
       "parity_jobs": test_parity_jobs();
       "parity_rings": test_parity_rings();
+      "corrected": test_corrected();
+      "soft_hold": test_soft_hold();
       "abort":    test_abort();
       "abort_lines": test_abort_lines();
       "bypass":   test_status_bypass();
