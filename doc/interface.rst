@@ -814,7 +814,7 @@ Each entry of a write engine or front end queue that belongs to a job or a ring 
 
 An entry whose two copies both fail their parity has at least three flipped bits. In the write engine every job with writes in the engine then fails as for a queue without a tag, and a status or MSI line is written with every strobe off. In the front end the tag as stored is used. Every such error is logged and counted like any other parity error (KIND 3, MEMORY 5 in the write engine and 9 in the front end).
 
-In the write engine, an uncorrectable error in a line buffer is logged with KIND 3. A corrected line buffer error is not counted.
+In the write engine, an uncorrectable error in a stream line buffer is logged with KIND 3. A corrected one is counted in RAS_CORRECTED and logged with KIND 1, MEMORY 5 and the FIFO number of that stream, the same number that its parity errors log. When a parity error comes in the same cycle, only the parity error is logged. A corrected line buffer read does not set FLAGS bit 2 of the job.
 
 The filter unit, the hash unit, the partitioner and the hash table also accept a poison flag on the row beats that the page decoder sends. The filter unit and the partitioner fail the job on it, and the hash table stops taking rows. The page decoder in this release fails the job itself instead of sending poisoned rows.
 
