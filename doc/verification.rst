@@ -277,18 +277,18 @@ Known issues
 
 Each line is a feature not yet built, a failing test, a missed or unmeasured target, or a weakness found by a run or by reading the design.
 
-* ``mix_random_3`` fails: its write monitor saw a write of a job aborted by the soft reset reach memory after the reset (cycle 35,129). The cause was not found. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
+* ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor still flags every write address accepted after the answer, whereas the specification allows one that was already presented in that cycle, so a run that meets that cycle would fail although the engine writes no byte. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
 * The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.82 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This was the second attempt at the rate (3.13 before the leaf read-ahead forecast).
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
 * The top-level scatter pass measured 3.69 and 3.60 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
 * FILTER measured 7.13 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8. At half selection the 16-byte records alone fill the 64-byte write stream on average, and at the top the bitmap adds a byte per cycle, so that run needs 65 bytes per cycle of the 64-byte write channel. At a quarter selected the filter takes 64.00 bytes per cycle in at the top (``filter_rate_quarter``) and 8.00 rows per cycle in its bench (``filter_unit.rate_quarter``, ``rate_two_keys``). The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
-* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the page decoder fails by 592.6 ps after ``repair_timing`` (the worst endpoint is a value queue entry's parity bit, after the last lane split level, the normalize, the parity tree and the bank rotation in one cycle; 2,290.9 ps after ``repair_design`` before this release's cuts), the hash table outside its banks and bank queues by 754.3 ps (input handshake into the row counters, the take decision into the queues, output queue parity; measured before its last timing changes, which were not synthesized again), and the partitioner's scatter stage by 553.0 ps from its inputs and 177.5 ps between flops (a one-cycle read-modify-write of the partition state across four lanes; one attempt). The partitioner's combine and null stages and its own netlist, the sort unit without its merge nodes and ``rh_qae`` were not timed, and ``make synth`` did not run end to end. The front end (+0.2 ps), the RAS unit (+663.5 ps), the filter unit (+312.4 ps), the recovery controller (+192.4 ps), the read engine (+0.5 ps), the write engine (+2.7 ps, before it tracked 64 writes per job) and a table bank (+0.3 ps) meet it. The RAM wrappers' scrubbers were merged after every figure was taken. Each figure is from ``make synth SYNTH_TOP=`` with the unit named in the README.
+* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the page decoder fails by 592.6 ps after ``repair_timing`` (the worst endpoint is a value queue entry's parity bit, after the last lane split level, the normalize, the parity tree and the bank rotation in one cycle; 2,290.9 ps after ``repair_design`` before this release's cuts), the hash table outside its banks and bank queues by 754.3 ps (input handshake into the row counters, the take decision into the queues, output queue parity; measured before its last timing changes, which were not synthesized again), and the partitioner's scatter stage by 553.0 ps from its inputs and 177.5 ps between flops (a one-cycle read-modify-write of the partition state across four lanes; one attempt). The partitioner's combine and null stages and its own netlist, the sort unit without its merge nodes and ``rh_qae`` were not timed, and ``make synth`` did not run end to end. The front end (+0.2 ps, before its queue tag copies, which add a parity check and a two-way select after the read and status queue heads), the RAS unit (+663.5 ps), the filter unit (+312.4 ps), the recovery controller (+192.4 ps), the read engine (+0.5 ps), the write engine (+2.7 ps, before it tracked 64 writes per job, before its queue tag copies and before the soft reset hold joined the abort flags in front of the grant) and a table bank (+0.3 ps) meet it. The RAM wrappers' scrubbers were merged after every figure was taken. Each figure is from ``make synth SYNTH_TOP=`` with the unit named in the README.
 * The page decoder is 306,798 cells before buffering (431,567 before the cuts), with 35,449 flip-flops (50,650) and 74 macros (63). The line FIFOs are now one SECDED register-file RAM shared by the four columns with three prefetch lines per column, the bitmap buffers decode only the word the unpacker uses and hold no copy in the unpacker, and the window shift and the lane split are built largest step first. The unpackers' shifters remain the largest part of the logic. Sharing them between columns would lower the rate of narrow multi-column jobs, and a register between the normalize and the value queue would need a deeper queue to keep 8 rows per cycle.
 * The page decoder's null bitmap buffers hold codewords that only their reader decodes, so the RAM wrapper cannot scrub them, and they are not scrubbed. The other SECDED memories scrub in their RAM wrappers, whose written-word flags add about 18,000 flip-flops across the design.
 * A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches only (``parity_jobs``, ``parity_rings``, ``parity``), not at the top level. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
-* A job failed by a poisoned parameter block line writes ERROR_ADDRESS 0 instead of the line's address (``descriptor_poison``), and a PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``). Their codes, DETAIL and RAS logs are as specified. ``ecc_double_bit`` passes because it expects the model's ERROR_ADDRESS of 0 for a forced ECC_ERROR, so it does not check this field.
+* A PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``). The sequencer reports an address only for bus and page errors and for a poisoned parameter block line (``descriptor_poison`` passes since this release). Passing the table's address on would make ``ecc_double_bit`` and the double-bit phases of ``mix_random`` fail, because they expect the model's ERROR_ADDRESS of 0 for a forced ECC_ERROR, so the tests must change with it. The page decoder's poisoned line and page addresses are held back in the same way.
 * The scrub runs of the retirement buffer (``hash_table.scrub_retire``) and of the merge-join group buffer (``sort_join.scrub``) fail: a flip forced on the wrapper's inject port never shows as a corrected read and the scrub finds no corrected word. Whether the bench's forced flip reaches the RAM was not analysed.
 * CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone, tests and mutants side by side (352 runs passed and 28 mutants killed; 5 runs failed there that are answered since: four RAS runs that the bench did not dispatch after a merge slip, fixed and run again on their own, and ``sort_join.scrub``, now listed), against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile (1,289 CPU-s) beside the mutants' builds, its runs 3,992 CPU-s, and the hash table bench 1,048 s to compile. The testbench tasks now compile out of line, which removed the three 12 MB test coroutines, so the top-level compile spreads over the cores. The five hash table mutants each rebuild that bench.
 * ``make pnr`` and the gate-level simulation from unknown values were not run. Coverage and formal targets are not built.

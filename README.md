@@ -118,7 +118,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `rh_registers` | 12,007 | 13,253 | 1,663 | 0 | +719.5 | +83.5 | `make synth SYNTH_TOP=rh_registers` |
 | `rh_irq_ctrl` | 6,151 | 6,734 | 958 | 0 | +333.6 | +80.4 | `make synth SYNTH_TOP=rh_irq_ctrl` |
-| `rh_job_frontend` | 54,147 | 59,924 | 10,337 | 0 | +0.2 (+102.3 from inputs) | +67.2 | `make synth SYNTH_TOP=rh_job_frontend` |
+| `rh_job_frontend`, before the queue tag copies and the soft reset hold | 54,147 | 59,924 | 10,337 | 0 | +0.2 (+102.3 from inputs) | +67.2 | `make synth SYNTH_TOP=rh_job_frontend` |
 | `rh_job_sequencer` | 26,260 | 29,012 | 5,377 | 19 | +593.0 | +80.5 | `make synth SYNTH_TOP=rh_job_sequencer` |
 | `rh_read_engine` | 98,544 | 113,272 | 16,492 | 72 | +0.5 | +75.6 | `make synth SYNTH_TOP=rh_read_engine` |
 | `rh_page_decoder` | 306,798 | 349,735 | 35,449 | 74 | -592.6 (value queue entry parity, after the last lane split level and the normalize) | +69.7 | `make synth SYNTH_TOP=rh_page_decoder` |
@@ -127,7 +127,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 | `rh_hash_table` without its banks and bank queues, before the last timing changes | 92,903 | 108,909 | 9,657 | 40 | -754.3 (input handshake into the row counters, take decision into the queues, output queue parity) | +69.6 | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_table_bank_queue`, one of 16 | 11,340 | 12,754 | 1,754 | 0 | +425.4 | +99.4 | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_filter_unit` | 143,482 | 163,084 | 15,170 | 0 | +312.4 | +79.3 | `make synth SYNTH_TOP=rh_filter_unit` |
-| `rh_write_engine`, with 32 tracked writes per job (not run again with 64) | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
+| `rh_write_engine`, with 32 tracked writes per job (not run again with 64, the queue tag copies or the soft reset hold) | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
 | `rh_ras`, at the top's parameters | 2,360 | 2,525 | 582 | 0 | +663.5 | +82.8 | `make synth SYNTH_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
 | `rh_partition_scatter` | 30,671 | 34,723 | 2,313 | 0 | -553.0 (row select inputs through lane placement to the lane outputs), -177.5 between flops (partition state through lane placement back to the state) | +105.3 | `make synth SYNTH_TOP=rh_partitioner` |
 | `rh_partition_combine` | 240,685 | not finished | 33,279 | 196 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
@@ -152,11 +152,11 @@ The page decoder is the largest unit. Its lines wait in one SECDED register-file
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
-- One mixed random run still fails: in `top.mix_random_3` a write of a job aborted by the soft reset reached memory after the reset. The other reset hangs of the previous release (a ring reset in mid-PARTITION, a soft reset under traffic, the other mixed runs) came from the write engine losing a count when a B response and a dropped line of one job met in one cycle, and those runs now pass.
+- `top.mix_random_3` failed because the write engine learned of a soft reset three cycles after the CONTROL write was answered and issued one more burst of the aborted job meanwhile. The engine now stops its data writes in the cycle of the answer, and the run passes. The other reset hangs of the previous release (a ring reset in mid-PARTITION, a soft reset under traffic, the other mixed runs) came from the write engine losing a count when a B response and a dropped line of one job met in one cycle, and those runs now pass.
 - Missed rates: the last merge pass at the top level reaches 2.82 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.69 and 3.60 records per cycle, against 4. FILTER reaches 7.13 rows per cycle at the top level and 7.90 in its own bench at half selection on one key column, against 8, because the records alone then fill the 64-byte write stream on average and at the top the bitmap adds a byte per cycle. At a quarter selected the filter takes 64 bytes per cycle in.
 - 600 MHz is not shown for the whole design. After buffering, the page decoder (-592.6 ps), the hash table outside its banks (-754.3 ps, measured before its last timing changes) and the partitioner's scatter stage (-553.0 ps) still fail, the partitioner's other stages, the sort unit without its merge nodes and the whole design were not timed, no unit was synthesized again with the RAM wrappers' scrubbers, and no layout was run.
 - The page decoder's null bitmap buffers are not scrubbed, and the front end's FIFO parity errors are logged without failing a job. A write engine status or MSI queue parity error fails the jobs in the engine at that moment rather than the job that owns the entry.
-- A job failed by a poisoned parameter line or by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.descriptor_poison`, `top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
+- A PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
 - The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
 - CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone with the mutants, against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile beside the mutants' builds, and the hash table bench 1,048 s.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
