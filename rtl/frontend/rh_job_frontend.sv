@@ -33,6 +33,7 @@ module rh_job_frontend
     output wr_line_t                    fe_wr_line,
     input  logic                        wr_fe_ack_valid,
     input  wr_ack_t                     wr_fe_ack,
+    input  logic                        wr_fe_ack_poisoned,
     input  logic     [   NUM_RINGS-1:0] wr_fe_ring_busy,
     input  logic     [NUM_JOB_TAGS-1:0] rd_fe_job_busy,
     input  logic     [NUM_JOB_TAGS-1:0] wr_fe_job_busy,
@@ -59,6 +60,7 @@ module rh_job_frontend
     output logic       fe_irq_event_valid,
     output irq_event_t fe_irq_event,
     output logic       fe_soft_reset,
+    output logic       fe_wr_hold,  // soft reset requested or running
 
     // RAS
     output ras_event_t fe_ras_event
@@ -118,6 +120,10 @@ module rh_job_frontend
   assign global_enable = reg_fe_global_cfg.enable;
   assign quiesce       = reg_fe_global_cfg.quiesce;
   assign fetch_hold    = quiesce || soft_active;
+
+  // The write engine stops issuing from the cycle in which the register write
+  // is answered, ahead of the aborts that follow the sequence.
+  assign fe_wr_hold    = reg_fe_soft_reset || soft_active;
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
@@ -462,6 +468,7 @@ module rh_job_frontend
       .fe_wr_line          (fe_wr_line),
       .wr_fe_ack_valid     (wr_fe_ack_valid),
       .wr_fe_ack           (wr_fe_ack),
+      .wr_fe_ack_poisoned  (wr_fe_ack_poisoned),
       .ack_status          (ack_status),
       .ack_tag             (ack_tag),
       .ring_status_error   (ring_status_error),

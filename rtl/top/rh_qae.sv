@@ -90,6 +90,7 @@ module rh_qae
   logic unit_rst_n;
   logic unit_reset_in_n;
   logic fe_soft_reset;
+  logic fe_wr_hold;
 
   rh_reset_sync u_core_reset_sync (
       .clk       (clk),
@@ -250,6 +251,7 @@ module rh_qae
   job_tag_t                            seq_wr_abort_job;
   logic                                wr_fe_ack_valid;
   wr_ack_t                             wr_fe_ack;
+  logic                                wr_fe_ack_poisoned;
   logic                                wr_irq_ack_valid;
   wr_ack_t                             wr_irq_ack;
   logic        [NUM_RINGS-1:0]         wr_fe_ring_busy;
@@ -440,6 +442,7 @@ module rh_qae
       .fe_wr_line           (fe_wr_line),
       .wr_fe_ack_valid      (wr_fe_ack_valid),
       .wr_fe_ack            (wr_fe_ack),
+      .wr_fe_ack_poisoned   (wr_fe_ack_poisoned),
       .wr_fe_ring_busy      (wr_fe_ring_busy),
       .rd_fe_job_busy       (rd_seq_job_busy),
       .wr_fe_job_busy       (wr_fe_job_busy),
@@ -459,6 +462,7 @@ module rh_qae
       .seq_fe_table_invalid            (seq_fe_table_invalid),
       .seq_fe_table_recovery           (seq_fe_table_recovery),
       .fe_soft_reset        (fe_soft_reset),
+      .fe_wr_hold           (fe_wr_hold),
       .fe_ras_event         (fe_ras_event)
   );
 
@@ -940,6 +944,7 @@ module rh_qae
   rh_write_engine u_write_engine (
       .clk                  (clk),
       .rst_n                (unit_rst_n),
+      .fe_wr_hold           (fe_wr_hold),
       .m_axi_awvalid        (m_axi_awvalid),
       .m_axi_awready        (m_axi_awready),
       .m_axi_awid           (m_axi_awid),
@@ -976,6 +981,7 @@ module rh_qae
       .seq_wr_abort_job     (seq_wr_abort_job),
       .wr_fe_ack_valid      (wr_fe_ack_valid),
       .wr_fe_ack            (wr_fe_ack),
+      .wr_fe_ack_poisoned   (wr_fe_ack_poisoned),
       .wr_irq_ack_valid     (wr_irq_ack_valid),
       .wr_irq_ack           (wr_irq_ack),
       .wr_fe_ring_busy      (wr_fe_ring_busy),

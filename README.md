@@ -43,13 +43,13 @@ Built and tested in this release:
 - A hash table of 16 SECDED banks holding 64K entries in two-choice 8-way buckets, an overflow region for duplicates, 4 probe lanes, and a retirement buffer that keeps matches in probe order and duplicates in build order.
 - A write engine with write combining, 4 KB splitting, per-job B-response tracking, buffer bounds checks and overflow errors.
 - Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce.
-- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper reads idle words and writes a corrected word back when no write reached it in between. Parity errors of the write engine's FIFOs fail the jobs with writes in the engine.
+- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper reads idle words and writes a corrected word back when no write reached it in between. A parity error in a write engine or front end queue fails the job or ring that owns the entry, because each entry keeps a second copy of its tag.
 
 The sort unit is part of `rh_qae`: a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer in 16 leaf regions, merge passes through memory and a merge-join stage, for SORT and for SMJ (inner, semi and anti join). It is also linted and elaborated as its own build (`rtl/rh_sort_unit.f`).
 
 The recovery controller sits between the front end and the sequencer. A PROBE on a table marked for recovery runs as a series of internal jobs: copies of the saved BUILD inputs and the probe input into scratch, 16-way splits on the next hash bits down to depth 3, and a BUILD and PROBE per sub-partition, appended to output 0 in the specified order. A depth-3 sub-partition that overflows again is copied into scratch through the row filter and joined by the sort unit as a sort-merge join, with FLAGS SMJ_FALLBACK. A row filter after the hash unit keeps a sub-partition read from a line boundary to its own rows, and a write splice joins each internal job's output to the last one.
 
-Not built yet: scrubbing of the page decoder's null bitmap buffers (they hold codewords that only their reader decodes), and parity of the front end's FIFOs failing a job.
+Not built yet: scrubbing of the page decoder's null bitmap buffers (they hold codewords that only their reader decodes).
 
 ## Layout of the repository
 
@@ -119,7 +119,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `rh_registers` | 12,007 | 13,253 | 1,663 | 0 | +719.5 | +83.5 | `make synth SYNTH_TOP=rh_registers` |
 | `rh_irq_ctrl` | 6,151 | 6,734 | 958 | 0 | +333.6 | +80.4 | `make synth SYNTH_TOP=rh_irq_ctrl` |
-| `rh_job_frontend` | 54,147 | 59,924 | 10,337 | 0 | +0.2 (+102.3 from inputs) | +67.2 | `make synth SYNTH_TOP=rh_job_frontend` |
+| `rh_job_frontend`, before the queue tag copies and the soft reset hold | 54,147 | 59,924 | 10,337 | 0 | +0.2 (+102.3 from inputs) | +67.2 | `make synth SYNTH_TOP=rh_job_frontend` |
 | `rh_job_sequencer` | 26,260 | 29,012 | 5,377 | 19 | +593.0 | +80.5 | `make synth SYNTH_TOP=rh_job_sequencer` |
 | `rh_read_engine` | 98,544 | 113,272 | 16,492 | 72 | +0.5 | +75.6 | `make synth SYNTH_TOP=rh_read_engine` |
 | `rh_page_decoder` | 306,798 | 349,735 | 35,449 | 74 | -592.6 (value queue entry parity, after the last lane split level and the normalize) | +69.7 | `make synth SYNTH_TOP=rh_page_decoder` |
@@ -128,7 +128,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 | `rh_hash_table` without its banks and bank queues, before the last timing changes | 92,903 | 108,909 | 9,657 | 40 | -754.3 (input handshake into the row counters, take decision into the queues, output queue parity) | +69.6 | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_table_bank_queue`, one of 16 | 11,340 | 12,754 | 1,754 | 0 | +425.4 | +99.4 | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_filter_unit` | 143,482 | 163,084 | 15,170 | 0 | +312.4 | +79.3 | `make synth SYNTH_TOP=rh_filter_unit` |
-| `rh_write_engine`, with 32 tracked writes per job (not run again with 64) | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
+| `rh_write_engine`, with 32 tracked writes per job (not run again with 64, the queue tag copies or the soft reset hold) | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
 | `rh_ras`, at the top's parameters | 2,360 | 2,525 | 582 | 0 | +663.5 | +82.8 | `make synth SYNTH_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
 | `rh_partition_scatter` | 30,671 | 34,723 | 2,313 | 0 | -553.0 (row select inputs through lane placement to the lane outputs), -177.5 between flops (partition state through lane placement back to the state) | +105.3 | `make synth SYNTH_TOP=rh_partitioner` |
 | `rh_partition_combine` | 240,685 | not finished | 33,279 | 196 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
@@ -153,11 +153,11 @@ The page decoder is the largest unit. Its lines wait in one SECDED register-file
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
-- One mixed random run still fails: in `top.mix_random_3` a write of a job aborted by the soft reset reached memory after the reset. The other reset hangs of the previous release (a ring reset in mid-PARTITION, a soft reset under traffic, the other mixed runs) came from the write engine losing a count when a B response and a dropped line of one job met in one cycle, and those runs now pass.
+- `top.mix_random_3` failed because the write engine learned of a soft reset three cycles after the CONTROL write was answered and issued one more burst of the aborted job meanwhile. The engine now stops its data writes in the cycle of the answer, and the run passes. The other reset hangs of the previous release (a ring reset in mid-PARTITION, a soft reset under traffic, the other mixed runs) came from the write engine losing a count when a B response and a dropped line of one job met in one cycle, and those runs now pass.
 - Missed rates: the last merge pass at the top level reaches 2.82 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.69 and 3.60 records per cycle, against 4. FILTER reaches 7.13 rows per cycle at the top level and 7.90 in its own bench at half selection on one key column, against 8, because the records alone then fill the 64-byte write stream on average and at the top the bitmap adds a byte per cycle. At a quarter selected the filter takes 64 bytes per cycle in.
 - 600 MHz is not shown for the whole design. After buffering, the page decoder (-592.6 ps), the hash table outside its banks (-754.3 ps, measured before its last timing changes) and the partitioner's scatter stage (-553.0 ps) still fail, the partitioner's other stages, the sort unit without its merge nodes and the whole design were not timed, no unit was synthesized again with the RAM wrappers' scrubbers, and no layout was run.
 - The page decoder's null bitmap buffers are not scrubbed, and the front end's FIFO parity errors are logged without failing a job. A write engine status or MSI queue parity error fails the jobs in the engine at that moment rather than the job that owns the entry.
-- A job failed by a poisoned parameter line or by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.descriptor_poison`, `top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
+- A PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
 - The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
 - CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone with the mutants, against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile beside the mutants' builds, and the hash table bench 1,048 s.
 - Coverage, layout and gate-level simulation are not run yet. The formal proofs leave out the partitioner's write-combining slots, and the read engine, merge node and front-end proofs are bounded at small depths.
