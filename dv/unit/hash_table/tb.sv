@@ -975,6 +975,8 @@ module tb;
       begin
         force u_dut.u_retire.g_sub[0].u_ram.inject = '{single_bit: 1'b1, double_bit: 1'b0};
         do @(negedge clk); while (!u_dut.u_retire.g_sub[0].u_ram.inject_taken);
+        // Hold the flip through the clock edge that stores the write
+        @(negedge clk);
         release u_dut.u_retire.g_sub[0].u_ram.inject;
       end
     join_none

@@ -670,6 +670,8 @@ module tb;
       begin
         force u_dut.u_core.u_group_buffer.inject = '{single_bit: 1'b1, double_bit: 1'b0};
         do @(negedge clk); while (!u_dut.u_core.u_group_buffer.inject_taken);
+        // Hold the flip through the clock edge that stores the write
+        @(negedge clk);
         release u_dut.u_core.u_group_buffer.inject;
       end
     join_none
