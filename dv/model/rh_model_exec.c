@@ -785,7 +785,9 @@ int rh_job_predict_forced(int ring, rh_u64 address, int chain_mode, int code) {
   job->opcode = descriptor.opcode;
   job->code = code;
   job->care &= ~(FIELD_ROWS_IN | FIELD_ROWS_OUT | FIELD_DETAIL);
-  if (code != RH_CODE_ABORTED && code != RH_CODE_ECC_ERROR) job->care &= ~FIELD_ERROR_ADDRESS;
+  // The ERROR_ADDRESS of an ECC_ERROR depends on where the error was found, which only the test
+  // can know, so it is checked only when the test names it.
+  if (code != RH_CODE_ABORTED) job->care &= ~FIELD_ERROR_ADDRESS;
 
   // TABLE EFFECTS
   if (descriptor.opcode == RH_OP_BUILD) {

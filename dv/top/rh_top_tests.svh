@@ -862,6 +862,18 @@
     doorbell(0);
     complete_jobs(1);
 
+    // The flipped word is the left or right bucket of the single key
+    if (double_bit) begin
+      longint unsigned hash = rh_hash(64'h31, 64'h0BAD_F00D, 0, 0);
+      longint unsigned base = (64'(MEM_BUCKETS) << 24) | (64'(rh_hash_bank(hash)) << 10);
+      longint unsigned seen = rh_mem_read_u64(descriptor + 24);
+      if (seen != (base | 64'(rh_hash_left(hash))) &&
+          seen != (base | (64'h1 << 9) | 64'(rh_hash_right(hash)))) begin
+        error($sformatf("ERROR_ADDRESS %h, expected memory 1 and a bucket of bank %0d", seen,
+                        rh_hash_bank(hash)));
+      end
+    end
+
     // RAS log, counters and interrupt
     axil_read(REG_RAS_STATUS, ras);
     if (!ras[0] || ras[3:2] != (double_bit ? 2 : 1) || ras[11:8] != MEM_BUCKETS || ras[7:4] != 5)

@@ -487,9 +487,9 @@ module rh_job_sequencer
   assign seq_fe_done.detail        = detail_q;
   assign seq_fe_done.rows_in       = rows_in_q;
   assign seq_fe_done.rows_out      = rows_out_q;
-  // Only bus and page errors name an address; every other outcome reports 0
-  assign seq_fe_done.error_address = ((code_q == CC_BUS_ERROR) || (code_q == CC_PAGE_ERROR)) ?
-      error_address_q : 64'd0;
+  // Bus, page and ECC errors name an address, every other outcome reports 0
+  assign seq_fe_done.error_address = ((code_q == CC_BUS_ERROR) || (code_q == CC_PAGE_ERROR) ||
+      (code_q == CC_ECC_ERROR)) ? error_address_q : 64'd0;
   assign seq_fe_done.silent        = silent_q;
 
   // ==========================================================================

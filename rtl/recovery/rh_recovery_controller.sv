@@ -930,8 +930,8 @@ module rh_recovery_controller
       rcv_fe_done.flags[FLAG_SMJ_FALLBACK] = !report_fail && smj_used_q;
       rcv_fe_done.rows_in         = work[R_PCNT];
       rcv_fe_done.rows_out        = work[R_OUTR];
-      rcv_fe_done.error_address   = ((code_q == CC_BUS_ERROR) || (code_q == CC_PAGE_ERROR))
-                                  ? error_address_q : '0;
+      rcv_fe_done.error_address   = ((code_q == CC_BUS_ERROR) || (code_q == CC_PAGE_ERROR) ||
+                                     (code_q == CC_ECC_ERROR)) ? error_address_q : '0;
       rcv_fe_done.silent          = silent_q;
     end else begin
       rcv_fe_done_valid = seq_rcv_done_valid;

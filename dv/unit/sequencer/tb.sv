@@ -558,6 +558,7 @@ module tb;
     run_job(make_job(3, OP_PROBE), CC_ABORTED, UNIT_FRONTEND, 1'b1, 6);
     ht_code = CC_ECC_ERROR;
     run_job(make_job(3, OP_PROBE), CC_ECC_ERROR, UNIT_TABLE);
+    if (done.error_address != 64'h5555_0000) fail("hash table error address lost");
     ht_code = CC_SUCCESS;
     expect_table(1'b1, 1'b0);
 
