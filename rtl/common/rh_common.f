@@ -19,6 +19,7 @@ rtl/ras/rh_ras_collect.sv
 rtl/common/rh_sram_tile.sv
 rtl/common/rh_regfile_tile.sv
 rtl/common/rh_ram_1rw.sv
+rtl/common/rh_ram_codeword.sv
 rtl/common/rh_ram_1r1w.sv
 rtl/common/rh_ram_banked.sv
 rtl/common/rh_fifo.sv

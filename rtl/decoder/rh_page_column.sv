@@ -183,6 +183,7 @@ module rh_page_column
   logic [             63:0] bitmap_word_data;
   logic                     bitmap_correctable;
   logic                     bitmap_uncorrectable;
+  logic                     unpacker_idle;
 
   // Writes and reads never meet: a page's bitmap is written before its first
   // value line, and the next page's waits until this one is unpacked.
@@ -196,9 +197,7 @@ module rh_page_column
     logic                                                          word_uncorrectable;
     logic                                                          correctable_q;
     logic                                                          uncorrectable_q;
-    logic                                                          unused_inject_taken;
-    logic        [                2:0]                             unused_read_flags;
-    logic                                                          unused_signals;
+    logic                                                          unused_read_valid;
 
     // Only the testbench drives the injection
     assign bitmap_inject = '0;
@@ -217,26 +216,24 @@ module rh_page_column
       inject_mask[rh_ram_pkg::INJECT_SECOND_BIT] = bitmap_inject.double_bit;
     end
 
-    rh_ram_1rw #(
-        .DATA_W(BITMAP_STORED_W),
+    // The unpacker keeps its bitmap line in the buffer output, so the
+    // scrubber waits until the unpacker is idle.
+    rh_ram_codeword #(
+        .DATA_W(AXI_DATA_W),
         .DEPTH (BITMAP_LINES),
-        .MEMORY(MEM_BITMAP),
-        .ECC   (1'b0)
+        .MEMORY(MEM_BITMAP)
     ) u_bitmap (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .req               (bitmap_write || bitmap_read),
-        .write             (bitmap_write),
-        .address           (bitmap_write ? bitmap_write_address : bitmap_read_address),
-        .write_data        (encoded ^ inject_mask),
-        .inject            ('0),
-        .inject_taken      (unused_inject_taken),
-        .scrub             (scrub),
-        .scrub_event       (scrub_event),
-        .read_valid        (unused_read_flags[0]),
-        .read_data         (stored),
-        .read_correctable  (unused_read_flags[1]),
-        .read_uncorrectable(unused_read_flags[2])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (bitmap_write || bitmap_read),
+        .write      (bitmap_write),
+        .address    (bitmap_write ? bitmap_write_address : bitmap_read_address),
+        .write_data (encoded ^ inject_mask),
+        .read_hold  (!unpacker_idle),
+        .scrub      (scrub),
+        .scrub_event(scrub_event),
+        .read_valid (unused_read_valid),
+        .read_data  (stored)
     );
 
     assign stored_words = stored;
@@ -260,7 +257,6 @@ module rh_page_column
 
     assign bitmap_correctable   = correctable_q;
     assign bitmap_uncorrectable = uncorrectable_q;
-    assign unused_signals       = ^{unused_inject_taken, unused_read_flags};
 
   end else begin : g_no_bitmap
     // The row identifier column ignores nulls, so its bitmap lines are dropped.
@@ -285,7 +281,6 @@ module rh_page_column
   logic [          3:0]       out_count;
   logic [ROW_LANES-1:0][63:0] out_values;
   logic [ROW_LANES-1:0]       out_nulls;
-  logic                       unpacker_idle;
 
   rh_page_unpacker #(
       .QUEUE_DEPTH (QUEUE_DEPTH),

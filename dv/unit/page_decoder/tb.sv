@@ -24,6 +24,8 @@ module tb;
   logic                           row_dec_ready;
   row_beat_t                      dec_row_beat;
   ras_event_t                     dec_ras_event;
+  ras_scrub_t                     ras_scrub = '0;
+  ras_event_t [NUM_COLUMNS-1:0]   scrub_events;
 
   always #1 clk = !clk;
 
@@ -46,8 +48,8 @@ module tb;
       .row_dec_ready     (row_dec_ready),
       .dec_row_beat      (dec_row_beat),
       .dec_ras_event     (dec_ras_event),
-      .ras_dec_scrub     ('0),
-      .dec_ras_scrub_event()
+      .ras_dec_scrub     (ras_scrub),
+      .dec_ras_scrub_event(scrub_events)
   );
 
   // ==========================================================================
@@ -791,6 +793,102 @@ module tb;
     release u_dut.g_column[0].u_column.g_bitmap.bitmap_inject;
   endtask
 
+  // Scrub findings by column slot and bitmap line, and the column 0 bitmap
+  // lines written while a flip was forced
+  localparam int BITMAP_LINES = 64;
+  int scrub_found[int];
+  int scrub_other = 0;
+  bit record_flips = 0;
+  bit flipped[int];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int column = 0; column < NUM_COLUMNS; column++) begin
+        if (scrub_events[column].valid) begin
+          if (scrub_events[column].memory == MEM_BITMAP &&
+              scrub_events[column].kind == RAS_CORRECTABLE &&
+              scrub_events[column].unit == UNIT_DECODER) begin
+            scrub_found[int'(scrub_events[column].address)]++;
+          end else begin
+            scrub_other++;
+          end
+        end
+      end
+      if (record_flips && u_dut.g_column[0].u_column.g_bitmap.u_bitmap.req &&
+          u_dut.g_column[0].u_column.g_bitmap.u_bitmap.write) begin
+        flipped[int'(u_dut.g_column[0].u_column.g_bitmap.u_bitmap.address)] = 1'b1;
+      end
+    end
+  end
+
+  // One scrub period with a request every cycle, long enough to visit every
+  // bitmap line of every column once
+  task automatic scrub_period();
+    scrub_found.delete();
+    scrub_other = 0;
+    @(negedge clk);
+    ras_scrub = '{enable: 1'b1, request: 1'b1};
+    repeat (3 * BITMAP_LINES + 8) @(negedge clk);
+    ras_scrub = '0;
+    repeat (8) @(negedge clk);
+  endtask
+
+  // A flip on every bitmap write of column 0 is corrected by the job, then
+  // found once by the scrubber, written back and not found again. Jobs with
+  // the scrubber at full rate follow, to check that scrubbing never disturbs
+  // the bitmap line that the unpacker holds.
+  task automatic bitmap_scrub_job();
+    longint length, unused;
+    int rows = $urandom_range(3000, 1200);
+    new_job($urandom_range(1), $urandom_range(3));
+    model.force_bitmap = 1;
+    model.build_page_column(COL_KEY0, column_base[COL_KEY0], rows, 1500, 0, 0, 0, 20, CORRUPT_NONE,
+                            length, unused);
+    model.force_bitmap = 0;
+    job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
+    job_cmd.columns[COL_KEY0].length = length;
+    model.expect_page_rows(rows, 0, 0, 0, job_cmd.rowid_base);
+    flipped.delete();
+    record_flips = 1'b1;
+    force u_dut.g_column[0].u_column.g_bitmap.bitmap_inject = 2'b10;
+    run_and_check(CC_SUCCESS, 0, rows);
+    release u_dut.g_column[0].u_column.g_bitmap.bitmap_inject;
+    record_flips = 1'b0;
+    if (!done_value.flags[FLAG_CORRECTED]) fail("corrected flag not set");
+    if (flipped.size() < 2) fail($sformatf("%0d bitmap lines written", flipped.size()));
+
+    scrub_period();
+    $display("scrub period 1: %0d corrected bitmap lines of %0d flipped, %0d other events",
+             scrub_found.size(), flipped.size(), scrub_other);
+    foreach (flipped[line]) begin
+      if (!scrub_found.exists(line) || scrub_found[line] != 1) begin
+        fail($sformatf("bitmap line %0d: %0d corrected scrub findings, expected 1", line,
+                       scrub_found.exists(line) ? scrub_found[line] : 0));
+      end
+    end
+    foreach (scrub_found[address]) begin
+      if (!flipped.exists(address)) fail($sformatf("scrub finding at %0h, not flipped", address));
+    end
+    if (scrub_other != 0) fail($sformatf("%0d other scrub events", scrub_other));
+
+    scrub_period();
+    if (scrub_found.size() != 0 || scrub_other != 0) begin
+      fail($sformatf("second scrub period found %0d lines and %0d other events",
+                     scrub_found.size(), scrub_other));
+    end
+
+    ras_scrub = '{enable: 1'b1, request: 1'b1};
+    for (int job = 0; job < 6; job++) begin
+      ready_percent = $urandom_range(100, 30);
+      page_job(0, $urandom_range(1), 30, $urandom_range(3000, 1), $urandom_range(1500, 1));
+      multi_column_job($urandom_range(1500, 1), job % 2, job < 3);
+    end
+    ras_scrub = '0;
+    if (scrub_found.size() != 0 || scrub_other != 0) begin
+      fail($sformatf("%0d scrub findings during clean jobs", scrub_found.size() + scrub_other));
+    end
+  endtask
+
   // A parity fault on values read out of column 0's value queue. The failing
   // page depends on timing, so the error address is not checked.
   task automatic queue_parity_job();
@@ -985,6 +1083,10 @@ module tb;
           queue_parity_job();
           page_job(0, 1, 20, $urandom_range(1000, 1), 300);
         end
+      end
+      "scrub": begin
+        bitmap_scrub_job();
+        bitmap_scrub_job();
       end
       "large": begin
         // Pages of thousands of rows with bitmaps of several lines
