@@ -19,7 +19,7 @@ Unit benches
      - every single-bit flip corrected and every double-bit pair flagged, on random and corner words
    * - ``common_ram``
      - RAM wrappers
-     - random traffic against a reference array on flops, macros and register files, exact read latency, single and double injection, banked collisions with skid forwarding and write stalls, reset in mid-traffic and an access in the first cycle after
+     - random traffic against a reference array on flops, macros and register files, exact read latency, single and double injection, banked collisions with skid forwarding and write stalls, reset in mid-traffic and an access in the first cycle after, and the scrubber's walk after reset (every word read once in order whatever ENABLE holds, nothing reported, no word of the user rewritten, a flip waiting only during the walk)
    * - ``common_fifo``
      - FIFO with parity
      - random push and pop with backpressure against a reference queue, damaged entries flagged on their pop, reset in mid-traffic
@@ -285,7 +285,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * FILTER measured 7.13 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8. At half selection the 16-byte records alone fill the 64-byte write stream on average, and at the top the bitmap adds a byte per cycle, so that run needs 65 bytes per cycle of the 64-byte write channel. At a quarter selected the filter takes 64.00 bytes per cycle in at the top (``filter_rate_quarter``) and 8.00 rows per cycle in its bench (``filter_unit.rate_quarter``, ``rate_two_keys``). The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
 * Timing at 600 MHz is not shown for the whole design. After buffering before placement, the page decoder fails by 592.6 ps after ``repair_timing`` (the worst endpoint is a value queue entry's parity bit, after the last lane split level, the normalize, the parity tree and the bank rotation in one cycle; 2,290.9 ps after ``repair_design`` before this release's cuts), the hash table outside its banks and bank queues by 754.3 ps (input handshake into the row counters, the take decision into the queues, output queue parity; measured before its last timing changes, which were not synthesized again), and the partitioner's scatter stage by 553.0 ps from its inputs and 177.5 ps between flops (a one-cycle read-modify-write of the partition state across four lanes; one attempt). The partitioner's combine and null stages and its own netlist, the sort unit without its merge nodes and ``rh_qae`` were not timed, and ``make synth`` did not run end to end. The front end (+0.2 ps), the RAS unit (+663.5 ps), the filter unit (+312.4 ps), the recovery controller (+192.4 ps), the read engine (+0.5 ps), the write engine (+2.7 ps, before it tracked 64 writes per job) and a table bank (+0.3 ps) meet it. The RAM wrappers' scrubbers were merged after every figure was taken. Each figure is from ``make synth SYNTH_TOP=`` with the unit named in the README.
 * The page decoder is 306,798 cells before buffering (431,567 before the cuts), with 35,449 flip-flops (50,650) and 74 macros (63). The line FIFOs are now one SECDED register-file RAM shared by the four columns with three prefetch lines per column, the bitmap buffers decode only the word the unpacker uses and hold no copy in the unpacker, and the window shift and the lane split are built largest step first. The unpackers' shifters remain the largest part of the logic. Sharing them between columns would lower the rate of narrow multi-column jobs, and a register between the normalize and the value queue would need a deeper queue to keep 8 rows per cycle.
-* The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags add 18,824 flip-flops across the design (192 of them in the bitmap buffers).
+* The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, which make every word a valid codeword in a walk after reset instead of keeping a written-word flag per word. Across the design that takes 936 flip-flops in place of 18,824 (counted in the elaborated ``rh_qae``), and a scrubber for the 2,048-word group buffer synthesizes alone to 121 flip-flops in place of 2,153. A word of the engine hit by an uncorrectable upset before the walk reaches it is rewritten without a report.
 * The front end's FIFOs report parity errors to the RAS unit but fail no job, because a corrupted entry no longer names its ring or job. A write engine status or MSI queue parity error fails the jobs with writes in the engine at that moment rather than the job that owns the entry, and a corrected error of its line buffer is not counted. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with address 0 whatever FIFO it was found in, because the hash table combines the parity flags of its FIFOs before the log, where the memory identifier table gives the FIFO number. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.

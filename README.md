@@ -43,13 +43,13 @@ Built and tested in this release:
 - A hash table of 16 SECDED banks holding 64K entries in two-choice 8-way buckets, an overflow region for duplicates, 4 probe lanes, and a retirement buffer that keeps matches in probe order and duplicates in build order.
 - A write engine with write combining, 4 KB splitting, per-job B-response tracking, buffer bounds checks and overflow errors.
 - Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce.
-- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper reads idle words and writes a corrected word back when no write reached it in between. Parity errors of the write engine's FIFOs fail the jobs with writes in the engine.
+- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper makes each of its words a valid codeword in one walk after reset, then reads idle words and writes a corrected word back when no write reached it in between. Parity errors of the write engine's FIFOs fail the jobs with writes in the engine.
 
 The sort unit is part of `rh_qae`: a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer in 16 leaf regions, merge passes through memory and a merge-join stage, for SORT and for SMJ (inner, semi and anti join). It is also linted and elaborated as its own build (`rtl/rh_sort_unit.f`).
 
 The recovery controller sits between the front end and the sequencer. A PROBE on a table marked for recovery runs as a series of internal jobs: copies of the saved BUILD inputs and the probe input into scratch, 16-way splits on the next hash bits down to depth 3, and a BUILD and PROBE per sub-partition, appended to output 0 in the specified order. A depth-3 sub-partition that overflows again is copied into scratch through the row filter and joined by the sort unit as a sort-merge join, with FLAGS SMJ_FALLBACK. A row filter after the hash unit keeps a sub-partition read from a line boundary to its own rows, and a write splice joins each internal job's output to the last one.
 
-Not built yet: scrubbing of the page decoder's null bitmap buffers (they hold codewords that only their reader decodes), and parity of the front end's FIFOs failing a job.
+Not built yet: parity of the front end's FIFOs failing a job.
 
 ## Layout of the repository
 
@@ -137,7 +137,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 | `rh_recovery_controller` | 60,340 | 67,263 | 10,516 | 0 | +192.4 | +78.2 | `make synth SYNTH_TOP=rh_recovery_controller` |
 | `rh_sort_unit` without its merge nodes, and `rh_qae` | | | | | not run in this release | | `make synth` |
 
-The scrubbers in the RAM wrappers were merged after every row above was measured, so no figure includes them (their written-word flags add about 18,000 flip-flops across the design), and the page decoder's line buffer was given its scrubber in that merge. Every synthesis, buffering and timing step of the table, partitioner and merge node runs above peaked under 1 GB of memory. The partitioner's synthesis finished in 46 minutes on a shared machine, where it had been stopped in technology mapping after 40 minutes as one flat netlist. Its buffering and timing were stopped after the scatter stage so that other runs could have the machine, so the combine and null stages and the partitioner's own netlist are not timed.
+The scrubbers in the RAM wrappers were merged after every row above was measured, so no figure includes them (each keeps its walk after reset in its address width plus five flip-flops, 936 across the design, where written-word flags took 18,824), and the page decoder's line buffer was given its scrubber in that merge. Every synthesis, buffering and timing step of the table, partitioner and merge node runs above peaked under 1 GB of memory. The partitioner's synthesis finished in 46 minutes on a shared machine, where it had been stopped in technology mapping after 40 minutes as one flat netlist. Its buffering and timing were stopped after the scatter stage so that other runs could have the machine, so the combine and null stages and the partitioner's own netlist are not timed.
 
 The hash table outside its banks was cut as follows. The bank queues wrote every entry from a four-way lane mux, and now steer lanes to four columns, so each entry loads from one column, and they take each lane's parity from the table instead of each computing it. The retirement buffer's eight subarrays were flip-flop arrays of 3,072 bits, under the threshold at which the RAM wrapper uses macros, and are now declared 32 deep so that each maps to five 32x46 register files.
 
@@ -155,8 +155,8 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - One mixed random run still fails: in `top.mix_random_3` a write of a job aborted by the soft reset reached memory after the reset. The other reset hangs of the previous release (a ring reset in mid-PARTITION, a soft reset under traffic, the other mixed runs) came from the write engine losing a count when a B response and a dropped line of one job met in one cycle, and those runs now pass.
 - Missed rates: the last merge pass at the top level reaches 2.82 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.69 and 3.60 records per cycle, against 4. FILTER reaches 7.13 rows per cycle at the top level and 7.90 in its own bench at half selection on one key column, against 8, because the records alone then fill the 64-byte write stream on average and at the top the bitmap adds a byte per cycle. At a quarter selected the filter takes 64 bytes per cycle in.
 - 600 MHz is not shown for the whole design. After buffering, the page decoder (-592.6 ps), the hash table outside its banks (-754.3 ps, measured before its last timing changes) and the partitioner's scatter stage (-553.0 ps) still fail, the partitioner's other stages, the sort unit without its merge nodes and the whole design were not timed, no unit was synthesized again with the RAM wrappers' scrubbers, and no layout was run.
-- The page decoder's null bitmap buffers are not scrubbed, and the front end's FIFO parity errors are logged without failing a job. A write engine status or MSI queue parity error fails the jobs in the engine at that moment rather than the job that owns the entry.
-- A job failed by a poisoned parameter line or by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.descriptor_poison`, `top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
+- The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, and the front end's FIFO parity errors are logged without failing a job. A write engine status or MSI queue parity error fails the jobs in the engine at that moment rather than the job that owns the entry.
+- A table FIFO parity error is logged and reported in ERROR_ADDRESS as FIFO 0, whatever FIFO it was found in.
 - The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
 - CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone with the mutants, against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile beside the mutants' builds, and the hash table bench 1,048 s.
 - Coverage, formal proofs, layout and gate-level simulation are not run yet.
