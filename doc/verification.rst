@@ -199,6 +199,8 @@ These runs were added for scrubbing and poison at the top, the rules of the over
    * - ``scrub_corrects_bucket``, ``scrub_control_register``, ``scrub_under_traffic``, ``scrub_leaves_uncorrectable``, ``descriptor_poison``, ``descriptor_line_poison``
      - not dispatched by the bench in the rehearsal after a merge slip, then run again on their own with ``ecc_double_bit`` and ``build_probe_inner``: ``scrub_corrects_bucket``, ``scrub_control_register``, ``scrub_under_traffic`` (3.52 probes per cycle while scrubbing) and ``descriptor_line_poison`` pass. ``scrub_leaves_uncorrectable`` and ``descriptor_poison`` failed on ERROR_ADDRESS only and pass since the sequencer reports the address of an ECC_ERROR, run on their own with ``ecc_double_bit``, which now checks that ERROR_ADDRESS names the bucket of its key
 
+After the scrubbing and error address changes of this release (the scrub runs' forced flips, the ERROR_ADDRESS of ECC_ERROR jobs, scrubbing of the null bitmap buffers, and the walk after reset in place of written-word flags), the benches with a scrubbed memory were run again in full on their own, outside a CI rehearsal: ``common_ram``, ``ras``, ``sequencer``, ``page_decoder``, ``sort_join``, ``hash_table``, ``partitioner``, ``read_engine``, ``write_engine`` and ``sort_unit`` (179 runs pass, and ``sort_unit.rate_presorted`` fails as listed, at 3.40 records per cycle), and all 105 top-level runs (102 pass, and ``mix_random_3``, ``sort_rate_presorted`` and ``sort_rate_equal`` fail as listed, the last two at 2.87 records per cycle). The other unit benches have no scrubbed memory and were not run again.
+
 The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of the mixed runs were read again against the specification: each reset is taken alone with reads and writes in flight, the first access after ``rst_n`` is presented in the first cycle after release and after a soft or ring reset in the cycle after the poll that reads the busy bit clear, and the monitors fail a run on a status write before its data writes' responses, a write to a descriptor not read as owned after its last posting, a data write outside the job's buffers, and a SORT or PARTITION row lost or repeated. No test defect was found in them. Their failures are the engine hangs listed below.
 
 Cover points
