@@ -656,14 +656,14 @@ In a merge pass each of the 16 merge leaves reads its runs from memory into the 
 A leaf asks for a read when its present run has lines left to request, its command port is free, and a chunk is free to it (one of its own or a shared one). At most one leaf is granted per cycle, and while 32 leaf commands are granted and not yet fully returned no leaf is granted. The grant goes to the first asking leaf in this order:
 
 1. The output group of the leaf's next lines, earlier first. A leaf that has requested all of its present run asks for its next run, which belongs to a later group, so it waits behind every leaf still feeding the present group.
-2. A leaf that has requested nothing of its present run. This is counted on requests, so it places a leaf first once per run.
+2. A leaf that has requested none of the records of its present run. This is counted on requests, so it places a leaf first once per run, for its first flag line and its first record lines.
 3. Key 0 of the last record received of the leaf's present run, as stored in memory, smaller first.
 4. A leaf whose first records of the present run are still in flight.
 5. The lower leaf number, which is also the merge tree's order for equal records.
 
 The order is a pipelined minimum over the 16 leaves and is up to 10 cycles old at the grant, where room and the asking conditions are checked again. When the ranked leaf no longer asks for a reason other than its own pending command, and some other leaf asks, the lowest-numbered asking leaf is granted, so the command port is never idle while a leaf can take a burst. In the join pass of an SMJ, leaf 0 (side A) and leaf 1 (side B) are ranked by the same rule.
 
-No leaf can starve. The tree waits on a leaf only when the leaf has no record buffered. If it also has no read in flight, it holds no chunk, so its own two chunks are free and it asks. Every leaf of the present group that has records buffered received them at or above the last record the tree took from the waiting leaf, because the tree emits in order. So only leaves of the present group that have requested nothing of their run (once each), and leaves with a smaller or equal last key, each up to its 32 chunks, can rank ahead of it. The waiting leaf is granted before 512 grants go to other leaves.
+No leaf can starve. The tree waits on a leaf only when the leaf has no record buffered. If it also has no read in flight, it holds no chunk, so its own two chunks are free and it asks. Every leaf of the present group that has records buffered received them at or above the last record the tree took from the waiting leaf, because the tree emits in order. So only leaves of the present group that have requested none of their records (once each per run), and leaves with a smaller or equal last key, each up to its 32 chunks, can rank ahead of it. The waiting leaf is granted before 512 grants go to other leaves.
 
 With 16-byte records and a 200-cycle memory latency, a merge pass of 16K records or more holds at least 3.6 records per cycle, on random, presorted, reverse-sorted and equal keys and on keys with few distinct values. The read port bounds a pass at about 3.94 records per cycle, because every block of 256 records carries a null line. Shorter passes spend a larger share of their time filling the leaves at the start, so a one-pass SORT of 4,096 records is bound by the latency near 3.3 records per cycle.
 

@@ -14,7 +14,8 @@ rtl/sort/rh_sort_group_fill.sv
 rtl/sort/rh_sort_leaf_fill.sv
 rtl/sort/rh_sort_leaf_drain.sv
 rtl/sort/rh_sort_run_buffer.sv
-rtl/sort/rh_sort_forecast.sv
+rtl/sort/rh_sort_chunk_list.sv
+rtl/sort/rh_sort_read_rank.sv
 rtl/sort/rh_sort_walker.sv
 rtl/sort/rh_sort_geometry.sv
 rtl/sort/rh_sort_writer.sv

@@ -20,12 +20,15 @@ module rh_sort_group_fill
     input logic    input_ended,
     input blocks_t input_groups,
 
-    // Leaf regions
-    input  leaf_count_t [NUM_LEAVES-1:0] leaf_free,
-    input  logic        [NUM_LEAVES-1:0] leaf_run_space,
-    output logic                         write_valid,
-    output leaf_t                        write_leaf,
-    output line_t                        write_data,
+    // Leaf chunks
+    input  logic       [NUM_LEAVES-1:0] leaf_room,
+    input  logic       [NUM_LEAVES-1:0] leaf_run_space,
+    output logic                        alloc_valid,
+    output leaf_t                       alloc_leaf,
+    output logic                        write_valid,
+    output leaf_t                       write_leaf,
+    output line_t                       write_data,
+    output logic                        write_end,
     output logic        [NUM_LEAVES-1:0] run_push,
     output drain_run_t                   run,
 
@@ -50,11 +53,13 @@ module rh_sort_group_fill
   logic accept;
   logic [2:0] in_count;
 
-  // A group starts only where its leaf can take all of its lines and its run
-  assign room = group_open_q ||
-      ((leaf_free[fill_leaf_q] >= leaf_count_t'(GROUP_LINES)) && leaf_run_space[fill_leaf_q]);
+  // A group starts only where its leaf can take a chunk and its run, and it
+  // takes the chunk as it starts.
+  assign room = group_open_q || (leaf_room[fill_leaf_q] && leaf_run_space[fill_leaf_q]);
   assign in_ready = active_q && packer_ready && room;
   assign accept = in_valid && in_ready;
+  assign alloc_valid = accept && !group_open_q;
+  assign alloc_leaf = fill_leaf_q;
 
   always_comb begin
     in_count = '0;
@@ -201,6 +206,7 @@ module rh_sort_group_fill
   assign write_valid = packer_valid;
   assign write_leaf = write_leaf_q;
   assign write_data = packer_words;
+  assign write_end = packer_valid && packer_end;
 
   // ==========================================================================
   // RUNS

@@ -19,7 +19,8 @@ module rh_sort_leaf_drain
 
     // Region
     input  leaf_count_t               region_lines,
-    output logic                      read_request,
+    output logic                      read_want,
+    input  logic                      read_grant,
     input  logic                      read_valid,
     input  logic       [BUFFER_W-1:0] read_data,
     input  logic                      read_poison,
@@ -83,8 +84,8 @@ module rh_sort_leaf_drain
   // ==========================================================================
   // PREFETCH
   // ==========================================================================
-  // Reads return two cycles after their request. A clear forgets the reads
-  // in flight, so their data is never queued.
+  // Reads return two cycles after their grant. A clear forgets the reads in
+  // flight, so their data is never queued.
   logic expect_s1_q;
   logic expect_s2_q;
   logic [PREFETCH-1:0][BUFFER_W+1:0] lines_q;  // parity, poison, line
@@ -97,7 +98,7 @@ module rh_sort_leaf_drain
   logic line_head_valid;
   logic line_head_parity_error;
 
-  assign read_request = !clear && (region_lines != '0) &&
+  assign read_want = !clear && (region_lines != '0) &&
       ((line_count_q + LINE_COUNT_W'(expect_s1_q) + LINE_COUNT_W'(expect_s2_q)) <
        LINE_COUNT_W'(PREFETCH));
   assign line_push = expect_s2_q && read_valid && !clear;
@@ -116,7 +117,7 @@ module rh_sort_leaf_drain
       line_read_q  <= '0;
       line_count_q <= '0;
     end else begin
-      expect_s1_q <= read_request;
+      expect_s1_q <= read_grant;
       expect_s2_q <= expect_s1_q;
       if (line_push) begin
         line_write_q <= line_write_q + 1'b1;

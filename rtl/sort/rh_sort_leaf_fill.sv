@@ -1,4 +1,4 @@
-// Read commands of one leaf, block by block, each issued only when the leaf region can take it.
+// Read commands of one leaf, block by block, each issued into a chunk that the read scheduler grants.
 module rh_sort_leaf_fill
   import rh_pkg::*;
   import rh_sort_pkg::*;
@@ -22,12 +22,14 @@ module rh_sort_leaf_fill
     output logic       drain_push,
     output drain_run_t drain_run,
 
-    // Region credit
-    input  leaf_count_t free,
-    input  logic        hold,   // leave the read engine to leaves the tree is draining
-    output logic        wants,  // the leaf has commands left to issue
-    output logic        reserve_valid,
-    output logic [CMD_LINE_W-1:0] reserve_lines,
+    // Read scheduling
+    input  logic            pass_start,
+    input  logic            grant,      // issue the next command into its chunk
+    output logic            wants,      // a command is ready and the port is free
+    output logic            active,     // the present run has lines left to request
+    output logic            first,      // no record lines of the present run requested yet
+    output group_distance_t run_count,  // runs taken this pass, modulo 16
+    output chunk_request_t  request,
 
     // Read engine
     output logic    cmd_valid,
@@ -54,9 +56,7 @@ module rh_sort_leaf_fill
   block_slot_t last_records_q;
   block_line_t block_lines_q;
   block_line_t offset_q;
-  logic        cmd_free;
 
-  assign cmd_free = !cmd_valid || cmd_ready;
   assign run_ready = !next_valid_q;
 
   // ==========================================================================
@@ -102,6 +102,9 @@ module rh_sort_leaf_fill
   logic issue_flag;
   logic issue_records;
   line_addr_t flag_address;
+  logic [CMD_LINE_W-1:0] issue_lines;
+  logic requested_q;
+  logic records_requested_q;
 
   assign remaining = block_lines_q - offset_q;
   assign record_burst = (remaining > block_line_t'(CMD_MAX_LINES)) ? CMD_LINE_W'(CMD_MAX_LINES) :
@@ -110,36 +113,69 @@ module rh_sort_leaf_fill
   assign flag_address = config_leaf.split ? flag_line_q :
       block_line_q + line_addr_t'(block_lines_q);
 
-  assign wants = (state_q != FILL_IDLE);
-  assign issue_flag = !clear && !abort && !hold && (state_q == FILL_FLAG) && cmd_free &&
-      (free != '0);
-  assign issue_records = !clear && !abort && !hold && (state_q == FILL_RECORDS) && cmd_free &&
-      (free >= leaf_count_t'(record_burst));
+  assign active = (state_q != FILL_IDLE);
+  // A block's flag line comes before its records, so first place lasts until
+  // the first record lines are requested.
+  assign first = active && !records_requested_q;
+  assign wants = !clear && !abort && !cmd_valid &&
+      ((state_q == FILL_FLAG) || (state_q == FILL_RECORDS));
+  assign issue_flag = wants && grant && (state_q == FILL_FLAG);
+  assign issue_records = wants && grant && (state_q == FILL_RECORDS);
+  assign issue_lines = (state_q == FILL_FLAG) ? CMD_LINE_W'(1) : record_burst;
 
-  assign reserve_valid = issue_flag || issue_records;
-  assign reserve_lines = issue_flag ? CMD_LINE_W'(1) : record_burst;
+  always_comb begin
+    request = '0;
+    request.lines = chunk_count_t'(issue_lines);
+    request.flag = (state_q == FILL_FLAG);
+    request.run_first = !requested_q;
+    request.key_first = (state_q == FILL_RECORDS) && !records_requested_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_valid <= 1'b0;
+      cmd_valid           <= 1'b0;
+      requested_q         <= 1'b0;
+      records_requested_q <= 1'b0;
+      run_count           <= '0;
     end else if (abort) begin
-      cmd_valid <= 1'b0;
-    end else if (clear) begin
-      cmd_valid <= cmd_valid && !cmd_ready;
-    end else if (issue_flag || issue_records) begin
-      cmd_valid <= 1'b1;
-    end else if (cmd_ready) begin
-      cmd_valid <= 1'b0;
+      cmd_valid           <= 1'b0;
+      requested_q         <= 1'b0;
+      records_requested_q <= 1'b0;
+      run_count           <= '0;
+    end else begin
+      if (clear) begin
+        cmd_valid <= cmd_valid && !cmd_ready;
+      end else if (issue_flag || issue_records) begin
+        cmd_valid <= 1'b1;
+      end else if (cmd_ready) begin
+        cmd_valid <= 1'b0;
+      end
+      if (take_run) begin
+        requested_q         <= 1'b0;
+        records_requested_q <= 1'b0;
+      end else begin
+        if (issue_flag || issue_records) begin
+          requested_q <= 1'b1;
+        end
+        if (issue_records) begin
+          records_requested_q <= 1'b1;
+        end
+      end
+      if (pass_start) begin
+        run_count <= '0;
+      end else if (take_run) begin
+        run_count <= run_count + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!clear && !abort && (issue_flag || issue_records)) begin
+    if (issue_flag || issue_records) begin
       cmd.stream  <= stream_t'(STREAM_LEAF + LEAF);
       cmd.job     <= job;
       cmd.address <= {(issue_flag ? flag_address : block_line_q + line_addr_t'(offset_q)),
                       {LINE_OFFSET_W{1'b0}}};
-      cmd.lines   <= 32'(reserve_lines);
+      cmd.lines   <= 32'(issue_lines);
     end
   end
 

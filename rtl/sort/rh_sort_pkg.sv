@@ -6,17 +6,56 @@ package rh_sort_pkg;
   // ==========================================================================
   // RUN BUFFER
   // ==========================================================================
-  localparam int unsigned LEAF_LINES = 512;  // 32 KB per leaf region
-  localparam int unsigned LEAF_ADDR_W = $clog2(LEAF_LINES);
-  localparam int unsigned LEAF_COUNT_W = LEAF_ADDR_W + 1;
+  localparam int unsigned CHUNKS = 256;
+  localparam int unsigned CHUNK_W = $clog2(CHUNKS);
+  localparam int unsigned CHUNKS_W = $clog2(CHUNKS + 1);  // a count of chunks
+  localparam int unsigned CHUNK_LINES = 32;  // 2 KB, one burst
+  localparam int unsigned CHUNK_LINE_W = $clog2(CHUNK_LINES);
+  localparam int unsigned CHUNK_COUNT_W = CHUNK_LINE_W + 1;
+  localparam int unsigned OWN_CHUNKS = 2;  // per leaf, never lent
+  localparam int unsigned SHARED_CHUNKS = CHUNKS - NUM_LEAVES * OWN_CHUNKS;
+  localparam int unsigned LEAF_CHUNKS = 32;  // most chunks one leaf holds
+  localparam int unsigned LEAF_CHUNK_W = $clog2(LEAF_CHUNKS);
+  localparam int unsigned HELD_W = LEAF_CHUNK_W + 1;
+  localparam int unsigned FLIGHT_LIMIT = 32;  // leaf commands granted and not yet returned
+  localparam int unsigned SLICES = 16;
+  localparam int unsigned SLICE_W = $clog2(SLICES);
+  localparam int unsigned SLICE_LINES = CHUNKS / SLICES * CHUNK_LINES;
+  localparam int unsigned SLICE_ADDR_W = $clog2(SLICE_LINES);
+  localparam int unsigned LEAF_LINES = LEAF_CHUNKS * CHUNK_LINES;
+  localparam int unsigned LEAF_COUNT_W = $clog2(LEAF_LINES) + 1;
   localparam int unsigned LEAF_W = $clog2(NUM_LEAVES);
+  localparam int unsigned GROUP_DISTANCE_W = 4;  // output groups a leaf reads ahead, modulo 16
   localparam int unsigned SIDE_W = 64;  // side word beside every buffer line
   localparam int unsigned BUFFER_W = AXI_DATA_W + SIDE_W;
   localparam int unsigned SIDE_POISON = 0;  // side word bit: the line is poisoned
 
-  typedef logic [LEAF_ADDR_W-1:0] leaf_addr_t;
+  typedef logic [CHUNK_W-1:0] chunk_t;
+  typedef logic [CHUNK_COUNT_W-1:0] chunk_count_t;
+  typedef logic [HELD_W-1:0] held_t;
+  typedef logic [LEAF_CHUNK_W-1:0] list_index_t;
+  typedef logic [SLICE_W-1:0] slice_t;
+  typedef logic [SLICE_ADDR_W-1:0] slice_addr_t;
   typedef logic [LEAF_COUNT_W-1:0] leaf_count_t;
   typedef logic [LEAF_W-1:0] leaf_t;
+  typedef logic [GROUP_DISTANCE_W-1:0] group_distance_t;
+
+  // One entry of a leaf's chunk list
+  typedef struct packed {
+    chunk_t       chunk;
+    chunk_count_t lines;      // lines of its burst, or of its group in run formation
+    logic         flag;       // holds a flag line
+    logic         run_first;  // first command of a run
+    logic         key_first;  // first record lines of a run
+  } chunk_entry_t;
+
+  // A chunk request of a leaf
+  typedef struct packed {
+    chunk_count_t lines;  // 0 for a run formation group, sized by its writes
+    logic         flag;
+    logic         run_first;
+    logic         key_first;
+  } chunk_request_t;
 
   // ==========================================================================
   // RECORDS IN MEMORY
@@ -32,7 +71,6 @@ package rh_sort_pkg;
   localparam int unsigned LINES_16 = BLOCK_RECORDS * RECORD1_BYTES / LINE_BYTES;  // 64
   localparam int unsigned LINES_24 = BLOCK_RECORDS * RECORD2_BYTES / LINE_BYTES;  // 96
   localparam int unsigned BLOCK_LINE_W = 7;
-  localparam int unsigned GROUP_LINES = SORT_GROUP * RECORD2_BYTES / LINE_BYTES;  // 6
   localparam int unsigned CMD_MAX_LINES = MAX_BURST_BEATS;
   localparam int unsigned CMD_LINE_W = $clog2(CMD_MAX_LINES + 1);
 

@@ -1,4 +1,4 @@
-// The 512 KB run buffer: sixteen leaf regions, each a banked SECDED RAM with its own pointers and credit.
+// The 512 KB run buffer: a pool of 2 KB chunks in sixteen banked SECDED slices, read by two drain lanes.
 module rh_sort_run_buffer
   import rh_pkg::*;
   import rh_sort_pkg::*;
@@ -10,44 +10,56 @@ module rh_sort_run_buffer
     input logic     abort,
     input job_tag_t job,
     input logic     accepting,  // a pass reads leaf lines of this job
+    input logic     wide,       // 24-byte records
 
     // Read engine data
-    input  logic                    rd_data_valid,
-    input  rd_data_t                rd_data,
-    output logic [NUM_LEAVES-1:0]   rd_ready,
+    input  logic                  rd_data_valid,
+    input  rd_data_t              rd_data,
+    output logic [NUM_LEAVES-1:0] rd_ready,
 
     // Run formation lines
     input logic  group_write_valid,
     input leaf_t group_write_leaf,
     input line_t group_write_data,
+    input logic  group_write_end,
 
-    // Credit and discard per leaf
-    input  logic        [NUM_LEAVES-1:0]                 reserve_valid,
-    input  logic        [NUM_LEAVES-1:0][CMD_LINE_W-1:0] reserve_lines,
-    input  logic        [NUM_LEAVES-1:0]                 discard,  // drop the region and lines in flight
-    output leaf_count_t [NUM_LEAVES-1:0]                 leaf_free,
-    output leaf_count_t [NUM_LEAVES-1:0]                 leaf_lines,
-    output logic        [NUM_LEAVES-1:0]                 leaf_settled,  // nothing in flight or dropping
+    // Chunks
+    input  logic                            alloc_valid,
+    input  leaf_t                           alloc_leaf,
+    input  chunk_request_t                  alloc_request,
+    output logic           [NUM_LEAVES-1:0] leaf_room,
+    output logic                            flight_full,
+    input  logic           [NUM_LEAVES-1:0] discard,  // drop the leaf's chunks and lines in flight
+    output leaf_count_t    [NUM_LEAVES-1:0] leaf_lines,
+
+    // Last record received per leaf
+    output word_t [NUM_LEAVES-1:0] leaf_key,
+    output logic  [NUM_LEAVES-1:0] leaf_key_valid,
 
     // Drain reads
-    input  logic [NUM_LEAVES-1:0]                read_request,
-    output logic [NUM_LEAVES-1:0]                read_valid,
-    output logic [NUM_LEAVES-1:0][BUFFER_W-1:0]  read_data,
-    output logic [NUM_LEAVES-1:0]                read_poison,
+    input  logic [NUM_LEAVES-1:0]               read_want,
+    output logic [NUM_LEAVES-1:0]               read_grant,
+    output logic [NUM_LEAVES-1:0]               read_valid,
+    output logic [NUM_LEAVES-1:0][BUFFER_W-1:0] read_data,
+    output logic [NUM_LEAVES-1:0]               read_poison,
 
     // RAS
-    input  ras_inject_t inject,
-    output logic        inject_taken,
-    output ras_event_t  ras_event,
-    input  ras_scrub_t  scrub,
-    output ras_event_t  [NUM_LEAVES-1:0] scrub_events,
-    output logic        corrected
+    input  ras_inject_t                  inject,
+    output logic                         inject_taken,
+    output ras_event_t                   ras_event,
+    input  ras_scrub_t                   scrub,
+    output ras_event_t  [    SLICES-1:0] scrub_events,
+    output logic                         corrected
 );
+
+  localparam int unsigned LANES = 2;
+  localparam int unsigned LANE_LEAVES = NUM_LEAVES / LANES;
+  localparam int unsigned LANE_W = $clog2(LANE_LEAVES);
 
   // ==========================================================================
   // READ ENGINE BEATS
   // ==========================================================================
-  // Every line of a leaf command has room by credit, so the leaves are always
+  // Every line of a leaf command has a chunk, so the leaves are always
   // ready; beats of another job or outside a pass are dropped.
   logic  bus_valid_q;
   leaf_t bus_leaf_q;
@@ -57,7 +69,7 @@ module rh_sort_run_buffer
 
   assign rd_ready = '1;
 
-  // Command ends are known from the leaf's own line counts
+  // Command ends are known from the chunk lists
   logic unused_last;
   assign unused_last = rd_data.last;
   assign bus_is_leaf = (rd_data.stream >= stream_t'(STREAM_LEAF)) &&
@@ -80,174 +92,374 @@ module rh_sort_run_buffer
   end
 
   // ==========================================================================
-  // LEAF POINTERS AND CREDIT
+  // CHUNK LISTS
   // ==========================================================================
-  logic [NUM_LEAVES-1:0] write_enable;
-  leaf_addr_t [NUM_LEAVES-1:0] write_address;
-  leaf_addr_t [NUM_LEAVES-1:0] read_address;
-  logic [NUM_LEAVES-1:0] write_ready;
-  logic [SIDE_W-1:0] write_side;
-  line_t write_line;
+  logic                            line_valid;
+  leaf_t                           line_leaf;
+  line_t                           line_data;
+  logic                            line_poison;
+  chunk_t                          line_chunk;
+  chunk_count_t                    line_offset;
+  chunk_entry_t                    line_entry;
+  logic                            line_keep;
+  chunk_t       [NUM_LEAVES-1:0]   read_chunk;
+  chunk_count_t [NUM_LEAVES-1:0]   read_line;
+  logic         [  CHUNKS_W-1:0]   free_count;
+  held_t        [NUM_LEAVES-1:0]   held;
+  logic         [           2:0]   release_valid;
+  chunk_t       [           2:0]   release_chunk;
+  chunk_t                          alloc_chunk;
 
-  assign write_side = {{(SIDE_W - 1) {1'b0}}, group_write_valid ? 1'b0 : bus_poison_q};
-  assign write_line = group_write_valid ? group_write_data : bus_data_q;
+  assign line_valid = group_write_valid || bus_valid_q;
+  assign line_leaf = group_write_valid ? group_write_leaf : bus_leaf_q;
+  assign line_data = group_write_valid ? group_write_data : bus_data_q;
+  assign line_poison = !group_write_valid && bus_poison_q;
 
-  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_leaf
-    leaf_addr_t  write_pointer_q;
-    leaf_addr_t  read_pointer_q;
-    leaf_count_t lines_q;
-    leaf_count_t reserved_q;
-    leaf_count_t drop_q;
-    leaf_count_t free_q;
-    logic        arrive;
-    logic        drop;
-    logic        keep;
-    logic        group_write;
-    leaf_count_t lines_next;
-    leaf_count_t reserved_next;
-    leaf_count_t drop_next;
+  rh_sort_chunk_list u_chunks (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .abort          (abort),
+      .alloc_valid    (alloc_valid),
+      .alloc_leaf     (alloc_leaf),
+      .alloc_request  (alloc_request),
+      .leaf_room      (leaf_room),
+      .flight_full    (flight_full),
+      .write_valid    (line_valid),
+      .write_leaf     (line_leaf),
+      .write_formation(group_write_valid),
+      .write_end      (group_write_end),
+      .write_chunk    (line_chunk),
+      .write_line     (line_offset),
+      .write_entry    (line_entry),
+      .write_keep     (line_keep),
+      .read_grant     (read_grant),
+      .read_chunk     (read_chunk),
+      .read_line      (read_line),
+      .leaf_lines     (leaf_lines),
+      .discard        (discard),
+      .free_count     (free_count),
+      .held           (held),
+      .release_valid  (release_valid),
+      .release_chunk  (release_chunk),
+      .alloc_chunk    (alloc_chunk)
+  );
 
-    assign arrive = bus_valid_q && (bus_leaf_q == leaf_t'(leaf));
-    assign drop = arrive && (drop_q != '0);
-    assign keep = arrive && (drop_q == '0);
-    assign group_write = group_write_valid && (group_write_leaf == leaf_t'(leaf));
-    assign write_enable[leaf] = keep || group_write;
-    assign write_address[leaf] = write_pointer_q;
-    assign read_address[leaf] = read_pointer_q;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_chunk_view;
+  assign unused_chunk_view = ^{free_count, held, release_valid, release_chunk, alloc_chunk,
+                               line_entry.chunk, line_entry.lines, line_entry.run_first};
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    always_comb begin
-      lines_next = lines_q + leaf_count_t'(write_enable[leaf]) -
-          leaf_count_t'(read_request[leaf]);
-      reserved_next = reserved_q - leaf_count_t'(arrive) +
-          (reserve_valid[leaf] ? leaf_count_t'(reserve_lines[leaf]) : '0);
-      drop_next = drop_q - leaf_count_t'(drop);
-      if (discard[leaf]) begin
-        lines_next = '0;
-        drop_next  = reserved_next;
-      end
+  // ==========================================================================
+  // LAST RECORD KEY
+  // ==========================================================================
+  // Key 0 of the last record that begins in each record line. Wide records
+  // repeat their layout every three lines of a block, which begins after the
+  // block's flag line.
+  logic [NUM_LEAVES-1:0][1:0] phase_q;
+  logic [2:0] key_word;
+  word_t [LINE_WORDS-1:0] line_words;
+  logic line_record;
+
+  assign line_words = line_data;
+  assign line_record = bus_valid_q && !group_write_valid && line_keep && !line_entry.flag;
+
+  always_comb begin
+    key_word = 3'd6;
+    if (wide) begin
+      unique case (phase_q[line_leaf])
+        2'd1: key_word = 3'd7;
+        2'd2: key_word = 3'd5;
+        default: key_word = 3'd6;
+      endcase
     end
+  end
+
+  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_key
+    logic here;
+
+    assign here = (line_leaf == leaf_t'(leaf));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        write_pointer_q <= '0;
-        read_pointer_q  <= '0;
-        lines_q         <= '0;
-        reserved_q      <= '0;
-        drop_q          <= '0;
-        free_q          <= leaf_count_t'(LEAF_LINES);
+        phase_q[leaf]        <= '0;
+        leaf_key_valid[leaf] <= 1'b0;
       end else if (abort) begin
-        write_pointer_q <= '0;
-        read_pointer_q  <= '0;
-        lines_q         <= '0;
-        reserved_q      <= '0;
-        drop_q          <= '0;
-        free_q          <= leaf_count_t'(LEAF_LINES);
+        phase_q[leaf]        <= '0;
+        leaf_key_valid[leaf] <= 1'b0;
       end else begin
-        if (write_enable[leaf]) begin
-          write_pointer_q <= write_pointer_q + 1'b1;
+        if (bus_valid_q && here && line_keep && line_entry.flag) begin
+          phase_q[leaf] <= '0;
+        end else if (line_record && here) begin
+          phase_q[leaf] <= (phase_q[leaf] == 2'd2) ? 2'd0 : phase_q[leaf] + 1'b1;
         end
-        if (discard[leaf]) begin
-          read_pointer_q <= write_pointer_q + leaf_addr_t'(write_enable[leaf]);
-        end else if (read_request[leaf]) begin
-          read_pointer_q <= read_pointer_q + 1'b1;
+        if (alloc_valid && (alloc_leaf == leaf_t'(leaf)) && alloc_request.run_first) begin
+          leaf_key_valid[leaf] <= 1'b0;
+        end else if (line_record && here && line_entry.key_first && (line_offset == '0)) begin
+          leaf_key_valid[leaf] <= 1'b1;
         end
-        lines_q    <= lines_next;
-        reserved_q <= reserved_next;
-        drop_q     <= drop_next;
-        free_q     <= leaf_count_t'(LEAF_LINES) - lines_next - reserved_next;
       end
     end
 
-    assign leaf_free[leaf] = free_q;
-    assign leaf_lines[leaf] = lines_q;
-    assign leaf_settled[leaf] = (reserved_q == '0) && (drop_q == '0);
+    always_ff @(posedge clk) begin
+      if (line_record && here) begin
+        leaf_key[leaf] <= line_words[key_word];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // WRITE STAGE
+  // ==========================================================================
+  // Chunk c is placed in slice c mod 16, so a leaf's chunks spread over the
+  // slices, and each slice is banked by line.
+  logic              write_valid_q;
+  slice_t            write_slice_q;
+  slice_addr_t       write_address_q;
+  logic [BUFFER_W-1:0] write_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= line_valid && line_keep && !abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_valid) begin
+      write_slice_q   <= slice_t'(line_chunk);
+      write_address_q <= {line_chunk[CHUNK_W-1:SLICE_W], line_offset[CHUNK_LINE_W-1:0]};
+      write_data_q    <= {{(SIDE_W - 1) {1'b0}}, line_poison, line_data};
+    end
+  end
+
+  // ==========================================================================
+  // DRAIN LANES
+  // ==========================================================================
+  // Lane 0 serves the even leaves and lane 1 the odd ones, one line each a
+  // cycle. A read never takes the bank that the write stage uses in the same
+  // cycle, so the bank skids stay empty. When both lanes pick one slice, the
+  // lanes take turns.
+  logic [LANES-1:0] lane_pick;
+  logic [LANES-1:0][LANE_W-1:0] lane_index;
+  logic [LANES-1:0][LANE_W-1:0] lane_pointer_q;
+  logic [LANES-1:0] lane_go;
+  leaf_t [LANES-1:0] lane_leaf;
+  slice_t [LANES-1:0] lane_slice;
+  slice_addr_t [LANES-1:0] lane_address;
+  logic lane_turn_q;
+  logic lane_clash;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [LANE_LEAVES-1:0] candidate;
+
+    for (genvar index = 0; index < LANE_LEAVES; index++) begin : g_candidate
+      localparam int unsigned LEAF = index * LANES + lane;
+      logic bank_busy;
+
+      assign bank_busy = write_valid_q && (slice_t'(read_chunk[LEAF]) == write_slice_q) &&
+          (read_line[LEAF][0] == write_address_q[0]);
+      assign candidate[index] = read_want[LEAF] && !bank_busy;
+    end
+
+    // Round robin from the leaf after the last one served
+    always_comb begin
+      lane_pick[lane]  = 1'b0;
+      lane_index[lane] = '0;
+      for (int step = LANE_LEAVES - 1; step >= 0; step--) begin
+        logic [LANE_W-1:0] index;
+        index = lane_pointer_q[lane] + LANE_W'(step);
+        if (candidate[index]) begin
+          lane_pick[lane]  = 1'b1;
+          lane_index[lane] = index;
+        end
+      end
+    end
+
+    assign lane_leaf[lane] = leaf_t'({lane_index[lane], 1'b0}) | leaf_t'(lane);
+    assign lane_slice[lane] = slice_t'(read_chunk[lane_leaf[lane]]);
+    assign lane_address[lane] = {read_chunk[lane_leaf[lane]][CHUNK_W-1:SLICE_W],
+                                 read_line[lane_leaf[lane]][CHUNK_LINE_W-1:0]};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_pointer_q[lane] <= '0;
+      end else if (abort) begin
+        lane_pointer_q[lane] <= '0;
+      end else if (lane_go[lane]) begin
+        lane_pointer_q[lane] <= lane_index[lane] + 1'b1;
+      end
+    end
+  end
+
+  assign lane_clash = lane_pick[0] && lane_pick[1] && (lane_slice[0] == lane_slice[1]);
+  assign lane_go[0] = lane_pick[0] && !(lane_clash && lane_turn_q);
+  assign lane_go[1] = lane_pick[1] && !(lane_clash && !lane_turn_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_turn_q <= 1'b0;
+    end else if (lane_clash) begin
+      lane_turn_q <= !lane_turn_q;
+    end
+  end
+
+  always_comb begin
+    read_grant = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (lane_go[lane]) begin
+        read_grant[lane_leaf[lane]] = 1'b1;
+      end
+    end
+  end
+
+  // Lane stages to the read data
+  logic [LANES-1:0] lane_valid_s1_q;
+  logic [LANES-1:0] lane_valid_s2_q;
+  leaf_t [LANES-1:0] lane_leaf_s1_q;
+  leaf_t [LANES-1:0] lane_leaf_s2_q;
+  slice_t [LANES-1:0] lane_slice_s1_q;
+  slice_t [LANES-1:0] lane_slice_s2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_s1_q <= '0;
+      lane_valid_s2_q <= '0;
+    end else begin
+      lane_valid_s1_q <= lane_go;
+      lane_valid_s2_q <= lane_valid_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_leaf_s1_q  <= lane_leaf;
+    lane_slice_s1_q <= lane_slice;
+    lane_leaf_s2_q  <= lane_leaf_s1_q;
+    lane_slice_s2_q <= lane_slice_s1_q;
   end
 
   // ==========================================================================
   // RAMS
   // ==========================================================================
-  logic [NUM_LEAVES-1:0] leaf_inject_taken;
-  logic [NUM_LEAVES-1:0] leaf_correctable;
-  logic [NUM_LEAVES-1:0] leaf_uncorrectable;
-  leaf_addr_t [NUM_LEAVES-1:0] read_address_s1;
-  leaf_addr_t [NUM_LEAVES-1:0] read_address_s2;
+  logic [SLICES-1:0] slice_read;
+  slice_addr_t [SLICES-1:0] slice_read_address;
+  logic [SLICES-1:0] write_enable;
+  logic [SLICES-1:0] write_ready;
+  logic [SLICES-1:0] slice_inject_taken;
+  logic [SLICES-1:0] slice_correctable;
+  logic [SLICES-1:0] slice_uncorrectable;
+  logic [SLICES-1:0][BUFFER_W-1:0] slice_data;
+  slice_addr_t [SLICES-1:0] read_address_s1;
+  slice_addr_t [SLICES-1:0] read_address_s2;
 
-  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_ram
-    logic [BUFFER_W-1:0] ram_read_data;
-    ras_inject_t         leaf_inject;
-    ras_event_t          scrub_event;
+  always_comb begin
+    slice_read = '0;
+    slice_read_address = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (lane_go[lane]) begin
+        slice_read[lane_slice[lane]] = 1'b1;
+        slice_read_address[lane_slice[lane]] = lane_address[lane];
+      end
+    end
+  end
 
-    assign leaf_inject = write_enable[leaf] ? inject : '0;
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_ram
+    ras_inject_t slice_inject;
+    ras_event_t  scrub_event;
+    logic        unused_read_valid;
+
+    assign write_enable[slice] = write_valid_q && (write_slice_q == slice_t'(slice));
+    assign slice_inject = write_enable[slice] ? inject : '0;
 
     rh_ram_banked #(
         .DATA_W    (BUFFER_W),
-        .DEPTH     (LEAF_LINES),
+        .DEPTH     (SLICE_LINES),
         .BANKS     (BANKS),
         .SKID_DEPTH(2),
         .MEMORY    (MEM_RUN_BUFFER)
     ) u_ram (
         .clk               (clk),
         .rst_n             (rst_n),
-        .read_enable       (read_request[leaf]),
-        .read_address      (read_address[leaf]),
-        .write_enable      (write_enable[leaf]),
-        .write_ready       (write_ready[leaf]),
-        .write_address     (write_address[leaf]),
-        .write_data        ({write_side, write_line}),
-        .inject            (leaf_inject),
-        .inject_taken      (leaf_inject_taken[leaf]),
+        .read_enable       (slice_read[slice]),
+        .read_address      (slice_read_address[slice]),
+        .write_enable      (write_enable[slice]),
+        .write_ready       (write_ready[slice]),
+        .write_address     (write_address_q),
+        .write_data        (write_data_q),
+        .inject            (slice_inject),
+        .inject_taken      (slice_inject_taken[slice]),
         .scrub             (scrub),
         .scrub_event       (scrub_event),
-        .read_valid        (read_valid[leaf]),
-        .read_data         (ram_read_data),
-        .read_correctable  (leaf_correctable[leaf]),
-        .read_uncorrectable(leaf_uncorrectable[leaf])
+        .read_valid        (unused_read_valid),
+        .read_data         (slice_data[slice]),
+        .read_correctable  (slice_correctable[slice]),
+        .read_uncorrectable(slice_uncorrectable[slice])
     );
 
-    assign read_data[leaf] = ram_read_data;
-
-    // Log the leaf and its line, as for a job's read
+    // Log the chunk and its line, chunk c being row c / 16 of slice c mod 16
     always_comb begin
-      scrub_events[leaf] = scrub_event;
-      scrub_events[leaf].address = 24'({leaf_t'(leaf), leaf_addr_t'(scrub_event.address)});
+      scrub_events[slice] = scrub_event;
+      scrub_events[slice].address = 24'({
+        scrub_event.address[SLICE_ADDR_W-1:CHUNK_LINE_W],
+        slice_t'(slice),
+        scrub_event.address[CHUNK_LINE_W-1:0]
+      });
     end
-    assign read_poison[leaf] = leaf_uncorrectable[leaf] || ram_read_data[AXI_DATA_W+SIDE_POISON];
 
     always_ff @(posedge clk) begin
-      if (read_request[leaf]) begin
-        read_address_s1[leaf] <= read_address[leaf];
+      if (slice_read[slice]) begin
+        read_address_s1[slice] <= slice_read_address[slice];
       end
-      read_address_s2[leaf] <= read_address_s1[leaf];
+      read_address_s2[slice] <= read_address_s1[slice];
     end
   end
 
-  assign inject_taken = |leaf_inject_taken;
+  assign inject_taken = |slice_inject_taken;
+
+  // Lane data to the leaves
+  logic [LANES-1:0][BUFFER_W-1:0] lane_data;
+  logic [LANES-1:0] lane_poison;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_data
+    assign lane_data[lane] = slice_data[lane_slice_s2_q[lane]];
+    assign lane_poison[lane] = slice_uncorrectable[lane_slice_s2_q[lane]] ||
+        slice_data[lane_slice_s2_q[lane]][AXI_DATA_W+SIDE_POISON];
+  end
+
+  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_leaf_data
+    assign read_valid[leaf] = lane_valid_s2_q[leaf%LANES] &&
+        (lane_leaf_s2_q[leaf%LANES] == leaf_t'(leaf));
+    assign read_data[leaf] = lane_data[leaf%LANES];
+    assign read_poison[leaf] = lane_poison[leaf%LANES];
+  end
 
   // ==========================================================================
   // RAS EVENTS
   // ==========================================================================
-  // Uncorrectable errors win; among leaves the lowest reports and the others
+  // Uncorrectable errors win; among slices the lowest reports and the others
   // of the same cycle are only counted as corrected in FLAGS.
-  logic  event_found;
-  leaf_t event_leaf;
-  logic  event_uncorrectable;
+  logic   event_found;
+  slice_t event_slice;
+  logic   event_uncorrectable;
 
   always_comb begin
     event_found = 1'b0;
-    event_leaf = '0;
+    event_slice = '0;
     event_uncorrectable = 1'b0;
-    for (int leaf = NUM_LEAVES - 1; leaf >= 0; leaf--) begin
-      if (leaf_uncorrectable[leaf]) begin
+    for (int slice = SLICES - 1; slice >= 0; slice--) begin
+      if (slice_uncorrectable[slice]) begin
         event_found = 1'b1;
-        event_leaf = leaf_t'(leaf);
+        event_slice = slice_t'(slice);
         event_uncorrectable = 1'b1;
       end
     end
     if (!event_uncorrectable) begin
-      for (int leaf = NUM_LEAVES - 1; leaf >= 0; leaf--) begin
-        if (leaf_correctable[leaf]) begin
+      for (int slice = SLICES - 1; slice >= 0; slice--) begin
+        if (slice_correctable[slice]) begin
           event_found = 1'b1;
-          event_leaf = leaf_t'(leaf);
+          event_slice = slice_t'(slice);
         end
       end
     end
@@ -262,13 +474,17 @@ module rh_sort_run_buffer
       ras_event.kind <= event_uncorrectable ? RAS_UNCORRECTABLE : RAS_CORRECTABLE;
       ras_event.unit <= UNIT_SORT;
       ras_event.memory <= MEM_RUN_BUFFER;
-      ras_event.address <= 24'({event_leaf, read_address_s2[event_leaf]});
-      corrected <= |leaf_correctable;
+      ras_event.address <= 24'({
+        read_address_s2[event_slice][SLICE_ADDR_W-1:CHUNK_LINE_W],
+        event_slice,
+        read_address_s2[event_slice][CHUNK_LINE_W-1:0]
+      });
+      corrected <= |slice_correctable;
     end
   end
 
-  // Write ready is checked by the bound checker: writes and reads of a leaf
-  // both walk its lines in order, so a bank skid never holds two lines.
+  // Write ready is checked by the bound checker: no read takes the bank of
+  // the write stage, so a write never waits in a bank skid behind a read.
   logic unused_write_ready;
   assign unused_write_ready = ^write_ready;
 

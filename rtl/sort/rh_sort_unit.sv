@@ -203,13 +203,15 @@ module rh_sort_unit
       .out_group_end (bitonic_out_group_end)
   );
 
-  leaf_count_t [NUM_LEAVES-1:0] leaf_free;
+  logic [NUM_LEAVES-1:0] leaf_room;
   leaf_count_t [NUM_LEAVES-1:0] leaf_lines;
-  logic [NUM_LEAVES-1:0] leaf_settled;
   logic [NUM_LEAVES-1:0] drain_run_space;
+  logic group_alloc_valid;
+  leaf_t group_alloc_leaf;
   logic group_write_valid;
   leaf_t group_write_leaf;
   line_t group_write_data;
+  logic group_write_end;
   logic [NUM_LEAVES-1:0] group_run_push;
   drain_run_t group_run;
 
@@ -226,11 +228,14 @@ module rh_sort_unit
       .in_group_end  (bitonic_out_group_end),
       .input_ended   (input_ended),
       .input_groups  (input_groups),
-      .leaf_free     (leaf_free),
+      .leaf_room     (leaf_room),
       .leaf_run_space(drain_run_space),
+      .alloc_valid   (group_alloc_valid),
+      .alloc_leaf    (group_alloc_leaf),
       .write_valid   (group_write_valid),
       .write_leaf    (group_write_leaf),
       .write_data    (group_write_data),
+      .write_end     (group_write_end),
       .run_push      (group_run_push),
       .run           (group_run),
       .done          (groups_done)
@@ -345,77 +350,98 @@ module rh_sort_unit
   assign unused_walker_done = walker_done ^ (^fill_idle[NUM_LEAVES-1:2]) ^ fill_idle[0];
 
   // ==========================================================================
-  // READ PRIORITY
+  // READ SCHEDULING
   // ==========================================================================
-  // A leaf the tree has taken from lately is active. An idle leaf reads its
-  // first lines freely, but past those it reads only while some leaf is
-  // active and no active leaf is short of lines, and then only if its head
-  // is the smallest among the idle leaves. A presorted merge so gives the
-  // read bandwidth to the leaf being drained and then to the one that will
-  // follow it, instead of filling fifteen regions ahead of it. A random
-  // merge, where every leaf is active, is not held at all.
+  // One leaf is granted a chunk and a read a cycle. The ranked leaf is
+  // granted when it asks, and waited for while it still has lines and room,
+  // since its command port frees within a cycle or two. Otherwise the lowest
+  // asking leaf is taken, so the command port is not left idle while the
+  // rank, some ten cycles behind, moves on.
   logic [NUM_LEAVES-1:0] drain_valid;
   logic [NUM_LEAVES-1:0] drain_ready;
-  sort_rec_t [NUM_LEAVES-1:0] drain_head;
-
-  localparam int unsigned ACTIVE_WINDOW = 64;
-  localparam int unsigned PRIMED_LINES = 64;
-  localparam int unsigned HUNGRY_FREE = 64;
-
-  logic [NUM_LEAVES-1:0] leaf_active;
-  logic [NUM_LEAVES-1:0] leaf_primed;
-  logic [NUM_LEAVES-1:0] leaf_hungry;
   logic [NUM_LEAVES-1:0] fill_wants;
-  logic [NUM_LEAVES-1:0] fill_hold;
-  logic active_hungry;
-  logic any_active;
+  logic [NUM_LEAVES-1:0] fill_active;
+  logic [NUM_LEAVES-1:0] fill_first;
+  group_distance_t [NUM_LEAVES-1:0] fill_run_count;
+  chunk_request_t [NUM_LEAVES-1:0] fill_request;
+  logic flight_full;
+  word_t [NUM_LEAVES-1:0] leaf_key;
+  logic [NUM_LEAVES-1:0] leaf_key_valid;
+  logic tree_out_valid;
+  logic tree_out_ready;
+  logic tree_out_run_end;
+  group_distance_t tree_group_q;
+  group_distance_t [NUM_LEAVES-1:0] leaf_distance;
+  logic [NUM_LEAVES-1:0] read_candidate;
+  logic [NUM_LEAVES-1:0] read_ask;
+  logic rank_valid;
+  leaf_t rank_leaf;
+  logic rank_candidate;
+  logic lowest_found;
+  leaf_t lowest_leaf;
+  logic grant_valid;
+  leaf_t grant_leaf;
+  logic [NUM_LEAVES-1:0] fill_grant;
 
-  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_priority
-    logic [$clog2(ACTIVE_WINDOW)-1:0] active_count_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        active_count_q <= '0;
-      end else if (datapath_clear) begin
-        active_count_q <= '0;
-      end else if (drain_valid[leaf] && drain_ready[leaf]) begin
-        active_count_q <= '1;
-      end else if (active_count_q != '0) begin
-        active_count_q <= active_count_q - 1'b1;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_group_q <= '0;
+    end else if (datapath_clear || walker_start) begin
+      tree_group_q <= '0;
+    end else if (tree_out_valid && tree_out_ready && tree_out_run_end) begin
+      tree_group_q <= tree_group_q + 1'b1;
     end
-
-    assign leaf_active[leaf] = (active_count_q != '0);
-    assign leaf_primed[leaf] = (leaf_count_t'(LEAF_LINES) - leaf_free[leaf]) >=
-        leaf_count_t'(PRIMED_LINES);
-    assign leaf_hungry[leaf] = fill_wants[leaf] && (leaf_free[leaf] > leaf_count_t'(HUNGRY_FREE));
   end
 
-  logic forecast_valid;
-  logic [NUM_LEAVES-1:0] forecast;
-  logic [NUM_LEAVES-1:0] behind_forecast;
+  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_ask
+    assign leaf_distance[leaf] = join_mode ? '0 : fill_run_count[leaf] - tree_group_q - 1'b1;
+    assign read_candidate[leaf] = fill_active[leaf] && leaf_room[leaf];
+    assign read_ask[leaf] = fill_wants[leaf] && leaf_room[leaf] && !flight_full && !formation;
+  end
 
-  rh_sort_forecast u_forecast (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (datapath_clear),
-      .candidate     (fill_wants & ~leaf_active),
-      .head_valid    (drain_valid),
-      .head          (drain_head),
-      .forecast_valid(forecast_valid),
-      .forecast      (forecast)
+  rh_sort_read_rank u_rank (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (datapath_clear),
+      .candidate   (read_candidate),
+      .distance    (leaf_distance),
+      .first       (fill_first),
+      .key_valid   (leaf_key_valid),
+      .key         (leaf_key),
+      .winner_valid(rank_valid),
+      .winner      (rank_leaf)
   );
 
-  assign any_active = |leaf_active;
-  assign active_hungry = |(leaf_active & leaf_hungry);
-  assign behind_forecast = ~forecast & {NUM_LEAVES{forecast_valid && any_active}};
-  assign fill_hold = ~leaf_active & leaf_primed &
-      ({NUM_LEAVES{active_hungry || !any_active}} | behind_forecast);
+  always_comb begin
+    lowest_found = 1'b0;
+    lowest_leaf  = '0;
+    for (int leaf = NUM_LEAVES - 1; leaf >= 0; leaf--) begin
+      if (read_ask[leaf]) begin
+        lowest_found = 1'b1;
+        lowest_leaf  = leaf_t'(leaf);
+      end
+    end
+  end
+
+  assign rank_candidate = rank_valid && read_candidate[rank_leaf];
+  assign grant_valid = rank_candidate ? read_ask[rank_leaf] : lowest_found;
+  assign grant_leaf = rank_candidate ? rank_leaf : lowest_leaf;
+
+  always_comb begin
+    fill_grant = '0;
+    fill_grant[grant_leaf] = grant_valid;
+  end
+
+  logic alloc_valid;
+  leaf_t alloc_leaf;
+  chunk_request_t alloc_request;
+
+  assign alloc_valid = formation ? group_alloc_valid : grant_valid;
+  assign alloc_leaf = formation ? group_alloc_leaf : grant_leaf;
+  assign alloc_request = formation ? '0 : fill_request[grant_leaf];
 
   logic [NUM_LEAVES-1:0] fill_drain_push;
   drain_run_t [NUM_LEAVES-1:0] fill_drain_run;
-  logic [NUM_LEAVES-1:0] reserve_valid;
-  logic [NUM_LEAVES-1:0][CMD_LINE_W-1:0] reserve_lines;
 
   for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_fill
     rh_sort_leaf_fill #(
@@ -433,11 +459,13 @@ module rh_sort_unit
         .drain_space  (drain_run_space[leaf] && !formation),
         .drain_push   (fill_drain_push[leaf]),
         .drain_run    (fill_drain_run[leaf]),
-        .free         (leaf_free[leaf]),
-        .hold         (fill_hold[leaf]),
+        .pass_start   (walker_start),
+        .grant        (fill_grant[leaf]),
         .wants        (fill_wants[leaf]),
-        .reserve_valid(reserve_valid[leaf]),
-        .reserve_lines(reserve_lines[leaf]),
+        .active       (fill_active[leaf]),
+        .first        (fill_first[leaf]),
+        .run_count    (fill_run_count[leaf]),
+        .request      (fill_request[leaf]),
         .cmd_valid    (sort_rd_cmd_valid[leaf]),
         .cmd_ready    (rd_sort_cmd_ready[leaf]),
         .cmd          (sort_rd_cmd[leaf]),
@@ -448,12 +476,13 @@ module rh_sort_unit
   // ==========================================================================
   // RUN BUFFER
   // ==========================================================================
-  logic [NUM_LEAVES-1:0] read_request;
+  logic [NUM_LEAVES-1:0] read_want;
+  logic [NUM_LEAVES-1:0] read_grant;
   logic [NUM_LEAVES-1:0] read_valid;
   logic [NUM_LEAVES-1:0][BUFFER_W-1:0] read_data;
   logic [NUM_LEAVES-1:0] read_poison;
   ras_event_t run_ras_event;
-  ras_event_t [NUM_LEAVES-1:0] run_scrub_events;
+  ras_event_t [SLICES-1:0] run_scrub_events;
 
   rh_sort_run_buffer u_run_buffer (
       .clk              (clk),
@@ -461,19 +490,25 @@ module rh_sort_unit
       .abort            (datapath_clear),
       .job              (job),
       .accepting        (reading),
+      .wide             (wide),
       .rd_data_valid    (rd_sort_data_valid),
       .rd_data          (rd_sort_data),
       .rd_ready         (sort_rd_ready),
       .group_write_valid(group_write_valid),
       .group_write_leaf (group_write_leaf),
       .group_write_data (group_write_data),
-      .reserve_valid    (reserve_valid),
-      .reserve_lines    (reserve_lines),
+      .group_write_end  (group_write_end),
+      .alloc_valid      (alloc_valid),
+      .alloc_leaf       (alloc_leaf),
+      .alloc_request    (alloc_request),
+      .leaf_room        (leaf_room),
+      .flight_full      (flight_full),
       .discard          (leaf_discard),
-      .leaf_free        (leaf_free),
       .leaf_lines       (leaf_lines),
-      .leaf_settled     (leaf_settled),
-      .read_request     (read_request),
+      .leaf_key         (leaf_key),
+      .leaf_key_valid   (leaf_key_valid),
+      .read_want        (read_want),
+      .read_grant       (read_grant),
       .read_valid       (read_valid),
       .read_data        (read_data),
       .read_poison      (read_poison),
@@ -484,9 +519,6 @@ module rh_sort_unit
       .scrub_events     (run_scrub_events),
       .corrected        (corrected)
   );
-
-  logic unused_settled;
-  assign unused_settled = ^leaf_settled;
 
   // ==========================================================================
   // LEAF DRAINS
@@ -517,7 +549,8 @@ module rh_sort_unit
         .run_in        (run_in),
         .run_space     (drain_run_space[leaf]),
         .region_lines  (leaf_lines[leaf]),
-        .read_request  (read_request[leaf]),
+        .read_want     (read_want[leaf]),
+        .read_grant    (read_grant[leaf]),
         .read_valid    (read_valid[leaf]),
         .read_data     (read_data[leaf]),
         .read_poison   (read_poison[leaf]),
@@ -529,8 +562,6 @@ module rh_sort_unit
         .idle          (drain_idle[leaf]),
         .parity_error  (drain_parity_error[leaf])
     );
-
-    assign drain_head[leaf] = drain_records[leaf][0];
 
     if (leaf == 0) begin : g_side_a
       assign drain_ready[leaf] = join_mode ? join_a_ready : tree_leaf_ready[leaf];
@@ -548,11 +579,8 @@ module rh_sort_unit
   // ==========================================================================
   // MERGE TREE
   // ==========================================================================
-  logic                       tree_out_valid;
-  logic                       tree_out_ready;
   sort_rec_t [SORT_LANES-1:0] tree_out_records;
   logic      [SORT_LANES-1:0] tree_out_lane_valid;
-  logic                       tree_out_run_end;
 
   rh_sort_merge_tree u_tree (
       .clk            (clk),
@@ -614,7 +642,7 @@ module rh_sort_unit
   // RAS REPORT
   // ==========================================================================
   rh_ras_collect #(
-      .SOURCES(NUM_LEAVES + 3)
+      .SOURCES(SLICES + 3)
   ) u_ras_collect (
       .clk   (clk),
       .rst_n (rst_n),

@@ -27,19 +27,33 @@ module rh_sort_unit_checker
     input wr_bytes_t [NUM_WR_STREAMS-1:0] sort_wr_bytes,
     input job_tag_t                       job,
 
-    input logic        [NUM_LEAVES-1:0]                 drain_valid,
-    input logic        [NUM_LEAVES-1:0][SORT_LANES-1:0] drain_lane_valid,
-    input logic        [NUM_LEAVES-1:0]                 reserve_valid,
-    input logic        [NUM_LEAVES-1:0][CMD_LINE_W-1:0] reserve_lines,
-    input leaf_count_t [NUM_LEAVES-1:0]                 leaf_free,
-    input logic                                         tree_out_valid,
-    input logic        [SORT_LANES-1:0]                 tree_out_lane_valid,
-    input logic                                         join_mode,
-    input logic                                         formation,
-    input logic                                         join_rewind_valid,
-    input logic        [NUM_LEAVES-1:0]                 ram_write_enable,
-    input logic        [NUM_LEAVES-1:0]                 ram_write_ready
+    input logic            [NUM_LEAVES-1:0]                 drain_valid,
+    input logic            [NUM_LEAVES-1:0][SORT_LANES-1:0] drain_lane_valid,
+    input logic                                             tree_out_valid,
+    input logic            [SORT_LANES-1:0]                 tree_out_lane_valid,
+    input logic                                             join_mode,
+    input logic                                             formation,
+    input logic                                             join_rewind_valid,
+    input logic                                             datapath_clear,
+    input logic            [    SLICES-1:0]                 ram_write_enable,
+    input logic            [    SLICES-1:0]                 ram_write_ready,
+
+    // Read scheduling and chunk pool
+    input logic            [NUM_LEAVES-1:0]                 fill_grant,
+    input logic            [NUM_LEAVES-1:0]                 fill_wants,
+    input logic            [NUM_LEAVES-1:0]                 leaf_room,
+    input logic                                             flight_full,
+    input logic            [NUM_LEAVES-1:0]                 read_ask,
+    input group_distance_t [NUM_LEAVES-1:0]                 leaf_distance,
+    input logic                                             alloc_valid,
+    input logic            [  CHUNKS_W-1:0]                 pool_free_count,
+    input held_t           [NUM_LEAVES-1:0]                 pool_held,
+    input logic            [           2:0]                 pool_release_valid,
+    input chunk_t          [           2:0]                 pool_release_chunk,
+    input chunk_t                                           pool_alloc_chunk
 );
+
+  localparam int unsigned WAIT_GRANTS = 512;  // grants to other leaves while one starves
 
   function automatic logic lanes_packed(input logic [SORT_LANES-1:0] lanes);
     return ((lanes + 1'b1) & lanes) == '0;
@@ -111,15 +125,15 @@ module rh_sort_unit_checker
         (sort_rd_cmd[leaf].address[LINE_OFFSET_W-1:0] == '0))
     else $error("sort unit: leaf %0d command malformed", leaf);
 
-    a_credit :
+    a_grant_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-        reserve_valid[leaf] |-> leaf_count_t'(reserve_lines[leaf]) <= leaf_free[leaf])
-    else $error("sort unit: leaf %0d reserves more lines than its region has free", leaf);
+        fill_grant[leaf] |-> leaf_room[leaf] && fill_wants[leaf] && !flight_full)
+    else $error("sort unit: leaf %0d granted without a free chunk or a ready command", leaf);
 
-    a_free_range :
+    a_held_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        leaf_free[leaf] <= leaf_count_t'(LEAF_LINES))
-    else $error("sort unit: leaf %0d credit above the region size", leaf);
+        pool_held[leaf] <= held_t'(LEAF_CHUNKS))
+    else $error("sort unit: leaf %0d holds more than %0d chunks", leaf, LEAF_CHUNKS);
 
     a_drain_packed :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -134,7 +148,109 @@ module rh_sort_unit_checker
 
   a_one_region_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_write_enable))
-  else $error("sort unit: two region writes in one cycle");
+  else $error("sort unit: two run buffer writes in one cycle");
+
+  // ==========================================================================
+  // CHUNK POOL
+  // ==========================================================================
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_grant))
+  else $error("sort unit: two leaf grants in one cycle");
+
+  // The free list always covers the chunks that each leaf owns and has not
+  // taken, and every chunk is either free or held by one leaf.
+  logic [CHUNKS_W-1:0] owned_idle;
+  logic [CHUNKS_W+LEAF_W-1:0] held_total;
+
+  always_comb begin
+    owned_idle = '0;
+    held_total = '0;
+    for (int unsigned leaf = 0; leaf < NUM_LEAVES; leaf++) begin
+      held_total = held_total + ($bits(held_total))'(pool_held[leaf]);
+      if (pool_held[leaf] < held_t'(OWN_CHUNKS)) begin
+        owned_idle = owned_idle + CHUNKS_W'(held_t'(OWN_CHUNKS) - pool_held[leaf]);
+      end
+    end
+  end
+
+  a_own_chunks_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_free_count >= owned_idle)
+  else $error("sort unit: %0d chunks free, fewer than the %0d owned and idle", pool_free_count,
+              owned_idle);
+
+  a_chunks_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ($bits(held_total))'(pool_free_count) + held_total == ($bits(held_total))'(CHUNKS))
+  else $error("sort unit: %0d free and %0d held chunks", pool_free_count, held_total);
+
+  // A chunk leaves the free list only when no list holds it, and returns to
+  // it only from a list.
+  logic [CHUNKS-1:0] taken_q;
+  logic [CHUNKS-1:0] taken_next;
+  logic release_unheld;
+
+  always_comb begin
+    taken_next = taken_q;
+    release_unheld = 1'b0;
+    for (int unsigned port = 0; port < 3; port++) begin
+      if (pool_release_valid[port]) begin
+        release_unheld = release_unheld || !taken_next[pool_release_chunk[port]];
+        taken_next[pool_release_chunk[port]] = 1'b0;
+      end
+    end
+    if (alloc_valid) begin
+      taken_next[pool_alloc_chunk] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else if (datapath_clear) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= taken_next;
+    end
+  end
+
+  a_alloc_free_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n || datapath_clear)
+      alloc_valid |-> !taken_q[pool_alloc_chunk])
+  else $error("sort unit: chunk %0d taken while a list holds it", pool_alloc_chunk);
+
+  a_release_held_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n || datapath_clear) !release_unheld)
+  else $error("sort unit: a chunk returned that no list held");
+
+  // ==========================================================================
+  // STARVATION
+  // ==========================================================================
+  // While a leaf of the present group asks, has no record for the tree and
+  // the tree has nothing to emit, fewer than WAIT_GRANTS grants go to other
+  // leaves before it is granted.
+  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_wait
+    logic waiting;
+    logic [$clog2(WAIT_GRANTS+1)-1:0] passed_q;
+
+    assign waiting = read_ask[leaf] && !drain_valid[leaf] && !tree_out_valid && !join_mode &&
+        (leaf_distance[leaf] == '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed_q <= '0;
+      end else if (!waiting || fill_grant[leaf]) begin
+        passed_q <= '0;
+      end else if ((fill_grant != '0) && (passed_q != '1)) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    a_wait_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        passed_q <= ($bits(passed_q))'(WAIT_GRANTS))
+    else $error("sort unit: leaf %0d passed over by %0d grants while the tree waits on it", leaf,
+                passed_q);
+  end
 
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream
     a_open_held :

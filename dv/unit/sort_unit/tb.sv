@@ -39,10 +39,13 @@ module tb;
   bit inject_single;
   bit inject_double;
   bit decoder_poison;
+  bit measure_reread;
   string pattern;
   string join_name;
   real min_rate;
   longint unsigned watchdog;
+  int unsigned group_rows;  // pattern group: side B rows of the repeated key
+  int unsigned probe_rows;  // pattern group: side A rows of the repeated key
 
   // ==========================================================================
   // CLOCK, RESET AND DUT
@@ -126,8 +129,13 @@ module tb;
 
   bind rh_sort_unit rh_sort_unit_checker u_unit_checker (
       .*,
-      .ram_write_enable(u_run_buffer.write_enable),
-      .ram_write_ready (u_run_buffer.write_ready)
+      .ram_write_enable  (u_run_buffer.write_enable),
+      .ram_write_ready   (u_run_buffer.write_ready),
+      .pool_free_count   (u_run_buffer.free_count),
+      .pool_held         (u_run_buffer.held),
+      .pool_release_valid(u_run_buffer.release_valid),
+      .pool_release_chunk(u_run_buffer.release_chunk),
+      .pool_alloc_chunk  (u_run_buffer.alloc_chunk)
   );
 
   // ==========================================================================
@@ -453,6 +461,7 @@ module tb;
       "sorted": value = 64'(index) * 64'd3;
       "reverse": value = 64'(count - index) * 64'd3;
       "few": value = 64'(random_below(5));
+      "few16": value = 64'(random_below(16));
       "edge": value = (random_below(3) == 0) ? '1 : ((random_below(2) == 0) ? '0 : value);
       default: ;
     endcase
@@ -469,6 +478,11 @@ module tb;
     for (int unsigned index = 0; index < count; index++) begin
       row_s row;
       row.key0 = random_key(index, count);
+      // One key group on both sides, the other keys spread above it
+      if (pattern == "group") begin
+        row.key0 = (index < ((side == 1) ? group_rows : probe_rows)) ? 64'd100 :
+            64'd1000 + 64'(random_below(1 << 20));
+      end
       row.key1 = (pattern == "random" || pattern == "few") ? 64'(random_below(3)) :
           random_key(index, count);
       row.key0_null = random_below(100) < null_percent;
@@ -689,6 +703,53 @@ module tb;
   end
 
   // ==========================================================================
+  // BUILD GROUP RE-READS
+  // ==========================================================================
+  // Lines delivered to leaf 1 (side B of the join) from one rewind of the
+  // join to the next, and the join pass's length.
+  longint unsigned reread_lines[$];
+  longint unsigned reread_count = 0;
+  longint unsigned join_cycles = 0;
+  bit in_join = 1'b0;
+  bit rewound = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.join_start) in_join <= 1'b1;
+      if (u_dut.join_done) in_join <= 1'b0;
+      if (in_join) join_cycles <= join_cycles + 1;
+      if (rd_data_valid && rd_data.stream == stream_t'(STREAM_LEAF + 1) && rewound)
+        reread_count = reread_count + 1;
+      if (u_dut.rewind_take) begin
+        if (rewound) reread_lines.push_back(reread_count);
+        rewound = 1'b1;
+        reread_count = 0;
+      end
+    end
+  end
+
+  // Each re-read must take the group's record and flag lines and at most
+  // one burst beyond them. A re-read cut short by the next rewind is not
+  // checked against the lower bound.
+  task automatic check_rereads(input longint unsigned pairs);
+    /*verilator no_inline_task*/
+    longint unsigned group_lines;
+    longint unsigned record_bytes;
+    record_bytes = two_keys ? 24 : 16;
+    group_lines = (longint'(group_rows) * record_bytes + 63) / 64 + (group_rows + 255) / 256;
+    if (reread_lines.size() == 0) fail("no build group re-read was measured");
+    foreach (reread_lines[index]) begin
+      if (reread_lines[index] > group_lines + 32)
+        fail($sformatf("re-read %0d read %0d lines, the group holds %0d", index,
+                       reread_lines[index], group_lines));
+    end
+    $display("build group re-reads: %0d measured, group of %0d lines, largest re-read %0d lines",
+             reread_lines.size(), group_lines, reread_lines.max()[0]);
+    $display("join pass: %0d pairs in %0d cycles, %0.3f pairs per cycle", pairs, join_cycles,
+             (join_cycles == 0) ? 0.0 : real'(pairs) / real'(join_cycles));
+  endtask
+
+  // ==========================================================================
   // RAS
   // ==========================================================================
   int unsigned corrected_events = 0;
@@ -740,6 +801,17 @@ module tb;
                u_dut.walker_zero, u_dut.walker_zero_b, u_dut.walker_last, u_dut.walker_last_b);
     if (debug_trace && u_dut.tree_out_valid && u_dut.tree_out_ready && u_dut.tree_out_run_end)
       $display("%0d tree run end", cycle);
+    if (debug_trace && (cycle % 100 == 0) && u_dut.reading) begin
+      string leaves;
+      leaves = "";
+      for (int leaf = 0; leaf < NUM_LEAVES; leaf++)
+        leaves = {leaves, $sformatf(" %0d:%0d/%0d%s%s", leaf, u_dut.u_run_buffer.held[leaf],
+                  u_dut.leaf_lines[leaf], u_dut.drain_valid[leaf] ? "v" : "-",
+                  u_dut.fill_active[leaf] ? "a" : "-")};
+      $display("%0d flight %0d rank %b %0d tree %b%s", cycle,
+               u_dut.u_run_buffer.u_chunks.flight_total_q, u_dut.rank_valid, u_dut.rank_leaf,
+               u_dut.tree_out_valid, leaves);
+    end
     if (debug_trace && cycle > trace_from && cycle < trace_from + 40)
       $display("%0d v=%b r=%b tr=%b lanes=%b end=%b rec0=%h st=%0d free=%b emit=%b hold=%0d pend=%b", cycle,
         u_dut.drain_valid[1], u_dut.drain_ready[1], u_dut.tree_leaf_ready[1],
@@ -888,6 +960,9 @@ module tb;
     if (!$value$plusargs("join=%s", join_name)) join_name = "inner";
     if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 3.6;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
+    if (!$value$plusargs("group_rows=%d", group_rows)) group_rows = 0;
+    if (!$value$plusargs("probe_rows=%d", probe_rows)) probe_rows = 0;
+    measure_reread = $test$plusargs("reread");
     two_keys = $test$plusargs("keys2");
     page_input = $test$plusargs("pages");
     page_input_b = $test$plusargs("pages_b");
@@ -922,6 +997,7 @@ module tb;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
+    if (measure_reread) check_rereads(64'(expected0.size() / 16));
     if (measure_rate) begin
       real rate;
       rate = (merge_cycles == 0) ? 0.0 : real'(merge_records) / real'(merge_cycles);
