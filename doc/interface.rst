@@ -651,19 +651,20 @@ Output 0 must hold rows times record size bytes, output 2 rows bytes with OUTPUT
 Merge-pass reads
 ^^^^^^^^^^^^^^^^
 
-In a merge pass each of the 16 merge leaves reads its runs from memory into the run buffer. The run buffer is a pool of 256 chunks of 2 KB (32 lines). Every leaf read is one command of at most 32 lines, and it takes one chunk when it is granted. A leaf drains its chunks in the order it requested them, and a chunk goes back to the pool when its last line has been read. Two chunks of every leaf are its own and no other leaf can take them. The other 224 are shared, and a leaf holds at most 32 chunks, which covers the 31 bursts that the read engine keeps in flight for one stream while the leaf drains one more.
+In a merge pass each of the 16 merge leaves reads its runs from memory into the run buffer. The run buffer is a pool of 256 chunks of 2 KB (32 lines). Every leaf read is one command of at most 32 lines, and it takes one chunk when it is granted. A leaf drains its chunks in the order it requested them, and a chunk goes back to the pool when its last line has been read. The first record command of each run is 4 lines long, so the merge tree, which needs a record from every leaf before it can start, starts about one latency after a pass begins. Two chunks of every leaf are its own and no other leaf can take them. The other 224 are shared, and any leaf can take them, so a leaf drained alone can keep the read engine's 31 bursts in flight and hold most of the buffer. The chunks of a leaf are linked in a table indexed by chunk, and free chunks wait in a ring, so no table is searched.
 
 A leaf asks for a read when its present run has lines left to request, its command port is free, and a chunk is free to it (one of its own or a shared one). At most one leaf is granted per cycle, and while 32 leaf commands are granted and not yet fully returned no leaf is granted. The grant goes to the first asking leaf in this order:
 
 1. The output group of the leaf's next lines, earlier first. A leaf that has requested all of its present run asks for its next run, which belongs to a later group, so it waits behind every leaf still feeding the present group.
 2. A leaf that has requested none of the records of its present run. This is counted on requests, so it places a leaf first once per run, for its first flag line and its first record lines.
-3. Key 0 of the last record received of the leaf's present run, as stored in memory, smaller first.
-4. A leaf whose first records of the present run are still in flight.
-5. The lower leaf number, which is also the merge tree's order for equal records.
+3. A leaf that the tree has taken records from in the last complete window of 64 cycles, while its commands in flight are fewer than its share. The share is 2 plus a quarter of the beats (up to 4 records each) that the tree took from the leaf in that window. The leaf drained alone so keeps enough bursts in flight to cover the latency, while on random keys the leaf with the smallest last key, which stays the smallest until its bursts return, cannot take every grant.
+4. The last record received of the leaf's present run, compared as (key 0, key 1, row identifier) in their stored form, smaller first. A null key is stored as 0 and compares as 0 here.
+5. A leaf whose first records of the present run are still in flight.
+6. The lower leaf number, which is also the merge tree's order for equal records.
 
-The order is a pipelined minimum over the 16 leaves and is up to 10 cycles old at the grant, where room and the asking conditions are checked again. When the ranked leaf no longer asks for a reason other than its own pending command, and some other leaf asks, the lowest-numbered asking leaf is granted, so the command port is never idle while a leaf can take a burst. In the join pass of an SMJ, leaf 0 (side A) and leaf 1 (side B) are ranked by the same rule.
+The order is a pipelined minimum over the 16 leaves and is up to 10 cycles old at the grant, where room and the asking conditions are checked again. While the ranked leaf still has lines to request and a chunk free to it, a grant waits for its command port. Otherwise the lowest-numbered asking leaf is granted, so the command port is not left idle while the rank moves on. In the join pass of an SMJ, leaf 0 (side A) and leaf 1 (side B) are ranked by the same rule.
 
-No leaf can starve. The tree waits on a leaf only when the leaf has no record buffered. If it also has no read in flight, it holds no chunk, so its own two chunks are free and it asks. Every leaf of the present group that has records buffered received them at or above the last record the tree took from the waiting leaf, because the tree emits in order. So only leaves of the present group that have requested none of their records (once each per run), and leaves with a smaller or equal last key, each up to its 32 chunks, can rank ahead of it. The waiting leaf is granted before 512 grants go to other leaves.
+No leaf can starve. The tree waits on a leaf only when the leaf has no record buffered. If it also has no read in flight, it holds no chunk, so its own two chunks are free and it asks. Every leaf of the present group that has records buffered received them at or above the last record the tree took from the waiting leaf, because the tree emits in order. So only leaves of the present group that have requested none of their records (once each per run), leaves within their share (which the tree drains while it waits only by what their drains have buffered), and leaves with a smaller or equal last key can rank ahead of it. These can take no more than the 224 shared chunks and their own two each, and they release few while the tree waits, so the waiting leaf is granted before 512 grants go to other leaves.
 
 With 16-byte records and a 200-cycle memory latency, a merge pass of 16K records or more holds at least 3.6 records per cycle, on random, presorted, reverse-sorted and equal keys and on keys with few distinct values. The read port bounds a pass at about 3.94 records per cycle, because every block of 256 records carries a null line. Shorter passes spend a larger share of their time filling the leaves at the start, so a one-pass SORT of 4,096 records is bound by the latency near 3.3 records per cycle.
 

@@ -21,7 +21,7 @@ module rh_sort_chunk_list
     input  logic         write_end,
     output chunk_t       write_chunk,
     output chunk_count_t write_line,
-    output chunk_entry_t write_entry,
+    output chunk_request_t write_info,
     output logic         write_keep,       // the line belongs to a chunk that is not discarded
 
     // Drain reads
@@ -29,6 +29,7 @@ module rh_sort_chunk_list
     output chunk_t      [NUM_LEAVES-1:0] read_chunk,
     output chunk_count_t [NUM_LEAVES-1:0] read_line,
     output leaf_count_t [NUM_LEAVES-1:0] leaf_lines,
+    output held_t       [NUM_LEAVES-1:0] leaf_flight,
 
     // Discard
     input logic [NUM_LEAVES-1:0] discard,  // drop every chunk held or in flight
@@ -104,18 +105,24 @@ module rh_sort_chunk_list
   // ==========================================================================
   // LEAF LISTS
   // ==========================================================================
-  // Entries from head to fill have arrived, entries from fill to tail are in
-  // flight. The first skip entries from head are being discarded.
-  list_index_t [NUM_LEAVES-1:0] head_q;
-  list_index_t [NUM_LEAVES-1:0] fill_q;
-  list_index_t [NUM_LEAVES-1:0] tail_q;
+  // Each leaf's chunks are linked through a next table indexed by chunk, and
+  // a request table keeps each chunk's size and flags. A leaf's chunks from
+  // head up to fill have arrived, those from fill to tail are in flight. A
+  // discard marks the chunks held at that moment to be returned unread.
+  chunk_t [CHUNKS-1:0] next_q;
+  chunk_request_t [CHUNKS-1:0] info_q;
+
+  chunk_t [NUM_LEAVES-1:0] head_q;
+  chunk_t [NUM_LEAVES-1:0] fill_q;
+  chunk_t [NUM_LEAVES-1:0] tail_q;
+  chunk_count_t [NUM_LEAVES-1:0] head_lines_q;
   held_t [NUM_LEAVES-1:0] held_q;
   held_t [NUM_LEAVES-1:0] flight_q;
   held_t [NUM_LEAVES-1:0] skip_q;
+  held_t [NUM_LEAVES-1:0] flight_skip_q;
   chunk_count_t [NUM_LEAVES-1:0] fill_line_q;
   chunk_count_t [NUM_LEAVES-1:0] read_line_q;
   leaf_count_t [NUM_LEAVES-1:0] avail_q;
-  chunk_entry_t [NUM_LEAVES-1:0][LEAF_CHUNKS-1:0] entries_q;
 
   held_t [NUM_LEAVES-1:0] held_next;
   logic [NUM_LEAVES-1:0] read_release;
@@ -123,28 +130,23 @@ module rh_sort_chunk_list
   logic [NUM_LEAVES-1:0] skip_release;
   logic [NUM_LEAVES-1:0] leaf_alloc;
   logic [NUM_LEAVES-1:0] leaf_write;
-  chunk_entry_t [NUM_LEAVES-1:0] head_entry;
 
   // WRITE SIDE
-  chunk_entry_t fill_entry;
+  chunk_t fill_chunk;
+  chunk_request_t fill_info;
   chunk_count_t fill_line;
-  list_index_t fill_index;
-  list_index_t head_index;
-  held_t skip_count;
-  list_index_t fill_offset;
   logic write_last;
+  chunk_t fill_following;
 
-  assign fill_index = fill_q[write_leaf];
-  assign head_index = head_q[write_leaf];
-  assign skip_count = skip_q[write_leaf];
-  assign fill_entry = entries_q[write_leaf][fill_index];
+  assign fill_chunk = fill_q[write_leaf];
+  assign fill_info = info_q[fill_chunk];
   assign fill_line = fill_line_q[write_leaf];
-  assign fill_offset = fill_index - head_index;
-  assign write_chunk = fill_entry.chunk;
+  assign fill_following = next_q[fill_chunk];
+  assign write_chunk = fill_chunk;
   assign write_line = fill_line;
-  assign write_entry = fill_entry;
-  assign write_keep = (held_t'(fill_offset) >= skip_count);
-  assign write_last = write_formation ? write_end : (fill_line + 1'b1 == fill_entry.lines);
+  assign write_info = fill_info;
+  assign write_keep = (flight_skip_q[write_leaf] == '0);
+  assign write_last = write_formation ? write_end : (fill_line + 1'b1 == fill_info.lines);
 
   // DISCARD WALK
   // The lowest leaf with a discarded head that has fully arrived returns it.
@@ -158,114 +160,157 @@ module rh_sort_chunk_list
     end
   end
 
+  // RETURNED CHUNKS
+  // The drain lanes serve even and odd leaves, so at most one leaf of each
+  // parity and one discarded head return a chunk a cycle. Each return looks
+  // up the chunk after it, which becomes the leaf's head.
+  chunk_t [2:0] after_chunk;
+  chunk_count_t [2:0] after_lines;
+
   always_comb begin
     push_valid = '0;
     push_chunk = '0;
     for (int unsigned leaf = 0; leaf < NUM_LEAVES; leaf++) begin
       if (read_release[leaf]) begin
         push_valid[leaf%2] = 1'b1;
-        push_chunk[leaf%2] = head_entry[leaf].chunk;
+        push_chunk[leaf%2] = head_q[leaf];
       end
       if (skip_release[leaf]) begin
         push_valid[2] = 1'b1;
-        push_chunk[2] = head_entry[leaf].chunk;
+        push_chunk[2] = head_q[leaf];
       end
+    end
+    for (int unsigned port = 0; port < 3; port++) begin
+      after_chunk[port] = next_q[push_chunk[port]];
+      after_lines[port] = info_q[after_chunk[port]].lines;
     end
   end
 
   for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_leaf
+    localparam int unsigned PORT = leaf % 2;
     logic head_arrived;
     logic read_last;
     logic keep;
+    logic returned;
+    logic completed;
     held_t flight_next;
+    chunk_t head_after;
+    chunk_count_t head_after_lines;
 
-    assign head_entry[leaf] = entries_q[leaf][head_q[leaf]];
     assign leaf_alloc[leaf] = alloc_valid && (alloc_leaf == leaf_t'(leaf));
     assign leaf_write[leaf] = write_valid && (write_leaf == leaf_t'(leaf));
     assign keep = leaf_write[leaf] && write_keep;
-    assign read_last = (read_line_q[leaf] + 1'b1 == head_entry[leaf].lines);
+    assign completed = leaf_write[leaf] && write_last;
+    assign read_last = (read_line_q[leaf] + 1'b1 == head_lines_q[leaf]);
     assign read_release[leaf] = read_grant[leaf] && read_last;
     assign head_arrived = (fill_q[leaf] != head_q[leaf]) || (flight_q[leaf] == '0);
     assign skip_ready[leaf] = (skip_q[leaf] != '0) && (held_q[leaf] != '0) && head_arrived;
+    assign returned = read_release[leaf] || skip_release[leaf];
+    assign head_after = skip_release[leaf] ? after_chunk[2] : after_chunk[PORT];
+    assign head_after_lines = skip_release[leaf] ? after_lines[2] : after_lines[PORT];
 
-    assign held_next[leaf] = held_q[leaf] + held_t'(leaf_alloc[leaf]) -
-        held_t'(read_release[leaf] || skip_release[leaf]);
-    assign flight_next = flight_q[leaf] + held_t'(leaf_alloc[leaf]) -
-        held_t'(leaf_write[leaf] && write_last);
+    assign held_next[leaf] = held_q[leaf] + held_t'(leaf_alloc[leaf]) - held_t'(returned);
+    assign flight_next = flight_q[leaf] + held_t'(leaf_alloc[leaf]) - held_t'(completed);
 
-    assign read_chunk[leaf] = head_entry[leaf].chunk;
+    assign read_chunk[leaf] = head_q[leaf];
     assign read_line[leaf] = read_line_q[leaf];
     assign leaf_lines[leaf] = (skip_q[leaf] != '0) ? '0 : avail_q[leaf];
     assign held[leaf] = held_q[leaf];
+    assign leaf_flight[leaf] = flight_q[leaf];
     assign leaf_room[leaf] = (held_q[leaf] < held_t'(OWN_CHUNKS)) ||
-        ((held_q[leaf] < held_t'(LEAF_CHUNKS)) &&
-         (shared_used_q < $bits(shared_used_q)'(SHARED_CHUNKS)));
+        (shared_used_q < $bits(shared_used_q)'(SHARED_CHUNKS));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        head_q[leaf]      <= '0;
-        fill_q[leaf]      <= '0;
-        tail_q[leaf]      <= '0;
-        held_q[leaf]      <= '0;
-        flight_q[leaf]    <= '0;
-        skip_q[leaf]      <= '0;
-        fill_line_q[leaf] <= '0;
-        read_line_q[leaf] <= '0;
-        avail_q[leaf]     <= '0;
+        head_q[leaf]        <= '0;
+        fill_q[leaf]        <= '0;
+        tail_q[leaf]        <= '0;
+        head_lines_q[leaf]  <= '0;
+        held_q[leaf]        <= '0;
+        flight_q[leaf]      <= '0;
+        skip_q[leaf]        <= '0;
+        flight_skip_q[leaf] <= '0;
+        fill_line_q[leaf]   <= '0;
+        read_line_q[leaf]   <= '0;
+        avail_q[leaf]       <= '0;
       end else if (abort) begin
-        head_q[leaf]      <= '0;
-        fill_q[leaf]      <= '0;
-        tail_q[leaf]      <= '0;
-        held_q[leaf]      <= '0;
-        flight_q[leaf]    <= '0;
-        skip_q[leaf]      <= '0;
-        fill_line_q[leaf] <= '0;
-        read_line_q[leaf] <= '0;
-        avail_q[leaf]     <= '0;
+        head_q[leaf]        <= '0;
+        fill_q[leaf]        <= '0;
+        tail_q[leaf]        <= '0;
+        head_lines_q[leaf]  <= '0;
+        held_q[leaf]        <= '0;
+        flight_q[leaf]      <= '0;
+        skip_q[leaf]        <= '0;
+        flight_skip_q[leaf] <= '0;
+        fill_line_q[leaf]   <= '0;
+        read_line_q[leaf]   <= '0;
+        avail_q[leaf]       <= '0;
       end else begin
+        // Tail
         if (leaf_alloc[leaf]) begin
-          tail_q[leaf] <= tail_q[leaf] + 1'b1;
+          tail_q[leaf] <= alloc_chunk;
         end
-        if (leaf_write[leaf]) begin
-          if (write_last) begin
-            fill_q[leaf]      <= fill_q[leaf] + 1'b1;
-            fill_line_q[leaf] <= '0;
-          end else begin
-            fill_line_q[leaf] <= fill_line_q[leaf] + 1'b1;
-          end
+
+        // Head. A chunk taken when the list is empty, or while its only
+        // chunk is returned, becomes the head at once.
+        if (leaf_alloc[leaf] && ((held_q[leaf] == '0) ||
+                                 ((held_q[leaf] == held_t'(1)) && returned))) begin
+          head_q[leaf]       <= alloc_chunk;
+          head_lines_q[leaf] <= alloc_request.lines;
+        end else if (returned) begin
+          head_q[leaf]       <= head_after;
+          head_lines_q[leaf] <= head_after_lines;
+        end else if (completed && write_formation && (fill_q[leaf] == head_q[leaf])) begin
+          head_lines_q[leaf] <= fill_line + 1'b1;
         end
-        if (read_release[leaf] || skip_release[leaf]) begin
-          head_q[leaf]      <= head_q[leaf] + 1'b1;
+        if (returned) begin
           read_line_q[leaf] <= '0;
         end else if (read_grant[leaf]) begin
           read_line_q[leaf] <= read_line_q[leaf] + 1'b1;
         end
+
+        // Fill. The chunk after the one being filled is linked before its
+        // first line can arrive.
+        if (leaf_alloc[leaf] && ((flight_q[leaf] == '0) ||
+                                 ((flight_q[leaf] == held_t'(1)) && completed))) begin
+          fill_q[leaf] <= alloc_chunk;
+        end else if (completed) begin
+          fill_q[leaf] <= fill_following;
+        end
+        if (completed) begin
+          fill_line_q[leaf] <= '0;
+        end else if (leaf_write[leaf]) begin
+          fill_line_q[leaf] <= fill_line_q[leaf] + 1'b1;
+        end
+
         held_q[leaf]   <= held_next[leaf];
         flight_q[leaf] <= flight_next;
         if (discard[leaf]) begin
-          skip_q[leaf]  <= held_q[leaf] + held_t'(leaf_alloc[leaf]);
-          avail_q[leaf] <= '0;
+          skip_q[leaf]        <= held_q[leaf] + held_t'(leaf_alloc[leaf]);
+          flight_skip_q[leaf] <= flight_next;
+          avail_q[leaf]       <= '0;
         end else begin
-          skip_q[leaf]  <= skip_q[leaf] - held_t'(skip_release[leaf]);
+          skip_q[leaf] <= skip_q[leaf] - held_t'(skip_release[leaf]);
+          flight_skip_q[leaf] <= flight_skip_q[leaf] -
+              held_t'(completed && (flight_skip_q[leaf] != '0));
           avail_q[leaf] <= avail_q[leaf] + leaf_count_t'(keep) - leaf_count_t'(read_grant[leaf]);
         end
       end
     end
+  end
 
-    always_ff @(posedge clk) begin
-      if (leaf_alloc[leaf]) begin
-        entries_q[leaf][tail_q[leaf]] <= '{
-            chunk: alloc_chunk,
-            lines: alloc_request.lines,
-            flag: alloc_request.flag,
-            run_first: alloc_request.run_first,
-            key_first: alloc_request.key_first
-        };
-      end
-      // A run formation group learns its size from its last line
-      if (leaf_write[leaf] && write_formation && write_end) begin
-        entries_q[leaf][fill_q[leaf]].lines <= fill_line_q[leaf] + 1'b1;
-      end
+  // TABLES
+  always_ff @(posedge clk) begin
+    // The tail of an empty list may name a chunk that another list holds now
+    if (alloc_valid && (held_q[alloc_leaf] != '0)) begin
+      next_q[tail_q[alloc_leaf]] <= alloc_chunk;
+    end
+    if (alloc_valid) begin
+      info_q[alloc_chunk] <= alloc_request;
+    end
+    // A run formation group learns its size from its last line
+    if (write_valid && write_formation && write_end) begin
+      info_q[fill_chunk].lines <= fill_line + 1'b1;
     end
   end
 

@@ -3,7 +3,8 @@ module rh_sort_leaf_fill
   import rh_pkg::*;
   import rh_sort_pkg::*;
 #(
-    parameter int unsigned LEAF = 0
+    parameter int unsigned LEAF = 0,
+    parameter int unsigned FIRST_LINES = 4  // first record command of a run
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -99,6 +100,7 @@ module rh_sort_leaf_fill
   block_line_t remaining;
   logic [CMD_LINE_W-1:0] record_burst;
   logic record_last;
+  block_line_t burst_limit;
   logic issue_flag;
   logic issue_records;
   line_addr_t flag_address;
@@ -107,9 +109,14 @@ module rh_sort_leaf_fill
   logic records_requested_q;
 
   assign remaining = block_lines_q - offset_q;
-  assign record_burst = (remaining > block_line_t'(CMD_MAX_LINES)) ? CMD_LINE_W'(CMD_MAX_LINES) :
+  // The first record command of a run is short, so that the tree, which
+  // needs a record from every leaf before it can start, starts one latency
+  // after a pass begins and not after sixteen full bursts.
+  assign burst_limit = records_requested_q ? block_line_t'(CMD_MAX_LINES) :
+      block_line_t'(FIRST_LINES);
+  assign record_burst = (remaining > burst_limit) ? CMD_LINE_W'(burst_limit) :
       CMD_LINE_W'(remaining);
-  assign record_last = (remaining <= block_line_t'(CMD_MAX_LINES));
+  assign record_last = (remaining <= burst_limit);
   assign flag_address = config_leaf.split ? flag_line_q :
       block_line_q + line_addr_t'(block_lines_q);
 

@@ -14,15 +14,13 @@ package rh_sort_pkg;
   localparam int unsigned CHUNK_COUNT_W = CHUNK_LINE_W + 1;
   localparam int unsigned OWN_CHUNKS = 2;  // per leaf, never lent
   localparam int unsigned SHARED_CHUNKS = CHUNKS - NUM_LEAVES * OWN_CHUNKS;
-  localparam int unsigned LEAF_CHUNKS = 32;  // most chunks one leaf holds
-  localparam int unsigned LEAF_CHUNK_W = $clog2(LEAF_CHUNKS);
-  localparam int unsigned HELD_W = LEAF_CHUNK_W + 1;
+  localparam int unsigned HELD_W = CHUNKS_W;
   localparam int unsigned FLIGHT_LIMIT = 32;  // leaf commands granted and not yet returned
   localparam int unsigned SLICES = 16;
   localparam int unsigned SLICE_W = $clog2(SLICES);
   localparam int unsigned SLICE_LINES = CHUNKS / SLICES * CHUNK_LINES;
   localparam int unsigned SLICE_ADDR_W = $clog2(SLICE_LINES);
-  localparam int unsigned LEAF_LINES = LEAF_CHUNKS * CHUNK_LINES;
+  localparam int unsigned LEAF_LINES = CHUNKS * CHUNK_LINES;
   localparam int unsigned LEAF_COUNT_W = $clog2(LEAF_LINES) + 1;
   localparam int unsigned LEAF_W = $clog2(NUM_LEAVES);
   localparam int unsigned GROUP_DISTANCE_W = 4;  // output groups a leaf reads ahead, modulo 16
@@ -33,28 +31,25 @@ package rh_sort_pkg;
   typedef logic [CHUNK_W-1:0] chunk_t;
   typedef logic [CHUNK_COUNT_W-1:0] chunk_count_t;
   typedef logic [HELD_W-1:0] held_t;
-  typedef logic [LEAF_CHUNK_W-1:0] list_index_t;
   typedef logic [SLICE_W-1:0] slice_t;
   typedef logic [SLICE_ADDR_W-1:0] slice_addr_t;
   typedef logic [LEAF_COUNT_W-1:0] leaf_count_t;
   typedef logic [LEAF_W-1:0] leaf_t;
   typedef logic [GROUP_DISTANCE_W-1:0] group_distance_t;
 
-  // One entry of a leaf's chunk list
+  // Sort fields of the last whole record that a leaf has received
   typedef struct packed {
-    chunk_t       chunk;
-    chunk_count_t lines;      // lines of its burst, or of its group in run formation
+    logic [63:0] key0;
+    logic [63:0] key1;  // 0 for 16-byte records
+    logic [63:0] rowid;
+  } last_key_t;
+
+  // A chunk request of a leaf, kept beside the chunk while a list holds it
+  typedef struct packed {
+    chunk_count_t lines;      // lines of its burst; a run formation group is sized by its writes
     logic         flag;       // holds a flag line
     logic         run_first;  // first command of a run
     logic         key_first;  // first record lines of a run
-  } chunk_entry_t;
-
-  // A chunk request of a leaf
-  typedef struct packed {
-    chunk_count_t lines;  // 0 for a run formation group, sized by its writes
-    logic         flag;
-    logic         run_first;
-    logic         key_first;
   } chunk_request_t;
 
   // ==========================================================================

@@ -10,19 +10,19 @@ module rh_sort_read_rank
     input logic            [NUM_LEAVES-1:0] candidate,  // run lines left and a chunk free
     input group_distance_t [NUM_LEAVES-1:0] distance,   // output groups past the present one
     input logic            [NUM_LEAVES-1:0] first,      // nothing of the run requested yet
+    input logic            [NUM_LEAVES-1:0] in_share,   // drained lately, bursts in flight under its share
     input logic            [NUM_LEAVES-1:0] key_valid,  // records of the run received
-    input word_t           [NUM_LEAVES-1:0] key,        // key 0 of the last record received
+    input last_key_t       [NUM_LEAVES-1:0] key,        // last record received
 
     output logic  winner_valid,
     output leaf_t winner
 );
 
   localparam int unsigned LEVELS = LEAF_W;
-  localparam int unsigned RANK_W = 1 + GROUP_DISTANCE_W + 1 + 1 + $bits(word_t);
-  localparam int unsigned LOW_W = RANK_W / 2;
+  localparam int unsigned RANK_W = 1 + GROUP_DISTANCE_W + 1 + 1 + 1 + $bits(last_key_t);
 
   // Smaller ranks first. Bit fields from the top: not a candidate, group
-  // distance, not first, no key yet, key.
+  // distance, not first, not in its share, no key yet, key.
   typedef struct packed {
     logic [RANK_W-1:0] rank;
     leaf_t             leaf;
@@ -49,8 +49,9 @@ module rh_sort_read_rank
         !candidate[leaf],
         distance[leaf],
         !first[leaf],
+        !first[leaf] && !in_share[leaf],
         !first[leaf] && !key_valid[leaf],
-        (first[leaf] || !key_valid[leaf]) ? word_t'(0) : key[leaf]
+        (first[leaf] || !key_valid[leaf]) ? last_key_t'(0) : key[leaf]
       };
     end
   end
@@ -58,9 +59,13 @@ module rh_sort_read_rank
   // ==========================================================================
   // MINIMUM TREE
   // ==========================================================================
-  // Each level compares the two halves of the rank in one stage and picks in
-  // the next, so no stage holds a compare wider than 36 bits. On equal ranks
-  // the lower leaf wins.
+  // Each level compares the rank in parts of at most 36 bits in one stage
+  // and combines the parts and picks in the next. On equal ranks the lower
+  // leaf wins.
+  localparam int unsigned PART_W = 36;
+  localparam int unsigned PARTS = (RANK_W + PART_W - 1) / PART_W;
+  localparam int unsigned PADDED_W = PARTS * PART_W;
+
   entry_t [LEVELS:0][NUM_LEAVES-1:0] level_entry;
   logic [LEVELS:0] level_valid;
 
@@ -71,9 +76,8 @@ module rh_sort_read_rank
     localparam int unsigned PAIRS = NUM_LEAVES >> (level + 1);
 
     entry_t [2*PAIRS-1:0] pair_q;
-    logic [PAIRS-1:0] high_less_q;
-    logic [PAIRS-1:0] high_equal_q;
-    logic [PAIRS-1:0] low_not_greater_q;
+    logic [PAIRS-1:0][PARTS-1:0] part_less_q;
+    logic [PAIRS-1:0][PARTS-1:0] part_equal_q;
     logic compare_valid_q;
     entry_t [PAIRS-1:0] pick_q;
     logic pick_valid_q;
@@ -90,19 +94,27 @@ module rh_sort_read_rank
 
     always_ff @(posedge clk) begin
       for (int unsigned pair = 0; pair < PAIRS; pair++) begin
-        entry_t left;
-        entry_t right;
-        left = level_entry[level][2*pair];
-        right = level_entry[level][2*pair+1];
-        pair_q[2*pair] <= left;
-        pair_q[2*pair+1] <= right;
-        high_less_q[pair] <= left.rank[RANK_W-1:LOW_W] < right.rank[RANK_W-1:LOW_W];
-        high_equal_q[pair] <= left.rank[RANK_W-1:LOW_W] == right.rank[RANK_W-1:LOW_W];
-        low_not_greater_q[pair] <= left.rank[LOW_W-1:0] <= right.rank[LOW_W-1:0];
+        logic [PADDED_W-1:0] left;
+        logic [PADDED_W-1:0] right;
+        left = PADDED_W'(level_entry[level][2*pair].rank);
+        right = PADDED_W'(level_entry[level][2*pair+1].rank);
+        pair_q[2*pair] <= level_entry[level][2*pair];
+        pair_q[2*pair+1] <= level_entry[level][2*pair+1];
+        for (int unsigned part = 0; part < PARTS; part++) begin
+          part_less_q[pair][part] <= left[part*PART_W+:PART_W] < right[part*PART_W+:PART_W];
+          part_equal_q[pair][part] <= left[part*PART_W+:PART_W] ==
+              right[part*PART_W+:PART_W];
+        end
       end
       for (int unsigned pair = 0; pair < PAIRS; pair++) begin
-        pick_q[pair] <= (high_less_q[pair] || (high_equal_q[pair] && low_not_greater_q[pair])) ?
-            pair_q[2*pair] : pair_q[2*pair+1];
+        logic left_wins;
+        left_wins = 1'b1;  // equal
+        for (int unsigned part = 0; part < PARTS; part++) begin
+          if (!part_equal_q[pair][part]) begin
+            left_wins = part_less_q[pair][part];
+          end
+        end
+        pick_q[pair] <= left_wins ? pair_q[2*pair] : pair_q[2*pair+1];
       end
     end
 

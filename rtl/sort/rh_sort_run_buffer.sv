@@ -31,9 +31,10 @@ module rh_sort_run_buffer
     output logic                            flight_full,
     input  logic           [NUM_LEAVES-1:0] discard,  // drop the leaf's chunks and lines in flight
     output leaf_count_t    [NUM_LEAVES-1:0] leaf_lines,
+    output held_t          [NUM_LEAVES-1:0] leaf_flight,
 
     // Last record received per leaf
-    output word_t [NUM_LEAVES-1:0] leaf_key,
+    output last_key_t [NUM_LEAVES-1:0] leaf_key,
     output logic  [NUM_LEAVES-1:0] leaf_key_valid,
 
     // Drain reads
@@ -100,7 +101,7 @@ module rh_sort_run_buffer
   logic                            line_poison;
   chunk_t                          line_chunk;
   chunk_count_t                    line_offset;
-  chunk_entry_t                    line_entry;
+  chunk_request_t                  line_entry;
   logic                            line_keep;
   chunk_t       [NUM_LEAVES-1:0]   read_chunk;
   chunk_count_t [NUM_LEAVES-1:0]   read_line;
@@ -130,12 +131,13 @@ module rh_sort_run_buffer
       .write_end      (group_write_end),
       .write_chunk    (line_chunk),
       .write_line     (line_offset),
-      .write_entry    (line_entry),
+      .write_info     (line_entry),
       .write_keep     (line_keep),
       .read_grant     (read_grant),
       .read_chunk     (read_chunk),
       .read_line      (read_line),
       .leaf_lines     (leaf_lines),
+      .leaf_flight    (leaf_flight),
       .discard        (discard),
       .free_count     (free_count),
       .held           (held),
@@ -148,19 +150,21 @@ module rh_sort_run_buffer
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_chunk_view;
   assign unused_chunk_view = ^{free_count, held, release_valid, release_chunk, alloc_chunk,
-                               line_entry.chunk, line_entry.lines, line_entry.run_first};
+                               line_entry.lines, line_entry.run_first};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // LAST RECORD KEY
   // ==========================================================================
-  // Key 0 of the last record that begins in each record line. Wide records
+  // The last record that lies wholly in each record line. Wide records
   // repeat their layout every three lines of a block, which begins after the
-  // block's flag line.
+  // block's flag line, and the last record that begins in a line may end in
+  // the next one, so the one before it is taken.
   logic [NUM_LEAVES-1:0][1:0] phase_q;
   logic [2:0] key_word;
   word_t [LINE_WORDS-1:0] line_words;
   logic line_record;
+  last_key_t line_key;
 
   assign line_words = line_data;
   assign line_record = bus_valid_q && !group_write_valid && line_keep && !line_entry.flag;
@@ -169,11 +173,14 @@ module rh_sort_run_buffer
     key_word = 3'd6;
     if (wide) begin
       unique case (phase_q[line_leaf])
-        2'd1: key_word = 3'd7;
+        2'd1: key_word = 3'd4;
         2'd2: key_word = 3'd5;
-        default: key_word = 3'd6;
+        default: key_word = 3'd3;
       endcase
     end
+    line_key.key0 = line_words[key_word];
+    line_key.key1 = wide ? line_words[key_word+3'd1] : '0;
+    line_key.rowid = wide ? line_words[key_word+3'd2] : line_words[key_word+3'd1];
   end
 
   for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_key
@@ -204,7 +211,7 @@ module rh_sort_run_buffer
 
     always_ff @(posedge clk) begin
       if (line_record && here) begin
-        leaf_key[leaf] <= line_words[key_word];
+        leaf_key[leaf] <= line_key;
       end
     end
   end

@@ -365,7 +365,7 @@ module rh_sort_unit
   group_distance_t [NUM_LEAVES-1:0] fill_run_count;
   chunk_request_t [NUM_LEAVES-1:0] fill_request;
   logic flight_full;
-  word_t [NUM_LEAVES-1:0] leaf_key;
+  last_key_t [NUM_LEAVES-1:0] leaf_key;
   logic [NUM_LEAVES-1:0] leaf_key_valid;
   logic tree_out_valid;
   logic tree_out_ready;
@@ -393,6 +393,55 @@ module rh_sort_unit
     end
   end
 
+  // SHARES
+  // A leaf that the tree has taken from in the last window ranks ahead
+  // while its bursts in flight are fewer than its share, which grows with
+  // the beats taken. The leaf drained alone so covers the latency, and on
+  // random keys the leaf whose last key is smallest, and stays so until its
+  // bursts return, cannot take every grant. Leaves not drained lately rank
+  // by key alone.
+  localparam int unsigned SHARE_WINDOW = 64;
+  localparam int unsigned SHARE_BASE = 2;
+
+  logic [$clog2(SHARE_WINDOW)-1:0] window_q;
+  held_t [NUM_LEAVES-1:0] leaf_flight;
+  logic [NUM_LEAVES-1:0] in_share;
+  logic [NUM_LEAVES-1:0] read_grant;
+  logic [NUM_LEAVES-1:0] drain_taken;
+
+  assign drain_taken = drain_valid & drain_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+    end else begin
+      window_q <= window_q + 1'b1;
+    end
+  end
+
+  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_share
+    logic [$clog2(SHARE_WINDOW+1)-1:0] count_q;
+    logic [$clog2(SHARE_WINDOW+1)-1:0] rate_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q <= '0;
+        rate_q  <= '0;
+      end else if (datapath_clear) begin
+        count_q <= '0;
+        rate_q  <= '0;
+      end else if (window_q == '1) begin
+        count_q <= ($bits(count_q))'(drain_taken[leaf]);
+        rate_q  <= count_q;
+      end else if (drain_taken[leaf]) begin
+        count_q <= count_q + 1'b1;
+      end
+    end
+
+    assign in_share[leaf] = (rate_q != '0) &&
+        (leaf_flight[leaf] < held_t'(SHARE_BASE) + (held_t'(rate_q) >> 2));
+  end
+
   for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_ask
     assign leaf_distance[leaf] = join_mode ? '0 : fill_run_count[leaf] - tree_group_q - 1'b1;
     assign read_candidate[leaf] = fill_active[leaf] && leaf_room[leaf];
@@ -406,6 +455,7 @@ module rh_sort_unit
       .candidate   (read_candidate),
       .distance    (leaf_distance),
       .first       (fill_first),
+      .in_share    (in_share),
       .key_valid   (leaf_key_valid),
       .key         (leaf_key),
       .winner_valid(rank_valid),
@@ -477,7 +527,6 @@ module rh_sort_unit
   // RUN BUFFER
   // ==========================================================================
   logic [NUM_LEAVES-1:0] read_want;
-  logic [NUM_LEAVES-1:0] read_grant;
   logic [NUM_LEAVES-1:0] read_valid;
   logic [NUM_LEAVES-1:0][BUFFER_W-1:0] read_data;
   logic [NUM_LEAVES-1:0] read_poison;
@@ -505,6 +554,7 @@ module rh_sort_unit
       .flight_full      (flight_full),
       .discard          (leaf_discard),
       .leaf_lines       (leaf_lines),
+      .leaf_flight      (leaf_flight),
       .leaf_key         (leaf_key),
       .leaf_key_valid   (leaf_key_valid),
       .read_want        (read_want),

@@ -130,11 +130,6 @@ module rh_sort_unit_checker
         fill_grant[leaf] |-> leaf_room[leaf] && fill_wants[leaf] && !flight_full)
     else $error("sort unit: leaf %0d granted without a free chunk or a ready command", leaf);
 
-    a_held_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pool_held[leaf] <= held_t'(LEAF_CHUNKS))
-    else $error("sort unit: leaf %0d holds more than %0d chunks", leaf, LEAF_CHUNKS);
-
     a_drain_packed :
     assert property (@(posedge clk) disable iff (!rst_n)
         drain_valid[leaf] |-> lanes_packed(drain_lane_valid[leaf]))
