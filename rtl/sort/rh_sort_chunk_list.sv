@@ -260,6 +260,10 @@ module rh_sort_chunk_list
         end else if (returned) begin
           head_q[leaf]       <= head_after;
           head_lines_q[leaf] <= head_after_lines;
+          // A group that ends in this cycle has not yet written its size
+          if (completed && write_formation && (fill_chunk == head_after)) begin
+            head_lines_q[leaf] <= fill_line + 1'b1;
+          end
         end else if (completed && write_formation && (fill_q[leaf] == head_q[leaf])) begin
           head_lines_q[leaf] <= fill_line + 1'b1;
         end
