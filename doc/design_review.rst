@@ -46,7 +46,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Sixteen merge leaves sharing the read slots under a per-stream cap either deadlock or run at about 1.1 records per cycle.
      - deadlock or target missed
      - Credit streams (front end and leaves) get a burst only when their destination has room for all of it. Decoder columns share slots under a cap, and one slot is kept for the front end.
-     - read_engine runs stall and leaf_slots; make model (reassembly, reassembly_fault_last_slot); sort_unit runs rate_random, rate_presorted and rate_equal with a behavioral read engine; the top runs sort_rate_random, sort_rate_presorted and sort_rate_equal (the last two fail, Known issues)
+     - read_engine runs stall and leaf_slots; make model (reassembly, reassembly_fault_last_slot); sort_unit runs rate_random, rate_presorted and rate_equal with a behavioral read engine (rate_presorted fails, Known issues); the top runs sort_rate_random, sort_rate_presorted and sort_rate_equal
    * - R8
      - A per-ring reset in mid-job let the aborted job write status into a descriptor that software had already reposted.
      - write to a descriptor not owned
