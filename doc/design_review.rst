@@ -126,7 +126,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The first forecasting rule put a leaf that had received nothing first until its region filled, so in the last pass of a 65,536-record sort leaf 0 took 16 bursts before leaf 15 got its first line (about 2.7 records per cycle on every key order), and pass 1 stalled the same way at every group start.
      - target missed
      - First place goes once per run and is counted on requests. The output group ranks ahead of the key, so a leaf fetching a later group waits behind the present one, and a leaf whose first records are in flight ranks after leaves with records.
-     - sort_unit runs rate_random, rate_presorted, rate_reverse, rate_equal and rate_few16 (two passes, 16 runs per leaf in pass 1), rate_three_pass_random and rate_three_pass_presorted; top runs sort_rate_random, sort_rate_presorted and sort_rate_equal
+     - sort_unit runs rate_random, rate_presorted, rate_reverse, rate_equal and rate_few16 (two passes, 16 runs per leaf in pass 1), rate_three_pass_random and rate_three_pass_presorted (rate_presorted at 3.56 and rate_reverse at 3.49 fail, Known issues); top runs sort_rate_random, sort_rate_presorted and sort_rate_equal
    * - F2
      - Merge-pass scratch keeps a null line per 256 records, so scratch or output sized at rows times record size is 16 KB short for 65,536 records.
      - writes past a buffer, or false failures
@@ -141,4 +141,4 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A leaf could hold only its 32 KB region in flight, so at 900 cycles of latency a presorted merge gets about 2.2 records per cycle, and a one-pass sort of 4,096 records cannot pass 3.3 on latency alone.
      - target missed
      - The run buffer is a pool of 256 chunks of 2 KB, two owned by each leaf and the rest shared, so one leaf can keep 31 bursts in flight. The 3.6 target is stated for passes of 16K records or more.
-     - sort_unit runs rate_presorted and rate_random at 200 cycles and rate_presorted_900 and rate_random_900 at 900 cycles of latency
+     - sort_unit runs rate_presorted and rate_random at 200 cycles and rate_presorted_900 and rate_random_900 at 900 cycles of latency (both at about 2.0, Known issues)
