@@ -15,31 +15,31 @@ module rh_sort_chunk_list
     output logic                            flight_full,
 
     // Line writes, one a cycle
-    input  logic         write_valid,
-    input  leaf_t        write_leaf,
-    input  logic         write_formation,  // run formation: the group ends with write_end
-    input  logic         write_end,
-    output chunk_t       write_chunk,
-    output chunk_count_t write_line,
+    input  logic           write_valid,
+    input  leaf_t          write_leaf,
+    input  logic           write_formation,  // run formation: the group ends with write_end
+    input  logic           write_end,
+    output chunk_t         write_chunk,
+    output chunk_count_t   write_line,
     output chunk_request_t write_info,
-    output logic         write_keep,       // the line belongs to a chunk that is not discarded
+    output logic           write_keep,       // the line belongs to a chunk that is not discarded
 
     // Drain reads
-    input  logic        [NUM_LEAVES-1:0] read_grant,
-    output chunk_t      [NUM_LEAVES-1:0] read_chunk,
+    input  logic         [NUM_LEAVES-1:0] read_grant,
+    output chunk_t       [NUM_LEAVES-1:0] read_chunk,
     output chunk_count_t [NUM_LEAVES-1:0] read_line,
-    output leaf_count_t [NUM_LEAVES-1:0] leaf_lines,
-    output held_t       [NUM_LEAVES-1:0] leaf_flight,
+    output leaf_count_t  [NUM_LEAVES-1:0] leaf_lines,
+    output held_t        [NUM_LEAVES-1:0] leaf_flight,
 
     // Discard
     input logic [NUM_LEAVES-1:0] discard,  // drop every chunk held or in flight
 
     // Checker view
-    output logic   [CHUNKS_W-1:0]    free_count,
-    output held_t  [NUM_LEAVES-1:0]  held,
-    output logic   [2:0]             release_valid,
-    output chunk_t [2:0]             release_chunk,
-    output chunk_t                   alloc_chunk
+    output logic   [  CHUNKS_W-1:0] free_count,
+    output held_t  [NUM_LEAVES-1:0] held,
+    output logic   [           2:0] release_valid,
+    output chunk_t [           2:0] release_chunk,
+    output chunk_t                  alloc_chunk
 );
 
   // ==========================================================================
@@ -217,8 +217,9 @@ module rh_sort_chunk_list
     assign leaf_lines[leaf] = (skip_q[leaf] != '0) ? '0 : avail_q[leaf];
     assign held[leaf] = held_q[leaf];
     assign leaf_flight[leaf] = flight_q[leaf];
-    assign leaf_room[leaf] = (held_q[leaf] < held_t'(OWN_CHUNKS)) ||
-        (shared_used_q < $bits(shared_used_q)'(SHARED_CHUNKS));
+    assign leaf_room[leaf] = (held_q[leaf] < held_t'(OWN_CHUNKS)) || (shared_used_q < $bits(
+        shared_used_q
+    )'(SHARED_CHUNKS));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -343,8 +344,11 @@ module rh_sort_chunk_list
       flight_total_q <= '0;
       shared_used_q  <= '0;
     end else begin
-      flight_total_q <= flight_total_q + $bits(flight_total_q)'(alloc_valid) -
-          $bits(flight_total_q)'(flight_done);
+      flight_total_q <= flight_total_q + $bits(
+          flight_total_q
+      )'(alloc_valid) - $bits(
+          flight_total_q
+      )'(flight_done);
       shared_used_q <= shared_next;
     end
   end

@@ -7,12 +7,12 @@ module rh_sort_read_rank
     input logic rst_n,
     input logic clear,
 
-    input logic            [NUM_LEAVES-1:0] candidate,  // run lines left and a chunk free
-    input group_distance_t [NUM_LEAVES-1:0] distance,   // output groups past the present one
-    input logic            [NUM_LEAVES-1:0] first,      // nothing of the run requested yet
-    input logic            [NUM_LEAVES-1:0] in_share,   // drained lately, bursts in flight under its share
-    input logic            [NUM_LEAVES-1:0] key_valid,  // records of the run received
-    input last_key_t       [NUM_LEAVES-1:0] key,        // last record received
+    input logic [NUM_LEAVES-1:0] candidate,  // run lines left and a chunk free
+    input group_distance_t [NUM_LEAVES-1:0] distance,  // output groups past the present one
+    input logic [NUM_LEAVES-1:0] first,  // nothing of the run requested yet
+    input logic [NUM_LEAVES-1:0] in_share,  // drained lately, bursts in flight under its share
+    input logic [NUM_LEAVES-1:0] key_valid,  // records of the run received
+    input last_key_t [NUM_LEAVES-1:0] key,  // last record received
 
     output logic  winner_valid,
     output leaf_t winner
@@ -96,14 +96,13 @@ module rh_sort_read_rank
       for (int unsigned pair = 0; pair < PAIRS; pair++) begin
         logic [PADDED_W-1:0] left;
         logic [PADDED_W-1:0] right;
-        left = PADDED_W'(level_entry[level][2*pair].rank);
+        left  = PADDED_W'(level_entry[level][2*pair].rank);
         right = PADDED_W'(level_entry[level][2*pair+1].rank);
-        pair_q[2*pair] <= level_entry[level][2*pair];
+        pair_q[2*pair]   <= level_entry[level][2*pair];
         pair_q[2*pair+1] <= level_entry[level][2*pair+1];
         for (int unsigned part = 0; part < PARTS; part++) begin
-          part_less_q[pair][part] <= left[part*PART_W+:PART_W] < right[part*PART_W+:PART_W];
-          part_equal_q[pair][part] <= left[part*PART_W+:PART_W] ==
-              right[part*PART_W+:PART_W];
+          part_less_q[pair][part]  <= left[part*PART_W+:PART_W] < right[part*PART_W+:PART_W];
+          part_equal_q[pair][part] <= left[part*PART_W+:PART_W] == right[part*PART_W+:PART_W];
         end
       end
       for (int unsigned pair = 0; pair < PAIRS; pair++) begin
