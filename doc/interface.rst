@@ -861,7 +861,7 @@ An idle memory of N words with INTERVAL 0 is scrubbed once in about 2N cycles. T
      - line
    * - 3
      - sort run buffer
-     - leaf (4 bits) above the leaf's line, as for a job read
+     - chunk (8 bits) above the chunk's line (5 bits)
    * - 4
      - partition write-combining banks
      - bank (5 bits) above the bank row
