@@ -105,7 +105,7 @@ Every figure below was measured in this release by the make target named beside 
 | Same, three passes, random and presorted keys | at least 3.6 | 3.83, 3.70 | `make test` (sort_unit.rate_three_pass_random, rate_three_pass_presorted) |
 | Same, two passes at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.02, 2.05 | `make test` (sort_unit.rate_random_900, rate_presorted_900) |
 | Last merge pass records per cycle at the top level, random, presorted and equal keys | at least 3.6 | 3.77, 3.64, 3.64 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
-| Cycles of a semi and an anti SMJ of equal keys | | 30,587 and 31,364, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
+| Cycles of a semi and an anti SMJ of equal keys | | 30,176 and 30,538, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
 | Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.69, 3.60 | `make test` (top.partition_rate_16, partition_rate_256) |
