@@ -279,7 +279,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * ``mix_random_3`` fails: its write monitor saw a write of a job aborted by the soft reset reach memory after the reset (cycle 35,129). The cause was not found. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
-* The last merge pass at the top level meets 3.6 (3.77 on random, 3.64 on presorted and on equal keys, ``sort_rate_*``), but the merge passes in the sort unit's bench, with the run buffer shared as 256 chunks and the leaf reads ranked as the specification describes, measured 3.73 records per cycle on random keys, 3.71 on equal keys, 3.74 on 16 distinct keys, 3.83 and 3.70 over three passes of random and presorted keys, but 3.56 on presorted keys (``sort_unit.rate_presorted``) and 3.49 on reverse-sorted keys (``sort_unit.rate_reverse``), against 3.6 at 200 cycles of latency. In the last pass the leaf that follows the one being drained fetches its whole run while the drained leaf still has reads in flight, so the two share the read port and the tree ends about 1,900 cycles after the last read returns. On reverse-sorted keys the lowest-numbered leaf, which a grant falls back to while the rank moves on, is the one drained last. At 900 cycles of latency the passes measured 2.02 on random and 2.05 on presorted keys (``sort_unit.rate_random_900``, ``rate_presorted_900``). The 32 leaf commands allowed in flight, a third of them single flag lines and one per run of 4 lines, hold far fewer than the 900 lines that the latency needs at a line per cycle.
+* The last merge pass at the top level meets 3.6 (3.77 on random, 3.64 on presorted and on equal keys, ``sort_rate_*``). The merge passes in the sort unit's bench, with the run buffer shared as 256 chunks and the leaf reads ranked as the specification describes, measured 3.73 records per cycle on random keys, 3.71 on equal keys, 3.74 on 16 distinct keys, and 3.83 and 3.70 over three passes of random and presorted keys, but 3.56 on presorted keys (``sort_unit.rate_presorted``) and 3.49 on reverse-sorted keys (``sort_unit.rate_reverse``), against 3.6 at 200 cycles of latency. In the last pass the leaf that follows the one being drained fetches its whole run while the drained leaf still has reads in flight, so the two share the read port and the tree ends about 1,900 cycles after the last read returns. On reverse-sorted keys the lowest-numbered leaf, which a grant falls back to while the rank moves on, is the one drained last. At 900 cycles of latency the passes measured 2.02 on random and 2.05 on presorted keys (``sort_unit.rate_random_900``, ``rate_presorted_900``). The 32 leaf commands allowed in flight, a third of them single flag lines and one per run of 4 lines, hold far fewer than the 900 lines that the latency needs at a line per cycle.
 * The inner SMJ re-read run (``sort_unit.smj_reread``, a 2,600-row build group with 3,400 build rows after it) stops on the merge-join checker (``a_b_held``, a side B beat changed before it was taken) near cycle 9,400, during the group's first re-reads. The cause was not found. The re-read rule of the specification (stop reading ahead at the group's end address, and request the group's head again when its tail is requested) is not built, so each re-read also reads ahead past the group.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
 * The top-level scatter pass measured 3.69 and 3.60 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
