@@ -52,7 +52,7 @@ Unit benches
      - groups of 1 to 16 records, random, presorted, reversed and all-equal runs, null keys and all-ones keys at run ends, one leaf holding every record, empty runs, flush in mid-merge, every record out exactly once against a queue sort, and the rate of the network and the tree (one leaf, 16 random leaves, all equal)
    * - ``sort_unit``
      - sort unit, with behavioral decoder, read and write engines
-     - SORT of 0 to 65,537 rows, one and two keys, record and page input, nulls with the null array, equal, presorted and reverse keys, scratch one byte short, abort in a merge pass, run buffer injections, decoder poison, SMJ inner, semi and anti with rewinds of large build groups, and the merge-pass rate at 200-cycle latency
+     - SORT of 0 to 65,537 rows, one and two keys, record and page input, nulls with the null array, equal, presorted and reverse keys, scratch one byte short, abort in a merge pass, run buffer injections, decoder poison, SMJ inner, semi and anti with rewinds of large build groups, the re-reads of a build group larger than 32 KB with build rows after it (lines per re-read and pairs per cycle), and the merge-pass rate over two and three passes on random, presorted, reverse-sorted, equal and 16-value keys at 200-cycle latency and on random and presorted keys at 900 cycles, with the read scheduler and chunk pool assertions of the unit's checker on
    * - ``sort_join``
      - merge-join stage
      - inner, semi and anti joins against nested loops, duplicates, empty sides, nulls, two keys, all keys equal with 8,192 rows a side and no rewind, build groups larger than the buffer, poison, flush, and a flipped group buffer word corrected by each replay and then once by the scrubber
@@ -152,7 +152,7 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
    * - ``filter_nulls``
      - predicates that would hold on the value 0 (a range from 0, EQUAL 0, UNEQUAL 2 and a set holding 0) on key 0, key 1 and the filter column, with zeros and nulls in every column, from pages and from records with null arrays
    * - ``sort_*``, ``smj_*``
-     - SORT of 0 to 257 records and of one, two and three merge passes, widths 8 to 64, nulls and all-ones keys at run ends, equal, presorted and reversed keys, the last leaf holding the remaining records, buffers at size and one byte short, bus errors, abort and resets in mid-pass, the NumPy cross-check of sort outputs (``dv/scripts/sort_check.py``), the merge-pass rate, and SMJ inner, semi and anti joins with the all-keys-equal bound. The presorted and equal-key rate runs fail (Known issues)
+     - SORT of 0 to 257 records and of one, two and three merge passes, widths 8 to 64, nulls and all-ones keys at run ends, equal, presorted and reversed keys, the last leaf holding the remaining records, buffers at size and one byte short, bus errors, abort and resets in mid-pass, the NumPy cross-check of sort outputs (``dv/scripts/sort_check.py``), the merge-pass rate, and SMJ inner, semi and anti joins with the all-keys-equal bound
    * - ``sort_merge_two_random``, ``sort_merge_two_presorted``, ``sort_merge_two_reverse``, ``sort_merge_two_equal``, ``sort_merge_two_few``
      - the last merge pass of a two-pass SORT of 16,384 records (64 runs of 256, so each leaf of the first pass takes four runs) with one 64-bit key, a null array with about one row in 64 null, and OUTPUT_NULLS, on random, presorted, reverse-sorted, all-equal and 16-value keys, at 200-cycle latency with no backpressure. The rate is taken from the last write of each output 0 line and checked against 3.6 records per cycle, and the output is checked against the model, by the testbench's exactly-once and order check and by the NumPy cross-check
    * - ``sort_merge_three_random``, ``sort_merge_three_presorted``, ``sort_merge_three_reverse``, ``sort_merge_three_equal``, ``sort_merge_three_few``
@@ -527,7 +527,8 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor still flags every write address accepted after the answer, whereas the specification allows one that was already presented in that cycle, so a run that meets that cycle would fail although the engine writes no byte. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
-* The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.82 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This was the second attempt at the rate (3.13 before the leaf read-ahead forecast).
+* The last merge pass at the top level meets 3.6 (3.77 on random, 3.64 on presorted and on equal keys, ``sort_rate_*``). The merge passes in the sort unit's bench, with the run buffer shared as 256 chunks and the leaf reads ranked as the specification describes, measured 3.73 records per cycle on random keys, 3.71 on equal keys, 3.74 on 16 distinct keys, and 3.83 and 3.70 over three passes of random and presorted keys, but 3.56 on presorted keys (``sort_unit.rate_presorted``) and 3.49 on reverse-sorted keys (``sort_unit.rate_reverse``), against 3.6 at 200 cycles of latency. In the last pass the leaf that follows the one being drained fetches its whole run while the drained leaf still has reads in flight, so the two share the read port and the tree ends about 1,900 cycles after the last read returns. On reverse-sorted keys the lowest-numbered leaf, which a grant falls back to while the rank moves on, is the one drained last. At 900 cycles of latency the passes measured 2.02 on random and 2.05 on presorted keys (``sort_unit.rate_random_900``, ``rate_presorted_900``). The 32 leaf commands allowed in flight, a third of them single flag lines and one per run of 4 lines, hold far fewer than the 900 lines that the latency needs at a line per cycle.
+* The inner SMJ re-read run (``sort_unit.smj_reread``, a 2,600-row build group with 3,400 build rows after it) stops on the merge-join checker (``a_b_held``, a side B beat changed before it was taken) near cycle 9,400, during the group's first re-reads. The cause was not found. The re-read rule of the specification (stop reading ahead at the group's end address, and request the group's head again when its tail is requested) is not built, so each re-read also reads ahead past the group.
 * With a null array and OUTPUT_NULLS, the last merge pass of a two-pass SORT of 16,384 records measured 3.57 (random), 2.87 (presorted), 2.92 (reverse-sorted) and 2.83 (equal keys) records per cycle at 200-cycle latency, and 2.19 (random) and 1.66 (presorted) at 900-cycle latency, against 3.6 (``sort_merge_two_random``, ``sort_merge_two_presorted``, ``sort_merge_two_reverse``, ``sort_merge_two_equal``, ``sort_merge_far_random``, ``sort_merge_far_presorted``). The 16-value keys reach 3.60, and the last pass of a three-pass SORT of 69,632 records, which merges two runs, holds 3.63 to 3.67 on every key order.
 * An inner SMJ re-reads a build group larger than the on-chip buffer from the start of the group's 4 KB block to the end of side B, 47 lines before the group and 179 after it in ``smj_group_reread``, where at most one 2 KB burst outside the group is allowed.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.

@@ -45,7 +45,7 @@ Built and tested in this release:
 - Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce.
 - A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper makes each of its words a valid codeword in one walk after reset, then reads idle words and writes a corrected word back when no write reached it in between. A parity error in a write engine or front end queue fails the job or ring that owns the entry, because each entry keeps a second copy of its tag.
 
-The sort unit is part of `rh_qae`: a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer in 16 leaf regions, merge passes through memory and a merge-join stage, for SORT and for SMJ (inner, semi and anti join). It is also linted and elaborated as its own build (`rtl/rh_sort_unit.f`).
+The sort unit is part of `rh_qae`: a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer shared by the 16 leaves as 256 chunks of 2 KB with ranked leaf reads, merge passes through memory and a merge-join stage, for SORT and for SMJ (inner, semi and anti join). It is also linted and elaborated as its own build (`rtl/rh_sort_unit.f`).
 
 The recovery controller sits between the front end and the sequencer. A PROBE on a table marked for recovery runs as a series of internal jobs: copies of the saved BUILD inputs and the probe input into scratch, 16-way splits on the next hash bits down to depth 3, and a BUILD and PROBE per sub-partition, appended to output 0 in the specified order. A depth-3 sub-partition that overflows again is copied into scratch through the row filter and joined by the sort unit as a sort-merge join, with FLAGS SMJ_FALLBACK. A row filter after the hash unit keeps a sub-partition read from a line boundary to its own rows, and a write splice joins each internal job's output to the last one.
 
@@ -98,10 +98,12 @@ Every figure below was measured in this release by the make target named beside 
 | Read engine lines per cycle, all consumers ready | 1.0 (64 B) | 1.000 | `make test` (read_engine.rate) |
 | Write engine bytes per cycle on one long stream | 64 | 63.41 | `make test` (write_engine.rate) |
 | Decoder rows per cycle, one 64-bit key column | 8 | 7.93 | `make test` (page_decoder.rate) |
-| Sort merge records per cycle, presorted keys, behavioral read and write engines | at least 3.6 | 3.40 | `make test` (sort_unit.rate_presorted) |
-| Same, random and equal keys | at least 3.6 | 3.74, 3.75 | `make test` (sort_unit.rate_random, rate_equal) |
-| Last merge pass records per cycle at the top level, random, presorted and equal keys | at least 3.6 | 3.83, 2.82, 2.82 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
-| Cycles of a semi and an anti SMJ of equal keys | | 30,587 and 31,364, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
+| Sort merge records per cycle, two passes, random, equal and 16 distinct keys, behavioral read and write engines | at least 3.6 | 3.73, 3.71, 3.74 | `make test` (sort_unit.rate_random, rate_equal, rate_few16) |
+| Same, presorted and reverse-sorted keys | at least 3.6 | 3.56, 3.49 | `make test` (sort_unit.rate_presorted, rate_reverse) |
+| Same, three passes, random and presorted keys | at least 3.6 | 3.83, 3.70 | `make test` (sort_unit.rate_three_pass_random, rate_three_pass_presorted) |
+| Same, two passes at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.02, 2.05 | `make test` (sort_unit.rate_random_900, rate_presorted_900) |
+| Last merge pass records per cycle at the top level, random, presorted and equal keys | at least 3.6 | 3.77, 3.64, 3.64 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
+| Cycles of a semi and an anti SMJ of equal keys | | 30,176 and 30,538, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
 | Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.69, 3.60 | `make test` (top.partition_rate_16, partition_rate_256) |
@@ -152,7 +154,7 @@ The page decoder is the largest unit. Its lines wait in one SECDED register-file
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
 - `top.mix_random_3` failed because the write engine learned of a soft reset three cycles after the CONTROL write was answered and issued one more burst of the aborted job meanwhile. The engine now stops its data writes in the cycle of the answer, and the run passes. The other reset hangs of the previous release (a ring reset in mid-PARTITION, a soft reset under traffic, the other mixed runs) came from the write engine losing a count when a B response and a dropped line of one job met in one cycle, and those runs now pass.
-- Missed rates: the last merge pass at the top level reaches 2.82 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.69 and 3.60 records per cycle, against 4. FILTER reaches 7.13 rows per cycle at the top level and 7.90 in its own bench at half selection on one key column, against 8, because the records alone then fill the 64-byte write stream on average and at the top the bitmap adds a byte per cycle. At a quarter selected the filter takes 64 bytes per cycle in.
+- Missed rates: the merge passes in the sort unit's bench reach 3.56 records per cycle on presorted and 3.49 on reverse-sorted keys at 200 cycles of latency, and about 2.0 at 900 cycles, against 3.6 (the last merge pass at the top level reaches 3.64 on presorted and equal keys and 3.77 on random keys). The inner SMJ build group re-read run fails on a merge-join handshake assertion, and the re-read stop at a group's end is not built. The top-level scatter pass reaches 3.69 and 3.60 records per cycle, against 4. FILTER reaches 7.13 rows per cycle at the top level and 7.90 in its own bench at half selection on one key column, against 8, because the records alone then fill the 64-byte write stream on average and at the top the bitmap adds a byte per cycle. At a quarter selected the filter takes 64 bytes per cycle in.
 - 600 MHz is not shown for the whole design. After buffering, the page decoder (-592.6 ps), the hash table outside its banks (-754.3 ps, measured before its last timing changes) and the partitioner's scatter stage (-553.0 ps) still fail, the partitioner's other stages, the sort unit without its merge nodes and the whole design were not timed, no unit was synthesized again with the RAM wrappers' scrubbers, and no layout was run.
 - The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle.
 - A table FIFO parity error is logged and reported in ERROR_ADDRESS as FIFO 0, whatever FIFO it was found in.
