@@ -134,7 +134,6 @@ module rh_page_unpacker
   logic [              3:0] emit_count;
   logic [         STEP_W:0] offset_sum;
   logic                     need_next;
-  logic                     credit_ok;
 
   // A page with no rows has no value lines and is retired without loading.
   assign page_skip = !run_q && info_valid && (info_rows == '0);
@@ -222,8 +221,11 @@ module rh_page_unpacker
   // ==========================================================================
   // EMIT
   // ==========================================================================
-  logic  [ QUEUE_COUNT_W:0] credit_limit;
   logic                     split_valid_q;
+  logic                     out_valid_q;
+  logic                     push_ok;
+  logic                     out_load;
+  logic                     split_free;
   logic  [             3:0] split_count_q;
   logic  [             7:0] null_byte;
   logic  [2*AXI_DATA_W-1:0] window_bits;
@@ -238,15 +240,16 @@ module rh_page_unpacker
   // The final group may cross into the next line unless this one is the last.
   assign need_next = emit_final ? !current_last : (offset_sum > (STEP_W + 1)'(LINE_BYTES));
 
-  // The group in flight is counted as a full one, which keeps the add out of
-  // the emit path. The queue then still holds the residue of a page's final
-  // group (up to 7 values) beside two full groups, so the rate holds.
-  assign credit_limit = split_valid_q ? (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH - 2 * ROW_LANES)
-                                      : (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH - ROW_LANES);
+  // The split and output registers stall while the queue has no room for a
+  // full group. Stalling there, instead of reserving room at the emit for
+  // every group in flight, leaves space for a page's final part group beside
+  // three full ones, so a 32-entry queue keeps the rate.
+  assign push_ok = ((QUEUE_COUNT_W + 1)'(queue_count)
+                    <= (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH - ROW_LANES));
+  assign out_load = !out_valid_q || push_ok;
+  assign split_free = !split_valid_q || out_load;
 
-  assign credit_ok = ((QUEUE_COUNT_W + 1)'(queue_count) <= credit_limit);
-
-  assign emit = run_q && current_valid && (!need_next || next_valid) && credit_ok;
+  assign emit = run_q && current_valid && (!need_next || next_valid) && split_free;
 
   always_comb begin
     window_pop = 2'd0;
@@ -329,7 +332,7 @@ module rh_page_unpacker
     end else if (flush) begin
       split_valid_q <= 1'b0;
     end else begin
-      split_valid_q <= emit;
+      split_valid_q <= emit || (split_valid_q && !out_load);
     end
   end
 
@@ -374,26 +377,54 @@ module rh_page_unpacker
     end
   end
 
+  logic [ROW_LANES-1:0][VALUE_W-1:0] normal_values;
+  logic [ROW_LANES-1:0]              normal_nulls;
+
   always_comb begin
     for (int lane = 0; lane < ROW_LANES; lane++) begin
       logic [VALUE_W-1:0] raw;
       logic               sign;
       raw = by_one[lane];
       sign = sign_bits[lane];
-      out_values[lane] = raw & split_mask;
+      normal_values[lane] = raw & split_mask;
       if (signed_q) begin
         if (sign) begin
-          out_values[lane] = out_values[lane] | ~split_mask;
+          normal_values[lane] = normal_values[lane] | ~split_mask;
         end
-        out_values[lane][VALUE_W-1] = !out_values[lane][VALUE_W-1];
+        normal_values[lane][VALUE_W-1] = !normal_values[lane][VALUE_W-1];
       end
-      out_nulls[lane] = split_nulls_q[lane] && (4'(lane) < split_count_q);
+      normal_nulls[lane] = split_nulls_q[lane] && (4'(lane) < split_count_q);
     end
   end
 
-  assign out_valid = split_valid_q;
-  assign out_count = split_count_q;
+  // ==========================================================================
+  // OUTPUT REGISTER
+  // ==========================================================================
+  // The queue's parity tree and bank rotation take most of a cycle, so the
+  // normalized group is registered before it.
+  logic [3:0] out_count_q;
 
-  assign idle = !run_q && !split_valid_q && !info_valid && (window_count_q == '0);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (flush) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= (split_valid_q && out_load) || (out_valid_q && !push_ok);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (split_valid_q && out_load) begin
+      out_values  <= normal_values;
+      out_nulls   <= normal_nulls;
+      out_count_q <= split_count_q;
+    end
+  end
+
+  assign out_valid = out_valid_q && push_ok;
+  assign out_count = out_count_q;
+
+  assign idle = !run_q && !split_valid_q && !out_valid_q && !info_valid && (window_count_q == '0);
 
 endmodule
