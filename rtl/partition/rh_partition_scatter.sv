@@ -19,6 +19,10 @@ module rh_partition_scatter
     input logic [LANES-1:0] lane_valid,
     input part_t [LANES-1:0] lane_partition,
     input logic [LANES-1:0][PARTITIONS-1:0] lane_select,
+    // The beat that takes its place next cycle
+    input logic load,
+    input part_t [LANES-1:0] load_partition,
+    input logic [LANES-1:0][PARTITIONS-1:0] load_select,
     input logic [LANES-1:0][RECORD_WORDS-1:0][WORD_W-1:0] lane_words,
     output logic [LANES-1:0] lane_accept,
     output logic [LANES-1:0][RANK_W-1:0] lane_rank,
@@ -52,33 +56,50 @@ module rh_partition_scatter
   logic [PARTITIONS-1:0][             1:0] pending_q;  // half waiting for its flush read
 
   // ==========================================================================
+  // LANE STATE
+  // ==========================================================================
+  // Each lane reads its partition's state as its beat is loaded and then
+  // follows every change to that partition, so the read mux over all
+  // partitions stays out of the placement loop.
+  logic [     LANES-1:0][      SLOT_W-1:0] lane_slot_q;
+  logic [     LANES-1:0][WORD_INDEX_W-1:0] lane_line_first_q;
+  logic [     LANES-1:0][             1:0] lane_pending_q;
+  logic [     LANES-1:0][      SLOT_W-1:0] load_slot;
+  logic [     LANES-1:0][WORD_INDEX_W-1:0] load_line_first;
+  logic [     LANES-1:0][             1:0] load_pending;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      load_slot[lane] = '0;
+      load_line_first[lane] = '0;
+      load_pending[lane] = '0;
+      for (int part = 0; part < PARTITIONS; part++) begin
+        load_slot[lane] |= load_select[lane][part] ? slot_q[part] : '0;
+        load_line_first[lane] |= load_select[lane][part] ? line_first_q[part] : '0;
+        load_pending[lane] |= load_select[lane][part] ? pending_q[part] : '0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // LANE PLACEMENT
   // ==========================================================================
-  logic [   REACH_W-1:0]                   record_words;
-  logic [     LANES-1:0][      SLOT_W-1:0] lane_slot;
-  logic [     LANES-1:0][WORD_INDEX_W-1:0] lane_line_first;
-  logic [     LANES-1:0][             1:0] lane_pending;
-  logic [     LANES-1:0][     REACH_W-1:0] lane_begin;  // from the open line's word 0
-  logic [     LANES-1:0][     REACH_W-1:0] lane_end;
-  logic [     LANES-1:0]                   lane_fits;
-  logic [     LANES-1:0]                   lane_is_last;  // last accepted lane of its partition
-  logic                                    room;
+  logic [REACH_W-1:0]                   record_words;
+  logic [  LANES-1:0][      SLOT_W-1:0] lane_slot;
+  logic [  LANES-1:0][WORD_INDEX_W-1:0] lane_line_first;
+  logic [  LANES-1:0][             1:0] lane_pending;
+  logic [  LANES-1:0][     REACH_W-1:0] lane_begin;  // from the open line's word 0
+  logic [  LANES-1:0][     REACH_W-1:0] lane_end;
+  logic [  LANES-1:0]                   lane_fits;
+  logic [  LANES-1:0]                   lane_is_last;  // last accepted lane of its partition
+  logic                                 room;
 
   assign record_words = key1_enable ? REACH_W'(3) : REACH_W'(2);
   assign room = beat_valid && flush_room && null_room;
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_slot[lane] = '0;
-      lane_line_first[lane] = '0;
-      lane_pending[lane] = '0;
-      for (int part = 0; part < PARTITIONS; part++) begin
-        lane_slot[lane] |= lane_select[lane][part] ? slot_q[part] : '0;
-        lane_line_first[lane] |= lane_select[lane][part] ? line_first_q[part] : '0;
-        lane_pending[lane] |= lane_select[lane][part] ? pending_q[part] : '0;
-      end
-    end
-  end
+  assign lane_slot = lane_slot_q;
+  assign lane_line_first = lane_line_first_q;
+  assign lane_pending = lane_pending_q;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -246,6 +267,86 @@ module rh_partition_scatter
     end
   end
 
+  // LANE STATE UPDATE
+  // The same changes as the partition state below, for the partition each
+  // lane holds in the next cycle
+  logic [LANES-1:0][LANES-1:0] load_match;
+  logic [LANES-1:0][LANES-1:0] stay_match;
+  logic [LANES-1:0]            load_released;
+  logic [LANES-1:0]            stay_released;
+  logic [LANES-1:0]            load_init;
+  logic [LANES-1:0]            stay_init;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int other = 0; other < LANES; other++) begin
+        load_match[lane][other] = load_partition[lane][INDEX_W-1:0]
+                                  == lane_partition[other][INDEX_W-1:0];
+        stay_match[lane][other] = lane_partition[lane][INDEX_W-1:0]
+                                  == lane_partition[other][INDEX_W-1:0];
+      end
+      load_released[lane] = release_valid && (release_partition[INDEX_W-1:0]
+                                              == load_partition[lane][INDEX_W-1:0]);
+      stay_released[lane] = release_valid && (release_partition[INDEX_W-1:0]
+                                              == lane_partition[lane][INDEX_W-1:0]);
+      load_init[lane] = init_valid && !init.last
+                        && (init.index[INDEX_W-1:0] == load_partition[lane][INDEX_W-1:0]);
+      stay_init[lane] = init_valid && !init.last
+                        && (init.index[INDEX_W-1:0] == lane_partition[lane][INDEX_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_slot_q       <= '0;
+      lane_line_first_q <= '0;
+      lane_pending_q    <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [      SLOT_W-1:0] slot_next;
+        logic [WORD_INDEX_W-1:0] first_next;
+        logic [             1:0] pending_next;
+        logic [       LANES-1:0] match;
+        logic                    released;
+        logic                    initial_load;
+        if (load) begin
+          slot_next = load_slot[lane];
+          first_next = load_line_first[lane];
+          pending_next = load_pending[lane];
+          match = load_match[lane];
+          released = load_released[lane];
+          initial_load = load_init[lane];
+        end else begin
+          slot_next = lane_slot_q[lane];
+          first_next = lane_line_first_q[lane];
+          pending_next = lane_pending_q[lane];
+          match = stay_match[lane];
+          released = stay_released[lane];
+          initial_load = stay_init[lane];
+        end
+        if (released) begin
+          pending_next[release_half] = 1'b0;
+        end
+        for (int other = 0; other < LANES; other++) begin
+          if (lane_is_last[other] && match[other]) begin
+            slot_next = lane_slot_next[other];
+            first_next = lane_line_first_next[other];
+            pending_next = pending_next | lane_closed[other];
+          end
+        end
+        if (initial_load) begin
+          slot_next = init.data_slot;
+          first_next = init.data_slot[WORD_INDEX_W-1:0];
+          pending_next = '0;
+        end
+        lane_slot_q[lane]       <= slot_next;
+        lane_line_first_q[lane] <= first_next;
+        lane_pending_q[lane]    <= pending_next;
+      end
+    end
+  end
+
+  // PARTITION STATE UPDATE
   // A release never meets a new close of the same half, because that half
   // takes no record until it has been released.
   always_ff @(posedge clk or negedge rst_n) begin

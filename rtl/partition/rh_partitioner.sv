@@ -40,7 +40,7 @@ module rh_partitioner
     // Row offset of each partition, then the total, for the recovery controller
     output logic                            part_rcv_start_valid,
     output logic         [        PART_W:0] part_rcv_start_index,
-    output logic         [       COUNT_W-1:0] part_rcv_start_rows
+    output logic         [     COUNT_W-1:0] part_rcv_start_rows
 );
 
   if ((MAX_FANOUT_LOG2 < 4) || (MAX_FANOUT_LOG2 > PART_W)) begin : g_bad_fanout
@@ -402,6 +402,9 @@ module rh_partitioner
       .lane_valid       (placing ? beat_remaining_q : '0),
       .lane_partition   (beat_q.partition),
       .lane_select      (beat_select_q),
+      .load             (input_pop),
+      .load_partition   (beat_next.partition),
+      .load_select      (select_next),
       .lane_words       (beat_q.words),
       .lane_accept      (lane_accept),
       .lane_rank        (lane_rank),
@@ -424,19 +427,19 @@ module rh_partitioner
   // ==========================================================================
   // WRITE-COMBINING BUFFER AND NULL ARRAY
   // ==========================================================================
-  logic        data_valid;
-  logic        data_ready;
-  part_line_t  data_line;
-  part_event_t combine_event;
-  logic        combine_parity_error;
-  logic        combine_idle;
-  logic        nulls_valid;
-  logic        nulls_ready;
-  part_line_t  nulls_line;
-  part_event_t null_event;
-  logic        null_parity_error;
-  logic        null_idle;
-  ras_event_t  [BANKS:0] combine_scrub_events;
+  logic                       data_valid;
+  logic                       data_ready;
+  part_line_t                 data_line;
+  part_event_t                combine_event;
+  logic                       combine_parity_error;
+  logic                       combine_idle;
+  logic                       nulls_valid;
+  logic                       nulls_ready;
+  part_line_t                 nulls_line;
+  part_event_t                null_event;
+  logic                       null_parity_error;
+  logic                       null_idle;
+  ras_event_t  [     BANKS:0] combine_scrub_events;
   ras_event_t  [LINE_WORDS:0] null_scrub_events;
 
   rh_partition_combine #(
