@@ -190,11 +190,12 @@ def main():
     env = dict(os.environ, TMPDIR="/tmp")
     units = {args.top: Unit(args.top, args.params.split())}
 
-    # SYNTHESIS
-    # Parents go first because they name their units' parameters
-    pending = [args.top]
-    while pending:
-        unit = units[pending.pop(0)]
+    # SYNTHESIS, BUFFERING, SIZING AND TIMING
+    # A parent is synthesized first because it names its units' parameters.
+    # Its units are then finished depth first, and the parent is repaired and
+    # timed last with their models, so each unit's figures are ready as soon
+    # as the units below it are done.
+    def synthesize(unit):
         out = build / unit.module
         out.mkdir(parents=True, exist_ok=True)
         below = [name for name in UNITS if name != unit.module]
@@ -213,14 +214,12 @@ def main():
         for child, child_params in params.items():
             if child not in units:
                 units[child] = Unit(child, child_params)
-                pending.append(child)
             elif units[child].params != child_params:
                 raise ValueError(f"{child} is used with two parameter sets")
 
-    # BUFFERING, SIZING AND TIMING
-    # Units go bottom up. OpenROAD repairs and times each netlist with the
-    # timing models of the units below it, and OpenSTA turns the buffered
-    # netlist into the model that its parent uses.
+    # OpenROAD repairs and times each netlist with the timing models of the
+    # units below it, and OpenSTA turns the buffered netlist into the model
+    # that its parent uses.
     def step(unit, tool, script, inputs, mode):
         out = build / unit.module
         digest = hashlib.md5()
@@ -244,6 +243,7 @@ def main():
 
     def finish(module):
         unit = units[module]
+        synthesize(unit)
         for child in unit.children:
             if child not in done:
                 finish(child)
