@@ -9,10 +9,10 @@ module rh_table_bank_queue
     input  logic              clk,
     input  logic              rst_n,
     input  logic              flush,
-    input  logic [ LANES-1:0] steer_queue_push,  // lanes for this bank, if the beat is taken
+    input  logic [ LANES-1:0] steer_queue_push,      // lanes for this bank, if the beat is taken
     input  logic              steer_queue_take,
     input  op_t  [ LANES-1:0] steer_queue_op,
-    input  logic [ LANES-1:0] steer_queue_parity,  // even parity of each lane's op
+    input  logic [ LANES-1:0] steer_queue_parity,    // even parity of each lane's op
     output logic [FREE_W-1:0] queue_steer_free,
     output logic              queue_bank_valid,
     input  logic              bank_queue_ready,
@@ -28,15 +28,15 @@ module rh_table_bank_queue
     $error("rh_table_bank_queue: DEPTH must be a power of two and a multiple of the lanes");
   end
 
-  logic [  DEPTH-1:0][       OP_W-1:0] entries_q;
-  logic [  DEPTH-1:0]                  parity_q;
-  logic [INDEX_W-1:0]                  write_index_q;
-  logic [INDEX_W-1:0]                  read_index_q;
-  logic [ FREE_W-1:0]                  count_q;
-  logic [  LANES-1:0][     RANK_W-1:0] lane_rank;
-  logic [ RANK_W-1:0]                  offer_count;
-  logic [ RANK_W-1:0]                  push_count;
-  logic                                pop;
+  logic [  DEPTH-1:0][  OP_W-1:0] entries_q;
+  logic [  DEPTH-1:0]             parity_q;
+  logic [INDEX_W-1:0]             write_index_q;
+  logic [INDEX_W-1:0]             read_index_q;
+  logic [ FREE_W-1:0]             count_q;
+  logic [  LANES-1:0][RANK_W-1:0] lane_rank;
+  logic [ RANK_W-1:0]             offer_count;
+  logic [ RANK_W-1:0]             push_count;
+  logic                           pop;
 
   // LANE RANKS
   // Everything up to the entry enables is worked out from the offered lanes,
@@ -78,10 +78,10 @@ module rh_table_bank_queue
   // Entry e sits in column e mod LANES. The pushed lanes land on consecutive
   // entries, so every column takes at most one lane a cycle and the lane mux
   // is built once per column instead of once per entry.
-  logic [LANES-1:0]                    column_offer;
-  logic [LANES-1:0][  INDEX_W-1:0]     column_index;
-  logic [LANES-1:0][     OP_W-1:0]     column_op;
-  logic [LANES-1:0]                    column_parity;
+  logic [LANES-1:0]              column_offer;
+  logic [LANES-1:0][INDEX_W-1:0] column_index;
+  logic [LANES-1:0][   OP_W-1:0] column_op;
+  logic [LANES-1:0]              column_parity;
 
   always_comb begin
     for (int column = 0; column < LANES; column++) begin
@@ -102,11 +102,25 @@ module rh_table_bank_queue
   end
 
   // STORAGE
+  // Offered lanes are written into free entries whether or not the beat is
+  // taken, and only the pointers wait for the take. This keeps the late take
+  // decision off the enables of every entry bit. An entry written for a beat
+  // that is not taken stays free.
+  logic [LANES-1:0] column_room;
+
+  always_comb begin
+    for (int column = 0; column < LANES; column++) begin
+      logic [COLUMN_W-1:0] offset;
+      offset = COLUMN_W'(column) - write_index_q[COLUMN_W-1:0];
+      column_room[column] = (FREE_W'(offset) < queue_steer_free);
+    end
+  end
+
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
     localparam int unsigned COLUMN = entry % LANES;
 
     always_ff @(posedge clk) begin
-      if (steer_queue_take && column_offer[COLUMN] &&
+      if (column_offer[COLUMN] && column_room[COLUMN] &&
           (column_index[COLUMN] == INDEX_W'(entry))) begin
         entries_q[entry] <= column_op[COLUMN];
         parity_q[entry]  <= column_parity[COLUMN];
