@@ -454,6 +454,19 @@ module rh_page_parser
   // ==========================================================================
   // ERRORS
   // ==========================================================================
+  // The description pop comes late from the unpacker's emit, so its parity
+  // error is registered. The column cannot end in the cycle of the pop,
+  // because the unpacker is not idle then.
+  logic info_parity_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_parity_q <= 1'b0;
+    end else begin
+      info_parity_q <= info_parity_error && !info_stale && !flush;
+    end
+  end
+
   always_comb begin
     error_valid = 1'b0;
     error_code = CC_SUCCESS;
@@ -462,7 +475,7 @@ module rh_page_parser
       error_valid = 1'b1;
       error_code = line_error ? CC_BUS_ERROR : CC_ECC_ERROR;
       error_address = arrival_address_q;
-    end else if (line_ecc_error || (info_parity_error && !info_stale)) begin
+    end else if (line_ecc_error || info_parity_q) begin
       error_valid = 1'b1;
       error_code = CC_ECC_ERROR;
       error_address = line_address_q;
@@ -477,6 +490,6 @@ module rh_page_parser
     end
   end
 
-  assign parity_error = info_parity_error;
+  assign parity_error = info_parity_q;
 
 endmodule

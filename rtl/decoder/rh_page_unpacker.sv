@@ -132,8 +132,11 @@ module rh_page_unpacker
   logic                     emit;
   logic                     emit_final;
   logic [              3:0] emit_count;
-  logic [         STEP_W:0] offset_sum;
+  logic [     OFFSET_W-1:0] offset_sum;
   logic                     need_next;
+  logic                     cross_q;  // the next group ends past this line
+  logic                     fill_q;  // the next group ends at or past the line end
+  logic [         STEP_W:0] next_offset_sum;
 
   // A page with no rows has no value lines and is retired without loading.
   assign page_skip = !run_q && info_valid && (info_rows == '0);
@@ -157,6 +160,8 @@ module rh_page_unpacker
       groups_zero_q <= 1'b1;
       groups_one_q  <= 1'b0;
       offset_q      <= '0;
+      cross_q       <= 1'b0;
+      fill_q        <= 1'b0;
       byte_index_q  <= '0;
     end else if (flush) begin
       run_q <= 1'b0;
@@ -167,6 +172,8 @@ module rh_page_unpacker
       groups_zero_q <= (info_rows[63:LANE_W] == '0);
       groups_one_q  <= (info_rows[63:LANE_W] == GROUP_W'(1));
       offset_q      <= '0;
+      cross_q       <= ((STEP_W + 1)'(info_width) > (STEP_W + 1)'(LINE_BYTES));
+      fill_q        <= ((STEP_W + 1)'(info_width) >= (STEP_W + 1)'(LINE_BYTES));
       byte_index_q  <= '0;
     end else if (emit) begin
       if (emit_final) begin
@@ -175,7 +182,9 @@ module rh_page_unpacker
         groups_q      <= groups_q - 1'b1;
         groups_zero_q <= groups_one_q;
         groups_one_q  <= (groups_q == GROUP_W'(2));
-        offset_q      <= offset_sum[OFFSET_W-1:0];
+        offset_q      <= offset_sum;
+        cross_q       <= (next_offset_sum > (STEP_W + 1)'(LINE_BYTES));
+        fill_q        <= (next_offset_sum >= (STEP_W + 1)'(LINE_BYTES));
         byte_index_q  <= byte_index_q + 1'b1;
       end
     end
@@ -235,10 +244,14 @@ module rh_page_unpacker
   // bytes, so the offset and the window shift count bytes.
   assign emit_final = groups_zero_q || (groups_one_q && (tail_q == '0));
   assign emit_count = groups_zero_q ? {1'b0, tail_q} : 4'd8;
-  assign offset_sum = {2'b00, offset_q} + {1'b0, step_q};
+  assign offset_sum = offset_q + OFFSET_W'(step_q);
+
+  // The line crossing of the next group is worked out a cycle ahead, because
+  // the offset drives the whole window shift and reaches the emit late.
+  assign next_offset_sum = {2'b00, offset_sum} + {1'b0, step_q};
 
   // The final group may cross into the next line unless this one is the last.
-  assign need_next = emit_final ? !current_last : (offset_sum > (STEP_W + 1)'(LINE_BYTES));
+  assign need_next = emit_final ? !current_last : cross_q;
 
   // The split and output registers stall while the queue has no room for a
   // full group. Stalling there, instead of reserving room at the emit for
@@ -256,7 +269,7 @@ module rh_page_unpacker
     if (emit) begin
       if (emit_final) begin
         window_pop = current_last ? 2'd1 : 2'd2;
-      end else if (offset_sum >= (STEP_W + 1)'(LINE_BYTES)) begin
+      end else if (fill_q) begin
         window_pop = 2'd1;
       end
     end
