@@ -101,46 +101,84 @@ module rh_partition_scatter
   assign lane_line_first = lane_line_first_q;
   assign lane_pending = lane_pending_q;
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic [ RANK_W-1:0] rank;
-      logic [REACH_W-1:0] last_word;
-      logic               open_half;
-      logic               touch_open;
-      logic               touch_next;
-      logic               touch_beyond;
-      logic               slots_free;
-      rank = '0;
-      for (int earlier = 0; earlier < lane; earlier++) begin
-        rank = rank + RANK_W'(lane_valid[earlier] &&
-                              (lane_partition[earlier] == lane_partition[lane]));
-      end
-      lane_rank[lane] = rank;
-      lane_begin[lane] = REACH_W'(lane_slot[lane][WORD_INDEX_W-1:0]) +
-          (REACH_W'(rank) << 1) + (key1_enable ? REACH_W'(rank) : '0);
-      lane_end[lane] = lane_begin[lane] + record_words;
-      last_word = lane_end[lane] - 1'b1;
-      open_half = lane_slot[lane][SLOT_W-1];
+  // Lanes of the beat that share a partition, noted as the beat loads
+  logic [LANES-1:0][LANES-1:0] same_q;
 
-      // A line two ahead of the open one shares its half, which must be read out first.
-      touch_open = lane_begin[lane] < REACH_W'(LINE_WORDS);
-      touch_next = (last_word >= REACH_W'(LINE_WORDS)) &&
-          (lane_begin[lane] < REACH_W'(2 * LINE_WORDS));
-      touch_beyond = last_word >= REACH_W'(2 * LINE_WORDS);
-
-      slots_free = 1'b1;
-      for (int word = 0; word < RECORD_WORDS; word++) begin
-        logic [SLOT_W-1:0] slot;
-        slot = SLOT_W'(lane_begin[lane] + REACH_W'(word)) ^ {open_half, {WORD_INDEX_W{1'b0}}};
-        if ((REACH_W'(word) < record_words) &&
-            slot_full[{lane_partition[lane][0], slot}][lane]) begin
-          slots_free = 1'b0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      same_q <= '0;
+    end else if (load) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int other = 0; other < LANES; other++) begin
+          same_q[lane][other] <= load_partition[lane][INDEX_W-1:0]
+                                 == load_partition[other][INDEX_W-1:0];
         end
       end
+    end
+  end
 
-      lane_fits[lane] = !touch_beyond && slots_free &&
-          !(touch_open && lane_pending[lane][open_half]) &&
-          !(touch_next && lane_pending[lane][!open_half]);
+  // CANDIDATES
+  // Each lane is worked out for every rank it can take, from its own state,
+  // and the rank picks one late, because it depends on the lanes still valid.
+  logic [LANES-1:0][LANES-1:0][REACH_W-1:0] rank_begin;
+  logic [LANES-1:0][LANES-1:0][REACH_W-1:0] rank_end;
+  logic [LANES-1:0][LANES-1:0]              rank_fits;
+  logic [LANES-1:0][LANES-1:0]              rank_next_waits;
+  logic [LANES-1:0]                         lane_next_waits;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic open_half;
+      open_half = lane_slot[lane][SLOT_W-1];
+      for (int rank = 0; rank < LANES; rank++) begin
+        logic [REACH_W-1:0] last_word;
+        logic               touch_open;
+        logic               touch_next;
+        logic               touch_beyond;
+        logic               slots_free;
+        rank_begin[lane][rank] = REACH_W'(lane_slot[lane][WORD_INDEX_W-1:0])
+            + REACH_W'(2 * rank) + (key1_enable ? REACH_W'(rank) : '0);
+        rank_end[lane][rank] = rank_begin[lane][rank] + record_words;
+        last_word = rank_end[lane][rank] - 1'b1;
+
+        // A line two ahead of the open one shares its half, which must be read out first.
+        touch_open = rank_begin[lane][rank] < REACH_W'(LINE_WORDS);
+        touch_next = (last_word >= REACH_W'(LINE_WORDS)) &&
+            (rank_begin[lane][rank] < REACH_W'(2 * LINE_WORDS));
+        touch_beyond = last_word >= REACH_W'(2 * LINE_WORDS);
+
+        slots_free = 1'b1;
+        for (int word = 0; word < RECORD_WORDS; word++) begin
+          logic [SLOT_W-1:0] slot;
+          slot = SLOT_W'(rank_begin[lane][rank] + REACH_W'(word))
+                 ^ {open_half, {WORD_INDEX_W{1'b0}}};
+          if ((REACH_W'(word) < record_words) &&
+              slot_full[{lane_partition[lane][0], slot}][lane]) begin
+            slots_free = 1'b0;
+          end
+        end
+
+        rank_fits[lane][rank] = !touch_beyond && slots_free &&
+            !(touch_open && lane_pending[lane][open_half]) &&
+            !(touch_next && lane_pending[lane][!open_half]);
+        rank_next_waits[lane][rank] = lane_pending[lane][!open_half] &&
+            (rank_end[lane][rank] + record_words > REACH_W'(LINE_WORDS));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [RANK_W-1:0] rank;
+      rank = '0;
+      for (int earlier = 0; earlier < lane; earlier++) begin
+        rank = rank + RANK_W'(lane_valid[earlier] && same_q[lane][earlier]);
+      end
+      lane_rank[lane] = rank;
+      lane_begin[lane] = rank_begin[lane][rank];
+      lane_end[lane] = rank_end[lane][rank];
+      lane_fits[lane] = rank_fits[lane][rank];
+      lane_next_waits[lane] = rank_next_waits[lane][rank];
     end
   end
 
@@ -157,12 +195,8 @@ module rh_partition_scatter
     stuck = 1'b0;
     stuck_partition = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      logic open_half;
-      logic next_waits;
-      open_half = lane_slot[lane][SLOT_W-1];
-      next_waits = lane_pending[lane][!open_half] &&
-          (lane_end[lane] + record_words > REACH_W'(LINE_WORDS));
-      if (lane_valid[lane] && (!lane_fits[lane] || next_waits) && !blocked && !stuck) begin
+      if (lane_valid[lane] && (!lane_fits[lane] || lane_next_waits[lane]) && !blocked
+          && !stuck) begin
         stuck = 1'b1;
         stuck_partition = lane_partition[lane];
       end
@@ -191,7 +225,7 @@ module rh_partition_scatter
     for (int lane = 0; lane < LANES; lane++) begin
       lane_is_last[lane] = lane_accept[lane];
       for (int later = lane + 1; later < LANES; later++) begin
-        if (lane_accept[later] && (lane_partition[later] == lane_partition[lane])) begin
+        if (lane_accept[later] && same_q[lane][later]) begin
           lane_is_last[lane] = 1'b0;
         end
       end
@@ -282,8 +316,7 @@ module rh_partition_scatter
       for (int other = 0; other < LANES; other++) begin
         load_match[lane][other] = load_partition[lane][INDEX_W-1:0]
                                   == lane_partition[other][INDEX_W-1:0];
-        stay_match[lane][other] = lane_partition[lane][INDEX_W-1:0]
-                                  == lane_partition[other][INDEX_W-1:0];
+        stay_match[lane][other] = same_q[lane][other];
       end
       load_released[lane] = release_valid && (release_partition[INDEX_W-1:0]
                                               == load_partition[lane][INDEX_W-1:0]);
