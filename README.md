@@ -112,32 +112,32 @@ Every figure below was measured in this release by the make target named beside 
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
 | Same, a quarter selected, one and two key columns | 8 | 8.00, 8.00 | `make test` (filter_unit.rate_quarter, rate_two_keys) |
 
-Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized once on its own, and the units below it stay cells, so the hierarchy is kept at unit boundaries. The table's bank queues, the partitioner's scatter, combine and null stages and the sort unit's merge node are units of their own, which keeps every abc run to a few hundred thousand cells. Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is repaired and timed with the timing models of its buffered units, so its figures include the paths between them. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit without the units below it. `make synth` with no top runs every unit bottom up and then times `rh_qae` in the same way. That run was not made in this release, so the whole design is not timed.
+Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized once on its own, and the units below it stay cells, so the hierarchy is kept at unit boundaries. The table's bank queues, the partitioner's scatter, combine and null stages and the sort unit's merge node are units of their own, which keeps every abc run to a few hundred thousand cells. Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is repaired and timed with the timing models of its buffered units, so its figures include the paths between them. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit without the units below it. `make synth` with no top runs every unit bottom up, finishing each unit before the next one is synthesized, and then times `rh_qae` in the same way. That run was started for this release but had not reached the partitioner's stages, the sort unit, the write engine, the RAS unit or `rh_qae` at the release, so the whole design is not timed. The rows with `make synth` as their target come from that run, and the units changed after it started were run again on their own.
 
 | Unit | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rh_registers` | 12,007 | 13,253 | 1,663 | 0 | +719.5 | +83.5 | `make synth SYNTH_TOP=rh_registers` |
-| `rh_irq_ctrl` | 6,151 | 6,734 | 958 | 0 | +333.6 | +80.4 | `make synth SYNTH_TOP=rh_irq_ctrl` |
-| `rh_job_frontend` | 54,147 | 59,924 | 10,337 | 0 | +0.2 (+102.3 from inputs) | +67.2 | `make synth SYNTH_TOP=rh_job_frontend` |
-| `rh_job_sequencer` | 26,260 | 29,012 | 5,377 | 19 | +593.0 | +80.5 | `make synth SYNTH_TOP=rh_job_sequencer` |
-| `rh_read_engine` | 98,544 | 113,272 | 16,492 | 72 | +0.5 | +75.6 | `make synth SYNTH_TOP=rh_read_engine` |
-| `rh_page_decoder` | 306,798 | 349,735 | 35,449 | 74 | -592.6 (value queue entry parity, after the last lane split level and the normalize) | +69.7 | `make synth SYNTH_TOP=rh_page_decoder` |
-| `rh_hash_unit` | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 | `make synth SYNTH_TOP=rh_hash_unit` |
-| `rh_table_bank`, one of 16 | 118,300 | 132,745 | not counted | 42 | +0.3 | not measured | `make synth SYNTH_TOP=rh_hash_table` |
-| `rh_hash_table` without its banks and bank queues, before the last timing changes | 92,903 | 108,909 | 9,657 | 40 | -754.3 (input handshake into the row counters, take decision into the queues, output queue parity) | +69.6 | `make synth SYNTH_TOP=rh_hash_table` |
-| `rh_table_bank_queue`, one of 16 | 11,340 | 12,754 | 1,754 | 0 | +425.4 | +99.4 | `make synth SYNTH_TOP=rh_hash_table` |
-| `rh_filter_unit` | 143,482 | 163,084 | 15,170 | 0 | +312.4 | +79.3 | `make synth SYNTH_TOP=rh_filter_unit` |
+| `rh_registers` | 12,003 | 13,265 | 1,663 | 0 | +737.3 | +83.5 | `make synth` |
+| `rh_irq_ctrl` | 6,151 | 6,734 | 958 | 0 | +333.6 | +80.4 | `make synth` |
+| `rh_job_frontend` | 54,147 | 59,924 | 10,337 | 0 | +0.2 (+102.3 from inputs) | +67.2 | `make synth` |
+| `rh_job_sequencer` | 31,576 | 35,037 | 6,184 | 19 | +189.8 | +72.8 | `make synth` |
+| `rh_read_engine` | 107,320 | 122,394 | 18,065 | 72 | -129.2 (the drain buffer's scrubber, from the read data through the SECDED correction to the write-back register) | +73.7 | `make synth` |
+| `rh_page_decoder` | 317,092 | 360,599 | 38,219 | 74 | -413.7 (value queue counts through the zipper's end and mismatch checks and the column flush to the line buffer RAM's write data) | +76.3 | `make synth SYNTH_TOP=rh_page_decoder` |
+| `rh_hash_unit` | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 | `make synth` |
+| `rh_table_bank`, one of 16 | 118,133 | 132,113 | 13,841 | 42 | +37.6 | +71.5 | `make synth` |
+| `rh_hash_table` without its banks and bank queues | 110,207 | 126,279 | 12,653 | 40 | -1,700.3 (the RAS event counters over 22 sources), -210.0 on the take decision into the bank queues | +73.8 | `make synth` |
+| `rh_table_bank_queue`, one of 16 | 11,344 | 12,768 | 1,754 | 0 | +334.2 | +103.9 | `make synth` |
+| `rh_filter_unit` | 143,482 | 163,084 | 15,170 | 0 | +312.4 | +79.3 | `make synth` |
 | `rh_write_engine`, with 32 tracked writes per job (not run again with 64) | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
 | `rh_ras`, at the top's parameters | 2,360 | 2,525 | 582 | 0 | +663.5 | +82.8 | `make synth SYNTH_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
-| `rh_partition_scatter` | 30,671 | 34,723 | 2,313 | 0 | -553.0 (row select inputs through lane placement to the lane outputs), -177.5 between flops (partition state through lane placement back to the state) | +105.3 | `make synth SYNTH_TOP=rh_partitioner` |
+| `rh_partition_scatter` | 28,695 | 31,597 | 2,349 | 0 | -521.2 from inputs to outputs (partition compares through lane placement to the accept and flush outputs), -481.9 from inputs, +99.1 between flops | +79.0 | `make synth SYNTH_TOP=rh_partition_scatter` |
 | `rh_partition_combine` | 240,685 | not finished | 33,279 | 196 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
 | `rh_partition_nulls` | 117,157 | not finished | 10,788 | 0 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
 | `rh_partitioner` without the three above | 59,052 | not finished | 11,006 | 4 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
 | `rh_sort_merge_node`, one of 15 | 50,599 | 54,633 | 8,272 | 0 | +64.0 | +84.4 | `make synth SYNTH_TOP=rh_sort_merge_node` |
-| `rh_recovery_controller` | 60,340 | 67,263 | 10,516 | 0 | +192.4 | +78.2 | `make synth SYNTH_TOP=rh_recovery_controller` |
-| `rh_sort_unit` without its merge nodes, and `rh_qae` | | | | | not run in this release | | `make synth` |
+| `rh_recovery_controller` | 60,704 | 67,809 | 10,516 | 0 | +178.1 | +78.2 | `make synth` |
+| `rh_sort_unit` without its merge nodes, and `rh_qae` | | | | | not reached by the run | | `make synth` |
 
-The scrubbers in the RAM wrappers were merged after every row above was measured, so no figure includes them (their written-word flags add about 18,000 flip-flops across the design), and the page decoder's line buffer was given its scrubber in that merge. Every synthesis, buffering and timing step of the table, partitioner and merge node runs above peaked under 1 GB of memory. The partitioner's synthesis finished in 46 minutes on a shared machine, where it had been stopped in technology mapping after 40 minutes as one flat netlist. Its buffering and timing were stopped after the scatter stage so that other runs could have the machine, so the combine and null stages and the partitioner's own netlist are not timed.
+The rows of the write engine, the RAS unit, the partitioner's stages and the merge node were measured before the scrubbers in the RAM wrappers were merged, so they do not include them, and `make synth` had not reached them again. Every other row includes the scrubbers. Every synthesis, buffering and timing step above peaked under 2 GB of memory. The page decoder's synthesis took 21 minutes and its buffering and timing 27 minutes on the shared machine.
 
 The hash table outside its banks was cut as follows. The bank queues wrote every entry from a four-way lane mux, and now steer lanes to four columns, so each entry loads from one column, and they take each lane's parity from the table instead of each computing it. The retirement buffer's eight subarrays were flip-flop arrays of 3,072 bits, under the threshold at which the RAM wrapper uses macros, and are now declared 32 deep so that each maps to five 32x46 register files.
 
@@ -145,8 +145,9 @@ The hash table outside its banks was cut as follows. The bank queues wrote every
 | --- | --- | --- | --- | --- | --- |
 | Previous release, one flat netlist | 502,009 | 61,921 | 0 | -809.6 | `make synth SYNTH_TOP=rh_hash_table` |
 | This release, its own netlist and 16 bank queues, before the last timing changes | 285,207 | 37,721 | 40 | -754.3 | `make synth SYNTH_TOP=rh_hash_table` |
+| This release, with the RAM wrappers' scrubbers and the bank queues written ahead of the take decision | 291,711 | 40,717 | 40 | -1,700.3 (RAS event counters), -210.0 (take decision) | `make synth` |
 
-The page decoder is the largest unit. Its lines wait in one SECDED register-file RAM shared by the four columns, with three prefetch lines per column, its null bitmaps are checked one 64-bit word at a time as the unpacker uses them, and its window shift and lane split are built largest step first. Before these changes it was 431,567 cells before buffering with 50,650 flip-flops and failed by 2,290.9 ps after `repair_design`.
+The page decoder is the largest unit. Its lines wait in one SECDED register-file RAM shared by the four columns, with three prefetch lines per column, its null bitmaps are checked one 64-bit word at a time as the unpacker uses them, and its window shift and lane split are built largest step first. Before these changes it was 431,567 cells before buffering with 50,650 flip-flops and failed by 2,290.9 ps after `repair_design`. In this release each column's unpacked group is registered before the value queue, whose parity tree and bank rotation had shared a cycle with the normalize (-592.6 ps before), which adds 2,100 flip-flops across the four columns. The line crossing of the next group is worked out a cycle ahead and the page description parity error is registered, which took the unpacker's offset fan-out off the emit (-540.4 ps before).
 
 ## Known issues
 
@@ -154,7 +155,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 
 - One mixed random run still fails: in `top.mix_random_3` a write of a job aborted by the soft reset reached memory after the reset. The other reset hangs of the previous release (a ring reset in mid-PARTITION, a soft reset under traffic, the other mixed runs) came from the write engine losing a count when a B response and a dropped line of one job met in one cycle, and those runs now pass.
 - Missed rates: the last merge pass at the top level reaches 2.82 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.69 and 3.60 records per cycle, against 4. FILTER reaches 7.13 rows per cycle at the top level and 7.90 in its own bench at half selection on one key column, against 8, because the records alone then fill the 64-byte write stream on average and at the top the bitmap adds a byte per cycle. At a quarter selected the filter takes 64 bytes per cycle in.
-- 600 MHz is not shown for the whole design. After buffering, the page decoder (-592.6 ps), the hash table outside its banks (-754.3 ps, measured before its last timing changes) and the partitioner's scatter stage (-553.0 ps) still fail, the partitioner's other stages, the sort unit without its merge nodes and the whole design were not timed, no unit was synthesized again with the RAM wrappers' scrubbers, and no layout was run.
+- 600 MHz is not shown for the whole design. After buffering, the hash table outside its banks fails by 1,700.3 ps in its RAS event counters and by 210.0 ps on its take decision, the page decoder by 413.7 ps, the partitioner's scatter stage by 521.2 ps from its inputs to its outputs (it meets timing between flops) and the read engine by 129.2 ps in its drain buffer's scrubber. `make synth` had not reached the partitioner's other stages, the sort unit, the write engine, the RAS unit or `rh_qae` at the release, and no layout was run.
 - The page decoder's null bitmap buffers are not scrubbed, and the front end's FIFO parity errors are logged without failing a job. A write engine status or MSI queue parity error fails the jobs in the engine at that moment rather than the job that owns the entry.
 - A job failed by a poisoned parameter line or by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.descriptor_poison`, `top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
 - The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
