@@ -80,31 +80,31 @@ module rh_hash_table
   // ==========================================================================
   // JOB STATE
   // ==========================================================================
-  state_e                     state_q;
-  ht_op_e                     op_q;
-  join_e                      join_q;
-  logic                       key1_enable_q;
-  logic                       running_q;
-  logic                       flush;
-  logic                       command_take;
-  logic                       build_mode;
-  logic                       probe_mode;
-  logic                       job_active;
-  logic                       job_held;  // from the command to the abort or the next idle
-  logic                       input_closed_q;
-  logic                       overflow_q;
-  logic                       corrected_q;
-  logic                       failed_q;
-  logic                       fail_now;
-  logic                       halt_beat;
-  logic                       drained;
-  logic   [              7:0] code_q;
-  addr_t                      error_address_q;
-  logic   [      CLEAR_W-1:0] clear_row_q;
-  logic   [              3:0] clear_wait_q;
-  logic                       clearing;
-  logic                       cleared_q;  // every word holds a valid codeword
-  logic   [              1:0] settle_q;
+  state_e               state_q;
+  ht_op_e               op_q;
+  join_e                join_q;
+  logic                 key1_enable_q;
+  logic                 running_q;
+  logic                 flush;
+  logic                 command_take;
+  logic                 build_mode;
+  logic                 probe_mode;
+  logic                 job_active;
+  logic                 job_held;  // from the command to the abort or the next idle
+  logic                 input_closed_q;
+  logic                 overflow_q;
+  logic                 corrected_q;
+  logic                 failed_q;
+  logic                 fail_now;
+  logic                 halt_beat;
+  logic                 drained;
+  logic   [        7:0] code_q;
+  addr_t                error_address_q;
+  logic   [CLEAR_W-1:0] clear_row_q;
+  logic   [        3:0] clear_wait_q;
+  logic                 clearing;
+  logic                 cleared_q;  // every word holds a valid codeword
+  logic   [        1:0] settle_q;
 
   assign flush = seq_ht_abort;
   assign ht_seq_cmd_ready = running_q && (state_q == HT_IDLE);
@@ -161,7 +161,6 @@ module rh_hash_table
   op_t  [       LANES-1:0]                    lane_op;
   logic [       LANES-1:0]                    lane_parity;
   logic [LANE_COUNT_W-1:0]                    lane_count;
-  logic [       BANKS-1:0][ LANE_COUNT_W-1:0] bank_need;
   logic [       BANKS-1:0][        LANES-1:0] bank_push;
   logic [       BANKS-1:0][QUEUE_COUNT_W-1:0] queue_free;
   logic                                       banks_fit;
@@ -171,8 +170,7 @@ module rh_hash_table
   logic [       INDEX_W:0]                    retire_used;
   logic                                       dropping;
 
-  assign dropping  = overflow_q;
-  assign halt_beat = in_beat.error || in_beat.poison;
+  assign dropping = overflow_q;
 
   always_comb begin
     lane_count = '0;
@@ -195,22 +193,106 @@ module rh_hash_table
   end
 
   always_comb begin
-    banks_fit = 1'b1;
     for (int bank = 0; bank < BANKS; bank++) begin
-      bank_need[bank] = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         bank_push[bank][lane] = lane_push[lane] && (lane_bank[lane] == BANK_SELECT_W'(bank));
-        bank_need[bank] = bank_need[bank] + LANE_COUNT_W'(bank_push[bank][lane]);
-      end
-      if (QUEUE_COUNT_W'(bank_need[bank]) > queue_free[bank]) begin
-        banks_fit = 1'b0;
       end
     end
   end
 
   assign retire_used = allocate_q - retire_head;
-  assign retire_fit = !probe_mode ||
-      ((retire_used + (INDEX_W + 1)'(lane_count)) <= (INDEX_W + 1)'(RETIRE_DEPTH));
+
+  // ==========================================================================
+  // TAKE DECISION
+  // ==========================================================================
+  // Each input FIFO entry's bank needs and halt flag are worked out as it is
+  // pushed and kept beside the FIFO. Both entries are checked at once and the
+  // head picks one at the end, so the FIFO's wide read mux stays off the take
+  // decision. The head is one-hot so that it is not merged with the FIFO's
+  // own read index.
+  typedef struct packed {
+    logic                               halt;
+    logic [BANKS-1:0][LANE_COUNT_W-1:0] need;
+  } in_control_t;
+
+  in_control_t       push_control;
+  in_control_t [1:0] control_q;
+  logic              control_tail_q;
+  logic        [1:0] control_head_q;
+  logic        [1:0] control_fits;
+  logic              in_push;
+
+  assign in_push = hash_ht_valid && accepting && in_push_ready;
+
+  always_comb begin
+    push_control = '0;
+    push_control.halt = hash_ht_beat.error || hash_ht_beat.poison;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic                     push_null;
+      logic                     push_lane;
+      logic [BANK_SELECT_W-1:0] push_bank;
+      push_null = hash_ht_beat.rows[lane].key0_null
+                  || (key1_enable_q && hash_ht_beat.rows[lane].key1_null);
+      push_lane = hash_ht_beat.lane_valid[lane] && (probe_mode || !push_null);
+      push_bank = hash_ht_beat.rows[lane].hash[HASH_BANK_LSB+:BANK_SELECT_W];
+      for (int bank = 0; bank < BANKS; bank++) begin
+        push_control.need[bank] = push_control.need[bank]
+            + LANE_COUNT_W'(push_lane && (push_bank == BANK_SELECT_W'(bank)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_tail_q <= 1'b0;
+      control_head_q <= 2'b01;
+    end else if (flush) begin
+      control_tail_q <= 1'b0;
+      control_head_q <= 2'b01;
+    end else begin
+      if (in_push) begin
+        control_tail_q <= !control_tail_q;
+      end
+      if (in_take) begin
+        control_head_q <= {control_head_q[0], control_head_q[1]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_push) begin
+      control_q[control_tail_q] <= push_control;
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < 2; entry++) begin
+      control_fits[entry] = 1'b1;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (QUEUE_COUNT_W'(control_q[entry].need[bank]) > queue_free[bank]) begin
+          control_fits[entry] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign banks_fit = |(control_head_q & control_fits);
+  assign halt_beat = (control_head_q[0] && control_q[0].halt)
+                     || (control_head_q[1] && control_q[1].halt);
+
+  // A beat takes at most LANES entries, so room for two beats a cycle ahead
+  // leaves room for this one whatever was taken in between.
+  logic retire_room_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_room_q <= 1'b0;
+    end else begin
+      retire_room_q <= ((retire_used + (INDEX_W + 1)'(2 * LANES)) <= (INDEX_W + 1)'(RETIRE_DEPTH));
+    end
+  end
+
+  assign retire_fit = !probe_mode || retire_room_q;
 
   assign in_take = in_valid && (state_q == HT_RUN) && !failed_q &&
       (halt_beat || dropping || (banks_fit && retire_fit));
@@ -359,18 +441,18 @@ module rh_hash_table
   // ==========================================================================
   // RETIREMENT AND OUTPUT
   // ==========================================================================
-  logic                retire_busy;
-  logic                group_valid;
-  logic                group_ready;
-  retire_group_t       group;
-  table_event_t        retire_event;
+  logic                          retire_busy;
+  logic                          group_valid;
+  logic                          group_ready;
+  retire_group_t                 group;
+  table_event_t                  retire_event;
   ras_event_t    [SUBARRAYS-1:0] retire_scrub_event;
-  logic                retire_parity_error;
-  logic                emit_idle;
-  logic                emit_empty;
-  logic                emit_last_pushed;
-  logic          [2:0] emit_records;
-  logic                emit_parity_error;
+  logic                          retire_parity_error;
+  logic                          emit_idle;
+  logic                          emit_empty;
+  logic                          emit_last_pushed;
+  logic          [          2:0] emit_records;
+  logic                          emit_parity_error;
 
   rh_table_retire #(
       .BANKS       (BANKS),
@@ -469,7 +551,7 @@ module rh_hash_table
   // Only the memory and address of the failing event are reported.
   table_event_t               fail_event;
   // verilator lint_on UNUSEDSIGNAL
-  logic [2*BANKS+2:0]         parity_flags_q;
+  logic         [2*BANKS+2:0] parity_flags_q;
   logic                       parity_error;
   logic                       corrected_now;
 
@@ -612,8 +694,8 @@ module rh_hash_table
           end
           if (clearing && (clear_row_q == CLEAR_W'(CLEAR_ROWS - 1))) begin
             cleared_q <= 1'b1;
-            settle_q <= '0;
-            state_q  <= HT_SETTLE;
+            settle_q  <= '0;
+            state_q   <= HT_SETTLE;
           end
         end
         HT_RUN, HT_FINISH, HT_DRAIN: begin
