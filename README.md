@@ -124,7 +124,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 | `rh_page_decoder` | 317,092 | 360,599 | 38,219 | 74 | -413.7 (value queue counts through the zipper's end and mismatch checks and the column flush to the line buffer RAM's write data) | +76.3 | `make synth SYNTH_TOP=rh_page_decoder` |
 | `rh_hash_unit` | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 | `make synth` |
 | `rh_table_bank`, one of 16 | 118,133 | 132,113 | 13,841 | 42 | +37.6 | +71.5 | `make synth` |
-| `rh_hash_table` without its banks and bank queues | 110,207 | 126,279 | 12,653 | 40 | -1,700.3 (the RAS event counters over 22 sources), -210.0 on the take decision into the bank queues | +73.8 | `make synth` |
+| `rh_hash_table` without its banks and bank queues | 111,004 | 126,973 | 12,755 | 40 | -1,640.1 (the RAS event counters over 22 sources), -118.0 from the retirement buffer's ready into the banks | +73.8 | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_table_bank_queue`, one of 16 | 11,344 | 12,768 | 1,754 | 0 | +334.2 | +103.9 | `make synth` |
 | `rh_filter_unit` | 143,482 | 163,084 | 15,170 | 0 | +312.4 | +79.3 | `make synth` |
 | `rh_write_engine`, with 32 tracked writes per job (not run again with 64) | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
@@ -139,13 +139,13 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 
 The rows of the write engine, the RAS unit, the partitioner's stages and the merge node were measured before the scrubbers in the RAM wrappers were merged, so they do not include them, and `make synth` had not reached them again. Every other row includes the scrubbers. Every synthesis, buffering and timing step above peaked under 2 GB of memory. The page decoder's synthesis took 21 minutes and its buffering and timing 27 minutes on the shared machine.
 
-The hash table outside its banks was cut as follows. The bank queues wrote every entry from a four-way lane mux, and now steer lanes to four columns, so each entry loads from one column, and they take each lane's parity from the table instead of each computing it. The retirement buffer's eight subarrays were flip-flop arrays of 3,072 bits, under the threshold at which the RAM wrapper uses macros, and are now declared 32 deep so that each maps to five 32x46 register files.
+The hash table outside its banks was cut as follows. The bank queues wrote every entry from a four-way lane mux, and now steer lanes to four columns, so each entry loads from one column, and they take each lane's parity from the table instead of each computing it. The retirement buffer's eight subarrays were flip-flop arrays of 3,072 bits, under the threshold at which the RAM wrapper uses macros, and are now declared 32 deep so that each maps to five 32x46 register files. The take decision into the bank queues failed by 210.0 ps in the whole-design run, because the input FIFO's read index fanned out over the whole beat before the bank needs were counted. Each beat's bank needs are now counted as it is pushed and kept beside the FIFO, both entries are checked at once, and the retirement room is kept a cycle ahead for two beats, so the take decision now meets timing.
 
 | Hash table outside its banks | Cells before buffering | Flip-flops | Macros | Worst setup slack (ps) | Make target |
 | --- | --- | --- | --- | --- | --- |
 | Previous release, one flat netlist | 502,009 | 61,921 | 0 | -809.6 | `make synth SYNTH_TOP=rh_hash_table` |
 | This release, its own netlist and 16 bank queues, before the last timing changes | 285,207 | 37,721 | 40 | -754.3 | `make synth SYNTH_TOP=rh_hash_table` |
-| This release, with the RAM wrappers' scrubbers and the bank queues written ahead of the take decision | 291,711 | 40,717 | 40 | -1,700.3 (RAS event counters), -210.0 (take decision) | `make synth` |
+| This release, with the RAM wrappers' scrubbers, the bank queues written ahead of the take decision and the take decision off the input FIFO's read mux | 292,508 | 40,819 | 40 | -1,640.1 (RAS event counters) | `make synth SYNTH_TOP=rh_hash_table` |
 
 The page decoder is the largest unit. Its lines wait in one SECDED register-file RAM shared by the four columns, with three prefetch lines per column, its null bitmaps are checked one 64-bit word at a time as the unpacker uses them, and its window shift and lane split are built largest step first. Before these changes it was 431,567 cells before buffering with 50,650 flip-flops and failed by 2,290.9 ps after `repair_design`. In this release each column's unpacked group is registered before the value queue, whose parity tree and bank rotation had shared a cycle with the normalize (-592.6 ps before), which adds 2,100 flip-flops across the four columns. The line crossing of the next group is worked out a cycle ahead and the page description parity error is registered, which took the unpacker's offset fan-out off the emit (-540.4 ps before).
 
@@ -155,7 +155,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 
 - One mixed random run still fails: in `top.mix_random_3` a write of a job aborted by the soft reset reached memory after the reset. The other reset hangs of the previous release (a ring reset in mid-PARTITION, a soft reset under traffic, the other mixed runs) came from the write engine losing a count when a B response and a dropped line of one job met in one cycle, and those runs now pass.
 - Missed rates: the last merge pass at the top level reaches 2.82 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.69 and 3.60 records per cycle, against 4. FILTER reaches 7.13 rows per cycle at the top level and 7.90 in its own bench at half selection on one key column, against 8, because the records alone then fill the 64-byte write stream on average and at the top the bitmap adds a byte per cycle. At a quarter selected the filter takes 64 bytes per cycle in.
-- 600 MHz is not shown for the whole design. After buffering, the hash table outside its banks fails by 1,700.3 ps in its RAS event counters and by 210.0 ps on its take decision, the page decoder by 413.7 ps, the partitioner's scatter stage by 521.2 ps from its inputs to its outputs (it meets timing between flops) and the read engine by 129.2 ps in its drain buffer's scrubber. `make synth` had not reached the partitioner's other stages, the sort unit, the write engine, the RAS unit or `rh_qae` at the release, and no layout was run.
+- 600 MHz is not shown for the whole design. After buffering, the hash table outside its banks fails by 1,640.1 ps in its RAS event counters and by 118.0 ps from its retirement buffer into the banks, the page decoder by 413.7 ps, the partitioner's scatter stage by 521.2 ps from its inputs to its outputs (it meets timing between flops) and the read engine by 129.2 ps in its drain buffer's scrubber. `make synth` had not reached the partitioner's other stages, the sort unit, the write engine, the RAS unit or `rh_qae` at the release, and no layout was run.
 - The page decoder's null bitmap buffers are not scrubbed, and the front end's FIFO parity errors are logged without failing a job. A write engine status or MSI queue parity error fails the jobs in the engine at that moment rather than the job that owns the entry.
 - A job failed by a poisoned parameter line or by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.descriptor_poison`, `top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
 - The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
