@@ -94,7 +94,19 @@ module rh_partition_scatter
   logic [  LANES-1:0]                   lane_is_last;  // last accepted lane of its partition
   logic                                 room;
 
-  assign record_words = key1_enable ? REACH_W'(3) : REACH_W'(2);
+  // The key 1 enable is set at the job start, long before the first beat, so
+  // a registered copy keeps it off the rank adds.
+  logic                                 key1_enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key1_enable_q <= 1'b0;
+    end else begin
+      key1_enable_q <= key1_enable;
+    end
+  end
+
+  assign record_words = key1_enable_q ? REACH_W'(3) : REACH_W'(2);
   assign room = beat_valid && flush_room && null_room;
 
   assign lane_slot = lane_slot_q;
@@ -137,7 +149,7 @@ module rh_partition_scatter
         logic               touch_beyond;
         logic               slots_free;
         rank_begin[lane][rank] = REACH_W'(lane_slot[lane][WORD_INDEX_W-1:0])
-            + REACH_W'(2 * rank) + (key1_enable ? REACH_W'(rank) : '0);
+            + REACH_W'(2 * rank) + (key1_enable_q ? REACH_W'(rank) : '0);
         rank_end[lane][rank] = rank_begin[lane][rank] + record_words;
         last_word = rank_end[lane][rank] - 1'b1;
 
