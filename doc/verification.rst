@@ -267,7 +267,7 @@ What is not run
 
 * Coverage and formal targets are not built, so no tool measures line, branch or functional coverage. Cover points are reached by named runs that fail when the scenario does not happen.
 * ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
-* ``make synth`` was run for the whole design, finishing each unit before it synthesized the next, but it had not reached the partitioner's stages, the sort unit, the write engine, the RAS unit or ``rh_qae`` at the release. The page decoder, the partitioner's scatter stage and the hash table were changed after that run started, and were run again on their own where time allowed. The write engine, the RAS unit, the partitioner's stages and the merge node keep figures taken before the RAM wrappers' scrubbers.
+* ``make synth`` was run for the whole design, finishing each unit before it synthesized the next, but it had not finished the partitioner's combine and null stages, and had not reached the partitioner's own netlist, the sort unit, the write engine, the RAS unit or ``rh_qae``, at the release. The page decoder, the partitioner's scatter stage and the hash table were changed after that run started, and were run again on their own where time allowed. The write engine, the RAS unit, the partitioner's combine and null stages and the merge node keep figures taken before the RAM wrappers' scrubbers.
 * The top-level testbench binds none of the units' checker modules, so their concurrent assertions run only in their own benches. The recovery controller has no bench of its own, so its checker (``rh_recovery_checker``) ran only in a top-level build made while it was written, and it runs in no committed bench.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
 * The protocol models were written while the RTL was being written, not before it.
@@ -283,7 +283,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
 * The top-level scatter pass measured 3.69 and 3.60 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
 * FILTER measured 7.13 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8. At half selection the 16-byte records alone fill the 64-byte write stream on average, and at the top the bitmap adds a byte per cycle, so that run needs 65 bytes per cycle of the 64-byte write channel. At a quarter selected the filter takes 64.00 bytes per cycle in at the top (``filter_rate_quarter``) and 8.00 rows per cycle in its bench (``filter_unit.rate_quarter``, ``rate_two_keys``). The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
-* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the hash table outside its banks fails by 1,640.1 ps in the RAS event counters of ``rh_ras_collect``, which count 22 sources in one cycle, and by 118.0 ps from the retirement buffer's ready into the banks (``make synth SYNTH_TOP=rh_hash_table``). Its take decision into the bank queues, which failed by 210.0 ps in the whole-design run, now meets timing. The page decoder fails by 413.7 ps (-592.6 ps and then -540.4 ps before this release's two attempts), on a path from the value queue counts through the zipper's end and mismatch checks and the column flush to the line buffer RAM's write data (``make synth SYNTH_TOP=rh_page_decoder``). The partitioner's scatter stage meets timing between flops (+99.1 ps, -177.5 ps before), since each lane keeps its partition's state from the beat load, but fails by 521.2 ps from its inputs to its outputs and by 481.9 ps from its inputs, through the partition compares and the rank adds (``make synth SYNTH_TOP=rh_partition_scatter``). The read engine fails by 129.2 ps in its drain buffer's RAM wrapper, from the read data through the scrubber's SECDED correction to its write-back register (``make synth``). The partitioner's combine and null stages and its own netlist, the sort unit, the write engine and ``rh_qae`` were not timed in this release. The registers (+737.3 ps), interrupt controller (+333.6 ps), front end (+0.2 ps), sequencer (+189.8 ps), recovery controller (+178.1 ps), hash unit (+31.8 ps), table bank (+37.6 ps), bank queue (+334.2 ps) and filter unit (+312.4 ps) meet it with the scrubbers in (``make synth``).
+* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the hash table outside its banks fails by 1,640.1 ps in the RAS event counters of ``rh_ras_collect``, which count 22 sources in one cycle, and by 118.0 ps from the retirement buffer's ready into the banks (``make synth SYNTH_TOP=rh_hash_table``). Its take decision into the bank queues, which failed by 210.0 ps in the whole-design run, now meets timing. The page decoder fails by 413.7 ps (-592.6 ps and then -540.4 ps before this release's two attempts), on a path from the value queue counts through the zipper's end and mismatch checks and the column flush to the line buffer RAM's write data (``make synth SYNTH_TOP=rh_page_decoder``). The partitioner's scatter stage now meets timing (+5.1 ps, +88.2 ps between flops, after -553.0 ps and -177.5 ps before, ``make synth SYNTH_TOP=rh_partition_scatter``). The read engine fails by 129.2 ps in its drain buffer's RAM wrapper, from the read data through the scrubber's SECDED correction to its write-back register (``make synth``). The partitioner's combine and null stages and its own netlist, the sort unit, the write engine and ``rh_qae`` were not timed in this release. The registers (+737.3 ps), interrupt controller (+333.6 ps), front end (+0.2 ps), sequencer (+189.8 ps), recovery controller (+178.1 ps), hash unit (+31.8 ps), table bank (+37.6 ps), bank queue (+334.2 ps) and filter unit (+312.4 ps) meet it with the scrubbers in (``make synth``).
 * The page decoder is 317,092 cells before buffering (431,567 before the cuts), with 38,219 flip-flops (50,650) and 74 macros (63), with the scrubbers and the value queue's input register in (``make synth SYNTH_TOP=rh_page_decoder``). The line FIFOs are now one SECDED register-file RAM shared by the four columns with three prefetch lines per column, the bitmap buffers decode only the word the unpacker uses and hold no copy in the unpacker, and the window shift and the lane split are built largest step first. The unpackers' shifters remain the largest part of the logic. Sharing them between columns would lower the rate of narrow multi-column jobs, and a register between the normalize and the value queue would need a deeper queue to keep 8 rows per cycle.
 * The page decoder's null bitmap buffers hold codewords that only their reader decodes, so the RAM wrapper cannot scrub them, and they are not scrubbed. The other SECDED memories scrub in their RAM wrappers, whose written-word flags add about 18,000 flip-flops across the design.
 * The front end's FIFOs report parity errors to the RAS unit but fail no job, because a corrupted entry no longer names its ring or job. A write engine status or MSI queue parity error fails the jobs with writes in the engine at that moment rather than the job that owns the entry, and a corrected error of its line buffer is not counted. No bench shows the saved BUILD list's event.

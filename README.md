@@ -112,7 +112,7 @@ Every figure below was measured in this release by the make target named beside 
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
 | Same, a quarter selected, one and two key columns | 8 | 8.00, 8.00 | `make test` (filter_unit.rate_quarter, rate_two_keys) |
 
-Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized once on its own, and the units below it stay cells, so the hierarchy is kept at unit boundaries. The table's bank queues, the partitioner's scatter, combine and null stages and the sort unit's merge node are units of their own, which keeps every abc run to a few hundred thousand cells. Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is repaired and timed with the timing models of its buffered units, so its figures include the paths between them. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit without the units below it. `make synth` with no top runs every unit bottom up, finishing each unit before the next one is synthesized, and then times `rh_qae` in the same way. That run was started for this release but had not reached the partitioner's stages, the sort unit, the write engine, the RAS unit or `rh_qae` at the release, so the whole design is not timed. The rows with `make synth` as their target come from that run, and the units changed after it started were run again on their own.
+Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized once on its own, and the units below it stay cells, so the hierarchy is kept at unit boundaries. The table's bank queues, the partitioner's scatter, combine and null stages and the sort unit's merge node are units of their own, which keeps every abc run to a few hundred thousand cells. Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is repaired and timed with the timing models of its buffered units, so its figures include the paths between them. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit without the units below it. `make synth` with no top runs every unit bottom up, finishing each unit before the next one is synthesized, and then times `rh_qae` in the same way. That run was started for this release but had not finished the partitioner's combine and null stages, and had not reached the partitioner's own netlist, the sort unit, the write engine, the RAS unit or `rh_qae`, at the release, so the whole design is not timed. The rows with `make synth` as their target come from that run, and the units changed after it started were run again on their own.
 
 | Unit | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -129,7 +129,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 | `rh_filter_unit` | 143,482 | 163,084 | 15,170 | 0 | +312.4 | +79.3 | `make synth` |
 | `rh_write_engine`, with 32 tracked writes per job (not run again with 64) | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
 | `rh_ras`, at the top's parameters | 2,360 | 2,525 | 582 | 0 | +663.5 | +82.8 | `make synth SYNTH_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
-| `rh_partition_scatter` | 28,695 | 31,597 | 2,349 | 0 | -521.2 from inputs to outputs (partition compares through lane placement to the accept and flush outputs), -481.9 from inputs, +99.1 between flops | +79.0 | `make synth SYNTH_TOP=rh_partition_scatter` |
+| `rh_partition_scatter` | 30,180 | 33,340 | 2,357 | 0 | +5.1 (+88.2 between flops) | +76.9 | `make synth SYNTH_TOP=rh_partition_scatter` |
 | `rh_partition_combine` | 240,685 | not finished | 33,279 | 196 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
 | `rh_partition_nulls` | 117,157 | not finished | 10,788 | 0 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
 | `rh_partitioner` without the three above | 59,052 | not finished | 11,006 | 4 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
@@ -137,7 +137,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 | `rh_recovery_controller` | 60,704 | 67,809 | 10,516 | 0 | +178.1 | +78.2 | `make synth` |
 | `rh_sort_unit` without its merge nodes, and `rh_qae` | | | | | not reached by the run | | `make synth` |
 
-The rows of the write engine, the RAS unit, the partitioner's stages and the merge node were measured before the scrubbers in the RAM wrappers were merged, so they do not include them, and `make synth` had not reached them again. Every other row includes the scrubbers. Every synthesis, buffering and timing step above peaked under 2 GB of memory. The page decoder's synthesis took 21 minutes and its buffering and timing 27 minutes on the shared machine.
+The rows of the write engine, the RAS unit, the partitioner's combine and null stages and own netlist, and the merge node were measured before the scrubbers in the RAM wrappers were merged, so they do not include them, and `make synth` had not reached them again. Every other row includes the scrubbers. Every synthesis, buffering and timing step above peaked under 2 GB of memory. The page decoder's synthesis took 21 minutes and its buffering and timing 27 minutes on the shared machine.
 
 The hash table outside its banks was cut as follows. The bank queues wrote every entry from a four-way lane mux, and now steer lanes to four columns, so each entry loads from one column, and they take each lane's parity from the table instead of each computing it. The retirement buffer's eight subarrays were flip-flop arrays of 3,072 bits, under the threshold at which the RAM wrapper uses macros, and are now declared 32 deep so that each maps to five 32x46 register files. The take decision into the bank queues failed by 210.0 ps in the whole-design run, because the input FIFO's read index fanned out over the whole beat before the bank needs were counted. Each beat's bank needs are now counted as it is pushed and kept beside the FIFO, both entries are checked at once, and the retirement room is kept a cycle ahead for two beats, so the take decision now meets timing.
 
@@ -147,6 +147,8 @@ The hash table outside its banks was cut as follows. The bank queues wrote every
 | This release, its own netlist and 16 bank queues, before the last timing changes | 285,207 | 37,721 | 40 | -754.3 | `make synth SYNTH_TOP=rh_hash_table` |
 | This release, with the RAM wrappers' scrubbers, the bank queues written ahead of the take decision and the take decision off the input FIFO's read mux | 292,508 | 40,819 | 40 | -1,640.1 (RAS event counters) | `make synth SYNTH_TOP=rh_hash_table` |
 
+The partitioner's scatter stage read each lane's partition state through a mux over all 256 partitions in the same cycle as the lane placement and the state update, and failed by 553.0 ps from its inputs and by 177.5 ps between flops. Each lane now reads its partition's state as its beat loads and then follows every change to that partition, each lane is worked out for every rank it can take so that only the rank picks late, the beat's shared partitions are noted as it loads, and the key 1 enable is registered. The stage now meets timing and is 491 cells smaller before buffering (30,671 before), with 44 more flip-flops.
+
 The page decoder is the largest unit. Its lines wait in one SECDED register-file RAM shared by the four columns, with three prefetch lines per column, its null bitmaps are checked one 64-bit word at a time as the unpacker uses them, and its window shift and lane split are built largest step first. Before these changes it was 431,567 cells before buffering with 50,650 flip-flops and failed by 2,290.9 ps after `repair_design`. In this release each column's unpacked group is registered before the value queue, whose parity tree and bank rotation had shared a cycle with the normalize (-592.6 ps before), which adds 2,100 flip-flops across the four columns. The line crossing of the next group is worked out a cycle ahead and the page description parity error is registered, which took the unpacker's offset fan-out off the emit (-540.4 ps before).
 
 ## Known issues
@@ -155,7 +157,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 
 - One mixed random run still fails: in `top.mix_random_3` a write of a job aborted by the soft reset reached memory after the reset. The other reset hangs of the previous release (a ring reset in mid-PARTITION, a soft reset under traffic, the other mixed runs) came from the write engine losing a count when a B response and a dropped line of one job met in one cycle, and those runs now pass.
 - Missed rates: the last merge pass at the top level reaches 2.82 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.69 and 3.60 records per cycle, against 4. FILTER reaches 7.13 rows per cycle at the top level and 7.90 in its own bench at half selection on one key column, against 8, because the records alone then fill the 64-byte write stream on average and at the top the bitmap adds a byte per cycle. At a quarter selected the filter takes 64 bytes per cycle in.
-- 600 MHz is not shown for the whole design. After buffering, the hash table outside its banks fails by 1,640.1 ps in its RAS event counters and by 118.0 ps from its retirement buffer into the banks, the page decoder by 413.7 ps, the partitioner's scatter stage by 521.2 ps from its inputs to its outputs (it meets timing between flops) and the read engine by 129.2 ps in its drain buffer's scrubber. `make synth` had not reached the partitioner's other stages, the sort unit, the write engine, the RAS unit or `rh_qae` at the release, and no layout was run.
+- 600 MHz is not shown for the whole design. After buffering, the hash table outside its banks fails by 1,640.1 ps in its RAS event counters and by 118.0 ps from its retirement buffer into the banks, the page decoder by 413.7 ps, and the read engine by 129.2 ps in its drain buffer's scrubber. `make synth` had not finished the partitioner's combine and null stages or reached its own netlist, the sort unit, the write engine, the RAS unit or `rh_qae` at the release, and no layout was run.
 - The page decoder's null bitmap buffers are not scrubbed, and the front end's FIFO parity errors are logged without failing a job. A write engine status or MSI queue parity error fails the jobs in the engine at that moment rather than the job that owns the entry.
 - A job failed by a poisoned parameter line or by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.descriptor_poison`, `top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
 - The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
