@@ -267,7 +267,7 @@ What is not run
 
 * Coverage and formal targets are not built, so no tool measures line, branch or functional coverage. Cover points are reached by named runs that fail when the scenario does not happen.
 * ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
-* ``make synth`` was run for the whole design, finishing each unit before it synthesized the next, but it had not finished the partitioner's combine and null stages, and had not reached the partitioner's own netlist, the sort unit, the write engine, the RAS unit or ``rh_qae``, at the release. The page decoder, the partitioner's scatter stage and the hash table were changed after that run started, and were run again on their own where time allowed. The write engine, the RAS unit, the partitioner's combine and null stages and the merge node keep figures taken before the RAM wrappers' scrubbers.
+* ``make synth`` was run for the whole design, finishing each unit before it synthesized the next, but it had not finished the partitioner's combine and null stages, and had not reached the partitioner's own netlist, the sort unit, the write engine, the RAS unit or ``rh_qae``, at the release. The page decoder, the partitioner's scatter stage and the hash table were changed after that run started, and were run again on their own where time allowed. The write engine, the RAS unit, the partitioner's null stage and the merge node keep figures taken before the RAM wrappers' scrubbers, and the partitioner's combine stage and own netlist were synthesized again but not buffered or timed.
 * The top-level testbench binds none of the units' checker modules, so their concurrent assertions run only in their own benches. The recovery controller has no bench of its own, so its checker (``rh_recovery_checker``) ran only in a top-level build made while it was written, and it runs in no committed bench.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
 * The protocol models were written while the RTL was being written, not before it.
