@@ -19,6 +19,10 @@ module rh_partition_scatter
     input logic [LANES-1:0] lane_valid,
     input part_t [LANES-1:0] lane_partition,
     input logic [LANES-1:0][PARTITIONS-1:0] lane_select,
+    // The beat that takes its place next cycle
+    input logic load,
+    input part_t [LANES-1:0] load_partition,
+    input logic [LANES-1:0][PARTITIONS-1:0] load_select,
     input logic [LANES-1:0][RECORD_WORDS-1:0][WORD_W-1:0] lane_words,
     output logic [LANES-1:0] lane_accept,
     output logic [LANES-1:0][RANK_W-1:0] lane_rank,
@@ -52,74 +56,141 @@ module rh_partition_scatter
   logic [PARTITIONS-1:0][             1:0] pending_q;  // half waiting for its flush read
 
   // ==========================================================================
-  // LANE PLACEMENT
+  // LANE STATE
   // ==========================================================================
-  logic [   REACH_W-1:0]                   record_words;
-  logic [     LANES-1:0][      SLOT_W-1:0] lane_slot;
-  logic [     LANES-1:0][WORD_INDEX_W-1:0] lane_line_first;
-  logic [     LANES-1:0][             1:0] lane_pending;
-  logic [     LANES-1:0][     REACH_W-1:0] lane_begin;  // from the open line's word 0
-  logic [     LANES-1:0][     REACH_W-1:0] lane_end;
-  logic [     LANES-1:0]                   lane_fits;
-  logic [     LANES-1:0]                   lane_is_last;  // last accepted lane of its partition
-  logic                                    room;
-
-  assign record_words = key1_enable ? REACH_W'(3) : REACH_W'(2);
-  assign room = beat_valid && flush_room && null_room;
+  // Each lane reads its partition's state as its beat is loaded and then
+  // follows every change to that partition, so the read mux over all
+  // partitions stays out of the placement loop.
+  logic [     LANES-1:0][      SLOT_W-1:0] lane_slot_q;
+  logic [     LANES-1:0][WORD_INDEX_W-1:0] lane_line_first_q;
+  logic [     LANES-1:0][             1:0] lane_pending_q;
+  logic [     LANES-1:0][      SLOT_W-1:0] load_slot;
+  logic [     LANES-1:0][WORD_INDEX_W-1:0] load_line_first;
+  logic [     LANES-1:0][             1:0] load_pending;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_slot[lane] = '0;
-      lane_line_first[lane] = '0;
-      lane_pending[lane] = '0;
+      load_slot[lane] = '0;
+      load_line_first[lane] = '0;
+      load_pending[lane] = '0;
       for (int part = 0; part < PARTITIONS; part++) begin
-        lane_slot[lane] |= lane_select[lane][part] ? slot_q[part] : '0;
-        lane_line_first[lane] |= lane_select[lane][part] ? line_first_q[part] : '0;
-        lane_pending[lane] |= lane_select[lane][part] ? pending_q[part] : '0;
+        load_slot[lane] |= load_select[lane][part] ? slot_q[part] : '0;
+        load_line_first[lane] |= load_select[lane][part] ? line_first_q[part] : '0;
+        load_pending[lane] |= load_select[lane][part] ? pending_q[part] : '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // LANE PLACEMENT
+  // ==========================================================================
+  logic [REACH_W-1:0]                   record_words;
+  logic [  LANES-1:0][      SLOT_W-1:0] lane_slot;
+  logic [  LANES-1:0][WORD_INDEX_W-1:0] lane_line_first;
+  logic [  LANES-1:0][             1:0] lane_pending;
+  logic [  LANES-1:0][     REACH_W-1:0] lane_begin;  // from the open line's word 0
+  logic [  LANES-1:0][     REACH_W-1:0] lane_end;
+  logic [  LANES-1:0]                   lane_fits;
+  logic [  LANES-1:0]                   lane_is_last;  // last accepted lane of its partition
+  logic                                 room;
+
+  // The key 1 enable is set at the job start, long before the first beat, so
+  // a registered copy keeps it off the rank adds.
+  logic                                 key1_enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key1_enable_q <= 1'b0;
+    end else begin
+      key1_enable_q <= key1_enable;
+    end
+  end
+
+  assign record_words = key1_enable_q ? REACH_W'(3) : REACH_W'(2);
+  assign room = beat_valid && flush_room && null_room;
+
+  assign lane_slot = lane_slot_q;
+  assign lane_line_first = lane_line_first_q;
+  assign lane_pending = lane_pending_q;
+
+  // Lanes of the beat that share a partition, noted as the beat loads
+  logic [LANES-1:0][LANES-1:0] same_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      same_q <= '0;
+    end else if (load) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int other = 0; other < LANES; other++) begin
+          same_q[lane][other] <= load_partition[lane][INDEX_W-1:0]
+                                 == load_partition[other][INDEX_W-1:0];
+        end
+      end
+    end
+  end
+
+  // CANDIDATES
+  // Each lane is worked out for every rank it can take, from its own state,
+  // and the rank picks one late, because it depends on the lanes still valid.
+  logic [LANES-1:0][LANES-1:0][REACH_W-1:0] rank_begin;
+  logic [LANES-1:0][LANES-1:0][REACH_W-1:0] rank_end;
+  logic [LANES-1:0][LANES-1:0]              rank_fits;
+  logic [LANES-1:0][LANES-1:0]              rank_next_waits;
+  logic [LANES-1:0]                         lane_next_waits;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic open_half;
+      open_half = lane_slot[lane][SLOT_W-1];
+      for (int rank = 0; rank < LANES; rank++) begin
+        logic [REACH_W-1:0] last_word;
+        logic               touch_open;
+        logic               touch_next;
+        logic               touch_beyond;
+        logic               slots_free;
+        rank_begin[lane][rank] = REACH_W'(lane_slot[lane][WORD_INDEX_W-1:0])
+            + REACH_W'(2 * rank) + (key1_enable_q ? REACH_W'(rank) : '0);
+        rank_end[lane][rank] = rank_begin[lane][rank] + record_words;
+        last_word = rank_end[lane][rank] - 1'b1;
+
+        // A line two ahead of the open one shares its half, which must be read out first.
+        touch_open = rank_begin[lane][rank] < REACH_W'(LINE_WORDS);
+        touch_next = (last_word >= REACH_W'(LINE_WORDS)) &&
+            (rank_begin[lane][rank] < REACH_W'(2 * LINE_WORDS));
+        touch_beyond = last_word >= REACH_W'(2 * LINE_WORDS);
+
+        slots_free = 1'b1;
+        for (int word = 0; word < RECORD_WORDS; word++) begin
+          logic [SLOT_W-1:0] slot;
+          slot = SLOT_W'(rank_begin[lane][rank] + REACH_W'(word))
+                 ^ {open_half, {WORD_INDEX_W{1'b0}}};
+          if ((REACH_W'(word) < record_words) &&
+              slot_full[{lane_partition[lane][0], slot}][lane]) begin
+            slots_free = 1'b0;
+          end
+        end
+
+        rank_fits[lane][rank] = !touch_beyond && slots_free &&
+            !(touch_open && lane_pending[lane][open_half]) &&
+            !(touch_next && lane_pending[lane][!open_half]);
+        rank_next_waits[lane][rank] = lane_pending[lane][!open_half] &&
+            (rank_end[lane][rank] + record_words > REACH_W'(LINE_WORDS));
       end
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [ RANK_W-1:0] rank;
-      logic [REACH_W-1:0] last_word;
-      logic               open_half;
-      logic               touch_open;
-      logic               touch_next;
-      logic               touch_beyond;
-      logic               slots_free;
+      logic [RANK_W-1:0] rank;
       rank = '0;
       for (int earlier = 0; earlier < lane; earlier++) begin
-        rank = rank + RANK_W'(lane_valid[earlier] &&
-                              (lane_partition[earlier] == lane_partition[lane]));
+        rank = rank + RANK_W'(lane_valid[earlier] && same_q[lane][earlier]);
       end
       lane_rank[lane] = rank;
-      lane_begin[lane] = REACH_W'(lane_slot[lane][WORD_INDEX_W-1:0]) +
-          (REACH_W'(rank) << 1) + (key1_enable ? REACH_W'(rank) : '0);
-      lane_end[lane] = lane_begin[lane] + record_words;
-      last_word = lane_end[lane] - 1'b1;
-      open_half = lane_slot[lane][SLOT_W-1];
-
-      // A line two ahead of the open one shares its half, which must be read out first.
-      touch_open = lane_begin[lane] < REACH_W'(LINE_WORDS);
-      touch_next = (last_word >= REACH_W'(LINE_WORDS)) &&
-          (lane_begin[lane] < REACH_W'(2 * LINE_WORDS));
-      touch_beyond = last_word >= REACH_W'(2 * LINE_WORDS);
-
-      slots_free = 1'b1;
-      for (int word = 0; word < RECORD_WORDS; word++) begin
-        logic [SLOT_W-1:0] slot;
-        slot = SLOT_W'(lane_begin[lane] + REACH_W'(word)) ^ {open_half, {WORD_INDEX_W{1'b0}}};
-        if ((REACH_W'(word) < record_words) &&
-            slot_full[{lane_partition[lane][0], slot}][lane]) begin
-          slots_free = 1'b0;
-        end
-      end
-
-      lane_fits[lane] = !touch_beyond && slots_free &&
-          !(touch_open && lane_pending[lane][open_half]) &&
-          !(touch_next && lane_pending[lane][!open_half]);
+      lane_begin[lane] = rank_begin[lane][rank];
+      lane_end[lane] = rank_end[lane][rank];
+      lane_fits[lane] = rank_fits[lane][rank];
+      lane_next_waits[lane] = rank_next_waits[lane][rank];
     end
   end
 
@@ -136,12 +207,8 @@ module rh_partition_scatter
     stuck = 1'b0;
     stuck_partition = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      logic open_half;
-      logic next_waits;
-      open_half = lane_slot[lane][SLOT_W-1];
-      next_waits = lane_pending[lane][!open_half] &&
-          (lane_end[lane] + record_words > REACH_W'(LINE_WORDS));
-      if (lane_valid[lane] && (!lane_fits[lane] || next_waits) && !blocked && !stuck) begin
+      if (lane_valid[lane] && (!lane_fits[lane] || lane_next_waits[lane]) && !blocked
+          && !stuck) begin
         stuck = 1'b1;
         stuck_partition = lane_partition[lane];
       end
@@ -170,7 +237,7 @@ module rh_partition_scatter
     for (int lane = 0; lane < LANES; lane++) begin
       lane_is_last[lane] = lane_accept[lane];
       for (int later = lane + 1; later < LANES; later++) begin
-        if (lane_accept[later] && (lane_partition[later] == lane_partition[lane])) begin
+        if (lane_accept[later] && same_q[lane][later]) begin
           lane_is_last[lane] = 1'b0;
         end
       end
@@ -246,6 +313,85 @@ module rh_partition_scatter
     end
   end
 
+  // LANE STATE UPDATE
+  // The same changes as the partition state below, for the partition each
+  // lane holds in the next cycle
+  logic [LANES-1:0][LANES-1:0] load_match;
+  logic [LANES-1:0][LANES-1:0] stay_match;
+  logic [LANES-1:0]            load_released;
+  logic [LANES-1:0]            stay_released;
+  logic [LANES-1:0]            load_init;
+  logic [LANES-1:0]            stay_init;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int other = 0; other < LANES; other++) begin
+        load_match[lane][other] = load_partition[lane][INDEX_W-1:0]
+                                  == lane_partition[other][INDEX_W-1:0];
+        stay_match[lane][other] = same_q[lane][other];
+      end
+      load_released[lane] = release_valid && (release_partition[INDEX_W-1:0]
+                                              == load_partition[lane][INDEX_W-1:0]);
+      stay_released[lane] = release_valid && (release_partition[INDEX_W-1:0]
+                                              == lane_partition[lane][INDEX_W-1:0]);
+      load_init[lane] = init_valid && !init.last
+                        && (init.index[INDEX_W-1:0] == load_partition[lane][INDEX_W-1:0]);
+      stay_init[lane] = init_valid && !init.last
+                        && (init.index[INDEX_W-1:0] == lane_partition[lane][INDEX_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_slot_q       <= '0;
+      lane_line_first_q <= '0;
+      lane_pending_q    <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [      SLOT_W-1:0] slot_next;
+        logic [WORD_INDEX_W-1:0] first_next;
+        logic [             1:0] pending_next;
+        logic [       LANES-1:0] match;
+        logic                    released;
+        logic                    initial_load;
+        if (load) begin
+          slot_next = load_slot[lane];
+          first_next = load_line_first[lane];
+          pending_next = load_pending[lane];
+          match = load_match[lane];
+          released = load_released[lane];
+          initial_load = load_init[lane];
+        end else begin
+          slot_next = lane_slot_q[lane];
+          first_next = lane_line_first_q[lane];
+          pending_next = lane_pending_q[lane];
+          match = stay_match[lane];
+          released = stay_released[lane];
+          initial_load = stay_init[lane];
+        end
+        if (released) begin
+          pending_next[release_half] = 1'b0;
+        end
+        for (int other = 0; other < LANES; other++) begin
+          if (lane_is_last[other] && match[other]) begin
+            slot_next = lane_slot_next[other];
+            first_next = lane_line_first_next[other];
+            pending_next = pending_next | lane_closed[other];
+          end
+        end
+        if (initial_load) begin
+          slot_next = init.data_slot;
+          first_next = init.data_slot[WORD_INDEX_W-1:0];
+          pending_next = '0;
+        end
+        lane_slot_q[lane]       <= slot_next;
+        lane_line_first_q[lane] <= first_next;
+        lane_pending_q[lane]    <= pending_next;
+      end
+    end
+  end
+
+  // PARTITION STATE UPDATE
   // A release never meets a new close of the same half, because that half
   // takes no record until it has been released.
   always_ff @(posedge clk or negedge rst_n) begin
