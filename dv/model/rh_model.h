@@ -276,6 +276,16 @@ void rh_job_expect_error_address(int job, rh_u64 address);  // a forced failure'
 // ECC_ERROR found in memory (INJECT.MEMORY numbering) by unit, at a line, page or log address
 // where: DETAIL and ERROR_ADDRESS as the poison rules give them
 void rh_job_expect_poison(int job, int memory, int unit, rh_u64 where);
+// A parity error in a tagged entry of a write engine or front end queue, charged to the job
+// that the entry names. where is the parameter block's last line for RH_QUEUE_FRONT_READ.
+enum {
+  RH_QUEUE_WRITE_DATA = 0,      // stream burst queue, data line queue, write response tracking
+  RH_QUEUE_WRITE_UNTAGGED = 1,  // W queues and line buffer words, for each job with writes
+  RH_QUEUE_WRITE_STATUS = 2,
+  RH_QUEUE_FRONT_READ = 3,
+  RH_QUEUE_FRONT_STATUS = 4
+};
+void rh_job_expect_queue_poison(int job, int queue, rh_u64 where);
 int rh_job_code(int job);
 int rh_job_flags(int job);
 int rh_job_detail(int job);

@@ -899,12 +899,44 @@ void rh_job_expect_poison(int id, int memory, int unit, rh_u64 where) {
     case 6:
       job->error_address = ((rh_u64)memory << 24) | (where & 0xFFFFFF);
       break;
-    case 5:  // table FIFOs as the table memories, write engine FIFOs undefined
+    case 5:  // table FIFOs as the table memories, write engine FIFOs 0
       if (unit == UNIT_TABLE) job->error_address = ((rh_u64)memory << 24) | (where & 0xFFFFFF);
+      else if (unit == UNIT_WRITE) job->error_address = 0;
       else job->care &= ~FIELD_ERROR_ADDRESS;
+      break;
+    case 9:  // front end queues: a parameter block read names its last line, a status 0
+      job->error_address = where;
       break;
     default:
       job->error_address = 0;
+      break;
+  }
+}
+
+void rh_job_expect_queue_poison(int id, int queue, rh_u64 where) {
+  enum { MEMORY_FIFOS = 5, MEMORY_FRONT_END = 9 };
+  rh_job_t *job = job_get(id);
+  if (!job) return;
+  switch (queue) {
+    case RH_QUEUE_WRITE_DATA:
+    case RH_QUEUE_WRITE_UNTAGGED:
+      rh_job_expect_poison(id, MEMORY_FIFOS, UNIT_WRITE, 0);
+      break;
+    case RH_QUEUE_FRONT_READ:
+      rh_job_expect_poison(id, MEMORY_FRONT_END, UNIT_FRONT_END, where);
+      break;
+    case RH_QUEUE_WRITE_STATUS:
+    case RH_QUEUE_FRONT_STATUS:
+      // The status is rebuilt from the tag alone, so the counts are 0 as well
+      if (queue == RH_QUEUE_WRITE_STATUS) rh_job_expect_poison(id, MEMORY_FIFOS, UNIT_WRITE, 0);
+      else rh_job_expect_poison(id, MEMORY_FRONT_END, UNIT_FRONT_END, 0);
+      job->rows_in = 0;
+      job->rows_out = 0;
+      job->care |= FIELD_FLAGS | FIELD_ROWS_IN | FIELD_ROWS_OUT;
+      job->guessed &= ~(FIELD_FLAGS | FIELD_ROWS_IN | FIELD_ROWS_OUT);
+      break;
+    default:
+      rh_model_error("unknown queue %d for a poisoned job", queue);
       break;
   }
 }

@@ -4,6 +4,13 @@ package rh_model_pkg;
   // Opcode bitmap with SORT and SMJ, as CAPABILITIES[15:8] would show it
   localparam int unsigned RH_OPCODES_ALL = 32'h7E;
 
+  // Tagged queue entries, as rh_model.h numbers them
+  localparam int RH_QUEUE_WRITE_DATA = 0;
+  localparam int RH_QUEUE_WRITE_UNTAGGED = 1;
+  localparam int RH_QUEUE_WRITE_STATUS = 2;
+  localparam int RH_QUEUE_FRONT_READ = 3;
+  localparam int RH_QUEUE_FRONT_STATUS = 4;
+
   // HOST MEMORY
   import "DPI-C" function void rh_mem_reset();
   import "DPI-C" function void rh_mem_read_line(input longint unsigned address,
@@ -186,6 +193,8 @@ package rh_model_pkg;
                                                             input longint unsigned address);
   import "DPI-C" function void rh_job_expect_poison(input int job, input int memory, input int unit,
                                                     input longint unsigned where);
+  import "DPI-C" function void rh_job_expect_queue_poison(input int job, input int queue,
+                                                          input longint unsigned where);
   import "DPI-C" function int rh_job_code(input int job);
   import "DPI-C" function int rh_job_flags(input int job);
   import "DPI-C" function int rh_job_detail(input int job);

@@ -2343,6 +2343,60 @@ static void sort_test(void) {
 // ============================================================================
 // POISON RULES
 // ============================================================================
+// Tagged queue entries of the write engine and the front end, one fresh prediction of the
+// PROBE at descriptor for each case, with the status written by hand.
+static int queue_case(rh_u64 descriptor, int queue, rh_u64 where, int detail, int flags,
+                      rh_u64 rows_in, rh_u64 rows_out, rh_u64 error_address) {
+  int job = rh_job_predict_forced(0, descriptor, 0, RH_CODE_ECC_ERROR);
+  int mismatches;
+  rh_job_expect_queue_poison(job, queue, where);
+  engine_status(descriptor, RH_CODE_ECC_ERROR, flags, rows_in, rows_out, error_address);
+  rh_mem_write_u8(descriptor + 2, detail);
+  mismatches = quiet_check(job);
+  rh_job_free(job);
+  return mismatches;
+}
+
+static void queue_poison_test(rh_u64 descriptor, rh_u64 block) {
+  rh_u64 line = block + 0x40;
+
+  // Write engine status queue: ECC_ERROR, DETAIL 8 and every other field 0
+  EXPECT(queue_case(descriptor, RH_QUEUE_WRITE_STATUS, 0, 8, 0, 0, 0, 0) == 0,
+         "a status queue error writes ECC_ERROR, DETAIL 8 and zeros");
+  EXPECT(queue_case(descriptor, RH_QUEUE_WRITE_STATUS, 0, 8, 0, 300, 0, 0) == 1,
+         "a status queue error with ROWS_IN 300 is caught");
+  EXPECT(queue_case(descriptor, RH_QUEUE_WRITE_STATUS, 0, 8, 0, 0, 12, 0) == 1,
+         "a status queue error with ROWS_OUT 12 is caught");
+  EXPECT(queue_case(descriptor, RH_QUEUE_WRITE_STATUS, 0, 8, 4, 0, 0, 0) == 1,
+         "a status queue error with FLAGS 4 is caught");
+  EXPECT(queue_case(descriptor, RH_QUEUE_WRITE_STATUS, 0, 0, 0, 0, 0, 0) == 1,
+         "a status queue error with DETAIL 0 is caught");
+
+  // Tagged data entries fail the owner with ERROR_ADDRESS 0, the counts stay open
+  EXPECT(queue_case(descriptor, RH_QUEUE_WRITE_DATA, 0, 8, 0, 300, 12, 0) == 0,
+         "a data queue error writes ECC_ERROR, DETAIL 8 and ERROR_ADDRESS 0");
+  EXPECT(queue_case(descriptor, RH_QUEUE_WRITE_DATA, 0, 8, 0, 300, 12, 0x40) == 1,
+         "a data queue error with ERROR_ADDRESS 0x40 is caught");
+  EXPECT(queue_case(descriptor, RH_QUEUE_WRITE_UNTAGGED, 0, 8, 0, 7, 0, 0) == 0,
+         "an untagged W queue error fails the job as a data queue error does");
+
+  // Front end status queue: as the write engine's with DETAIL 0
+  EXPECT(queue_case(descriptor, RH_QUEUE_FRONT_STATUS, 0, 0, 0, 0, 0, 0) == 0,
+         "a front end status queue error writes ECC_ERROR, DETAIL 0 and zeros");
+  EXPECT(queue_case(descriptor, RH_QUEUE_FRONT_STATUS, 0, 8, 0, 0, 0, 0) == 1,
+         "a front end status queue error with DETAIL 8 is caught");
+  EXPECT(queue_case(descriptor, RH_QUEUE_FRONT_STATUS, 0, 0, 0, 0, 5, 0) == 1,
+         "a front end status queue error with ROWS_OUT 5 is caught");
+
+  // Front end read queue on a parameter block read: its last line
+  EXPECT(queue_case(descriptor, RH_QUEUE_FRONT_READ, line, 0, 0, 0, 0, line) == 0,
+         "a parameter read queue error names the block's last line");
+  EXPECT(queue_case(descriptor, RH_QUEUE_FRONT_READ, line, 0, 0, 0, 0, 0) == 1,
+         "a parameter read queue error with ERROR_ADDRESS 0 is caught");
+  EXPECT(queue_case(descriptor, RH_QUEUE_FRONT_READ, line, 0, 0, 0, 0, block) == 1,
+         "a parameter read queue error naming the block's first line is caught");
+}
+
 // A double flip armed before a BUILD of keys 5 and 7 lands on the bucket of key 5, the first
 // insert. Key 5 goes to its left bucket in an empty bank. A PROBE of 6, 7 and 5 then fails
 // at key 5 with MEMORY 1 above the bucket's log address, and the table is invalid.
@@ -2415,8 +2469,11 @@ static void poison_test(void) {
   rh_job_expect_poison(job, 5, 8, page);
   engine_status(rh_ring_desc_address(RING_BASE, 4), RH_CODE_ECC_ERROR, 0, 0, 0, 0x1234);
   rh_mem_write_u8(rh_ring_desc_address(RING_BASE, 4) + 2, 8);
-  EXPECT(rh_job_check(job) == 0, "a write engine FIFO error leaves ERROR_ADDRESS open");
+  EXPECT(quiet_check(job) == 1, "a write engine FIFO error with ERROR_ADDRESS 0x1234 is caught");
+  rh_mem_write_u64(rh_ring_desc_address(RING_BASE, 4) + 24, 0);
+  EXPECT(rh_job_check(job) == 0, "a write engine FIFO error gives ERROR_ADDRESS 0");
   rh_job_free(job);
+  queue_poison_test(rh_ring_desc_address(RING_BASE, 4), param_block(1));
   rh_model_reset();
 }
 
