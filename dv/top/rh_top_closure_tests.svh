@@ -18,9 +18,16 @@
   int              expected_poison_memory[longint unsigned];
   int              expected_poison_unit[longint unsigned];
   longint unsigned expected_poison_where[longint unsigned];
+  int              expected_poison_queue[longint unsigned];
 
   function automatic void closure_prepare(longint unsigned descriptor, int id);
     /*verilator no_inline_task*/
+    if (expected_poison_queue.exists(descriptor)) begin
+      rh_job_expect_queue_poison(id, expected_poison_queue[descriptor],
+                                 expected_poison_where[descriptor]);
+      expected_poison_queue.delete(descriptor);
+      return;
+    end
     if (!expected_poison_memory.exists(descriptor)) return;
     rh_job_expect_poison(id, expected_poison_memory[descriptor], expected_poison_unit[descriptor],
                          expected_poison_where[descriptor]);
@@ -34,6 +41,16 @@
     jobs[descriptor].expect_code = CODE_ECC_ERROR;
     expected_poison_memory[descriptor] = memory;
     expected_poison_unit[descriptor] = unit;
+    expected_poison_where[descriptor] = where;
+  endfunction
+
+  // A parity error in a tagged write engine or front end queue entry that names this job
+  function automatic void expect_queue_poison(longint unsigned descriptor, int queue,
+                                              longint unsigned where);
+    /*verilator no_inline_task*/
+    jobs[descriptor].forced_code = CODE_ECC_ERROR;
+    jobs[descriptor].expect_code = CODE_ECC_ERROR;
+    expected_poison_queue[descriptor] = queue;
     expected_poison_where[descriptor] = where;
   endfunction
 
@@ -548,18 +565,6 @@
   // ==========================================================================
   // CLOSURE: PARITY IN THE WRITE ENGINE STATUS QUEUE AND THE FRONT END QUEUES
   // ==========================================================================
-  // Ones in the status area against the model's prediction of a job checked here
-  function automatic int unsigned status_area_distance(longint unsigned descriptor, int id);
-    /*verilator no_inline_task*/
-    int unsigned distance = 0;
-    distance += $countones(rh_desc_status_word(descriptor) ^ rh_job_status_word(id));
-    distance += $countones(rh_mem_read_u32(descriptor + 4));
-    distance += $countones(rh_mem_read_u64(descriptor + 8) ^ rh_job_rows_in(id));
-    distance += $countones(rh_mem_read_u64(descriptor + 16) ^ rh_job_rows_out(id));
-    distance += $countones(rh_mem_read_u64(descriptor + 24) ^ rh_job_error_address(id));
-    return distance;
-  endfunction
-
   task automatic wait_status_done(longint unsigned descriptor, longint unsigned limit);
     /*verilator no_inline_task*/
     longint unsigned start = cycle;
@@ -567,13 +572,28 @@
     if (!status_done(descriptor)) error($sformatf("no status written at %h", descriptor));
   endtask
 
-  // A parity flip on the status entry of a job that fails with DESC_ERROR and has no data
-  // writes, armed while the engine is idle. No job has writes in the engine when the entry
-  // is written, so no job fails, and the status is written as the entry holds it.
+  // Ring flags, the written-back ERROR flag checked alone
+  task automatic expect_ring_error_flag(int unsigned ring, bit expected);
+    /*verilator no_inline_task*/
+    logic [31:0] flags;
+    axil_read(ring_reg(ring, RING_IRQ_STATUS), flags);
+    if (flags[IRQ_ERROR] != expected) begin
+      error($sformatf("ring %0d ERROR flag %0d, expected %0d", ring, flags[IRQ_ERROR], expected));
+    end
+  endtask
+
+  // A parity flip on the write engine status entry of a ring 0 job that fails with DESC_ERROR.
+  // Both write channels are held first, so that a ring 1 SORT has its output lines in the
+  // engine and no datapath FIFO is written when the flip is armed. The status entry is then
+  // the next write to MEMORY 5. Only the ring 0 job fails, with the status that the tag
+  // alone gives, and the SORT completes as the model predicts.
   task automatic test_parity_write_status();
     /*verilator no_inline_task*/
     longint unsigned descriptor;
-    int id;
+    longint unsigned held;
+    int unsigned aw_percent = u_mem.awready_percent;
+    int unsigned w_percent = u_mem.wready_percent;
+    int unsigned presented = 0;
     engine_enable();
     for (int r = 0; r < 4; r++) setup_ring(r, 8);
     ras_clear();
@@ -582,24 +602,37 @@
     closure_complete(pending_jobs());
     wait_cycles(500);
 
+    axil_write(ring_reg(0, RING_IRQ_STATUS), 32'h3);
+    axil_write(ring_reg(1, RING_IRQ_STATUS), 32'h3);
+
+    // Ring 1 output held in the write engine
+    u_mem.awready_percent = 0;
+    u_mem.wready_percent = 0;
+    held = mix_sort(1, 1'b0, 300);
+    doorbell(1);
+    for (int c = 0; c < 6000; c++) begin
+      @(posedge clk);
+      if (m_axi_awvalid || m_axi_wvalid) presented++;
+    end
+    if (presented == 0) error("the ring 1 SORT presented no write while both channels were held");
+
+    // Flip on the status entry of ring 0
     axil_write(REG_INJECT, {24'd0, 4'(MEM_DATAPATH_FIFOS), 4'b0001});
     axil_expect(REG_INJECT, {24'd0, 4'(MEM_DATAPATH_FIFOS), 4'b0001});
     descriptor = post_job(0, 0, JOIN_INNER, new_param(1), 0, 0, 1'b0, 1'b0, 1'b0,
                           CODE_DESC_ERROR);
-    jobs[descriptor].revoked = 1'b1;
+    expect_queue_poison(descriptor, RH_QUEUE_WRITE_STATUS, 0);
     doorbell(0);
-    wait_status_done(descriptor, 100_000);
-    wait_cycles(200);
-    skip_completions();
+    wait_cycles(2000);
+    if (status_done(held)) error("the ring 1 SORT completed while its writes were held");
+    u_mem.awready_percent = aw_percent;
+    u_mem.wready_percent = w_percent;
+    closure_complete(pending_jobs());
     axil_expect(REG_INJECT, {24'd0, 4'(MEM_DATAPATH_FIFOS), 4'd0});
     expect_ras_log(KIND_PARITY, MEM_DATAPATH_FIFOS, UNIT_WRITE_ENGINE, 1'b0, -1);
     axil_expect(REG_RAS_UNCORRECTED, 1);
-    id = rh_job_predict(0, descriptor, 0);
-    if (status_area_distance(descriptor, id) > 2) begin
-      error($sformatf("status %h at %h is more than two bits from the model's %h",
-                      rh_desc_status_word(descriptor), descriptor, rh_job_status_word(id)));
-    end
-    rh_job_free(id);
+    expect_ring_error_flag(0, 1'b1);
+    expect_ring_error_flag(1, (rh_desc_status_word(held) & 32'hFF) != CODE_SUCCESS);
 
     // The ring and the others go on
     void'(post_job(0, OP_SORT, JOIN_INNER, new_param(2), 0, 0, 1'b0, 1'b0, 1'b0, CODE_OVERFLOW));
@@ -610,36 +643,37 @@
     check_jobs_done();
   endtask
 
-  // A parity flip on the front end's stream 0 queues is logged and counted and fails no job.
-  // The flipped job is not held to the model, because its line is used as it stands.
+  // A parity flip on the front end status entry of a ring 0 SORT, armed once its descriptor
+  // and parameter block are read and while no other ring has a job, so that the entry is the
+  // next write to MEMORY 9. The SORT fails with the status that the tag alone gives, and
+  // every ring then runs its jobs against the model.
   task automatic test_parity_front_end();
     /*verilator no_inline_task*/
     longint unsigned descriptor;
-    logic [31:0] status;
+    bit seen;
     engine_enable();
     for (int r = 0; r < 4; r++) setup_ring(r, 8);
     ras_clear();
-    wait_cycles(2 * u_mem.read_latency);
+    other_ring_jobs();
+    other_ring_doorbells();
+    closure_complete(pending_jobs());
+    wait_cycles(500);
 
+    axil_write(ring_reg(0, RING_IRQ_STATUS), 32'h3);
+    descriptor = mix_sort(0, 1'b0, 6000);
+    doorbell(0);
+    wait_burst(1'b0, jobs[descriptor].param, jobs[descriptor].param + 512, 50_000, seen);
+    if (!seen) error($sformatf("no parameter block read of the SORT at %h", descriptor));
+    wait_cycles(4 * u_mem.read_latency + 200);
+    if (status_done(descriptor)) error("the SORT completed before the flip was armed");
     axil_write(REG_INJECT, {24'd0, 4'(MEM_FRONT_END_QUEUES), 4'b0001});
     axil_expect(REG_INJECT, {24'd0, 4'(MEM_FRONT_END_QUEUES), 4'b0001});
-    descriptor = post_job(0, OP_SORT, JOIN_INNER, new_param(3), 0, 0, 1'b0, 1'b0, 1'b0);
-    jobs[descriptor].revoked = 1'b1;
-    doorbell(0);
-    wait_status_done(descriptor, 50_000);
-    if (!status_done(descriptor)) doorbell(0);
-    wait_status_done(descriptor, 50_000);
-    wait_cycles(200);
-    skip_completions();
+    expect_queue_poison(descriptor, RH_QUEUE_FRONT_STATUS, 0);
+    closure_complete(pending_jobs());
     axil_expect(REG_INJECT, {24'd0, 4'(MEM_FRONT_END_QUEUES), 4'd0});
-    expect_ras_log(KIND_PARITY, MEM_FRONT_END_QUEUES, UNIT_FRONT_END, 1'b0, -1);
-    axil_read(REG_RAS_LOG_ADDRESS, status);
-    if (status > 1) error($sformatf("RAS_LOG_ADDRESS %h names no stream 0 queue", status));
+    expect_ras_log(KIND_PARITY, MEM_FRONT_END_QUEUES, UNIT_FRONT_END, 1'b0, 1);
     axil_expect(REG_RAS_UNCORRECTED, 1);
-    status = rh_desc_status_word(descriptor);
-    if (status[7:0] == CODE_ECC_ERROR) error("a front end queue parity error failed a job");
-    axil_read(ring_reg(0, RING_STATUS), status);
-    if (status[RING_STOPPED]) error("ring 0 stopped after a front end queue parity error");
+    expect_ring_error_flag(0, 1'b1);
 
     // Every ring runs its jobs against the model
     void'(mix_sort(0, 1'b0, 300));
