@@ -29,7 +29,8 @@ module rh_top_monitor #(
     input logic [     ID_W-1:0] rid,
     input logic [        511:0] rdata,
     input logic [          1:0] rresp,
-    input logic [NUM_RINGS-1:0] irq_ring
+    input logic [NUM_RINGS-1:0] irq_ring,
+    input logic                 soft_reset_answer  // the CONTROL write that sets SOFT_RESET is answered
 );
 
   localparam int unsigned NUM_IDS = 1 << ID_W;
@@ -66,6 +67,7 @@ module rh_top_monitor #(
     write_kind_e     kind;
     int unsigned     ring;
     bit              w_done;
+    bit              late;    // a status or MSI line issued after a soft reset answer
   } write_t;
 
   typedef struct {
@@ -105,11 +107,17 @@ module rh_top_monitor #(
   int unsigned     status_count[NUM_RINGS] = '{default: 0};
   int unsigned     data_write_bursts = 0;
   bit              enabled = 1'b1;
+  bit              quiet = 1'b0;  // failures counted but not printed, for the monitor's own check
+
+  // Soft reset window, from the cycle after the answer to the next posting
+  bit              soft_window = 1'b0;
+  bit              soft_aw_held = 1'b0;  // write address presented in the answer cycle
+  bit              soft_w_held = 1'b0;   // W beat presented in the answer cycle
 
   // TESTBENCH FUNCTIONS
   function automatic void fail(string text);
     failures++;
-    $display("TEST FAILED: monitor at cycle %0d: %s", cycle, text);
+    if (!quiet) $display("TEST FAILED: monitor at cycle %0d: %s", cycle, text);
   endfunction
 
   function automatic void post(longint unsigned address, int unsigned ring);
@@ -117,6 +125,7 @@ module rh_top_monitor #(
     if (descriptors.exists(address)) entry = descriptors[address];
     else entry.postings = 0;
     entry.ring = ring;
+    soft_window = 1'b0;
     entry.posted = 1'b1;
     entry.read_owned = 1'b0;
     entry.status_issued = 1'b0;
@@ -170,6 +179,9 @@ module rh_top_monitor #(
     for (int i = 0; i < NUM_IDS; i++) reads[i].delete();
     writes.delete();
     clear_causes();
+    soft_window = 1'b0;
+    soft_aw_held = 1'b0;
+    soft_w_held = 1'b0;
   endfunction
 
   function automatic int unsigned outstanding_status(int unsigned ring);
@@ -248,13 +260,29 @@ module rh_top_monitor #(
         automatic write_t item;
         automatic longint unsigned address = longint'(awaddr);
         automatic int ring_of_msi = msi_ring(address);
+        automatic bit held = soft_window && soft_aw_held;
         item.id = awid;
         item.address = address;
         item.beats = int'(awlen) + 1;
         item.beat = 0;
         item.w_done = 1'b0;
         item.ring = 0;
-        if (awlen == 0 && descriptors.exists(address)) begin
+        item.late = 1'b0;
+        if (held) soft_aw_held = 1'b0;
+
+        // After a soft reset answer only a held address or a status or MSI line is accepted,
+        // and the line's beats are checked for strobes below. The descriptor was revoked at the
+        // answer, so such a line counts as no completion.
+        if (soft_window && awlen == 0 && (descriptors.exists(address) || ring_of_msi >= 0)) begin
+          item.kind = descriptors.exists(address) ? WRITE_STATUS : WRITE_MSI;
+          item.ring = descriptors.exists(address) ? descriptors[address].ring : ring_of_msi;
+          item.late = 1'b1;
+        end else if (soft_window) begin
+          item.kind = WRITE_DATA;
+          data_write_bursts++;
+          if (!held) fail($sformatf("data write address %h accepted after the soft reset answer",
+                                    address));
+        end else if (awlen == 0 && descriptors.exists(address)) begin
           automatic descriptor_t entry = descriptors[address];
           item.kind = WRITE_STATUS;
           item.ring = entry.ring;
@@ -306,6 +334,15 @@ module rh_top_monitor #(
         end
         if (index < 0) begin
           fail("W beat before its write address");
+        end else if (soft_window) begin
+          // Only a beat presented in the answer cycle may still carry bytes
+          if (soft_w_held) soft_w_held = 1'b0;
+          else if (wstrb != '0) begin
+            fail($sformatf("W beat to %h with strobes %h after the soft reset answer",
+                           writes[index].address + 64 * writes[index].beat, wstrb));
+          end
+          writes[index].beat++;
+          if (writes[index].beat == writes[index].beats) writes[index].w_done = 1'b1;
         end else begin
           automatic write_t item = writes[index];
           automatic longint unsigned line = item.address + 64 * item.beat;
@@ -353,7 +390,7 @@ module rh_top_monitor #(
         end else begin
           automatic write_t item = writes[index];
           writes.delete(index);
-          if (item.kind == WRITE_STATUS) begin
+          if (!item.late && item.kind == WRITE_STATUS) begin
             automatic completion_t done;
             descriptors[item.address].status_done = 1'b1;
             done.address = item.address;
@@ -364,7 +401,7 @@ module rh_top_monitor #(
             completions.push_back(done);
             msi_causes[item.ring]++;
             status_count[item.ring]++;
-          end else if (item.kind == WRITE_MSI) begin
+          end else if (!item.late && item.kind == WRITE_MSI) begin
             automatic msi_event_t msi;
             msi.ring = item.ring;
             msi.resp = bresp;
@@ -374,6 +411,13 @@ module rh_top_monitor #(
             if (bresp != 2'd0) msi_causes[item.ring]++;
           end
         end
+      end
+
+      // Soft reset answer
+      if (soft_reset_answer) begin
+        soft_window = 1'b1;
+        soft_aw_held = awvalid && !awready;
+        soft_w_held = wvalid && !wready;
       end
     end
   end

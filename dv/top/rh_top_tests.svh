@@ -1104,6 +1104,109 @@
     end while (status[STATUS_SOFT_RESET_BUSY]);
   endtask
 
+  // One cycle of the check monitor's write channels, then its failure count against expected
+  task automatic check_monitor_cycle(int unsigned expected, string step);
+    /*verilator no_inline_task*/
+    @(posedge clk);
+    check_awvalid <= 1'b0;
+    check_awready <= 1'b0;
+    check_wvalid <= 1'b0;
+    check_wready <= 1'b0;
+    check_bvalid <= 1'b0;
+    check_answer <= 1'b0;
+    #1;
+    if (u_monitor_check.failures != expected) begin
+      error($sformatf("monitor check, %s: %0d failures, expected %0d", step,
+                      u_monitor_check.failures, expected));
+    end
+  endtask
+
+  // The soft reset write rules of the monitor on driven beats. What was presented in the answer
+  // cycle and strobe-free beats pass, and a new data address or a beat with a strobe fails.
+  task automatic test_monitor_soft_reset();
+    /*verilator no_inline_task*/
+    u_monitor_check.quiet = 1'b1;
+    u_monitor_check.add_region(64'h9000, 64'h10000, 4096);
+    u_monitor_check.post(64'h9000, 0);
+    @(posedge clk);
+
+    // Data address accepted before the answer
+    check_awvalid <= 1'b1;
+    check_awready <= 1'b1;
+    check_awid <= 3'd1;
+    check_awaddr <= 48'h10040;
+    check_awlen <= 8'd0;
+    check_monitor_cycle(0, "data address before the answer");
+
+    // Answer cycle: its W beat and a second address are presented and not taken
+    check_answer <= 1'b1;
+    check_awvalid <= 1'b1;
+    check_awid <= 3'd2;
+    check_awaddr <= 48'h10000;
+    check_awlen <= 8'd1;
+    check_wvalid <= 1'b1;
+    check_wstrb <= '1;
+    check_monitor_cycle(0, "answer cycle");
+
+    // Both are taken after the answer, the beat with its strobes
+    check_awvalid <= 1'b1;
+    check_awready <= 1'b1;
+    check_wvalid <= 1'b1;
+    check_wready <= 1'b1;
+    check_wstrb <= '1;
+    check_monitor_cycle(0, "address and beat presented in the answer cycle");
+
+    // Beats of the held address: strobes off pass, one strobe fails
+    check_wvalid <= 1'b1;
+    check_wready <= 1'b1;
+    check_wstrb <= '0;
+    check_monitor_cycle(0, "beat with every strobe off");
+    check_wvalid <= 1'b1;
+    check_wready <= 1'b1;
+    check_wstrb <= 64'h1;
+    check_monitor_cycle(1, "beat with one strobe after the answer");
+
+    // A new data address fails, a status line with every strobe off passes
+    check_awvalid <= 1'b1;
+    check_awready <= 1'b1;
+    check_awid <= 3'd3;
+    check_awaddr <= 48'h10080;
+    check_awlen <= 8'd0;
+    check_wvalid <= 1'b1;
+    check_wready <= 1'b1;
+    check_wstrb <= '0;
+    check_monitor_cycle(2, "new data address after the answer");
+    check_awvalid <= 1'b1;
+    check_awready <= 1'b1;
+    check_awid <= 3'd4;
+    check_awaddr <= 48'h9000;
+    check_awlen <= 8'd0;
+    check_wvalid <= 1'b1;
+    check_wready <= 1'b1;
+    check_wstrb <= '0;
+    check_monitor_cycle(2, "status line with every strobe off");
+
+    // A status line with its strobes on fails as well
+    check_awvalid <= 1'b1;
+    check_awready <= 1'b1;
+    check_awid <= 3'd5;
+    check_awaddr <= 48'h9000;
+    check_wvalid <= 1'b1;
+    check_wready <= 1'b1;
+    check_wstrb <= 64'hFFFF_FFFF;
+    check_monitor_cycle(3, "status line with its strobes on");
+
+    // Responses of every write, none of them a completion
+    for (int id = 1; id <= 5; id++) begin
+      check_bvalid <= 1'b1;
+      check_bid <= 3'(id);
+      check_monitor_cycle(3, $sformatf("response on ID %0d", id));
+    end
+    if (u_monitor_check.completions.size() != 0) error("a status line after the answer completed");
+    if (u_monitor_check.writes.size() != 0) error("writes left in the check monitor");
+    finish_test();
+  endtask
+
   task automatic test_reset_soft();
     /*verilator no_inline_task*/
     logic [31:0] status;
@@ -1544,6 +1647,7 @@
       "probe_rate": fork test_probe_rate(); join
       "reset_rst_n": fork test_reset_rst_n(); join
       "reset_soft": fork test_reset_soft(); join
+      "monitor_soft_reset": fork test_monitor_soft_reset(); join
       "reset_ring": fork test_reset_ring(); join
       "reset_ring_prefetch": fork test_reset_ring_prefetch(); join
       "interrupts": fork test_interrupts(); join

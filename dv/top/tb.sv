@@ -250,6 +250,21 @@ module tb;
       .rlast  (m_axi_rlast)
   );
 
+  // SOFT RESET ANSWER
+  logic soft_reset_pending = 1'b0;  // a CONTROL write with SOFT_RESET awaits its answer
+  logic soft_reset_answer;
+
+  always @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready && s_axil_awaddr == REG_CONTROL &&
+        s_axil_wstrb[GLOBAL_SOFT_RESET/8] && s_axil_wdata[GLOBAL_SOFT_RESET]) begin
+      soft_reset_pending <= 1'b1;
+    end else if (s_axil_bvalid && s_axil_bready) begin
+      soft_reset_pending <= 1'b0;
+    end
+  end
+
+  assign soft_reset_answer = soft_reset_pending && s_axil_bvalid && s_axil_bready;
+
   rh_top_monitor u_monitor (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -276,7 +291,53 @@ module tb;
       .rid     (m_axi_rid),
       .rdata   (m_axi_rdata),
       .rresp   (m_axi_rresp),
-      .irq_ring(irq_ring)
+      .irq_ring(irq_ring),
+      .soft_reset_answer(soft_reset_answer)
+  );
+
+  // MONITOR CHECK
+  // A second monitor on bench-driven write channels, so that the soft reset rules can be shown
+  // to fail on the beats they forbid
+  logic         check_awvalid = 1'b0;
+  logic         check_awready = 1'b0;
+  logic [  2:0] check_awid = '0;
+  logic [ 47:0] check_awaddr = '0;
+  logic [  7:0] check_awlen = '0;
+  logic         check_wvalid = 1'b0;
+  logic         check_wready = 1'b0;
+  logic [ 63:0] check_wstrb = '0;
+  logic         check_bvalid = 1'b0;
+  logic [  2:0] check_bid = '0;
+  logic         check_answer = 1'b0;
+
+  rh_top_monitor u_monitor_check (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .awvalid (check_awvalid),
+      .awready (check_awready),
+      .awid    (check_awid),
+      .awaddr  (check_awaddr),
+      .awlen   (check_awlen),
+      .wvalid  (check_wvalid),
+      .wready  (check_wready),
+      .wdata   ('0),
+      .wstrb   (check_wstrb),
+      .bvalid  (check_bvalid),
+      .bready  (1'b1),
+      .bid     (check_bid),
+      .bresp   (2'd0),
+      .arvalid (1'b0),
+      .arready (1'b0),
+      .arid    ('0),
+      .araddr  ('0),
+      .arlen   ('0),
+      .rvalid  (1'b0),
+      .rready  (1'b0),
+      .rid     ('0),
+      .rdata   ('0),
+      .rresp   (2'd0),
+      .irq_ring('0),
+      .soft_reset_answer(check_answer)
   );
 
   rh_top_coverage u_coverage (
