@@ -285,7 +285,7 @@ enum {
   RH_QUEUE_FRONT_READ = 3,
   RH_QUEUE_FRONT_STATUS = 4
 };
-void rh_job_expect_queue_poison(int job, int queue, rh_u64 where);
+void rh_job_expect_queue_poison(int job, int entry, rh_u64 where);
 int rh_job_code(int job);
 int rh_job_flags(int job);
 int rh_job_detail(int job);

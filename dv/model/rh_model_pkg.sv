@@ -193,7 +193,7 @@ package rh_model_pkg;
                                                             input longint unsigned address);
   import "DPI-C" function void rh_job_expect_poison(input int job, input int memory, input int unit,
                                                     input longint unsigned where);
-  import "DPI-C" function void rh_job_expect_queue_poison(input int job, input int queue,
+  import "DPI-C" function void rh_job_expect_queue_poison(input int job, input int entry,
                                                           input longint unsigned where);
   import "DPI-C" function int rh_job_code(input int job);
   import "DPI-C" function int rh_job_flags(input int job);
