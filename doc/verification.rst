@@ -66,7 +66,7 @@ Unit benches
 Top-level testbench
 -------------------
 
-The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite port and serves the manager port from an AXI4 memory model with a 200-cycle default latency, random backpressure on every channel, out-of-order responses across IDs, and SLVERR or DECERR injected on chosen beats. The host memory lives in the C reference model, which both the memory model and the executor use. Monitors fail a run when a status write is issued while a data write of that job has no response, when the engine writes a descriptor it did not read as owned after its last posting, or once more per posting, when any write falls outside the job's buffers, its status area or an MSI address, and when an MSI comes before its status write's response. Each completed job is predicted by the model and compared byte for byte.
+The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite port and serves the manager port from an AXI4 memory model with a 200-cycle default latency, random backpressure on every channel, out-of-order responses across IDs, and SLVERR or DECERR injected on chosen beats. The host memory lives in the C reference model, which both the memory model and the executor use. Monitors fail a run when a status write is issued while a data write of that job has no response, when the engine writes a descriptor it did not read as owned after its last posting, or once more per posting, when any write falls outside the job's buffers, its status area or an MSI address, and when an MSI comes before its status write's response. After a soft reset they follow the Reset section: from the cycle after the CONTROL write is answered, a data write address is accepted only if it was presented in that cycle, a status or MSI line may still be issued, and every W beat must have all strobes off except one that was presented in that cycle. Such a late status line counts as no completion. A second instance of the write monitor on bench-driven channels (``monitor_soft_reset``) shows that these rules pass what was presented in the answer cycle and strobe-free lines, and fail a new data address, a beat with one strobe on and a late status line with its strobes on. Each completed job is predicted by the model and compared byte for byte.
 
 When a run ends, the testbench also checks the output of every SORT and PARTITION that completed with SUCCESS and had not been checked yet: every input row must leave exactly once, and a SORT's records must be in the specified order. This covers the SORTs of the RAS runs, whose tests complete their jobs without the per-opcode checks.
 
@@ -287,7 +287,7 @@ Each of these runs was run once on this release's design, on its own, with no ba
 Containment and coverage runs
 -----------------------------
 
-These runs check the containment rules of the Errors, Poison, Reset and Recovery sections of the interface specification, and reach the covergroup bins that no earlier run reached. Every job is checked against the model and the monitors. A forced failure (ABORTED or ECC_ERROR) is predicted through the model's poison rules, which give DETAIL and ERROR_ADDRESS from the memory, the finding unit and the line, page or log address. The model follows a double flip armed on the buckets to the bucket word that the next new key takes, so a PROBE or BUILD that reads the word is predicted with ECC_ERROR, DETAIL 5 and MEMORY 1 above the word's log address, and ``ecc_double_bit`` now uses that prediction. ``model_selftest.selftest`` checks the new rules by hand: a flip lost to the clear of NEW or to a duplicate, the word of a key's left bucket, the PROBE that reads it, the page of a value queue error, the line of a reassembly error, and a write engine FIFO error that leaves ERROR_ADDRESS open.
+These runs check the containment rules of the Errors, Poison, Reset and Recovery sections of the interface specification, and reach the covergroup bins that no earlier run reached. Every job is checked against the model and the monitors. A forced failure (ABORTED or ECC_ERROR) is predicted through the model's poison rules, which give DETAIL and ERROR_ADDRESS from the memory, the finding unit and the line, page or log address. The model follows a double flip armed on the buckets to the bucket word that the next new key takes, so a PROBE or BUILD that reads the word is predicted with ECC_ERROR, DETAIL 5 and MEMORY 1 above the word's log address, and ``ecc_double_bit`` now uses that prediction. ``model_selftest.selftest`` checks the new rules by hand: a flip lost to the clear of NEW or to a duplicate, the word of a key's left bucket, the PROBE that reads it, the page of a value queue error, the line of a reassembly error, and a write engine FIFO error with ERROR_ADDRESS 0. The tagged queue entries of the write engine and the front end have hand-worked cases of their own: a status entry of either gives ECC_ERROR, FLAGS 0, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0 with DETAIL 8 or 0, and a non-zero count, a set flag or the wrong DETAIL is caught. A data queue entry gives DETAIL 8 and ERROR_ADDRESS 0 with the counts open, and a parameter block read entry names the block's last line.
 
 Each run was run once on this release's design, and ``model_selftest.selftest`` passes.
 
@@ -316,11 +316,14 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - changed to take the PROBE's ERROR_ADDRESS from the model
      - fails on ERROR_ADDRESS (Known issues)
    * - ``parity_write_status``
-     - a single flip armed on MEMORY 5 with the engine idle, then a job that fails with DESC_ERROR and writes no data, so that its status entry is the next write: logged with KIND 3 and UNIT 8 and counted, no job failed because none has writes in the engine, the status within two bits of the model's, and the other rings' jobs before and after
+     - both write channels held until a ring 1 SORT has presented writes, then a single flip armed on MEMORY 5 and a ring 0 job that fails with DESC_ERROR, so that its status entry is the next write to a datapath FIFO: that job alone fails with ECC_ERROR, FLAGS 0, DETAIL 8, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0 and counts in JOBS_DONE, ring 0's ERROR flag is raised, the SORT completes as the model predicts, the error is logged with KIND 3 and UNIT 8 and counted, and the rings run jobs before and after
      - fails (Known issues)
    * - ``parity_front_end``
-     - a single flip armed on MEMORY 9 before a job on ring 0: logged with KIND 3, UNIT 0 and log address 0 or 1, counted, no job failed and the ring not stopped, and the other rings' jobs against the model
+     - a single flip armed on MEMORY 9 once a ring 0 SORT of 6,000 rows has read its parameter block and while no other ring has a job, so that its front end status entry is the next write: the SORT alone fails with ECC_ERROR, FLAGS 0, DETAIL 0, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0, ring 0's ERROR flag is raised, the error is logged with KIND 3, UNIT 0 and log address 1 and counted, and every ring then runs its jobs against the model
      - fails (Known issues)
+   * - ``monitor_soft_reset``
+     - the write monitor's soft reset rules on a second monitor instance driven by the bench: an address and a W beat presented in the answer cycle and taken after it pass, as do beats with every strobe off and a late status line with every strobe off. A beat with one strobe on, a new data address and a late status line with its strobes on are each counted as one monitor failure, and no late line counts as a completion
+     - pass
    * - ``job_kinds``
      - every operation from pages and from records, with and without nulls, PARTITION at every fan-out, and SORTs of one and two merge passes
      - pass
@@ -331,7 +334,9 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - ``rst_n``, a soft reset and a ring reset each taken when a SORT's descriptor read, first input read, first scratch write or status write is accepted on the bus, each followed by a join against the model
      - fails on JOBS_DONE after a ring reset with a status write in flight (Known issues)
 
-The write engine and front end rows follow the specification as it stands: a parity error in the write engine's status or MSI queue fails every job with writes in the engine, and one in the front end's stream 0 queues fails no job. A user expects the job that owns a damaged entry to fail when its tag is intact. The specification does not state that yet, so the runs do not expect it.
+The write engine and front end rows follow the second table of the Poison section, in which the job named by a damaged entry's intact tag takes the error. The model predicts that job through ``rh_job_expect_queue_poison``. Only the status queues are reached at the top, because INJECT offers no way to aim a flip at one queue of MEMORY 5 or 9. The data queues, the MSI queue, response tracking and the read queue are left to the unit benches. Both runs fail on arming (Known issues).
+
+The changed runs were run once on this branch: ``parity_write_status`` and ``parity_front_end`` fail as listed, and ``monitor_soft_reset``, ``mix_random_3``, ``reset_soft``, ``mix_reset_soft``, ``reset_first_cycle_soft``, ``descriptor_poison`` and ``model_selftest.selftest`` pass. The self-test was also run with the model's status queue rule missing its zero counts, and three of its new cases failed.
 
 Cover points
 ------------
@@ -523,7 +528,7 @@ Known issues
 
 Each line is a feature not yet built, a failing test, a missed or unmeasured target, or a weakness found by a run or by reading the design.
 
-* ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor still flags every write address accepted after the answer, whereas the specification allows one that was already presented in that cycle, so a run that meets that cycle would fail although the engine writes no byte. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
+* ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
 * The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.82 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This was the second attempt at the rate (3.13 before the leaf read-ahead forecast).
 * With a null array and OUTPUT_NULLS, the last merge pass of a two-pass SORT of 16,384 records measured 3.57 (random), 2.87 (presorted), 2.92 (reverse-sorted) and 2.83 (equal keys) records per cycle at 200-cycle latency, and 2.19 (random) and 1.66 (presorted) at 900-cycle latency, against 3.6 (``sort_merge_two_random``, ``sort_merge_two_presorted``, ``sort_merge_two_reverse``, ``sort_merge_two_equal``, ``sort_merge_far_random``, ``sort_merge_far_presorted``). The 16-value keys reach 3.60, and the last pass of a three-pass SORT of 69,632 records, which merges two runs, holds 3.63 to 3.67 on every key order.
@@ -534,13 +539,13 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * Timing at 600 MHz is not shown for the whole design. After buffering before placement, the page decoder fails by 592.6 ps after ``repair_timing`` (the worst endpoint is a value queue entry's parity bit, after the last lane split level, the normalize, the parity tree and the bank rotation in one cycle; 2,290.9 ps after ``repair_design`` before this release's cuts), the hash table outside its banks and bank queues by 754.3 ps (input handshake into the row counters, the take decision into the queues, output queue parity; measured before its last timing changes, which were not synthesized again), and the partitioner's scatter stage by 553.0 ps from its inputs and 177.5 ps between flops (a one-cycle read-modify-write of the partition state across four lanes; one attempt). The partitioner's combine and null stages and its own netlist, the sort unit without its merge nodes and ``rh_qae`` were not timed, and ``make synth`` did not run end to end. The front end (+0.2 ps, before its queue tag copies, which add a parity check and a two-way select after the read and status queue heads), the RAS unit (+663.5 ps), the filter unit (+312.4 ps), the recovery controller (+192.4 ps), the read engine (+0.5 ps), the write engine (+2.7 ps, before it tracked 64 writes per job, before its queue tag copies and before the soft reset hold joined the abort flags in front of the grant) and a table bank (+0.3 ps) meet it. The RAM wrappers' scrubbers were merged after every figure was taken. Each figure is from ``make synth SYNTH_TOP=`` with the unit named in the README.
 * The page decoder is 306,798 cells before buffering (431,567 before the cuts), with 35,449 flip-flops (50,650) and 74 macros (63). The line FIFOs are now one SECDED register-file RAM shared by the four columns with three prefetch lines per column, the bitmap buffers decode only the word the unpacker uses and hold no copy in the unpacker, and the window shift and the lane split are built largest step first. The unpackers' shifters remain the largest part of the logic. Sharing them between columns would lower the rate of narrow multi-column jobs, and a register between the normalize and the value queue would need a deeper queue to keep 8 rows per cycle.
 * The page decoder's null bitmap buffers hold codewords that only their reader decodes, so the RAM wrapper cannot scrub them, and they are not scrubbed. The other SECDED memories scrub in their RAM wrappers, whose written-word flags add about 18,000 flip-flops across the design.
-* A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches only (``parity_jobs``, ``parity_rings``, ``parity``), not at the top level. No bench shows the saved BUILD list's event.
+* A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A BUILD failed by a poisoned page line or record line writes ERROR_ADDRESS 0 instead of the line's address (``ecc_error_address``). A PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``, ``ecc_double_bit``, where the model gives 0x10018C7, and ``recovery_table_ecc``, a sub-partition build inside recovery, where the log names word 0x18F3 and the rules give 0x10018F3). Their codes, DETAIL and RAS logs are as specified.
 * INJECT does not arm MEMORY 7 (null bitmap buffers), 8 (value queues) or 9 (front end queues): right after SINGLE or DOUBLE is written, INJECT reads the MEMORY field with [1:0] clear, and the job that follows succeeds with nothing logged (``ecc_error_address``, ``parity_front_end``). The specification lists all three as selectable.
-* A single flip armed on MEMORY 5 while the engine is idle is still armed after the status write of a job that fails with DESC_ERROR and writes no data, and nothing is logged (``parity_write_status``). The status of such a job reaches the bus without passing a write engine queue that takes the flip, so the status and MSI queue rule of the poison section could not be shown at the top.
+* A single flip armed on MEMORY 5 while a ring 1 SORT's writes are held in the engine is still armed (INJECT reads 0x51) after the status write of a ring 0 job that fails with DESC_ERROR (``parity_write_status``). That job completes with DESC_ERROR and DETAIL 10 where the Poison table gives ECC_ERROR, DETAIL 8 and zeros, and nothing is logged or counted. The SORT completes as the model predicts, but because no flip was taken this does not yet show that only the owning job fails. Which MEMORY 5 write takes an armed flip is being changed in the design, so the run is expected to change.
 * A status write that was already issued when its ring reset came completes with OKAY, but the ring's JOBS_DONE stays 0 (``reset_phases``, ring reset taken when a SORT's status write is accepted). JOBS_DONE counts status writes with a good response, and the specification clears it on a soft reset only.
-* The Poison section now fails exactly the job that owns a write engine or front end queue entry when the entry's tag is intact, but ``parity_write_status`` and ``parity_front_end`` were written to the earlier rule (every job with writes in the engine, or no job) and were not run against the new one.
+* With MEMORY 9 not armed (``parity_front_end``, INJECT reads 0x90), the ring 0 SORT whose front end status entry should take the flip completes with SUCCESS, ROWS_IN and ROWS_OUT 6,000, where the Poison table gives ECC_ERROR, FLAGS 0, DETAIL 0 and zeros. Nothing is logged or counted and ring 0's ERROR flag stays clear.
 * The scrub runs of the retirement buffer (``hash_table.scrub_retire``) and of the merge-join group buffer (``sort_join.scrub``) fail: a flip forced on the wrapper's inject port never shows as a corrected read and the scrub finds no corrected word. Whether the bench's forced flip reaches the RAM was not analysed.
 * CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone, tests and mutants side by side (352 runs passed and 28 mutants killed; 5 runs failed there that are answered since: four RAS runs that the bench did not dispatch after a merge slip, fixed and run again on their own, and ``sort_join.scrub``, now listed), against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile (1,289 CPU-s) beside the mutants' builds, its runs 3,992 CPU-s, and the hash table bench 1,048 s to compile. The testbench tasks now compile out of line, which removed the three 12 MB test coroutines, so the top-level compile spreads over the cores. The five hash table mutants each rebuild that bench.
 * ``make pnr`` and the gate-level simulation from unknown values were not run. The coverage target is not built.
