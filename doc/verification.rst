@@ -66,7 +66,7 @@ Unit benches
 Top-level testbench
 -------------------
 
-The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite port and serves the manager port from an AXI4 memory model with a 200-cycle default latency, random backpressure on every channel, out-of-order responses across IDs, and SLVERR or DECERR injected on chosen beats. The host memory lives in the C reference model, which both the memory model and the executor use. Monitors fail a run when a status write is issued while a data write of that job has no response, when the engine writes a descriptor it did not read as owned after its last posting, or once more per posting, when any write falls outside the job's buffers, its status area or an MSI address, and when an MSI comes before its status write's response. Each completed job is predicted by the model and compared byte for byte.
+The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite port and serves the manager port from an AXI4 memory model with a 200-cycle default latency, random backpressure on every channel, out-of-order responses across IDs, and SLVERR or DECERR injected on chosen beats. The host memory lives in the C reference model, which both the memory model and the executor use. Monitors fail a run when a status write is issued while a data write of that job has no response, when the engine writes a descriptor it did not read as owned after its last posting, or once more per posting, when any write falls outside the job's buffers, its status area or an MSI address, and when an MSI comes before its status write's response. After a soft reset they follow the Reset section: from the cycle after the CONTROL write is answered, a data write address is accepted only if it was presented in that cycle, a status or MSI line may still be issued, and every W beat must have all strobes off except one that was presented in that cycle. Such a late status line counts as no completion. A second instance of the write monitor on bench-driven channels (``monitor_soft_reset``) shows that these rules pass what was presented in the answer cycle and strobe-free lines, and fail a new data address, a beat with one strobe on and a late status line with its strobes on. Each completed job is predicted by the model and compared byte for byte.
 
 When a run ends, the testbench also checks the output of every SORT and PARTITION that completed with SUCCESS and had not been checked yet: every input row must leave exactly once, and a SORT's records must be in the specified order. This covers the SORTs of the RAS runs, whose tests complete their jobs without the per-opcode checks.
 
@@ -289,7 +289,7 @@ Each of these runs was run once on this release's design, on its own, with no ba
 Containment and coverage runs
 -----------------------------
 
-These runs check the containment rules of the Errors, Poison, Reset and Recovery sections of the interface specification, and reach the covergroup bins that no earlier run reached. Every job is checked against the model and the monitors. A forced failure (ABORTED or ECC_ERROR) is predicted through the model's poison rules, which give DETAIL and ERROR_ADDRESS from the memory, the finding unit and the line, page or log address. The model follows a double flip armed on the buckets to the bucket word that the next new key takes, so a PROBE or BUILD that reads the word is predicted with ECC_ERROR, DETAIL 5 and MEMORY 1 above the word's log address, and ``ecc_double_bit`` now uses that prediction. ``model_selftest.selftest`` checks the new rules by hand: a flip lost to the clear of NEW or to a duplicate, the word of a key's left bucket, the PROBE that reads it, the page of a value queue error, the line of a reassembly error, and a write engine FIFO error that leaves ERROR_ADDRESS open.
+These runs check the containment rules of the Errors, Poison, Reset and Recovery sections of the interface specification, and reach the covergroup bins that no earlier run reached. Every job is checked against the model and the monitors. A forced failure (ABORTED or ECC_ERROR) is predicted through the model's poison rules, which give DETAIL and ERROR_ADDRESS from the memory, the finding unit and the line, page or log address. The model follows a double flip armed on the buckets to the bucket word that the next new key takes, so a PROBE or BUILD that reads the word is predicted with ECC_ERROR, DETAIL 5 and MEMORY 1 above the word's log address, and ``ecc_double_bit`` now uses that prediction. ``model_selftest.selftest`` checks the new rules by hand: a flip lost to the clear of NEW or to a duplicate, the word of a key's left bucket, the PROBE that reads it, the page of a value queue error, the line of a reassembly error, and a write engine FIFO error with ERROR_ADDRESS 0. The tagged queue entries of the write engine and the front end have hand-worked cases of their own: a status entry of either gives ECC_ERROR, FLAGS 0, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0 with DETAIL 8 or 0, and a non-zero count, a set flag or the wrong DETAIL is caught. A data queue entry gives DETAIL 8 and ERROR_ADDRESS 0 with the counts open, and a parameter block read entry names the block's last line.
 
 Each run was run once on this release's design, and ``model_selftest.selftest`` passes.
 
@@ -318,11 +318,14 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - changed to take the PROBE's ERROR_ADDRESS from the model
      - fails on ERROR_ADDRESS (Known issues)
    * - ``parity_write_status``
-     - a single flip armed on MEMORY 5 with the engine idle, then a job that fails with DESC_ERROR and writes no data, so that its status entry is the next write: logged with KIND 3 and UNIT 8 and counted, no job failed because none has writes in the engine, the status within two bits of the model's, and the other rings' jobs before and after
+     - both write channels held until a ring 1 SORT has presented writes, then a single flip armed on MEMORY 5 and a ring 0 job that fails with DESC_ERROR, so that its status entry is the next write to a datapath FIFO: that job alone fails with ECC_ERROR, FLAGS 0, DETAIL 8, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0 and counts in JOBS_DONE, ring 0's ERROR flag is raised, the SORT completes as the model predicts, the error is logged with KIND 3 and UNIT 8 and counted, and the rings run jobs before and after
      - fails (Known issues)
    * - ``parity_front_end``
-     - a single flip armed on MEMORY 9 before a job on ring 0: logged with KIND 3, UNIT 0 and log address 0 or 1, counted, no job failed and the ring not stopped, and the other rings' jobs against the model
+     - a single flip armed on MEMORY 9 once a ring 0 SORT of 6,000 rows has read its parameter block and while no other ring has a job, so that its front end status entry is the next write: the SORT alone fails with ECC_ERROR, FLAGS 0, DETAIL 0, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0, ring 0's ERROR flag is raised, the error is logged with KIND 3, UNIT 0 and log address 1 and counted, and every ring then runs its jobs against the model
      - fails (Known issues)
+   * - ``monitor_soft_reset``
+     - the write monitor's soft reset rules on a second monitor instance driven by the bench: an address and a W beat presented in the answer cycle and taken after it pass, as do beats with every strobe off and a late status line with every strobe off. A beat with one strobe on, a new data address and a late status line with its strobes on are each counted as one monitor failure, and no late line counts as a completion
+     - pass
    * - ``job_kinds``
      - every operation from pages and from records, with and without nulls, PARTITION at every fan-out, and SORTs of one and two merge passes
      - pass
@@ -333,7 +336,9 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - ``rst_n``, a soft reset and a ring reset each taken when a SORT's descriptor read, first input read, first scratch write or status write is accepted on the bus, each followed by a join against the model
      - fails on JOBS_DONE after a ring reset with a status write in flight (Known issues)
 
-The write engine and front end rows follow the specification as it stands: a parity error in the write engine's status or MSI queue fails every job with writes in the engine, and one in the front end's stream 0 queues fails no job. A user expects the job that owns a damaged entry to fail when its tag is intact. The specification does not state that yet, so the runs do not expect it.
+The write engine and front end rows follow the second table of the Poison section, in which the job named by a damaged entry's intact tag takes the error. The model predicts that job through ``rh_job_expect_queue_poison``. Only the status queues are reached at the top, because INJECT offers no way to aim a flip at one queue of MEMORY 5 or 9. The data queues, the MSI queue, response tracking and the read queue are left to the unit benches. Both runs fail on arming (Known issues).
+
+The changed runs were run once on this branch: ``parity_write_status`` and ``parity_front_end`` fail as listed, and ``monitor_soft_reset``, ``mix_random_3``, ``reset_soft``, ``mix_reset_soft``, ``reset_first_cycle_soft``, ``descriptor_poison`` and ``model_selftest.selftest`` pass. The self-test was also run with the model's status queue rule missing its zero counts, and three of its new cases failed.
 
 Cover points
 ------------
@@ -525,7 +530,7 @@ Known issues
 
 Each line is a feature not yet built, a failing test, a missed or unmeasured target, or a weakness found by a run or by reading the design.
 
-* ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor still flags every write address accepted after the answer, whereas the specification allows one that was already presented in that cycle, so a run that meets that cycle would fail although the engine writes no byte. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
+* ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
 * The last merge pass at the top level meets 3.6 (3.77 on random, 3.64 on presorted and on equal keys, ``sort_rate_*``). The merge passes in the sort unit's bench, with the run buffer shared as 256 chunks and the leaf reads ranked as the specification describes, measured 3.73 records per cycle on random keys, 3.71 on equal keys, 3.74 on 16 distinct keys, and 3.83 and 3.70 over three passes of random and presorted keys, but 3.56 on presorted keys (``sort_unit.rate_presorted``) and 3.49 on reverse-sorted keys (``sort_unit.rate_reverse``), against 3.6 at 200 cycles of latency. In the last pass the leaf that follows the one being drained fetches its whole run while the drained leaf still has reads in flight, so the two share the read port and the tree ends about 1,900 cycles after the last read returns. On reverse-sorted keys the lowest-numbered leaf, which a grant falls back to while the rank moves on, is the one drained last. At 900 cycles of latency the passes measured 2.02 on random and 2.05 on presorted keys (``sort_unit.rate_random_900``, ``rate_presorted_900``). The 32 leaf commands allowed in flight, a third of them single flag lines and one per run of 4 lines, hold far fewer than the 900 lines that the latency needs at a line per cycle.
 * The inner SMJ re-read run (``sort_unit.smj_reread``, a 2,600-row build group with 3,400 build rows after it) stops on the merge-join checker (``a_b_held``, a side B beat changed before it was taken) near cycle 9,400, during the group's first re-reads. The cause was not found. The re-read rule of the specification (stop reading ahead at the group's end address, and request the group's head again when its tail is requested) is not built, so each re-read also reads ahead past the group.
@@ -537,13 +542,13 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * Timing at 600 MHz is not shown for the whole design. After buffering before placement, the hash table outside its banks fails by 1,640.1 ps in the RAS event counters of ``rh_ras_collect``, which count 22 sources in one cycle, and by 118.0 ps from the retirement buffer's ready into the banks (``make synth SYNTH_TOP=rh_hash_table``). Its take decision into the bank queues, which failed by 210.0 ps in the whole-design run, now meets timing. The page decoder fails by 413.7 ps (-592.6 ps and then -540.4 ps before this release's two attempts), on a path from the value queue counts through the zipper's end and mismatch checks and the column flush to the line buffer RAM's write data (``make synth SYNTH_TOP=rh_page_decoder``). The partitioner's scatter stage now meets timing (+5.1 ps, +88.2 ps between flops, after -553.0 ps and -177.5 ps before, ``make synth SYNTH_TOP=rh_partition_scatter``). The read engine fails by 129.2 ps in its drain buffer's RAM wrapper, from the read data through the scrubber's SECDED correction to its write-back register (``make synth``). The partitioner's combine and null stages and its own netlist, the sort unit, the write engine and ``rh_qae`` were not timed in this release. The registers (+737.3 ps), interrupt controller (+333.6 ps), front end (+0.2 ps), sequencer (+189.8 ps), recovery controller (+178.1 ps), hash unit (+31.8 ps), table bank (+37.6 ps), bank queue (+334.2 ps) and filter unit (+312.4 ps) meet it with the scrubbers in (``make synth``).
 * The page decoder is 317,092 cells before buffering (431,567 before the cuts), with 38,219 flip-flops (50,650) and 74 macros (63), with the scrubbers and the value queue's input register in (``make synth SYNTH_TOP=rh_page_decoder``). The line FIFOs are now one SECDED register-file RAM shared by the four columns with three prefetch lines per column, the bitmap buffers decode only the word the unpacker uses and hold no copy in the unpacker, and the window shift and the lane split are built largest step first. The unpackers' shifters remain the largest part of the logic. Sharing them between columns would lower the rate of narrow multi-column jobs, and a register between the normalize and the value queue would need a deeper queue to keep 8 rows per cycle.
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, which make every word a valid codeword in a walk after reset instead of keeping a written-word flag per word. Across the design that takes 936 flip-flops in place of 18,824 (counted in the elaborated ``rh_qae``), and a scrubber for the 2,048-word group buffer synthesizes alone to 121 flip-flops in place of 2,153. A word of the engine hit by an uncorrectable upset before the walk reaches it is rewritten without a report.
-* A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches only (``parity_jobs``, ``parity_rings``, ``parity``), not at the top level. No bench shows the saved BUILD list's event.
+* A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with address 0 whatever FIFO it was found in, because the hash table combines the parity flags of its FIFOs before the log, where the memory identifier table gives the FIFO number. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
 * INJECT does not arm MEMORY 7 (null bitmap buffers), 8 (value queues) or 9 (front end queues): right after SINGLE or DOUBLE is written, INJECT reads the MEMORY field with [1:0] clear, and the job that follows succeeds with nothing logged (``ecc_error_address``, ``parity_front_end``). The specification lists all three as selectable.
-* A single flip armed on MEMORY 5 while the engine is idle is still armed after the status write of a job that fails with DESC_ERROR and writes no data, and nothing is logged (``parity_write_status``). The status of such a job reaches the bus without passing a write engine queue that takes the flip, so the status and MSI queue rule of the poison section could not be shown at the top.
+* A single flip armed on MEMORY 5 while a ring 1 SORT's writes are held in the engine is still armed (INJECT reads 0x51) after the status write of a ring 0 job that fails with DESC_ERROR (``parity_write_status``). That job completes with DESC_ERROR and DETAIL 10 where the Poison table gives ECC_ERROR, DETAIL 8 and zeros, and nothing is logged or counted. The SORT completes as the model predicts, but because no flip was taken this does not yet show that only the owning job fails. Which MEMORY 5 write takes an armed flip is being changed in the design, so the run is expected to change.
 * A status write that was already issued when its ring reset came completes with OKAY, but the ring's JOBS_DONE stays 0 (``reset_phases``, ring reset taken when a SORT's status write is accepted). JOBS_DONE counts status writes with a good response, and the specification clears it on a soft reset only.
-* The Poison section now fails exactly the job that owns a write engine or front end queue entry when the entry's tag is intact, but ``parity_write_status`` and ``parity_front_end`` were written to the earlier rule (every job with writes in the engine, or no job) and were not run against the new one.
+* With MEMORY 9 not armed (``parity_front_end``, INJECT reads 0x90), the ring 0 SORT whose front end status entry should take the flip completes with SUCCESS, ROWS_IN and ROWS_OUT 6,000, where the Poison table gives ECC_ERROR, FLAGS 0, DETAIL 0 and zeros. Nothing is logged or counted and ring 0's ERROR flag stays clear.
 * CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone, tests and mutants side by side (352 runs passed and 28 mutants killed; 5 runs failed there that are answered since: four RAS runs that the bench did not dispatch after a merge slip, fixed and run again on their own, and ``sort_join.scrub``, whose bench released its forced flip half a cycle before the write was stored and which passes since), against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile (1,289 CPU-s) beside the mutants' builds, its runs 3,992 CPU-s, and the hash table bench 1,048 s to compile. The testbench tasks now compile out of line, which removed the three 12 MB test coroutines, so the top-level compile spreads over the cores. The five hash table mutants each rebuild that bench.
 * ``make pnr`` and the gate-level simulation from unknown values were not run. The coverage target is not built.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
