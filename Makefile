@@ -4,7 +4,7 @@ SHELL := /bin/bash
 BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab mutants model synth clean
+.PHONY: all lint test elab mutants model synth pnr gatesim clean
 all: lint test elab
 
 # LINT
@@ -42,6 +42,18 @@ synth:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	python3 syn/synth.py --top $(SYNTH_TOP) --params "$(PARAMS)"
 	cat build/synth/$(SYNTH_TOP)/summary.txt
+
+# LAYOUT (outside CI): one unit through the OpenROAD flow, then its sign-off checks
+pnr:
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(PNR_TOP)" || { echo "pnr: name the unit in PNR_TOP"; exit 1; }
+	python3 syn/pnr.py --top $(PNR_TOP) --params "$(PARAMS)"
+
+# GATE-LEVEL RESET CHECK (outside CI): the routed netlist of a unit, else its synthesized one
+gatesim:
+	@test -n "$$FLOW_HOME" || { echo "gatesim: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(GATE_TOP)" || { echo "gatesim: name the unit in GATE_TOP"; exit 1; }
+	python3 syn/gatesim.py --top $(GATE_TOP)
 
 # PROTOCOL MODELS (outside CI)
 model:

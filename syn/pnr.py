@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+"""Place and route one unit with the OpenROAD flow and check its sign-off figures."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+SIGNOFF_KEYS = ["unrouted_nets", "cells", "macros", "setup_slack_ps_WC", "hold_slack_ps_WC",
+                "setup_slack_ps_BC", "hold_slack_ps_BC"]
+
+
+def read_filelist(path):
+    """Source files of a file list, nested lists expanded, as absolute paths."""
+    files = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("//"):
+            continue
+        if fields[0] == "-f":
+            files += read_filelist(REPO / fields[1])
+        else:
+            files.append(str(REPO / fields[0]))
+    return files
+
+
+def write_config(out, top, params):
+    macros = sorted(path.stem for path in (REPO / "rtl" / "macros").glob("fake*.sv"))
+    pairs = " ".join(f"{name} {value}" for name, value in
+                     (param.split("=", 1) for param in params))
+    lines = [
+        f"export PNR_TOP = {top}",
+        f"export PNR_FILES = {' '.join(read_filelist(REPO / 'rtl' / 'rh_qae.f'))}",
+        f"export PNR_PARAMS = {pairs}",
+        f"export PNR_MACROS = {' '.join(macros)}",
+        f"export PNR_SYN = {REPO / 'syn'}",
+        f"include {REPO / 'syn' / 'pnr_config.mk'}",
+    ]
+    (out / "config.mk").write_text("\n".join(lines) + "\n")
+
+
+def run_flow(out, timeout):
+    """Run the flow to the final report, return its minutes and memory peak in GB."""
+    command = ["make", "-f", str(Path(os.environ["FLOW_HOME"]) / "Makefile"),
+               "DESIGN_CONFIG=config.mk", "finish"]
+    start = time.time()
+    with open(out / "flow.log", "w") as log:
+        process = subprocess.Popen(command, cwd=out, stdout=log, stderr=subprocess.STDOUT,
+                                   env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
+        try:
+            process.wait(timeout=timeout * 60 if timeout else None)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 15)
+            process.wait()
+            raise RuntimeError(f"the flow did not finish in {timeout} min, see {out}/flow.log")
+    minutes = (time.time() - start) / 60
+    peak = peak_memory(out)
+    if process.returncode != 0:
+        raise RuntimeError(f"the flow exited with {process.returncode} after {minutes:.1f} min, "
+                           f"see {out}/flow.log")
+    return minutes, peak
+
+
+def peak_memory(out):
+    """Largest peak memory in GB reported by any step of the flow."""
+    peak = 0.0
+    for log in (out / "logs").rglob("*.log"):
+        for match in re.finditer(r"Peak memory: (\d+)KB", log.read_text(errors="replace")):
+            peak = max(peak, int(match.group(1)) / 1024**2)
+    return peak
+
+
+def count_drc(path):
+    if not path.exists():
+        raise RuntimeError(f"no router DRC report {path}")
+    return len(re.findall(r"^\s*violation type", path.read_text(), re.M))
+
+
+def read_signoff(path):
+    if not path.exists():
+        raise RuntimeError(f"no sign-off report {path}")
+    values = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 2:
+            raise RuntimeError(f"{path}: cannot parse '{line}'")
+        values[fields[0]] = float(fields[1])
+    missing = [key for key in SIGNOFF_KEYS if key not in values]
+    if missing:
+        raise RuntimeError(f"{path}: missing {' '.join(missing)}")
+    return values
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--params", default="")
+    parser.add_argument("--build", default="build/pnr")
+    parser.add_argument("--timeout", type=float, default=0, help="minutes, 0 for none")
+    parser.add_argument("--check-only", action="store_true",
+                        help="check the reports of an earlier run without running the flow")
+    args = parser.parse_args()
+    if "FLOW_HOME" not in os.environ:
+        raise RuntimeError("FLOW_HOME is not set")
+
+    out = (REPO / args.build / args.top).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    minutes = peak = None
+    if not args.check_only:
+        write_config(out, args.top, args.params.split())
+        print(f"pnr: {args.top} running the flow in {out}", flush=True)
+        minutes, peak = run_flow(out, args.timeout)
+
+    # CHECKS
+    reports = out / "reports" / "asap7" / args.top / "base"
+    values = read_signoff(reports / "pnr_signoff.txt")
+    values["drc"] = count_drc(reports / "5_route_drc.rpt")
+    failures = []
+    if values["unrouted_nets"] != 0:
+        failures.append(f"{values['unrouted_nets']:.0f} nets unrouted")
+    if values["drc"] != 0:
+        failures.append(f"{values['drc']} router DRC violations")
+    for corner in ["WC", "BC"]:
+        for check in ["setup", "hold"]:
+            slack = values[f"{check}_slack_ps_{corner}"]
+            if slack < 0:
+                failures.append(f"{check} slack {slack:.1f} ps at {corner}")
+
+    lines = [
+        f"unit {args.top} {args.params}".rstrip(),
+        f"cells {values['cells']:.0f}",
+        f"macros {values['macros']:.0f}",
+        f"unrouted_nets {values['unrouted_nets']:.0f}",
+        f"drc {values['drc']}",
+    ] + [f"{key} {values[key]:.1f}" for key in SIGNOFF_KEYS[3:]]
+    if minutes is not None:
+        lines += [f"wall_minutes {minutes:.1f}", f"peak_gb {peak:.1f}"]
+    lines.append("result " + ("fail: " + ", ".join(failures) if failures else "pass"))
+    (out / "summary.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(f"pnr: {line}" for line in lines))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (RuntimeError, OSError, ValueError, KeyError) as error:
+        print(f"pnr: {error}", file=sys.stderr)
+        sys.exit(1)

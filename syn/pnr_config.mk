@@ -1,0 +1,37 @@
+# The driver sets PNR_TOP, PNR_FILES, PNR_PARAMS, PNR_MACROS and PNR_SYN
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
+export VERILOG_FILES = $(PNR_FILES)
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
+export SDC_FILE = $(PNR_SYN)/pnr.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+# The platform's adder map is left out, as in the project's own synthesis,
+# so adders map through the Kogge-Stone carry chains.
+export ADDER_MAP_FILE =
+
+# MACROS
+# Every macro with a model in the RAM wrapper is listed, and the ones a unit
+# does not instantiate are not placed.
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# SIGN-OFF FIGURES
+export POST_FINAL_REPORT_TCL = $(PNR_SYN)/pnr_report.tcl
