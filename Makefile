@@ -49,7 +49,7 @@ pnr:
 	@test -n "$(PNR_TOP)" || { echo "pnr: name the unit in PNR_TOP"; exit 1; }
 	python3 syn/pnr.py --top $(PNR_TOP) --params "$(PARAMS)"
 
-# GATE-LEVEL RESET CHECK (outside CI): the routed netlist of a unit, else its synthesized one
+# GATE-LEVEL RESET CHECK (outside CI): the routed netlist of a unit, else a synthesized one
 gatesim:
 	@test -n "$$FLOW_HOME" || { echo "gatesim: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(GATE_TOP)" || { echo "gatesim: name the unit in GATE_TOP"; exit 1; }

@@ -16,12 +16,15 @@ SETTLE_CYCLES = 4
 # Outputs that carry data only, whose flops have no reset. Every bit of every
 # other output must be 0 or 1 in reset and after it.
 DATA_PORTS = {
+    # The status and MSI line is qualified by irq_wr_line_valid
+    "rh_irq_ctrl": ["irq_wr_line"],
 }
 
 
 def find_netlist(top):
-    """The routed netlist of a unit, else its synthesized one."""
-    for path in [REPO / "build" / "pnr" / top / "results" / "asap7" / top / "base" / "6_final.v",
+    """The routed netlist of a unit, else the flow's synthesized one, else make synth's."""
+    results = REPO / "build" / "pnr" / top / "results" / "asap7" / top / "base"
+    for path in [results / "6_final.v", results / "1_2_yosys.v",
                  REPO / "build" / "synth" / top / f"{top}.v"]:
         if path.exists():
             return path
