@@ -13,11 +13,16 @@ CLOCK_NS = 1.667
 RESET_CYCLES = 8
 SETTLE_CYCLES = 4
 
-# Outputs that carry data only, whose flops have no reset. Every bit of every
-# other output must be 0 or 1 in reset and after it.
+# Outputs, or bit ranges of them, that carry data only and may stay unknown
+# until their valid is asserted. Every other output bit must be 0 or 1 in
+# reset and after it.
 DATA_PORTS = {
-    # The status and MSI line is qualified by irq_wr_line_valid
     "rh_irq_ctrl": ["irq_wr_line"],
+    # A RAS event's payload is everything below its valid bit
+    "rh_job_sequencer": ["seq_fe_done", "seq_dec_cmd", "seq_ht_cmd", "seq_exec_job",
+                         "seq_rd_abort_job", "seq_wr_job_tag", "seq_wr_job_buffers",
+                         "seq_wr_open", "seq_wr_settle_job", "seq_wr_abort_job",
+                         "seq_rcv_build", "seq_ras_event[33:0]", "seq_ras_scrub_event[33:0]"],
 }
 
 
@@ -48,16 +53,29 @@ def read_ports(netlist, top):
     return ports
 
 
+def control_masks(top, ports, data_ports):
+    """Outputs to check, each with a mask of its control bits."""
+    widths = {name: width for direction, width, name in ports if direction == "output"}
+    masks = {name: (1 << width) - 1 for name, width in widths.items()}
+    for entry in data_ports:
+        match = re.fullmatch(r"(\w+)(?:\[(\d+):(\d+)\])?", entry)
+        if not match or match.group(1) not in widths:
+            raise RuntimeError(f"{top} has no output {entry}")
+        name = match.group(1)
+        high, low = (int(match.group(2)), int(match.group(3))) if match.group(2) else \
+            (widths[name] - 1, 0)
+        if not widths[name] > high >= low:
+            raise RuntimeError(f"{top}: {entry} is outside the port")
+        masks[name] &= ~(((1 << (high - low + 1)) - 1) << low)
+    return [(widths[name], name, mask) for name, mask in masks.items() if mask]
+
+
 def write_bench(path, top, ports, data_ports):
     names = {name for _, _, name in ports}
     for required in ["clk", "rst_n"]:
         if required not in names:
             raise RuntimeError(f"{top} has no port {required}")
-    unknown = set(data_ports) - names
-    if unknown:
-        raise RuntimeError(f"{top} has no data port {' '.join(sorted(unknown))}")
-    checked = [(width, name) for direction, width, name in ports
-               if direction == "output" and name not in data_ports]
+    checked = control_masks(top, ports, data_ports)
     if not checked:
         raise RuntimeError(f"{top} has no control output to check")
 
@@ -70,8 +88,8 @@ def write_bench(path, top, ports, data_ports):
     lines += ["  );", "", "  // CLOCK", "  initial clk = 1'b0;",
               f"  always #{CLOCK_NS / 2:.4f} clk = ~clk;", "",
               "  // CHECK", "  task automatic check(input string phase);", "    begin"]
-    for width, name in checked:
-        lines += [f"      if (^{name} === 1'bx) begin",
+    for width, name, mask in checked:
+        lines += [f"      if (^({name} & {width}'h{mask:x}) === 1'bx) begin",
                   f"        $display(\"gatesim: %0s, {name} = %b\", phase, {name});",
                   "        errors = errors + 1;", "      end"]
     lines += ["    end", "  endtask", "",
