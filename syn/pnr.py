@@ -74,10 +74,18 @@ def peak_memory(out):
     return peak
 
 
-def count_drc(path):
-    if not path.exists():
-        raise RuntimeError(f"no router DRC report {path}")
-    return len(re.findall(r"^\s*violation type", path.read_text(), re.M))
+def count_drc(report, log):
+    """Violations in the router's DRC report, which must agree with its log."""
+    for path in [report, log]:
+        if not path.exists():
+            raise RuntimeError(f"no router report {path}")
+    listed = len(re.findall(r"^\s*violation type", report.read_text(), re.M))
+    counts = re.findall(r"Number of violations = (\d+)", log.read_text(errors="replace"))
+    if not counts:
+        raise RuntimeError(f"{log}: no violation count")
+    if int(counts[-1]) != listed:
+        raise RuntimeError(f"the router logged {counts[-1]} violations and listed {listed}")
+    return listed
 
 
 def read_signoff(path):
@@ -118,7 +126,8 @@ def main():
     # CHECKS
     reports = out / "reports" / "asap7" / args.top / "base"
     values = read_signoff(reports / "pnr_signoff.txt")
-    values["drc"] = count_drc(reports / "5_route_drc.rpt")
+    logs = out / "logs" / "asap7" / args.top / "base"
+    values["drc"] = count_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
     failures = []
     if values["unrouted_nets"] != 0:
         failures.append(f"{values['unrouted_nets']:.0f} nets unrouted")
@@ -140,7 +149,8 @@ def main():
     if minutes is not None:
         lines += [f"wall_minutes {minutes:.1f}", f"peak_gb {peak:.1f}"]
     lines.append("result " + ("fail: " + ", ".join(failures) if failures else "pass"))
-    (out / "summary.txt").write_text("\n".join(lines) + "\n")
+    if minutes is not None:
+        (out / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(f"pnr: {line}" for line in lines))
     return 1 if failures else 0
 
