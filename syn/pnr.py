@@ -43,10 +43,10 @@ def write_config(out, top, params):
     (out / "config.mk").write_text("\n".join(lines) + "\n")
 
 
-def run_flow(out, timeout):
-    """Run the flow to the final report, return its minutes and memory peak in GB."""
+def run_flow(out, stage, timeout):
+    """Run the flow up to a stage, return its minutes and memory peak in GB."""
     command = ["make", "-f", str(Path(os.environ["FLOW_HOME"]) / "Makefile"),
-               "DESIGN_CONFIG=config.mk", "finish"]
+               "DESIGN_CONFIG=config.mk", stage]
     start = time.time()
     with open(out / "flow.log", "w") as log:
         process = subprocess.Popen(command, cwd=out, stdout=log, stderr=subprocess.STDOUT,
@@ -109,6 +109,9 @@ def main():
     parser.add_argument("--params", default="")
     parser.add_argument("--build", default="build/pnr")
     parser.add_argument("--timeout", type=float, default=0, help="minutes, 0 for none")
+    parser.add_argument("--stage", default="finish", choices=["synth", "floorplan", "place",
+                                                                "cts", "route", "finish"],
+                        help="a stage before finish runs no checks and fails")
     parser.add_argument("--check-only", action="store_true",
                         help="check the reports of an earlier run without running the flow")
     args = parser.parse_args()
@@ -121,7 +124,11 @@ def main():
     if not args.check_only:
         write_config(out, args.top, args.params.split())
         print(f"pnr: {args.top} running the flow in {out}", flush=True)
-        minutes, peak = run_flow(out, args.timeout)
+        minutes, peak = run_flow(out, args.stage, args.timeout)
+        if args.stage != "finish":
+            print(f"pnr: {args.top} stopped after {args.stage} in {minutes:.1f} min, "
+                  f"{peak:.1f} GB, so nothing was checked")
+            return 1
 
     # CHECKS
     reports = out / "reports" / "asap7" / args.top / "base"
