@@ -4,6 +4,7 @@
 import argparse
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -122,6 +123,10 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     minutes = peak = None
     if not args.check_only:
+        # Every run starts clean, so no report of an earlier run is checked
+        for folder in ["objects", "results", "logs", "reports"]:
+            shutil.rmtree(out / folder, ignore_errors=True)
+        (out / "summary.txt").unlink(missing_ok=True)
         write_config(out, args.top, args.params.split())
         print(f"pnr: {args.top} running the flow in {out}", flush=True)
         minutes, peak = run_flow(out, args.stage, args.timeout)

@@ -59,12 +59,12 @@ Not built yet: scrubbing of the page decoder's null bitmap buffers (they hold co
 | `rtl/macros/` | simulation models of the ASAP7 platform's fakeram and fakeregfile macros (synthesis keeps them as black boxes) |
 | `dv/` | unit benches, the top-level testbench, the C reference model, protocol models and mutants |
 | `doc/` | the interface specification, the design review table and the verification plan |
-| `syn/` | the synthesis driver, the Yosys script for one unit and the OpenROAD and OpenSTA timing scripts |
+| `syn/` | the synthesis driver, the Yosys script for one unit, the OpenROAD and OpenSTA timing scripts, the layout driver with its flow configuration, SDC and sign-off report, and the gate-level reset check |
 | `include/` | the C register header |
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, make and a C++ compiler. `make model` also needs the Debian package `rumur`, and `make synth` needs OpenROAD and the OpenROAD flow scripts with the ASAP7 platform in `FLOW_HOME`.
+The checks need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, make and a C++ compiler. `make model` also needs the Debian package `rumur`, and `make synth` and `make pnr` need OpenROAD and the OpenROAD flow scripts with the ASAP7 platform in `FLOW_HOME`. `make gatesim` needs Icarus Verilog 13 and the platform's cell models in `FLOW_HOME`.
 
 The test command is:
 
@@ -80,6 +80,8 @@ make lint elab test mutants
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the repository under `build/`) against the runs that must catch them, the rows of units whose own tests pass; part of the test command |
 | `make model` | the Murphi models in `dv/protocol/` under rumur, plus planted model faults that each must be found (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
+| `make pnr PNR_TOP=unit` | one unit through the stock OpenROAD flow in `build/pnr/unit/`, from `syn/pnr_config.mk` and `syn/pnr.sdc` (`PARAMS` as for `make synth`), then fails unless every net is routed, the router reports no DRC violation and setup and hold slack are not negative at the slow (WC) and fast (BC) corners (outside CI) |
+| `make gatesim GATE_TOP=unit` | the unit's routed netlist, else its synthesized one, in Icarus from unknown state through reset, failing on any control output bit that is not 0 or 1 in reset or four cycles after it (outside CI) |
 
 ## Measured results
 
@@ -148,15 +150,36 @@ The hash table outside its banks was cut as follows. The bank queues wrote every
 
 The page decoder is the largest unit. Its lines wait in one SECDED register-file RAM shared by the four columns, with three prefetch lines per column, its null bitmaps are checked one 64-bit word at a time as the unpacker uses them, and its window shift and lane split are built largest step first. Before these changes it was 431,567 cells before buffering with 50,650 flip-flops and failed by 2,290.9 ps after `repair_design`.
 
+### Layout
+
+`make pnr` takes one unit from RTL through the stock OpenROAD flow for ASAP7: the flow's own synthesis, floorplan, placement, clock tree, global and detailed routing and the final report. Every unit uses the same configuration (`syn/pnr_config.mk`) and SDC (`syn/pnr.sdc`), with a 1,667 ps clock (600 MHz) and input and output delays of 333 ps maximum and 166 ps minimum on every port, as in synthesis. The flow repairs and times both corners, WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C). Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules. The whole block is far past 40,000 cells, so it is laid out unit by unit, smallest first. Cells count the standard cells of the routed netlist, with buffers and clock tree but without taps and fillers.
+
+| Unit | Cells | Macros | Routed | DRC | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Wall time, peak memory | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `rh_ras`, at the top's parameters | 3,352 | 0 | every net | 0 | +857.8 | +30.1 | +951.9 | +38.0 | 26 min, 3.1 GB | `make pnr PNR_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
+@IRQ@
+| `rh_registers`, `rh_job_sequencer` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
+
+`make gatesim` simulates a unit's netlist in Icarus Verilog with the platform's cell models and the macro models in `rtl/macros`. Every register starts unknown, the inputs are held at 0, and reset is asserted for eight cycles. Every output bit must be 0 or 1 in reset and four cycles after it, except the valid-qualified payloads listed in `syn/gatesim.py`.
+
+| Unit | Netlist | Outputs checked | Unknown | Make target |
+| --- | --- | --- | --- | --- |
+| `rh_ras`, at the top's parameters | routed | 4 | 0 | `make gatesim GATE_TOP=rh_ras` after `make pnr` |
+| `rh_irq_ctrl` | synthesized | 3 (the status and MSI line payload is exempt) | 0 | `make gatesim GATE_TOP=rh_irq_ctrl` after `make synth SYNTH_TOP=rh_irq_ctrl` |
+| `rh_registers` | synthesized | 21 | 0 | `make gatesim GATE_TOP=rh_registers` after `make synth SYNTH_TOP=rh_registers` |
+| `rh_job_sequencer`, with its 19 macro models | synthesized | 24 (11 payloads and the address and kind of its two RAS events are exempt) | 0 | `make gatesim GATE_TOP=rh_job_sequencer` after `make synth SYNTH_TOP=rh_job_sequencer` |
+
 ## Known issues
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
 
 - One mixed random run still fails: in `top.mix_random_3` a write of a job aborted by the soft reset reached memory after the reset. The other reset hangs of the previous release (a ring reset in mid-PARTITION, a soft reset under traffic, the other mixed runs) came from the write engine losing a count when a B response and a dropped line of one job met in one cycle, and those runs now pass.
 - Missed rates: the last merge pass at the top level reaches 2.82 records per cycle on presorted and on equal keys and the merge passes in the sort unit's bench 3.40 on presorted keys, against 3.6. The top-level scatter pass reaches 3.69 and 3.60 records per cycle, against 4. FILTER reaches 7.13 rows per cycle at the top level and 7.90 in its own bench at half selection on one key column, against 8, because the records alone then fill the 64-byte write stream on average and at the top the bitmap adds a byte per cycle. At a quarter selected the filter takes 64 bytes per cycle in.
-- 600 MHz is not shown for the whole design. After buffering, the page decoder (-592.6 ps), the hash table outside its banks (-754.3 ps, measured before its last timing changes) and the partitioner's scatter stage (-553.0 ps) still fail, the partitioner's other stages, the sort unit without its merge nodes and the whole design were not timed, no unit was synthesized again with the RAM wrappers' scrubbers, and no layout was run.
+- 600 MHz is not shown for the whole design. After buffering, the page decoder (-592.6 ps), the hash table outside its banks (-754.3 ps, measured before its last timing changes) and the partitioner's scatter stage (-553.0 ps) still fail, the partitioner's other stages, the sort unit without its merge nodes and the whole design were not timed, and no unit was synthesized again with the RAM wrappers' scrubbers.
 - The page decoder's null bitmap buffers are not scrubbed, and the front end's FIFO parity errors are logged without failing a job. A write engine status or MSI queue parity error fails the jobs in the engine at that moment rather than the job that owns the entry.
 - A job failed by a poisoned parameter line or by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.descriptor_poison`, `top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
 - The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
 - CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone with the mutants, against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile beside the mutants' builds, and the hash table bench 1,048 s.
-- Coverage, formal proofs, layout and gate-level simulation are not run yet.
+- Layout was run on @LAIDOUT@ only. `rh_registers`, every unit with macros and every larger unit are not laid out, so `make pnr` is not shown for the block, and the macro setup of the flow configuration is untried. Slack after routing is estimated from the global routes, because the platform has no extraction rules.
+- The synthesized netlist has not passed a top-level test, because that needs the netlist of the whole `rh_qae`, which `make synth` has not produced yet. The gate-level reset check was run on four units, with their inputs held at 0.
+- Coverage and formal proofs are not run yet.
