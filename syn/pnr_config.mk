@@ -32,6 +32,9 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+# Pins go one track apart instead of two, because the units have thousands of
+# port bits and would otherwise set the die size (rh_irq_ctrl has 2,248).
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # SIGN-OFF FIGURES
 export POST_FINAL_REPORT_TCL = $(PNR_SYN)/pnr_report.tcl
