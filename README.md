@@ -152,12 +152,12 @@ The page decoder is the largest unit. Its lines wait in one SECDED register-file
 
 ### Layout
 
-`make pnr` takes one unit from RTL through the stock OpenROAD flow for ASAP7: the flow's own synthesis, floorplan, placement, clock tree, global and detailed routing and the final report. Every unit uses the same configuration (`syn/pnr_config.mk`) and SDC (`syn/pnr.sdc`), with a 1,667 ps clock (600 MHz) and input and output delays of 333 ps maximum and 166 ps minimum on every port, as in synthesis. The flow repairs and times both corners, WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C). Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules. The whole block is far past 40,000 cells, so it is laid out unit by unit, smallest first. Cells count the standard cells of the routed netlist, with buffers and clock tree but without taps and fillers.
+`make pnr` takes one unit from RTL through the stock OpenROAD flow for ASAP7: the flow's own synthesis, floorplan, placement, clock tree, global and detailed routing and the final report. Every unit uses the same configuration (`syn/pnr_config.mk`) and SDC (`syn/pnr.sdc`), with a 1,667 ps clock (600 MHz) and input and output delays of 333 ps maximum and 166 ps minimum on every port, as in synthesis. The flow repairs and times both corners, WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C). Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules. The whole block is far past 40,000 cells, so it is laid out unit by unit, smallest first. Cells count the standard cells of the routed netlist, with buffers and clock tree but without taps and fillers. The worst hold paths run from input ports, where the clock tree's insertion delay of about 140 ps takes most of the 166 ps minimum input delay.
 
 | Unit | Cells | Macros | Routed | DRC | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Wall time, peak memory | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rh_ras`, at the top's parameters | 3,352 | 0 | every net | 0 | +857.8 | +30.1 | +951.9 | +38.0 | 26 min, 3.1 GB | `make pnr PNR_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
-@IRQ@
+| `rh_ras`, at the top's parameters, before pins were set one track apart | 3,352 | 0 | every net | 0 | +857.8 | +30.1 | +951.9 | +38.0 | 26 min, 3.1 GB | `make pnr PNR_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
+| `rh_irq_ctrl` | | 0 | not finished | | | | | | stopped in detailed routing at the deadline | `make pnr PNR_TOP=rh_irq_ctrl` |
 | `rh_registers`, `rh_job_sequencer` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
 
 `make gatesim` simulates a unit's netlist in Icarus Verilog with the platform's cell models and the macro models in `rtl/macros`. Every register starts unknown, the inputs are held at 0, and reset is asserted for eight cycles. Every output bit must be 0 or 1 in reset and four cycles after it, except the valid-qualified payloads listed in `syn/gatesim.py`.
@@ -180,6 +180,6 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - A job failed by a poisoned parameter line or by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.descriptor_poison`, `top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
 - The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
 - CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone with the mutants, against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile beside the mutants' builds, and the hash table bench 1,048 s.
-- Layout was run on @LAIDOUT@ only. `rh_registers`, every unit with macros and every larger unit are not laid out, so `make pnr` is not shown for the block, and the macro setup of the flow configuration is untried. Slack after routing is estimated from the global routes, because the platform has no extraction rules.
+- Layout was finished on `rh_ras` only, and the run of `rh_irq_ctrl` did not finish. `rh_registers`, every unit with macros and every larger unit are not laid out, so `make pnr` is not shown for the block, and the macro setup of the flow configuration is untried. Slack after routing is estimated from the global routes, because the platform has no extraction rules.
 - The synthesized netlist has not passed a top-level test, because that needs the netlist of the whole `rh_qae`, which `make synth` has not produced yet. The gate-level reset check was run on four units, with their inputs held at 0.
 - Coverage and formal proofs are not run yet.
