@@ -291,7 +291,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A job failed by a poisoned parameter block line writes ERROR_ADDRESS 0 instead of the line's address (``descriptor_poison``), and a PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``). Their codes, DETAIL and RAS logs are as specified. ``ecc_double_bit`` passes because it expects the model's ERROR_ADDRESS of 0 for a forced ECC_ERROR, so it does not check this field.
 * The scrub runs of the retirement buffer (``hash_table.scrub_retire``) and of the merge-join group buffer (``sort_join.scrub``) fail: a flip forced on the wrapper's inject port never shows as a corrected read and the scrub finds no corrected word. Whether the bench's forced flip reaches the RAM was not analysed.
 * CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone, tests and mutants side by side (352 runs passed and 28 mutants killed; 5 runs failed there that are answered since: four RAS runs that the bench did not dispatch after a merge slip, fixed and run again on their own, and ``sort_join.scrub``, now listed), against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile (1,289 CPU-s) beside the mutants' builds, its runs 3,992 CPU-s, and the hash table bench 1,048 s to compile. The testbench tasks now compile out of line, which removed the three 12 MB test coroutines, so the top-level compile spreads over the cores. The five hash table mutants each rebuild that bench.
-* Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the flow's macro placement with this configuration is untried and the block does not yet pass ``make pnr``. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
+* Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * The synthesized netlist has not passed a top-level test. That test needs the netlist of the whole ``rh_qae``, and ``make synth`` has not yet reached its link step. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
 * Coverage and formal targets are not built.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.

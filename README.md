@@ -158,7 +158,8 @@ The page decoder is the largest unit. Its lines wait in one SECDED register-file
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `rh_ras`, at the top's parameters, before pins were set one track apart | 3,352 | 0 | every net | 0 | +857.8 | +30.1 | +951.9 | +38.0 | 26 min, 3.1 GB | `make pnr PNR_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
 | `rh_irq_ctrl` | 7,493 | 0 | every net | 0 | +400.8 | +53.4 | +928.5 | +37.3 | 34 min, 4.4 GB | `make pnr PNR_TOP=rh_irq_ctrl` |
-| `rh_registers`, `rh_job_sequencer` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
+| `rh_job_sequencer`, to the floorplan only | 36,478 after the flow's synthesis | 19, placed with their power grid | not run | | | | | | 6 min, 0.5 GB | `python3 syn/pnr.py --top rh_job_sequencer --stage floorplan` |
+| `rh_registers` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
 
 `make gatesim` simulates a unit's netlist in Icarus Verilog with the platform's cell models and the macro models in `rtl/macros`. Every register starts unknown, the inputs are held at 0, and reset is asserted for eight cycles. Every output bit must be 0 or 1 in reset and four cycles after it, except the valid-qualified payloads listed in `syn/gatesim.py`.
 
@@ -180,6 +181,6 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - A job failed by a poisoned parameter line or by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.descriptor_poison`, `top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
 - The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
 - CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone with the mutants, against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile beside the mutants' builds, and the hash table bench 1,048 s.
-- Layout was run on `rh_ras` and `rh_irq_ctrl` only. `rh_registers`, every unit with macros and every larger unit are not laid out, so `make pnr` is not shown for the block, and the macro setup of the flow configuration is untried. Slack after routing is estimated from the global routes, because the platform has no extraction rules.
+- Layout was run on `rh_ras` and `rh_irq_ctrl` only. `rh_registers`, every unit with macros and every larger unit are not laid out, so `make pnr` is not shown for the block. The macro setup was tried to the floorplan only, where `rh_job_sequencer` placed its 19 register files and their power grid. Slack after routing is estimated from the global routes, because the platform has no extraction rules.
 - The synthesized netlist has not passed a top-level test, because that needs the netlist of the whole `rh_qae`, which `make synth` has not produced yet. The gate-level reset check was run on four units, with their inputs held at 0.
 - Coverage and formal proofs are not run yet.
