@@ -519,7 +519,7 @@ What is not run
 ---------------
 
 * The coverage target is not built, so no tool measures line, branch or functional coverage. Cover points are reached by named runs that fail when the scenario does not happen.
-* ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
+* ``make pnr`` was run on ``rh_ras`` and ``rh_irq_ctrl`` only, and ``make gatesim`` on four units, with the figures in the measured results (Layout). No top-level test was run on a gate-level netlist.
 * ``make synth`` was run for the whole design, finishing each unit before it synthesized the next, but it had not finished the partitioner's combine and null stages, and had not reached the partitioner's own netlist, the sort unit, the write engine, the RAS unit or ``rh_qae``, at the release. The page decoder, the partitioner's scatter stage and the hash table were changed after that run started, and were run again on their own where time allowed. The write engine, the RAS unit, the partitioner's null stage and the merge node keep figures taken before the RAM wrappers' scrubbers, and the partitioner's combine stage and own netlist were synthesized again but not buffered or timed.
 * The top-level testbench binds none of the units' checker modules, so their concurrent assertions run only in their own benches. The recovery controller has no bench of its own, so its checker (``rh_recovery_checker``) ran only in a top-level build made while it was written, and it runs in no committed bench.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
@@ -550,7 +550,8 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A status write that was already issued when its ring reset came completes with OKAY, but the ring's JOBS_DONE stays 0 (``reset_phases``, ring reset taken when a SORT's status write is accepted). JOBS_DONE counts status writes with a good response, and the specification clears it on a soft reset only.
 * With MEMORY 9 not armed (``parity_front_end``, INJECT reads 0x90), the ring 0 SORT whose front end status entry should take the flip completes with SUCCESS, ROWS_IN and ROWS_OUT 6,000, where the Poison table gives ECC_ERROR, FLAGS 0, DETAIL 0 and zeros. Nothing is logged or counted and ring 0's ERROR flag stays clear.
 * CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone, tests and mutants side by side (352 runs passed and 28 mutants killed; 5 runs failed there that are answered since: four RAS runs that the bench did not dispatch after a merge slip, fixed and run again on their own, and ``sort_join.scrub``, whose bench released its forced flip half a cycle before the write was stored and which passes since), against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile (1,289 CPU-s) beside the mutants' builds, its runs 3,992 CPU-s, and the hash table bench 1,048 s to compile. The testbench tasks now compile out of line, which removed the three 12 MB test coroutines, so the top-level compile spreads over the cores. The five hash table mutants each rebuild that bench.
-* ``make pnr`` and the gate-level simulation from unknown values were not run. The coverage target is not built.
+* Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
+* The synthesized netlist has not passed a top-level test. That test needs the netlist of the whole ``rh_qae``, and ``make synth`` has not yet reached its link step. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.
 * The partitioner's write-combining slots have no formal proof. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once, and has no SVA twin. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).

@@ -57,12 +57,12 @@ The recovery controller sits between the front end and the sequencer. A PROBE on
 | `rtl/macros/` | simulation models of the ASAP7 platform's fakeram and fakeregfile macros (synthesis keeps them as black boxes) |
 | `dv/` | unit benches, the top-level testbench, the C reference model, protocol models and mutants |
 | `doc/` | the interface specification, the design review table and the verification plan |
-| `syn/` | the synthesis driver, the Yosys script for one unit and the OpenROAD and OpenSTA timing scripts |
+| `syn/` | the synthesis driver, the Yosys script for one unit, the OpenROAD and OpenSTA timing scripts, the layout driver with its flow configuration, SDC and sign-off report, and the gate-level reset check |
 | `include/` | the C register header |
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, make and a C++ compiler. `make model` also needs the Debian package `rumur`, and `make synth` needs OpenROAD and the OpenROAD flow scripts with the ASAP7 platform in `FLOW_HOME`.
+The checks need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, make and a C++ compiler. `make model` also needs the Debian package `rumur`, and `make synth` and `make pnr` need OpenROAD and the OpenROAD flow scripts with the ASAP7 platform in `FLOW_HOME`. `make gatesim` needs Icarus Verilog 13 and the platform's cell models in `FLOW_HOME`.
 
 The test command is:
 
@@ -78,6 +78,8 @@ make lint elab test mutants
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the repository under `build/`) against the runs that must catch them, the rows of units whose own tests pass; part of the test command |
 | `make model` | the Murphi models in `dv/protocol/` under rumur, plus planted model faults that each must be found (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
+| `make pnr PNR_TOP=unit` | one unit through the stock OpenROAD flow in `build/pnr/unit/`, from `syn/pnr_config.mk` and `syn/pnr.sdc` (`PARAMS` as for `make synth`), then fails unless every net is routed, the router reports no DRC violation and setup and hold slack are not negative at the slow (WC) and fast (BC) corners (outside CI) |
+| `make gatesim GATE_TOP=unit` | the unit's routed netlist, else its synthesized one, in Icarus from unknown state through reset, failing on any control output bit that is not 0 or 1 in reset or four cycles after it (outside CI) |
 
 ## Measured results
 
@@ -152,6 +154,26 @@ The partitioner's scatter stage read each lane's partition state through a mux o
 
 The page decoder is the largest unit. Its lines wait in one SECDED register-file RAM shared by the four columns, with three prefetch lines per column, its null bitmaps are checked one 64-bit word at a time as the unpacker uses them, and its window shift and lane split are built largest step first. Before these changes it was 431,567 cells before buffering with 50,650 flip-flops and failed by 2,290.9 ps after `repair_design`. In this release each column's unpacked group is registered before the value queue, whose parity tree and bank rotation had shared a cycle with the normalize (-592.6 ps before), which adds 2,100 flip-flops across the four columns. The line crossing of the next group is worked out a cycle ahead and the page description parity error is registered, which took the unpacker's offset fan-out off the emit (-540.4 ps before).
 
+### Layout
+
+`make pnr` takes one unit from RTL through the stock OpenROAD flow for ASAP7: the flow's own synthesis, floorplan, placement, clock tree, global and detailed routing and the final report. Every unit uses the same configuration (`syn/pnr_config.mk`) and SDC (`syn/pnr.sdc`), with a 1,667 ps clock (600 MHz) and input and output delays of 333 ps maximum and 166 ps minimum on every port, as in synthesis. The flow repairs and times both corners, WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C). Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules. The whole block is far past 40,000 cells, so it is laid out unit by unit, smallest first. Cells count the standard cells of the routed netlist, with buffers and clock tree but without taps and fillers. The worst hold paths run from input ports, where the clock tree's insertion delay of about 140 ps takes most of the 166 ps minimum input delay.
+
+| Unit | Cells | Macros | Routed | DRC | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Wall time, peak memory | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `rh_ras`, at the top's parameters, before pins were set one track apart | 3,352 | 0 | every net | 0 | +857.8 | +30.1 | +951.9 | +38.0 | 26 min, 3.1 GB | `make pnr PNR_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
+| `rh_irq_ctrl` | 7,493 | 0 | every net | 0 | +400.8 | +53.4 | +928.5 | +37.3 | 34 min, 4.4 GB | `make pnr PNR_TOP=rh_irq_ctrl` |
+| `rh_job_sequencer`, to the floorplan only | 36,478 after the flow's synthesis | 19, placed with their power grid | not run | | | | | | 6 min, 0.5 GB | `python3 syn/pnr.py --top rh_job_sequencer --stage floorplan` |
+| `rh_registers` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
+
+`make gatesim` simulates a unit's netlist in Icarus Verilog with the platform's cell models and the macro models in `rtl/macros`. Every register starts unknown, the inputs are held at 0, and reset is asserted for eight cycles. Every output bit must be 0 or 1 in reset and four cycles after it, except the valid-qualified payloads listed in `syn/gatesim.py`.
+
+| Unit | Netlist | Outputs checked | Unknown | Make target |
+| --- | --- | --- | --- | --- |
+| `rh_ras`, at the top's parameters | routed | 4 | 0 | `make gatesim GATE_TOP=rh_ras` after `make pnr` |
+| `rh_irq_ctrl` | routed | 3 (the status and MSI line payload is exempt) | 0 | `make gatesim GATE_TOP=rh_irq_ctrl` after `make pnr` |
+| `rh_registers` | synthesized | 21 | 0 | `make gatesim GATE_TOP=rh_registers` after `make synth SYNTH_TOP=rh_registers` |
+| `rh_job_sequencer`, with its 19 macro models | synthesized | 24 (11 payloads and the address and kind of its two RAS events are exempt) | 0 | `make gatesim GATE_TOP=rh_job_sequencer` after `make synth SYNTH_TOP=rh_job_sequencer` |
+
 ## Known issues
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
@@ -163,4 +185,5 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - A table FIFO parity error is logged and reported in ERROR_ADDRESS as FIFO 0, whatever FIFO it was found in.
 - The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
 - CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone with the mutants, against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile beside the mutants' builds, and the hash table bench 1,048 s.
-- Coverage, layout and gate-level simulation are not run yet. The formal proofs leave out the partitioner's write-combining slots, and the read engine, merge node and front-end proofs are bounded at small depths.
+- Layout was run on `rh_ras` and `rh_irq_ctrl` only. `rh_registers`, every unit with macros and every larger unit are not laid out, so `make pnr` is not shown for the block. The macro setup was tried to the floorplan only, where `rh_job_sequencer` placed its 19 register files and their power grid. Slack after routing is estimated from the global routes, because the platform has no extraction rules.
+- The synthesized netlist has not passed a top-level test, because that needs the netlist of the whole `rh_qae`, which `make synth` has not produced yet. The gate-level reset check was run on four units, with their inputs held at 0.
