@@ -3,8 +3,10 @@
 SHELL := /bin/bash
 BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 export TMPDIR := /tmp
+# One job slot of RH_JOB_SLOTS for each tool run, where .ci/run shares its slots
+SLOT := bash dv/scripts/slot.sh
 
-.PHONY: all lint test elab mutants model synth clean
+.PHONY: all lint test elab mutants coverage formal model synth clean
 all: lint test elab
 
 # LINT
@@ -12,27 +14,36 @@ lint:
 	@test -n "$(BUILDS)" || { echo "lint: no build file list in rtl/"; exit 1; }
 	@set -e; for top in $(BUILDS); do \
 	  echo "lint: verilator -Wall $$top"; \
-	  verilator --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt -f rtl/$$top.f; \
+	  $(SLOT) verilator --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt -f rtl/$$top.f; \
 	  echo "lint: slang $$top"; \
-	  slang --quiet --top $$top -f rtl/$$top.f; \
+	  $(SLOT) slang --quiet --top $$top -f rtl/$$top.f; \
 	done
 
-# TESTS
+# TESTS: every bench built once with coverage, each run writing build/sim/<bench>/coverage/
 test:
 	python3 dv/scripts/run_tests.py $(BENCH)
+
+# COVERAGE: lines and branches per unit and for the whole RTL, and the top bench's covergroup
+# bins, merged over every run of make test (dv/scripts/coverage_report.py)
+coverage: test
+	$(SLOT) python3 dv/scripts/coverage_report.py
+
+# FORMAL: the properties proved with sby (dv/formal/run.sh)
+formal:
+	$(SLOT) bash dv/formal/run.sh
 
 # ELABORATION
 elab:
 	@test -n "$(BUILDS)" || { echo "elab: no build file list in rtl/"; exit 1; }
 	@set -e; mkdir -p build/elab; for top in $(BUILDS); do \
 	  echo "elab: yosys $$top"; \
-	  yosys -q -l build/elab/$$top.log -p "read_slang --top $$top -f rtl/$$top.f; \
+	  $(SLOT) yosys -q -l build/elab/$$top.log -p "read_slang --top $$top -f rtl/$$top.f; \
 	    hierarchy -check -top $$top; proc; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert -noinit"; \
 	done
 
-# MUTANTS: the rows of dv/mutants/mutants.tsv whose units are in CI
+# MUTANTS: the rows of dv/mutants/mutants.tsv whose units are in CI, one build per bench
 mutants:
 	bash dv/mutants/run.sh
 

@@ -99,6 +99,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--ci", default="", help="comma-separated units whose tests all pass")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
+    parser.add_argument("--unit", default="",
+                        help="draw only this unit's share of the count, added to the table")
     opts = parser.parse_args()
 
     (ROOT / "build").mkdir(exist_ok=True)
@@ -164,9 +166,14 @@ def main():
     added = []
     for position, entry in enumerate(order):
         unit, kind, name, number, bench = entry.split("\t")
-        if len(rows) + len(added) >= opts.count:
+        if opts.unit:
+            # One unit's share of the count, as if it had been drawn with the others, on top
+            # of the rows already in the table
+            if unit != opts.unit or room.get((unit, kind), 0) <= 0 or (name, number) in taken:
+                continue
+        elif len(rows) + len(added) >= opts.count:
             break
-        if room.get((unit, kind), 0) <= 0 or halves[kind] <= 0 or (name, number) in taken:
+        elif room.get((unit, kind), 0) <= 0 or halves[kind] <= 0 or (name, number) in taken:
             continue
         source_lines = (work / name).read_text().splitlines()
         old = source_lines[int(number) - 1]
@@ -181,6 +188,7 @@ def main():
         (work / name).write_text("\n".join(source_lines) + "\n")
         extra = work / folders[bench] / "verilator.args"
         check = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                                "-Wno-IMPURE",
                                 "--timing", "--top-module", "tb", "-f", f"{folders[bench]}/files.f",
                                 *(extra.read_text().split() if extra.exists() else [])],
                                cwd=work, capture_output=True)
@@ -198,7 +206,9 @@ def main():
         halves[kind] -= 1
         next_id += 1
 
-    header.insert(-1, f"# Draw from commit {commit} with seed {opts.seed} (dv/mutants/draw.py).")
+    what = f"the share of unit {opts.unit} " if opts.unit else ""
+    header.insert(-1, f"# Draw of {what}from commit {commit} with seed {opts.seed} "
+                      f"(dv/mutants/draw.py{' --unit ' + opts.unit if opts.unit else ''}).")
     opts.table.write_text("\n".join(header + rows + ["\t".join(row) for row in added]) + "\n")
     shutil.rmtree(work)
     print(f"{len(added)} rows added")

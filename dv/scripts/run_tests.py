@@ -27,12 +27,25 @@ TIMES_LOCK = threading.Lock()
 # instead of a copy inside every test that calls it. Verilator reports IMPURE for every such task
 # that touches the bench's variables, which is intended here.
 # Large model functions are cut at 4,000 statements so that no single one dominates the compile.
+# Every bench is built once, with line and user coverage (covergroups and cover properties), and
+# the same build runs the tests and feeds `make coverage`.
+# DFG is off: its temporaries are numbered per instance, which stops Verilator from sharing one
+# C++ function among the instances of a module and doubled the hash table bench's C++.
+# dv/scripts/sim.vlt keeps the largest modules with many instances (table banks, merge nodes,
+# banked RAMs, leaf drains) as classes of their own whose code every instance shares.
+COVERAGE = os.environ.get("RH_COVERAGE", "1") != "0"
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-Wno-IMPURE", "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    "--output-split-cfuncs", "4000",
-    "-CFLAGS", os.environ.get("RH_CXX_OPT", "-O1"), "--top-module", "tb",
-]
+    "-Wno-IMPURE", "--x-assign", "unique", "--x-initial", "unique", "-O2", "-fno-dfg",
+    "--output-split-cfuncs", "4000", "--top-module", "tb",
+    str(ROOT / "dv" / "scripts" / "sim.vlt"),
+] + (["--coverage-line", "--coverage-user"] if COVERAGE else [])
+
+# The model's run-time code is compiled at -O1 and its start-up (settle) code, which runs once
+# and is a third of the top bench's C++, at -O0. RH_OPT_FAST and RH_OPT_SLOW change them.
+MAKE_OPT = [f"OPT_FAST={os.environ.get('RH_OPT_FAST', '-O1')}",
+            f"OPT_SLOW={os.environ.get('RH_OPT_SLOW', '-O0')}",
+            f"OPT_GLOBAL={os.environ.get('RH_OPT_GLOBAL', '-O1')}"]
 
 # Runs with no time on record are ordered by their cycle limit, top-level runs first
 TOP_RUN_GUESS = 120.0
@@ -230,7 +243,8 @@ def build(bench, server):
         classes = (out / "Vtb_classes.mk").read_text()
         cflags = (out / "Vtb.mk").read_text().split("VM_USER_CFLAGS", 1)[1].split("\n\n", 1)[0]
         switches = classes.split("### Object file lists", 1)[0]
-        key = hashlib.sha256("\n".join([VERSION, cflags, switches]).encode()).hexdigest()[:16]
+        key = hashlib.sha256("\n".join([VERSION, cflags, switches, " ".join(MAKE_OPT)])
+                      .encode()).hexdigest()[:16]
         runtime = RUNTIME / key
         names = re.findall(r"\w+", classes.split("VM_GLOBAL_FAST +=", 1)[1].split("\n\n", 1)[0])
         for name in names:
@@ -245,7 +259,8 @@ def build(bench, server):
             env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
             env.setdefault("CCACHE_BASEDIR", str(ROOT))
 
-        status = execute((bench.name, "compile"), ["make", "-C", str(out), "-f", "Vtb.mk", "Vtb"],
+        status = execute((bench.name, "compile"),
+                         ["make", "-C", str(out), "-f", "Vtb.mk", "Vtb", *MAKE_OPT],
                          env=env, stdout=handle, stderr=subprocess.STDOUT)
         runtime.mkdir(parents=True, exist_ok=True)
         for name in names:
@@ -258,8 +273,11 @@ def build(bench, server):
 def run(bench, name, args, timeout):
     out = BUILD / bench.name
     log = out / f"{name}.log"
+    coverage = out / "coverage" / f"{name}.dat"
+    coverage.parent.mkdir(exist_ok=True)
+    coverage.unlink(missing_ok=True)
     cmd = [str(out / "Vtb"), "+verilator+rand+reset+2", "+verilator+seed+7",
-           f"+out_dir={out}", f"+run_name={name}", *args]
+           f"+out_dir={out}", f"+run_name={name}", f"+verilator+coverage+file+{coverage}", *args]
     try:
         with open(log, "w") as handle:
             status = execute((name, "run"), cmd, timeout, cwd=ROOT, stdout=handle,
@@ -286,7 +304,7 @@ def build_and_queue(bench, selected, opts, server, queue, record):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("select", nargs="*", help="bench or bench.run")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("RH_JOBS", 0)) or os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     opts = parser.parse_args()
 

@@ -245,6 +245,7 @@ module tb;
   // The beat presented at the last rising edge is taken at the next rising
   // edge whose falling edge before it saw ready.
   task automatic wait_handshake();
+    /*verilator no_inline_task*/
     bit taken;
     do begin
       @(negedge clk);
@@ -256,6 +257,7 @@ module tb;
   // The rows in beats of up to eight lanes packed from lane 0, the last beat
   // sometimes carrying no rows, as the decoder sends them.
   task automatic play_rows();
+    /*verilator no_inline_task*/
     int unsigned next = 0;
     int unsigned beat_index = 0;
     bit          empty_last;
@@ -348,6 +350,7 @@ module tb;
   endfunction
 
   task automatic check_outputs(input bit expect_poison);
+    /*verilator no_inline_task*/
     logic [7:0]  records_expected[$];
     logic [7:0]  nulls_expected[$];
     logic [7:0]  bitmap_expected[$];
@@ -450,6 +453,7 @@ module tb;
   // Values from a small domain near 0 and near all ones, so that every kind
   // of predicate both holds and fails often.
   task automatic make_rows(input int unsigned count, input bit wide_keys);
+    /*verilator no_inline_task*/
     rows.delete();
     for (int index = 0; index < int'(count); index++) begin
       row_s row;
@@ -531,6 +535,7 @@ module tb;
   endfunction
 
   task automatic clear_observations();
+    /*verilator no_inline_task*/
     records_seen.delete();
     nulls_seen.delete();
     bitmap_seen.delete();
@@ -547,6 +552,7 @@ module tb;
   endtask
 
   task automatic hand_over_job();
+    /*verilator no_inline_task*/
     bit taken;
     job_valid <= 1'b1;
     do begin
@@ -558,6 +564,7 @@ module tb;
   endtask
 
   task automatic wait_done(input longint unsigned limit);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while ((dones_seen == 0) && (cycle - start < limit)) @(posedge clk);
     if (dones_seen == 0) fail("the job did not complete");
@@ -565,6 +572,7 @@ module tb;
   endtask
 
   task automatic run_job(input bit expect_poison = 1'b0);
+    /*verilator no_inline_task*/
     clear_observations();
     hand_over_job();
     source_run = 1'b1;
@@ -575,6 +583,7 @@ module tb;
   endtask
 
   task automatic test_random(input int unsigned jobs, input int unsigned max_rows);
+    /*verilator no_inline_task*/
     for (int index = 0; index < int'(jobs); index++) begin
       make_job($urandom_range(1), $urandom_range(1), $urandom_range(3) != 0);
       make_rows($urandom_range(max_rows), 1'b0);
@@ -586,6 +595,7 @@ module tb;
   // sinks always ready.
   task automatic test_rate(input bit with_two_keys, input int unsigned percent,
                            input real min_rate);
+    /*verilator no_inline_task*/
     real rate;
     make_rate_job(with_two_keys, percent);
     null_percent = 0;
@@ -602,6 +612,7 @@ module tb;
   endtask
 
   task automatic test_poison();
+    /*verilator no_inline_task*/
     make_job(1'b0, 1'b1, 1'b1);
     make_rows(400, 1'b0);
     poison_beat = $urandom_range(30, 5);
@@ -612,6 +623,7 @@ module tb;
   // A page error ends the side, and the unit must wait for the sequencer's
   // abort without completing. The next job must run cleanly.
   task automatic abort_job(input bit page_error);
+    /*verilator no_inline_task*/
     make_job(1'b1, 1'b1, 1'b1);
     make_rows(2000, 1'b0);
     clear_observations();
@@ -644,6 +656,7 @@ module tb;
   endtask
 
   task automatic test_abort();
+    /*verilator no_inline_task*/
     for (int index = 0; index < 6; index++) begin
       abort_job(index % 2 == 1);
       make_job($urandom_range(1), 1'b1, 1'b1);

@@ -294,6 +294,7 @@ module tb;
   int            data_busy [NUM_RINGS];  // data writes of the stand-in sequencer
 
   task automatic check_status_line(wr_line_t line);
+    /*verilator no_inline_task*/
     automatic descriptor_t written = line.data;
     automatic int id;
     if (!status_due.exists(line.address)) begin
@@ -381,6 +382,7 @@ module tb;
   bit            seq_hold = 1'b0;  // the test keeps the sequencer from taking jobs
 
   task automatic check_dispatch(job_dispatch_t job, output int id);
+    /*verilator no_inline_task*/
     automatic addr_t address = job.desc_address;
     id = -1;
     if (!read_owned.exists(address) || !read_owned[address]) begin
@@ -578,6 +580,7 @@ module tb;
 
   // Register pulses and writes land on the clock edge.
   task automatic ring_doorbell(int ring);
+    /*verilator no_inline_task*/
     @(negedge clk);
     if (ring_status[ring].reset_busy) begin
       @(posedge clk);
@@ -589,6 +592,7 @@ module tb;
   endtask
 
   task automatic pulse_abort(int ring);
+    /*verilator no_inline_task*/
     @(negedge clk);
     abort_request[ring] = cycle;
     abort_pulse[ring]   = 1'b1;
@@ -597,6 +601,7 @@ module tb;
   endtask
 
   task automatic pulse_ring_reset(int ring);
+    /*verilator no_inline_task*/
     @(negedge clk);
     ring_reset_pulse[ring] = 1'b1;
     ring_cfg[ring].enable  = 1'b0;  // the register block clears ENABLE with the reset
@@ -605,6 +610,7 @@ module tb;
   endtask
 
   task automatic pulse_soft_reset();
+    /*verilator no_inline_task*/
     @(negedge clk);
     soft_reset_pulse = 1'b1;
     @(posedge clk);
@@ -612,6 +618,7 @@ module tb;
   endtask
 
   task automatic setup_ring(int ring, bit chain, int count, int weight = 1);
+    /*verilator no_inline_task*/
     position[ring].delete();
     post_index[ring] = 0;
     chain_mode[ring] = chain;
@@ -636,6 +643,7 @@ module tb;
   endtask
 
   task automatic enable_ring(int ring);
+    /*verilator no_inline_task*/
     @(negedge clk);
     ring_cfg[ring].enable = 1'b1;
   endtask
@@ -656,6 +664,7 @@ module tb;
   end
 
   task automatic wait_until_done(int ring, int timeout = 50000);
+    /*verilator no_inline_task*/
     automatic longint limit = cycle + timeout;
     while ((to_post[ring] > 0 || expected[ring].size() != 0) && cycle < limit) @(posedge clk);
     if (cycle >= limit) begin
@@ -665,10 +674,12 @@ module tb;
   endtask
 
   task automatic wait_cycles(int count);
+    /*verilator no_inline_task*/
     repeat (count) @(posedge clk);
   endtask
 
   task automatic wait_jobs(int ring, int count, int timeout = 50000);
+    /*verilator no_inline_task*/
     automatic longint limit = cycle + timeout;
     while (completions[ring] < count && cycle < limit) @(posedge clk);
     if (completions[ring] < count) begin

@@ -213,6 +213,7 @@ module tb;
   // DRIVERS
   // ==========================================================================
   task automatic reset_dut();
+    /*verilator no_inline_task*/
     rst_n     <= 1'b0;
     cmd_valid <= 1'b0;
     in_valid  <= 1'b0;
@@ -226,6 +227,7 @@ module tb;
   endtask
 
   task automatic send_command(input ht_op_e op, input join_e join_type, input bit key1_enable);
+    /*verilator no_inline_task*/
     cmd_valid       <= 1'b1;
     cmd.op          <= op;
     cmd.join_type   <= join_type;
@@ -237,6 +239,7 @@ module tb;
   endtask
 
   task automatic drive_rows(input row_s rows[$], input bit key1_enable, input bit empty_last);
+    /*verilator no_inline_task*/
     int unsigned index = 0;
     first_in_cycle = 0;
     while (index < rows.size() || empty_last) begin
@@ -285,6 +288,7 @@ module tb;
   endtask
 
   task automatic wait_done(input int unsigned previous, input longint unsigned limit);
+    /*verilator no_inline_task*/
     longint unsigned start;
     start = cycle;
     while (done_count == previous) begin
@@ -302,6 +306,7 @@ module tb;
   // Runs one job and returns when its done report arrives.
   task automatic run_job(input ht_op_e op, input join_e join_type, input bit key1_enable,
                          input row_s rows[$]);
+    /*verilator no_inline_task*/
     int unsigned previous;
     previous = done_count;
     out_bytes_q.delete();
@@ -392,6 +397,7 @@ module tb;
   endfunction
 
   task automatic check_output(input string what, input logic [7:0] expected[$]);
+    /*verilator no_inline_task*/
     if (out_lasts != 1) begin
       fail($sformatf("%s: %0d closing beats", what, out_lasts));
     end
@@ -417,6 +423,7 @@ module tb;
 
   // Builds the model's rows into a cleared table.
   task automatic build(input bit key1_enable);
+    /*verilator no_inline_task*/
     run_job(HT_OP_CLEAR, JOIN_INNER, 1'b0, build_rows);
     check_done("clear", CC_SUCCESS, 0, 0, 8'h00);
     run_job(HT_OP_BUILD, JOIN_INNER, key1_enable, build_rows);
@@ -426,6 +433,7 @@ module tb;
 
   task automatic probe_and_check(input string what, input row_s probe_rows[$],
                                  input join_e join_type, input bit key1_enable);
+    /*verilator no_inline_task*/
     logic [7:0] expected[$];
     longint unsigned records;
     expected_output(probe_rows, join_type, key1_enable, expected, records);
@@ -471,6 +479,7 @@ module tb;
   // TESTS
   // ==========================================================================
   task automatic test_clear();
+    /*verilator no_inline_task*/
     longint unsigned start;
     row_s none[$];
     start = cycle;
@@ -484,6 +493,7 @@ module tb;
 
   task automatic test_join(input join_e join_type, input bit key1_enable, input int unsigned rows,
                            input int unsigned pool, input int unsigned null_percent);
+    /*verilator no_inline_task*/
     row_s probe_rows[$];
     build_rows.delete();
     random_rows(build_rows, rows, pool, 0, null_percent);
@@ -496,6 +506,7 @@ module tb;
   // Equal keys next to each other in one beat and across beats, and keys
   // equal in key 0 only
   task automatic test_adjacent(input bit key1_enable);
+    /*verilator no_inline_task*/
     row_s probe_rows[$];
     build_rows.delete();
     for (int group = 0; group < 40; group++) begin
@@ -522,6 +533,7 @@ module tb;
 
   // Full-table capacity: every way of every bucket, then one more key
   task automatic test_capacity();
+    /*verilator no_inline_task*/
     row_s by_bucket[int][$];
     row_s extra[$];
     row_s probe_rows[$];
@@ -599,6 +611,7 @@ module tb;
 
   // Uniform random keys until the first overflow
   task automatic test_fill(input int unsigned capacity);
+    /*verilator no_inline_task*/
     int unsigned previous;
     row_s rows[$];
     real fill;
@@ -624,6 +637,7 @@ module tb;
 
   // Double-bit error injected on one insert, then found by a probe
   task automatic test_ecc(input bit double_bit);
+    /*verilator no_inline_task*/
     row_s one[$];
     row_s probe_rows[$];
     logic [63:0] hash;
@@ -703,6 +717,7 @@ module tb;
 
   // Double-bit error in an overflow chunk, found by the chain walk
   task automatic test_ecc_chunk();
+    /*verilator no_inline_task*/
     row_s duplicate[$];
     row_s probe_rows[$];
     int unsigned previous;
@@ -747,6 +762,7 @@ module tb;
 
   // Abort in mid-probe, then a clean job
   task automatic test_abort();
+    /*verilator no_inline_task*/
     row_s probe_rows[$];
     int unsigned previous;
     build_rows.delete();
@@ -782,6 +798,7 @@ module tb;
 
   // Reset in mid-build or mid-probe, then a clean job
   task automatic test_reset(input bit in_probe);
+    /*verilator no_inline_task*/
     row_s rows[$];
     build_rows.delete();
     random_rows(build_rows, 3000, 1000, 0, 0);
@@ -807,6 +824,7 @@ module tb;
 
   // One key repeated past the overflow region of its bank
   task automatic test_chain_overflow();
+    /*verilator no_inline_task*/
     row_s rows[$];
     logic [63:0] key;
     int unsigned landed;
@@ -823,6 +841,7 @@ module tb;
 
   // Probes of a cleared table find nothing
   task automatic test_empty();
+    /*verilator no_inline_task*/
     row_s probe_rows[$];
     build_rows.delete();
     random_rows(probe_rows, 300, 300, 0, 10);
@@ -833,6 +852,7 @@ module tb;
 
   // A beat flagged as failed upstream stops the job without a done report
   task automatic test_input_error(input bit poison);
+    /*verilator no_inline_task*/
     row_s rows[$];
     int unsigned previous;
     hashed_beat_t beat;
@@ -914,6 +934,7 @@ module tb;
 
   // Exactly the region's duplicates of one key, or one more
   task automatic test_duplicates(input bit one_more);
+    /*verilator no_inline_task*/
     row_s probe_rows[$];
     row_s extra[$];
     logic [63:0] key;
@@ -1093,6 +1114,7 @@ module tb;
 
   // Probe rate at half fill with uniform random keys
   task automatic test_rate(input int unsigned capacity, input int unsigned probes);
+    /*verilator no_inline_task*/
     row_s probe_rows[$];
     longint unsigned start;
     real rate;

@@ -168,6 +168,7 @@ module tb;
   // ==========================================================================
   task automatic queue_job(input int rows, input bit two_keys, input int key_mode,
                            input bit end_empty, input bit end_error, input int poison_percent);
+    /*verilator no_inline_task*/
     int made = 0;
     int base = $urandom();
     end_error_expected = end_error;
@@ -217,6 +218,7 @@ module tb;
 
   task automatic run_job(input int rows, input bit two_keys, input int key_mode,
                          input bit end_empty, input bit end_error, input int poison_percent);
+    /*verilator no_inline_task*/
     longint start = cycle;
     seq_hash_key1_enable = two_keys;
     seq_hash_seed = {$urandom(), $urandom()};
@@ -237,6 +239,7 @@ module tb;
 
   // Abort in mid-stream, then check the pipeline is empty and a new job runs.
   task automatic abort_job(input int rows);
+    /*verilator no_inline_task*/
     seq_hash_key1_enable = 1'b1;
     seq_hash_seed = {$urandom(), $urandom()};
     end_seen = 0;
@@ -258,6 +261,7 @@ module tb;
 
   // Reset in mid-stream, then check ready is low while reset is held.
   task automatic reset_job(input int rows);
+    /*verilator no_inline_task*/
     seq_hash_key1_enable = 1'b0;
     seq_hash_seed = {$urandom(), $urandom()};
     end_seen = 0;
@@ -293,6 +297,7 @@ module tb;
   endfunction
 
   task automatic uniformity(input int key_mode, input string name);
+    /*verilator no_inline_task*/
     real bank, left, right;
     real rate;
     int  part = $urandom_range(15);

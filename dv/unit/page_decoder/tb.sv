@@ -142,6 +142,7 @@ module tb;
         input int column, input longint address, input int rows, input int max_page_rows,
         input int fixed_width, input bit is_signed, input bit zero_extend, input int null_percent,
         input corrupt_e corrupt, output longint length, output longint error_page);
+      /*verilator no_inline_task*/
       line_t  lines                  [$];
       int     done_rows = 0;
       int     page = 0;
@@ -268,6 +269,7 @@ module tb;
     // Builds the expected rows from the per-column contents of a page job.
     task automatic expect_page_rows(input int rows, input bit two_keys, input bit rowid_column,
                                     input bit filter_column, input logic [63:0] rowid_base);
+      /*verilator no_inline_task*/
       for (int i = 0; i < rows; i++) begin
         automatic row_t r = '0;
         r.key0 = column_value[COL_KEY0][i];
@@ -374,6 +376,7 @@ module tb;
   end
 
   task automatic clear_read_model();
+    /*verilator no_inline_task*/
     for (int p = 0; p < NUM_DEC_PORTS; p++) read_queue[p].delete();
   endtask
 
@@ -467,6 +470,7 @@ module tb;
   longint   column_base[NUM_COLUMNS];
 
   task automatic new_job(input bit side, input job_tag_t job);
+    /*verilator no_inline_task*/
     job_cmd = '0;
     job_cmd.side = side;
     job_cmd.job = job;
@@ -491,6 +495,7 @@ module tb;
   // Sends the command and waits for done and the end of the row stream.
   task automatic run_and_check(input ccode_e code, input longint error_address,
                                input longint rows_expected);
+    /*verilator no_inline_task*/
     longint start = cycle;
     done_seen = 0;
     stream_ended = 0;
@@ -556,6 +561,7 @@ module tb;
   // One key column of the given width, signedness and nulls
   task automatic page_job(input int width, input bit is_signed, input int null_percent,
                           input int rows, input int max_page_rows);
+    /*verilator no_inline_task*/
     longint length, bad;
     new_job($urandom_range(1), $urandom_range(3));
     job_cmd.config_word.key0_signed = is_signed;
@@ -569,6 +575,7 @@ module tb;
 
   // Key 0, key 1, a row identifier column and, for FILTER, a filter column
   task automatic multi_column_job(input int rows, input bit filter, input bit rowid);
+    /*verilator no_inline_task*/
     longint length, bad;
     new_job($urandom_range(1), $urandom_range(3));
     job_cmd.opcode = filter ? OP_FILTER : OP_PROBE;
@@ -609,6 +616,7 @@ module tb;
   // Record stream of 16 or 24 bytes, with or without a null array
   task automatic record_job(input int records, input bit two_keys, input bit nulls,
                             input bit bad_length, input bit bad_nulls);
+    /*verilator no_inline_task*/
     int    record_bytes = two_keys ? 24 : 16;
     int    words = records * (two_keys ? 3 : 2);
     line_t lines[$];
@@ -664,6 +672,7 @@ module tb;
 
   // A page fault in one column of a two-column job
   task automatic page_error_job(input corrupt_e corrupt);
+    /*verilator no_inline_task*/
     longint length, bad_page, unused;
     int rows = $urandom_range(2000, 200);
     new_job($urandom_range(1), $urandom_range(3));
@@ -684,6 +693,7 @@ module tb;
 
   // Columns of one side with different row counts
   task automatic row_count_job();
+    /*verilator no_inline_task*/
     longint length, unused, short_last_page;
     int rows = $urandom_range(1500, 100);
     int fewer = rows - $urandom_range(rows / 2, 1);
@@ -710,6 +720,7 @@ module tb;
   // A bus error or a poisoned line somewhere in a column
   // A column whose length cuts its last page short, or runs past it
   task automatic column_length_job(input bit longer);
+    /*verilator no_inline_task*/
     longint length, unused, expected_address;
     int rows = $urandom_range(1500, 1);
     new_job($urandom_range(1), $urandom_range(3));
@@ -733,6 +744,7 @@ module tb;
   // Zero-length key column: no pages, no reads and no rows
   // A page whose null bitmap is larger than the decoder's bitmap buffer
   task automatic bitmap_limit_job();
+    /*verilator no_inline_task*/
     longint length, unused;
     new_job($urandom_range(1), $urandom_range(3));
     model.force_bitmap = 1;
@@ -748,6 +760,7 @@ module tb;
 
   // Key 0 and a row identifier column, both 64 bits, to measure the two-line rate
   task automatic two_column_rate_job(input int rows);
+    /*verilator no_inline_task*/
     longint length, unused;
     new_job($urandom_range(1), $urandom_range(3));
     if (job_cmd.side) job_cmd.config_word.side_b_rowid_col = 1'b1;
@@ -766,6 +779,7 @@ module tb;
 
   // ECC errors injected on every write of column 0's bitmap buffer
   task automatic bitmap_ecc_job(input bit uncorrectable);
+    /*verilator no_inline_task*/
     longint length, unused;
     int rows = $urandom_range(3000, 600);
     new_job($urandom_range(1), $urandom_range(3));
@@ -794,6 +808,7 @@ module tb;
   // A parity fault on values read out of column 0's value queue. The failing
   // page depends on timing, so the error address is not checked.
   task automatic queue_parity_job();
+    /*verilator no_inline_task*/
     longint length, unused;
     int rows = $urandom_range(3000, 600);
     new_job($urandom_range(1), $urandom_range(3));
@@ -811,6 +826,7 @@ module tb;
   endtask
 
   task automatic empty_column_job();
+    /*verilator no_inline_task*/
     new_job($urandom_range(1), $urandom_range(3));
     job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
     job_cmd.columns[COL_KEY0].length = 0;
@@ -820,6 +836,7 @@ module tb;
   endtask
 
   task automatic bus_fault_job(input bit poison);
+    /*verilator no_inline_task*/
     longint length, unused;
     longint fault;
     int     rows = $urandom_range(3000, 500);
@@ -838,6 +855,7 @@ module tb;
 
   // Unaligned column address or a page column length that is not whole lines
   task automatic descriptor_error_job(input bit unaligned);
+    /*verilator no_inline_task*/
     longint length, unused;
     new_job($urandom_range(1), $urandom_range(3));
     model.build_page_column(COL_KEY0, column_base[COL_KEY0], 100, 100, 0, 0, 0, 0, CORRUPT_NONE,
@@ -853,6 +871,7 @@ module tb;
 
   // Abort in mid-job, then check nothing of the job comes out.
   task automatic abort_job();
+    /*verilator no_inline_task*/
     longint length, unused;
     int rows = $urandom_range(12000, 6000);
     new_job($urandom_range(1), $urandom_range(3));
@@ -889,6 +908,7 @@ module tb;
 
   // Reset in mid-job, then check no port is ready while reset is held.
   task automatic reset_job();
+    /*verilator no_inline_task*/
     longint length, unused;
     int rows = $urandom_range(4000, 1000);
     new_job($urandom_range(1), $urandom_range(3));

@@ -72,6 +72,7 @@ module tb;
   int                         scrub_ticks;
 
   task automatic fail(string message);
+    /*verilator no_inline_task*/
     errors++;
     if (errors < 20) $display("[%0t] ras: %s", $time, message);
   endtask
@@ -83,6 +84,7 @@ module tb;
   endfunction
 
   task automatic model_reset();
+    /*verilator no_inline_task*/
     model = '0;
     model_inject = '0;
     model_scrub_tick = 1'b0;
@@ -93,6 +95,7 @@ module tb;
 
   // Advance the model by one edge using the inputs of the cycle before it
   task automatic model_edge();
+    /*verilator no_inline_task*/
     ras_event_t [SOURCES-1:0] arrived;
     ras_report_t [REPORTS-1:0] arrived_reports;
     int unsigned corrected;
@@ -201,6 +204,7 @@ module tb;
   endtask
 
   task automatic compare();
+    /*verilator no_inline_task*/
     if (status !== model) begin
       fail($sformatf("status %p, expected %p", status, model));
     end
@@ -249,6 +253,7 @@ module tb;
   endfunction
 
   task automatic drive_idle();
+    /*verilator no_inline_task*/
     events <= '0;
     reports <= '0;
     clear_log <= 1'b0;
@@ -261,6 +266,7 @@ module tb;
 
   // One edge: check, advance the model, then drive the next cycle
   task automatic cycle(bit random_traffic);
+    /*verilator no_inline_task*/
     @(posedge clk);
     if (!rst_n) begin
       model_reset();

@@ -98,6 +98,7 @@ module tb;
   int     errors;
 
   task automatic fail(input string message);
+    /*verilator no_inline_task*/
     errors++;
     $display("[%0d] ERROR: %s", cycle, message);
   endtask
@@ -146,6 +147,7 @@ module tb;
   int error_watch_others;  // bursts outstanding beside it when sent
 
   task automatic model_reset();
+    /*verilator no_inline_task*/
     for (int id = 0; id < NUM_IDS; id++) id_queue[id].delete();
     bursts_outstanding = 0;
     r_busy = 0;
@@ -307,6 +309,7 @@ module tb;
 
   task automatic add_command(input int stream, input job_tag_t job, input int lines,
                              input int delay = 0, input int page_offset = -1);
+    /*verilator no_inline_task*/
     command_t command;
     int offset;
     offset = (page_offset < 0) ? $urandom_range(63) : page_offset;
@@ -343,6 +346,7 @@ module tb;
   endfunction
 
   task automatic scoreboard_reset();
+    /*verilator no_inline_task*/
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       command_queue[stream].delete();
       expect_queue[stream].delete();
@@ -556,6 +560,7 @@ module tb;
 
   // Abort and inject are driven between clock edges, one cycle each
   task automatic abort_job(input job_tag_t job);
+    /*verilator no_inline_task*/
     @(negedge clk);
     seq_rd_abort_valid = 1'b1;
     seq_rd_abort_job   = job;
@@ -564,6 +569,7 @@ module tb;
   endtask
 
   task automatic inject_error(input bit double_bit);
+    /*verilator no_inline_task*/
     int taken_before = inject_taken_count;
     @(negedge clk);
     ras_rd_inject.single_bit = !double_bit;
@@ -600,12 +606,14 @@ module tb;
   // TEST STEPS
   // ==========================================================================
   task automatic apply_reset(input int cycles);
+    /*verilator no_inline_task*/
     rst_n = 1'b0;
     repeat (cycles) @(posedge clk);
     #0.5 rst_n = 1'b1;
   endtask
 
   task automatic set_consumers(input int percent, input bit decoder_random);
+    /*verilator no_inline_task*/
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       stalled[stream] = 0;
       capacity[stream] = is_decoder(stream) ? 8 : 64;
@@ -622,6 +630,7 @@ module tb;
   endfunction
 
   task automatic wait_done(input string what, input int limit);
+    /*verilator no_inline_task*/
     longint start = cycle;
     while (!traffic_done() && cycle - start < limit) @(posedge clk);
     if (!traffic_done()) begin
@@ -641,6 +650,7 @@ module tb;
   endtask
 
   task automatic check_idle(input string what);
+    /*verilator no_inline_task*/
     int used = 0;
     for (int id = 0; id < NUM_IDS; id++) used += id_queue[id].size();
     if (used != 0) fail($sformatf("%s: %0d bursts still outstanding on AXI", what, used));
@@ -654,6 +664,7 @@ module tb;
   // TESTS
   // ==========================================================================
   task automatic test_basic();
+    /*verilator no_inline_task*/
     set_consumers(100, 0);
     add_command(STREAM_FRONTEND, 0, 1);
     add_command(STREAM_FRONTEND, 0, 8, 0, 60);
@@ -667,6 +678,7 @@ module tb;
   endtask
 
   task automatic test_random(input int commands);
+    /*verilator no_inline_task*/
     set_consumers(20, 1);
     for (int index = 0; index < commands; index++) begin
       int stream = $urandom_range(NUM_STREAMS - 1);
@@ -710,6 +722,7 @@ module tb;
   endtask
 
   task automatic test_rate();
+    /*verilator no_inline_task*/
     longint window_start;
     int     window_lines;
     set_consumers(100, 0);
@@ -735,6 +748,7 @@ module tb;
   endtask
 
   task automatic wait_streams(input int streams[$], input int limit);
+    /*verilator no_inline_task*/
     longint start = cycle;
     bit     busy  = 1;
     while (busy && cycle - start < limit) begin
@@ -750,6 +764,7 @@ module tb;
   endtask
 
   task automatic test_stall();
+    /*verilator no_inline_task*/
     int columns[$] = '{STREAM_SIDE_A, STREAM_SIDE_A + 1, STREAM_SIDE_B};
     int share;
     set_consumers(100, 0);
@@ -803,6 +818,7 @@ module tb;
   endtask
 
   task automatic test_one_column();
+    /*verilator no_inline_task*/
     set_consumers(100, 0);
     add_command(STREAM_SIDE_A + 2, 1, 4000, 0, 0);
     wait_done("one_column", 60_000);
@@ -815,6 +831,7 @@ module tb;
   endtask
 
   task automatic test_leaf_slots();
+    /*verilator no_inline_task*/
     set_consumers(100, 0);
     stalled[STREAM_LEAF+5] = 1;
     add_command(STREAM_LEAF + 5, 1, 2000);
@@ -844,6 +861,7 @@ module tb;
   endtask
 
   task automatic test_slverr_last();
+    /*verilator no_inline_task*/
     set_consumers(100, 0);
     // Every slot outstanding at once: a leaf takes the shared slots, the front end the last
     add_command(STREAM_LEAF, 1, 31 * 32, 0, 0);
@@ -870,6 +888,7 @@ module tb;
   endtask
 
   task automatic test_abort();
+    /*verilator no_inline_task*/
     set_consumers(100, 0);
     // Job 1 reads on a stalled decoder stream and a leaf, job 2 keeps reading
     stalled[STREAM_SIDE_A+2] = 1;
@@ -909,6 +928,7 @@ module tb;
   endtask
 
   task automatic test_frontend_job();
+    /*verilator no_inline_task*/
     addr_t bad_line;
     set_consumers(100, 0);
     // Front end reads carry the tag of a running job, and one of them answers SLVERR
@@ -940,6 +960,7 @@ module tb;
   endtask
 
   task automatic test_reset();
+    /*verilator no_inline_task*/
     set_consumers(20, 1);
     for (int index = 0; index < 60; index++) begin
       add_command($urandom_range(NUM_STREAMS - 1), job_tag_t'($urandom_range(3)), $urandom_range(
@@ -976,6 +997,7 @@ module tb;
   endtask
 
   task automatic test_ecc();
+    /*verilator no_inline_task*/
     set_consumers(100, 0);
     poison_allowed = 1;
     add_command(STREAM_LEAF, 1, 64);
@@ -1006,6 +1028,7 @@ module tb;
   // Requests every cycle on an idle engine. One pass over the buffer's 1,024
   // lines takes at most two cycles a line and a write-back.
   task automatic scrub_cycles(input int cycles);
+    /*verilator no_inline_task*/
     @(negedge clk);
     ras_rd_scrub = '{enable: 1'b1, request: 1'b1};
     repeat (cycles) @(negedge clk);
@@ -1016,6 +1039,7 @@ module tb;
   // A line damaged after the job read it is repaired once, or counted on
   // every pass when it cannot be repaired
   task automatic test_scrub();
+    /*verilator no_inline_task*/
     set_consumers(100, 0);
     poison_allowed = 1;
     add_command(STREAM_LEAF, 1, 64);

@@ -173,6 +173,7 @@ module tb;
   // order 0: AW and W together, 1: AW first, 2: W first
   task automatic axil_write(input int unsigned address, input logic [31:0] data,
                             input logic [3:0] strobe, output logic [1:0] resp, input int order);
+    /*verilator no_inline_task*/
     bit aw_done = 1'b0;
     bit w_done = 1'b0;
     @(posedge clk);
@@ -203,6 +204,7 @@ module tb;
 
   task automatic axil_read(input int unsigned address, output logic [31:0] data,
                            output logic [1:0] resp);
+    /*verilator no_inline_task*/
     @(posedge clk);
     s_axil_araddr  <= AXIL_ADDR_W'(address);
     s_axil_arprot  <= 3'($urandom);
@@ -218,6 +220,7 @@ module tb;
 
   task automatic write_ok(input int unsigned address, input logic [31:0] data,
                           input logic [3:0] strobe = 4'hF);
+    /*verilator no_inline_task*/
     logic [1:0] resp;
     axil_write(address, data, strobe, resp, $urandom_range(2));
     if (resp != AXI_RESP_OKAY) fail($sformatf("write to %h answered %0d", address, resp));
@@ -225,6 +228,7 @@ module tb;
 
   task automatic read_expect(input int unsigned address, input logic [31:0] want,
                              input string what);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     logic [ 1:0] resp;
     axil_read(address, data, resp);
@@ -257,6 +261,7 @@ module tb;
   end
 
   task automatic clear_seen();
+    /*verilator no_inline_task*/
     seen_doorbell      = '0;
     seen_abort         = '0;
     seen_ring_reset    = '0;
@@ -278,6 +283,7 @@ module tb;
 
   // Reset values and RO contents, with random status inputs
   task automatic test_reset_values();
+    /*verilator no_inline_task*/
     foreach (global_map[index]) begin
       if (global_map[index].access == RO) begin
         read_expect(global_map[index].offset, status_value(global_map[index].offset),
@@ -305,6 +311,7 @@ module tb;
 
   // Every RW field holds what was written, RO ignores writes, WO reads 0
   task automatic test_access();
+    /*verilator no_inline_task*/
     for (int pass = 0; pass < 2; pass++) begin
       for (int ring = 0; ring < NUM_RINGS; ring++) begin
         foreach (ring_map[index]) begin
@@ -362,6 +369,7 @@ module tb;
 
   // W1S and W1C pulses, one cycle long and only for the written bits
   task automatic test_pulses();
+    /*verilator no_inline_task*/
     clear_seen();
     write_ok(ring_address(2, 'h14), 32'h0);
     write_ok(ring_address(5, 'h10), 32'h2);
@@ -388,6 +396,7 @@ module tb;
 
   // Partial strobes change only their bytes; pulses need their byte's strobe
   task automatic test_strobes();
+    /*verilator no_inline_task*/
     write_ok(ring_address(0, 'h44), 32'h1111_1111);
     write_ok(ring_address(0, 'h44), 32'hAABB_CCDD, 4'b0101);
     read_expect(ring_address(0, 'h44), 32'h11BB_11DD, "strobed MSI_DATA");
@@ -404,6 +413,7 @@ module tb;
   endtask
 
   task automatic test_unmapped();
+    /*verilator no_inline_task*/
     int unsigned addresses[$] = '{'h0014, 'h00FC, 'h0124, 'h0200, 'h0FFC, 'h1054, 'h107C,
                                   'h13D4, 'h1400, 'h2000, 'h8000, 'hFFFC};
     foreach (addresses[index]) begin
@@ -423,6 +433,7 @@ module tb;
 
   // Ring writes are ignored while RESET_BUSY, but answered OKAY
   task automatic test_reset_busy();
+    /*verilator no_inline_task*/
     write_ok(ring_address(4, 'h44), 32'h5555_5555);
     fe_reg_ring_status[4].reset_busy <= 1'b1;
     clear_seen();
@@ -441,6 +452,7 @@ module tb;
 
   // No ready in reset and in the first cycle after it, then a write at once
   task automatic test_port_reset();
+    /*verilator no_inline_task*/
     int ready_cycles = 0;
     write_ok(ring_address(0, 'h44), 32'h1234_5678);
     @(posedge clk);
@@ -475,6 +487,7 @@ module tb;
   endtask
 
   task automatic randomize_status();
+    /*verilator no_inline_task*/
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       fe_reg_ring_status[ring] = {$urandom, $urandom, $urandom, $urandom, $urandom};
       fe_reg_ring_status[ring].reset_busy = 1'b0;

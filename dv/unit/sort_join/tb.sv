@@ -379,6 +379,7 @@ module tb;
   // PASSES
   // ==========================================================================
   task automatic begin_pass(input join_e kind, input bit use_key1);
+    /*verilator no_inline_task*/
     out_bytes_q.delete();
     rewind_indexes.delete();
     out_lasts   = 0;
@@ -399,6 +400,7 @@ module tb;
   // 0 leaves the cycle count unchecked.
   task automatic run_pass(input string what, input join_e kind, input bit use_key1,
                           input longint unsigned cycle_bound);
+    /*verilator no_inline_task*/
     logic [7:0] expected[$];
     longint unsigned records;
     longint unsigned started;
@@ -514,6 +516,7 @@ module tb;
   task automatic test_random(input join_e kind, input int unsigned rows, input int unsigned pool,
                              input bit use_key1, input int unsigned null_percent,
                              input int unsigned passes);
+    /*verilator no_inline_task*/
     for (int pass = 0; pass < int'(passes); pass++) begin
       random_side(side_a, $urandom_range(rows, rows / 2), pool, use_key1 ? 4 : 1, 0, 1, use_key1,
                   null_percent);
@@ -525,6 +528,7 @@ module tb;
 
   // Random join types, sizes and duplicate rates back to back
   task automatic test_mixed(input int unsigned passes);
+    /*verilator no_inline_task*/
     for (int pass = 0; pass < int'(passes); pass++) begin
       join_e kind;
       bit use_key1;
@@ -541,6 +545,7 @@ module tb;
   endtask
 
   task automatic test_empty();
+    /*verilator no_inline_task*/
     for (int kind = 0; kind < 3; kind++) begin
       side_a.delete();
       side_b.delete();
@@ -556,6 +561,7 @@ module tb;
   // Keys of the two sides never meet. Alternating keys must go at one probe
   // row per cycle, and a random mix at one record of either side per cycle.
   task automatic test_no_match(input int unsigned rows);
+    /*verilator no_inline_task*/
     full_beats = 1'b1;
     for (int kind = 0; kind < 3; kind++) begin
       side_a.delete();
@@ -578,6 +584,7 @@ module tb;
   // Every key equal on both sides: semi and anti must see the build group
   // once, so the pass takes about one cycle per row of the longer side.
   task automatic test_all_equal(input join_e kind, input int unsigned rows);
+    /*verilator no_inline_task*/
     full_beats = 1'b1;
     random_side(side_a, rows, 1, 1, 7, 1, 1'b0, 0);
     random_side(side_b, rows, 1, 1, 7, 1, 1'b0, 0);
@@ -586,6 +593,7 @@ module tb;
 
   // Buffered groups replayed for many probe rows at one result per cycle
   task automatic test_replay_rate();
+    /*verilator no_inline_task*/
     full_beats = 1'b1;
     random_side(side_a, 64, 1, 1, 9, 1, 1'b0, 0);
     random_side(side_b, 512, 1, 1, 9, 1, 1'b0, 0);
@@ -600,6 +608,7 @@ module tb;
   // A build group past the buffer with several probe rows of its key, and
   // smaller groups around it
   task automatic test_big_group(input bit use_key1);
+    /*verilator no_inline_task*/
     record_s extra[$];
     int unsigned big;
     big = BUFFER_DEPTH + 1 + $urandom_range(400);
@@ -630,6 +639,7 @@ module tb;
   endtask
 
   task automatic test_nulls(input bit use_key1);
+    /*verilator no_inline_task*/
     for (int kind = 0; kind < 3; kind++) begin
       random_side(side_a, 300, 20, use_key1 ? 3 : 1, 0, 1, use_key1, 30);
       random_side(side_b, 300, 20, use_key1 ? 3 : 1, 0, 1, use_key1, 30);
@@ -644,6 +654,7 @@ module tb;
   endtask
 
   task automatic test_poison();
+    /*verilator no_inline_task*/
     for (int kind = 0; kind < 3; kind++) begin
       random_side(side_a, 100, 30, 1, 0, 1, 1'b0, 0);
       random_side(side_b, 100, 30, 1, 0, 1, 1'b0, 0);
@@ -662,6 +673,7 @@ module tb;
   // words with a request every cycle. The inject port is forced, because the
   // unit has no injection of its own into this buffer.
   task automatic test_scrub();
+    /*verilator no_inline_task*/
     side_b.delete();
     side_a.delete();
     for (int index = 0; index < 5; index++) side_b.push_back(make_record(31, 1, 1'b0, 0));
@@ -696,6 +708,7 @@ module tb;
   // a group past the buffer are flushed with a rewind pending or while a
   // rewound group streams.
   task automatic test_flush(input int unsigned rounds);
+    /*verilator no_inline_task*/
     for (int round = 0; round < int'(rounds); round++) begin
       join_e kind;
       int unsigned mode;
@@ -742,6 +755,7 @@ module tb;
   endtask
 
   task automatic test_big_group_sides();
+    /*verilator no_inline_task*/
     random_side(side_b, 100, 20, 1, 0, 1, 1'b0, 0);
     for (int index = 0; index < int'(BUFFER_DEPTH) + 100; index++) begin
       side_b.push_back(make_record(5, 0, 1'b0, 0));

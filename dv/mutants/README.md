@@ -1,18 +1,27 @@
 # Mutation testing
 
-We check the unit benches by planting one-line faults in the RTL and running the test that should catch each one. The faults are deliberate test bugs kept in one committed table, `mutants.tsv`. Each row is applied to a copy of `rtl/` and `dv/` under `build/mutants/<id>/`, and the product RTL is never edited.
+We check the benches by planting one-line faults in the RTL and running the test that should catch each one. The faults are deliberate test bugs kept in one committed table, `mutants.tsv`. They are applied to a copy of `rtl/` and `dv/` under `build/mutants/tree/`, and the product RTL is never edited.
 
 ## Running
 
-`make mutants` runs `run.sh`, which takes every row marked for CI that is not waived, copies the tree for it, replaces the row's line with its new text (when edits have moved that line, the line nearest to it that reads as the old text, and the run says so) and runs the row's test in the copy with `dv/scripts/run_tests.py`. All rows start at once and share one GNU make job server with a slot per core (the one named by `RH_JOB_SLOTS` when it is set), so the builds and runs together keep every core busy and no more. A mutant of the top-level bench is built without C++ optimization, because that build compiles in less than half the time and the slower single run costs less than the time saved. Unit benches keep the usual optimization, because without it their runs take several times longer and can reach the wall-clock limit of 600 s. `run.sh M32 M35` runs only the rows named.
+`make mutants` runs `run.sh`, which runs `run.py` on every row marked for CI that is not waived (`run.sh M32 M35` runs only the rows named). It builds each bench once for all of its rows:
+
+1. One copy of the tree is made, and the line of every row is rewritten so that the row's new text applies only while that row is selected at run time. The smallest bracketed group of the statement that holds every changed character (else the right-hand side of its assignment) becomes `((rh_mutant_pkg::selected == N) ? <new group> : <old group>)`, so the new text keeps the meaning it has on its own. `rh_mutant_pkg::selected` is the plusarg `+mutant=N`, with N the number of the row's id, and 0 without it. When edits have moved the line, the line nearest to it that reads as the old text is taken, and the run says so.
+2. `dv/scripts/run_tests.py` builds, in the copy, each bench that a row names, once and without coverage, and runs in the job slots it shares with the rest of the test command:
+   - the control runs: each row's test with no row selected, which must pass, so that a kill can only come from the fault;
+   - one run `<run>__M<id>` per row, with `+mutant=<id>`.
+
+Only the benches with rows are built: today the top-level bench for the recovery controller's rows (the controller has no bench of its own) and twelve unit benches.
 
 | Result | Meaning |
 | --- | --- |
-| killed | the test failed with the mutant in place (an assertion, a check or the cycle watchdog) |
-| survived | the test passed, timed out on the wall clock, or the mutant did not build |
+| killed | the row's run failed through the test (a check, an assertion or the cycle watchdog) and its control passed |
+| survived | the row's run passed, or reached the wall-clock limit |
+| control | the control run failed, so no kill can count |
 | gone | no line of the file reads as the row's old text |
+| not applied | no bracketed group or assignment holds the change |
 
-The target fails unless every row it runs is killed.
+The target fails unless every row it runs is killed. The results are in `build/mutants/results.txt`.
 
 ## Table
 
@@ -26,7 +35,7 @@ The comment lines at the top record each draw with its commit and seed, and each
 | file, line | path and line number at the draw |
 | operator | fault operator that made the new text |
 | old, new | the line as drawn, and with the fault, without indentation |
-| test | catching run as `<bench>.<run>` |
+| test | catching run as `<bench>.<run>`, in the smallest bench that catches the row |
 | ci | `yes` once every bench of the unit passes |
 | note | waiver or retargeting reason, else empty |
 
@@ -35,6 +44,8 @@ The table is committed before any of its rows is run. A row leaves the table onl
 ## Drawing
 
 `draw.py` adds rows until the table holds 30. It reads the RTL of a commit (`--commit`, HEAD by default), not the working tree, and takes as candidates every statement line of a unit's RTL that a bench compiles, leaving out checkers, packages, the macro models and the top-level wiring in `rtl/top/`. The lines are shuffled once with `shuf`, fed from SHA-256 in counter mode over the seed, so a draw is reproducible. The 30 rows are shared among the units by lines of RTL, and each unit's share is split between control lines (an `if`, or a state, handshake, counter or enable signal) and datapath lines, so that the table holds 15 of each.
+
+`draw.py --unit <unit>` adds one unit's share of the 30 (as computed over every unit) on top of the table, for a unit that had none when the table was drawn: the recovery controller's rows came this way.
 
 Each line takes its fault from this fixed list, starting at the line's place in the shuffled order and using the first operator that changes it:
 
@@ -47,4 +58,4 @@ Each line takes its fault from this fixed list, starting at the line's place in 
 - `swap_mux_operands`: swap the arms of a `?:`
 - `stuck_at_zero`: assign `'0`
 
-A fault is kept only when Verilator still reads its bench without an error. The row names the first run of the smallest bench that compiles the file. A unit with no bench of its own (the filter unit) is tested in the top-level bench, and its row names the first top-level run whose name starts with the unit's name (`top.filter_predicates`). A row that survives there is pointed at a run of the unit's benches that kills it, with the first run named in the note, or it gets a new test in the unit's bench.
+A fault is kept only when Verilator still reads its bench without an error. The row names the first run of the smallest bench that compiles the file, and for a unit with no bench of its own (the recovery controller) the first top-level run whose name starts with the unit's name. A row that survives there is pointed at a run that kills it, with the first run named in the note, or it gets a new test.
