@@ -14,9 +14,9 @@ lint:
 	@test -n "$(BUILDS)" || { echo "lint: no build file list in rtl/"; exit 1; }
 	@set -e; for top in $(BUILDS); do \
 	  echo "lint: verilator -Wall $$top"; \
-	  $(SLOT) verilator --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt -f rtl/$$top.f; \
+	  $(SLOT) "lint:$$top verilator" verilator --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt -f rtl/$$top.f; \
 	  echo "lint: slang $$top"; \
-	  $(SLOT) slang --quiet --top $$top -f rtl/$$top.f; \
+	  $(SLOT) "lint:$$top slang" slang --quiet --top $$top -f rtl/$$top.f; \
 	done
 
 # TESTS: every bench built once with coverage, each run writing build/sim/<bench>/coverage/
@@ -26,18 +26,18 @@ test:
 # COVERAGE: lines and branches per unit and for the whole RTL, and the top bench's covergroup
 # bins, merged over every run of make test (dv/scripts/coverage_report.py)
 coverage: test
-	$(SLOT) python3 dv/scripts/coverage_report.py
+	$(SLOT) "coverage report" python3 dv/scripts/coverage_report.py
 
 # FORMAL: the properties proved with sby (dv/formal/run.sh)
 formal:
-	$(SLOT) bash dv/formal/run.sh
+	$(SLOT) "formal run" bash dv/formal/run.sh
 
 # ELABORATION
 elab:
 	@test -n "$(BUILDS)" || { echo "elab: no build file list in rtl/"; exit 1; }
 	@set -e; mkdir -p build/elab; for top in $(BUILDS); do \
 	  echo "elab: yosys $$top"; \
-	  $(SLOT) yosys -q -l build/elab/$$top.log -p "read_slang --top $$top -f rtl/$$top.f; \
+	  $(SLOT) "elab:$$top yosys" yosys -q -l build/elab/$$top.log -p "read_slang --top $$top -f rtl/$$top.f; \
 	    hierarchy -check -top $$top; proc; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert -noinit"; \

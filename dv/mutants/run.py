@@ -258,6 +258,12 @@ def main():
         subprocess.run([sys.executable, str(TREE / "dv" / "scripts" / "run_tests.py"),
                         "--timeout", str(opts.timeout), *sorted(selected)],
                        cwd=TREE, env=env, stdout=handle, stderr=subprocess.STDOUT)
+    # The mutant builds' and runs' seconds go into the main record too, as mutants:<step>
+    times = TREE / "build" / "sim" / "times.txt"
+    if times.exists():
+        (ROOT / "build" / "sim").mkdir(parents=True, exist_ok=True)
+        with open(ROOT / "build" / "sim" / "times.txt", "a") as handle:
+            handle.write("".join(f"mutants:{line}\n" for line in times.read_text().splitlines()))
     results = {}
     for text in log.read_text().splitlines():
         found = re.match(r"(PASS|FAIL|KNOWN) (\S+?)(:| |$)(.*)", text)
