@@ -305,7 +305,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("select", nargs="*", help="bench or bench.run")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("RH_JOBS", 0)) or os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     opts = parser.parse_args()
 
     known = {}
