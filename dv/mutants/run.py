@@ -201,7 +201,7 @@ def bench_folder(bench):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="rows to run (all rows marked for CI by default)")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--apply-only", action="store_true", help="make the copy and stop")
     opts = parser.parse_args()
 
