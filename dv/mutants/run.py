@@ -272,6 +272,13 @@ def main():
         elif text.startswith("TIME "):
             print(text)
 
+    # A row listed in dv/known_failures.txt as mutant.<id> is reported but does not fail the
+    # target, as a listed run does not fail make test
+    known = {}
+    for text in (ROOT / "dv" / "known_failures.txt").read_text().splitlines():
+        if text.startswith("mutant."):
+            name, _, why = text.partition(" ")
+            known[name.split(".", 1)[1]] = why.strip()
     lines = []
     killed = 0
     for row in rows:
@@ -294,10 +301,19 @@ def main():
             lines.append(f"survived {row['id']}: {row['test']} passes with the mutant")
         else:
             lines.append(f"survived {row['id']}: no kill from {row['test']} ({mutant[1]})")
+    listed = 0
+    for index, line in enumerate(lines):
+        row_id = line.split()[1].rstrip(":")
+        if row_id in known and not line.startswith("killed"):
+            listed += 1
+            lines[index] = f"{line}; known issue: {known[row_id]}"
+        elif row_id in known:
+            lines[index] = f"{line}  (listed as a known failure, now killed)"
     (WORK / "results.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
-    print(f"{killed} killed, {len(rows) - killed} not killed")
-    return 0 if killed == len(rows) else 1
+    print(f"{killed} killed, {len(rows) - killed} not killed, {listed} of them listed in "
+          f"dv/known_failures.txt")
+    return 0 if killed + listed == len(rows) else 1
 
 
 if __name__ == "__main__":

@@ -779,7 +779,6 @@ module tb;
 
   // ECC errors injected on every write of column 0's bitmap buffer
   task automatic bitmap_ecc_job(input bit uncorrectable);
-    /*verilator no_inline_task*/
     longint length, unused;
     int rows = $urandom_range(3000, 600);
     new_job($urandom_range(1), $urandom_range(3));

@@ -349,7 +349,6 @@ module tb;
   longint unsigned allowed_high [$];
 
   task automatic wait_cycles(input int count);
-    /*verilator no_inline_task*/
     repeat (count) @(posedge clk);
   endtask
 
@@ -359,7 +358,6 @@ module tb;
 
   // Registers a job whose four buffers sit in its region with the given capacities
   task automatic register_job(input int job, input longint unsigned capacity[4]);
-    /*verilator no_inline_task*/
     @(posedge clk);
     seq_wr_job_valid <= 1'b1;
     seq_wr_job_tag   <= job_tag_t'(job);
@@ -375,7 +373,6 @@ module tb;
 
   task automatic open_stream(input int stream, input int job, input longint unsigned address,
                              input longint unsigned capacity);
-    /*verilator no_inline_task*/
     @(posedge clk);
     seq_wr_open_valid[stream]       <= 1'b1;
     seq_wr_open[stream].job         <= job_tag_t'(job);
@@ -389,7 +386,6 @@ module tb;
   task automatic queue_stream(input int stream, input longint unsigned address,
                               input longint unsigned total, input longint unsigned limit,
                               input int min_count, input int max_count);
-    /*verilator no_inline_task*/
     longint unsigned sent = 0;
     while (sent < total || total == 0) begin
       wr_bytes_t beat;
@@ -412,7 +408,6 @@ module tb;
   endtask
 
   task automatic settle(input int job);
-    /*verilator no_inline_task*/
     @(posedge clk);
     seq_wr_settle_valid <= 1'b1;
     seq_wr_settle_job   <= job_tag_t'(job);
@@ -421,12 +416,10 @@ module tb;
   endtask
 
   task automatic wait_settled(input int job, input int count);
-    /*verilator no_inline_task*/
     while (settled_count[job] < count) @(posedge clk);
   endtask
 
   task automatic wait_streams_idle();
-    /*verilator no_inline_task*/
     while (beat_queue[0].size() != 0 || beat_queue[1].size() != 0) @(posedge clk);
     wait_cycles(4);
   endtask
@@ -494,7 +487,6 @@ module tb;
 
   // Random byte counts on both streams of two jobs, against the memory image
   task automatic test_streams();
-    /*verilator no_inline_task*/
     longint unsigned total0, total1;
     register_job(0, big);
     register_job(1, big);
@@ -529,7 +521,6 @@ module tb;
   // writes in the engine, and leaves job 1, which has none yet, alone. The
   // check output of the queue is forced for one pop.
   task automatic test_parity();
-    /*verilator no_inline_task*/
     longint unsigned total = 64'd20000;
     register_job(0, big);
     register_job(1, big);
@@ -561,7 +552,6 @@ module tb;
 
   // A stream past its capacity, and one whose buffer is smaller than its capacity
   task automatic test_overflow();
-    /*verilator no_inline_task*/
     longint unsigned capacity[4];
     longint unsigned stream_capacity;
     capacity = '{64'h2000, 64'd1000, 64'h1000, 64'd0};
@@ -602,7 +592,6 @@ module tb;
   // Streams of capacity 0 inside buffers with room: each admits nothing and overflows,
   // and a stream after them on the same buffer writes from the buffer's start
   task automatic test_zero_capacity();
-    /*verilator no_inline_task*/
     longint unsigned total;
     register_job(2, big);
     allowed_low.delete();
@@ -635,7 +624,6 @@ module tb;
 
   // Single-line writes with strobes, one of them outside the buffers
   task automatic test_lines();
-    /*verilator no_inline_task*/
     longint unsigned capacity[4];
     longint unsigned bytes = 0;
     capacity = '{64'h1000, 64'd200, 64'h1000, 64'h1000};
@@ -682,7 +670,6 @@ module tb;
 
   // SLVERR and DECERR on chosen bursts, with the first bad B reported
   task automatic test_errors();
-    /*verilator no_inline_task*/
     longint unsigned total = 64'd40000;
     register_job(1, big);
     for (int index = 0; index < 6; index++) begin
@@ -715,7 +702,6 @@ module tb;
 
   // Abort with AWs issued and their W held back
   task automatic test_abort();
-    /*verilator no_inline_task*/
     int unsigned aw_before;
     register_job(3, big);
     open_stream(0, 3, job_base(3, 0), 64'h100_0000);
@@ -756,7 +742,6 @@ module tb;
   // Abort with data-port lines still queued while the job's B responses come back, so that
   // dropped lines and B responses of the same job land in the same cycles
   task automatic test_abort_lines();
-    /*verilator no_inline_task*/
     int unsigned aw_before;
     latency_min = 2;
     latency_max = 12;
@@ -802,7 +787,6 @@ module tb;
 
   // A status write must pass a data stream whose producer has stalled
   task automatic test_status_bypass();
-    /*verilator no_inline_task*/
     longint unsigned start;
     register_job(0, big);
     open_stream(0, 0, job_base(0, 0), 64'h100_0000);
@@ -836,7 +820,6 @@ module tb;
 
   // One long stream at full rate
   task automatic test_rate();
-    /*verilator no_inline_task*/
     longint unsigned total = 64'd262144;
     longint unsigned start;
     real rate;
@@ -863,7 +846,6 @@ module tb;
 
   // Reset in the middle of traffic, and nothing accepted in the cycle after
   task automatic test_reset();
-    /*verilator no_inline_task*/
     register_job(0, big);
     open_stream(0, 0, job_base(0, 0), 64'h100_0000);
     queue_stream(0, job_base(0, 0), 64'd20000, 64'd20000, 1, 64);
