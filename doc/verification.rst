@@ -240,27 +240,11 @@ Each model also runs with planted faults, and the target fails unless every one 
 Mutation testing
 ----------------
 
-``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw.py``) picks each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, the table is committed before any run, and ``dv/mutants/run.sh`` applies each row to a copy of the repository under ``build/mutants/`` and runs the test named in the table. A build error or a wall-clock time-out is never a kill.
+``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw.py``) picks each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, and the table is committed before any run. ``dv/mutants/run.py`` (through ``run.sh``) makes one copy of ``rtl/`` and ``dv/`` under ``build/mutants/tree/`` in which the line of every row is rewritten so that the row's new text applies only while that row is selected: the smallest bracketed group of the statement holding the change, else the right-hand side of its assignment, becomes ``((rh_mutant_pkg::selected == N) ? <new> : <old>)``, where ``selected`` is the plusarg ``+mutant=N``. Each bench that a row names is then built once in the copy, without coverage, for all of its rows, and each row's test runs twice: as a control with no row selected, which must pass, and with the row selected. A row is killed only when its own run fails through the test and its control passed. A build error or a wall-clock time-out is never a kill. A row that is not killed and is listed in ``dv/known_failures.txt`` as ``mutant.<id>`` is reported without failing the target, as a listed run does not fail ``make test``.
 
-The table holds 30 rows, 15 in control logic and 15 in the datapath, shared among the units by their lines of RTL. Three rows (M18, M33 and M34) left it because their lines moved, and four rows were then drawn at the current design with the same seed, now across every unit: M45 in the read engine, M46 in the partitioner, M47 in the sort unit and M48 in the filter unit. The filter unit has no bench of its own, so M48 runs in the top-level bench (``top.filter_predicates``). A row in the top-level bench is built without C++ optimization, and a row in a unit bench is built as ``make test`` builds it.
+The table holds 30 rows drawn over every unit, 15 in control logic and 15 in the datapath, and two rows added for the recovery controller, which had no share when the table was drawn: ``draw.py --unit recovery`` drew its share of the 30 (1.68 of 30 by its lines of RTL, so 2 rows) from the same seed, M49 (control) and M50 (datapath). Each row names the smallest bench that compiles its line: M48 moved from ``top.filter_predicates`` to ``filter_unit.basic``, and the recovery rows run in the top-level bench, since the controller has no bench of its own. M47 is in CI now that a listed run of the sort unit's bench no longer keeps a row out.
 
-The 28 rows marked for CI are part of the test command (``make lint elab test mutants``), and ``.ci/run`` runs them beside the tests on one set of job slots. In the run on this release's design all 28 were killed by the run named in the table. M27 had reached the 600 s wall-clock limit in an earlier run built without C++ optimization, which is no kill, and it was killed once its unit bench was built with optimization again.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Result
-     - Rows
-   * - killed
-     - M03, M04, M06, M08, M10, M11, M12, M13, M17, M19, M20, M23, M27, M28, M31, M32, M35, M37, M38, M39, M40, M41, M42, M43, M44, M45, M46, M48
-   * - waived as equivalent
-     - M26 (a reset value written as the constant it already equals, ``AXI_RESP_OKAY`` being ``2'b00``)
-   * - not in CI
-     - M47, in the sort unit, whose bench still lists ``sort_unit.rate_presorted``; run once outside CI on this release's starting point, where ``sort_join.inner_random`` killed it
-
-Measured under load, the filter row (M48) took 173 s to verilate the top-level bench and 843 s to compile it without C++ optimization, and ``top.filter_predicates`` then ran 234 s before it failed with 74 errors.
-
-Every row verilates and compiles its bench again in a copy of its own, so the mutant target costs about as much as 28 bench builds, and the five hash table rows cost most. Most of the hash table bench's C++ is the code of each RAM instance of the 16 banks, which Verilator emits once per instance. We tried to share the unchanged objects between the rows of a bench through ccache and it gave no hits: a changed line renumbers the temporaries that Verilator declares in the model's headers, so the precompiled header differs and with it every file. Building all rows of a bench once, with each fault selected at run time in the copy, would cut the builds to one per bench and was not done.
+MUTANT_RESULTS
 
 What is not run
 ---------------
