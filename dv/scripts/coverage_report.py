@@ -12,9 +12,10 @@ writes build/sim/<bench>/coverage/<run>.dat. This script merges all of them by s
 
 The checkers (rtl/**/rh_*_checker.sv) and the macro models (rtl/macros/) are left out. The
 exclusions of dv/coverage_exclusions.txt are taken off both figures, each with its reason. It
-also lists every covergroup bin of the top-level bench, hit or missed.
+also lists every covergroup bin and cover property of the top-level bench, hit or missed.
 
-Targets: 90% of lines and 90% of branches over the whole RTL, and every bin hit. A target
+Targets: 90% of lines and 90% of branches over the whole RTL, and every bin and cover property
+of the top-level bench hit. A target
 missed fails the report unless dv/known_failures.txt names it (coverage.lines,
 coverage.branches, coverage.bins), with the measured figure as its reason. The report also fails
 on an exclusion without a reason or with no coverage point under it, on a coverage file that is
@@ -135,7 +136,7 @@ def excluded(ranges, path, line):
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else 0.0
 
 
 def main():
@@ -158,7 +159,7 @@ def main():
         have = 0
         for run in runs_of(folder):
             name = f"{bench}.{run}"
-            path = SIM / bench / "coverage" / f"{run}.dat"
+            path = SIM / bench / "coverage" / f"{name}.dat"
             if not path.exists():
                 if name in known:
                     notes.append(f"{name}: no coverage data, a listed failing run")
@@ -246,7 +247,7 @@ def main():
     for (group, point, name), count in sorted(bins.items()):
         report.append(f"  {'hit   ' if count else 'MISSED'} {count:>9}  {point}")
     if user:
-        report += ["", f"Other user coverage points of the {TOP_BENCH} bench (cover properties): "
+        report += ["", f"Cover properties of the {TOP_BENCH} bench: "
                    f"{sum(1 for count in user.values() if count)} of {len(user)} hit"]
         for (page, point, path, number), count in sorted(user.items()):
             report.append(f"  {'hit   ' if count else 'missed'} {count:>9}  {point} "
@@ -268,9 +269,9 @@ def main():
                f"lines {percent(total[0], total[1]):.1f}% (target {TARGET_LINES:.0f}%)"),
               ("coverage.branches", percent(total[2], total[3]) >= TARGET_BRANCHES,
                f"branches {percent(total[2], total[3]):.1f}% (target {TARGET_BRANCHES:.0f}%)"),
-              ("coverage.bins", all(bins.values()),
-               f"covergroup bins {sum(1 for c in bins.values() if c)} of {len(bins)} hit "
-               f"(target all)")]
+              ("coverage.bins", all(bins.values()) and all(user.values()),
+               f"covergroup bins {sum(1 for c in bins.values() if c)} of {len(bins)} and cover "
+               f"properties {sum(1 for c in user.values() if c)} of {len(user)} hit (target all)")]
     failed = 0
     for name, met, text in checks:
         if met:

@@ -637,7 +637,6 @@ module tb;
 
   // Double-bit error injected on one insert, then found by a probe
   task automatic test_ecc(input bit double_bit);
-    /*verilator no_inline_task*/
     row_s one[$];
     row_s probe_rows[$];
     logic [63:0] hash;
@@ -762,7 +761,6 @@ module tb;
 
   // Abort in mid-probe, then a clean job
   task automatic test_abort();
-    /*verilator no_inline_task*/
     row_s probe_rows[$];
     int unsigned previous;
     build_rows.delete();
@@ -798,7 +796,6 @@ module tb;
 
   // Reset in mid-build or mid-probe, then a clean job
   task automatic test_reset(input bit in_probe);
-    /*verilator no_inline_task*/
     row_s rows[$];
     build_rows.delete();
     random_rows(build_rows, 3000, 1000, 0, 0);

@@ -186,12 +186,10 @@ module tb;
   // STIMULUS HELPERS
   // ==========================================================================
   task automatic wait_cycles(input int count);
-    /*verilator no_inline_task*/
     repeat (count) @(posedge clk);
   endtask
 
   task automatic send_event(input int ring, input bit ioc, input bit error);
-    /*verilator no_inline_task*/
     @(posedge clk);
     fe_irq_event_valid <= 1'b1;
     fe_irq_event.ring  <= ring_t'(ring);
@@ -202,7 +200,6 @@ module tb;
   endtask
 
   task automatic clear(input int ring, input logic [1:0] bits);
-    /*verilator no_inline_task*/
     @(posedge clk);
     reg_irq_clear[ring] <= bits;
     @(posedge clk);
@@ -210,7 +207,6 @@ module tb;
   endtask
 
   task automatic ring_reset(input int ring);
-    /*verilator no_inline_task*/
     @(posedge clk);
     reg_fe_ring_reset[ring] <= 1'b1;
     @(posedge clk);
@@ -218,7 +214,6 @@ module tb;
   endtask
 
   task automatic expect_flags(input int ring, input logic [1:0] flags, input string what);
-    /*verilator no_inline_task*/
     if (irq_reg_flags[ring] != flags) begin
       fail($sformatf("%s: ring %0d flags %b, expected %b", what, ring, irq_reg_flags[ring],
                      flags));
@@ -226,7 +221,6 @@ module tb;
   endtask
 
   task automatic wait_msi_idle();
-    /*verilator no_inline_task*/
     while (msi_pending.size() != 0 || irq_wr_line_valid) @(posedge clk);
     wait_cycles(5);
   endtask
@@ -235,7 +229,6 @@ module tb;
   // TESTS
   // ==========================================================================
   task automatic test_coalesce();
-    /*verilator no_inline_task*/
     reg_fe_ring_cfg[2].coalesce_count <= 8'd4;
     reg_fe_ring_cfg[2].irq_mask <= 2'b11;
     for (int index = 0; index < 3; index++) send_event(2, 1'b0, 1'b0);
@@ -269,7 +262,6 @@ module tb;
   endtask
 
   task automatic test_watchdog();
-    /*verilator no_inline_task*/
     longint unsigned start;
     longint unsigned seen;
     reg_fe_ring_cfg[5].coalesce_count <= 8'd100;
@@ -297,7 +289,6 @@ module tb;
   endtask
 
   task automatic test_set_wins();
-    /*verilator no_inline_task*/
     reg_fe_ring_cfg[1].coalesce_count <= 8'd1;
     send_event(1, 1'b0, 1'b1);
     wait_cycles(1);
@@ -315,7 +306,6 @@ module tb;
   endtask
 
   task automatic test_msi();
-    /*verilator no_inline_task*/
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       reg_fe_ring_cfg[ring].msi_enable     <= 1'b1;
       reg_fe_ring_cfg[ring].irq_mask       <= 2'b11;
@@ -375,7 +365,6 @@ module tb;
   endtask
 
   task automatic test_ring_reset();
-    /*verilator no_inline_task*/
     reg_fe_ring_cfg[0].msi_enable     <= 1'b1;
     reg_fe_ring_cfg[0].irq_mask       <= 2'b11;
     reg_fe_ring_cfg[0].coalesce_count <= 8'd3;
@@ -405,7 +394,6 @@ module tb;
 
   // Random events, clears and resets against the reference flags
   task automatic test_random();
-    /*verilator no_inline_task*/
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       reg_fe_ring_cfg[ring].coalesce_count <= 8'($urandom_range(5));
       reg_fe_ring_cfg[ring].watchdog       <= ($urandom_range(3) == 0) ? 32'd0 :
