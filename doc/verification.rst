@@ -204,7 +204,7 @@ The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of
 Cover points
 ------------
 
-The cover points of the plan are these scenarios. Each is reached by the run named beside it, which fails when the scenario did not happen. Functional coverage is not collected by a tool in this release.
+The cover points of the plan are these scenarios. Each is reached by the run named beside it, which fails when the scenario did not happen. ``make coverage`` also collects line, branch and user coverage from every run (see Coverage below).
 
 * A descriptor read returns not owned while a doorbell arrives (``doorbell_race``).
 * A prefetch address equals a running, prefetched or status-pending descriptor (``small_rings``).
@@ -227,6 +227,76 @@ The cover points of the plan are these scenarios. Each is reached by the run nam
 * A bank's overflow chunks all taken by several keys, with chains closed (``duplicates_several_keys``).
 * A scrub read finding a corrected and an uncorrectable bucket word (``scrub_corrects_bucket``, ``scrub_leaves_uncorrectable``).
 
+Coverage
+--------
+
+Every bench is built once with Verilator's ``--coverage-line`` and ``--coverage-user``, and the same build runs the tests. Each run writes ``build/sim/<bench>/coverage/<bench>.<run>.dat``, and ``make coverage`` (``dv/scripts/coverage_report.py``) merges them by source point over every instance and every bench. Line coverage gives the branch points: each arm of an ``if`` (also an ``if`` with no ``else``, whose not-taken arm Verilator counts on its own), each ``case`` item and each arm of a ``?:``. A line counts as covered when a block holding it ran. The checkers (``rh_*_checker.sv``) and the macro models (``rtl/macros/``) are left out. Exclusions are in ``dv/coverage_exclusions.txt``, each with its reason; the report fails on one without a reason or with no coverage point under it, on a missing or unreadable coverage file, and on a bench with no data. It lists every covergroup bin and cover property of the top-level bench. A target missed fails the report unless ``dv/known_failures.txt`` lists it as ``coverage.lines``, ``coverage.branches`` or ``coverage.bins``.
+
+Over every run of ``make test`` on this release (365 coverage files; a run that ends on an assertion writes none, which only listed failing runs may do):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 227 of 227 (100.0%)
+     - 117 of 117 (100.0%)
+   * - decoder
+     - 895 of 926 (96.7%)
+     - 412 of 419 (98.3%)
+   * - filter
+     - 340 of 349 (97.4%)
+     - 113 of 121 (93.4%)
+   * - frontend
+     - 892 of 904 (98.7%)
+     - 403 of 412 (97.8%)
+   * - hash
+     - 130 of 130 (100.0%)
+     - 45 of 45 (100.0%)
+   * - partition
+     - 968 of 974 (99.4%)
+     - 310 of 316 (98.1%)
+   * - ras
+     - 145 of 145 (100.0%)
+     - 51 of 51 (100.0%)
+   * - read
+     - 373 of 375 (99.5%)
+     - 134 of 134 (100.0%)
+   * - recovery
+     - 673 of 733 (91.8%)
+     - 302 of 346 (87.3%)
+   * - regs
+     - 355 of 358 (99.2%)
+     - 154 of 159 (96.9%)
+   * - sort
+     - 2,130 of 2,145 (99.3%)
+     - 1,068 of 1,090 (98.0%)
+   * - table
+     - 871 of 884 (98.5%)
+     - 280 of 284 (98.6%)
+   * - top
+     - 88 of 88 (100.0%)
+     - 18 of 18 (100.0%)
+   * - write
+     - 586 of 595 (98.5%)
+     - 221 of 224 (98.7%)
+   * - all RTL
+     - 8,673 of 8,833 (98.2%)
+     - 3,628 of 3,736 (97.1%)
+
+Both targets of 90% are met over the whole RTL. One range is excluded: ``memory_unit()`` of ``rh_ram_scrub.sv``, which is only called on the wrapper's ``MEMORY`` parameter, so it is evaluated at elaboration and none of its case items runs in simulation. The top-level bench has no covergroup in this release. Of its 6 cover properties (in the recovery checkers) 5 are hit; ``c_issue_stalled``, the controller in ISSUE while the sequencer is not ready, never is, and it is listed as ``coverage.bins``.
+
+The uncovered code worth a test, from ``build/coverage/uncovered.txt``:
+
+* The recovery controller (26 lines, 14 branches): a recovering PROBE with no saved BUILD, an uncorrectable word of the saved BUILD list, ABORT while visiting or advancing between sub-partitions, and an internal job issued while the sequencer is busy (``c_issue_stalled``).
+* The job sequencer (10 lines, 7 branches): a fault arriving while a job waits in START, for the table clear, for the write engine's open, or for a unit to take it.
+* The page decoder (12 lines, 3 branches), the sort pass control (6 lines, 7 branches), the filter's predicate evaluation (6 case items of ``rh_filter_eval.sv``) and the register file (3 lines, 5 branches, including three writes that take the ``else`` of an access check).
+* The write engine's check of a buffer address above the AXI address range (``rh_write_engine.sv`` lines 133 to 138), and a bucket's uncorrectable word in the right half of a table bank (``rh_table_bank.sv`` lines 717 to 721).
+
+Two places show as uncovered although the runs that pass need them, so we read them as counting gaps of the tool rather than test gaps, and did not exclude them: the step tables of the recovery controller's arithmetic (``rh_recovery_arith.sv``, 34 lines and 30 case items of functions called from other functions or twice in one block) and the CRC32C table function (``rh_page_crc32c.sv``, 11 lines).
+
 Protocol models
 ---------------
 
@@ -244,12 +314,26 @@ Mutation testing
 
 The table holds 30 rows drawn over every unit, 15 in control logic and 15 in the datapath, and two rows added for the recovery controller, which had no share when the table was drawn: ``draw.py --unit recovery`` drew its share of the 30 (1.68 of 30 by its lines of RTL, so 2 rows) from the same seed, M49 (control) and M50 (datapath). Each row names the smallest bench that compiles its line: M48 moved from ``top.filter_predicates`` to ``filter_unit.basic``, and the recovery rows run in the top-level bench, since the controller has no bench of its own. M47 is in CI now that a listed run of the sort unit's bench no longer keeps a row out.
 
-MUTANT_RESULTS
+In the run of this release all 31 rows marked for CI were built once per bench (12 unit benches and the top-level bench) and their controls passed. 30 were killed by the run named in the table and M50 survived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed
+     - M03, M04, M06, M08, M10, M11, M12, M13, M17, M19, M20, M23, M27, M28, M31, M32, M35, M37, M38, M39, M40, M41, M42, M43, M44, M45, M46, M47, M48, M49
+   * - survived
+     - M50: the recovery controller's copy of the PROBE side with ``key0_signed`` stuck at 0. No top-level run recovers a PROBE whose key 0 is a narrow signed page column, so the sign extension of the copy is never checked; it needs a recovery run with signed 8-, 16- or 32-bit keys and negative values, and is listed in ``dv/known_failures.txt`` until then
+   * - waived as equivalent
+     - M26 (a reset value written as the constant it already equals, ``AXI_RESP_OKAY`` being ``2'b00``)
+
+The rows of the page decoder and the write engine were killed in a second run after a testbench fix (their benches had not built or passed in the first). The mutant builds cost 783 CPU-s for all benches, the top-level bench 290 of it, against one build per row before; the two recovery rows and their control run ``top.recovery_inner`` (about 100 CPU-s each) cost most of the 435 CPU-s of runs.
 
 What is not run
 ---------------
 
-* Coverage and formal targets are not built, so no tool measures line, branch or functional coverage. Cover points are reached by named runs that fail when the scenario does not happen.
+* The top-level bench has no covergroup, so functional coverage is the cover properties of the recovery checkers and the named runs of the cover points above.
 * ``make pnr`` (the layout flow) and the gate-level simulation of the synthesized netlist from unknown values in Icarus were not run.
 * ``make synth`` was run unit by unit. The run of the whole design did not reach the link step. The page decoder's ``repair_timing`` was stopped after about 20 minutes, the partitioner's synthesis was stopped after about 60 minutes in technology mapping, and the sort unit and the recovery controller were not synthesized. The write engine was synthesized before its tracked writes per job went from 32 to 64.
 * The top-level testbench binds none of the units' checker modules, so their concurrent assertions run only in their own benches. The recovery controller has no bench of its own, so its checker (``rh_recovery_checker``) ran only in a top-level build made while it was written, and it runs in no committed bench.
@@ -262,7 +346,7 @@ Known issues
 Each line is a feature not yet built, a failing test, a missed or unmeasured target, or a weakness found by a run or by reading the design.
 
 * ``mix_random_3`` fails: its write monitor saw a write of a job aborted by the soft reset reach memory after the reset (cycle 35,129). The cause was not found. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
-* The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
+* The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and of the recovery controller's two mutants, M50 survives (no run recovers a signed narrow key).
 * The last merge pass at the top level measured 3.83 records per cycle on random keys but 2.82 on presorted and on equal keys (``sort_rate_presorted``, ``sort_rate_equal``), against 3.6. In the sort unit's bench the merge passes measured 3.40 on presorted keys (``sort_unit.rate_presorted``), 3.74 on random and 3.75 on equal keys. When one leaf runs dry the tree waits for the next leaf's first lines. This was the second attempt at the rate (3.13 before the leaf read-ahead forecast).
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
 * The top-level scatter pass measured 3.69 and 3.60 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
@@ -274,7 +358,9 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A job failed by a poisoned parameter block line writes ERROR_ADDRESS 0 instead of the line's address (``descriptor_poison``), and a PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``). Their codes, DETAIL and RAS logs are as specified. ``ecc_double_bit`` passes because it expects the model's ERROR_ADDRESS of 0 for a forced ECC_ERROR, so it does not check this field.
 * The scrub runs of the retirement buffer (``hash_table.scrub_retire``) and of the merge-join group buffer (``sort_join.scrub``) fail: a flip forced on the wrapper's inject port never shows as a corrected read and the scrub finds no corrected word. Whether the bench's forced flip reaches the RAM was not analysed.
-* CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone, tests and mutants side by side (352 runs passed and 28 mutants killed; 5 runs failed there that are answered since: four RAS runs that the bench did not dispatch after a merge slip, fixed and run again on their own, and ``sort_join.scrub``, now listed), against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile (1,289 CPU-s) beside the mutants' builds, its runs 3,992 CPU-s, and the hash table bench 1,048 s to compile. The testbench tasks now compile out of line, which removed the three 12 MB test coroutines, so the top-level compile spreads over the cores. The five hash table mutants each rebuild that bench.
-* ``make pnr`` and the gate-level simulation from unknown values were not run. Coverage and formal targets are not built.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) needs about 8,500 CPU-seconds, 142 core-minutes, against the budget of 200: about 75 minutes on 2 cores and 20 on 8. The clean-clone measurement with 4 job slots, on this 8-core machine under a load of 15 to 25 from other sessions, took 8,576 CPU-s (``/usr/bin/time``: 8,341 s user, 235 s system) and 4,576 s of wall clock; two hash table runs that hung on a testbench change since undone took 778 CPU-s of it, the page decoder, write engine and interrupt benches and their mutant rows were measured again on their own after their fixes, and the formal checks, whose script joins from another branch, are counted at 600 CPU-s. Per step: test builds 1,631 CPU-s, test runs 4,615, mutants 1,284, lint 86, elab 259 and the coverage report 9. The previous release took 2,549 s on 8 cores for lint, elab, test and mutants, 9,992 CPU-s of it in the benches' builds and runs.
+
+  What made the builds smaller, measured on the hash table bench first (CPU-s of the C++ compile, one bench, under load): 435 as before (every function at -O1, 107 MB of C++); 268 with DFG off (``-fno-dfg``: its temporaries are numbered per instance, so Verilator could not share one function among the 16 banks); 173 with the testbench tasks out of line (``no_inline_task``: the test coroutine had 102,000 lines); 148 with the banks kept as a class of their own whose ports are public (``dv/scripts/sim.vlt``), so that no instance's port connections are folded into the shared code (34 MB of C++); 129 with the start-up (settle) code at -O0 and the run-time code at -O1 (``OPT_SLOW``/``OPT_FAST``); and 151 to 163 once line and user coverage are built in. Clang 14 took 171 on the same coverage build, so GCC stays. Public ports also made the runs faster (4.5 s against 5.5 s for the rate run). The top-level bench took 747 CPU-s to compile fully inlined with coverage and 451 with the table bank, merge node, banked RAM and leaf drain kept as shared classes (145 MB of C++ against 194 MB), 423 in CI. Coverage roughly doubles the hash table bench's run time (the banks' combinational code is evaluated in more regions), and the top-level runs took 4,187 CPU-s with it against 3,992 without it before; no run was shortened, since the total fits. Leaving the testbench and the checkers out of the coverage did not change either figure.
+* ``make pnr`` and the gate-level simulation from unknown values were not run.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.

@@ -159,6 +159,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - 600 MHz is not shown for the whole design. After buffering, the page decoder (-592.6 ps), the hash table outside its banks (-754.3 ps, measured before its last timing changes) and the partitioner's scatter stage (-553.0 ps) still fail, the partitioner's other stages, the sort unit without its merge nodes and the whole design were not timed, no unit was synthesized again with the RAM wrappers' scrubbers, and no layout was run.
 - The page decoder's null bitmap buffers are not scrubbed, and the front end's FIFO parity errors are logged without failing a job. A write engine status or MSI queue parity error fails the jobs in the engine at that moment rather than the job that owns the entry.
 - A job failed by a poisoned parameter line or by an uncorrectable bucket word writes ERROR_ADDRESS 0 instead of the memory and log address (`top.descriptor_poison`, `top.scrub_leaves_uncorrectable`). The scrub runs of the retirement buffer and the merge-join group buffer fail in their benches and were not analysed (`hash_table.scrub_retire`, `sort_join.scrub`).
-- The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
-- CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone with the mutants, against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile beside the mutants' builds, and the hash table bench 1,048 s.
-- Coverage, formal proofs, layout and gate-level simulation are not run yet.
+- The recovery controller reads every input twice (a counting pass). Of its two mutants, M50 survives: no top-level run recovers a PROBE whose key 0 is a narrow signed page column (listed in `dv/known_failures.txt` as `mutant.M50`). Its cover property `c_issue_stalled` (an internal job held back by a busy sequencer) is never hit (`coverage.bins`).
+- CI (`bash .ci/run`: lint, elab, test, mutants, coverage and formal) needs about 8,500 CPU-seconds, 142 core-minutes, against the budget of 200, so about 75 minutes of wall clock on 2 cores and about 20 on 8. Measured on a clean clone with an empty HOME and 4 job slots, on this 8-core machine while other sessions kept its load at 15 to 25, it took 8,576 CPU-s (8,341 s user and 235 s system, by `/usr/bin/time`) and 4,576 s of wall clock. From that we take off 778 CPU-s of two hash table runs that hung on a testbench change since undone, put in the benches and mutant rows measured again on their own after the fixes (page decoder, write engine, interrupts), and add 600 CPU-s for the formal checks, whose script joins from another branch. Per step: test builds 1,631 CPU-s (top-level bench 69 to verilate and 423 to compile, hash table bench 24 and 202), test runs 4,615 (top-level 4,187), mutants 1,284 for 31 rows with their control runs (one build per bench), lint 86, elab 259, coverage report 9. The previous release took 2,549 s on 8 cores, its benches' builds and runs alone 9,992 CPU-s, with 28 mutant rebuilds on top. Each step's seconds are in `build/sim/times.txt`, and `.ci/run` sums them at the end.
+- Coverage over every run of `make test`: 98.2% of RTL lines (8,673 of 8,833) and 97.1% of branches (3,628 of 3,736), against 90% each; the recovery controller has the lowest unit figure (91.8% of lines, 87.3% of branches). The top-level bench has no covergroup yet, and 5 of its 6 cover properties are hit (`make coverage`).
+- Layout and gate-level simulation are not run yet.
