@@ -360,7 +360,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The scrub runs of the retirement buffer (``hash_table.scrub_retire``) and of the merge-join group buffer (``sort_join.scrub``) fail: a flip forced on the wrapper's inject port never shows as a corrected read and the scrub finds no corrected word. Whether the bench's forced flip reaches the RAM was not analysed.
 * CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) needs about 8,500 CPU-seconds, 142 core-minutes, against the budget of 200: about 75 minutes on 2 cores and 20 on 8. The clean-clone measurement with 4 job slots, on this 8-core machine under a load of 15 to 25 from other sessions, took 8,576 CPU-s (``/usr/bin/time``: 8,341 s user, 235 s system) and 4,576 s of wall clock; two hash table runs that hung on a testbench change since undone took 778 CPU-s of it, the page decoder, write engine and interrupt benches and their mutant rows were measured again on their own after their fixes, and the formal checks, whose script joins from another branch, are counted at 600 CPU-s. Per step: test builds 1,631 CPU-s, test runs 4,615, mutants 1,284, lint 86, elab 259 and the coverage report 9. The previous release took 2,549 s on 8 cores for lint, elab, test and mutants, 9,992 CPU-s of it in the benches' builds and runs.
 
-  What made the builds smaller, measured on the hash table bench first (CPU-s of the C++ compile, one bench, under load): 435 as before (every function at -O1, 107 MB of C++); 268 with DFG off (``-fno-dfg``: its temporaries are numbered per instance, so Verilator could not share one function among the 16 banks); 173 with the testbench tasks out of line (``no_inline_task``: the test coroutine had 102,000 lines); 148 with the banks kept as a class of their own whose ports are public (``dv/scripts/sim.vlt``), so that no instance's port connections are folded into the shared code (34 MB of C++); 129 with the start-up (settle) code at -O0 and the run-time code at -O1 (``OPT_SLOW``/``OPT_FAST``); and 151 to 163 once line and user coverage are built in. Clang 14 took 171 on the same coverage build, so GCC stays. Public ports also made the runs faster (4.5 s against 5.5 s for the rate run). The top-level bench took 747 CPU-s to compile fully inlined with coverage and 451 with the table bank, merge node, banked RAM and leaf drain kept as shared classes (145 MB of C++ against 194 MB), 423 in CI. Coverage roughly doubles the hash table bench's run time (the banks' combinational code is evaluated in more regions), and the top-level runs took 4,187 CPU-s with it against 3,992 without it before; no run was shortened, since the total fits. Leaving the testbench and the checkers out of the coverage did not change either figure.
+  What made the builds smaller, measured on the hash table bench first (CPU-s of the C++ compile, one bench, under load): 435 as before (every function at -O1, 107 MB of C++); 268 with DFG off (``-fno-dfg``: its temporaries are numbered per instance, so Verilator could not share one function among the 16 banks); 173 with the testbench tasks out of line (``no_inline_task``: the test coroutine had 102,000 lines; the filter unit, front end, hash unit, page decoder, RAS, read engine, register and merge-join benches got the same, while the write engine and interrupt benches keep their tasks inline because their runs failed with them out of line, as do the hash table's tests that end with ``disable fork`` and the page decoder's test that forces a port from a task argument, where Verilator referenced the task's local out of its scope); 148 with the banks kept as a class of their own whose ports are public (``dv/scripts/sim.vlt``), so that no instance's port connections are folded into the shared code (34 MB of C++); 129 with the start-up (settle) code at -O0 and the run-time code at -O1 (``OPT_SLOW``/``OPT_FAST``); and 151 to 163 once line and user coverage are built in. Clang 14 took 171 on the same coverage build, so GCC stays. Public ports also made the runs faster (4.5 s against 5.5 s for the rate run). The top-level bench took 747 CPU-s to compile fully inlined with coverage and 451 with the table bank, merge node, banked RAM and leaf drain kept as shared classes (145 MB of C++ against 194 MB), 423 in CI. Coverage roughly doubles the hash table bench's run time (the banks' combinational code is evaluated in more regions), and the top-level runs took 4,187 CPU-s with it against 3,992 without it before; no run was shortened, since the total fits. Leaving the testbench and the checkers out of the coverage did not change either figure.
 * ``make pnr`` and the gate-level simulation from unknown values were not run.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.
