@@ -343,7 +343,7 @@ The changed runs were run once on this branch: ``parity_write_status`` and ``par
 Cover points
 ------------
 
-The cover points of the plan are these scenarios. Each is reached by the run named beside it, which fails when the scenario did not happen. The covergroups below add bins that are counted in every run.
+The cover points of the plan are these scenarios. Each is reached by the run named beside it, which fails when the scenario did not happen. ``make coverage`` also collects line, branch and user coverage from every run (see Coverage below). The covergroups below add bins that are counted in every run.
 
 * A descriptor read returns not owned while a doorbell arrives (``doorbell_race``).
 * A prefetch address equals a running, prefetched or status-pending descriptor (``small_rings``).
@@ -402,6 +402,76 @@ The top-level bench also carries covergroups (``dv/top/rh_top_coverage.sv``), bu
 The bins are reached by these runs. ``job_kinds`` hits all 40 operation crosses, every fan-out and one and two merge passes, ``reset_phases`` all 12 reset crosses, and ``bus_error_channels`` all 10 error crosses. The rest come from existing runs: three merge passes from ``sort_three_pass``, the recovery depths from ``recovery_inner``, ``recovery_depth2`` and ``recovery_depth3``, SMJ_FALLBACK from ``recovery_smj_fallback``, PAGE_ERROR from ``page_errors``, DESC_ERROR from ``interrupts``, and SCRATCH and UNSUPPORTED from ``unsupported_opcodes``.
 
 We ran the new and changed runs and those eight existing runs once with the covergroups built in, and every one of the 112 coverpoint and cross bins was hit at least once. The eight existing runs pass with the new bench. Every run writes ``coverage.dat`` into the directory it runs in, so runs started side by side overwrite each other's file. We read each file as its run ended. No other run was measured.
+
+Coverage
+--------
+
+Every bench is built once with Verilator's ``--coverage-line`` and ``--coverage-user``, and the same build runs the tests. Each run writes ``build/sim/<bench>/coverage/<bench>.<run>.dat``, and ``make coverage`` (``dv/scripts/coverage_report.py``) merges them by source point over every instance and every bench. Line coverage gives the branch points: each arm of an ``if`` (also an ``if`` with no ``else``, whose not-taken arm Verilator counts on its own), each ``case`` item and each arm of a ``?:``. A line counts as covered when a block holding it ran. ``verilator_coverage --write-info`` writes the same points as lcov ``BRDA`` branch records, but it writes covergroup bins as branches too, so the report reads the ``.dat`` files itself. The checkers (``rh_*_checker.sv``) and the macro models (``rtl/macros/``) are left out. Exclusions are in ``dv/coverage_exclusions.txt``, each with its reason; the report fails on one without a reason or with no coverage point under it, on a missing or unreadable coverage file, and on a bench with no data. It lists every covergroup bin and cover property of the top-level bench. A target missed fails the report unless ``dv/known_failures.txt`` lists it as ``coverage.lines``, ``coverage.branches`` or ``coverage.bins``.
+
+Over every run of ``make test`` on this release (365 coverage files; a run that ends on an assertion writes none, which only listed failing runs may do):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 227 of 227 (100.0%)
+     - 117 of 117 (100.0%)
+   * - decoder
+     - 895 of 926 (96.7%)
+     - 412 of 419 (98.3%)
+   * - filter
+     - 340 of 349 (97.4%)
+     - 113 of 121 (93.4%)
+   * - frontend
+     - 892 of 904 (98.7%)
+     - 403 of 412 (97.8%)
+   * - hash
+     - 130 of 130 (100.0%)
+     - 45 of 45 (100.0%)
+   * - partition
+     - 968 of 974 (99.4%)
+     - 310 of 316 (98.1%)
+   * - ras
+     - 145 of 145 (100.0%)
+     - 51 of 51 (100.0%)
+   * - read
+     - 373 of 375 (99.5%)
+     - 134 of 134 (100.0%)
+   * - recovery
+     - 673 of 733 (91.8%)
+     - 302 of 346 (87.3%)
+   * - regs
+     - 355 of 358 (99.2%)
+     - 154 of 159 (96.9%)
+   * - sort
+     - 2,130 of 2,145 (99.3%)
+     - 1,068 of 1,090 (98.0%)
+   * - table
+     - 871 of 884 (98.5%)
+     - 280 of 284 (98.6%)
+   * - top
+     - 88 of 88 (100.0%)
+     - 18 of 18 (100.0%)
+   * - write
+     - 586 of 595 (98.5%)
+     - 221 of 224 (98.7%)
+   * - all RTL
+     - 8,673 of 8,833 (98.2%)
+     - 3,628 of 3,736 (97.1%)
+
+Both targets of 90% are met over the whole RTL. One range is excluded: ``memory_unit()`` of ``rh_ram_scrub.sv``, which is only called on the wrapper's ``MEMORY`` parameter, so it is evaluated at elaboration and none of its case items runs in simulation. The top-level bench has no covergroup in this release. Of its 6 cover properties (in the recovery checkers) 5 are hit; ``c_issue_stalled``, the controller in ISSUE while the sequencer is not ready, never is, and it is listed as ``coverage.bins``.
+
+The uncovered code worth a test, from ``build/coverage/uncovered.txt``:
+
+* The recovery controller (26 lines, 14 branches): a recovering PROBE with no saved BUILD, an uncorrectable word of the saved BUILD list, ABORT while visiting or advancing between sub-partitions, and an internal job issued while the sequencer is busy (``c_issue_stalled``).
+* The job sequencer (10 lines, 7 branches): a fault arriving while a job waits in START, for the table clear, for the write engine's open, or for a unit to take it.
+* The page decoder (12 lines, 3 branches), the sort pass control (6 lines, 7 branches), the filter's predicate evaluation (6 case items of ``rh_filter_eval.sv``) and the register file (3 lines, 5 branches, including three writes that take the ``else`` of an access check).
+* The write engine's check of a buffer address above the AXI address range (``rh_write_engine.sv`` lines 133 to 138), and a bucket's uncorrectable word in the right half of a table bank (``rh_table_bank.sv`` lines 717 to 721).
+
+Two places show as uncovered although the runs that pass need them, so we read them as counting gaps of the tool rather than test gaps, and did not exclude them: the step tables of the recovery controller's arithmetic (``rh_recovery_arith.sv``, 34 lines and 30 case items of functions called from other functions or twice in one block) and the CRC32C table function (``rh_page_crc32c.sv``, 11 lines).
 
 Protocol models
 ---------------
@@ -493,11 +563,11 @@ Not proven: the partitioner's write-combining slots, which was not started, and 
 Mutation testing
 ----------------
 
-``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw.py``) picks each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, the table is committed before any run, and ``dv/mutants/run.sh`` applies each row to a copy of the repository under ``build/mutants/`` and runs the test named in the table. A build error or a wall-clock time-out is never a kill.
+``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw.py``) picks each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, and the table is committed before any run. ``dv/mutants/run.py`` (through ``run.sh``) makes one copy of ``rtl/`` and ``dv/`` under ``build/mutants/tree/`` in which the line of every row is rewritten so that the row's new text applies only while that row is selected: the smallest bracketed group of the statement holding the change, else the right-hand side of its assignment, becomes ``((rh_mutant_pkg::selected == N) ? <new> : <old>)``, where ``selected`` is the plusarg ``+mutant=N``. Each bench that a row names is then built once in the copy, without coverage, for all of its rows, and each row's test runs twice: as a control with no row selected, which must pass, and with the row selected. A row is killed only when its own run fails through the test and its control passed. A build error or a wall-clock time-out is never a kill. A row that is not killed and is listed in ``dv/known_failures.txt`` as ``mutant.<id>`` is reported without failing the target, as a listed run does not fail ``make test``.
 
-The table holds 30 rows, 15 in control logic and 15 in the datapath, shared among the units by their lines of RTL. Three rows (M18, M33 and M34) left it because their lines moved, and four rows were then drawn at the current design with the same seed, now across every unit: M45 in the read engine, M46 in the partitioner, M47 in the sort unit and M48 in the filter unit. The filter unit has no bench of its own, so M48 runs in the top-level bench (``top.filter_predicates``). A row in the top-level bench is built without C++ optimization, and a row in a unit bench is built as ``make test`` builds it.
+The table holds 30 rows drawn over every unit, 15 in control logic and 15 in the datapath, and two rows added for the recovery controller, which had no share when the table was drawn: ``draw.py --unit recovery`` drew its share of the 30 (1.68 of 30 by its lines of RTL, so 2 rows) from the same seed, M49 (control) and M50 (datapath). Each row names the smallest bench that compiles its line: M48 moved from ``top.filter_predicates`` to ``filter_unit.basic``, and the recovery rows run in the top-level bench, since the controller has no bench of its own. M47 is in CI now that a listed run of the sort unit's bench no longer keeps a row out.
 
-The 28 rows marked for CI are part of the test command (``make lint elab test mutants``), and ``.ci/run`` runs them beside the tests on one set of job slots. In the run on this release's design all 28 were killed by the run named in the table. M27 had reached the 600 s wall-clock limit in an earlier run built without C++ optimization, which is no kill, and it was killed once its unit bench was built with optimization again.
+In the run of this release all 31 rows marked for CI were built once per bench (12 unit benches and the top-level bench) and their controls passed. 30 were killed by the run named in the table and M50 survived.
 
 .. list-table::
    :header-rows: 1
@@ -505,20 +575,17 @@ The 28 rows marked for CI are part of the test command (``make lint elab test mu
    * - Result
      - Rows
    * - killed
-     - M03, M04, M06, M08, M10, M11, M12, M13, M17, M19, M20, M23, M27, M28, M31, M32, M35, M37, M38, M39, M40, M41, M42, M43, M44, M45, M46, M48
+     - M03, M04, M06, M08, M10, M11, M12, M13, M17, M19, M20, M23, M27, M28, M31, M32, M35, M37, M38, M39, M40, M41, M42, M43, M44, M45, M46, M47, M48, M49
+   * - survived
+     - M50: the recovery controller's copy of the PROBE side with ``key0_signed`` stuck at 0. No top-level run recovers a PROBE whose key 0 is a narrow signed page column, so the sign extension of the copy is never checked; it needs a recovery run with signed 8-, 16- or 32-bit keys and negative values, and is listed in ``dv/known_failures.txt`` until then
    * - waived as equivalent
      - M26 (a reset value written as the constant it already equals, ``AXI_RESP_OKAY`` being ``2'b00``)
-   * - not in CI
-     - M47, in the sort unit, whose bench still lists ``sort_unit.rate_presorted``; run once outside CI on this release's starting point, where ``sort_join.inner_random`` killed it
 
-Measured under load, the filter row (M48) took 173 s to verilate the top-level bench and 843 s to compile it without C++ optimization, and ``top.filter_predicates`` then ran 234 s before it failed with 74 errors.
-
-Every row verilates and compiles its bench again in a copy of its own, so the mutant target costs about as much as 28 bench builds, and the five hash table rows cost most. Most of the hash table bench's C++ is the code of each RAM instance of the 16 banks, which Verilator emits once per instance. We tried to share the unchanged objects between the rows of a bench through ccache and it gave no hits: a changed line renumbers the temporaries that Verilator declares in the model's headers, so the precompiled header differs and with it every file. Building all rows of a bench once, with each fault selected at run time in the copy, would cut the builds to one per bench and was not done.
+The rows of the page decoder and the write engine were killed in a second run after a testbench fix (their benches had not built or passed in the first). The mutant builds cost 783 CPU-s for all benches, the top-level bench 290 of it, against one build per row before; the two recovery rows and their control run ``top.recovery_inner`` (about 100 CPU-s each) cost most of the 435 CPU-s of runs.
 
 What is not run
 ---------------
 
-* The coverage target is not built, so no tool measures line, branch or functional coverage. Cover points are reached by named runs that fail when the scenario does not happen.
 * ``make pnr`` was run on ``rh_ras`` and ``rh_irq_ctrl`` only, and ``make gatesim`` on four units, with the figures in the measured results (Layout). No top-level test was run on a gate-level netlist.
 * ``make synth`` was run for the whole design, finishing each unit before it synthesized the next, but it had not finished the partitioner's combine and null stages, and had not reached the partitioner's own netlist, the sort unit, the write engine, the RAS unit or ``rh_qae``, at the release. The page decoder, the partitioner's scatter stage and the hash table were changed after that run started, and were run again on their own where time allowed. The write engine, the RAS unit, the partitioner's null stage and the merge node keep figures taken before the RAM wrappers' scrubbers, and the partitioner's combine stage and own netlist were synthesized again but not buffered or timed.
 * The top-level testbench binds none of the units' checker modules, so their concurrent assertions run only in their own benches. The recovery controller has no bench of its own, so its checker (``rh_recovery_checker``) ran only in a top-level build made while it was written, and it runs in no committed bench.
@@ -549,7 +616,9 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A single flip armed on MEMORY 5 while a ring 1 SORT's writes are held in the engine is still armed (INJECT reads 0x51) after the status write of a ring 0 job that fails with DESC_ERROR (``parity_write_status``). That job completes with DESC_ERROR and DETAIL 10 where the Poison table gives ECC_ERROR, DETAIL 8 and zeros, and nothing is logged or counted. The SORT completes as the model predicts, but because no flip was taken this does not yet show that only the owning job fails. Which MEMORY 5 write takes an armed flip is being changed in the design, so the run is expected to change.
 * A status write that was already issued when its ring reset came completes with OKAY, but the ring's JOBS_DONE stays 0 (``reset_phases``, ring reset taken when a SORT's status write is accepted). JOBS_DONE counts status writes with a good response, and the specification clears it on a soft reset only.
 * With MEMORY 9 not armed (``parity_front_end``, INJECT reads 0x90), the ring 0 SORT whose front end status entry should take the flip completes with SUCCESS, ROWS_IN and ROWS_OUT 6,000, where the Poison table gives ECC_ERROR, FLAGS 0, DETAIL 0 and zeros. Nothing is logged or counted and ring 0's ERROR flag stays clear.
-* CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone, tests and mutants side by side (352 runs passed and 28 mutants killed; 5 runs failed there that are answered since: four RAS runs that the bench did not dispatch after a merge slip, fixed and run again on their own, and ``sort_join.scrub``, whose bench released its forced flip half a cycle before the write was stored and which passes since), against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile (1,289 CPU-s) beside the mutants' builds, its runs 3,992 CPU-s, and the hash table bench 1,048 s to compile. The testbench tasks now compile out of line, which removed the three 12 MB test coroutines, so the top-level compile spreads over the cores. The five hash table mutants each rebuild that bench.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) needs about 8,500 CPU-seconds, 142 core-minutes, against the budget of 200: about 75 minutes on 2 cores and 20 on 8. The clean-clone measurement with 4 job slots, on this 8-core machine under a load of 15 to 25 from other sessions, took 8,576 CPU-s (``/usr/bin/time``: 8,341 s user, 235 s system) and 4,576 s of wall clock; two hash table runs that hung on a testbench change since undone took 778 CPU-s of it, the page decoder, write engine and interrupt benches and their mutant rows were measured again on their own after their fixes, and the formal checks, whose script joins from another branch, are counted at 600 CPU-s. Per step: test builds 1,631 CPU-s, test runs 4,615, mutants 1,284, lint 86, elab 259 and the coverage report 9. The previous release took 2,549 s on 8 cores for lint, elab, test and mutants, 9,992 CPU-s of it in the benches' builds and runs.
+
+  What made the builds smaller, measured on the hash table bench first (CPU-s of the C++ compile, one bench, under load): 435 as before (every function at -O1, 107 MB of C++); 268 with DFG off (``-fno-dfg``: its temporaries are numbered per instance, so Verilator could not share one function among the 16 banks); 173 with the testbench tasks out of line (``no_inline_task``: the test coroutine had 102,000 lines; the filter unit, front end, hash unit, page decoder, RAS, read engine, register and merge-join benches got the same, while the write engine and interrupt benches keep their tasks inline because their runs failed with them out of line, as do the hash table's tests that end with ``disable fork`` and the page decoder's test that forces a port from a task argument, where Verilator referenced the task's local out of its scope); 148 with the banks kept as a class of their own whose ports are public (``dv/scripts/sim.vlt``), so that no instance's port connections are folded into the shared code (34 MB of C++); 129 with the start-up (settle) code at -O0 and the run-time code at -O1 (``OPT_SLOW``/``OPT_FAST``); and 151 to 163 once line and user coverage are built in. Clang 14 took 171 on the same coverage build, so GCC stays. Public ports also made the runs faster (4.5 s against 5.5 s for the rate run). The top-level bench took 747 CPU-s to compile fully inlined with coverage and 451 with the table bank, merge node, banked RAM and leaf drain kept as shared classes (145 MB of C++ against 194 MB), 423 in CI. Coverage roughly doubles the hash table bench's run time (the banks' combinational code is evaluated in more regions), and the top-level runs took 4,187 CPU-s with it against 3,992 without it before; no run was shortened, since the total fits. Leaving the testbench and the checkers out of the coverage did not change either figure.
 * Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * The synthesized netlist has not passed a top-level test. That test needs the netlist of the whole ``rh_qae``, and ``make synth`` has not yet reached its link step. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.

@@ -62,20 +62,22 @@ The recovery controller sits between the front end and the sequencer. A PROBE on
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, make and a C++ compiler. `make model` also needs the Debian package `rumur`, and `make synth` and `make pnr` need OpenROAD and the OpenROAD flow scripts with the ASAP7 platform in `FLOW_HOME`. `make gatesim` needs Icarus Verilog 13 and the platform's cell models in `FLOW_HOME`.
+The checks need Verilator 5.052 (with `verilator_coverage`), slang, Yosys with `read_slang`, sby with the solvers its checks name (Yices by default, from the machine image; `.ci/run` installs Z3 and Boolector from Debian where they are missing), Python 3 with NumPy, make and a C++ compiler. `make model` also needs the Debian package `rumur`, and `make synth`, `make pnr` and `make gatesim` need OpenROAD (`make gatesim` also Icarus Verilog) and the OpenROAD flow scripts with the ASAP7 platform in `FLOW_HOME`.
 
 The test command is:
 
 ```
-make lint elab test mutants
+make lint elab test mutants coverage formal
 ```
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each build in `rtl/` (`rh_qae.f` and `rh_sort_unit.f`), with the waivers and their reasons in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | every bench under `dv/` that has a `files.f`, each run in its `runs` file, with assertions on and random initial state, builds and runs sharing one job slot per core, every build ahead of every run and the longest of each first (by the times recorded in `build/sim/times.txt`, else by size and cycle limit); `make test BENCH=top.filter_rate` runs one bench or run; runs listed in `dv/known_failures.txt` are reported but do not fail |
-| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the repository under `build/`) against the runs that must catch them, the rows of units whose own tests pass; part of the test command |
+| `make test` | every bench under `dv/` that has a `files.f`, each run in its `runs` file, with assertions on and random initial state, builds and runs sharing one job slot per core, every build ahead of every run and the longest of each first (by the times recorded in `build/sim/times.txt`, else by size and cycle limit); each bench is built once with line and user coverage, and each run writes `build/sim/<bench>/coverage/<run>.dat`; `make test BENCH=top.filter_rate` runs one bench or run; runs listed in `dv/known_failures.txt` are reported but do not fail |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs) against the runs that must catch them: one copy of the repository under `build/mutants/tree/` holds every row, each selected at run time by `+mutant=<n>`, so each bench is built once for all its rows, and each row's test first runs with no row selected as a control that must pass (`dv/mutants/README.md`) |
+| `make coverage` | after `make test`, merges the coverage of every run and reports lines and branches per unit (folder of `rtl/`) and for the whole RTL, checkers and macro models left out, with the exclusions and their reasons in `dv/coverage_exclusions.txt`, and lists every covergroup bin of the top-level bench; it fails below 90% of lines or branches or on a missed bin unless `dv/known_failures.txt` lists the shortfall (`coverage.lines`, `coverage.branches`, `coverage.bins`), and on missing or unreadable data; report in `build/coverage/report.txt`, uncovered lines and branches in `build/coverage/uncovered.txt` |
+| `make formal` | the formal checks of `dv/formal/` under sby (`dv/formal/run.sh`) |
 | `make model` | the Murphi models in `dv/protocol/` under rumur, plus planted model faults that each must be found (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
 | `make pnr PNR_TOP=unit` | one unit through the stock OpenROAD flow in `build/pnr/unit/`, from `syn/pnr_config.mk` and `syn/pnr.sdc` (`PARAMS` as for `make synth`), then fails unless every net is routed, the router reports no DRC violation and setup and hold slack are not negative at the slow (WC) and fast (BC) corners (outside CI) |
@@ -183,7 +185,8 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues). In sho
 - 600 MHz is not shown for the whole design. After buffering, the hash table outside its banks fails by 1,640.1 ps in its RAS event counters and by 118.0 ps from its retirement buffer into the banks, the page decoder by 413.7 ps, and the read engine by 129.2 ps in its drain buffer's scrubber. `make synth` had not finished the partitioner's combine and null stages or reached its own netlist, the sort unit, the write engine, the RAS unit or `rh_qae` at the release, and no layout was run.
 - The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle.
 - A table FIFO parity error is logged and reported in ERROR_ADDRESS as FIFO 0, whatever FIFO it was found in.
-- The recovery controller reads every input twice (a counting pass), and its share of mutants was not drawn.
-- CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone with the mutants, against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile beside the mutants' builds, and the hash table bench 1,048 s.
+- The recovery controller reads every input twice (a counting pass). Of its two mutants, M50 survives: no top-level run recovers a PROBE whose key 0 is a narrow signed page column (listed in `dv/known_failures.txt` as `mutant.M50`). Its cover property `c_issue_stalled` (an internal job held back by a busy sequencer) is never hit (`coverage.bins`).
+- CI (`bash .ci/run`: lint, elab, test, mutants, coverage and formal) needs about 8,500 CPU-seconds, 142 core-minutes, against the budget of 200, so about 75 minutes of wall clock on 2 cores and about 20 on 8. Measured on a clean clone with an empty HOME and 4 job slots, on this 8-core machine while other sessions kept its load at 15 to 25, it took 8,576 CPU-s (8,341 s user and 235 s system, by `/usr/bin/time`) and 4,576 s of wall clock. From that we take off 778 CPU-s of two hash table runs that hung on a testbench change since undone, put in the benches and mutant rows measured again on their own after the fixes (page decoder, write engine, interrupts), and add 600 CPU-s for the formal checks, whose script joins from another branch. Per step: test builds 1,631 CPU-s (top-level bench 69 to verilate and 423 to compile, hash table bench 24 and 202), test runs 4,615 (top-level 4,187), mutants 1,284 for 31 rows with their control runs (one build per bench), lint 86, elab 259, coverage report 9. The previous release took 2,549 s on 8 cores, its benches' builds and runs alone 9,992 CPU-s, with 28 mutant rebuilds on top. Each step's seconds are in `build/sim/times.txt`, and `.ci/run` sums them at the end.
+- Coverage over every run of `make test`: 98.2% of RTL lines (8,673 of 8,833) and 97.1% of branches (3,628 of 3,736), against 90% each; the recovery controller has the lowest unit figure (91.8% of lines, 87.3% of branches). The top-level bench has no covergroup yet, and 5 of its 6 cover properties are hit (`make coverage`).
 - Layout was run on `rh_ras` and `rh_irq_ctrl` only. `rh_registers`, every unit with macros and every larger unit are not laid out, so `make pnr` is not shown for the block. The macro setup was tried to the floorplan only, where `rh_job_sequencer` placed its 19 register files and their power grid. Slack after routing is estimated from the global routes, because the platform has no extraction rules.
 - The synthesized netlist has not passed a top-level test, because that needs the netlist of the whole `rh_qae`, which `make synth` has not produced yet. The gate-level reset check was run on four units, with their inputs held at 0.
