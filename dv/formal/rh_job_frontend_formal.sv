@@ -104,7 +104,9 @@ module rh_job_frontend_formal
       .fe_irq_event_valid             (fe_irq_event_valid),
       .fe_irq_event                   (fe_irq_event),
       .fe_soft_reset                  (fe_soft_reset),
-      .fe_ras_event                   (fe_ras_event)
+      .fe_ras_event                   (fe_ras_event),
+      .ras_fe_inject                  ('0),
+      .fe_ras_inject_taken            ()
   );
 
   // SEQUENCER

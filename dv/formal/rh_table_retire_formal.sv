@@ -58,6 +58,8 @@ module rh_table_retire_formal
       .retire_ht_event       (retire_ht_event),
       .ras_retire_scrub      (ras_retire_scrub),
       .retire_ras_scrub_event(retire_ras_scrub_event),
+      .ras_retire_inject     ('0),
+      .retire_ras_inject_taken(),
       .retire_ht_parity_error(retire_ht_parity_error)
   );
 

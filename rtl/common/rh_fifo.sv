@@ -9,11 +9,13 @@ module rh_fifo #(
     input  logic               push_valid,
     output logic               push_ready,
     input  logic [  WIDTH-1:0] push_data,
+    input  logic               inject_single,  // flip one bit of the next entry
+    input  logic               inject_double,  // flip two bits of the next entry
     output logic               pop_valid,
     input  logic               pop_ready,
     output logic [  WIDTH-1:0] pop_data,
     output logic [COUNT_W-1:0] count,
-    output logic               parity_error  // the entry popped this cycle failed parity
+    output logic               parity_error    // the entry popped this cycle failed parity
 );
 
   localparam int unsigned POINTER_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -39,13 +41,23 @@ module rh_fifo #(
   // ==========================================================================
   logic [DEPTH-1:0][WIDTH:0] entries;  // parity in the top bit
   logic [  WIDTH:0]          head;
+  logic [  WIDTH:0]          flip_mask;
+
+  // Armed flips land on the low data bits after the parity is taken
+  always_comb begin
+    flip_mask = '0;
+    flip_mask[0] = inject_single || inject_double;
+    if (WIDTH > 1) begin
+      flip_mask[1] = inject_double;
+    end
+  end
 
   for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
     logic [WIDTH:0] entry_q;
 
     always_ff @(posedge clk) begin
       if (push && (write_pointer_q == POINTER_W'(slot))) begin
-        entry_q <= {^push_data, push_data};
+        entry_q <= {^push_data, push_data} ^ flip_mask;
       end
     end
 

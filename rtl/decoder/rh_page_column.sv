@@ -51,7 +51,11 @@ module rh_page_column
     output logic                            ras_correctable,
     output logic                            ras_uncorrectable,
     input  ras_scrub_t                      scrub,
-    output ras_event_t                      scrub_event
+    output ras_event_t                      scrub_event,
+    input  ras_inject_t                     bitmap_inject,
+    output logic                            bitmap_inject_taken,
+    input  ras_inject_t                     queue_inject,
+    output logic                            queue_inject_taken
 );
 
   localparam int unsigned BITMAP_ADDR_W = $clog2(BITMAP_LINES);
@@ -187,7 +191,6 @@ module rh_page_column
   // Writes and reads never meet: a page's bitmap is written before its first
   // value line, and the next page's waits until this one is unpacked.
   if (NULL_BITMAP) begin : g_bitmap
-    ras_inject_t                                                   bitmap_inject;
     logic        [BITMAP_STORED_W-1:0]                             encoded;
     logic        [BITMAP_STORED_W-1:0]                             inject_mask;
     logic        [BITMAP_STORED_W-1:0]                             stored;
@@ -200,9 +203,6 @@ module rh_page_column
     logic        [                2:0]                             unused_read_flags;
     logic                                                          unused_signals;
 
-    // Only the testbench drives the injection
-    assign bitmap_inject = '0;
-
     for (genvar word = 0; word < BITMAP_WORDS; word++) begin : g_encode
       rh_secded_enc u_enc (
           .data    (bitmap_write_data[word*rh_ram_pkg::ECC_DATA_W+:rh_ram_pkg::ECC_DATA_W]),
@@ -212,9 +212,9 @@ module rh_page_column
 
     always_comb begin
       inject_mask = '0;
-      inject_mask[rh_ram_pkg::INJECT_FIRST_BIT] = bitmap_inject.single_bit
-                                                  || bitmap_inject.double_bit;
-      inject_mask[rh_ram_pkg::INJECT_SECOND_BIT] = bitmap_inject.double_bit;
+      inject_mask[rh_ram_pkg::INJECT_FIRST_BIT] = bitmap_write && (bitmap_inject.single_bit
+                                                  || bitmap_inject.double_bit);
+      inject_mask[rh_ram_pkg::INJECT_SECOND_BIT] = bitmap_write && bitmap_inject.double_bit;
     end
 
     rh_ram_1rw #(
@@ -258,6 +258,7 @@ module rh_page_column
       end
     end
 
+    assign bitmap_inject_taken  = inject_mask[rh_ram_pkg::INJECT_FIRST_BIT];
     assign bitmap_correctable   = correctable_q;
     assign bitmap_uncorrectable = uncorrectable_q;
     assign unused_signals       = ^{unused_inject_taken, unused_read_flags};
@@ -266,7 +267,9 @@ module rh_page_column
     // The row identifier column ignores nulls, so its bitmap lines are dropped.
     logic unused_bitmap;
     assign unused_bitmap = ^{bitmap_write, bitmap_write_address, bitmap_write_data, bitmap_read,
-                             bitmap_read_address, bitmap_word, bitmap_word_check, scrub};
+                             bitmap_read_address, bitmap_word, bitmap_word_check, scrub,
+                             bitmap_inject};
+    assign bitmap_inject_taken = 1'b0;
     assign scrub_event = '0;
     assign bitmap_word_data = '0;
     assign bitmap_correctable = 1'b0;
@@ -331,6 +334,9 @@ module rh_page_column
       .push_count  (out_count),
       .push_values (out_values),
       .push_nulls  (out_nulls),
+      .inject_single(queue_inject.single_bit),
+      .inject_double(queue_inject.double_bit),
+      .inject_taken (queue_inject_taken),
       .pop_count   (pop_count),
       .pop_values  (pop_values),
       .pop_nulls   (pop_nulls),

@@ -29,7 +29,11 @@ module rh_page_decoder
     // RAS
     output ras_event_t                     dec_ras_event,
     input  ras_scrub_t                     ras_dec_scrub,
-    output ras_event_t [NUM_COLUMNS-1:0]   dec_ras_scrub_event
+    output ras_event_t [NUM_COLUMNS-1:0]   dec_ras_scrub_event,
+    input  ras_inject_t                    ras_dec_inject_bitmap,
+    input  ras_inject_t                    ras_dec_inject_queue,
+    output logic                           dec_ras_inject_taken_bitmap,
+    output logic                           dec_ras_inject_taken_queue
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -433,8 +437,28 @@ module rh_page_decoder
     end
   end
 
+  // One armed flip per memory, taken by the first column to write
+  logic [NUM_COLUMNS-1:0] bitmap_inject_taken;
+  logic [NUM_COLUMNS-1:0] queue_inject_taken;
+
+  assign dec_ras_inject_taken_bitmap = bitmap_inject_taken != '0;
+  assign dec_ras_inject_taken_queue  = queue_inject_taken != '0;
+
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_column
-    ras_event_t column_scrub_event;
+    ras_event_t  column_scrub_event;
+    ras_inject_t column_bitmap_inject;
+    ras_inject_t column_queue_inject;
+
+    // A lower column that writes in the same cycle takes the flip first
+    if (column == 0) begin : g_first
+      assign column_bitmap_inject = ras_dec_inject_bitmap;
+      assign column_queue_inject  = ras_dec_inject_queue;
+    end else begin : g_next
+      assign column_bitmap_inject = bitmap_inject_taken[column-1] ? '0
+                                    : g_column[column-1].column_bitmap_inject;
+      assign column_queue_inject  = queue_inject_taken[column-1] ? '0
+                                    : g_column[column-1].column_queue_inject;
+    end
 
     rh_page_column #(
         .LINE_CAPACITY(LINE_BUFFER_LINES),
@@ -480,7 +504,11 @@ module rh_page_decoder
         .ras_correctable(column_correctable[column]),
         .ras_uncorrectable(column_uncorrectable[column]),
         .scrub(ras_dec_scrub),
-        .scrub_event(column_scrub_event)
+        .scrub_event(column_scrub_event),
+        .bitmap_inject(column_bitmap_inject),
+        .bitmap_inject_taken(bitmap_inject_taken[column]),
+        .queue_inject(column_queue_inject),
+        .queue_inject_taken(queue_inject_taken[column])
     );
 
     // Log the column slot above the bitmap line. The row identifier column has no bitmap, so

@@ -285,16 +285,18 @@ module rh_page_parser
       .WIDTH(INFO_W),
       .DEPTH(INFO_DEPTH)
   ) u_info_fifo (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid  (info_push && !flush),
-      .push_ready  (info_push_ready),
-      .push_data   (info_push_data),
-      .pop_valid   (info_fifo_valid),
-      .pop_ready   (info_pop || info_stale),
-      .pop_data    (info_head),
-      .count       (info_fifo_count),
-      .parity_error(info_parity_error)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (info_push && !flush),
+      .push_ready   (info_push_ready),
+      .push_data    (info_push_data),
+      .inject_single(1'b0),
+      .inject_double(1'b0),
+      .pop_valid    (info_fifo_valid),
+      .pop_ready    (info_pop || info_stale),
+      .pop_data     (info_head),
+      .count        (info_fifo_count),
+      .parity_error (info_parity_error)
   );
 
   // Descriptions left over from a flush are dropped the same way as lines.

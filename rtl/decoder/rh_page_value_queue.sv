@@ -12,11 +12,14 @@ module rh_page_value_queue
     input  logic [          3:0]       push_count,
     input  logic [ROW_LANES-1:0][63:0] push_values,
     input  logic [ROW_LANES-1:0]       push_nulls,
+    input  logic                       inject_single,  // flip one bit of the next push
+    input  logic                       inject_double,  // flip two bits of the next push
+    output logic                       inject_taken,
     input  logic [          3:0]       pop_count,
     output logic [ROW_LANES-1:0][63:0] pop_values,
     output logic [ROW_LANES-1:0]       pop_nulls,
     output logic [  COUNT_W-1:0]       count,
-    output logic                       parity_error  // a value popped this cycle failed parity
+    output logic                       parity_error    // a value popped this cycle failed parity
 );
 
   localparam int unsigned LANE_W = $clog2(ROW_LANES);
@@ -30,7 +33,8 @@ module rh_page_value_queue
   logic [  COUNT_W-1:0] count_q;
   logic [          3:0] push_taken;
 
-  assign push_taken = push_valid ? push_count : 4'd0;
+  assign push_taken   = push_valid ? push_count : 4'd0;
+  assign inject_taken = (push_taken != 4'd0) && (inject_single || inject_double);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,6 +71,9 @@ module rh_page_value_queue
         ^{push_nulls[lane], push_values[lane]}, push_nulls[lane], push_values[lane]
       };
     end
+    // An armed flip lands on the first value of the push, after its parity
+    push_entries[0][0] ^= inject_taken;
+    push_entries[0][1] ^= inject_taken && inject_double;
     bank_write = push_entries;
     for (int level = 0; level < LANE_W; level++) begin
       logic [ROW_LANES-1:0][ENTRY_W-1:0] shifted;

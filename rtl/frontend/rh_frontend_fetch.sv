@@ -25,6 +25,10 @@ module rh_frontend_fetch
     // verilator lint_on UNUSEDSIGNAL
     output logic     fe_rd_ready,
 
+    // Injection into the read queue
+    input  ras_inject_t inject,
+    output logic        inject_taken,
+
     // Descriptor lines to the rings
     output logic  desc_return_valid,
     output logic  desc_return_error,
@@ -149,12 +153,16 @@ module rh_frontend_fetch
       .push_valid  (cmd_load),
       .push_ready  (queue_push_ready),
       .push_data   (queue_push_slot),
+      .inject_single(inject.single_bit),
+      .inject_double(inject.double_bit),
       .pop_valid   (queue_pop_valid),
       .pop_ready   (queue_pop),
       .pop_data    (queue_slot),
       .count       (queue_count),
       .parity_error(queue_parity_error)
   );
+
+  assign inject_taken = cmd_load && queue_push_ready && (inject.single_bit || inject.double_bit);
 
   // Every beat of a read goes where the good copy of its entry says
   assign queue_head = ((queue_slot.head_check != ^queue_slot.entry)

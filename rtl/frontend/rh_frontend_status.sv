@@ -33,6 +33,8 @@ module rh_frontend_status
     output logic     [$clog2(STATUS_QUEUE_DEPTH+1)-1:0] status_count,
     output logic                                        status_parity_error,
     output logic     [                   NUM_RINGS-1:0] status_busy_q,
+    input  ras_inject_t                                 inject,
+    output logic                                        inject_taken,
 
     // Write engine status line port
     output logic     fe_wr_line_valid,
@@ -94,6 +96,8 @@ module rh_frontend_status
       .push_valid  (status_push),
       .push_ready  (),
       .push_data   (status_push_slot),
+      .inject_single(inject.single_bit),
+      .inject_double(inject.double_bit),
       .pop_valid   (status_head_valid),
       .pop_ready   (status_pop),
       .pop_data    (status_slot),
@@ -101,6 +105,8 @@ module rh_frontend_status
       .parity_error(status_parity_error)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  assign inject_taken = status_push && (inject.single_bit || inject.double_bit);
 
   assign status_head = ((status_slot.head_check != ^status_slot.job)
                         && (status_slot.copy_check == ^status_slot.copy))
@@ -273,10 +279,16 @@ module rh_frontend_status
   // JOB COUNTERS
   // ==========================================================================
 
+  // A status write issued before a ring reset still counts when it lands, even
+  // though the reset keeps it from raising a flag. A soft reset clears the count.
+  logic ack_counted;
+
+  assign ack_counted = ack_status && !wr_fe_ack.error;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       jobs_done_q <= '0;
-    end else if (ack_good) begin
+    end else if (ack_counted) begin
       jobs_done_q[ack_ring] <= jobs_done_q[ack_ring] + 1'b1;
     end
   end

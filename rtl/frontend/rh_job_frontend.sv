@@ -63,7 +63,9 @@ module rh_job_frontend
     output logic       fe_wr_hold,  // soft reset requested or running
 
     // RAS
-    output ras_event_t fe_ras_event
+    output ras_event_t  fe_ras_event,
+    input  ras_inject_t ras_fe_inject,
+    output logic        fe_ras_inject_taken
 );
 
   // ==========================================================================
@@ -238,6 +240,9 @@ module rh_job_frontend
   logic                                          table_held_q;
   ring_t                                         table_owner_q;
   logic                                          queue_parity_error;
+  logic                                          fetch_inject_taken;
+  ras_inject_t                                   status_inject;
+  logic                                          status_inject_taken;
   // verilator lint_off UNUSEDSIGNAL
   // Left to the bound checker.
   logic                                          cmd_load;
@@ -262,6 +267,8 @@ module rh_job_frontend
       .rd_fe_data_valid   (rd_fe_data_valid),
       .rd_fe_data         (rd_fe_data),
       .fe_rd_ready        (fe_rd_ready),
+      .inject             (ras_fe_inject),
+      .inject_taken       (fetch_inject_taken),
       .desc_return_valid  (desc_return_valid),
       .desc_return_error  (desc_return_error),
       .desc_return_ring   (desc_return_ring),
@@ -463,6 +470,8 @@ module rh_job_frontend
       .status_count        (status_count),
       .status_parity_error (status_parity_error),
       .status_busy_q       (status_busy_q),
+      .inject              (status_inject),
+      .inject_taken        (status_inject_taken),
       .fe_wr_line_valid    (fe_wr_line_valid),
       .wr_fe_line_ready    (wr_fe_line_ready),
       .fe_wr_line          (fe_wr_line),
@@ -624,6 +633,16 @@ module rh_job_frontend
   // ==========================================================================
   // RAS
   // ==========================================================================
+  // One armed flip, the read queue first when both queues push in a cycle
+  always_comb begin
+    status_inject = ras_fe_inject;
+    if (fetch_inject_taken) begin
+      status_inject = '0;
+    end
+  end
+
+  assign fe_ras_inject_taken = fetch_inject_taken || status_inject_taken;
+
   // The address names the FIFO: 0 the stream 0 read queue, 1 the status queue
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin

@@ -98,7 +98,9 @@ module rh_job_sequencer
     // RAS
     output ras_event_t                        seq_ras_event,
     input  ras_scrub_t                        ras_seq_scrub,
-    output ras_event_t                        seq_ras_scrub_event
+    output ras_event_t                        seq_ras_scrub_event,
+    input  ras_inject_t                       ras_seq_inject,
+    output logic                              seq_ras_inject_taken
 );
 
   localparam int unsigned OUTPUT0 = 0;
@@ -606,8 +608,6 @@ module rh_job_sequencer
     record.rowid_base  = params.side_a_rowid_base;
   end
 
-  // verilator lint_off PINCONNECTEMPTY
-  // No fault is injected into the record array
   logic build_correctable;
 
   rh_ram_1r1w #(
@@ -620,8 +620,8 @@ module rh_job_sequencer
       .write_enable      (record_write),
       .write_address     (takes_table ? '0 : build_count_q[BUILD_INDEX_W-1:0]),
       .write_data        (record),
-      .inject            ('0),
-      .inject_taken      (),
+      .inject            (ras_seq_inject),
+      .inject_taken      (seq_ras_inject_taken),
       .scrub             (ras_seq_scrub),
       .scrub_event       (seq_ras_scrub_event),
       .read_enable       (rcv_seq_build_read_valid),
@@ -631,7 +631,6 @@ module rh_job_sequencer
       .read_correctable  (build_correctable),
       .read_uncorrectable(seq_rcv_build_uncorrectable)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // Record errors are logged here, and the recovery controller fails the job
   // on an uncorrectable one

@@ -32,7 +32,9 @@ module rh_sort_join
     output logic done_poison,  // a consumed record carried poison
     output ras_event_t join_ras_event,
     input ras_scrub_t ras_join_scrub,
-    output ras_event_t join_ras_scrub_event
+    output ras_event_t join_ras_scrub_event,
+    input ras_inject_t ras_join_inject,
+    output logic join_ras_inject_taken
 );
 
   localparam int unsigned OUT_DEPTH = 8;
@@ -161,6 +163,8 @@ module rh_sort_join
       .join_ras_event           (join_ras_event),
       .ras_join_scrub           (ras_join_scrub),
       .join_ras_scrub_event     (join_ras_scrub_event),
+      .ras_join_inject          (ras_join_inject),
+      .join_ras_inject_taken    (join_ras_inject_taken),
       .done_valid               (done_valid)
   );
 

@@ -45,6 +45,8 @@ module rh_sort_join_core
     output ras_event_t          join_ras_event,
     input  ras_scrub_t          ras_join_scrub,
     output ras_event_t          join_ras_scrub_event,
+    input  ras_inject_t         ras_join_inject,
+    output logic                join_ras_inject_taken,
     output logic                done_valid
 );
 
@@ -437,7 +439,6 @@ module rh_sort_join_core
   rowid_t                     buffer_read_data;
   logic                       buffer_correctable;
   logic                       buffer_uncorrectable;
-  logic                       buffer_inject_taken;
 
   assign buffer_write = (group_begin || (group_member && !group_overflow_q && !group_full));
   assign buffer_request = buffer_write || replay_step;
@@ -455,8 +456,8 @@ module rh_sort_join_core
       .write             (buffer_write),
       .address           (buffer_address),
       .write_data        (b_join_head.rowid),
-      .inject            ('0),
-      .inject_taken      (buffer_inject_taken),
+      .inject            (ras_join_inject),
+      .inject_taken      (join_ras_inject_taken),
       .scrub             (ras_join_scrub),
       .scrub_event       (join_ras_scrub_event),
       .read_valid        (buffer_read_valid),
@@ -561,9 +562,6 @@ module rh_sort_join_core
       join_ras_event.address <= 24'(buffer_read_address_s2);
     end
   end
-
-  logic unused_buffer;
-  assign unused_buffer = buffer_inject_taken;
 
   // Only keys and group flags of the records behind the heads matter
   logic unused_next;

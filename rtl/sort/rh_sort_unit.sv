@@ -45,6 +45,8 @@ module rh_sort_unit
     output ras_report_t sort_ras_report,
     input  ras_inject_t ras_sort_inject,
     output logic        sort_ras_inject_taken,
+    input  ras_inject_t ras_sort_inject_group,
+    output logic        sort_ras_inject_taken_group,
     input  ras_scrub_t  ras_sort_scrub,
 
     // Recovery controller
@@ -607,7 +609,9 @@ module rh_sort_unit
       .done_poison   (join_poison),
       .join_ras_event      (join_ras_event),
       .ras_join_scrub      (ras_sort_scrub),
-      .join_ras_scrub_event(join_scrub_event)
+      .join_ras_scrub_event(join_scrub_event),
+      .ras_join_inject     (ras_sort_inject_group),
+      .join_ras_inject_taken(sort_ras_inject_taken_group)
   );
 
   // ==========================================================================

@@ -31,9 +31,11 @@ module rh_hash_table
     output ras_report_t  ht_ras_report,
     input  ras_inject_t  ras_ht_inject_table,
     input  ras_inject_t  ras_ht_inject_overflow,
+    input  ras_inject_t  ras_ht_inject_retire,
     input  ras_scrub_t   ras_ht_scrub,
     output logic         ht_ras_inject_taken_table,
-    output logic         ht_ras_inject_taken_overflow
+    output logic         ht_ras_inject_taken_overflow,
+    output logic         ht_ras_inject_taken_retire
 );
 
   localparam int unsigned BANK_SELECT_W = $clog2(BANKS);
@@ -391,6 +393,8 @@ module rh_hash_table
       .retire_ht_event       (retire_event),
       .ras_retire_scrub      (ras_ht_scrub),
       .retire_ras_scrub_event(retire_scrub_event),
+      .ras_retire_inject     (ras_ht_inject_retire),
+      .retire_ras_inject_taken(ht_ras_inject_taken_retire),
       .retire_ht_parity_error(retire_parity_error)
   );
 

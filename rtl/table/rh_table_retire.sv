@@ -22,6 +22,8 @@ module rh_table_retire
     output table_event_t              retire_ht_event,
     input  ras_scrub_t                ras_retire_scrub,
     output ras_event_t [SUBARRAYS-1:0] retire_ras_scrub_event,
+    input  ras_inject_t               ras_retire_inject,
+    output logic                      retire_ras_inject_taken,
     output logic                      retire_ht_parity_error
 );
 
@@ -146,11 +148,23 @@ module rh_table_retire
   // ==========================================================================
   // SUBARRAY RAMS
   // ==========================================================================
-  logic [SUBARRAYS-1:0]                    read_enable;
-  // verilator lint_off UNUSEDSIGNAL
-  // Nothing is injected into the retirement buffer.
-  logic [SUBARRAYS-1:0]                    inject_taken;
-  // verilator lint_on UNUSEDSIGNAL
+  logic        [SUBARRAYS-1:0]                    read_enable;
+  ras_inject_t [SUBARRAYS-1:0]                    inject;
+  logic        [SUBARRAYS-1:0]                    inject_taken;
+
+  // The lowest subarray that writes in the cycle takes an armed flip
+  always_comb begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      inject[sub] = ras_retire_inject;
+      for (int lower = 0; lower < sub; lower++) begin
+        if (write_valid_q[lower]) begin
+          inject[sub] = '0;
+        end
+      end
+    end
+  end
+
+  assign retire_ras_inject_taken = inject_taken != '0;
   logic [SUBARRAYS-1:0][   SUB_ADDR_W-1:0] read_address;
   logic [SUBARRAYS-1:0]                    read_valid;
   logic [SUBARRAYS-1:0][RETIRE_WORD_W-1:0] read_data;
@@ -170,7 +184,7 @@ module rh_table_retire
         .write_enable      (write_valid_q[sub]),
         .write_address     (RAM_ADDR_W'(write_address_q[sub])),
         .write_data        (RETIRE_WORD_W'(write_entry_q[sub])),
-        .inject            ('0),
+        .inject            (inject[sub]),
         .inject_taken      (inject_taken[sub]),
         .scrub             (ras_retire_scrub),
         .scrub_event       (scrub_event),

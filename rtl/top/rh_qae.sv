@@ -81,7 +81,7 @@ module rh_qae
   localparam int unsigned NUM_RAS_SOURCES = 6;
   localparam int unsigned NUM_RAS_REPORTS = 4;
   localparam int unsigned NUM_SCRUB_SOURCES = NUM_COLUMNS + NUM_WR_STREAMS + 2;
-  localparam int unsigned NUM_MEMORIES = 6;
+  localparam int unsigned NUM_MEMORIES = 12;
 
   // ==========================================================================
   // RESETS
@@ -343,6 +343,13 @@ module rh_qae
   logic                              rd_ras_inject_taken;
   logic                              ht_ras_inject_taken_table;
   logic                              ht_ras_inject_taken_overflow;
+  logic                              ht_ras_inject_taken_retire;
+  logic                              wr_ras_inject_taken;
+  logic                              dec_ras_inject_taken_bitmap;
+  logic                              dec_ras_inject_taken_queue;
+  logic                              fe_ras_inject_taken;
+  logic                              seq_ras_inject_taken;
+  logic                              sort_ras_inject_taken_group;
   logic                              ras_scrub_tick;
   ras_scrub_t                        ras_scrub;
   ras_report_t [NUM_RAS_REPORTS-1:0] unit_ras_report;
@@ -463,7 +470,9 @@ module rh_qae
       .seq_fe_table_recovery           (seq_fe_table_recovery),
       .fe_soft_reset        (fe_soft_reset),
       .fe_wr_hold           (fe_wr_hold),
-      .fe_ras_event         (fe_ras_event)
+      .fe_ras_event         (fe_ras_event),
+      .ras_fe_inject        (ras_mem_inject[MEM_FRONTEND]),
+      .fe_ras_inject_taken  (fe_ras_inject_taken)
   );
 
   // Recovery sits between the front end and the sequencer. Ring jobs pass
@@ -534,6 +543,8 @@ module rh_qae
       .seq_ras_event                   (seq_ras_event),
       .ras_seq_scrub                   (ras_scrub),
       .seq_ras_scrub_event             (seq_ras_scrub_event),
+      .ras_seq_inject                  (ras_mem_inject[MEM_BUILD_LIST]),
+      .seq_ras_inject_taken            (seq_ras_inject_taken),
       .seq_dec_cmd_valid     (seq_dec_cmd_valid),
       .dec_seq_cmd_ready     (dec_seq_cmd_ready && table_path),
       .seq_dec_cmd           (seq_dec_cmd),
@@ -732,7 +743,11 @@ module rh_qae
       .dec_row_beat       (dec_row_beat),
       .dec_ras_event      (dec_ras_event),
       .ras_dec_scrub      (ras_scrub),
-      .dec_ras_scrub_event(dec_ras_scrub_event)
+      .dec_ras_scrub_event(dec_ras_scrub_event),
+      .ras_dec_inject_bitmap      (ras_mem_inject[MEM_BITMAP]),
+      .ras_dec_inject_queue       (ras_mem_inject[MEM_VALUE_QUEUE]),
+      .dec_ras_inject_taken_bitmap(dec_ras_inject_taken_bitmap),
+      .dec_ras_inject_taken_queue (dec_ras_inject_taken_queue)
   );
 
   // ==========================================================================
@@ -778,7 +793,9 @@ module rh_qae
       .ras_ht_inject_overflow       (ras_mem_inject[MEM_OVERFLOW]),
       .ras_ht_scrub                 (ras_scrub),
       .ht_ras_inject_taken_table    (ht_ras_inject_taken_table),
-      .ht_ras_inject_taken_overflow (ht_ras_inject_taken_overflow)
+      .ht_ras_inject_taken_overflow (ht_ras_inject_taken_overflow),
+      .ras_ht_inject_retire         (ras_mem_inject[MEM_RETIRE]),
+      .ht_ras_inject_taken_retire   (ht_ras_inject_taken_retire)
   );
 
   // ==========================================================================
@@ -877,6 +894,8 @@ module rh_qae
       .sort_ras_report       (sort_ras_report),
       .ras_sort_inject       (ras_mem_inject[MEM_RUN_BUFFER]),
       .sort_ras_inject_taken (sort_ras_inject_taken),
+      .ras_sort_inject_group (ras_mem_inject[MEM_MERGE_GROUP]),
+      .sort_ras_inject_taken_group (sort_ras_inject_taken_group),
       .sort_rcv_join_active  (sort_rcv_join_active),
       .ras_sort_scrub        (ras_scrub)
   );
@@ -988,7 +1007,9 @@ module rh_qae
       .wr_fe_job_busy       (wr_fe_job_busy),
       .wr_ras_event         (wr_ras_event),
       .ras_wr_scrub         (ras_scrub),
-      .wr_ras_scrub_event   (wr_ras_scrub_event)
+      .wr_ras_scrub_event   (wr_ras_scrub_event),
+      .ras_wr_inject        (ras_mem_inject[MEM_FIFO]),
+      .wr_ras_inject_taken  (wr_ras_inject_taken)
   );
 
   // ==========================================================================
@@ -1015,12 +1036,19 @@ module rh_qae
                             ht_ras_report};
 
   always_comb begin
-    mem_ras_inject_taken                 = '0;
-    mem_ras_inject_taken[int'(MEM_REASSEMBLY)] = rd_ras_inject_taken;
-    mem_ras_inject_taken[int'(MEM_TABLE)]      = ht_ras_inject_taken_table;
-    mem_ras_inject_taken[int'(MEM_OVERFLOW)]   = ht_ras_inject_taken_overflow;
-    mem_ras_inject_taken[int'(MEM_RUN_BUFFER)] = sort_ras_inject_taken;
-    mem_ras_inject_taken[int'(MEM_PARTITION)]  = part_ras_inject_taken;
+    mem_ras_inject_taken                        = '0;
+    mem_ras_inject_taken[int'(MEM_REASSEMBLY)]  = rd_ras_inject_taken;
+    mem_ras_inject_taken[int'(MEM_TABLE)]       = ht_ras_inject_taken_table;
+    mem_ras_inject_taken[int'(MEM_OVERFLOW)]    = ht_ras_inject_taken_overflow;
+    mem_ras_inject_taken[int'(MEM_RUN_BUFFER)]  = sort_ras_inject_taken;
+    mem_ras_inject_taken[int'(MEM_PARTITION)]   = part_ras_inject_taken;
+    mem_ras_inject_taken[int'(MEM_FIFO)]        = wr_ras_inject_taken;
+    mem_ras_inject_taken[int'(MEM_RETIRE)]      = ht_ras_inject_taken_retire;
+    mem_ras_inject_taken[int'(MEM_BITMAP)]      = dec_ras_inject_taken_bitmap;
+    mem_ras_inject_taken[int'(MEM_VALUE_QUEUE)] = dec_ras_inject_taken_queue;
+    mem_ras_inject_taken[int'(MEM_FRONTEND)]    = fe_ras_inject_taken;
+    mem_ras_inject_taken[int'(MEM_BUILD_LIST)]  = seq_ras_inject_taken;
+    mem_ras_inject_taken[int'(MEM_MERGE_GROUP)] = sort_ras_inject_taken_group;
   end
 
   rh_ras #(

@@ -63,7 +63,9 @@ module rh_write_engine
     output logic       [NUM_JOB_TAGS-1:0] wr_fe_job_busy,
     output ras_event_t                    wr_ras_event,
     input  ras_scrub_t                    ras_wr_scrub,
-    output ras_event_t [NUM_WR_STREAMS-1:0] wr_ras_scrub_event
+    output ras_event_t [NUM_WR_STREAMS-1:0] wr_ras_scrub_event,
+    input  ras_inject_t                   ras_wr_inject,  // status queue only
+    output logic                          wr_ras_inject_taken
 );
 
   localparam int unsigned HALF_W = 24;
@@ -272,6 +274,7 @@ module rh_write_engine
   logic       msi_poisoned;
   logic       msi_lost;
   logic       msi_parity_error;
+  logic       msi_inject_taken;
   logic       status_accept;
   logic       msi_accept;
   logic [2:0] status_count;
@@ -290,6 +293,8 @@ module rh_write_engine
       .push_valid   (status_accept),
       .push_ready   (status_push_ready),
       .push_line    (unit_wr_line[WR_PORT_STATUS]),
+      .inject       (ras_wr_inject),
+      .inject_taken (wr_ras_inject_taken),
       .pop_valid    (status_valid),
       .pop_ready    (status_ready),
       .pop_line     (status_line),
@@ -307,6 +312,8 @@ module rh_write_engine
       .push_valid   (msi_accept),
       .push_ready   (msi_push_ready),
       .push_line    (unit_wr_line[WR_PORT_MSI]),
+      .inject       ('0),
+      .inject_taken (msi_inject_taken),
       .pop_valid    (msi_valid),
       .pop_ready    (msi_ready),
       .pop_line     (msi_line),
@@ -611,6 +618,6 @@ module rh_write_engine
   // Levels and registers that only the checker looks at
   logic unused_levels;
   assign unused_levels = ^{status_count, msi_count, status_track_valid, msi_track_valid,
-                           track_valid, b_valid_q, b_id_q};
+                           track_valid, b_valid_q, b_id_q, msi_inject_taken};
 
 endmodule

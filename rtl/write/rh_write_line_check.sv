@@ -203,6 +203,8 @@ module rh_write_line_check
       .push_valid   (queue_push),
       .push_ready   (queue_push_ready),
       .push_data    ({push_copy, push_entry}),
+      .inject_single (1'b0),
+      .inject_double (1'b0),
       .pop_valid    (queue_valid),
       .pop_ready    (queue_ready),
       .pop_data     ({pop_copy, queue_head}),

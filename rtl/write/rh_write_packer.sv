@@ -478,6 +478,8 @@ module rh_write_packer
       .push_valid   (burst_push),
       .push_ready   (burst_queue_ready),
       .push_data    ({burst_push_copy, burst_push_data}),
+      .inject_single (1'b0),
+      .inject_double (1'b0),
       .pop_valid    (burst_valid),
       .pop_ready    (burst_ready),
       .pop_data     ({burst_pop_copy, burst_head}),

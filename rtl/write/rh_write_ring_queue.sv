@@ -13,6 +13,8 @@ module rh_write_ring_queue
     input  logic     push_valid,
     output logic     push_ready,
     input  wr_line_t push_line,
+    input  ras_inject_t inject,
+    output logic        inject_taken,
 
     output logic     pop_valid,
     input  logic     pop_ready,
@@ -47,12 +49,16 @@ module rh_write_ring_queue
       .push_valid   (push_valid),
       .push_ready   (push_ready),
       .push_data    ({push_copy, push_line}),
+      .inject_single(inject.single_bit),
+      .inject_double(inject.double_bit),
       .pop_valid    (queue_valid),
       .pop_ready    (queue_pop),
       .pop_data     ({queue_copy, queue_line}),
       .count        (queue_count),
       .parity_error (parity_error)
   );
+
+  assign inject_taken = push_valid && push_ready && (inject.single_bit || inject.double_bit);
 
   assign queue_pop = queue_valid && (!stage_valid_q || pop_ready);
 

@@ -37,6 +37,8 @@ module rh_tb_fifo #(
       .push_valid  (push_valid),
       .push_ready  (push_ready),
       .push_data   (push_data),
+      .inject_single (1'b0),
+      .inject_double (1'b0),
       .pop_valid   (pop_valid),
       .pop_ready   (pop_ready),
       .pop_data    (pop_data),

@@ -87,6 +87,8 @@ module tb;
   logic                              fe_irq_event_valid;
   irq_event_t                        fe_irq_event;
   logic                              fe_soft_reset;
+  ras_inject_t                       ras_fe_inject;
+  logic                              fe_ras_inject_taken;
 
   rh_job_frontend u_dut (
       .clk                             (clk),
@@ -128,7 +130,9 @@ module tb;
       .seq_fe_table_recovery           (1'b0),
       .fe_irq_event_valid              (fe_irq_event_valid),
       .fe_irq_event                    (fe_irq_event),
-      .fe_soft_reset                   (fe_soft_reset)
+      .fe_soft_reset                   (fe_soft_reset),
+      .ras_fe_inject                   (ras_fe_inject),
+      .fe_ras_inject_taken             (fe_ras_inject_taken)
   );
 
   assign doorbell = doorbell_manual | doorbell_auto;

@@ -72,7 +72,9 @@ module tb;
       .ras_ht_inject_overflow      (inject_overflow),
       .ras_ht_scrub                ({1'b1, scrub_tick}),
       .ht_ras_inject_taken_table   (taken_table),
-      .ht_ras_inject_taken_overflow(taken_overflow)
+      .ht_ras_inject_taken_overflow(taken_overflow),
+      .ras_ht_inject_retire        ('0),
+      .ht_ras_inject_taken_retire  ()
   );
 
   // ==========================================================================

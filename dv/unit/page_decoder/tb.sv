@@ -47,7 +47,11 @@ module tb;
       .dec_row_beat      (dec_row_beat),
       .dec_ras_event     (dec_ras_event),
       .ras_dec_scrub     ('0),
-      .dec_ras_scrub_event()
+      .dec_ras_scrub_event(),
+      .ras_dec_inject_bitmap('0),
+      .ras_dec_inject_queue('0),
+      .dec_ras_inject_taken_bitmap(),
+      .dec_ras_inject_taken_queue()
   );
 
   // ==========================================================================

@@ -163,7 +163,9 @@ module tb;
       .seq_rcv_build_count             (),
       .seq_ras_event                   (),
       .ras_seq_scrub                   ('0),
-      .seq_ras_scrub_event             ()
+      .seq_ras_scrub_event             (),
+      .ras_seq_inject                  ('0),
+      .seq_ras_inject_taken            ()
   );
 
   // ==========================================================================

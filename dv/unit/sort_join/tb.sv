@@ -104,7 +104,9 @@ module tb;
       .done_poison   (done_poison),
       .join_ras_event(join_ras_event),
       .ras_join_scrub(ras_join_scrub),
-      .join_ras_scrub_event(join_ras_scrub_event)
+      .join_ras_scrub_event(join_ras_scrub_event),
+      .ras_join_inject('0),
+      .join_ras_inject_taken()
   );
 
   // ==========================================================================

@@ -120,6 +120,8 @@ module tb;
       .sort_ras_report      (ras_report),
       .ras_sort_inject      (ras_inject),
       .sort_ras_inject_taken(ras_inject_taken),
+      .ras_sort_inject_group('0),
+      .sort_ras_inject_taken_group(),
       .sort_rcv_join_active (join_active),
       .ras_sort_scrub       ('0)
   );

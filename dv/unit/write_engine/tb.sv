@@ -56,6 +56,8 @@ module tb;
   logic        [NUM_RINGS-1:0]           wr_fe_ring_busy;
   logic        [NUM_JOB_TAGS-1:0]        wr_fe_job_busy;
   ras_event_t                            wr_ras_event;
+  ras_inject_t                           ras_wr_inject;
+  logic                                  wr_ras_inject_taken;
 
   logic fe_wr_hold = 1'b0;
 
@@ -106,7 +108,9 @@ module tb;
       .wr_fe_job_busy       (wr_fe_job_busy),
       .wr_ras_event         (wr_ras_event),
       .ras_wr_scrub         ('0),
-      .wr_ras_scrub_event   ()
+      .wr_ras_scrub_event   (),
+      .ras_wr_inject        (ras_wr_inject),
+      .wr_ras_inject_taken  (wr_ras_inject_taken)
   );
 
   // ==========================================================================
