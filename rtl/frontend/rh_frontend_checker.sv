@@ -19,6 +19,7 @@ module rh_frontend_checker
     input logic     queue_push_ready,
     input logic     queue_parity_error,
     input logic     status_parity_error,
+    input logic     fe_ras_inject_taken,
 
     input logic     fe_wr_line_valid,
     input logic     wr_fe_line_ready,
@@ -105,18 +106,28 @@ module rh_frontend_checker
       rd_fe_data_valid && (rd_fe_data.stream == STREAM_W'(STREAM_FRONTEND)) |-> queue_pop_valid)
   else $error("frontend: stream 0 line with no read outstanding");
 
-  // A bench that flips queue bits on purpose turns these two off
-  bit parity_injected;
+  // A bench that flips queue bits on purpose turns these two off, and so does
+  // a flip armed through INJECT once a queue has taken it.
+  bit   parity_injected;
+  logic inject_seen_q;
 
   initial parity_injected = $test$plusargs("inject_parity");
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_seen_q <= 1'b0;
+    end else if (fe_ras_inject_taken) begin
+      inject_seen_q <= 1'b1;
+    end
+  end
+
   a_queue_parity :
-  assert property (@(posedge clk) disable iff (!local_rst_n || parity_injected)
+  assert property (@(posedge clk) disable iff (!local_rst_n || parity_injected || inject_seen_q)
       !queue_parity_error)
   else $error("frontend: parity error in the stream 0 queue");
 
   a_status_parity :
-  assert property (@(posedge clk) disable iff (!local_rst_n || parity_injected)
+  assert property (@(posedge clk) disable iff (!local_rst_n || parity_injected || inject_seen_q)
       !status_parity_error)
   else $error("frontend: parity error in the status queue");
 

@@ -297,6 +297,7 @@ module tb;
   wr_ack_entry_t wr_acks[$];
   longint        wr_last_due = 0;
   int            status_out[NUM_RINGS];
+  int            status_good[NUM_RINGS];  // status responses without error, for JOBS_DONE
   int            data_busy [NUM_RINGS];  // data writes of the stand-in sequencer
 
   task automatic check_status_line(wr_line_t line);
@@ -357,6 +358,7 @@ module tb;
       wr_fe_ack.error <= ack.error;
       status_unacked.delete(ack.address);
       status_out[ack.ring]--;
+      if (!ack.error) status_good[ack.ring]++;
       if (!ack.error && !plan_silent.exists(id) && !plan_forgotten.exists(id)) begin
         completed_id[id] = 1'b1;
         completions[ack.ring]++;
@@ -508,10 +510,23 @@ module tb;
   end
 
   // Parity events that the front end sends to the RAS unit
-  int ras_events = 0;
+  int          ras_events = 0;
+  logic [23:0] ras_address;
+  int          inject_taken = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.fe_ras_event.valid) ras_events++;
+    if (rst_n && u_dut.fe_ras_event.valid) begin
+      ras_events++;
+      ras_address = u_dut.fe_ras_event.address;
+    end
+  end
+
+  // An armed flip is held until the front end takes it, as in the RAS unit
+  always @(posedge clk) begin
+    if (rst_n && fe_ras_inject_taken) begin
+      ras_fe_inject <= '0;
+      inject_taken++;
+    end
   end
 
   // ==========================================================================
@@ -731,6 +746,7 @@ module tb;
     rd_fe_job_busy   = '0;
     wr_fe_job_busy   = '0;
     wr_fe_ring_busy  = '0;
+    ras_fe_inject    = '0;
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       to_post[ring]    = 0;
       auto_post[ring]  = 1'b0;

@@ -621,6 +621,52 @@ task automatic test_parity();
   end
 endtask
 
+// A flip armed while the front end is idle lands on the first descriptor read
+// of the ring that is enabled next, and that ring stops as on a poisoned line.
+task automatic test_inject();
+  int ring;
+  setup_ring(5, 1'b0, 4);
+  start_auto(5, 4);
+  @(negedge clk);
+  ras_fe_inject.single_bit = 1'b1;
+  enable_ring(5);
+  do @(negedge clk); while (!(u_dut.u_fetch.u_read_queue.pop_valid
+                              && u_dut.u_fetch.queue_head.kind == rh_frontend_pkg::READ_DESC));
+  ring = int'(u_dut.u_fetch.queue_head.ring);
+  if (ring != 5) fail($sformatf("descriptor read on ring %0d took the flip", ring));
+  wait_cycles(2000);
+  if (inject_taken != 1) fail($sformatf("the flip was taken %0d times", inject_taken));
+  if (ras_fe_inject != '0) fail("the flip is still armed");
+  if (ras_events != 1) fail($sformatf("%0d parity events for one flip", ras_events));
+  if (ras_address != 24'd0) fail($sformatf("parity event names FIFO %0d", ras_address));
+  if (!ring_status[5].stopped) fail("ring 5 did not stop after its damaged descriptor entry");
+  if (irq_errors[5] == 0) fail("no error event for ring 5");
+endtask
+
+// A status write taken before a ring reset still lands with a good response,
+// and JOBS_DONE counts it.
+task automatic test_reset_count();
+  int good_before;
+  wr_latency_min = 200;
+  wr_latency_max = 300;
+  setup_ring(0, 1'b0, 4);
+  start_auto(0, 8);
+  enable_ring(0);
+  do @(negedge clk); while (status_out[0] == 0);
+  auto_post[0] = 1'b0;
+  good_before = status_good[0];
+  pulse_ring_reset(0);
+  reset_watch[0] = 1'b1;
+  forget_ring(0);
+  while (status_out[0] != 0 || ring_status[0].reset_busy) @(negedge clk);
+  wait_cycles(20);
+  if (status_good[0] == good_before) fail("no status write landed after the ring reset");
+  if (ring_status[0].jobs_done != 32'(status_good[0])) begin
+    fail($sformatf("jobs_done %0d after %0d good status responses", ring_status[0].jobs_done,
+                   status_good[0]));
+  end
+endtask
+
 // ============================================================================
 // DISPATCH
 // ============================================================================
@@ -641,6 +687,8 @@ task automatic run_test(string name);
     "table":         test_table();
     "random":        test_random();
     "parity":        test_parity();
+    "inject":        test_inject();
+    "reset_count":   test_reset_count();
     default:         fail($sformatf("unknown test %s", name));
   endcase
 endtask

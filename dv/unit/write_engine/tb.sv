@@ -328,6 +328,15 @@ module tb;
   int unsigned irq_acks = 0;
   int unsigned irq_ack_errors = 0;
   int unsigned ras_events = 0;
+  int unsigned inject_taken = 0;
+
+  // An armed flip is held until the engine takes it, as in the RAS unit
+  always @(posedge clk) begin
+    if (rst_n && wr_ras_inject_taken) begin
+      ras_wr_inject <= '0;
+      inject_taken++;
+    end
+  end
   int unsigned ras_corrected = 0;
   ras_event_t  ras_last;
 
@@ -693,6 +702,10 @@ module tb;
     errors_before     = fe_ack_errors;
     irq_errors_before = irq_ack_errors;
     w_hold = 1'b1;
+    if (place == 4) begin
+      inject_taken = 0;
+      ras_wr_inject.single_bit = 1'b1;
+    end
     line_queue[msi ? WR_PORT_MSI : WR_PORT_STATUS].push_back(line);
     fork
       begin
@@ -709,6 +722,8 @@ module tb;
       end
       // the ring of the status tracking entry
       2: `FLIP_HEAD(u_dut.u_response.u_status_track, bit_at(1))
+      // armed through the injection port before the line is pushed
+      4: wait (inject_taken != 0);
       default: `FLIP_HEAD(u_dut.u_msi_queue.u_queue, bit_at(100))
     endcase
     while ((msi ? irq_acks : fe_acks) == (msi ? irq_before : status_before)) @(posedge clk);
@@ -717,6 +732,13 @@ module tb;
     wait_settled(0, round);
     check_settled(0, 1'b0, 1'b0, total, 1'b1);
     if (ras_events == 0) fail($sformatf("ring flip %0d: no parity event", place));
+    if (place == 4 && (inject_taken != 1 || ras_wr_inject != '0)) begin
+      fail($sformatf("the armed flip was taken %0d times", inject_taken));
+    end
+    if (place == 4 && (ras_last.memory != MEM_FIFO || ras_last.unit != UNIT_WRITE)) begin
+      fail($sformatf("injected flip logged as memory %0d unit %0d", ras_last.memory,
+                     ras_last.unit));
+    end
     ras_events = 0;
     if (msi) begin
       if (irq_ack_errors != irq_errors_before + 1) fail("damaged MSI not acked as an error");
@@ -749,6 +771,12 @@ module tb;
     ring_round(1, 2);
     ring_round(2, 3);
     ring_round(3, 4);
+  endtask
+
+  // A single flip armed on MEMORY 5 lands on the next status queue entry
+  task automatic test_inject_status();
+    ring_round(4, 1);
+    ring_round(4, 2);
   endtask
 
   // A single-bit flip stored in stream 1's line buffer is corrected on the
@@ -1249,6 +1277,7 @@ module tb;
     seq_wr_settle_valid = 1'b0;
     seq_wr_settle_job   = '0;
     seq_wr_abort_valid  = 1'b0;
+    ras_wr_inject       = '0;
     seq_wr_abort_job    = '0;
     m_axi_bid           = '0;
     m_axi_bresp         = '0;
@@ -1269,6 +1298,7 @@ module tb;
       "parity":   test_parity();
       "parity_jobs": test_parity_jobs();
       "parity_rings": test_parity_rings();
+      "inject_status": test_inject_status();
       "corrected": test_corrected();
       "soft_hold": test_soft_hold();
       "abort":    test_abort();
