@@ -67,7 +67,7 @@ Three resets are specified.
 
 * ``rst_n`` resets everything, registers included. While it is asserted and in the first cycle after it is released, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and the manager port issues nothing. After reset every ring is disabled and every register holds its reset value.
 * The global soft reset (``CONTROL.SOFT_RESET``) aborts every job, issues nothing new, waits until every outstanding AXI transaction has its response, and then returns all state but the registers to reset. It writes no status and sends no MSI. This takes effect in the cycle in which the CONTROL write is answered. From that cycle no new data write address is issued, and every W beat first presented after it has all byte strobes off. A write address already presented in that cycle may still be accepted, and every accepted write address still gets all its data beats, so the only bytes that can reach memory after the answer are those of a W beat already presented in that cycle. A status or MSI line that the write engine had already taken may still be issued, with every strobe off. ``STATUS.SOFT_RESET_BUSY`` is set until it ends. Register writes are accepted meanwhile. Prefetched descriptors are dropped, and an enabled ring starts again from ``BASE`` when the soft reset ends. The read-only ring state (STATUS, HEAD, ERROR_ADDR, JOBS_DONE and NEXT_ADDR) returns to its reset value, and the read-write registers and IRQ_STATUS keep theirs.
-* The per-ring reset (ring ``CONTROL.RESET``) aborts that ring's running job, drops its prefetched descriptors and parameter block, clears its interrupt flags, coalescing count and pending MSI, and releases the hash table if the ring holds it. The aborted job writes no status and raises no flag or MSI, because software has taken its descriptors back. Ring ``STATUS.RESET_BUSY`` is set until every descriptor read, parameter read, data read, data write, status write and MSI write of that ring has its response. Read data returned meanwhile is discarded. Writes to the ring's registers are ignored while ``RESET_BUSY`` is set. A status write already issued when the ring reset came still completes, and software reclaims the ring's descriptors once RESET_BUSY is clear. Other rings are not affected. The ring reset also clears the ring's ``ENABLE``, so the ring fetches nothing until software has reclaimed and reposted its descriptors and set ``ENABLE`` again. The fetch pointer is then loaded from ``BASE``.
+* The per-ring reset (ring ``CONTROL.RESET``) aborts that ring's running job, drops its prefetched descriptors and parameter block, clears its interrupt flags, coalescing count and pending MSI, and releases the hash table if the ring holds it. The aborted job writes no status and raises no flag or MSI, because software has taken its descriptors back. Ring ``STATUS.RESET_BUSY`` is set until every descriptor read, parameter read, data read, data write, status write and MSI write of that ring has its response. Read data returned meanwhile is discarded. Writes to the ring's registers are ignored while ``RESET_BUSY`` is set. A status write already issued when the ring reset came still completes. If its response is good, it is counted in the ring's JOBS_DONE, but it raises no flag or MSI. Software reclaims the ring's descriptors once RESET_BUSY is clear. Other rings are not affected. The ring reset also clears the ring's ``ENABLE``, so the ring fetches nothing until software has reclaimed and reposted its descriptors and set ``ENABLE`` again. The fetch pointer is then loaded from ``BASE``.
 
 Registers
 ---------
@@ -227,6 +227,10 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
      - entry
 
 Values 12 to 15 are not used.
+
+Every memory in the table can be selected in INJECT. An armed flip is taken by the next write to the selected memory and is then disarmed, so INJECT reads 0 in [1:0] again. Where a memory has several instances (the bitmap buffers and value queues of the decoder columns, the retirement subarrays, the two front end queues), the first instance written takes it, and the lowest column, subarray or FIFO number wins when several are written in the same cycle. For MEMORY 5 the flip is taken by the next entry pushed into the write engine status queue, and the other FIFOs of MEMORY 5 cannot be injected. Until that write comes, the flip stays armed.
+
+In a SECDED memory the flip lands on one or two bits of the stored codeword. In a parity memory it lands on the low one or two data bits of the stored entry, after its parity is taken. SINGLE is then found as a parity error when the entry is popped, while DOUBLE leaves the parity good and is not found.
 
 Ring registers
 ~~~~~~~~~~~~~~
