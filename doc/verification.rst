@@ -40,13 +40,13 @@ Unit benches
      - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, and joins and the probe rate with scrub requests running
    * - ``frontend``, ``sequencer``
      - job front end and sequencer
-     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs
+     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flip armed through the injection port landing on the first descriptor read, JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs
    * - ``registers``, ``irq``
      - registers and interrupts
      - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set
    * - ``write_engine``
      - write engine
-     - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a queue without a tag or a tag whose copies are both damaged), a corrected line buffer read, the soft reset hold in mid-traffic, and the rate
+     - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a queue without a tag or a tag whose copies are both damaged), a corrected line buffer read, a flip armed through the injection port taken by the next status queue entry, the soft reset hold in mid-traffic, and the rate
    * - ``sort_core``
      - bitonic network and merge tree of the sort unit
      - groups of 1 to 16 records, random, presorted, reversed and all-equal runs, null keys and all-ones keys at run ends, one leaf holding every record, empty runs, flush in mid-merge, every record out exactly once against a queue sort, and the rate of the network and the tree (one leaf, 16 random leaves, all equal)
@@ -311,13 +311,13 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - fails on ERROR_ADDRESS (Known issues)
    * - ``ecc_error_address``
      - a double flip on the first returned line of a BUILD's page input and of its record input in the reassembly buffer (ERROR_ADDRESS the line), a double flip on the null bitmap buffers and a single flip on the value queues before a BUILD (ERROR_ADDRESS the first page), each with ECC_ERROR, DETAIL 2 and its RAS log
-     - fails (Known issues)
+     - pass
    * - ``ecc_double_bit``
      - changed to take the PROBE's ERROR_ADDRESS from the model
      - fails on ERROR_ADDRESS (Known issues)
    * - ``parity_write_status``
      - a single flip armed on MEMORY 5 with the engine idle, then a job that fails with DESC_ERROR and writes no data, so that its status entry is the next write: logged with KIND 3 and UNIT 8 and counted, no job failed because none has writes in the engine, the status within two bits of the model's, and the other rings' jobs before and after
-     - fails (Known issues)
+     - pass
    * - ``parity_front_end``
      - a single flip armed on MEMORY 9 before a job on ring 0: logged with KIND 3, UNIT 0 and log address 0 or 1, counted, no job failed and the ring not stopped, and the other rings' jobs against the model
      - fails (Known issues)
@@ -329,7 +329,7 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - pass
    * - ``reset_phases``
      - ``rst_n``, a soft reset and a ring reset each taken when a SORT's descriptor read, first input read, first scratch write or status write is accepted on the bus, each followed by a join against the model
-     - fails on JOBS_DONE after a ring reset with a status write in flight (Known issues)
+     - pass
 
 The write engine and front end rows follow the specification as it stands: a parity error in the write engine's status or MSI queue fails every job with writes in the engine, and one in the front end's stream 0 queues fails no job. A user expects the job that owns a damaged entry to fail when its tag is intact. The specification does not state that yet, so the runs do not expect it.
 
@@ -534,12 +534,10 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * Timing at 600 MHz is not shown for the whole design. After buffering before placement, the page decoder fails by 592.6 ps after ``repair_timing`` (the worst endpoint is a value queue entry's parity bit, after the last lane split level, the normalize, the parity tree and the bank rotation in one cycle; 2,290.9 ps after ``repair_design`` before this release's cuts), the hash table outside its banks and bank queues by 754.3 ps (input handshake into the row counters, the take decision into the queues, output queue parity; measured before its last timing changes, which were not synthesized again), and the partitioner's scatter stage by 553.0 ps from its inputs and 177.5 ps between flops (a one-cycle read-modify-write of the partition state across four lanes; one attempt). The partitioner's combine and null stages and its own netlist, the sort unit without its merge nodes and ``rh_qae`` were not timed, and ``make synth`` did not run end to end. The front end (+0.2 ps, before its queue tag copies, which add a parity check and a two-way select after the read and status queue heads), the RAS unit (+663.5 ps), the filter unit (+312.4 ps), the recovery controller (+192.4 ps), the read engine (+0.5 ps), the write engine (+2.7 ps, before it tracked 64 writes per job, before its queue tag copies and before the soft reset hold joined the abort flags in front of the grant) and a table bank (+0.3 ps) meet it. The RAM wrappers' scrubbers were merged after every figure was taken. Each figure is from ``make synth SYNTH_TOP=`` with the unit named in the README.
 * The page decoder is 306,798 cells before buffering (431,567 before the cuts), with 35,449 flip-flops (50,650) and 74 macros (63). The line FIFOs are now one SECDED register-file RAM shared by the four columns with three prefetch lines per column, the bitmap buffers decode only the word the unpacker uses and hold no copy in the unpacker, and the window shift and the lane split are built largest step first. The unpackers' shifters remain the largest part of the logic. Sharing them between columns would lower the rate of narrow multi-column jobs, and a register between the normalize and the value queue would need a deeper queue to keep 8 rows per cycle.
 * The page decoder's null bitmap buffers hold codewords that only their reader decodes, so the RAM wrapper cannot scrub them, and they are not scrubbed. The other SECDED memories scrub in their RAM wrappers, whose written-word flags add about 18,000 flip-flops across the design.
-* A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches only (``parity_jobs``, ``parity_rings``, ``parity``), not at the top level. No bench shows the saved BUILD list's event.
+* A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are forced on every queue in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``). Through INJECT, only the write engine status queue (MEMORY 5) and the front end stream 0 read and status queues (MEMORY 9) can take a flip, and the benches show both (``write_engine.inject_status``, ``frontend.inject``). No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
-* A BUILD failed by a poisoned page line or record line writes ERROR_ADDRESS 0 instead of the line's address (``ecc_error_address``). A PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``, ``ecc_double_bit``, where the model gives 0x10018C7, and ``recovery_table_ecc``, a sub-partition build inside recovery, where the log names word 0x18F3 and the rules give 0x10018F3). Their codes, DETAIL and RAS logs are as specified.
-* INJECT does not arm MEMORY 7 (null bitmap buffers), 8 (value queues) or 9 (front end queues): right after SINGLE or DOUBLE is written, INJECT reads the MEMORY field with [1:0] clear, and the job that follows succeeds with nothing logged (``ecc_error_address``, ``parity_front_end``). The specification lists all three as selectable.
-* A single flip armed on MEMORY 5 while the engine is idle is still armed after the status write of a job that fails with DESC_ERROR and writes no data, and nothing is logged (``parity_write_status``). The status of such a job reaches the bus without passing a write engine queue that takes the flip, so the status and MSI queue rule of the poison section could not be shown at the top.
-* A status write that was already issued when its ring reset came completes with OKAY, but the ring's JOBS_DONE stays 0 (``reset_phases``, ring reset taken when a SORT's status write is accepted). JOBS_DONE counts status writes with a good response, and the specification clears it on a soft reset only.
+* A PROBE failed by an uncorrectable bucket word writes ERROR_ADDRESS 0, where the poison rules give MEMORY in bits 27:24 and the log address below it (``scrub_leaves_uncorrectable``, ``ecc_double_bit``, where the model gives 0x10018C7, and ``recovery_table_ecc``, a sub-partition build inside recovery, where the log names word 0x18F3 and the rules give 0x10018F3). Their codes, DETAIL and RAS logs are as specified.
+* In ``parity_front_end`` the flip armed on MEMORY 9 is taken by ring 0's first descriptor read, logged with KIND 3 and log address 0 and counted, and the ring stops, as the Poison section gives for a damaged stream 0 read queue entry. The run still expects no ring to stop and waits for a status that is never written.
 * The Poison section now fails exactly the job that owns a write engine or front end queue entry when the entry's tag is intact, but ``parity_write_status`` and ``parity_front_end`` were written to the earlier rule (every job with writes in the engine, or no job) and were not run against the new one.
 * The scrub runs of the retirement buffer (``hash_table.scrub_retire``) and of the merge-join group buffer (``sort_join.scrub``) fail: a flip forced on the wrapper's inject port never shows as a corrected read and the scrub finds no corrected word. Whether the bench's forced flip reaches the RAM was not analysed.
 * CI took about 2,650 s (44 minutes) for its make targets on this machine from a clean clone, tests and mutants side by side (352 runs passed and 28 mutants killed; 5 runs failed there that are answered since: four RAS runs that the bench did not dispatch after a merge slip, fixed and run again on their own, and ``sort_join.scrub``, now listed), against the aim of ten minutes for the test targets and half an hour once coverage, formal and mutants join. The top-level bench took 196 s to verilate and 1,485 s to compile (1,289 CPU-s) beside the mutants' builds, its runs 3,992 CPU-s, and the hash table bench 1,048 s to compile. The testbench tasks now compile out of line, which removed the three 12 MB test coroutines, so the top-level compile spreads over the cores. The five hash table mutants each rebuild that bench.

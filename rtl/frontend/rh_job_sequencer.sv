@@ -421,7 +421,7 @@ module rh_job_sequencer
   logic [63:0] error_address_q;
   logic        silent_q;
   logic        ecc_q;
-  logic        line_named_q;  // a poisoned parameter block line
+  logic        line_named_q;  // a poisoned parameter line, or a line or page the decoder names
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -465,6 +465,8 @@ module rh_job_sequencer
         detail_q        <= fault_detail;
         error_address_q <= fault_address;
         ecc_q           <= fault_ecc;
+        line_named_q    <= !ht_error && !unit_error && dec_error
+                           && (dec_seq_done.code == CC_ECC_ERROR);
       end else if ((state_q == SEQ_SETTLE_WAIT) && settled_here && (code_q == CC_PENDING)) begin
         code_q <= CC_SUCCESS;
       end

@@ -781,7 +781,7 @@ module tb;
     job_cmd.columns[COL_KEY0].length = length;
     model.expect_page_rows(rows, 0, 0, 0, job_cmd.rowid_base);
     for (int k = 0; k < 4; k++) ras_events[k] = 0;
-    force u_dut.g_column[0].u_column.g_bitmap.bitmap_inject = uncorrectable ? 2'b01 : 2'b10;
+    force u_dut.g_column[0].u_column.bitmap_inject = uncorrectable ? 2'b01 : 2'b10;
     if (uncorrectable) begin
       compare_rows = 0;
       run_and_check(CC_ECC_ERROR, model.first_bitmap_page, 0);
@@ -792,7 +792,7 @@ module tb;
       if (!done_value.flags[FLAG_CORRECTED]) fail("corrected flag not set");
       if (ras_events[RAS_CORRECTABLE] == 0) fail("no correctable RAS event");
     end
-    release u_dut.g_column[0].u_column.g_bitmap.bitmap_inject;
+    release u_dut.g_column[0].u_column.bitmap_inject;
   endtask
 
   // A parity fault on values read out of column 0's value queue. The failing
