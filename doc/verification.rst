@@ -40,13 +40,13 @@ Unit benches
      - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, and joins and the probe rate with scrub requests running
    * - ``frontend``, ``sequencer``
      - job front end and sequencer
-     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs
+     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flip armed through the injection port landing on the first descriptor read, JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs
    * - ``registers``, ``irq``
      - registers and interrupts
      - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set
    * - ``write_engine``
      - write engine
-     - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a queue without a tag or a tag whose copies are both damaged), a corrected line buffer read, the soft reset hold in mid-traffic, and the rate
+     - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a queue without a tag or a tag whose copies are both damaged), a corrected line buffer read, a flip armed through the injection port taken by the next status queue entry, the soft reset hold in mid-traffic, and the rate
    * - ``sort_core``
      - bitonic network and merge tree of the sort unit
      - groups of 1 to 16 records, random, presorted, reversed and all-equal runs, null keys and all-ones keys at run ends, one leaf holding every record, empty runs, flush in mid-merge, every record out exactly once against a queue sort, and the rate of the network and the tree (one leaf, 16 random leaves, all equal)
@@ -313,7 +313,7 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - fails on ERROR_ADDRESS (Known issues)
    * - ``ecc_error_address``
      - a double flip on the first returned line of a BUILD's page input and of its record input in the reassembly buffer (ERROR_ADDRESS the line), a double flip on the null bitmap buffers and a single flip on the value queues before a BUILD (ERROR_ADDRESS the first page), each with ECC_ERROR, DETAIL 2 and its RAS log
-     - fails (Known issues)
+     - pass
    * - ``ecc_double_bit``
      - changed to take the PROBE's ERROR_ADDRESS from the model
      - fails on ERROR_ADDRESS (Known issues)
@@ -334,7 +334,7 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - pass
    * - ``reset_phases``
      - ``rst_n``, a soft reset and a ring reset each taken when a SORT's descriptor read, first input read, first scratch write or status write is accepted on the bus, each followed by a join against the model
-     - fails on JOBS_DONE after a ring reset with a status write in flight (Known issues)
+     - pass
 
 The write engine and front end rows follow the second table of the Poison section, in which the job named by a damaged entry's intact tag takes the error. The model predicts that job through ``rh_job_expect_queue_poison``. Only the status queues are reached at the top, because INJECT offers no way to aim a flip at one queue of MEMORY 5 or 9. The data queues, the MSI queue, response tracking and the read queue are left to the unit benches. Both runs fail on arming (Known issues).
 
@@ -612,10 +612,8 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with address 0 whatever FIFO it was found in, because the hash table combines the parity flags of its FIFOs before the log, where the memory identifier table gives the FIFO number. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* INJECT does not arm MEMORY 7 (null bitmap buffers), 8 (value queues) or 9 (front end queues): right after SINGLE or DOUBLE is written, INJECT reads the MEMORY field with [1:0] clear, and the job that follows succeeds with nothing logged (``ecc_error_address``, ``parity_front_end``). The specification lists all three as selectable.
 * A single flip armed on MEMORY 5 while a ring 1 SORT's writes are held in the engine is still armed (INJECT reads 0x51) after the status write of a ring 0 job that fails with DESC_ERROR (``parity_write_status``). That job completes with DESC_ERROR and DETAIL 10 where the Poison table gives ECC_ERROR, DETAIL 8 and zeros, and nothing is logged or counted. The SORT completes as the model predicts, but because no flip was taken this does not yet show that only the owning job fails. Which MEMORY 5 write takes an armed flip is being changed in the design, so the run is expected to change.
-* A status write that was already issued when its ring reset came completes with OKAY, but the ring's JOBS_DONE stays 0 (``reset_phases``, ring reset taken when a SORT's status write is accepted). JOBS_DONE counts status writes with a good response, and the specification clears it on a soft reset only.
-* With MEMORY 9 not armed (``parity_front_end``, INJECT reads 0x90), the ring 0 SORT whose front end status entry should take the flip completes with SUCCESS, ROWS_IN and ROWS_OUT 6,000, where the Poison table gives ECC_ERROR, FLAGS 0, DETAIL 0 and zeros. Nothing is logged or counted and ring 0's ERROR flag stays clear.
+* In ``parity_front_end`` the flip armed on MEMORY 9 is taken by ring 0's first descriptor read, logged with KIND 3 and log address 0 and counted, and the ring stops, as the Poison section gives for a damaged stream 0 read queue entry. The run still expects no ring to stop and waits for a status that is never written.
 * CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) needs about 8,500 CPU-seconds, 142 core-minutes, against the budget of 200: about 75 minutes on 2 cores and 20 on 8. The clean-clone measurement with 4 job slots, on this 8-core machine under a load of 15 to 25 from other sessions, took 8,576 CPU-s (``/usr/bin/time``: 8,341 s user, 235 s system) and 4,576 s of wall clock; two hash table runs that hung on a testbench change since undone took 778 CPU-s of it, the page decoder, write engine and interrupt benches and their mutant rows were measured again on their own after their fixes, and the formal checks, whose script joins from another branch, are counted at 600 CPU-s. Per step: test builds 1,631 CPU-s, test runs 4,615, mutants 1,284, lint 86, elab 259 and the coverage report 9. The previous release took 2,549 s on 8 cores for lint, elab, test and mutants, 9,992 CPU-s of it in the benches' builds and runs.
 
   What made the builds smaller, measured on the hash table bench first (CPU-s of the C++ compile, one bench, under load): 435 as before (every function at -O1, 107 MB of C++); 268 with DFG off (``-fno-dfg``: its temporaries are numbered per instance, so Verilator could not share one function among the 16 banks); 173 with the testbench tasks out of line (``no_inline_task``: the test coroutine had 102,000 lines; the filter unit, front end, hash unit, page decoder, RAS, read engine, register and merge-join benches got the same, while the write engine and interrupt benches keep their tasks inline because their runs failed with them out of line, as do the hash table's tests that end with ``disable fork`` and the page decoder's test that forces a port from a task argument, where Verilator referenced the task's local out of its scope); 148 with the banks kept as a class of their own whose ports are public (``dv/scripts/sim.vlt``), so that no instance's port connections are folded into the shared code (34 MB of C++); 129 with the start-up (settle) code at -O0 and the run-time code at -O1 (``OPT_SLOW``/``OPT_FAST``); and 151 to 163 once line and user coverage are built in. Clang 14 took 171 on the same coverage build, so GCC stays. Public ports also made the runs faster (4.5 s against 5.5 s for the rate run). The top-level bench took 747 CPU-s to compile fully inlined with coverage and 451 with the table bank, merge node, banked RAM and leaf drain kept as shared classes (145 MB of C++ against 194 MB), 423 in CI. Coverage roughly doubles the hash table bench's run time (the banks' combinational code is evaluated in more regions), and the top-level runs took 4,187 CPU-s with it against 3,992 without it before; no run was shortened, since the total fits. Leaving the testbench and the checkers out of the coverage did not change either figure.

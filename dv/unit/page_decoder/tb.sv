@@ -49,7 +49,11 @@ module tb;
       .dec_row_beat      (dec_row_beat),
       .dec_ras_event     (dec_ras_event),
       .ras_dec_scrub     (ras_scrub),
-      .dec_ras_scrub_event(scrub_events)
+      .dec_ras_scrub_event(scrub_events),
+      .ras_dec_inject_bitmap('0),
+      .ras_dec_inject_queue('0),
+      .dec_ras_inject_taken_bitmap(),
+      .dec_ras_inject_taken_queue()
   );
 
   // ==========================================================================
@@ -792,7 +796,7 @@ module tb;
     job_cmd.columns[COL_KEY0].length = length;
     model.expect_page_rows(rows, 0, 0, 0, job_cmd.rowid_base);
     for (int k = 0; k < 4; k++) ras_events[k] = 0;
-    force u_dut.g_column[0].u_column.g_bitmap.bitmap_inject = uncorrectable ? 2'b01 : 2'b10;
+    force u_dut.g_column[0].u_column.bitmap_inject = uncorrectable ? 2'b01 : 2'b10;
     if (uncorrectable) begin
       compare_rows = 0;
       run_and_check(CC_ECC_ERROR, model.first_bitmap_page, 0);
@@ -803,7 +807,7 @@ module tb;
       if (!done_value.flags[FLAG_CORRECTED]) fail("corrected flag not set");
       if (ras_events[RAS_CORRECTABLE] == 0) fail("no correctable RAS event");
     end
-    release u_dut.g_column[0].u_column.g_bitmap.bitmap_inject;
+    release u_dut.g_column[0].u_column.bitmap_inject;
   endtask
 
   // Scrub findings by column slot and bitmap line, and the column 0 bitmap
@@ -865,9 +869,9 @@ module tb;
     model.expect_page_rows(rows, 0, 0, 0, job_cmd.rowid_base);
     flipped.delete();
     record_flips = 1'b1;
-    force u_dut.g_column[0].u_column.g_bitmap.bitmap_inject = 2'b10;
+    force u_dut.g_column[0].u_column.bitmap_inject = 2'b10;
     run_and_check(CC_SUCCESS, 0, rows);
-    release u_dut.g_column[0].u_column.g_bitmap.bitmap_inject;
+    release u_dut.g_column[0].u_column.bitmap_inject;
     record_flips = 1'b0;
     if (!done_value.flags[FLAG_CORRECTED]) fail("corrected flag not set");
     if (flipped.size() < 2) fail($sformatf("%0d bitmap lines written", flipped.size()));
