@@ -264,7 +264,7 @@ module rh_job_sequencer
       fault_code    = wr_seq_settled.overflow ? CC_OVERFLOW :
           (wr_seq_settled.poisoned ? CC_ECC_ERROR : CC_BUS_ERROR);
       fault_detail  = 8'(UNIT_WRITE);
-      fault_address = 64'(wr_seq_settled.error_address);
+      fault_address = wr_seq_settled.poisoned ? 64'd0 : 64'(wr_seq_settled.error_address);
     end
   end
 
