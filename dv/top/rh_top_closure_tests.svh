@@ -944,3 +944,183 @@
       default: found = 1'b0;
     endcase
   endtask
+
+  // ==========================================================================
+  // CLOSURE: RECOVERY WITH SIGNED NARROW KEYS
+  // ==========================================================================
+  // Raw two's complement words of values from -domain to domain - 1
+  function automatic int signed_keys(int count, int unsigned domain);
+    /*verilator no_inline_task*/
+    int set = rh_keys_new();
+    for (int i = 0; i < count; i++) begin
+      longint signed value = longint'(next_random() % (2 * domain)) - longint'(domain);
+      rh_keys_push(set, 64'(value), 0);
+    end
+    return set;
+  endfunction
+
+  // A positive key of the negative key's bank, on another sub-partition at depth 1
+  function automatic longint unsigned signed_partner(longint unsigned hash_seed,
+                                                     longint unsigned negative);
+    /*verilator no_inline_task*/
+    longint unsigned normal = rh_normalize(negative, 16, 1'b1);
+    int bank = rh_hash_bank(rh_hash(hash_seed, normal, 0, 0));
+    for (longint unsigned candidate = 1; candidate < 64'h8000; candidate++) begin
+      longint unsigned other = rh_normalize(candidate, 16, 1'b1);
+      if (rh_hash_bank(rh_hash(hash_seed, other, 0, 0)) == bank &&
+          split_field(hash_seed, other, 0, 1'b0, 1) != split_field(hash_seed, normal, 0, 1'b0, 1))
+      begin
+        return candidate;
+      end
+    end
+    error("no positive key shares the bank of the negative one");
+    return 1;
+  endfunction
+
+  // Bytes of the join had the probe side been read as unsigned
+  function automatic longint unsigned unsigned_probe_bytes(side_t probe);
+    /*verilator no_inline_task*/
+    side_t as_unsigned = probe;
+    as_unsigned.signed0 = 1'b0;
+    return probe_bytes(as_unsigned, JOIN_INNER);
+  endfunction
+
+  // Recovering inner PROBE with KEY0_SIGNED set also on a record stream, whose keys are
+  // already normalized.
+  function automatic longint unsigned signed_recovery_probe(int unsigned ring, side_t side,
+                                                            longint unsigned hash_seed,
+                                                            bit release_table);
+    /*verilator no_inline_task*/
+    longint unsigned param = new_param(hash_seed);
+    longint unsigned bytes = probe_bytes(side, JOIN_INNER);
+    longint unsigned output_address = allocate(bytes == 0 ? 64 : bytes);
+    longint unsigned scratch_bytes = recovery_need(side);
+    longint unsigned scratch = allocate(scratch_bytes);
+    longint unsigned descriptor;
+    rh_param_set_config(param, place_side_a(param, side) | CFG_KEY0_SIGNED);
+    rh_param_set_output(param, 3, scratch, scratch_bytes);
+    rh_mem_fill(output_address, (bytes + 63) & ~64'h3F, 8'hA5);
+    descriptor = post_job(ring, OP_PROBE, JOIN_INNER, param, output_address, bytes, 1'b0, 1'b0,
+                          release_table, CODE_SUCCESS);
+    u_monitor.add_region(descriptor, scratch, scratch_bytes);
+    recovery_scratch_base[descriptor] = scratch;
+    recovery_scratch_bytes[descriptor] = scratch_bytes;
+    return descriptor;
+  endfunction
+
+  task automatic expect_signed_recovery(longint unsigned descriptor);
+    /*verilator no_inline_task*/
+    int unsigned status_word = rh_desc_status_word(descriptor);
+    if (status_word[7:0] == CODE_SUCCESS && status_word[15:8] != FLAG_RECOVERED) begin
+      error($sformatf("signed recovering PROBE flags %h, expected %h", status_word[15:8],
+                      FLAG_RECOVERED));
+    end
+    expect_depth(1, 1'b0);
+    axil_expect(REG_STATUS, rh_model_global_status_table(), STATUS_TABLE_BITS);
+  endtask
+
+  // Two signed BUILDs (16-bit pages with nulls, then 32-bit pages) mark the table through the
+  // duplicates of a negative and a positive key of one bank. The PROBE side holds 16-bit signed
+  // keys around zero, so most of its matches exist only after sign extension. It is probed
+  // from pages, then from records while rings 1 to 3 keep the sequencer busy.
+  task automatic test_recovery_signed_keys();
+    /*verilator no_inline_task*/
+    longint unsigned hash_seed = 64'h5161_0001;
+    longint unsigned negative = 64'hFFFF_FFFF_FFFF_FFFE;
+    longint unsigned positive = signed_partner(hash_seed, negative);
+    int first = signed_keys(800, 300);
+    int second = signed_keys(400, 70_000);
+    int both = rh_keys_new();
+    side_t build;
+    side_t probe;
+    longint unsigned descriptor;
+    logic [31:0] table_bits;
+    engine_enable();
+    setup_ring(0, 16);
+    setup_ring(1, 8);
+    setup_ring(2, 8, 1'b1);
+    setup_ring(3, 8);
+
+    // Build keys
+    push_copies(first, negative, 600);
+    push_copies(first, positive, 500);
+    push_copies(first, 64'hFFFF_FFFF_FFFF_8000, 20);
+    push_copies(first, 64'h7FFF, 20);
+    rh_keys_shuffle(first, 64'(seed) + 11);
+    rh_keys_set_nulls(first, 40, 64'(seed) + 12);
+    rh_keys_mask(first, 16);
+    push_copies(second, negative, 600);
+    push_copies(second, positive, 600);
+    for (int i = 0; i < 40; i++) rh_keys_push(second, 64'h1_0000 - 64'(i % 8), 0);
+    for (int i = 0; i < 40; i++) rh_keys_push(second, 64'(i % 8) - 64'd4, 0);
+    rh_keys_shuffle(second, 64'(seed) + 13);
+    rh_keys_mask(second, 32);
+
+    // Builds
+    build = with_rowids(side_default(first, 16), 64'h31_0000);
+    build.signed0 = 1'b1;
+    build.nulls = 1'b1;
+    build.rows_per_page = 173;
+    void'(recovery_build(0, build, hash_seed, 1'b1));
+    build = with_rowids(side_default(second, 32), 64'h32_0000);
+    build.signed0 = 1'b1;
+    build.rows_per_page = 229;
+    void'(recovery_build(0, build, hash_seed, 1'b0));
+    doorbell(0);
+    complete_jobs(2, 1_000_000);
+    if (!last_job_flags[0]) error("no TABLE_OVERFLOW on the second signed BUILD");
+    table_bits = rh_model_global_status_table();
+    axil_expect(REG_STATUS, table_bits, STATUS_TABLE_BITS);
+    if (!table_bits[STATUS_TABLE_RECOVERY]) error("the signed BUILDs left the table unmarked");
+    rh_keys_append(both, first);
+    rh_keys_append(both, second);
+
+    // Probe keys
+    probe = side_default(probe_keys_from(both, 360, 16), 16);
+    for (int i = 0; i < 6; i++) rh_keys_push(probe.key0, negative, 0);
+    for (int i = 0; i < 4; i++) rh_keys_push(probe.key0, positive, 0);
+    for (int i = 0; i < 8; i++) rh_keys_push(probe.key0, 64'(i) - 64'd4, 0);
+    rh_keys_push(probe.key0, 64'hFFFF, 0);
+    rh_keys_push(probe.key0, 64'h8000, 0);
+    rh_keys_push(probe.key0, 64'h7FFF, 0);
+    rh_keys_shuffle(probe.key0, 64'(seed) + 14);
+    rh_keys_set_nulls(probe.key0, 50, 64'(seed) + 15);
+    rh_keys_mask(probe.key0, 16);
+    probe.signed0 = 1'b1;
+
+    // Pages
+    probe = with_rowids(probe, 64'h33_0000);
+    probe.nulls = 1'b1;
+    probe.rows_per_page = 67;
+    if (unsigned_probe_bytes(probe) == probe_bytes(probe, JOIN_INNER)) begin
+      error("the signed probe side joins the same when read as unsigned");
+    end
+    descriptor = signed_recovery_probe(0, probe, hash_seed, 1'b0);
+    doorbell(0);
+    complete_jobs(1, 2_000_000);
+    expect_signed_recovery(descriptor);
+
+    // Records beside other rings
+    probe.records = 1'b1;
+    probe.record_nulls = 1'b1;
+    probe.rowid = sequential_keys(rh_keys_count(probe.key0), 64'h34_0000, 5);
+    other_ring_jobs();
+    descriptor = signed_recovery_probe(0, probe, hash_seed, 1'b1);
+    other_ring_jobs();
+    doorbell(0);
+    wait_scratch_writes(descriptor, 4);
+    other_ring_doorbells();
+    closure_complete(pending_jobs(), 3_000_000);
+    expect_signed_recovery(descriptor);
+    axil_expect(REG_STATUS, 32'h0, STATUS_TABLE_BITS);
+    check_jobs_done();
+  endtask
+
+  task automatic run_signed_recovery_test(string name, output bit found);
+    /*verilator no_inline_task*/
+    random_state = seed * 2_654_435_761 + 9;
+    found = name == "recovery_signed_keys";
+    if (!found) return;
+    rh_model_set_opcodes(RH_OPCODES_ALL);
+    fork test_recovery_signed_keys(); join
+  endtask

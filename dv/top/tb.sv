@@ -1089,6 +1089,7 @@ module tb;
       if (!found) run_recovery_test(test_name, found);
       if (!found) run_ras_test(test_name, found);
       if (!found) run_closure_test(test_name, found);
+      if (!found) run_signed_recovery_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
