@@ -336,7 +336,7 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - ``rst_n``, a soft reset and a ring reset each taken when a SORT's descriptor read, first input read, first scratch write or status write is accepted on the bus, each followed by a join against the model
      - pass
    * - ``recovery_signed_keys``
-     - two BUILDs with KEY0_SIGNED (16-bit pages with null bitmaps, then 32-bit pages) mark the table through the duplicates of -2 and of a positive key of the same bank, among values on both sides of zero. An inner PROBE of 16-bit signed keys recovers from pages, then from records with KEY0_SIGNED set while SORT, FILTER, PARTITION and SMJ jobs wait on three other rings. FLAGS, depth 1, every output record and the table state are checked against the model, and the run refuses a probe side that would join the same read as unsigned
+     - two BUILDs with KEY0_SIGNED (16-bit pages with null bitmaps, then 32-bit pages) mark the table through the duplicates of -2 and of a positive key of the same bank, among values on both sides of zero. An inner PROBE of 16-bit signed keys recovers from pages, then from records with KEY0_SIGNED set while SORT, FILTER, PARTITION and SMJ jobs wait on three other rings. FLAGS, depth 1, every output record and the table state are checked against the model, and the run refuses a probe side that would join the same read as unsigned. With mutant M50 selected, the page PROBE writes no record where the model gives 143,223 (ROWS_OUT 0x22f77), so the run kills M50. The waiting rings do not reach ``c_issue_stalled``, also not with 40% write readiness or 900 cycles of latency, because jobs run one at a time and the other rings' jobs all completed after the PROBE
      - pass
 
 The write engine and front end rows follow the second table of the Poison section, in which the job named by a damaged entry's intact tag takes the error. The model predicts that job through ``rh_job_expect_queue_poison``. Only the status queues are reached at the top, because INJECT offers no way to aim a flip at one queue of MEMORY 5 or 9. The data queues, the MSI queue, response tracking and the read queue are left to the unit benches. Both runs fail on arming (Known issues).
