@@ -166,7 +166,7 @@ RAS registers
    * - 0x0120
      - INJECT
      - RW
-     - [0] SINGLE (W1S), [1] DOUBLE (W1S), [7:4] MEMORY (RW). A set SINGLE or DOUBLE arms a one-shot flip of one or two data bits on the next write to the selected memory, except as the walk after reset allows (section Scrubbing). Reads return the armed state of the selected memory in [1:0].
+     - [0] SINGLE (W1S), [1] DOUBLE (W1S), [7:4] MEMORY (RW). A set SINGLE or DOUBLE arms a one-shot flip of one or two data bits on the next write to the selected memory. Reads return the armed state of the selected memory in [1:0].
 
 KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the completion detail unit number below, and MEMORY names the memory as in the table below. The first error is logged and held until RAS_CLEAR. A later error while the log is valid sets LOG_OVERRUN. Errors found by the scrubber are logged and counted like those that a job finds, and UNIT then names the unit that holds the memory.
 
@@ -868,6 +868,7 @@ Other memories
 
 Every other SECDED memory is scrubbed inside its RAM wrapper. The memory walks its words from address 0 in order and wraps, one word per request, and has at most one scrub operation open at a time:
 
+* a word that was not written since reset is skipped, and its request is used up without a read, because it holds no valid codeword;
 * the scrub read is issued in a cycle in which the read port is idle, and its result is checked one cycle later;
 * a corrected word is written back in the first cycle after the check in which the write port is idle;
 * if a write of the engine reaches the word after the scrub read and before the write-back, the write-back is dropped and the newer data stands;
@@ -875,9 +876,7 @@ Every other SECDED memory is scrubbed inside its RAM wrapper. The memory walks i
 
 An idle memory of N words with INTERVAL 0 is scrubbed once in about 2N cycles.
 
-After ``rst_n`` and after each soft reset, every one of these memories first makes each of its words a valid codeword, because the RAMs start with random contents. It walks all its words once from address 0 without waiting for requests, whatever ENABLE holds. The walk reads a word in a cycle in which the read port is idle and writes back the decoded data of a word that does not decode clean, under the same rules as a scrub write-back. It counts and logs nothing. Scrub requests that arrive meanwhile are held as usual and served from address 0 once the walk has ended, which takes about 3N cycles in an idle memory of N words (6,144 cycles for the 2,048-word merge-join group buffer). A word that the engine writes before the walk reaches it decodes clean and is left as it is. A word written with an injected flip is also left as it is, and while the walk keeps such a word, a flip armed for that memory waits for a write after the walk has passed the word. A word of the engine that takes an uncorrectable upset before the walk reaches it is rewritten with its decoded data and without a report, so only the words written while the walk still runs are exposed.
-
-The null bitmap buffers of the page decoder hold the codewords that the unpacker decodes, and the unpacker keeps its bitmap line in the buffer output. Their scrub reads, write-backs and walk therefore wait while the column's unpacker is busy, and these buffers are scrubbed while their column is idle.
+The null bitmap buffers of the page decoder hold the codewords that the unpacker decodes, and the unpacker keeps its bitmap line in the buffer output. Their scrub reads and write-backs therefore wait while the column's unpacker is busy, and these buffers are scrubbed while their column is idle.
 
 The scrubbed memories and the log address of a scrub finding are listed below. Job reads log the addresses given in the memory identifier table.
 

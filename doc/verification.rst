@@ -211,7 +211,7 @@ These runs were added for scrubbing and poison at the top, the rules of the over
    * - ``scrub_corrects_bucket``, ``scrub_control_register``, ``scrub_under_traffic``, ``scrub_leaves_uncorrectable``, ``descriptor_poison``, ``descriptor_line_poison``
      - not dispatched by the bench in the rehearsal after a merge slip, then run again on their own with ``ecc_double_bit`` and ``build_probe_inner``: ``scrub_corrects_bucket``, ``scrub_control_register``, ``scrub_under_traffic`` (3.52 probes per cycle while scrubbing) and ``descriptor_line_poison`` pass. ``scrub_leaves_uncorrectable`` and ``descriptor_poison`` failed on ERROR_ADDRESS only and pass since the sequencer reports the address of an ECC_ERROR, run on their own with ``ecc_double_bit``, which now checks that ERROR_ADDRESS names the bucket of its key
 
-After the scrubbing and error address changes of this release (the scrub runs' forced flips, the ERROR_ADDRESS of ECC_ERROR jobs, scrubbing of the null bitmap buffers, and the walk after reset in place of written-word flags), the benches with a scrubbed memory were run again in full on their own, outside a CI rehearsal: ``common_ram``, ``ras``, ``sequencer``, ``page_decoder``, ``sort_join``, ``hash_table``, ``partitioner``, ``read_engine``, ``write_engine`` and ``sort_unit`` (179 runs pass, and ``sort_unit.rate_presorted`` fails as listed, at 3.40 records per cycle), and all 105 top-level runs (102 pass, and ``mix_random_3``, ``sort_rate_presorted`` and ``sort_rate_equal`` fail as listed, the last two at 2.87 records per cycle). The other unit benches have no scrubbed memory and were not run again.
+After the scrubbing and error address changes of this release (the scrub runs' forced flips, the ERROR_ADDRESS of ECC_ERROR jobs, scrubbing of the null bitmap buffers), the benches with a scrubbed memory were run again in full on their own, outside a CI rehearsal: ``common_ram``, ``ras``, ``sequencer``, ``page_decoder``, ``sort_join``, ``hash_table``, ``partitioner``, ``read_engine``, ``write_engine`` and ``sort_unit`` (179 runs pass, and ``sort_unit.rate_presorted`` fails as listed, at 3.40 records per cycle), and all 105 top-level runs (102 pass, and ``mix_random_3``, ``sort_rate_presorted`` and ``sort_rate_equal`` fail as listed, the last two at 2.87 records per cycle). The other unit benches have no scrubbed memory and were not run again.
 
 The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of the mixed runs were read again against the specification: each reset is taken alone with reads and writes in flight, the first access after ``rst_n`` is presented in the first cycle after release and after a soft or ring reset in the cycle after the poll that reads the busy bit clear, and the monitors fail a run on a status write before its data writes' responses, a write to a descriptor not read as owned after its last posting, a data write outside the job's buffers, and a SORT or PARTITION row lost or repeated. No test defect was found in them. Their failures are the engine hangs listed below.
 
@@ -611,7 +611,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * FILTER measured 7.13 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8. At half selection the 16-byte records alone fill the 64-byte write stream on average, and at the top the bitmap adds a byte per cycle, so that run needs 65 bytes per cycle of the 64-byte write channel. At a quarter selected the filter takes 64.00 bytes per cycle in at the top (``filter_rate_quarter``) and 8.00 rows per cycle in its bench (``filter_unit.rate_quarter``, ``rate_two_keys``). The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
 * Timing at 600 MHz is not shown for the whole design. After buffering before placement, the hash table outside its banks fails by 1,640.1 ps in the RAS event counters of ``rh_ras_collect``, which count 22 sources in one cycle, and by 118.0 ps from the retirement buffer's ready into the banks (``make synth SYNTH_TOP=rh_hash_table``). Its take decision into the bank queues, which failed by 210.0 ps in the whole-design run, now meets timing. The page decoder fails by 413.7 ps (-592.6 ps and then -540.4 ps before this release's two attempts), on a path from the value queue counts through the zipper's end and mismatch checks and the column flush to the line buffer RAM's write data (``make synth SYNTH_TOP=rh_page_decoder``). The partitioner's scatter stage now meets timing (+5.1 ps, +88.2 ps between flops, after -553.0 ps and -177.5 ps before, ``make synth SYNTH_TOP=rh_partition_scatter``). The read engine fails by 129.2 ps in its drain buffer's RAM wrapper, from the read data through the scrubber's SECDED correction to its write-back register (``make synth``). The partitioner's combine and null stages and its own netlist, the sort unit, the write engine and ``rh_qae`` were not timed in this release. The registers (+737.3 ps), interrupt controller (+333.6 ps), front end (+0.2 ps), sequencer (+189.8 ps), recovery controller (+178.1 ps), hash unit (+31.8 ps), table bank (+37.6 ps), bank queue (+334.2 ps) and filter unit (+312.4 ps) meet it with the scrubbers in (``make synth``).
 * The page decoder is 317,092 cells before buffering (431,567 before the cuts), with 38,219 flip-flops (50,650) and 74 macros (63), with the scrubbers and the value queue's input register in (``make synth SYNTH_TOP=rh_page_decoder``). The line FIFOs are now one SECDED register-file RAM shared by the four columns with three prefetch lines per column, the bitmap buffers decode only the word the unpacker uses and hold no copy in the unpacker, and the window shift and the lane split are built largest step first. The unpackers' shifters remain the largest part of the logic. Sharing them between columns would lower the rate of narrow multi-column jobs, and a register between the normalize and the value queue would need a deeper queue to keep 8 rows per cycle.
-* The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, which make every word a valid codeword in a walk after reset instead of keeping a written-word flag per word. Across the design that takes 936 flip-flops in place of 18,824 (counted in the elaborated ``rh_qae``), and a scrubber for the 2,048-word group buffer synthesizes alone to 121 flip-flops in place of 2,153. A word of the engine hit by an uncorrectable upset before the walk reaches it is rewritten without a report.
+* The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
 * A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with address 0 whatever FIFO it was found in, because the hash table combines the parity flags of its FIFOs before the log, where the memory identifier table gives the FIFO number. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.

@@ -51,7 +51,6 @@ module rh_ram_1r1w
   logic [DATA_W-1:0] decoded_s1;
   logic              corrected_s1;
   logic              uncorrectable_s1;
-  logic              inject_ready;
 
   if (SCRUB) begin : g_scrub
     logic unused_busy;
@@ -68,8 +67,6 @@ module rh_ram_1r1w
         .write_idle        (!write_enable),
         .user_write        (write_enable),
         .user_write_address(write_address),
-        .user_inject       (inject_taken),
-        .inject_ready      (inject_ready),
         .decoded_s1        (decoded_s1),
         .corrected_s1      (corrected_s1),
         .uncorrectable_s1  (uncorrectable_s1),
@@ -93,7 +90,6 @@ module rh_ram_1r1w
     assign writeback_address = '0;
     assign writeback_data    = '0;
     assign scrub_event       = '0;
-    assign inject_ready      = 1'b1;
     assign unused_scrub      = ^{scrub, decoded_s1, corrected_s1, uncorrectable_s1};
   end
 
@@ -125,15 +121,14 @@ module rh_ram_1r1w
     );
   end
 
-  // An armed flip waits while the walk after reset keeps an earlier one
   always_comb begin
     inject_mask = '0;
-    inject_mask[INJECT_FIRST_BIT] = inject_taken;
-    inject_mask[INJECT_SECOND_BIT] = write_enable && inject_ready && inject.double_bit;
+    inject_mask[INJECT_FIRST_BIT] = write_enable && (inject.single_bit || inject.double_bit);
+    inject_mask[INJECT_SECOND_BIT] = write_enable && inject.double_bit;
   end
 
   assign stored_write = encoded ^ inject_mask;
-  assign inject_taken = write_enable && inject_ready && (inject.single_bit || inject.double_bit);
+  assign inject_taken = write_enable && (inject.single_bit || inject.double_bit);
 
   // ==========================================================================
   // STORAGE

@@ -53,7 +53,6 @@ module rh_ram_1rw
   logic [DATA_W-1:0] decoded_s1;
   logic              corrected_s1;
   logic              uncorrectable_s1;
-  logic              inject_ready;
 
   if (ECC && SCRUB) begin : g_scrub
     logic unused_busy;
@@ -70,8 +69,6 @@ module rh_ram_1rw
         .write_idle        (!req),
         .user_write        (req && write),
         .user_write_address(address),
-        .user_inject       (inject_taken),
-        .inject_ready      (inject_ready),
         .decoded_s1        (decoded_s1),
         .corrected_s1      (corrected_s1),
         .uncorrectable_s1  (uncorrectable_s1),
@@ -95,7 +92,6 @@ module rh_ram_1rw
     assign writeback_address = '0;
     assign writeback_data    = '0;
     assign scrub_event       = '0;
-    assign inject_ready      = 1'b1;
     assign unused_scrub      = ^{scrub, decoded_s1, corrected_s1, uncorrectable_s1};
   end
 
@@ -133,22 +129,21 @@ module rh_ram_1rw
       );
     end
 
-    // An armed flip waits while the walk after reset keeps an earlier one
     always_comb begin
       inject_mask = '0;
-      inject_mask[INJECT_FIRST_BIT] = inject_taken;
-      inject_mask[INJECT_SECOND_BIT] = req && write && inject_ready && inject.double_bit;
+      inject_mask[INJECT_FIRST_BIT] = req && (inject.single_bit || inject.double_bit);
+      inject_mask[INJECT_SECOND_BIT] = req && inject.double_bit;
     end
 
     assign stored_write = encoded ^ inject_mask;
-    assign inject_taken = req && write && inject_ready && (inject.single_bit || inject.double_bit);
+    assign inject_taken = req && write && (inject.single_bit || inject.double_bit);
 
   end else begin : g_plain_write
     logic unused_inject;
 
     assign stored_write  = write_data;
     assign inject_taken  = 1'b0;
-    assign unused_inject = ^{inject, writeback_data, inject_ready};
+    assign unused_inject = ^{inject, writeback_data};
   end
 
   // ==========================================================================

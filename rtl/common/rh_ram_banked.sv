@@ -72,7 +72,6 @@ module rh_ram_banked
   logic              forward_s1;
   logic [BANKS-1:0]  skid_full;
   logic              user_write_accept;
-  logic              inject_ready;
 
   assign user_write_accept = write_enable && !skid_full[write_address[BANK_W-1:0]];
 
@@ -91,8 +90,6 @@ module rh_ram_banked
         .write_idle        (!write_enable && !skid_full[writeback_address[BANK_W-1:0]]),
         .user_write        (user_write_accept),
         .user_write_address(write_address),
-        .user_inject       (inject_taken),
-        .inject_ready      (inject_ready),
         .decoded_s1        (decoded_s1),
         .corrected_s1      (corrected_s1 && !forward_s1),
         .uncorrectable_s1  (uncorrectable_s1 && !forward_s1),
@@ -116,7 +113,6 @@ module rh_ram_banked
     assign writeback_address = '0;
     assign writeback_data    = '0;
     assign scrub_event       = '0;
-    assign inject_ready      = 1'b1;
     assign unused_scrub      = ^{scrub, decoded_s1};
   end
 
@@ -149,9 +145,7 @@ module rh_ram_banked
 
   assign write_ready = !skid_full[write_address[BANK_W-1:0]];
   assign write_accept_s0 = port_write && !skid_full[write_bank_s0];
-  // An armed flip waits while the walk after reset keeps an earlier one
-  assign inject_taken = user_write_accept && inject_ready &&
-      (inject.single_bit || inject.double_bit);
+  assign inject_taken = user_write_accept && (inject.single_bit || inject.double_bit);
 
   for (genvar word = 0; word < WORDS; word++) begin : g_encode
     rh_secded_enc u_enc (
@@ -162,7 +156,7 @@ module rh_ram_banked
 
   assign write_entry_s0.address  = port_write_address[ADDR_W-1:BANK_W];
   assign write_entry_s0.codeword = encoded_s0;
-  assign write_entry_s0.inject   = (write_enable && inject_ready) ? inject : '0;
+  assign write_entry_s0.inject   = write_enable ? inject : '0;
 
   // ==========================================================================
   // BANKS

@@ -8,21 +8,18 @@ module rh_ram_codeword
     localparam int unsigned  STORED_W = stored_width(DATA_W),
     localparam int unsigned  ADDR_W   = $clog2(DEPTH)
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              req,
-    input  logic                              write,
-    input  logic               [  ADDR_W-1:0] address,
-    input  logic               [STORED_W-1:0] write_data,
-    // The write carries a flip that the user injected
-    input  logic                              write_inject,
-    output logic                              inject_ready,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               req,
+    input  logic                               write,
+    input  logic                [  ADDR_W-1:0] address,
+    input  logic                [STORED_W-1:0] write_data,
     // The user still reads the output of its last read
-    input  logic                              read_hold,
-    input  rh_pkg::ras_scrub_t                scrub,
-    output rh_pkg::ras_event_t                scrub_event,
-    output logic                              read_valid,
-    output logic               [STORED_W-1:0] read_data
+    input  logic                               read_hold,
+    input  rh_pkg::ras_scrub_t                 scrub,
+    output rh_pkg::ras_event_t                 scrub_event,
+    output logic                               read_valid,
+    output logic                [STORED_W-1:0] read_data
 );
 
   localparam int unsigned WORDS = ecc_words(DATA_W);
@@ -62,8 +59,6 @@ module rh_ram_codeword
       .write_idle        (port_idle),
       .user_write        (req && write),
       .user_write_address(address),
-      .user_inject       (req && write && write_inject),
-      .inject_ready      (inject_ready),
       .decoded_s1        (decoded_s1),
       .corrected_s1      (corrected_s1),
       .uncorrectable_s1  (uncorrectable_s1),
@@ -105,15 +100,15 @@ module rh_ram_codeword
   // ==========================================================================
   // STORAGE
   // ==========================================================================
-  logic                              ram_req;
-  logic                              ram_write;
-  logic               [  ADDR_W-1:0] ram_address;
-  logic               [STORED_W-1:0] ram_write_data;
-  logic                              ram_read_valid;
-  logic                              unused_inject_taken;
-  rh_pkg::ras_event_t                unused_scrub_event;
-  logic                              unused_correctable;
-  logic                              unused_uncorrectable;
+  logic                ram_req;
+  logic                ram_write;
+  logic [  ADDR_W-1:0] ram_address;
+  logic [STORED_W-1:0] ram_write_data;
+  logic                ram_read_valid;
+  logic                unused_inject_taken;
+  rh_pkg::ras_event_t  unused_scrub_event;
+  logic                unused_correctable;
+  logic                unused_uncorrectable;
 
   assign ram_req = req || scrub_read || writeback;
   assign ram_write = req ? write : writeback;

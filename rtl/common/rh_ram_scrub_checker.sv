@@ -19,12 +19,7 @@ module rh_ram_scrub_checker #(
     input logic                      writeback,
     input logic         [ADDR_W-1:0] writeback_address,
     input logic                      busy,
-    input logic                      init_q,
-    input logic                      init_s1,
-    input logic                      writeback_init_q,
-    input logic                      inject_ready,
-    input logic                      user_inject,
-    input rh_pkg::ras_event_t        scrub_event
+    input logic         [ DEPTH-1:0] written_q
 );
 
   // SHADOW OF THE LAST SCRUB READ
@@ -56,28 +51,13 @@ module rh_ram_scrub_checker #(
   end
 
   // DISABLED
-  // The walk after reset runs whatever ENABLE holds
   a_no_read_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_read |-> scrub.enable || init_q)
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_read |-> scrub.enable)
   else $error("scrub: read issued while scrubbing is disabled");
 
   a_no_writeback_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      writeback |-> scrub.enable || writeback_init_q)
+  assert property (@(posedge clk) disable iff (!rst_n) writeback |-> scrub.enable)
   else $error("scrub: write-back while scrubbing is disabled");
-
-  // INITIALISATION
-  a_init_silent :
-  assert property (@(posedge clk) disable iff (!rst_n) init_s1 |=> !scrub_event.valid)
-  else $error("scrub: event logged for a word of the walk after reset");
-
-  a_inject_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) user_inject |-> inject_ready)
-  else $error("scrub: flip injected while the walk still keeps another");
-
-  a_init_ends_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_q |=> !init_q)
-  else $error("scrub: walk after reset started again without a reset");
 
   // PORT USE
   a_read_port_idle :
@@ -87,6 +67,10 @@ module rh_ram_scrub_checker #(
   a_write_port_idle :
   assert property (@(posedge clk) disable iff (!rst_n) writeback |-> write_idle)
   else $error("scrub: write-back while the user writes");
+
+  a_read_written_word :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_read |-> written_q[scrub_address])
+  else $error("scrub: read of word %0d, never written since reset", scrub_address);
 
   // ONE OPERATION AT A TIME
   a_one_operation :
@@ -134,10 +118,5 @@ bind rh_ram_scrub rh_ram_scrub_checker #(
     .writeback         (writeback),
     .writeback_address (writeback_address),
     .busy              (busy),
-    .init_q            (init_q),
-    .init_s1           (init_s1),
-    .writeback_init_q  (writeback_init_q),
-    .inject_ready      (inject_ready),
-    .user_inject       (user_inject),
-    .scrub_event       (scrub_event)
+    .written_q         (written_q)
 );

@@ -200,7 +200,6 @@ module rh_page_column
     logic                                                          word_uncorrectable;
     logic                                                          correctable_q;
     logic                                                          uncorrectable_q;
-    logic                                                          bitmap_inject_ready;
     logic                                                          unused_read_valid;
 
     for (genvar word = 0; word < BITMAP_WORDS; word++) begin : g_encode
@@ -212,10 +211,9 @@ module rh_page_column
 
     always_comb begin
       inject_mask = '0;
-      inject_mask[rh_ram_pkg::INJECT_FIRST_BIT] = bitmap_write && bitmap_inject_ready &&
+      inject_mask[rh_ram_pkg::INJECT_FIRST_BIT] = bitmap_write &&
           (bitmap_inject.single_bit || bitmap_inject.double_bit);
-      inject_mask[rh_ram_pkg::INJECT_SECOND_BIT] = bitmap_write && bitmap_inject_ready &&
-          bitmap_inject.double_bit;
+      inject_mask[rh_ram_pkg::INJECT_SECOND_BIT] = bitmap_write && bitmap_inject.double_bit;
     end
 
     // The unpacker keeps its bitmap line in the buffer output, so the
@@ -225,19 +223,17 @@ module rh_page_column
         .DEPTH (BITMAP_LINES),
         .MEMORY(MEM_BITMAP)
     ) u_bitmap (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .req         (bitmap_write || bitmap_read),
-        .write       (bitmap_write),
-        .address     (bitmap_write ? bitmap_write_address : bitmap_read_address),
-        .write_data  (encoded ^ inject_mask),
-        .write_inject(|inject_mask),
-        .inject_ready(bitmap_inject_ready),
-        .read_hold   (!unpacker_idle),
-        .scrub       (scrub),
-        .scrub_event (scrub_event),
-        .read_valid  (unused_read_valid),
-        .read_data   (stored)
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (bitmap_write || bitmap_read),
+        .write      (bitmap_write),
+        .address    (bitmap_write ? bitmap_write_address : bitmap_read_address),
+        .write_data (encoded ^ inject_mask),
+        .read_hold  (!unpacker_idle),
+        .scrub      (scrub),
+        .scrub_event(scrub_event),
+        .read_valid (unused_read_valid),
+        .read_data  (stored)
     );
 
     assign stored_words = stored;

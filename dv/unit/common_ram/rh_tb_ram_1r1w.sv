@@ -70,7 +70,6 @@ module rh_tb_ram_1r1w #(
   damage_e              damage             [  DEPTH];
   expect_t              pipe               [LATENCY];
   bit                   expect_taken;
-  logic    [ADDR_W-1:0] expect_address;
   bit                   after_reset;
   bit                   read_back;
   int                   reads_checked;
@@ -94,14 +93,6 @@ module rh_tb_ram_1r1w #(
   damage_e              scrub_expect_damage [2];
   bit                   scrub_expect_skip [2];
   bit                   writeback_seen [DEPTH];
-  // The walk after reset: its reads so far, whether it ran in this cycle and
-  // whether the open scrub operation belongs to it
-  int                   walk_count;
-  bit                   walking;
-  bit                   scrub_expect_init [2];
-  bit                   last_read_init;
-  int                   init_writebacks;
-  int                   refused;
   bit                   corrected_seen_at [DEPTH];
 
   always @(posedge clk) begin
@@ -113,9 +104,6 @@ module rh_tb_ram_1r1w #(
     if (!rst_n) begin
       scrub_expect_valid[0] = 1'b0;
       scrub_expect_valid[1] = 1'b0;
-      walk_count = 0;
-      walking = 1'b1;
-      last_read_init = 1'b0;
     end else begin
       // Event of the read issued two cycles ago
       if (scrub_event.valid) begin
@@ -124,12 +112,7 @@ module rh_tb_ram_1r1w #(
           corrected_seen_at[ADDR_W'(scrub_event.address)] = 1'b1;
         end
       end
-      if (scrub_expect_valid[1] && scrub_expect_init[1]) begin
-        if (scrub_event.valid) begin
-          fail($sformatf("scrub event for address %0d, read by the walk after reset",
-                         scrub_expect_address[1]));
-        end
-      end else if (scrub_expect_valid[1] && !scrub_expect_skip[1]) begin
+      if (scrub_expect_valid[1] && !scrub_expect_skip[1]) begin
         if (scrub_event.valid !== (scrub_expect_damage[1] != CLEAN)) begin
           fail($sformatf("scrub of address %0d: event %b, damage %s", scrub_expect_address[1],
                          scrub_event.valid, scrub_expect_damage[1].name()));
@@ -147,39 +130,23 @@ module rh_tb_ram_1r1w #(
       scrub_expect_address[1] = scrub_expect_address[0];
       scrub_expect_damage[1] = scrub_expect_damage[0];
       scrub_expect_skip[1] = scrub_expect_skip[0];
-      scrub_expect_init[1] = scrub_expect_init[0];
 
-      // After reset the walk reads every word once in order, whatever ENABLE
-      // holds, and reports nothing. Later reads come only while enabled.
-      walking = walk_count < DEPTH;
+      // Reads only of words written since reset, and only while enabled
       scrub_expect_valid[0] = u_dut.g_scrub.u_scrub.scrub_read;
       if (u_dut.g_scrub.u_scrub.scrub_read) begin
         scrub_reads++;
         scrub_expect_address[0] = u_dut.g_scrub.u_scrub.scrub_address;
         scrub_expect_damage[0] = damage[u_dut.g_scrub.u_scrub.scrub_address];
         scrub_expect_skip[0] = write_enable && (write_address == u_dut.g_scrub.u_scrub.scrub_address);
-        scrub_expect_init[0] = walking;
-        last_read_init = walking;
-        if (walking) begin
-          if (u_dut.g_scrub.u_scrub.scrub_address != ADDR_W'(walk_count)) begin
-            fail($sformatf("the walk after reset read address %0d as its word %0d",
-                           u_dut.g_scrub.u_scrub.scrub_address, walk_count));
-          end
-          walk_count++;
-        end else if (!scrub.enable) begin
-          fail("scrub read while disabled");
+        if (!known[u_dut.g_scrub.u_scrub.scrub_address]) begin
+          fail($sformatf("scrub read of address %0d, never written",
+                         u_dut.g_scrub.u_scrub.scrub_address));
         end
+        if (!scrub.enable) fail("scrub read while disabled");
       end
 
       // A write-back must carry the newest data, so a racing write wins
-      // The walk rewrites only words that the user has not written
-      if (u_dut.g_scrub.u_scrub.writeback && last_read_init) begin
-        init_writebacks++;
-        if (known[u_dut.g_scrub.u_scrub.writeback_address]) begin
-          fail($sformatf("the walk after reset rewrote address %0d, written by the user",
-                         u_dut.g_scrub.u_scrub.writeback_address));
-        end
-      end else if (u_dut.g_scrub.u_scrub.writeback) begin
+      if (u_dut.g_scrub.u_scrub.writeback) begin
         scrub_writebacks++;
         writeback_seen[u_dut.g_scrub.u_scrub.writeback_address] = 1'b1;
         if (u_dut.g_scrub.u_scrub.writeback_data !== model[u_dut.g_scrub.u_scrub.writeback_address])
@@ -269,23 +236,11 @@ module rh_tb_ram_1r1w #(
 
   // A corrected word is written back and reads clean. A write that meets the
   // scrub of its word wins over the write-back.
-  // The idle ports let the walk after reset end within three cycles a word
-  task automatic wait_walk();
-    int waited;
-    waited = 0;
-    while (walk_count < DEPTH && waited < 3 * DEPTH + 16) begin
-      @(negedge clk);
-      waited++;
-    end
-    if (walk_count < DEPTH) fail($sformatf("the walk after reset read %0d words", walk_count));
-  endtask
-
   task automatic scrub_directed();
     logic [ADDR_W-1:0] target;
     logic [DATA_W-1:0] newer;
     target = ADDR_W'((STREAM * 5 + 3) % DEPTH);
 
-    wait_walk();
     scrub_on = 1'b0;
     access(1'b1, target, random_data(), SINGLE);
     writeback_seen[target] = 1'b0;
@@ -403,25 +358,13 @@ module rh_tb_ram_1r1w #(
         foreach (pipe[index]) pipe[index].valid = 1'b0;
         expect_taken = 1'b0;
         after_reset  = 1'b1;
-        // The walk after reset rewrites damaged words with data of its own
-        foreach (damage[index]) begin
-          if (damage[index] != CLEAN) begin
-            known[index]  = 1'b0;
-            damage[index] = CLEAN;
-          end
-        end
         write_enable <= 1'b0;
         read_enable <= 1'b0;
         inject <= '0;
         continue;
       end
       check_output();
-      // While the walk after reset keeps a flipped word, a further flip waits
-      // and the write goes clean
-      if (expect_taken && !inject_taken && walking) begin
-        damage[expect_address] = CLEAN;
-        refused++;
-      end else if (inject_taken !== expect_taken) begin
+      if (inject_taken !== expect_taken) begin
         fail($sformatf("inject_taken %b, expected %b", inject_taken, expect_taken));
       end
 
@@ -429,9 +372,7 @@ module rh_tb_ram_1r1w #(
       for (int stage = LATENCY - 1; stage > 0; stage--) pipe[stage] = pipe[stage-1];
       issued = '{valid: 1'b0, known: 1'b0, address: '0, data: '0, damage: CLEAN};
       expect_taken = 1'b0;
-      // Cycles of the walk after reset come on top, so that every memory
-      // sees the same amount of traffic with scrubbing
-      if (!walking) iteration++;
+      iteration++;
 
       begin
         bit do_read;
@@ -490,7 +431,6 @@ module rh_tb_ram_1r1w #(
           damage[next_write_address] = next_inject.double_bit ? DOUBLE :
               (next_inject.single_bit ? SINGLE : CLEAN);
           expect_taken = next_inject.single_bit || next_inject.double_bit;
-          expect_address = next_write_address;
         end
       end
       pipe[0] = issued;
@@ -519,8 +459,6 @@ module rh_tb_ram_1r1w #(
              corrected_seen, uncorrectable_seen);
     $display("ram_1r1w %0d: %0d scrub reads, %0d write-backs, %0d scrub events", STREAM,
              scrub_reads, scrub_writebacks, scrub_events);
-    $display("ram_1r1w %0d: %0d write-backs of the walk after reset, %0d flips waited", STREAM,
-             init_writebacks, refused);
     done = 1'b1;
   end
 

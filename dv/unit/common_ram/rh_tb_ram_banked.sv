@@ -99,14 +99,6 @@ module rh_tb_ram_banked #(
   damage_e              scrub_expect_damage [2];
   bit                   scrub_expect_skip [2];
   bit                   writeback_seen [DEPTH];
-  // The walk after reset: its reads so far, whether it ran in this cycle and
-  // whether the open scrub operation belongs to it
-  int                   walk_count;
-  bit                   walking;
-  bit                   scrub_expect_init [2];
-  bit                   last_read_init;
-  int                   init_writebacks;
-  int                   refused;
   bit                   corrected_seen_at [DEPTH];
 
   always @(posedge clk) begin
@@ -118,9 +110,6 @@ module rh_tb_ram_banked #(
     if (!rst_n) begin
       scrub_expect_valid[0] = 1'b0;
       scrub_expect_valid[1] = 1'b0;
-      walk_count = 0;
-      walking = 1'b1;
-      last_read_init = 1'b0;
     end else begin
       // Event of the read issued two cycles ago
       if (scrub_event.valid) begin
@@ -129,12 +118,7 @@ module rh_tb_ram_banked #(
           corrected_seen_at[ADDR_W'(scrub_event.address)] = 1'b1;
         end
       end
-      if (scrub_expect_valid[1] && scrub_expect_init[1]) begin
-        if (scrub_event.valid) begin
-          fail($sformatf("scrub event for address %0d, read by the walk after reset",
-                         scrub_expect_address[1]));
-        end
-      end else if (scrub_expect_valid[1] && !scrub_expect_skip[1]) begin
+      if (scrub_expect_valid[1] && !scrub_expect_skip[1]) begin
         if (scrub_event.valid !== (scrub_expect_damage[1] != CLEAN)) begin
           fail($sformatf("scrub of address %0d: event %b, damage %s", scrub_expect_address[1],
                          scrub_event.valid, scrub_expect_damage[1].name()));
@@ -152,39 +136,23 @@ module rh_tb_ram_banked #(
       scrub_expect_address[1] = scrub_expect_address[0];
       scrub_expect_damage[1] = scrub_expect_damage[0];
       scrub_expect_skip[1] = scrub_expect_skip[0];
-      scrub_expect_init[1] = scrub_expect_init[0];
 
-      // After reset the walk reads every word once in order, whatever ENABLE
-      // holds, and reports nothing. Later reads come only while enabled.
-      walking = walk_count < DEPTH;
+      // Reads only of words written since reset, and only while enabled
       scrub_expect_valid[0] = u_dut.g_scrub.u_scrub.scrub_read;
       if (u_dut.g_scrub.u_scrub.scrub_read) begin
         scrub_reads++;
         scrub_expect_address[0] = u_dut.g_scrub.u_scrub.scrub_address;
         scrub_expect_damage[0] = damage[u_dut.g_scrub.u_scrub.scrub_address];
         scrub_expect_skip[0] = 1'b0;
-        scrub_expect_init[0] = walking;
-        last_read_init = walking;
-        if (walking) begin
-          if (u_dut.g_scrub.u_scrub.scrub_address != ADDR_W'(walk_count)) begin
-            fail($sformatf("the walk after reset read address %0d as its word %0d",
-                           u_dut.g_scrub.u_scrub.scrub_address, walk_count));
-          end
-          walk_count++;
-        end else if (!scrub.enable) begin
-          fail("scrub read while disabled");
+        if (!known[u_dut.g_scrub.u_scrub.scrub_address]) begin
+          fail($sformatf("scrub read of address %0d, never written",
+                         u_dut.g_scrub.u_scrub.scrub_address));
         end
+        if (!scrub.enable) fail("scrub read while disabled");
       end
 
       // A write-back must carry the newest data, so a racing write wins
-      // The walk rewrites only words that the user has not written
-      if (u_dut.g_scrub.u_scrub.writeback && last_read_init) begin
-        init_writebacks++;
-        if (known[u_dut.g_scrub.u_scrub.writeback_address]) begin
-          fail($sformatf("the walk after reset rewrote address %0d, written by the user",
-                         u_dut.g_scrub.u_scrub.writeback_address));
-        end
-      end else if (u_dut.g_scrub.u_scrub.writeback) begin
+      if (u_dut.g_scrub.u_scrub.writeback) begin
         scrub_writebacks++;
         writeback_seen[u_dut.g_scrub.u_scrub.writeback_address] = 1'b1;
         if (u_dut.g_scrub.u_scrub.writeback_data !== model[u_dut.g_scrub.u_scrub.writeback_address])
@@ -292,10 +260,8 @@ module rh_tb_ram_banked #(
     if (!rst_n) begin
       if (read_valid) fail("read_valid during reset");
       foreach (pipe[index]) pipe[index].valid = 1'b0;
-      // Writes still in a skid are lost in reset, and the walk after reset
-      // rewrites damaged words with data of its own
+      // Writes still in a skid are lost in reset
       foreach (known[index]) known[index] = 1'b0;
-      foreach (damage[index]) damage[index] = CLEAN;
       after_reset = 1'b1;
       read_enable <= 1'b0;
       write_enable <= 1'b0;
@@ -306,11 +272,7 @@ module rh_tb_ram_banked #(
     // CHECK
     check_output();
     expect_taken = write_enable && (inject.single_bit || inject.double_bit) && write_ready;
-    // While the walk after reset keeps a flipped word, a further flip waits
-    // and the write goes clean
-    if (expect_taken && !inject_taken && walking) begin
-      refused++;
-    end else if (inject_taken !== expect_taken) begin
+    if (inject_taken !== expect_taken) begin
       fail($sformatf("inject_taken %b, expected %b", inject_taken, expect_taken));
     end
     if (read_valid && u_dut.forward_hit_s2) forwarded++;
@@ -319,7 +281,7 @@ module rh_tb_ram_banked #(
     if (write_enable && write_ready) begin
       model[write_address] = write_data;
       known[write_address] = 1'b1;
-      damage[write_address] = !inject_taken ? CLEAN : (inject.double_bit ? DOUBLE : SINGLE);
+      damage[write_address] = inject.double_bit ? DOUBLE : (inject.single_bit ? SINGLE : CLEAN);
       accepted = 1'b1;
     end else if (write_enable) begin
       stalls++;
@@ -372,17 +334,6 @@ module rh_tb_ram_banked #(
 
   // A corrected word is written back and reads clean. A write that meets the
   // scrub of its word wins over the write-back.
-  // The idle ports let the walk after reset end within three cycles a word
-  task automatic wait_walk();
-    int waited;
-    waited = 0;
-    while (walk_count < DEPTH && waited < 3 * DEPTH + 16) begin
-      @(negedge clk);
-      waited++;
-    end
-    if (walk_count < DEPTH) fail($sformatf("the walk after reset read %0d words", walk_count));
-  endtask
-
   task automatic scrub_directed();
     logic [ADDR_W-1:0] target;
     bit accepted;
@@ -390,7 +341,6 @@ module rh_tb_ram_banked #(
     flip = '{single_bit: 1'b1, double_bit: 1'b0};
     target = ADDR_W'((STREAM * 5 + 3) % DEPTH);
 
-    wait_walk();
     scrub_on = 1'b0;
     step(1'b0, '0, 1'b1, target, flip, CLEAN, accepted);
     idle(SKID_DEPTH + 2);
@@ -477,9 +427,7 @@ module rh_tb_ram_banked #(
         read_back = 1'b0;
       end
       step(do_read, next_read_address, do_write, next_write_address, '0, CLEAN, accepted);
-      // Cycles of the walk after reset come on top, so that every memory
-      // sees the same amount of traffic with scrubbing
-      if (rst_n && !walking) iteration++;
+      if (rst_n) iteration++;
     end
     scrub_on = 1'b0;
     idle(SKID_DEPTH + LATENCY + 2);
@@ -529,8 +477,6 @@ module rh_tb_ram_banked #(
              forwarded, stalls, " %0d same-bank pairs", same_bank);
     $display("ram_banked %0d: %0d scrub reads, %0d write-backs, %0d scrub events", STREAM,
              scrub_reads, scrub_writebacks, scrub_events);
-    $display("ram_banked %0d: %0d write-backs of the walk after reset, %0d flips waited", STREAM,
-             init_writebacks, refused);
     done = 1'b1;
   end
 

@@ -811,8 +811,7 @@ module tb;
   endtask
 
   // Scrub findings by column slot and bitmap line, and the column 0 bitmap
-  // lines written with a flip. While the wrapper's walk after reset keeps one
-  // flipped line, further writes go without the forced flip.
+  // lines written while a flip was forced
   localparam int BITMAP_LINES = 64;
   int scrub_found[int];
   int scrub_other = 0;
@@ -833,8 +832,7 @@ module tb;
         end
       end
       if (record_flips && u_dut.g_column[0].u_column.g_bitmap.u_bitmap.req &&
-          u_dut.g_column[0].u_column.g_bitmap.u_bitmap.write &&
-          u_dut.g_column[0].u_column.g_bitmap.u_bitmap.write_inject) begin
+          u_dut.g_column[0].u_column.g_bitmap.u_bitmap.write) begin
         flipped[int'(u_dut.g_column[0].u_column.g_bitmap.u_bitmap.address)] = 1'b1;
       end
     end

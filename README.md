@@ -43,7 +43,7 @@ Built and tested in this release:
 - A hash table of 16 SECDED banks holding 64K entries in two-choice 8-way buckets, an overflow region for duplicates, 4 probe lanes, and a retirement buffer that keeps matches in probe order and duplicates in build order.
 - A write engine with write combining, 4 KB splitting, per-job B-response tracking, buffer bounds checks and overflow errors.
 - Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce.
-- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper makes each of its words a valid codeword in one walk after reset, then reads idle words and writes a corrected word back when no write reached it in between. A parity error in a write engine or front end queue fails the job or ring that owns the entry, because each entry keeps a second copy of its tag.
+- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper skips the words not written since reset, reads idle words and writes a corrected word back when no write reached it in between. A parity error in a write engine or front end queue fails the job or ring that owns the entry, because each entry keeps a second copy of its tag.
 
 The sort unit is part of `rh_qae`: a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer shared by the 16 leaves as 256 chunks of 2 KB with ranked leaf reads, merge passes through memory and a merge-join stage, for SORT and for SMJ (inner, semi and anti join). It is also linted and elaborated as its own build (`rtl/rh_sort_unit.f`).
 
@@ -142,7 +142,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 | `rh_recovery_controller` | 60,704 | 67,809 | 10,516 | 0 | +178.1 | +78.2 | `make synth` |
 | `rh_sort_unit` without its merge nodes, and `rh_qae` | | | | | not reached by the run | | `make synth` |
 
-The rows of the write engine, the RAS unit, the partitioner's null stage and the merge node were measured before the scrubbers in the RAM wrappers were merged, so they do not include them, and `make synth` had not reached them again. Every other row includes the scrubbers as they were before their written-word flags gave way to a walk after reset, so those rows count the flags: each scrubber now keeps its walk in its address width plus five flip-flops, 936 across the design, where the flags took 18,824. The partitioner's combine stage and own netlist were synthesized again by `make synth`, but their buffering and timing had not run at the release. Every synthesis, buffering and timing step above peaked under 2 GB of memory. The page decoder's synthesis took 21 minutes and its buffering and timing 27 minutes on the shared machine.
+The rows of the write engine, the RAS unit, the partitioner's null stage and the merge node were measured before the scrubbers in the RAM wrappers were merged, so they do not include them, and `make synth` had not reached them again. Every other row includes the scrubbers, whose written-word flags take 18,824 flip-flops across the design. The partitioner's combine stage and own netlist were synthesized again by `make synth`, but their buffering and timing had not run at the release. Every synthesis, buffering and timing step above peaked under 2 GB of memory. The page decoder's synthesis took 21 minutes and its buffering and timing 27 minutes on the shared machine.
 
 The hash table outside its banks was cut as follows. The bank queues wrote every entry from a four-way lane mux, and now steer lanes to four columns, so each entry loads from one column, and they take each lane's parity from the table instead of each computing it. The retirement buffer's eight subarrays were flip-flop arrays of 3,072 bits, under the threshold at which the RAM wrapper uses macros, and are now declared 32 deep so that each maps to five 32x46 register files. The take decision into the bank queues failed by 210.0 ps in the whole-design run, because the input FIFO's read index fanned out over the whole beat before the bank needs were counted. Each beat's bank needs are now counted as it is pushed and kept beside the FIFO, both entries are checked at once, and the retirement room is kept a cycle ahead for two beats, so the take decision now meets timing.
 
