@@ -411,7 +411,7 @@ Coverage
 
 Every bench is built once with Verilator's ``--coverage-line`` and ``--coverage-user``, and the same build runs the tests. Each run writes ``build/sim/<bench>/coverage/<bench>.<run>.dat``, and ``make coverage`` (``dv/scripts/coverage_report.py``) merges them by source point over every instance and every bench. Line coverage gives the branch points: each arm of an ``if`` (also an ``if`` with no ``else``, whose not-taken arm Verilator counts on its own), each ``case`` item and each arm of a ``?:``. A line counts as covered when a block holding it ran. ``verilator_coverage --write-info`` writes the same points as lcov ``BRDA`` branch records, but it writes covergroup bins as branches too, so the report reads the ``.dat`` files itself. The checkers (``rh_*_checker.sv``) and the macro models (``rtl/macros/``) are left out. Exclusions are in ``dv/coverage_exclusions.txt``, each with its reason; the report fails on one without a reason or with no coverage point under it, on a missing or unreadable coverage file, and on a bench with no data. It lists every covergroup bin and cover property of the top-level bench. A target missed fails the report unless ``dv/known_failures.txt`` lists it as ``coverage.lines``, ``coverage.branches`` or ``coverage.bins``.
 
-Over every run of ``make test`` on this release (365 coverage files; a run that ends on an assertion writes none, which only listed failing runs may do):
+Over every run of ``make test`` in the final CI rehearsal of this release (408 coverage files; a run that ends on an assertion writes none, which only listed failing runs may do, and ``sort_unit.smj_reread`` is such a run). The 112 covergroup bins of the top-level bench are all hit, and 5 of the 6 cover properties of the checkers (``c_issue_stalled`` is not, listed as ``coverage.bins``).
 
 .. list-table::
    :header-rows: 1
@@ -420,23 +420,23 @@ Over every run of ``make test`` on this release (365 coverage files; a run that 
      - Lines
      - Branches
    * - common
-     - 227 of 227 (100.0%)
-     - 117 of 117 (100.0%)
+     - 238 of 238 (100.0%)
+     - 126 of 127 (99.2%)
    * - decoder
-     - 895 of 926 (96.7%)
-     - 412 of 419 (98.3%)
+     - 921 of 952 (96.7%)
+     - 422 of 428 (98.6%)
    * - filter
      - 340 of 349 (97.4%)
      - 113 of 121 (93.4%)
    * - frontend
-     - 892 of 904 (98.7%)
-     - 403 of 412 (97.8%)
+     - 912 of 924 (98.7%)
+     - 415 of 422 (98.3%)
    * - hash
      - 130 of 130 (100.0%)
      - 45 of 45 (100.0%)
    * - partition
-     - 968 of 974 (99.4%)
-     - 310 of 316 (98.1%)
+     - 1,040 of 1,046 (99.4%)
+     - 325 of 331 (98.2%)
    * - ras
      - 145 of 145 (100.0%)
      - 51 of 51 (100.0%)
@@ -450,20 +450,20 @@ Over every run of ``make test`` on this release (365 coverage files; a run that 
      - 355 of 358 (99.2%)
      - 154 of 159 (96.9%)
    * - sort
-     - 2,130 of 2,145 (99.3%)
-     - 1,068 of 1,090 (98.0%)
+     - 2,392 of 2,406 (99.4%)
+     - 1,178 of 1,198 (98.3%)
    * - table
-     - 871 of 884 (98.5%)
-     - 280 of 284 (98.6%)
+     - 917 of 930 (98.6%)
+     - 293 of 297 (98.7%)
    * - top
-     - 88 of 88 (100.0%)
+     - 95 of 95 (100.0%)
      - 18 of 18 (100.0%)
    * - write
-     - 586 of 595 (98.5%)
-     - 221 of 224 (98.7%)
+     - 687 of 693 (99.1%)
+     - 267 of 269 (99.3%)
    * - all RTL
-     - 8,673 of 8,833 (98.2%)
-     - 3,628 of 3,736 (97.1%)
+     - 9,218 of 9,374 (98.3%)
+     - 3,843 of 3,946 (97.4%)
 
 Both targets of 90% are met over the whole RTL. One range is excluded: ``memory_unit()`` of ``rh_ram_scrub.sv``, which is only called on the wrapper's ``MEMORY`` parameter, so it is evaluated at elaboration and none of its case items runs in simulation. The top-level bench has no covergroup in this release. Of its 6 cover properties (in the recovery checkers) 5 are hit; ``c_issue_stalled``, the controller in ISSUE while the sequencer is not ready, never is, and it is listed as ``coverage.bins``.
 
@@ -602,24 +602,20 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
-* The last merge pass at the top level meets 3.6 (3.77 on random, 3.64 on presorted and on equal keys, ``sort_rate_*``). The merge passes in the sort unit's bench, with the run buffer shared as 256 chunks and the leaf reads ranked as the specification describes, measured 3.73 records per cycle on random keys, 3.71 on equal keys, 3.74 on 16 distinct keys, and 3.83 and 3.70 over three passes of random and presorted keys, but 3.56 on presorted keys (``sort_unit.rate_presorted``) and 3.49 on reverse-sorted keys (``sort_unit.rate_reverse``), against 3.6 at 200 cycles of latency. In the last pass the leaf that follows the one being drained fetches its whole run while the drained leaf still has reads in flight, so the two share the read port and the tree ends about 1,900 cycles after the last read returns. On reverse-sorted keys the lowest-numbered leaf, which a grant falls back to while the rank moves on, is the one drained last. At 900 cycles of latency the passes measured 2.02 on random and 2.05 on presorted keys (``sort_unit.rate_random_900``, ``rate_presorted_900``). The 32 leaf commands allowed in flight, a third of them single flag lines and one per run of 4 lines, hold far fewer than the 900 lines that the latency needs at a line per cycle.
+* Merge rates under 3.6 records per cycle, measured in the CI rehearsal of this release: at the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.40 (random), 3.49 (presorted), 3.08 (reverse-sorted), 3.13 (equal) and 3.38 (16 distinct keys), a three-pass SORT 3.59 on random keys (3.61 to 3.73 on the other orders), and 2.13 and 2.22 at 900 cycles of latency (``sort_merge_*``). ``sort_rate_presorted`` and ``sort_rate_equal`` measured 3.64 on the sort unit's own branch and 3.52 once this release's branches were merged; a run of the merged design without the scrubbers' walk after reset measured the same 3.52, and the cause was not found. In the sort unit's bench, presorted and reverse-sorted keys reach 3.56 and 3.49 and the 900-cycle runs about 2.0 (``sort_unit.rate_*``), because the next leaf fetches its whole run while the drained leaf still has reads in flight, and 32 leaf commands in flight hold far fewer lines than 900 cycles need.
 * The inner SMJ re-read run (``sort_unit.smj_reread``, a 2,600-row build group with 3,400 build rows after it) stops on the merge-join checker (``a_b_held``, a side B beat changed before it was taken) near cycle 9,400, during the group's first re-reads. The cause was not found. The re-read rule of the specification (stop reading ahead at the group's end address, and request the group's head again when its tail is requested) is not built, so each re-read also reads ahead past the group.
-* With a null array and OUTPUT_NULLS, the last merge pass of a two-pass SORT of 16,384 records measured 3.57 (random), 2.87 (presorted), 2.92 (reverse-sorted) and 2.83 (equal keys) records per cycle at 200-cycle latency, and 2.19 (random) and 1.66 (presorted) at 900-cycle latency, against 3.6 (``sort_merge_two_random``, ``sort_merge_two_presorted``, ``sort_merge_two_reverse``, ``sort_merge_two_equal``, ``sort_merge_far_random``, ``sort_merge_far_presorted``). The 16-value keys reach 3.60, and the last pass of a three-pass SORT of 69,632 records, which merges two runs, holds 3.63 to 3.67 on every key order.
 * An inner SMJ re-reads a build group larger than the on-chip buffer from the start of the group's 4 KB block to the end of side B, 47 lines before the group and 179 after it in ``smj_group_reread``, where at most one 2 KB burst outside the group is allowed.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
-* The top-level scatter pass measured 3.69 and 3.60 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
-* FILTER measured 7.13 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8. At half selection the 16-byte records alone fill the 64-byte write stream on average, and at the top the bitmap adds a byte per cycle, so that run needs 65 bytes per cycle of the 64-byte write channel. At a quarter selected the filter takes 64.00 bytes per cycle in at the top (``filter_rate_quarter``) and 8.00 rows per cycle in its bench (``filter_unit.rate_quarter``, ``rate_two_keys``). The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
+* The top-level scatter pass measured 3.63 and 3.61 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
+* FILTER measured 7.12 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.65 bytes per cycle in (``filter_rate_quarter``, listed) where the write engine's own branch measured 64.00; the figure fell when this release's branches were merged and the cause was not found. The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
 * Timing at 600 MHz is not shown for the whole design. After buffering before placement, the hash table outside its banks fails by 1,640.1 ps in the RAS event counters of ``rh_ras_collect``, which count 22 sources in one cycle, and by 118.0 ps from the retirement buffer's ready into the banks (``make synth SYNTH_TOP=rh_hash_table``). Its take decision into the bank queues, which failed by 210.0 ps in the whole-design run, now meets timing. The page decoder fails by 413.7 ps (-592.6 ps and then -540.4 ps before this release's two attempts), on a path from the value queue counts through the zipper's end and mismatch checks and the column flush to the line buffer RAM's write data (``make synth SYNTH_TOP=rh_page_decoder``). The partitioner's scatter stage now meets timing (+5.1 ps, +88.2 ps between flops, after -553.0 ps and -177.5 ps before, ``make synth SYNTH_TOP=rh_partition_scatter``). The read engine fails by 129.2 ps in its drain buffer's RAM wrapper, from the read data through the scrubber's SECDED correction to its write-back register (``make synth``). The partitioner's combine and null stages and its own netlist, the sort unit, the write engine and ``rh_qae`` were not timed in this release. The registers (+737.3 ps), interrupt controller (+333.6 ps), front end (+0.2 ps), sequencer (+189.8 ps), recovery controller (+178.1 ps), hash unit (+31.8 ps), table bank (+37.6 ps), bank queue (+334.2 ps) and filter unit (+312.4 ps) meet it with the scrubbers in (``make synth``).
 * The page decoder is 317,092 cells before buffering (431,567 before the cuts), with 38,219 flip-flops (50,650) and 74 macros (63), with the scrubbers and the value queue's input register in (``make synth SYNTH_TOP=rh_page_decoder``). The line FIFOs are now one SECDED register-file RAM shared by the four columns with three prefetch lines per column, the bitmap buffers decode only the word the unpacker uses and hold no copy in the unpacker, and the window shift and the lane split are built largest step first. The unpackers' shifters remain the largest part of the logic. Sharing them between columns would lower the rate of narrow multi-column jobs, and a register between the normalize and the value queue would need a deeper queue to keep 8 rows per cycle.
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
 * A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with address 0 whatever FIFO it was found in, because the hash table combines the parity flags of its FIFOs before the log, where the memory identifier table gives the FIFO number. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* A single flip armed on MEMORY 5 while a ring 1 SORT's writes are held in the engine is still armed (INJECT reads 0x51) after the status write of a ring 0 job that fails with DESC_ERROR (``parity_write_status``). That job completes with DESC_ERROR and DETAIL 10 where the Poison table gives ECC_ERROR, DETAIL 8 and zeros, and nothing is logged or counted. The SORT completes as the model predicts, but because no flip was taken this does not yet show that only the owning job fails. Which MEMORY 5 write takes an armed flip is being changed in the design, so the run is expected to change.
-* In ``parity_front_end`` the flip armed on MEMORY 9 is taken by ring 0's first descriptor read, logged with KIND 3 and log address 0 and counted, and the ring stops, as the Poison section gives for a damaged stream 0 read queue entry. The run still expects no ring to stop and waits for a status that is never written.
-* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) needs about 8,500 CPU-seconds, 142 core-minutes, against the budget of 200: about 75 minutes on 2 cores and 20 on 8. The clean-clone measurement with 4 job slots, on this 8-core machine under a load of 15 to 25 from other sessions, took 8,576 CPU-s (``/usr/bin/time``: 8,341 s user, 235 s system) and 4,576 s of wall clock; two hash table runs that hung on a testbench change since undone took 778 CPU-s of it, the page decoder, write engine and interrupt benches and their mutant rows were measured again on their own after their fixes, and the formal checks, whose script joins from another branch, are counted at 600 CPU-s. Per step: test builds 1,631 CPU-s, test runs 4,615, mutants 1,284, lint 86, elab 259 and the coverage report 9. The previous release took 2,549 s on 8 cores for lint, elab, test and mutants, 9,992 CPU-s of it in the benches' builds and runs.
-
-  What made the builds smaller, measured on the hash table bench first (CPU-s of the C++ compile, one bench, under load): 435 as before (every function at -O1, 107 MB of C++); 268 with DFG off (``-fno-dfg``: its temporaries are numbered per instance, so Verilator could not share one function among the 16 banks); 173 with the testbench tasks out of line (``no_inline_task``: the test coroutine had 102,000 lines; the filter unit, front end, hash unit, page decoder, RAS, read engine, register and merge-join benches got the same, while the write engine and interrupt benches keep their tasks inline because their runs failed with them out of line, as do the hash table's tests that end with ``disable fork`` and the page decoder's test that forces a port from a task argument, where Verilator referenced the task's local out of its scope); 148 with the banks kept as a class of their own whose ports are public (``dv/scripts/sim.vlt``), so that no instance's port connections are folded into the shared code (34 MB of C++); 129 with the start-up (settle) code at -O0 and the run-time code at -O1 (``OPT_SLOW``/``OPT_FAST``); and 151 to 163 once line and user coverage are built in. Clang 14 took 171 on the same coverage build, so GCC stays. Public ports also made the runs faster (4.5 s against 5.5 s for the rate run). The top-level bench took 747 CPU-s to compile fully inlined with coverage and 451 with the table bank, merge node, banked RAM and leaf drain kept as shared classes (145 MB of C++ against 194 MB), 423 in CI. Coverage roughly doubles the hash table bench's run time (the banks' combinational code is evaluated in more regions), and the top-level runs took 4,187 CPU-s with it against 3,992 without it before; no run was shortened, since the total fits. Leaving the testbench and the checkers out of the coverage did not change either figure.
+* In ``parity_write_status`` the flip armed on MEMORY 5 is taken by the status entry of ring 1's held SORT, which fails alone with ECC_ERROR and DETAIL 8 as the Poison table gives, while the run expects the status entry of ring 0's DESC_ERROR job to be the next status queue write. Whether that order follows from the specification was not settled, so the run stays listed.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) took 11,381 CPU-seconds (11,070 user and 311 system, by ``/usr/bin/time``), 190 core-minutes against the budget of 200, and 1,559 s of wall clock for its make targets (26 minutes in all) on this 8-core machine, in the final rehearsal on a clean clone with an empty HOME. On two cores that is about 95 minutes, inside CI's 120 but with little margin. The test runs take 6,280 CPU-s of it, the mutants 2,123, the bench builds 2,159, formal 416, elaboration 280 and lint 89.
 * Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * The synthesized netlist has not passed a top-level test. That test needs the netlist of the whole ``rh_qae``, and ``make synth`` has not yet reached its link step. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.

@@ -92,9 +92,9 @@ Every figure below was measured in this release by the make target named beside 
 | Probes per cycle, uniform random 64-bit keys, table half full, row identifier column | at least 3.2 | 3.52 | `make test` (top.probe_rate) |
 | Probes per cycle in the hash table alone, half full | | 3.95 | `make test` (hash_table.rate_half_fill) |
 | Inserts per cycle in the hash table alone, empty to half full | | 3.99 | `make test` (hash_table.rate_half_fill) |
-| Cycles from a faulted job's last read response to its status write | at most 2,000 | 13 | `make test` (top.slverr_last_beat_8) |
-| Same, with SORT, SMJ, PARTITION, FILTER and join jobs on the other seven rings, which complete with every row | at most 2,000 | 1,750 (worst of three faulted jobs) | `make test` (top.mix_fault_isolation) |
-| Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 14 | `make test` (top.slverr_last_beat) |
+| Cycles from a faulted job's last read response to its status write | at most 2,000 | 14 | `make test` (top.slverr_last_beat_8) |
+| Same, with SORT, SMJ, PARTITION, FILTER and join jobs on the other seven rings, which complete with every row | at most 2,000 | 1,758 (worst of three faulted jobs) | `make test` (top.mix_fault_isolation) |
+| Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 15 | `make test` (top.slverr_last_beat) |
 | Table fill at the first overflow, uniform random keys | well past half | 0.779 | `make test` (top.half_fill_1) |
 | Table fill at the first overflow, three seeds | well past half | 0.783, 0.800, 0.800 | `make test` (hash_table.fill_seed1 to fill_seed3) |
 | Table clear, buckets and overflow chunks | at most 1,024 cycles | 525 cycles | `make test` (hash_table.clear) |
@@ -106,16 +106,24 @@ Every figure below was measured in this release by the make target named beside 
 | Same, presorted and reverse-sorted keys | at least 3.6 | 3.56, 3.49 | `make test` (sort_unit.rate_presorted, rate_reverse) |
 | Same, three passes, random and presorted keys | at least 3.6 | 3.83, 3.70 | `make test` (sort_unit.rate_three_pass_random, rate_three_pass_presorted) |
 | Same, two passes at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.02, 2.05 | `make test` (sort_unit.rate_random_900, rate_presorted_900) |
-| Last merge pass records per cycle at the top level, random, presorted and equal keys | at least 3.6 | 3.77, 3.64, 3.64 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
-| Cycles of a semi and an anti SMJ of equal keys | | 30,176 and 30,538, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
+| Last merge pass records per cycle at the top level, random, presorted and equal keys | at least 3.6 | 3.84, 3.52, 3.52 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
+| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.40, 3.49, 3.08, 3.13, 3.38 | `make test` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
+| Same, three-pass SORT of 69,632 records, the same key orders | at least 3.6 | 3.59, 3.73, 3.61, 3.67, 3.69 | `make test` (top.sort_merge_three_random, _presorted, _reverse, _equal, _few) |
+| Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.13, 2.22 | `make test` (top.sort_merge_far_random, sort_merge_far_presorted) |
+| SMJ join pass of two presorted sides of 16,384 rows, records and pairs per cycle | | 1.93, 0.72 | `make test` (top.smj_rate_presorted) |
+| Cycles of a semi and an anti SMJ of equal keys | | 30,766 and 30,556, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
-| Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.69, 3.60 | `make test` (top.partition_rate_16, partition_rate_256) |
-| Filter rows per cycle in, one 64-bit key column, about half selected (the 16-byte records and the bitmap need 65 bytes per cycle of the 64-byte write channel at 8 rows per cycle) | 8 | 7.13 | `make test` (top.filter_rate) |
-| Filter input bytes per cycle, a quarter selected, so that the output fits the write channel | 64 | 64.00 | `make test` (top.filter_rate_quarter) |
+| Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.63, 3.61 | `make test` (top.partition_rate_16, partition_rate_256) |
+| Filter rows per cycle in, one 64-bit key column, about half selected (the 16-byte records and the bitmap need 65 bytes per cycle of the 64-byte write channel at 8 rows per cycle) | 8 | 7.12 | `make test` (top.filter_rate) |
+| Filter input bytes per cycle, a quarter selected, so that the output fits the write channel | 64 | 63.65 | `make test` (top.filter_rate_quarter) |
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
 | Same, a quarter selected, one and two key columns | 8 | 8.00, 8.00 | `make test` (filter_unit.rate_quarter, rate_two_keys) |
-| Formal proofs passing and planted faults found (Verification plan, Formal proofs) | every one | 9 of 9 proofs and 9 of 9 faults, 338 CPU seconds | `make formal` |
+| Formal proofs passing and planted faults found (Verification plan, Formal proofs) | every one | 9 of 9 proofs and 9 of 9 faults, 416 CPU seconds | `make formal` |
+| RTL lines and branches covered over every run of `make test` | 90% each | 98.3% (9,218 of 9,374) and 97.4% (3,843 of 3,946) | `make coverage` |
+| Covergroup bins of the top-level bench hit, and cover properties of the checkers | every one | 112 of 112 bins, 5 of 6 cover properties | `make coverage` |
+| Mutant rows in CI killed (deliberate test bugs) | every row, at most two waived | 31 of 31 killed, 1 waived | `make mutants` |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU under 200 core-minutes | 1,559 s of make targets (26 minutes in all), 11,381 CPU-s (190 core-minutes) | `.ci/run` (all targets) |
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized once on its own, and the units below it stay cells, so the hierarchy is kept at unit boundaries. The table's bank queues, the partitioner's scatter, combine and null stages and the sort unit's merge node are units of their own, which keeps every abc run to a few hundred thousand cells. Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is repaired and timed with the timing models of its buffered units, so its figures include the paths between them. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit without the units below it. `make synth` with no top runs every unit bottom up, finishing each unit before the next one is synthesized, and then times `rh_qae` in the same way. That run was started for this release but had not finished the partitioner's combine and null stages, and had not reached the partitioner's own netlist, the sort unit, the write engine, the RAS unit or `rh_qae`, at the release, so the whole design is not timed. The rows with `make synth` as their target come from that run, and the units changed after it started were run again on their own.
 
@@ -178,15 +186,16 @@ The page decoder is the largest unit. Its lines wait in one SECDED register-file
 
 ## Known issues
 
-The full list, with reasons, is in `doc/verification.rst` (Known issues). In short:
+The full list, with reasons, is in `doc/verification.rst` (Known issues), and each failing run is in `dv/known_failures.txt`. In short:
 
-- `top.mix_random_3` failed because the write engine learned of a soft reset three cycles after the CONTROL write was answered and issued one more burst of the aborted job meanwhile. The engine now stops its data writes in the cycle of the answer, and the run passes. The other reset hangs of the previous release (a ring reset in mid-PARTITION, a soft reset under traffic, the other mixed runs) came from the write engine losing a count when a B response and a dropped line of one job met in one cycle, and those runs now pass.
-- Missed rates: the merge passes in the sort unit's bench reach 3.56 records per cycle on presorted and 3.49 on reverse-sorted keys at 200 cycles of latency, and about 2.0 at 900 cycles, against 3.6 (the last merge pass at the top level reaches 3.64 on presorted and equal keys and 3.77 on random keys). The inner SMJ build group re-read run fails on a merge-join handshake assertion, and the re-read stop at a group's end is not built. The top-level scatter pass reaches 3.69 and 3.60 records per cycle, against 4. FILTER reaches 7.13 rows per cycle at the top level and 7.90 in its own bench at half selection on one key column, against 8, because the records alone then fill the 64-byte write stream on average and at the top the bitmap adds a byte per cycle. At a quarter selected the filter takes 64 bytes per cycle in.
-- 600 MHz is not shown for the whole design. After buffering, the hash table outside its banks fails by 1,640.1 ps in its RAS event counters and by 118.0 ps from its retirement buffer into the banks, the page decoder by 413.7 ps, and the read engine by 129.2 ps in its drain buffer's scrubber. `make synth` had not finished the partitioner's combine and null stages or reached its own netlist, the sort unit, the write engine, the RAS unit or `rh_qae` at the release, and no layout was run.
-- The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle.
-- A table FIFO parity error is logged and reported in ERROR_ADDRESS as FIFO 0, whatever FIFO it was found in.
-- The recovery controller reads every input twice (a counting pass). Of its two mutants, M50 survives: no top-level run recovers a PROBE whose key 0 is a narrow signed page column (listed in `dv/known_failures.txt` as `mutant.M50`). Its cover property `c_issue_stalled` (an internal job held back by a busy sequencer) is never hit (`coverage.bins`).
-- CI (`bash .ci/run`: lint, elab, test, mutants, coverage and formal) needs about 8,500 CPU-seconds, 142 core-minutes, against the budget of 200, so about 75 minutes of wall clock on 2 cores and about 20 on 8. Measured on a clean clone with an empty HOME and 4 job slots, on this 8-core machine while other sessions kept its load at 15 to 25, it took 8,576 CPU-s (8,341 s user and 235 s system, by `/usr/bin/time`) and 4,576 s of wall clock. From that we take off 778 CPU-s of two hash table runs that hung on a testbench change since undone, put in the benches and mutant rows measured again on their own after the fixes (page decoder, write engine, interrupts), and add 600 CPU-s for the formal checks, whose script joins from another branch. Per step: test builds 1,631 CPU-s (top-level bench 69 to verilate and 423 to compile, hash table bench 24 and 202), test runs 4,615 (top-level 4,187), mutants 1,284 for 31 rows with their control runs (one build per bench), lint 86, elab 259, coverage report 9. The previous release took 2,549 s on 8 cores, its benches' builds and runs alone 9,992 CPU-s, with 28 mutant rebuilds on top. Each step's seconds are in `build/sim/times.txt`, and `.ci/run` sums them at the end.
-- Coverage over every run of `make test`: 98.2% of RTL lines (8,673 of 8,833) and 97.1% of branches (3,628 of 3,736), against 90% each; the recovery controller has the lowest unit figure (91.8% of lines, 87.3% of branches). The top-level bench has no covergroup yet, and 5 of its 6 cover properties are hit (`make coverage`).
-- Layout was run on `rh_ras` and `rh_irq_ctrl` only. `rh_registers`, every unit with macros and every larger unit are not laid out, so `make pnr` is not shown for the block. The macro setup was tried to the floorplan only, where `rh_job_sequencer` placed its 19 register files and their power grid. Slack after routing is estimated from the global routes, because the platform has no extraction rules.
-- The synthesized netlist has not passed a top-level test, because that needs the netlist of the whole `rh_qae`, which `make synth` has not produced yet. The gate-level reset check was run on four units, with their inputs held at 0.
+- Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches 3.08 to 3.49 records per cycle by key order, a three-pass SORT 3.59 on random keys, and 2.13 and 2.22 at 900 cycles of latency, against 3.6. `top.sort_rate_presorted` and `sort_rate_equal` measured 3.64 on the sort unit's own branch and 3.52 once this release's branches were merged, and the cause was not found. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles.
+- The SMJ build group re-read stops at the end of side B rather than at the group's end (`top.smj_group_reread`), and `sort_unit.smj_reread` stops on the merge-join handshake assertion `a_b_held` (a side B beat changed before it was taken), cause not found.
+- Other missed rates: partition scatter at the top 3.63 and 3.61 records per cycle against 4; FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where the write engine's own branch measured 64.00 and the cause of the drop at the merge was not found; the filter unit alone 7.90 at half selection.
+- 600 MHz is not shown for the whole design. After buffering, the hash table outside its banks fails by 1,640.1 ps in its RAS event counters and by 118.0 ps from its retirement buffer into the banks, the page decoder by 413.7 ps after two attempts, and the read engine by 129.2 ps in its reassembly buffer's scrubber. `make synth` did not reach the partitioner's null stage and own netlist, the sort unit, the write engine, the RAS unit or `rh_qae`, and the front end and write engine were not synthesized again after this release's containment changes.
+- `top.parity_write_status` fails: the armed MEMORY 5 flip is taken by the other ring's status entry, which fails alone as specified, and the run's expected order of the two entries is not settled.
+- A table FIFO parity error is logged and reported as FIFO 0 whatever FIFO it was found in. MEMORY 5 injection reaches the write engine's status queue only. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle.
+- The scrubbers keep a written-word flag per word (18,824 flip-flops across the design). A walk after reset in their place was built and left out, because an armed flip had to wait for the walk and a job's word with an uncorrectable upset before the walk reached it would have been rewritten without a report.
+- The recovery controller reads every input twice (a counting pass), and its cover property `c_issue_stalled` (an internal job held back by a busy sequencer) is never hit (`coverage.bins`).
+- Formal: the partitioner's write-combining slots have no proof (an attempt bounded at depth 4 missed its planted fault and was left out), and the read engine, merge node and front-end proofs are bounded at small depths.
+- CI takes 190 core-minutes of CPU, against 200, so it needs about 95 minutes of wall clock on a two-core machine.
+- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block, and the synthesized netlist has not passed a top-level test, because `make synth` has not produced the netlist of the whole `rh_qae`. The gate-level reset check was run on four units, with their inputs held at 0.
