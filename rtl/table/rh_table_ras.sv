@@ -13,8 +13,8 @@ module rh_table_ras
     output ras_report_t                      ht_ras_report
 );
 
-  // Every source reaches the counters in the cycle after its event, so a
-  // burst of scrub findings from all banks is never thinned out.
+  // Every source has its own input, so a burst of scrub findings from all
+  // banks is counted in full.
   ras_event_t [SOURCES+SCRUB_SOURCES-1:0] events;
 
   // The log does not tell scrubber findings from a job's

@@ -1,4 +1,5 @@
 rtl/common/rh_pkg.sv
+rtl/ras/rh_ras_collect.sv
 rtl/ras/rh_ras.sv
 rtl/ras/rh_ras_checker.sv
 dv/unit/ras/tb.sv

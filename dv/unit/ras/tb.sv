@@ -55,6 +55,30 @@ module tb;
   end
 
   // ==========================================================================
+  // COLLECTOR
+  // ==========================================================================
+  // A unit's collector as the hash table sizes it, fed at the same density as
+  // the RAS unit and checked cycle by cycle against the events it was given.
+  localparam int unsigned COLLECT_SOURCES = 26;
+  localparam int unsigned COLLECT_DELAY = 3;  // edges from an event to its report
+
+  ras_event_t  [COLLECT_SOURCES-1:0] collect_events;
+  ras_report_t                       collect_report;
+  ras_report_t                       collect_expected[$];
+  longint unsigned                   collect_sent;
+  longint unsigned                   collect_counted;
+  int                                collect_full_cycles;
+
+  rh_ras_collect #(
+      .SOURCES(COLLECT_SOURCES)
+  ) u_collect (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .events(collect_events),
+      .report(collect_report)
+  );
+
+  // ==========================================================================
   // REFERENCE MODEL
   // ==========================================================================
   ras_status_t                model;
@@ -91,6 +115,40 @@ module tb;
     model_scrub_countdown = '0;
     foreach (history[stage]) history[stage] = '0;
     foreach (report_history[stage]) report_history[stage] = '0;
+    // Events still in the collector are dropped by the reset
+    foreach (collect_expected[entry]) begin
+      collect_sent -= collect_expected[entry].corrected + collect_expected[entry].uncorrected;
+    end
+    collect_expected.delete();
+  endtask
+
+  // Every event of a cycle is counted, and the lowest-numbered one is named
+  function automatic ras_report_t collect_model(ras_event_t [COLLECT_SOURCES-1:0] given);
+    ras_report_t value;
+    value = '0;
+    for (int source = COLLECT_SOURCES - 1; source >= 0; source--) begin
+      if (given[source].valid && given[source].kind != RAS_NONE) begin
+        value.first = given[source];
+        if (given[source].kind == RAS_CORRECTABLE) value.corrected++;
+        else value.uncorrected++;
+      end
+    end
+    return value;
+  endfunction
+
+  task automatic collect_edge();
+    /*verilator no_inline_task*/
+    ras_report_t expected;
+    collect_expected.push_back(collect_model(collect_events));
+    collect_sent += collect_expected[$].corrected + collect_expected[$].uncorrected;
+    if (collect_expected.size() > COLLECT_DELAY) begin
+      expected = collect_expected.pop_front();
+      if (collect_report !== expected) begin
+        fail($sformatf("collector report %p, expected %p", collect_report, expected));
+      end
+      collect_counted += collect_report.corrected + collect_report.uncorrected;
+      if (expected.corrected + expected.uncorrected == COLLECT_SOURCES) collect_full_cycles++;
+    end
   endtask
 
   // Advance the model by one edge using the inputs of the cycle before it
@@ -256,6 +314,7 @@ module tb;
     /*verilator no_inline_task*/
     events <= '0;
     reports <= '0;
+    collect_events <= '0;
     clear_log <= 1'b0;
     clear_counters <= 1'b0;
     clear_irq <= '0;
@@ -275,12 +334,20 @@ module tb;
     end
     compare();
     model_edge();
+    collect_edge();
     if (!random_traffic) begin
       drive_idle();
       return;
     end
     for (int source = 0; source < SOURCES; source++) events[source] <= random_event();
     for (int report = 0; report < REPORTS; report++) reports[report] <= random_report();
+    for (int source = 0; source < COLLECT_SOURCES; source++) begin
+      ras_event_t value;
+      value = random_event();
+      // In the saturation burst every source reports an error in every cycle
+      if (event_percent == 100 && value.kind == RAS_NONE) value.kind = RAS_PARITY;
+      collect_events[source] <= value;
+    end
     clear_log <= $urandom_range(99, 0) < 4;
     clear_counters <= allow_counter_clear && ($urandom_range(999, 0) < 5);
     clear_irq <= 2'($urandom_range(99, 0) < 5 ? $urandom_range(3, 1) : 0);
@@ -302,6 +369,9 @@ module tb;
     int cycles;
     int reset_at;
     errors = 0;
+    collect_sent = 0;
+    collect_counted = 0;
+    collect_full_cycles = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20_000;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
@@ -355,6 +425,12 @@ module tb;
     if (handoffs == 0) fail("no injection was handed off");
     if (irq_raised == 0) fail("irq_ras never rose");
     if (scrub_ticks == 0) fail("no scrub tick was seen");
+    if (collect_full_cycles < 30) fail("the collector never had every source report for 30 cycles");
+    if (collect_counted != collect_sent) begin
+      fail($sformatf("collector counted %0d of %0d events", collect_counted, collect_sent));
+    end
+    $display("ras: collector counted %0d events, %0d cycles with all %0d sources", collect_counted,
+             collect_full_cycles, COLLECT_SOURCES);
     $display("ras: %0d overruns, %0d saturating updates, %0d logs among several errors,", overruns,
              saturations, multi_logs, " %0d injection hand-offs, %0d irq cycles, %0d scrub ticks", handoffs,
              irq_raised, scrub_ticks);
