@@ -45,6 +45,7 @@ module rh_hash_table
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned STEP_W = $clog2(BANKS + 1);
   localparam int unsigned SOURCES = BANKS + 2;
+  localparam int unsigned FIFOS = 2 * BANKS + 3;  // input, bank and result queues, skid, output
   localparam int unsigned SETTLE_CYCLES = 3;  // counters take two cycles after their last step
   localparam int unsigned CHUNK_ADDR_W = $clog2(OVERFLOW_CHUNKS);
   localparam int unsigned CLEAR_W = (BUCKET_ADDR_W > CHUNK_ADDR_W) ? BUCKET_ADDR_W : CHUNK_ADDR_W;
@@ -555,8 +556,9 @@ module rh_hash_table
   // Only the memory and address of the failing event are reported.
   table_event_t               fail_event;
   // verilator lint_on UNUSEDSIGNAL
-  logic         [2*BANKS+2:0] parity_flags_q;
+  logic         [  FIFOS-1:0] parity_flags_q;  // one flag per FIFO number
   logic                       parity_error;
+  logic         [CHUNK_W-1:0] parity_fifo;
   logic                       corrected_now;
 
   // The parity flags follow the pops, which sit at the end of the retire and
@@ -569,12 +571,22 @@ module rh_hash_table
       parity_flags_q <= '0;
     end else begin
       parity_flags_q <= {
-        in_parity_error,
-        queue_parity_error,
-        bank_parity_error,
+        emit_parity_error,
         retire_parity_error,
-        emit_parity_error
+        bank_parity_error,
+        queue_parity_error,
+        in_parity_error
       };
+    end
+  end
+
+  // Lowest FIFO number with a parity error
+  always_comb begin
+    parity_fifo = '0;
+    for (int fifo = FIFOS - 1; fifo >= 0; fifo--) begin
+      if (parity_flags_q[fifo]) begin
+        parity_fifo = CHUNK_W'(fifo);
+      end
     end
   end
 
@@ -591,6 +603,7 @@ module rh_hash_table
     ras_source[BANKS+1].valid = parity_error;
     ras_source[BANKS+1].kind = RAS_PARITY;
     ras_source[BANKS+1].memory = MEM_FIFO;
+    ras_source[BANKS+1].address.index = parity_fifo;
     // Scrubber findings are logged but belong to no job
     for (int source = SOURCES - 1; source >= 0; source--) begin
       if (ras_source[source].valid && !ras_source[source].background &&

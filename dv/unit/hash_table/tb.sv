@@ -892,35 +892,56 @@ module tb;
     probe_and_check("probe after input error", rows, JOIN_INNER, 1'b0);
   endtask
 
-  // A parity error on a bank queue entry fails the probe with a FIFO parity event.
-  // The stored parity bit of the entry at the queue head is flipped while it waits.
-  task automatic test_queue_parity();
+  // A parity error on a bank queue or bank result queue entry fails the probe
+  // with a FIFO parity event that names the FIFO. The stored parity bit of
+  // the entry at the queue head is flipped while it waits.
+  task automatic test_queue_parity(input bit result_queue);
     row_s rows[$];
     int unsigned previous;
+    int unsigned fifo;
+    int unsigned bank;
     build_rows.delete();
     random_rows(build_rows, 300, 300, 0, 0);
     build(1'b0);
     random_rows(rows, 2000, 300, 0, 0);
     previous = done_count;
     last_ras = '0;
+    // Input FIFO 0, bank queues 1 to 16, bank result queues 17 to 32
+    bank = result_queue ? 9 : 5;
+    fifo = result_queue ? 1 + BANKS + bank : 1 + bank;
     send_command(HT_OP_PROBE, JOIN_INNER, 1'b0);
     fork
       drive_rows(rows, 1'b0, 1'b0);
       begin
         @(negedge clk);
-        while (u_dut.g_bank[5].u_queue.count_q == 0) @(negedge clk);
-        u_dut.g_bank[5].u_queue.parity_q[u_dut.g_bank[5].u_queue.read_index_q] =
-            !u_dut.g_bank[5].u_queue.parity_q[u_dut.g_bank[5].u_queue.read_index_q];
+        if (result_queue) begin
+          while (u_dut.g_bank[9].u_bank.u_result_fifo.count_q == 0) @(negedge clk);
+          u_dut.g_bank[9].u_bank.u_result_fifo.parity_q[
+              u_dut.g_bank[9].u_bank.u_result_fifo.read_index_q] =
+              !u_dut.g_bank[9].u_bank.u_result_fifo.parity_q[
+              u_dut.g_bank[9].u_bank.u_result_fifo.read_index_q];
+        end else begin
+          while (u_dut.g_bank[5].u_queue.count_q == 0) @(negedge clk);
+          u_dut.g_bank[5].u_queue.parity_q[u_dut.g_bank[5].u_queue.read_index_q] =
+              !u_dut.g_bank[5].u_queue.parity_q[u_dut.g_bank[5].u_queue.read_index_q];
+        end
       end
     join_none
     wait_done(previous, 100_000);
     if (last_done.code != CC_ECC_ERROR) begin
       fail($sformatf("probe over a queue parity error gave code %0h", last_done.code));
     end
+    if (last_done.error_address != addr_t'({MEM_FIFO, 24'(fifo)})) begin
+      fail($sformatf("error address %0h, expected FIFO %0d of memory %0d",
+                     last_done.error_address, fifo, MEM_FIFO));
+    end
     repeat (20) @(posedge clk);
     if (last_ras.kind != RAS_PARITY || last_ras.memory != MEM_FIFO) begin
       fail($sformatf("RAS event kind %0d memory %0d, expected a FIFO parity error", last_ras.kind,
                      last_ras.memory));
+    end
+    if (last_ras.address != 24'(fifo)) begin
+      fail($sformatf("RAS event names FIFO %0d, expected %0d", last_ras.address, fifo));
     end
     abort <= 1'b1;
     @(posedge clk);
@@ -1198,7 +1219,7 @@ module tb;
       "chain_overflow": test_chain_overflow();
       "empty": test_empty();
       "input_error": test_input_error($test$plusargs("poison"));
-      "queue_parity": test_queue_parity();
+      "queue_parity": test_queue_parity($test$plusargs("result"));
       "duplicates": test_duplicates($test$plusargs("one_more"));
       "scrub": test_scrub($test$plusargs("chunk") ? MEM_OVERFLOW : MEM_TABLE,
                           $test$plusargs("double"));
