@@ -131,7 +131,8 @@ module rh_table_bank
   // A null probe is tracked by read_s3 from stage 3 on.
   op_t                                   op_s3;
   // verilator lint_on UNUSEDSIGNAL
-  bucket_t [              1:0]           bucket_s3;
+  bucket_t                               half_s3;  // the half that stage 3 uses
+  logic    [   CANDIDATES-1:0]           stored_s3;
   logic    [   CANDIDATES-1:0][EQ_W-1:0] equal_s3;
   logic                                  scrub_fix_s3;
   logic                                  key1_enable_q;
@@ -371,6 +372,11 @@ module rh_table_bank
   // ==========================================================================
   bucket_t [           1:0]           bucket_s2;
   logic    [CANDIDATES-1:0][EQ_W-1:0] equal_s2;
+  logic    [CANDIDATES-1:0]           stored_s2;
+  logic    [CANDIDATES-1:0]           match_s2;
+  logic    [    USED_W-1:0]           used_left_s2;
+  logic    [    USED_W-1:0]           used_right_s2;
+  logic                               right_s2;
   logic                               scrub_half_s2;
   logic                               scrub_fix_s2;
 
@@ -390,6 +396,30 @@ module rh_table_bank
     end
   end
 
+  // Only one half goes on to stage 3: the scrubbed half, else the half of the
+  // first matching way, else the half that an insert would choose. Stage 3
+  // repeats the same choice from the registered compare results.
+  always_comb begin
+    used_left_s2  = '0;
+    used_right_s2 = '0;
+    for (int way = 0; way < CANDIDATES; way++) begin
+      stored_s2[way] = bucket_s2[way/WAYS][way%WAYS].meta.valid;
+      match_s2[way] = stored_s2[way] && (&equal_s2[way][1:0]) &&
+          ((&equal_s2[way][3:2]) || !key1_enable_q);
+    end
+    for (int way = 0; way < WAYS; way++) begin
+      used_left_s2  = used_left_s2 + USED_W'(stored_s2[way]);
+      used_right_s2 = used_right_s2 + USED_W'(stored_s2[WAYS+way]);
+    end
+    if (scrub_s2) begin
+      right_s2 = scrub_half_s2;
+    end else if (|match_s2) begin
+      right_s2 = !(|match_s2[WAYS-1:0]);
+    end else begin
+      right_s2 = used_right_s2 < used_left_s2;
+    end
+  end
+
   // A scrubbed half is written back only when its one-bit error was corrected
   assign scrub_half_s2 = scrub_address_s2[BUCKET_ADDR_W];
   assign scrub_fix_s2 = scrub_s2 && scrub_bucket_in_range(scrub_address_s2) &&
@@ -397,7 +427,8 @@ module rh_table_bank
 
   always_ff @(posedge clk) begin
     if (read_s2) begin
-      bucket_s3 <= bucket_s2;
+      half_s3   <= bucket_s2[right_s2];
+      stored_s3 <= stored_s2;
       for (int way = 0; way < CANDIDATES; way++) begin
         equal_s3[way][1:0] <= equal_s2[way][1:0];
         equal_s3[way][3:2] <= equal_s2[way][3:2] | {2{!key1_enable_q}};
@@ -456,7 +487,7 @@ module rh_table_bank
     used_left  = '0;
     used_right = '0;
     for (int way = CANDIDATES - 1; way >= 0; way--) begin
-      way_valid[way] = read_s3 && bucket_s3[way/WAYS][way%WAYS].meta.valid;
+      way_valid[way] = read_s3 && stored_s3[way];
       way_match[way] = way_valid[way] && (&equal_s3[way]);
       if (way_match[way]) begin
         any_match = 1'b1;
@@ -469,8 +500,8 @@ module rh_table_bank
     end
   end
 
-  assign match_meta   = bucket_s3[match_way[WAY_W-1]][match_way[WAY_W-2:0]].meta;
-  assign match_rowid  = bucket_s3[match_way[WAY_W-1]][match_way[WAY_W-2:0]].rowid;
+  assign match_meta   = half_s3[match_way[WAY_W-2:0]].meta;
+  assign match_rowid  = half_s3[match_way[WAY_W-2:0]].rowid;
   assign choose_right = (used_right < used_left);
   assign bucket_full  = choose_right ? (used_right == USED_W'(WAYS)) : (used_left == USED_W'(WAYS));
 
@@ -527,7 +558,7 @@ module rh_table_bank
 
   // Updated half
   always_comb begin
-    write_bucket = any_match ? bucket_s3[match_way[WAY_W-1]] : bucket_s3[choose_right];
+    write_bucket = half_s3;
     for (int way = 0; way < WAYS; way++) begin
       if (any_match && (match_way[WAY_W-2:0] == (WAY_W - 1)'(way))) begin
         write_bucket[way].meta.count = match_meta.count + 1'b1;
@@ -613,7 +644,7 @@ module rh_table_bank
       if (scrub_s3) begin
         write_right_s4   <= scrub_half_s3;
         write_address_s4 <= scrub_address_s3[BUCKET_ADDR_W-1:0];
-        write_bucket_s4  <= bucket_s3[scrub_half_s3];
+        write_bucket_s4  <= half_s3;
       end else begin
         write_right_s4 <= any_match ? match_way[WAY_W-1] : choose_right;
         write_address_s4 <= (any_match ? match_way[WAY_W-1] : choose_right) ?
