@@ -40,31 +40,70 @@ module rh_table_retire
   localparam int unsigned TAKE_W = $clog2(LANES + 1);
 
   // ==========================================================================
-  // WRITE ARBITRATION
+  // BANK SKIDS
   // ==========================================================================
-  // Each subarray takes one result a cycle, from the banks whose oldest
-  // result falls in it, under a round-robin pointer.
-  logic [SUBARRAYS-1:0][   BANKS-1:0] request;
-  logic [SUBARRAYS-1:0][   BANKS-1:0] grant;
-  logic [SUBARRAYS-1:0]               granted;
-  logic [SUBARRAYS-1:0][SOURCE_W-1:0] grant_source;
-  logic [SUBARRAYS-1:0][SOURCE_W-1:0] priority_q;
+  // A bank's result is popped whenever its skid is empty and kept there if
+  // no subarray takes it, so the ready into the banks comes from a flop.
+  logic    [BANKS-1:0] held_q;
+  result_t [BANKS-1:0] held_result_q;
+  logic    [BANKS-1:0] offer_valid;
+  result_t [BANKS-1:0] offer;
+  logic    [BANKS-1:0] taken;
+
+  assign retire_bank_ready = ~held_q;
 
   always_comb begin
-    for (int sub = 0; sub < SUBARRAYS; sub++) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        request[sub][bank] = bank_retire_valid[bank] &&
-            (bank_retire_result[bank].seq[SUBARRAY_W-1:0] == SUBARRAY_W'(sub));
+    for (int bank = 0; bank < BANKS; bank++) begin
+      offer_valid[bank] = held_q[bank] || bank_retire_valid[bank];
+      offer[bank] = held_q[bank] ? held_result_q[bank] : bank_retire_result[bank];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (ht_retire_flush) begin
+      held_q <= '0;
+    end else begin
+      held_q <= offer_valid & ~taken;
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_skid
+    always_ff @(posedge clk) begin
+      if (!held_q[bank] && bank_retire_valid[bank]) begin
+        held_result_q[bank] <= bank_retire_result[bank];
       end
     end
   end
 
-  // First requester at or above the pointer, else the first below it
+  // ==========================================================================
+  // WRITE ARBITRATION
+  // ==========================================================================
+  // Each subarray takes one result a cycle, from the banks whose oldest
+  // result falls in it, under a round-robin mask of the banks after the
+  // last one taken.
+  logic [SUBARRAYS-1:0][   BANKS-1:0] request;
+  logic [SUBARRAYS-1:0][   BANKS-1:0] grant;
+  logic [SUBARRAYS-1:0]               granted;
+  logic [SUBARRAYS-1:0][SOURCE_W-1:0] grant_source;
+  logic [SUBARRAYS-1:0][   BANKS-1:0] upper_mask_q;
+
+  always_comb begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        request[sub][bank] = offer_valid[bank] &&
+            (offer[bank].seq[SUBARRAY_W-1:0] == SUBARRAY_W'(sub));
+      end
+    end
+  end
+
+  // Lowest set bit, through a log-depth prefix OR
   function automatic logic [BANKS-1:0] first_set(input logic [BANKS-1:0] bits);
     logic [BANKS-1:0] seen;
-    seen = '0;
-    for (int bank = 1; bank < BANKS; bank++) begin
-      seen[bank] = seen[bank-1] | bits[bank-1];
+    seen = bits << 1;
+    for (int distance = 1; distance < BANKS; distance = distance * 2) begin
+      seen = seen | (seen << distance);
     end
     return bits & ~seen;
   endfunction
@@ -72,14 +111,8 @@ module rh_table_retire
   always_comb begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
       logic [BANKS-1:0] upper;
-      logic [BANKS-1:0] upper_first;
-      logic [BANKS-1:0] lower_first;
-      for (int bank = 0; bank < BANKS; bank++) begin
-        upper[bank] = request[sub][bank] && (SOURCE_W'(bank) >= priority_q[sub]);
-      end
-      upper_first = first_set(upper);
-      lower_first = first_set(request[sub]);
-      grant[sub] = (|upper) ? upper_first : lower_first;
+      upper = request[sub] & upper_mask_q[sub];
+      grant[sub] = (|upper) ? first_set(upper) : first_set(request[sub]);
       granted[sub] = |request[sub];
       grant_source[sub] = '0;
       for (int bank = 0; bank < BANKS; bank++) begin
@@ -91,19 +124,20 @@ module rh_table_retire
   end
 
   always_comb begin
-    retire_bank_ready = '0;
+    taken = '0;
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
-      retire_bank_ready = retire_bank_ready | grant[sub];
+      taken = taken | grant[sub];
     end
   end
 
+  // Banks above the one granted keep priority
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      priority_q <= '0;
+      upper_mask_q <= '1;
     end else begin
       for (int sub = 0; sub < SUBARRAYS; sub++) begin
         if (granted[sub]) begin
-          priority_q[sub] <= grant_source[sub] + 1'b1;
+          upper_mask_q[sub] <= ~((grant[sub] << 1) - 1'b1);
         end
       end
     end
@@ -134,7 +168,7 @@ module rh_table_retire
         result_t chosen;
         chosen = '0;
         for (int bank = 0; bank < BANKS; bank++) begin
-          chosen = chosen | (grant[sub][bank] ? bank_retire_result[bank] : '0);
+          chosen = chosen | (grant[sub][bank] ? offer[bank] : '0);
         end
         write_index_q[sub] <= chosen.seq[INDEX_W-1:0];
         write_address_q[sub] <= chosen.seq[INDEX_W-1:SUBARRAY_W];
@@ -351,7 +385,8 @@ module rh_table_retire
   );
 
   assign retire_ht_parity_error = skid_parity_error;
-  assign retire_ht_busy = issue_s1 || issue_s2 || retire_emit_valid || (|write_valid_q);
+  assign retire_ht_busy = issue_s1 || issue_s2 || retire_emit_valid || (|write_valid_q) ||
+      (|held_q);
 
   // ==========================================================================
   // ERRORS
