@@ -65,6 +65,10 @@ module rh_table_bank
 
   typedef entry_t [WAYS-1:0] bucket_t;
 
+  localparam int unsigned HALF_WORDS = rh_ram_pkg::ecc_words(HALF_W);
+  localparam int unsigned HALF_STORED_W = rh_ram_pkg::stored_width(HALF_W);
+  localparam int unsigned ECC_DATA_W = rh_ram_pkg::ECC_DATA_W;
+  localparam int unsigned ECC_CODE_W = rh_ram_pkg::ECC_CODE_W;
 
   // ==========================================================================
   // BUCKET RAMS
@@ -72,22 +76,54 @@ module rh_table_bank
   logic        [1:0]                    bucket_req;
   logic        [1:0]                    bucket_write;
   logic        [1:0][BUCKET_ADDR_W-1:0] bucket_address;
-  logic        [1:0][       HALF_W-1:0] bucket_write_data;
+  logic        [       HALF_W-1:0]      bucket_write_data;
   ras_inject_t [1:0]                    bucket_inject;
   logic        [1:0]                    bucket_inject_taken;
-  logic        [1:0]                    bucket_read_valid;
   logic        [1:0][       HALF_W-1:0] bucket_read_data;
   logic        [1:0]                    bucket_correctable;
   logic        [1:0]                    bucket_uncorrectable;
 
+  // Only one half is written with data in a cycle, and a clear writes zeros,
+  // whose check bits are zero, so both halves share one set of encoders. The
+  // wrappers store the codewords as they are given.
+  logic [HALF_STORED_W-1:0] bucket_encoded;
+
+  for (genvar word = 0; word < HALF_WORDS; word++) begin : g_encode
+    rh_secded_enc u_enc (
+        .data    (bucket_write_data[word*ECC_DATA_W+:ECC_DATA_W]),
+        .codeword(bucket_encoded[word*ECC_CODE_W+:ECC_CODE_W])
+    );
+  end
+
   // The bank scrubs its buckets as operations of its own pipeline
   for (genvar half = 0; half < 2; half++) begin : g_half
-    ras_event_t unused_scrub_event;
+    ras_event_t                     unused_scrub_event;
+    logic                           unused_inject_taken;
+    logic       [HALF_STORED_W-1:0] inject_mask;
+    logic                           read_s1;
+    logic       [HALF_STORED_W-1:0] stored_s1;
+    logic       [       HALF_W-1:0] decoded_s1;
+    logic       [   HALF_WORDS-1:0] corrected_s1;
+    logic       [   HALF_WORDS-1:0] uncorrectable_s1;
+    logic                           unused_correctable;
+    logic                           unused_uncorrectable;
+
+    always_comb begin
+      inject_mask = '0;
+      inject_mask[rh_ram_pkg::INJECT_FIRST_BIT] = bucket_req[half] &&
+          (bucket_inject[half].single_bit || bucket_inject[half].double_bit);
+      inject_mask[rh_ram_pkg::INJECT_SECOND_BIT] = bucket_req[half] &&
+          bucket_inject[half].double_bit;
+    end
+
+    assign bucket_inject_taken[half] = bucket_req[half] && bucket_write[half] &&
+        (bucket_inject[half].single_bit || bucket_inject[half].double_bit);
 
     rh_ram_1rw #(
-        .DATA_W(HALF_W),
+        .DATA_W(HALF_STORED_W),
         .DEPTH (BUCKETS_PER_HALF),
         .MEMORY(MEM_TABLE),
+        .ECC   (1'b0),
         .SCRUB (1'b0)
     ) u_bucket_ram (
         .clk               (clk),
@@ -95,16 +131,42 @@ module rh_table_bank
         .req               (bucket_req[half]),
         .write             (bucket_write[half]),
         .address           (bucket_address[half]),
-        .write_data        (bucket_write_data[half]),
-        .inject            (bucket_inject[half]),
-        .inject_taken      (bucket_inject_taken[half]),
+        .write_data        (bucket_encoded ^ inject_mask),
+        .inject            ('0),
+        .inject_taken      (unused_inject_taken),
         .scrub             ('0),
         .scrub_event       (unused_scrub_event),
-        .read_valid        (bucket_read_valid[half]),
-        .read_data         (bucket_read_data[half]),
-        .read_correctable  (bucket_correctable[half]),
-        .read_uncorrectable(bucket_uncorrectable[half])
+        .read_valid        (read_s1),
+        .read_data         (stored_s1),
+        .read_correctable  (unused_correctable),
+        .read_uncorrectable(unused_uncorrectable)
     );
+
+    // Decode
+    for (genvar word = 0; word < HALF_WORDS; word++) begin : g_word
+      rh_secded_dec u_dec (
+          .codeword     (stored_s1[word*ECC_CODE_W+:ECC_CODE_W]),
+          .data         (decoded_s1[word*ECC_DATA_W+:ECC_DATA_W]),
+          .corrected    (corrected_s1[word]),
+          .uncorrectable(uncorrectable_s1[word])
+      );
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bucket_correctable[half]   <= 1'b0;
+        bucket_uncorrectable[half] <= 1'b0;
+      end else begin
+        bucket_correctable[half]   <= read_s1 && (|corrected_s1);
+        bucket_uncorrectable[half] <= read_s1 && (|uncorrectable_s1);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_s1) begin
+        bucket_read_data[half] <= decoded_s1;
+      end
+    end
   end
 
   // ==========================================================================
@@ -277,9 +339,9 @@ module rh_table_bank
       bucket_req[half]        = bucket_clear || issue_read || scrub_issue;
       bucket_write[half]      = bucket_clear;
       bucket_address[half]    = BUCKET_ADDR_W'(ht_bank_clear_row);
-      bucket_write_data[half] = '0;
       bucket_inject[half]     = '0;
     end
+    bucket_write_data = '0;
 
     if (!bucket_clear) begin
       bucket_address[HALF_LEFT]  = issue_op.left[BUCKET_ADDR_W-1:0];
@@ -291,7 +353,7 @@ module rh_table_bank
       bucket_req[write_right_s4]        = 1'b1;
       bucket_write[write_right_s4]      = 1'b1;
       bucket_address[write_right_s4]    = write_address_s4;
-      bucket_write_data[write_right_s4] = write_bucket_s4;
+      bucket_write_data                 = write_bucket_s4;
       bucket_inject[write_right_s4]     = ht_bank_inject_table;
     end else begin
       bucket_inject[HALF_LEFT] = ht_bank_inject_table;
@@ -790,9 +852,5 @@ module rh_table_bank
       (valid_s3 && !scrub_s3) || (valid_s4 && !scrub_s4) || chunk_busy || bank_retire_valid ||
       (outstanding_q != '0);
   assign bank_ht_scrub_busy = scrub_s1 || scrub_s2 || scrub_s3 || scrub_s4 || chunk_scrub_busy;
-
-  // Bucket data of stage 2 is captured only on a read; the rest is unused.
-  logic unused_bucket;
-  assign unused_bucket = ^bucket_read_valid;
 
 endmodule

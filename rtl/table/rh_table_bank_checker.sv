@@ -44,6 +44,14 @@ module rh_table_bank_checker #(
   assert property (p_bucket_port)
   else $error("bucket read and write in the same cycle");
 
+  // Both bucket halves share the encoders, so a clear row takes no data write
+  property p_build_write_alone;
+    @(posedge clk) disable iff (!rst_n) write_s4 |-> !ht_bank_clear_valid;
+  endproperty
+  a_build_write_alone :
+  assert property (p_build_write_alone)
+  else $error("bucket write during the clear");
+
   property p_probe_read_only;
     @(posedge clk) disable iff (!rst_n) ht_bank_probe |-> !write_s4;
   endproperty
