@@ -134,6 +134,7 @@ module rh_hash_table
   // Occupancy is seen through push_ready and pop_valid.
   logic         [1:0] in_count;
   // verilator lint_on UNUSEDSIGNAL
+  hashed_beat_t       unused_in_peek;
 
   assign accepting = running_q && (state_q == HT_RUN) && !input_closed_q;
   assign ht_hash_ready = accepting && in_push_ready;
@@ -151,6 +152,7 @@ module rh_hash_table
       .pop_valid   (in_valid),
       .pop_ready   (in_take),
       .pop_data    (in_beat),
+      .peek_data   (unused_in_peek),
       .count       (in_count),
       .parity_error(in_parity_error)
   );
@@ -324,6 +326,8 @@ module rh_hash_table
   logic         [  BANKS-1:0] bank_result_valid;
   logic         [  BANKS-1:0] bank_result_ready;
   result_t      [  BANKS-1:0] bank_result;
+  logic         [  BANKS-1:0] bank_next_valid;
+  subarray_t    [  BANKS-1:0] bank_next_subarray;
   logic         [  BANKS-1:0] walk_read;
   logic         [  BANKS-1:0] walk_valid;
   chunk_t       [  BANKS-1:0] walk_chunk;
@@ -394,6 +398,8 @@ module rh_hash_table
         .bank_retire_valid            (bank_result_valid[bank]),
         .retire_bank_ready            (bank_result_ready[bank]),
         .bank_retire_result           (bank_result[bank]),
+        .bank_retire_next_valid       (bank_next_valid[bank]),
+        .bank_retire_next_subarray    (bank_next_subarray[bank]),
         .walk_bank_read               (walk_read[bank]),
         .walk_bank_address            (emit_walk_address),
         .bank_walk_valid              (walk_valid[bank]),
@@ -468,6 +474,8 @@ module rh_hash_table
       .bank_retire_valid     (bank_result_valid),
       .retire_bank_ready     (bank_result_ready),
       .bank_retire_result    (bank_result),
+      .bank_retire_next_valid(bank_next_valid),
+      .bank_retire_next_subarray(bank_next_subarray),
       .retire_ht_head        (retire_head),
       .retire_ht_busy        (retire_busy),
       .retire_emit_valid     (group_valid),

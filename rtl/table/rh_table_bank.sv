@@ -31,6 +31,8 @@ module rh_table_bank
     output logic                             bank_retire_valid,
     input  logic                             retire_bank_ready,
     output result_t                          bank_retire_result,
+    output logic                             bank_retire_next_valid,
+    output subarray_t                        bank_retire_next_subarray,
     input  logic                             walk_bank_read,
     input  logic         [      CHUNK_W-1:0] walk_bank_address,
     output logic                             bank_walk_valid,
@@ -665,7 +667,8 @@ module rh_table_bank
     result_next.entry.hit         = any_match;
     result_next.entry.count       = match_meta.count;
     result_next.entry.head        = match_meta.head;
-    result_next.entry.bank        = ht_bank_index;
+    // The retirement buffer fills in the bank from its grant
+    result_next.entry.bank        = '0;
     result_next.entry.build_rowid = match_rowid;
     result_next.entry.probe_rowid = op_s3.rowid;
     if (!ht_bank_inner) begin
@@ -724,12 +727,13 @@ module rh_table_bank
   // RESULT QUEUE
   // ==========================================================================
   logic                              result_parity_error;
-  // verilator lint_off UNUSEDSIGNAL
-  // Issue credits keep the queue from filling, so its ready and count are
-  // left to the checker.
   logic                              result_push_ready;
   logic [$clog2(RESULT_DEPTH+1)-1:0] result_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the subarray of the entry behind the head is read.
+  result_t                           result_peek;
   // verilator lint_on UNUSEDSIGNAL
+  logic                              result_stays;
 
   rh_table_fifo #(
       .WIDTH($bits(result_t)),
@@ -744,11 +748,27 @@ module rh_table_bank
       .pop_valid   (bank_retire_valid),
       .pop_ready   (retire_bank_ready),
       .pop_data    (bank_retire_result),
+      .peek_data   (result_peek),
       .count       (result_count),
       .parity_error(result_parity_error)
   );
 
   assign result_pop = bank_retire_valid && retire_bank_ready;
+
+  // Head of the next cycle, from which the retirement buffer registers its
+  // grant
+  assign result_stays = result_count > $bits(result_count)'(result_pop);
+  assign bank_retire_next_valid = result_stays || (result_valid_s4 && result_push_ready);
+
+  always_comb begin
+    if (!result_stays) begin
+      bank_retire_next_subarray = result_s4.seq[SUBARRAY_W-1:0];
+    end else if (result_pop) begin
+      bank_retire_next_subarray = result_peek.seq[SUBARRAY_W-1:0];
+    end else begin
+      bank_retire_next_subarray = bank_retire_result.seq[SUBARRAY_W-1:0];
+    end
+  end
 
   // ==========================================================================
   // OVERFLOW CHUNKS

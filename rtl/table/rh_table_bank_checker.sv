@@ -2,35 +2,42 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
-module rh_table_bank_checker #(
+module rh_table_bank_checker
+  import rh_table_pkg::*;
+#(
     parameter  int unsigned WAYS            = 8,
     parameter  int unsigned OVERFLOW_CHUNKS = 512,
     parameter  int unsigned RESULT_DEPTH    = 8,
     localparam int unsigned ALLOC_W         = $clog2(OVERFLOW_CHUNKS) + 1,
     localparam int unsigned CREDIT_W        = $clog2(RESULT_DEPTH + 1)
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                ht_bank_probe,
-    input logic                ht_bank_clear_valid,
-    input logic                ht_bank_build,
-    input logic                ht_bank_scrub_hold,
-    input logic                issue,
-    input logic                issue_read,
-    input logic                scrub_issue,
-    input logic                write_s4,
-    input logic                scrub_write_s4,
-    input logic                scrub_s1,
-    input logic                scrub_s2,
-    input logic                scrub_s3,
-    input logic                scrub_s4,
-    input logic                walk_bank_read,
-    input logic                valid_s3,
-    input logic [  2*WAYS-1:0] way_match,
-    input logic [ ALLOC_W-1:0] allocated_q,
-    input logic [CREDIT_W-1:0] outstanding_q,
-    input logic                result_valid_s4,
-    input logic                result_push_ready
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     ht_bank_probe,
+    input logic                     ht_bank_clear_valid,
+    input logic                     ht_bank_build,
+    input logic                     ht_bank_scrub_hold,
+    input logic                     issue,
+    input logic                     issue_read,
+    input logic                     scrub_issue,
+    input logic                     write_s4,
+    input logic                     scrub_write_s4,
+    input logic                     scrub_s1,
+    input logic                     scrub_s2,
+    input logic                     scrub_s3,
+    input logic                     scrub_s4,
+    input logic                     walk_bank_read,
+    input logic                     valid_s3,
+    input logic    [    2*WAYS-1:0] way_match,
+    input logic    [   ALLOC_W-1:0] allocated_q,
+    input logic    [  CREDIT_W-1:0] outstanding_q,
+    input logic                     result_valid_s4,
+    input logic                     result_push_ready,
+    input logic                     ht_bank_flush,
+    input logic                     bank_retire_next_valid,
+    input subarray_t                bank_retire_next_subarray,
+    input logic                     bank_retire_valid,
+    input result_t                  bank_retire_result
 );
 
   // ==========================================================================
@@ -140,6 +147,27 @@ module rh_table_bank_checker #(
   a_credit_bound :
   assert property (p_credit_bound)
   else $error("more probe results outstanding than result entries");
+
+  // The next head that the bank tells the retirement buffer is the head it has
+  property p_next_head_valid;
+    @(posedge clk) disable iff (!rst_n) !ht_bank_flush |=> bank_retire_valid == $past(
+        bank_retire_next_valid
+    );
+  endproperty
+  a_next_head_valid :
+  assert property (p_next_head_valid)
+  else $error("bank result queue head differs from the one told a cycle before");
+
+  property p_next_head_subarray;
+    @(posedge clk) disable iff (!rst_n)
+        !ht_bank_flush && bank_retire_next_valid |=>
+        bank_retire_result.seq[SUBARRAY_W-1:0] == $past(
+        bank_retire_next_subarray
+    );
+  endproperty
+  a_next_head_subarray :
+  assert property (p_next_head_subarray)
+  else $error("bank result queue head in another subarray than told a cycle before");
 
   property p_result_room;
     @(posedge clk) disable iff (!rst_n) result_valid_s4 |-> result_push_ready;

@@ -100,6 +100,8 @@ package rh_table_pkg;
     retire_entry_t    entry;
   } result_t;
 
+  typedef logic [SUBARRAY_W-1:0] subarray_t;  // retirement subarray, the low bits of seq
+
   typedef struct packed {
     logic [LANES-1:0]          lane_valid;
     retire_entry_t [LANES-1:0] lanes;

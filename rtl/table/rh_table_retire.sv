@@ -11,9 +11,14 @@ module rh_table_retire
     input  logic                      rst_n,
     input  logic                      ht_retire_flush,
     input  logic                      ht_retire_inner,
+    // verilator lint_off UNUSEDSIGNAL
+    // The grant comes from the next heads, so the valid is left to the checker.
     input  logic          [BANKS-1:0] bank_retire_valid,
+    // verilator lint_on UNUSEDSIGNAL
     output logic          [BANKS-1:0] retire_bank_ready,
     input  result_t       [BANKS-1:0] bank_retire_result,
+    input  logic          [BANKS-1:0] bank_retire_next_valid,
+    input  subarray_t     [BANKS-1:0] bank_retire_next_subarray,
     output logic          [INDEX_W:0] retire_ht_head,
     output logic                      retire_ht_busy,
     output logic                      retire_emit_valid,
@@ -40,60 +45,28 @@ module rh_table_retire
   localparam int unsigned TAKE_W = $clog2(LANES + 1);
 
   // ==========================================================================
-  // BANK SKIDS
-  // ==========================================================================
-  // A bank's result is popped whenever its skid is empty and kept there if
-  // no subarray takes it, so the ready into the banks comes from a flop.
-  logic    [BANKS-1:0] held_q;
-  result_t [BANKS-1:0] held_result_q;
-  logic    [BANKS-1:0] offer_valid;
-  result_t [BANKS-1:0] offer;
-  logic    [BANKS-1:0] taken;
-
-  assign retire_bank_ready = ~held_q;
-
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      offer_valid[bank] = held_q[bank] || bank_retire_valid[bank];
-      offer[bank] = held_q[bank] ? held_result_q[bank] : bank_retire_result[bank];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q <= '0;
-    end else if (ht_retire_flush) begin
-      held_q <= '0;
-    end else begin
-      held_q <= offer_valid & ~taken;
-    end
-  end
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_skid
-    always_ff @(posedge clk) begin
-      if (!held_q[bank] && bank_retire_valid[bank]) begin
-        held_result_q[bank] <= bank_retire_result[bank];
-      end
-    end
-  end
-
-  // ==========================================================================
   // WRITE ARBITRATION
   // ==========================================================================
   // Each subarray takes one result a cycle, from the banks whose oldest
   // result falls in it, under a round-robin mask of the banks after the
-  // last one taken.
+  // last one taken. The banks tell their head of the next cycle, so the
+  // grant is worked out a cycle ahead and the ready into the banks is a flop.
   logic [SUBARRAYS-1:0][   BANKS-1:0] request;
   logic [SUBARRAYS-1:0][   BANKS-1:0] grant;
   logic [SUBARRAYS-1:0]               granted;
   logic [SUBARRAYS-1:0][SOURCE_W-1:0] grant_source;
   logic [SUBARRAYS-1:0][   BANKS-1:0] upper_mask_q;
+  logic [SUBARRAYS-1:0][   BANKS-1:0] grant_q;
+  logic [SUBARRAYS-1:0]               granted_q;
+  logic [SUBARRAYS-1:0][SOURCE_W-1:0] grant_source_q;
+  logic [   BANKS-1:0]                taken;
+  logic [   BANKS-1:0]                taken_q;
 
   always_comb begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
-        request[sub][bank] = offer_valid[bank] &&
-            (offer[bank].seq[SUBARRAY_W-1:0] == SUBARRAY_W'(sub));
+        request[sub][bank] = bank_retire_next_valid[bank] &&
+            (bank_retire_next_subarray[bank] == subarray_t'(sub));
       end
     end
   end
@@ -130,6 +103,32 @@ module rh_table_retire
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_q   <= '0;
+      granted_q <= '0;
+      taken_q   <= '0;
+    end else if (ht_retire_flush) begin
+      grant_q   <= '0;
+      granted_q <= '0;
+      taken_q   <= '0;
+    end else begin
+      grant_q   <= grant;
+      granted_q <= granted;
+      taken_q   <= taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      if (granted[sub]) begin
+        grant_source_q[sub] <= grant_source[sub];
+      end
+    end
+  end
+
+  assign retire_bank_ready = taken_q;
+
   // Banks above the one granted keep priority
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,21 +157,22 @@ module rh_table_retire
     end else if (ht_retire_flush) begin
       write_valid_q <= '0;
     end else begin
-      write_valid_q <= granted;
+      write_valid_q <= granted_q;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
-      if (granted[sub]) begin
+      if (granted_q[sub]) begin
         result_t chosen;
         chosen = '0;
         for (int bank = 0; bank < BANKS; bank++) begin
-          chosen = chosen | (grant[sub][bank] ? offer[bank] : '0);
+          chosen = chosen | (grant_q[sub][bank] ? bank_retire_result[bank] : '0);
         end
         write_index_q[sub] <= chosen.seq[INDEX_W-1:0];
         write_address_q[sub] <= chosen.seq[INDEX_W-1:SUBARRAY_W];
         write_entry_q[sub] <= chosen.entry;
+        write_entry_q[sub].bank <= BANK_W'(grant_source_q[sub]);
         write_chain_q[sub]   <= ht_retire_inner && chosen.entry.hit &&
             (chosen.entry.count != COUNT_W'(1));
       end
@@ -357,6 +357,7 @@ module rh_table_retire
   // Issue counts the groups in flight, so the skid always has room.
   logic          skid_push_ready;
   // verilator lint_on UNUSEDSIGNAL
+  retire_group_t unused_skid_peek;
 
   always_comb begin
     logic [SUBARRAY_W-1:0] sub;
@@ -380,13 +381,13 @@ module rh_table_retire
       .pop_valid   (retire_emit_valid),
       .pop_ready   (emit_retire_ready),
       .pop_data    (retire_emit_group),
+      .peek_data   (unused_skid_peek),
       .count       (skid_count),
       .parity_error(skid_parity_error)
   );
 
   assign retire_ht_parity_error = skid_parity_error;
-  assign retire_ht_busy = issue_s1 || issue_s2 || retire_emit_valid || (|write_valid_q) ||
-      (|held_q);
+  assign retire_ht_busy = issue_s1 || issue_s2 || retire_emit_valid || (|write_valid_q);
 
   // ==========================================================================
   // ERRORS

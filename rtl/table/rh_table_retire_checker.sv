@@ -5,24 +5,50 @@
 module rh_table_retire_checker
   import rh_table_pkg::*;
 #(
+    parameter  int unsigned BANKS        = 16,
     parameter  int unsigned RETIRE_DEPTH = 128,
     localparam int unsigned INDEX_W      = $clog2(RETIRE_DEPTH)
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic          [RETIRE_DEPTH-1:0] done_q,
-    input logic          [RETIRE_DEPTH-1:0] done_set,
-    input logic          [RETIRE_DEPTH-1:0] done_clear,
-    input logic                             issue_s2,
-    input logic                             skid_push_ready,
-    input logic                             ht_retire_flush,
-    input logic          [       INDEX_W:0] head_q,
-    input logic          [       LANES-1:0] take,
-    input logic                             retire_ht_busy,
-    input logic                             retire_emit_valid,
-    input logic                             emit_retire_ready,
-    input retire_group_t                    retire_emit_group
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic          [RETIRE_DEPTH-1:0]            done_q,
+    input logic          [RETIRE_DEPTH-1:0]            done_set,
+    input logic          [RETIRE_DEPTH-1:0]            done_clear,
+    input logic                                        issue_s2,
+    input logic                                        skid_push_ready,
+    input logic                                        ht_retire_flush,
+    input logic          [       INDEX_W:0]            head_q,
+    input logic          [       LANES-1:0]            take,
+    input logic                                        retire_ht_busy,
+    input logic                                        retire_emit_valid,
+    input logic                                        emit_retire_ready,
+    input retire_group_t                               retire_emit_group,
+    input logic          [       BANKS-1:0]            bank_retire_valid,
+    input result_t       [       BANKS-1:0]            bank_retire_result,
+    input logic          [   SUBARRAYS-1:0][BANKS-1:0] grant_q,
+    input logic          [       BANKS-1:0]            taken_q
 );
+
+  // REGISTERED GRANT
+  // A grant worked out from the banks' next heads finds that head in place
+  property p_grant_finds_result;
+    @(posedge clk) disable iff (!rst_n) (taken_q & ~bank_retire_valid) == '0;
+  endproperty
+  a_grant_finds_result :
+  assert property (p_grant_finds_result)
+  else $error("retire: banks %b granted without a result", taken_q & ~bank_retire_valid);
+
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_grant
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      property p_grant_subarray;
+        @(posedge clk) disable iff (!rst_n)
+            grant_q[sub][bank] |-> (bank_retire_result[bank].seq[SUBARRAY_W-1:0] == SUBARRAY_W'(sub));
+      endproperty
+      a_grant_subarray :
+      assert property (p_grant_subarray)
+      else $error("retire: bank %0d granted to subarray %0d for another result", bank, sub);
+    end
+  end
 
   property p_single_result;
     @(posedge clk) disable iff (!rst_n) (done_q & done_set) == '0;
@@ -107,4 +133,7 @@ module rh_table_retire_checker
 
 endmodule
 
-bind rh_table_retire rh_table_retire_checker #(.RETIRE_DEPTH(RETIRE_DEPTH)) u_checker (.*);
+bind rh_table_retire rh_table_retire_checker #(
+    .BANKS       (BANKS),
+    .RETIRE_DEPTH(RETIRE_DEPTH)
+) u_checker (.*);
