@@ -611,8 +611,24 @@ module rh_page_decoder
   assign zip_start = (state_q == DEC_VERIFY) && !seq_dec_abort;
   assign zip_error_end = ((state_q == DEC_VERIFY) && desc_error)
                          || ((state_q == DEC_RUN) && run_error);
-  assign column_flush = seq_dec_abort || ((state_q == DEC_RUN) && (run_error || zip_finished));
-  assign stop_issue = column_flush;
+  assign stop_issue = seq_dec_abort || ((state_q == DEC_RUN) && (run_error || zip_finished));
+
+  // The columns and the line buffer are flushed a cycle after the decision,
+  // which keeps the zipper checks off their wide clears and the RAM write
+  // path. Lines of the ending job are already dropped by then, because
+  // active_q has fallen, and the next job cannot start its columns for three
+  // more cycles.
+  logic column_flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_flush_q <= 1'b0;
+    end else begin
+      column_flush_q <= stop_issue;
+    end
+  end
+
+  assign column_flush = column_flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
