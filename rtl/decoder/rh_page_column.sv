@@ -284,9 +284,9 @@ module rh_page_column
   logic [          3:0]       out_count;
   logic [ROW_LANES-1:0][63:0] out_values;
   logic [ROW_LANES-1:0]       out_nulls;
+  logic                       queue_room;
 
   rh_page_unpacker #(
-      .QUEUE_DEPTH (QUEUE_DEPTH),
       .BITMAP_LINES(BITMAP_LINES)
   ) u_unpacker (
       .clk                (clk),
@@ -315,7 +315,7 @@ module rh_page_column
       .out_count          (out_count),
       .out_values         (out_values),
       .out_nulls          (out_nulls),
-      .queue_count        (count),
+      .queue_room         (queue_room),
       .idle               (unpacker_idle)
   );
 
@@ -336,6 +336,7 @@ module rh_page_column
       .pop_values  (pop_values),
       .pop_nulls   (pop_nulls),
       .count       (count),
+      .room        (queue_room),
       .parity_error(queue_parity_error)
   );
 

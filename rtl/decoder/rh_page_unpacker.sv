@@ -2,10 +2,8 @@
 module rh_page_unpacker
   import rh_pkg::*;
 #(
-    parameter  int unsigned QUEUE_DEPTH   = 32,
     parameter  int unsigned BITMAP_LINES  = 64,
-    localparam int unsigned BITMAP_ADDR_W = $clog2(BITMAP_LINES),
-    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
+    localparam int unsigned BITMAP_ADDR_W = $clog2(BITMAP_LINES)
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -36,7 +34,7 @@ module rh_page_unpacker
     output logic  [              3:0]       out_count,
     output logic  [    ROW_LANES-1:0][63:0] out_values,
     output logic  [    ROW_LANES-1:0]       out_nulls,
-    input  logic  [QUEUE_COUNT_W-1:0]       queue_count,
+    input  logic                            queue_room,
     output addr_t                           page_address,
     output logic                            idle
 );
@@ -257,8 +255,7 @@ module rh_page_unpacker
   // full group. Stalling there, instead of reserving room at the emit for
   // every group in flight, leaves space for a page's final part group beside
   // three full ones, so a 32-entry queue keeps the rate.
-  assign push_ok = ((QUEUE_COUNT_W + 1)'(queue_count)
-                    <= (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH - ROW_LANES));
+  assign push_ok = queue_room;
   assign out_load = !out_valid_q || push_ok;
   assign split_free = !split_valid_q || out_load;
 

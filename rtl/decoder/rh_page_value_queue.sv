@@ -19,6 +19,7 @@ module rh_page_value_queue
     output logic [ROW_LANES-1:0][63:0] pop_values,
     output logic [ROW_LANES-1:0]       pop_nulls,
     output logic [  COUNT_W-1:0]       count,
+    output logic                       room,           // a full group of eight can be pushed
     output logic                       parity_error    // a value popped this cycle failed parity
 );
 
@@ -31,6 +32,8 @@ module rh_page_value_queue
   logic [POINTER_W-1:0] write_pointer_q;
   logic [POINTER_W-1:0] read_pointer_q;
   logic [  COUNT_W-1:0] count_q;
+  logic [  COUNT_W-1:0] count_next;
+  logic                 room_q;
   logic [          3:0] push_taken;
 
   assign push_taken   = push_valid ? push_count : 4'd0;
@@ -48,11 +51,26 @@ module rh_page_value_queue
     end else begin
       write_pointer_q <= write_pointer_q + POINTER_W'(push_taken);
       read_pointer_q  <= read_pointer_q + POINTER_W'(pop_count);
-      count_q         <= count_q + COUNT_W'(push_taken) - COUNT_W'(pop_count);
+      count_q         <= count_next;
+    end
+  end
+
+  assign count_next = count_q + COUNT_W'(push_taken) - COUNT_W'(pop_count);
+
+  // Room is kept as a flop beside the count, so the unpacker's push and the
+  // armed flip below never wait on the zipper's pop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= 1'b1;
+    end else if (flush) begin
+      room_q <= 1'b1;
+    end else begin
+      room_q <= (count_next <= COUNT_W'(DEPTH - ROW_LANES));
     end
   end
 
   assign count = count_q;
+  assign room  = room_q;
 
   // ==========================================================================
   // BANKS
