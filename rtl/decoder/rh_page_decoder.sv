@@ -307,35 +307,10 @@ module rh_page_decoder
   // ==========================================================================
   // READ DATA
   // ==========================================================================
-  // The CRC32C term of a line, from a zero state, is computed here once and
-  // goes to every column with the line. The columns then only advance their
-  // own CRC states.
-  localparam logic [31:0] CRC_POLY_REFLECTED = 32'h82F6_3B78;
-
-  function automatic logic [31:0][AXI_DATA_W-1:0] crc_term_masks();
-    logic [31:0] column;
-    column = CRC_POLY_REFLECTED;
-    for (int bit_index = AXI_DATA_W - 1; bit_index >= 0; bit_index--) begin
-      for (int row = 0; row < 32; row++) begin
-        crc_term_masks[row][bit_index] = column[row];
-      end
-      column = (column >> 1) ^ (column[0] ? CRC_POLY_REFLECTED : '0);
-    end
-  endfunction
-
-  localparam logic [31:0][AXI_DATA_W-1:0] CRC_TERM_MASK = crc_term_masks();
-
-  function automatic logic [31:0] crc_term(input line_t data);
-    for (int row = 0; row < 32; row++) begin
-      crc_term[row] = ^(data & CRC_TERM_MASK[row]);
-    end
-  endfunction
-
   logic                  line_valid_q;
   logic     [PORT_W-1:0] line_port_q;
   job_tag_t              line_job_q;
   line_t                 line_data_q;
-  logic     [      31:0] line_crc_term_q;
   logic                  line_error_q;
   logic                  line_poison_q;
   logic                  line_ours;
@@ -355,7 +330,6 @@ module rh_page_decoder
       line_port_q   <= PORT_W'(rd_dec_data.stream - STREAM_W'(STREAM_SIDE_A));
       line_job_q    <= rd_dec_data.job;
       line_data_q   <= rd_dec_data.data;
-      line_crc_term_q <= crc_term(rd_dec_data.data);
       line_error_q  <= rd_dec_data.error;
       line_poison_q <= rd_dec_data.poison;
     end
@@ -413,7 +387,6 @@ module rh_page_decoder
       .push_valid       (|buffer_push),
       .push_column      (line_port_q[COLUMN_W-1:0]),
       .push_data        (line_data_q),
-      .push_crc_term    (line_crc_term_q),
       .pop_valid        (buffer_valid),
       .pop_ready        (buffer_ready),
       .pop_data         (buffer_data),

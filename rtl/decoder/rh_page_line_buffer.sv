@@ -13,7 +13,6 @@ module rh_page_line_buffer
     input  logic                                 push_valid,
     input  logic  [   COLUMN_W-1:0]              push_column,
     input  line_t                                push_data,
-    input  logic  [           31:0]              push_crc_term,
     // Lines out
     output logic  [NUM_COLUMNS-1:0]              pop_valid,
     input  logic  [NUM_COLUMNS-1:0]              pop_ready,
@@ -34,8 +33,8 @@ module rh_page_line_buffer
   localparam int unsigned SLOT_W = $clog2(COLUMN_LINES);
   localparam int unsigned RAM_DEPTH = NUM_COLUMNS * COLUMN_LINES;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
-  localparam int unsigned ENTRY_W = AXI_DATA_W + 32;
-  localparam int unsigned RAM_DATA_W = AXI_DATA_W + 64;  // whole ECC words, the top 32 bits unused
+  localparam int unsigned CRC_W = 32;
+  localparam int unsigned ENTRY_W = AXI_DATA_W + CRC_W;
 
   if ((1 << SLOT_W) != COLUMN_LINES) begin : g_bad_lines
     $error("rh_page_line_buffer: COLUMN_LINES must be a power of two");
@@ -44,27 +43,27 @@ module rh_page_line_buffer
   // ==========================================================================
   // RAM
   // ==========================================================================
-  logic                                ram_read;
-  logic [ RAM_ADDR_W-1:0]              ram_read_address;
-  logic [ RAM_ADDR_W-1:0]              ram_write_address;
-  logic                                ram_read_valid;
-  logic [ RAM_DATA_W-1:0]              ram_read_data;
-  logic                                ram_correctable;
-  logic                                ram_uncorrectable;
-  logic                                unused_inject_taken;
-  logic                                push;
+  logic                                 ram_read;
+  logic  [ RAM_ADDR_W-1:0]              ram_read_address;
+  logic  [ RAM_ADDR_W-1:0]              ram_write_address;
+  logic                                 ram_read_valid;
+  line_t                                ram_line;
+  logic                                 ram_correctable;
+  logic                                 ram_uncorrectable;
+  logic                                 unused_inject_taken;
+  logic                                 push;
 
-  logic [NUM_COLUMNS-1:0][ SLOT_W-1:0] write_slot_q;
-  logic [NUM_COLUMNS-1:0][ SLOT_W-1:0] read_slot_q;
-  logic [NUM_COLUMNS-1:0][COUNT_W-1:0] stored_q;  // lines in the RAM, not yet read
-  logic [   COLUMN_W-1:0]              read_column;
+  logic  [NUM_COLUMNS-1:0][ SLOT_W-1:0] write_slot_q;
+  logic  [NUM_COLUMNS-1:0][ SLOT_W-1:0] read_slot_q;
+  logic  [NUM_COLUMNS-1:0][COUNT_W-1:0] stored_q;  // lines in the RAM, not yet read
+  logic  [   COLUMN_W-1:0]              read_column;
 
   assign push = push_valid && !flush;
   assign ram_write_address = {push_column, write_slot_q[push_column]};
   assign ram_read_address = {read_column, read_slot_q[read_column]};
 
   rh_ram_1r1w #(
-      .DATA_W(RAM_DATA_W),
+      .DATA_W(AXI_DATA_W),
       .DEPTH (RAM_DEPTH),
       .MEMORY(MEM_FIFO)
   ) u_ram (
@@ -72,7 +71,7 @@ module rh_page_line_buffer
       .rst_n             (rst_n),
       .write_enable      (push),
       .write_address     (ram_write_address),
-      .write_data        (RAM_DATA_W'({push_crc_term, push_data})),
+      .write_data        (push_data),
       .inject            ('0),
       .inject_taken      (unused_inject_taken),
       .scrub             (scrub),
@@ -80,7 +79,7 @@ module rh_page_line_buffer
       .read_enable       (ram_read),
       .read_address      (ram_read_address),
       .read_valid        (ram_read_valid),
-      .read_data         (ram_read_data),
+      .read_data         (ram_line),
       .read_correctable  (ram_correctable),
       .read_uncorrectable(ram_uncorrectable)
   );
@@ -170,16 +169,39 @@ module rh_page_line_buffer
   end
 
   // ==========================================================================
+  // CRC32C TERM
+  // ==========================================================================
+  // The term of a line from a zero state is taken once at the RAM output,
+  // where one line a cycle passes for all columns. Each column's CRC then
+  // only advances its own state.
+  localparam logic [CRC_W-1:0] CRC_POLY_REFLECTED = 32'h82F6_3B78;
+
+  function automatic logic [CRC_W-1:0][AXI_DATA_W-1:0] crc_term_masks();
+    logic [CRC_W-1:0] column;
+    column = CRC_POLY_REFLECTED;
+    for (int bit_index = AXI_DATA_W - 1; bit_index >= 0; bit_index--) begin
+      for (int row = 0; row < CRC_W; row++) begin
+        crc_term_masks[row][bit_index] = column[row];
+      end
+      column = (column >> 1) ^ (column[0] ? CRC_POLY_REFLECTED : '0);
+    end
+  endfunction
+
+  localparam logic [CRC_W-1:0][AXI_DATA_W-1:0] CRC_TERM_MASK = crc_term_masks();
+
+  logic [CRC_W-1:0] ram_crc_term;
+
+  always_comb begin
+    for (int row = 0; row < CRC_W; row++) begin
+      ram_crc_term[row] = ^(ram_line & CRC_TERM_MASK[row]);
+    end
+  end
+
+  // ==========================================================================
   // PREFETCH
   // ==========================================================================
   // The RAM output goes straight to an empty column's head, so a column
   // streams one line a cycle with three slots.
-  line_t        ram_line;
-  logic  [31:0] ram_crc_term;
-
-  assign ram_line = ram_read_data[AXI_DATA_W-1:0];
-  assign ram_crc_term = ram_read_data[AXI_DATA_W+:32];
-
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_prefetch
     logic [ENTRY_W:0] slot_q[PREFETCH_LINES];  // ECC failure in the top bit
     logic [PREFETCH_W-1:0] head_q;
@@ -240,6 +262,6 @@ module rh_page_line_buffer
   assign ras_column = read_column_s2;
 
   logic unused_signals;
-  assign unused_signals = ^{unused_inject_taken, ram_read_valid, ram_read_data[RAM_DATA_W-1:ENTRY_W]};
+  assign unused_signals = ^{unused_inject_taken, ram_read_valid};
 
 endmodule
