@@ -51,7 +51,10 @@ module rh_page_zipper
   logic                              records_q;
   logic                              two_keys_q;
   logic      [NUM_COLUMNS-1:0]       present_q;
-  logic      [  ROW_LANES-1:0][63:0] lane_rowid_q;
+  logic      [    63-LANE_W:0]       rowid_high_q;
+  logic      [    63-LANE_W:0]       rowid_carry_q;  // rowid_high_q plus one
+  logic      [     LANE_W-1:0]       rowid_low_q;
+  logic      [  ROW_LANES-1:0][63:0] lane_rowid;
   logic      [    63-LANE_W:0]       full_beats_q;
   logic      [     LANE_W-1:0]       tail_rows_q;
 
@@ -244,7 +247,7 @@ module rh_page_zipper
           next_beat.rows[lane].key1_null = column_nulls[COL_KEY1][lane];
         end
         next_beat.rows[lane].rowid = present_q[COL_ROWID] ? column_values[COL_ROWID][lane]
-                                                          : lane_rowid_q[lane];
+                                                          : lane_rowid[lane];
         if (present_q[COL_FILTER]) begin
           next_beat.rows[lane].filter_value = column_values[COL_FILTER][lane];
           next_beat.rows[lane].filter_null  = column_nulls[COL_FILTER][lane];
@@ -341,8 +344,8 @@ module rh_page_zipper
   // ==========================================================================
   // JOB SETUP, ROW IDENTIFIERS AND COUNTS
   // ==========================================================================
-  // Implicit row identifiers only ever step by eight, so each lane keeps its
-  // own value and increments bits 63:3.
+  // Implicit row identifiers only ever step by eight. Lanes whose offset from
+  // the base carries past a multiple of eight take the upper bits plus one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       records_q    <= 1'b0;
@@ -367,17 +370,20 @@ module rh_page_zipper
 
   always_ff @(posedge clk) begin
     if (start && (state_q == ZIP_IDLE)) begin
-      for (int lane = 0; lane < ROW_LANES; lane++) begin
-        logic [LANE_W:0] low;
-        low = {1'b0, start_rowid_base[LANE_W-1:0]} + (LANE_W + 1)'(lane);
-        lane_rowid_q[lane] <= {start_rowid_base[63:LANE_W] + (61)'(low[LANE_W]), low[LANE_W-1:0]};
-      end
+      rowid_high_q  <= start_rowid_base[63:LANE_W];
+      rowid_carry_q <= start_rowid_base[63:LANE_W] + 1'b1;
+      rowid_low_q   <= start_rowid_base[LANE_W-1:0];
     end else if (load_beat && next_full && !records_q) begin
-      for (int lane = 0; lane < ROW_LANES; lane++) begin
-        lane_rowid_q[lane] <= {
-          lane_rowid_q[lane][63:LANE_W] + 1'b1, lane_rowid_q[lane][LANE_W-1:0]
-        };
-      end
+      rowid_high_q  <= rowid_high_q + 1'b1;
+      rowid_carry_q <= rowid_carry_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < ROW_LANES; lane++) begin
+      logic [LANE_W:0] low;
+      low = {1'b0, rowid_low_q} + (LANE_W + 1)'(lane);
+      lane_rowid[lane] = {low[LANE_W] ? rowid_carry_q : rowid_high_q, low[LANE_W-1:0]};
     end
   end
 
