@@ -28,8 +28,9 @@ module rh_page_line_buffer
     output ras_event_t                           scrub_event
 );
 
-  localparam int unsigned PREFETCH_LINES = 3;
-  localparam int unsigned PREFETCH_W = 2;
+  localparam int unsigned PREFETCH_LINES = 2;
+  localparam int unsigned PREFETCH_W = 2;  // counts 0 to PREFETCH_LINES
+  localparam int unsigned POINTER_W = $clog2(PREFETCH_LINES);
   localparam int unsigned SLOT_W = $clog2(COLUMN_LINES);
   localparam int unsigned RAM_DEPTH = NUM_COLUMNS * COLUMN_LINES;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
@@ -88,8 +89,11 @@ module rh_page_line_buffer
   // READ ISSUE
   // ==========================================================================
   // One RAM read a cycle goes to the columns in turn. A column is served while
-  // its prefetch slots, counting reads still in flight, have room.
+  // its prefetch slots, counting reads still in flight, have room. The head
+  // line leaving this cycle frees its slot at once, which lets two slots
+  // cover the RAM's two-cycle read at one line a cycle.
   logic [NUM_COLUMNS-1:0]                 eligible;
+  logic [NUM_COLUMNS-1:0]                 head_pop;
   logic [NUM_COLUMNS-1:0][PREFETCH_W-1:0] held;
   logic [NUM_COLUMNS-1:0][PREFETCH_W-1:0] inflight;
   logic [   COLUMN_W-1:0]                 last_column_q;
@@ -103,7 +107,8 @@ module rh_page_line_buffer
       inflight[column] = PREFETCH_W'(read_valid_s1 && (read_column_s1 == COLUMN_W'(column)))
           + PREFETCH_W'(read_valid_s2 && (read_column_s2 == COLUMN_W'(column)));
       eligible[column] = (stored_q[column] != '0)
-          && ((3'(held[column]) + 3'(inflight[column])) < 3'(PREFETCH_LINES));
+          && ((3'(held[column]) + 3'(inflight[column]))
+              < (3'(PREFETCH_LINES) + 3'(head_pop[column])));
     end
   end
 
@@ -200,12 +205,11 @@ module rh_page_line_buffer
   // ==========================================================================
   // PREFETCH
   // ==========================================================================
-  // The RAM output goes straight to an empty column's head, so a column
-  // streams one line a cycle with three slots.
+  // The RAM output goes straight to an empty column's head
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_prefetch
     logic [ENTRY_W:0] slot_q[PREFETCH_LINES];  // ECC failure in the top bit
-    logic [PREFETCH_W-1:0] head_q;
-    logic [PREFETCH_W-1:0] tail_q;
+    logic [POINTER_W-1:0] head_q;
+    logic [POINTER_W-1:0] tail_q;
     logic [PREFETCH_W-1:0] held_q;
     logic [ENTRY_W:0] head_entry;
     logic arriving;
@@ -219,6 +223,7 @@ module rh_page_line_buffer
     assign head_entry = bypass ? {ram_uncorrectable, ram_crc_term, ram_line} : slot_q[head_q];
     assign pop_valid[column] = !bypass || arriving;
     assign pop = pop_valid[column] && pop_ready[column];
+    assign head_pop[column] = pop;
     assign fill = arriving && !(bypass && pop);
 
     assign pop_data[column] = head_entry[AXI_DATA_W-1:0];
@@ -236,10 +241,10 @@ module rh_page_line_buffer
         held_q <= '0;
       end else begin
         if (fill) begin
-          tail_q <= (tail_q == PREFETCH_W'(PREFETCH_LINES - 1)) ? '0 : tail_q + 1'b1;
+          tail_q <= (tail_q == POINTER_W'(PREFETCH_LINES - 1)) ? '0 : tail_q + 1'b1;
         end
         if (pop && !bypass) begin
-          head_q <= (head_q == PREFETCH_W'(PREFETCH_LINES - 1)) ? '0 : head_q + 1'b1;
+          head_q <= (head_q == POINTER_W'(PREFETCH_LINES - 1)) ? '0 : head_q + 1'b1;
         end
         held_q <= held_q + PREFETCH_W'(fill) - PREFETCH_W'(pop && !bypass);
       end

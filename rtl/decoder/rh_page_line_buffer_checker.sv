@@ -31,7 +31,7 @@ module rh_page_line_buffer_checker
 
     a_prefetch_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (3'(held[column]) + 3'(inflight[column])) <= 3'd3)
+        (3'(held[column]) + 3'(inflight[column])) <= 3'd2)
     else $error("column %0d prefetch overrun", column);
 
     a_pop_valid :
