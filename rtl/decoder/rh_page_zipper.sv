@@ -103,7 +103,17 @@ module rh_page_zipper
   // RECORD MODE
   // ==========================================================================
   // Record words gather over two or three pops of eight, so eight records
-  // leave together in one beat.
+  // leave together in one beat. The records complete in the gathered words
+  // come from a table of thirds, because a popcount of per-lane compares was
+  // too slow ahead of the pop.
+  function automatic logic [(1<<WORD_INDEX_W)-1:0][3:0] record_thirds();
+    for (int words = 0; words < (1 << WORD_INDEX_W); words++) begin
+      record_thirds[words] = 4'(words / 3);
+    end
+  endfunction
+
+  localparam logic [(1<<WORD_INDEX_W)-1:0][3:0] RECORD_THIRDS = record_thirds();
+
   logic [             1:0]                      group_q;
   logic [      GROUPS-2:0][ROW_LANES-1:0][63:0] saved_q;
   logic [             1:0]                      last_group;
@@ -135,12 +145,9 @@ module rh_page_zipper
       end
     end
     gathered_count = WORD_INDEX_W'({group_q, 3'b000}) + WORD_INDEX_W'(words_taken);
-    record_rows = '0;
+    record_rows = two_keys_q ? RECORD_THIRDS[gathered_count] : 4'(gathered_count[WORD_INDEX_W-1:1]);
     for (int record = 0; record < ROW_LANES; record++) begin
-      record_valid[record] = two_keys_q
-          ? ((3 * record + 2) < 32'(gathered_count))
-          : ((2 * record + 1) < 32'(gathered_count));
-      record_rows = record_rows + 4'(record_valid[record]);
+      record_valid[record] = (4'(record) < record_rows);
     end
   end
 
@@ -332,8 +339,10 @@ module rh_page_zipper
     end
   end
 
+  // The beat register loads whenever the output is free, with or without a
+  // new beat, to keep load_beat off the enables of its 2,000 flops.
   always_ff @(posedge clk) begin
-    if (load_beat) begin
+    if (out_free) begin
       dec_row_beat <= next_beat;
     end
     if (word_take && !load_beat && (group_q != last_group)) begin
