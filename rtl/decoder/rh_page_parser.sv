@@ -329,7 +329,8 @@ module rh_page_parser
   logic  [ 6:0] check_width_s1;
   logic  [31:0] check_length_s1;
   logic  [31:0] check_bitmap_s1;
-  logic  [63:0] check_lines_left_s1;
+  logic  [31:0] check_lines_left_s1;
+  logic         check_lines_many_s1;  // 2^32 lines or more left
   addr_t        check_address_s1;
 
   logic         header_bad;
@@ -354,7 +355,8 @@ module rh_page_parser
       check_width_s1      <= header.bit_width[6:0];
       check_length_s1     <= header.length_lines;
       check_bitmap_s1     <= header_bitmap_lines;
-      check_lines_left_s1 <= lines_left_q;
+      check_lines_left_s1 <= lines_left_q[31:0];
+      check_lines_many_s1 <= (lines_left_q[63:32] != '0);
       check_address_s1    <= line_address_q;
     end
   end
@@ -382,7 +384,7 @@ module rh_page_parser
     if (check_valid_s1) begin
       check_bad_s2 <= check_bad_s1
           || (check_length_s1 < 32'd2)
-          || ((check_lines_left_s1[63:32] == '0) && (check_length_s1 > check_lines_left_s1[31:0]))
+          || (!check_lines_many_s1 && (check_length_s1 > check_lines_left_s1))
           || (check_bitmap_s1 > 32'(BITMAP_LINES));
       product_low_s2 <= 23'(check_rows_s1[15:0]) * 23'(check_width_s1);
       product_high_s2 <= 23'(check_rows_s1[31:16]) * 23'(check_width_s1);
