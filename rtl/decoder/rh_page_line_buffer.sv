@@ -13,7 +13,6 @@ module rh_page_line_buffer
     input  logic                                 push_valid,
     input  logic  [   COLUMN_W-1:0]              push_column,
     input  line_t                                push_data,
-    input  logic  [           31:0]              push_crc_term,
     // Lines out
     output logic  [NUM_COLUMNS-1:0]              pop_valid,
     input  logic  [NUM_COLUMNS-1:0]              pop_ready,
@@ -29,13 +28,14 @@ module rh_page_line_buffer
     output ras_event_t                           scrub_event
 );
 
-  localparam int unsigned PREFETCH_LINES = 3;
-  localparam int unsigned PREFETCH_W = 2;
+  localparam int unsigned PREFETCH_LINES = 2;
+  localparam int unsigned PREFETCH_W = 2;  // counts 0 to PREFETCH_LINES
+  localparam int unsigned POINTER_W = $clog2(PREFETCH_LINES);
   localparam int unsigned SLOT_W = $clog2(COLUMN_LINES);
   localparam int unsigned RAM_DEPTH = NUM_COLUMNS * COLUMN_LINES;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
-  localparam int unsigned ENTRY_W = AXI_DATA_W + 32;
-  localparam int unsigned RAM_DATA_W = AXI_DATA_W + 64;  // whole ECC words, the top 32 bits unused
+  localparam int unsigned CRC_W = 32;
+  localparam int unsigned ENTRY_W = AXI_DATA_W + CRC_W;
 
   if ((1 << SLOT_W) != COLUMN_LINES) begin : g_bad_lines
     $error("rh_page_line_buffer: COLUMN_LINES must be a power of two");
@@ -44,27 +44,27 @@ module rh_page_line_buffer
   // ==========================================================================
   // RAM
   // ==========================================================================
-  logic                                ram_read;
-  logic [ RAM_ADDR_W-1:0]              ram_read_address;
-  logic [ RAM_ADDR_W-1:0]              ram_write_address;
-  logic                                ram_read_valid;
-  logic [ RAM_DATA_W-1:0]              ram_read_data;
-  logic                                ram_correctable;
-  logic                                ram_uncorrectable;
-  logic                                unused_inject_taken;
-  logic                                push;
+  logic                                 ram_read;
+  logic  [ RAM_ADDR_W-1:0]              ram_read_address;
+  logic  [ RAM_ADDR_W-1:0]              ram_write_address;
+  logic                                 ram_read_valid;
+  line_t                                ram_line;
+  logic                                 ram_correctable;
+  logic                                 ram_uncorrectable;
+  logic                                 unused_inject_taken;
+  logic                                 push;
 
-  logic [NUM_COLUMNS-1:0][ SLOT_W-1:0] write_slot_q;
-  logic [NUM_COLUMNS-1:0][ SLOT_W-1:0] read_slot_q;
-  logic [NUM_COLUMNS-1:0][COUNT_W-1:0] stored_q;  // lines in the RAM, not yet read
-  logic [   COLUMN_W-1:0]              read_column;
+  logic  [NUM_COLUMNS-1:0][ SLOT_W-1:0] write_slot_q;
+  logic  [NUM_COLUMNS-1:0][ SLOT_W-1:0] read_slot_q;
+  logic  [NUM_COLUMNS-1:0][COUNT_W-1:0] stored_q;  // lines in the RAM, not yet read
+  logic  [   COLUMN_W-1:0]              read_column;
 
   assign push = push_valid && !flush;
   assign ram_write_address = {push_column, write_slot_q[push_column]};
   assign ram_read_address = {read_column, read_slot_q[read_column]};
 
   rh_ram_1r1w #(
-      .DATA_W(RAM_DATA_W),
+      .DATA_W(AXI_DATA_W),
       .DEPTH (RAM_DEPTH),
       .MEMORY(MEM_FIFO)
   ) u_ram (
@@ -72,7 +72,7 @@ module rh_page_line_buffer
       .rst_n             (rst_n),
       .write_enable      (push),
       .write_address     (ram_write_address),
-      .write_data        (RAM_DATA_W'({push_crc_term, push_data})),
+      .write_data        (push_data),
       .inject            ('0),
       .inject_taken      (unused_inject_taken),
       .scrub             (scrub),
@@ -80,7 +80,7 @@ module rh_page_line_buffer
       .read_enable       (ram_read),
       .read_address      (ram_read_address),
       .read_valid        (ram_read_valid),
-      .read_data         (ram_read_data),
+      .read_data         (ram_line),
       .read_correctable  (ram_correctable),
       .read_uncorrectable(ram_uncorrectable)
   );
@@ -89,8 +89,11 @@ module rh_page_line_buffer
   // READ ISSUE
   // ==========================================================================
   // One RAM read a cycle goes to the columns in turn. A column is served while
-  // its prefetch slots, counting reads still in flight, have room.
+  // its prefetch slots, counting reads still in flight, have room. The head
+  // line leaving this cycle frees its slot at once, which lets two slots
+  // cover the RAM's two-cycle read at one line a cycle.
   logic [NUM_COLUMNS-1:0]                 eligible;
+  logic [NUM_COLUMNS-1:0]                 head_pop;
   logic [NUM_COLUMNS-1:0][PREFETCH_W-1:0] held;
   logic [NUM_COLUMNS-1:0][PREFETCH_W-1:0] inflight;
   logic [   COLUMN_W-1:0]                 last_column_q;
@@ -104,7 +107,8 @@ module rh_page_line_buffer
       inflight[column] = PREFETCH_W'(read_valid_s1 && (read_column_s1 == COLUMN_W'(column)))
           + PREFETCH_W'(read_valid_s2 && (read_column_s2 == COLUMN_W'(column)));
       eligible[column] = (stored_q[column] != '0)
-          && ((3'(held[column]) + 3'(inflight[column])) < 3'(PREFETCH_LINES));
+          && ((3'(held[column]) + 3'(inflight[column]))
+              < (3'(PREFETCH_LINES) + 3'(head_pop[column])));
     end
   end
 
@@ -170,20 +174,42 @@ module rh_page_line_buffer
   end
 
   // ==========================================================================
+  // CRC32C TERM
+  // ==========================================================================
+  // The term of a line from a zero state is taken once at the RAM output,
+  // where one line a cycle passes for all columns. Each column's CRC then
+  // only advances its own state.
+  localparam logic [CRC_W-1:0] CRC_POLY_REFLECTED = 32'h82F6_3B78;
+
+  function automatic logic [CRC_W-1:0][AXI_DATA_W-1:0] crc_term_masks();
+    logic [CRC_W-1:0] column;
+    column = CRC_POLY_REFLECTED;
+    for (int bit_index = AXI_DATA_W - 1; bit_index >= 0; bit_index--) begin
+      for (int row = 0; row < CRC_W; row++) begin
+        crc_term_masks[row][bit_index] = column[row];
+      end
+      column = (column >> 1) ^ (column[0] ? CRC_POLY_REFLECTED : '0);
+    end
+  endfunction
+
+  localparam logic [CRC_W-1:0][AXI_DATA_W-1:0] CRC_TERM_MASK = crc_term_masks();
+
+  logic [CRC_W-1:0] ram_crc_term;
+
+  always_comb begin
+    for (int row = 0; row < CRC_W; row++) begin
+      ram_crc_term[row] = ^(ram_line & CRC_TERM_MASK[row]);
+    end
+  end
+
+  // ==========================================================================
   // PREFETCH
   // ==========================================================================
-  // The RAM output goes straight to an empty column's head, so a column
-  // streams one line a cycle with three slots.
-  line_t        ram_line;
-  logic  [31:0] ram_crc_term;
-
-  assign ram_line = ram_read_data[AXI_DATA_W-1:0];
-  assign ram_crc_term = ram_read_data[AXI_DATA_W+:32];
-
+  // The RAM output goes straight to an empty column's head
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_prefetch
     logic [ENTRY_W:0] slot_q[PREFETCH_LINES];  // ECC failure in the top bit
-    logic [PREFETCH_W-1:0] head_q;
-    logic [PREFETCH_W-1:0] tail_q;
+    logic [POINTER_W-1:0] head_q;
+    logic [POINTER_W-1:0] tail_q;
     logic [PREFETCH_W-1:0] held_q;
     logic [ENTRY_W:0] head_entry;
     logic arriving;
@@ -197,6 +223,7 @@ module rh_page_line_buffer
     assign head_entry = bypass ? {ram_uncorrectable, ram_crc_term, ram_line} : slot_q[head_q];
     assign pop_valid[column] = !bypass || arriving;
     assign pop = pop_valid[column] && pop_ready[column];
+    assign head_pop[column] = pop;
     assign fill = arriving && !(bypass && pop);
 
     assign pop_data[column] = head_entry[AXI_DATA_W-1:0];
@@ -214,10 +241,10 @@ module rh_page_line_buffer
         held_q <= '0;
       end else begin
         if (fill) begin
-          tail_q <= (tail_q == PREFETCH_W'(PREFETCH_LINES - 1)) ? '0 : tail_q + 1'b1;
+          tail_q <= (tail_q == POINTER_W'(PREFETCH_LINES - 1)) ? '0 : tail_q + 1'b1;
         end
         if (pop && !bypass) begin
-          head_q <= (head_q == PREFETCH_W'(PREFETCH_LINES - 1)) ? '0 : head_q + 1'b1;
+          head_q <= (head_q == POINTER_W'(PREFETCH_LINES - 1)) ? '0 : head_q + 1'b1;
         end
         held_q <= held_q + PREFETCH_W'(fill) - PREFETCH_W'(pop && !bypass);
       end
@@ -240,6 +267,6 @@ module rh_page_line_buffer
   assign ras_column = read_column_s2;
 
   logic unused_signals;
-  assign unused_signals = ^{unused_inject_taken, ram_read_valid, ram_read_data[RAM_DATA_W-1:ENTRY_W]};
+  assign unused_signals = ^{unused_inject_taken, ram_read_valid};
 
 endmodule

@@ -51,7 +51,10 @@ module rh_page_zipper
   logic                              records_q;
   logic                              two_keys_q;
   logic      [NUM_COLUMNS-1:0]       present_q;
-  logic      [  ROW_LANES-1:0][63:0] lane_rowid_q;
+  logic      [    63-LANE_W:0]       rowid_high_q;
+  logic      [    63-LANE_W:0]       rowid_carry_q;  // rowid_high_q plus one
+  logic      [     LANE_W-1:0]       rowid_low_q;
+  logic      [  ROW_LANES-1:0][63:0] lane_rowid;
   logic      [    63-LANE_W:0]       full_beats_q;
   logic      [     LANE_W-1:0]       tail_rows_q;
 
@@ -100,7 +103,17 @@ module rh_page_zipper
   // RECORD MODE
   // ==========================================================================
   // Record words gather over two or three pops of eight, so eight records
-  // leave together in one beat.
+  // leave together in one beat. The records complete in the gathered words
+  // come from a table of thirds, because a popcount of per-lane compares was
+  // too slow ahead of the pop.
+  function automatic logic [(1<<WORD_INDEX_W)-1:0][3:0] record_thirds();
+    for (int words = 0; words < (1 << WORD_INDEX_W); words++) begin
+      record_thirds[words] = 4'(words / 3);
+    end
+  endfunction
+
+  localparam logic [(1<<WORD_INDEX_W)-1:0][3:0] RECORD_THIRDS = record_thirds();
+
   logic [             1:0]                      group_q;
   logic [      GROUPS-2:0][ROW_LANES-1:0][63:0] saved_q;
   logic [             1:0]                      last_group;
@@ -132,12 +145,9 @@ module rh_page_zipper
       end
     end
     gathered_count = WORD_INDEX_W'({group_q, 3'b000}) + WORD_INDEX_W'(words_taken);
-    record_rows = '0;
+    record_rows = two_keys_q ? RECORD_THIRDS[gathered_count] : 4'(gathered_count[WORD_INDEX_W-1:1]);
     for (int record = 0; record < ROW_LANES; record++) begin
-      record_valid[record] = two_keys_q
-          ? ((3 * record + 2) < 32'(gathered_count))
-          : ((2 * record + 1) < 32'(gathered_count));
-      record_rows = record_rows + 4'(record_valid[record]);
+      record_valid[record] = (4'(record) < record_rows);
     end
   end
 
@@ -244,7 +254,7 @@ module rh_page_zipper
           next_beat.rows[lane].key1_null = column_nulls[COL_KEY1][lane];
         end
         next_beat.rows[lane].rowid = present_q[COL_ROWID] ? column_values[COL_ROWID][lane]
-                                                          : lane_rowid_q[lane];
+                                                          : lane_rowid[lane];
         if (present_q[COL_FILTER]) begin
           next_beat.rows[lane].filter_value = column_values[COL_FILTER][lane];
           next_beat.rows[lane].filter_null  = column_nulls[COL_FILTER][lane];
@@ -329,8 +339,10 @@ module rh_page_zipper
     end
   end
 
+  // The beat register loads whenever the output is free, with or without a
+  // new beat, to keep load_beat off the enables of its 2,000 flops.
   always_ff @(posedge clk) begin
-    if (load_beat) begin
+    if (out_free) begin
       dec_row_beat <= next_beat;
     end
     if (word_take && !load_beat && (group_q != last_group)) begin
@@ -341,8 +353,8 @@ module rh_page_zipper
   // ==========================================================================
   // JOB SETUP, ROW IDENTIFIERS AND COUNTS
   // ==========================================================================
-  // Implicit row identifiers only ever step by eight, so each lane keeps its
-  // own value and increments bits 63:3.
+  // Implicit row identifiers only ever step by eight. Lanes whose offset from
+  // the base carries past a multiple of eight take the upper bits plus one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       records_q    <= 1'b0;
@@ -367,17 +379,20 @@ module rh_page_zipper
 
   always_ff @(posedge clk) begin
     if (start && (state_q == ZIP_IDLE)) begin
-      for (int lane = 0; lane < ROW_LANES; lane++) begin
-        logic [LANE_W:0] low;
-        low = {1'b0, start_rowid_base[LANE_W-1:0]} + (LANE_W + 1)'(lane);
-        lane_rowid_q[lane] <= {start_rowid_base[63:LANE_W] + (61)'(low[LANE_W]), low[LANE_W-1:0]};
-      end
+      rowid_high_q  <= start_rowid_base[63:LANE_W];
+      rowid_carry_q <= start_rowid_base[63:LANE_W] + 1'b1;
+      rowid_low_q   <= start_rowid_base[LANE_W-1:0];
     end else if (load_beat && next_full && !records_q) begin
-      for (int lane = 0; lane < ROW_LANES; lane++) begin
-        lane_rowid_q[lane] <= {
-          lane_rowid_q[lane][63:LANE_W] + 1'b1, lane_rowid_q[lane][LANE_W-1:0]
-        };
-      end
+      rowid_high_q  <= rowid_high_q + 1'b1;
+      rowid_carry_q <= rowid_carry_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < ROW_LANES; lane++) begin
+      logic [LANE_W:0] low;
+      low = {1'b0, rowid_low_q} + (LANE_W + 1)'(lane);
+      lane_rowid[lane] = {low[LANE_W] ? rowid_carry_q : rowid_high_q, low[LANE_W-1:0]};
     end
   end
 
