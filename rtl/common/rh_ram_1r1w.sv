@@ -112,7 +112,7 @@ module rh_ram_1r1w
   logic [STORED_W-1:0] inject_mask;
   logic [STORED_W-1:0] stored_write;
 
-  assign encode_data = writeback ? writeback_data : write_data;
+  assign encode_data = write_enable ? write_data : writeback_data;
 
   for (genvar word = 0; word < WORDS; word++) begin : g_encode
     rh_secded_enc u_enc (

@@ -120,7 +120,7 @@ module rh_ram_1rw
     logic [STORED_W-1:0] encoded;
     logic [STORED_W-1:0] inject_mask;
 
-    assign encode_data = writeback ? writeback_data : write_data;
+    assign encode_data = req ? write_data : writeback_data;
 
     for (genvar word = 0; word < WORDS; word++) begin : g_word
       rh_secded_enc u_enc (

@@ -68,9 +68,16 @@ module rh_ram_scrub
   logic              request_q;
   logic [ADDR_W-1:0] address_q;
   logic              serve;
+  logic              check_s2;
+  logic              corrected_s2;
+  logic              uncorrectable_s2;
   logic              writeback_pending_q;
 
-  assign busy = scrub_read_s1 || writeback_pending_q;
+  // A clean or uncorrectable word is done after stage 1, so the next read can
+  // go out beside its stage 2 and an idle memory still takes one every other
+  // cycle.
+  assign busy = scrub_read_s1 || (check_s2 && corrected_s2 && !uncorrectable_s2) ||
+      writeback_pending_q;
   assign serve = request_q && scrub.enable && !busy && read_idle;
   assign scrub_read = serve && written_q[address_q];
   assign scrub_address = address_q;
@@ -96,8 +103,10 @@ module rh_ram_scrub
   end
 
   // ==========================================================================
-  // STAGE 1: CHECK
+  // STAGE 1: READ DATA
   // ==========================================================================
+  // The decoded word is taken on every scrub read, so the late correction
+  // flags never reach the wide register enable.
   logic [ADDR_W-1:0] read_address_s1;
   logic              race_s1;
   logic              race;
@@ -120,17 +129,44 @@ module rh_ram_scrub
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (scrub_read_s1) begin
+      writeback_data <= decoded_s1;
+    end
+  end
+
+  // ==========================================================================
+  // STAGE 2: CHECK
+  // ==========================================================================
+  logic race_s2;  // user write to the word in stage 0 or 1
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_s2         <= 1'b0;
+      corrected_s2     <= 1'b0;
+      uncorrectable_s2 <= 1'b0;
+      race_s2          <= 1'b0;
+    end else begin
+      check_s2 <= scrub_read_s1;
+      if (scrub_read_s1) begin
+        corrected_s2     <= corrected_s1;
+        uncorrectable_s2 <= uncorrectable_s1;
+        race_s2          <= race_s1 || race;
+      end
+    end
+  end
+
   // ==========================================================================
   // WRITE BACK
   // ==========================================================================
-  // A user write to the word after the scrub read makes the held word stale,
-  // so the write-back is dropped and the newer data stands. Disabling the
-  // scrubber drops it as well.
+  // A user write to the word at any point after the scrub read makes the held
+  // word stale, so the write-back is dropped and the newer data stands.
+  // Disabling the scrubber drops it as well.
   logic load_writeback;
   logic cancel_writeback;
 
-  assign load_writeback = scrub_read_s1 && corrected_s1 && !uncorrectable_s1 && !race_s1 &&
-      !race && scrub.enable;
+  assign load_writeback = check_s2 && corrected_s2 && !uncorrectable_s2 && !race_s2 && !race &&
+      scrub.enable;
   assign cancel_writeback = race || !scrub.enable;
   assign writeback = writeback_pending_q && !cancel_writeback && write_idle;
   assign writeback_address = read_address_s1;
@@ -145,15 +181,10 @@ module rh_ram_scrub
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load_writeback) begin
-      writeback_data <= decoded_s1;
-    end
-  end
-
   // ==========================================================================
   // EVENT
   // ==========================================================================
+  // The event keeps its stage 1 timing, as its flags drive only these flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_event <= '0;

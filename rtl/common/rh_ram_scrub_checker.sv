@@ -16,6 +16,7 @@ module rh_ram_scrub_checker #(
     input logic                      scrub_read,
     input logic         [ADDR_W-1:0] scrub_address,
     input logic                      scrub_read_s1,
+    input logic                      check_s2,
     input logic                      writeback,
     input logic         [ADDR_W-1:0] writeback_address,
     input logic                      busy,
@@ -83,7 +84,11 @@ module rh_ram_scrub_checker #(
 
   a_busy_after_read :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_read |=> scrub_read_s1)
-  else $error("scrub: read not followed by its check stage");
+  else $error("scrub: read not followed by its data stage");
+
+  a_check_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_read_s1 |=> check_s2)
+  else $error("scrub: data stage not followed by its check stage");
 
   // WRITE-BACK FOLLOWS ITS READ
   a_writeback_after_read :
@@ -115,6 +120,7 @@ bind rh_ram_scrub rh_ram_scrub_checker #(
     .scrub_read        (scrub_read),
     .scrub_address     (scrub_address),
     .scrub_read_s1     (scrub_read_s1),
+    .check_s2          (check_s2),
     .writeback         (writeback),
     .writeback_address (writeback_address),
     .busy              (busy),
