@@ -4,8 +4,6 @@ module rh_read_drain
 #(
     parameter  int unsigned SLOTS      = 32,
     parameter  int unsigned SLOT_LINES = 32,
-    parameter  int unsigned RAM_BANKS  = 4,
-    parameter  int unsigned RAM_SKID   = 4,
     localparam int unsigned SLOT_W     = $clog2(SLOTS),
     localparam int unsigned LINE_W     = $clog2(SLOT_LINES),
     localparam int unsigned COUNT_W    = LINE_W + 1
@@ -201,30 +199,31 @@ module rh_read_drain
   logic  ram_read_correctable;
   logic  ram_read_uncorrectable;
 
-  rh_ram_banked #(
-      .DATA_W    (AXI_DATA_W),
-      .DEPTH     (BUFFER_LINES),
-      .BANKS     (RAM_BANKS),
-      .SKID_DEPTH(RAM_SKID),
-      .MEMORY    (MEM_REASSEMBLY)
+  // One-read one-write macros take a beat and a drained line in every cycle,
+  // so the buffer needs no banks or write skid and never holds off a beat.
+  rh_ram_1r1w #(
+      .DATA_W(AXI_DATA_W),
+      .DEPTH (BUFFER_LINES),
+      .MEMORY(MEM_REASSEMBLY)
   ) u_buffer (
       .clk               (clk),
       .rst_n             (rst_n),
-      .read_enable       (deliver_valid_d1_q),
-      .read_address      (line_d1_q.address),
       .write_enable      (beat_write),
       .write_address     (beat_address),
       .write_data        (beat_data),
-      .write_ready       (ram_write_ready),
       .inject            (ras_rd_inject),
       .inject_taken      (rd_ras_inject_taken),
       .scrub             (ras_rd_scrub),
       .scrub_event       (rd_ras_scrub_event),
+      .read_enable       (deliver_valid_d1_q),
+      .read_address      (line_d1_q.address),
       .read_valid        (ram_read_valid),
       .read_data         (ram_read_data),
       .read_correctable  (ram_read_correctable),
       .read_uncorrectable(ram_read_uncorrectable)
   );
+
+  assign ram_write_ready = 1'b1;
 
   // ==========================================================================
   // DATA OUTPUT

@@ -3,9 +3,7 @@ module rh_read_engine
   import rh_pkg::*;
 #(
     parameter int unsigned SLOTS      = 32,
-    parameter int unsigned SLOT_LINES = 32,
-    parameter int unsigned RAM_BANKS  = 4,
-    parameter int unsigned RAM_SKID   = 4
+    parameter int unsigned SLOT_LINES = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -289,9 +287,7 @@ module rh_read_engine
 
   rh_read_drain #(
       .SLOTS     (SLOTS),
-      .SLOT_LINES(SLOT_LINES),
-      .RAM_BANKS (RAM_BANKS),
-      .RAM_SKID  (RAM_SKID)
+      .SLOT_LINES(SLOT_LINES)
   ) u_drain (
       .clk                 (clk),
       .rst_n               (rst_n),
