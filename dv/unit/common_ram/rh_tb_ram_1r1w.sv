@@ -275,6 +275,36 @@ module rh_tb_ram_1r1w #(
     scrub_on = 1'b0;
     repeat (2) @(posedge clk);
     read_check(target, "race");
+
+    // The write lands in the check stage, then while the write-back waits
+    for (int delay = 1; delay <= 2; delay++) begin
+      target = ADDR_W'((STREAM * 11 + 2 * delay + 1) % DEPTH);
+      access(1'b1, target, random_data(), SINGLE);
+      writeback_seen[target] = 1'b0;
+      corrected_seen_at[target] = 1'b0;
+      scrub_on = 1'b1;
+      wait_scrub_read(target, "late race");
+      repeat (delay) @(posedge clk);
+      newer = random_data();
+      fork
+        access(1'b1, target, newer, CLEAN);
+        begin
+          @(posedge clk);
+          @(negedge clk);
+          if ((delay == 1) ? !u_dut.g_scrub.u_scrub.check_s2 :
+              !u_dut.g_scrub.u_scrub.writeback_pending_q) begin
+            fail($sformatf("late race %0d: the write missed its scrub stage", delay));
+          end
+        end
+      join
+      repeat (4) @(negedge clk);
+      if (writeback_seen[target]) begin
+        fail($sformatf("late race %0d: the stale word was written back", delay));
+      end
+      scrub_on = 1'b0;
+      repeat (2) @(posedge clk);
+      read_check(target, "late race");
+    end
   endtask
 
   task automatic check_output();
