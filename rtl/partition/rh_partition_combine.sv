@@ -42,7 +42,7 @@ module rh_partition_combine
     output logic                               parity_error,
     output logic                               idle,
     input  ras_scrub_t                         scrub,
-    output ras_event_t [BANKS:0]               scrub_events  // banks, then the line table
+    output ras_event_t  [  BANKS:0]            scrub_events        // banks, then the line table
 );
 
   localparam int unsigned ROWS = PARTITIONS / 2;
@@ -62,24 +62,44 @@ module rh_partition_combine
   // ==========================================================================
   // STEERING
   // ==========================================================================
-  logic [BANKS-1:0][LANES-1:0] push;
-  slot_entry_t [BANKS-1:0][LANES-1:0] push_entry;
+  // A lane's words are rotated onto the buffer slots once, and the two banks
+  // of a slot (partition bit 0) share the result.
+  logic        [LANES-1:0][       ROW_W-1:0]             lane_row;
+  logic        [LANES-1:0][RECORD_WORDS-1:0]             word_parity;
+  logic        [LANES-1:0][BUFFER_WORDS-1:0]             slot_hit;
+  logic        [LANES-1:0][BUFFER_WORDS-1:0][WORD_W-1:0] slot_data;
+  logic        [LANES-1:0][BUFFER_WORDS-1:0]             slot_parity;
+  logic        [BANKS-1:0][       LANES-1:0]             push;
+  slot_entry_t [BANKS-1:0][       LANES-1:0]             push_entry;
+  logic        [BANKS-1:0][       LANES-1:0]             push_parity;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_row[lane] = ROW_W'(record[lane].partition[INDEX_W-1:1]);
+      for (int word = 0; word < RECORD_WORDS; word++) begin
+        word_parity[lane][word] = ^{lane_row[lane], record[lane].words[word]};
+      end
+      for (int slot = 0; slot < BUFFER_WORDS; slot++) begin
+        logic [SLOT_W-1:0] offset;
+        offset = SLOT_W'(slot) - record[lane].slot;
+        slot_hit[lane][slot] = record_valid[lane] &&
+            ((offset < SLOT_W'(2)) || (key1_enable && (offset == SLOT_W'(2))));
+        slot_data[lane][slot] = offset[1] ? record[lane].words[2] :
+            offset[0] ? record[lane].words[1] : record[lane].words[0];
+        slot_parity[lane][slot] = offset[1] ? word_parity[lane][2] :
+            offset[0] ? word_parity[lane][1] : word_parity[lane][0];
+      end
+    end
+  end
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        push[bank][lane] = 1'b0;
-        push_entry[bank][lane] = '0;
-        for (int word = 0; word < RECORD_WORDS; word++) begin
-          logic [SLOT_W-1:0] slot;
-          slot = record[lane].slot + SLOT_W'(word);
-          if (record_valid[lane] && ((word < 2) || key1_enable) &&
-              ({record[lane].partition[0], slot} == BANK_W'(bank))) begin
-            push[bank][lane] = 1'b1;
-            push_entry[bank][lane].row = ROW_W'(record[lane].partition[INDEX_W-1:1]);
-            push_entry[bank][lane].data = record[lane].words[word];
-          end
-        end
+        push[bank][lane] = slot_hit[lane][bank%BUFFER_WORDS] &&
+            (record[lane].partition[0] == 1'(bank / BUFFER_WORDS));
+        push_entry[bank][lane].row = lane_row[lane];
+        push_entry[bank][lane].data = slot_data[lane][bank%BUFFER_WORDS];
+        push_parity[bank][lane] = slot_parity[lane][bank%BUFFER_WORDS];
       end
     end
   end
@@ -130,11 +150,13 @@ module rh_partition_combine
   logic       [WINDOW-1:0][ BANKS-1:0] window_bank;  // banks holding the entry's half
   flush_req_t                          head;
   logic                                head_valid;
-  logic                                issue;
+  logic                                pick;
   logic       [ ROW_W-1:0]             head_row;
   logic       [ BANKS-1:0]             head_bank;
   logic       [ ROW_W-1:0]             lead_row;
   logic       [ BANKS-1:0]             lead_bank;
+  logic       [ ROW_W-1:0]             lead_row_q;
+  logic       [ BANKS-1:0]             lead_bank_q;
 
   always_comb begin
     logic found;
@@ -218,7 +240,7 @@ module rh_partition_combine
     end else if (flush) begin
       window_valid_q <= '0;
     end else begin
-      window_valid_q <= (window_valid_q & ~(issue ? window_pick : '0)) | window_load;
+      window_valid_q <= (window_valid_q & ~(pick ? window_pick : '0)) | window_load;
     end
   end
 
@@ -242,7 +264,6 @@ module rh_partition_combine
   logic        [BANKS-1:0][LANES-1:0][SLOT_DEPTH-1:0] entry_parity_q;
   logic        [BANKS-1:0][LANES-1:0][   DEPTH_W-1:0] count_q;
   logic        [BANKS-1:0][LANES-1:0]                 grant;
-  logic        [BANKS-1:0][LANES-1:0]                 entry_parity_bad;
 
   always_comb begin
     window_waits = '0;
@@ -277,13 +298,54 @@ module rh_partition_combine
   read_stage_t                   read_2_q;
   logic                          out_room;
   logic        [OUT_COUNT_W-1:0] out_count;
+  logic                          out_pop;
   logic                          stop_q;
+  logic                          issue_q;
+  flush_req_t                    issue_head_q;
+  logic        [      ROW_W-1:0] issue_row_q;
+  logic        [      BANKS-1:0] issue_bank_q;
 
-  assign out_room = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(read_1_q.valid) +
-      (OUT_COUNT_W + 1)'(read_2_q.valid) < (OUT_COUNT_W + 1)'(OUT_DEPTH);
-  assign issue = head_valid && out_room && !stop_q;
+  // A flush is picked in one cycle and reads its banks in the next. The line
+  // popped this cycle frees its entry in time for the pick.
+  assign out_pop = line_valid && line_ready;
+  assign out_room = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(issue_q) +
+      (OUT_COUNT_W + 1)'(read_1_q.valid) + (OUT_COUNT_W + 1)'(read_2_q.valid) <
+      (OUT_COUNT_W + 1)'(OUT_DEPTH) + (OUT_COUNT_W + 1)'(out_pop);
+  assign pick = head_valid && out_room && !stop_q;
 
-  assign release_valid = issue;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q <= 1'b0;
+    end else if (flush) begin
+      issue_q <= 1'b0;
+    end else begin
+      issue_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      issue_head_q <= head;
+      issue_row_q  <= head_row;
+      issue_bank_q <= head_bank;
+    end
+  end
+
+  // The oldest flush only steers the bank write priority, so a copy a cycle
+  // old is good enough.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_row_q  <= '0;
+      lead_bank_q <= '0;
+    end else begin
+      lead_row_q  <= lead_row;
+      lead_bank_q <= lead_bank;
+    end
+  end
+
+  // The half is released as its flush is picked. Records placed from the
+  // next cycle on reach the banks after the read.
+  assign release_valid = pick;
   assign release_partition = head.partition;
   assign release_half = head.half;
 
@@ -293,6 +355,8 @@ module rh_partition_combine
   logic        [BANKS-1:0]             bank_write;
   logic        [BANKS-1:0][ ROW_W-1:0] bank_write_row;
   logic        [BANKS-1:0][WORD_W-1:0] bank_write_data;
+  logic        [BANKS-1:0]             bank_write_parity;
+  logic        [BANKS-1:0]             bank_parity_bad_q;
   logic        [BANKS-1:0]             bank_read_valid;
   logic        [BANKS-1:0][WORD_W-1:0] bank_read_data;
   logic        [BANKS-1:0]             bank_correctable;
@@ -311,8 +375,8 @@ module rh_partition_combine
       found = 1'b0;
       assist = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if ((count_q[bank][lane] != '0) && lead_bank[bank] &&
-            (entry_q[bank][lane][0].row == lead_row) && !assist) begin
+        if ((count_q[bank][lane] != '0) && lead_bank_q[bank] &&
+            (entry_q[bank][lane][0].row == lead_row_q) && !assist) begin
           grant[bank][lane] = 1'b1;
           assist = 1'b1;
         end
@@ -325,15 +389,17 @@ module rh_partition_combine
           found = 1'b1;
         end
       end
-      if ((issue && head_bank[bank]) || stop_q) begin
+      if ((issue_q && issue_bank_q[bank]) || stop_q) begin
         grant[bank] = '0;
       end
       bank_write[bank] = |grant[bank];
       bank_write_row[bank] = '0;
       bank_write_data[bank] = '0;
+      bank_write_parity[bank] = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         bank_write_row[bank] |= grant[bank][lane] ? entry_q[bank][lane][0].row : '0;
         bank_write_data[bank] |= grant[bank][lane] ? entry_q[bank][lane][0].data : '0;
+        bank_write_parity[bank] |= grant[bank][lane] && entry_parity_q[bank][lane][0];
       end
     end
   end
@@ -354,13 +420,13 @@ module rh_partition_combine
   assign inject_taken = |bank_inject_taken;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic             read;
-    logic [ROW_W-1:0] address;
+    logic                   read;
+    logic       [ROW_W-1:0] address;
 
-    ras_event_t       scrub_event;
+    ras_event_t             scrub_event;
 
-    assign read = issue && head_bank[bank];
-    assign address = read ? head_row : bank_write_row[bank];
+    assign read = issue_q && issue_bank_q[bank];
+    assign address = read ? issue_row_q : bank_write_row[bank];
 
     rh_ram_1rw #(
         .DATA_W(WORD_W),
@@ -394,8 +460,6 @@ module rh_partition_combine
 
       assign pop = grant[bank][lane];
       assign after_pop = count_q[bank][lane] - DEPTH_W'(pop);
-      assign entry_parity_bad[bank][lane] = pop &&
-          (^{entry_parity_q[bank][lane][0], entry_q[bank][lane][0]});
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -411,12 +475,28 @@ module rh_partition_combine
         always_ff @(posedge clk) begin
           if (push[bank][lane] && (after_pop == DEPTH_W'(depth))) begin
             entry_q[bank][lane][depth] <= push_entry[bank][lane];
-            entry_parity_q[bank][lane][depth] <= ^push_entry[bank][lane];
+            entry_parity_q[bank][lane][depth] <= push_parity[bank][lane];
           end else if (pop && (depth + 1 < SLOT_DEPTH)) begin
             entry_q[bank][lane][depth] <= entry_q[bank][lane][(depth+1)%SLOT_DEPTH];
             entry_parity_q[bank][lane][depth] <= entry_parity_q[bank][lane][(depth+1)%SLOT_DEPTH];
           end
         end
+      end
+    end
+  end
+
+  // The word written to a bank has its parity checked a cycle later, which
+  // keeps the check off the stop path. A flush that reads the word pushes its
+  // line after stop_q is set, so the line is still dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_parity_bad_q <= '0;
+    end else if (flush) begin
+      bank_parity_bad_q <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_parity_bad_q[bank] <= bank_write[bank] &&
+            (^{bank_write_parity[bank], bank_write_row[bank], bank_write_data[bank]});
       end
     end
   end
@@ -438,10 +518,13 @@ module rh_partition_combine
   // ==========================================================================
   // LINE ADDRESSES
   // ==========================================================================
-  logic       address_valid;
-  line_addr_t address_line;
-  logic       address_correctable;
-  logic       address_uncorrectable;
+  logic                           address_valid;
+  line_addr_t                     address_line;
+  logic                           address_correctable;
+  logic                           address_uncorrectable;
+
+  // Data lines take their first word from the scatter stage
+  logic       [LINE_OFFSET_W-1:0] unused_address_first;
 
   rh_partition_line_table #(
       .PARTITIONS(PARTITIONS)
@@ -452,11 +535,13 @@ module rh_partition_combine
       .init_valid          (init_valid && !init.last),
       .init_index          (init.index[INDEX_W-1:0]),
       .init_line           (init.data_line),
-      .lookup_valid        (issue),
-      .lookup_index        (head.partition[INDEX_W-1:0]),
-      .lookup_advance      (head.advance),
+      .init_first          ('0),
+      .lookup_valid        (issue_q),
+      .lookup_index        (issue_head_q.partition[INDEX_W-1:0]),
+      .lookup_advance      (issue_head_q.advance),
       .result_valid        (address_valid),
       .result_line         (address_line),
+      .result_first        (unused_address_first),
       .result_correctable  (address_correctable),
       .result_uncorrectable(address_uncorrectable),
       .scrub               (scrub),
@@ -482,12 +567,12 @@ module rh_partition_combine
       read_1_q <= '0;
       read_2_q <= '0;
     end else begin
-      read_1_q.valid       <= issue;
-      read_1_q.bank_select <= head.partition[0];
-      read_1_q.half        <= head.half;
-      read_1_q.first       <= head.first;
-      read_1_q.last        <= head.last;
-      read_1_q.partition   <= head.partition;
+      read_1_q.valid       <= issue_q;
+      read_1_q.bank_select <= issue_head_q.partition[0];
+      read_1_q.half        <= issue_head_q.half;
+      read_1_q.first       <= issue_head_q.first;
+      read_1_q.last        <= issue_head_q.last;
+      read_1_q.partition   <= issue_head_q.partition;
       read_2_q             <= read_1_q;
     end
   end
@@ -500,15 +585,29 @@ module rh_partition_combine
     out_line.strobe = word_strobe(read_2_q.first, read_2_q.last);
     for (int word = 0; word < LINE_WORDS; word++) begin
       logic [BANK_W-1:0] bank;
+      logic [WORD_W-1:0] data;
+      logic              correctable;
+      logic              uncorrectable;
       bank = {read_2_q.bank_select, read_2_q.half, WORD_INDEX_W'(word)};
-      out_line.data[word*WORD_W+:WORD_W] = bank_read_data[bank];
+      data = '0;
+      correctable = 1'b0;
+      uncorrectable = 1'b0;
+      // Only the four banks of this word position can hold it
+      for (int group = 0; group < BANKS / LINE_WORDS; group++) begin
+        if ({read_2_q.bank_select, read_2_q.half} == 2'(group)) begin
+          data = bank_read_data[group*LINE_WORDS+word];
+          correctable = bank_correctable[group*LINE_WORDS+word];
+          uncorrectable = bank_uncorrectable[group*LINE_WORDS+word];
+        end
+      end
+      out_line.data[word*WORD_W+:WORD_W] = data;
       // Words outside the strobes may never have been written in this job.
       if ((WORD_INDEX_W'(word) >= read_2_q.first) && (WORD_INDEX_W'(word) <= read_2_q.last)) begin
-        if (bank_correctable[bank] || bank_uncorrectable[bank]) begin
+        if (correctable || uncorrectable) begin
           error_bank = bank;
         end
-        read_correctable   = read_correctable || bank_correctable[bank];
-        read_uncorrectable = read_uncorrectable || bank_uncorrectable[bank];
+        read_correctable   = read_correctable || correctable;
+        read_uncorrectable = read_uncorrectable || uncorrectable;
       end
     end
   end
@@ -549,7 +648,7 @@ module rh_partition_combine
     end
   end
 
-  assign parity_error = flush_parity_error || out_parity_error || (|entry_parity_bad);
+  assign parity_error = flush_parity_error || out_parity_error || (|bank_parity_bad_q);
 
   // After an uncorrectable word nothing more is read or written.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -566,7 +665,8 @@ module rh_partition_combine
   assign unused_read = (^bank_read_valid) ^ address_valid;
 
   always_comb begin
-    idle = !queue_valid && !(|window_valid_q) && !read_1_q.valid && !read_2_q.valid && !line_valid;
+    idle = !queue_valid && !(|window_valid_q) && !issue_q && !read_1_q.valid && !read_2_q.valid &&
+        !line_valid;
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (count_q[bank][lane] != '0) begin

@@ -1,4 +1,4 @@
-// Output line address of every partition, looked up and advanced up to once a cycle.
+// Output line and first byte of every partition, looked up and advanced up to once a cycle.
 module rh_partition_line_table
   import rh_pkg::*;
   import rh_partition_pkg::*;
@@ -6,21 +6,23 @@ module rh_partition_line_table
     parameter  int unsigned PARTITIONS = 256,
     localparam int unsigned INDEX_W    = $clog2(PARTITIONS)
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     flush,
-    input  logic                     init_valid,
-    input  logic       [INDEX_W-1:0] init_index,
-    input  line_addr_t               init_line,
-    input  logic                     lookup_valid,
-    input  logic       [INDEX_W-1:0] lookup_index,
-    input  logic                     lookup_advance,
-    output logic                     result_valid,         // two cycles after the lookup
-    output line_addr_t               result_line,
-    output logic                     result_correctable,
-    output logic                     result_uncorrectable,
-    input  ras_scrub_t               scrub,
-    output ras_event_t               scrub_event
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic init_valid,
+    input logic [INDEX_W-1:0] init_index,
+    input line_addr_t init_line,
+    input logic [LINE_OFFSET_W-1:0] init_first,  // first byte of the partition's first line
+    input logic lookup_valid,
+    input logic [INDEX_W-1:0] lookup_index,
+    input logic lookup_advance,
+    output logic result_valid,  // two cycles after the lookup
+    output line_addr_t result_line,
+    output logic [LINE_OFFSET_W-1:0] result_first,
+    output logic result_correctable,
+    output logic result_uncorrectable,
+    input ras_scrub_t scrub,
+    output ras_event_t scrub_event
 );
 
   typedef struct packed {
@@ -29,37 +31,52 @@ module rh_partition_line_table
     logic               advance;
   } stage_t;
 
+  // An advance starts the next line at byte 0
+  typedef struct packed {
+    logic [LINE_OFFSET_W-1:0] first;
+    line_addr_t               line;
+  } entry_t;
+
   typedef struct packed {
     logic               valid;
     logic [INDEX_W-1:0] index;
-    line_addr_t         next;
+    entry_t             next;
   } recent_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
 
   // ==========================================================================
   // TABLE
   // ==========================================================================
-  logic                     write_enable;
-  logic       [INDEX_W-1:0] write_index;
-  line_addr_t               write_line;
-  logic                     ram_read_valid;
-  logic       [ WORD_W-1:0] ram_read_data;
-  logic                     ram_correctable;
-  logic                     ram_uncorrectable;
-  logic                     unused_inject_taken;
-  stage_t                   stage_1_q;
-  stage_t                   stage_2_q;
-  stage_t                   stage_3_q;
-  line_addr_t               line_3_q;
-  recent_t                  recent_4_q;
-  recent_t                  recent_5_q;
-  line_addr_t               next_3;
+  logic                  write_enable;
+  logic    [INDEX_W-1:0] write_index;
+  entry_t                write_entry;
+  logic                  ram_read_valid;
+  logic    [ WORD_W-1:0] ram_read_data;
+  logic                  ram_correctable;
+  logic                  ram_uncorrectable;
+  logic                  unused_inject_taken;
+  stage_t                stage_1_q;
+  stage_t                stage_2_q;
+  stage_t                stage_3_q;
+  entry_t                entry_3_q;
+  recent_t               recent_4_q;
+  recent_t               recent_5_q;
+  entry_t                next_3;
+  entry_t                result;
 
-  assign next_3 = line_3_q + LINE_ADDR_W'(stage_3_q.advance);
+  always_comb begin
+    next_3 = entry_3_q;
+    if (stage_3_q.advance) begin
+      next_3.line  = entry_3_q.line + 1'b1;
+      next_3.first = '0;
+    end
+  end
 
   // The prefix fills the table before the first lookup, so the two writers never meet.
   assign write_enable = init_valid || (stage_3_q.valid && stage_3_q.advance);
-  assign write_index = init_valid ? init_index : stage_3_q.index;
-  assign write_line = init_valid ? init_line : next_3;
+  assign write_index  = init_valid ? init_index : stage_3_q.index;
+  assign write_entry  = init_valid ? {init_first, init_line} : next_3;
 
   rh_ram_1r1w #(
       .DATA_W(WORD_W),
@@ -70,7 +87,7 @@ module rh_partition_line_table
       .rst_n             (rst_n),
       .write_enable      (write_enable),
       .write_address     (write_index),
-      .write_data        (WORD_W'(write_line)),
+      .write_data        (WORD_W'(write_entry)),
       .inject            ('0),
       .inject_taken      (unused_inject_taken),
       .scrub             (scrub),
@@ -114,7 +131,7 @@ module rh_partition_line_table
 
   always_ff @(posedge clk) begin
     if (stage_2_q.valid) begin
-      line_3_q <= result_line;
+      entry_3_q <= result;
     end
   end
 
@@ -133,15 +150,18 @@ module rh_partition_line_table
 
   always_comb begin
     if (forward_3) begin
-      result_line = next_3;
+      result = next_3;
     end else if (forward_4) begin
-      result_line = recent_4_q.next;
+      result = recent_4_q.next;
     end else if (forward_5) begin
-      result_line = recent_5_q.next;
+      result = recent_5_q.next;
     end else begin
-      result_line = ram_read_data[LINE_ADDR_W-1:0];
+      result = ram_read_data[ENTRY_W-1:0];
     end
   end
+
+  assign result_line  = result.line;
+  assign result_first = result.first;
 
   logic forwarded;
   assign forwarded = forward_3 || forward_4 || forward_5;
@@ -150,6 +170,6 @@ module rh_partition_line_table
   assign result_uncorrectable = stage_2_q.valid && !forwarded && ram_uncorrectable;
 
   logic unused_ram;
-  assign unused_ram = ram_read_valid ^ (^ram_read_data[WORD_W-1:LINE_ADDR_W]);
+  assign unused_ram = ram_read_valid ^ (^ram_read_data[WORD_W-1:ENTRY_W]);
 
 endmodule

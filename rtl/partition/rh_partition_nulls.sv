@@ -4,76 +4,120 @@ module rh_partition_nulls
   import rh_partition_pkg::*;
 #(
     parameter  int unsigned PARTITIONS = 256,
-    parameter  int unsigned OP_DEPTH   = 8,
+    parameter  int unsigned OP_DEPTH   = 16,
     parameter  int unsigned OUT_DEPTH  = 4,
     localparam int unsigned INDEX_W    = $clog2(PARTITIONS)
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    flush,
-    input  logic                                    enable,
-    input  logic                                    init_valid,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   flush,
+    input  logic                                   enable,
+    input  logic                                   init_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Each consumer takes its own fields of the prefix result.
-    input  part_init_t                              init,
+    input  part_init_t                             init,
     // verilator lint_on UNUSEDSIGNAL
     // Rows placed by the scatter stage this cycle
-    input  logic        [LANES-1:0]                 lane_accept,
-    input  part_t       [LANES-1:0]                 lane_partition,
-    input  logic        [LANES-1:0][PARTITIONS-1:0] lane_select,
-    input  logic        [LANES-1:0][    RANK_W-1:0] lane_rank,
-    input  logic        [LANES-1:0][    NULL_W-1:0] lane_flags,
-    output logic                                    room,
+    input  logic        [   LANES-1:0]             lane_accept,
+    input  part_t       [   LANES-1:0]             lane_partition,
+    input  logic        [   LANES-1:0][RANK_W-1:0] lane_rank,
+    input  logic        [   LANES-1:0][NULL_W-1:0] lane_flags,
+    output logic                                   room,
     // Last partial lines after the pass
-    input  logic                                    end_valid,
-    input  part_t                                   end_partition,
+    input  logic                                   end_valid,
+    input  part_t                                  end_partition,
     // Lines out
-    output logic                                    line_valid,
-    input  logic                                    line_ready,
-    output part_line_t                              line,
+    output logic                                   line_valid,
+    input  logic                                   line_ready,
+    output part_line_t                             line,
     // Errors and state
-    output part_event_t                             null_event,
-    output logic                                    parity_error,
-    output logic                                    idle,
-    input  ras_scrub_t                              scrub,
-    output ras_event_t  [LINE_WORDS:0]              scrub_events  // banks, then the line table
+    output part_event_t                            null_event,
+    output logic                                   parity_error,
+    output logic                                   idle,
+    input  ras_scrub_t                             scrub,
+    output ras_event_t  [LINE_WORDS:0]             scrub_events     // banks, then the line table
 );
 
   localparam int unsigned POSITION_W = LINE_OFFSET_W + 1;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
+  // Null line as it waits for the output, two flag bits a byte
+  typedef struct packed {
+    line_addr_t                        line;
+    logic [LINE_OFFSET_W-1:0]          first;
+    logic [LINE_OFFSET_W-1:0]          last;
+    logic [LINE_BYTES-1:0][NULL_W-1:0] flags;
+  } null_line_t;
+
+  // ==========================================================================
+  // INPUT STAGE
+  // ==========================================================================
+  // Placed rows are taken a cycle late, so the scatter stage's accept logic
+  // stays off the partition state. The op queue keeps room for both cycles.
+  logic  [LANES-1:0]                 lane_valid_q;
+  part_t [LANES-1:0]                 lane_partition_q;
+  logic  [LANES-1:0][    RANK_W-1:0] lane_rank_q;
+  logic  [LANES-1:0][    NULL_W-1:0] lane_flags_q;
+  logic                              end_valid_q;
+  part_t                             end_partition_q;
+  logic  [LANES-1:0][PARTITIONS-1:0] lane_select;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_q <= '0;
+      end_valid_q  <= 1'b0;
+    end else if (flush) begin
+      lane_valid_q <= '0;
+      end_valid_q  <= 1'b0;
+    end else begin
+      lane_valid_q <= enable ? lane_accept : '0;
+      end_valid_q  <= enable && end_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_accept != '0) begin
+      lane_partition_q <= lane_partition;
+      lane_rank_q      <= lane_rank;
+      lane_flags_q     <= lane_flags;
+    end
+    if (end_valid) begin
+      end_partition_q <= end_partition;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_select[lane] = PARTITIONS'(1) << lane_partition_q[lane][INDEX_W-1:0];
+    end
+  end
+
   // ==========================================================================
   // PARTITION STATE
   // ==========================================================================
   // Null bytes of a partition's open word wait in flops. Whole words go to
-  // the line buffer, and whole lines go out.
+  // the line buffer, and whole lines go out. The first byte of a line is
+  // kept with its address in the line table.
   logic [PARTITIONS-1:0][LINE_OFFSET_W-1:0]             position_q;  // byte of the next record
-  logic [PARTITIONS-1:0][LINE_OFFSET_W-1:0]             first_q;  // first byte of the open line
   logic [PARTITIONS-1:0][   WORD_BYTES-1:0][NULL_W-1:0] staging_q;
 
-  logic [     LANES-1:0]                                lane_active;
   logic [     LANES-1:0][LINE_OFFSET_W-1:0]             lane_base;
-  logic [     LANES-1:0][LINE_OFFSET_W-1:0]             lane_first;
   logic [     LANES-1:0][   WORD_BYTES-1:0][NULL_W-1:0] lane_staging;
   logic [     LANES-1:0][   POSITION_W-1:0]             lane_position;
   logic [     LANES-1:0]                                lane_is_last;
 
-  assign lane_active = enable ? lane_accept : '0;
-
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_base[lane] = '0;
-      lane_first[lane] = '0;
       lane_staging[lane] = '0;
       for (int part = 0; part < PARTITIONS; part++) begin
         lane_base[lane] |= lane_select[lane][part] ? position_q[part] : '0;
-        lane_first[lane] |= lane_select[lane][part] ? first_q[part] : '0;
         lane_staging[lane] |= lane_select[lane][part] ? staging_q[part] : '0;
       end
-      lane_position[lane] = POSITION_W'(lane_base[lane]) + POSITION_W'(lane_rank[lane]);
-      lane_is_last[lane]  = lane_active[lane];
+      lane_position[lane] = POSITION_W'(lane_base[lane]) + POSITION_W'(lane_rank_q[lane]);
+      lane_is_last[lane]  = lane_valid_q[lane];
       for (int later = lane + 1; later < LANES; later++) begin
-        if (lane_active[later] && (lane_partition[later] == lane_partition[lane])) begin
+        if (lane_valid_q[later] && (lane_partition_q[later] == lane_partition_q[lane])) begin
           lane_is_last[lane] = 1'b0;
         end
       end
@@ -88,38 +132,36 @@ module rh_partition_nulls
   logic     [        LANES-1:0] op_valid;
   null_op_t [        LANES-1:0] op;
   logic     [LINE_OFFSET_W-1:0] end_position;
-  logic     [LINE_OFFSET_W-1:0] end_first;
 
-  assign end_position = position_q[end_partition[INDEX_W-1:0]];
-  assign end_first = first_q[end_partition[INDEX_W-1:0]];
+  assign end_position = position_q[end_partition_q[INDEX_W-1:0]];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      op_valid[lane] = lane_active[lane] && (lane_position[lane][WORD_INDEX_W-1:0] == '1);
-      op[lane].partition = lane_partition[lane];
+      op_valid[lane] = lane_valid_q[lane] && (lane_position[lane][WORD_INDEX_W-1:0] == '1);
+      op[lane].partition = lane_partition_q[lane];
       op[lane].word = lane_position[lane][LINE_OFFSET_W-1:WORD_INDEX_W];
       op[lane].flags = lane_staging[lane];
       for (int earlier = 0; earlier < lane; earlier++) begin
-        if (lane_active[earlier] && (lane_partition[earlier] == lane_partition[lane])) begin
-          op[lane].flags[lane_position[earlier][WORD_INDEX_W-1:0]] = lane_flags[earlier];
+        if (lane_valid_q[earlier] && (lane_partition_q[earlier] == lane_partition_q[lane])) begin
+          op[lane].flags[lane_position[earlier][WORD_INDEX_W-1:0]] = lane_flags_q[earlier];
         end
       end
-      op[lane].flags[WORD_BYTES-1] = lane_flags[lane];
+      op[lane].flags[WORD_BYTES-1] = lane_flags_q[lane];
       op[lane].write = 1'b1;
       op[lane].flush = lane_position[lane] == POSITION_W'(LINE_BYTES - 1);
-      op[lane].first = lane_first[lane];
       op[lane].last = LINE_OFFSET_W'(LINE_BYTES - 1);
       op[lane].advance = 1'b1;
     end
 
-    if (end_valid && enable) begin
-      op_valid[0] = end_position != end_first;
-      op[0].partition = end_partition;
+    // A partition with no row in its open line yields an empty byte range,
+    // and its line is dropped after the table read.
+    if (end_valid_q) begin
+      op_valid[0] = end_position != '0;
+      op[0].partition = end_partition_q;
       op[0].word = end_position[LINE_OFFSET_W-1:WORD_INDEX_W];
-      op[0].flags = staging_q[end_partition[INDEX_W-1:0]];
+      op[0].flags = staging_q[end_partition_q[INDEX_W-1:0]];
       op[0].write = end_position[WORD_INDEX_W-1:0] != '0;
       op[0].flush = 1'b1;
-      op[0].first = end_first;
       op[0].last = end_position - 1'b1;
       op[0].advance = 1'b0;
     end
@@ -131,19 +173,14 @@ module rh_partition_nulls
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       position_q <= '0;
-      first_q    <= '0;
     end else begin
       for (int part = 0; part < PARTITIONS; part++) begin
         if (init_valid && !init.last && (init.index[INDEX_W-1:0] == INDEX_W'(part))) begin
           position_q[part] <= init.start_rows[LINE_OFFSET_W-1:0];
-          first_q[part]    <= init.start_rows[LINE_OFFSET_W-1:0];
         end else begin
           for (int lane = 0; lane < LANES; lane++) begin
             if (lane_is_last[lane] && lane_select[lane][part]) begin
               position_q[part] <= LINE_OFFSET_W'(lane_position[lane] + 1'b1);
-              if (lane_position[lane] >= POSITION_W'(LINE_BYTES - 1)) begin
-                first_q[part] <= '0;
-              end
             end
           end
         end
@@ -154,8 +191,8 @@ module rh_partition_nulls
   always_ff @(posedge clk) begin
     for (int part = 0; part < PARTITIONS; part++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_active[lane] && lane_select[lane][part]) begin
-          staging_q[part][lane_position[lane][WORD_INDEX_W-1:0]] <= lane_flags[lane];
+        if (lane_valid_q[lane] && lane_select[lane][part]) begin
+          staging_q[part][lane_position[lane][WORD_INDEX_W-1:0]] <= lane_flags_q[lane];
         end
       end
     end
@@ -177,9 +214,10 @@ module rh_partition_nulls
   logic [$clog2(OP_DEPTH+1)-1:0] unused_op_count;
 
   rh_partition_queue #(
-      .WIDTH ($bits(null_op_t)),
-      .DEPTH (OP_DEPTH),
-      .PUSHES(LANES)
+      .WIDTH  ($bits(null_op_t)),
+      .DEPTH  (OP_DEPTH),
+      .PUSHES (LANES),
+      .RESERVE(2 * LANES)
   ) u_op_queue (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -196,7 +234,6 @@ module rh_partition_nulls
 
   typedef struct packed {
     logic                     valid;
-    logic [LINE_OFFSET_W-1:0] first;
     logic [LINE_OFFSET_W-1:0] last;
     part_t                    partition;
   } read_stage_t;
@@ -274,16 +311,19 @@ module rh_partition_nulls
   // ==========================================================================
   // LINE ADDRESSES AND ASSEMBLY
   // ==========================================================================
-  logic       address_valid;
-  line_addr_t address_line;
-  logic       address_correctable;
-  logic       address_uncorrectable;
-  logic       read_correctable;
-  logic       read_uncorrectable;
-  logic       out_push;
-  part_line_t out_line;
-  logic       unused_out_room;
-  logic       out_parity_error;
+  logic                           address_valid;
+  line_addr_t                     address_line;
+  logic       [LINE_OFFSET_W-1:0] address_first;
+  logic                           address_correctable;
+  logic                           address_uncorrectable;
+  logic                           line_empty;
+  logic                           read_correctable;
+  logic                           read_uncorrectable;
+  logic                           out_push;
+  null_line_t                     out_entry;
+  null_line_t                     out_head;
+  logic                           unused_out_room;
+  logic                           out_parity_error;
 
   rh_partition_line_table #(
       .PARTITIONS(PARTITIONS)
@@ -294,11 +334,13 @@ module rh_partition_nulls
       .init_valid          (init_valid && !init.last),
       .init_index          (init.index[INDEX_W-1:0]),
       .init_line           (init.null_line),
+      .init_first          (init.start_rows[LINE_OFFSET_W-1:0]),
       .lookup_valid        (do_read),
       .lookup_index        (head.partition[INDEX_W-1:0]),
       .lookup_advance      (head.advance),
       .result_valid        (address_valid),
       .result_line         (address_line),
+      .result_first        (address_first),
       .result_correctable  (address_correctable),
       .result_uncorrectable(address_uncorrectable),
       .scrub               (scrub),
@@ -314,7 +356,6 @@ module rh_partition_nulls
       read_2_q <= '0;
     end else begin
       read_1_q.valid     <= do_read;
-      read_1_q.first     <= head.first;
       read_1_q.last      <= head.last;
       read_1_q.partition <= head.partition;
       read_2_q           <= read_1_q;
@@ -322,14 +363,19 @@ module rh_partition_nulls
   end
 
   always_comb begin
-    out_line.line = address_line;
-    out_line.strobe = byte_strobe(read_2_q.first, read_2_q.last);
-    out_line.data = bank_read_data;
-    read_correctable = address_correctable;
+    line_empty = address_first > read_2_q.last;
+    out_entry.line = address_line;
+    out_entry.first = address_first;
+    out_entry.last = read_2_q.last;
+    for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+      out_entry.flags[byte_index] =
+          bank_read_data[byte_index/WORD_BYTES][(byte_index%WORD_BYTES)*8+:NULL_W];
+    end
+    read_correctable   = address_correctable;
     read_uncorrectable = address_uncorrectable;
     // Words outside the strobes may never have been written in this job.
     for (int word = 0; word < LINE_WORDS; word++) begin
-      if ((WORD_INDEX_W'(word) >= read_2_q.first[LINE_OFFSET_W-1:WORD_INDEX_W]) &&
+      if (!line_empty && (WORD_INDEX_W'(word) >= address_first[LINE_OFFSET_W-1:WORD_INDEX_W]) &&
           (WORD_INDEX_W'(word) <= read_2_q.last[LINE_OFFSET_W-1:WORD_INDEX_W])) begin
         read_correctable   = read_correctable || bank_correctable[word];
         read_uncorrectable = read_uncorrectable || bank_uncorrectable[word];
@@ -337,10 +383,10 @@ module rh_partition_nulls
     end
   end
 
-  assign out_push = read_2_q.valid && !read_uncorrectable && !stop_q;
+  assign out_push = read_2_q.valid && !line_empty && !read_uncorrectable && !stop_q;
 
   rh_partition_queue #(
-      .WIDTH ($bits(part_line_t)),
+      .WIDTH ($bits(null_line_t)),
       .DEPTH (OUT_DEPTH),
       .PUSHES(1)
   ) u_out_queue (
@@ -348,14 +394,22 @@ module rh_partition_nulls
       .rst_n       (rst_n),
       .flush       (flush),
       .push_valid  (out_push),
-      .push_data   (out_line),
+      .push_data   (out_entry),
       .room        (unused_out_room),
       .pop_valid   (line_valid),
       .pop_ready   (line_ready),
-      .pop_data    (line),
+      .pop_data    (out_head),
       .count       (out_count),
       .parity_error(out_parity_error)
   );
+
+  always_comb begin
+    line.line   = out_head.line;
+    line.strobe = byte_strobe(out_head.first, out_head.last);
+    for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+      line.data[byte_index*8+:8] = 8'(out_head.flags[byte_index]);
+    end
+  end
 
   // ==========================================================================
   // ERRORS AND STATE
@@ -384,9 +438,16 @@ module rh_partition_nulls
     end
   end
 
-  assign idle = !head_valid && !read_1_q.valid && !read_2_q.valid && !line_valid;
+  assign idle = (lane_valid_q == '0) && !end_valid_q && !head_valid && !read_1_q.valid &&
+      !read_2_q.valid && !line_valid;
 
+  // Each stored byte holds two flag bits
   logic unused_read;
-  assign unused_read = (^bank_read_valid) ^ address_valid;
+  always_comb begin
+    unused_read = (^bank_read_valid) ^ address_valid;
+    for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+      unused_read ^= ^bank_read_data[byte_index/WORD_BYTES][(byte_index%WORD_BYTES)*8+NULL_W+:8-NULL_W];
+    end
+  end
 
 endmodule

@@ -71,8 +71,7 @@ package rh_partition_pkg;
     logic [WORD_BYTES-1:0][NULL_W-1:0] flags;      // one entry per record
     logic                              write;      // store the word
     logic                              flush;      // then write the line out
-    logic [LINE_OFFSET_W-1:0]          first;      // byte range of the line
-    logic [LINE_OFFSET_W-1:0]          last;
+    logic [LINE_OFFSET_W-1:0]          last;       // last byte of the line
     logic                              advance;
   } null_op_t;
 

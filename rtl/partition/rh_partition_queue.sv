@@ -1,8 +1,9 @@
 // Flop FIFO taking up to PUSHES entries a cycle in lane order, with parity per entry.
 module rh_partition_queue #(
-    parameter  int unsigned WIDTH   = 32,
-    parameter  int unsigned DEPTH   = 8,
-    parameter  int unsigned PUSHES  = 4,
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 8,
+    parameter int unsigned PUSHES = 4,
+    parameter int unsigned RESERVE = PUSHES,  // entries that must be free for room
     localparam int unsigned INDEX_W = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -11,7 +12,7 @@ module rh_partition_queue #(
     input  logic                          flush,
     input  logic [ PUSHES-1:0]            push_valid,
     input  logic [ PUSHES-1:0][WIDTH-1:0] push_data,
-    output logic                          room,         // PUSHES more entries fit
+    output logic                          room,         // RESERVE more entries fit
     output logic                          pop_valid,
     input  logic                          pop_ready,
     output logic [  WIDTH-1:0]            pop_data,
@@ -24,8 +25,8 @@ module rh_partition_queue #(
   if ((DEPTH < 2) || ((DEPTH & (DEPTH - 1)) != 0)) begin : g_bad_depth
     $error("rh_partition_queue: DEPTH must be a power of two");
   end
-  if (PUSHES > DEPTH) begin : g_bad_pushes
-    $error("rh_partition_queue: PUSHES must not exceed DEPTH");
+  if ((PUSHES > RESERVE) || (RESERVE > DEPTH)) begin : g_bad_reserve
+    $error("rh_partition_queue: RESERVE must be PUSHES to DEPTH");
   end
 
   logic [  DEPTH-1:0][ WIDTH-1:0] entries_q;
@@ -72,7 +73,7 @@ module rh_partition_queue #(
       write_index_q <= write_index_q + INDEX_W'(push_count);
       read_index_q  <= read_index_q + INDEX_W'(pop);
       count_q       <= count_next;
-      room_q        <= count_next <= COUNT_W'(DEPTH - PUSHES);
+      room_q        <= count_next <= COUNT_W'(DEPTH - RESERVE);
     end
   end
 

@@ -485,7 +485,6 @@ module rh_partitioner
       .init          (init),
       .lane_accept   (lane_accept),
       .lane_partition(beat_q.partition),
-      .lane_select   (beat_select_q),
       .lane_rank     (lane_rank),
       .lane_flags    (beat_q.flags),
       .room          (null_room),
