@@ -23,33 +23,57 @@ module rh_partition_output
 );
 
   // The offset table goes first. Buffer lines and null lines then take turns.
+  // A second register takes the line offered while the write engine stalls,
+  // so the ready outputs come from flops and the write engine's ready goes
+  // no further than this module.
   logic       out_valid_q;
   part_line_t out_line_q;
-  logic       out_load;
+  logic       skid_valid_q;
+  part_line_t skid_line_q;
+  logic       accept;
+  logic       out_take;
   logic       null_turn_q;
   logic       take_offset;
   logic       take_data;
   logic       take_nulls;
+  part_line_t take_line;
 
-  assign out_load = !out_valid_q || wr_part_line_ready;
-  assign take_offset = out_load && offset_valid;
-  assign take_data = out_load && !offset_valid && data_valid && (!nulls_valid || !null_turn_q);
-  assign take_nulls = out_load && !offset_valid && nulls_valid && (!data_valid || null_turn_q);
+  assign accept = !skid_valid_q;
+  assign out_take = out_valid_q && wr_part_line_ready;
+  assign take_offset = accept && offset_valid;
+  assign take_data = accept && !offset_valid && data_valid && (!nulls_valid || !null_turn_q);
+  assign take_nulls = accept && !offset_valid && nulls_valid && (!data_valid || null_turn_q);
   assign offset_ready = take_offset;
   assign data_ready = take_data;
   assign nulls_ready = take_nulls;
-  assign busy = out_valid_q;
+  assign busy = out_valid_q || skid_valid_q;
+
+  always_comb begin
+    take_line = nulls_line;
+    if (take_offset) begin
+      take_line = offset_line;
+    end else if (take_data) begin
+      take_line = data_line;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      null_turn_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+      null_turn_q  <= 1'b0;
     end else if (abort) begin
-      out_valid_q <= 1'b0;
-      null_turn_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+      null_turn_q  <= 1'b0;
     end else begin
-      if (out_load) begin
-        out_valid_q <= take_offset || take_data || take_nulls;
+      if (!out_valid_q || out_take) begin
+        out_valid_q <= skid_valid_q || take_offset || take_data || take_nulls;
+      end
+      if (out_valid_q && !out_take && !skid_valid_q) begin
+        skid_valid_q <= take_offset || take_data || take_nulls;
+      end else if (out_take) begin
+        skid_valid_q <= 1'b0;
       end
       if (take_data) begin
         null_turn_q <= 1'b1;
@@ -60,12 +84,11 @@ module rh_partition_output
   end
 
   always_ff @(posedge clk) begin
-    if (take_offset) begin
-      out_line_q <= offset_line;
-    end else if (take_data) begin
-      out_line_q <= data_line;
-    end else if (take_nulls) begin
-      out_line_q <= nulls_line;
+    if (!out_valid_q || out_take) begin
+      out_line_q <= skid_valid_q ? skid_line_q : take_line;
+    end
+    if (accept && (out_valid_q && !out_take)) begin
+      skid_line_q <= take_line;
     end
   end
 
