@@ -53,7 +53,8 @@ module rh_partition_nulls
   // INPUT STAGE
   // ==========================================================================
   // Placed rows are taken a cycle late, so the scatter stage's accept logic
-  // stays off the partition state. The op queue keeps room for both cycles.
+  // stays off the partition state. The op queue's room covers the rows and
+  // ops still on their way to it.
   logic  [LANES-1:0]                 lane_valid_q;
   part_t [LANES-1:0]                 lane_partition_q;
   logic  [LANES-1:0][    RANK_W-1:0] lane_rank_q;
@@ -104,7 +105,6 @@ module rh_partition_nulls
   logic [     LANES-1:0][LINE_OFFSET_W-1:0]             lane_base;
   logic [     LANES-1:0][   WORD_BYTES-1:0][NULL_W-1:0] lane_staging;
   logic [     LANES-1:0][   POSITION_W-1:0]             lane_position;
-  logic [     LANES-1:0]                                lane_is_last;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -115,12 +115,6 @@ module rh_partition_nulls
         lane_staging[lane] |= lane_select[lane][part] ? staging_q[part] : '0;
       end
       lane_position[lane] = POSITION_W'(lane_base[lane]) + POSITION_W'(lane_rank_q[lane]);
-      lane_is_last[lane]  = lane_valid_q[lane];
-      for (int later = lane + 1; later < LANES; later++) begin
-        if (lane_valid_q[later] && (lane_partition_q[later] == lane_partition_q[lane])) begin
-          lane_is_last[lane] = 1'b0;
-        end
-      end
     end
   end
 
@@ -170,19 +164,21 @@ module rh_partition_nulls
   // ==========================================================================
   // STATE UPDATE
   // ==========================================================================
+  // Each partition counts its own rows, so the read mux stays out of the loop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       position_q <= '0;
     end else begin
       for (int part = 0; part < PARTITIONS; part++) begin
+        logic [LINE_OFFSET_W-1:0] increment;
+        increment = '0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          increment = increment + LINE_OFFSET_W'(lane_valid_q[lane] && lane_select[lane][part]);
+        end
         if (init_valid && !init.last && (init.index[INDEX_W-1:0] == INDEX_W'(part))) begin
           position_q[part] <= init.start_rows[LINE_OFFSET_W-1:0];
-        end else begin
-          for (int lane = 0; lane < LANES; lane++) begin
-            if (lane_is_last[lane] && lane_select[lane][part]) begin
-              position_q[part] <= LINE_OFFSET_W'(lane_position[lane] + 1'b1);
-            end
-          end
+        end else if (increment != '0) begin
+          position_q[part] <= position_q[part] + increment;
         end
       end
     end
@@ -201,6 +197,27 @@ module rh_partition_nulls
   // ==========================================================================
   // OPERATION QUEUE
   // ==========================================================================
+  logic     [LANES-1:0] op_valid_q;
+  null_op_t [LANES-1:0] op_q;
+
+  // Ops wait a cycle before they enter the queue, to split the read mux and
+  // the queue's lane packing over two cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_q <= '0;
+    end else if (flush) begin
+      op_valid_q <= '0;
+    end else begin
+      op_valid_q <= op_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid != '0) begin
+      op_q <= op;
+    end
+  end
+
   logic head_valid;
   null_op_t head;
   logic head_pop;
@@ -217,13 +234,13 @@ module rh_partition_nulls
       .WIDTH  ($bits(null_op_t)),
       .DEPTH  (OP_DEPTH),
       .PUSHES (LANES),
-      .RESERVE(2 * LANES)
+      .RESERVE(3 * LANES)
   ) u_op_queue (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
-      .push_valid  (op_valid),
-      .push_data   (op),
+      .push_valid  (op_valid_q),
+      .push_data   (op_q),
       .room        (room),
       .pop_valid   (head_valid),
       .pop_ready   (head_pop),
@@ -438,8 +455,8 @@ module rh_partition_nulls
     end
   end
 
-  assign idle = (lane_valid_q == '0) && !end_valid_q && !head_valid && !read_1_q.valid &&
-      !read_2_q.valid && !line_valid;
+  assign idle = (lane_valid_q == '0) && !end_valid_q && (op_valid_q == '0) && !head_valid &&
+      !read_1_q.valid && !read_2_q.valid && !line_valid;
 
   // Each stored byte holds two flag bits
   logic unused_read;
