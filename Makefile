@@ -47,12 +47,14 @@ elab:
 mutants:
 	bash dv/mutants/run.sh
 
-# SYNTHESIS (outside CI): full size, ASAP7 slow corner, 600 MHz, macros as black boxes
+# SYNTHESIS (outside CI): full size, ASAP7 slow corner, 600 MHz, macros as black boxes.
+# Units run in parallel within SYNTH_MEMORY_GB, and finished ones are kept in
+# RH_SYNTH_CACHE (default build/synth/cache).
 SYNTH_TOP ?= rh_qae
 synth:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	python3 syn/synth.py --top $(SYNTH_TOP) --params "$(PARAMS)"
-	cat build/synth/$(SYNTH_TOP)/summary.txt
+	@python3 syn/synth.py --top $(SYNTH_TOP) --params "$(PARAMS)"; status=$$?; \
+	  cat build/synth/$(SYNTH_TOP)/summary.txt 2>/dev/null; exit $$status
 
 # LAYOUT (outside CI): one unit through the OpenROAD flow, then its sign-off checks
 pnr:

@@ -1,4 +1,4 @@
-# Timing model of a buffered unit for the OpenROAD run of its parent, under
+# Timing model of a unit, buffered or not, for the OpenROAD run of its parent, under
 # OpenSTA. Units below it enter through their own models.
 set top $::env(TOP)
 set out $::env(OUT)
@@ -15,7 +15,7 @@ foreach model $::env(MODELS) {
   read_liberty $model
 }
 
-read_verilog $out/$top.buffered.v
+read_verilog $::env(NETLIST)
 link_design $top
 create_clock -name clk -period $clock_ps [get_ports clk]
 set sta_recovery_removal_checks_enabled 0

@@ -28,7 +28,7 @@ foreach lef $::env(LEFS) {
 }
 
 # DESIGN
-read_verilog $out/$top.v
+read_verilog $::env(NETLIST)
 link_design $top
 
 # CONSTRAINTS

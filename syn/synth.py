@@ -3,9 +3,12 @@
 
 import argparse
 import hashlib
+import json
 import os
 import re
 import resource
+import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -15,32 +18,34 @@ from pathlib import Path
 # its parent, and a unit used again with the same parameters is built once.
 # The largest blocks of the partitioner and the sort unit, and the table's
 # bank queues, are units too, which keeps each run of abc to a few hundred
-# thousand cells.
+# thousand cells. Ready steps start in this order, longest first.
 UNITS = [
-    "rh_registers",
-    "rh_irq_ctrl",
-    "rh_ras",
-    "rh_job_frontend",
-    "rh_job_sequencer",
-    "rh_read_engine",
-    "rh_page_decoder",
-    "rh_hash_unit",
-    "rh_hash_table",
-    "rh_table_bank",
-    "rh_table_bank_queue",
-    "rh_write_engine",
-    "rh_filter_unit",
     "rh_partitioner",
     "rh_partition_combine",
     "rh_partition_nulls",
-    "rh_partition_scatter",
+    "rh_hash_table",
+    "rh_page_decoder",
+    "rh_write_engine",
+    "rh_filter_unit",
+    "rh_table_bank",
+    "rh_read_engine",
     "rh_sort_unit",
-    "rh_sort_merge_node",
+    "rh_hash_unit",
     "rh_recovery_controller",
+    "rh_job_frontend",
+    "rh_sort_merge_node",
+    "rh_job_sequencer",
+    "rh_partition_scatter",
+    "rh_table_bank_queue",
+    "rh_registers",
+    "rh_irq_ctrl",
+    "rh_ras",
 ]
 
-# Steps run one at a time, each within a standard 24 GB machine
-MEMORY_LIMIT = 20 * 1024**3
+FILELIST = Path("rtl/rh_qae.f")
+SCRIPTS = {"synth": "syn/synth.tcl", "repair": "syn/sta.tcl", "model": "syn/model.tcl"}
+# Memory of a step that has not run before, in GB
+FIRST_ESTIMATE_GB = 2.0
 SUMMARY_KEYS = [
     "cells_synthesized",
     "cells_buffered",
@@ -54,22 +59,18 @@ SUMMARY_KEYS = [
 ]
 
 
-def limit_memory():
-    resource.setrlimit(resource.RLIMIT_AS, (MEMORY_LIMIT, MEMORY_LIMIT))
+def digest(*parts):
+    return hashlib.sha256("\n".join(parts).encode()).hexdigest()[:20]
 
 
-def run(command, env, log):
-    """Run one tool and return its minutes and memory peak in GB."""
-    start = time.time()
-    with open(log, "w") as handle:
-        process = subprocess.Popen(command, env=env, stdout=handle, stderr=subprocess.STDOUT,
-                                   preexec_fn=limit_memory)
-        _, status, usage = os.wait4(process.pid, 0)
-    minutes = (time.time() - start) / 60
-    code = os.waitstatus_to_exitcode(status)
-    if code != 0:
-        raise RuntimeError(f"{command[0]} exited with {code} after {minutes:.1f} min, see {log}")
-    return minutes, usage.ru_maxrss / 1024**2
+def read_filelist(path):
+    files = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("//"):
+            continue
+        files += read_filelist(Path(fields[1])) if fields[0] == "-f" else [fields[0]]
+    return files
 
 
 def parse_value(text):
@@ -114,16 +115,18 @@ def parse_cells(path):
     stats = {"cells": None, "flops": 0, "macros": 0}
     for line in path.read_text().splitlines():
         fields = line.split()
-        if len(fields) == 3 and fields[2] == "cells" and fields[0].isdigit():
+        # A count, an area where the cells have one, and a name
+        if len(fields) not in (2, 3) or not fields[0].isdigit():
+            continue
+        name = fields[-1]
+        if name == "cells":
             stats["cells"] = int(fields[0])
-        elif len(fields) == 3 and fields[0].isdigit():
-            name = fields[2]
-            if re.match(r"(DFF|DHL|DLL)", name):
-                stats["flops"] += int(fields[0])
-            elif name.startswith("fake"):
-                stats["macros"] += int(fields[0])
-            elif name in UNITS:
-                stats["cells"] -= int(fields[0])
+        elif re.match(r"(DFF|DHL|DLL)", name):
+            stats["flops"] += int(fields[0])
+        elif name.startswith("fake"):
+            stats["macros"] += int(fields[0])
+        elif name in UNITS:
+            stats["cells"] -= int(fields[0])
     if stats["cells"] is None:
         raise ValueError(f"{path}: no cell count")
     return stats
@@ -138,6 +141,28 @@ def parse_summary(path):
     if missing:
         raise ValueError(f"{path}: missing {' '.join(missing)}")
     return values
+
+
+def source_files(rtlil, sources):
+    """The files an elaborated unit was read from, with the packages they import."""
+    files = set()
+    with open(rtlil) as handle:
+        for line in handle:
+            match = re.match(r'\s*attribute \\src "([^"]+)"', line)
+            if match:
+                files.update(item.split(":")[0] for item in match.group(1).split("|"))
+    files &= set(sources)
+    packages = {}
+    for name in sources:
+        for package in re.findall(r"^\s*package\s+(\w+)\s*;", Path(name).read_text(), re.M):
+            packages[package] = name
+    added = True
+    while added:
+        text = "".join(Path(name).read_text() for name in files)
+        new = {name for package, name in packages.items() if f"{package}::" in text} - files
+        files |= new
+        added = bool(new)
+    return sorted(files)
 
 
 def write_stub_lef(netlist, module, path):
@@ -169,14 +194,373 @@ def write_stub_lef(netlist, module, path):
     path.write_text("\n".join(lines))
 
 
+def group_rss_gb(group):
+    """Resident memory of every process in a process group."""
+    total = 0
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+            if int(fields[2]) == group:
+                total += int(fields[21]) * os.sysconf("SC_PAGE_SIZE")
+        except (OSError, IndexError, ValueError):
+            continue
+    return total / 1024**3
+
+
 class Unit:
-    def __init__(self, module, params):
+    def __init__(self, module, params, cache):
         self.module = module
         self.params = params
-        self.children = {}  # module name to instance count
+        self.name = module + (f"-{digest(*params)[:8]}" if params else "")
+        self.home = cache / self.name
+        self.children = None  # module name to instance count, once elaborated
+        self.synth_dir = self.repair_dir = self.model_dir = None
         self.stats = {}
-        self.timing = {}
+        self.timing = None
         self.peak = 0.0
+        self.running = None
+        self.failure = None
+        self.unbuffered_model = False
+
+
+class Flow:
+    def __init__(self, args):
+        self.top = args.top
+        self.build = Path(args.build)
+        self.cache = Path(os.environ.get("RH_SYNTH_CACHE", self.build / "cache"))
+        self.budget = args.memory
+        self.jobs = args.jobs
+        self.timeout = args.timeout * 60
+        self.env = dict(os.environ, TMPDIR="/tmp")
+        self.sources = read_filelist(FILELIST)
+        self.hashes = {name: hashlib.sha256(Path(name).read_bytes()).hexdigest()
+                       for name in self.sources + list(SCRIPTS.values())}
+        self.units = {}
+        self.running = []
+        self.add_unit(args.top, args.params.split())
+
+    def add_unit(self, module, params):
+        unit = self.units.get(module)
+        if unit is None:
+            unit = self.units[module] = Unit(module, params, self.cache)
+        elif unit.params != params:
+            raise ValueError(f"{module} is used with two parameter sets")
+        return unit
+
+    def log(self, text):
+        print(f"synth: {time.strftime('%H:%M:%S')} {text}", flush=True)
+
+    # CACHE KEYS
+    # A netlist is keyed by the files its last synthesis read, as they were
+    # when this run started, its parameters and the synthesis script. A
+    # buffered netlist and a model add the keys of what they were made from.
+    def synth_key(self, unit, files):
+        return digest(unit.module, *unit.params, self.hashes[SCRIPTS["synth"]],
+                      *(f"{name} {self.hashes[name]}" for name in files))
+
+    def cached_synthesis(self, unit):
+        deps = unit.home / "deps.txt"
+        if not deps.exists():
+            return None
+        files = deps.read_text().split()
+        if any(name not in self.hashes for name in files):
+            return None
+        folder = unit.home / f"synth-{self.synth_key(unit, files)}"
+        return folder if (folder / "done").exists() else None
+
+    def repair_key(self, unit):
+        return digest(unit.synth_dir.name, self.hashes[SCRIPTS["repair"]],
+                      *sorted(self.units[child].model_dir.name for child in unit.children))
+
+    def model_key(self, unit, source):
+        return digest(source.name, self.hashes[SCRIPTS["model"]],
+                      *sorted(self.units[child].model_dir.name for child in unit.children))
+
+    # STEPS
+    def estimate(self, unit, step):
+        peaks = unit.home / "peaks.json"
+        known = json.loads(peaks.read_text()) if peaks.exists() else {}
+        return known.get(step, FIRST_ESTIMATE_GB)
+
+    def start(self, unit, step, tool, out, extra):
+        work = out.with_name(out.name + ".partial")
+        shutil.rmtree(work, ignore_errors=True)
+        work.mkdir(parents=True)
+        models = [str(self.units[child].model_dir / f"{child}.lib") for child in unit.children or []]
+        lefs = [str(self.units[child].model_dir / f"{child}.stub.lef")
+                for child in unit.children or []]
+        below = [name for name in UNITS if name != unit.module]
+        step_env = dict(self.env, TOP=unit.module, OUT=str(work), PARAMS=" ".join(unit.params),
+                        BLACKBOXES=" ".join(below), MODELS=" ".join(models),
+                        LEFS=" ".join(lefs), **extra)
+        if tool == "yosys":
+            command = ["yosys", "-q", "-l", str(work / "yosys.log"), "-c", SCRIPTS[step]]
+        else:
+            command = [tool, "-no_init", "-exit"] + (["-threads", "1"] if tool == "openroad" else [])
+            command.append(SCRIPTS[step])
+        limit = min(int(self.budget * 1024**3), resource.getrlimit(resource.RLIMIT_AS)[1])
+        with open(work / f"{step}.out", "w") as handle:
+            process = subprocess.Popen(
+                command, env=step_env, stdout=handle, stderr=subprocess.STDOUT,
+                start_new_session=True,
+                preexec_fn=lambda: resource.setrlimit(resource.RLIMIT_AS, (limit, limit)))
+        unit.unbuffered_model = unit.unbuffered_model or bool(unit.failure)
+        unit.running = {"step": step, "process": process, "out": out, "work": work,
+                        "start": time.time(), "estimate": self.estimate(unit, step), "rss": 0.0}
+        self.running.append(unit)
+        self.log(f"{unit.name} {step} started")
+
+    def finish(self, unit, status, usage):
+        job = unit.running
+        unit.running = None
+        self.running.remove(unit)
+        minutes = (time.time() - job["start"]) / 60
+        peak = max(usage.ru_maxrss / 1024**2, job["rss"])
+        unit.peak = max(unit.peak, peak)
+        code = os.waitstatus_to_exitcode(status)
+        if code != 0:
+            log = job["work"] / f"{job['step']}.out"
+            return self.fail(unit, f"{job['step']} exited with {code} after {minutes:.1f} min "
+                                   f"(see {log})")
+        peaks = unit.home / "peaks.json"
+        known = json.loads(peaks.read_text()) if peaks.exists() else {}
+        known[job["step"]] = round(peak, 2)
+        peaks.write_text(json.dumps(known))
+        self.log(f"{unit.name} {job['step']} done in {minutes:.1f} min, {peak:.1f} GB")
+        try:
+            getattr(self, f"after_{job['step']}")(unit, job)
+        except (ValueError, OSError, KeyError) as error:
+            self.fail(unit, f"{job['step']}: {error}")
+
+    def after_synth(self, unit, job):
+        work = job["work"]
+        files = source_files(work / "elaborated.il", self.sources)
+        (work / "elaborated.il").unlink()
+        changed = [name for name in files
+                   if hashlib.sha256(Path(name).read_bytes()).hexdigest() != self.hashes[name]]
+        if changed:
+            raise ValueError(f"{' '.join(changed)} changed during the run, run again")
+        (work / "deps.txt").write_text("\n".join(files) + "\n")
+        (work / "done").write_text("")
+        out = unit.home / f"synth-{self.synth_key(unit, files)}"
+        shutil.rmtree(out, ignore_errors=True)
+        work.rename(out)
+        shutil.copy(out / "deps.txt", unit.home / "deps.txt")
+        self.use_synthesis(unit, out)
+
+    def after_repair(self, unit, job):
+        parse_summary(job["work"] / "timing_summary.txt")
+        job["work"].rename(job["out"])
+        unit.repair_dir = job["out"]
+
+    def after_model(self, unit, job):
+        if unit.failure:
+            self.log(f"{unit.name} model made from its unbuffered netlist")
+        netlist = unit.synth_dir / f"{unit.module}.v"
+        write_stub_lef(netlist, unit.module, job["work"] / f"{unit.module}.stub.lef")
+        job["work"].rename(job["out"])
+        unit.model_dir = job["out"]
+
+    def use_synthesis(self, unit, folder):
+        unit.stats = parse_cells(folder / "cells.txt")
+        self.read_children(unit, folder)
+        unit.synth_dir = folder
+
+    def read_children(self, unit, folder):
+        unit.children, params = parse_children(folder / "children.txt")
+        for child, child_params in params.items():
+            self.add_unit(child, child_params)
+
+    def fail(self, unit, reason):
+        unit.failure = f"{unit.failure}, then {reason}" if unit.failure else reason
+        self.log(f"{unit.name} failed: {reason}")
+
+    # SCHEDULING
+    # Every step that is ready starts while the memory of the running steps,
+    # the larger of each one's use so far and its last peak, and the new
+    # step's last peak stay within the budget. A parent is repaired only once
+    # every unit below it has a model.
+    def ready_steps(self):
+        rank = {name: index for index, name in enumerate(UNITS)}
+        for unit in sorted(self.units.values(), key=lambda unit: rank.get(unit.module, -1)):
+            if unit.running:
+                continue
+            # A unit whose buffering did not finish still gives its parent a
+            # model, made from its unbuffered netlist, and is reported so
+            if unit.failure:
+                if (unit.synth_dir and unit.model_dir is None and not unit.unbuffered_model
+                        and unit.module != self.top
+                        and all(self.units[child].model_dir for child in unit.children)):
+                    out = unit.home / f"model-{self.model_key(unit, unit.synth_dir)}"
+                    if (out / f"{unit.module}.lib").exists():
+                        unit.model_dir = out
+                    else:
+                        netlist = str(unit.synth_dir / f"{unit.module}.v")
+                        yield unit, "model", "sta", out, {"NETLIST": netlist}
+                continue
+            if unit.synth_dir is None:
+                cached = self.cached_synthesis(unit)
+                if cached:
+                    self.log(f"{unit.name} netlist taken from the cache")
+                    self.use_synthesis(unit, cached)
+                else:
+                    yield unit, "synth", "yosys", unit.home / "synth", {}
+                    continue
+            children = [self.units[name] for name in unit.children]
+            if unit.repair_dir is None:
+                missing = [child.module for child in children if not self.model_coming(child)]
+                if missing:
+                    self.fail(unit, f"not buffered or timed, because {' '.join(missing)} "
+                                    f"has no model")
+                    continue
+                if any(child.model_dir is None for child in children):
+                    continue
+                out = unit.home / f"repair-{self.repair_key(unit)}"
+                if (out / "timing_summary.txt").exists():
+                    unit.repair_dir = out
+                else:
+                    netlist = str(unit.synth_dir / f"{unit.module}.v")
+                    yield unit, "repair", "openroad", out, {"NETLIST": netlist}
+                    continue
+            if unit.model_dir is None and unit.module != self.top:
+                out = unit.home / f"model-{self.model_key(unit, unit.repair_dir)}"
+                if (out / f"{unit.module}.lib").exists():
+                    unit.model_dir = out
+                else:
+                    netlist = str(unit.repair_dir / f"{unit.module}.buffered.v")
+                    yield unit, "model", "sta", out, {"NETLIST": netlist}
+
+    def model_coming(self, unit):
+        if unit.model_dir or unit.running:
+            return True
+        if unit.failure and (unit.synth_dir is None or unit.unbuffered_model):
+            return False
+        return all(self.model_coming(self.units[child]) for child in unit.children or [])
+
+    def run(self):
+        while True:
+            # Children are known as soon as a running synthesis has elaborated
+            for unit in self.running:
+                if unit.running["step"] == "synth" and unit.children is None:
+                    if (unit.running["work"] / "children.txt").exists():
+                        self.read_children(unit, unit.running["work"])
+            for unit in list(self.running):
+                job = unit.running
+                job["rss"] = max(job["rss"], group_rss_gb(job["process"].pid))
+                pid, status, usage = os.wait4(job["process"].pid, os.WNOHANG)
+                if pid:
+                    self.finish(unit, status, usage)
+                elif time.time() - job["start"] > self.timeout:
+                    os.killpg(job["process"].pid, signal.SIGKILL)
+                    os.wait4(job["process"].pid, 0)
+                    unit.running = None
+                    self.running.remove(unit)
+                    self.fail(unit, f"{job['step']} did not finish in "
+                                    f"{self.timeout / 60:g} min and was stopped")
+            before = self.state()
+            used = sum(max(unit.running["rss"], unit.running["estimate"])
+                       for unit in self.running)
+            for unit, step, tool, out, extra in self.ready_steps():
+                if len(self.running) >= self.jobs:
+                    break
+                need = self.estimate(unit, step)
+                if self.running and used + need > self.budget:
+                    continue
+                self.start(unit, step, tool, out, extra)
+                used += need
+            if self.state() == before:
+                if not self.running:
+                    return
+                time.sleep(5)
+
+    def state(self):
+        return [(unit.synth_dir, unit.repair_dir, unit.model_dir, unit.failure, unit.running)
+                for unit in self.units.values()]
+
+    # SUMMARY
+    def link_results(self):
+        for unit in self.units.values():
+            folder = self.build / unit.module
+            shutil.rmtree(folder, ignore_errors=True)
+            folder.mkdir(parents=True)
+            for source in [unit.synth_dir, unit.repair_dir, unit.model_dir]:
+                for path in source.iterdir() if source else []:
+                    if not (folder / path.name).exists():
+                        (folder / path.name).symlink_to(path.resolve())
+            if unit.repair_dir:
+                unit.timing = parse_summary(unit.repair_dir / "timing_summary.txt")
+
+    def summary(self):
+        counts = {self.top: 1}
+        order = [self.top]
+        for module in order:
+            for child, count in (self.units[module].children or {}).items():
+                counts[child] = counts.get(child, 0) + count * counts[module]
+                if child not in order:
+                    order.append(child)
+
+        def slack(value):
+            return "-" if value is None else f"{value:.1f}"
+
+        header = ["unit", "instances", "cells", "flops", "macros", "buffered", "wns_ps", "tns_ps",
+                  "reg2reg_ps", "in2reg_ps", "reg2out_ps", "in2out_ps", "hold_ps", "peak_gb"]
+        rows = []
+        for module in order:
+            unit = self.units[module]
+            stats = [str(unit.stats.get(key, "-")) for key in ["cells", "flops", "macros"]]
+            timing = unit.timing or {}
+            figures = [timing.get(key) for key in
+                       ["worst_setup_slack_ps", "total_negative_slack_ps", "reg2reg_slack_ps",
+                        "in2reg_slack_ps", "reg2out_slack_ps", "in2out_slack_ps",
+                        "worst_hold_slack_ps"]]
+            buffered = f"{timing['cells_buffered']:.0f}" if timing else "-"
+            rows.append([module, str(counts[module])] + stats + [buffered]
+                        + [slack(value) for value in figures] + [f"{unit.peak:.1f}"])
+        totals = {key: 0 for key in ["cells", "flops", "macros", "buffered"]}
+        complete = True
+        for module in order:
+            unit = self.units[module]
+            for key in ["cells", "flops", "macros"]:
+                totals[key] += counts[module] * unit.stats.get(key, 0)
+            if unit.timing:
+                totals["buffered"] += counts[module] * unit.timing["cells_buffered"]
+            complete = complete and bool(unit.stats) and bool(unit.timing)
+        if complete:
+            rows.append([f"{self.top} total", "1"] + [str(totals[key]) for key in
+                                                       ["cells", "flops", "macros"]]
+                        + [f"{totals['buffered']:.0f}"] + rows[0][6:13]
+                        + [f"{max(unit.peak for unit in self.units.values()):.1f}"])
+        widths = [max(len(row[column]) for row in [header] + rows)
+                  for column in range(len(header))]
+        lines = [
+            f"ASAP7 slow corner, {self.top} {' '.join(self.units[self.top].params)}".rstrip(),
+            "Clock 1667 ps. Every port has input and output delays of 333 ps (max) and 166 ps "
+            "(min).",
+            "Cells, flops and macros count each netlist without the units below it, and the total",
+            "counts every instance. Every netlist is timed after repair_design and repair_timing",
+            "before placement, with timing models of the buffered units below it, so a parent's",
+            "figures cover the paths between its units. Resets are not buffered before placement,",
+            "so only data pins are timed and recovery checks are left to layout. peak_gb is the",
+            "largest resident memory of any step of the unit.",
+            "",
+        ]
+        for row in [header] + rows:
+            lines.append("  ".join(value.rjust(width) if index else value.ljust(width)
+                                   for index, (value, width) in enumerate(zip(row, widths))))
+        failures = [unit for unit in self.units.values() if unit.failure]
+        if failures:
+            lines += ["", "Not finished:"]
+            lines += [f"  {unit.module}: {unit.failure}" for unit in failures]
+        unbuffered = [unit.module for unit in self.units.values() if unit.model_dir and unit.failure]
+        if unbuffered:
+            lines += ["", "Timed in their parents with models of their unbuffered netlists: "
+                      + " ".join(unbuffered)]
+        if not complete:
+            lines += ["", f"No total for {self.top}, because the units above did not finish."]
+        folder = self.build / self.top
+        folder.mkdir(parents=True, exist_ok=True)
+        (folder / "summary.txt").write_text("\n".join(lines) + "\n")
+        return complete and not failures
 
 
 def main():
@@ -184,138 +568,30 @@ def main():
     parser.add_argument("--top", default="rh_qae")
     parser.add_argument("--params", default="")
     parser.add_argument("--build", default="build/synth")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("SYNTH_JOBS",
+                                                                       os.cpu_count())))
+    parser.add_argument("--memory", type=float, default=float(os.environ.get("SYNTH_MEMORY_GB",
+                                                                             20)),
+                        help="GB shared by the steps that run at once")
+    parser.add_argument("--timeout", type=float, default=float(os.environ.get("SYNTH_TIMEOUT_MIN",
+                                                                              360)),
+                        help="minutes allowed to each step")
     args = parser.parse_args()
-
-    build = Path(args.build)
-    env = dict(os.environ, TMPDIR="/tmp")
-    units = {args.top: Unit(args.top, args.params.split())}
-
-    # SYNTHESIS, BUFFERING, SIZING AND TIMING
-    # A parent is synthesized first because it names its units' parameters.
-    # Its units are then finished depth first, and the parent is repaired and
-    # timed last with their models, so each unit's figures are ready as soon
-    # as the units below it are done.
-    def synthesize(unit):
-        out = build / unit.module
-        out.mkdir(parents=True, exist_ok=True)
-        below = [name for name in UNITS if name != unit.module]
-        step_env = dict(env, TOP=unit.module, OUT=str(out), PARAMS=" ".join(unit.params),
-                        BLACKBOXES=" ".join(below))
-        minutes, peak = run(["yosys", "-q", "-l", str(out / "yosys.log"), "-c", "syn/synth.tcl"],
-                            step_env, out / "yosys.stdout")
-        unit.peak = max(unit.peak, peak)
-        if "is unchanged" in (out / "yosys.stdout").read_text():
-            print(f"synth: {unit.module} is unchanged, its netlist is kept", flush=True)
-        else:
-            print(f"synth: {unit.module} synthesized in {minutes:.1f} min, {peak:.1f} GB",
-                  flush=True)
-        unit.stats = parse_cells(out / "cells.txt")
-        unit.children, params = parse_children(out / "children.txt")
-        for child, child_params in params.items():
-            if child not in units:
-                units[child] = Unit(child, child_params)
-            elif units[child].params != child_params:
-                raise ValueError(f"{child} is used with two parameter sets")
-
-    # OpenROAD repairs and times each netlist with the timing models of the
-    # units below it, and OpenSTA turns the buffered netlist into the model
-    # that its parent uses.
-    def step(unit, tool, script, inputs, mode):
-        out = build / unit.module
-        digest = hashlib.md5()
-        for name in inputs + [script]:
-            digest.update(Path(name).read_bytes())
-        key_file = out / f"{mode}.key"
-        if key_file.exists() and key_file.read_text() == digest.hexdigest():
-            return
-        key_file.unlink(missing_ok=True)
-        models = [str(build / child / f"{child}.lib") for child in unit.children]
-        lefs = [str(build / child / f"{child}.stub.lef") for child in unit.children]
-        step_env = dict(env, TOP=unit.module, OUT=str(out), MODELS=" ".join(models),
-                        LEFS=" ".join(lefs))
-        command = [tool, "-no_init", "-exit"] + (["-threads", "1"] if tool == "openroad" else [])
-        minutes, peak = run(command + [script], step_env, out / f"{mode}.log")
-        unit.peak = max(unit.peak, peak)
-        print(f"synth: {unit.module} {mode} done in {minutes:.1f} min, {peak:.1f} GB", flush=True)
-        key_file.write_text(digest.hexdigest())
-
-    done = set()
-
-    def finish(module):
-        unit = units[module]
-        synthesize(unit)
-        for child in unit.children:
-            if child not in done:
-                finish(child)
-        out = build / module
-        netlist = out / f"{module}.v"
-        models = [build / child / f"{child}.lib" for child in unit.children]
-        step(unit, "openroad", "syn/sta.tcl", [str(netlist)] + [str(m) for m in models], "repair")
-        unit.timing = parse_summary(out / "timing_summary.txt")
-        if module != args.top:
-            step(unit, "sta", "syn/model.tcl", [str(out / f"{module}.buffered.v")]
-                 + [str(m) for m in models], "model")
-            write_stub_lef(netlist, module, out / f"{module}.stub.lef")
-        done.add(module)
-
-    finish(args.top)
-
-    # SUMMARY
-    counts = {args.top: 1}
-    for module in units:
-        for child, count in units[module].children.items():
-            counts[child] = counts.get(child, 0) + count * counts[module]
-
-    def total(module):
-        unit = units[module]
-        sums = dict(unit.stats, buffered=unit.timing["cells_buffered"])
-        for child, count in unit.children.items():
-            below = total(child)
-            for key in ["cells", "flops", "macros", "buffered"]:
-                sums[key] += count * below[key]
-        return sums
-
-    def slack(value):
-        return "-" if value is None else f"{value:.1f}"
-
-    header = ["unit", "instances", "cells", "flops", "macros", "buffered", "wns_ps", "tns_ps",
-              "reg2reg_ps", "in2reg_ps", "reg2out_ps", "in2out_ps", "hold_ps", "peak_gb"]
-    rows = []
-    for module, unit in units.items():
-        timing = unit.timing
-        rows.append([module, str(counts[module]), str(unit.stats["cells"]),
-                     str(unit.stats["flops"]), str(unit.stats["macros"]),
-                     f"{timing['cells_buffered']:.0f}",
-                     slack(timing["worst_setup_slack_ps"]),
-                     slack(timing["total_negative_slack_ps"]),
-                     slack(timing["reg2reg_slack_ps"]), slack(timing["in2reg_slack_ps"]),
-                     slack(timing["reg2out_slack_ps"]), slack(timing["in2out_slack_ps"]),
-                     slack(timing["worst_hold_slack_ps"]), f"{unit.peak:.1f}"])
-    sums = total(args.top)
-    rows.append([f"{args.top} total", "1", str(sums["cells"]), str(sums["flops"]),
-                 str(sums["macros"]), f"{sums['buffered']:.0f}"] + rows[0][6:13]
-                + [f"{max(unit.peak for unit in units.values()):.1f}"])
-    widths = [max(len(row[column]) for row in [header] + rows) for column in range(len(header))]
-    lines = [
-        f"ASAP7 slow corner, {args.top} {args.params}".rstrip(),
-        "Clock 1667 ps. Every port has input and output delays of 333 ps (max) and 166 ps (min).",
-        "Cells, flops and macros count each netlist without the units below it, and the total",
-        "counts every instance. Every netlist is timed after repair_design and repair_timing",
-        "before placement, with timing models of the buffered units below it, so a parent's",
-        "figures cover the paths between its units. Resets are not buffered before placement,",
-        "so only data pins are timed and recovery checks are left to layout. peak_gb is the",
-        "largest resident memory of any step of the unit.",
-        "",
-    ]
-    for row in [header] + rows:
-        lines.append("  ".join(value.rjust(width) if index else value.ljust(width)
-                               for index, (value, width) in enumerate(zip(row, widths))))
-    (build / args.top / "summary.txt").write_text("\n".join(lines) + "\n")
+    flow = Flow(args)
+    # Steps run in their own process groups, so they are stopped with the driver
+    signal.signal(signal.SIGTERM, lambda *_: sys.exit(1))
+    try:
+        flow.run()
+    finally:
+        for unit in flow.running:
+            os.killpg(unit.running["process"].pid, signal.SIGKILL)
+    flow.link_results()
+    return 0 if flow.summary() else 1
 
 
 if __name__ == "__main__":
     try:
-        main()
+        sys.exit(main())
     except (RuntimeError, ValueError, OSError, KeyError) as error:
         print(f"synth: {error}", file=sys.stderr)
         sys.exit(1)

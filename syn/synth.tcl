@@ -71,7 +71,7 @@ set unit_cells {}
 foreach module $blackboxes {
   lappend unit_cells t:$module
 }
-set children [open $out/children.txt w]
+set children [open $out/children.txt.partial w]
 set unit_params {}
 if {[llength $unit_cells] > 0} {
   foreach line [split [tee -q -s result.string dump {*}$unit_cells] "\n"] {
@@ -87,22 +87,10 @@ if {[llength $unit_cells] > 0} {
   }
 }
 close $children
+file rename -force $out/children.txt.partial $out/children.txt
 
-# REUSE
-# A unit whose elaborated design and script are unchanged keeps its netlist
+# The driver keys its cache by the source files named in the elaborated design
 write_rtlil $out/elaborated.il
-set key [lindex [exec sh -c "cat $out/elaborated.il [info script] | md5sum"] 0]
-set key_file $out/synthesis.key
-if {[file exists $key_file] && [file exists $out/$top.v] && [file exists $out/cells.txt]} {
-  set handle [open $key_file]
-  set old_key [string trim [read $handle]]
-  close $handle
-  if {$old_key eq $key} {
-    puts "synth: $top is unchanged, its netlist is kept"
-    return
-  }
-}
-file delete -force $key_file
 
 # SYNTHESIZE
 # As in the platform flow: coarse synthesis without abc, Kogge-Stone carry
@@ -145,7 +133,3 @@ foreach lib $cell_libs {
 }
 tee -q -o $out/cells.txt stat {*}$stat_args
 write_verilog -noattr -nohex -nodec $out/$top.v
-
-set handle [open $key_file w]
-puts $handle $key
-close $handle
