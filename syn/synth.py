@@ -18,25 +18,26 @@ from pathlib import Path
 # its parent, and a unit used again with the same parameters is built once.
 # The largest blocks of the partitioner and the sort unit, and the table's
 # bank queues, are units too, which keeps each run of abc to a few hundred
-# thousand cells. Ready steps start in this order, longest first.
+# thousand cells. Ready steps start longest first by the times of the last
+# run, and in this order where a unit has none.
 UNITS = [
+    "rh_sort_unit",
     "rh_partitioner",
     "rh_partition_combine",
     "rh_partition_nulls",
-    "rh_hash_table",
     "rh_page_decoder",
+    "rh_hash_table",
+    "rh_table_bank_queue",
+    "rh_table_bank",
     "rh_write_engine",
     "rh_filter_unit",
-    "rh_table_bank",
     "rh_read_engine",
-    "rh_sort_unit",
+    "rh_sort_merge_node",
+    "rh_partition_scatter",
     "rh_hash_unit",
     "rh_recovery_controller",
     "rh_job_frontend",
-    "rh_sort_merge_node",
     "rh_job_sequencer",
-    "rh_partition_scatter",
-    "rh_table_bank_queue",
     "rh_registers",
     "rh_irq_ctrl",
     "rh_ras",
@@ -277,10 +278,13 @@ class Flow:
                       *sorted(self.units[child].model_dir.name for child in unit.children))
 
     # STEPS
+    # The last run's memory peak and minutes of each step are kept per unit
+    def history(self, unit):
+        path = unit.home / "history.json"
+        return json.loads(path.read_text()) if path.exists() else {}
+
     def estimate(self, unit, step):
-        peaks = unit.home / "peaks.json"
-        known = json.loads(peaks.read_text()) if peaks.exists() else {}
-        return known.get(step, FIRST_ESTIMATE_GB)
+        return self.history(unit).get(step, {}).get("peak_gb", FIRST_ESTIMATE_GB)
 
     def start(self, unit, step, tool, out, extra):
         work = out.with_name(out.name + ".partial")
@@ -322,10 +326,9 @@ class Flow:
             log = job["work"] / f"{job['step']}.out"
             return self.fail(unit, f"{job['step']} exited with {code} after {minutes:.1f} min "
                                    f"(see {log})")
-        peaks = unit.home / "peaks.json"
-        known = json.loads(peaks.read_text()) if peaks.exists() else {}
-        known[job["step"]] = round(peak, 2)
-        peaks.write_text(json.dumps(known))
+        history = self.history(unit)
+        history[job["step"]] = {"peak_gb": round(peak, 2), "minutes": round(minutes, 1)}
+        (unit.home / "history.json").write_text(json.dumps(history))
         self.log(f"{unit.name} {job['step']} done in {minutes:.1f} min, {peak:.1f} GB")
         try:
             getattr(self, f"after_{job['step']}")(unit, job)
@@ -382,7 +385,12 @@ class Flow:
     # every unit below it has a model.
     def ready_steps(self):
         rank = {name: index for index, name in enumerate(UNITS)}
-        for unit in sorted(self.units.values(), key=lambda unit: rank.get(unit.module, -1)):
+
+        def order(unit):
+            minutes = sum(step["minutes"] for step in self.history(unit).values())
+            return -minutes, rank.get(unit.module, -1)
+
+        for unit in sorted(self.units.values(), key=order):
             if unit.running:
                 continue
             # A unit whose buffering did not finish still gives its parent a
