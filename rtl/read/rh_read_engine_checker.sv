@@ -314,6 +314,161 @@ module rh_read_engine_checker
       !rd_seq_job_busy[rd_seq_drained_job])
   else $error("read checker: drained reported while the job is busy");
 
+  // ==========================================================================
+  // STREAM ORDER
+  // ==========================================================================
+  // The bind above connects only the ports of this module, so the picked slot, its burst
+  // address and the delivered last flag are reached by upward names.
+  localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - LINE_OFFSET_W;
+  localparam int unsigned PICK_STAGES = 3;  // drain pick to delivery
+
+  typedef logic [LINE_ADDR_W-1:0] line_address_t;
+
+  typedef struct {
+    job_tag_t      job;
+    line_address_t line;
+    longint        lines;
+  } order_cmd_t;
+
+  // Memory line of each pick, shifted along with the drain pipeline
+  line_address_t                   picked_line;
+  line_address_t [PICK_STAGES-1:0] picked_line_q;
+
+  always_comb begin
+    picked_line = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (rh_read_engine.drain_grant[slot]) begin
+        picked_line = rh_read_engine.slot_address_q[slot] +
+            line_address_t'(slot_drained_q[slot]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    picked_line_q <= {picked_line_q[PICK_STAGES-2:0], picked_line};
+  end
+
+  // Lines each stream was asked for, oldest command first
+  order_cmd_t    order_queue   [NUM_STREAMS]                         [$];
+  longint        order_offset  [NUM_STREAMS];
+  logic          order_expected;
+  line_address_t order_line;
+  logic          order_last;
+
+  always_comb begin
+    order_expected = 1'b0;
+    order_line = '0;
+    order_last = 1'b0;
+    if (order_queue[rd_unit_data_stream].size() != 0) begin
+      order_expected = 1'b1;
+      order_line = order_queue[rd_unit_data_stream][0].line +
+          line_address_t'(order_offset[rd_unit_data_stream]);
+      order_last = (order_offset[rd_unit_data_stream] + 1 ==
+                    order_queue[rd_unit_data_stream][0].lines);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        order_queue[stream].delete();
+        order_offset[stream] = 0;
+      end
+    end else begin
+      // Delivery first, then an abort's cut, then new commands
+      if (rd_unit_data_valid && order_expected) begin
+        if (order_last) begin
+          void'(order_queue[rd_unit_data_stream].pop_front());
+          order_offset[rd_unit_data_stream] = 0;
+        end else begin
+          order_offset[rd_unit_data_stream]++;
+        end
+      end
+
+      if (seq_rd_abort_valid) begin
+        for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+          if ((stream != STREAM_FRONTEND) && (order_queue[stream].size() != 0) &&
+              (order_queue[stream][0].job == seq_rd_abort_job)) begin
+            order_offset[stream] = 0;
+          end
+          for (int entry = order_queue[stream].size() - 1; entry >= 0; entry--) begin
+            if ((stream != STREAM_FRONTEND) &&
+                (order_queue[stream][entry].job == seq_rd_abort_job)) begin
+              order_queue[stream].delete(entry);
+            end
+          end
+        end
+      end
+
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (unit_rd_cmd_valid[stream] && rd_unit_cmd_ready[stream]) begin
+          order_queue[stream].push_back('{
+              job: unit_rd_cmd[stream].job,
+              line: unit_rd_cmd[stream].address[AXI_ADDR_W-1:LINE_OFFSET_W],
+              lines: longint'(unit_rd_cmd[stream].lines)
+          });
+        end
+      end
+    end
+  end
+
+  // Data of each memory line as it arrived on R
+  line_address_t order_ar_line[NUM_IDS][$];
+  int unsigned   order_beat   [NUM_IDS];
+  line_t         order_data   [line_address_t];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        order_ar_line[id].delete();
+        order_beat[id] = 0;
+      end
+      order_data.delete();
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && (order_ar_line[m_axi_rid].size() != 0)) begin
+        order_data[order_ar_line[m_axi_rid][0] + line_address_t'(order_beat[m_axi_rid])] =
+            rh_read_engine.m_axi_rdata;
+        if (m_axi_rlast) begin
+          void'(order_ar_line[m_axi_rid].pop_front());
+          order_beat[m_axi_rid] = 0;
+        end else begin
+          order_beat[m_axi_rid]++;
+        end
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        order_ar_line[m_axi_arid].push_back(m_axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W]);
+      end
+    end
+  end
+
+  logic order_data_match;
+
+  always_comb begin
+    order_data_match = order_data.exists(order_line) &&
+        (order_data[order_line] == rh_read_engine.rd_unit_data.data);
+  end
+
+  // Error and poisoned lines carry no data to compare
+  a_stream_data :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_unit_data_valid &&
+      !rh_read_engine.rd_unit_data.error && !rh_read_engine.rd_unit_data.poison |->
+      order_data_match)
+  else $error("read checker: stream %0d line %h delivered with data other than it arrived with",
+              rd_unit_data_stream, order_line);
+
+  a_stream_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_unit_data_valid |->
+      order_expected && (picked_line_q[PICK_STAGES-1] == order_line) &&
+      (rh_read_engine.rd_unit_data.last == order_last))
+  else
+    $error(
+        "read checker: stream %0d delivered line %h, expected line %h%s",
+        rd_unit_data_stream,
+        picked_line_q[PICK_STAGES-1],
+        order_line,
+        order_expected ? "" : " (no command outstanding)"
+    );
+
 endmodule
 
 bind rh_read_engine rh_read_engine_checker #(
