@@ -338,8 +338,7 @@ module rh_read_engine_checker
     picked_line = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (rh_read_engine.drain_grant[slot]) begin
-        picked_line = rh_read_engine.slot_address_q[slot] +
-            line_address_t'(slot_drained_q[slot]);
+        picked_line = rh_read_engine.slot_address_q[slot] + line_address_t'(slot_drained_q[slot]);
       end
     end
   end
@@ -349,8 +348,8 @@ module rh_read_engine_checker
   end
 
   // Lines each stream was asked for, oldest command first
-  order_cmd_t    order_queue   [NUM_STREAMS]                         [$];
-  longint        order_offset  [NUM_STREAMS];
+  order_cmd_t    order_queue    [NUM_STREAMS] [$];
+  longint        order_offset   [NUM_STREAMS];
   logic          order_expected;
   line_address_t order_line;
   logic          order_last;
@@ -402,19 +401,18 @@ module rh_read_engine_checker
 
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         if (unit_rd_cmd_valid[stream] && rd_unit_cmd_ready[stream]) begin
-          order_queue[stream].push_back('{
-              job: unit_rd_cmd[stream].job,
+          order_queue[stream].push_back(
+              '{job: unit_rd_cmd[stream].job,
               line: unit_rd_cmd[stream].address[AXI_ADDR_W-1:LINE_OFFSET_W],
-              lines: longint'(unit_rd_cmd[stream].lines)
-          });
+              lines: longint'(unit_rd_cmd[stream].lines)});
         end
       end
     end
   end
 
   // Data of each memory line as it arrived on R
-  line_address_t order_ar_line[NUM_IDS][$];
-  int unsigned   order_beat   [NUM_IDS];
+  line_address_t order_ar_line[       NUM_IDS] [$];
+  int unsigned   order_beat   [       NUM_IDS];
   line_t         order_data   [line_address_t];
 
   always @(posedge clk or negedge rst_n) begin
@@ -453,8 +451,12 @@ module rh_read_engine_checker
   assert property (@(posedge clk) disable iff (!rst_n) rd_unit_data_valid &&
       !rh_read_engine.rd_unit_data.error && !rh_read_engine.rd_unit_data.poison |->
       order_data_match)
-  else $error("read checker: stream %0d line %h delivered with data other than it arrived with",
-              rd_unit_data_stream, order_line);
+  else
+    $error(
+        "read checker: stream %0d line %h delivered with data other than it arrived with",
+        rd_unit_data_stream,
+        order_line
+    );
 
   a_stream_order :
   assert property (@(posedge clk) disable iff (!rst_n) rd_unit_data_valid |->
