@@ -161,10 +161,8 @@ def run_priority(bench, name, args, record):
 def build(bench, slots):
     out = BUILD / bench.name
     out.mkdir(parents=True, exist_ok=True)
-    # A bench's own coverage switches go too when coverage is off
     extra = bench / "verilator.args"
-    flags = VERILATOR_FLAGS + [flag for flag in (extra.read_text().split() if extra.exists()
-                                                 else []) if COVERAGE or "-coverage" not in flag]
+    flags = VERILATOR_FLAGS + (extra.read_text().split() if extra.exists() else [])
     with open(out / "build.log", "w") as log:
         if execute((bench.name, "verilate"), ["verilator", "--Mdir", str(out), "-f",
                    str(bench / "files.f"), *flags], cwd=ROOT, stdout=log,
