@@ -185,4 +185,159 @@ module rh_partitioner_checker
     else $error("partitioner: lane %0d pushed into a full conflict queue", lane);
   end
 
+  // ==========================================================================
+  // WRITE-COMBINING SLOTS
+  // ==========================================================================
+  // Every word placed in a partition's buffer is written out once, by the first flush of its
+  // half, with the data it was placed with. The bind connects only the ports above, so the
+  // flush issue, the assembled line and the unit flush are reached by upward names.
+  localparam int unsigned ALL_PARTITIONS = 1 << PART_W;
+  localparam int unsigned READ_STAGES = 2;  // flush issue to line assembly
+
+  logic [ALL_PARTITIONS-1:0][BUFFER_WORDS-1:0] placed_q;  // word placed, not yet flushed
+  word_t placed_data_q[ALL_PARTITIONS][BUFFER_WORDS];
+
+  logic unit_flush;
+  logic flush_issue;
+  flush_req_t flush_head;
+  logic [BUFFER_WORDS-1:0] flush_words;  // buffer words the flush reads
+  logic slot_reused;
+  logic flush_unplaced;
+  logic flush_leaves_word;
+
+  assign unit_flush  = rh_partitioner.unit_flush;
+  assign flush_issue = rh_partitioner.u_combine.issue;
+  assign flush_head  = rh_partitioner.u_combine.head;
+
+  always_comb begin
+    flush_words = '0;
+    for (int word = 0; word < LINE_WORDS; word++) begin
+      if ((WORD_INDEX_W'(word) >= flush_head.first) && (WORD_INDEX_W'(word) <= flush_head.last)) begin
+        flush_words[{flush_head.half, WORD_INDEX_W'(word)}] = flush_issue;
+      end
+    end
+  end
+
+  // A word placed on one still waiting for its flush, or on one being flushed, overwrites it
+  always_comb begin
+    slot_reused = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int word = 0; word < RECORD_WORDS; word++) begin
+        logic [SLOT_W-1:0] slot;
+        slot = record[lane].slot + SLOT_W'(word);
+        if (record_valid[lane] && ((word < 2) || key1_enable) &&
+            (placed_q[record[lane].partition][slot] ||
+             (flush_issue && (flush_head.partition == record[lane].partition) &&
+              (flush_head.half == slot[SLOT_W-1])))) begin
+          slot_reused = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A flush reads only placed words, and leaves none of its half behind
+  always_comb begin
+    logic [BUFFER_WORDS-1:0] half_words;
+    half_words = '0;
+    for (int word = 0; word < LINE_WORDS; word++) begin
+      half_words[{flush_head.half, WORD_INDEX_W'(word)}] = 1'b1;
+    end
+    flush_unplaced = (flush_words & ~placed_q[flush_head.partition]) != '0;
+    flush_leaves_word = flush_issue &&
+        ((placed_q[flush_head.partition] & half_words & ~flush_words) != '0);
+  end
+
+  // Words each flush should read, carried to the line it assembles
+  logic  [READ_STAGES-1:0] expect_valid_q;
+  strb_t [READ_STAGES-1:0] expect_strobe_q;
+  line_t [READ_STAGES-1:0] expect_data_q;
+  line_t                   expect_data;
+  strb_t                   expect_strobe;
+
+  always_comb begin
+    expect_data   = '0;
+    expect_strobe = word_strobe(flush_head.first, flush_head.last);
+    for (int word = 0; word < LINE_WORDS; word++) begin
+      expect_data[word*WORD_W+:WORD_W] = placed_data_q[flush_head.partition][{
+        flush_head.half, WORD_INDEX_W'(word)
+      }];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed_q       <= '0;
+      expect_valid_q <= '0;
+    end else if (unit_flush) begin
+      placed_q       <= '0;
+      expect_valid_q <= '0;
+    end else begin
+      logic [ALL_PARTITIONS-1:0][BUFFER_WORDS-1:0] placed;
+      placed = placed_q;
+      if (flush_issue) begin
+        placed[flush_head.partition] = placed[flush_head.partition] & ~flush_words;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int word = 0; word < RECORD_WORDS; word++) begin
+          logic [SLOT_W-1:0] slot;
+          slot = record[lane].slot + SLOT_W'(word);
+          if (record_valid[lane] && ((word < 2) || key1_enable)) begin
+            placed[record[lane].partition][slot] = 1'b1;
+            placed_data_q[record[lane].partition][slot] <= record[lane].words[word];
+          end
+        end
+      end
+      placed_q        <= placed;
+      expect_valid_q  <= {expect_valid_q[READ_STAGES-2:0], flush_issue};
+      expect_strobe_q <= {expect_strobe_q[READ_STAGES-2:0], expect_strobe};
+      expect_data_q   <= {expect_data_q[READ_STAGES-2:0], expect_data};
+    end
+  end
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_reused)
+  else $error("partitioner: a record was placed on a buffer word that was not yet written out");
+
+  a_flush_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_issue |-> !flush_unplaced)
+  else
+    $error(
+        "partitioner: flush of partition %0d half %0d reads a word never placed",
+        flush_head.partition,
+        flush_head.half
+    );
+
+  a_flush_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) !flush_leaves_word)
+  else
+    $error(
+        "partitioner: flush of partition %0d half %0d leaves a placed word behind",
+        flush_head.partition,
+        flush_head.half
+    );
+
+  // An assembled line carries the placed words, unless an uncorrectable word dropped it
+  a_line_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expect_valid_q[READ_STAGES-1] && rh_partitioner.u_combine.out_push |->
+      (rh_partitioner.u_combine.out_line.strobe == expect_strobe_q[READ_STAGES-1]) &&
+      (((rh_partitioner.u_combine.out_line.data ^ expect_data_q[READ_STAGES-1]) &
+        strobe_bits(
+      expect_strobe_q[READ_STAGES-1]
+  )) == '0))
+  else $error("partitioner: assembled line differs from the words placed");
+
+  a_buffer_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      part_seq_done_valid && (part_seq_done.code == CC_SUCCESS) |-> (placed_q == '0))
+  else $error("partitioner: job done with placed words never written out");
+
+  function automatic line_t strobe_bits(input strb_t strobe);
+    line_t bits;
+    for (int lane = 0; lane < LINE_BYTES; lane++) begin
+      bits[lane*8+:8] = {8{strobe[lane]}};
+    end
+    return bits;
+  endfunction
+
 endmodule
