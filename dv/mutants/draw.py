@@ -86,12 +86,6 @@ def bench_files(tree, listing):
     return files
 
 
-def random_source(seed, path):
-    with open(path, "wb") as handle:
-        for counter in range(1 << 15):
-            handle.write(hashlib.sha256(f"{seed}:{counter}".encode()).digest())
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--commit", default="HEAD")
@@ -158,9 +152,11 @@ def main():
     next_id = max(used, default=0) + 1
 
     # Walk the shuffled list, keep each fault that still builds
+    # shuf reads SHA-256 in counter mode over the seed, so a draw is reproducible
     listing, source = work / "lines.txt", work / "random.bin"
     listing.write_text("\n".join(lines) + "\n")
-    random_source(opts.seed, source)
+    source.write_bytes(b"".join(hashlib.sha256(f"{opts.seed}:{counter}".encode()).digest()
+                                for counter in range(1 << 15)))
     order = subprocess.run(["shuf", f"--random-source={source}", str(listing)], check=True,
                            capture_output=True, text=True).stdout.splitlines()
     added = []
@@ -188,8 +184,8 @@ def main():
         (work / name).write_text("\n".join(source_lines) + "\n")
         extra = work / folders[bench] / "verilator.args"
         check = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                                "-Wno-IMPURE",
-                                "--timing", "--top-module", "tb", "-f", f"{folders[bench]}/files.f",
+                                "-Wno-IMPURE", "--timing", "--top-module", "tb", "-f",
+                                f"{folders[bench]}/files.f",
                                 *(extra.read_text().split() if extra.exists() else [])],
                                cwd=work, capture_output=True)
         source_lines[int(number) - 1] = old

@@ -1,26 +1,16 @@
 #!/usr/bin/env python3
 """Run the rows of dv/mutants/mutants.tsv, one build per bench for all of its rows.
 
-One copy of rtl/ and dv/ is made under build/mutants/tree/. In it, the line of every row run is
-rewritten so that the row's new text applies only while that row is selected:
+In one copy of rtl/ and dv/ under build/mutants/tree/, the line of every row applies the row's
+new text only while the row is selected, on the smallest bracketed group of the statement that
+holds every changed character, else the right-hand side of its assignment:
 
     old:      if (!rst_n) begin
     new:      if (!(!rst_n)) begin
     in copy:  if ((rh_mutant_pkg::selected == 6) ? (!(!rst_n)) : (!rst_n)) begin
 
-The changed part is the smallest bracketed group of the statement that holds every changed
-character, else the right-hand side of its assignment, so the new text keeps the meaning it has
-on its own. rh_mutant_pkg::selected is the plusarg +mutant=<number of the row>, 0 without it.
-
-Each bench of a row is built once in the copy (without coverage) and runs, sharing the job
-slots of dv/scripts/run_tests.py:
-- the control: each row's test with no row selected, which must pass, so that a kill can only
-  come from the fault;
-- each row's test as its own run <run>__M<id> with +mutant=<id>.
-
-A row is killed when its run fails through the test (a check, an assertion or the cycle
-watchdog) and its control passed. It survived when its run passed or reached the wall-clock
-limit. A row whose old text is on no line of its file is gone.
+Each bench that a row names is built once in the copy, without coverage, and runs each row's
+test with no row selected (the control, which must pass) and as <run>__M<id> with +mutant=<id>.
 """
 import argparse
 import collections
@@ -51,27 +41,17 @@ endpackage
 def read_table():
     rows = []
     for text in TABLE.read_text().splitlines():
-        if text.startswith("#") or text.startswith("id\t") or not text.strip():
-            continue
-        fields = text.split("\t")
-        fields += [""] * (len(COLUMNS) - len(fields))
-        rows.append(dict(zip(COLUMNS, fields)))
+        if text.strip() and not text.startswith(("#", "id\t")):
+            fields = text.split("\t")
+            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
     return rows
-
-
-def number(row):
-    return int(row["id"].lstrip("M"))
 
 
 def statement_end(lines, start):
     """Index of the last line of the statement that starts at lines[start]."""
     head = lines[start].strip()
-    if head.startswith("."):
-        endings = (",", ")")        # a port connection
-    elif re.match(r"(end\s+else\s+)?if\b", head):
-        endings = ("begin", ";")
-    else:
-        endings = (";",)            # an assignment
+    endings = ((",", ")") if head.startswith(".") else
+               ("begin", ";") if re.match(r"(end\s+else\s+)?if\b", head) else (";",))
     depth = 0
     for end in range(start, min(start + 20, len(lines))):
         code = re.sub(r"//.*", "", lines[end]).rstrip()
@@ -81,83 +61,61 @@ def statement_end(lines, start):
     return start
 
 
-def groups(text):
-    """Every bracketed group of text as (open, close) positions, close included."""
-    found, stack = [], []
-    for index, char in enumerate(text):
-        if char in "([{":
-            stack.append(index)
-        elif char in ")]}" and stack:
-            found.append((stack.pop(), index))
-    return found
-
-
-def assignment(text):
-    """Position just after the assignment operator at bracket depth 0, else None."""
-    depth = 0
-    index = 0
-    while index < len(text):
-        char = text[index]
-        if char in "([{":
-            depth += 1
-        elif char in ")]}":
-            depth -= 1
-        elif depth == 0 and char == "=" and text[index + 1:index + 2] != "=" and \
-                (index == 0 or text[index - 1] not in "=!<>"):
-            return index + 1
-        elif depth == 0 and text[index:index + 2] == "<=":
-            return index + 2
-        index += 1
-    return None
-
-
-def top_level_comma(text):
-    depth = 0
+def depths(text):
+    """Bracket depth before each character of text."""
+    depth, found = 0, []
     for char in text:
-        depth += char in "([{"
         depth -= char in ")]}"
-        if char == "," and depth == 0:
-            return True
-    return False
+        found.append(depth)
+        depth += char in "([{"
+    return found
 
 
 def wrap(old, new, selector):
     """The statement with the row's change applied only under selector."""
-    prefix = 0
-    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
-        prefix += 1
-    suffix = 0
-    while (suffix < min(len(old), len(new)) - prefix
-           and old[len(old) - 1 - suffix] == new[len(new) - 1 - suffix]):
-        suffix += 1
-    first, last = prefix, len(old) - suffix          # changed part of old, last excluded
-    shift = len(new) - len(old)
+    prefix = len(os.path.commonprefix([old, new]))
+    suffix = len(os.path.commonprefix([old[prefix:][::-1], new[prefix:][::-1]]))
+    first, last, shift = prefix, len(old) - suffix, len(new) - len(old)
+
     # The smallest round-bracketed group of both texts that holds the change
-    old_groups = [(a, b) for a, b in groups(old) if old[a] == "(" and a < first and b >= last
-                  and not top_level_comma(old[a + 1:b])]
+    def groups(text):
+        found, stack = [], []
+        for index, char in enumerate(text):
+            if char in "([{":
+                stack.append(index)
+            elif char in ")]}" and stack:
+                found.append((stack.pop(), index))
+        return found
+
+    def plain(inner):
+        level = depths(inner)
+        return not any(char == "," and level[index] == 0 for index, char in enumerate(inner))
+
     new_groups = {(a, b - shift) for a, b in groups(new)
                   if new[a] == "(" and a < first and b >= len(new) - suffix}
-    for a, b in sorted(old_groups, key=lambda group: group[1] - group[0]):
-        if (a, b) in new_groups:
+    for a, b in sorted(groups(old), key=lambda group: group[1] - group[0]):
+        if old[a] == "(" and a < first and b >= last and plain(old[a + 1:b]) and \
+                (a, b) in new_groups:
             arm = new[a:b + 1 + shift].replace("\n", " ")
             return old[:a] + f"(({selector}) ? " + arm + " : " + old[a:b + 1] + ")" + old[b + 1:]
-    # Else the whole right-hand side of the assignment
-    at = assignment(old)
-    end = old.rstrip().rstrip(";")
-    if at is not None and old[:at] == new[:at] and at <= first:
-        new_end = new.rstrip().rstrip(";")
-        tail = old[len(end):]
-        if new[len(new_end):] == tail:
-            arm = new_end[at:].strip().replace("\n", " ")
-            return old[:at] + f" ({selector}) ? ({arm}) : ({end[at:].strip()})" + tail
+
+    # Else the whole right-hand side of the assignment, at bracket depth 0
+    level = depths(old)
+    at = next((index + 1 + (old[index] == "<") for index in range(len(old)) if level[index] == 0
+               and (old[index:index + 2] == "<=" or (old[index] == "=" and
+                    old[index + 1:index + 2] != "=" and old[index - 1:index] not in "=!<>"))),
+              None)
+    end, new_end = old.rstrip().rstrip(";"), new.rstrip().rstrip(";")
+    if at is not None and old[:at] == new[:at] and at <= first and \
+            new[len(new_end):] == old[len(end):]:
+        arm = new_end[at:].strip().replace("\n", " ")
+        return old[:at] + f" ({selector}) ? ({arm}) : ({end[at:].strip()})" + old[len(end):]
     raise ValueError(f"no bracketed group or assignment holds the change of '{old.strip()}'")
 
 
 def apply_rows(rows):
     """Copy the tree and rewrite every row's line; rows that cannot be applied are returned."""
-    if TREE.exists():
-        shutil.rmtree(TREE)
-    TREE.mkdir(parents=True)
+    shutil.rmtree(TREE, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", TREE / "rtl")
     shutil.copytree(ROOT / "dv", TREE / "dv")
     (TREE / "dv" / "mutants" / "rh_mutant_pkg.sv").write_text(PACKAGE)
@@ -166,9 +124,9 @@ def apply_rows(rows):
     for row in rows:
         by_file[row["file"]].append(row)
     for name, file_rows in by_file.items():
-        path = TREE / name
-        lines = path.read_text().split("\n")
+        lines = (TREE / name).read_text().split("\n")
         for row in file_rows:
+            # The line nearest to the drawn one that reads as the old text
             near = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
             if not near:
                 problems[row["id"]] = "gone"
@@ -177,25 +135,20 @@ def apply_rows(rows):
             if at + 1 != int(row["line"]):
                 print(f"moved    {row['id']} {name}:{row['line']} is now line {at + 1}")
             end = statement_end(lines, at)
-            old = "\n".join(lines[at:end + 1])
             indent = re.match(r"\s*", lines[at])[0]
-            new = "\n".join([indent + row["new"]] + lines[at + 1:end + 1])
             try:
-                text = wrap(old, new, f"rh_mutant_pkg::selected == {number(row)}")
+                text = wrap("\n".join(lines[at:end + 1]),
+                            "\n".join([indent + row["new"]] + lines[at + 1:end + 1]),
+                            f"rh_mutant_pkg::selected == {int(row['id'][1:])}")
             except ValueError as error:
                 problems[row["id"]] = f"not applied: {error}"
                 continue
             lines[at:end + 1] = text.split("\n")
             print(f"applied  {row['id']} {name}:{at + 1}: {text.strip()}")
-        path.write_text("\n".join(lines))
-    # Every bench compiles the package first
+        (TREE / name).write_text("\n".join(lines))
     for listing in TREE.glob("dv/**/files.f"):
         listing.write_text("dv/mutants/rh_mutant_pkg.sv\n" + listing.read_text())
     return problems
-
-
-def bench_folder(bench):
-    return TREE / "dv" / ("top" if bench == "top" else f"unit/{bench}")
 
 
 def main():
@@ -210,60 +163,51 @@ def main():
         rows = [row for row in rows if row["id"] in opts.ids]
     else:
         for row in rows:
-            if row["note"].startswith("waived"):
-                print(f"{row['id']} {row['note']}")
-            elif row["ci"] != "yes":
-                print(f"{row['id']} not run: unit {row['unit']} is not in CI")
+            if row["note"].startswith("waived") or row["ci"] != "yes":
+                print(f"{row['id']} " + (row["note"] if row["note"].startswith("waived") else
+                                         f"not run: unit {row['unit']} is not in CI"))
         rows = [row for row in rows if row["ci"] == "yes" and not row["note"].startswith("waived")]
     if not rows:
         print("no row selected")
         return 1
 
     problems = apply_rows(rows)
-    live = [row for row in rows if row["id"] not in problems]
     if opts.apply_only:
         for key, value in problems.items():
             print(f"{key}: {value}")
         return 0
 
-    # One run per row with its row selected, and the control runs; the runs files of the copy
-    # get the new runs
+    # The control and one run per row, added to the runs files of the copy
     selected = set()
-    by_bench = collections.defaultdict(list)
-    for row in live:
-        by_bench[row["test"].split(".", 1)[0]].append(row)
-    for bench, bench_rows in by_bench.items():
-        runs_file = bench_folder(bench) / "runs"
-        arguments = {}
-        for text in runs_file.read_text().splitlines():
-            text = text.split("#", 1)[0].strip()
-            if text:
-                arguments[text.split()[0]] = text.split()[1:]
-        added = []
-        for row in bench_rows:
-            run = row["test"].split(".", 1)[1]
-            if run not in arguments:
-                problems[row["id"]] = f"no run {row['test']} in the runs file"
-                continue
-            selected.add(row["test"])
-            added.append(f"{run}__{row['id']} {' '.join(arguments[run])} +mutant={number(row)}")
-            selected.add(f"{bench}.{run}__{row['id']}")
-        runs_file.write_text(runs_file.read_text() + "\n" + "\n".join(added) + "\n")
+    for row in rows:
+        bench, run = row["test"].split(".", 1)
+        runs = TREE / "dv" / ("top" if bench == "top" else f"unit/{bench}") / "runs"
+        arguments = {words[0]: words[1:] for words in
+                     (text.split("#", 1)[0].split() for text in runs.read_text().splitlines())
+                     if words}
+        if row["id"] in problems:
+            continue
+        if run not in arguments:
+            problems[row["id"]] = f"no run {row['test']} in the runs file"
+            continue
+        with open(runs, "a") as handle:
+            handle.write(f"\n{run}__{row['id']} {' '.join(arguments[run])} "
+                         f"+mutant={int(row['id'][1:])}\n")
+        selected |= {row["test"], f"{row['test']}__{row['id']}"}
 
-    env = dict(os.environ, RH_COVERAGE="0", RH_BUILD_DIR="build")
-    # The mutant builds are compiled as the test builds are, without coverage; their runs are
-    # few, so the slow-path code stays at -O0
     log = WORK / "run.log"
     with open(log, "w") as handle:
         subprocess.run([sys.executable, str(TREE / "dv" / "scripts" / "run_tests.py"),
-                        "--timeout", str(opts.timeout), *sorted(selected)],
-                       cwd=TREE, env=env, stdout=handle, stderr=subprocess.STDOUT)
-    # The mutant builds' and runs' seconds go into the main record too, as mutants:<step>
+                        "--timeout", str(opts.timeout), *sorted(selected)], cwd=TREE,
+                       env=dict(os.environ, RH_COVERAGE="0", RH_BUILD_DIR="build"),
+                       stdout=handle, stderr=subprocess.STDOUT)
+
+    # The copy's build and run seconds go into the main record as mutants:<step>
     times = TREE / "build" / "sim" / "times.txt"
     if times.exists():
         (ROOT / "build" / "sim").mkdir(parents=True, exist_ok=True)
         with open(ROOT / "build" / "sim" / "times.txt", "a") as handle:
-            handle.write("".join(f"mutants:{line}\n" for line in times.read_text().splitlines()))
+            handle.writelines(f"mutants:{line}\n" for line in times.read_text().splitlines())
     results = {}
     for text in log.read_text().splitlines():
         found = re.match(r"(PASS|FAIL|KNOWN) (\S+?)(:| |$)(.*)", text)
@@ -272,43 +216,37 @@ def main():
         elif text.startswith("TIME "):
             print(text)
 
-    # A row listed in dv/known_failures.txt as mutant.<id> is reported but does not fail the
-    # target, as a listed run does not fail make test
+    # A row listed in dv/known_failures.txt as mutant.<id> is reported but does not fail
     known = {}
     for text in (ROOT / "dv" / "known_failures.txt").read_text().splitlines():
         if text.startswith("mutant."):
             name, _, why = text.partition(" ")
             known[name.split(".", 1)[1]] = why.strip()
-    lines = []
-    killed = 0
+    lines, killed, listed = [], 0, 0
     for row in rows:
-        bench = row["test"].split(".", 1)[0]
+        build = results.get(f"{row['test'].split('.')[0]}.build")
+        control = results.get(row["test"]) or build
+        mutant = results.get(f"{row['test']}__{row['id']}") or build
         if row["id"] in problems:
-            lines.append(f"{problems[row['id']].split(':')[0]:<8} {row['id']}: "
-                         f"{problems[row['id']]}")
-            continue
-        control = results.get(row["test"]) or results.get(f"{bench}.build")
-        mutant = results.get(f"{row['test']}__{row['id']}") or results.get(f"{bench}.build")
-        if control is None or control[0] != "PASS":
-            lines.append(f"control  {row['id']}: the control run {row['test']} did not pass "
-                         f"({control[1] if control else 'no result'}), so no kill can count")
+            line = f"{problems[row['id']].split(':')[0]:<8} {row['id']}: {problems[row['id']]}"
+        elif control is None or control[0] != "PASS":
+            line = (f"control  {row['id']}: the control run {row['test']} did not pass "
+                    f"({control[1] if control else 'no result'}), so no kill can count")
         elif mutant is None:
-            lines.append(f"survived {row['id']}: no result from {row['test']}")
+            line = f"survived {row['id']}: no result from {row['test']}"
         elif mutant[0] == "FAIL" and "exit" in mutant[1]:
-            killed += 1
-            lines.append(f"killed   {row['id']} by {row['test']}")
+            line = f"killed   {row['id']} by {row['test']}"
         elif mutant[0] == "PASS":
-            lines.append(f"survived {row['id']}: {row['test']} passes with the mutant")
+            line = f"survived {row['id']}: {row['test']} passes with the mutant"
         else:
-            lines.append(f"survived {row['id']}: no kill from {row['test']} ({mutant[1]})")
-    listed = 0
-    for index, line in enumerate(lines):
-        row_id = line.split()[1].rstrip(":")
-        if row_id in known and not line.startswith("killed"):
+            line = f"survived {row['id']}: no kill from {row['test']} ({mutant[1]})"
+        killed += line.startswith("killed")
+        if row["id"] in known and not line.startswith("killed"):
             listed += 1
-            lines[index] = f"{line}; known issue: {known[row_id]}"
-        elif row_id in known:
-            lines[index] = f"{line}  (listed as a known failure, now killed)"
+            line += f"; known issue: {known[row['id']]}"
+        elif row["id"] in known:
+            line += "  (listed as a known failure, now killed)"
+        lines.append(line)
     (WORK / "results.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     print(f"{killed} killed, {len(rows) - killed} not killed, {listed} of them listed in "
