@@ -671,7 +671,7 @@ module rh_sort_unit
       .a_records     (drain_records[0]),
       .a_lane_valid  (drain_lane_valid[0]),
       .a_end         (drain_run_end[0]),
-      .b_valid       (drain_valid[1] && join_mode && !drain_clear[1]),
+      .b_valid       (drain_valid[1] && join_mode),
       .b_ready       (join_b_ready),
       .b_records     (drain_records[1]),
       .b_lane_valid  (drain_lane_valid[1]),
