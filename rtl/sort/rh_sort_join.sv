@@ -24,6 +24,8 @@ module rh_sort_join
     output logic b_rewind_valid,  // deliver side B again from b_rewind_index
     input logic b_rewind_ready,
     output logic [39:0] b_rewind_index,
+    output logic [39:0] b_rewind_end,  // first record past the group
+    output logic b_release,  // side B may read past the group
     output logic out_valid,  // join output as write stream bytes
     input logic out_ready,
     output wr_bytes_t out_bytes,
@@ -154,6 +156,8 @@ module rh_sort_join
       .b_rewind_valid           (b_rewind_valid),
       .b_rewind_ready           (b_rewind_ready),
       .b_rewind_index           (b_rewind_index),
+      .b_rewind_end             (b_rewind_end),
+      .b_release                (b_release),
       .join_pack_valid          (join_pack_valid),
       .join_pack_result         (join_pack_result),
       .pack_join_taken          (pack_join_taken),

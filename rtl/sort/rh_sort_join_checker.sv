@@ -26,6 +26,8 @@ module rh_sort_join_checker
     input logic                       b_rewind_valid,
     input logic                       b_rewind_ready,
     input logic      [          39:0] b_rewind_index,
+    input logic      [          39:0] b_rewind_end,
+    input logic                       b_release,
     input logic                       out_valid,
     input logic                       out_ready,
     input wr_bytes_t                  out_bytes,
@@ -111,6 +113,21 @@ module rh_sort_join_checker
   a_rewind_held :
   assert property (p_rewind_held)
   else $error("rewind request changed or dropped before it was taken");
+
+  property p_rewind_span;
+    @(posedge clk) disable iff (!rst_n) b_rewind_valid |-> b_rewind_end > b_rewind_index;
+  endproperty
+  a_rewind_span :
+  assert property (p_rewind_span)
+  else $error("rewind of a group that ends at or before its start");
+
+  // The side may read past the group only while no rewind can come
+  property p_release_quiet;
+    @(posedge clk) disable iff (!rst_n) b_release |-> !b_rewind_valid;
+  endproperty
+  a_release_quiet :
+  assert property (p_release_quiet)
+  else $error("side B released while a rewind is requested");
 
   property p_rewind_inner;
     @(posedge clk) disable iff (!rst_n) b_rewind_valid |-> join_type == JOIN_INNER;

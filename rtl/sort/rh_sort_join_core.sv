@@ -35,6 +35,8 @@ module rh_sort_join_core
     output logic                b_rewind_valid,
     input  logic                b_rewind_ready,
     output logic         [39:0] b_rewind_index,
+    output logic         [39:0] b_rewind_end,               // first record past the group
+    output logic                b_release,                  // no rewind until the next group
     // Results
     output logic                join_pack_valid,
     output join_result_t        join_pack_result,
@@ -426,6 +428,25 @@ module rh_sort_join_core
   end
 
   assign b_rewind_index = group_start_q;
+
+  // End of the group, where the record that closes it reaches the head of
+  // side B. Every pass over the group finds the same end.
+  logic [INDEX_W-1:0] group_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_end_q <= '0;
+    end else if (start || flush) begin
+      group_end_q <= '0;
+    end else if ((state_q == STATE_STREAM) && group_member && b_next_closes) begin
+      group_end_q <= b_index_q + 1'b1;
+    end else if ((state_q == STATE_STREAM) && b_head_closes) begin
+      group_end_q <= b_index_q;
+    end
+  end
+
+  assign b_rewind_end = group_end_q;
+  assign b_release = (state_q == STATE_MERGE) || (state_q == STATE_FINISH);
 
   // ==========================================================================
   // GROUP BUFFER

@@ -9,8 +9,8 @@ module rh_sort_leaf_drain
     input logic clk,
     input logic rst_n,
     input logic clear,
-    input logic wide,  // 24-byte records
-    input logic side,  // side bit given to every record
+    input logic wide,   // 24-byte records
+    input logic side,   // side bit given to every record
 
     // Runs
     input  logic       run_push,
@@ -18,12 +18,12 @@ module rh_sort_leaf_drain
     output logic       run_space,
 
     // Region
-    input  leaf_count_t               region_lines,
-    output logic                      read_want,
-    input  logic                      read_grant,
-    input  logic                      read_valid,
-    input  logic       [BUFFER_W-1:0] read_data,
-    input  logic                      read_poison,
+    input  leaf_count_t                region_lines,
+    output logic                       read_want,
+    input  logic                       read_grant,
+    input  logic                       read_valid,
+    input  logic        [BUFFER_W-1:0] read_data,
+    input  logic                       read_poison,
 
     // Records
     output logic                       out_valid,
@@ -53,7 +53,7 @@ module rh_sort_leaf_drain
   drain_run_t run_head;
 
   assign run_space = (run_count_q < RUN_COUNT_W'(RUN_DEPTH));
-  assign run_head = runs_q[run_read_q];
+  assign run_head  = runs_q[run_read_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,7 +143,7 @@ module rh_sort_leaf_drain
   line_t head_data;
   logic  head_poison;
 
-  assign head_data = line_head[AXI_DATA_W-1:0];
+  assign head_data   = line_head[AXI_DATA_W-1:0];
   assign head_poison = line_head[BUFFER_W] || line_head_parity_error;
 
   logic [SIDE_W-1:0] unused_side;
@@ -158,17 +158,18 @@ module rh_sort_leaf_drain
     DRAIN_RECORDS = 2'd2
   } drain_state_e;
 
-  drain_state_e               state_q;
-  blocks_t                    blocks_left_q;
-  block_slot_t                last_records_q;
-  block_slot_t                block_left_q;
-  logic         [BLOCK_W-1:0] skip_q;
-  logic         [        1:0] phase_q;
-  word_t        [        1:0] carry_q;  // words 6 and 7 of the previous line
-  logic                       carry_poison_q;
-  logic [FLAG_LINE_W-1:0]     flags_q;
-  logic                       block_poison_q;
-  logic [SORT_GROUP-1:0]      group_poison_q;
+  drain_state_e state_q;
+  blocks_t blocks_left_q;
+  block_slot_t last_records_q;
+  block_slot_t block_left_q;
+  logic [BLOCK_W-1:0] skip_q;
+  logic [1:0] phase_q;
+  word_t [1:0] carry_q;  // words 6 and 7 of the previous line
+  logic carry_poison_q;
+  logic [FLAG_LINE_W-1:0] flags_q;
+  logic block_poison_q;
+  logic [SORT_GROUP-1:0] group_poison_q;
+  logic [BLOCK_W-4:0] start_groups_q;  // groups of eight records left out of the first block
 
   // ==========================================================================
   // CANDIDATES
@@ -230,10 +231,15 @@ module rh_sort_leaf_drain
     run_end = block_end && (blocks_left_q == blocks_t'(1));
     for (int unsigned lane = 0; lane < SORT_LANES; lane++) begin
       candidate_records[lane] = record_from_words(
-          candidate_words[lane][0], candidate_words[lane][1], candidate_words[lane][2],
-          flags_q[NULL_FLAG_W*lane+:NULL_FLAG_W], wide,
-          head_poison || block_poison_q || group_poison_q[lane] ||
-          ((lane == 0) && straddle && carry_poison_q), side);
+        candidate_words[lane][0],
+        candidate_words[lane][1],
+        candidate_words[lane][2],
+        flags_q[NULL_FLAG_W*lane+:NULL_FLAG_W],
+        wide,
+        head_poison || block_poison_q || group_poison_q[lane] ||
+          ((lane == 0) && straddle && carry_poison_q),
+        side
+      );
     end
   end
 
@@ -243,7 +249,7 @@ module rh_sort_leaf_drain
 
   always_comb begin
     packed_records = '0;
-    packed_valid = '0;
+    packed_valid   = '0;
     for (int unsigned lane = 0; lane < SORT_LANES; lane++) begin
       for (int unsigned source = 0; source < SORT_LANES; source++) begin
         if (3'(source) == first + 3'(lane)) begin
@@ -302,7 +308,8 @@ module rh_sort_leaf_drain
       blocks_left_q  <= run_head.blocks;
       last_records_q <= run_head.last_records;
       block_left_q   <= run_head.last_records;
-      skip_q         <= run_head.skip;
+      skip_q         <= BLOCK_W'(run_head.skip[2:0]);
+      start_groups_q <= run_head.skip[BLOCK_W-1:3];
       phase_q        <= '0;
       block_poison_q <= 1'b0;
       for (int unsigned record = 0; record < SORT_GROUP; record++) begin
@@ -311,13 +318,16 @@ module rh_sort_leaf_drain
       end
       flags_q[FLAG_LINE_W-1:NULL_FLAG_W*SORT_GROUP] <= '0;
     end
+    // The fill leaves out the lines of the first block that hold only
+    // skipped records, so their flags and counts go here.
     if (flag_take) begin
-      flags_q        <= head_data;
+      flags_q <= head_data >> (16 * start_groups_q);
       block_poison_q <= head_poison;
       group_poison_q <= '0;
-      phase_q        <= '0;
-      block_left_q   <= (blocks_left_q == blocks_t'(1)) ? last_records_q :
-          block_slot_t'(BLOCK_RECORDS);
+      phase_q <= '0;
+      start_groups_q <= '0;
+      block_left_q   <= ((blocks_left_q == blocks_t'(1)) ? last_records_q :
+          block_slot_t'(BLOCK_RECORDS)) - {start_groups_q, 3'b000};
     end
     if (line_take) begin
       block_left_q   <= block_left_q - block_slot_t'(taken);
@@ -419,7 +429,6 @@ module rh_sort_leaf_drain
     end
   end
 
-  assign idle = (state_q == DRAIN_RUN) && (run_count_q == '0) && !out_valid &&
-      (hold_count_q == '0);
+  assign idle = (state_q == DRAIN_RUN) && (run_count_q == '0) && !out_valid && (hold_count_q == '0);
 
 endmodule

@@ -40,7 +40,7 @@ package rh_sort_pkg;
   // Sort fields of the last whole record that a leaf has received
   typedef struct packed {
     logic [63:0] key0;
-    logic [63:0] key1;  // 0 for 16-byte records
+    logic [63:0] key1;   // 0 for 16-byte records
     logic [63:0] rowid;
   } last_key_t;
 
@@ -105,19 +105,22 @@ package rh_sort_pkg;
   // ==========================================================================
   // A run as a leaf reads it from memory
   typedef struct packed {
-    logic        empty;
-    line_addr_t  block_line;    // first line of the first block
-    line_addr_t  flag_line;     // split layout: flag line of the first block
-    blocks_t     blocks;        // at least 1 unless empty
-    block_slot_t last_records;  // records in the last block, 1 to 256
-    logic [BLOCK_W-1:0] skip;   // records dropped at the start of the first block
+    logic               empty;
+    line_addr_t         block_line;    // first line of the first block
+    line_addr_t         flag_line;     // split layout: flag line of the first block
+    blocks_t            blocks;        // at least 1 unless empty
+    block_slot_t        last_records;  // records in the last block, 1 to 256
+    logic [BLOCK_W-1:0] skip;          // records dropped at the start of the first block
+    logic               limited;       // stop reading ahead at the stop line
+    blocks_t            stop_blocks;   // blocks left, the stop block included, when it is reached
+    block_line_t        stop_lines;    // record lines of the stop block to read
   } leaf_run_t;
 
   // A run as a leaf drain unpacks it
   typedef struct packed {
-    logic        empty;
-    logic        group;         // run formation group with its flags inline
-    blocks_t     blocks;
+    logic empty;
+    logic group;  // run formation group with its flags inline
+    blocks_t blocks;
     block_slot_t last_records;
     logic [BLOCK_W-1:0] skip;
     logic [SORT_GROUP-1:0][GROUP_FLAG_W-1:0] group_flags;
@@ -144,11 +147,17 @@ package rh_sort_pkg;
     return block_line_t'(scaled >> 2);
   endfunction
 
-  function automatic sort_rec_t record_from_words(input word_t key0, input word_t key1,
-                                                  input word_t rowid,
-                                                  input logic [NULL_FLAG_W-1:0] nulls,
-                                                  input logic wide, input logic poison,
-                                                  input logic side);
+  // Lines of a first block that hold only skipped records, in whole groups of
+  // eight records so that a wide record never begins in a line left out
+  function automatic block_line_t skip_lines(input logic wide, input logic [BLOCK_W-1:0] skip);
+    block_line_t groups;
+    groups = block_line_t'(skip >> 3);
+    return wide ? (groups << 1) + groups : groups << 1;
+  endfunction
+
+  function automatic sort_rec_t record_from_words(
+      input word_t key0, input word_t key1, input word_t rowid, input logic [NULL_FLAG_W-1:0] nulls,
+      input logic wide, input logic poison, input logic side);
     sort_rec_t record;
     record.key.key0_present = !nulls[0];
     record.key.key0 = key0;

@@ -258,9 +258,12 @@ module rh_sort_unit
 
   rewind_e rewind_q;
   logic [39:0] rewind_index_q;
+  logic [39:0] rewind_end_q;
   logic join_rewind_valid;
   logic join_rewind_ready;
   logic [39:0] join_rewind_index;
+  logic [39:0] join_rewind_end;
+  logic join_release;
   logic rewind_take;
   logic walker_rewind_ready;
   logic [NUM_LEAVES-1:0] fill_idle;
@@ -299,6 +302,7 @@ module rh_sort_unit
   always_ff @(posedge clk) begin
     if (rewind_take) begin
       rewind_index_q <= join_rewind_index;
+      rewind_end_q   <= join_rewind_end;
     end
   end
 
@@ -342,6 +346,7 @@ module rh_sort_unit
       .rewind_valid  (rewind_q == REWIND_WALK),
       .rewind_ready  (walker_rewind_ready),
       .rewind_index  (rewind_index_q),
+      .rewind_end    (rewind_end_q),
       .run_push      (walker_push),
       .run_ready     (fill_run_ready),
       .run           (walker_run),
@@ -512,6 +517,7 @@ module rh_sort_unit
         .drain_push   (fill_drain_push[leaf]),
         .drain_run    (fill_drain_run[leaf]),
         .pass_start   (walker_start),
+        .group_release((leaf == 1) && join_release),
         .grant        (fill_grant[leaf]),
         .wants        (fill_wants[leaf]),
         .active       (fill_active[leaf]),
@@ -589,7 +595,7 @@ module rh_sort_unit
     drain_run_t run_in;
 
     assign run_push = formation ? group_run_push[leaf] : fill_drain_push[leaf];
-    assign run_in = formation ? group_run : fill_drain_run[leaf];
+    assign run_in   = formation ? group_run : fill_drain_run[leaf];
 
     rh_sort_leaf_drain u_drain (
         .clk           (clk),
@@ -655,40 +661,42 @@ module rh_sort_unit
   // ==========================================================================
   ras_event_t join_ras_event;
   ras_event_t join_scrub_event;
-  logic      join_out_valid;
-  logic      join_out_ready;
-  wr_bytes_t join_out_bytes;
+  logic       join_out_valid;
+  logic       join_out_ready;
+  wr_bytes_t  join_out_bytes;
 
   rh_sort_join u_join (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (datapath_clear),
-      .start         (join_start),
-      .join_type     (join_type),
-      .key1_enable   (wide),
-      .a_valid       (drain_valid[0] && join_mode),
-      .a_ready       (join_a_ready),
-      .a_records     (drain_records[0]),
-      .a_lane_valid  (drain_lane_valid[0]),
-      .a_end         (drain_run_end[0]),
-      .b_valid       (drain_valid[1] && join_mode),
-      .b_ready       (join_b_ready),
-      .b_records     (drain_records[1]),
-      .b_lane_valid  (drain_lane_valid[1]),
-      .b_end         (drain_run_end[1]),
-      .b_rewind_valid(join_rewind_valid),
-      .b_rewind_ready(join_rewind_ready),
-      .b_rewind_index(join_rewind_index),
-      .out_valid     (join_out_valid),
-      .out_ready     (join_out_ready),
-      .out_bytes     (join_out_bytes),
-      .done_valid    (join_done),
-      .done_rows_out (join_rows_out),
-      .done_poison   (join_poison),
-      .join_ras_event      (join_ras_event),
-      .ras_join_scrub      (ras_sort_scrub),
-      .join_ras_scrub_event(join_scrub_event),
-      .ras_join_inject     (ras_sort_inject_group),
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .flush                (datapath_clear),
+      .start                (join_start),
+      .join_type            (join_type),
+      .key1_enable          (wide),
+      .a_valid              (drain_valid[0] && join_mode),
+      .a_ready              (join_a_ready),
+      .a_records            (drain_records[0]),
+      .a_lane_valid         (drain_lane_valid[0]),
+      .a_end                (drain_run_end[0]),
+      .b_valid              (drain_valid[1] && join_mode),
+      .b_ready              (join_b_ready),
+      .b_records            (drain_records[1]),
+      .b_lane_valid         (drain_lane_valid[1]),
+      .b_end                (drain_run_end[1]),
+      .b_rewind_valid       (join_rewind_valid),
+      .b_rewind_ready       (join_rewind_ready),
+      .b_rewind_index       (join_rewind_index),
+      .b_rewind_end         (join_rewind_end),
+      .b_release            (join_release),
+      .out_valid            (join_out_valid),
+      .out_ready            (join_out_ready),
+      .out_bytes            (join_out_bytes),
+      .done_valid           (join_done),
+      .done_rows_out        (join_rows_out),
+      .done_poison          (join_poison),
+      .join_ras_event       (join_ras_event),
+      .ras_join_scrub       (ras_sort_scrub),
+      .join_ras_scrub_event (join_scrub_event),
+      .ras_join_inject      (ras_sort_inject_group),
       .join_ras_inject_taken(sort_ras_inject_taken_group)
   );
 

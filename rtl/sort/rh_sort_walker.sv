@@ -8,22 +8,23 @@ module rh_sort_walker
     input logic abort,
 
     // Pass
-    input logic                 start,       // one-cycle pulse
-    input logic                 join_pass,   // leaf 0 side A, leaf 1 side B
-    input logic                 fan_in_16,   // else a copy pass through leaf 0
-    input logic [RUN_LOG_W-1:0] run_log,     // input runs hold 2^run_log records
-    input store_t               source,      // merge pass source, join side A
-    input store_t               source_b,    // join side B
-    input logic                 records_zero,
-    input count_t               last_record,  // records - 1
-    input logic                 records_zero_b,
-    input count_t               last_record_b,
-    input block_line_t          block_stride,
+    input logic                        start,           // one-cycle pulse
+    input logic                        join_pass,       // leaf 0 side A, leaf 1 side B
+    input logic                        fan_in_16,       // else a copy pass through leaf 0
+    input logic        [RUN_LOG_W-1:0] run_log,         // input runs hold 2^run_log records
+    input store_t                      source,          // merge pass source, join side A
+    input store_t                      source_b,        // join side B
+    input logic                        records_zero,
+    input count_t                      last_record,     // records - 1
+    input logic                        records_zero_b,
+    input count_t                      last_record_b,
+    input block_line_t                 block_stride,
 
     // Join rewind of side B, once leaf 1 has been cleared
-    input  logic                   rewind_valid,
-    output logic                   rewind_ready,
-    input  logic [39:0]            rewind_index,
+    input  logic        rewind_valid,
+    output logic        rewind_ready,
+    input  logic [39:0] rewind_index,
+    input  logic [39:0] rewind_end,    // first record past the group
 
     // Leaves
     output logic      [NUM_LEAVES-1:0] run_push,
@@ -54,38 +55,41 @@ module rh_sort_walker
   // SPLIT ADDER
   // ==========================================================================
   // Wide sums take two cycles: the low half and its carry, then the high half.
-  line_addr_t sum_a_q;
-  line_addr_t sum_b_q;
-  logic       sum_carry_q;  // carry into the low half, then into the high half
-  line_addr_t sum_low;
-  logic       sum_low_carry;
-  line_addr_t sum_full;
+  line_addr_t  sum_a_q;
+  line_addr_t  sum_b_q;
+  logic        sum_carry_q;  // carry into the low half, then into the high half
+  line_addr_t  sum_low;
+  logic        sum_low_carry;
+  line_addr_t  sum_full;
 
   assign {sum_low_carry, sum_low[HALF_W-1:0]} = {1'b0, sum_a_q[HALF_W-1:0]} +
       {1'b0, sum_b_q[HALF_W-1:0]} + (HALF_W + 1)'(sum_carry_q);
   assign sum_low[LINE_ADDR_W-1:HALF_W] = sum_a_q[LINE_ADDR_W-1:HALF_W];
-  assign sum_full = {sum_a_q[LINE_ADDR_W-1:HALF_W] + sum_b_q[LINE_ADDR_W-1:HALF_W] +
-                     (LINE_ADDR_W - HALF_W)'(sum_carry_q), sum_a_q[HALF_W-1:0]};
+  assign sum_full = {
+    sum_a_q[LINE_ADDR_W-1:HALF_W] + sum_b_q[LINE_ADDR_W-1:HALF_W] +
+                     (LINE_ADDR_W - HALF_W)'(sum_carry_q),
+    sum_a_q[HALF_W-1:0]
+  };
 
   // ==========================================================================
   // MERGE PASS STATE
   // ==========================================================================
-  logic [RUN_LOG_W-1:0] block_log_q;  // run_log - 8
-  blocks_t              run_blocks;
-  blocks_t              last_run_blocks_q;
-  count_t               last_index_q;
-  count_t               run_index_q;
-  leaf_t                leaf_q;
-  logic                 runs_done_q;
-  line_addr_t           line_q;
-  line_addr_t           flag_q;
-  line_addr_t           run_stride_q;
-  logic                 fan_in_16_q;
-  logic                 join_pass_q;
-  block_slot_t          last_records_q;
-  logic                 real_run;
-  logic                 last_run;
-  logic                 runs_done_next;
+  logic        [RUN_LOG_W-1:0] block_log_q;  // run_log - 8
+  blocks_t                     run_blocks;
+  blocks_t                     last_run_blocks_q;
+  count_t                      last_index_q;
+  count_t                      run_index_q;
+  leaf_t                       leaf_q;
+  logic                        runs_done_q;
+  line_addr_t                  line_q;
+  line_addr_t                  flag_q;
+  line_addr_t                  run_stride_q;
+  logic                        fan_in_16_q;
+  logic                        join_pass_q;
+  block_slot_t                 last_records_q;
+  logic                        real_run;
+  logic                        last_run;
+  logic                        runs_done_next;
 
   assign run_blocks = blocks_t'(1) << block_log_q;
   assign real_run = !runs_done_q && (fan_in_16_q || (leaf_q == '0));
@@ -95,19 +99,22 @@ module rh_sort_walker
   // ==========================================================================
   // REWIND STATE
   // ==========================================================================
-  blocks_t            rewind_block_q;
-  blocks_t            blocks_b_q;
-  blocks_t            rewind_blocks_q;
-  logic [BLOCK_W-1:0] rewind_skip_q;
-  line_addr_t         rewind_line_q;
-  logic [2:0]         rewind_step_q;
-  block_slot_t        last_records_b_q;
+  blocks_t                   rewind_block_q;
+  blocks_t                   blocks_b_q;
+  blocks_t                   rewind_blocks_q;
+  logic        [BLOCK_W-1:0] rewind_skip_q;
+  line_addr_t                rewind_line_q;
+  logic        [        3:0] rewind_step_q;
+  block_slot_t               last_records_b_q;
+  blocks_t                   end_block_q;
+  block_line_t               stop_lines_q;
+  blocks_t                   stop_blocks_q;
 
   // ==========================================================================
   // SEQUENCE
   // ==========================================================================
-  logic push_now;
-  leaf_t push_leaf;
+  logic                      push_now;
+  leaf_t                     push_leaf;
 
   always_comb begin
     push_now = 1'b0;
@@ -148,6 +155,9 @@ module rh_sort_walker
         run.blocks = rewind_blocks_q;
         run.last_records = last_records_b_q;
         run.skip = rewind_skip_q;
+        run.limited = 1'b1;
+        run.stop_blocks = stop_blocks_q;
+        run.stop_lines = stop_lines_q;
       end
       default: ;
     endcase
@@ -212,7 +222,7 @@ module rh_sort_walker
         end
         WALK_REWIND: state_q <= WALK_REWIND_ADD;
         WALK_REWIND_ADD: begin
-          if (rewind_step_q == 3'd7) begin
+          if (rewind_step_q == 4'd9) begin
             state_q <= WALK_REWIND_PUSH;
           end
         end
@@ -237,7 +247,7 @@ module rh_sort_walker
 
   assign rewind_times_64 = line_addr_t'(rewind_block_q) << 6;
   assign rewind_times_32 = block_stride[5] ? line_addr_t'(rewind_block_q) << 5 : '0;
-  assign rewind_times_1 = block_stride[0] ? line_addr_t'(rewind_block_q) : '0;
+  assign rewind_times_1  = block_stride[0] ? line_addr_t'(rewind_block_q) : '0;
 
   always_ff @(posedge clk) begin
     unique case (state_q)
@@ -258,8 +268,12 @@ module rh_sort_walker
           runs_done_q      <= 1'b0;
         end else if (rewind_valid) begin
           rewind_block_q <= blocks_t'(rewind_index >> BLOCK_W);
-          rewind_skip_q  <= rewind_index[BLOCK_W-1:0];
-          rewind_step_q  <= '0;
+          rewind_skip_q <= rewind_index[BLOCK_W-1:0];
+          rewind_step_q <= '0;
+          end_block_q <= blocks_t'(rewind_end >> BLOCK_W);
+          stop_lines_q <= record_lines(
+              block_stride[5], block_slot_t'(rewind_end[BLOCK_W-1:0]) + 1'b1
+          );
         end
       end
       WALK_SETUP: begin
@@ -295,28 +309,35 @@ module rh_sort_walker
       WALK_REWIND_ADD: begin
         rewind_step_q <= rewind_step_q + 1'b1;
         unique case (rewind_step_q)
-          3'd0, 3'd2, 3'd4, 3'd6: begin
+          4'd0, 4'd2, 4'd4, 4'd6, 4'd8: begin
             sum_a_q     <= sum_low;
             sum_carry_q <= sum_low_carry;
           end
-          3'd1: begin
+          4'd1: begin
             sum_a_q     <= sum_full;
             sum_b_q     <= rewind_times_1;
             sum_carry_q <= 1'b0;
           end
-          3'd3: begin
+          4'd3: begin
             sum_a_q     <= sum_full;
             sum_b_q     <= source_b.record_line;
             sum_carry_q <= 1'b0;
           end
-          3'd5: begin
+          4'd5: begin
             // Blocks left: all blocks minus the index, as a sum with the complement
             rewind_line_q <= sum_full;
             sum_a_q       <= line_addr_t'(blocks_b_q);
             sum_b_q       <= ~line_addr_t'(rewind_block_q);
             sum_carry_q   <= 1'b1;
           end
-          default: rewind_blocks_q <= blocks_t'(sum_full);
+          4'd7: begin
+            // Blocks left at the stop block, the same way
+            rewind_blocks_q <= blocks_t'(sum_full);
+            sum_a_q         <= line_addr_t'(blocks_b_q);
+            sum_b_q         <= ~line_addr_t'(end_block_q);
+            sum_carry_q     <= 1'b1;
+          end
+          default: stop_blocks_q <= blocks_t'(sum_full);
         endcase
       end
       default: ;

@@ -96,6 +96,8 @@ module tb;
       .b_rewind_valid(b_rewind_valid),
       .b_rewind_ready(b_rewind_ready),
       .b_rewind_index(b_rewind_index),
+      .b_rewind_end  (),
+      .b_release     (),
       .out_valid     (out_valid),
       .out_ready     (out_ready),
       .out_bytes     (out_bytes),
