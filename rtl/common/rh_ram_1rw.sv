@@ -188,7 +188,7 @@ module rh_ram_1rw
 
     logic [ROW_W+TILE_ADDR_W-1:0] address_full;
     logic [ROW_W-1:0] row_s0;
-    logic [ROW_W-1:0] row_q;
+    logic [ROWS-1:0] row_onehot_q;
     logic [PADDED_W-1:0] padded_write;
     logic [ROWS-1:0][PADDED_W-1:0] tile_read;
     logic [PADDED_W-1:0] padded_read;
@@ -212,16 +212,24 @@ module rh_ram_1rw
       end
     end
 
+    // The row is held one-hot, so each select bit drives one AND-OR level of
+    // the wide output mux rather than every level of a binary mux tree.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        row_q <= '0;
+        row_onehot_q <= '0;
       end else if (read_s0) begin
-        row_q <= row_s0;
+        row_onehot_q <= ROWS'(1) << row_s0;
       end
     end
 
     // Columns past the stored width are padding
-    assign padded_read = tile_read[row_q];
+    always_comb begin
+      padded_read = '0;
+      for (int row = 0; row < ROWS; row++) begin
+        padded_read |= {PADDED_W{row_onehot_q[row]}} & tile_read[row];
+      end
+    end
+
     assign stored_read_s1 = padded_read[STORED_W-1:0];
 
     if (PADDED_W > STORED_W) begin : g_padding
