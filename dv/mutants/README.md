@@ -11,7 +11,7 @@ We check the benches by planting one-line faults in the RTL and running the test
    - the control runs: each row's test with no row selected, which must pass, so that a kill can only come from the fault;
    - one run `<run>__M<id>` per row, with `+mutant=<id>`.
 
-Only the benches with rows are built: today the top-level bench for the recovery controller's rows (the controller has no bench of its own) and twelve unit benches.
+Only the benches that a row's test names are built: today the top-level bench, for the recovery controller's rows (the controller has no bench of its own) and the rows of the partitioner and the filter unit, and ten unit benches.
 
 | Result | Meaning |
 | --- | --- |
@@ -35,7 +35,7 @@ The comment lines at the top record each draw with its commit and seed, and each
 | file, line | path and line number at the draw |
 | operator | fault operator that made the new text |
 | old, new | the line as drawn, and with the fault, without indentation |
-| test | catching run as `<bench>.<run>`, in the smallest bench that catches the row |
+| test | catching run as `<bench>.<run>`, the one that costs the least CPU: a run of the smallest bench that catches the row, or a short top-level run where that saves building a unit bench for mutants at all, because the top-level bench is built for the recovery controller's rows anyway |
 | ci | `yes` once every bench of the unit passes |
 | note | waiver or retargeting reason, else empty |
 
