@@ -134,7 +134,6 @@ module rh_hash_table
   // Occupancy is seen through push_ready and pop_valid.
   logic         [1:0] in_count;
   // verilator lint_on UNUSEDSIGNAL
-  hashed_beat_t       unused_in_peek;
 
   assign accepting = running_q && (state_q == HT_RUN) && !input_closed_q;
   assign ht_hash_ready = accepting && in_push_ready;
@@ -152,7 +151,6 @@ module rh_hash_table
       .pop_valid   (in_valid),
       .pop_ready   (in_take),
       .pop_data    (in_beat),
-      .peek_data   (unused_in_peek),
       .count       (in_count),
       .parity_error(in_parity_error)
   );

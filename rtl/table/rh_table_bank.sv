@@ -729,10 +729,7 @@ module rh_table_bank
   logic                              result_parity_error;
   logic                              result_push_ready;
   logic [$clog2(RESULT_DEPTH+1)-1:0] result_count;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the subarray of the entry behind the head is read.
-  result_t                           result_peek;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                              result_push;
   logic                              result_stays;
 
   rh_table_fifo #(
@@ -748,25 +745,75 @@ module rh_table_bank
       .pop_valid   (bank_retire_valid),
       .pop_ready   (retire_bank_ready),
       .pop_data    (bank_retire_result),
-      .peek_data   (result_peek),
       .count       (result_count),
       .parity_error(result_parity_error)
   );
 
   assign result_pop = bank_retire_valid && retire_bank_ready;
 
-  // Head of the next cycle, from which the retirement buffer registers its
-  // grant
+  assign result_push = result_valid_s4 && result_push_ready;
+
+  // ==========================================================================
+  // NEXT HEAD
+  // ==========================================================================
+  // The retirement buffer registers its grant from the head of the next
+  // cycle. The subarrays of the queued results are kept again here, under
+  // one-hot pointers, because the queue's own read index fans out to every
+  // entry bit and came out too late for the grant.
+  subarray_t [RESULT_DEPTH-1:0] queued_subarray_q;
+  logic      [RESULT_DEPTH-1:0] subarray_write_q;
+  logic      [RESULT_DEPTH-1:0] subarray_read_q;
+  subarray_t                    head_subarray;
+  subarray_t                    peek_subarray;  // the entry behind the head
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      subarray_write_q <= RESULT_DEPTH'(1);
+      subarray_read_q  <= RESULT_DEPTH'(1);
+    end else if (ht_bank_flush) begin
+      subarray_write_q <= RESULT_DEPTH'(1);
+      subarray_read_q  <= RESULT_DEPTH'(1);
+    end else begin
+      if (result_push) begin
+        subarray_write_q <= {subarray_write_q[RESULT_DEPTH-2:0], subarray_write_q[RESULT_DEPTH-1]};
+      end
+      if (result_pop) begin
+        subarray_read_q <= {subarray_read_q[RESULT_DEPTH-2:0], subarray_read_q[RESULT_DEPTH-1]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < RESULT_DEPTH; entry++) begin
+      if (result_push && subarray_write_q[entry]) begin
+        queued_subarray_q[entry] <= result_s4.seq[SUBARRAY_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    head_subarray = '0;
+    peek_subarray = '0;
+    for (int entry = 0; entry < RESULT_DEPTH; entry++) begin
+      if (subarray_read_q[entry]) begin
+        head_subarray = head_subarray | queued_subarray_q[entry];
+      end
+      if (subarray_read_q[(entry+RESULT_DEPTH-1)%RESULT_DEPTH]) begin
+        peek_subarray = peek_subarray | queued_subarray_q[entry];
+      end
+    end
+  end
+
   assign result_stays = result_count > $bits(result_count)'(result_pop);
-  assign bank_retire_next_valid = result_stays || (result_valid_s4 && result_push_ready);
+  assign bank_retire_next_valid = result_stays || result_push;
 
   always_comb begin
     if (!result_stays) begin
       bank_retire_next_subarray = result_s4.seq[SUBARRAY_W-1:0];
     end else if (result_pop) begin
-      bank_retire_next_subarray = result_peek.seq[SUBARRAY_W-1:0];
+      bank_retire_next_subarray = peek_subarray;
     end else begin
-      bank_retire_next_subarray = bank_retire_result.seq[SUBARRAY_W-1:0];
+      bank_retire_next_subarray = head_subarray;
     end
   end
 

@@ -50,7 +50,6 @@ module rh_table_emit
   logic                                stage_valid_q;
   wr_bytes_t                           stage_beat_q;
   logic                                unused_push_ready;
-  wr_bytes_t                           unused_peek;
   logic      [$clog2(OUT_DEPTH+1)-1:0] out_count;
 
   assign out_ready = ({1'b0, out_count} + ($bits(out_count) + 1)'(stage_valid_q)) <
@@ -85,7 +84,6 @@ module rh_table_emit
       .pop_valid   (ht_wr_valid),
       .pop_ready   (wr_ht_ready),
       .pop_data    (ht_wr_bytes),
-      .peek_data   (unused_peek),
       .count       (out_count),
       .parity_error(emit_ht_parity_error)
   );

@@ -14,7 +14,6 @@ module rh_table_fifo #(
     output logic               pop_valid,
     input  logic               pop_ready,
     output logic [  WIDTH-1:0] pop_data,
-    output logic [  WIDTH-1:0] peek_data,    // the entry behind the head
     output logic [COUNT_W-1:0] count,
     output logic               parity_error
 );
@@ -38,8 +37,6 @@ module rh_table_fifo #(
   function automatic logic [INDEX_W-1:0] next_index(input logic [INDEX_W-1:0] index);
     next_index = (index == INDEX_W'(DEPTH - 1)) ? '0 : index + 1'b1;
   endfunction
-
-  assign peek_data = entries_q[next_index(read_index_q)];
 
   // POINTERS
   always_ff @(posedge clk or negedge rst_n) begin

@@ -71,14 +71,18 @@ module rh_table_retire
     end
   end
 
-  // Lowest set bit, through a log-depth prefix OR
-  function automatic logic [BANKS-1:0] first_set(input logic [BANKS-1:0] bits);
+  // Positions above the lowest set bit, through a log-depth prefix OR
+  function automatic logic [BANKS-1:0] above_first(input logic [BANKS-1:0] bits);
     logic [BANKS-1:0] seen;
     seen = bits << 1;
     for (int distance = 1; distance < BANKS; distance = distance * 2) begin
       seen = seen | (seen << distance);
     end
-    return bits & ~seen;
+    return seen;
+  endfunction
+
+  function automatic logic [BANKS-1:0] first_set(input logic [BANKS-1:0] bits);
+    return bits & ~above_first(bits);
   endfunction
 
   always_comb begin
@@ -136,7 +140,7 @@ module rh_table_retire
     end else begin
       for (int sub = 0; sub < SUBARRAYS; sub++) begin
         if (granted[sub]) begin
-          upper_mask_q[sub] <= ~((grant[sub] << 1) - 1'b1);
+          upper_mask_q[sub] <= above_first(grant[sub]);
         end
       end
     end
@@ -357,7 +361,6 @@ module rh_table_retire
   // Issue counts the groups in flight, so the skid always has room.
   logic          skid_push_ready;
   // verilator lint_on UNUSEDSIGNAL
-  retire_group_t unused_skid_peek;
 
   always_comb begin
     logic [SUBARRAY_W-1:0] sub;
@@ -381,7 +384,6 @@ module rh_table_retire
       .pop_valid   (retire_emit_valid),
       .pop_ready   (emit_retire_ready),
       .pop_data    (retire_emit_group),
-      .peek_data   (unused_skid_peek),
       .count       (skid_count),
       .parity_error(skid_parity_error)
   );
