@@ -228,7 +228,7 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
 
 Values 12 to 15 are not used.
 
-Every memory in the table can be selected in INJECT. An armed flip is taken by the next write to the selected memory and is then disarmed, so INJECT reads 0 in [1:0] again. Where a memory has several instances (the bitmap buffers and value queues of the decoder columns, the retirement subarrays, the two front end queues), the first instance written takes it, and the lowest column, subarray or FIFO number wins when several are written in the same cycle. For MEMORY 5 the flip is taken by the next entry pushed into the write engine status queue, and the other FIFOs of MEMORY 5 cannot be injected. Until that write comes, the flip stays armed.
+Every memory in the table can be selected in INJECT. An armed flip is taken by the next write to the selected memory and is then disarmed, so INJECT reads 0 in [1:0] again. Where a memory has several instances (the bitmap buffers and value queues of the decoder columns, the retirement subarrays, the two front end queues), the first instance written takes it, and the lowest column, subarray or FIFO number wins when several are written in the same cycle. For MEMORY 5 the flip is taken by the next entry pushed into the write engine status queue, and the other FIFOs of MEMORY 5 cannot be injected. When the status entries of two jobs of different rings can both be pushed next, for example that of a job whose data writes still wait for their responses and that of a job started after it, their order is free, and so is which of them takes the flip. Until that write comes, the flip stays armed.
 
 In a SECDED memory the flip lands on one or two bits of the stored codeword. In a parity memory it lands on the low one or two data bits of the stored entry, after its parity is taken. SINGLE is then found as a parity error when the entry is popped, while DOUBLE leaves the parity good and is not found.
 
