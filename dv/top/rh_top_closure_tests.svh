@@ -582,18 +582,21 @@
     end
   endtask
 
-  // A parity flip on the write engine status entry of a ring 0 job that fails with DESC_ERROR.
-  // Both write channels are held first, so that a ring 1 SORT has its output lines in the
-  // engine and no datapath FIFO is written when the flip is armed. The status entry is then
-  // the next write to MEMORY 5. Only the ring 0 job fails, with the status that the tag
-  // alone gives, and the SORT completes as the model predicts.
+  // A parity flip on the write engine status entry of a ring 0 job that fails with DESC_ERROR,
+  // with a ring 1 SORT behind it. Two rings' status entries may reach the queue in either
+  // order, so the flip is armed with no other job in the engine and the SORT is posted only
+  // once the ring 0 status line is presented. Both write channels stay held, so the damaged
+  // line waits in the engine while the SORT runs. Only the ring 0 job fails, with the status
+  // that the tag alone gives, and the SORT completes as the model predicts.
   task automatic test_parity_write_status();
     /*verilator no_inline_task*/
     longint unsigned descriptor;
     longint unsigned held;
+    longint unsigned start;
     int unsigned aw_percent = u_mem.awready_percent;
     int unsigned w_percent = u_mem.wready_percent;
-    int unsigned presented = 0;
+    bit presented = 1'b0;
+    bit seen;
     engine_enable();
     for (int r = 0; r < 4; r++) setup_ring(r, 8);
     ras_clear();
@@ -605,30 +608,36 @@
     axil_write(ring_reg(0, RING_IRQ_STATUS), 32'h3);
     axil_write(ring_reg(1, RING_IRQ_STATUS), 32'h3);
 
-    // Ring 1 output held in the write engine
+    // Flip armed with nothing in the engine, then the ring 0 job alone
     u_mem.awready_percent = 0;
     u_mem.wready_percent = 0;
-    held = mix_sort(1, 1'b0, 300);
-    doorbell(1);
-    for (int c = 0; c < 6000; c++) begin
-      @(posedge clk);
-      if (m_axi_awvalid || m_axi_wvalid) presented++;
-    end
-    if (presented == 0) error("the ring 1 SORT presented no write while both channels were held");
-
-    // Flip on the status entry of ring 0
     axil_write(REG_INJECT, {24'd0, 4'(MEM_DATAPATH_FIFOS), 4'b0001});
     axil_expect(REG_INJECT, {24'd0, 4'(MEM_DATAPATH_FIFOS), 4'b0001});
     descriptor = post_job(0, 0, JOIN_INNER, new_param(1), 0, 0, 1'b0, 1'b0, 1'b0,
                           CODE_DESC_ERROR);
     expect_queue_poison(descriptor, RH_QUEUE_WRITE_STATUS, 0);
     doorbell(0);
+    start = cycle;
+    while (!presented && cycle - start < 20_000) begin
+      @(posedge clk);
+      presented = m_axi_awvalid && m_axi_awaddr == descriptor[47:0];
+    end
+    if (!presented) error($sformatf("the status line of the ring 0 job at %h was never presented",
+                                    descriptor));
+    axil_expect(REG_INJECT, {24'd0, 4'(MEM_DATAPATH_FIFOS), 4'd0});
+
+    // Ring 1 SORT behind the held status line
+    held = mix_sort(1, 1'b0, 300);
+    doorbell(1);
+    wait_burst(1'b0, rh_param_word(jobs[held].param, 4),
+               rh_param_word(jobs[held].param, 4) + rh_param_word(jobs[held].param, 5), 6000,
+               seen);
+    if (!seen) note("the ring 1 SORT read no input while the status line was held");
     wait_cycles(2000);
     if (status_done(held)) error("the ring 1 SORT completed while its writes were held");
     u_mem.awready_percent = aw_percent;
     u_mem.wready_percent = w_percent;
     closure_complete(pending_jobs());
-    axil_expect(REG_INJECT, {24'd0, 4'(MEM_DATAPATH_FIFOS), 4'd0});
     expect_ras_log(KIND_PARITY, MEM_DATAPATH_FIFOS, UNIT_WRITE_ENGINE, 1'b0, -1);
     axil_expect(REG_RAS_UNCORRECTED, 1);
     expect_ring_error_flag(0, 1'b1);
