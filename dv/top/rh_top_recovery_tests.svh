@@ -37,11 +37,12 @@
                                                      int expect_code = CODE_SUCCESS,
                                                      bit release_table = 1'b0,
                                                      longint signed scratch_delta = 0,
-                                                     longint unsigned output_short = 0);
+                                                     longint unsigned output_short = 0,
+                                                     longint unsigned output_align = 64);
     /*verilator no_inline_task*/
     longint unsigned param = new_param(hash_seed);
     longint unsigned bytes = probe_bytes(side, join_kind) - output_short;
-    longint unsigned output_address = allocate(bytes == 0 ? 64 : bytes);
+    longint unsigned output_address = allocate(bytes == 0 ? 64 : bytes, output_align);
     longint unsigned scratch_bytes = 64'(longint'(recovery_need(side)) + scratch_delta);
     longint unsigned scratch = allocate(scratch_bytes);
     longint unsigned descriptor;
