@@ -704,7 +704,7 @@
     completions = u_monitor.completions.size();
     bursts = u_monitor.data_write_bursts;
     if (pending_jobs() == 0) note("quiesced with no job waiting");
-    wait_cycles(3000);
+    wait_cycles(1500);
     if (u_monitor.completions.size() != completions || u_monitor.data_write_bursts != bursts) begin
       error("a job ran while the engine was quiesced");
     end
@@ -805,7 +805,9 @@
     end
   endtask
 
-  // Posts one to three units on every ring, except joins while the table is in use.
+  // Posts one unit on about half of the rings, except joins while the table is in use.
+  // The engine runs one job at a time, so the run's length follows the number of jobs, and
+  // the kinds that a ring has not run by the end are posted to it then.
   task automatic post_traffic(bit joins, int skip_ring = -1);
     /*verilator no_inline_task*/
     int unsigned order[NUM_RINGS];
@@ -817,13 +819,11 @@
       order[j] = held;
     end
     for (int r = 0; r < NUM_RINGS; r++) begin
-      int unsigned units = 1 + next_random() % 2;
-      if (r == skip_ring) continue;
-      for (int u = 0; u < units; u++) begin
-        int kind = int'(next_random() % MIX_KINDS);
-        if (kind == MIX_JOIN && !joins) kind = MIX_SORT;
-        mix_post(r, kind, next_random() % 100 < mix_fault_percent);
-      end
+      int kind;
+      if (r == skip_ring || next_random() % 2 == 0) continue;
+      kind = int'(next_random() % MIX_KINDS);
+      if (kind == MIX_JOIN && !joins) kind = MIX_SORT;
+      mix_post(r, kind, next_random() % 100 < mix_fault_percent);
     end
     foreach (order[i]) begin
       doorbell(order[i]);

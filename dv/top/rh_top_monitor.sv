@@ -217,6 +217,15 @@ module rh_top_monitor #(
     return 1'b0;
   endfunction
 
+  // True when one region holds every byte from low to high, which settles most beats in one
+  // walk of the regions instead of one walk per byte
+  function automatic bit span_allowed(longint unsigned low, longint unsigned high);
+    foreach (regions[i]) begin
+      if (low >= regions[i].low && high < regions[i].high) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ADDRESS CHANNELS
   always @(posedge clk) begin
     if (!rst_n || !enabled) begin
@@ -363,10 +372,16 @@ module rh_top_monitor #(
               end
             end
             default: begin
-              for (int b = 0; b < 64; b++) begin
-                if (wstrb[b] && !byte_allowed(line + b)) begin
-                  fail($sformatf("data write to %h outside every job buffer", line + b));
-                  break;
+              automatic int first = 0;
+              automatic int last = 63;
+              while (first < 64 && !wstrb[first]) first++;
+              while (last >= 0 && !wstrb[last]) last--;
+              if (first < 64 && !span_allowed(line + first, line + last)) begin
+                for (int b = first; b <= last; b++) begin
+                  if (wstrb[b] && !byte_allowed(line + b)) begin
+                    fail($sformatf("data write to %h outside every job buffer", line + b));
+                    break;
+                  end
                 end
               end
             end
