@@ -722,9 +722,9 @@
   // SORT FAULTS, ABORT AND RESETS
   // ==========================================================================
   // A two-pass SORT whose merge passes last long enough to be hit in the middle
-  function automatic side_t sort_long_side();
+  function automatic side_t sort_long_side(int rows = 12_000);
     /*verilator no_inline_task*/
-    side_t side = sort_page_side(sort_keys(12_000, 64), 64, 1'b0);
+    side_t side = sort_page_side(sort_keys(rows, 64), 64, 1'b0);
     side.rows_per_page = 2048;
     return side;
   endfunction
@@ -742,36 +742,44 @@
   endtask
 
   // Faults on a data read and a data write, each followed by a clean SORT on the ring.
+  // +long_rows and +clean_rows change the two SORTs' sizes, and the faulted lines scale with
+  // the long one.
   task automatic test_sort_bus_errors();
     /*verilator no_inline_task*/
+    int long_rows = 12_000;
+    int clean_rows = 3000;
+    void'($value$plusargs("long_rows=%d", long_rows));
+    void'($value$plusargs("clean_rows=%d", clean_rows));
     engine_enable();
     setup_ring(0, 16);
     setup_ring(1, 16);
     setup_ring(2, 16);
     for (int fault = 0; fault < 4; fault++) begin
-      side_t side = sort_long_side();
+      side_t side = sort_long_side(long_rows);
       sort_job_t job;
       longint unsigned descriptor;
       longint unsigned expected_address = 0;
-      longint unsigned need = sort_scratch_need(12_000, 1'b0);
+      longint unsigned need = sort_scratch_need(long_rows, 1'b0);
       longint unsigned line = 0;
       bit is_write = fault >= 2;
       int unsigned others;
       descriptor = post_sort(0, side, 1'b0, CODE_BUS_ERROR);
       job = sort_jobs[descriptor];
-      void'(post_sort(0, sort_record_side(sort_keys(3000, 64), 64, 1'b0), 1'b0));
+      void'(post_sort(0, sort_record_side(sort_keys(clean_rows, 64), 64, 1'b0), 1'b0));
       u_mem.clear_errors();
       case (fault)
         // SLVERR on a line in the middle of the key column
         0: begin
-          expected_address = rh_param_word(jobs[descriptor].param, 4) + 64 * 800;
+          expected_address = rh_param_word(jobs[descriptor].param, 4) +
+                             64 * 64'(800 * long_rows / 12_000);
           rh_mem_set_response(expected_address, 0, SLVERR);
         end
         // DECERR on a read of the upper half of scratch, in a merge pass
         1: u_mem.add_error(1'b0, SORT_MATCH_RANGE, job.scratch_address + ((need / 2) & ~64'h3F),
                            job.scratch_address + job.scratch_bytes, 0, SORT_BEAT_FIRST, DECERR, 1);
         // SLVERR on an output 0 write in the last pass
-        2: rh_mem_set_response(job.output_address + 64 * 1500, 1, SLVERR);
+        2: rh_mem_set_response(job.output_address + 64 * 64'(1500 * long_rows / 12_000), 1,
+                               SLVERR);
         // DECERR on a scratch write
         default: u_mem.add_error(1'b1, SORT_MATCH_RANGE, job.scratch_address + ((need / 2) & ~64'h3F),
                                  job.scratch_address + job.scratch_bytes, 0, SORT_BEAT_ALL, DECERR, 1);
@@ -901,6 +909,8 @@
   task automatic test_smj_joins(int join_kind);
     /*verilator no_inline_task*/
     int unsigned posted = 0;
+    int probe_rows = join_kind == JOIN_INNER ? 350 : 700;  // an inner join makes about one pair
+    int build_rows = join_kind == JOIN_INNER ? 400 : 800;  // in 36 of all row pairs
     engine_enable();
     setup_ring(0, 32);
 
@@ -908,21 +918,21 @@
     for (int form = 0; form < 4; form++) begin
       side_t probe;
       side_t build;
-      int probe0 = sort_keys(700, 16, 12, 40);
-      int build0 = sort_keys(800, 16, 12, 40);
+      int probe0 = sort_keys(probe_rows, 16, 12, 40);
+      int build0 = sort_keys(build_rows, 16, 12, 40);
       if (form[0]) probe = sort_record_side(probe0, 16, 1'b1, 1'b1);
       else probe = sort_page_side(probe0, 16, 1'b1, 1'b1);
       if (form[1]) build = sort_record_side(build0, 16, 1'b1, 1'b1);
       else build = sort_page_side(build0, 16, 1'b1, 1'b1);
-      probe.key1 = sort_keys(700, 16, 3, 40);
-      build.key1 = sort_keys(800, 16, 3, 40);
+      probe.key1 = sort_keys(probe_rows, 16, 3, 40);
+      build.key1 = sort_keys(build_rows, 16, 3, 40);
       probe.width1 = 16;
       build.width1 = 16;
 
       // A record side's second key is normalized like its first, so both keys are signed
       probe.signed1 = 1'b1;
       build.signed1 = 1'b1;
-      if (!form[1]) build.rowid = sort_rowids(800);
+      if (!form[1]) build.rowid = sort_rowids(build_rows);
       void'(post_smj(0, probe, build, join_kind));
       posted++;
     end
