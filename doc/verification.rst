@@ -152,7 +152,7 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
    * - ``filter_nulls``
      - predicates that would hold on the value 0 (a range from 0, EQUAL 0, UNEQUAL 2 and a set holding 0) on key 0, key 1 and the filter column, with zeros and nulls in every column, from pages and from records with null arrays
    * - ``sort_*``, ``smj_*``
-     - SORT of 0 to 257 records and of one, two and three merge passes, widths 8 to 64, nulls and all-ones keys at run ends, equal, presorted and reversed keys, the last leaf holding the remaining records, buffers at size and one byte short, bus errors, abort and resets in mid-pass, the NumPy cross-check of sort outputs (``dv/scripts/sort_check.py``), the merge-pass rate, and SMJ inner, semi and anti joins with the all-keys-equal bound
+     - SORT of 0 to 257 records and of one, two and three merge passes, widths 8 to 64, nulls and all-ones keys at run ends, equal, presorted and reversed keys, the last leaf holding the remaining records, buffers at size and one byte short, bus errors, abort and resets in mid-pass, the NumPy cross-check of sort outputs (``dv/scripts/sort_check.py``), the merge-pass rate, and SMJ inner, semi and anti joins with the all-keys-equal bound (the inner join on half the rows of the semi and anti joins, because its output grows with their product)
    * - ``sort_merge_two_random``, ``sort_merge_two_presorted``, ``sort_merge_two_reverse``, ``sort_merge_two_equal``, ``sort_merge_two_few``
      - the last merge pass of a two-pass SORT of 16,384 records (64 runs of 256, so each leaf of the first pass takes four runs) with one 64-bit key, a null array with about one row in 64 null, and OUTPUT_NULLS, on random, presorted, reverse-sorted, all-equal and 16-value keys, at 200-cycle latency with no backpressure. The rate is taken from the last write of each output 0 line and checked against 3.6 records per cycle, and the output is checked against the model, by the testbench's exactly-once and order check and by the NumPy cross-check
    * - ``sort_merge_three_random``, ``sort_merge_three_presorted``, ``sort_merge_three_reverse``, ``sort_merge_three_equal``, ``sort_merge_three_few``
@@ -164,7 +164,7 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
    * - ``smj_rate_presorted``
      - an inner SMJ of two presorted sides of 16,384 records with 12,288 pairs. Records and pairs per cycle over the join pass (from the first scratch read after the last scratch write to the last output burst) are printed and not checked, because the specification sets no target for them
    * - ``mix_random_1`` to ``mix_random_3``, ``mix_fault_isolation``
-     - every opcode on all eight rings with backpressure, reordering, bus errors, injections, aborts, ring resets, a soft reset and quiesce against the model and the monitors, and a faulted ring reporting within 2,000 cycles while the others complete
+     - every opcode on all eight rings with backpressure, reordering, bus errors, injections, aborts, ring resets, a soft reset and quiesce against the model and the monitors, and a faulted ring reporting within 2,000 cycles while the others complete. Each phase of a random run posts one job or join on about half of the rings, and the kinds that a ring has not run by the end are posted to it then
    * - ``mix_reset_rst_n``, ``mix_reset_soft``, ``mix_reset_ring``
      - each reset alone in mid-traffic followed by a register access in the first cycle after it ends
    * - ``reset_first_cycle_rst_n``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``
@@ -174,7 +174,7 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
    * - ``recovery_inner``, ``recovery_semi``, ``recovery_anti``
      - a PROBE on a table marked for recovery after a bucket overflow spread over two BUILDs, from pages and from records with null arrays, and after duplicates of three key pairs overflowing one bank; FLAGS, ROWS_IN, ROWS_OUT and every output byte in the specified order against the model, and the table still marked afterwards
    * - ``recovery_depth2``, ``recovery_depth3``
-     - two keys of one bank with 1,100 and 1,000 copies that share their sub-partition path down to depth 1 or 2 and part at the next depth, so one sub-partition per level splits again; the model confirms the depth reached
+     - 530 keys of one bank with two copies each that share their sub-partition path down to depth 1 or 2 and spread at the next depth. Each key's first duplicate takes an overflow chunk of its own, so together they need more than the bank's 512 chunks and one sub-partition per level splits again; the model confirms the depth reached. Two keys of 1,100 and 1,000 copies, used before, reached the same depths with about 100,000 cycles per recovering PROBE. Every sub-partition with probe rows is built and probed, so the other probe keys are kept near the heavy keys' path: each either follows it or leaves it for a sub-partition whose index is one above or below, and each level joins two or three sub-partitions besides the one that splits again
    * - ``recovery_smj_fallback``
      - 2,100 build rows of one all-ones key overflow at every depth and fall back to sort-merge at depth 3, with SMJ_FALLBACK, descending row identifiers on both sides and null probe keys, for the three joins
    * - ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti``
@@ -182,13 +182,13 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
    * - ``recovery_smj_fallback_partial``
      - four keys of one bank that part at depths 1, 2 and 3, so only one of two depth-3 sub-partitions with probe rows falls back to sort-merge and the other is joined through the table, for inner and anti joins
    * - ``recovery_eight_builds``
-     - eight BUILDs since NEW with pages, records, null bitmaps and null arrays, the eighth overflowing, read again by two recovering PROBEs; then eight BUILDs that fit and a ninth that fails with TABLE_ERROR and leaves the table invalid until RELEASE
+     - eight BUILDs since NEW with pages, records, null bitmaps and null arrays, the eighth overflowing, read again by two recovering PROBEs whose keys are near one depth-1 sub-partition (as in ``recovery_depth2``); then eight BUILDs that fit and a ninth that fails with TABLE_ERROR and leaves the table invalid until RELEASE
    * - ``recovery_capacity``
      - 65,536 keys that fill every way, probed directly, then the same keys and one more probed through recovery
    * - ``recovery_scratch``, ``recovery_overflow``
-     - scratch one byte under 8 x (B + P) x (record size + 1) + 16,384 fails with SCRATCH and DETAIL 9 (record and page probe input), exactly enough passes, output 0 one record short fails with OVERFLOW, and each failure leaves the table invalid
+     - scratch one byte under 8 x (B + P) x (record size + 1) + 16,384 fails with SCRATCH and DETAIL 9 (record and page probe input), exactly enough passes, output 0 one record short fails with OVERFLOW, and each failure leaves the table invalid. The scratch runs' probe keys are near one depth-1 sub-partition (as in ``recovery_depth2``)
    * - ``recovery_twice``
-     - a recovered table stays marked, so the next PROBE recovers again, until RELEASE
+     - a recovered table stays marked, so the next PROBE recovers again, until RELEASE, with probe keys near one depth-1 sub-partition (as in ``recovery_depth2``)
    * - ``recovery_bus_error``, ``recovery_abort``, ``recovery_reset_ring``
      - SLVERR on the scratch reads, ABORT and a ring reset in mid-recovery, the table state after each, and a clean job after
 
@@ -318,8 +318,8 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - changed to take the PROBE's ERROR_ADDRESS from the model
      - fails on ERROR_ADDRESS (Known issues)
    * - ``parity_write_status``
-     - both write channels held until a ring 1 SORT has presented writes, then a single flip armed on MEMORY 5 and a ring 0 job that fails with DESC_ERROR, so that its status entry is the next write to a datapath FIFO: that job alone fails with ECC_ERROR, FLAGS 0, DETAIL 8, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0 and counts in JOBS_DONE, ring 0's ERROR flag is raised, the SORT completes as the model predicts, the error is logged with KIND 3 and UNIT 8 and counted, and the rings run jobs before and after
-     - fails (Known issues)
+     - a single flip armed on MEMORY 5 with both write channels held and no job in the engine, then a ring 0 job that fails with DESC_ERROR, whose status entry is the only one that can be pushed next. The specification leaves free the order of two rings' status entries that meet in the queue, so the ring 1 SORT is posted only once the ring 0 status line is presented, and it runs behind that line with its writes held. The ring 0 job alone fails with ECC_ERROR, FLAGS 0, DETAIL 8, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0 and counts in JOBS_DONE, INJECT reads disarmed as soon as the line is presented, ring 0's ERROR flag is raised, the SORT completes as the model predicts, the error is logged with KIND 3 and UNIT 8 and counted, and the rings run jobs before and after
+     - pass
    * - ``parity_front_end``
      - a single flip armed on MEMORY 9 once a ring 0 SORT of 6,000 rows has read its parameter block and while no other ring has a job, so that its front end status entry is the next write: the SORT alone fails with ECC_ERROR, FLAGS 0, DETAIL 0, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0, ring 0's ERROR flag is raised, the error is logged with KIND 3, UNIT 0 and log address 1 and counted, and every ring then runs its jobs against the model
      - fails (Known issues)
@@ -337,6 +337,24 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - pass
    * - ``recovery_signed_keys``
      - two BUILDs with KEY0_SIGNED (16-bit pages with null bitmaps, then 32-bit pages) mark the table through the duplicates of -2 and of a positive key of the same bank, among values on both sides of zero. An inner PROBE of 16-bit signed keys recovers from pages, then from records with KEY0_SIGNED set while SORT, FILTER, PARTITION and SMJ jobs wait on three other rings. FLAGS, depth 1, every output record and the table state are checked against the model, and the run refuses a probe side that would join the same read as unsigned. With mutant M50 selected, the page PROBE writes no record where the model gives 143,223 (ROWS_OUT 0x22f77), so the run kills M50. The waiting rings do not reach ``c_issue_stalled``, also not with 40% write readiness or 900 cycles of latency, because jobs run one at a time and the other rings' jobs all completed after the PROBE
+     - pass
+   * - ``recovery_issue_stalled``
+     - a recovering PROBE on ring 0 while rings 1 to 7 have long FILTERs and SORTs and jobs that fail with DESC_ERROR posted again twice during the recovery, with B responses 300 cycles late, then a second recovering PROBE that meets QUIESCE: it runs to its end, QUIESCED is set only after its status write, no job completes for 1,000 cycles while quiesced, and every job of every ring is checked against the model. Aimed at ``c_issue_stalled``
+     - passes, but ``c_issue_stalled`` is still not hit, neither with the other rings busy and B responses late nor under QUIESCE, so ``coverage.bins`` stays listed. The run takes about 188,000 cycles (89 CPU-s on the loaded machine), over the 40 CPU-s aimed at
+   * - ``recovery_build_list_ecc``
+     - a double flip armed on the saved BUILD list is taken by the one overflowing BUILD since NEW (INJECT reads disarmed after it, RAS_UNCORRECTED still 0). The recovering PROBE fails with ECC_ERROR, DETAIL 9 and ERROR_ADDRESS 0, the error is counted and logged with KIND 2, MEMORY 10 and an entry below 8, the table is held and invalid, the next PROBE fails with TABLE_ERROR and releases it, and ring 1 then runs a join
+     - pass (UNIT 10 is logged)
+   * - ``recovery_abort_between``
+     - probe rows in two depth-1 sub-partitions only, the first of 128 rows that each match one build row, so its output is one 2 KB burst at the start of a 4 KB-aligned output 0. Ring 0 is aborted once those 2 KB are accepted: the PROBE fails with ABORTED, the table is invalid, the PROBE behind it fails with TABLE_ERROR and releases it, and ring 1 then runs a join. The run prints how much of the second sub-partition's output was accepted before the PROBE ended
+     - pass: the abort came after the first sub-partition's 2 KB and before any output of the second, and the PROBE ended 216 cycles later
+   * - ``sequencer_abort_waits``
+     - ABORT written as soon as ring 0 reads RUNNING, for a BUILD with NEW (the job then fails with ABORTED and its ring holds an invalid table), a BUILD without NEW (ABORTED, the table invalid), a PROBE (ABORTED, the table still valid for the PROBE behind it) and a FILTER started while the previous job's B responses are withheld (ABORTED). Then a BUILD with NEW that waits while ring 1 holds the table: ring 0 does not read RUNNING, an ABORT of ring 0 leaves the BUILD waiting, and it runs and succeeds once ring 1 releases the table
+     - fails on the first three cases (``dv/known_failures.txt``): after each ABORT the table is no longer held, so the BUILDs leave no invalid table and the PROBE behind the aborted one fails with TABLE_ERROR. The waiting BUILD case passes
+   * - ``sort_bus_errors_6000``
+     - the four faults of ``sort_bus_errors`` (SLVERR on a key column line, DECERR on a scratch read of a merge pass, SLVERR on an output 0 write in the last pass, DECERR on a scratch write) on a SORT of 6,000 rows instead of 12,000, each followed by a clean SORT of 1,000 rows and jobs on two other rings, with the faulted lines scaled to the size. It was written as a cheaper ``sort_bus_errors`` and is kept for the hang it found
+     - fails (``dv/known_failures.txt``): 15 jobs complete, which is the first three cases, and then nothing is outstanding and no status is written until the watchdog
+   * - ``bucket_right_half``
+     - one key takes the left bucket of a victim key in an otherwise empty bank, so the victim takes its right bucket and the flip armed on the buckets. A double flip fails the PROBE that reads the word with ECC_ERROR, DETAIL 5 and ERROR_ADDRESS of MEMORY 1 above the right half's log address (bit 9 set), logged with KIND 2, and the table is invalid until RELEASE. A single flip is corrected with FLAGS bit 2 and logged with KIND 1 at the same address
      - pass
 
 The write engine and front end rows follow the second table of the Poison section, in which the job named by a damaged entry's intact tag takes the error. The model predicts that job through ``rh_job_expect_queue_poison``. Only the status queues are reached at the top, because INJECT offers no way to aim a flip at one queue of MEMORY 5 or 9. The data queues, the MSI queue, response tracking and the read queue are left to the unit benches. Both runs fail on arming (Known issues).

@@ -86,6 +86,39 @@
     return first;
   endfunction
 
+  // True when the key's split path follows heavy's down to depth, or leaves it for a
+  // neighbouring sub-partition at some level
+  function automatic bit near_path(longint unsigned hash_seed, longint unsigned key,
+                                   longint unsigned heavy, int depth);
+    /*verilator no_inline_task*/
+    for (int level = 1; level <= depth; level++) begin
+      longint unsigned field = split_field(hash_seed, key, 0, 1'b0, level);
+      longint unsigned path = split_field(hash_seed, heavy, 0, 1'b0, level);
+      if (field != path) return ((field - path) & 64'hF) == 1 || ((path - field) & 64'hF) == 1;
+    end
+    return 1'b1;
+  endfunction
+
+  // Probe keys drawn as probe_keys_from draws them, kept only on a path near heavy's. Every
+  // sub-partition with probe rows is built and probed, so each level then joins two or three
+  // of them besides the one that splits again, instead of all sixteen.
+  function automatic int near_probe_keys(int build, int count, longint unsigned hash_seed,
+                                         longint unsigned heavy, int depth);
+    /*verilator no_inline_task*/
+    int set = rh_keys_new();
+    int build_count = rh_keys_count(build);
+    while (rh_keys_count(set) < count) begin
+      int pick = int'(next_random() % build_count);
+      bit from_build = next_random() % 2 == 0;
+      longint unsigned key = from_build ? rh_keys_value(build, pick) : next_random64();
+      bit is_null = from_build && rh_keys_is_null(build, pick) != 0;
+      if (near_path(hash_seed, is_null ? 64'h0 : key, heavy, depth)) begin
+        rh_keys_push(set, key, is_null);
+      end
+    end
+    return set;
+  endfunction
+
   function automatic void push_copies(int set, longint unsigned key, int unsigned copies);
     /*verilator no_inline_task*/
     for (int unsigned i = 0; i < copies; i++) rh_keys_push(set, key, 0);
@@ -135,11 +168,15 @@
     return side_default(both);
   endfunction
 
-  // Probe keys from both BUILDs, misses and nulls
+  // Probe keys from both BUILDs, misses and nulls. With a hash seed, only keys near the first
+  // build key's depth-1 sub-partition are kept.
   function automatic side_t recovery_probe_side(side_t build, int unsigned rows, bit records,
-                                                longint unsigned rowid_start);
+                                                longint unsigned rowid_start,
+                                                longint unsigned near_seed = 0);
     /*verilator no_inline_task*/
-    side_t probe = side_default(probe_keys_from(build.key0, rows, 64));
+    side_t probe = side_default(near_seed == 0 ? probe_keys_from(build.key0, rows, 64) :
+                                near_probe_keys(build.key0, rows, near_seed,
+                                                rh_keys_value(build.key0, 0), 1));
     rh_keys_set_nulls(probe.key0, 60, next_random64());
     if (records) begin
       probe.records = 1'b1;
@@ -234,21 +271,41 @@
     check_jobs_done();
   endtask
 
-  // Two keys of one bank, 1,100 and 1,000 copies, share the path down to the depth above and
-  // part at depth, so exactly one sub-partition per level overflows again.
+  // Keys of first's bank whose split path matches first's above depth, counted up from first
+  function automatic int path_keys(longint unsigned hash_seed, longint unsigned first, int depth,
+                                   int count);
+    /*verilator no_inline_task*/
+    int bank = rh_hash_bank(rh_hash(hash_seed, first, 0, 0));
+    int set = rh_keys_new();
+    for (longint unsigned candidate = first; rh_keys_count(set) < count; candidate++) begin
+      bit same = rh_hash_bank(rh_hash(hash_seed, candidate, 0, 0)) == bank;
+      for (int level = 1; level < depth && same; level++) begin
+        same = split_field(hash_seed, candidate, 0, 1'b0, level) ==
+            split_field(hash_seed, first, 0, 1'b0, level);
+      end
+      if (same) rh_keys_push(set, candidate, 0);
+    end
+    return set;
+  endfunction
+
+  // 530 keys of one bank, two copies each, share the path down to the depth above. A key's
+  // first duplicate takes an overflow chunk of its own, so together they need more than the
+  // bank's 512 chunks, and exactly one sub-partition per level overflows again until they spread
+  // over the sub-partitions at depth. Two keys of 1,100 and 1,000 copies reach the same depths,
+  // but made each recovering PROBE about 100,000 cycles long.
   task automatic test_recovery_depth(int depth);
     /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'hDEE9_0000 + 64'(depth);
     longint unsigned first = 64'h1234_5678_0000 + 64'(seed);
-    longint unsigned second = parting_key(hash_seed, first, depth);
+    int path = path_keys(hash_seed, first, depth, 530);
     int key = rh_keys_new();
     side_t build;
     side_t probe = side_default(rh_keys_new());
     int joins[3] = '{JOIN_INNER, JOIN_ANTI, JOIN_SEMI};
     engine_enable();
     setup_ring(0, 16);
-    push_copies(key, first, 1100);
-    push_copies(key, second, 1000);
+    rh_keys_append(key, path);
+    rh_keys_append(key, path);
     rh_keys_append(key, domain_keys(400, 300, 64'h9000));
     rh_keys_shuffle(key, 64'(seed) + 5);
     build = with_rowids(side_default(key), 64'h40_0000);
@@ -256,11 +313,9 @@
     void'(recovery_build(0, build, hash_seed, 1'b1));
     doorbell(0);
     complete_jobs(1);
-    if (!last_job_flags[0]) error("no TABLE_OVERFLOW on the BUILD of duplicates");
+    if (!last_job_flags[0]) error("no TABLE_OVERFLOW on the BUILD of one bank's duplicates");
 
-    for (int i = 0; i < 3; i++) rh_keys_push(probe.key0, first, 0);
-    for (int i = 0; i < 2; i++) rh_keys_push(probe.key0, second, 0);
-    rh_keys_append(probe.key0, probe_keys_from(key, 150, 64));
+    rh_keys_append(probe.key0, near_probe_keys(key, 120, hash_seed, first, depth));
     rh_keys_shuffle(probe.key0, 64'(seed) + 6);
     rh_keys_set_nulls(probe.key0, 40, 64'(seed) + 7);
     probe = with_rowids(probe, 64'h60_0000);
@@ -443,7 +498,7 @@
     engine_enable();
     setup_ring(0, 32);
     eight_builds(hash_seed, 1'b1, all);
-    probe = recovery_probe_side(all, 400, 1'b0, 64'h77_0000);
+    probe = recovery_probe_side(all, 400, 1'b0, 64'h77_0000, hash_seed);
     void'(recovery_probe(0, probe, hash_seed, JOIN_INNER, CODE_SUCCESS));
     void'(recovery_probe(0, probe, hash_seed, JOIN_ANTI, CODE_SUCCESS, 1'b1));
     doorbell(0);
@@ -522,7 +577,7 @@
       build = bucket_overflow_builds(0, hash_seed, 400);
       doorbell(0);
       complete_jobs(2);
-      probe = recovery_probe_side(build, 200, records, 64'h70_0000);
+      probe = recovery_probe_side(build, 200, records, 64'h70_0000, hash_seed);
       descriptor = recovery_probe(0, probe, hash_seed, JOIN_INNER, CODE_SCRATCH, 1'b0, -1);
       doorbell(0);
       complete_jobs(1, 1_000_000);
@@ -580,7 +635,7 @@
     build = bucket_overflow_builds(0, hash_seed, 700);
     doorbell(0);
     complete_jobs(2);
-    probe = recovery_probe_side(build, 250, 1'b1, 64'h72_0000);
+    probe = recovery_probe_side(build, 250, 1'b1, 64'h72_0000, hash_seed);
     void'(recovery_probe(0, probe, hash_seed, JOIN_INNER, CODE_SUCCESS));
     void'(recovery_probe(0, probe, hash_seed, JOIN_INNER, CODE_SUCCESS));
     doorbell(0);
