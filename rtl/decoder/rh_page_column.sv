@@ -88,7 +88,6 @@ module rh_page_column
   logic                      lines_done;
   logic                      parser_parity_error;
   logic                      queue_parity_error;
-  logic                      queue_parity_q;
   logic                      header_checking;
   logic                      parser_error_valid;
   logic  [              7:0] parser_error_code;
@@ -352,16 +351,6 @@ module rh_page_column
   logic  [7:0] new_code;
   addr_t       new_address;
 
-  // A queue parity error is registered first, because the pop that finds it
-  // depends on this column's ended flag.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_parity_q <= 1'b0;
-    end else begin
-      queue_parity_q <= queue_parity_error && !flush;
-    end
-  end
-
   always_comb begin
     new_error = 1'b1;
     new_code = parser_error_code;
@@ -371,7 +360,7 @@ module rh_page_column
     end else if (check_valid && check_fail) begin
       new_code = CC_PAGE_ERROR;
       new_address = check_page_address;
-    end else if (bitmap_uncorrectable || queue_parity_q) begin
+    end else if (bitmap_uncorrectable || queue_parity_error) begin
       new_code = CC_ECC_ERROR;
       new_address = unpack_page_address;
     end else begin

@@ -20,7 +20,7 @@ module rh_page_value_queue
     output logic [ROW_LANES-1:0]       pop_nulls,
     output logic [  COUNT_W-1:0]       count,
     output logic                       room,           // a full group of eight can be pushed
-    output logic                       parity_error    // a value popped this cycle failed parity
+    output logic                       parity_error    // a value popped last cycle failed parity
 );
 
   localparam int unsigned LANE_W = $clog2(ROW_LANES);
@@ -82,6 +82,8 @@ module rh_page_value_queue
   logic [ROW_LANES-1:0][ENTRY_W-1:0] bank_write;
   logic [ROW_LANES-1:0][ENTRY_W-1:0] bank_read;
   logic [ROW_LANES-1:0][ENTRY_W-1:0] popped;
+  logic [ROW_LANES-1:0]              bank_bad;
+  logic                              parity_error_q;
 
   always_comb begin
     for (int lane = 0; lane < ROW_LANES; lane++) begin
@@ -126,6 +128,9 @@ module rh_page_value_queue
     assign read_lane = LANE_W'(bank) - read_pointer_q[LANE_W-1:0];
     assign read_row = ROW_W'((read_pointer_q + POINTER_W'(read_lane)) >> LANE_W);
     assign bank_read[bank] = entry_q[read_row];
+
+    // Parity is checked per bank, beside the rotation instead of after it
+    assign bank_bad[bank] = ({1'b0, read_lane} < pop_count) && (^bank_read[bank]);
   end
 
   always_comb begin
@@ -139,14 +144,22 @@ module rh_page_value_queue
         popped = shifted;
       end
     end
-    parity_error = 1'b0;
     for (int lane = 0; lane < ROW_LANES; lane++) begin
       {pop_nulls[lane], pop_values[lane]} = popped[lane][ENTRY_W-2:0];
-      if ((4'(lane) < pop_count) && (^popped[lane])) begin
-        parity_error = 1'b1;
-      end
     end
   end
+
+  // The error is registered because the pop that finds it depends on the
+  // column's ended flag.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_error_q <= 1'b0;
+    end else begin
+      parity_error_q <= (bank_bad != '0) && !flush;
+    end
+  end
+
+  assign parity_error = parity_error_q;
 
   if (ROW_W < 1) begin : g_bad_depth
     $error("rh_page_value_queue: DEPTH must be at least twice the lane count");
