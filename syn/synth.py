@@ -232,6 +232,7 @@ class Flow:
         self.budget = args.memory
         self.jobs = args.jobs
         self.timeout = args.timeout * 60
+        self.unbuffered = os.environ.get("SYNTH_UNBUFFERED", "").split()
         self.env = dict(os.environ, TMPDIR="/tmp")
         self.sources = read_filelist(FILELIST)
         self.hashes = {name: hashlib.sha256(Path(name).read_bytes()).hexdigest()
@@ -423,6 +424,17 @@ class Flow:
                     continue
                 if any(child.model_dir is None for child in children):
                     continue
+                # A unit named in SYNTH_UNBUFFERED gets no buffering or timing
+                # of its own, and its parent takes the model of its netlist
+                if unit.module in self.unbuffered and unit.module != self.top:
+                    if unit.model_dir is None:
+                        out = unit.home / f"model-{self.model_key(unit, unit.synth_dir)}"
+                        if (out / f"{unit.module}.lib").exists():
+                            unit.model_dir = out
+                        else:
+                            netlist = str(unit.synth_dir / f"{unit.module}.v")
+                            yield unit, "model", "sta", out, {"NETLIST": netlist}
+                    continue
                 out = unit.home / f"repair-{self.repair_key(unit)}"
                 if (out / "timing_summary.txt").exists():
                     unit.repair_dir = out
@@ -525,18 +537,19 @@ class Flow:
             rows.append([module, str(counts[module])] + stats + [buffered]
                         + [slack(value) for value in figures] + [f"{unit.peak:.1f}"])
         totals = {key: 0 for key in ["cells", "flops", "macros", "buffered"]}
-        complete = True
         for module in order:
             unit = self.units[module]
             for key in ["cells", "flops", "macros"]:
                 totals[key] += counts[module] * unit.stats.get(key, 0)
             if unit.timing:
                 totals["buffered"] += counts[module] * unit.timing["cells_buffered"]
-            complete = complete and bool(unit.stats) and bool(unit.timing)
-        if complete:
+        synthesized = all(self.units[module].stats for module in order)
+        complete = synthesized and all(self.units[module].timing for module in order)
+        if synthesized:
+            buffered = f"{totals['buffered']:.0f}" if complete else "-"
             rows.append([f"{self.top} total", "1"] + [str(totals[key]) for key in
                                                        ["cells", "flops", "macros"]]
-                        + [f"{totals['buffered']:.0f}"] + rows[0][6:13]
+                        + [buffered] + rows[0][6:13]
                         + [f"{max(unit.peak for unit in self.units.values()):.1f}"])
         widths = [max(len(row[column]) for row in [header] + rows)
                   for column in range(len(header))]
@@ -559,11 +572,12 @@ class Flow:
         if failures:
             lines += ["", "Not finished:"]
             lines += [f"  {unit.module}: {unit.failure}" for unit in failures]
-        unbuffered = [unit.module for unit in self.units.values() if unit.model_dir and unit.failure]
+        unbuffered = [unit.module for unit in self.units.values()
+                      if unit.model_dir and (unit.failure or unit.module in self.unbuffered)]
         if unbuffered:
-            lines += ["", "Timed in their parents with models of their unbuffered netlists: "
-                      + " ".join(unbuffered)]
-        if not complete:
+            lines += ["", "Not buffered, and timed in their parents with models of their "
+                      "unbuffered netlists: " + " ".join(unbuffered)]
+        if not synthesized:
             lines += ["", f"No total for {self.top}, because the units above did not finish."]
         folder = self.build / self.top
         folder.mkdir(parents=True, exist_ok=True)
