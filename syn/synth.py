@@ -166,6 +166,28 @@ def source_files(rtlil, sources):
     return sorted(files)
 
 
+def write_box_netlist(rtlil, module, path):
+    """A netlist of a unit's ports alone, from its elaborated design."""
+    ports = []
+    inside = False
+    with open(rtlil) as handle:
+        for line in handle:
+            if line.startswith("module "):
+                inside = line.split()[1].lstrip("\\") == module
+            match = re.match(r"\s*wire (?:width (\d+) )?.*?(input|output|inout) (\d+) \\?(\S+)$", line)
+            if inside and match:
+                width, direction, number, name = match.groups()
+                ports.append((int(number), direction, int(width or 1), name))
+    if not ports:
+        raise ValueError(f"{rtlil}: no ports of {module}")
+    ports.sort()
+    lines = [f"module {module} ({', '.join(port[3] for port in ports)});"]
+    for _, direction, width, name in ports:
+        lines.append(f"  {direction} [{width - 1}:0] {name};" if width > 1
+                     else f"  {direction} {name};")
+    path.write_text("\n".join(lines + ["endmodule", ""]))
+
+
 def write_stub_lef(netlist, module, path):
     """A placeholder LEF view of a unit, so that its parent links in OpenROAD.
 
@@ -222,6 +244,7 @@ class Unit:
         self.running = None
         self.failure = None
         self.unbuffered_model = False
+        self.box = None  # netlist of its ports alone, for its parent
 
 
 class Flow:
@@ -297,7 +320,8 @@ class Flow:
         below = [name for name in UNITS if name != unit.module]
         step_env = dict(self.env, TOP=unit.module, OUT=str(work), PARAMS=" ".join(unit.params),
                         BLACKBOXES=" ".join(below), MODELS=" ".join(models),
-                        LEFS=" ".join(lefs), **extra)
+                        LEFS=" ".join(lefs))
+        step_env.update(extra)
         if tool == "yosys":
             command = ["yosys", "-q", "-l", str(work / "yosys.log"), "-c", SCRIPTS[step]]
         else:
@@ -311,6 +335,7 @@ class Flow:
                 preexec_fn=lambda: resource.setrlimit(resource.RLIMIT_AS, (limit, limit)))
         unit.unbuffered_model = unit.unbuffered_model or bool(unit.failure)
         unit.running = {"step": step, "process": process, "out": out, "work": work,
+                        "netlist": Path(extra.get("NETLIST", work / "none")),
                         "start": time.time(), "estimate": self.estimate(unit, step), "rss": 0.0}
         self.running.append(unit)
         self.log(f"{unit.name} {step} started")
@@ -359,9 +384,9 @@ class Flow:
 
     def after_model(self, unit, job):
         if unit.failure:
-            self.log(f"{unit.name} model made from its unbuffered netlist")
-        netlist = unit.synth_dir / f"{unit.module}.v"
-        write_stub_lef(netlist, unit.module, job["work"] / f"{unit.module}.stub.lef")
+            source = "ports alone" if unit.box else "unbuffered netlist"
+            self.log(f"{unit.name} model made from its {source}")
+        write_stub_lef(job["netlist"], unit.module, job["work"] / f"{unit.module}.stub.lef")
         job["work"].rename(job["out"])
         unit.model_dir = job["out"]
 
@@ -406,6 +431,21 @@ class Flow:
                     else:
                         netlist = str(unit.synth_dir / f"{unit.module}.v")
                         yield unit, "model", "sta", out, {"NETLIST": netlist}
+                # A unit whose synthesis did not finish is a box of its ports
+                # in its parent, so that the rest of the parent is still timed
+                elaborated = unit.home / "synth.partial" / "elaborated.il"
+                if (unit.synth_dir is None and unit.model_dir is None
+                        and not unit.unbuffered_model and unit.module != self.top
+                        and elaborated.exists()):
+                    if unit.box is None:
+                        unit.box = unit.home / "box.v"
+                        write_box_netlist(elaborated, unit.module, unit.box)
+                    key = digest(unit.box.read_text(), self.hashes[SCRIPTS["model"]])
+                    out = unit.home / f"box-{key}"
+                    if (out / f"{unit.module}.lib").exists():
+                        unit.model_dir = out
+                    else:
+                        yield unit, "model", "sta", out, {"NETLIST": str(unit.box), "MODELS": ""}
                 continue
             if unit.synth_dir is None:
                 cached = self.cached_synthesis(unit)
@@ -453,7 +493,10 @@ class Flow:
     def model_coming(self, unit):
         if unit.model_dir or unit.running:
             return True
-        if unit.failure and (unit.synth_dir is None or unit.unbuffered_model):
+        if unit.failure and unit.synth_dir is None:
+            return (not unit.unbuffered_model
+                    and (unit.home / "synth.partial" / "elaborated.il").exists())
+        if unit.failure and unit.unbuffered_model:
             return False
         return all(self.model_coming(self.units[child]) for child in unit.children or [])
 
@@ -519,8 +562,9 @@ class Flow:
                 if child not in order:
                     order.append(child)
 
+        # OpenSTA gives a huge slack where no path is constrained
         def slack(value):
-            return "-" if value is None else f"{value:.1f}"
+            return "-" if value is None or abs(value) > 1e9 else f"{value:.1f}"
 
         header = ["unit", "instances", "cells", "flops", "macros", "buffered", "wns_ps", "tns_ps",
                   "reg2reg_ps", "in2reg_ps", "reg2out_ps", "in2out_ps", "hold_ps", "peak_gb"]
@@ -572,8 +616,12 @@ class Flow:
         if failures:
             lines += ["", "Not finished:"]
             lines += [f"  {unit.module}: {unit.failure}" for unit in failures]
-        unbuffered = [unit.module for unit in self.units.values()
-                      if unit.model_dir and (unit.failure or unit.module in self.unbuffered)]
+        boxes = [unit.module for unit in self.units.values() if unit.model_dir and unit.box]
+        if boxes:
+            lines += ["", "Timed in their parents as boxes of their ports, with no timing arcs, "
+                      "so no path into or out of them is timed: " + " ".join(boxes)]
+        unbuffered = [unit.module for unit in self.units.values() if unit.model_dir
+                      and not unit.box and (unit.failure or unit.module in self.unbuffered)]
         if unbuffered:
             lines += ["", "Not buffered, and timed in their parents with models of their "
                       "unbuffered netlists: " + " ".join(unbuffered)]
