@@ -166,23 +166,26 @@ def source_files(rtlil, sources):
     return sorted(files)
 
 
-def write_box_netlist(rtlil, module, path):
-    """A netlist of a unit's ports alone, from its elaborated design."""
+def write_box_netlist(source, module, path):
+    """A netlist of a unit's ports alone, from its netlist or elaborated design."""
     ports = []
     inside = False
-    with open(rtlil) as handle:
+    with open(source) as handle:
         for line in handle:
             if line.startswith("module "):
-                inside = line.split()[1].lstrip("\\") == module
-            match = re.match(r"\s*wire (?:width (\d+) )?.*?(input|output|inout) (\d+) \\?(\S+)$", line)
-            if inside and match:
-                width, direction, number, name = match.groups()
-                ports.append((int(number), direction, int(width or 1), name))
+                inside = re.split(r"[\s(]", line)[1].lstrip("\\") == module
+            wire = re.match(r"\s*wire (?:width (\d+) )?.*?(input|output|inout) \d+ \\?(\S+)$", line)
+            port = re.match(r"\s*(input|output|inout) (?:\[(\d+):0\] )?\\?(\S+) ?;", line)
+            if inside and wire:
+                width, direction, name = wire.groups()
+                ports.append((direction, int(width or 1), name))
+            elif inside and port:
+                direction, high, name = port.groups()
+                ports.append((direction, int(high or 0) + 1, name))
     if not ports:
-        raise ValueError(f"{rtlil}: no ports of {module}")
-    ports.sort()
-    lines = [f"module {module} ({', '.join(port[3] for port in ports)});"]
-    for _, direction, width, name in ports:
+        raise ValueError(f"{source}: no ports of {module}")
+    lines = [f"module {module} ({', '.join(port[2] for port in ports)});"]
+    for direction, width, name in ports:
         lines.append(f"  {direction} [{width - 1}:0] {name};" if width > 1
                      else f"  {direction} {name};")
     path.write_text("\n".join(lines + ["endmodule", ""]))
@@ -256,6 +259,7 @@ class Flow:
         self.jobs = args.jobs
         self.timeout = args.timeout * 60
         self.unbuffered = os.environ.get("SYNTH_UNBUFFERED", "").split()
+        self.boxes = os.environ.get("SYNTH_BOXES", "").split()
         self.env = dict(os.environ, TMPDIR="/tmp")
         self.sources = read_filelist(FILELIST)
         self.hashes = {name: hashlib.sha256(Path(name).read_bytes()).hexdigest()
@@ -314,9 +318,10 @@ class Flow:
         work = out.with_name(out.name + ".partial")
         shutil.rmtree(work, ignore_errors=True)
         work.mkdir(parents=True)
-        models = [str(self.units[child].model_dir / f"{child}.lib") for child in unit.children or []]
-        lefs = [str(self.units[child].model_dir / f"{child}.stub.lef")
-                for child in unit.children or []]
+        # A box needs no models, and may have units below it that have none
+        below_done = [child for child in unit.children or [] if self.units[child].model_dir]
+        models = [str(self.units[child].model_dir / f"{child}.lib") for child in below_done]
+        lefs = [str(self.units[child].model_dir / f"{child}.stub.lef") for child in below_done]
         below = [name for name in UNITS if name != unit.module]
         step_env = dict(self.env, TOP=unit.module, OUT=str(work), PARAMS=" ".join(unit.params),
                         BLACKBOXES=" ".join(below), MODELS=" ".join(models),
@@ -333,7 +338,10 @@ class Flow:
                 command, env=step_env, stdout=handle, stderr=subprocess.STDOUT,
                 start_new_session=True,
                 preexec_fn=lambda: resource.setrlimit(resource.RLIMIT_AS, (limit, limit)))
-        unit.unbuffered_model = unit.unbuffered_model or bool(unit.failure)
+        if out.name.startswith("box-"):
+            unit.box = Path(extra["NETLIST"])
+        elif step == "model" and unit.failure:
+            unit.unbuffered_model = True
         unit.running = {"step": step, "process": process, "out": out, "work": work,
                         "netlist": Path(extra.get("NETLIST", work / "none")),
                         "start": time.time(), "estimate": self.estimate(unit, step), "rss": 0.0}
@@ -419,11 +427,15 @@ class Flow:
         for unit in sorted(self.units.values(), key=order):
             if unit.running:
                 continue
-            # A unit whose buffering did not finish still gives its parent a
-            # model, made from its unbuffered netlist, and is reported so
-            if unit.failure:
-                if (unit.synth_dir and unit.model_dir is None and not unit.unbuffered_model
-                        and unit.module != self.top
+            # A unit that did not finish still gives its parent a model. Where
+            # its buffering failed that is the model of its unbuffered netlist,
+            # and otherwise a box of its ports with no timing arcs.
+            boxed = unit.module in self.boxes and unit.synth_dir
+            if unit.failure or boxed:
+                if unit.model_dir or unit.module == self.top:
+                    continue
+                if (unit.failure and not boxed and unit.synth_dir and unit.repair_dir is None
+                        and not unit.unbuffered_model
                         and all(self.units[child].model_dir for child in unit.children)):
                     out = unit.home / f"model-{self.model_key(unit, unit.synth_dir)}"
                     if (out / f"{unit.module}.lib").exists():
@@ -431,21 +443,16 @@ class Flow:
                     else:
                         netlist = str(unit.synth_dir / f"{unit.module}.v")
                         yield unit, "model", "sta", out, {"NETLIST": netlist}
-                # A unit whose synthesis did not finish is a box of its ports
-                # in its parent, so that the rest of the parent is still timed
-                elaborated = unit.home / "synth.partial" / "elaborated.il"
-                if (unit.synth_dir is None and unit.model_dir is None
-                        and not unit.unbuffered_model and unit.module != self.top
-                        and elaborated.exists()):
-                    if unit.box is None:
-                        unit.box = unit.home / "box.v"
-                        write_box_netlist(elaborated, unit.module, unit.box)
-                    key = digest(unit.box.read_text(), self.hashes[SCRIPTS["model"]])
+                elif unit.box is None and self.box_source(unit):
+                    box = unit.home / "box.v"
+                    write_box_netlist(self.box_source(unit), unit.module, box)
+                    key = digest(box.read_text(), self.hashes[SCRIPTS["model"]])
                     out = unit.home / f"box-{key}"
                     if (out / f"{unit.module}.lib").exists():
+                        unit.box = box
                         unit.model_dir = out
                     else:
-                        yield unit, "model", "sta", out, {"NETLIST": str(unit.box), "MODELS": ""}
+                        yield unit, "model", "sta", out, {"NETLIST": str(box), "MODELS": ""}
                 continue
             if unit.synth_dir is None:
                 cached = self.cached_synthesis(unit)
@@ -490,14 +497,17 @@ class Flow:
                     netlist = str(unit.repair_dir / f"{unit.module}.buffered.v")
                     yield unit, "model", "sta", out, {"NETLIST": netlist}
 
+    def box_source(self, unit):
+        if unit.synth_dir:
+            return unit.synth_dir / f"{unit.module}.v"
+        elaborated = unit.home / "synth.partial" / "elaborated.il"
+        return elaborated if elaborated.exists() else None
+
     def model_coming(self, unit):
         if unit.model_dir or unit.running:
             return True
-        if unit.failure and unit.synth_dir is None:
-            return (not unit.unbuffered_model
-                    and (unit.home / "synth.partial" / "elaborated.il").exists())
-        if unit.failure and unit.unbuffered_model:
-            return False
+        if unit.failure or (unit.module in self.boxes and unit.synth_dir):
+            return unit.box is None and self.box_source(unit) is not None
         return all(self.model_coming(self.units[child]) for child in unit.children or [])
 
     def run(self):
@@ -616,12 +626,14 @@ class Flow:
         if failures:
             lines += ["", "Not finished:"]
             lines += [f"  {unit.module}: {unit.failure}" for unit in failures]
-        boxes = [unit.module for unit in self.units.values() if unit.model_dir and unit.box]
+        boxes = [unit.module for unit in self.units.values()
+                 if unit.model_dir and unit.model_dir.name.startswith("box-")]
         if boxes:
             lines += ["", "Timed in their parents as boxes of their ports, with no timing arcs, "
                       "so no path into or out of them is timed: " + " ".join(boxes)]
         unbuffered = [unit.module for unit in self.units.values() if unit.model_dir
-                      and not unit.box and (unit.failure or unit.module in self.unbuffered)]
+                      and unit.model_dir.name.startswith("model-")
+                      and (unit.failure or unit.module in self.unbuffered)]
         if unbuffered:
             lines += ["", "Not buffered, and timed in their parents with models of their "
                       "unbuffered netlists: " + " ".join(unbuffered)]
