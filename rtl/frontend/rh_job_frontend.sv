@@ -238,7 +238,6 @@ module rh_job_frontend
   ring_t                                         arb_pick_ring;
   logic         [                 NUM_RINGS-1:0] eligible;
   logic                                          table_held_q;
-  logic         [                 NUM_RINGS-1:0] table_blocked_q;  // held by another ring
   ring_t                                         table_owner_q;
   logic                                          queue_parity_error;
   logic                                          fetch_inject_taken;
@@ -307,7 +306,7 @@ module rh_job_frontend
                         && !ring_stopped[ring];
       // A BUILD that takes a new table waits while another ring holds it.
       if ((ring_head[ring].opcode == OP_BUILD) && ring_head[ring].new_table
-          && table_blocked_q[ring]) begin
+          && table_held_q && (table_owner_q != RING_W'(ring))) begin
         eligible[ring] = 1'b0;
       end
     end
@@ -550,36 +549,20 @@ module rh_job_frontend
   assign release_stopped = (ring_stopped[table_owner_q] || ring_fetch_error[table_owner_q])
                          && !owner_has_job;
 
-  logic  table_held_next;
-  ring_t table_owner_next;
-
-  always_comb begin
-    table_held_next  = table_held_q;
-    table_owner_next = table_owner_q;
-    if (table_held_q && (release_done || release_reset || release_stopped)) begin
-      table_held_next = 1'b0;
-    end else if (take_table) begin
-      table_held_next  = 1'b1;
-      table_owner_next = pb_ring_q;
-    end
-  end
-
-  // The owner compare of job selection is decoded a cycle early, from the
-  // next owner, to keep it off the path through the arbiter.
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       table_held_q    <= 1'b0;
       table_owner_q   <= '0;
-      table_blocked_q <= '0;
       release_valid_q <= 1'b0;
       release_invalidate_q <= 1'b0;
     end else begin
       release_valid_q <= table_held_q && (release_done || release_reset || release_stopped);
       release_invalidate_q <= table_held_q && release_stopped && !release_done && !release_reset;
-      table_held_q    <= table_held_next;
-      table_owner_q   <= table_owner_next;
-      for (int ring = 0; ring < NUM_RINGS; ring++) begin
-        table_blocked_q[ring] <= table_held_next && (table_owner_next != RING_W'(ring));
+      if (table_held_q && (release_done || release_reset || release_stopped)) begin
+        table_held_q <= 1'b0;
+      end else if (take_table) begin
+        table_held_q  <= 1'b1;
+        table_owner_q <= pb_ring_q;
       end
     end
   end
