@@ -427,6 +427,11 @@ class Flow:
         for unit in sorted(self.units.values(), key=order):
             if unit.running:
                 continue
+            if unit.synth_dir is None and not unit.failure:
+                cached = self.cached_synthesis(unit)
+                if cached:
+                    self.log(f"{unit.name} netlist taken from the cache")
+                    self.use_synthesis(unit, cached)
             # A unit that did not finish still gives its parent a model. Where
             # its buffering failed that is the model of its unbuffered netlist,
             # and otherwise a box of its ports with no timing arcs.
@@ -455,13 +460,8 @@ class Flow:
                         yield unit, "model", "sta", out, {"NETLIST": str(box), "MODELS": ""}
                 continue
             if unit.synth_dir is None:
-                cached = self.cached_synthesis(unit)
-                if cached:
-                    self.log(f"{unit.name} netlist taken from the cache")
-                    self.use_synthesis(unit, cached)
-                else:
-                    yield unit, "synth", "yosys", unit.home / "synth", {}
-                    continue
+                yield unit, "synth", "yosys", unit.home / "synth", {}
+                continue
             children = [self.units[name] for name in unit.children]
             if unit.repair_dir is None:
                 missing = [child.module for child in children if not self.model_coming(child)]
