@@ -588,6 +588,7 @@ class Flow:
                         "in2reg_slack_ps", "reg2out_slack_ps", "in2out_slack_ps",
                         "worst_hold_slack_ps"]]
             buffered = f"{timing['cells_buffered']:.0f}" if timing else "-"
+            unit.peak = max([unit.peak] + [step["peak_gb"] for step in self.history(unit).values()])
             rows.append([module, str(counts[module])] + stats + [buffered]
                         + [slack(value) for value in figures] + [f"{unit.peak:.1f}"])
         totals = {key: 0 for key in ["cells", "flops", "macros", "buffered"]}
@@ -616,7 +617,7 @@ class Flow:
             "before placement, with timing models of the buffered units below it, so a parent's",
             "figures cover the paths between its units. Resets are not buffered before placement,",
             "so only data pins are timed and recovery checks are left to layout. peak_gb is the",
-            "largest resident memory of any step of the unit.",
+            "largest resident memory of any step of the unit, in the run that made it.",
             "",
         ]
         for row in [header] + rows:
