@@ -147,15 +147,49 @@ module rh_filter_unit
 
   assign rows_open = (state_q == FILTER_DECODE) || (state_q == FILTER_RUN);
 
+  // Row input skid. The decoder's ready comes straight from a flop, which
+  // keeps the ready chain from the write engine through the predicates and
+  // the bitmap off the decoder. A beat that arrives while the predicates
+  // stall waits here and goes in first.
+  logic      skid_valid_q;
+  row_beat_t skid_beat_q;
+  logic      row_arrive;
+  logic      row_valid;
+  row_beat_t row_beat;
+  logic      row_ready;
+
+  assign filter_row_ready = !skid_valid_q;
+  assign row_arrive       = row_filter_valid && rows_open && !skid_valid_q;
+  assign row_valid        = skid_valid_q || row_arrive;
+  assign row_beat         = skid_valid_q ? skid_beat_q : row_filter_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (seq_filter_abort) begin
+      skid_valid_q <= 1'b0;
+    end else if (skid_valid_q) begin
+      skid_valid_q <= !row_ready;
+    end else begin
+      skid_valid_q <= row_arrive && !row_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_arrive && !row_ready) begin
+      skid_beat_q <= row_filter_beat;
+    end
+  end
+
   rh_filter_eval u_eval (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (seq_filter_abort),
       .predicates (job_q.params.predicates),
       .set_values (job_q.params.set_values),
-      .in_valid   (row_filter_valid && rows_open),
-      .in_ready   (filter_row_ready),
-      .in_beat    (row_filter_beat),
+      .in_valid   (row_valid),
+      .in_ready   (row_ready),
+      .in_beat    (row_beat),
       .out_valid  (eval_valid),
       .out_ready  (eval_ready),
       .out_beat   (eval_beat),
