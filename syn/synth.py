@@ -166,6 +166,31 @@ def source_files(rtlil, sources):
     return sorted(files)
 
 
+def write_box_netlist(source, module, path):
+    """A netlist of a unit's ports alone, from its netlist or elaborated design."""
+    ports = []
+    inside = False
+    with open(source) as handle:
+        for line in handle:
+            if line.startswith("module "):
+                inside = re.split(r"[\s(]", line)[1].lstrip("\\") == module
+            wire = re.match(r"\s*wire (?:width (\d+) )?.*?(input|output|inout) \d+ \\?(\S+)$", line)
+            port = re.match(r"\s*(input|output|inout) (?:\[(\d+):0\] )?\\?(\S+) ?;", line)
+            if inside and wire:
+                width, direction, name = wire.groups()
+                ports.append((direction, int(width or 1), name))
+            elif inside and port:
+                direction, high, name = port.groups()
+                ports.append((direction, int(high or 0) + 1, name))
+    if not ports:
+        raise ValueError(f"{source}: no ports of {module}")
+    lines = [f"module {module} ({', '.join(port[2] for port in ports)});"]
+    for direction, width, name in ports:
+        lines.append(f"  {direction} [{width - 1}:0] {name};" if width > 1
+                     else f"  {direction} {name};")
+    path.write_text("\n".join(lines + ["endmodule", ""]))
+
+
 def write_stub_lef(netlist, module, path):
     """A placeholder LEF view of a unit, so that its parent links in OpenROAD.
 
@@ -222,6 +247,7 @@ class Unit:
         self.running = None
         self.failure = None
         self.unbuffered_model = False
+        self.box = None  # netlist of its ports alone, for its parent
 
 
 class Flow:
@@ -232,6 +258,8 @@ class Flow:
         self.budget = args.memory
         self.jobs = args.jobs
         self.timeout = args.timeout * 60
+        self.unbuffered = os.environ.get("SYNTH_UNBUFFERED", "").split()
+        self.boxes = os.environ.get("SYNTH_BOXES", "").split()
         self.env = dict(os.environ, TMPDIR="/tmp")
         self.sources = read_filelist(FILELIST)
         self.hashes = {name: hashlib.sha256(Path(name).read_bytes()).hexdigest()
@@ -290,13 +318,15 @@ class Flow:
         work = out.with_name(out.name + ".partial")
         shutil.rmtree(work, ignore_errors=True)
         work.mkdir(parents=True)
-        models = [str(self.units[child].model_dir / f"{child}.lib") for child in unit.children or []]
-        lefs = [str(self.units[child].model_dir / f"{child}.stub.lef")
-                for child in unit.children or []]
+        # A box needs no models, and may have units below it that have none
+        below_done = [child for child in unit.children or [] if self.units[child].model_dir]
+        models = [str(self.units[child].model_dir / f"{child}.lib") for child in below_done]
+        lefs = [str(self.units[child].model_dir / f"{child}.stub.lef") for child in below_done]
         below = [name for name in UNITS if name != unit.module]
         step_env = dict(self.env, TOP=unit.module, OUT=str(work), PARAMS=" ".join(unit.params),
                         BLACKBOXES=" ".join(below), MODELS=" ".join(models),
-                        LEFS=" ".join(lefs), **extra)
+                        LEFS=" ".join(lefs))
+        step_env.update(extra)
         if tool == "yosys":
             command = ["yosys", "-q", "-l", str(work / "yosys.log"), "-c", SCRIPTS[step]]
         else:
@@ -308,8 +338,12 @@ class Flow:
                 command, env=step_env, stdout=handle, stderr=subprocess.STDOUT,
                 start_new_session=True,
                 preexec_fn=lambda: resource.setrlimit(resource.RLIMIT_AS, (limit, limit)))
-        unit.unbuffered_model = unit.unbuffered_model or bool(unit.failure)
+        if out.name.startswith("box-"):
+            unit.box = Path(extra["NETLIST"])
+        elif step == "model" and unit.failure:
+            unit.unbuffered_model = True
         unit.running = {"step": step, "process": process, "out": out, "work": work,
+                        "netlist": Path(extra.get("NETLIST", work / "none")),
                         "start": time.time(), "estimate": self.estimate(unit, step), "rss": 0.0}
         self.running.append(unit)
         self.log(f"{unit.name} {step} started")
@@ -358,9 +392,9 @@ class Flow:
 
     def after_model(self, unit, job):
         if unit.failure:
-            self.log(f"{unit.name} model made from its unbuffered netlist")
-        netlist = unit.synth_dir / f"{unit.module}.v"
-        write_stub_lef(netlist, unit.module, job["work"] / f"{unit.module}.stub.lef")
+            source = "ports alone" if unit.box else "unbuffered netlist"
+            self.log(f"{unit.name} model made from its {source}")
+        write_stub_lef(job["netlist"], unit.module, job["work"] / f"{unit.module}.stub.lef")
         job["work"].rename(job["out"])
         unit.model_dir = job["out"]
 
@@ -393,11 +427,20 @@ class Flow:
         for unit in sorted(self.units.values(), key=order):
             if unit.running:
                 continue
-            # A unit whose buffering did not finish still gives its parent a
-            # model, made from its unbuffered netlist, and is reported so
-            if unit.failure:
-                if (unit.synth_dir and unit.model_dir is None and not unit.unbuffered_model
-                        and unit.module != self.top
+            if unit.synth_dir is None and not unit.failure:
+                cached = self.cached_synthesis(unit)
+                if cached:
+                    self.log(f"{unit.name} netlist taken from the cache")
+                    self.use_synthesis(unit, cached)
+            # A unit that did not finish still gives its parent a model. Where
+            # its buffering failed that is the model of its unbuffered netlist,
+            # and otherwise a box of its ports with no timing arcs.
+            boxed = unit.module in self.boxes and unit.synth_dir
+            if unit.failure or boxed:
+                if unit.model_dir or unit.module == self.top:
+                    continue
+                if (unit.failure and not boxed and unit.synth_dir and unit.repair_dir is None
+                        and not unit.unbuffered_model
                         and all(self.units[child].model_dir for child in unit.children)):
                     out = unit.home / f"model-{self.model_key(unit, unit.synth_dir)}"
                     if (out / f"{unit.module}.lib").exists():
@@ -405,15 +448,20 @@ class Flow:
                     else:
                         netlist = str(unit.synth_dir / f"{unit.module}.v")
                         yield unit, "model", "sta", out, {"NETLIST": netlist}
+                elif unit.box is None and self.box_source(unit):
+                    box = unit.home / "box.v"
+                    write_box_netlist(self.box_source(unit), unit.module, box)
+                    key = digest(box.read_text(), self.hashes[SCRIPTS["model"]])
+                    out = unit.home / f"box-{key}"
+                    if (out / f"{unit.module}.lib").exists():
+                        unit.box = box
+                        unit.model_dir = out
+                    else:
+                        yield unit, "model", "sta", out, {"NETLIST": str(box), "MODELS": ""}
                 continue
             if unit.synth_dir is None:
-                cached = self.cached_synthesis(unit)
-                if cached:
-                    self.log(f"{unit.name} netlist taken from the cache")
-                    self.use_synthesis(unit, cached)
-                else:
-                    yield unit, "synth", "yosys", unit.home / "synth", {}
-                    continue
+                yield unit, "synth", "yosys", unit.home / "synth", {}
+                continue
             children = [self.units[name] for name in unit.children]
             if unit.repair_dir is None:
                 missing = [child.module for child in children if not self.model_coming(child)]
@@ -422,6 +470,17 @@ class Flow:
                                     f"has no model")
                     continue
                 if any(child.model_dir is None for child in children):
+                    continue
+                # A unit named in SYNTH_UNBUFFERED gets no buffering or timing
+                # of its own, and its parent takes the model of its netlist
+                if unit.module in self.unbuffered and unit.module != self.top:
+                    if unit.model_dir is None:
+                        out = unit.home / f"model-{self.model_key(unit, unit.synth_dir)}"
+                        if (out / f"{unit.module}.lib").exists():
+                            unit.model_dir = out
+                        else:
+                            netlist = str(unit.synth_dir / f"{unit.module}.v")
+                            yield unit, "model", "sta", out, {"NETLIST": netlist}
                     continue
                 out = unit.home / f"repair-{self.repair_key(unit)}"
                 if (out / "timing_summary.txt").exists():
@@ -438,11 +497,17 @@ class Flow:
                     netlist = str(unit.repair_dir / f"{unit.module}.buffered.v")
                     yield unit, "model", "sta", out, {"NETLIST": netlist}
 
+    def box_source(self, unit):
+        if unit.synth_dir:
+            return unit.synth_dir / f"{unit.module}.v"
+        elaborated = unit.home / "synth.partial" / "elaborated.il"
+        return elaborated if elaborated.exists() else None
+
     def model_coming(self, unit):
         if unit.model_dir or unit.running:
             return True
-        if unit.failure and (unit.synth_dir is None or unit.unbuffered_model):
-            return False
+        if unit.failure or (unit.module in self.boxes and unit.synth_dir):
+            return unit.box is None and self.box_source(unit) is not None
         return all(self.model_coming(self.units[child]) for child in unit.children or [])
 
     def run(self):
@@ -507,8 +572,9 @@ class Flow:
                 if child not in order:
                     order.append(child)
 
+        # OpenSTA gives a huge slack where no path is constrained
         def slack(value):
-            return "-" if value is None else f"{value:.1f}"
+            return "-" if value is None or abs(value) > 1e9 else f"{value:.1f}"
 
         header = ["unit", "instances", "cells", "flops", "macros", "buffered", "wns_ps", "tns_ps",
                   "reg2reg_ps", "in2reg_ps", "reg2out_ps", "in2out_ps", "hold_ps", "peak_gb"]
@@ -522,21 +588,23 @@ class Flow:
                         "in2reg_slack_ps", "reg2out_slack_ps", "in2out_slack_ps",
                         "worst_hold_slack_ps"]]
             buffered = f"{timing['cells_buffered']:.0f}" if timing else "-"
+            unit.peak = max([unit.peak] + [step["peak_gb"] for step in self.history(unit).values()])
             rows.append([module, str(counts[module])] + stats + [buffered]
                         + [slack(value) for value in figures] + [f"{unit.peak:.1f}"])
         totals = {key: 0 for key in ["cells", "flops", "macros", "buffered"]}
-        complete = True
         for module in order:
             unit = self.units[module]
             for key in ["cells", "flops", "macros"]:
                 totals[key] += counts[module] * unit.stats.get(key, 0)
             if unit.timing:
                 totals["buffered"] += counts[module] * unit.timing["cells_buffered"]
-            complete = complete and bool(unit.stats) and bool(unit.timing)
-        if complete:
+        synthesized = all(self.units[module].stats for module in order)
+        complete = synthesized and all(self.units[module].timing for module in order)
+        if synthesized:
+            buffered = f"{totals['buffered']:.0f}" if complete else "-"
             rows.append([f"{self.top} total", "1"] + [str(totals[key]) for key in
                                                        ["cells", "flops", "macros"]]
-                        + [f"{totals['buffered']:.0f}"] + rows[0][6:13]
+                        + [buffered] + rows[0][6:13]
                         + [f"{max(unit.peak for unit in self.units.values()):.1f}"])
         widths = [max(len(row[column]) for row in [header] + rows)
                   for column in range(len(header))]
@@ -549,7 +617,7 @@ class Flow:
             "before placement, with timing models of the buffered units below it, so a parent's",
             "figures cover the paths between its units. Resets are not buffered before placement,",
             "so only data pins are timed and recovery checks are left to layout. peak_gb is the",
-            "largest resident memory of any step of the unit.",
+            "largest resident memory of any step of the unit, in the run that made it.",
             "",
         ]
         for row in [header] + rows:
@@ -559,11 +627,18 @@ class Flow:
         if failures:
             lines += ["", "Not finished:"]
             lines += [f"  {unit.module}: {unit.failure}" for unit in failures]
-        unbuffered = [unit.module for unit in self.units.values() if unit.model_dir and unit.failure]
+        boxes = [unit.module for unit in self.units.values()
+                 if unit.model_dir and unit.model_dir.name.startswith("box-")]
+        if boxes:
+            lines += ["", "Timed in their parents as boxes of their ports, with no timing arcs, "
+                      "so no path into or out of them is timed: " + " ".join(boxes)]
+        unbuffered = [unit.module for unit in self.units.values() if unit.model_dir
+                      and unit.model_dir.name.startswith("model-")
+                      and (unit.failure or unit.module in self.unbuffered)]
         if unbuffered:
-            lines += ["", "Timed in their parents with models of their unbuffered netlists: "
-                      + " ".join(unbuffered)]
-        if not complete:
+            lines += ["", "Not buffered, and timed in their parents with models of their "
+                      "unbuffered netlists: " + " ".join(unbuffered)]
+        if not synthesized:
             lines += ["", f"No total for {self.top}, because the units above did not finish."]
         folder = self.build / self.top
         folder.mkdir(parents=True, exist_ok=True)
