@@ -332,7 +332,10 @@ class Flow:
         else:
             command = [tool, "-no_init", "-exit"] + (["-threads", "1"] if tool == "openroad" else [])
             command.append(SCRIPTS[step])
-        limit = min(int(self.budget * 1024**3), resource.getrlimit(resource.RLIMIT_AS)[1])
+        limit = int(self.budget * 1024**3)
+        hard = resource.getrlimit(resource.RLIMIT_AS)[1]
+        if hard != resource.RLIM_INFINITY:
+            limit = min(limit, hard)
         with open(work / f"{step}.out", "w") as handle:
             process = subprocess.Popen(
                 command, env=step_env, stdout=handle, stderr=subprocess.STDOUT,
