@@ -153,10 +153,7 @@ module rh_partition_combine
   logic                                pick;
   logic       [ ROW_W-1:0]             head_row;
   logic       [ BANKS-1:0]             head_bank;
-  logic       [ ROW_W-1:0]             lead_row;
-  logic       [ BANKS-1:0]             lead_bank;
-  logic       [ ROW_W-1:0]             lead_row_q;
-  logic       [ BANKS-1:0]             lead_bank_q;
+  logic       [WINDOW-1:0]             lead_q;
 
   always_comb begin
     logic found;
@@ -219,17 +216,11 @@ module rh_partition_combine
     head = '0;
     head_row = '0;
     head_bank = '0;
-    lead_row = '0;
-    lead_bank = '0;
     for (int slot = 0; slot < WINDOW; slot++) begin
       if (window_pick[slot]) begin
         head |= window_q[slot];
         head_row |= window_row[slot];
         head_bank |= window_bank[slot];
-      end
-      if (window_lead[slot]) begin
-        lead_row |= window_row[slot];
-        lead_bank |= window_bank[slot];
       end
     end
   end
@@ -266,17 +257,69 @@ module rh_partition_combine
   logic        [BANKS-1:0][LANES-1:0]                 grant;
 
   always_comb begin
-    window_waits = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         slot_full[bank][lane] = count_q[bank][lane] == DEPTH_W'(SLOT_DEPTH);
+      end
+    end
+  end
+
+  // LINE ENTRIES
+  // A line takes no more words once its flush is queued, so the queue
+  // entries that hold its words are marked as the flush enters the window,
+  // and the marks then follow the queues as they drain.
+  logic [WINDOW-1:0][BANKS-1:0][     LANES-1:0][SLOT_DEPTH-1:0] line_entry_q;
+  logic [ BANKS-1:0][LANES-1:0][SLOT_DEPTH-1:0]                 load_entry;
+  logic [ BANKS-1:0][LANES-1:0]                                 lead_entry;
+
+  always_comb begin
+    logic [ROW_W-1:0] load_row;
+    load_row = ROW_W'(queue_head.partition[INDEX_W-1:1]);
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [SLOT_DEPTH:0] match;
+        match = '0;
         for (int depth = 0; depth < SLOT_DEPTH; depth++) begin
-          for (int slot = 0; slot < WINDOW; slot++) begin
-            if ((DEPTH_W'(depth) < count_q[bank][lane]) && window_bank[slot][bank] &&
-                (entry_q[bank][lane][depth].row == window_row[slot])) begin
-              window_waits[slot] = 1'b1;
+          match[depth] = (DEPTH_W'(depth) < count_q[bank][lane]) &&
+              (2'(bank >> WORD_INDEX_W) == {queue_head.partition[0], queue_head.half}) &&
+              (entry_q[bank][lane][depth].row == load_row);
+        end
+        load_entry[bank][lane] = grant[bank][lane] ? match[SLOT_DEPTH:1] : match[SLOT_DEPTH-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_entry_q <= '0;
+    end else if (flush) begin
+      line_entry_q <= '0;
+    end else begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (window_load[slot]) begin
+              line_entry_q[slot][bank][lane] <= load_entry[bank][lane];
+            end else if (grant[bank][lane]) begin
+              line_entry_q[slot][bank][lane] <= {
+                1'b0, line_entry_q[slot][bank][lane][SLOT_DEPTH-1:1]
+              };
             end
           end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      window_waits[slot] = |line_entry_q[slot];
+    end
+    lead_entry = '0;
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          lead_entry[bank][lane] |= lead_q[slot] && line_entry_q[slot][bank][lane][0];
         end
       end
     end
@@ -335,11 +378,9 @@ module rh_partition_combine
   // old is good enough.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lead_row_q  <= '0;
-      lead_bank_q <= '0;
+      lead_q <= '0;
     end else begin
-      lead_row_q  <= lead_row;
-      lead_bank_q <= lead_bank;
+      lead_q <= window_lead;
     end
   end
 
@@ -375,8 +416,7 @@ module rh_partition_combine
       found = 1'b0;
       assist = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if ((count_q[bank][lane] != '0) && lead_bank_q[bank] &&
-            (entry_q[bank][lane][0].row == lead_row_q) && !assist) begin
+        if (lead_entry[bank][lane] && !assist) begin
           grant[bank][lane] = 1'b1;
           assist = 1'b1;
         end
