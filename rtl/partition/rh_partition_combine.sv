@@ -7,7 +7,7 @@ module rh_partition_combine
     parameter  int unsigned SLOT_DEPTH  = 3,                  // conflict queue per bank and lane
     parameter  int unsigned FLUSH_DEPTH = 32,
     parameter  int unsigned WINDOW      = 4,                  // flushes that may leave out of order
-    parameter  int unsigned OUT_DEPTH   = 4,
+    parameter  int unsigned OUT_DEPTH   = 8,
     localparam int unsigned INDEX_W     = $clog2(PARTITIONS)
 ) (
     input  logic                               clk,
@@ -58,6 +58,14 @@ module rh_partition_combine
     logic [ROW_W-1:0]  row;
     logic [WORD_W-1:0] data;
   } slot_entry_t;
+
+  // Buffer line as it waits for the output, with its word range
+  typedef struct packed {
+    line_addr_t              line;
+    logic [WORD_INDEX_W-1:0] first;
+    logic [WORD_INDEX_W-1:0] last;
+    line_t                   data;
+  } data_line_t;
 
   // ==========================================================================
   // STEERING
@@ -592,7 +600,8 @@ module rh_partition_combine
   // LINE ASSEMBLY
   // ==========================================================================
   logic                    out_push;
-  part_line_t              out_line;
+  data_line_t              out_line;
+  data_line_t              out_head;
   logic                    read_uncorrectable;
   logic                    read_correctable;
   logic                    unused_out_room;
@@ -622,7 +631,8 @@ module rh_partition_combine
     read_uncorrectable = address_uncorrectable;
     error_bank = '0;
     out_line.line = address_line;
-    out_line.strobe = word_strobe(read_2_q.first, read_2_q.last);
+    out_line.first = read_2_q.first;
+    out_line.last = read_2_q.last;
     for (int word = 0; word < LINE_WORDS; word++) begin
       logic [BANK_W-1:0] bank;
       logic [WORD_W-1:0] data;
@@ -656,7 +666,7 @@ module rh_partition_combine
   assign out_push = read_2_q.valid && !read_uncorrectable && !stop_q;
 
   rh_partition_queue #(
-      .WIDTH ($bits(part_line_t)),
+      .WIDTH ($bits(data_line_t)),
       .DEPTH (OUT_DEPTH),
       .PUSHES(1)
   ) u_out_queue (
@@ -668,10 +678,16 @@ module rh_partition_combine
       .room        (unused_out_room),
       .pop_valid   (line_valid),
       .pop_ready   (line_ready),
-      .pop_data    (line),
+      .pop_data    (out_head),
       .count       (out_count),
       .parity_error(out_parity_error)
   );
+
+  always_comb begin
+    line.line   = out_head.line;
+    line.data   = out_head.data;
+    line.strobe = word_strobe(out_head.first, out_head.last);
+  end
 
   // ==========================================================================
   // ERRORS AND STATE
