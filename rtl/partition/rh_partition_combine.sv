@@ -158,10 +158,9 @@ module rh_partition_combine
   logic       [WINDOW-1:0][ BANKS-1:0] window_bank;  // banks holding the entry's half
   flush_req_t                          head;
   logic                                head_valid;
-  logic                                pick;
+  logic                                issue;
   logic       [ ROW_W-1:0]             head_row;
   logic       [ BANKS-1:0]             head_bank;
-  logic       [WINDOW-1:0]             lead_q;
 
   always_comb begin
     logic found;
@@ -239,7 +238,7 @@ module rh_partition_combine
     end else if (flush) begin
       window_valid_q <= '0;
     end else begin
-      window_valid_q <= (window_valid_q & ~(pick ? window_pick : '0)) | window_load;
+      window_valid_q <= (window_valid_q & ~(issue ? window_pick : '0)) | window_load;
     end
   end
 
@@ -327,7 +326,7 @@ module rh_partition_combine
     for (int slot = 0; slot < WINDOW; slot++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          lead_entry[bank][lane] |= lead_q[slot] && line_entry_q[slot][bank][lane][0];
+          lead_entry[bank][lane] |= window_lead[slot] && line_entry_q[slot][bank][lane][0];
         end
       end
     end
@@ -349,52 +348,13 @@ module rh_partition_combine
   read_stage_t                   read_2_q;
   logic                          out_room;
   logic        [OUT_COUNT_W-1:0] out_count;
-  logic                          out_pop;
   logic                          stop_q;
-  logic                          issue_q;
-  flush_req_t                    issue_head_q;
-  logic        [      ROW_W-1:0] issue_row_q;
-  logic        [      BANKS-1:0] issue_bank_q;
 
-  // A flush is picked in one cycle and reads its banks in the next. The line
-  // popped this cycle frees its entry in time for the pick.
-  assign out_pop = line_valid && line_ready;
-  assign out_room = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(issue_q) +
-      (OUT_COUNT_W + 1)'(read_1_q.valid) + (OUT_COUNT_W + 1)'(read_2_q.valid) <
-      (OUT_COUNT_W + 1)'(OUT_DEPTH) + (OUT_COUNT_W + 1)'(out_pop);
-  assign pick = head_valid && out_room && !stop_q;
+  assign out_room = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(read_1_q.valid) +
+      (OUT_COUNT_W + 1)'(read_2_q.valid) < (OUT_COUNT_W + 1)'(OUT_DEPTH);
+  assign issue = head_valid && out_room && !stop_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_q <= 1'b0;
-    end else if (flush) begin
-      issue_q <= 1'b0;
-    end else begin
-      issue_q <= pick;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick) begin
-      issue_head_q <= head;
-      issue_row_q  <= head_row;
-      issue_bank_q <= head_bank;
-    end
-  end
-
-  // The oldest flush only steers the bank write priority, so a copy a cycle
-  // old is good enough.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lead_q <= '0;
-    end else begin
-      lead_q <= window_lead;
-    end
-  end
-
-  // The half is released as its flush is picked. Records placed from the
-  // next cycle on reach the banks after the read.
-  assign release_valid = pick;
+  assign release_valid = issue;
   assign release_partition = head.partition;
   assign release_half = head.half;
 
@@ -437,7 +397,7 @@ module rh_partition_combine
           found = 1'b1;
         end
       end
-      if ((issue_q && issue_bank_q[bank]) || stop_q) begin
+      if ((issue && head_bank[bank]) || stop_q) begin
         grant[bank] = '0;
       end
       bank_write[bank] = |grant[bank];
@@ -473,8 +433,8 @@ module rh_partition_combine
 
     ras_event_t             scrub_event;
 
-    assign read = issue_q && issue_bank_q[bank];
-    assign address = read ? issue_row_q : bank_write_row[bank];
+    assign read = issue && head_bank[bank];
+    assign address = read ? head_row : bank_write_row[bank];
 
     rh_ram_1rw #(
         .DATA_W(WORD_W),
@@ -584,9 +544,9 @@ module rh_partition_combine
       .init_index          (init.index[INDEX_W-1:0]),
       .init_line           (init.data_line),
       .init_first          ('0),
-      .lookup_valid        (issue_q),
-      .lookup_index        (issue_head_q.partition[INDEX_W-1:0]),
-      .lookup_advance      (issue_head_q.advance),
+      .lookup_valid        (issue),
+      .lookup_index        (head.partition[INDEX_W-1:0]),
+      .lookup_advance      (head.advance),
       .result_valid        (address_valid),
       .result_line         (address_line),
       .result_first        (unused_address_first),
@@ -616,12 +576,12 @@ module rh_partition_combine
       read_1_q <= '0;
       read_2_q <= '0;
     end else begin
-      read_1_q.valid       <= issue_q;
-      read_1_q.bank_select <= issue_head_q.partition[0];
-      read_1_q.half        <= issue_head_q.half;
-      read_1_q.first       <= issue_head_q.first;
-      read_1_q.last        <= issue_head_q.last;
-      read_1_q.partition   <= issue_head_q.partition;
+      read_1_q.valid       <= issue;
+      read_1_q.bank_select <= head.partition[0];
+      read_1_q.half        <= head.half;
+      read_1_q.first       <= head.first;
+      read_1_q.last        <= head.last;
+      read_1_q.partition   <= head.partition;
       read_2_q             <= read_1_q;
     end
   end
@@ -721,8 +681,7 @@ module rh_partition_combine
   assign unused_read = (^bank_read_valid) ^ address_valid;
 
   always_comb begin
-    idle = !queue_valid && !(|window_valid_q) && !issue_q && !read_1_q.valid && !read_2_q.valid &&
-        !line_valid;
+    idle = !queue_valid && !(|window_valid_q) && !read_1_q.valid && !read_2_q.valid && !line_valid;
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (count_q[bank][lane] != '0) begin
