@@ -7,7 +7,7 @@ module rh_partition_combine
     parameter  int unsigned SLOT_DEPTH  = 3,                  // conflict queue per bank and lane
     parameter  int unsigned FLUSH_DEPTH = 32,
     parameter  int unsigned WINDOW      = 4,                  // flushes that may leave out of order
-    parameter  int unsigned OUT_DEPTH   = 4,
+    parameter  int unsigned OUT_DEPTH   = 8,
     localparam int unsigned INDEX_W     = $clog2(PARTITIONS)
 ) (
     input  logic                               clk,
@@ -58,6 +58,14 @@ module rh_partition_combine
     logic [ROW_W-1:0]  row;
     logic [WORD_W-1:0] data;
   } slot_entry_t;
+
+  // Buffer line as it waits for the output, with its word range
+  typedef struct packed {
+    line_addr_t              line;
+    logic [WORD_INDEX_W-1:0] first;
+    logic [WORD_INDEX_W-1:0] last;
+    line_t                   data;
+  } data_line_t;
 
   // ==========================================================================
   // STEERING
@@ -150,13 +158,9 @@ module rh_partition_combine
   logic       [WINDOW-1:0][ BANKS-1:0] window_bank;  // banks holding the entry's half
   flush_req_t                          head;
   logic                                head_valid;
-  logic                                pick;
+  logic                                issue;
   logic       [ ROW_W-1:0]             head_row;
   logic       [ BANKS-1:0]             head_bank;
-  logic       [ ROW_W-1:0]             lead_row;
-  logic       [ BANKS-1:0]             lead_bank;
-  logic       [ ROW_W-1:0]             lead_row_q;
-  logic       [ BANKS-1:0]             lead_bank_q;
 
   always_comb begin
     logic found;
@@ -219,17 +223,11 @@ module rh_partition_combine
     head = '0;
     head_row = '0;
     head_bank = '0;
-    lead_row = '0;
-    lead_bank = '0;
     for (int slot = 0; slot < WINDOW; slot++) begin
       if (window_pick[slot]) begin
         head |= window_q[slot];
         head_row |= window_row[slot];
         head_bank |= window_bank[slot];
-      end
-      if (window_lead[slot]) begin
-        lead_row |= window_row[slot];
-        lead_bank |= window_bank[slot];
       end
     end
   end
@@ -240,7 +238,7 @@ module rh_partition_combine
     end else if (flush) begin
       window_valid_q <= '0;
     end else begin
-      window_valid_q <= (window_valid_q & ~(pick ? window_pick : '0)) | window_load;
+      window_valid_q <= (window_valid_q & ~(issue ? window_pick : '0)) | window_load;
     end
   end
 
@@ -266,17 +264,69 @@ module rh_partition_combine
   logic        [BANKS-1:0][LANES-1:0]                 grant;
 
   always_comb begin
-    window_waits = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         slot_full[bank][lane] = count_q[bank][lane] == DEPTH_W'(SLOT_DEPTH);
+      end
+    end
+  end
+
+  // LINE ENTRIES
+  // A line takes no more words once its flush is queued, so the queue
+  // entries that hold its words are marked as the flush enters the window,
+  // and the marks then follow the queues as they drain.
+  logic [WINDOW-1:0][BANKS-1:0][     LANES-1:0][SLOT_DEPTH-1:0] line_entry_q;
+  logic [ BANKS-1:0][LANES-1:0][SLOT_DEPTH-1:0]                 load_entry;
+  logic [ BANKS-1:0][LANES-1:0]                                 lead_entry;
+
+  always_comb begin
+    logic [ROW_W-1:0] load_row;
+    load_row = ROW_W'(queue_head.partition[INDEX_W-1:1]);
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [SLOT_DEPTH:0] match;
+        match = '0;
         for (int depth = 0; depth < SLOT_DEPTH; depth++) begin
-          for (int slot = 0; slot < WINDOW; slot++) begin
-            if ((DEPTH_W'(depth) < count_q[bank][lane]) && window_bank[slot][bank] &&
-                (entry_q[bank][lane][depth].row == window_row[slot])) begin
-              window_waits[slot] = 1'b1;
+          match[depth] = (DEPTH_W'(depth) < count_q[bank][lane]) &&
+              (2'(bank >> WORD_INDEX_W) == {queue_head.partition[0], queue_head.half}) &&
+              (entry_q[bank][lane][depth].row == load_row);
+        end
+        load_entry[bank][lane] = grant[bank][lane] ? match[SLOT_DEPTH:1] : match[SLOT_DEPTH-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_entry_q <= '0;
+    end else if (flush) begin
+      line_entry_q <= '0;
+    end else begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (window_load[slot]) begin
+              line_entry_q[slot][bank][lane] <= load_entry[bank][lane];
+            end else if (grant[bank][lane]) begin
+              line_entry_q[slot][bank][lane] <= {
+                1'b0, line_entry_q[slot][bank][lane][SLOT_DEPTH-1:1]
+              };
             end
           end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      window_waits[slot] = |line_entry_q[slot];
+    end
+    lead_entry = '0;
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          lead_entry[bank][lane] |= window_lead[slot] && line_entry_q[slot][bank][lane][0];
         end
       end
     end
@@ -298,54 +348,13 @@ module rh_partition_combine
   read_stage_t                   read_2_q;
   logic                          out_room;
   logic        [OUT_COUNT_W-1:0] out_count;
-  logic                          out_pop;
   logic                          stop_q;
-  logic                          issue_q;
-  flush_req_t                    issue_head_q;
-  logic        [      ROW_W-1:0] issue_row_q;
-  logic        [      BANKS-1:0] issue_bank_q;
 
-  // A flush is picked in one cycle and reads its banks in the next. The line
-  // popped this cycle frees its entry in time for the pick.
-  assign out_pop = line_valid && line_ready;
-  assign out_room = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(issue_q) +
-      (OUT_COUNT_W + 1)'(read_1_q.valid) + (OUT_COUNT_W + 1)'(read_2_q.valid) <
-      (OUT_COUNT_W + 1)'(OUT_DEPTH) + (OUT_COUNT_W + 1)'(out_pop);
-  assign pick = head_valid && out_room && !stop_q;
+  assign out_room = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(read_1_q.valid) +
+      (OUT_COUNT_W + 1)'(read_2_q.valid) < (OUT_COUNT_W + 1)'(OUT_DEPTH);
+  assign issue = head_valid && out_room && !stop_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_q <= 1'b0;
-    end else if (flush) begin
-      issue_q <= 1'b0;
-    end else begin
-      issue_q <= pick;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick) begin
-      issue_head_q <= head;
-      issue_row_q  <= head_row;
-      issue_bank_q <= head_bank;
-    end
-  end
-
-  // The oldest flush only steers the bank write priority, so a copy a cycle
-  // old is good enough.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lead_row_q  <= '0;
-      lead_bank_q <= '0;
-    end else begin
-      lead_row_q  <= lead_row;
-      lead_bank_q <= lead_bank;
-    end
-  end
-
-  // The half is released as its flush is picked. Records placed from the
-  // next cycle on reach the banks after the read.
-  assign release_valid = pick;
+  assign release_valid = issue;
   assign release_partition = head.partition;
   assign release_half = head.half;
 
@@ -375,8 +384,7 @@ module rh_partition_combine
       found = 1'b0;
       assist = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if ((count_q[bank][lane] != '0) && lead_bank_q[bank] &&
-            (entry_q[bank][lane][0].row == lead_row_q) && !assist) begin
+        if (lead_entry[bank][lane] && !assist) begin
           grant[bank][lane] = 1'b1;
           assist = 1'b1;
         end
@@ -389,7 +397,7 @@ module rh_partition_combine
           found = 1'b1;
         end
       end
-      if ((issue_q && issue_bank_q[bank]) || stop_q) begin
+      if ((issue && head_bank[bank]) || stop_q) begin
         grant[bank] = '0;
       end
       bank_write[bank] = |grant[bank];
@@ -425,8 +433,8 @@ module rh_partition_combine
 
     ras_event_t             scrub_event;
 
-    assign read = issue_q && issue_bank_q[bank];
-    assign address = read ? issue_row_q : bank_write_row[bank];
+    assign read = issue && head_bank[bank];
+    assign address = read ? head_row : bank_write_row[bank];
 
     rh_ram_1rw #(
         .DATA_W(WORD_W),
@@ -536,9 +544,9 @@ module rh_partition_combine
       .init_index          (init.index[INDEX_W-1:0]),
       .init_line           (init.data_line),
       .init_first          ('0),
-      .lookup_valid        (issue_q),
-      .lookup_index        (issue_head_q.partition[INDEX_W-1:0]),
-      .lookup_advance      (issue_head_q.advance),
+      .lookup_valid        (issue),
+      .lookup_index        (head.partition[INDEX_W-1:0]),
+      .lookup_advance      (head.advance),
       .result_valid        (address_valid),
       .result_line         (address_line),
       .result_first        (unused_address_first),
@@ -552,7 +560,8 @@ module rh_partition_combine
   // LINE ASSEMBLY
   // ==========================================================================
   logic                    out_push;
-  part_line_t              out_line;
+  data_line_t              out_line;
+  data_line_t              out_head;
   logic                    read_uncorrectable;
   logic                    read_correctable;
   logic                    unused_out_room;
@@ -567,12 +576,12 @@ module rh_partition_combine
       read_1_q <= '0;
       read_2_q <= '0;
     end else begin
-      read_1_q.valid       <= issue_q;
-      read_1_q.bank_select <= issue_head_q.partition[0];
-      read_1_q.half        <= issue_head_q.half;
-      read_1_q.first       <= issue_head_q.first;
-      read_1_q.last        <= issue_head_q.last;
-      read_1_q.partition   <= issue_head_q.partition;
+      read_1_q.valid       <= issue;
+      read_1_q.bank_select <= head.partition[0];
+      read_1_q.half        <= head.half;
+      read_1_q.first       <= head.first;
+      read_1_q.last        <= head.last;
+      read_1_q.partition   <= head.partition;
       read_2_q             <= read_1_q;
     end
   end
@@ -582,7 +591,8 @@ module rh_partition_combine
     read_uncorrectable = address_uncorrectable;
     error_bank = '0;
     out_line.line = address_line;
-    out_line.strobe = word_strobe(read_2_q.first, read_2_q.last);
+    out_line.first = read_2_q.first;
+    out_line.last = read_2_q.last;
     for (int word = 0; word < LINE_WORDS; word++) begin
       logic [BANK_W-1:0] bank;
       logic [WORD_W-1:0] data;
@@ -616,7 +626,7 @@ module rh_partition_combine
   assign out_push = read_2_q.valid && !read_uncorrectable && !stop_q;
 
   rh_partition_queue #(
-      .WIDTH ($bits(part_line_t)),
+      .WIDTH ($bits(data_line_t)),
       .DEPTH (OUT_DEPTH),
       .PUSHES(1)
   ) u_out_queue (
@@ -628,10 +638,16 @@ module rh_partition_combine
       .room        (unused_out_room),
       .pop_valid   (line_valid),
       .pop_ready   (line_ready),
-      .pop_data    (line),
+      .pop_data    (out_head),
       .count       (out_count),
       .parity_error(out_parity_error)
   );
+
+  always_comb begin
+    line.line   = out_head.line;
+    line.data   = out_head.data;
+    line.strobe = word_strobe(out_head.first, out_head.last);
+  end
 
   // ==========================================================================
   // ERRORS AND STATE
@@ -665,8 +681,7 @@ module rh_partition_combine
   assign unused_read = (^bank_read_valid) ^ address_valid;
 
   always_comb begin
-    idle = !queue_valid && !(|window_valid_q) && !issue_q && !read_1_q.valid && !read_2_q.valid &&
-        !line_valid;
+    idle = !queue_valid && !(|window_valid_q) && !read_1_q.valid && !read_2_q.valid && !line_valid;
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (count_q[bank][lane] != '0) begin
