@@ -55,7 +55,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - R9
      - The reassembly buffer and run-buffer leaves take a read and a write every cycle on single-port macros.
      - targets missed
-     - Such RAMs are banked by line with a short write skid.
+     - Run-buffer leaves are banked by line with a short write skid. The reassembly buffer is built from one-read one-write register-file macros (72 of fakeregfile_128x64), which take a read and a write in one cycle.
      - read_engine run rate; common_ram banked runs; the RAM checker asserts that no single-port bank sees two accesses in a cycle
    * - R10
      - The partition write-combining buffer with eight banks conflicts in most cycles.

@@ -890,9 +890,9 @@ Every other SECDED memory is scrubbed inside its RAM wrapper. The memory walks i
 
 * a word that was not written since reset is skipped, and its request is used up without a read, because it holds no valid codeword;
 * the scrub read is issued in a cycle in which the read port is idle, and its result is checked one cycle later;
-* a corrected word is written back in the first cycle after the check in which the write port is idle;
+* a corrected word is written back in the first cycle, from two cycles after the check on, in which the write port is idle;
 * if a write of the engine reaches the word after the scrub read and before the write-back, the write-back is dropped and the newer data stands;
-* a read of the engine is never delayed by a scrub. In the reassembly buffer and the run buffer, which take writes through a skid per bank, a scrub read or write-back can hold a bank's skid for a cycle and so lower its write ready.
+* a read of the engine is never delayed by a scrub. In the run buffer, which takes writes through a skid per bank, a scrub read or write-back can hold a bank's skid for a cycle and so lower its write ready.
 
 An idle memory of N words with INTERVAL 0 is scrubbed once in about 2N cycles.
 

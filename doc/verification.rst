@@ -500,7 +500,7 @@ Protocol models
 ``make model`` runs two Murphi models under rumur, outside CI.
 
 * ``dv/protocol/ring_ownership.m`` models one ring's messages between software and the engine: posting with the ownership bit, one doorbell per posting, two-deep prefetch, descriptor reads that sample memory when issued, the data write, the status write and its response, the MSI, and a ring reset with reads and writes outstanding. It checks that the engine never writes a descriptor it does not own, that no posting runs twice, that no posting is stranded, and that there is no deadlock. It runs with rings of 1, 2 and 3 descriptors, which also stand for chains that loop back after 1 to 3 links. It leaves out the parameter block, more than one ring and the hash table, and a job has one data write.
-* ``dv/protocol/reassembly.m`` models the read reassembly at message level with 3 slots, 2 IDs, 2 beats per burst, one credit stream and two decoder columns that share the slots left after the credit stream's evenly: slot allocation with one slot kept for the credit stream, the per-ID order, per-stream drain with consumers that stall at will, and abort with discard. It checks that every line reaches its stream in order exactly once, that no slot leaks, and that there is no deadlock. It leaves out the RAM read latency and the write skid, error beats, which travel like other beats, and the zipper's coupling of the columns' consumers, which stall independently in the model.
+* ``dv/protocol/reassembly.m`` models the read reassembly at message level with 3 slots, 2 IDs, 2 beats per burst, one credit stream and two decoder columns that share the slots left after the credit stream's evenly: slot allocation with one slot kept for the credit stream, the per-ID order, per-stream drain with consumers that stall at will, and abort with discard. It checks that every line reaches its stream in order exactly once, that no slot leaks, and that there is no deadlock. It leaves out the RAM read latency, error beats, which travel like other beats, and the zipper's coupling of the columns' consumers, which stall independently in the model.
 
 Each model also runs with planted faults, and the target fails unless every one of them is found. What the models decided is in the interface specification: a ring reset clears the ring's ENABLE (without it the model ran a job twice), and the reset-busy state waits for descriptor reads in flight.
 
@@ -509,7 +509,7 @@ Formal proofs
 
 ``make formal`` runs ``dv/formal/run.sh``, which runs every SymbiYosys proof in ``dv/formal/`` on the unit as built, at the small parameters below, and then the proof's planted fault. A fault is one line of ``dv/formal/faults.tsv`` (proof, file, old text, new text), applied to a copy of the repository under ``build/formal/fault/``, and it counts as found only when the proof returns a counterexample. A time-out, an undecided induction or a tool error counts as a failure for both. The script prints one line per proof and per fault with the kind of proof, the CPU seconds of all tool runs, and ``N passed, N failed``, and exits non-zero unless every proof passes and every fault is found.
 
-Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, drives its inputs under assumptions, and holds the properties as immediate or single-expression assertions, because the ``read_slang`` frontend reads no SVA implication or sequence. The induction invariants read the unit's own registers by hierarchical name. Each property, except those of the read engine proof, also has a concurrent SVA twin in a bound checker module, which runs in the unit's bench in Verilator. Most assumptions about a unit's neighbours are assertions in its checker too (``a_answer_expected``, ``a_request_held``, ``a_single_result``, ``a_done_running`` and ``a_ack_expected``, and the input checks of ``rh_sort_core_checker``), so the benches check what the proofs assumed.
+Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, drives its inputs under assumptions, and holds the properties as immediate or single-expression assertions, because the ``read_slang`` frontend reads no SVA implication or sequence. The induction invariants read the unit's own registers by hierarchical name. Each property also has a concurrent SVA twin in a bound checker module, which runs in the unit's bench in Verilator. Most assumptions about a unit's neighbours are assertions in its checker too (``a_answer_expected``, ``a_request_held``, ``a_single_result``, ``a_done_running`` and ``a_ack_expected``, and the input checks of ``rh_sort_core_checker``), so the benches check what the proofs assumed.
 
 .. list-table::
    :header-rows: 1
@@ -564,8 +564,13 @@ Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, 
      - bounded, depth 10
      - pass
      - the cleaner swaps on less instead of on greater
+   * - ``partition_combine`` (``rh_partition_scatter`` with ``rh_partition_combine``, 4 partitions, rows to partitions 0 and 2 on lanes 0 and 1, one-deep conflict queues, bank RAMs replaced by plain models)
+     - Each word of one marked record stays at the head of its lane queue until its bank write, is not overwritten before its half of the buffer is flushed, is flushed only after it is written and by a flush that covers it, and is not read by a second flush before it is written again.
+     - bounded, depth 8
+     - pass
+     - a bank write granted in the cycle its bank is read for a flush
 
-The twins are ``a_pop_order`` and ``a_count_exact`` in ``rh_fifo_checker`` (every bench that binds the common checkers), ``rh_frontend_arbiter_checker`` (``frontend``), ``rh_write_job_account_checker`` (``write_engine``), ``rh_read_drain_checker`` (``read_engine``), ``a_take_in_order``, ``a_emit_packed`` and ``a_lanes_counted`` in ``rh_table_retire_checker`` (``hash_table``), ``a_out_ascending`` in ``rh_sort_core_checker`` with ``rh_sort_merge_node_checker`` (``sort_core``), and ``a_table_exclusive``, ``a_take_kept`` and ``a_status_owned`` in ``rh_frontend_checker`` (``frontend``). The FIFO twin accepts a popped entry that differs from the reference only when it is flagged by parity, because the FIFO bench damages entries on purpose.
+The twins are ``a_pop_order`` and ``a_count_exact`` in ``rh_fifo_checker`` (every bench that binds the common checkers), ``rh_frontend_arbiter_checker`` (``frontend``), ``rh_write_job_account_checker`` (``write_engine``), ``rh_read_drain_checker`` (``read_engine``), ``a_take_in_order``, ``a_emit_packed`` and ``a_lanes_counted`` in ``rh_table_retire_checker`` (``hash_table``), ``a_out_ascending`` in ``rh_sort_core_checker`` with ``rh_sort_merge_node_checker`` (``sort_core``), ``a_table_exclusive``, ``a_take_kept`` and ``a_status_owned`` in ``rh_frontend_checker`` (``frontend``), ``a_stream_order`` and ``a_stream_data`` in ``rh_read_engine_checker`` (``read_engine``), and ``a_slot_free``, ``a_flush_placed``, ``a_flush_whole``, ``a_line_words`` and ``a_buffer_empty`` in ``rh_partitioner_checker`` (``partitioner``). The FIFO twin accepts a popped entry that differs from the reference only when it is flagged by parity, because the FIFO bench damages entries on purpose.
 
 In the run on this release ``make formal`` printed ``18 passed, 0 failed`` (nine proofs and their nine faults) and took 338 CPU seconds, 7 minutes 15 seconds of wall-clock time on a shared machine with a load of about 22 on 8 cores. The merge node and read engine proofs and their faults take most of it.
 
@@ -575,11 +580,13 @@ The proofs make these assumptions, each stated in its harness:
 * The write accounting sees a stream active while it queues a burst, a data line in the check stages of its job when it is queued, and no response or drop for a job with nothing outstanding.
 * The read drain's slot table keeps a discarded, complete slot at its stream head until it is freed. The proof covers one slot at a time, so the drain of a stream of k slots is bounded by k turns only through the slot table, which is not in the proof.
 * The retirement buffer gets one result per entry until it retires, a bank holds its result until it is taken, and no result comes in the flush cycle. The subarray RAMs are cut out, so the proof shows the order of retirement indices and emitted lanes, and the data read for each index is covered by the RAM wrapper's own checks and the hash table bench.
-* The read engine gets no abort, no bus error and no RAM error, its commands stay within the first 4 KB page and two bursts per ID are outstanding at most. Flops without reset start at zero and the upper data bits are zero. The first line reaches its stream at depth 10 and a command's second line at depth 12, so depth 16 covers the first few lines of each stream only, and it reaches no two bursts of one ID out at once (a planted fault in the ID head match was not found at depth 16, and depth 24 did not finish in 600 s). This proof has no SVA twin yet. The read engine bench checks the same order with its scoreboard.
+* The read engine gets no abort, no bus error and no RAM error, its commands stay within the first 4 KB page and two bursts per ID are outstanding at most. Flops without reset start at zero and the upper data bits are zero. The first line reaches its stream at depth 10 and a command's second line at depth 12, so depth 16 covers the first few lines of each stream only, and it reaches no two bursts of one ID out at once (a planted fault in the ID head match was not found at depth 16, and depth 24 did not finish in 600 s). Its twins check the same order and data in every read engine bench run.
 * The front end sees stream 0 lines return in command order with the last line of each command marked, at most 4 commands out, a sequencer that runs one job at a time and reports a done only for the job it runs, and write responses only for status and MSI lines still out. The descriptor data, the registers and every other input are free. A descriptor read twice with OWN set may have its status written twice, which the protocol model rules out for a single ring, and a parameter block line at the watched address counts as a read of it. The status proof stops at depth 16 because depth 17 alone took 350 s, and a job's status write is first reached at depth 14.
 * The merge node is fed packed beats of ascending keys, full until the run end, held until taken. Flush is held low, the flops without reset start at zero, every key field but two bits of key 0 is zero, and at most 3 runs are followed on each side. Depth 10 reaches the first few output beats only. With a third free key bit, step 8 alone took 60 s, so the proof keeps two.
 
-Not proven: the partitioner's write-combining slots, which was not started, and the read engine's order beyond depth 16, where two bursts of one ID are out at once. The protocol model of the reassembly covers the latter at message level.
+* The write-combining proof uses two lanes, two used partitions and RAM models with the wrappers' two-cycle read timing and no ECC, scrub or injection. One record, picked by a free input, carries 1, 2 and 3 in its words and every other record carries zeros. At depth 8 no marked word reaches line assembly, so its line checks (word position, partition by line address, each word once) cannot fire, and no 128-byte buffer is filled and flushed. With four lanes a full buffer is reached at step 7, but step 6 alone took over 70 CPU seconds, and depth 9 with two lanes was still undecided at step 8 after 5 CPU minutes.
+
+Not proven: the partitioner's line assembly and whole-buffer flush, and the read engine's order beyond depth 16, where two bursts of one ID are out at once. The protocol model of the reassembly covers the latter at message level.
 
 Mutation testing
 ----------------
@@ -620,22 +627,21 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
-* Merge rates under 3.6 records per cycle, measured in the CI rehearsal of this release: at the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.40 (random), 3.49 (presorted), 3.08 (reverse-sorted), 3.13 (equal) and 3.38 (16 distinct keys), a three-pass SORT 3.59 on random keys (3.61 to 3.73 on the other orders), and 2.13 and 2.22 at 900 cycles of latency (``sort_merge_*``). ``sort_rate_presorted`` and ``sort_rate_equal`` measured 3.64 on the sort unit's own branch and 3.52 once this release's branches were merged; a run of the merged design without the scrubbers' walk after reset measured the same 3.52, and the cause was not found. In the sort unit's bench, presorted and reverse-sorted keys reach 3.56 and 3.49 and the 900-cycle runs about 2.0 (``sort_unit.rate_*``), because the next leaf fetches its whole run while the drained leaf still has reads in flight, and 32 leaf commands in flight hold far fewer lines than 900 cycles need.
-* The inner SMJ re-read run (``sort_unit.smj_reread``, a 2,600-row build group with 3,400 build rows after it) stops on the merge-join checker (``a_b_held``, a side B beat changed before it was taken) near cycle 9,400, during the group's first re-reads. The cause was not found. The re-read rule of the specification (stop reading ahead at the group's end address, and request the group's head again when its tail is requested) is not built, so each re-read also reads ahead past the group.
-* An inner SMJ re-reads a build group larger than the on-chip buffer from the start of the group's 4 KB block to the end of side B, 47 lines before the group and 179 after it in ``smj_group_reread``, where at most one 2 KB burst outside the group is allowed.
-* The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in.
+* Merge rates under 3.6 records per cycle: at the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.40 (random), 3.49 (presorted), 3.08 (reverse-sorted), 3.13 (equal) and 3.38 (16 distinct keys), a three-pass SORT 3.59 on random keys (3.61 to 3.73 on the other orders), and 2.13 and 2.22 at 900 cycles of latency (``sort_merge_*``). ``sort_rate_presorted`` and ``sort_rate_equal`` reach 3.52. Counters at the sort unit's ports found no write stream stalled in any merge pass. In the last pass of ``sort_rate_presorted`` a leaf command waits at the read engine in 3,749 of 5,366 cycles while fewer than 32 are in flight, and the sort unit's bench with the same 16,384 records ends that pass 180 cycles sooner, so the read engine's admission of leaf streams holds them back. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49 (``sort_unit.rate_*``): a leaf command waits at the read port in 15,009 of 18,794 cycles of the last presorted pass, the tree waits on the ranked leaf while other leaves ask, and it is idle 2,410 cycles against 1,100 on random keys. At 900 cycles the runs reach about 2.0, because a block of 256 records is read as a one-line flag command and two record commands, one of which a 4 KB page boundary cuts in two, so bursts average about 16 lines and 31 read slots hold about 500 lines against the 870 that 900 cycles need. Fixing it needs record blocks aligned to 4 KB and flag lines fetched in bulk, which was not started.
+* An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The group's head is requested again only when the join stage rewinds, one memory latency after the tail, and not as soon as the tail is requested, so the re-read run makes 0.757 pairs per cycle.
+* The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,411,739 cells before buffering, with 227,325 flip-flops and 98 macros. Its synthesis took 68.8 minutes at 5.2 GB, and it was not buffered or timed (``make synth``). What dominates it was not analysed.
+* ``syn/synth.py`` grew to about 670 lines with parallel steps, a memory budget, a content-keyed cache and the fallbacks for units that do not finish, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
 * The top-level scatter pass measured 3.63 and 3.61 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
-* FILTER measured 7.12 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.65 bytes per cycle in (``filter_rate_quarter``, listed) where the write engine's own branch measured 64.00; the figure fell when this release's branches were merged and the cause was not found. The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
-* Timing at 600 MHz is not shown for the whole design. After buffering before placement, the hash table outside its banks fails by 1,640.1 ps in the RAS event counters of ``rh_ras_collect``, which count 22 sources in one cycle, and by 118.0 ps from the retirement buffer's ready into the banks (``make synth SYNTH_TOP=rh_hash_table``). Its take decision into the bank queues, which failed by 210.0 ps in the whole-design run, now meets timing. The page decoder fails by 413.7 ps (-592.6 ps and then -540.4 ps before this release's two attempts), on a path from the value queue counts through the zipper's end and mismatch checks and the column flush to the line buffer RAM's write data (``make synth SYNTH_TOP=rh_page_decoder``). The partitioner's scatter stage now meets timing (+5.1 ps, +88.2 ps between flops, after -553.0 ps and -177.5 ps before, ``make synth SYNTH_TOP=rh_partition_scatter``). The read engine fails by 129.2 ps in its drain buffer's RAM wrapper, from the read data through the scrubber's SECDED correction to its write-back register (``make synth``). The partitioner's combine and null stages and its own netlist, the sort unit, the write engine and ``rh_qae`` were not timed in this release. The registers (+737.3 ps), interrupt controller (+333.6 ps), front end (+0.2 ps), sequencer (+189.8 ps), recovery controller (+178.1 ps), hash unit (+31.8 ps), table bank (+37.6 ps), bank queue (+334.2 ps) and filter unit (+312.4 ps) meet it with the scrubbers in (``make synth``).
-* The page decoder is 317,092 cells before buffering (431,567 before the cuts), with 38,219 flip-flops (50,650) and 74 macros (63), with the scrubbers and the value queue's input register in (``make synth SYNTH_TOP=rh_page_decoder``). The line FIFOs are now one SECDED register-file RAM shared by the four columns with three prefetch lines per column, the bitmap buffers decode only the word the unpacker uses and hold no copy in the unpacker, and the window shift and the lane split are built largest step first. The unpackers' shifters remain the largest part of the logic. Sharing them between columns would lower the rate of narrow multi-column jobs, and a register between the normalize and the value queue would need a deeper queue to keep 8 rows per cycle.
+* FILTER measured 7.12 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.65 bytes per cycle in (``filter_rate_quarter``, listed). Probes of that run found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00. The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
+* Timing at 600 MHz is not shown for the whole design. ``make synth`` now reaches the top, but the sort unit and the partitioner's combine stage were timed in their parents from unbuffered netlists and the null stage as a box of its ports (``make synth SYNTH_UNBUFFERED="rh_sort_unit rh_partition_combine" SYNTH_BOXES=rh_partition_nulls``), so ``make synth`` still fails and the top's -4,742.6 ps comes from the sort unit's unbuffered model. The top's own glue fails by 88.3 ps from the sequencer's unit select through the row ready mux into the page decoder, which uses ``row_dec_ready`` 967 ps deep, and by 290.8 ps from the sort unit's join flag through the recovery controller's splice into the write engine, measured against the sort unit's unbuffered model. After buffering before placement, the hash table outside its banks fails by 2.8 ps on the retirement buffer's issue path, from its head pointer through the ready flags to the subarray RAMs' read enable (``make synth SYNTH_TOP=rh_hash_table``). The RAS event counters of ``rh_ras_collect`` (-1,640.1 ps before) and the retirement buffer's ready into the banks (-118.0 ps before) now meet timing. The page decoder fails by 101.2 ps (-426.5 ps before this release's third attempt), from a parser's bitmap line count through the column's ended flag and the zipper's beat load into its full-beat counter, and by 100.0 ps from the unpacker's window head through the byte shift and lane split (``make synth SYNTH_TOP=rh_page_decoder``). The partitioner's null stage fails by 9.2 ps after two attempts, from the placed-row register through the partition decode and the read mux over all partitions into the null staging flops (run as the steps of ``make synth SYNTH_TOP=rh_partition_nulls`` under a 10 GB limit). The combine stage and the partitioner's own netlist were not synthesized after this release's changes. The read engine (+10.9 ps), write engine (+42.4 ps), front end (+3.0 ps), sequencer (+238.7 ps), recovery controller (+178.2 ps), registers (+737.3 ps), interrupt controller (+333.6 ps), RAS unit (+626.3 ps), filter unit (+257.3 ps), table bank (+134.0 ps), bank queue (+334.2 ps), merge node (+64.0 ps), hash unit (+31.8 ps) and scatter stage (+5.1 ps) meet it (``make synth``).
+* The page decoder is 322,639 cells before buffering (338,196 before this release's cuts on the same flow, 431,567 before the earlier ones), with 37,210 flip-flops and 72 macros (``make synth SYNTH_TOP=rh_page_decoder``). The line buffer RAM holds the 512-bit line alone, with the CRC32C term of each line taken at its output, and keeps two prefetch lines per column. The unpackers (10,957 flip-flops), value queues (8,448) and line buffer prefetch (4,376) hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs, and a two-slot unpacker window lowered null-bitmap pages from 7.94 to 7.82 rows per cycle. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The sort unit (1.41 million cells) and the write engine (210,573 cells, 36,940 flip-flops) were not cut.
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
 * A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
-* A table FIFO parity error is logged, and fails its job, with address 0 whatever FIFO it was found in, because the hash table combines the parity flags of its FIFOs before the log, where the memory identifier table gives the FIFO number. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* In ``parity_write_status`` the flip armed on MEMORY 5 is taken by the status entry of ring 1's held SORT, which fails alone with ECC_ERROR and DETAIL 8 as the Poison table gives, while the run expects the status entry of ring 0's DESC_ERROR job to be the next status queue write. Whether that order follows from the specification was not settled, so the run stays listed.
+* A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). The retirement buffer reports one ECC event per cycle across its 8 subarrays, so two read errors in one cycle count once. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
 * CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) took 11,381 CPU-seconds (11,070 user and 311 system, by ``/usr/bin/time``), 190 core-minutes against the budget of 200, and 1,559 s of wall clock for its make targets (26 minutes in all) on this 8-core machine, in the final rehearsal on a clean clone with an empty HOME. On two cores that is about 95 minutes, inside CI's 120 but with little margin. The test runs take 6,280 CPU-s of it, the mutants 2,123, the bench builds 2,159, formal 416, elaboration 280 and lint 89.
 * Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
-* The synthesized netlist has not passed a top-level test. That test needs the netlist of the whole ``rh_qae``, and ``make synth`` has not yet reached its link step. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
+* The synthesized netlist has not passed a top-level test, because the whole ``rh_qae`` has not yet been synthesized and buffered without stand-ins. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.
-* The partitioner's write-combining slots have no formal proof. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once, and has no SVA twin. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
+* The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
