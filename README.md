@@ -125,44 +125,35 @@ Every figure below was measured in this release by the make target named beside 
 | Mutant rows in CI killed (deliberate test bugs) | every row, at most two waived | 31 of 31 killed, 1 waived | `make mutants` |
 | `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU under 200 core-minutes | 1,559 s of make targets (26 minutes in all), 11,381 CPU-s (190 core-minutes) | `.ci/run` (all targets) |
 
-Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized once on its own, and the units below it stay cells, so the hierarchy is kept at unit boundaries. The table's bank queues, the partitioner's scatter, combine and null stages and the sort unit's merge node are units of their own, which keeps every abc run to a few hundred thousand cells. Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is repaired and timed with the timing models of its buffered units, so its figures include the paths between them. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit without the units below it. `make synth` with no top runs every unit bottom up, finishing each unit before the next one is synthesized, and then times `rh_qae` in the same way. That run was started for this release but had not finished the partitioner's combine and null stages, and had not reached the partitioner's own netlist, the sort unit, the write engine, the RAS unit or `rh_qae`, at the release, so the whole design is not timed. The rows with `make synth` as their target come from that run, and the units changed after it started were run again on their own.
+Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized once on its own, and the units below it stay cells, so the hierarchy is kept at unit boundaries. The table's bank queues, the partitioner's scatter, combine and null stages and the sort unit's merge node are units of their own. Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is repaired and timed with the timing models of its buffered units, so its figures include the paths between them. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit without the units below it.
+
+`make synth` runs independent units in parallel within a memory budget (`SYNTH_MEMORY_GB`, 20 by default, and `SYNTH_JOBS`, the core count by default), starts a parent only when its units are done, and keeps finished units in `build/synth/cache` (or `RH_SYNTH_CACHE`), keyed by the files each unit reads, its parameters and the scripts, so a second run repeats only what changed. A step past `SYNTH_TIMEOUT_MIN` is stopped. A unit that fails or is stopped is named in the summary and makes the target fail. `SYNTH_UNBUFFERED` and `SYNTH_BOXES` let a parent be timed with a model of a unit's unbuffered netlist or with a box of its ports, and a run that uses either also fails. In this release the whole run reached `rh_qae` only that way: the sort unit's synthesis took 68.8 minutes at 5.2 GB, and the buffering of the partitioner's combine stage and the timing model of its null stage did not finish within an hour, so the last run used `make synth SYNTH_UNBUFFERED="rh_sort_unit rh_partition_combine" SYNTH_BOXES=rh_partition_nulls`. Its total for `rh_qae` is 5,963,485 cells before buffering, 850,093 flip-flops and 1,221 macros, with the hash table, page decoder, read engine and partitioner as they were before this release's changes to them, which were then run on their own (the rows with their own target). The top's -4,742.6 ps comes from the sort unit's unbuffered model. The top's own glue fails by 88.3 ps and 290.8 ps (Known issues).
 
 | Unit | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `rh_registers` | 12,003 | 13,265 | 1,663 | 0 | +737.3 | +83.5 | `make synth` |
 | `rh_irq_ctrl` | 6,151 | 6,734 | 958 | 0 | +333.6 | +80.4 | `make synth` |
-| `rh_job_frontend`, before the queue tag copies and the soft reset hold | 54,147 | 59,924 | 10,337 | 0 | +0.2 (+102.3 from inputs) | +67.2 | `make synth` |
-| `rh_job_sequencer` | 31,576 | 35,037 | 6,184 | 19 | +189.8 | +72.8 | `make synth` |
-| `rh_read_engine` | 107,320 | 122,394 | 18,065 | 72 | -129.2 (the drain buffer's scrubber, from the read data through the SECDED correction to the write-back register) | +73.7 | `make synth` |
-| `rh_page_decoder` | 317,092 | 360,599 | 38,219 | 74 | -413.7 (value queue counts through the zipper's end and mismatch checks and the column flush to the line buffer RAM's write data) | +76.3 | `make synth SYNTH_TOP=rh_page_decoder` |
-| `rh_hash_unit` | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 | `make synth` |
-| `rh_table_bank`, one of 16 | 118,133 | 132,113 | 13,841 | 42 | +37.6 | +71.5 | `make synth` |
-| `rh_hash_table` without its banks and bank queues | 111,004 | 126,973 | 12,755 | 40 | -1,640.1 (the RAS event counters over 22 sources), -118.0 from the retirement buffer's ready into the banks | +73.8 | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_ras`, at the top's parameters | 2,424 | 2,597 | 594 | 0 | +626.3 | +82.9 | `make synth` |
+| `rh_job_frontend` | 54,228 | 60,185 | 10,406 | 0 | +3.0 | +67.2 | `make synth` |
+| `rh_job_sequencer` | 31,587 | 34,952 | 6,184 | 19 | +238.7 | +72.8 | `make synth` |
+| `rh_recovery_controller` | 59,956 | 66,404 | 10,516 | 0 | +178.2 | +78.2 | `make synth` |
+| `rh_read_engine` (107,320 cells, 18,065 flip-flops and -129.2 ps before this release) | 50,677 | 60,114 | 8,661 | 72 | +10.9 | +74.5 | `make synth SYNTH_TOP=rh_read_engine` |
+| `rh_page_decoder` (338,196 cells, 40,022 flip-flops and -426.5 ps before this release) | 322,639 | 367,900 | 37,210 | 72 | -101.2 (a parser's bitmap line count through the column's ended flag into the zipper's full-beat counter), -100.0 (the unpacker's window head through the byte shift and lane split) | +76.1 | `make synth SYNTH_TOP=rh_page_decoder` |
+| `rh_hash_unit`, previous release, RTL unchanged | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 | `make synth` |
+| `rh_hash_table` without its banks and bank queues (111,004 cells and -1,640.1 ps before this release) | 110,704 | not recorded | 13,206 | 40 | -2.8 (retirement issue path into the subarray RAMs' read enable) | not recorded | `make synth SYNTH_TOP=rh_hash_table` |
+| `rh_table_bank`, one of 16 (118,133 cells and 13,841 flip-flops before this release) | 90,775 | not recorded | 11,813 | 42 | +134.0 | not recorded | `make synth SYNTH_TOP=rh_hash_table` |
 | `rh_table_bank_queue`, one of 16 | 11,344 | 12,768 | 1,754 | 0 | +334.2 | +103.9 | `make synth` |
-| `rh_filter_unit` | 143,482 | 163,084 | 15,170 | 0 | +312.4 | +79.3 | `make synth` |
-| `rh_write_engine`, with 32 tracked writes per job (not run again with 64, the queue tag copies or the soft reset hold) | 171,862 | 189,395 | 28,869 | 18 | +2.7 | +69.7 | `make synth SYNTH_TOP=rh_write_engine` |
-| `rh_ras`, at the top's parameters | 2,360 | 2,525 | 582 | 0 | +663.5 | +82.8 | `make synth SYNTH_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
-| `rh_partition_scatter` | 30,180 | 33,340 | 2,357 | 0 | +5.1 (+88.2 between flops) | +76.9 | `make synth SYNTH_TOP=rh_partition_scatter` |
-| `rh_partition_combine` | 273,870 | not finished | 40,671 | 196 | not finished | not measured | `make synth` |
-| `rh_partition_nulls` | 117,157 | not finished | 10,788 | 0 | not finished | not measured | `make synth SYNTH_TOP=rh_partitioner` |
-| `rh_partitioner` without the three above | 70,199 | not reached | 12,886 | 4 | not reached | not measured | `make synth` |
-| `rh_sort_merge_node`, one of 15 | 50,599 | 54,633 | 8,272 | 0 | +64.0 | +84.4 | `make synth SYNTH_TOP=rh_sort_merge_node` |
-| `rh_recovery_controller` | 60,704 | 67,809 | 10,516 | 0 | +178.1 | +78.2 | `make synth` |
-| `rh_sort_unit` without its merge nodes, and `rh_qae` | | | | | not reached by the run | | `make synth` |
+| `rh_filter_unit` | 158,397 | 180,997 | 17,254 | 0 | +257.3 | +79.1 | `make synth` |
+| `rh_write_engine` | 210,573 | 231,359 | 36,940 | 18 | +42.4 | +75.0 | `make synth` |
+| `rh_partition_scatter`, previous release | 30,180 | 33,340 | 2,357 | 0 | +5.1 | +76.9 | `make synth SYNTH_TOP=rh_partition_scatter` |
+| `rh_partition_combine`, before this release's cuts | 273,870 | not finished | 40,671 | 196 | not timed | not timed | `make synth` |
+| `rh_partition_nulls` (117,157 cells before this release) | 110,272 | 130,021 | 10,732 | 28 | -9.2 | +71.5 | the steps of `make synth SYNTH_TOP=rh_partition_nulls` under a 10 GB limit |
+| `rh_partitioner` without the three above | | | | | not reached | | `make synth` |
+| `rh_sort_merge_node`, one of 15 | 50,599 | 54,633 | 8,272 | 0 | +64.0 | +84.4 | `make synth` |
+| `rh_sort_unit` without its merge nodes | 1,411,739 | not buffered | 227,325 | 98 | not timed | not timed | `make synth` |
+| `rh_qae` without its units | 36,118 | 41,388 | 2,409 | 0 | -4,742.6 (the sort unit's unbuffered model), -290.8 and -88.3 (own glue) | +64.7 | `make synth SYNTH_UNBUFFERED="rh_sort_unit rh_partition_combine" SYNTH_BOXES=rh_partition_nulls` |
 
-The rows of the write engine, the RAS unit, the partitioner's null stage and the merge node were measured before the scrubbers in the RAM wrappers were merged, so they do not include them, and `make synth` had not reached them again. Every other row includes the scrubbers, whose written-word flags take 18,824 flip-flops across the design. The partitioner's combine stage and own netlist were synthesized again by `make synth`, but their buffering and timing had not run at the release. Every synthesis, buffering and timing step above peaked under 2 GB of memory. The page decoder's synthesis took 21 minutes and its buffering and timing 27 minutes on the shared machine.
-
-The hash table outside its banks was cut as follows. The bank queues wrote every entry from a four-way lane mux, and now steer lanes to four columns, so each entry loads from one column, and they take each lane's parity from the table instead of each computing it. The retirement buffer's eight subarrays were flip-flop arrays of 3,072 bits, under the threshold at which the RAM wrapper uses macros, and are now declared 32 deep so that each maps to five 32x46 register files. The take decision into the bank queues failed by 210.0 ps in the whole-design run, because the input FIFO's read index fanned out over the whole beat before the bank needs were counted. Each beat's bank needs are now counted as it is pushed and kept beside the FIFO, both entries are checked at once, and the retirement room is kept a cycle ahead for two beats, so the take decision now meets timing.
-
-| Hash table outside its banks | Cells before buffering | Flip-flops | Macros | Worst setup slack (ps) | Make target |
-| --- | --- | --- | --- | --- | --- |
-| Previous release, one flat netlist | 502,009 | 61,921 | 0 | -809.6 | `make synth SYNTH_TOP=rh_hash_table` |
-| This release, its own netlist and 16 bank queues, before the last timing changes | 285,207 | 37,721 | 40 | -754.3 | `make synth SYNTH_TOP=rh_hash_table` |
-| This release, with the RAM wrappers' scrubbers, the bank queues written ahead of the take decision and the take decision off the input FIFO's read mux | 292,508 | 40,819 | 40 | -1,640.1 (RAS event counters) | `make synth SYNTH_TOP=rh_hash_table` |
-
-The partitioner's scatter stage read each lane's partition state through a mux over all 256 partitions in the same cycle as the lane placement and the state update, and failed by 553.0 ps from its inputs and by 177.5 ps between flops. Each lane now reads its partition's state as its beat loads and then follows every change to that partition, each lane is worked out for every rank it can take so that only the rank picks late, the beat's shared partitions are noted as it loads, and the key 1 enable is registered. The stage now meets timing and is 491 cells smaller before buffering (30,671 before), with 44 more flip-flops.
-
-The page decoder is the largest unit. Its lines wait in one SECDED register-file RAM shared by the four columns, with three prefetch lines per column, its null bitmaps are checked one 64-bit word at a time as the unpacker uses them, and its window shift and lane split are built largest step first. Before these changes it was 431,567 cells before buffering with 50,650 flip-flops and failed by 2,290.9 ps after `repair_design`. In this release each column's unpacked group is registered before the value queue, whose parity tree and bank rotation had shared a cycle with the normalize (-592.6 ps before), which adds 2,100 flip-flops across the four columns. The line crossing of the next group is worked out a cycle ahead and the page description parity error is registered, which took the unpacker's offset fan-out off the emit (-540.4 ps before).
+The read engine's reassembly buffer is now built from one-read one-write register-file macros, which removes its four banks, their write skids (9,392 flip-flops) and the forwarding mux. The RAM wrappers' scrubber takes the scrubbed word into its write-back register on every scrub read and decides the write-back a stage later, and a read's macro row is held one-hot. The table bank registers only the bucket half its third stage uses and shares one set of SECDED encoders between its halves. The RAS collector counts its sources over two register stages, and the retirement buffer registers its grant from the banks' next heads. The page decoder's column flush comes from a register, its value queue keeps its room in a flop, its line buffer RAM holds the 512-bit line alone with two prefetch lines per column, and the zipper's record count comes from a table. The null stage registers its placed rows and takes the first byte of a line from the line table. The filter unit's row input has a skid register, so its ready to the decoder comes from a flop (the top's `row_dec_ready` path went from -401.5 ps to -88.3 ps).
 
 ### Layout
 
@@ -188,14 +179,13 @@ The page decoder is the largest unit. Its lines wait in one SECDED register-file
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues), and each failing run is in `dv/known_failures.txt`. In short:
 
-- Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches 3.08 to 3.49 records per cycle by key order, a three-pass SORT 3.59 on random keys, and 2.13 and 2.22 at 900 cycles of latency, against 3.6. `top.sort_rate_presorted` and `sort_rate_equal` measured 3.64 on the sort unit's own branch and 3.52 once this release's branches were merged, and the cause was not found. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles.
-- The SMJ build group re-read stops at the end of side B rather than at the group's end (`top.smj_group_reread`), and `sort_unit.smj_reread` stops on the merge-join handshake assertion `a_b_held` (a side B beat changed before it was taken), cause not found.
-- Other missed rates: partition scatter at the top 3.63 and 3.61 records per cycle against 4; FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where the write engine's own branch measured 64.00 and the cause of the drop at the merge was not found; the filter unit alone 7.90 at half selection.
-- 600 MHz is not shown for the whole design. After buffering, the hash table outside its banks fails by 1,640.1 ps in its RAS event counters and by 118.0 ps from its retirement buffer into the banks, the page decoder by 413.7 ps after two attempts, and the read engine by 129.2 ps in its reassembly buffer's scrubber. `make synth` did not reach the partitioner's null stage and own netlist, the sort unit, the write engine, the RAS unit or `rh_qae`, and the front end and write engine were not synthesized again after this release's containment changes.
-- `top.parity_write_status` fails: the armed MEMORY 5 flip is taken by the other ring's status entry, which fails alone as specified, and the run's expected order of the two entries is not settled.
-- A table FIFO parity error is logged and reported as FIFO 0 whatever FIFO it was found in. MEMORY 5 injection reaches the write engine's status queue only. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle.
-- The scrubbers keep a written-word flag per word (18,824 flip-flops across the design). A walk after reset in their place was built and left out, because an armed flip had to wait for the walk and a job's word with an uncorrectable upset before the walk reached it would have been rewritten without a report.
+- Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches 3.08 to 3.49 records per cycle by key order, a three-pass SORT 3.59 on random keys, `sort_rate_presorted` and `sort_rate_equal` 3.52, and 2.13 and 2.22 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Leaf commands wait at the read engine with fewer than 32 in flight, and at 900 cycles the bursts are too short to cover the latency.
+- An SMJ re-read of a build group requests the group's head only when the join stage rewinds, not as soon as the group's tail is requested.
+- Other missed rates: partition scatter at the top 3.63 and 3.61 records per cycle against 4; FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where a late burst held the read engine's reassembly; the filter unit alone 7.90 at half selection.
+- 600 MHz is not shown for the whole design. After buffering, the page decoder fails by 101.2 ps after three attempts, the hash table outside its banks by 2.8 ps, the partitioner's null stage by 9.2 ps, and the top's glue by 88.3 ps and 290.8 ps. The sort unit (1.41 million cells) and the partitioner's combine stage were synthesized but not buffered or timed, and the partitioner's own netlist was not reached, so `make synth` still fails.
+- The sort unit and the write engine were not cut for area, and the page decoder only by 4.6%.
+- The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
 - The recovery controller reads every input twice (a counting pass), and its cover property `c_issue_stalled` (an internal job held back by a busy sequencer) is never hit (`coverage.bins`).
-- Formal: the partitioner's write-combining slots have no proof (an attempt bounded at depth 4 missed its planted fault and was left out), and the read engine, merge node and front-end proofs are bounded at small depths.
-- CI takes 190 core-minutes of CPU, against 200, so it needs about 95 minutes of wall clock on a two-core machine.
-- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block, and the synthesized netlist has not passed a top-level test, because `make synth` has not produced the netlist of the whole `rh_qae`. The gate-level reset check was run on four units, with their inputs held at 0.
+- Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, and the read engine, merge node and front-end proofs are bounded at small depths.
+- `syn/synth.py` is about 670 lines, more than the few short scripts the project aims at.
+- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block, and the synthesized netlist has not passed a top-level test. The gate-level reset check was run on four units, with their inputs held at 0.
