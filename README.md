@@ -111,6 +111,7 @@ Every figure below was measured in this release by the make target named beside 
 | Same, three-pass SORT of 69,632 records, the same key orders | at least 3.6 | 3.59, 3.73, 3.61, 3.67, 3.69 | `make test` (top.sort_merge_three_random, _presorted, _reverse, _equal, _few) |
 | Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.13, 2.22 | `make test` (top.sort_merge_far_random, sort_merge_far_presorted) |
 | SMJ join pass of two presorted sides of 16,384 rows, records and pairs per cycle | | 1.93, 0.72 | `make test` (top.smj_rate_presorted) |
+| Lines read by each re-read of a 661-line inner SMJ build group, and pairs per cycle | at most one 2 KB burst (32 lines) outside the group | 663 (one line before the group and two after), 0.80 pairs per cycle | `make test` (top.smj_group_reread) |
 | Cycles of a semi and an anti SMJ of equal keys | | 30,766 and 30,556, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
