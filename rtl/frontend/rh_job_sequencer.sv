@@ -502,6 +502,7 @@ module rh_job_sequencer
   // jobs of recovery leave it alone too, and the controller invalidates the
   // table when the recovered PROBE fails.
   logic         report_build;
+  logic         build_aborted_early;
   logic         probe_on_recovery;
   logic         build_good;
   logic         record_write;
@@ -531,6 +532,11 @@ module rh_job_sequencer
   assign probe_on_recovery = is_probe && holder_q && (table_state_q == TABLE_RECOVERY)
                            && (check_code != CC_PENDING) && (check_code != CC_UNSUPPORTED);
 
+  // An ABORT that reaches a BUILD in its check skips the report below, so
+  // the table it took or held is invalidated here instead.
+  assign build_aborted_early = (state_q == SEQ_CHECK) && fe_abort && is_build
+                             && (check_code == CC_PENDING);
+
   assign report_build = (state_q == SEQ_REPORT) && is_build && started_q && !released_q
                       && !internal_q;
   assign build_good   = code_q == CC_SUCCESS;
@@ -545,7 +551,7 @@ module rh_job_sequencer
     end else if (internal_q) begin
       table_update = 1'b0;
     end else if ((state_q == SEQ_CHECK) && !released_q
-                 && (check_invalidate || probe_on_recovery)) begin
+                 && (check_invalidate || probe_on_recovery || build_aborted_early)) begin
       table_update = 1'b1;
       table_next   = TABLE_INVALID;
     end else if ((state_q == SEQ_START) && takes_table && !released_q) begin
@@ -582,7 +588,8 @@ module rh_job_sequencer
     end else if (record_write) begin
       build_count_q <= takes_table ? BUILD_COUNT_W'(1) : build_count_q + 1'b1;
     end else if (fe_seq_table_release_valid
-                 || ((state_q == SEQ_CHECK) && check_invalidate && takes_table && !internal_q)) begin
+                 || ((state_q == SEQ_CHECK) && (check_invalidate || build_aborted_early)
+                     && takes_table && !internal_q)) begin
       build_count_q <= '0;
     end
   end

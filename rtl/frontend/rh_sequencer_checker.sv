@@ -33,14 +33,20 @@ module rh_sequencer_checker
     input logic seq_wr_settle_valid,
     input logic settle_sent_q,
 
-    input logic       seq_exec_job_valid,
-    input logic       exec_seq_job_ready,
-    input unit_job_t  seq_exec_job,
-    input logic       seq_exec_abort,
-    input logic       exec_seq_done_valid,
+    input logic      seq_exec_job_valid,
+    input logic      exec_seq_job_ready,
+    input unit_job_t seq_exec_job,
+    input logic      seq_exec_abort,
+    input logic      exec_seq_done_valid,
 
-    input logic         fe_seq_table_release_valid,
-    input table_state_e table_state_q
+    input logic          fe_seq_abort_valid,
+    input logic          fe_seq_abort_silent,
+    input logic          fe_seq_table_held,
+    input ring_t         fe_seq_table_owner,
+    input logic          fe_seq_table_release_valid,
+    input table_state_e  table_state_q,
+    input job_dispatch_t job_q,
+    input logic          internal_q
 );
 
   // ==========================================================================
@@ -126,6 +132,49 @@ module rh_sequencer_checker
       (state_q == SEQ_IDLE) |-> !seq_dec_cmd_valid && !seq_ht_cmd_valid && !seq_wr_open_valid
                                 && !seq_exec_job_valid)
   else $error("sequencer: unit command while idle");
+
+  // ==========================================================================
+  // TABLE OWNERSHIP
+  // ==========================================================================
+  // An ABORT fails the holder's job but keeps the table with its ring. Until
+  // that job reports, the table may be released only by a ring reset, which
+  // reaches the sequencer as a silent abort in the same cycle as the release.
+  logic holder_job;
+  logic abort_holder_now;
+  logic abort_holder_q;
+  logic build_failed;
+
+  assign holder_job = fe_seq_table_held && (fe_seq_table_owner == job_q.ring);
+  assign abort_holder_now = fe_seq_abort_valid && !fe_seq_abort_silent && holder_job
+                          && (state_q != SEQ_IDLE) && (state_q != SEQ_REPORT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_holder_q <= 1'b0;
+    end else if (seq_fe_done_valid) begin
+      abort_holder_q <= 1'b0;
+    end else if (abort_holder_now) begin
+      abort_holder_q <= 1'b1;
+    end
+  end
+
+  a_abort_keeps_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (abort_holder_now || abort_holder_q) && fe_seq_table_release_valid |-> fe_seq_abort_silent)
+  else $error("sequencer: table released by an ABORT of its holder");
+
+  // UNSUPPORTED is the one failure of a BUILD that leaves the table as it was.
+  assign build_failed = seq_fe_done_valid && !internal_q
+                      && (job_q.desc.control.opcode == OP_BUILD)
+                      && (seq_fe_done.code != CC_SUCCESS) && (seq_fe_done.code != CC_UNSUPPORTED);
+
+  a_failed_build_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_failed && holder_job && !fe_seq_table_release_valid |=> table_state_q == TABLE_INVALID)
+  else $error("sequencer: failed BUILD left the table it holds valid");
+
+  c_abort_holder :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_holder_now);
 
   c_release_while_running :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -574,6 +574,34 @@ module tb;
     ht_code = CC_SUCCESS;
     expect_table(1'b1, 1'b0);
 
+    // An ABORT fails a BUILD in its check or later and leaves the table invalid
+    run_job(make_job(3, OP_BUILD, 1'b1), CC_SUCCESS, UNIT_SEQUENCER);
+    expect_table(1'b0, 1'b0);
+    run_job(make_job(3, OP_BUILD, 1'b1), CC_ABORTED, UNIT_FRONTEND, 1'b0, 0);
+    expect_no_units();
+    expect_table(1'b1, 1'b0);
+    run_job(make_job(3, OP_BUILD, 1'b1), CC_SUCCESS, UNIT_SEQUENCER);
+    run_job(make_job(3, OP_BUILD), CC_ABORTED, UNIT_FRONTEND, 1'b0, 0);
+    expect_no_units();
+    expect_table(1'b1, 1'b0);
+    run_job(make_job(3, OP_PROBE), CC_TABLE_ERROR, UNIT_SEQUENCER);
+    run_job(make_job(3, OP_BUILD, 1'b1), CC_ABORTED, UNIT_FRONTEND, 1'b0, 4);
+    if (abort_count == 0) fail("ABORT of a BUILD in its clear did not abort the units");
+    expect_table(1'b1, 1'b0);
+    run_job(make_job(3, OP_BUILD, 1'b1), CC_SUCCESS, UNIT_SEQUENCER);
+    run_job(make_job(3, OP_BUILD), CC_ABORTED, UNIT_FRONTEND, 1'b0, 4);
+    expect_table(1'b1, 1'b0);
+
+    // An ABORT of a PROBE leaves the table valid for the PROBE behind it
+    run_job(make_job(3, OP_BUILD, 1'b1), CC_SUCCESS, UNIT_SEQUENCER);
+    run_job(make_job(3, OP_PROBE), CC_ABORTED, UNIT_FRONTEND, 1'b0, 0);
+    run_job(make_job(3, OP_PROBE), CC_ABORTED, UNIT_FRONTEND, 1'b0, 4);
+    expect_table(1'b0, 1'b0);
+    run_job(make_job(3, OP_PROBE), CC_SUCCESS, UNIT_SEQUENCER);
+    ht_code = CC_ECC_ERROR;
+    run_job(make_job(3, OP_PROBE), CC_ECC_ERROR, UNIT_TABLE);
+    ht_code = CC_SUCCESS;
+
     // A released table is free and not invalid
     pulse_release();
     @(posedge clk);
