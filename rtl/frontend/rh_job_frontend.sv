@@ -539,7 +539,7 @@ module rh_job_frontend
   assign take_table = dispatch_fire && (pb_job_q.opcode == OP_BUILD) && pb_job_q.new_table;
   assign release_done    = seq_fe_done_valid && tag_data_q[seq_fe_done.job].release_table
                          && (tag_q[seq_fe_done.job].ring == table_owner_q);
-  assign release_reset = ring_reset[table_owner_q] || reg_fe_abort[table_owner_q];
+  assign release_reset = ring_reset[table_owner_q];
   assign owner_has_job   = (running_valid && (running_ring == table_owner_q))
                          || ((pb_state_q != PB_EMPTY) && (pb_ring_q == table_owner_q))
                          || (ring_fetch_error[table_owner_q] && !ring_slots_empty[table_owner_q]);
