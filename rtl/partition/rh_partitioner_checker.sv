@@ -320,7 +320,9 @@ module rh_partitioner_checker
   a_line_words :
   assert property (@(posedge clk) disable iff (!rst_n)
       expect_valid_q[READ_STAGES-1] && rh_partitioner.u_combine.out_push |->
-      (rh_partitioner.u_combine.out_line.strobe == expect_strobe_q[READ_STAGES-1]) &&
+      (word_strobe(
+          rh_partitioner.u_combine.out_line.first, rh_partitioner.u_combine.out_line.last
+      ) == expect_strobe_q[READ_STAGES-1]) &&
       (((rh_partitioner.u_combine.out_line.data ^ expect_data_q[READ_STAGES-1]) &
         strobe_bits(
       expect_strobe_q[READ_STAGES-1]
