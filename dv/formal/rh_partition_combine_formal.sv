@@ -242,10 +242,11 @@ module rh_partition_combine_formal
   );
 
   // With a flush queue of only four, a close would stop placement for a cycle, so it holds
-  // eight, which leaves room for a whole beat of closes as the full-size queue does.
+  // eight, which leaves room for a whole beat of closes as the full-size queue does. The conflict
+  // queues are two deep because the line-entry marks shift by one entry and need at least two.
   rh_partition_combine #(
       .PARTITIONS (PARTITIONS),
-      .SLOT_DEPTH (1),
+      .SLOT_DEPTH (2),
       .FLUSH_DEPTH(2 * LANES),
       .WINDOW     (WINDOW),
       .OUT_DEPTH  (2)
@@ -388,7 +389,8 @@ module rh_partition_combine_formal
       end
     end
 
-    // Waiting words sit at the head of their lane's queue, which is one deep here.
+    // Waiting words sit at the head of their lane's queue. A second entry ahead of the word
+    // would need more cycles than the depth run has, and this check would report it.
     a_word_queued :
     assert property (@(posedge clk) !rst_n || (state_q != WORD_QUEUED) ||
         ((u_combine.count_q[bank][tracked_lane_q] != '0) &&
