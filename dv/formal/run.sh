@@ -41,8 +41,23 @@ passed=0
 failed=0
 mkdir -p "$work/run"
 
-for sby in dv/formal/*.sby; do
-  name=$(basename "$sby" .sby)
+# Proofs named on the command line (fifo table_retire ...), or every proof
+if [ $# -gt 0 ]; then
+  proofs=("$@")
+else
+  proofs=()
+  for sby in dv/formal/*.sby; do
+    proofs+=("$(basename "$sby" .sby)")
+  done
+fi
+
+for name in "${proofs[@]}"; do
+  sby=dv/formal/$name.sby
+  if [ ! -f "$sby" ]; then
+    failed=$((failed + 1))
+    echo "proof  $name: no $sby: FAILED"
+    continue
+  fi
   what=$(kind "$sby")
 
   # PROOF on the unit as built
