@@ -13,6 +13,8 @@ module rh_table_retire_formal
     input logic                   ht_retire_inner,
     input logic       [BANKS-1:0] bank_retire_valid,
     input result_t    [BANKS-1:0] bank_retire_result,
+    input logic       [BANKS-1:0] bank_retire_next_valid,
+    input subarray_t  [BANKS-1:0] bank_retire_next_subarray,
     input logic                   emit_retire_ready,
     input ras_scrub_t             ras_retire_scrub
 );
@@ -50,6 +52,8 @@ module rh_table_retire_formal
       .bank_retire_valid     (bank_retire_valid),
       .retire_bank_ready     (retire_bank_ready),
       .bank_retire_result    (bank_retire_result),
+      .bank_retire_next_valid(bank_retire_next_valid),
+      .bank_retire_next_subarray(bank_retire_next_subarray),
       .retire_ht_head        (retire_ht_head),
       .retire_ht_busy        (retire_ht_busy),
       .retire_emit_valid     (retire_emit_valid),
@@ -81,9 +85,23 @@ module rh_table_retire_formal
     end
   end
 
+  // A bank tells a cycle ahead whether it will present a result and in which subarray, unless
+  // the unit is flushed in between.
+  logic announced_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      announced_q <= 1'b0;
+    end else begin
+      announced_q <= !ht_retire_flush;
+    end
+  end
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic    stalled_q;
-    result_t result_q;
+    logic      stalled_q;
+    result_t   result_q;
+    logic      next_valid_q;
+    subarray_t next_subarray_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -94,8 +112,16 @@ module rh_table_retire_formal
     end
 
     always_ff @(posedge clk) begin
-      result_q <= bank_retire_result[bank];
+      result_q        <= bank_retire_result[bank];
+      next_valid_q    <= bank_retire_next_valid[bank];
+      next_subarray_q <= bank_retire_next_subarray[bank];
     end
+
+    assume property (@(posedge clk) !rst_n || !announced_q
+        || (bank_retire_valid[bank] == next_valid_q));
+
+    assume property (@(posedge clk) !rst_n || !announced_q || !next_valid_q
+        || (bank_retire_result[bank].seq[SUBARRAY_W-1:0] == next_subarray_q));
 
     assume property (@(posedge clk) !stalled_q || ht_retire_flush
         || (bank_retire_valid[bank] && bank_retire_result[bank] == result_q));
