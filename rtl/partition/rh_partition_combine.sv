@@ -50,8 +50,8 @@ module rh_partition_combine
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned DEPTH_W = $clog2(SLOT_DEPTH + 1);
 
-  if (SLOT_DEPTH < 1) begin : g_bad_slot_depth
-    $error("rh_partition_combine: SLOT_DEPTH must be at least 1");
+  if (SLOT_DEPTH < 2) begin : g_bad_slot_depth
+    $error("rh_partition_combine: SLOT_DEPTH must be at least 2");
   end
 
   typedef struct packed {
