@@ -349,7 +349,7 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - pass: the abort came after the first sub-partition's 2 KB and before any output of the second, and the PROBE ended 216 cycles later
    * - ``sequencer_abort_waits``
      - ABORT written as soon as ring 0 reads RUNNING, for a BUILD with NEW (the job then fails with ABORTED and its ring holds an invalid table), a BUILD without NEW (ABORTED, the table invalid), a PROBE (ABORTED, the table still valid for the PROBE behind it) and a FILTER started while the previous job's B responses are withheld (ABORTED). Then a BUILD with NEW that waits while ring 1 holds the table: ring 0 does not read RUNNING, an ABORT of ring 0 leaves the BUILD waiting, and it runs and succeeds once ring 1 releases the table
-     - fails on the first three cases (``dv/known_failures.txt``): after each ABORT the table is no longer held, so the BUILDs leave no invalid table and the PROBE behind the aborted one fails with TABLE_ERROR. The waiting BUILD case passes
+     - pass
    * - ``sort_bus_errors_6000``
      - the four faults of ``sort_bus_errors`` (SLVERR on a key column line, DECERR on a scratch read of a merge pass, SLVERR on an output 0 write in the last pass, DECERR on a scratch write) on a SORT of 6,000 rows instead of 12,000, each followed by a clean SORT of 1,000 rows and jobs on two other rings, with the faulted lines scaled to the size. It was written as a cheaper ``sort_bus_errors`` and is kept for the hang it found
      - fails (``dv/known_failures.txt``): 15 jobs complete, which is the first three cases, and then nothing is outstanding and no status is written until the watchdog
@@ -564,7 +564,7 @@ Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, 
      - bounded, depth 10
      - pass
      - the cleaner swaps on less instead of on greater
-   * - ``partition_combine`` (``rh_partition_scatter`` with ``rh_partition_combine``, 4 partitions, rows to partitions 0 and 2 on lanes 0 and 1, one-deep conflict queues, bank RAMs replaced by plain models)
+   * - ``partition_combine`` (``rh_partition_scatter`` with ``rh_partition_combine``, 4 partitions, rows to partitions 0 and 2 on lanes 0 and 1, two-deep conflict queues, bank RAMs replaced by plain models)
      - Each word of one marked record stays at the head of its lane queue until its bank write, is not overwritten before its half of the buffer is flushed, is flushed only after it is written and by a flush that covers it, and is not read by a second flush before it is written again.
      - bounded, depth 8
      - pass
@@ -584,6 +584,7 @@ The proofs make these assumptions, each stated in its harness:
 * The front end sees stream 0 lines return in command order with the last line of each command marked, at most 4 commands out, a sequencer that runs one job at a time and reports a done only for the job it runs, and write responses only for status and MSI lines still out. The descriptor data, the registers and every other input are free. A descriptor read twice with OWN set may have its status written twice, which the protocol model rules out for a single ring, and a parameter block line at the watched address counts as a read of it. The status proof stops at depth 16 because depth 17 alone took 350 s, and a job's status write is first reached at depth 14.
 * The merge node is fed packed beats of ascending keys, full until the run end, held until taken. Flush is held low, the flops without reset start at zero, every key field but two bits of key 0 is zero, and at most 3 runs are followed on each side. Depth 10 reaches the first few output beats only. With a third free key bit, step 8 alone took 60 s, so the proof keeps two.
 
+* The retirement proof assumes that a bank presents a result exactly in the cycle after it announced one, in the subarray it announced, unless the buffer is flushed in between (``a_next_head_valid`` and ``a_next_head_subarray`` in ``rh_table_bank_checker`` assert it in the hash table bench).
 * The write-combining proof uses two lanes, two used partitions and RAM models with the wrappers' two-cycle read timing and no ECC, scrub or injection. One record, picked by a free input, carries 1, 2 and 3 in its words and every other record carries zeros. At depth 8 no marked word reaches line assembly, so its line checks (word position, partition by line address, each word once) cannot fire, and no 128-byte buffer is filled and flushed. With four lanes a full buffer is reached at step 7, but step 6 alone took over 70 CPU seconds, and depth 9 with two lanes was still undecided at step 8 after 5 CPU minutes.
 
 Not proven: the partitioner's line assembly and whole-buffer flush, and the read engine's order beyond depth 16, where two bursts of one ID are out at once. The protocol model of the reassembly covers the latter at message level.
