@@ -107,8 +107,8 @@ Every figure below was measured in this release by the make target named beside 
 | Same, three passes, random and presorted keys | at least 3.6 | 3.83, 3.70 | `make test` (sort_unit.rate_three_pass_random, rate_three_pass_presorted) |
 | Same, two passes at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.02, 2.05 | `make test` (sort_unit.rate_random_900, rate_presorted_900) |
 | Last merge pass records per cycle at the top level, random, presorted and equal keys | at least 3.6 | 3.84, 3.52, 3.52 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
-| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.40, 3.49, 3.08, 3.13, 3.38 | `make test` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
-| Same, three-pass SORT of 69,632 records, the same key orders | at least 3.6 | 3.59, 3.73, 3.61, 3.67, 3.69 | `make test` (top.sort_merge_three_random, _presorted, _reverse, _equal, _few) |
+| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.52, 3.37, 3.11, 3.30, 3.39 | `make test` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
+| Same, three-pass SORT of 69,632 records, the same key orders | at least 3.6 | 3.60, 3.74, 3.61, 3.67, 3.66 | `make test` (top.sort_merge_three_random, _presorted, _reverse, _equal, _few) |
 | Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.13, 2.22 | `make test` (top.sort_merge_far_random, sort_merge_far_presorted) |
 | SMJ join pass of two presorted sides of 16,384 rows, records and pairs per cycle | | 1.93, 0.72 | `make test` (top.smj_rate_presorted) |
 | Lines read by each re-read of a 661-line inner SMJ build group, and pairs per cycle | at most one 2 KB burst (32 lines) outside the group | 663 (one line before the group and two after), 0.80 pairs per cycle | `make test` (top.smj_group_reread) |
@@ -180,7 +180,7 @@ The read engine's reassembly buffer is now built from one-read one-write registe
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues), and each failing run is in `dv/known_failures.txt`. In short:
 
-- Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches 3.08 to 3.49 records per cycle by key order, a three-pass SORT 3.59 on random keys, `sort_rate_presorted` and `sort_rate_equal` 3.52, and 2.13 and 2.22 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Leaf commands wait at the read engine with fewer than 32 in flight, and at 900 cycles the bursts are too short to cover the latency.
+- Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches 3.11 to 3.52 records per cycle by key order, `sort_rate_presorted` and `sort_rate_equal` 3.52, and 2.13 and 2.22 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Leaf commands wait at the read engine with fewer than 32 in flight, and at 900 cycles the bursts are too short to cover the latency.
 - An SMJ re-read of a build group requests the group's head only when the join stage rewinds, not as soon as the group's tail is requested.
 - Other missed rates: partition scatter at the top 3.63 and 3.61 records per cycle against 4; FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where a late burst held the read engine's reassembly; the filter unit alone 7.90 at half selection.
 - 600 MHz is not shown for the whole design. After buffering, the page decoder fails by 101.2 ps after three attempts, the hash table outside its banks by 2.8 ps, the partitioner's null stage by 9.2 ps, and the top's glue by 88.3 ps and 290.8 ps. The sort unit (1.41 million cells) and the partitioner's combine stage were synthesized but not buffered or timed, and the partitioner's own netlist was not reached, so `make synth` still fails.
