@@ -207,18 +207,18 @@ These runs were added for scrubbing and poison at the top, the rules of the over
    * - ``recovery_smj_fallback``, ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti``, ``recovery_smj_fallback_partial``
      - pass
    * - ``filter_rate_quarter``
-     - passes at 64.00 bytes per cycle in
+     - passed at 64.00 bytes per cycle in when it was added, and measures 63.65 in this release (Known issues)
    * - ``scrub_corrects_bucket``, ``scrub_control_register``, ``scrub_under_traffic``, ``scrub_leaves_uncorrectable``, ``descriptor_poison``, ``descriptor_line_poison``
      - not dispatched by the bench in the rehearsal after a merge slip, then run again on their own with ``ecc_double_bit`` and ``build_probe_inner``: ``scrub_corrects_bucket``, ``scrub_control_register``, ``scrub_under_traffic`` (3.52 probes per cycle while scrubbing) and ``descriptor_line_poison`` pass. ``scrub_leaves_uncorrectable`` and ``descriptor_poison`` failed on ERROR_ADDRESS only and pass since the sequencer reports the address of an ECC_ERROR, run on their own with ``ecc_double_bit``, which now checks that ERROR_ADDRESS names the bucket of its key
 
-After the scrubbing and error address changes of this release (the scrub runs' forced flips, the ERROR_ADDRESS of ECC_ERROR jobs, scrubbing of the null bitmap buffers), the benches with a scrubbed memory were run again in full on their own, outside a CI rehearsal: ``common_ram``, ``ras``, ``sequencer``, ``page_decoder``, ``sort_join``, ``hash_table``, ``partitioner``, ``read_engine``, ``write_engine`` and ``sort_unit`` (179 runs pass, and ``sort_unit.rate_presorted`` fails as listed, at 3.40 records per cycle), and all 105 top-level runs (102 pass, and ``mix_random_3``, ``sort_rate_presorted`` and ``sort_rate_equal`` fail as listed, the last two at 2.87 records per cycle). The other unit benches have no scrubbed memory and were not run again.
+After the scrubbing and error address changes of the previous release (the scrub runs' forced flips, the ERROR_ADDRESS of ECC_ERROR jobs, scrubbing of the null bitmap buffers), the benches with a scrubbed memory were run again in full on their own, outside a CI rehearsal: ``common_ram``, ``ras``, ``sequencer``, ``page_decoder``, ``sort_join``, ``hash_table``, ``partitioner``, ``read_engine``, ``write_engine`` and ``sort_unit`` (179 runs pass, and ``sort_unit.rate_presorted`` fails as listed, at 3.40 records per cycle), and all 105 top-level runs (102 pass, and ``mix_random_3``, ``sort_rate_presorted`` and ``sort_rate_equal`` fail as listed, the last two at 2.87 records per cycle). The other unit benches have no scrubbed memory and were not run again.
 
 The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of the mixed runs were read again against the specification: each reset is taken alone with reads and writes in flight, the first access after ``rst_n`` is presented in the first cycle after release and after a soft or ring reset in the cycle after the poll that reads the busy bit clear, and the monitors fail a run on a status write before its data writes' responses, a write to a descriptor not read as owned after its last posting, a data write outside the job's buffers, and a SORT or PARTITION row lost or repeated. No test defect was found in them. Their failures are the engine hangs listed below.
 
 Merge-pass rate and SMJ runs
 ----------------------------
 
-Each of these runs was run once on this release's design, on its own, with no backpressure. The rate of a SORT is that of its last merge pass, taken from the last write of each output 0 line. In every run the output matched the model, and every SORT output also passed the testbench's exactly-once and order check and the NumPy cross-check, so where a run fails, it fails on the figure alone.
+The figures are those of the last CI rehearsal of this release, with no backpressure. The rate of a SORT is that of its last merge pass, taken from the last write of each output 0 line. In every run the output matched the model, and every SORT output also passed the testbench's exactly-once and order check and the NumPy cross-check, so where a run fails, it fails on the figure alone.
 
 .. list-table::
    :header-rows: 1
@@ -229,62 +229,62 @@ Each of these runs was run once on this release's design, on its own, with no ba
      - Result
    * - ``sort_merge_two_random``
      - 200
-     - 3.57 records per cycle
+     - 3.52 records per cycle
      - fails (3.6 needed)
    * - ``sort_merge_two_presorted``
      - 200
-     - 2.87
+     - 3.37
      - fails
    * - ``sort_merge_two_reverse``
      - 200
-     - 2.92
+     - 3.11
      - fails
    * - ``sort_merge_two_equal``
      - 200
-     - 2.83
+     - 3.30
      - fails
    * - ``sort_merge_two_few``
      - 200
-     - 3.60
-     - passes
+     - 3.39
+     - fails
    * - ``sort_merge_three_random``
      - 200
-     - 3.63
+     - 3.60
      - passes
    * - ``sort_merge_three_presorted``
      - 200
-     - 3.64
+     - 3.74
      - passes
    * - ``sort_merge_three_reverse``
      - 200
-     - 3.64
+     - 3.61
      - passes
    * - ``sort_merge_three_equal``
      - 200
-     - 3.63
+     - 3.67
      - passes
    * - ``sort_merge_three_few``
      - 200
-     - 3.67
+     - 3.66
      - passes
    * - ``sort_merge_far_random``
      - 900
-     - 2.19
+     - 2.13
      - fails
    * - ``sort_merge_far_presorted``
      - 900
-     - 1.66
+     - 2.22
      - fails
    * - ``smj_group_reread``
      - 200
-     - 3 re-reads of 886 lines each for a group of 660 lines, 0.81 pairs per cycle
-     - fails (at most 32 lines outside the group)
+     - re-reads of 663 lines for a group of 661 lines (one line before it and two after), 0.80 pairs per cycle
+     - passes (at most 32 lines outside the group)
    * - ``smj_rate_presorted``
      - 200
-     - 1.96 records and 0.74 pairs per cycle over a join pass of 16,681 cycles
+     - 1.93 records and 0.72 pairs per cycle
      - passes (figures printed only)
 
-``smj_rate_presorted`` writes the burst log of the job beside its run log (``.bursts.txt``), and so does ``smj_group_reread``. In the latter the sorted build side is stored in blocks of 64 record lines followed by one line of null flags, and the join reads a block's null line before its records. Each re-read starts at the null line of the block that holds the group's first record and runs on to the end of side B.
+``smj_rate_presorted`` writes the burst log of the job beside its run log (``.bursts.txt``), and so does ``smj_group_reread``. In the latter the sorted build side is stored in blocks of 64 record lines followed by one line of null flags, and the join reads a block's null line before its records. Each re-read starts at most two lines before the group's first record and stops after the line of the first record past the group.
 
 Containment and coverage runs
 -----------------------------
