@@ -86,6 +86,9 @@ module rh_job_sequencer
     // verilator lint_on UNUSEDSIGNAL
     output logic              seq_wr_abort_valid,
     output job_tag_t          seq_wr_abort_job,
+    input  logic              wr_seq_fault_valid,
+    input  job_tag_t          wr_seq_fault_job,
+    input  addr_t             wr_seq_fault_address,
 
     // Build records for the recovery controller
     input  logic                              rcv_seq_build_read_valid,
@@ -208,6 +211,7 @@ module rh_job_sequencer
   logic        ht_error;
   logic        unit_error;
   logic        read_fault;
+  logic        write_fault;
   logic        write_error;
   logic        settled_here;
   logic        drained_here;
@@ -227,12 +231,19 @@ module rh_job_sequencer
   assign ht_error = ht_seq_done_valid && (ht_seq_done.code != CC_SUCCESS);
   assign unit_error = exec_seq_done_valid && (exec_seq_done.code != CC_SUCCESS);
   assign read_fault = rd_seq_fault_valid && (rd_seq_fault.job == job_q.job);
+  // A bad write response stops the job at once, because a later pass of the
+  // job may read back the lines that were never written. Once the settle is
+  // asked for, the settled report carries the error instead, so that the
+  // abort cannot ask for a second settle of the same tag.
+  assign write_fault = wr_seq_fault_valid && (wr_seq_fault_job == job_q.job)
+                     && (state_q != SEQ_SETTLE) && (state_q != SEQ_SETTLE_WAIT);
   assign settled_here = wr_seq_settled_valid && (wr_seq_settled.job == job_q.job);
   assign write_error = settled_here && wr_seq_settled.error;
   assign drained_here = rd_seq_drained_valid && (rd_seq_drained_job == job_q.job);
   assign fe_abort = fe_seq_abort_valid && (state_q != SEQ_IDLE) && (state_q != SEQ_REPORT);
   assign fault = units_active
-               && (dec_error || ht_error || unit_error || read_fault || write_error || fe_abort);
+               && (dec_error || ht_error || unit_error || read_fault || write_fault || write_error
+                   || fe_abort);
 
   always_comb begin
     fault_code    = CC_ABORTED;
@@ -260,6 +271,10 @@ module rh_job_sequencer
       fault_code    = CC_BUS_ERROR;
       fault_detail  = 8'(UNIT_READ);
       fault_address = 64'(rd_seq_fault.address);
+    end else if (write_fault) begin
+      fault_code    = CC_BUS_ERROR;
+      fault_detail  = 8'(UNIT_WRITE);
+      fault_address = 64'(wr_seq_fault_address);
     end else if (write_error) begin
       fault_code    = wr_seq_settled.overflow ? CC_OVERFLOW :
           (wr_seq_settled.poisoned ? CC_ECC_ERROR : CC_BUS_ERROR);

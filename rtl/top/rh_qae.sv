@@ -249,6 +249,9 @@ module rh_qae
   wr_settled_t                         wr_seq_settled;
   logic                                seq_wr_abort_valid;
   job_tag_t                            seq_wr_abort_job;
+  logic                                wr_seq_fault_valid;
+  job_tag_t                            wr_seq_fault_job;
+  addr_t                               wr_seq_fault_address;
   logic                                wr_fe_ack_valid;
   wr_ack_t                             wr_fe_ack;
   logic                                wr_fe_ack_poisoned;
@@ -584,7 +587,10 @@ module rh_qae
       .wr_seq_settled_valid  (wr_seq_settled_valid),
       .wr_seq_settled        (wr_seq_settled),
       .seq_wr_abort_valid    (seq_wr_abort_valid),
-      .seq_wr_abort_job      (seq_wr_abort_job)
+      .seq_wr_abort_job      (seq_wr_abort_job),
+      .wr_seq_fault_valid    (wr_seq_fault_valid),
+      .wr_seq_fault_job      (wr_seq_fault_job),
+      .wr_seq_fault_address  (wr_seq_fault_address)
   );
 
   // ==========================================================================
@@ -998,6 +1004,9 @@ module rh_qae
       .wr_seq_settled       (wr_seq_settled),
       .seq_wr_abort_valid   (seq_wr_abort_valid),
       .seq_wr_abort_job     (seq_wr_abort_job),
+      .wr_seq_fault_valid   (wr_seq_fault_valid),
+      .wr_seq_fault_job     (wr_seq_fault_job),
+      .wr_seq_fault_address (wr_seq_fault_address),
       .wr_fe_ack_valid      (wr_fe_ack_valid),
       .wr_fe_ack            (wr_fe_ack),
       .wr_fe_ack_poisoned   (wr_fe_ack_poisoned),

@@ -52,6 +52,9 @@ module rh_write_engine
     output wr_settled_t              wr_seq_settled,
     input  logic                     seq_wr_abort_valid,
     input  job_tag_t                 seq_wr_abort_job,
+    output logic                     wr_seq_fault_valid,
+    output job_tag_t                 wr_seq_fault_job,
+    output addr_t                    wr_seq_fault_address,
 
     // Acknowledgements and busy flags
     output logic                        wr_fe_ack_valid,
@@ -504,6 +507,25 @@ module rh_write_engine
       .job_aborted               (job_aborted),
       .job_busy                  (wr_fe_job_busy)
   );
+
+  // BAD RESPONSES TO THE SEQUENCER
+  // Every data burst with a bad B is reported as it pops, and the sequencer
+  // keeps the first one of its job.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_seq_fault_valid   <= 1'b0;
+      wr_seq_fault_job     <= '0;
+      wr_seq_fault_address <= '0;
+    end else begin
+      wr_seq_fault_valid <= b_error_q && (track_pop != '0);
+      for (int job = 0; job < NUM_JOB_TAGS; job++) begin
+        if (track_pop[job]) begin
+          wr_seq_fault_job     <= job_tag_t'(job);
+          wr_seq_fault_address <= {track_head[job], {LINE_OFFSET_W{1'b0}}};
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // RAS
