@@ -352,7 +352,7 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - pass
    * - ``sort_bus_errors_6000``
      - the four faults of ``sort_bus_errors`` (SLVERR on a key column line, DECERR on a scratch read of a merge pass, SLVERR on an output 0 write in the last pass, DECERR on a scratch write) on a SORT of 6,000 rows instead of 12,000, each followed by a clean SORT of 1,000 rows and jobs on two other rings, with the faulted lines scaled to the size. It was written as a cheaper ``sort_bus_errors`` and is kept for the hang it found
-     - fails (``dv/known_failures.txt``): 15 jobs complete, which is the first three cases, and then nothing is outstanding and no status is written until the watchdog
+     - pass. At this size the DECERR falls on a run formation write. Before the fix the merge pass that read the unwritten lines back stopped with every leaf valid and no beat taken, because the stale lines were not in ascending order. A bad data write response now aborts its job at once, as a read fault does
    * - ``bucket_right_half``
      - one key takes the left bucket of a victim key in an otherwise empty bank, so the victim takes its right bucket and the flip armed on the buckets. A double flip fails the PROBE that reads the word with ECC_ERROR, DETAIL 5 and ERROR_ADDRESS of MEMORY 1 above the right half's log address (bit 9 set), logged with KIND 2, and the table is invalid until RELEASE. A single flip is corrected with FLAGS bit 2 and logged with KIND 1 at the same address
      - pass
@@ -630,6 +630,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
 * Merge rates under 3.6 records per cycle (the three-pass SORTs of 69,632 records now reach 3.60 to 3.74 on every key order): at the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.52 (random), 3.37 (presorted), 3.11 (reverse-sorted), 3.30 (equal) and 3.39 (16 distinct keys), and 2.13 and 2.22 at 900 cycles of latency (``sort_merge_*``). ``sort_rate_presorted`` and ``sort_rate_equal`` reach 3.52. Counters at the sort unit's ports found no write stream stalled in any merge pass. In the last pass of ``sort_rate_presorted`` a leaf command waits at the read engine in 3,749 of 5,366 cycles while fewer than 32 are in flight, and the sort unit's bench with the same 16,384 records ends that pass 180 cycles sooner, so the read engine's admission of leaf streams holds them back. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49 (``sort_unit.rate_*``): a leaf command waits at the read port in 15,009 of 18,794 cycles of the last presorted pass, the tree waits on the ranked leaf while other leaves ask, and it is idle 2,410 cycles against 1,100 on random keys. At 900 cycles the runs reach about 2.0, because a block of 256 records is read as a one-line flag command and two record commands, one of which a 4 KB page boundary cuts in two, so bursts average about 16 lines and 31 read slots hold about 500 lines against the 870 that 900 cycles need. Fixing it needs record blocks aligned to 4 KB and flag lines fetched in bulk, which was not started.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The group's head is requested again only when the join stage rewinds, one memory latency after the tail, and not as soon as the tail is requested, so the re-read run makes 0.757 pairs per cycle.
+* The merge tree locks up on input runs that are not ascending. A failed scratch write now aborts its SORT at once, so this needs scratch damaged in some other way. A read fault or front-end abort that arrives in the same cycle as a settled report may ask the write engine to settle that job twice (found by reading the design, not run). The sequencer and write engine checkers, with the new ABORT and write-fault rules, are bound in their unit benches only.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,411,739 cells before buffering, with 227,325 flip-flops and 98 macros. Its synthesis took 68.8 minutes at 5.2 GB, and it was not buffered or timed (``make synth``). What dominates it was not analysed.
 * ``syn/synth.py`` grew to about 670 lines with parallel steps, a memory budget, a content-keyed cache and the fallbacks for units that do not finish, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
 * The top-level scatter pass measured 3.63 and 3.61 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
