@@ -429,7 +429,7 @@ Coverage
 
 Every bench is built once with Verilator's ``--coverage-line`` and ``--coverage-user``, and the same build runs the tests. Each run writes ``build/sim/<bench>/coverage/<bench>.<run>.dat``, and ``make coverage`` (``dv/scripts/coverage_report.py``) merges them by source point over every instance and every bench. Line coverage gives the branch points: each arm of an ``if`` (also an ``if`` with no ``else``, whose not-taken arm Verilator counts on its own), each ``case`` item and each arm of a ``?:``. A line counts as covered when a block holding it ran. ``verilator_coverage --write-info`` writes the same points as lcov ``BRDA`` branch records, but it writes covergroup bins as branches too, so the report reads the ``.dat`` files itself. The checkers (``rh_*_checker.sv``) and the macro models (``rtl/macros/``) are left out. Exclusions are in ``dv/coverage_exclusions.txt``, each with its reason; the report fails on one without a reason or with no coverage point under it, on a missing or unreadable coverage file, and on a bench with no data. It lists every covergroup bin and cover property of the top-level bench. A target missed fails the report unless ``dv/known_failures.txt`` lists it as ``coverage.lines``, ``coverage.branches`` or ``coverage.bins``.
 
-Over every run of ``make test`` in the final CI rehearsal of this release (408 coverage files; a run that ends on an assertion writes none, which only listed failing runs may do, and ``sort_unit.smj_reread`` is such a run). The 112 covergroup bins of the top-level bench are all hit, and 5 of the 6 cover properties of the checkers (``c_issue_stalled`` is not, listed as ``coverage.bins``).
+Over every run of ``make test`` in the final CI rehearsal of this release (416 coverage files). The 112 covergroup bins of the top-level bench are all hit, and 5 of the 6 cover properties of the checkers (``c_issue_stalled`` is not, listed as ``coverage.bins``).
 
 .. list-table::
    :header-rows: 1
@@ -438,59 +438,58 @@ Over every run of ``make test`` in the final CI rehearsal of this release (408 c
      - Lines
      - Branches
    * - common
-     - 238 of 238 (100.0%)
-     - 126 of 127 (99.2%)
+     - 258 of 258 (100.0%)
+     - 130 of 131 (99.2%)
    * - decoder
-     - 921 of 952 (96.7%)
-     - 422 of 428 (98.6%)
+     - 930 of 964 (96.5%)
+     - 425 of 431 (98.6%)
    * - filter
-     - 340 of 349 (97.4%)
-     - 113 of 121 (93.4%)
+     - 353 of 362 (97.5%)
+     - 121 of 129 (93.8%)
    * - frontend
-     - 912 of 924 (98.7%)
-     - 415 of 422 (98.3%)
+     - 920 of 928 (99.1%)
+     - 418 of 423 (98.8%)
    * - hash
      - 130 of 130 (100.0%)
      - 45 of 45 (100.0%)
    * - partition
-     - 1,040 of 1,046 (99.4%)
-     - 325 of 331 (98.2%)
+     - 1,140 of 1,146 (99.5%)
+     - 357 of 363 (98.3%)
    * - ras
-     - 145 of 145 (100.0%)
-     - 51 of 51 (100.0%)
+     - 171 of 171 (100.0%)
+     - 55 of 55 (100.0%)
    * - read
      - 373 of 375 (99.5%)
      - 134 of 134 (100.0%)
    * - recovery
-     - 673 of 733 (91.8%)
-     - 302 of 346 (87.3%)
+     - 677 of 733 (92.4%)
+     - 303 of 346 (87.6%)
    * - regs
      - 355 of 358 (99.2%)
      - 154 of 159 (96.9%)
    * - sort
-     - 2,392 of 2,406 (99.4%)
-     - 1,178 of 1,198 (98.3%)
+     - 2,439 of 2,454 (99.4%)
+     - 1,191 of 1,213 (98.2%)
    * - table
-     - 917 of 930 (98.6%)
-     - 293 of 297 (98.7%)
+     - 1,005 of 1,013 (99.2%)
+     - 322 of 325 (99.1%)
    * - top
      - 95 of 95 (100.0%)
      - 18 of 18 (100.0%)
    * - write
-     - 687 of 693 (99.1%)
-     - 267 of 269 (99.3%)
+     - 698 of 704 (99.1%)
+     - 271 of 273 (99.3%)
    * - all RTL
-     - 9,218 of 9,374 (98.3%)
-     - 3,843 of 3,946 (97.4%)
+     - 9,544 of 9,691 (98.5%)
+     - 3,944 of 4,045 (97.5%)
 
-Both targets of 90% are met over the whole RTL. One range is excluded: ``memory_unit()`` of ``rh_ram_scrub.sv``, which is only called on the wrapper's ``MEMORY`` parameter, so it is evaluated at elaboration and none of its case items runs in simulation. The top-level bench has no covergroup in this release. Of its 6 cover properties (in the recovery checkers) 5 are hit; ``c_issue_stalled``, the controller in ISSUE while the sequencer is not ready, never is, and it is listed as ``coverage.bins``.
+Both targets of 90% are met over the whole RTL. One range is excluded: ``memory_unit()`` of ``rh_ram_scrub.sv``, which is only called on the wrapper's ``MEMORY`` parameter, so it is evaluated at elaboration and none of its case items runs in simulation. The top-level covergroups are listed under Covergroups. Of its 6 cover properties (in the recovery checkers) 5 are hit; ``c_issue_stalled``, the controller in ISSUE while the sequencer is not ready, never is, and it is listed as ``coverage.bins``.
 
 The uncovered code worth a test, from ``build/coverage/uncovered.txt``:
 
-* The recovery controller (26 lines, 14 branches): a recovering PROBE with no saved BUILD, an uncorrectable word of the saved BUILD list, ABORT while visiting or advancing between sub-partitions, and an internal job issued while the sequencer is busy (``c_issue_stalled``).
-* The job sequencer (10 lines, 7 branches): a fault arriving while a job waits in START, for the table clear, for the write engine's open, or for a unit to take it.
-* The page decoder (12 lines, 3 branches), the sort pass control (6 lines, 7 branches), the filter's predicate evaluation (6 case items of ``rh_filter_eval.sv``) and the register file (3 lines, 5 branches, including three writes that take the ``else`` of an access check).
-* The write engine's check of a buffer address above the AXI address range (``rh_write_engine.sv`` lines 133 to 138), and a bucket's uncorrectable word in the right half of a table bank (``rh_table_bank.sv`` lines 717 to 721).
+* The recovery controller and its arithmetic (56 lines, 43 branches): a recovering PROBE with no saved BUILD, which the specification leaves unreachable from the ports, because only a saved BUILD's overflow marks a table for recovery, and an internal job issued while the sequencer is busy (``c_issue_stalled``). ``recovery_build_list_ecc`` and ``recovery_abort_between`` now reach the saved BUILD list's uncorrectable word and an ABORT between sub-partitions.
+* The job sequencer (6 lines, 4 branches), the sort pass control (6 lines, 7 branches), the filter's predicate evaluation (6 case items of ``rh_filter_eval.sv``), the page decoder's CRC and zipper (18 lines, 2 branches) and the register file (3 lines, 5 branches).
+* The write engine's check of a buffer address above the AXI address range, whose outcome the specification does not give, so no run was added.
 
 Two places show as uncovered although the runs that pass need them, so we read them as counting gaps of the tool rather than test gaps, and did not exclude them: the step tables of the recovery controller's arithmetic (``rh_recovery_arith.sv``, 34 lines and 30 case items of functions called from other functions or twice in one block) and the CRC32C table function (``rh_page_crc32c.sv``, 11 lines).
 
@@ -572,7 +571,7 @@ Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, 
 
 The twins are ``a_pop_order`` and ``a_count_exact`` in ``rh_fifo_checker`` (every bench that binds the common checkers), ``rh_frontend_arbiter_checker`` (``frontend``), ``rh_write_job_account_checker`` (``write_engine``), ``rh_read_drain_checker`` (``read_engine``), ``a_take_in_order``, ``a_emit_packed`` and ``a_lanes_counted`` in ``rh_table_retire_checker`` (``hash_table``), ``a_out_ascending`` in ``rh_sort_core_checker`` with ``rh_sort_merge_node_checker`` (``sort_core``), ``a_table_exclusive``, ``a_take_kept`` and ``a_status_owned`` in ``rh_frontend_checker`` (``frontend``), ``a_stream_order`` and ``a_stream_data`` in ``rh_read_engine_checker`` (``read_engine``), and ``a_slot_free``, ``a_flush_placed``, ``a_flush_whole``, ``a_line_words`` and ``a_buffer_empty`` in ``rh_partitioner_checker`` (``partitioner``). The FIFO twin accepts a popped entry that differs from the reference only when it is flagged by parity, because the FIFO bench damages entries on purpose.
 
-In the run on this release ``make formal`` printed ``18 passed, 0 failed`` (nine proofs and their nine faults) and took 338 CPU seconds, 7 minutes 15 seconds of wall-clock time on a shared machine with a load of about 22 on 8 cores. The merge node and read engine proofs and their faults take most of it.
+In the final CI rehearsal of this release ``make formal`` printed ``20 passed, 0 failed`` (ten proofs and their ten faults) and took 261 CPU seconds.
 
 The proofs make these assumptions, each stated in its harness:
 
@@ -641,7 +640,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). The retirement buffer reports one ECC event per cycle across its 8 subarrays, so two read errors in one cycle count once. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) took 11,381 CPU-seconds (11,070 user and 311 system, by ``/usr/bin/time``), 190 core-minutes against the budget of 200, and 1,559 s of wall clock for its make targets (26 minutes in all) on this 8-core machine, in the final rehearsal on a clean clone with an empty HOME. On two cores that is about 95 minutes, inside CI's 120 but with little margin. The test runs take 6,280 CPU-s of it, the mutants 2,123, the bench builds 2,159, formal 416, elaboration 280 and lint 89.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) took 7,353 CPU-seconds (7,154 user and 198 system, by ``/usr/bin/time``), 123 core-minutes against the budget of 200, and 948 s of wall clock for its make targets (16 minutes in all) on this 8-core machine, in the final rehearsal on a clean clone with an empty HOME. On two cores that is about an hour. The test runs take 4,289 CPU-s of it, the bench builds 1,352, the mutants 1,204, formal 262, elaboration 171 and lint 55. It was not run on a two-core machine.
 * Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * The synthesized netlist has not passed a top-level test, because the whole ``rh_qae`` has not yet been synthesized and buffered without stand-ins. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.

@@ -120,11 +120,11 @@ Every figure below was measured in this release by the make target named beside 
 | Filter input bytes per cycle, a quarter selected, so that the output fits the write channel | 64 | 63.65 | `make test` (top.filter_rate_quarter) |
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
 | Same, a quarter selected, one and two key columns | 8 | 8.00, 8.00 | `make test` (filter_unit.rate_quarter, rate_two_keys) |
-| Formal proofs passing and planted faults found (Verification plan, Formal proofs) | every one | 9 of 9 proofs and 9 of 9 faults, 416 CPU seconds | `make formal` |
-| RTL lines and branches covered over every run of `make test` | 90% each | 98.3% (9,218 of 9,374) and 97.4% (3,843 of 3,946) | `make coverage` |
+| Formal proofs passing and planted faults found (Verification plan, Formal proofs) | every one | 10 of 10 proofs and 10 of 10 faults, 261 CPU seconds (bounded: read engine depth 16, front-end table ownership 60 and status ownership 16, merge node 10, partition write combining 8; the other five by induction) | `make formal` |
+| RTL lines and branches covered over every run of `make test` | 90% each | 98.5% (9,544 of 9,691) and 97.5% (3,944 of 4,045) | `make coverage` |
 | Covergroup bins of the top-level bench hit, and cover properties of the checkers | every one | 112 of 112 bins, 5 of 6 cover properties | `make coverage` |
 | Mutant rows in CI killed (deliberate test bugs) | every row, at most two waived | 31 of 31 killed, 1 waived | `make mutants` |
-| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU under 200 core-minutes | 1,559 s of make targets (26 minutes in all), 11,381 CPU-s (190 core-minutes) | `.ci/run` (all targets) |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU under 200 core-minutes | 948 s of make targets (16 minutes in all), 7,353 CPU-s (123 core-minutes) | `.ci/run` (all targets) |
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized once on its own, and the units below it stay cells, so the hierarchy is kept at unit boundaries. The table's bank queues, the partitioner's scatter, combine and null stages and the sort unit's merge node are units of their own. Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is repaired and timed with the timing models of its buffered units, so its figures include the paths between them. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit without the units below it.
 
