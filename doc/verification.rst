@@ -487,7 +487,7 @@ Both targets of 90% are met over the whole RTL. One range is excluded: ``memory_
 
 The uncovered code worth a test, from ``build/coverage/uncovered.txt``:
 
-* The recovery controller and its arithmetic (56 lines, 43 branches): a recovering PROBE with no saved BUILD, which the specification leaves unreachable from the ports, because only a saved BUILD's overflow marks a table for recovery, and an internal job issued while the sequencer is busy (``c_issue_stalled``). ``recovery_build_list_ecc`` and ``recovery_abort_between`` now reach the saved BUILD list's uncorrectable word and an ABORT between sub-partitions.
+* The recovery controller and its arithmetic (56 lines, 43 branches): a recovering PROBE with no saved BUILD, which the specification leaves unreachable from the ports, because only a saved BUILD's overflow marks a table for recovery, and an internal job issued while the sequencer is busy (``c_issue_stalled``). ``recovery_build_list_ecc`` and ``recovery_abort_between`` were added for the saved BUILD list's uncorrectable word and an ABORT between sub-partitions.
 * The job sequencer (6 lines, 4 branches), the sort pass control (6 lines, 7 branches), the filter's predicate evaluation (6 case items of ``rh_filter_eval.sv``), the page decoder's CRC and zipper (18 lines, 2 branches) and the register file (3 lines, 5 branches).
 * The write engine's check of a buffer address above the AXI address range, whose outcome the specification does not give, so no run was added.
 
