@@ -2,64 +2,78 @@
 module rh_sort_chunk_list
   import rh_pkg::*;
   import rh_sort_pkg::*;
-(
+#(
+    parameter int unsigned LEAVES = NUM_LEAVES,
+    parameter int unsigned TOTAL = CHUNKS,
+    parameter int unsigned OWN = OWN_CHUNKS,
+    parameter int unsigned LIMIT = FLIGHT_LIMIT,
+    localparam int unsigned SLOT_W = $clog2(TOTAL),
+    localparam int unsigned TOTAL_W = $clog2(TOTAL + 1),
+    localparam int unsigned AVAIL_W = $clog2(TOTAL * CHUNK_LINES) + 1
+) (
     input logic clk,
     input logic rst_n,
     input logic abort,
 
     // Chunk requests
-    input  logic                            alloc_valid,
-    input  leaf_t                           alloc_leaf,
-    input  chunk_request_t                  alloc_request,
-    output logic           [NUM_LEAVES-1:0] leaf_room,
-    output logic                            flight_full,
+    input  logic                        alloc_valid,
+    input  leaf_t                       alloc_leaf,
+    input  chunk_request_t              alloc_request,
+    output logic           [LEAVES-1:0] leaf_room,
+    output logic                        flight_full,
 
     // Line writes, one a cycle
-    input  logic           write_valid,
-    input  leaf_t          write_leaf,
-    input  logic           write_formation,  // run formation: the group ends with write_end
-    input  logic           write_end,
-    output chunk_t         write_chunk,
-    output chunk_count_t   write_line,
+    input logic write_valid,
+    input leaf_t write_leaf,
+    input logic write_formation,  // run formation: the group ends with write_end
+    input logic write_end,
+    output logic [SLOT_W-1:0] write_chunk,
+    output chunk_count_t write_line,
     output chunk_request_t write_info,
-    output logic           write_keep,       // the line belongs to a chunk that is not discarded
+    output logic write_keep,  // the line belongs to a chunk that is not discarded
 
     // Drain reads
-    input  logic         [NUM_LEAVES-1:0] read_grant,
-    output chunk_t       [NUM_LEAVES-1:0] read_chunk,
-    output chunk_count_t [NUM_LEAVES-1:0] read_line,
-    output leaf_count_t  [NUM_LEAVES-1:0] leaf_lines,
-    output held_t        [NUM_LEAVES-1:0] leaf_flight,
+    input  logic         [LEAVES-1:0]              read_grant,
+    output logic         [LEAVES-1:0][ SLOT_W-1:0] read_chunk,
+    output chunk_count_t [LEAVES-1:0]              read_line,
+    output logic         [LEAVES-1:0][AVAIL_W-1:0] leaf_lines,
+    output logic         [LEAVES-1:0][TOTAL_W-1:0] leaf_flight,
 
     // Discard
-    input logic [NUM_LEAVES-1:0] discard,  // drop every chunk held or in flight
+    input logic [LEAVES-1:0] discard,  // drop every chunk held or in flight
 
     // Checker view
-    output logic   [  CHUNKS_W-1:0] free_count,
-    output held_t  [NUM_LEAVES-1:0] held,
-    output logic   [           2:0] release_valid,
-    output chunk_t [           2:0] release_chunk,
-    output chunk_t                  alloc_chunk
+    output logic [TOTAL_W-1:0]              free_count,
+    output logic [ LEAVES-1:0][TOTAL_W-1:0] held,
+    output logic [        2:0]              release_valid,
+    output logic [        2:0][ SLOT_W-1:0] release_chunk,
+    output logic [ SLOT_W-1:0]              alloc_chunk
 );
+
+  localparam int unsigned SHARED = TOTAL - LEAVES * OWN;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [TOTAL_W-1:0] count_t;
+  typedef logic [AVAIL_W-1:0] avail_t;
 
   // ==========================================================================
   // FREE LIST
   // ==========================================================================
   // A ring of chunk numbers with one pop and up to three pushes a cycle: the
   // two drain lanes and the discard walk.
-  chunk_t [CHUNKS-1:0] free_q;
-  chunk_t free_read_q;
-  chunk_t free_write_q;
-  logic [CHUNKS_W-1:0] free_count_q;
-  logic [$clog2(FLIGHT_LIMIT+1)-1:0] flight_total_q;
-  logic [$clog2(SHARED_CHUNKS+1)-1:0] shared_used_q;
+  slot_t [TOTAL-1:0] free_q;
+  slot_t free_read_q;
+  slot_t free_write_q;
+  logic [TOTAL_W-1:0] free_count_q;
+  logic [$clog2(LIMIT+1)-1:0] flight_total_q;
+  logic [$clog2(SHARED+1)-1:0] shared_used_q;
 
   logic [2:0] push_valid;
-  chunk_t [2:0] push_chunk;
+  slot_t [2:0] push_chunk;
   logic [1:0] push_count;
 
   assign alloc_chunk = free_q[free_read_q];
-  assign flight_full = (flight_total_q >= $bits(flight_total_q)'(FLIGHT_LIMIT));
+  assign flight_full = (flight_total_q >= $bits(flight_total_q)'(LIMIT));
   assign free_count = free_count_q;
   assign release_valid = push_valid;
   assign release_chunk = push_chunk;
@@ -73,32 +87,32 @@ module rh_sort_chunk_list
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
-        free_q[chunk] <= chunk_t'(chunk);
+      for (int unsigned chunk = 0; chunk < TOTAL; chunk++) begin
+        free_q[chunk] <= slot_t'(chunk);
       end
       free_read_q  <= '0;
       free_write_q <= '0;
-      free_count_q <= CHUNKS_W'(CHUNKS);
+      free_count_q <= TOTAL_W'(TOTAL);
     end else if (abort) begin
-      for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
-        free_q[chunk] <= chunk_t'(chunk);
+      for (int unsigned chunk = 0; chunk < TOTAL; chunk++) begin
+        free_q[chunk] <= slot_t'(chunk);
       end
       free_read_q  <= '0;
       free_write_q <= '0;
-      free_count_q <= CHUNKS_W'(CHUNKS);
+      free_count_q <= TOTAL_W'(TOTAL);
     end else begin
-      automatic chunk_t slot = free_write_q;
+      automatic slot_t slot = free_write_q;
       for (int unsigned port = 0; port < 3; port++) begin
         if (push_valid[port]) begin
           free_q[slot] <= push_chunk[port];
           slot = slot + 1'b1;
         end
       end
-      free_write_q <= free_write_q + chunk_t'(push_count);
+      free_write_q <= free_write_q + slot_t'(push_count);
       if (alloc_valid) begin
         free_read_q <= free_read_q + 1'b1;
       end
-      free_count_q <= free_count_q + CHUNKS_W'(push_count) - CHUNKS_W'(alloc_valid);
+      free_count_q <= free_count_q + TOTAL_W'(push_count) - TOTAL_W'(alloc_valid);
     end
   end
 
@@ -109,34 +123,34 @@ module rh_sort_chunk_list
   // a request table keeps each chunk's size and flags. A leaf's chunks from
   // head up to fill have arrived, those from fill to tail are in flight. A
   // discard marks the chunks held at that moment to be returned unread.
-  chunk_t [CHUNKS-1:0] next_q;
-  chunk_request_t [CHUNKS-1:0] info_q;
+  slot_t [TOTAL-1:0] next_q;
+  chunk_request_t [TOTAL-1:0] info_q;
 
-  chunk_t [NUM_LEAVES-1:0] head_q;
-  chunk_t [NUM_LEAVES-1:0] fill_q;
-  chunk_t [NUM_LEAVES-1:0] tail_q;
-  chunk_count_t [NUM_LEAVES-1:0] head_lines_q;
-  held_t [NUM_LEAVES-1:0] held_q;
-  held_t [NUM_LEAVES-1:0] flight_q;
-  held_t [NUM_LEAVES-1:0] skip_q;
-  held_t [NUM_LEAVES-1:0] flight_skip_q;
-  chunk_count_t [NUM_LEAVES-1:0] fill_line_q;
-  chunk_count_t [NUM_LEAVES-1:0] read_line_q;
-  leaf_count_t [NUM_LEAVES-1:0] avail_q;
+  slot_t [LEAVES-1:0] head_q;
+  slot_t [LEAVES-1:0] fill_q;
+  slot_t [LEAVES-1:0] tail_q;
+  chunk_count_t [LEAVES-1:0] head_lines_q;
+  count_t [LEAVES-1:0] held_q;
+  count_t [LEAVES-1:0] flight_q;
+  count_t [LEAVES-1:0] skip_q;
+  count_t [LEAVES-1:0] flight_skip_q;
+  chunk_count_t [LEAVES-1:0] fill_line_q;
+  chunk_count_t [LEAVES-1:0] read_line_q;
+  avail_t [LEAVES-1:0] avail_q;
 
-  held_t [NUM_LEAVES-1:0] held_next;
-  logic [NUM_LEAVES-1:0] read_release;
-  logic [NUM_LEAVES-1:0] skip_ready;
-  logic [NUM_LEAVES-1:0] skip_release;
-  logic [NUM_LEAVES-1:0] leaf_alloc;
-  logic [NUM_LEAVES-1:0] leaf_write;
+  count_t [LEAVES-1:0] held_next;
+  logic [LEAVES-1:0] read_release;
+  logic [LEAVES-1:0] skip_ready;
+  logic [LEAVES-1:0] skip_release;
+  logic [LEAVES-1:0] leaf_alloc;
+  logic [LEAVES-1:0] leaf_write;
 
   // WRITE SIDE
-  chunk_t fill_chunk;
+  slot_t fill_chunk;
   chunk_request_t fill_info;
   chunk_count_t fill_line;
   logic write_last;
-  chunk_t fill_following;
+  slot_t fill_following;
 
   assign fill_chunk = fill_q[write_leaf];
   assign fill_info = info_q[fill_chunk];
@@ -152,7 +166,7 @@ module rh_sort_chunk_list
   // The lowest leaf with a discarded head that has fully arrived returns it.
   always_comb begin
     skip_release = '0;
-    for (int leaf = NUM_LEAVES - 1; leaf >= 0; leaf--) begin
+    for (int leaf = LEAVES - 1; leaf >= 0; leaf--) begin
       if (skip_ready[leaf]) begin
         skip_release = '0;
         skip_release[leaf] = 1'b1;
@@ -160,17 +174,17 @@ module rh_sort_chunk_list
     end
   end
 
-  // RETURNED CHUNKS
+  // RETURNED TOTAL
   // The drain lanes serve even and odd leaves, so at most one leaf of each
   // parity and one discarded head return a chunk a cycle. Each return looks
   // up the chunk after it, which becomes the leaf's head.
-  chunk_t [2:0] after_chunk;
+  slot_t [2:0] after_chunk;
   chunk_count_t [2:0] after_lines;
 
   always_comb begin
     push_valid = '0;
     push_chunk = '0;
-    for (int unsigned leaf = 0; leaf < NUM_LEAVES; leaf++) begin
+    for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
       if (read_release[leaf]) begin
         push_valid[leaf%2] = 1'b1;
         push_chunk[leaf%2] = head_q[leaf];
@@ -186,15 +200,15 @@ module rh_sort_chunk_list
     end
   end
 
-  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_leaf
+  for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
     localparam int unsigned PORT = leaf % 2;
     logic head_arrived;
     logic read_last;
     logic keep;
     logic returned;
     logic completed;
-    held_t flight_next;
-    chunk_t head_after;
+    count_t flight_next;
+    slot_t head_after;
     chunk_count_t head_after_lines;
 
     assign leaf_alloc[leaf] = alloc_valid && (alloc_leaf == leaf_t'(leaf));
@@ -209,17 +223,17 @@ module rh_sort_chunk_list
     assign head_after = skip_release[leaf] ? after_chunk[2] : after_chunk[PORT];
     assign head_after_lines = skip_release[leaf] ? after_lines[2] : after_lines[PORT];
 
-    assign held_next[leaf] = held_q[leaf] + held_t'(leaf_alloc[leaf]) - held_t'(returned);
-    assign flight_next = flight_q[leaf] + held_t'(leaf_alloc[leaf]) - held_t'(completed);
+    assign held_next[leaf] = held_q[leaf] + count_t'(leaf_alloc[leaf]) - count_t'(returned);
+    assign flight_next = flight_q[leaf] + count_t'(leaf_alloc[leaf]) - count_t'(completed);
 
     assign read_chunk[leaf] = head_q[leaf];
     assign read_line[leaf] = read_line_q[leaf];
     assign leaf_lines[leaf] = (skip_q[leaf] != '0) ? '0 : avail_q[leaf];
     assign held[leaf] = held_q[leaf];
     assign leaf_flight[leaf] = flight_q[leaf];
-    assign leaf_room[leaf] = (held_q[leaf] < held_t'(OWN_CHUNKS)) || (shared_used_q < $bits(
+    assign leaf_room[leaf] = (held_q[leaf] < count_t'(OWN)) || (shared_used_q < $bits(
         shared_used_q
-    )'(SHARED_CHUNKS));
+    )'(SHARED));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -255,7 +269,7 @@ module rh_sort_chunk_list
         // Head. A chunk taken when the list is empty, or while its only
         // chunk is returned, becomes the head at once.
         if (leaf_alloc[leaf] && ((held_q[leaf] == '0) ||
-                                 ((held_q[leaf] == held_t'(1)) && returned))) begin
+                                 ((held_q[leaf] == count_t'(1)) && returned))) begin
           head_q[leaf]       <= alloc_chunk;
           head_lines_q[leaf] <= alloc_request.lines;
         end else if (returned) begin
@@ -277,7 +291,7 @@ module rh_sort_chunk_list
         // Fill. The chunk after the one being filled is linked before its
         // first line can arrive.
         if (leaf_alloc[leaf] && ((flight_q[leaf] == '0) ||
-                                 ((flight_q[leaf] == held_t'(1)) && completed))) begin
+                                 ((flight_q[leaf] == count_t'(1)) && completed))) begin
           fill_q[leaf] <= alloc_chunk;
         end else if (completed) begin
           fill_q[leaf] <= fill_following;
@@ -291,14 +305,14 @@ module rh_sort_chunk_list
         held_q[leaf]   <= held_next[leaf];
         flight_q[leaf] <= flight_next;
         if (discard[leaf]) begin
-          skip_q[leaf]        <= held_q[leaf] + held_t'(leaf_alloc[leaf]);
+          skip_q[leaf]        <= held_next[leaf];
           flight_skip_q[leaf] <= flight_next;
           avail_q[leaf]       <= '0;
         end else begin
-          skip_q[leaf] <= skip_q[leaf] - held_t'(skip_release[leaf]);
+          skip_q[leaf] <= skip_q[leaf] - count_t'(skip_release[leaf]);
           flight_skip_q[leaf] <= flight_skip_q[leaf] -
-              held_t'(completed && (flight_skip_q[leaf] != '0));
-          avail_q[leaf] <= avail_q[leaf] + leaf_count_t'(keep) - leaf_count_t'(read_grant[leaf]);
+              count_t'(completed && (flight_skip_q[leaf] != '0));
+          avail_q[leaf] <= avail_q[leaf] + avail_t'(keep) - avail_t'(read_grant[leaf]);
         end
       end
     end
@@ -322,14 +336,14 @@ module rh_sort_chunk_list
   // ==========================================================================
   // COUNTS
   // ==========================================================================
-  logic [$clog2(SHARED_CHUNKS+1)-1:0] shared_next;
+  logic [$clog2(SHARED+1)-1:0] shared_next;
   logic flight_done;
 
   always_comb begin
     shared_next = '0;
-    for (int unsigned leaf = 0; leaf < NUM_LEAVES; leaf++) begin
-      if (held_next[leaf] > held_t'(OWN_CHUNKS)) begin
-        shared_next = shared_next + $bits(shared_next)'(held_next[leaf] - held_t'(OWN_CHUNKS));
+    for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
+      if (held_next[leaf] > count_t'(OWN)) begin
+        shared_next = shared_next + $bits(shared_next)'(held_next[leaf] - count_t'(OWN));
       end
     end
   end
