@@ -9,7 +9,7 @@ module rh_recovery_checker
     input logic clk,
     input logic rst_n,
 
-    input logic [3:0]             state_q,
+    input logic [            3:0] state_q,
     input logic                   busy,
     input logic [RCV_LEVEL_W-1:0] level_q,
     input logic                   fallback_q,
@@ -55,7 +55,9 @@ module rh_recovery_checker
 
   a_issue_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      busy && rcv_seq_job_valid && !seq_rcv_job_ready |=> $stable(rcv_seq_job))
+      busy && rcv_seq_job_valid && !seq_rcv_job_ready |=> $stable(
+      rcv_seq_job
+  ))
   else $error("recovery: internal job changed while stalled");
 
   a_internal_marked :
@@ -210,8 +212,13 @@ module rh_recovery_checker
   c_fallback_join :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) busy && sort_rcv_join_active);
 
-  c_issue_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) (state_q == STATE_ISSUE) && !seq_rcv_job_ready);
+  // The controller takes a PROBE only while the sequencer is idle and issues
+  // each internal job after the sequencer reported the one before, so the
+  // sequencer is always ready when the controller issues.
+  a_issue_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (state_q == STATE_ISSUE) |-> seq_rcv_job_ready)
+  else $error("recovery: internal job issued while the sequencer is busy");
 
 endmodule
 
