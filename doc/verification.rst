@@ -558,6 +558,11 @@ Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, 
      - bounded, depth 16
      - pass
      - a descriptor read without OWN is queued as a job
+   * - ``sort_chunk_list`` (``rh_sort_chunk_list``, 2 leaves, 4 chunks, 1 owned per leaf, one line per chunk, run formation not driven)
+     - A chunk is taken only from a non-empty free list and only when no list holds it, returns only from a list that holds it and never twice in one cycle, every chunk is free or counted by the one leaf that holds it, and the chunks that each leaf owns and has not taken are always free. Discards of a leaf meet its discard walk, its reads and its line writes in any cycle.
+     - bounded, depth 9
+     - pass
+     - a discard counts a chunk that its walk returns in the same cycle (the fault the proof found in this release)
    * - ``sort_merge_node`` (``rh_sort_merge_node``, 2 free key bits)
      - The output is ascending within a run. An output run end comes only after both inputs ended that run, and when the node holds nothing every run ended on both sides has left.
      - bounded, depth 10
