@@ -1061,6 +1061,7 @@ module tb;
   `include "rh_top_ras_tests.svh"
   `include "rh_top_closure_tests.svh"
   `include "rh_top_corner_tests.svh"
+  `include "rh_top_edge_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -1092,6 +1093,7 @@ module tb;
       if (!found) run_closure_test(test_name, found);
       if (!found) run_signed_recovery_test(test_name, found);
       if (!found) run_corner_test(test_name, found);
+      if (!found) run_edge_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
