@@ -339,7 +339,7 @@
     int estimate = 100;  // column line that arrives with the output's write response
     int earliest = 0;
     int latest = 0;
-    int near = 0;
+    int within_one = 0;
     engine_enable();
     for (int r = 0; r < EDGE_RINGS; r++) setup_ring(r, 32);
     u_mem.reorder = 1'b0;
@@ -396,7 +396,7 @@
         int offset = int'(edge_fault_cycle) - int'(edge_output_b_cycle);
         if (offset < earliest) earliest = offset;
         if (offset > latest) latest = offset;
-        if (offset >= -1 && offset <= 1) near++;
+        if (offset >= -1 && offset <= 1) within_one++;
         estimate = fault_index - offset;
         offset_text = $sformatf("SLVERR %0d cycles after the output's write response", offset);
       end else begin
@@ -424,8 +424,8 @@
 
     // The sweep must have met the write response, or it tested nothing of its window
     $display("MEASURE edge_read_fault offsets %0d to %0d, %0d within one cycle", earliest, latest,
-             near);
-    if (near == 0) error("no SLVERR beat came within one cycle of the output's write response");
+             within_one);
+    if (within_one == 0) error("no SLVERR beat came within one cycle of the output's write response");
     wait_cycles(500);
     edge_check_single();
     check_jobs_done();
