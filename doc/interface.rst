@@ -473,6 +473,8 @@ A parameter block is 512 bytes (64 words of 64 bits, little-endian), 64-byte ali
 
 Output 0 is at BUFFER2 in ring mode and at word 20 in chain mode. Its capacity is always word 21. For a join, side A is the probe side and the build input of a BUILD. Side B is the build side of an SMJ.
 
+An output or scratch region whose capacity reaches past the top of the 48-bit address space is taken to end at the top, so a job that would write past it fails with OVERFLOW and writes nothing outside its buffer.
+
 A predicate's configuration word holds [0] ENABLE, [2:1] COLUMN (0 key 0, 1 key 1, 2 filter column), [4:3] OP (0 range LO <= v <= HI, 1 v = LO, 2 v != LO, 3 v is one of the first HI[4:0] set values). Values are compared in normalized form, so LO, HI and the set values are given normalized, as the column's values would be (a signed filter column with FILTER_SIGNED, for example). Enabled predicates are ANDed.
 
 Column slots
@@ -800,6 +802,8 @@ Every error is contained to its job. The job stops, its reads drain and its writ
      - no new job starts, the running job finishes, STATUS.QUIESCED is set once nothing is outstanding
 
 A faulted job reports within 2,000 cycles of its last outstanding read response.
+
+A ring ABORT answered before the running job's last data write has its response fails the job with ABORTED. Answered later, it may find the job complete, and the job then reports the status it would have had. Either way the job reports exactly one status.
 
 Poison
 ~~~~~~
