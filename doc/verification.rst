@@ -350,6 +350,15 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
    * - ``sequencer_abort_waits``
      - ABORT written as soon as ring 0 reads RUNNING, for a BUILD with NEW (the job then fails with ABORTED and its ring holds an invalid table), a BUILD without NEW (ABORTED, the table invalid), a PROBE (ABORTED, the table still valid for the PROBE behind it) and a FILTER started while the previous job's B responses are withheld (ABORTED). Then a BUILD with NEW that waits while ring 1 holds the table: ring 0 does not read RUNNING, an ABORT of ring 0 leaves the BUILD waiting, and it runs and succeeds once ring 1 releases the table
      - pass
+   * - ``edge_read_fault_end``
+     - FILTERs whose first page fills one 2 KB burst of output 0 and whose later pages select nothing, with SLVERR on one of the last three lines of the column, moved each trial so that it arrives from 7 cycles before to 4 cycles after the output's write response, on a different ring each trial while three other rings run FILTERs. Each faulted job must report BUS_ERROR with the faulted line exactly once, write nothing after its status, report within 2,000 cycles and raise ERROR alone
+     - pass. The fault arrived within one cycle of the write response in 7 of 15 trials. Whether the write engine's settle report met the fault in the same cycle is not visible at the ports
+   * - ``edge_abort_completion``
+     - ABORT of ring 0 answered one cycle apart around the last output write response and the status write, and at the status response and the MSI, with and without a job behind: one status per job, SUCCESS or ABORTED, at most one job aborted, flags and one MSI per trial
+     - pass. ABORT answered up to 2 cycles after the last output write response aborts the job, and from 3 cycles after it the job succeeds, although its status write follows 9 cycles after that response
+   * - ``edge_address_top``
+     - outputs, an input column, descriptors, a parameter block, an MSI and a descriptor read fault at the top of the 48-bit space, and two outputs whose capacity runs past it
+     - pass. The job that would write past the top reports OVERFLOW and writes nothing outside, and the one whose output fits succeeds
    * - ``sort_bus_errors_6000``
      - the four faults of ``sort_bus_errors`` (SLVERR on a key column line, DECERR on a scratch read of a merge pass, SLVERR on an output 0 write in the last pass, DECERR on a scratch write) on a SORT of 6,000 rows instead of 12,000, each followed by a clean SORT of 1,000 rows and jobs on two other rings, with the faulted lines scaled to the size. It was written as a cheaper ``sort_bus_errors`` and is kept for the hang it found
      - pass. At this size the DECERR falls on a run formation write. Before the fix the merge pass that read the unwritten lines back stopped with every leaf valid and no beat taken, because the stale lines were not in ascending order. A bad data write response now aborts its job at once, as a read fault does
