@@ -50,8 +50,7 @@ mutants:
 # SYNTHESIS (outside CI): full size, ASAP7 slow corner, 600 MHz, macros as black boxes.
 # Units run in parallel, up to SYNTH_JOBS steps within SYNTH_MEMORY_GB, each
 # step within SYNTH_TIMEOUT_MIN, and finished ones are kept in RH_SYNTH_CACHE
-# (default build/synth/cache). SYNTH_UNBUFFERED and SYNTH_BOXES name units
-# that are not buffered, or are timed as boxes of their ports, in their parent.
+# (default build/synth/cache).
 SYNTH_TOP ?= rh_qae
 synth:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }

@@ -3,6 +3,7 @@ yosys -import
 # One unit is synthesized per run. Units named in BLACKBOXES stay as cells, so
 # the hierarchy is kept at unit boundaries and each unit is synthesized once.
 set top $::env(TOP)
+set cell [expr {[info exists ::env(CELL)] ? $::env(CELL) : $top}]
 set out $::env(OUT)
 set filelist [expr {[info exists ::env(FILELIST)] ? $::env(FILELIST) : "rtl/rh_qae.f"}]
 set params [expr {[info exists ::env(PARAMS)] ? $::env(PARAMS) : ""}]
@@ -65,29 +66,62 @@ hierarchy -check -top $top
 select -assert-none w:* a:init %i
 
 # UNITS BELOW
-# Each unit cell is listed with its parameters for the driver. The parameters
-# are then removed from the cells because the timer's netlist reader takes none.
-set unit_cells {}
-foreach module $blackboxes {
-  lappend unit_cells t:$module
-}
+# Each unit cell is listed for the driver with its type and parameters. Genvars
+# and local tables come along with the parameters and are left out, by case and
+# by width. A unit used here with several parameter sets gets a cell type for
+# each, named after the parameters that differ (rh_sort_leaf_fill_leaf3).
 set children [open $out/children.txt.partial w]
-set unit_params {}
-if {[llength $unit_cells] > 0} {
-  foreach line [split [tee -q -s result.string dump {*}$unit_cells] "\n"] {
-    if {[regexp {^\s*(cell|parameter) } $line]} {
-      puts $children [string trim $line]
-    }
-    if {[regexp {^\s*parameter \\(\S+) } $line -> name]} {
-      lappend unit_params $name
+set param_names {}
+set variants {}
+foreach module $blackboxes {
+  set cells [dict create]
+  foreach line [split [tee -q -s result.string dump t:$module] "\n"] {
+    if {[regexp {^\s*cell \S+ \\?(\S+)$} $line -> instance]} {
+      dict set cells $instance {}
+    } elseif {[regexp {^\s*parameter \\(\S+) (\S+)$} $line -> name value]} {
+      lappend param_names $name
+      if {$name ne [string toupper $name]} {
+        continue
+      }
+      if {[regexp {^(\d+)'([01]+)$} $value -> width bits]} {
+        if {$width > 64} {
+          continue
+        }
+        set value [expr "0b$bits"]
+      } elseif {![string is entier -strict $value]} {
+        error "$module: unsupported value $value of parameter $name"
+      }
+      dict lappend cells $instance "$name=$value"
     }
   }
-  foreach name [lsort -unique $unit_params] {
-    setparam -unset $name {*}$unit_cells
+  set sets [lsort -unique [dict values $cells]]
+  dict for {instance params} $cells {
+    set type $module
+    if {[llength $sets] > 1} {
+      set suffix {}
+      foreach param $params {
+        if {[llength [lsearch -all -exact [concat {*}$sets] $param]] < [llength $sets]} {
+          lappend suffix [regsub -all {[^a-z0-9]} [string tolower $param] ""]
+        }
+      }
+      set type ${module}_[join $suffix _]
+      if {$type ni $variants} {
+        copy $module $type
+        lappend variants $type
+      }
+      chtype -set $type $top/[string map {[ \\[ ] \\] * \\* ? \\?} $instance]
+    }
+    puts $children "$type $module $params"
   }
 }
 close $children
 file rename -force $out/children.txt.partial $out/children.txt
+
+# The timer's netlist reader takes no parameters on cells
+set unit_cells [lmap type [concat $blackboxes $variants] {string cat t:$type}]
+foreach name [lsort -unique $param_names] {
+  setparam -unset $name {*}$unit_cells
+}
 
 # The driver keys its cache by the source files named in the elaborated design
 write_rtlil $out/elaborated.il
@@ -127,9 +161,12 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 check -assert -mapped
 
 # REPORT
+if {$cell ne $top} {
+  yosys rename $top $cell
+}
 set stat_args {}
 foreach lib $cell_libs {
   lappend stat_args -liberty $lib
 }
 tee -q -o $out/cells.txt stat {*}$stat_args
-write_verilog -noattr -nohex -nodec $out/$top.v
+write_verilog -noattr -nohex -nodec $out/$cell.v
