@@ -390,7 +390,7 @@ class Flow:
                 self.poll(unit, (status, rusage) if pid else None)
             running = [unit for unit in self.units.values() if unit.job]
             used = sum(max(unit.job["rss"], unit.job["estimate"]) for unit in running)
-            known = len(self.units)
+            before = self.progress()
             for unit in sorted(self.units.values(), key=order):
                 step = self.next_step(unit)
                 if step is None or len(running) >= self.jobs:
@@ -400,10 +400,13 @@ class Flow:
                 self.start(unit, step)
                 running.append(unit)
                 used += unit.job["estimate"]
-            # Results taken from the cache may have named more units
-            if not running and len(self.units) == known:
+            # Results taken from the cache may have readied more steps
+            if not running and self.progress() == before:
                 return
             time.sleep(5 if running else 0)
+
+    def progress(self):
+        return len(self.units), sum(len(unit.done) for unit in self.units.values())
 
     def stop(self):
         for unit in self.units.values():
@@ -430,7 +433,7 @@ class Flow:
                     if not (link / path.name).exists():
                         (link / path.name).symlink_to(path)
             figures = [unit.stats.get(key) for key in ["cells", "flops", "macros"]]
-            figures.append(unit.timing.get("cells_buffered"))
+            figures.append(int(unit.timing["cells_buffered"]) if unit.timing else None)
             totals = [total + counts[cell] * (figure or 0) for total, figure in zip(totals, figures)]
             usages = [unit.usage(step, folder) for step, folder in unit.done.items()]
             rows.append([cell, counts[cell]] + figures
