@@ -31,6 +31,20 @@ foreach lef $::env(LEFS) {
 read_verilog $::env(NETLIST)
 link_design $top
 
+# OpenROAD drops a connection to a pin that the LEF view lacks without a
+# warning, which would leave paths through a unit untimed, so every bit of
+# every unit's model must be a pin of its cell.
+foreach cell [get_cells -quiet -filter "ref_name=~rh_*" *] {
+  set master [get_property $cell ref_name]
+  set names [lmap port [get_lib_pins -quiet */$master/*] {get_name $port}]
+  set buses [lsort -unique [lmap bit [lsearch -all -inline $names {*\[*}] {regsub {\[.*} $bit ""}]]
+  set expected [expr {[llength $names] - [llength $buses]}]
+  set pins [llength [get_pins -quiet -of_objects $cell]]
+  if {$expected == 0 || $pins != $expected} {
+    error "[get_name $cell] ($master) links $pins pins of the $expected in its model"
+  }
+}
+
 # CONSTRAINTS
 # Ports get a fifth of the period for the logic outside the unit at most, and
 # a tenth of it at least, for the hold checks.
