@@ -225,6 +225,8 @@ class Flow:
         else:
             if step == "repair":
                 parse_values(work / "timing_summary.txt", TIMING_KEYS)
+            elif not (work / f"{unit.cell}.lib").exists():
+                raise ValueError(f"no timing model in {work}")
             folder = unit.home / f"{step}-{self.key(unit, step)}"
         # Another tree may have made the same folder meanwhile
         if folder.exists():
