@@ -118,6 +118,7 @@ module rh_sort_chunk_list_formal
   logic [LEAVES_F-1:0][TOTAL_W-1:0] owned;
   logic [TOTAL_W:0] held_total;
   logic [TOTAL_W:0] owed;
+  logic [TOTAL_W:0] lent;
 
   always_comb begin
     owner_next = owner_q;
@@ -145,11 +146,15 @@ module rh_sort_chunk_list_formal
     owned      = '0;
     held_total = '0;
     owed       = '0;
+    lent       = '0;
     for (int leaf = 0; leaf < LEAVES_F; leaf++) begin
       for (int chunk = 0; chunk < TOTAL_F; chunk++) begin
         owned[leaf] = owned[leaf] + TOTAL_W'(owner_q[chunk] == OWNER_W'(leaf + 1));
       end
       held_total = held_total + (TOTAL_W + 1)'(held[leaf]);
+      if (held[leaf] > TOTAL_W'(OWN_F)) begin
+        lent = lent + (TOTAL_W + 1)'(held[leaf] - TOTAL_W'(OWN_F));
+      end
       if (held[leaf] < TOTAL_W'(OWN_F)) begin
         owed = owed + (TOTAL_W + 1)'(TOTAL_W'(OWN_F) - held[leaf]);
       end
@@ -188,5 +193,9 @@ module rh_sort_chunk_list_formal
   // The chunks each leaf owns and has not taken are always free
   a_own_chunks_free :
   assert property (@(posedge clk) !rst_n || (TOTAL_W + 1)'(free_count) >= owed);
+
+  // The shared count kept by the unit is the chunks held past each leaf's own
+  a_shared_counted :
+  assert property (@(posedge clk) !rst_n || (TOTAL_W + 1)'(u_chunks.shared_used_q) == lent);
 
 endmodule

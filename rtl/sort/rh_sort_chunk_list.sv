@@ -336,15 +336,24 @@ module rh_sort_chunk_list
   // ==========================================================================
   // COUNTS
   // ==========================================================================
-  logic [$clog2(SHARED+1)-1:0] shared_next;
+  // The shared count moves by the leaves that cross their owned chunks this
+  // cycle, each by at most one, so no sum over every leaf's count is needed.
+  logic [LEAVES-1:0] shared_take;
+  logic [LEAVES-1:0] shared_give;
+  logic [$clog2(SHARED+1)-1:0] shared_given;
   logic flight_done;
 
+  for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_shared
+    assign shared_take[leaf] = leaf_alloc[leaf] && !(read_release[leaf] || skip_release[leaf]) &&
+        (held_q[leaf] >= count_t'(OWN));
+    assign shared_give[leaf] = (read_release[leaf] || skip_release[leaf]) && !leaf_alloc[leaf] &&
+        (held_q[leaf] > count_t'(OWN));
+  end
+
   always_comb begin
-    shared_next = '0;
+    shared_given = '0;
     for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
-      if (held_next[leaf] > count_t'(OWN)) begin
-        shared_next = shared_next + $bits(shared_next)'(held_next[leaf] - count_t'(OWN));
-      end
+      shared_given = shared_given + $bits(shared_given)'(shared_give[leaf]);
     end
   end
 
@@ -363,7 +372,7 @@ module rh_sort_chunk_list
       )'(alloc_valid) - $bits(
           flight_total_q
       )'(flight_done);
-      shared_used_q <= shared_next;
+      shared_used_q <= shared_used_q + $bits(shared_used_q)'(shared_take != '0) - shared_given;
     end
   end
 
