@@ -26,6 +26,7 @@ module rh_sort_join
     output logic [39:0] b_rewind_index,
     output logic [39:0] b_rewind_end,  // first record past the group
     output logic b_release,  // side B may read past the group
+    output logic b_again,  // the group read now will be asked for again
     output logic out_valid,  // join output as write stream bytes
     input logic out_ready,
     output wr_bytes_t out_bytes,
@@ -158,6 +159,7 @@ module rh_sort_join
       .b_rewind_index           (b_rewind_index),
       .b_rewind_end             (b_rewind_end),
       .b_release                (b_release),
+      .b_again                  (b_again),
       .join_pack_valid          (join_pack_valid),
       .join_pack_result         (join_pack_result),
       .pack_join_taken          (pack_join_taken),

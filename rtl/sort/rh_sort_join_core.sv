@@ -37,6 +37,7 @@ module rh_sort_join_core
     output logic         [39:0] b_rewind_index,
     output logic         [39:0] b_rewind_end,               // first record past the group
     output logic                b_release,                  // no rewind until the next group
+    output logic                b_again,                    // the group will be asked for again
     // Results
     output logic                join_pack_valid,
     output join_result_t        join_pack_result,
@@ -447,6 +448,9 @@ module rh_sort_join_core
 
   assign b_rewind_end = group_end_q;
   assign b_release = (state_q == STATE_MERGE) || (state_q == STATE_FINISH);
+
+  // The group is streamed from memory and the next probe row has its key
+  assign b_again = (state_q == STATE_STREAM) && group_overflow_q && a_next_member;
 
   // ==========================================================================
   // GROUP BUFFER

@@ -38,7 +38,8 @@ module rh_sort_leaf_fill
     input  logic    cmd_ready,
     output rd_cmd_t cmd,
 
-    output logic idle
+    output logic idle,
+    output logic tail   // a limited run has requested its stop line
 );
 
   typedef enum logic [2:0] {
@@ -300,5 +301,6 @@ module rh_sort_leaf_fill
   end
 
   assign idle = (state_q == FILL_IDLE) && !next_valid_q && !cmd_valid;
+  assign tail = stopped;
 
 endmodule

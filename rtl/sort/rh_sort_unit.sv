@@ -246,9 +246,18 @@ module rh_sort_unit
   // ==========================================================================
   // JOIN REWIND OF SIDE B
   // ==========================================================================
-  // The handshake clears leaf 1 at once. Its drain stays cleared until the
-  // fill has had its last command taken, then the region and the lines still
-  // in flight are dropped and the walker hands the leaf its new run.
+  // Side B is read by leaf 1 or leaf 2, whichever the join takes from. A
+  // rewind with nothing read ahead clears that leaf at once. Its drain stays
+  // cleared until the fill has had its last command taken, then the region
+  // and the lines still in flight are dropped and the walker hands the leaf
+  // the group again, limited to the group.
+  //
+  // While a leaf re-reads a group that the join will ask for again, the
+  // walker hands the same group to the other leaf as soon as the tail has
+  // left for the read engine's AR channel, so the head is on its way one
+  // latency before the join asks for it. The next rewind then only moves the
+  // join over to that leaf, and the old one is dropped behind it. A release,
+  // or a rewind to another group, drops the leaf read ahead.
   typedef enum logic [1:0] {
     REWIND_IDLE    = 2'd0,
     REWIND_WAIT    = 2'd1,
@@ -256,7 +265,26 @@ module rh_sort_unit
     REWIND_WALK    = 2'd3
   } rewind_e;
 
+  typedef enum logic [1:0] {
+    AHEAD_IDLE  = 2'd0,
+    AHEAD_WALK  = 2'd1,
+    AHEAD_READY = 2'd2
+  } ahead_e;
+
+  typedef enum logic [1:0] {
+    DROP_IDLE    = 2'd0,
+    DROP_WAIT    = 2'd1,
+    DROP_DISCARD = 2'd2
+  } drop_e;
+
+  localparam leaf_t SIDE_B_FIRST = leaf_t'(1);
+  localparam leaf_t SIDE_B_SECOND = leaf_t'(2);
+
   rewind_e rewind_q;
+  ahead_e ahead_q;
+  drop_e drop_q;
+  logic b_second_q;  // leaf 2 reads side B
+  leaf_t drop_leaf_q;
   logic [39:0] rewind_index_q;
   logic [39:0] rewind_end_q;
   logic join_rewind_valid;
@@ -264,27 +292,68 @@ module rh_sort_unit
   logic [39:0] join_rewind_index;
   logic [39:0] join_rewind_end;
   logic join_release;
+  logic join_again;
   logic rewind_take;
   logic walker_rewind_ready;
   logic [NUM_LEAVES-1:0] fill_idle;
+  logic [NUM_LEAVES-1:0] fill_tail;
+  leaf_t b_leaf;
+  leaf_t spare_leaf;
+  leaf_t push_leaf;
+  logic same_group;
+  logic ahead_start;
+  logic ahead_switch;
+  logic ahead_cancel;
+  logic drop_start;
+  leaf_t drop_leaf;
 
-  assign join_rewind_ready = (rewind_q == REWIND_IDLE) && walker_rewind_ready && join_mode;
+  assign b_leaf = b_second_q ? SIDE_B_SECOND : SIDE_B_FIRST;
+  assign spare_leaf = b_second_q ? SIDE_B_FIRST : SIDE_B_SECOND;
+  assign push_leaf = (ahead_q != AHEAD_IDLE) ? spare_leaf : b_leaf;
+  assign same_group = (join_rewind_index == rewind_index_q) && (join_rewind_end == rewind_end_q);
+
+  // HANDSHAKE
+  // The walker must be idle, so that a group read ahead has been handed over
+  // before the join moves to it.
+  assign join_rewind_ready = join_mode && (rewind_q == REWIND_IDLE) && (drop_q == DROP_IDLE) &&
+      walker_rewind_ready && (ahead_q != AHEAD_WALK) && ((ahead_q != AHEAD_READY) || same_group);
   assign rewind_take = join_rewind_valid && join_rewind_ready;
+  assign ahead_switch = rewind_take && (ahead_q == AHEAD_READY);
+
+  // READ AHEAD
+  // The tail must have left both command registers, so that no burst of the
+  // group's head can pass it on AR.
+  assign ahead_start = join_mode && join_again && !join_rewind_valid && fill_tail[b_leaf] &&
+      !sort_rd_cmd_valid[b_leaf] && rd_sort_cmd_ready[b_leaf] && (ahead_q == AHEAD_IDLE) &&
+      (rewind_q == REWIND_IDLE) && (drop_q == DROP_IDLE) && walker_rewind_ready;
+  assign ahead_cancel = (ahead_q == AHEAD_READY) && walker_rewind_ready &&
+      (join_release || (join_rewind_valid && !same_group));
+
+  assign drop_start = ahead_switch || ahead_cancel;
+  assign drop_leaf = ahead_switch ? b_leaf : spare_leaf;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rewind_q <= REWIND_IDLE;
-    end else if (datapath_clear) begin
-      rewind_q <= REWIND_IDLE;
+      rewind_q    <= REWIND_IDLE;
+      ahead_q     <= AHEAD_IDLE;
+      drop_q      <= DROP_IDLE;
+      b_second_q  <= 1'b0;
+      drop_leaf_q <= SIDE_B_FIRST;
+    end else if (datapath_clear || walker_start) begin
+      rewind_q    <= REWIND_IDLE;
+      ahead_q     <= AHEAD_IDLE;
+      drop_q      <= DROP_IDLE;
+      b_second_q  <= 1'b0;
+      drop_leaf_q <= SIDE_B_FIRST;
     end else begin
       unique case (rewind_q)
         REWIND_IDLE: begin
-          if (rewind_take) begin
+          if (rewind_take && !ahead_switch) begin
             rewind_q <= REWIND_WAIT;
           end
         end
         REWIND_WAIT: begin
-          if (fill_idle[1]) begin
+          if (fill_idle[b_leaf]) begin
             rewind_q <= REWIND_DISCARD;
           end
         end
@@ -295,6 +364,41 @@ module rh_sort_unit
           end
         end
         default: rewind_q <= REWIND_IDLE;
+      endcase
+
+      unique case (ahead_q)
+        AHEAD_IDLE: begin
+          if (ahead_start) begin
+            ahead_q <= AHEAD_WALK;
+          end
+        end
+        AHEAD_WALK: ahead_q <= AHEAD_READY;
+        AHEAD_READY: begin
+          if (drop_start) begin
+            ahead_q <= AHEAD_IDLE;
+          end
+        end
+        default: ahead_q <= AHEAD_IDLE;
+      endcase
+
+      if (ahead_switch) begin
+        b_second_q <= !b_second_q;
+      end
+
+      unique case (drop_q)
+        DROP_IDLE: begin
+          if (drop_start) begin
+            drop_q      <= DROP_WAIT;
+            drop_leaf_q <= drop_leaf;
+          end
+        end
+        DROP_WAIT: begin
+          if (fill_idle[drop_leaf_q]) begin
+            drop_q <= DROP_DISCARD;
+          end
+        end
+        DROP_DISCARD: drop_q <= DROP_IDLE;
+        default: drop_q <= DROP_IDLE;
       endcase
     end
   end
@@ -312,18 +416,40 @@ module rh_sort_unit
 
   always_comb begin
     leaf_discard = '0;
-    fill_clear = '0;
-    drain_clear = {NUM_LEAVES{datapath_clear}};
-    leaf_discard[1] = (rewind_q == REWIND_DISCARD);
-    fill_clear[1] = rewind_take;
-    drain_clear[1] = datapath_clear || rewind_take || (rewind_q == REWIND_WAIT) ||
-        (rewind_q == REWIND_DISCARD);
+    fill_clear   = '0;
+    drain_clear  = {NUM_LEAVES{datapath_clear}};
+
+    // Rewind with nothing read ahead
+    if (rewind_take && !ahead_switch) begin
+      fill_clear[b_leaf]  = 1'b1;
+      drain_clear[b_leaf] = 1'b1;
+    end
+    if ((rewind_q == REWIND_WAIT) || (rewind_q == REWIND_DISCARD)) begin
+      drain_clear[b_leaf] = 1'b1;
+    end
+    if (rewind_q == REWIND_DISCARD) begin
+      leaf_discard[b_leaf] = 1'b1;
+    end
+
+    // Leaf dropped behind a switch or a cancelled read ahead
+    if (drop_start) begin
+      fill_clear[drop_leaf]  = 1'b1;
+      drain_clear[drop_leaf] = 1'b1;
+    end
+    if ((drop_q == DROP_WAIT) || (drop_q == DROP_DISCARD)) begin
+      drain_clear[drop_leaf_q] = 1'b1;
+    end
+    if (drop_q == DROP_DISCARD) begin
+      leaf_discard[drop_leaf_q] = 1'b1;
+    end
   end
 
   // ==========================================================================
   // WALKER AND LEAF FILLS
   // ==========================================================================
   logic [NUM_LEAVES-1:0] walker_push;
+  logic [NUM_LEAVES-1:0] walker_run_ready;
+  logic [NUM_LEAVES-1:0] fill_run_valid;
   logic [NUM_LEAVES-1:0] fill_run_ready;
   leaf_run_t walker_run;
   logic walker_done;
@@ -343,18 +469,31 @@ module rh_sort_unit
       .records_zero_b(walker_zero_b),
       .last_record_b (walker_last_b),
       .block_stride  (leaf_config.block_stride),
-      .rewind_valid  (rewind_q == REWIND_WALK),
+      .rewind_valid  ((rewind_q == REWIND_WALK) || (ahead_q == AHEAD_WALK)),
       .rewind_ready  (walker_rewind_ready),
       .rewind_index  (rewind_index_q),
       .rewind_end    (rewind_end_q),
       .run_push      (walker_push),
-      .run_ready     (fill_run_ready),
+      .run_ready     (walker_run_ready),
       .run           (walker_run),
       .done          (walker_done)
   );
 
   logic unused_walker_done;
-  assign unused_walker_done = walker_done ^ (^fill_idle[NUM_LEAVES-1:2]) ^ fill_idle[0];
+  assign unused_walker_done = walker_done;
+
+  // SIDE B RUNS
+  // The walker hands side B's runs to leaf 1, and they are steered to the
+  // leaf that reads side B or to the one reading ahead.
+  always_comb begin
+    fill_run_valid   = walker_push;
+    walker_run_ready = fill_run_ready;
+    if (join_mode) begin
+      fill_run_valid[SIDE_B_FIRST]   = walker_push[SIDE_B_FIRST] && (push_leaf == SIDE_B_FIRST);
+      fill_run_valid[SIDE_B_SECOND]  = walker_push[SIDE_B_FIRST] && (push_leaf == SIDE_B_SECOND);
+      walker_run_ready[SIDE_B_FIRST] = fill_run_ready[push_leaf];
+    end
+  end
 
   // ==========================================================================
   // READ SCHEDULING
@@ -510,14 +649,14 @@ module rh_sort_unit
         .abort        (datapath_clear),
         .job          (job),
         .config_leaf  (leaf_config),
-        .run_valid    (walker_push[leaf]),
+        .run_valid    (fill_run_valid[leaf]),
         .run_ready    (fill_run_ready[leaf]),
         .run          (walker_run),
         .drain_space  (drain_run_space[leaf] && !formation),
         .drain_push   (fill_drain_push[leaf]),
         .drain_run    (fill_drain_run[leaf]),
         .pass_start   (walker_start),
-        .group_release((leaf == 1) && join_release),
+        .group_release((leaf_t'(leaf) == b_leaf) && join_release),
         .grant        (fill_grant[leaf]),
         .wants        (fill_wants[leaf]),
         .active       (fill_active[leaf]),
@@ -527,7 +666,8 @@ module rh_sort_unit
         .cmd_valid    (sort_rd_cmd_valid[leaf]),
         .cmd_ready    (rd_sort_cmd_ready[leaf]),
         .cmd          (sort_rd_cmd[leaf]),
-        .idle         (fill_idle[leaf])
+        .idle         (fill_idle[leaf]),
+        .tail         (fill_tail[leaf])
     );
   end
 
@@ -602,7 +742,7 @@ module rh_sort_unit
         .rst_n         (rst_n),
         .clear         (drain_clear[leaf]),
         .wide          (wide),
-        .side          ((leaf == 1) && join_mode),
+        .side          (((leaf == 1) || (leaf == 2)) && join_mode),
         .run_push      (run_push),
         .run_in        (run_in),
         .run_space     (drain_run_space[leaf]),
@@ -623,8 +763,9 @@ module rh_sort_unit
 
     if (leaf == 0) begin : g_side_a
       assign drain_ready[leaf] = join_mode ? join_a_ready : tree_leaf_ready[leaf];
-    end else if (leaf == 1) begin : g_side_b
-      assign drain_ready[leaf] = join_mode ? join_b_ready : tree_leaf_ready[leaf];
+    end else if ((leaf == 1) || (leaf == 2)) begin : g_side_b
+      assign drain_ready[leaf] = join_mode ? (join_b_ready && (b_leaf == leaf_t'(leaf))) :
+          tree_leaf_ready[leaf];
     end else begin : g_tree_only
       assign drain_ready[leaf] = !join_mode && tree_leaf_ready[leaf];
     end
@@ -677,16 +818,17 @@ module rh_sort_unit
       .a_records            (drain_records[0]),
       .a_lane_valid         (drain_lane_valid[0]),
       .a_end                (drain_run_end[0]),
-      .b_valid              (drain_valid[1] && join_mode),
+      .b_valid              (drain_valid[b_leaf] && join_mode),
       .b_ready              (join_b_ready),
-      .b_records            (drain_records[1]),
-      .b_lane_valid         (drain_lane_valid[1]),
-      .b_end                (drain_run_end[1]),
+      .b_records            (drain_records[b_leaf]),
+      .b_lane_valid         (drain_lane_valid[b_leaf]),
+      .b_end                (drain_run_end[b_leaf]),
       .b_rewind_valid       (join_rewind_valid),
       .b_rewind_ready       (join_rewind_ready),
       .b_rewind_index       (join_rewind_index),
       .b_rewind_end         (join_rewind_end),
       .b_release            (join_release),
+      .b_again              (join_again),
       .out_valid            (join_out_valid),
       .out_ready            (join_out_ready),
       .out_bytes            (join_out_bytes),

@@ -37,6 +37,7 @@ module tb;
   logic                       b_end = 1'b0;
   logic                       b_rewind_valid;
   logic                       b_rewind_ready = 1'b0;
+  logic                       b_again;
   logic      [          39:0] b_rewind_index;
   logic                       out_valid;
   logic                       out_ready = 1'b0;
@@ -98,6 +99,7 @@ module tb;
       .b_rewind_index(b_rewind_index),
       .b_rewind_end  (),
       .b_release     (),
+      .b_again       (b_again),
       .out_valid     (out_valid),
       .out_ready     (out_ready),
       .out_bytes     (out_bytes),
@@ -292,6 +294,28 @@ module tb;
   end
 
   // ==========================================================================
+  // REWIND NOTICE
+  // ==========================================================================
+  // Once the join says that the group will be asked for again, a rewind must
+  // come before the next release.
+  bit          again_pending = 1'b0;
+  int unsigned again_notices = 0;
+
+  always @(posedge clk) begin
+    if (!providers_on) begin
+      again_pending = 1'b0;
+    end else begin
+      if (b_rewind_valid && b_rewind_ready) begin
+        if (again_pending) again_notices++;
+        again_pending = 1'b0;
+      end else if (b_again) begin
+        again_pending = 1'b1;
+      end
+      if (again_pending && u_dut.b_release) fail("a rewind was announced and the group released");
+    end
+  end
+
+  // ==========================================================================
   // OUTPUT AND DONE MONITORS
   // ==========================================================================
   always @(posedge clk) begin
@@ -389,6 +413,7 @@ module tb;
     out_lasts   = 0;
     out_beats   = 0;
     rewinds     = 0;
+    again_notices = 0;
     a_extra_end = ($urandom_range(3) == 0);
     b_extra_end = ($urandom_range(3) == 0);
     @(posedge clk);
@@ -458,8 +483,9 @@ module tb;
     if (cycle_bound != 0 && done_cycle - started > cycle_bound) begin
       fail($sformatf("%s: %0d cycles, bound %0d", what, done_cycle - started, cycle_bound));
     end
-    $display("%s: %s, %0d probe rows, %0d build rows, %0d records, %0d rewinds, %0d cycles", what,
-             kind.name(), side_a.size(), side_b.size(), records, rewinds, done_cycle - started);
+    $display("%s: %s, %0d probe rows, %0d build rows, %0d records, %0d rewinds (%0d announced), %0d cycles",
+             what, kind.name(), side_a.size(), side_b.size(), records, rewinds, again_notices,
+             done_cycle - started);
   endtask
 
   // ==========================================================================
