@@ -747,6 +747,34 @@ module tb;
     check_idle("rate");
   endtask
 
+  // One-line commands on every leaf at a short latency, so the AR channel
+  // and not the slots or the memory sets the pace. A burst must leave in
+  // every cycle while some leaf has a command waiting.
+  task automatic test_leaf_issue();
+    /*verilator no_inline_task*/
+    longint window_start;
+    int     window_bursts;
+    set_consumers(100, 0);
+    for (int leaf = 0; leaf < NUM_LEAVES; leaf++) begin
+      for (int command = 0; command < 300; command++) begin
+        add_command(STREAM_LEAF + leaf, 1, 1);
+      end
+    end
+    while (bursts_issued == 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    window_start  = cycle;
+    window_bursts = bursts_issued;
+    repeat (2000) @(posedge clk);
+    begin
+      real rate = real'(bursts_issued - window_bursts) / real'(cycle - window_start);
+      $display("leaf issue: %0.3f bursts per cycle over %0d cycles (latency %0d)", rate,
+               cycle - window_start, latency);
+      if (rate < 0.95) fail($sformatf("leaf bursts issued at %0.3f per cycle, under 0.95", rate));
+    end
+    wait_done("leaf_issue", 20_000);
+    check_idle("leaf_issue");
+  endtask
+
   task automatic wait_streams(input int streams[$], input int limit);
     /*verilator no_inline_task*/
     longint start = cycle;
@@ -1117,6 +1145,7 @@ module tb;
       "stall": test_stall();
       "one_column": test_one_column();
       "leaf_slots": test_leaf_slots();
+      "leaf_issue": test_leaf_issue();
       "slverr_last": test_slverr_last();
       "abort": test_abort();
       "reset": test_reset();
