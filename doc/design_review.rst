@@ -135,7 +135,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - F3
      - An inner SMJ re-reads a build group of 2,100 rows (34 KB) per probe row of its key, and the leaf reads a full region past the group each time, about 66 KB and 1,230 cycles per probe row.
      - rate missed, wasted bandwidth
-     - On re-reads the leaf starts at the group's first line and stops reading ahead at the line of the first record past the group, which the join stage notes on the group's first pass. The head is requested again when the join stage rewinds, one memory latency after the tail, and not as soon as the tail is requested (Known issues).
+     - On re-reads the leaf starts at the group's first line and stops reading ahead at the line of the first record past the group, which the join stage notes on the group's first pass. While the join stage streams the group and the next probe row has the same key, the other side-B leaf requests the group's head again as soon as the first leaf has issued the tail, and the join stage switches to it at the rewind.
      - sort_unit run smj_reread (a 2,600-row group with 3,400 build rows after it, lines per re-read and pairs per cycle); top run smj_group_reread
    * - F4
      - A leaf could hold only its 32 KB region in flight, so at 900 cycles of latency a presorted merge gets about 2.2 records per cycle, and a one-pass sort of 4,096 records cannot pass 3.3 on latency alone.

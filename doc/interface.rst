@@ -692,7 +692,7 @@ No leaf can starve. The tree waits on a leaf only when the leaf has no record bu
 
 With 16-byte records and a 200-cycle memory latency, a merge pass of 16K records or more holds at least 3.6 records per cycle, on random, presorted, reverse-sorted and equal keys and on keys with few distinct values. The read port bounds a pass at about 3.94 records per cycle, because every block of 256 records carries a null line. Shorter passes spend a larger share of their time filling the leaves at the start, so a one-pass SORT of 4,096 records is bound by the latency near 3.3 records per cycle.
 
-When an inner SMJ reads a build key group again (see SMJ), leaf 1 starts at the line that holds the group's first record, rounded down to a whole group of 8 records (2 lines of 16-byte records or 3 lines of 24-byte records). It stops after the line that holds the first record past the group, whose index the join stage takes when that record first closes the group. The leaf then waits until the join stage either asks for the group again or moves on to the next key, and only then reads the rest of side B. Each re-read therefore reads the group's record and flag lines and at most two lines on either side of them.
+When an inner SMJ reads a build key group again (see SMJ), side B is read by leaf 1 or leaf 2. A re-read starts at the line that holds the group's first record, rounded down to a whole group of 8 records (2 lines of 16-byte records or 3 lines of 24-byte records), and stops after the line that holds the first record past the group, whose index the join stage takes when that record first closes the group. While a leaf re-reads the group and the next probe row has the same key, the other leaf starts the next re-read once the first has issued its last burst, so the group's head is in flight before the join stage asks for it again. The join stage then takes side B from the other leaf, and the first leaf drops what it holds. When the next probe row has another key, nothing is read ahead, and the leaf reads on past the group. Each re-read therefore reads the group's record and flag lines and at most two lines on either side of them, once per probe row of the key.
 
 SMJ
 ~~~

@@ -277,7 +277,7 @@ The figures are those of the last CI rehearsal of this release, with no backpres
      - fails
    * - ``smj_group_reread``
      - 200
-     - re-reads of 663 lines for a group of 661 lines (one line before it and two after), 0.80 pairs per cycle
+     - re-reads of 663 lines for a group of 661 lines (one line before it and two after), 0.84 pairs per cycle
      - passes (at most 32 lines outside the group)
    * - ``smj_rate_presorted``
      - 200
@@ -642,7 +642,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
 * Merge rates under 3.6 records per cycle (the three-pass SORTs of 69,632 records now reach 3.60 to 3.74 on every key order): at the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.52 (random), 3.37 (presorted), 3.11 (reverse-sorted), 3.30 (equal) and 3.39 (16 distinct keys), and 2.13 and 2.22 at 900 cycles of latency (``sort_merge_*``). ``sort_rate_presorted`` and ``sort_rate_equal`` reach 3.52. Counters at the sort unit's ports found no write stream stalled in any merge pass. In the last pass of ``sort_rate_presorted`` a leaf command waits at the read engine in 3,749 of 5,366 cycles while fewer than 32 are in flight, and the sort unit's bench with the same 16,384 records ends that pass 180 cycles sooner, so the read engine's admission of leaf streams holds them back. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49 (``sort_unit.rate_*``): a leaf command waits at the read port in 15,009 of 18,794 cycles of the last presorted pass, the tree waits on the ranked leaf while other leaves ask, and it is idle 2,410 cycles against 1,100 on random keys. At 900 cycles the runs reach about 2.0, because a block of 256 records is read as a one-line flag command and two record commands, one of which a 4 KB page boundary cuts in two, so bursts average about 16 lines and 31 read slots hold about 500 lines against the 870 that 900 cycles need. Fixing it needs record blocks aligned to 4 KB and flag lines fetched in bulk, which was not started.
-* An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The group's head is requested again only when the join stage rewinds, one memory latency after the tail, and not as soon as the tail is requested, so the re-read run makes 0.757 pairs per cycle.
+* An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
 * The merge tree locks up on input runs that are not ascending. A failed scratch write now aborts its SORT at once, so this needs scratch damaged in some other way. A read fault or front-end abort that arrives in the same cycle as a settled report may ask the write engine to settle that job twice (found by reading the design, not run). The sequencer and write engine checkers, with the new ABORT and write-fault rules, are bound in their unit benches only.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,411,739 cells before buffering, with 227,325 flip-flops and 98 macros. Its synthesis took 68.8 minutes at 5.2 GB, and it was not buffered or timed (``make synth``). What dominates it was not analysed.
 * ``syn/synth.py`` grew to about 670 lines with parallel steps, a memory budget, a content-keyed cache and the fallbacks for units that do not finish, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.

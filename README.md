@@ -111,7 +111,7 @@ Every figure below was measured in this release by the make target named beside 
 | Same, three-pass SORT of 69,632 records, the same key orders | at least 3.6 | 3.60, 3.74, 3.61, 3.67, 3.66 | `make test` (top.sort_merge_three_random, _presorted, _reverse, _equal, _few) |
 | Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.13, 2.22 | `make test` (top.sort_merge_far_random, sort_merge_far_presorted) |
 | SMJ join pass of two presorted sides of 16,384 rows, records and pairs per cycle | | 1.93, 0.72 | `make test` (top.smj_rate_presorted) |
-| Lines read by each re-read of a 661-line inner SMJ build group, and pairs per cycle | at most one 2 KB burst (32 lines) outside the group | 663 (one line before the group and two after), 0.80 pairs per cycle | `make test` (top.smj_group_reread) |
+| Lines read by each re-read of a 661-line inner SMJ build group, and pairs per cycle | at most one 2 KB burst (32 lines) outside the group | 663 (one line before the group and two after), 0.84 pairs per cycle | `make test` (top.smj_group_reread) |
 | Cycles of a semi and an anti SMJ of equal keys | | 30,766 and 30,556, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
@@ -181,7 +181,7 @@ The read engine's reassembly buffer is now built from one-read one-write registe
 The full list, with reasons, is in `doc/verification.rst` (Known issues), and each failing run is in `dv/known_failures.txt`. In short:
 
 - Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches 3.11 to 3.52 records per cycle by key order, `sort_rate_presorted` and `sort_rate_equal` 3.52, and 2.13 and 2.22 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Leaf commands wait at the read engine with fewer than 32 in flight, and at 900 cycles the bursts are too short to cover the latency.
-- An SMJ re-read of a build group requests the group's head only when the join stage rewinds, not as soon as the group's tail is requested.
+
 - Other missed rates: partition scatter at the top 3.63 and 3.61 records per cycle against 4; FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where a late burst held the read engine's reassembly; the filter unit alone 7.90 at half selection.
 - 600 MHz is not shown for the whole design. After buffering, the page decoder fails by 101.2 ps after three attempts, the hash table outside its banks by 2.8 ps, the partitioner's null stage by 9.2 ps, and the top's glue by 88.3 ps and 290.8 ps. The sort unit (1.41 million cells) and the partitioner's combine stage were synthesized but not buffered or timed, and the partitioner's own netlist was not reached, so `make synth` still fails.
 - The sort unit and the write engine were not cut for area, and the page decoder only by 4.6%.
