@@ -73,6 +73,8 @@ module rh_write_engine
 
   localparam int unsigned HALF_W = 24;
   localparam int unsigned NUM_PARITY = 11;
+  localparam int unsigned RING_QUEUE_DEPTH = 1;  // status and MSI lines are rare
+  localparam int unsigned RING_QUEUE_COUNT_W = $clog2(RING_QUEUE_DEPTH + 1) + 1;
   localparam int unsigned WR_STREAM_W = (NUM_WR_STREAMS > 1) ? $clog2(NUM_WR_STREAMS) : 1;
   localparam int unsigned BUFFER_ADDR_W = $clog2(STREAM_BUFFER_LINES);
 
@@ -83,7 +85,10 @@ module rh_write_engine
   logic                             register_s1_q;
   logic                             register_s2_q;
   job_tag_t                         register_tag_q;
-  buffer_t   [NUM_JOB_BUFFERS-1:0]  register_buffers_q;
+  addr_t     [NUM_JOB_BUFFERS-1:0]  register_address_q;
+  addr_t     [NUM_JOB_BUFFERS-1:0]  register_capacity_q;
+  logic      [NUM_JOB_BUFFERS-1:0]  register_far_q;   // address above the address space
+  logic      [NUM_JOB_BUFFERS-1:0]  register_huge_q;  // capacity past the address space
   logic      [NUM_JOB_BUFFERS-1:0][HALF_W:0] register_sum_low_q;
   addr_t     [NUM_JOB_TAGS-1:0][NUM_JOB_BUFFERS-1:0] job_buffer_base_q;
   end_addr_t [NUM_JOB_TAGS-1:0][NUM_JOB_BUFFERS-1:0] job_buffer_end_q;
@@ -112,13 +117,18 @@ module rh_write_engine
 
   always_ff @(posedge clk) begin
     if (seq_wr_job_valid) begin
-      register_tag_q     <= seq_wr_job_tag;
-      register_buffers_q <= seq_wr_job_buffers;
+      register_tag_q <= seq_wr_job_tag;
+      for (int buffer = 0; buffer < NUM_JOB_BUFFERS; buffer++) begin
+        register_address_q[buffer]  <= seq_wr_job_buffers[buffer].address[AXI_ADDR_W-1:0];
+        register_capacity_q[buffer] <= seq_wr_job_buffers[buffer].capacity[AXI_ADDR_W-1:0];
+        register_far_q[buffer]      <= seq_wr_job_buffers[buffer].address[63:AXI_ADDR_W] != '0;
+        register_huge_q[buffer]     <= seq_wr_job_buffers[buffer].capacity[63:AXI_ADDR_W] != '0;
+      end
     end
     if (register_s1_q) begin
       for (int buffer = 0; buffer < NUM_JOB_BUFFERS; buffer++) begin
-        register_sum_low_q[buffer] <= {1'b0, register_buffers_q[buffer].address[HALF_W-1:0]} +
-            {1'b0, register_buffers_q[buffer].capacity[HALF_W-1:0]};
+        register_sum_low_q[buffer] <= {1'b0, register_address_q[buffer][HALF_W-1:0]} +
+            {1'b0, register_capacity_q[buffer][HALF_W-1:0]};
       end
     end
   end
@@ -132,16 +142,14 @@ module rh_write_engine
     end else if (register_s2_q) begin
       for (int buffer = 0; buffer < NUM_JOB_BUFFERS; buffer++) begin
         logic [HALF_W:0] sum_high;
-        sum_high = {1'b0, register_buffers_q[buffer].address[AXI_ADDR_W-1:HALF_W]} +
-            {1'b0, register_buffers_q[buffer].capacity[AXI_ADDR_W-1:HALF_W]} +
+        sum_high = {1'b0, register_address_q[buffer][AXI_ADDR_W-1:HALF_W]} +
+            {1'b0, register_capacity_q[buffer][AXI_ADDR_W-1:HALF_W]} +
             (HALF_W + 1)'(register_sum_low_q[buffer][HALF_W]);
-        job_buffer_base_q[register_tag_q][buffer] <=
-            register_buffers_q[buffer].address[AXI_ADDR_W-1:0];
-        if (register_buffers_q[buffer].address[63:AXI_ADDR_W] != '0) begin
+        job_buffer_base_q[register_tag_q][buffer] <= register_address_q[buffer];
+        if (register_far_q[buffer]) begin
           job_buffer_base_q[register_tag_q][buffer] <= '0;
           job_buffer_end_q[register_tag_q][buffer]  <= '0;
-        end else if (sum_high[HALF_W] ||
-                     register_buffers_q[buffer].capacity[63:AXI_ADDR_W] != '0) begin
+        end else if (sum_high[HALF_W] || register_huge_q[buffer]) begin
           job_buffer_end_q[register_tag_q][buffer] <= END_W'(1) << AXI_ADDR_W;
         end else begin
           job_buffer_end_q[register_tag_q][buffer] <=
@@ -280,8 +288,8 @@ module rh_write_engine
   logic       msi_inject_taken;
   logic       status_accept;
   logic       msi_accept;
-  logic [2:0] status_count;
-  logic [2:0] msi_count;
+  logic [RING_QUEUE_COUNT_W-1:0] status_count;
+  logic [RING_QUEUE_COUNT_W-1:0] msi_count;
 
   assign wr_unit_line_ready[WR_PORT_STATUS] = alive_q && status_push_ready;
   assign wr_unit_line_ready[WR_PORT_MSI]    = alive_q && msi_push_ready;
@@ -289,7 +297,8 @@ module rh_write_engine
   assign msi_accept    = unit_wr_line_valid[WR_PORT_MSI] && wr_unit_line_ready[WR_PORT_MSI];
 
   rh_write_ring_queue #(
-      .STATUS (1'b1)
+      .STATUS(1'b1),
+      .DEPTH (RING_QUEUE_DEPTH)
   ) u_status_queue (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -308,7 +317,8 @@ module rh_write_engine
   );
 
   rh_write_ring_queue #(
-      .STATUS (1'b0)
+      .STATUS(1'b0),
+      .DEPTH (RING_QUEUE_DEPTH)
   ) u_msi_queue (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -406,10 +416,13 @@ module rh_write_engine
   // ==========================================================================
   logic                          b_valid_q;
   axi_id_t                       b_id_q;
-  logic                          b_error_q;
   logic       [NUM_JOB_TAGS-1:0] track_valid;
-  line_addr_t [NUM_JOB_TAGS-1:0] track_head;
   logic       [NUM_JOB_TAGS-1:0] track_pop;
+  logic                          answer_valid;
+  job_tag_t                      answer_job;
+  logic                          answer_error;
+  line_addr_t                    answer_line;
+  logic       [NUM_JOB_TAGS-1:0] answer_busy;
   logic       [NUM_JOB_TAGS-1:0] track_parity_error;
   logic                          status_track_valid;
   logic                          status_track_parity_error;
@@ -430,13 +443,16 @@ module rh_write_engine
       .m_axi_bresp               (m_axi_bresp),
       .b_valid                   (b_valid_q),
       .b_id                      (b_id_q),
-      .b_error                   (b_error_q),
       .track_push                (track_push),
       .track_ready               (track_ready),
       .track_line                (track_line),
       .track_valid               (track_valid),
-      .track_head                (track_head),
       .track_pop                 (track_pop),
+      .answer_valid              (answer_valid),
+      .answer_job                (answer_job),
+      .answer_error              (answer_error),
+      .answer_line               (answer_line),
+      .answer_busy               (answer_busy),
       .track_parity_error        (track_parity_error),
       .status_track_push         (status_track_push),
       .status_track_ready        (status_track_ready),
@@ -484,8 +500,11 @@ module rh_write_engine
       .bytes_add                 (bytes_add),
       .grant_job                 (grant_job),
       .track_pop                 (track_pop),
-      .track_head                (track_head),
-      .b_error                   (b_error_q),
+      .answer_valid              (answer_valid),
+      .answer_job                (answer_job),
+      .answer_error              (answer_error),
+      .answer_line               (answer_line),
+      .answer_busy               (answer_busy),
       .poison_job                (poison_job),
       .poison_all                (poison_all),
       .poison_pending            (poison_pending),
@@ -509,20 +528,18 @@ module rh_write_engine
   );
 
   // BAD RESPONSES TO THE SEQUENCER
-  // Every data burst with a bad B is reported as it pops, and the sequencer
-  // keeps the first one of its job.
+  // Every data burst with a bad B is reported once its line is read back,
+  // and the sequencer keeps the first one of its job.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_seq_fault_valid   <= 1'b0;
       wr_seq_fault_job     <= '0;
       wr_seq_fault_address <= '0;
     end else begin
-      wr_seq_fault_valid <= b_error_q && (track_pop != '0);
-      for (int job = 0; job < NUM_JOB_TAGS; job++) begin
-        if (track_pop[job]) begin
-          wr_seq_fault_job     <= job_tag_t'(job);
-          wr_seq_fault_address <= {track_head[job], {LINE_OFFSET_W{1'b0}}};
-        end
+      wr_seq_fault_valid <= answer_valid && answer_error;
+      if (answer_valid) begin
+        wr_seq_fault_job     <= answer_job;
+        wr_seq_fault_address <= {answer_line, {LINE_OFFSET_W{1'b0}}};
       end
     end
   end

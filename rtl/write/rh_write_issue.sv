@@ -115,11 +115,12 @@ module rh_write_issue
 
   assign job_dropped = job_aborted | {NUM_JOB_TAGS{hold}};
 
-  // A head whose job was aborted is dropped instead of issued
+  // A head whose job was aborted is dropped instead of issued, and so is a
+  // line that failed its buffer check
   always_comb begin
     data_request = '0;
     if (data_line_valid) begin
-      data_request[0] = job_dropped[data_line_entry.line.job] ||
+      data_request[0] = job_dropped[data_line_entry.line.job] || data_line_entry.drop ||
           (aw_slot_free && w_burst_push_ready && w_line_push_ready &&
            track_ready[data_line_entry.line.job]);
     end
@@ -148,7 +149,7 @@ module rh_write_issue
     end else if (data_grant[0]) begin
       grant         = GRANT_LINE;
       grant_job     = data_line_entry.line.job;
-      grant_discard = job_dropped[grant_job];
+      grant_discard = job_dropped[grant_job] || data_line_entry.drop;
     end else if (data_grant[1]) begin
       grant         = GRANT_STREAM0;
       grant_job     = burst[0].job;
@@ -247,7 +248,7 @@ module rh_write_issue
         w_burst_push_data.source      = (grant == GRANT_STREAM0) ? W_SOURCE_STREAM0 :
             W_SOURCE_STREAM1;
         w_burst_push_data.len         = issue_burst.len;
-        w_burst_push_data.last_strobe = issue_burst.last_strobe;
+        w_burst_push_data.last_bytes  = issue_burst.last_bytes;
         if (grant_discard) begin
           w_burst_push_data.skip = 1'b1;
           discard_job[grant_job] = 1'b1;
@@ -338,10 +339,10 @@ module rh_write_issue
   logic                   walk_active_q;
   w_source_e              walk_source_q;
   logic [BURST_LEN_W-1:0] walk_left_q;
-  strb_t                  walk_last_strobe_q;
+  logic [LINE_COUNT_W-1:0] walk_last_bytes_q;
   logic [            1:0] meta_valid_q;
   logic [            1:0] meta_last_q;
-  strb_t [           1:0] meta_strobe_q;
+  logic [1:0][LINE_COUNT_W-1:0] meta_bytes_q;
   logic [W_OUT_COUNT_W-1:0] w_out_count;
   logic                   w_out_push_ready;
   logic                   w_out_credit;
@@ -387,7 +388,7 @@ module rh_write_issue
     if (walk_load) begin
       walk_source_q      <= w_burst_head.source;
       walk_left_q        <= w_burst_head.len;
-      walk_last_strobe_q <= w_burst_head.last_strobe;
+      walk_last_bytes_q  <= w_burst_head.last_bytes;
     end else if (walk_stream_beat) begin
       walk_left_q <= walk_left_q - 1'b1;
     end
@@ -404,10 +405,10 @@ module rh_write_issue
 
   always_ff @(posedge clk) begin
     meta_last_q[1]   <= meta_last_q[0];
-    meta_strobe_q[1] <= meta_strobe_q[0];
+    meta_bytes_q[1]  <= meta_bytes_q[0];
     if (walk_stream_beat) begin
       meta_last_q[0]   <= walk_left_q == '0;
-      meta_strobe_q[0] <= (walk_left_q == '0) ? walk_last_strobe_q : '1;
+      meta_bytes_q[0]  <= (walk_left_q == '0) ? walk_last_bytes_q : LINE_COUNT_W'(LINE_BYTES);
     end
   end
 
@@ -417,7 +418,7 @@ module rh_write_issue
     if (meta_valid_q[1]) begin
       w_out_push             = 1'b1;
       w_out_push_data.data   = stream_read_valid[1] ? stream_read_data[1] : stream_read_data[0];
-      w_out_push_data.strobe = meta_strobe_q[1];
+      w_out_push_data.strobe = strobe_below(meta_bytes_q[1]);
       w_out_push_data.last   = meta_last_q[1];
     end else if (walk_line_beat) begin
       w_out_push             = 1'b1;

@@ -21,8 +21,11 @@ module rh_write_job_account
     input logic       [ BURST_BYTES_W-1:0] bytes_add,
     input job_tag_t                        grant_job,
     input logic       [  NUM_JOB_TAGS-1:0] track_pop,
-    input line_addr_t [  NUM_JOB_TAGS-1:0] track_head,
-    input logic                            b_error,
+    input logic                            answer_valid,
+    input job_tag_t                        answer_job,
+    input logic                            answer_error,
+    input line_addr_t                      answer_line,
+    input logic       [  NUM_JOB_TAGS-1:0] answer_busy,
 
     // Parity errors, a cycle after their pop
     input logic       [  NUM_JOB_TAGS-1:0] poison_job,    // the entry named this job
@@ -90,6 +93,7 @@ module rh_write_job_account
     logic  [              32:0] bytes_sum;
     logic  [NUM_WR_STREAMS-1:0] pending_stream_add_q;
     logic                       pending_line_add_q;
+    logic                       discard_q;
     logic                       bytes_add_valid_q;
     logic  [ BURST_BYTES_W-1:0] bytes_add_q;
 
@@ -97,7 +101,9 @@ module rh_write_job_account
 
     // Writes enter the count when queued and leave it at their B or when dropped.
     // Pushes are counted a cycle late to keep the tag compares off the adder,
-    // and job_busy covers the cycle in between.
+    // and job_busy covers the cycle in between. A dropped write leaves the
+    // count a cycle late too, because the drop comes from the late grant.
+    // Until then the count still holds it, so the job stays busy.
     always_comb begin
       pending_add = '0;
       for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
@@ -106,19 +112,21 @@ module rh_write_job_account
       pending_add    = pending_add + PENDING_W'(pending_line_add_q);
       // After an abort a B and a dropped burst of the same job can come in
       // the same cycle, and both must leave the count.
-      pending_remove = 2'(track_pop[job]) + 2'(discard_job[job]);
+      pending_remove = 2'(track_pop[job]) + 2'(discard_q);
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending_stream_add_q <= '0;
         pending_line_add_q   <= 1'b0;
+        discard_q            <= 1'b0;
       end else begin
         for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
           pending_stream_add_q[stream] <= burst_push[stream] &&
               burst_push_job[stream] == job_tag_t'(job);
         end
         pending_line_add_q <= data_line_push && data_line_push_job == job_tag_t'(job);
+        discard_q          <= discard_job[job];
       end
     end
 
@@ -146,7 +154,9 @@ module rh_write_job_account
       end
     end
 
-    assign bad_event = track_pop[job] && b_error;
+    // A bad B is seen with its line once the tracking read is done, and
+    // answer_busy holds the job busy until then.
+    assign bad_event = answer_valid && answer_error && answer_job == job_tag_t'(job);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -175,7 +185,7 @@ module rh_write_job_account
         end
         if (!error_seen_q && bad_event) begin
           error_seen_q    <= 1'b1;
-          error_address_q <= {track_head[job], {LINE_OFFSET_W{1'b0}}};
+          error_address_q <= {answer_line, {LINE_OFFSET_W{1'b0}}};
         end else if (!error_seen_q && overflow_event) begin
           error_seen_q    <= 1'b1;
           error_address_q <= overflow_event_address;
@@ -252,8 +262,8 @@ module rh_write_job_account
     end
 
     assign job_active[job] = pending_q != '0 || stream_busy || data_line_check_busy[job] ||
-        registering[job] || bytes_carry_q || bytes_add_valid_q || pending_stream_add_q != '0 ||
-        pending_line_add_q;
+        registering[job] || answer_busy[job] || bytes_carry_q || bytes_add_valid_q ||
+        pending_stream_add_q != '0 || pending_line_add_q;
     assign job_busy[job] = job_active[job] || poison_pending;
     assign settle_requested[job] = settle_q;
 

@@ -20,14 +20,14 @@ module rh_write_line_check
     output logic        queue_valid,
     input  logic        queue_ready,
     output line_entry_t queue_entry,
-    output logic        queue_push,  // a line was queued this cycle
+    output logic        queue_push,  // a line was checked this cycle
     output job_tag_t    queue_push_job,
 
     output logic                    refused_valid,
     output job_tag_t                refused_job,
     output addr_t                   refused_address,
     output logic [NUM_JOB_TAGS-1:0] check_busy,  // jobs with a line in the check stages
-    output logic                    parity_error,
+    output logic                    parity_error,  // the popped line or its check failed parity
     output logic                    queue_job_lost  // both copies of the popped job tag are bad
 );
 
@@ -35,20 +35,29 @@ module rh_write_line_check
   localparam int unsigned STAGES = 3;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  logic                     queue_push_ready;
-  logic [QUEUE_COUNT_W-1:0] queue_count;
-  logic [       STAGES-1:0] stage_valid;
-  logic [ QUEUE_COUNT_W:0]  committed;
+  // Only the owner and address of a line pass through the check stages. The
+  // line itself waits in the queue, and its head leaves once its check is in.
+  typedef struct packed {
+    job_tag_t job;
+    addr_t    address;
+  } check_line_t;
 
-  // Lines in flight in the stages hold a queue slot, so the stages never stall.
-  assign committed  = {1'b0, queue_count} + (QUEUE_COUNT_W + 1)'(stage_valid[0]) +
-      (QUEUE_COUNT_W + 1)'(stage_valid[1]) + (QUEUE_COUNT_W + 1)'(stage_valid[2]);
-  assign line_ready = port_open && committed < (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH);
+  typedef struct packed {
+    logic                    drop;
+    logic [LINE_COUNT_W-1:0] bytes;
+  } check_result_t;
+
+  logic              push_ready;
+  logic              line_take;
+  logic [STAGES-1:0] stage_valid;
+
+  assign line_ready = port_open && push_ready;
+  assign line_take  = line_valid && line_ready;
 
   // ==========================================================================
   // STAGE 1: STROBE EDGES AND BYTE COUNT
   // ==========================================================================
-  wr_line_t                 line_s1_q;
+  check_line_t              line_s1_q;
   logic [LINE_OFFSET_W-1:0] first_s1_q;
   logic [LINE_OFFSET_W-1:0] last_s1_q;
   logic [ LINE_COUNT_W-1:0] bytes_s1_q;
@@ -77,23 +86,24 @@ module rh_write_line_check
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[STAGES-2:0], line_valid && line_ready};
+      stage_valid <= {stage_valid[STAGES-2:0], line_take};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (line_valid && line_ready) begin
-      line_s1_q  <= line_in;
-      first_s1_q <= first_lane;
-      last_s1_q  <= last_lane;
-      bytes_s1_q <= strobe_count;
+    if (line_take) begin
+      line_s1_q.job     <= line_in.job;
+      line_s1_q.address <= line_in.address;
+      first_s1_q        <= first_lane;
+      last_s1_q         <= last_lane;
+      bytes_s1_q        <= strobe_count;
     end
   end
 
   // ==========================================================================
   // STAGE 2: HALF COMPARES AGAINST EACH BUFFER
   // ==========================================================================
-  wr_line_t                   line_s2_q;
+  check_line_t                line_s2_q;
   logic [ LINE_COUNT_W-1:0]   bytes_s2_q;
   logic [NUM_JOB_BUFFERS-1:0] base_below_low_s2_q;
   logic [NUM_JOB_BUFFERS-1:0] base_below_high_s2_q;
@@ -106,7 +116,6 @@ module rh_write_line_check
 
   assign first_byte = {line_s1_q.address[AXI_ADDR_W-1:LINE_OFFSET_W], first_s1_q};
   assign last_byte  = {line_s1_q.address[AXI_ADDR_W-1:LINE_OFFSET_W], last_s1_q};
-
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       line_s2_q  <= line_s1_q;
@@ -135,7 +144,7 @@ module rh_write_line_check
   // ==========================================================================
   // STAGE 3: DECISION
   // ==========================================================================
-  wr_line_t                  line_s3_q;
+  check_line_t               line_s3_q;
   logic [LINE_COUNT_W-1:0]   bytes_s3_q;
   logic                      inside_s3_q;
   logic [NUM_JOB_BUFFERS-1:0] buffer_inside;
@@ -157,8 +166,7 @@ module rh_write_line_check
     end
   end
 
-  // A line with no strobe writes nothing and is dropped quietly
-  assign queue_push      = stage_valid[2] && inside_s3_q && bytes_s3_q != '0;
+  assign queue_push      = stage_valid[2];
   assign queue_push_job  = line_s3_q.job;
   assign refused_valid   = stage_valid[2] && !inside_s3_q && bytes_s3_q != '0;
   assign refused_job     = line_s3_q.job;
@@ -180,43 +188,76 @@ module rh_write_line_check
   // ==========================================================================
   // QUEUE
   // ==========================================================================
-  line_entry_t push_entry;
-  logic        unused_push_ready;
-  job_copy_t   push_copy;
-  job_copy_t   pop_copy;
-  line_entry_t queue_head;
-  logic        head_good;
+  job_copy_t                         push_copy;
+  job_copy_t                         pop_copy;
+  wr_line_t                          queue_head;
+  logic                              line_valid_head;
+  logic          [QUEUE_COUNT_W-1:0] queue_count;
+  logic                              line_parity_error;
+  check_result_t                     push_result;
+  check_result_t                     pop_result;
+  logic                              result_valid;
+  logic                              result_push_ready;
+  logic          [QUEUE_COUNT_W-1:0] result_count;
+  logic                              result_parity_error;
+  logic                              head_good;
+  logic                              unused_queue;
 
-  assign push_entry.line  = line_s3_q;
-  assign push_entry.bytes = bytes_s3_q;
-  assign push_copy        = make_job_copy(line_s3_q.job);
-
-  // The credit count above keeps the queue from overflowing.
-  assign unused_push_ready = queue_push_ready;
+  assign push_copy = make_job_copy(line_in.job);
 
   rh_fifo #(
-      .WIDTH ($bits(job_copy_t) + $bits(line_entry_t)),
+      .WIDTH ($bits(job_copy_t) + $bits(wr_line_t)),
       .DEPTH (QUEUE_DEPTH)
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
-      .push_valid   (queue_push),
-      .push_ready   (queue_push_ready),
-      .push_data    ({push_copy, push_entry}),
+      .push_valid   (line_take),
+      .push_ready   (push_ready),
+      .push_data    ({push_copy, line_in}),
       .inject_single (1'b0),
       .inject_double (1'b0),
-      .pop_valid    (queue_valid),
+      .pop_valid    (line_valid_head),
       .pop_ready    (queue_ready),
       .pop_data     ({pop_copy, queue_head}),
       .count        (queue_count),
-      .parity_error (parity_error)
+      .parity_error (line_parity_error)
   );
 
+  // Each queued line has its check result pushed three cycles after it, so
+  // the result queue can never be full. A line outside the job's buffers is
+  // dropped as overflow, and one with no strobe quietly.
+  assign push_result.drop  = !inside_s3_q || bytes_s3_q == '0;
+  assign push_result.bytes = bytes_s3_q;
+
+  rh_fifo #(
+      .WIDTH($bits(check_result_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_result_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (stage_valid[2]),
+      .push_ready   (result_push_ready),
+      .push_data    (push_result),
+      .inject_single(1'b0),
+      .inject_double(1'b0),
+      .pop_valid    (result_valid),
+      .pop_ready    (queue_ready),
+      .pop_data     (pop_result),
+      .count        (result_count),
+      .parity_error (result_parity_error)
+  );
+
+  assign queue_valid  = line_valid_head && result_valid;
+  assign parity_error = line_parity_error || result_parity_error;
+  assign unused_queue = ^{queue_count, result_count, result_push_ready};
+
   // A line whose own job field fails its parity takes the job from the copy
-  assign head_good = pop_copy.head_check == ^queue_head.line.job;
+  assign head_good = pop_copy.head_check == ^queue_head.job;
 
   always_comb begin
-    queue_entry = queue_head;
+    queue_entry.line  = queue_head;
+    queue_entry.bytes = pop_result.bytes;
+    queue_entry.drop  = pop_result.drop;
     if (!head_good && copy_good(pop_copy.job, pop_copy.check)) begin
       queue_entry.line.job = pop_copy.job;
     end

@@ -107,7 +107,7 @@ module rh_write_packer
   logic [HALF_W:0]                 last_low_q;  // borrow in the top bit
   addr_t                           last_byte_q;
   line_addr_t                      limit_line_q;
-  strb_t                           limit_strobe_q;
+  logic [LINE_COUNT_W-1:0]         limit_bytes_q;  // bytes of the limit line the stream may write
   logic                            past_limit_q;
 
   logic                            unused_limit_top;
@@ -220,7 +220,6 @@ module rh_write_packer
   // ==========================================================================
   logic                      token_valid_q;
   line_t                     token_data_q;
-  strb_t                     token_strobe_q;
   logic [LINE_COUNT_W-1:0]   token_bytes_q;
   logic                      token_last_q;
   logic                      token_take;
@@ -313,17 +312,14 @@ module rh_write_packer
   always_ff @(posedge clk) begin
     if (flush_q && token_free) begin
       token_data_q   <= partial_q;
-      token_strobe_q <= strobe_below(LINE_COUNT_W'(fill_q));
       token_bytes_q  <= LINE_COUNT_W'(fill_q);
       token_last_q   <= 1'b1;
     end else if (accepting_q && beat_take) begin
       token_data_q <= merged;
       if (fill_full) begin
-        token_strobe_q <= '1;
         token_bytes_q  <= LINE_COUNT_W'(LINE_BYTES);
         token_last_q   <= bytes_beat.last && fill_sum == (LINE_COUNT_W + 1)'(LINE_BYTES);
       end else begin
-        token_strobe_q <= strobe_below(fill_sum[LINE_COUNT_W-1:0]);
         token_bytes_q  <= fill_sum[LINE_COUNT_W-1:0];
         token_last_q   <= 1'b1;
       end
@@ -358,7 +354,7 @@ module rh_write_packer
       used < POINTER_W'(BUFFER_LINES);
 
   assign at_limit     = line_q == limit_line_q;
-  assign line_allowed = !past_limit_q && (!at_limit || (token_strobe_q & ~limit_strobe_q) == '0);
+  assign line_allowed = !past_limit_q && (!at_limit || token_bytes_q <= limit_bytes_q);
   assign line_write   = token_take && token_bytes_q != '0 && line_allowed;
   assign line_refused = token_take && token_bytes_q != '0 && !line_allowed;
   assign lines_after  = burst_lines_q + 1'b1;
@@ -374,12 +370,12 @@ module rh_write_packer
     if (close_with_line) begin
       burst_push_data.line        = (burst_lines_q == '0) ? line_q : burst_line_q;
       burst_push_data.len         = BURST_LEN_W'(burst_lines_q);
-      burst_push_data.last_strobe = token_strobe_q;
+      burst_push_data.last_bytes  = token_bytes_q;
       burst_push_data.bytes       = burst_bytes_q + BURST_BYTES_W'(token_bytes_q);
     end else begin
       burst_push_data.line        = burst_line_q;
       burst_push_data.len         = BURST_LEN_W'(burst_lines_q - 1'b1);
-      burst_push_data.last_strobe = '1;
+      burst_push_data.last_bytes  = LINE_COUNT_W'(LINE_BYTES);
       burst_push_data.bytes       = burst_bytes_q;
     end
   end
@@ -431,7 +427,7 @@ module rh_write_packer
     if (setup_done) begin
       line_q         <= start_q[AXI_ADDR_W-1:LINE_OFFSET_W];
       limit_line_q   <= last_byte_q[AXI_ADDR_W-1:LINE_OFFSET_W];
-      limit_strobe_q <= strobe_below(LINE_COUNT_W'(last_byte_q[LINE_OFFSET_W-1:0]) + 1'b1);
+      limit_bytes_q  <= LINE_COUNT_W'(last_byte_q[LINE_OFFSET_W-1:0]) + 1'b1;
     end else if (token_take && token_bytes_q != '0) begin
       line_q <= line_q + 1'b1;
     end

@@ -12,12 +12,13 @@ package rh_write_pkg;
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
   typedef logic [END_W-1:0] end_addr_t;
 
-  // A burst of full lines from a stream buffer, the last one with its own strobes
+  // A burst of full lines from a stream buffer. The last line holds its
+  // first last_bytes bytes, from 1 to 64.
   typedef struct packed {
     job_tag_t                 job;
     line_addr_t               line;
     logic [BURST_LEN_W-1:0]   len;          // beats minus 1
-    strb_t                    last_strobe;
+    logic [LINE_COUNT_W-1:0]  last_bytes;
     logic [BURST_BYTES_W-1:0] bytes;
   } wr_burst_t;
 
@@ -31,14 +32,16 @@ package rh_write_pkg;
   typedef struct packed {
     w_source_e              source;
     logic                   skip;         // free the lines of a dropped burst, send nothing
-    logic [BURST_LEN_W-1:0] len;
-    strb_t                  last_strobe;
+    logic [BURST_LEN_W-1:0]  len;
+    logic [LINE_COUNT_W-1:0] last_bytes;
   } w_burst_t;
 
-  // A checked single-line data write, or a status or MSI line
+  // A checked single-line data write. A line outside the job's buffers, or
+  // one with no strobe, is dropped at issue.
   typedef struct packed {
     wr_line_t                line;
     logic [LINE_COUNT_W-1:0] bytes;
+    logic                    drop;
   } line_entry_t;
 
   // Job tag protection of a queue entry: a parity bit for the tag in the

@@ -19,16 +19,21 @@ module rh_write_response
     // Registered response
     output logic    b_valid,
     output axi_id_t b_id,
-    output logic    b_error,
 
     // Data write tracking per job
     input  logic       [NUM_JOB_TAGS-1:0] track_push,
     output logic       [NUM_JOB_TAGS-1:0] track_ready,
     input  line_addr_t                    track_line,
     output logic       [NUM_JOB_TAGS-1:0] track_valid,
-    output line_addr_t [NUM_JOB_TAGS-1:0] track_head,
     output logic       [NUM_JOB_TAGS-1:0] track_pop,
-    output logic       [NUM_JOB_TAGS-1:0] track_parity_error,
+
+    // Answered data writes with their lines, two cycles after the pop
+    output logic                          answer_valid,
+    output job_tag_t                      answer_job,
+    output logic                          answer_error,
+    output line_addr_t                    answer_line,
+    output logic       [NUM_JOB_TAGS-1:0] answer_busy,        // a pop of the job is in the read
+    output logic       [NUM_JOB_TAGS-1:0] track_parity_error, // with answer_valid
 
     // Status and MSI tracking
     input  logic  status_track_push,
@@ -78,7 +83,6 @@ module rh_write_response
   logic                                   b_valid_q;
   axi_id_t                                b_id_q;
   logic                                   b_error_q;
-  logic       [NUM_JOB_TAGS-1:0][$clog2(TRACK_DEPTH + 1)-1:0] track_count_all;
   ring_t                                  status_track_head;
   ring_t                                  msi_track_head;
   logic                                   status_track_poisoned;
@@ -102,27 +106,160 @@ module rh_write_response
     end
   end
 
+  // ==========================================================================
+  // DATA WRITE TRACKING
+  // ==========================================================================
+  // The first line of every outstanding data write is kept so that a bad B
+  // can name its burst. One RAM holds a region of TRACK_DEPTH words per job,
+  // and each region is a FIFO in B order, since B keeps order within an ID.
+  localparam int unsigned SLOT_W = $clog2(TRACK_DEPTH);
+  localparam int unsigned TRACK_COUNT_W = $clog2(TRACK_DEPTH + 1);
+  localparam int unsigned TRACK_WORDS = NUM_JOB_TAGS * TRACK_DEPTH;
+  localparam int unsigned TRACK_WORD_W = 64;
+
+  logic                                      push_valid_q;
+  job_tag_t                                  push_job_q;
+  line_addr_t                                push_line_q;
+  job_tag_t                                  push_job;
+  logic       [NUM_JOB_TAGS-1:0][SLOT_W-1:0] write_slot_q;
+  logic       [NUM_JOB_TAGS-1:0][SLOT_W-1:0] read_slot_q;
+  job_tag_t                                  pop_job;
+  logic                                      pop_any;
+
+  assign pop_job = b_id_q[JOB_TAG_W-1:0];
+  assign pop_any = track_pop != '0;
+
+  always_comb begin
+    push_job = '0;
+    for (int job = 0; job < NUM_JOB_TAGS; job++) begin
+      if (track_push[job]) begin
+        push_job = job_tag_t'(job);
+      end
+    end
+  end
+
+  // The grant settles late in the cycle, so its line is written to the RAM a
+  // cycle later. Its B cannot come back before that write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid_q <= 1'b0;
+    end else begin
+      push_valid_q <= track_push != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_push != '0) begin
+      push_job_q  <= push_job;
+      push_line_q <= track_line;
+    end
+  end
+
   for (genvar job = 0; job < NUM_JOB_TAGS; job++) begin : g_track
+    logic [TRACK_COUNT_W-1:0] count_q;
+    logic                     full_q;
 
     assign track_pop[job] = b_valid_q && b_id_q == axi_id_t'(job);
 
-    rh_fifo #(
-        .WIDTH (LINE_ADDR_W),
-        .DEPTH (TRACK_DEPTH)
-    ) u_track (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .push_valid   (track_push[job]),
-        .push_ready   (track_ready[job]),
-        .push_data    (track_line),
-        .inject_single (1'b0),
-        .inject_double (1'b0),
-        .pop_valid    (track_valid[job]),
-        .pop_ready    (track_pop[job]),
-        .pop_data     (track_head[job]),
-        .count        (track_count_all[job]),
-        .parity_error (track_parity_error[job])
-    );
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q <= '0;
+        full_q  <= 1'b0;
+      end else if (track_push[job] != track_pop[job]) begin
+        count_q <= track_push[job] ? count_q + 1'b1 : count_q - 1'b1;
+        full_q  <= track_push[job] && count_q == TRACK_COUNT_W'(TRACK_DEPTH - 1);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_slot_q[job] <= '0;
+        read_slot_q[job]  <= '0;
+      end else begin
+        if (push_valid_q && push_job_q == job_tag_t'(job)) begin
+          write_slot_q[job] <= write_slot_q[job] + 1'b1;
+        end
+        if (track_pop[job]) begin
+          read_slot_q[job] <= read_slot_q[job] + 1'b1;
+        end
+      end
+    end
+
+    assign track_ready[job] = !full_q;
+    assign track_valid[job] = count_q != '0;
+  end
+
+  logic                          track_read_valid;
+  logic       [TRACK_WORD_W-1:0] track_read_word;
+  logic                          track_read_corrected;
+  logic                          track_read_uncorrectable;
+  logic                          unused_track_inject;
+  ras_event_t                    unused_track_scrub;
+
+  // Scrubbing is left off because a word lives only from its write address
+  // to its response.
+  rh_ram_1r1w #(
+      .DATA_W(TRACK_WORD_W),
+      .DEPTH (TRACK_WORDS),
+      .MEMORY(MEM_FIFO),
+      .SCRUB (1'b0)
+  ) u_track (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .write_enable      (push_valid_q),
+      .write_address     ({push_job_q, write_slot_q[push_job_q]}),
+      .write_data        (TRACK_WORD_W'(push_line_q)),
+      .inject            ('0),
+      .inject_taken      (unused_track_inject),
+      .scrub             ('0),
+      .scrub_event       (unused_track_scrub),
+      .read_enable       (pop_any),
+      .read_address      ({pop_job, read_slot_q[pop_job]}),
+      .read_valid        (track_read_valid),
+      .read_data         (track_read_word),
+      .read_correctable  (track_read_corrected),
+      .read_uncorrectable(track_read_uncorrectable)
+  );
+
+  // The pop's job and response follow the two-cycle read
+  logic     pop_s1_q;
+  job_tag_t job_s1_q;
+  logic     error_s1_q;
+  job_tag_t job_s2_q;
+  logic     error_s2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_s1_q <= 1'b0;
+    end else begin
+      pop_s1_q <= pop_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    job_s1_q   <= pop_job;
+    error_s1_q <= b_error_q;
+    job_s2_q   <= job_s1_q;
+    error_s2_q <= error_s1_q;
+  end
+
+  assign answer_valid = track_read_valid;
+  assign answer_job   = job_s2_q;
+  assign answer_error = error_s2_q;
+  assign answer_line  = track_read_word[LINE_ADDR_W-1:0];
+
+  // Every flip found in a tracking word fails the word's job as a parity error
+  // does in the other job queues, whether or not the code corrected it.
+  always_comb begin
+    answer_busy        = '0;
+    track_parity_error = '0;
+    if (pop_s1_q) begin
+      answer_busy[job_s1_q] = 1'b1;
+    end
+    if (track_read_valid) begin
+      answer_busy[job_s2_q]        = 1'b1;
+      track_parity_error[job_s2_q] = track_read_corrected || track_read_uncorrectable;
+    end
   end
 
   assign status_b = b_valid_q && b_id_q == STATUS_ID;
@@ -235,11 +372,12 @@ module rh_write_response
 
   assign b_valid = b_valid_q;
   assign b_id    = b_id_q;
-  assign b_error = b_error_q;
 
   // Levels that only the checkers look at. EXOKAY is not expected on this
   // port, so only the upper response bit is decoded.
   logic unused_levels;
-  assign unused_levels = ^{status_track_count, msi_track_count, track_count_all, m_axi_bresp[0]};
+  assign unused_levels = ^{status_track_count, msi_track_count, m_axi_bresp[0],
+                           track_read_word[TRACK_WORD_W-1:LINE_ADDR_W], unused_track_inject,
+                           unused_track_scrub};
 
 endmodule

@@ -9,4 +9,5 @@ rtl/write/rh_write_ring_queue.sv
 rtl/write/rh_write_engine.sv
 rtl/write/rh_write_engine_checker.sv
 rtl/write/rh_write_job_account_checker.sv
+rtl/write/rh_write_response_checker.sv
 dv/unit/write_engine/tb.sv

@@ -571,6 +571,15 @@ module tb;
     return 1024'(1) << index;
   endfunction
 
+  // Flips the stored word of the next tracking write of one job
+  task automatic flip_track(input int job, input logic [1:0] flip);
+    do @(negedge clk);
+    while (!(u_dut.u_response.push_valid_q && u_dut.u_response.push_job_q == job_tag_t'(job)));
+    force u_dut.u_response.u_track.inject = flip;
+    @(negedge clk);
+    release u_dut.u_response.u_track.inject;
+  endtask
+
   // Jobs 0 and 1 write on both streams, job 2 on the line port, and one flip
   // lands in the queue named by place. Exactly the jobs in want fail.
   task automatic parity_round(input int place, input bit [2:0] want, input int round);
@@ -613,7 +622,7 @@ module tb;
       // data line: a strobe bit, then the job field, then both tag parities
       3: begin
         top = $bits(u_dut.u_line_check.u_queue.head) - 1;
-        `FLIP_HEAD(u_dut.u_line_check.u_queue, bit_at(rh_write_pkg::LINE_COUNT_W))
+        `FLIP_HEAD(u_dut.u_line_check.u_queue, bit_at(0))
       end
       4: begin
         top = $bits(u_dut.u_line_check.u_queue.head) - 1;
@@ -622,12 +631,19 @@ module tb;
       5: begin
         top = $bits(u_dut.u_line_check.u_queue.head) - 1;
         `FLIP_HEAD(u_dut.u_line_check.u_queue,
-                   bit_at(top - 1) | bit_at(top - 4) | bit_at(rh_write_pkg::LINE_COUNT_W))
+                   bit_at(top - 1) | bit_at(top - 4) | bit_at(0))
       end
-      // job 1's response tracking, whose queue is the tag
-      6: `FLIP_HEAD(u_dut.u_response.g_track[1].u_track, bit_at(3))
-      // the W beat queue, whose entries carry no tag
-      default: `FLIP_HEAD(u_dut.u_issue.u_w_out, bit_at(5))
+      // job 1's response tracking, whose RAM region is the tag: one flipped
+      // bit, which the code corrects, and two
+      6: flip_track(1, 2'b10);
+      8: flip_track(1, 2'b01);
+      // the W beat queue, whose entries carry no tag. Its head is on the W
+      // channel, so the flip waits for a head that has just come up there.
+      default: begin
+        do @(negedge clk);
+        while (!(m_axi_wvalid && m_axi_wready && u_dut.u_issue.u_w_out.count > 1));
+        `FLIP_HEAD(u_dut.u_issue.u_w_out, bit_at(5))
+      end
     endcase
     wait_streams_idle();
     while (line_queue[WR_PORT_DATA].size() != 0) @(posedge clk);
@@ -670,6 +686,7 @@ module tb;
     parity_round(5, 3'b111, 6);
     parity_round(6, 3'b010, 7);
     parity_round(7, 3'b111, 8);
+    parity_round(8, 3'b010, 9);
   endtask
 
   // A damaged status line is written to its own descriptor as a failed status
