@@ -85,6 +85,10 @@ module rh_write_job_account
     logic                       bytes_carry_q;
     logic                       settle_q;
     logic                       aborted_job_q;
+    logic                       open_q;
+    logic                       request_taken;
+    logic                       abort_request;
+    logic                       settle_request;
     logic                       job_register;
     logic                       overflow_event;
     addr_t                      overflow_event_address;
@@ -228,12 +232,29 @@ module rh_write_job_account
       end
     end
 
+    // A job takes a settle or an abort from its registration until its
+    // settled report. One that comes later, as an abort after a fault that
+    // met the report, is dropped, so a tag is reported once per registration.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_q <= 1'b0;
+      end else if (job_register) begin
+        open_q <= 1'b1;
+      end else if (settle_pick[job]) begin
+        open_q <= 1'b0;
+      end
+    end
+
+    assign request_taken  = (open_q || registering[job]) && !settle_pick[job];
+    assign abort_request  = seq_wr_abort_valid && seq_wr_abort_job == job_tag_t'(job);
+    assign settle_request = seq_wr_settle_valid && seq_wr_settle_job == job_tag_t'(job);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         aborted_job_q <= 1'b0;
       end else if (job_register) begin
         aborted_job_q <= 1'b0;
-      end else if (seq_wr_abort_valid && seq_wr_abort_job == job_tag_t'(job)) begin
+      end else if (abort_request && request_taken) begin
         aborted_job_q <= 1'b1;
       end
     end
@@ -244,8 +265,7 @@ module rh_write_job_account
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         settle_q <= 1'b0;
-      end else if ((seq_wr_settle_valid && seq_wr_settle_job == job_tag_t'(job)) ||
-                   (seq_wr_abort_valid && seq_wr_abort_job == job_tag_t'(job))) begin
+      end else if ((settle_request || abort_request) && request_taken) begin
         settle_q <= 1'b1;
       end else if (settle_pick[job]) begin
         settle_q <= 1'b0;

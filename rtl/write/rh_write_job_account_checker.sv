@@ -8,6 +8,8 @@ module rh_write_job_account_checker
 (
     input logic                             clk,
     input logic                             rst_n,
+    input logic                             register_s2,
+    input job_tag_t                         register_tag,
     input logic        [NUM_WR_STREAMS-1:0] burst_push,
     input job_tag_t    [NUM_WR_STREAMS-1:0] burst_push_job,
     input logic                             data_line_push,
@@ -52,6 +54,24 @@ module rh_write_job_account_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         wr_seq_settled_valid && (wr_seq_settled.job == job_tag_t'(job)) |-> outstanding_q == '0)
     else $error("write account: job %0d settled with %0d writes outstanding", job, outstanding_q);
+
+    // ONE REPORT PER REGISTRATION
+    logic reported_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reported_q <= 1'b1;
+      end else if (register_s2 && register_tag == job_tag_t'(job)) begin
+        reported_q <= 1'b0;
+      end else if (wr_seq_settled_valid && wr_seq_settled.job == job_tag_t'(job)) begin
+        reported_q <= 1'b1;
+      end
+    end
+
+    a_settled_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_seq_settled_valid && (wr_seq_settled.job == job_tag_t'(job)) |-> !reported_q)
+    else $error("write account: job %0d settled twice, or before it was registered", job);
 
     a_busy_when_outstanding :
     assert property (@(posedge clk) disable iff (!rst_n) outstanding_q != '0 |-> job_busy[job])

@@ -1090,6 +1090,58 @@ module tb;
     if (fe_ack_errors != 1 || irq_ack_errors != 1) fail("status or MSI error not reported");
   endtask
 
+  // DOUBLE SETTLE
+  // A fault that meets a job's settled report makes the sequencer abort a job
+  // that has already settled. A settle or an abort that comes in the cycle of
+  // the report, or in the cycle before it when the report is chosen, asks for
+  // nothing more: the job is reported once, and the next job on its tag is
+  // reported only after its own settle.
+  task automatic test_double_settle();
+    longint unsigned total;
+    for (int round = 0; round < 6; round++) begin
+      longint unsigned address;
+      int unsigned     reports_before;
+      register_job(1, big);
+      wait_cycles(20);
+      if (settled_count[1] != round) begin
+        fail($sformatf("round %0d: job 1 reported %0d times before its settle", round,
+                       settled_count[1] - round));
+      end
+      address = job_base(1, round % 4) + 64'h1_0000;
+      total   = 64'($urandom_range(3000, 200));
+      open_stream(round % 2, 1, address, 64'h10_0000);
+      queue_stream(round % 2, address, total, total, 1, 64);
+      wait_streams_idle();
+      reports_before = settled_count[1];
+      @(negedge clk);
+      seq_wr_settle_valid = 1'b1;
+      seq_wr_settle_job   = 2'd1;
+      @(negedge clk);
+      seq_wr_settle_valid = 1'b0;
+      // Rounds 0 to 2 meet the report, rounds 3 to 5 the cycle that chooses it
+      if (round < 3) begin
+        while (!wr_seq_settled_valid) @(negedge clk);
+      end else begin
+        while (!u_dut.u_job_account.settle_pick[1]) @(negedge clk);
+      end
+      seq_wr_abort_valid  = round % 3 != 1;
+      seq_wr_abort_job    = 2'd1;
+      seq_wr_settle_valid = round % 3 != 0;
+      seq_wr_settle_job   = 2'd1;
+      @(negedge clk);
+      seq_wr_abort_valid  = 1'b0;
+      seq_wr_settle_valid = 1'b0;
+      wait_cycles(30);
+      if (settled_count[1] != reports_before + 1) begin
+        fail($sformatf("round %0d: job 1 reported %0d times for one settle", round,
+                       settled_count[1] - reports_before));
+      end
+      check_settled(1, 1'b0, 1'b0, total, 1'b1);
+      if (u_dut.u_job_account.job_aborted[1]) fail($sformatf("round %0d: job 1 aborted", round));
+    end
+    check_memory(1'b1);
+  endtask
+
   // Abort with AWs issued and their W held back
   task automatic test_abort();
     int unsigned aw_before;
@@ -1319,6 +1371,7 @@ module tb;
       "corrected": test_corrected();
       "soft_hold": test_soft_hold();
       "abort":    test_abort();
+      "double_settle": test_double_settle();
       "abort_lines": test_abort_lines();
       "bypass":   test_status_bypass();
       "rate":     test_rate();
