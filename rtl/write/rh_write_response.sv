@@ -117,6 +117,11 @@ module rh_write_response
   localparam int unsigned TRACK_WORDS = NUM_JOB_TAGS * TRACK_DEPTH;
   localparam int unsigned TRACK_WORD_W = 64;
 
+  // The slot pointers wrap by overflow
+  if (TRACK_DEPTH != (1 << SLOT_W)) begin : g_bad_depth
+    $error("rh_write_response: TRACK_DEPTH must be a power of two");
+  end
+
   logic                                      push_valid_q;
   job_tag_t                                  push_job_q;
   line_addr_t                                push_line_q;
