@@ -571,6 +571,15 @@ module tb;
     return 1024'(1) << index;
   endfunction
 
+  // Flips the stored word of the next tracking write of one job
+  task automatic flip_track(input int job, input logic [1:0] flip);
+    do @(negedge clk);
+    while (!(u_dut.u_response.push_valid_q && u_dut.u_response.push_job_q == job_tag_t'(job)));
+    force u_dut.u_response.u_track.inject = flip;
+    @(negedge clk);
+    release u_dut.u_response.u_track.inject;
+  endtask
+
   // Jobs 0 and 1 write on both streams, job 2 on the line port, and one flip
   // lands in the queue named by place. Exactly the jobs in want fail.
   task automatic parity_round(input int place, input bit [2:0] want, input int round);
@@ -613,7 +622,7 @@ module tb;
       // data line: a strobe bit, then the job field, then both tag parities
       3: begin
         top = $bits(u_dut.u_line_check.u_queue.head) - 1;
-        `FLIP_HEAD(u_dut.u_line_check.u_queue, bit_at(rh_write_pkg::LINE_COUNT_W))
+        `FLIP_HEAD(u_dut.u_line_check.u_queue, bit_at(0))
       end
       4: begin
         top = $bits(u_dut.u_line_check.u_queue.head) - 1;
@@ -622,12 +631,19 @@ module tb;
       5: begin
         top = $bits(u_dut.u_line_check.u_queue.head) - 1;
         `FLIP_HEAD(u_dut.u_line_check.u_queue,
-                   bit_at(top - 1) | bit_at(top - 4) | bit_at(rh_write_pkg::LINE_COUNT_W))
+                   bit_at(top - 1) | bit_at(top - 4) | bit_at(0))
       end
-      // job 1's response tracking, whose queue is the tag
-      6: `FLIP_HEAD(u_dut.u_response.g_track[1].u_track, bit_at(3))
-      // the W beat queue, whose entries carry no tag
-      default: `FLIP_HEAD(u_dut.u_issue.u_w_out, bit_at(5))
+      // job 1's response tracking, whose RAM region is the tag: one flipped
+      // bit, which the code corrects, and two
+      6: flip_track(1, 2'b10);
+      8: flip_track(1, 2'b01);
+      // the W beat queue, whose entries carry no tag. Its head is on the W
+      // channel, so the flip waits for a head that has just come up there.
+      default: begin
+        do @(negedge clk);
+        while (!(m_axi_wvalid && m_axi_wready && u_dut.u_issue.u_w_out.count > 1));
+        `FLIP_HEAD(u_dut.u_issue.u_w_out, bit_at(5))
+      end
     endcase
     wait_streams_idle();
     while (line_queue[WR_PORT_DATA].size() != 0) @(posedge clk);
@@ -670,6 +686,7 @@ module tb;
     parity_round(5, 3'b111, 6);
     parity_round(6, 3'b010, 7);
     parity_round(7, 3'b111, 8);
+    parity_round(8, 3'b010, 9);
   endtask
 
   // A damaged status line is written to its own descriptor as a failed status
@@ -1073,6 +1090,58 @@ module tb;
     if (fe_ack_errors != 1 || irq_ack_errors != 1) fail("status or MSI error not reported");
   endtask
 
+  // DOUBLE SETTLE
+  // A fault that meets a job's settled report makes the sequencer abort a job
+  // that has already settled. A settle or an abort that comes in the cycle of
+  // the report, or in the cycle before it when the report is chosen, asks for
+  // nothing more: the job is reported once, and the next job on its tag is
+  // reported only after its own settle.
+  task automatic test_double_settle();
+    longint unsigned total;
+    for (int round = 0; round < 6; round++) begin
+      longint unsigned address;
+      int unsigned     reports_before;
+      register_job(1, big);
+      wait_cycles(20);
+      if (settled_count[1] != round) begin
+        fail($sformatf("round %0d: job 1 reported %0d times before its settle", round,
+                       settled_count[1] - round));
+      end
+      address = job_base(1, round % 4) + 64'h1_0000;
+      total   = 64'($urandom_range(3000, 200));
+      open_stream(round % 2, 1, address, 64'h10_0000);
+      queue_stream(round % 2, address, total, total, 1, 64);
+      wait_streams_idle();
+      reports_before = settled_count[1];
+      @(negedge clk);
+      seq_wr_settle_valid = 1'b1;
+      seq_wr_settle_job   = 2'd1;
+      @(negedge clk);
+      seq_wr_settle_valid = 1'b0;
+      // Rounds 0 to 2 meet the report, rounds 3 to 5 the cycle that chooses it
+      if (round < 3) begin
+        while (!wr_seq_settled_valid) @(negedge clk);
+      end else begin
+        while (!u_dut.u_job_account.settle_pick[1]) @(negedge clk);
+      end
+      seq_wr_abort_valid  = round % 3 != 1;
+      seq_wr_abort_job    = 2'd1;
+      seq_wr_settle_valid = round % 3 != 0;
+      seq_wr_settle_job   = 2'd1;
+      @(negedge clk);
+      seq_wr_abort_valid  = 1'b0;
+      seq_wr_settle_valid = 1'b0;
+      wait_cycles(30);
+      if (settled_count[1] != reports_before + 1) begin
+        fail($sformatf("round %0d: job 1 reported %0d times for one settle", round,
+                       settled_count[1] - reports_before));
+      end
+      check_settled(1, 1'b0, 1'b0, total, 1'b1);
+      if (u_dut.u_job_account.job_aborted[1]) fail($sformatf("round %0d: job 1 aborted", round));
+    end
+    check_memory(1'b1);
+  endtask
+
   // Abort with AWs issued and their W held back
   task automatic test_abort();
     int unsigned aw_before;
@@ -1302,6 +1371,7 @@ module tb;
       "corrected": test_corrected();
       "soft_hold": test_soft_hold();
       "abort":    test_abort();
+      "double_settle": test_double_settle();
       "abort_lines": test_abort_lines();
       "bypass":   test_status_bypass();
       "rate":     test_rate();
