@@ -60,8 +60,8 @@ module rh_partition_nulls
   logic  [LANES-1:0][    RANK_W-1:0] lane_rank_q;
   logic  [LANES-1:0][    NULL_W-1:0] lane_flags_q;
   logic                              end_valid_q;
-  part_t                             end_partition_q;
   logic  [LANES-1:0][PARTITIONS-1:0] lane_select;
+  logic  [LANES-1:0][     LANES-1:0] lane_rank_hot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,20 +76,29 @@ module rh_partition_nulls
     end
   end
 
+  // The end of the pass places no rows, so lane 0 carries the partition
+  // whose open line is closed and its read mux serves the end op.
   always_ff @(posedge clk) begin
-    if (lane_accept != '0) begin
-      lane_partition_q <= lane_partition;
-      lane_rank_q      <= lane_rank;
-      lane_flags_q     <= lane_flags;
-    end
     if (end_valid) begin
-      end_partition_q <= end_partition;
+      lane_partition_q[0] <= end_partition;
+    end else if (lane_accept[0]) begin
+      lane_partition_q[0] <= lane_partition[0];
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_accept[lane]) begin
+        lane_rank_q[lane]  <= lane_rank[lane];
+        lane_flags_q[lane] <= lane_flags[lane];
+      end
+      if ((lane > 0) && lane_accept[lane]) begin
+        lane_partition_q[lane] <= lane_partition[lane];
+      end
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_select[lane] = PARTITIONS'(1) << lane_partition_q[lane][INDEX_W-1:0];
+      lane_select[lane]   = PARTITIONS'(1) << lane_partition_q[lane][INDEX_W-1:0];
+      lane_rank_hot[lane] = LANES'(1) << lane_rank_q[lane];
     end
   end
 
@@ -102,6 +111,9 @@ module rh_partition_nulls
   logic [PARTITIONS-1:0][LINE_OFFSET_W-1:0]             position_q;  // byte of the next record
   logic [PARTITIONS-1:0][   WORD_BYTES-1:0][NULL_W-1:0] staging_q;
 
+  // LANE READ
+  // Only the ops read a partition's state through the mux, and they end in
+  // registers. The state update below works from each partition's own flops.
   logic [     LANES-1:0][LINE_OFFSET_W-1:0]             lane_base;
   logic [     LANES-1:0][   WORD_BYTES-1:0][NULL_W-1:0] lane_staging;
   logic [     LANES-1:0][   POSITION_W-1:0]             lane_position;
@@ -127,7 +139,7 @@ module rh_partition_nulls
   null_op_t [        LANES-1:0] op;
   logic     [LINE_OFFSET_W-1:0] end_position;
 
-  assign end_position = position_q[end_partition_q[INDEX_W-1:0]];
+  assign end_position = lane_base[0];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -151,9 +163,8 @@ module rh_partition_nulls
     // and its line is dropped after the table read.
     if (end_valid_q) begin
       op_valid[0] = end_position != '0;
-      op[0].partition = end_partition_q;
       op[0].word = end_position[LINE_OFFSET_W-1:WORD_INDEX_W];
-      op[0].flags = staging_q[end_partition_q[INDEX_W-1:0]];
+      op[0].flags = lane_staging[0];
       op[0].write = end_position[WORD_INDEX_W-1:0] != '0;
       op[0].flush = 1'b1;
       op[0].last = end_position - 1'b1;
@@ -164,21 +175,43 @@ module rh_partition_nulls
   // ==========================================================================
   // STATE UPDATE
   // ==========================================================================
-  // Each partition counts its own rows, so the read mux stays out of the loop
+  // Each partition gathers the flags of its own rows by rank and places them
+  // from its own position, so no read mux is in front of these flops.
+  logic [PARTITIONS-1:0][      RANK_W:0]             part_count;
+  logic [PARTITIONS-1:0][WORD_BYTES-1:0]             part_byte_write;
+  logic [PARTITIONS-1:0][WORD_BYTES-1:0][NULL_W-1:0] part_byte_flags;
+
+  always_comb begin
+    for (int part = 0; part < PARTITIONS; part++) begin
+      logic [LANES-1:0][NULL_W-1:0] gathered;  // flags of the rows of this partition by rank
+      gathered = '0;
+      part_count[part] = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_valid_q[lane] && lane_select[lane][part]) begin
+          part_count[part] = part_count[part] + 1'b1;
+          for (int rank = 0; rank <= lane; rank++) begin
+            gathered[rank] |= lane_rank_hot[lane][rank] ? lane_flags_q[lane] : '0;
+          end
+        end
+      end
+      for (int byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin
+        logic [WORD_INDEX_W-1:0] offset;
+        offset = WORD_INDEX_W'(byte_index) - position_q[part][WORD_INDEX_W-1:0];
+        part_byte_write[part][byte_index] = (RANK_W + 1)'(offset) < part_count[part];
+        part_byte_flags[part][byte_index] = gathered[offset[RANK_W-1:0]];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       position_q <= '0;
     end else begin
       for (int part = 0; part < PARTITIONS; part++) begin
-        logic [LINE_OFFSET_W-1:0] increment;
-        increment = '0;
-        for (int lane = 0; lane < LANES; lane++) begin
-          increment = increment + LINE_OFFSET_W'(lane_valid_q[lane] && lane_select[lane][part]);
-        end
         if (init_valid && !init.last && (init.index[INDEX_W-1:0] == INDEX_W'(part))) begin
           position_q[part] <= init.start_rows[LINE_OFFSET_W-1:0];
-        end else if (increment != '0) begin
-          position_q[part] <= position_q[part] + increment;
+        end else if (part_count[part] != '0) begin
+          position_q[part] <= position_q[part] + LINE_OFFSET_W'(part_count[part]);
         end
       end
     end
@@ -186,9 +219,9 @@ module rh_partition_nulls
 
   always_ff @(posedge clk) begin
     for (int part = 0; part < PARTITIONS; part++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_valid_q[lane] && lane_select[lane][part]) begin
-          staging_q[part][lane_position[lane][WORD_INDEX_W-1:0]] <= lane_flags_q[lane];
+      for (int byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin
+        if (part_byte_write[part][byte_index]) begin
+          staging_q[part][byte_index] <= part_byte_flags[part][byte_index];
         end
       end
     end
@@ -213,8 +246,10 @@ module rh_partition_nulls
   end
 
   always_ff @(posedge clk) begin
-    if (op_valid != '0) begin
-      op_q <= op;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_valid_q[lane] || ((lane == 0) && end_valid_q)) begin
+        op_q[lane] <= op[lane];
+      end
     end
   end
 
