@@ -868,14 +868,16 @@ module tb;
                            input real min_rate);
     /*verilator no_inline_task*/
     real rate;
+    bit  with_nulls;
+    with_nulls = $test$plusargs("nulls");
     full_beats = 1'b1;
     stall_percent = 0;
     command_stall = 0;
     fanout_log2 = fanout;
     radix_shift = 0;
     key1 = 1'b0;
-    make_rows(count, 0, none);
-    setup_job(fanout, 0, 1'b0, 1'b0, 1'b0);
+    make_rows(count, with_nulls ? 20 : 0, none);
+    setup_job(fanout, 0, 1'b0, with_nulls, 1'b0);
     run_job(CC_SUCCESS, 1'b0, 1'b0);
     rate = real'(rows.size()) / real'(scatter_last_cycle - scatter_first_cycle + 1);
     $display("scatter rate at fan-out %0d: %0.3f records per cycle (%0d rows in %0d cycles)",
