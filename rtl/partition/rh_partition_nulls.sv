@@ -181,9 +181,10 @@ module rh_partition_nulls
   logic [PARTITIONS-1:0][WORD_BYTES-1:0]             part_byte_write;
   logic [PARTITIONS-1:0][WORD_BYTES-1:0][NULL_W-1:0] part_byte_flags;
 
-  always_comb begin
-    for (int part = 0; part < PARTITIONS; part++) begin
-      logic [LANES-1:0][NULL_W-1:0] gathered;  // flags of the rows of this partition by rank
+  for (genvar part = 0; part < PARTITIONS; part++) begin : g_part
+    logic [LANES-1:0][NULL_W-1:0] gathered;  // flags of this partition's rows by rank
+
+    always_comb begin
       gathered = '0;
       part_count[part] = '0;
       for (int lane = 0; lane < LANES; lane++) begin
