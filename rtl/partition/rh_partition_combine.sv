@@ -148,6 +148,8 @@ module rh_partition_combine
   logic       [WINDOW-1:0]             window_valid_q;
   flush_req_t [WINDOW-1:0]             window_q;
   logic       [WINDOW-1:0][WINDOW-1:0] older_q;  // [i][j]: entry i came before entry j
+  logic       [WINDOW-1:0][WINDOW-1:0] same_q;  // [i][j]: entries i and j share a partition
+  logic       [WINDOW-1:0]             wanted_q;  // the entry's partition was wanted last cycle
   logic       [WINDOW-1:0]             window_load;
   logic       [WINDOW-1:0]             window_ready;
   logic       [WINDOW-1:0]             window_pick;
@@ -194,7 +196,7 @@ module rh_partition_combine
       for (int other = 0; other < WINDOW; other++) begin
         if ((other != slot) && window_valid_q[other] && older_q[other][slot]) begin
           window_lead[slot] = 1'b0;
-          if (window_q[other].partition == window_q[slot].partition) begin
+          if (same_q[other][slot]) begin
             behind = 1'b1;
           end
         end
@@ -204,8 +206,7 @@ module rh_partition_combine
     // A flush that a waiting row needs goes first, then the oldest ready one.
     urgent = '0;
     for (int slot = 0; slot < WINDOW; slot++) begin
-      urgent[slot] = window_ready[slot] && wanted_valid &&
-          (window_q[slot].partition == wanted_partition);
+      urgent[slot] = window_ready[slot] && wanted_q[slot];
     end
     for (int slot = 0; slot < WINDOW; slot++) begin
       window_pick[slot] = (urgent != '0) ? urgent[slot] : window_ready[slot];
@@ -242,6 +243,9 @@ module rh_partition_combine
     end
   end
 
+  // The partition compares are made as entries load, and the wanted match a
+  // cycle early, which keeps them off the pick and the bank read after it. A
+  // flush wanted a cycle late still goes ahead of those ready with it.
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < WINDOW; slot++) begin
       if (window_load[slot]) begin
@@ -249,7 +253,22 @@ module rh_partition_combine
         for (int other = 0; other < WINDOW; other++) begin
           older_q[slot][other] <= 1'b0;
           older_q[other][slot] <= (other != slot) && window_valid_q[other];
+          same_q[slot][other]  <= (other != slot) &&
+              (window_q[other].partition == queue_head.partition);
+          same_q[other][slot]  <= (other != slot) &&
+              (window_q[other].partition == queue_head.partition);
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wanted_q <= '0;
+    end else begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        wanted_q[slot] <= wanted_valid && (wanted_partition ==
+            (window_load[slot] ? queue_head.partition : window_q[slot].partition));
       end
     end
   end
