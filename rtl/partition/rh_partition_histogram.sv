@@ -85,21 +85,43 @@ module rh_partition_histogram
   // ==========================================================================
   // CARRIES INTO THE HIGH COUNTS
   // ==========================================================================
-  logic               carry_take;
-  logic [INDEX_W-1:0] carry_index;
-  logic               carry_1_q;
-  logic               carry_2_q;
-  logic [INDEX_W-1:0] carry_index_1_q;
-  logic [INDEX_W-1:0] carry_index_2_q;
+  localparam int unsigned GROUP_SIZE = 16;
+  localparam int unsigned GROUPS = PARTITIONS / GROUP_SIZE;
+  localparam int unsigned GROUP_INDEX_W = $clog2(GROUP_SIZE);
 
+  logic                                     carry_take;
+  logic [   INDEX_W-1:0]                    carry_index;
+  logic [PARTITIONS-1:0]                    carry_hot;  // the pending carry taken
+  logic                                     carry_1_q;
+  logic                                     carry_2_q;
+  logic [   INDEX_W-1:0]                    carry_index_1_q;
+  logic [   INDEX_W-1:0]                    carry_index_2_q;
+  logic [    GROUPS-1:0]                    group_any;
+  logic [    GROUPS-1:0]                    group_hot;
+  logic [    GROUPS-1:0][   GROUP_SIZE-1:0] member_hot;
+  logic [    GROUPS-1:0][GROUP_INDEX_W-1:0] member_index;
+
+  // LOWEST PENDING CARRY
+  // The lowest bit is isolated in groups of 16 and then across the groups,
+  // which keeps the priority pick to two short levels.
   always_comb begin
-    carry_take  = 1'b0;
-    carry_index = '0;
-    for (int part = PARTITIONS - 1; part >= 0; part--) begin
-      if (carry_pending_q[part]) begin
-        carry_take  = 1'b1;
-        carry_index = INDEX_W'(part);
+    for (int group = 0; group < GROUPS; group++) begin
+      logic [GROUP_SIZE-1:0] pending;
+      pending = carry_pending_q[group*GROUP_SIZE+:GROUP_SIZE];
+      group_any[group] = |pending;
+      member_hot[group] = pending & (~pending + 1'b1);
+      member_index[group] = '0;
+      for (int member = 0; member < GROUP_SIZE; member++) begin
+        member_index[group] |= member_hot[group][member] ? GROUP_INDEX_W'(member) : '0;
       end
+    end
+    group_hot   = group_any & (~group_any + 1'b1);
+    carry_take  = |group_any;
+    carry_index = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      carry_index |= group_hot[group] ?
+          (INDEX_W'(group * GROUP_SIZE) | INDEX_W'(member_index[group])) : '0;
+      carry_hot[group*GROUP_SIZE+:GROUP_SIZE] = group_hot[group] ? member_hot[group] : '0;
     end
   end
 
@@ -118,7 +140,7 @@ module rh_partition_histogram
       for (int part = 0; part < PARTITIONS; part++) begin
         if (count_valid && carry_now[part]) begin
           carry_pending_q[part] <= 1'b1;
-        end else if (carry_take && (carry_index == INDEX_W'(part))) begin
+        end else if (carry_hot[part]) begin
           carry_pending_q[part] <= 1'b0;
         end
         if (carry_2_q && (carry_index_2_q == INDEX_W'(part))) begin
