@@ -297,6 +297,8 @@ module rh_partition_combine
   logic [WINDOW-1:0][BANKS-1:0][     LANES-1:0][SLOT_DEPTH-1:0] line_entry_q;
   logic [ BANKS-1:0][LANES-1:0][SLOT_DEPTH-1:0]                 load_entry;
   logic [ BANKS-1:0][LANES-1:0]                                 lead_entry;
+  logic [WINDOW-1:0]                                            waits_q;
+  logic [WINDOW-1:0]                                            waits_next;
 
   always_comb begin
     logic [ROW_W-1:0] load_row;
@@ -312,6 +314,36 @@ module rh_partition_combine
         end
         load_entry[bank][lane] = grant[bank][lane] ? match[SLOT_DEPTH:1] : match[SLOT_DEPTH-1:0];
       end
+    end
+  end
+
+  // Whether a flush still waits for a word is registered from the next marks,
+  // which keeps the OR over every queue entry off the pick. Only a mark in
+  // entry 0 can clear, so the grants enter the OR one level from its end.
+  always_comb begin
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      waits_next[slot] = 1'b0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          logic [SLOT_DEPTH-1:0] marks;
+          marks = window_load[slot] ? load_entry[bank][lane] : line_entry_q[slot][bank][lane];
+          if (window_load[slot] || !grant[bank][lane]) begin
+            waits_next[slot] |= |marks;
+          end else begin
+            waits_next[slot] |= |marks[SLOT_DEPTH-1:1];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waits_q <= '0;
+    end else if (flush) begin
+      waits_q <= '0;
+    end else begin
+      waits_q <= waits_next;
     end
   end
 
@@ -338,10 +370,8 @@ module rh_partition_combine
   end
 
   always_comb begin
-    for (int slot = 0; slot < WINDOW; slot++) begin
-      window_waits[slot] = |line_entry_q[slot];
-    end
-    lead_entry = '0;
+    window_waits = waits_q;
+    lead_entry   = '0;
     for (int slot = 0; slot < WINDOW; slot++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         for (int lane = 0; lane < LANES; lane++) begin

@@ -321,13 +321,27 @@ module rh_partitioner_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       expect_valid_q[READ_STAGES-1] && rh_partitioner.u_combine.out_push |->
       (word_strobe(
-          rh_partitioner.u_combine.out_line.first, rh_partitioner.u_combine.out_line.last
-      ) == expect_strobe_q[READ_STAGES-1]) &&
-      (((rh_partitioner.u_combine.out_line.data ^ expect_data_q[READ_STAGES-1]) &
-        strobe_bits(
+      rh_partitioner.u_combine.out_line.first, rh_partitioner.u_combine.out_line.last
+  ) == expect_strobe_q[READ_STAGES-1]) &&
+      (((rh_partitioner.u_combine.out_line.data ^ expect_data_q[READ_STAGES-1]) & strobe_bits(
       expect_strobe_q[READ_STAGES-1]
   )) == '0))
   else $error("partitioner: assembled line differs from the words placed");
+
+  // The combine window's registered wait flags follow its line entry marks
+  localparam int unsigned COMBINE_WINDOW = 4;  // WINDOW of the combine stage
+  logic [COMBINE_WINDOW-1:0] window_marked;
+
+  always_comb begin
+    for (int slot = 0; slot < COMBINE_WINDOW; slot++) begin
+      window_marked[slot] = |rh_partitioner.u_combine.line_entry_q[slot];
+    end
+  end
+
+  a_window_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rh_partitioner.u_combine.waits_q == window_marked)
+  else $error("partitioner: combine window wait flags differ from its line entry marks");
 
   a_buffer_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
