@@ -3,8 +3,9 @@ module rh_sort_leaf_drain
   import rh_pkg::*;
   import rh_sort_pkg::*;
 #(
-    parameter int unsigned RUN_DEPTH = 8,
-    parameter int unsigned PREFETCH  = 4
+    parameter int unsigned RUN_DEPTH  = 8,
+    parameter int unsigned PREFETCH   = 4,
+    parameter int unsigned BULK_DEPTH = 8   // flag commands granted and not yet read
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +17,12 @@ module rh_sort_leaf_drain
     input  logic       run_push,
     input  drain_run_t run_in,
     output logic       run_space,
+
+    // Commands granted to this leaf's fill, to tell flag lines from records
+    input  logic           pass_start,
+    input  logic           command_issue,
+    input  chunk_request_t command_request,
+    output logic           flag_space,
 
     // Region
     input  leaf_count_t                region_lines,
@@ -82,43 +89,159 @@ module rh_sort_leaf_drain
   end
 
   // ==========================================================================
+  // FLAG COMMANDS
+  // ==========================================================================
+  // The region holds flag lines and record lines in the order the fill was
+  // granted its commands. Each flag command is queued with the record lines
+  // granted since the one before, and region reads count the same lines, so
+  // every line read is known to be a flag line or a record line.
+  localparam int unsigned GAP_W = 10;
+  localparam int unsigned BULK_PTR_W = $clog2(BULK_DEPTH);
+  localparam int unsigned BULK_COUNT_W = $clog2(BULK_DEPTH + 1);
+  localparam int unsigned RING_PTR_W = $clog2(FLAG_BURST);
+  localparam int unsigned RING_COUNT_W = $clog2(FLAG_BURST + 1);
+
+  typedef struct packed {
+    logic [GAP_W-1:0] gap;    // record lines before the flag lines
+    chunk_count_t     lines;
+  } bulk_t;
+
+  bulk_t        [  BULK_DEPTH-1:0] bulks_q;
+  logic         [  BULK_PTR_W-1:0] bulk_write_q;
+  logic         [  BULK_PTR_W-1:0] bulk_read_q;
+  logic         [BULK_COUNT_W-1:0] bulk_count_q;
+  logic         [       GAP_W-1:0] issue_gap_q;  // record lines granted since the last flag command
+  logic         [       GAP_W-1:0] read_gap_q;  // record lines read since the last flag line
+  chunk_count_t                    bulk_line_q;  // flag lines of the head command read
+  logic                            bulk_push;
+  logic                            bulk_pop;
+  bulk_t                           bulk_head;
+  logic                            next_flag;
+
+  assign flag_space = (bulk_count_q < BULK_COUNT_W'(BULK_DEPTH));
+  assign bulk_push  = command_issue && command_request.flag;
+  assign bulk_head  = bulks_q[bulk_read_q];
+  assign next_flag  = (bulk_count_q != '0) && (read_gap_q == bulk_head.gap);
+
+  // ==========================================================================
   // PREFETCH
   // ==========================================================================
   // Reads return two cycles after their grant. A clear forgets the reads in
-  // flight, so their data is never queued.
+  // flight, so their data is never queued. Record lines wait in the line
+  // queue and flag lines in the ring until their block starts.
   logic expect_s1_q;
   logic expect_s2_q;
-  logic [PREFETCH-1:0][BUFFER_W+1:0] lines_q;  // parity, poison, line
+  logic flag_s1_q;
+  logic flag_s2_q;
+  logic [PREFETCH-1:0][AXI_DATA_W+1:0] lines_q;  // parity, poison, line
   logic [LINE_PTR_W-1:0] line_write_q;
   logic [LINE_PTR_W-1:0] line_read_q;
   logic [LINE_COUNT_W-1:0] line_count_q;
+  logic [LINE_COUNT_W:0] line_claim;
   logic line_push;
   logic line_pop;
-  logic [BUFFER_W+1:0] line_head;
+  logic [AXI_DATA_W+1:0] line_head;
   logic line_head_valid;
   logic line_head_parity_error;
 
-  assign read_want = !clear && (region_lines != '0) &&
-      ((line_count_q + LINE_COUNT_W'(expect_s1_q) + LINE_COUNT_W'(expect_s2_q)) <
-       LINE_COUNT_W'(PREFETCH));
-  assign line_push = expect_s2_q && read_valid && !clear;
+  logic [FLAG_BURST-1:0][AXI_DATA_W+1:0] ring_q;  // parity, poison, flag line
+  logic [RING_PTR_W-1:0] ring_write_q;
+  logic [RING_PTR_W-1:0] ring_read_q;
+  logic [RING_COUNT_W-1:0] ring_count_q;
+  logic [RING_COUNT_W:0] ring_claim;
+  logic ring_push;
+  logic ring_pop;
+  logic [AXI_DATA_W+1:0] ring_head;
+  logic ring_head_valid;
+  logic ring_head_parity_error;
+
+  logic [AXI_DATA_W+1:0] read_entry;
+
+  assign line_claim = (LINE_COUNT_W + 1)'(line_count_q) +
+      (LINE_COUNT_W + 1)'(expect_s1_q && !flag_s1_q) + (LINE_COUNT_W + 1)'(expect_s2_q && !flag_s2_q);
+  assign ring_claim = (RING_COUNT_W + 1)'(ring_count_q) +
+      (RING_COUNT_W + 1)'(expect_s1_q && flag_s1_q) + (RING_COUNT_W + 1)'(expect_s2_q && flag_s2_q);
+  assign read_want = !clear && (region_lines != '0) && (next_flag ?
+      (ring_claim < (RING_COUNT_W + 1)'(FLAG_BURST)) :
+      (line_claim < (LINE_COUNT_W + 1)'(PREFETCH)));
+  assign bulk_pop = read_grant && next_flag && (bulk_line_q + 1'b1 == bulk_head.lines);
+  assign line_push = expect_s2_q && !flag_s2_q && read_valid && !clear;
+  assign ring_push = expect_s2_q && flag_s2_q && read_valid && !clear;
+  assign read_entry = {
+    ^{read_poison, read_data[AXI_DATA_W-1:0]}, read_poison, read_data[AXI_DATA_W-1:0]
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bulk_write_q <= '0;
+      bulk_read_q  <= '0;
+      bulk_count_q <= '0;
+      issue_gap_q  <= '0;
+      read_gap_q   <= '0;
+      bulk_line_q  <= '0;
+    end else if (clear || pass_start) begin
+      bulk_write_q <= '0;
+      bulk_read_q  <= '0;
+      bulk_count_q <= '0;
+      issue_gap_q  <= '0;
+      read_gap_q   <= '0;
+      bulk_line_q  <= '0;
+    end else begin
+      if (bulk_push) begin
+        bulk_write_q <= bulk_write_q + 1'b1;
+        issue_gap_q  <= '0;
+      end else if (command_issue) begin
+        issue_gap_q <= issue_gap_q + GAP_W'(command_request.lines);
+      end
+      if (bulk_pop) begin
+        bulk_read_q <= bulk_read_q + 1'b1;
+      end
+      bulk_count_q <= bulk_count_q + BULK_COUNT_W'(bulk_push) - BULK_COUNT_W'(bulk_pop);
+      if (read_grant && next_flag) begin
+        bulk_line_q <= bulk_pop ? '0 : bulk_line_q + 1'b1;
+        if (bulk_pop) begin
+          read_gap_q <= '0;
+        end
+      end else if (read_grant) begin
+        read_gap_q <= read_gap_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bulk_push) begin
+      bulks_q[bulk_write_q] <= '{gap: issue_gap_q, lines: command_request.lines};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expect_s1_q  <= 1'b0;
       expect_s2_q  <= 1'b0;
+      flag_s1_q    <= 1'b0;
+      flag_s2_q    <= 1'b0;
       line_write_q <= '0;
       line_read_q  <= '0;
       line_count_q <= '0;
+      ring_write_q <= '0;
+      ring_read_q  <= '0;
+      ring_count_q <= '0;
     end else if (clear) begin
       expect_s1_q  <= 1'b0;
       expect_s2_q  <= 1'b0;
+      flag_s1_q    <= 1'b0;
+      flag_s2_q    <= 1'b0;
       line_write_q <= '0;
       line_read_q  <= '0;
       line_count_q <= '0;
+      ring_write_q <= '0;
+      ring_read_q  <= '0;
+      ring_count_q <= '0;
     end else begin
       expect_s1_q <= read_grant;
       expect_s2_q <= expect_s1_q;
+      flag_s1_q   <= read_grant && next_flag;
+      flag_s2_q   <= flag_s1_q;
       if (line_push) begin
         line_write_q <= line_write_q + 1'b1;
       end
@@ -126,28 +249,47 @@ module rh_sort_leaf_drain
         line_read_q <= line_read_q + 1'b1;
       end
       line_count_q <= line_count_q + LINE_COUNT_W'(line_push) - LINE_COUNT_W'(line_pop);
+      if (ring_push) begin
+        ring_write_q <= ring_write_q + 1'b1;
+      end
+      if (ring_pop) begin
+        ring_read_q <= ring_read_q + 1'b1;
+      end
+      ring_count_q <= ring_count_q + RING_COUNT_W'(ring_push) - RING_COUNT_W'(ring_pop);
     end
   end
 
   always_ff @(posedge clk) begin
     if (line_push) begin
-      lines_q[line_write_q] <= {^{read_poison, read_data}, read_poison, read_data};
+      lines_q[line_write_q] <= read_entry;
+    end
+    if (ring_push) begin
+      ring_q[ring_write_q] <= read_entry;
     end
   end
 
   assign line_head = lines_q[line_read_q];
   assign line_head_valid = (line_count_q != '0);
   assign line_head_parity_error = line_head_valid && (^line_head);
-  assign parity_error = line_pop && line_head_parity_error;
+  assign ring_head = ring_q[ring_read_q];
+  assign ring_head_valid = (ring_count_q != '0);
+  assign ring_head_parity_error = ring_head_valid && (^ring_head);
+  assign parity_error = (line_pop && line_head_parity_error) || (ring_pop && ring_head_parity_error);
 
   line_t head_data;
   logic  head_poison;
+  line_t flag_data;
+  logic  flag_poison;
 
   assign head_data   = line_head[AXI_DATA_W-1:0];
-  assign head_poison = line_head[BUFFER_W] || line_head_parity_error;
+  assign head_poison = line_head[AXI_DATA_W] || line_head_parity_error;
+  assign flag_data   = ring_head[AXI_DATA_W-1:0];
+  assign flag_poison = ring_head[AXI_DATA_W] || ring_head_parity_error;
 
   logic [SIDE_W-1:0] unused_side;
-  assign unused_side = line_head[AXI_DATA_W+:SIDE_W];
+  logic unused_request;
+  assign unused_side = read_data[AXI_DATA_W+:SIDE_W];
+  assign unused_request = command_request.run_first ^ command_request.key_first;
 
   // ==========================================================================
   // UNPACK STATE
@@ -279,10 +421,11 @@ module rh_sort_leaf_drain
 
   assign run_take = !clear && pack_ready && (state_q == DRAIN_RUN) && (run_count_q != '0);
   assign step_empty = run_take && run_head.empty;
-  assign flag_take = !clear && (state_q == DRAIN_FLAG) && line_head_valid;
+  assign flag_take = !clear && (state_q == DRAIN_FLAG) && ring_head_valid;
   assign line_take = !clear && pack_ready && (state_q == DRAIN_RECORDS) && line_head_valid;
   assign run_pop = run_take;
-  assign line_pop = flag_take || line_take;
+  assign line_pop = line_take;
+  assign ring_pop = flag_take;
   assign step = step_empty || (line_take && ((taken != first) || run_end));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -321,8 +464,8 @@ module rh_sort_leaf_drain
     // The fill leaves out the lines of the first block that hold only
     // skipped records, so their flags and counts go here.
     if (flag_take) begin
-      flags_q <= head_data >> (16 * start_groups_q);
-      block_poison_q <= head_poison;
+      flags_q <= flag_data >> (16 * start_groups_q);
+      block_poison_q <= flag_poison;
       group_poison_q <= '0;
       phase_q <= '0;
       start_groups_q <= '0;
