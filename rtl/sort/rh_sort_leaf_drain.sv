@@ -3,7 +3,7 @@ module rh_sort_leaf_drain
   import rh_pkg::*;
   import rh_sort_pkg::*;
 #(
-    parameter int unsigned RUN_DEPTH  = 8,
+    parameter int unsigned RUN_DEPTH  = 4,
     parameter int unsigned PREFETCH   = 4,
     parameter int unsigned BULK_DEPTH = 8   // flag commands granted and not yet read
 ) (
@@ -52,15 +52,46 @@ module rh_sort_leaf_drain
   // ==========================================================================
   // RUN QUEUE
   // ==========================================================================
-  drain_run_t [RUN_DEPTH-1:0] runs_q;
+  // A run formation group carries its flags and is one block long, and a
+  // run read from memory carries its block count, so the two share a field.
+  localparam int unsigned PAYLOAD_W = SORT_GROUP * GROUP_FLAG_W;
+
+  typedef struct packed {
+    logic empty;
+    logic group;
+    block_slot_t last_records;
+    logic [BLOCK_W-1:0] skip;
+    logic [PAYLOAD_W-1:0] payload;  // group flags, or blocks
+  } queued_run_t;
+
+  queued_run_t [RUN_DEPTH-1:0] runs_q;
+  queued_run_t run_queued;
+  queued_run_t run_stored;
   logic [RUN_PTR_W-1:0] run_write_q;
   logic [RUN_PTR_W-1:0] run_read_q;
   logic [RUN_COUNT_W-1:0] run_count_q;
   logic run_pop;
   drain_run_t run_head;
 
-  assign run_space = (run_count_q < RUN_COUNT_W'(RUN_DEPTH));
-  assign run_head  = runs_q[run_read_q];
+  assign run_space  = (run_count_q < RUN_COUNT_W'(RUN_DEPTH));
+  assign run_stored = runs_q[run_read_q];
+
+  always_comb begin
+    run_queued = '0;
+    run_queued.empty = run_in.empty;
+    run_queued.group = run_in.group;
+    run_queued.last_records = run_in.last_records;
+    run_queued.skip = run_in.skip;
+    run_queued.payload = run_in.group ? run_in.group_flags : PAYLOAD_W'(run_in.blocks);
+
+    run_head = '0;
+    run_head.empty = run_stored.empty;
+    run_head.group = run_stored.group;
+    run_head.last_records = run_stored.last_records;
+    run_head.skip = run_stored.skip;
+    run_head.blocks = run_stored.group ? blocks_t'(1) : blocks_t'(run_stored.payload);
+    run_head.group_flags = run_stored.payload;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,7 +115,7 @@ module rh_sort_leaf_drain
 
   always_ff @(posedge clk) begin
     if (run_push) begin
-      runs_q[run_write_q] <= run_in;
+      runs_q[run_write_q] <= run_queued;
     end
   end
 
@@ -98,8 +129,9 @@ module rh_sort_leaf_drain
   localparam int unsigned GAP_W = 10;
   localparam int unsigned BULK_PTR_W = $clog2(BULK_DEPTH);
   localparam int unsigned BULK_COUNT_W = $clog2(BULK_DEPTH + 1);
-  localparam int unsigned RING_PTR_W = $clog2(FLAG_BURST);
-  localparam int unsigned RING_COUNT_W = $clog2(FLAG_BURST + 1);
+  localparam int unsigned SLOT_W = AXI_DATA_W / 2;
+  localparam int unsigned RING_PTR_W = $clog2(FLAG_SLOTS);
+  localparam int unsigned RING_COUNT_W = $clog2(FLAG_SLOTS + 1);
 
   typedef struct packed {
     logic [GAP_W-1:0] gap;    // record lines before the flag lines
@@ -128,7 +160,9 @@ module rh_sort_leaf_drain
   // ==========================================================================
   // Reads return two cycles after their grant. A clear forgets the reads in
   // flight, so their data is never queued. Record lines wait in the line
-  // queue and flag lines in the ring until their block starts.
+  // queue and flag lines in the ring until their block starts. A ring slot is
+  // half a line: a flag line of 16-byte records keeps only its key 0 bits in
+  // one slot, and one of 24-byte records takes two.
   logic expect_s1_q;
   logic expect_s2_q;
   logic flag_s1_q;
@@ -144,25 +178,32 @@ module rh_sort_leaf_drain
   logic line_head_valid;
   logic line_head_parity_error;
 
-  logic [FLAG_BURST-1:0][AXI_DATA_W+1:0] ring_q;  // parity, poison, flag line
+  logic [FLAG_SLOTS-1:0][SLOT_W+1:0] ring_q;  // parity, poison, half a flag line
   logic [RING_PTR_W-1:0] ring_write_q;
   logic [RING_PTR_W-1:0] ring_read_q;
   logic [RING_COUNT_W-1:0] ring_count_q;
   logic [RING_COUNT_W:0] ring_claim;
+  logic [RING_COUNT_W-1:0] line_slots;
+  logic [1:0] flag_lines;
   logic ring_push;
   logic ring_pop;
-  logic [AXI_DATA_W+1:0] ring_head;
+  logic [1:0][SLOT_W+1:0] ring_head;
   logic ring_head_valid;
   logic ring_head_parity_error;
+  logic [SLOT_W-1:0] narrow_flags;
+  logic [1:0][SLOT_W+1:0] slot_entry;
 
   logic [AXI_DATA_W+1:0] read_entry;
 
   assign line_claim = (LINE_COUNT_W + 1)'(line_count_q) +
       (LINE_COUNT_W + 1)'(expect_s1_q && !flag_s1_q) + (LINE_COUNT_W + 1)'(expect_s2_q && !flag_s2_q);
+  assign line_slots = wide ? RING_COUNT_W'(2) : RING_COUNT_W'(1);
+  // Slots of the ring and of the flag lines in flight, the one asked for included
+  assign flag_lines = 2'd1 + 2'(expect_s1_q && flag_s1_q) + 2'(expect_s2_q && flag_s2_q);
   assign ring_claim = (RING_COUNT_W + 1)'(ring_count_q) +
-      (RING_COUNT_W + 1)'(expect_s1_q && flag_s1_q) + (RING_COUNT_W + 1)'(expect_s2_q && flag_s2_q);
+      (wide ? (RING_COUNT_W + 1)'(flag_lines) << 1 : (RING_COUNT_W + 1)'(flag_lines));
   assign read_want = !clear && (region_lines != '0) && (next_flag ?
-      (ring_claim < (RING_COUNT_W + 1)'(FLAG_BURST)) :
+      (ring_claim <= (RING_COUNT_W + 1)'(FLAG_SLOTS)) :
       (line_claim < (LINE_COUNT_W + 1)'(PREFETCH)));
   assign bulk_pop = read_grant && next_flag && (bulk_line_q + 1'b1 == bulk_head.lines);
   assign line_push = expect_s2_q && !flag_s2_q && read_valid && !clear;
@@ -250,12 +291,12 @@ module rh_sort_leaf_drain
       end
       line_count_q <= line_count_q + LINE_COUNT_W'(line_push) - LINE_COUNT_W'(line_pop);
       if (ring_push) begin
-        ring_write_q <= ring_write_q + 1'b1;
+        ring_write_q <= ring_write_q + RING_PTR_W'(line_slots);
       end
       if (ring_pop) begin
-        ring_read_q <= ring_read_q + 1'b1;
+        ring_read_q <= ring_read_q + RING_PTR_W'(line_slots);
       end
-      ring_count_q <= ring_count_q + RING_COUNT_W'(ring_push) - RING_COUNT_W'(ring_pop);
+      ring_count_q <= ring_count_q + (ring_push ? line_slots : '0) - (ring_pop ? line_slots : '0);
     end
   end
 
@@ -264,16 +305,32 @@ module rh_sort_leaf_drain
       lines_q[line_write_q] <= read_entry;
     end
     if (ring_push) begin
-      ring_q[ring_write_q] <= read_entry;
+      ring_q[ring_write_q] <= wide ? slot_entry[0] : {^{read_poison, narrow_flags}, read_poison,
+                                                      narrow_flags};
+      if (wide) begin
+        ring_q[ring_write_q+1'b1] <= slot_entry[1];
+      end
     end
   end
 
   assign line_head = lines_q[line_read_q];
   assign line_head_valid = (line_count_q != '0);
   assign line_head_parity_error = line_head_valid && (^line_head);
-  assign ring_head = ring_q[ring_read_q];
-  assign ring_head_valid = (ring_count_q != '0);
-  assign ring_head_parity_error = ring_head_valid && (^ring_head);
+  always_comb begin
+    for (int unsigned record = 0; record < SLOT_W; record++) begin
+      narrow_flags[record] = read_data[NULL_FLAG_W*record];
+    end
+    for (int unsigned half = 0; half < 2; half++) begin
+      slot_entry[half] = {
+        ^{read_poison, read_data[half*SLOT_W+:SLOT_W]}, read_poison, read_data[half*SLOT_W+:SLOT_W]
+      };
+    end
+  end
+
+  assign ring_head[0] = ring_q[ring_read_q];
+  assign ring_head[1] = ring_q[ring_read_q+1'b1];
+  assign ring_head_valid = (ring_count_q >= line_slots);
+  assign ring_head_parity_error = ring_head_valid && ((^ring_head[0]) || (wide && (^ring_head[1])));
   assign parity_error = (line_pop && line_head_parity_error) || (ring_pop && ring_head_parity_error);
 
   line_t head_data;
@@ -283,8 +340,19 @@ module rh_sort_leaf_drain
 
   assign head_data   = line_head[AXI_DATA_W-1:0];
   assign head_poison = line_head[AXI_DATA_W] || line_head_parity_error;
-  assign flag_data   = ring_head[AXI_DATA_W-1:0];
-  assign flag_poison = ring_head[AXI_DATA_W] || ring_head_parity_error;
+  always_comb begin
+    flag_data = '0;
+    if (wide) begin
+      flag_data = {ring_head[1][SLOT_W-1:0], ring_head[0][SLOT_W-1:0]};
+    end else begin
+      for (int unsigned record = 0; record < SLOT_W; record++) begin
+        flag_data[NULL_FLAG_W*record] = ring_head[0][record];
+      end
+    end
+  end
+
+  assign flag_poison = ring_head[0][SLOT_W] || (wide && ring_head[1][SLOT_W]) ||
+      ring_head_parity_error;
 
   logic [SIDE_W-1:0] unused_side;
   logic unused_request;

@@ -183,7 +183,7 @@ module rh_sort_leaf_fill
   assign flag_room = LEN_W'(CMD_MAX_LINES) - LEN_W'(flag_line_q[CHUNK_LINE_W-1:0]);
 
   always_comb begin
-    flag_burst = LEN_W'(FLAG_BURST);
+    flag_burst = config_leaf.wide ? LEN_W'(FLAG_BURST_WIDE) : LEN_W'(FLAG_BURST);
     if (flags_left_q < blocks_t'(flag_burst)) begin
       flag_burst = LEN_W'(flags_left_q);
     end

@@ -67,7 +67,9 @@ package rh_sort_pkg;
   localparam int unsigned LINES_24 = BLOCK_RECORDS * RECORD2_BYTES / LINE_BYTES;  // 96
   localparam int unsigned BLOCK_LINE_W = 7;
   localparam int unsigned CMD_MAX_LINES = MAX_BURST_BEATS;
-  localparam int unsigned FLAG_BURST = 4;  // flag lines a leaf reads in one command
+  localparam int unsigned FLAG_BURST = 4;  // flag lines a leaf reads in one command, 16-byte records
+  localparam int unsigned FLAG_BURST_WIDE = 2;  // the same for 24-byte records
+  localparam int unsigned FLAG_SLOTS = 4;  // half-line flag slots of a leaf drain
   localparam int unsigned FLAG_AREA_SHIFT = 12;  // a flag area holds capacity / 4 KB + 1 lines
   localparam int unsigned CMD_LINE_W = $clog2(CMD_MAX_LINES + 1);
 
