@@ -675,7 +675,7 @@ Scratch layout
 
 Between passes a run is stored as its records, contiguous in record order, and its null flags apart from them. Every run of a pass but the last holds a whole number of blocks of 256 records. Each block has one 64-byte flag line, in which bits 2i and 2i + 1 are the key 0 and key 1 null flags of the block's record i. The flag lines of a pass are contiguous in block order.
 
-Flag lines are kept in a flag area at the top of a region. An area holds capacity / 4,096 + 1 lines, rounded down, and the top area ends at the last whole line of its region. Its place therefore depends on the capacity alone, which lets a page side write its runs before its row count is known.
+Flag lines are kept in a flag area at the top of a region. An area holds one line for every whole 4 KB of the region's capacity, plus one, and the top area ends at the last whole line of the region. Its place therefore depends on the capacity alone, which lets a page side write its runs before its row count is known.
 
 .. list-table::
    :header-rows: 1
