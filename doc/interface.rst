@@ -670,43 +670,15 @@ The engine sorts runs of 256 records on chip and merges up to 16 runs at a time 
 
 Output 0 must hold rows times record size bytes, output 2 rows bytes with OUTPUT_NULLS, and scratch the size above. A job that fails one of these rules fails with OVERFLOW. With record input the row count is known from the length, and the check comes before any write. With page input it is known only when the input has been read, so the check comes then, before the first write to output 0 or output 2. Until then the job writes inside its scratch region only, and a scratch region too small for those writes also fails the job with OVERFLOW.
 
-Scratch layout
-^^^^^^^^^^^^^^
-
-Between passes a run is stored as its records, contiguous in record order, and its null flags apart from them. Every run of a pass but the last holds a whole number of blocks of 256 records. Each block has one 64-byte flag line, in which bits 2i and 2i + 1 are the key 0 and key 1 null flags of the block's record i. The flag lines of a pass are contiguous in block order.
-
-Flag lines are kept in a flag area at the top of a region. An area holds one line for every whole 4 KB of the region's capacity, plus one, and the top area ends at the last whole line of the region. Its place therefore depends on the capacity alone, which lets a page side write its runs before its row count is known.
-
-.. list-table::
-   :header-rows: 1
-
-   * - pass writes
-     - records
-     - flag lines
-   * - scratch of a SORT
-     - from the scratch start
-     - top area of scratch
-   * - output 0, in a pass before the last
-     - from the output 0 start
-     - the area just below the top area of scratch
-   * - a part of an SMJ side
-     - from the part start
-     - top area of the part
-   * - output 0, in the last pass
-     - from the output 0 start
-     - null array in output 2, with OUTPUT_NULLS
-
-The records of rows that meet the scratch rule never reach the top area. A SORT writes output 0 before its last pass only when it has more than 4,096 rows, and the rule then leaves room for the second area as well. Nothing is written outside scratch and the outputs.
-
 Merge-pass reads
 ^^^^^^^^^^^^^^^^
 
-In a merge pass each of the 16 merge leaves reads its runs from memory into the run buffer. The run buffer is a pool of 256 chunks of 2 KB (32 lines). Every leaf read is one command of at most 32 lines, and it takes one chunk when it is granted. A leaf drains its chunks in the order it requested them, and a chunk goes back to the pool when its last line has been read. A record command ends at a 2 KB address boundary, so the record commands inside a run are whole 2 KB bursts and none crosses a 4 KB page. The first record command of each run is 4 lines long, so the merge tree, which needs a record from every leaf before it can start, starts about one latency after a pass begins. A leaf requests the flag lines of up to four blocks (two with 24-byte records) in one command, just before the first record command that reaches a block whose flag line it has not requested. Two chunks of every leaf are its own and no other leaf can take them. The other 224 are shared, and any leaf can take them, so a leaf drained alone can keep the read engine's 31 bursts in flight and hold most of the buffer. The chunks of a leaf are linked in a table indexed by chunk, and free chunks wait in a ring, so no table is searched.
+In a merge pass each of the 16 merge leaves reads its runs from memory into the run buffer. The run buffer is a pool of 256 chunks of 2 KB (32 lines). Every leaf read is one command of at most 32 lines, and it takes one chunk when it is granted. A leaf drains its chunks in the order it requested them, and a chunk goes back to the pool when its last line has been read. The first record command of each run is 4 lines long, so the merge tree, which needs a record from every leaf before it can start, starts about one latency after a pass begins. Two chunks of every leaf are its own and no other leaf can take them. The other 224 are shared, and any leaf can take them, so a leaf drained alone can keep the read engine's 31 bursts in flight and hold most of the buffer. The chunks of a leaf are linked in a table indexed by chunk, and free chunks wait in a ring, so no table is searched.
 
 A leaf asks for a read when its present run has lines left to request, its command port is free, and a chunk is free to it (one of its own or a shared one). At most one leaf is granted per cycle, and while 32 leaf commands are granted and not yet fully returned no leaf is granted. The grant goes to the first asking leaf in this order:
 
 1. The output group of the leaf's next lines, earlier first. A leaf that has requested all of its present run asks for its next run, which belongs to a later group, so it waits behind every leaf still feeding the present group.
-2. A leaf that has requested none of the records of its present run. This is counted on requests, so it places a leaf first once per run, for its first flag lines and its first record lines.
+2. A leaf that has requested none of the records of its present run. This is counted on requests, so it places a leaf first once per run, for its first flag line and its first record lines.
 3. A leaf that the tree has taken records from in the last complete window of 64 cycles, while its commands in flight are fewer than its share. The share is 2 plus a quarter of the beats (up to 4 records each) that the tree took from the leaf in that window. The leaf drained alone so keeps enough bursts in flight to cover the latency, while on random keys the leaf with the smallest last key, which stays the smallest until its bursts return, cannot take every grant.
 4. The last record received of the leaf's present run, compared as (key 0, key 1, row identifier) in their stored form, smaller first. A null key is stored as 0 and compares as 0 here.
 5. A leaf whose first records of the present run are still in flight.
@@ -716,11 +688,9 @@ The order is a pipelined minimum over the 16 leaves and is up to 10 cycles old a
 
 No leaf can starve. The tree waits on a leaf only when the leaf has no record buffered. If it also has no read in flight, it holds no chunk, so its own two chunks are free and it asks. Every leaf of the present group that has records buffered received them at or above the last record the tree took from the waiting leaf, because the tree emits in order. So only leaves of the present group that have requested none of their records (once each per run), leaves within their share (which the tree drains while it waits only by what their drains have buffered), and leaves with a smaller or equal last key can rank ahead of it. These can take no more than the 224 shared chunks and their own two each, and they release few while the tree waits, so the waiting leaf is granted before 512 grants go to other leaves.
 
-With 16-byte records and a 200-cycle memory latency, a merge pass of 16K records or more holds at least 3.6 records per cycle, on random, presorted, reverse-sorted and equal keys and on keys with few distinct values. The read port bounds a pass at about 3.94 records per cycle, because every block of 256 records has a flag line to read. Shorter passes spend a larger share of their time filling the leaves at the start, so a one-pass SORT of 4,096 records is bound by the latency near 3.3 records per cycle.
+With 16-byte records and a 200-cycle memory latency, a merge pass of 16K records or more holds at least 3.6 records per cycle, on random, presorted, reverse-sorted and equal keys and on keys with few distinct values. The read port bounds a pass at about 3.94 records per cycle, because every block of 256 records carries a null line. Shorter passes spend a larger share of their time filling the leaves at the start, so a one-pass SORT of 4,096 records is bound by the latency near 3.3 records per cycle.
 
-At 900 cycles of memory latency the 31 bursts in flight must hold about 870 lines. A pass whose runs are 16 blocks or longer reads them in bursts of about 28 lines on average. The first merge pass of a SORT reads runs of one block, each a flag command and three record commands, so its bursts average about 16 lines and it is bound near 2 records per cycle.
-
-When an inner SMJ reads a build key group again (see SMJ), leaf 1 starts at the line that holds the group's first record, rounded down to a whole group of 8 records (2 lines of 16-byte records or 3 lines of 24-byte records). It stops after the line that holds the first record past the group, whose index the join stage takes when that record first closes the group. The leaf then waits until the join stage either asks for the group again or moves on to the next key, and only then reads the rest of side B. Each re-read therefore reads the group's record lines and at most two lines on either side of them, and the flag lines of the blocks it reaches, up to three flag lines past them.
+When an inner SMJ reads a build key group again (see SMJ), leaf 1 starts at the line that holds the group's first record, rounded down to a whole group of 8 records (2 lines of 16-byte records or 3 lines of 24-byte records). It stops after the line that holds the first record past the group, whose index the join stage takes when that record first closes the group. The leaf then waits until the join stage either asks for the group again or moves on to the next key, and only then reads the rest of side B. Each re-read therefore reads the group's record and flag lines and at most two lines on either side of them.
 
 SMJ
 ~~~

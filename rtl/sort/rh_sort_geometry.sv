@@ -7,52 +7,59 @@ module rh_sort_geometry
     input logic rst_n,
     input logic abort,
 
-    input logic        start,             // one-cycle pulse, inputs held until done
+    input logic        start,          // one-cycle pulse, inputs held until done
     input logic [63:0] rows,
     input logic        wide,
-    input logic        check_output,      // SORT: output 0 and output 2 must hold the rows
+    input logic        check_output,   // SORT: output 0 and output 2 must hold the rows
     input logic        output_nulls,
-    input logic        check_scratch,     // the side uses its scratch region or part
+    input logic        check_scratch,  // the side uses its scratch region or part
     input logic [63:0] output0_capacity,
     input logic [63:0] output2_capacity,
     input logic [63:0] scratch_capacity,  // the region, or an SMJ part
+    input line_addr_t  scratch_line,
 
-    output logic         done,         // one-cycle pulse
-    output logic         fits,
-    output logic         rows_zero,
-    output count_t       last_record,  // rows - 1
-    output logic   [3:0] merge_passes
+    output logic       done,           // one-cycle pulse
+    output logic       fits,
+    output logic       rows_zero,
+    output count_t     last_record,    // rows - 1
+    output logic [3:0] merge_passes,
+    output line_addr_t flag_area_line,  // past the block layout of these rows in scratch
+    output blocks_t    total_blocks
 );
 
   localparam int unsigned HALF_W = 32;
 
   typedef enum logic [3:0] {
-    STEP_RECORD_BYTES = 4'd0,  // rows * 16 (+ rows * 8)
+    STEP_RECORD_BYTES = 4'd0,   // rows * 16 (+ rows * 8)
     STEP_PLUS_ROWS    = 4'd1,
-    STEP_PLUS_SLACK   = 4'd2,  // + 128
-    STEP_OUTPUT0      = 4'd3,  // capacity - bytes, borrow fails
+    STEP_PLUS_SLACK   = 4'd2,   // + 128
+    STEP_OUTPUT0      = 4'd3,   // capacity - bytes, borrow fails
     STEP_OUTPUT2      = 4'd4,
     STEP_SCRATCH      = 4'd5,
-    STEP_LAST         = 4'd6,  // rows - 1
-    STEP_DONE         = 4'd7
+    STEP_LAST         = 4'd6,   // rows - 1
+    STEP_BLOCK_64     = 4'd7,   // full blocks * (64 or 96)
+    STEP_BLOCK_1      = 4'd8,   // + full blocks
+    STEP_BASE         = 4'd9,   // + scratch line
+    STEP_PARTIAL      = 4'd10,  // + lines of the partial block
+    STEP_DONE         = 4'd11
   } step_e;
 
-  logic               busy_q;
-  step_e              step_q;
-  logic               half_q;  // 0: low half, 1: high half
+  logic busy_q;
+  step_e step_q;
+  logic half_q;  // 0: low half, 1: high half
 
   // ==========================================================================
   // SPLIT ADDER
   // ==========================================================================
-  logic  [      63:0] operand_a;
-  logic  [      63:0] operand_b;
-  logic               carry_in;
-  logic  [  HALF_W:0] low_sum;
-  logic  [HALF_W-1:0] low_q;
-  logic               low_carry_q;
-  logic  [  HALF_W:0] high_sum;
-  logic  [      63:0] sum;
-  logic               carry_out;
+  logic [63:0] operand_a;
+  logic [63:0] operand_b;
+  logic        carry_in;
+  logic [HALF_W:0] low_sum;
+  logic [HALF_W-1:0] low_q;
+  logic        low_carry_q;
+  logic [HALF_W:0] high_sum;
+  logic [63:0] sum;
+  logic        carry_out;
 
   assign low_sum = {1'b0, operand_a[HALF_W-1:0]} + {1'b0, operand_b[HALF_W-1:0]} +
       (HALF_W + 1)'(carry_in);
@@ -64,11 +71,19 @@ module rh_sort_geometry
   logic [63:0] record_bytes_q;
   logic [63:0] scratch_bytes_q;
   logic [63:0] running_q;
+  logic [63:0] full_blocks;
+  logic [BLOCK_W-1:0] partial_records;
+  logic [63:0] partial_lines;
+
+  assign full_blocks = rows >> BLOCK_W;
+  assign partial_records = rows[BLOCK_W-1:0];
+  assign partial_lines = (partial_records == '0) ? '0 :
+      64'(record_lines(wide, block_slot_t'(partial_records))) + 64'd1;
 
   always_comb begin
     operand_a = '0;
     operand_b = '0;
-    carry_in  = 1'b0;
+    carry_in = 1'b0;
     unique case (step_q)
       STEP_RECORD_BYTES: begin
         operand_a = rows << 4;
@@ -85,21 +100,37 @@ module rh_sort_geometry
       STEP_OUTPUT0: begin
         operand_a = output0_capacity;
         operand_b = ~record_bytes_q;
-        carry_in  = 1'b1;
+        carry_in = 1'b1;
       end
       STEP_OUTPUT2: begin
         operand_a = output2_capacity;
         operand_b = ~rows;
-        carry_in  = 1'b1;
+        carry_in = 1'b1;
       end
       STEP_SCRATCH: begin
         operand_a = scratch_capacity;
         operand_b = ~scratch_bytes_q;
-        carry_in  = 1'b1;
+        carry_in = 1'b1;
       end
       STEP_LAST: begin
         operand_a = rows;
         operand_b = '1;
+      end
+      STEP_BLOCK_64: begin
+        operand_a = full_blocks << 6;
+        operand_b = wide ? full_blocks << 5 : '0;
+      end
+      STEP_BLOCK_1: begin
+        operand_a = running_q;
+        operand_b = full_blocks;
+      end
+      STEP_BASE: begin
+        operand_a = running_q;
+        operand_b = 64'(scratch_line);
+      end
+      STEP_PARTIAL: begin
+        operand_a = running_q;
+        operand_b = partial_lines;
       end
       default: ;
     endcase
@@ -166,6 +197,8 @@ module rh_sort_geometry
           end
         end
         STEP_LAST: last_record <= count_t'(sum);
+        STEP_BLOCK_64, STEP_BLOCK_1, STEP_BASE: running_q <= sum;
+        STEP_PARTIAL: flag_area_line <= line_addr_t'(sum);
         default: ;
       endcase
     end
@@ -175,6 +208,7 @@ module rh_sort_geometry
   always_ff @(posedge clk) begin
     if (start) begin
       rows_zero <= (rows == '0);
+      total_blocks <= blocks_t'(full_blocks) + blocks_t'(partial_records != '0);
       merge_passes <= '0;
       for (int unsigned pass = 1; pass < 12; pass++) begin
         // rows > 2^(8 + 4 (pass - 1)) needs at least this many passes

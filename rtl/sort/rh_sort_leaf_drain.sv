@@ -3,9 +3,8 @@ module rh_sort_leaf_drain
   import rh_pkg::*;
   import rh_sort_pkg::*;
 #(
-    parameter int unsigned RUN_DEPTH  = 4,
-    parameter int unsigned PREFETCH   = 4,
-    parameter int unsigned BULK_DEPTH = 8   // flag commands granted and not yet read
+    parameter int unsigned RUN_DEPTH = 8,
+    parameter int unsigned PREFETCH  = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,12 +16,6 @@ module rh_sort_leaf_drain
     input  logic       run_push,
     input  drain_run_t run_in,
     output logic       run_space,
-
-    // Commands granted to this leaf's fill, to tell flag lines from records
-    input  logic           pass_start,
-    input  logic           command_issue,
-    input  chunk_request_t command_request,
-    output logic           flag_space,
 
     // Region
     input  leaf_count_t                region_lines,
@@ -52,46 +45,15 @@ module rh_sort_leaf_drain
   // ==========================================================================
   // RUN QUEUE
   // ==========================================================================
-  // A run formation group carries its flags and is one block long, and a
-  // run read from memory carries its block count, so the two share a field.
-  localparam int unsigned PAYLOAD_W = SORT_GROUP * GROUP_FLAG_W;
-
-  typedef struct packed {
-    logic empty;
-    logic group;
-    block_slot_t last_records;
-    logic [BLOCK_W-1:0] skip;
-    logic [PAYLOAD_W-1:0] payload;  // group flags, or blocks
-  } queued_run_t;
-
-  queued_run_t [RUN_DEPTH-1:0] runs_q;
-  queued_run_t run_queued;
-  queued_run_t run_stored;
+  drain_run_t [RUN_DEPTH-1:0] runs_q;
   logic [RUN_PTR_W-1:0] run_write_q;
   logic [RUN_PTR_W-1:0] run_read_q;
   logic [RUN_COUNT_W-1:0] run_count_q;
   logic run_pop;
   drain_run_t run_head;
 
-  assign run_space  = (run_count_q < RUN_COUNT_W'(RUN_DEPTH));
-  assign run_stored = runs_q[run_read_q];
-
-  always_comb begin
-    run_queued = '0;
-    run_queued.empty = run_in.empty;
-    run_queued.group = run_in.group;
-    run_queued.last_records = run_in.last_records;
-    run_queued.skip = run_in.skip;
-    run_queued.payload = run_in.group ? run_in.group_flags : PAYLOAD_W'(run_in.blocks);
-
-    run_head = '0;
-    run_head.empty = run_stored.empty;
-    run_head.group = run_stored.group;
-    run_head.last_records = run_stored.last_records;
-    run_head.skip = run_stored.skip;
-    run_head.blocks = run_stored.group ? blocks_t'(1) : blocks_t'(run_stored.payload);
-    run_head.group_flags = run_stored.payload;
-  end
+  assign run_space = (run_count_q < RUN_COUNT_W'(RUN_DEPTH));
+  assign run_head  = runs_q[run_read_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,174 +77,48 @@ module rh_sort_leaf_drain
 
   always_ff @(posedge clk) begin
     if (run_push) begin
-      runs_q[run_write_q] <= run_queued;
+      runs_q[run_write_q] <= run_in;
     end
   end
-
-  // ==========================================================================
-  // FLAG COMMANDS
-  // ==========================================================================
-  // The region holds flag lines and record lines in the order the fill was
-  // granted its commands. Each flag command is queued with the record lines
-  // granted since the one before, and region reads count the same lines, so
-  // every line read is known to be a flag line or a record line.
-  localparam int unsigned GAP_W = 10;
-  localparam int unsigned BULK_PTR_W = $clog2(BULK_DEPTH);
-  localparam int unsigned BULK_COUNT_W = $clog2(BULK_DEPTH + 1);
-  localparam int unsigned SLOT_W = AXI_DATA_W / 2;
-  localparam int unsigned RING_PTR_W = $clog2(FLAG_SLOTS);
-  localparam int unsigned RING_COUNT_W = $clog2(FLAG_SLOTS + 1);
-
-  typedef struct packed {
-    logic [GAP_W-1:0] gap;    // record lines before the flag lines
-    chunk_count_t     lines;
-  } bulk_t;
-
-  bulk_t        [  BULK_DEPTH-1:0] bulks_q;
-  logic         [  BULK_PTR_W-1:0] bulk_write_q;
-  logic         [  BULK_PTR_W-1:0] bulk_read_q;
-  logic         [BULK_COUNT_W-1:0] bulk_count_q;
-  logic         [       GAP_W-1:0] issue_gap_q;  // record lines granted since the last flag command
-  logic         [       GAP_W-1:0] read_gap_q;  // record lines read since the last flag line
-  chunk_count_t                    bulk_line_q;  // flag lines of the head command read
-  logic                            bulk_push;
-  logic                            bulk_pop;
-  bulk_t                           bulk_head;
-  logic                            next_flag;
-
-  assign flag_space = (bulk_count_q < BULK_COUNT_W'(BULK_DEPTH));
-  assign bulk_push  = command_issue && command_request.flag;
-  assign bulk_head  = bulks_q[bulk_read_q];
-  assign next_flag  = (bulk_count_q != '0) && (read_gap_q == bulk_head.gap);
 
   // ==========================================================================
   // PREFETCH
   // ==========================================================================
   // Reads return two cycles after their grant. A clear forgets the reads in
-  // flight, so their data is never queued. Record lines wait in the line
-  // queue and flag lines in the ring until their block starts. A ring slot is
-  // half a line: a flag line of 16-byte records keeps only its key 0 bits in
-  // one slot, and one of 24-byte records takes two.
+  // flight, so their data is never queued.
   logic expect_s1_q;
   logic expect_s2_q;
-  logic flag_s1_q;
-  logic flag_s2_q;
-  logic [PREFETCH-1:0][AXI_DATA_W+1:0] lines_q;  // parity, poison, line
+  logic [PREFETCH-1:0][BUFFER_W+1:0] lines_q;  // parity, poison, line
   logic [LINE_PTR_W-1:0] line_write_q;
   logic [LINE_PTR_W-1:0] line_read_q;
   logic [LINE_COUNT_W-1:0] line_count_q;
-  logic [LINE_COUNT_W:0] line_claim;
   logic line_push;
   logic line_pop;
-  logic [AXI_DATA_W+1:0] line_head;
+  logic [BUFFER_W+1:0] line_head;
   logic line_head_valid;
   logic line_head_parity_error;
 
-  logic [FLAG_SLOTS-1:0][SLOT_W+1:0] ring_q;  // parity, poison, half a flag line
-  logic [RING_PTR_W-1:0] ring_write_q;
-  logic [RING_PTR_W-1:0] ring_read_q;
-  logic [RING_COUNT_W-1:0] ring_count_q;
-  logic [RING_COUNT_W:0] ring_claim;
-  logic [RING_COUNT_W-1:0] line_slots;
-  logic [1:0] flag_lines;
-  logic ring_push;
-  logic ring_pop;
-  logic [1:0][SLOT_W+1:0] ring_head;
-  logic ring_head_valid;
-  logic ring_head_parity_error;
-  logic [SLOT_W-1:0] narrow_flags;
-  logic [1:0][SLOT_W+1:0] slot_entry;
-
-  logic [AXI_DATA_W+1:0] read_entry;
-
-  assign line_claim = (LINE_COUNT_W + 1)'(line_count_q) +
-      (LINE_COUNT_W + 1)'(expect_s1_q && !flag_s1_q) + (LINE_COUNT_W + 1)'(expect_s2_q && !flag_s2_q);
-  assign line_slots = wide ? RING_COUNT_W'(2) : RING_COUNT_W'(1);
-  // Slots of the ring and of the flag lines in flight, the one asked for included
-  assign flag_lines = 2'd1 + 2'(expect_s1_q && flag_s1_q) + 2'(expect_s2_q && flag_s2_q);
-  assign ring_claim = (RING_COUNT_W + 1)'(ring_count_q) +
-      (wide ? (RING_COUNT_W + 1)'(flag_lines) << 1 : (RING_COUNT_W + 1)'(flag_lines));
-  assign read_want = !clear && (region_lines != '0) && (next_flag ?
-      (ring_claim <= (RING_COUNT_W + 1)'(FLAG_SLOTS)) :
-      (line_claim < (LINE_COUNT_W + 1)'(PREFETCH)));
-  assign bulk_pop = read_grant && next_flag && (bulk_line_q + 1'b1 == bulk_head.lines);
-  assign line_push = expect_s2_q && !flag_s2_q && read_valid && !clear;
-  assign ring_push = expect_s2_q && flag_s2_q && read_valid && !clear;
-  assign read_entry = {
-    ^{read_poison, read_data[AXI_DATA_W-1:0]}, read_poison, read_data[AXI_DATA_W-1:0]
-  };
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bulk_write_q <= '0;
-      bulk_read_q  <= '0;
-      bulk_count_q <= '0;
-      issue_gap_q  <= '0;
-      read_gap_q   <= '0;
-      bulk_line_q  <= '0;
-    end else if (clear || pass_start) begin
-      bulk_write_q <= '0;
-      bulk_read_q  <= '0;
-      bulk_count_q <= '0;
-      issue_gap_q  <= '0;
-      read_gap_q   <= '0;
-      bulk_line_q  <= '0;
-    end else begin
-      if (bulk_push) begin
-        bulk_write_q <= bulk_write_q + 1'b1;
-        issue_gap_q  <= '0;
-      end else if (command_issue) begin
-        issue_gap_q <= issue_gap_q + GAP_W'(command_request.lines);
-      end
-      if (bulk_pop) begin
-        bulk_read_q <= bulk_read_q + 1'b1;
-      end
-      bulk_count_q <= bulk_count_q + BULK_COUNT_W'(bulk_push) - BULK_COUNT_W'(bulk_pop);
-      if (read_grant && next_flag) begin
-        bulk_line_q <= bulk_pop ? '0 : bulk_line_q + 1'b1;
-        if (bulk_pop) begin
-          read_gap_q <= '0;
-        end
-      end else if (read_grant) begin
-        read_gap_q <= read_gap_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (bulk_push) begin
-      bulks_q[bulk_write_q] <= '{gap: issue_gap_q, lines: command_request.lines};
-    end
-  end
+  assign read_want = !clear && (region_lines != '0) &&
+      ((line_count_q + LINE_COUNT_W'(expect_s1_q) + LINE_COUNT_W'(expect_s2_q)) <
+       LINE_COUNT_W'(PREFETCH));
+  assign line_push = expect_s2_q && read_valid && !clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expect_s1_q  <= 1'b0;
       expect_s2_q  <= 1'b0;
-      flag_s1_q    <= 1'b0;
-      flag_s2_q    <= 1'b0;
       line_write_q <= '0;
       line_read_q  <= '0;
       line_count_q <= '0;
-      ring_write_q <= '0;
-      ring_read_q  <= '0;
-      ring_count_q <= '0;
     end else if (clear) begin
       expect_s1_q  <= 1'b0;
       expect_s2_q  <= 1'b0;
-      flag_s1_q    <= 1'b0;
-      flag_s2_q    <= 1'b0;
       line_write_q <= '0;
       line_read_q  <= '0;
       line_count_q <= '0;
-      ring_write_q <= '0;
-      ring_read_q  <= '0;
-      ring_count_q <= '0;
     end else begin
       expect_s1_q <= read_grant;
       expect_s2_q <= expect_s1_q;
-      flag_s1_q   <= read_grant && next_flag;
-      flag_s2_q   <= flag_s1_q;
       if (line_push) begin
         line_write_q <= line_write_q + 1'b1;
       end
@@ -290,74 +126,28 @@ module rh_sort_leaf_drain
         line_read_q <= line_read_q + 1'b1;
       end
       line_count_q <= line_count_q + LINE_COUNT_W'(line_push) - LINE_COUNT_W'(line_pop);
-      if (ring_push) begin
-        ring_write_q <= ring_write_q + RING_PTR_W'(line_slots);
-      end
-      if (ring_pop) begin
-        ring_read_q <= ring_read_q + RING_PTR_W'(line_slots);
-      end
-      ring_count_q <= ring_count_q + (ring_push ? line_slots : '0) - (ring_pop ? line_slots : '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (line_push) begin
-      lines_q[line_write_q] <= read_entry;
-    end
-    if (ring_push) begin
-      ring_q[ring_write_q] <= wide ? slot_entry[0] : {^{read_poison, narrow_flags}, read_poison,
-                                                      narrow_flags};
-      if (wide) begin
-        ring_q[ring_write_q+1'b1] <= slot_entry[1];
-      end
+      lines_q[line_write_q] <= {^{read_poison, read_data}, read_poison, read_data};
     end
   end
 
   assign line_head = lines_q[line_read_q];
   assign line_head_valid = (line_count_q != '0);
   assign line_head_parity_error = line_head_valid && (^line_head);
-  always_comb begin
-    for (int unsigned record = 0; record < SLOT_W; record++) begin
-      narrow_flags[record] = read_data[NULL_FLAG_W*record];
-    end
-    for (int unsigned half = 0; half < 2; half++) begin
-      slot_entry[half] = {
-        ^{read_poison, read_data[half*SLOT_W+:SLOT_W]}, read_poison, read_data[half*SLOT_W+:SLOT_W]
-      };
-    end
-  end
-
-  assign ring_head[0] = ring_q[ring_read_q];
-  assign ring_head[1] = ring_q[ring_read_q+1'b1];
-  assign ring_head_valid = (ring_count_q >= line_slots);
-  assign ring_head_parity_error = ring_head_valid && ((^ring_head[0]) || (wide && (^ring_head[1])));
-  assign parity_error = (line_pop && line_head_parity_error) || (ring_pop && ring_head_parity_error);
+  assign parity_error = line_pop && line_head_parity_error;
 
   line_t head_data;
   logic  head_poison;
-  line_t flag_data;
-  logic  flag_poison;
 
   assign head_data   = line_head[AXI_DATA_W-1:0];
-  assign head_poison = line_head[AXI_DATA_W] || line_head_parity_error;
-  always_comb begin
-    flag_data = '0;
-    if (wide) begin
-      flag_data = {ring_head[1][SLOT_W-1:0], ring_head[0][SLOT_W-1:0]};
-    end else begin
-      for (int unsigned record = 0; record < SLOT_W; record++) begin
-        flag_data[NULL_FLAG_W*record] = ring_head[0][record];
-      end
-    end
-  end
-
-  assign flag_poison = ring_head[0][SLOT_W] || (wide && ring_head[1][SLOT_W]) ||
-      ring_head_parity_error;
+  assign head_poison = line_head[BUFFER_W] || line_head_parity_error;
 
   logic [SIDE_W-1:0] unused_side;
-  logic unused_request;
-  assign unused_side = read_data[AXI_DATA_W+:SIDE_W];
-  assign unused_request = command_request.run_first ^ command_request.key_first;
+  assign unused_side = line_head[AXI_DATA_W+:SIDE_W];
 
   // ==========================================================================
   // UNPACK STATE
@@ -489,11 +279,10 @@ module rh_sort_leaf_drain
 
   assign run_take = !clear && pack_ready && (state_q == DRAIN_RUN) && (run_count_q != '0);
   assign step_empty = run_take && run_head.empty;
-  assign flag_take = !clear && (state_q == DRAIN_FLAG) && ring_head_valid;
+  assign flag_take = !clear && (state_q == DRAIN_FLAG) && line_head_valid;
   assign line_take = !clear && pack_ready && (state_q == DRAIN_RECORDS) && line_head_valid;
   assign run_pop = run_take;
-  assign line_pop = line_take;
-  assign ring_pop = flag_take;
+  assign line_pop = flag_take || line_take;
   assign step = step_empty || (line_take && ((taken != first) || run_end));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -532,8 +321,8 @@ module rh_sort_leaf_drain
     // The fill leaves out the lines of the first block that hold only
     // skipped records, so their flags and counts go here.
     if (flag_take) begin
-      flags_q <= flag_data >> (16 * start_groups_q);
-      block_poison_q <= flag_poison;
+      flags_q <= head_data >> (16 * start_groups_q);
+      block_poison_q <= head_poison;
       group_poison_q <= '0;
       phase_q <= '0;
       start_groups_q <= '0;

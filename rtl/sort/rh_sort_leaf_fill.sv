@@ -27,7 +27,6 @@ module rh_sort_leaf_fill
     input  logic            pass_start,
     input  logic            group_release,  // the join is past the group, read on to the end
     input  logic            grant,          // issue the next command into its chunk
-    input  logic            flag_space,     // the drain can queue another flag command
     output logic            wants,          // a command is ready and the port is free
     output logic            active,         // the present run has lines left to request
     output logic            first,          // no record lines of the present run requested yet
@@ -42,29 +41,30 @@ module rh_sort_leaf_fill
     output logic idle
 );
 
-  typedef enum logic {
-    FILL_IDLE = 1'b0,
-    FILL_RUN  = 1'b1
+  typedef enum logic [2:0] {
+    FILL_IDLE    = 3'd0,
+    FILL_BLOCK   = 3'd1,
+    FILL_FLAG    = 3'd2,
+    FILL_RECORDS = 3'd3,
+    FILL_NEXT    = 3'd4
   } fill_state_e;
 
-  localparam int unsigned EDGE_W = 11;  // signed line distance to the first block without flags
-
-  fill_state_e              state_q;
-  logic                     next_valid_q;  // one run waits behind the active one
-  leaf_run_t                next_q;
-  line_addr_t               record_line_q;  // next record line to request
-  line_addr_t               flag_line_q;  // next flag line to request
-  blocks_t                  blocks_left_q;  // blocks with record lines left, this one included
-  blocks_t                  flags_left_q;  // flag lines left to request
-  block_line_t              offset_q;  // next record line within its block
-  block_line_t              last_lines_q;  // record lines of the last block
-  logic        [EDGE_W-1:0] edge_q;
-  logic                     limited_q;
-  blocks_t                  stop_blocks_q;
-  blocks_t                  stop_next_q;  // stop_blocks_q + 1
-  block_line_t              stop_lines_q;
-  logic                     requested_q;
-  logic                     records_requested_q;
+  fill_state_e state_q;
+  logic        next_valid_q;  // one run waits behind the active one
+  leaf_run_t   next_q;
+  line_addr_t  block_line_q;
+  line_addr_t  flag_line_q;
+  blocks_t     blocks_left_q;
+  block_slot_t last_records_q;
+  block_line_t block_lines_q;
+  block_line_t offset_q;
+  logic        first_block_q;
+  block_line_t start_lines_q;  // lines of the first block left out by the skip
+  logic        limited_q;
+  blocks_t     stop_blocks_q;
+  block_line_t stop_lines_q;
+  logic        at_stop_q;  // the present block holds the stop line
+  logic        past_stop_q;
 
   assign run_ready = !next_valid_q;
 
@@ -103,120 +103,61 @@ module rh_sort_leaf_fill
   end
 
   // ==========================================================================
-  // COMMAND SIZE
+  // COMMANDS
   // ==========================================================================
-  // Record commands run through the blocks of a run and end at 2 KB address
-  // boundaries, so a burst is a whole chunk and never meets a 4 KB page edge.
-  // The flag lines of the next blocks are requested, several to a command,
-  // ahead of the first record command that reaches a block without them.
-  localparam int unsigned LEN_W = CHUNK_COUNT_W;
-
-  block_line_t             block_total;
-  block_line_t             block_rem;
-  logic                    one_left;
-  logic                    two_left;
-  logic        [LEN_W-1:0] align_room;
-  logic        [LEN_W-1:0] base_limit;
-  logic        [      8:0] run_rem;
-  logic        [      8:0] stop_rem;
-  logic                    stopped;
-  logic        [LEN_W-1:0] record_burst;
-  logic        [LEN_W-1:0] flag_room;
-  logic        [LEN_W-1:0] flag_burst;
-  logic                    flag_due;
-  logic                    run_finish;
-  logic                    block_cross;
-  logic        [      7:0] stop_offset;
-
-  assign one_left = (blocks_left_q == blocks_t'(1));
-  assign two_left = (blocks_left_q == blocks_t'(2));
-  assign block_total = one_left ? last_lines_q : config_leaf.block_stride;
-  assign block_rem = block_total - offset_q;
-
-  // Lines left in the run, exact when under a burst
-  always_comb begin
-    if (one_left) begin
-      run_rem = 9'(block_rem);
-    end else if (two_left) begin
-      run_rem = 9'(block_rem) + 9'(last_lines_q);
-    end else begin
-      run_rem = 9'(CMD_MAX_LINES);
-    end
-  end
+  block_line_t                  remaining;
+  logic        [CMD_LINE_W-1:0] record_burst;
+  logic                         record_last;
+  block_line_t                  base_limit;
+  block_line_t                  burst_limit;
+  logic                         issue_flag;
+  logic                         issue_records;
+  line_addr_t                   flag_address;
+  logic        [CMD_LINE_W-1:0] issue_lines;
+  logic                         requested_q;
+  logic                         records_requested_q;
 
   // STOP LINE
   // A re-read of a join group stops at the line of the first record past the
   // group and waits there, since the join either rewinds or releases it.
-  assign stop_offset = {1'b0, stop_lines_q} - {1'b0, offset_q};
+  logic                         stop_block;
+  logic                         stopped;
+  block_line_t                  stop_remaining;
 
-  always_comb begin
-    stop_rem = 9'(CMD_MAX_LINES);
-    if (limited_q && (blocks_left_q == stop_blocks_q)) begin
-      stop_rem = stop_offset[7] ? '0 : 9'(stop_offset);
-    end else if (limited_q && (blocks_left_q == stop_next_q)) begin
-      stop_rem = 9'(block_rem) + 9'(stop_lines_q);
-    end
-  end
+  assign stop_block = limited_q && at_stop_q;
+  assign stop_remaining = stop_lines_q - offset_q;
+  assign stopped = limited_q && (past_stop_q ||
+      (at_stop_q && (state_q == FILL_RECORDS) && (offset_q >= stop_lines_q)));
 
-  assign stopped = (stop_rem == '0);
-
+  assign remaining = block_lines_q - offset_q;
   // The first record command of a run is short, so that the tree, which
   // needs a record from every leaf before it can start, starts one latency
   // after a pass begins and not after sixteen full bursts.
-  assign align_room = LEN_W'(CMD_MAX_LINES) - LEN_W'(record_line_q[CHUNK_LINE_W-1:0]);
-  assign base_limit = records_requested_q ? LEN_W'(CMD_MAX_LINES) : LEN_W'(FIRST_LINES);
+  assign base_limit = records_requested_q ? block_line_t'(CMD_MAX_LINES) :
+      block_line_t'(FIRST_LINES);
+  assign burst_limit = (stop_block && (stop_remaining < base_limit)) ? stop_remaining : base_limit;
+  assign record_burst = (remaining > burst_limit) ? CMD_LINE_W'(burst_limit) :
+      CMD_LINE_W'(remaining);
+  assign record_last = (remaining <= burst_limit);
+  assign flag_address = config_leaf.split ? flag_line_q :
+      block_line_q + line_addr_t'(block_lines_q);
 
-  always_comb begin
-    record_burst = align_room;
-    if (base_limit < record_burst) begin
-      record_burst = base_limit;
-    end
-    if (run_rem < 9'(record_burst)) begin
-      record_burst = LEN_W'(run_rem);
-    end
-    if (stop_rem < 9'(record_burst)) begin
-      record_burst = LEN_W'(stop_rem);
-    end
-  end
-
-  assign flag_due  = (flags_left_q != '0) && ($signed(edge_q) < $signed(EDGE_W'(record_burst)));
-  assign flag_room = LEN_W'(CMD_MAX_LINES) - LEN_W'(flag_line_q[CHUNK_LINE_W-1:0]);
-
-  always_comb begin
-    flag_burst = config_leaf.wide ? LEN_W'(FLAG_BURST_WIDE) : LEN_W'(FLAG_BURST);
-    if (flags_left_q < blocks_t'(flag_burst)) begin
-      flag_burst = LEN_W'(flags_left_q);
-    end
-    if (flag_room < flag_burst) begin
-      flag_burst = flag_room;
-    end
-  end
-
-  assign block_cross = (7'(record_burst) >= block_rem);
-  assign run_finish  = (one_left || two_left) && (9'(record_burst) == run_rem);
-
-  // ==========================================================================
-  // COMMANDS
-  // ==========================================================================
-  logic                  issue_flag;
-  logic                  issue_records;
-  logic [CMD_LINE_W-1:0] issue_lines;
-
-  assign active = (state_q == FILL_RUN) && !stopped && !(flag_due && !flag_space);
-  // Flag lines come before the records, so first place lasts until the first
-  // record lines are requested.
+  assign active = (state_q != FILL_IDLE) && !stopped;
+  // A block's flag line comes before its records, so first place lasts until
+  // the first record lines are requested.
   assign first = active && !records_requested_q;
-  assign wants = !clear && !abort && !cmd_valid && active;
-  assign issue_flag = wants && grant && flag_due;
-  assign issue_records = wants && grant && !flag_due;
-  assign issue_lines = flag_due ? CMD_LINE_W'(flag_burst) : CMD_LINE_W'(record_burst);
+  assign wants = !clear && !abort && !cmd_valid && !stopped &&
+      ((state_q == FILL_FLAG) || (state_q == FILL_RECORDS));
+  assign issue_flag = wants && grant && (state_q == FILL_FLAG);
+  assign issue_records = wants && grant && (state_q == FILL_RECORDS);
+  assign issue_lines = (state_q == FILL_FLAG) ? CMD_LINE_W'(1) : record_burst;
 
   always_comb begin
     request = '0;
     request.lines = chunk_count_t'(issue_lines);
-    request.flag = flag_due;
+    request.flag = (state_q == FILL_FLAG);
     request.run_first = !requested_q;
-    request.key_first = !flag_due && !records_requested_q;
+    request.key_first = (state_q == FILL_RECORDS) && !records_requested_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -268,20 +209,20 @@ module rh_sort_leaf_fill
     if (issue_flag || issue_records) begin
       cmd.stream <= stream_t'(STREAM_LEAF + LEAF);
       cmd.job <= job;
-      cmd.address <= {(issue_flag ? flag_line_q : record_line_q), {LINE_OFFSET_W{1'b0}}};
+      cmd.address <= {
+        (issue_flag ? flag_address : block_line_q + line_addr_t'(offset_q)), {LINE_OFFSET_W{1'b0}}
+      };
       cmd.lines <= 32'(issue_lines);
     end
   end
 
   // ==========================================================================
-  // RUN WALK
+  // BLOCK WALK
   // ==========================================================================
-  block_line_t start_lines;
-  logic [EDGE_W-1:0] flag_edge_lines;
+  block_slot_t block_records;
 
-  assign start_lines = skip_lines(config_leaf.wide, next_q.skip);
-  assign flag_edge_lines = config_leaf.wide ? (EDGE_W'(flag_burst) << 6) + (EDGE_W'(flag_burst) << 5) :
-      EDGE_W'(flag_burst) << 6;
+  assign block_records = (blocks_left_q == blocks_t'(1)) ? last_records_q :
+      block_slot_t'(BLOCK_RECORDS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,14 +233,21 @@ module rh_sort_leaf_fill
       unique case (state_q)
         FILL_IDLE: begin
           if (take_run && !next_q.empty) begin
-            state_q <= FILL_RUN;
+            state_q <= FILL_BLOCK;
           end
         end
-        FILL_RUN: begin
-          if (issue_records && run_finish) begin
-            state_q <= FILL_IDLE;
+        FILL_BLOCK: state_q <= FILL_FLAG;
+        FILL_FLAG: begin
+          if (issue_flag) begin
+            state_q <= FILL_RECORDS;
           end
         end
+        FILL_RECORDS: begin
+          if (issue_records && record_last) begin
+            state_q <= FILL_NEXT;
+          end
+        end
+        FILL_NEXT: state_q <= (blocks_left_q == blocks_t'(1)) ? FILL_IDLE : FILL_BLOCK;
         default: state_q <= FILL_IDLE;
       endcase
     end
@@ -309,37 +257,46 @@ module rh_sort_leaf_fill
     unique case (state_q)
       FILL_IDLE: begin
         if (take_run) begin
-          record_line_q <= next_q.block_line + line_addr_t'(start_lines);
-          flag_line_q   <= next_q.flag_line;
-          blocks_left_q <= next_q.blocks;
-          flags_left_q  <= next_q.blocks;
-          offset_q      <= start_lines;
-          edge_q        <= EDGE_W'(0) - EDGE_W'(start_lines);
-          last_lines_q  <= record_lines(config_leaf.wide, next_q.last_records);
-          stop_blocks_q <= next_q.stop_blocks;
-          stop_next_q   <= next_q.stop_blocks + 1'b1;
-          stop_lines_q  <= next_q.stop_lines;
+          block_line_q   <= next_q.block_line;
+          flag_line_q    <= next_q.flag_line;
+          blocks_left_q  <= next_q.blocks;
+          last_records_q <= next_q.last_records;
+          first_block_q  <= 1'b1;
+          start_lines_q  <= skip_lines(config_leaf.wide, next_q.skip);
+          stop_blocks_q  <= next_q.stop_blocks;
+          stop_lines_q   <= next_q.stop_lines;
         end
       end
-      FILL_RUN: begin
-        if (issue_flag) begin
-          flag_line_q  <= flag_line_q + line_addr_t'(flag_burst);
-          flags_left_q <= flags_left_q - blocks_t'(flag_burst);
-          edge_q       <= edge_q + flag_edge_lines;
-        end
+      FILL_BLOCK: begin
+        block_lines_q <= record_lines(config_leaf.wide, block_records);
+        offset_q      <= first_block_q ? start_lines_q : '0;
+        first_block_q <= 1'b0;
+      end
+      FILL_RECORDS: begin
         if (issue_records) begin
-          record_line_q <= record_line_q + line_addr_t'(record_burst);
-          edge_q        <= edge_q - EDGE_W'(record_burst);
-          if (block_cross) begin
-            blocks_left_q <= blocks_left_q - 1'b1;
-            offset_q      <= 7'(record_burst) - block_rem;
-          end else begin
-            offset_q <= offset_q + 7'(record_burst);
-          end
+          offset_q <= offset_q + block_line_t'(record_burst);
         end
+      end
+      FILL_NEXT: begin
+        blocks_left_q <= blocks_left_q - 1'b1;
+        block_line_q  <= block_line_q + line_addr_t'(config_leaf.block_stride);
+        flag_line_q   <= flag_line_q + 1'b1;
       end
       default: ;
     endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at_stop_q   <= 1'b0;
+      past_stop_q <= 1'b0;
+    end else if (take_run) begin
+      at_stop_q   <= 1'b0;
+      past_stop_q <= 1'b0;
+    end else if (state_q == FILL_BLOCK) begin
+      at_stop_q   <= (blocks_left_q == stop_blocks_q);
+      past_stop_q <= past_stop_q || at_stop_q;
+    end
   end
 
   assign idle = (state_q == FILL_IDLE) && !next_valid_q && !cmd_valid;

@@ -15,40 +15,40 @@ module rh_sort_pass_control
     output unit_done_t done,
 
     // Decoder
-    output logic                        dec_cmd_valid,
-    input  logic                        dec_cmd_ready,
-    output dec_cmd_t                    dec_cmd,
-    input  logic                        dec_done_valid,
-    input  logic     [NUM_JOB_TAGS-1:0] job_busy,
+    output logic       dec_cmd_valid,
+    input  logic       dec_cmd_ready,
+    output dec_cmd_t   dec_cmd,
+    input  logic       dec_done_valid,
+    input  logic [NUM_JOB_TAGS-1:0] job_busy,
 
     // Job fields for the datapath
-    output job_tag_t job,
-    output logic     wide,
-    output logic     output_nulls,
-    output join_e    join_type,
+    output job_tag_t   job,
+    output logic       wide,
+    output logic       output_nulls,
+    output join_e      join_type,
 
     // Run formation
-    output logic           formation,        // drains take their runs from the group fill
-    output logic           formation_start,
-    input  logic           input_ended,
-    input  blocks_t        input_groups,
-    input  logic    [63:0] input_rows,
-    input  logic           groups_done,
+    output logic       formation,       // drains take their runs from the group fill
+    output logic       formation_start,
+    input  logic       input_ended,
+    input  blocks_t    input_groups,
+    input  logic [63:0] input_rows,
+    input  logic       groups_done,
 
     // Merge and join passes
-    output logic                         reading,           // leaf lines of this job are expected
-    output logic                         join_mode,         // leaves 0 and 1 feed the join stage
-    output leaf_config_t                 leaf_config,
-    output logic                         walker_start,
-    output logic                         walker_join,
-    output logic                         walker_fan_in_16,
-    output logic         [RUN_LOG_W-1:0] walker_run_log,
-    output store_t                       walker_source,
-    output store_t                       walker_source_b,
-    output logic                         walker_zero,
-    output count_t                       walker_last,
-    output logic                         walker_zero_b,
-    output count_t                       walker_last_b,
+    output logic         reading,       // leaf lines of this job are expected
+    output logic         join_mode,     // leaves 0 and 1 feed the join stage
+    output leaf_config_t leaf_config,
+    output logic         walker_start,
+    output logic         walker_join,
+    output logic         walker_fan_in_16,
+    output logic [RUN_LOG_W-1:0] walker_run_log,
+    output store_t       walker_source,
+    output store_t       walker_source_b,
+    output logic         walker_zero,
+    output count_t       walker_last,
+    output logic         walker_zero_b,
+    output count_t       walker_last_b,
 
     // Writer
     output logic    writer_start,
@@ -65,7 +65,7 @@ module rh_sort_pass_control
     input  logic [63:0] join_rows_out,
     input  logic        join_poison,
 
-    input  logic corrected,
+    input logic corrected,
     output logic idle
 );
 
@@ -90,17 +90,16 @@ module rh_sort_pass_control
     ST_JOIN_RUN    = 5'd17,
     ST_ROWS        = 5'd18,
     ST_DONE        = 5'd19,
-    ST_FORM_SIZE   = 5'd20,
-    ST_AREAS       = 5'd21
+    ST_FORM_SIZE   = 5'd20
   } state_e;
 
-  state_e          state_q;
-  unit_job_t       job_q;
-  logic            side_q;  // side being prepared or sorted
-  logic            smj;
-  logic      [1:0] settle_q;
-  logic      [7:0] code_q;
-  logic            corrected_q;
+  state_e state_q;
+  unit_job_t job_q;
+  logic side_q;           // side being prepared or sorted
+  logic smj;
+  logic [1:0] settle_q;
+  logic [7:0] code_q;
+  logic corrected_q;
 
   assign smj = (job_q.opcode == OP_SMJ);
   assign job = job_q.job;
@@ -115,20 +114,18 @@ module rh_sort_pass_control
       job_q.params.config_word.side_a_records;
 
   // ==========================================================================
-  // SPLIT ADDER FOR THE SCRATCH PARTS, FLAG AREAS AND THE ROW TOTAL
+  // SPLIT ADDER FOR THE SCRATCH PARTS AND THE ROW TOTAL
   // ==========================================================================
   logic [63:0] add_a;
   logic [63:0] add_b;
-  logic        add_carry_in;
   logic        add_high_q;
   logic [31:0] add_low_q;
   logic        add_carry_q;
   logic [32:0] add_low;
   logic [63:0] add_sum;
-  logic [ 1:0] part_step_q;
-  logic [ 2:0] area_step_q;
+  logic [1:0]  part_step_q;
 
-  assign add_low = {1'b0, add_a[31:0]} + {1'b0, add_b[31:0]} + 33'(add_carry_in);
+  assign add_low = {1'b0, add_a[31:0]} + {1'b0, add_b[31:0]};
   assign add_sum = {add_a[63:32] + add_b[63:32] + 32'(add_carry_q), add_low_q};
 
   // ==========================================================================
@@ -140,57 +137,15 @@ module rh_sort_pass_control
   logic [1:0] rows_zero_q;
   logic [1:0][COUNT_W-1:0] last_record_q;
   logic [1:0][3:0] merge_passes_q;
+  line_addr_t flag_area_q;
+  blocks_t total_blocks_q;
 
   assign part_capacity = (job_q.params.scratch.capacity >> 2) & ~64'(LINE_BYTES - 1);
-
-  // FLAG AREAS
-  // Every flag area is placed at the top of its region and holds a line per
-  // 4 KB of the region, plus one. Records of rows that meet the scratch bound
-  // never reach it, and its place does not depend on the row count, which a
-  // page side only knows after run formation. A SORT keeps a second area for
-  // the passes that write output 0 just below the first. Those passes only
-  // run for more than 4,096 rows, where the bound leaves room for both.
-  logic [63:0] region_capacity;
-  logic [63:0] flag_bytes_q;  // bytes of one flag area
-  logic [63:0] flag_offset_q;  // from the region start to its top area
-  logic [3:0][63:0] area_address_q;
-
-  assign region_capacity = smj ? part_capacity : job_q.params.scratch.capacity;
 
   always_comb begin
     add_a = '0;
     add_b = '0;
-    add_carry_in = 1'b0;
-    if (state_q == ST_AREAS) begin
-      unique case (area_step_q)
-        3'd0: begin
-          add_a = (region_capacity >> (FLAG_AREA_SHIFT - LINE_OFFSET_W)) & ~64'(LINE_BYTES - 1);
-          add_b = 64'(LINE_BYTES);
-        end
-        3'd1: begin
-          add_a = region_capacity & ~64'(LINE_BYTES - 1);
-          add_b = ~flag_bytes_q;
-          add_carry_in = 1'b1;
-        end
-        3'd2: begin
-          add_a = smj ? part_address_q[0] : job_q.params.scratch.address;
-          add_b = flag_offset_q;
-        end
-        3'd3: begin
-          add_a = smj ? part_address_q[1] : area_address_q[0];
-          add_b = smj ? flag_offset_q : ~flag_bytes_q;
-          add_carry_in = !smj;
-        end
-        3'd4: begin
-          add_a = part_address_q[2];
-          add_b = flag_offset_q;
-        end
-        default: begin
-          add_a = part_address_q[3];
-          add_b = flag_offset_q;
-        end
-      endcase
-    end else if (state_q == ST_PARTS) begin
+    if (state_q == ST_PARTS) begin
       unique case (part_step_q)
         2'd0: begin
           add_a = job_q.params.scratch.address;
@@ -217,18 +172,18 @@ module rh_sort_pass_control
   // Length / 16, or length / 8 / 3 by a serial division four bits a cycle.
   logic [63:0] divide_q;
   logic [63:0] quotient_q;
-  logic [ 1:0] remainder_q;
-  logic [ 4:0] divide_count_q;  // 16 steps of four bits
+  logic [1:0]  remainder_q;
+  logic [4:0]  divide_count_q;  // 16 steps of four bits
   logic [63:0] side_length;
   logic [63:0] quotient_next;
-  logic [ 1:0] remainder_next;
+  logic [1:0]  remainder_next;
 
   assign side_length = side_q ? job_q.params.side_b_columns[COL_KEY0].length :
       job_q.params.side_a_columns[COL_KEY0].length;
 
   always_comb begin
     logic [2:0] partial;
-    quotient_next  = quotient_q;
+    quotient_next = quotient_q;
     remainder_next = remainder_q;
     for (int unsigned bit_index = 0; bit_index < 4; bit_index++) begin
       partial = {remainder_next, divide_q[63-bit_index]};
@@ -246,6 +201,8 @@ module rh_sort_pass_control
   logic geometry_zero;
   count_t geometry_last;
   logic [3:0] geometry_passes;
+  line_addr_t geometry_flag_area;
+  blocks_t geometry_blocks;
   logic [63:0] geometry_rows;
 
   assign geometry_rows = rows_q[side_q];
@@ -262,12 +219,15 @@ module rh_sort_pass_control
       .check_scratch   (smj || !side_records || (geometry_rows > 64'(SORT_RUN))),
       .output0_capacity(job_q.output0.capacity),
       .output2_capacity(job_q.params.output2.capacity),
-      .scratch_capacity(region_capacity),
+      .scratch_capacity(smj ? part_capacity : job_q.params.scratch.capacity),
+      .scratch_line    (job_q.params.scratch.address[AXI_ADDR_W-1:LINE_OFFSET_W]),
       .done            (geometry_done),
       .fits            (geometry_fits),
       .rows_zero       (geometry_zero),
       .last_record     (geometry_last),
-      .merge_passes    (geometry_passes)
+      .merge_passes    (geometry_passes),
+      .flag_area_line  (geometry_flag_area),
+      .total_blocks    (geometry_blocks)
   );
 
   assign geometry_start = (state_q == ST_CHECK_START) || (state_q == ST_FORM_SIZE);
@@ -277,17 +237,18 @@ module rh_sort_pass_control
   // ==========================================================================
   // Passes alternate so that the last lands in output 0. Page input forms its
   // runs in scratch, so an even pass count gets a copy pass in front.
-  logic [          3:0] passes_q;  // merge passes of this side
-  logic [          3:0] pass_q;  // 1 to passes_q while merging
-  logic                 copy_first_q;
+  logic [3:0] passes_q;      // merge passes of this side
+  logic [3:0] pass_q;        // 1 to passes_q while merging
+  logic       copy_first_q;
   logic [RUN_LOG_W-1:0] run_log_q;
-  logic                 fan_in_16;
-  logic                 plan_copy;
-  logic [          3:0] plan_passes;
+  logic       fan_in_16;
+  logic       plan_copy;
+  logic [3:0] plan_passes;
 
-  assign fan_in_16   = !(copy_first_q && (pass_q == 4'd1));
-  assign plan_copy   = !smj && !side_records && !merge_passes_q[side_q][0];
-  assign plan_passes = rows_zero_q[side_q] ? '0 : merge_passes_q[side_q] + 4'(plan_copy);
+  assign fan_in_16 = !(copy_first_q && (pass_q == 4'd1));
+  assign plan_copy = !smj && !side_records && !merge_passes_q[side_q][0];
+  assign plan_passes = rows_zero_q[side_q] ? '0 :
+      merge_passes_q[side_q] + 4'(plan_copy);
 
   store_t scratch_store;
   store_t split_store;
@@ -297,18 +258,16 @@ module rh_sort_pass_control
 
   always_comb begin
     scratch_store = '0;
-    scratch_store.layout = LAYOUT_SPLIT;
+    scratch_store.layout = LAYOUT_BLOCKS;
     scratch_store.record_line = job_q.params.scratch.address[AXI_ADDR_W-1:LINE_OFFSET_W];
-    scratch_store.flag_line = area_address_q[0][AXI_ADDR_W-1:LINE_OFFSET_W];
     scratch_store.record_capacity = job_q.params.scratch.capacity;
-    scratch_store.flag_capacity = flag_bytes_q;
 
     split_store = '0;
     split_store.layout = LAYOUT_SPLIT;
     split_store.record_line = job_q.output0.address[AXI_ADDR_W-1:LINE_OFFSET_W];
-    split_store.flag_line = area_address_q[1][AXI_ADDR_W-1:LINE_OFFSET_W];
+    split_store.flag_line = flag_area_q;
     split_store.record_capacity = job_q.output0.capacity;
-    split_store.flag_capacity = flag_bytes_q;
+    split_store.flag_capacity = 64'(total_blocks_q) << LINE_OFFSET_W;
 
     final_store = '0;
     final_store.layout = LAYOUT_FINAL;
@@ -323,11 +282,9 @@ module rh_sort_pass_control
 
     for (int unsigned part = 0; part < 4; part++) begin
       part_store[part] = '0;
-      part_store[part].layout = LAYOUT_SPLIT;
+      part_store[part].layout = LAYOUT_BLOCKS;
       part_store[part].record_line = part_address_q[part][AXI_ADDR_W-1:LINE_OFFSET_W];
-      part_store[part].flag_line = area_address_q[part][AXI_ADDR_W-1:LINE_OFFSET_W];
       part_store[part].record_capacity = part_capacity;
-      part_store[part].flag_capacity = flag_bytes_q;
     end
   end
 
@@ -354,10 +311,11 @@ module rh_sort_pass_control
   always_comb begin
     source_store = pass_store(pass_q - 4'd1, passes_q, smj, side_q, scratch_store, split_store,
                               final_store, part_store);
-    pass_dest = pass_store(pass_q, passes_q, smj, side_q, scratch_store, split_store, final_store,
-                           part_store);
+    pass_dest = pass_store(pass_q, passes_q, smj, side_q, scratch_store, split_store,
+                           final_store, part_store);
     formation_store = (!side_records && !smj) ? scratch_store :
-        pass_store('0, passes_q, smj, side_q, scratch_store, split_store, final_store, part_store);
+        pass_store('0, passes_q, smj, side_q, scratch_store, split_store, final_store,
+                   part_store);
   end
 
   // ==========================================================================
@@ -401,21 +359,16 @@ module rh_sort_pass_control
       unique case (state_q)
         ST_IDLE: begin
           if (job_valid) begin
-            state_q     <= (job_in.opcode == OP_SMJ) ? ST_PARTS : ST_AREAS;
+            state_q     <= (job_in.opcode == OP_SMJ) ? ST_PARTS : ST_PREPARE;
             corrected_q <= 1'b0;
           end
         end
         ST_PARTS: begin
           if (add_high_q && part_step_q == 2'd2) begin
-            state_q <= ST_AREAS;
-          end
-        end
-        ST_AREAS: begin
-          if (add_high_q && (area_step_q == (smj ? 3'd5 : 3'd3))) begin
             state_q <= ST_PREPARE;
           end
         end
-        ST_PREPARE:     state_q <= side_records ? ST_DIVIDE : ST_CHECK_WAIT;
+        ST_PREPARE: state_q <= side_records ? ST_DIVIDE : ST_CHECK_WAIT;
         ST_DIVIDE: begin
           if (divide_count_q[4]) begin
             state_q <= ST_CHECK_START;
@@ -459,7 +412,7 @@ module rh_sort_pass_control
             end
           end
         end
-        ST_FORM_SIZE:   state_q <= ST_FORM_CHECK;
+        ST_FORM_SIZE: state_q <= ST_FORM_CHECK;
         ST_FORM_CHECK: begin
           if (geometry_done) begin
             state_q <= geometry_fits ? ST_PLAN : ST_DONE;
@@ -525,7 +478,7 @@ module rh_sort_pass_control
           state_q    <= ST_IDLE;
           done_valid <= 1'b1;
         end
-        default:        state_q <= ST_IDLE;
+        default: state_q <= ST_IDLE;
       endcase
     end
   end
@@ -538,7 +491,7 @@ module rh_sort_pass_control
   always_ff @(posedge clk) begin
     if (state_q == ST_IDLE) begin
       add_high_q <= 1'b0;
-    end else if ((state_q == ST_PARTS) || (state_q == ST_AREAS) || (state_q == ST_ROWS)) begin
+    end else if ((state_q == ST_PARTS) || (state_q == ST_ROWS)) begin
       add_high_q <= !add_high_q;
     end
     if (!add_high_q) begin
@@ -549,13 +502,12 @@ module rh_sort_pass_control
     unique case (state_q)
       ST_IDLE: begin
         if (job_valid) begin
-          job_q             <= job_in;
-          side_q            <= 1'b0;
-          part_step_q       <= '0;
-          area_step_q       <= '0;
-          code_q            <= CC_SUCCESS;
-          rows_q            <= '0;
-          part_address_q    <= '0;
+          job_q          <= job_in;
+          side_q         <= 1'b0;
+          part_step_q    <= '0;
+          code_q         <= CC_SUCCESS;
+          rows_q         <= '0;
+          part_address_q <= '0;
           part_address_q[0] <= job_in.params.scratch.address;
         end
       end
@@ -563,19 +515,6 @@ module rh_sort_pass_control
         if (add_high_q) begin
           part_address_q[part_step_q+2'd1] <= add_sum;
           part_step_q <= part_step_q + 1'b1;
-        end
-      end
-      ST_AREAS: begin
-        if (add_high_q) begin
-          area_step_q <= area_step_q + 1'b1;
-          unique case (area_step_q)
-            3'd0: flag_bytes_q <= add_sum;
-            3'd1: flag_offset_q <= add_sum;
-            3'd2: area_address_q[0] <= add_sum;
-            3'd3: area_address_q[1] <= add_sum;
-            3'd4: area_address_q[2] <= add_sum;
-            default: area_address_q[3] <= add_sum;
-          endcase
         end
       end
       ST_PREPARE: begin
@@ -605,7 +544,9 @@ module rh_sort_pass_control
             last_record_q[side_q]  <= geometry_last;
             merge_passes_q[side_q] <= geometry_passes;
             if (!smj) begin
-              passes_q <= geometry_passes;
+              flag_area_q    <= geometry_flag_area;
+              total_blocks_q <= geometry_blocks;
+              passes_q       <= geometry_passes;
             end
           end
           if (side_records && !geometry_fits) begin
@@ -633,6 +574,10 @@ module rh_sort_pass_control
           rows_zero_q[side_q]    <= geometry_zero;
           last_record_q[side_q]  <= geometry_last;
           merge_passes_q[side_q] <= geometry_passes;
+          if (!smj) begin
+            flag_area_q    <= geometry_flag_area;
+            total_blocks_q <= geometry_blocks;
+          end
           if (!geometry_fits) begin
             code_q <= CC_OVERFLOW;
           end
@@ -701,7 +646,8 @@ module rh_sort_pass_control
     dec_cmd.opcode = job_q.opcode;
     dec_cmd.config_word = job_q.params.config_word;
     dec_cmd.columns = side_q ? job_q.params.side_b_columns : job_q.params.side_a_columns;
-    dec_cmd.rowid_base = side_q ? job_q.params.side_b_rowid_base : job_q.params.side_a_rowid_base;
+    dec_cmd.rowid_base = side_q ? job_q.params.side_b_rowid_base :
+        job_q.params.side_a_rowid_base;
   end
 
   // Leaves read the source of the pass, or the sorted sides for the join
@@ -710,7 +656,9 @@ module rh_sort_pass_control
 
   always_comb begin
     leaf_config.wide = wide;
-    leaf_config.block_stride = wide ? block_line_t'(LINES_24) : block_line_t'(LINES_16);
+    leaf_config.split = (leaf_source.layout == LAYOUT_SPLIT);
+    leaf_config.block_stride = (wide ? block_line_t'(LINES_24) : block_line_t'(LINES_16)) +
+        block_line_t'(leaf_source.layout != LAYOUT_SPLIT);
   end
 
   assign walker_start = (state_q == ST_PASS_START) || (state_q == ST_JOIN_START);
@@ -736,7 +684,8 @@ module rh_sort_pass_control
   logic [RUN_LOG_W-1:0] out_log;
   assign out_log = run_log_q + (fan_in_16 ? RUN_LOG_W'(4) : '0);
 
-  assign writer_start = formation_start || (state_q == ST_PASS_START) || (state_q == ST_JOIN_START);
+  assign writer_start = formation_start || (state_q == ST_PASS_START) ||
+      (state_q == ST_JOIN_START);
   assign writer_dest = (state_q == ST_JOIN_START) ? join_store :
       (state_q == ST_PASS_START) ? pass_dest : formation_store;
   assign writer_runs_known = formation ? (form_runs_known_q && input_ended) : 1'b1;

@@ -67,10 +67,6 @@ package rh_sort_pkg;
   localparam int unsigned LINES_24 = BLOCK_RECORDS * RECORD2_BYTES / LINE_BYTES;  // 96
   localparam int unsigned BLOCK_LINE_W = 7;
   localparam int unsigned CMD_MAX_LINES = MAX_BURST_BEATS;
-  localparam int unsigned FLAG_BURST = 4;  // flag lines a leaf reads in one command, 16-byte records
-  localparam int unsigned FLAG_BURST_WIDE = 2;  // the same for 24-byte records
-  localparam int unsigned FLAG_SLOTS = 4;  // half-line flag slots of a leaf drain
-  localparam int unsigned FLAG_AREA_SHIFT = 12;  // a flag area holds capacity / 4 KB + 1 lines
   localparam int unsigned CMD_LINE_W = $clog2(CMD_MAX_LINES + 1);
 
   localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - LINE_OFFSET_W;
@@ -85,20 +81,21 @@ package rh_sort_pkg;
   typedef logic [BLOCK_LINE_W-1:0] block_line_t;
   typedef logic [63:0] word_t;
 
-  // Where a pass reads or writes. Records lie contiguous in record order, and
-  // the flag lines of 2 bits per record (key 0 null, key 1 null), one line per
-  // block of 256 records, lie in an area of their own, so that record bursts
-  // are whole chunks and flags are read many blocks to a burst.
+  // Where a pass reads or writes. Blocks of 256 records are each followed by
+  // a flag line of 2 bits per record (key 0 null, key 1 null); the split
+  // layout keeps the flag lines in a separate area so that output 0 can hold
+  // an intermediate pass with nothing but records.
   typedef enum logic [1:0] {
-    LAYOUT_SPLIT = 2'd1,
-    LAYOUT_FINAL = 2'd2,  // output 0 records, null array in output 2
-    LAYOUT_JOIN  = 2'd3   // join output bytes in output 0
+    LAYOUT_BLOCKS = 2'd0,
+    LAYOUT_SPLIT  = 2'd1,
+    LAYOUT_FINAL  = 2'd2,  // output 0 records, null array in output 2
+    LAYOUT_JOIN   = 2'd3   // join output bytes in output 0
   } layout_e;
 
   typedef struct packed {
     layout_e     layout;
     line_addr_t  record_line;
-    line_addr_t  flag_line;        // flag area or the null array
+    line_addr_t  flag_line;        // split flag lines or the null array
     logic [63:0] record_capacity;  // bytes
     logic [63:0] flag_capacity;    // bytes, 0 when stream 1 is not used
   } store_t;
@@ -110,7 +107,7 @@ package rh_sort_pkg;
   typedef struct packed {
     logic               empty;
     line_addr_t         block_line;    // first line of the first block
-    line_addr_t         flag_line;     // flag line of the first block
+    line_addr_t         flag_line;     // split layout: flag line of the first block
     blocks_t            blocks;        // at least 1 unless empty
     block_slot_t        last_records;  // records in the last block, 1 to 256
     logic [BLOCK_W-1:0] skip;          // records dropped at the start of the first block
@@ -132,7 +129,8 @@ package rh_sort_pkg;
   // Pass constants shared by the leaves
   typedef struct packed {
     logic        wide;          // 24-byte records
-    block_line_t block_stride;  // record lines of a full block, 64 or 96
+    logic        split;         // source flag lines in a separate area
+    block_line_t block_stride;  // lines from one block to the next
   } leaf_config_t;
 
   // ==========================================================================

@@ -342,7 +342,7 @@ module rh_sort_unit
       .last_record   (walker_last),
       .records_zero_b(walker_zero_b),
       .last_record_b (walker_last_b),
-      .wide          (leaf_config.wide),
+      .block_stride  (leaf_config.block_stride),
       .rewind_valid  (rewind_q == REWIND_WALK),
       .rewind_ready  (walker_rewind_ready),
       .rewind_index  (rewind_index_q),
@@ -499,7 +499,6 @@ module rh_sort_unit
 
   logic [NUM_LEAVES-1:0] fill_drain_push;
   drain_run_t [NUM_LEAVES-1:0] fill_drain_run;
-  logic [NUM_LEAVES-1:0] drain_flag_space;
 
   for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_fill
     rh_sort_leaf_fill #(
@@ -520,7 +519,6 @@ module rh_sort_unit
         .pass_start   (walker_start),
         .group_release((leaf == 1) && join_release),
         .grant        (fill_grant[leaf]),
-        .flag_space   (drain_flag_space[leaf]),
         .wants        (fill_wants[leaf]),
         .active       (fill_active[leaf]),
         .first        (fill_first[leaf]),
@@ -600,31 +598,27 @@ module rh_sort_unit
     assign run_in   = formation ? group_run : fill_drain_run[leaf];
 
     rh_sort_leaf_drain u_drain (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .clear          (drain_clear[leaf]),
-        .wide           (wide),
-        .side           ((leaf == 1) && join_mode),
-        .run_push       (run_push),
-        .run_in         (run_in),
-        .run_space      (drain_run_space[leaf]),
-        .pass_start     (walker_start),
-        .command_issue  (fill_grant[leaf]),
-        .command_request(fill_request[leaf]),
-        .flag_space     (drain_flag_space[leaf]),
-        .region_lines   (leaf_lines[leaf]),
-        .read_want      (read_want[leaf]),
-        .read_grant     (read_grant[leaf]),
-        .read_valid     (read_valid[leaf]),
-        .read_data      (read_data[leaf]),
-        .read_poison    (read_poison[leaf]),
-        .out_valid      (drain_valid[leaf]),
-        .out_ready      (drain_ready[leaf]),
-        .out_records    (drain_records[leaf]),
-        .out_lane_valid (drain_lane_valid[leaf]),
-        .out_run_end    (drain_run_end[leaf]),
-        .idle           (drain_idle[leaf]),
-        .parity_error   (drain_parity_error[leaf])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clear         (drain_clear[leaf]),
+        .wide          (wide),
+        .side          ((leaf == 1) && join_mode),
+        .run_push      (run_push),
+        .run_in        (run_in),
+        .run_space     (drain_run_space[leaf]),
+        .region_lines  (leaf_lines[leaf]),
+        .read_want     (read_want[leaf]),
+        .read_grant    (read_grant[leaf]),
+        .read_valid    (read_valid[leaf]),
+        .read_data     (read_data[leaf]),
+        .read_poison   (read_poison[leaf]),
+        .out_valid     (drain_valid[leaf]),
+        .out_ready     (drain_ready[leaf]),
+        .out_records   (drain_records[leaf]),
+        .out_lane_valid(drain_lane_valid[leaf]),
+        .out_run_end   (drain_run_end[leaf]),
+        .idle          (drain_idle[leaf]),
+        .parity_error  (drain_parity_error[leaf])
     );
 
     if (leaf == 0) begin : g_side_a

@@ -8,17 +8,17 @@ module rh_sort_walker
     input logic abort,
 
     // Pass
-    input logic                   start,           // one-cycle pulse
-    input logic                   join_pass,       // leaf 0 side A, leaf 1 side B
-    input logic                   fan_in_16,       // else a copy pass through leaf 0
-    input logic   [RUN_LOG_W-1:0] run_log,         // input runs hold 2^run_log records
-    input store_t                 source,          // merge pass source, join side A
-    input store_t                 source_b,        // join side B
-    input logic                   records_zero,
-    input count_t                 last_record,     // records - 1
-    input logic                   records_zero_b,
-    input count_t                 last_record_b,
-    input logic                   wide,            // 24-byte records
+    input logic                        start,           // one-cycle pulse
+    input logic                        join_pass,       // leaf 0 side A, leaf 1 side B
+    input logic                        fan_in_16,       // else a copy pass through leaf 0
+    input logic        [RUN_LOG_W-1:0] run_log,         // input runs hold 2^run_log records
+    input store_t                      source,          // merge pass source, join side A
+    input store_t                      source_b,        // join side B
+    input logic                        records_zero,
+    input count_t                      last_record,     // records - 1
+    input logic                        records_zero_b,
+    input count_t                      last_record_b,
+    input block_line_t                 block_stride,
 
     // Join rewind of side B, once leaf 1 has been cleared
     input  logic        rewind_valid,
@@ -104,7 +104,6 @@ module rh_sort_walker
   blocks_t                   rewind_blocks_q;
   logic        [BLOCK_W-1:0] rewind_skip_q;
   line_addr_t                rewind_line_q;
-  line_addr_t                rewind_flag_q;
   logic        [        3:0] rewind_step_q;
   block_slot_t               last_records_b_q;
   blocks_t                   end_block_q;
@@ -152,7 +151,7 @@ module rh_sort_walker
         push_leaf = leaf_t'(1);
         push_now = run_ready[1];
         run.block_line = rewind_line_q;
-        run.flag_line = rewind_flag_q;
+        run.flag_line = source_b.flag_line;  // join sides are in the block layout
         run.blocks = rewind_blocks_q;
         run.last_records = last_records_b_q;
         run.skip = rewind_skip_q;
@@ -240,15 +239,15 @@ module rh_sort_walker
   // ==========================================================================
   // DATAPATH
   // ==========================================================================
-  // A block is 64 or 96 lines, so a block index times its lines is a sum of
-  // two shifted copies.
-  line_addr_t block_lines;
+  // A block stride is 64 or 96 lines, plus one in the block layout, so a
+  // block index times the stride is a sum of shifted copies.
   line_addr_t rewind_times_64;
   line_addr_t rewind_times_32;
+  line_addr_t rewind_times_1;
 
-  assign block_lines = wide ? line_addr_t'(LINES_24) : line_addr_t'(LINES_16);
   assign rewind_times_64 = line_addr_t'(rewind_block_q) << 6;
-  assign rewind_times_32 = wide ? line_addr_t'(rewind_block_q) << 5 : '0;
+  assign rewind_times_32 = block_stride[5] ? line_addr_t'(rewind_block_q) << 5 : '0;
+  assign rewind_times_1  = block_stride[0] ? line_addr_t'(rewind_block_q) : '0;
 
   always_ff @(posedge clk) begin
     unique case (state_q)
@@ -263,7 +262,7 @@ module rh_sort_walker
           blocks_b_q       <= blocks_t'(last_record_b >> BLOCK_W) + 1'b1;
           line_q           <= source.record_line;
           flag_q           <= source.flag_line;
-          run_stride_q     <= block_lines << (run_log - RUN_LOG_W'(BLOCK_W));
+          run_stride_q     <= line_addr_t'(block_stride) << (run_log - RUN_LOG_W'(BLOCK_W));
           run_index_q      <= '0;
           leaf_q           <= '0;
           runs_done_q      <= 1'b0;
@@ -272,7 +271,9 @@ module rh_sort_walker
           rewind_skip_q <= rewind_index[BLOCK_W-1:0];
           rewind_step_q <= '0;
           end_block_q <= blocks_t'(rewind_end >> BLOCK_W);
-          stop_lines_q <= record_lines(wide, block_slot_t'(rewind_end[BLOCK_W-1:0]) + 1'b1);
+          stop_lines_q <= record_lines(
+              block_stride[5], block_slot_t'(rewind_end[BLOCK_W-1:0]) + 1'b1
+          );
         end
       end
       WALK_SETUP: begin
@@ -314,18 +315,17 @@ module rh_sort_walker
           end
           4'd1: begin
             sum_a_q     <= sum_full;
-            sum_b_q     <= source_b.record_line;
+            sum_b_q     <= rewind_times_1;
             sum_carry_q <= 1'b0;
           end
           4'd3: begin
-            rewind_line_q <= sum_full;
-            sum_a_q       <= source_b.flag_line;
-            sum_b_q       <= line_addr_t'(rewind_block_q);
-            sum_carry_q   <= 1'b0;
+            sum_a_q     <= sum_full;
+            sum_b_q     <= source_b.record_line;
+            sum_carry_q <= 1'b0;
           end
           4'd5: begin
             // Blocks left: all blocks minus the index, as a sum with the complement
-            rewind_flag_q <= sum_full;
+            rewind_line_q <= sum_full;
             sum_a_q       <= line_addr_t'(blocks_b_q);
             sum_b_q       <= ~line_addr_t'(rewind_block_q);
             sum_carry_q   <= 1'b1;

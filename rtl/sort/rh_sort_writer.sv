@@ -52,7 +52,7 @@ module rh_sort_writer
   logic [NUM_WR_STREAMS-1:0] opened_q;
   logic [NUM_WR_STREAMS-1:0] closed_q;
 
-  assign active   = active_q;
+  assign active = active_q;
   assign layout_q = dest_q.layout;
 
   // ==========================================================================
@@ -101,9 +101,9 @@ module rh_sort_writer
       open_valid[stream] = active_q && use_q[stream] && !opened_q[stream];
       open_request[stream].job = job;
     end
-    open_request[0].address  = {dest_q.record_line, {LINE_OFFSET_W{1'b0}}};
+    open_request[0].address = {dest_q.record_line, {LINE_OFFSET_W{1'b0}}};
     open_request[0].capacity = dest_q.record_capacity;
-    open_request[1].address  = {dest_q.flag_line, {LINE_OFFSET_W{1'b0}}};
+    open_request[1].address = {dest_q.flag_line, {LINE_OFFSET_W{1'b0}}};
     open_request[1].capacity = dest_q.flag_capacity;
   end
 
@@ -141,22 +141,22 @@ module rh_sort_writer
   // REPACK INTO FULL BEATS
   // ==========================================================================
   // Blocks are 256 records, so full beats never cross a block edge.
-  sort_rec_t [      HOLD-1:0] hold_q;
-  logic      [           1:0] hold_count_q;
-  logic                       final_pending_q;  // the final run end has been taken
-  logic                       ended_q;  // the final beat has left the repacker
-  logic                       beat_valid_q;
+  sort_rec_t [HOLD-1:0] hold_q;
+  logic [1:0] hold_count_q;
+  logic final_pending_q;  // the final run end has been taken
+  logic ended_q;          // the final beat has left the repacker
+  logic beat_valid_q;
   sort_rec_t [SORT_LANES-1:0] beat_records_q;
-  logic      [           2:0] beat_count_q;
-  logic                       beat_final_q;
-  logic                       beat_take;
-  logic                       beat_free;
-  logic      [           2:0] in_count;
-  logic                       empty_end;
+  logic [2:0] beat_count_q;
+  logic beat_final_q;
+  logic beat_take;
+  logic beat_free;
+  logic [2:0] in_count;
+  logic empty_end;
 
   assign beat_free = !beat_valid_q || beat_take;
-  assign in_ready  = records_mode && beat_free && !final_pending_q && !ended_q;
-  assign in_take   = in_valid && in_ready;
+  assign in_ready = records_mode && beat_free && !final_pending_q && !ended_q;
+  assign in_take = in_valid && in_ready;
   // A pass with no run ends without a record
   assign empty_end = records_mode && runs_known && runs_zero && !ended_q && !final_pending_q;
 
@@ -242,14 +242,17 @@ module rh_sort_writer
   // ==========================================================================
   typedef enum logic [1:0] {
     STEP_RECORDS = 2'd0,
-    STEP_FLAGS   = 2'd1,
-    STEP_IDLE    = 2'd2
+    STEP_PAD     = 2'd1,
+    STEP_FLAGS   = 2'd2,
+    STEP_IDLE    = 2'd3
   } step_e;
 
   step_e step_q;
   logic [BLOCK_W-1:0] block_index_q;  // records written in the current block
   logic [AXI_DATA_W-1:0] flag_line_q;
-  logic flags_final_q;  // the pending flag line closes its stream
+  logic [2:0] word_phase_q;  // words written to stream 0, modulo a line
+  logic flags_final_q;       // the pending flag line closes its stream
+  logic [2:0] pad_words_q;
   logic [LINE_OFFSET_W-1:0] null_position_q;
   logic [AXI_DATA_W-1:0] null_line_q;
 
@@ -274,6 +277,7 @@ module rh_sort_writer
   logic [BLOCK_SLOT_W-1:0] block_fill;
   logic block_done;
   logic partial_final;
+  logic [2:0] pad_words;
 
   always_comb begin
     beat_words = '0;
@@ -294,18 +298,26 @@ module rh_sort_writer
     block_fill = {1'b0, block_index_q} + BLOCK_SLOT_W'(beat_count_q);
     block_done = block_fill == BLOCK_SLOT_W'(BLOCK_RECORDS);
     partial_final = beat_final_q && (block_fill != '0) && !block_done;
+    pad_words = 3'(0) - (word_phase_q + 3'(beat_word_count));
   end
 
   // What the beat needs after its records
   logic needs_flags;
+  logic needs_pad;
   logic null_line_full;
   logic side_now;  // the beat itself writes stream 1
 
-  assign needs_flags = (layout_q == LAYOUT_SPLIT) && (block_done || partial_final);
+  assign needs_flags = ((layout_q == LAYOUT_BLOCKS) || (layout_q == LAYOUT_SPLIT)) &&
+      (block_done || partial_final);
+  assign needs_pad = (layout_q == LAYOUT_BLOCKS) && partial_final && (pad_words != '0);
   assign null_line_full = (null_position_q == LINE_OFFSET_W'(LINE_BYTES - SORT_LANES)) &&
       (beat_count_q == 3'(SORT_LANES));
   assign side_now = use_q[1] && (((layout_q == LAYOUT_FINAL) && (null_line_full || beat_final_q)) ||
       ((layout_q == LAYOUT_SPLIT) && beat_final_q && !needs_flags));
+
+  // Final beat in a layout that carries the stream end on the records
+  logic records_end;
+  assign records_end = beat_final_q && !((layout_q == LAYOUT_BLOCKS) && needs_flags);
 
   assign beat_take = beat_valid_q && (step_q == STEP_RECORDS) && packer_in_ready &&
       (!side_now || side_free);
@@ -314,13 +326,23 @@ module rh_sort_writer
     packer_in_valid = 1'b0;
     packer_in_words = '0;
     packer_in_count = '0;
-    packer_in_end   = 1'b0;
+    packer_in_end = 1'b0;
     unique case (step_q)
       STEP_RECORDS: begin
         packer_in_valid = beat_valid_q && (!side_now || side_free);
         packer_in_words = beat_words;
         packer_in_count = beat_word_count;
-        packer_in_end   = beat_final_q;
+        packer_in_end = records_end;
+      end
+      STEP_PAD: begin
+        packer_in_valid = 1'b1;
+        packer_in_count = IN_COUNT_W'(pad_words_q);
+      end
+      STEP_FLAGS: begin
+        packer_in_valid = (layout_q == LAYOUT_BLOCKS);
+        packer_in_words[LINE_WORDS-1:0] = flag_line_q;
+        packer_in_count = IN_COUNT_W'(LINE_WORDS);
+        packer_in_end = flags_final_q;
       end
       default: ;
     endcase
@@ -329,13 +351,15 @@ module rh_sort_writer
   logic flags_take;
   logic split_flags_now;
 
-  assign split_flags_now = (step_q == STEP_FLAGS) && side_free;
-  assign flags_take = split_flags_now;
+  assign split_flags_now = (step_q == STEP_FLAGS) && (layout_q == LAYOUT_SPLIT) && side_free;
+  assign flags_take = ((step_q == STEP_FLAGS) && (layout_q == LAYOUT_BLOCKS) && packer_in_ready) ||
+      split_flags_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q          <= STEP_IDLE;
       block_index_q   <= '0;
+      word_phase_q    <= '0;
       null_position_q <= '0;
       flags_final_q   <= 1'b0;
     end else if (abort) begin
@@ -343,20 +367,30 @@ module rh_sort_writer
     end else if (start) begin
       step_q          <= (dest.layout == LAYOUT_JOIN) ? STEP_IDLE : STEP_RECORDS;
       block_index_q   <= '0;
+      word_phase_q    <= '0;
       null_position_q <= '0;
       flags_final_q   <= 1'b0;
     end else begin
       unique case (step_q)
         STEP_RECORDS: begin
           if (beat_take) begin
-            block_index_q   <= BLOCK_W'(block_fill);
+            block_index_q <= BLOCK_W'(block_fill);
+            word_phase_q <= word_phase_q + 3'(beat_word_count);
             null_position_q <= null_position_q + LINE_OFFSET_W'(beat_count_q);
-            flags_final_q   <= beat_final_q;
-            if (needs_flags) begin
+            flags_final_q <= beat_final_q;
+            if (needs_pad) begin
+              step_q <= STEP_PAD;
+            end else if (needs_flags) begin
               step_q <= STEP_FLAGS;
             end else if (beat_final_q) begin
               step_q <= STEP_IDLE;
             end
+          end
+        end
+        STEP_PAD: begin
+          if (packer_in_ready) begin
+            word_phase_q <= '0;
+            step_q <= STEP_FLAGS;
           end
         end
         STEP_FLAGS: begin
@@ -375,6 +409,7 @@ module rh_sort_writer
       null_line_q <= '0;
     end else begin
       if (beat_take) begin
+        pad_words_q <= pad_words;
         for (int unsigned quad = 0; quad < BLOCK_RECORDS / SORT_LANES; quad++) begin
           if (block_index_q[BLOCK_W-1:2] == 6'(quad)) begin
             flag_line_q[quad*SORT_LANES*NULL_FLAG_W+:SORT_LANES*NULL_FLAG_W] <= beat_nulls;
@@ -425,10 +460,10 @@ module rh_sort_writer
 
   always_ff @(posedge clk) begin
     if (beat_take && side_now) begin
-      side_q.data <= (layout_q == LAYOUT_FINAL) ? null_line_next : '0;
+      side_q.data  <= (layout_q == LAYOUT_FINAL) ? null_line_next : '0;
       side_q.count <= (layout_q == LAYOUT_FINAL) ?
           WR_COUNT_W'({1'b0, null_position_q} + (LINE_OFFSET_W + 1)'(beat_count_q)) : '0;
-      side_q.last <= beat_final_q;
+      side_q.last  <= beat_final_q;
     end else if (split_flags_now) begin
       side_q.data  <= flag_line_q;
       side_q.count <= WR_COUNT_W'(LINE_BYTES);
