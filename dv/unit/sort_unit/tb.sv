@@ -6,6 +6,9 @@ module tb;
   localparam longint unsigned OUTPUT0_BASE = 64'h0000_1000_0000;
   localparam longint unsigned OUTPUT2_BASE = 64'h0000_2000_0000;
   localparam longint unsigned SCRATCH_BASE = 64'h0000_3000_0000;
+
+  // Moves output 0 and scratch off their 4 KB alignment (+base_offset=bytes)
+  longint unsigned base_offset = 0;
   localparam int unsigned SLOTS = 32;
   localparam int unsigned BUSY_HOLD = 40;  // cycles a write stays unacknowledged
 
@@ -412,7 +415,7 @@ module tb;
           if (aborting) fail("stream opened after the abort");
           // The join flag tells recovery which opens carry output 0 of an SMJ
           if (join_active != ((job.opcode == OP_SMJ) && (stream == 0) &&
-                              (wr_open[stream].address == OUTPUT0_BASE)))
+                              (wr_open[stream].address == OUTPUT0_BASE + base_offset)))
             fail($sformatf("stream %0d opened at 0x%0h with the join flag %0b", stream,
                            wr_open[stream].address, join_active));
           if (region_of(wr_open[stream].address, wr_open[stream].capacity) < 0)
@@ -597,12 +600,12 @@ module tb;
     next.job = tag;
     next.opcode = smj ? OP_SMJ : OP_SORT;
     next.join_type = join_type;
-    next.output0.address = OUTPUT0_BASE;
+    next.output0.address = OUTPUT0_BASE + base_offset;
     next.output0.capacity = output0_capacity;
     next.params.output0 = next.output0;
     next.params.output2.address = OUTPUT2_BASE;
     next.params.output2.capacity = output2_capacity;
-    next.params.scratch.address = SCRATCH_BASE;
+    next.params.scratch.address = SCRATCH_BASE + base_offset;
     next.params.scratch.capacity = scratch_capacity;
     next.params.config_word.key1_enable = two_keys;
     next.params.config_word.side_a_records = !page_input;
@@ -616,10 +619,10 @@ module tb;
         64'(rows_b) * 64'(record_bytes);
     job = next;
 
-    regions[0] = '{OUTPUT0_BASE, output0_capacity};
+    regions[0] = '{OUTPUT0_BASE + base_offset, output0_capacity};
     regions[1] = '{64'h0000_6000_0000, 0};
     regions[2] = '{OUTPUT2_BASE, output2_capacity};
-    regions[3] = '{SCRATCH_BASE, scratch_capacity};
+    regions[3] = '{SCRATCH_BASE + base_offset, scratch_capacity};
     for (int region = 0; region < 4; region++) bytes_to[region] = 0;
     memory.delete();
     refused = 0;
@@ -862,7 +865,7 @@ module tb;
     end else if (result.flags[FLAG_CORRECTED]) begin
       fail("CORRECTED set without an error");
     end
-    check_bytes("output 0", OUTPUT0_BASE, expected0);
+    check_bytes("output 0", OUTPUT0_BASE + base_offset, expected0);
     if (output_nulls && !smj) check_bytes("output 2", OUTPUT2_BASE, expected2);
   endtask
 
@@ -970,6 +973,7 @@ module tb;
     page_input_b = $test$plusargs("pages_b");
     output_nulls = $test$plusargs("output_nulls");
     scratch_short = $test$plusargs("scratch_short");
+    if (!$value$plusargs("base_offset=%d", base_offset)) base_offset = 0;
     measure_rate = $test$plusargs("rate");
     inject_single = $test$plusargs("inject_single");
     inject_double = $test$plusargs("inject_double");
