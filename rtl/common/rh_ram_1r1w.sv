@@ -171,7 +171,6 @@ module rh_ram_1r1w
     logic [ROW_W+TILE_ADDR_W-1:0] read_address_full;
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row_s0;
-    logic [ROWS-1:0] read_row_onehot_q;
     logic [PADDED_W-1:0] padded_write;
     logic [ROWS-1:0][PADDED_W-1:0] tile_read;
     logic [PADDED_W-1:0] padded_read;
@@ -199,19 +198,26 @@ module rh_ram_1r1w
     end
 
     // The row is held one-hot, so each select bit drives one AND-OR level of
-    // the wide output mux rather than every level of a binary mux tree.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_row_onehot_q <= '0;
-      end else if (ram_read_enable) begin
-        read_row_onehot_q <= ROWS'(1) << read_row_s0;
-      end
-    end
+    // the wide output mux rather than every level of a binary mux tree. A
+    // single row needs no select, which would only load the read data.
+    if (ROWS == 1) begin : g_one_row
+      assign padded_read = tile_read[0];
+    end else begin : g_rows
+      logic [ROWS-1:0] read_row_onehot_q;
 
-    always_comb begin
-      padded_read = '0;
-      for (int row = 0; row < ROWS; row++) begin
-        padded_read |= {PADDED_W{read_row_onehot_q[row]}} & tile_read[row];
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_row_onehot_q <= '0;
+        end else if (ram_read_enable) begin
+          read_row_onehot_q <= ROWS'(1) << read_row_s0;
+        end
+      end
+
+      always_comb begin
+        padded_read = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          padded_read |= {PADDED_W{read_row_onehot_q[row]}} & tile_read[row];
+        end
       end
     end
 
@@ -234,9 +240,9 @@ module rh_ram_1r1w
   // ==========================================================================
   // DECODE
   // ==========================================================================
-  logic              user_read_s1;
-  logic [ WORDS-1:0] word_corrected_s1;
-  logic [ WORDS-1:0] word_uncorrectable_s1;
+  logic             user_read_s1;
+  logic [WORDS-1:0] word_corrected_s1;
+  logic [WORDS-1:0] word_uncorrectable_s1;
 
   for (genvar word = 0; word < WORDS; word++) begin : g_decode
     rh_secded_dec u_dec (
