@@ -583,7 +583,7 @@ Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, 
      - pass
      - a bank write granted in the cycle its bank is read for a flush
 
-The twins are ``a_pop_order`` and ``a_count_exact`` in ``rh_fifo_checker`` (every bench that binds the common checkers), ``rh_frontend_arbiter_checker`` (``frontend``), ``rh_write_job_account_checker`` (``write_engine``), ``rh_read_drain_checker`` (``read_engine``), ``a_take_in_order``, ``a_emit_packed`` and ``a_lanes_counted`` in ``rh_table_retire_checker`` (``hash_table``), ``a_out_ascending`` in ``rh_sort_core_checker`` with ``rh_sort_merge_node_checker`` (``sort_core``), ``a_table_exclusive``, ``a_take_kept`` and ``a_status_owned`` in ``rh_frontend_checker`` (``frontend``), ``a_stream_order`` and ``a_stream_data`` in ``rh_read_engine_checker`` (``read_engine``), and ``a_slot_free``, ``a_flush_placed``, ``a_flush_whole``, ``a_line_words`` and ``a_buffer_empty`` in ``rh_partitioner_checker`` (``partitioner``). The FIFO twin accepts a popped entry that differs from the reference only when it is flagged by parity, because the FIFO bench damages entries on purpose.
+The twins are ``a_pop_order`` and ``a_count_exact`` in ``rh_fifo_checker`` (every bench that binds the common checkers), ``rh_frontend_arbiter_checker`` (``frontend``), ``rh_write_job_account_checker`` (``write_engine``), ``rh_read_drain_checker`` (``read_engine``), ``a_take_in_order``, ``a_emit_packed`` and ``a_lanes_counted`` in ``rh_table_retire_checker`` (``hash_table``), ``a_out_ascending`` in ``rh_sort_core_checker`` with ``rh_sort_merge_node_checker`` (``sort_core``), ``a_table_exclusive``, ``a_take_kept`` and ``a_status_owned`` in ``rh_frontend_checker`` (``frontend``), ``a_stream_order`` and ``a_stream_data`` in ``rh_read_engine_checker`` (``read_engine``), ``a_slot_free``, ``a_flush_placed``, ``a_flush_whole``, ``a_line_words``, ``a_buffer_empty`` and ``a_window_waits`` in ``rh_partitioner_checker`` (``partitioner``), and ``a_alloc_free_chunk``, ``a_release_held_chunk``, ``a_chunks_counted`` and ``a_own_chunks_free`` in ``rh_sort_unit_checker`` (``sort_unit``) for the chunk list proof. The FIFO twin accepts a popped entry that differs from the reference only when it is flagged by parity, because the FIFO bench damages entries on purpose.
 
 In the final CI rehearsal of this release ``make formal`` printed ``20 passed, 0 failed`` (ten proofs and their ten faults) and took 261 CPU seconds.
 

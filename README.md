@@ -114,7 +114,8 @@ Every figure below was measured in this release by the make target named beside 
 | Lines read by each re-read of a 661-line inner SMJ build group, and pairs per cycle | at most one 2 KB burst (32 lines) outside the group | 663 (one line before the group and two after), 0.84 pairs per cycle | `make test` (top.smj_group_reread) |
 | Cycles of a semi and an anti SMJ of equal keys | | 30,766 and 30,556, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
-| Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.90, 3.93 | `make test` (partitioner.rate_16, rate_256) |
+| Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.89, 3.93 | `make test` (partitioner.rate_16, rate_256) |
+| Same, with the null array written (a 17-byte row fills the 64-byte write port at 3.76 records per cycle) | 4 | 3.76, 3.72 | `make test` (partitioner.rate_16_nulls, rate_256_nulls) |
 | Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.63, 3.61 | `make test` (top.partition_rate_16, partition_rate_256) |
 | Filter rows per cycle in, one 64-bit key column, about half selected (the 16-byte records and the bitmap need 65 bytes per cycle of the 64-byte write channel at 8 rows per cycle) | 8 | 7.12 | `make test` (top.filter_rate) |
 | Filter input bytes per cycle, a quarter selected, so that the output fits the write channel | 64 | 63.65 | `make test` (top.filter_rate_quarter) |
