@@ -299,6 +299,25 @@ module rh_table_retire
   assign skid_room = (SKID_COUNT_W'(issue_s1) + SKID_COUNT_W'(issue_s2) + skid_count) <
       SKID_COUNT_W'(SKID_DEPTH);
 
+  // Flags of entry head + lane, read from copies of the flag vectors rotated
+  // down by the lane. The head then selects them directly, which keeps the
+  // head-plus-lane adder off the read enables.
+  logic [LANES-1:0][RETIRE_DEPTH-1:0] done_rotated;
+  logic [LANES-1:0][RETIRE_DEPTH-1:0] chain_rotated;
+  logic [LANES-1:0]                   lane_done;
+  logic [LANES-1:0]                   lane_chain;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int entry = 0; entry < RETIRE_DEPTH; entry++) begin
+        done_rotated[lane][entry]  = done_q[(entry+lane)%RETIRE_DEPTH];
+        chain_rotated[lane][entry] = chain_q[(entry+lane)%RETIRE_DEPTH];
+      end
+      lane_done[lane]  = done_rotated[lane][head_q[INDEX_W-1:0]];
+      lane_chain[lane] = chain_rotated[lane][head_q[INDEX_W-1:0]];
+    end
+  end
+
   always_comb begin
     logic open;
     logic [INDEX_W-1:0] index;
@@ -310,13 +329,13 @@ module rh_table_retire
     read_address = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       index = head_q[INDEX_W-1:0] + INDEX_W'(lane);
-      if (open && done_q[index]) begin
+      if (open && lane_done[lane]) begin
         take[lane] = 1'b1;
         take_count = take_count + 1'b1;
         done_clear[index] = 1'b1;
         read_enable[index[SUBARRAY_W-1:0]] = 1'b1;
         read_address[index[SUBARRAY_W-1:0]] = index[INDEX_W-1:SUBARRAY_W];
-        open = !chain_q[index];
+        open = !lane_chain[lane];
       end else begin
         open = 1'b0;
       end
