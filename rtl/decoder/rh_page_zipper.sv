@@ -53,19 +53,25 @@ module rh_page_zipper
   logic      [NUM_COLUMNS-1:0]       present_q;
   logic      [    63-LANE_W:0]       rowid_high_q;
   logic      [    63-LANE_W:0]       rowid_carry_q;  // rowid_high_q plus one
+  logic      [    63-LANE_W:0]       rowid_skip_q;  // rowid_high_q plus two
   logic      [     LANE_W-1:0]       rowid_low_q;
   logic      [  ROW_LANES-1:0][63:0] lane_rowid;
   logic      [    63-LANE_W:0]       full_beats_q;
+  logic                              full_step_q;
   logic      [     LANE_W-1:0]       tail_rows_q;
 
-  logic                              out_free;
+  logic                              spare_free;
+  logic                              spare_valid_q;
+  row_beat_t                         spare_beat_q;
   logic                              load_beat;
   row_beat_t                         next_beat;
   logic                              next_full;
   logic      [     LANE_W-1:0]       next_tail;
   logic                              next_last;
 
-  assign out_free = !dec_row_valid || row_dec_ready;
+  // The zipper sees only the spare's registered state, so row_dec_ready
+  // reaches no further than the output register's enable.
+  assign spare_free = !spare_valid_q;
 
   // ==========================================================================
   // PAGE MODE
@@ -192,13 +198,13 @@ module rh_page_zipper
         if (page_short) begin
           mismatch = 1'b1;
           mismatch_short = page_short_column;
-        end else if (out_free && all_have_beat) begin
+        end else if (spare_free && all_have_beat) begin
           load_beat = 1'b1;
           next_full = 1'b1;
           for (int column = 0; column < NUM_COLUMNS; column++) begin
             column_pop[column] = present_q[column] ? 4'd8 : 4'd0;
           end
-        end else if (out_free && all_ended) begin
+        end else if (spare_free && all_ended) begin
           load_beat = 1'b1;
           next_last = 1'b1;
           next_tail = LANE_W'(column_count[COL_KEY0]);
@@ -213,19 +219,19 @@ module rh_page_zipper
         end else if (word_store) begin
           word_take = 1'b1;
           column_pop[COL_KEY0] = 4'd8;
-        end else if (record_complete && out_free && record_nulls_ready) begin
+        end else if (record_complete && spare_free && record_nulls_ready) begin
           load_beat = 1'b1;
           word_take = 1'b1;
           next_full = (record_rows == 4'd8);
           next_tail = LANE_W'(record_rows);
           column_pop[COL_KEY0] = words_taken;
           column_pop[COL_KEY1] = present_q[COL_KEY1] ? record_rows : 4'd0;
-        end else if (record_final && out_free && record_nulls_ready) begin
+        end else if (record_final && spare_free && record_nulls_ready) begin
           load_beat = 1'b1;
           next_last = 1'b1;
         end
       end
-    end else if ((state_q == ZIP_ERROR) && out_free) begin
+    end else if ((state_q == ZIP_ERROR) && spare_free) begin
       load_beat = 1'b1;
     end
 
@@ -284,8 +290,10 @@ module rh_page_zipper
   // STATE
   // ==========================================================================
   logic beat_taken;
+  logic output_free;
 
   assign beat_taken = dec_row_valid && row_dec_ready;
+  assign output_free = !dec_row_valid || row_dec_ready;
   assign finished = (state_q == ZIP_FINAL) && beat_taken && dec_row_beat.last;
   assign final_loaded = (state_q == ZIP_FINAL);
   assign idle = (state_q == ZIP_IDLE);
@@ -294,16 +302,20 @@ module rh_page_zipper
     if (!rst_n) begin
       state_q       <= ZIP_IDLE;
       dec_row_valid <= 1'b0;
+      spare_valid_q <= 1'b0;
       group_q       <= '0;
     end else if (flush) begin
       state_q       <= ZIP_IDLE;
       dec_row_valid <= 1'b0;
+      spare_valid_q <= 1'b0;
       group_q       <= '0;
     end else begin
-      if (load_beat) begin
-        dec_row_valid <= 1'b1;
-      end else if (beat_taken) begin
-        dec_row_valid <= 1'b0;
+      // Output and spare registers
+      if (output_free) begin
+        dec_row_valid <= spare_valid_q || load_beat;
+        spare_valid_q <= 1'b0;
+      end else if (load_beat) begin
+        spare_valid_q <= 1'b1;
       end
 
       if (word_take) begin
@@ -339,11 +351,14 @@ module rh_page_zipper
     end
   end
 
-  // The beat register loads whenever the output is free, with or without a
-  // new beat, to keep load_beat off the enables of its 2,000 flops.
+  // Both beat registers load whenever they are free, with or without a new
+  // beat, to keep load_beat off the enables of their 2,000 flops each.
   always_ff @(posedge clk) begin
-    if (out_free) begin
-      dec_row_beat <= next_beat;
+    if (output_free) begin
+      dec_row_beat <= spare_valid_q ? spare_beat_q : next_beat;
+    end
+    if (!spare_valid_q) begin
+      spare_beat_q <= next_beat;
     end
     if (word_take && !load_beat && (group_q != last_group)) begin
       saved_q[group_q[0]] <= column_values[COL_KEY0];
@@ -353,49 +368,69 @@ module rh_page_zipper
   // ==========================================================================
   // JOB SETUP, ROW IDENTIFIERS AND COUNTS
   // ==========================================================================
-  // Implicit row identifiers only ever step by eight. Lanes whose offset from
-  // the base carries past a multiple of eight take the upper bits plus one.
+  // A full beat is counted a cycle after its load, from full_step_q, which
+  // keeps the late load_beat off the wide counters. The row count and the
+  // row identifiers add the pending step back in, so they stay exact.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       records_q    <= 1'b0;
       two_keys_q   <= 1'b0;
       present_q    <= '0;
       full_beats_q <= '0;
+      full_step_q  <= 1'b0;
       tail_rows_q  <= '0;
+    end else if (flush) begin
+      full_step_q <= 1'b0;
     end else if (start && (state_q == ZIP_IDLE)) begin
       records_q    <= start_records;
       two_keys_q   <= start_two_keys;
       present_q    <= start_present;
       full_beats_q <= '0;
+      full_step_q  <= 1'b0;
       tail_rows_q  <= '0;
-    end else if (load_beat && (state_q == ZIP_RUN)) begin
-      if (next_full) begin
+    end else begin
+      full_step_q <= load_beat && next_full && (state_q == ZIP_RUN);
+      if (full_step_q) begin
         full_beats_q <= full_beats_q + 1'b1;
-      end else if (next_tail != '0) begin
+      end
+      if (load_beat && (state_q == ZIP_RUN) && !next_full && (next_tail != '0)) begin
         tail_rows_q <= next_tail;
       end
     end
   end
 
+  // Implicit row identifiers only ever step by eight. Lanes whose offset from
+  // the base carries past a multiple of eight take the upper bits plus one.
+  logic               rowid_step;
+  logic [63-LANE_W:0] rowid_high;
+  logic [63-LANE_W:0] rowid_carry;
+
+  assign rowid_step = full_step_q && !records_q;
+
   always_ff @(posedge clk) begin
     if (start && (state_q == ZIP_IDLE)) begin
       rowid_high_q  <= start_rowid_base[63:LANE_W];
       rowid_carry_q <= start_rowid_base[63:LANE_W] + 1'b1;
+      rowid_skip_q  <= start_rowid_base[63:LANE_W] + (64 - LANE_W)'(2);
       rowid_low_q   <= start_rowid_base[LANE_W-1:0];
-    end else if (load_beat && next_full && !records_q) begin
+    end else if (rowid_step) begin
       rowid_high_q  <= rowid_high_q + 1'b1;
       rowid_carry_q <= rowid_carry_q + 1'b1;
+      rowid_skip_q  <= rowid_skip_q + 1'b1;
     end
   end
+
+  assign rowid_high  = rowid_step ? rowid_carry_q : rowid_high_q;
+  assign rowid_carry = rowid_step ? rowid_skip_q : rowid_carry_q;
 
   always_comb begin
     for (int lane = 0; lane < ROW_LANES; lane++) begin
       logic [LANE_W:0] low;
       low = {1'b0, rowid_low_q} + (LANE_W + 1)'(lane);
-      lane_rowid[lane] = {low[LANE_W] ? rowid_carry_q : rowid_high_q, low[LANE_W-1:0]};
+      lane_rowid[lane] = {low[LANE_W] ? rowid_carry : rowid_high, low[LANE_W-1:0]};
     end
   end
 
-  assign rows = {full_beats_q, tail_rows_q};
+  assign rows = {full_beats_q + (64 - LANE_W)'(full_step_q), tail_rows_q};
 
 endmodule
