@@ -228,11 +228,13 @@ module rh_page_unpacker
   // ==========================================================================
   // EMIT
   // ==========================================================================
+  logic                     aligned_valid_q;
   logic                     split_valid_q;
   logic                     out_valid_q;
   logic                     push_ok;
   logic                     out_load;
   logic                     split_free;
+  logic                     aligned_free;
   logic  [             3:0] split_count_q;
   logic  [             7:0] null_byte;
   logic  [2*AXI_DATA_W-1:0] window_bits;
@@ -251,15 +253,16 @@ module rh_page_unpacker
   // The final group may cross into the next line unless this one is the last.
   assign need_next = emit_final ? !current_last : cross_q;
 
-  // The split and output registers stall while the queue has no room for a
-  // full group. Stalling there, instead of reserving room at the emit for
-  // every group in flight, leaves space for a page's final part group beside
-  // three full ones, so a 32-entry queue keeps the rate.
+  // The aligned, split and output registers stall while the queue has no
+  // room for a full group. Stalling there, instead of reserving room at the
+  // emit for every group in flight, leaves space for a page's final part
+  // group beside three full ones, so a 32-entry queue keeps the rate.
   assign push_ok = queue_room;
   assign out_load = !out_valid_q || push_ok;
   assign split_free = !split_valid_q || out_load;
+  assign aligned_free = !aligned_valid_q || split_free;
 
-  assign emit = run_q && current_valid && (!need_next || next_valid) && split_free;
+  assign emit = run_q && current_valid && (!need_next || next_valid) && aligned_free;
 
   always_comb begin
     window_pop = 2'd0;
@@ -289,13 +292,43 @@ module rh_page_unpacker
   assign null_byte = bitmap_word_data[byte_index_q[2:0]*8+:8];
 
   // ==========================================================================
+  // ALIGNED GROUP
+  // ==========================================================================
+  // The aligned group is registered before the lane split, because the slot
+  // select, the window shift and two split levels do not fit in one cycle.
+  // The register loads whenever it is free, to keep emit off its enables.
+  line_t                 aligned_q;
+  logic  [          3:0] aligned_count_q;
+  logic  [ROW_LANES-1:0] aligned_nulls_q;
+  logic  [          6:0] aligned_width_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aligned_valid_q <= 1'b0;
+    end else if (flush) begin
+      aligned_valid_q <= 1'b0;
+    end else begin
+      aligned_valid_q <= emit || (aligned_valid_q && !split_free);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aligned_free) begin
+      aligned_q       <= window_aligned;
+      aligned_count_q <= emit_count;
+      aligned_nulls_q <= (has_bitmap_q && !ignore_nulls_q) ? null_byte : '0;
+      aligned_width_q <= width_q;
+    end
+  end
+
+  // ==========================================================================
   // LANE SPLIT
   // ==========================================================================
   // Lane k starts k widths into the aligned group. The lanes are split off in
   // three levels, by four widths, then two, then one, so the shifters narrow
   // at each level instead of each lane shifting the whole line. The first two
-  // levels follow the window shift in the emit cycle, and the last one goes
-  // with the normalize after the register. The width goes along because the
+  // levels follow the aligned register, and the last one goes with the
+  // normalize after the split register. The width goes along because the
   // next page may load meanwhile.
   logic [1:0][4*VALUE_W-1:0] by_four;
   logic [3:0][2*VALUE_W-1:0] by_two;
@@ -308,7 +341,7 @@ module rh_page_unpacker
     $error("rh_page_unpacker: the lane split is built for eight lanes");
   end
 
-  assign by_four[0] = window_aligned[4*VALUE_W-1:0];
+  assign by_four[0] = aligned_q[4*VALUE_W-1:0];
 
   rh_page_shift_right #(
       .IN_W    (AXI_DATA_W),
@@ -316,8 +349,8 @@ module rh_page_unpacker
       .AMOUNT_W(7),
       .STEP    (4)
   ) u_by_four (
-      .data   (window_aligned),
-      .amount (width_q),
+      .data   (aligned_q),
+      .amount (aligned_width_q),
       .shifted(by_four[1])
   );
 
@@ -331,7 +364,7 @@ module rh_page_unpacker
         .STEP    (2)
     ) u_shift (
         .data   (by_four[half]),
-        .amount (width_q),
+        .amount (aligned_width_q),
         .shifted(by_two[2*half+1])
     );
   end
@@ -342,16 +375,16 @@ module rh_page_unpacker
     end else if (flush) begin
       split_valid_q <= 1'b0;
     end else begin
-      split_valid_q <= emit || (split_valid_q && !out_load);
+      split_valid_q <= (aligned_valid_q && split_free) || (split_valid_q && !out_load);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (emit) begin
+    if (split_free) begin
       split_q       <= by_two;
-      split_count_q <= emit_count;
-      split_nulls_q <= (has_bitmap_q && !ignore_nulls_q) ? null_byte : '0;
-      split_width_q <= width_q;
+      split_count_q <= aligned_count_q;
+      split_nulls_q <= aligned_nulls_q;
+      split_width_q <= aligned_width_q;
     end
   end
 
@@ -435,6 +468,6 @@ module rh_page_unpacker
   assign out_valid = out_valid_q && push_ok;
   assign out_count = out_count_q;
 
-  assign idle = !run_q && !split_valid_q && !out_valid_q && !info_valid && (window_count_q == '0);
+  assign idle = !run_q && !aligned_valid_q && !split_valid_q && !out_valid_q && !info_valid && (window_count_q == '0);
 
 endmodule
