@@ -404,7 +404,9 @@ module rh_page_column
   assign corrected = corrected_q;
 
   // Every line is walked, every CRC is checked and every value is queued.
-  assign ended = started_q && !start && lines_done && !info_pending && !header_checking
+  // The start input is left out, because a column is flushed between jobs,
+  // so started_q is clear when it starts.
+  assign ended = started_q && lines_done && !info_pending && !header_checking
                  && !crc_busy && unpacker_idle && !error_q && !new_error;
 
   logic unused_signals;

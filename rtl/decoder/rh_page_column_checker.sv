@@ -6,6 +6,8 @@ module rh_page_column_checker #(
     input logic       clk,
     input logic       rst_n,
     input logic       flush,
+    input logic       start,
+    input logic       started_q,
     input logic       bitmap_write,
     input logic       bitmap_read,
     input logic [3:0] out_count,
@@ -13,6 +15,10 @@ module rh_page_column_checker #(
     input logic [3:0] pop_count,
     input logic [5:0] count
 );
+
+  a_start_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !started_q)
+  else $error("column started before the flush of its last job");
 
   a_bitmap_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(bitmap_write && bitmap_read))
