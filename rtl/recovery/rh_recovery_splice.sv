@@ -28,16 +28,17 @@ module rh_recovery_splice
   // kept here and sent again first, which rewrites them with the same values
   // and puts the new bytes right after them.
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream
-    line_t                      tail_q;
-    logic  [LINE_OFFSET_W-1:0]  fill_q;
-    logic                       armed_q;
-    logic                       prefix;
-    logic                       take;
-    line_t                      masked;
-    logic  [2*AXI_DATA_W-1:0]   shifted;
-    logic  [LINE_OFFSET_W+1:0]  fill_sum;
+    line_t                     tail_q;
+    logic  [LINE_OFFSET_W-1:0] fill_q;
+    logic                      armed_q;
+    logic                      held_q;  // fill_q is not zero
+    logic                      prefix;
+    logic                      take;
+    line_t                     masked;
+    logic  [ 2*AXI_DATA_W-1:0] shifted;
+    logic  [LINE_OFFSET_W+1:0] fill_sum;
 
-    assign prefix = armed_q && rcv_splice_track && (fill_q != '0);
+    assign prefix = armed_q && rcv_splice_track && held_q;
     assign take   = splice_wr_valid[stream] && wr_splice_ready[stream];
 
     // Output mux
@@ -58,7 +59,7 @@ module rh_recovery_splice
         masked[lane*8+:8] = (COUNT_W'(lane) < unit_splice_bytes[stream].count)
                           ? unit_splice_bytes[stream].data[lane*8+:8] : 8'd0;
       end
-      shifted  = {{AXI_DATA_W{1'b0}}, masked} << {fill_q, 3'b000};
+      shifted = {{AXI_DATA_W{1'b0}}, masked} << {fill_q, 3'b000};
       fill_sum = (LINE_OFFSET_W + 2)'(fill_q) + (LINE_OFFSET_W + 2)'(unit_splice_bytes[stream].count);
     end
 
@@ -66,10 +67,12 @@ module rh_recovery_splice
       if (!rst_n) begin
         tail_q  <= '0;
         fill_q  <= '0;
+        held_q  <= 1'b0;
         armed_q <= 1'b0;
       end else if (rcv_splice_clear) begin
         tail_q  <= '0;
         fill_q  <= '0;
+        held_q  <= 1'b0;
         armed_q <= 1'b0;
       end else if (rcv_splice_arm[stream]) begin
         armed_q <= 1'b1;
@@ -79,6 +82,7 @@ module rh_recovery_splice
         armed_q <= 1'b0;
         if (!prefix) begin
           fill_q <= fill_sum[LINE_OFFSET_W-1:0];
+          held_q <= fill_sum[LINE_OFFSET_W-1:0] != '0;
           if (fill_sum[LINE_OFFSET_W]) begin
             tail_q <= shifted[2*AXI_DATA_W-1:AXI_DATA_W];
           end else begin
