@@ -116,7 +116,7 @@ module rh_page_parser
   walk_e walk_q;
   logic [63:0] lines_left_q;
   logic page_open_q;
-  logic [31:0] page_remaining_q;  // lines left in the page, this one and the trailer included
+  logic [31:0] page_left_q;  // one more than the page's lines left, this one and the trailer included
   logic [31:0] bitmap_left_q;
   logic [BITMAP_ADDR_W-1:0] bitmap_index_q;
   addr_t line_address_q;
@@ -144,7 +144,7 @@ module rh_page_parser
 
   assign head_valid = buffer_valid && (lines_left_q != '0);
   assign is_header = (walk_q == WALK_PAGES) && !page_open_q;
-  assign is_trailer = (walk_q == WALK_PAGES) && page_open_q && (page_remaining_q == 32'd1);
+  assign is_trailer = (walk_q == WALK_PAGES) && page_open_q && (page_left_q == 32'd2);
   assign is_bitmap = (walk_q == WALK_PAGES) && page_open_q && !is_trailer && (bitmap_left_q != '0);
   assign is_value = (walk_q == WALK_RAW)
                     || ((walk_q == WALK_PAGES) && page_open_q && !is_trailer && !is_bitmap);
@@ -174,12 +174,12 @@ module rh_page_parser
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_q           <= WALK_IDLE;
-      lines_left_q     <= '0;
-      page_open_q      <= 1'b0;
-      page_remaining_q <= '0;
-      bitmap_left_q    <= '0;
-      bitmap_index_q   <= '0;
+      walk_q         <= WALK_IDLE;
+      lines_left_q   <= '0;
+      page_open_q    <= 1'b0;
+      page_left_q    <= '0;
+      bitmap_left_q  <= '0;
+      bitmap_index_q <= '0;
     end else if (flush) begin
       walk_q       <= WALK_IDLE;
       lines_left_q <= '0;
@@ -191,12 +191,14 @@ module rh_page_parser
     end else if (take) begin
       lines_left_q <= lines_left_q - 1'b1;
       if (is_header) begin
-        page_open_q      <= (header.length_lines > 32'd1);
-        page_remaining_q <= header.length_lines - 1'b1;
-        bitmap_left_q    <= header_bitmap_lines;
-        bitmap_index_q   <= '0;
+        // The length loads without a subtract, which keeps a carry chain off
+        // the line buffer's head select.
+        page_open_q    <= (header.length_lines > 32'd1);
+        page_left_q    <= header.length_lines;
+        bitmap_left_q  <= header_bitmap_lines;
+        bitmap_index_q <= '0;
       end else if (walk_q == WALK_PAGES) begin
-        page_remaining_q <= page_remaining_q - 1'b1;
+        page_left_q <= page_left_q - 1'b1;
         if (is_trailer) begin
           page_open_q <= 1'b0;
         end
@@ -239,7 +241,7 @@ module rh_page_parser
 
   assign value_valid = head_valid && is_value;
   assign value_data = buffer_data;
-  assign value_last = (walk_q == WALK_RAW) ? (lines_left_q == 64'd1) : (page_remaining_q == 32'd2);
+  assign value_last = (walk_q == WALK_RAW) ? (lines_left_q == 64'd1) : (page_left_q == 32'd3);
 
   // ==========================================================================
   // PAGE DESCRIPTIONS
