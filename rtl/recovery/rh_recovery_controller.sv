@@ -866,25 +866,26 @@ module rh_recovery_controller
   // join starts on a fresh line.
   logic join_active_q;
   logic smj_running;
-  logic join_begins_q;
+  logic join_begins;
   logic splice_track_q;
 
   // The sort unit writes its own scratch runs on the same streams before its
   // join pass, so the splice follows an SMJ only from its join pass on.
   assign smj_running = (job_kind_q == JOB_SMJ) && ((state_q == RCV_ISSUE) || (state_q == RCV_WAIT));
+  assign join_begins = smj_running && sort_rcv_join_active && !join_active_q;
 
-  // The track flag and the join's arm are registered, so the sort unit's join
-  // flag stops here and the splice select starts at a flop. Both lag the join
-  // flag by a cycle, which is safe because the sort unit settles its writes
-  // before the join pass and opens its stream again before the first join write.
+  // The track flag is registered, so the splice select starts at a flop and
+  // the sort unit's join flag only reaches flops here and in the splice. It
+  // lags the join flag by a cycle. The arm is not delayed, and it takes
+  // priority over a clear track flag in the splice, so the tail prefix is
+  // still ready a cycle after the join pass starts, which is before the
+  // sort unit's writer can reopen its stream.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       join_active_q  <= 1'b0;
-      join_begins_q  <= 1'b0;
       splice_track_q <= 1'b0;
     end else begin
       join_active_q  <= sort_rcv_join_active;
-      join_begins_q  <= smj_running && sort_rcv_join_active && !join_active_q;
       splice_track_q <= busy && !(smj_running && !sort_rcv_join_active);
     end
   end
@@ -904,7 +905,7 @@ module rh_recovery_controller
         rcv_splice_arm[STREAM_RECORDS] = 1'b1;
       end
     end
-    if (join_begins_q) begin
+    if (join_begins) begin
       rcv_splice_arm[STREAM_RECORDS] = 1'b1;
     end
   end
