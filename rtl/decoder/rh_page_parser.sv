@@ -117,13 +117,16 @@ module rh_page_parser
   logic [63:0] lines_left_q;
   logic page_open_q;
   logic [31:0] page_left_q;  // one more than the page's lines left, this one and the trailer included
-  logic [31:0] bitmap_left_q;
+  logic [31-ROWS_PER_BITMAP_LINE_W:0] bitmap_full_q;  // bitmap lines left with 512 rows
+  logic bitmap_part_q;  // a bitmap line with fewer rows is left
   logic [BITMAP_ADDR_W-1:0] bitmap_index_q;
   addr_t line_address_q;
   addr_t page_address_q;
 
   page_header_t header;
-  logic [31:0] header_bitmap_lines;
+  logic [31-ROWS_PER_BITMAP_LINE_W:0] header_bitmap_full;
+  logic header_bitmap_part;
+  logic bitmap_left;
   logic header_has_bitmap;
 
   logic head_valid;
@@ -137,15 +140,18 @@ module rh_page_parser
 
   assign header = page_header_t'(buffer_data);
   assign header_has_bitmap = header.page_flags[0];
-  assign header_bitmap_lines = header_has_bitmap
-      ? (32'(header.row_count[31:ROWS_PER_BITMAP_LINE_W])
-         + 32'(header.row_count[ROWS_PER_BITMAP_LINE_W-1:0] != '0))
-      : '0;
+
+  // The bitmap line count is kept as full lines and a part line, and added
+  // up only in the header checks, so no adder follows the line buffer's head.
+  assign header_bitmap_full = header_has_bitmap ? header.row_count[31:ROWS_PER_BITMAP_LINE_W] : '0;
+  assign header_bitmap_part = header_has_bitmap
+      && (header.row_count[ROWS_PER_BITMAP_LINE_W-1:0] != '0);
+  assign bitmap_left = (bitmap_full_q != '0) || bitmap_part_q;
 
   assign head_valid = buffer_valid && (lines_left_q != '0);
   assign is_header = (walk_q == WALK_PAGES) && !page_open_q;
   assign is_trailer = (walk_q == WALK_PAGES) && page_open_q && (page_left_q == 32'd2);
-  assign is_bitmap = (walk_q == WALK_PAGES) && page_open_q && !is_trailer && (bitmap_left_q != '0);
+  assign is_bitmap = (walk_q == WALK_PAGES) && page_open_q && !is_trailer && bitmap_left;
   assign is_value = (walk_q == WALK_RAW)
                     || ((walk_q == WALK_PAGES) && page_open_q && !is_trailer && !is_bitmap);
 
@@ -170,7 +176,7 @@ module rh_page_parser
 
   // The trailer falls inside the bitmap when the length is too short. The
   // header check reports it too, and this flag only keeps the walk in step.
-  assign short_page = take && is_trailer && (bitmap_left_q != '0);
+  assign short_page = take && is_trailer && bitmap_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,7 +184,8 @@ module rh_page_parser
       lines_left_q   <= '0;
       page_open_q    <= 1'b0;
       page_left_q    <= '0;
-      bitmap_left_q  <= '0;
+      bitmap_full_q  <= '0;
+      bitmap_part_q  <= 1'b0;
       bitmap_index_q <= '0;
     end else if (flush) begin
       walk_q       <= WALK_IDLE;
@@ -195,7 +202,8 @@ module rh_page_parser
         // the line buffer's head select.
         page_open_q    <= (header.length_lines > 32'd1);
         page_left_q    <= header.length_lines;
-        bitmap_left_q  <= header_bitmap_lines;
+        bitmap_full_q  <= header_bitmap_full;
+        bitmap_part_q  <= header_bitmap_part;
         bitmap_index_q <= '0;
       end else if (walk_q == WALK_PAGES) begin
         page_left_q <= page_left_q - 1'b1;
@@ -203,7 +211,11 @@ module rh_page_parser
           page_open_q <= 1'b0;
         end
         if (is_bitmap) begin
-          bitmap_left_q  <= bitmap_left_q - 1'b1;
+          if (bitmap_part_q) begin
+            bitmap_part_q <= 1'b0;
+          end else begin
+            bitmap_full_q <= bitmap_full_q - 1'b1;
+          end
           bitmap_index_q <= bitmap_index_q + 1'b1;
         end
       end
@@ -325,17 +337,19 @@ module rh_page_parser
   // ==========================================================================
   // The value line count needs rows * width, so the length check runs in a
   // four-stage pipeline beside the walk and reports a few cycles later.
-  logic         check_valid_s1;
-  logic         check_bad_s1;
-  logic  [31:0] check_rows_s1;
-  logic  [ 6:0] check_width_s1;
-  logic  [31:0] check_length_s1;
-  logic  [31:0] check_bitmap_s1;
-  logic  [31:0] check_lines_left_s1;
-  logic         check_lines_many_s1;  // 2^32 lines or more left
-  addr_t        check_address_s1;
+  logic                                check_valid_s1;
+  logic                                check_bad_s1;
+  logic  [                       31:0] check_rows_s1;
+  logic  [                        6:0] check_width_s1;
+  logic  [                       31:0] check_length_s1;
+  logic  [31-ROWS_PER_BITMAP_LINE_W:0] check_bitmap_full_s1;
+  logic                                check_bitmap_part_s1;
+  logic  [                       31:0] check_bitmap_s1;
+  logic  [                       31:0] check_lines_left_s1;
+  logic                                check_lines_many_s1;  // 2^32 lines or more left
+  addr_t                               check_address_s1;
 
-  logic         header_bad;
+  logic                                header_bad;
 
   assign header_bad = (header.magic != PAGE_MAGIC) || (header.bit_width == '0)
                       || (header.bit_width > 8'(MAX_WIDTH));
@@ -352,16 +366,19 @@ module rh_page_parser
 
   always_ff @(posedge clk) begin
     if (take && is_header) begin
-      check_bad_s1        <= header_bad;
-      check_rows_s1       <= header.row_count;
-      check_width_s1      <= header.bit_width[6:0];
-      check_length_s1     <= header.length_lines;
-      check_bitmap_s1     <= header_bitmap_lines;
-      check_lines_left_s1 <= lines_left_q[31:0];
-      check_lines_many_s1 <= (lines_left_q[63:32] != '0);
-      check_address_s1    <= line_address_q;
+      check_bad_s1         <= header_bad;
+      check_rows_s1        <= header.row_count;
+      check_width_s1       <= header.bit_width[6:0];
+      check_length_s1      <= header.length_lines;
+      check_bitmap_full_s1 <= header_bitmap_full;
+      check_bitmap_part_s1 <= header_bitmap_part;
+      check_lines_left_s1  <= lines_left_q[31:0];
+      check_lines_many_s1  <= (lines_left_q[63:32] != '0);
+      check_address_s1     <= line_address_q;
     end
   end
+
+  assign check_bitmap_s1 = 32'(check_bitmap_full_s1) + 32'(check_bitmap_part_s1);
 
   // Stage 2: partial products, column fit and bitmap capacity
   logic         check_valid_s2;
