@@ -32,8 +32,10 @@ module rh_page_value_queue
   logic [POINTER_W-1:0] write_pointer_q;
   logic [POINTER_W-1:0] read_pointer_q;
   logic [  COUNT_W-1:0] count_q;
+  logic [  COUNT_W-1:0] count_pushed;
   logic [  COUNT_W-1:0] count_next;
   logic                 room_q;
+  logic                 room_next;
   logic [          3:0] push_taken;
 
   assign push_taken   = push_valid ? push_count : 4'd0;
@@ -55,7 +57,24 @@ module rh_page_value_queue
     end
   end
 
-  assign count_next = count_q + COUNT_W'(push_taken) - COUNT_W'(pop_count);
+  // The next count and room are worked out for every pop size from the
+  // pushed count, and the pop picks one. The pop comes late from the
+  // zipper's beat load, so it only drives the final mux.
+  logic [15:0][COUNT_W-1:0] count_after_pop;
+  logic [15:0]              room_after_pop;
+
+  assign count_pushed = count_q + COUNT_W'(push_taken);
+
+  always_comb begin
+    for (int popped_values = 0; popped_values < 16; popped_values++) begin
+      count_after_pop[popped_values] = count_pushed - COUNT_W'(popped_values);
+      room_after_pop[popped_values] = (count_after_pop[popped_values]
+                                       <= COUNT_W'(DEPTH - ROW_LANES));
+    end
+  end
+
+  assign count_next = count_after_pop[pop_count];
+  assign room_next  = room_after_pop[pop_count];
 
   // Room is kept as a flop beside the count, so the unpacker's push and the
   // armed flip below never wait on the zipper's pop.
@@ -65,7 +84,7 @@ module rh_page_value_queue
     end else if (flush) begin
       room_q <= 1'b1;
     end else begin
-      room_q <= (count_next <= COUNT_W'(DEPTH - ROW_LANES));
+      room_q <= room_next;
     end
   end
 
