@@ -335,6 +335,9 @@ module rh_page_unpacker
   logic [3:0][2*VALUE_W-1:0] split_q;
   logic [ROW_LANES-1:0] split_nulls_q;
   logic [6:0] split_width_q;
+  logic [VALUE_W-1:0] split_mask_q;
+  logic [6:0] split_sign_low_q;  // sign bit of the even lanes
+  logic [6:0] split_sign_high_q;  // sign bit of the odd lanes
   logic [ROW_LANES-1:0][VALUE_W-1:0] by_one;
 
   if (ROW_LANES != 8) begin : g_bad_lanes
@@ -379,22 +382,23 @@ module rh_page_unpacker
     end
   end
 
+  // The mask and the sign bit positions are worked out from the width a
+  // cycle ahead of the normalize, which is left with the selects alone.
   always_ff @(posedge clk) begin
     if (split_free) begin
-      split_q       <= by_two;
+      split_q <= by_two;
       split_count_q <= aligned_count_q;
       split_nulls_q <= aligned_nulls_q;
       split_width_q <= aligned_width_q;
+      split_mask_q <= (aligned_width_q >= 7'd64) ? '1 : ((VALUE_W'(1) << aligned_width_q) - 1'b1);
+      split_sign_low_q <= 7'(aligned_width_q - 1'b1);
+      split_sign_high_q <= 7'({aligned_width_q, 1'b0} - 1'b1);
     end
   end
 
   // ==========================================================================
   // NORMALIZE
   // ==========================================================================
-  logic [VALUE_W-1:0] split_mask;
-
-  assign split_mask = (split_width_q >= 7'd64) ? '1 : ((VALUE_W'(1) << split_width_q) - 1'b1);
-
   for (genvar quarter = 0; quarter < 4; quarter++) begin : g_by_one
     assign by_one[2*quarter] = split_q[quarter][VALUE_W-1:0];
 
@@ -415,8 +419,8 @@ module rh_page_unpacker
 
   always_comb begin
     for (int quarter = 0; quarter < 4; quarter++) begin
-      sign_bits[2*quarter]   = split_q[quarter][7'(split_width_q-1'b1)];
-      sign_bits[2*quarter+1] = split_q[quarter][7'({split_width_q, 1'b0}-1'b1)];
+      sign_bits[2*quarter]   = split_q[quarter][split_sign_low_q];
+      sign_bits[2*quarter+1] = split_q[quarter][split_sign_high_q];
     end
   end
 
@@ -429,10 +433,10 @@ module rh_page_unpacker
       logic               sign;
       raw = by_one[lane];
       sign = sign_bits[lane];
-      normal_values[lane] = raw & split_mask;
+      normal_values[lane] = raw & split_mask_q;
       if (signed_q) begin
         if (sign) begin
-          normal_values[lane] = normal_values[lane] | ~split_mask;
+          normal_values[lane] = normal_values[lane] | ~split_mask_q;
         end
         normal_values[lane][VALUE_W-1] = !normal_values[lane][VALUE_W-1];
       end
