@@ -867,21 +867,30 @@ module rh_recovery_controller
   logic join_active_q;
   logic smj_running;
   logic join_begins;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      join_active_q <= 1'b0;
-    end else begin
-      join_active_q <= sort_rcv_join_active;
-    end
-  end
+  logic splice_track_q;
 
   // The sort unit writes its own scratch runs on the same streams before its
   // join pass, so the splice follows an SMJ only from its join pass on.
   assign smj_running = (job_kind_q == JOB_SMJ) && ((state_q == RCV_ISSUE) || (state_q == RCV_WAIT));
   assign join_begins = smj_running && sort_rcv_join_active && !join_active_q;
 
-  assign rcv_splice_track = busy && !(smj_running && !sort_rcv_join_active);
+  // The track flag is registered, so the splice select starts at a flop and
+  // the sort unit's join flag only reaches flops here and in the splice. It
+  // lags the join flag by a cycle. The arm is not delayed, and it takes
+  // priority over a clear track flag in the splice, so the tail prefix is
+  // still ready a cycle after the join pass starts, which is before the
+  // sort unit's writer can reopen its stream.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_active_q  <= 1'b0;
+      splice_track_q <= 1'b0;
+    end else begin
+      join_active_q  <= sort_rcv_join_active;
+      splice_track_q <= busy && !(smj_running && !sort_rcv_join_active);
+    end
+  end
+
+  assign rcv_splice_track = splice_track_q;
   assign rcv_splice_clear = (state_q == RCV_BEGIN)
                           || ((state_q == RCV_RESULT) && (job_kind_q == JOB_COPY_PROBE));
 
