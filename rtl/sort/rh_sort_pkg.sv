@@ -13,7 +13,6 @@ package rh_sort_pkg;
   localparam int unsigned CHUNK_LINE_W = $clog2(CHUNK_LINES);
   localparam int unsigned CHUNK_COUNT_W = CHUNK_LINE_W + 1;
   localparam int unsigned OWN_CHUNKS = 2;  // per leaf, never lent
-  localparam int unsigned SHARED_CHUNKS = CHUNKS - NUM_LEAVES * OWN_CHUNKS;
   localparam int unsigned HELD_W = CHUNKS_W;
   localparam int unsigned FLIGHT_LIMIT = 32;  // leaf commands granted and not yet returned
   localparam int unsigned SLICES = 16;
