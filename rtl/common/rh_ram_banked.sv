@@ -1,13 +1,16 @@
-// Banked single-port RAM taking one read and one write per cycle, with a write skid per bank.
+// Banked single-port RAM taking one read and one write per cycle, with optional bank write skids.
 module rh_ram_banked
   import rh_ram_pkg::*;
 #(
     parameter int unsigned DATA_W = 512,
     parameter int unsigned DEPTH = 1024,
     parameter int unsigned BANKS = 4,
+    // With no skid a write is refused in a cycle its bank is read
     parameter int unsigned SKID_DEPTH = 2,
     parameter rh_pkg::mem_e MEMORY = rh_pkg::MEM_NONE,
     parameter bit SCRUB = 1'b1,
+    // Without the output register the decoded word is read out in stage 1
+    parameter bit OUTPUT_REGISTER = 1'b1,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic                             clk,
@@ -33,15 +36,13 @@ module rh_ram_banked
   localparam int unsigned BANK_ADDR_W = ADDR_W - BANK_W;
   localparam int unsigned WORDS = ecc_words(DATA_W);
   localparam int unsigned STORED_W = stored_width(DATA_W);
+  localparam int unsigned SKID_SLOTS = (SKID_DEPTH > 0) ? SKID_DEPTH : 1;
 
   if ((BANKS < 2) || ((BANKS & (BANKS - 1)) != 0)) begin : g_bad_banks
     $error("rh_ram_banked: BANKS must be a power of two, at least 2");
   end
   if ((DEPTH % BANKS) != 0) begin : g_bad_depth
     $error("rh_ram_banked: DEPTH must be a multiple of BANKS");
-  end
-  if (SKID_DEPTH < 1) begin : g_bad_skid
-    $error("rh_ram_banked: SKID_DEPTH must be at least 1");
   end
   if ((DATA_W % ECC_DATA_W) != 0) begin : g_bad_width
     $error("rh_ram_banked: DATA_W must be a multiple of 64");
@@ -58,8 +59,9 @@ module rh_ram_banked
   // ==========================================================================
   // SCRUB
   // ==========================================================================
-  // A write-back enters the bank's skid like a user write, so it stays in
-  // order with the user writes accepted before and after it.
+  // A write-back takes the write port like a user write, through the bank's
+  // skid when there is one, so it stays in order with the user writes
+  // accepted before and after it.
   logic              scrub_read;
   logic [ADDR_W-1:0] scrub_address;
   logic              scrub_read_s1;
@@ -70,10 +72,15 @@ module rh_ram_banked
   logic              corrected_s1;
   logic              uncorrectable_s1;
   logic              forward_s1;
-  logic [BANKS-1:0]  skid_full;
+  logic [ BANKS-1:0] bank_blocked;  // a write to the bank is refused this cycle
   logic              user_write_accept;
+  logic              scrub_read_idle;
 
-  assign user_write_accept = write_enable && !skid_full[write_address[BANK_W-1:0]];
+  assign user_write_accept = write_enable && !bank_blocked[write_address[BANK_W-1:0]];
+
+  // Without a skid a scrub read would refuse a user write to its bank, so it
+  // waits for a cycle with no user access at all.
+  assign scrub_read_idle   = !read_enable && ((SKID_DEPTH > 0) || !write_enable);
 
   if (SCRUB) begin : g_scrub
     logic unused_busy;
@@ -86,8 +93,8 @@ module rh_ram_banked
         .clk               (clk),
         .rst_n             (rst_n),
         .scrub             (scrub),
-        .read_idle         (!read_enable),
-        .write_idle        (!write_enable && !skid_full[writeback_address[BANK_W-1:0]]),
+        .read_idle         (scrub_read_idle),
+        .write_idle        (!write_enable && !bank_blocked[writeback_address[BANK_W-1:0]]),
         .user_write        (user_write_accept),
         .user_write_address(write_address),
         .decoded_s1        (decoded_s1),
@@ -139,13 +146,13 @@ module rh_ram_banked
   assign port_write_address = write_enable ? write_address : writeback_address;
   assign port_write_data    = write_enable ? write_data : writeback_data;
 
-  assign read_bank_s0   = port_read_address[BANK_W-1:0];
-  assign read_row_s0    = port_read_address[ADDR_W-1:BANK_W];
-  assign write_bank_s0  = port_write_address[BANK_W-1:0];
+  assign read_bank_s0       = port_read_address[BANK_W-1:0];
+  assign read_row_s0        = port_read_address[ADDR_W-1:BANK_W];
+  assign write_bank_s0      = port_write_address[BANK_W-1:0];
 
-  assign write_ready = !skid_full[write_address[BANK_W-1:0]];
-  assign write_accept_s0 = port_write && !skid_full[write_bank_s0];
-  assign inject_taken = user_write_accept && (inject.single_bit || inject.double_bit);
+  assign write_ready        = !bank_blocked[write_address[BANK_W-1:0]];
+  assign write_accept_s0    = port_write && !bank_blocked[write_bank_s0];
+  assign inject_taken       = user_write_accept && (inject.single_bit || inject.double_bit);
 
   for (genvar word = 0; word < WORDS; word++) begin : g_encode
     rh_secded_enc u_enc (
@@ -166,89 +173,101 @@ module rh_ram_banked
   logic [BANKS-1:0] bank_read;  // read port uses the bank
   logic [BANKS-1:0] bank_write;  // skid head or bypassed write uses the bank
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [BANKS-1:0][SKID_DEPTH-1:0] forward_match_s0;
-  logic [BANKS-1:0][SKID_DEPTH-1:0] forward_select_s1;
-  logic [BANKS-1:0][SKID_DEPTH-1:0][STORED_W-1:0] skid_codeword;
+  logic [BANKS-1:0][SKID_SLOTS-1:0] forward_match_s0;
+  logic [BANKS-1:0][SKID_SLOTS-1:0] forward_select_s1;
+  logic [BANKS-1:0][SKID_SLOTS-1:0][STORED_W-1:0] skid_codeword;
   logic [BANKS-1:0] bank_read_s1;
   logic [BANKS-1:0][STORED_W-1:0] bank_codeword_s1;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic                          read_hit;
-    logic                          write_hit;
-    logic                          drain;
-    logic                          bypass;
-    logic                          push;
-    skid_entry_t [ SKID_DEPTH-1:0] skid_q;
-    logic        [ SKID_DEPTH-1:0] skid_valid_q;
-    skid_entry_t [ SKID_DEPTH-1:0] shifted;
-    logic        [ SKID_DEPTH-1:0] shifted_valid;
-    logic        [ SKID_DEPTH-1:0] occupied_below;
-    logic        [ SKID_DEPTH-1:0] load;
-    logic                          ram_req;
-    logic                          ram_write;
-    logic        [BANK_ADDR_W-1:0] ram_address;
-    skid_entry_t                   ram_entry;
-    logic        [   STORED_W-1:0] ram_codeword;
-    logic                          unused_inject_taken;
-    rh_pkg::ras_event_t            unused_scrub_event;
-    logic                          unused_correctable;
-    logic                          unused_uncorrectable;
+    logic                                 read_hit;
+    logic                                 write_hit;
+    logic                                 ram_req;
+    logic                                 ram_write;
+    logic               [BANK_ADDR_W-1:0] ram_address;
+    skid_entry_t                          ram_entry;
+    logic               [   STORED_W-1:0] ram_codeword;
+    logic                                 unused_inject_taken;
+    rh_pkg::ras_event_t                   unused_scrub_event;
+    logic                                 unused_correctable;
+    logic                                 unused_uncorrectable;
 
     assign read_hit = port_read && (read_bank_s0 == BANK_W'(bank));
     assign write_hit = write_accept_s0 && (write_bank_s0 == BANK_W'(bank));
-
-    // Reads win the bank; a write waits behind older skid entries to keep order
-    assign drain = !read_hit && skid_valid_q[0];
-    assign bypass = write_hit && !read_hit && !skid_valid_q[0];
-    assign push = write_hit && !bypass;
-
     assign bank_read[bank] = read_hit;
-    assign bank_write[bank] = drain || bypass;
-    assign skid_full[bank] = skid_valid_q[SKID_DEPTH-1];
 
-    // SKID QUEUE
-    always_comb begin
-      shifted       = skid_q;
-      shifted_valid = skid_valid_q;
-      if (drain) begin
-        shifted       = skid_q >> $bits(skid_entry_t);
-        shifted_valid = skid_valid_q >> 1;
-      end
-      occupied_below = (shifted_valid << 1) | SKID_DEPTH'(1);
-      for (int slot = 0; slot < SKID_DEPTH; slot++) begin
-        load[slot] = drain;
-        if (push && !shifted_valid[slot] && occupied_below[slot]) begin
-          load[slot]    = 1'b1;
-          shifted[slot] = write_entry_s0;
-          shifted_valid[slot] = 1'b1;
+    if (SKID_DEPTH > 0) begin : g_skid
+      logic                         drain;
+      logic                         bypass;
+      logic                         push;
+      skid_entry_t [SKID_DEPTH-1:0] skid_q;
+      logic        [SKID_DEPTH-1:0] skid_valid_q;
+      skid_entry_t [SKID_DEPTH-1:0] shifted;
+      logic        [SKID_DEPTH-1:0] shifted_valid;
+      logic        [SKID_DEPTH-1:0] occupied_below;
+      logic        [SKID_DEPTH-1:0] load;
+
+      // Reads win the bank; a write waits behind older skid entries to keep order
+      assign drain = !read_hit && skid_valid_q[0];
+      assign bypass = write_hit && !read_hit && !skid_valid_q[0];
+      assign push = write_hit && !bypass;
+
+      assign bank_write[bank] = drain || bypass;
+      assign bank_blocked[bank] = skid_valid_q[SKID_DEPTH-1];
+
+      // SKID QUEUE
+      always_comb begin
+        shifted       = skid_q;
+        shifted_valid = skid_valid_q;
+        if (drain) begin
+          shifted       = skid_q >> $bits(skid_entry_t);
+          shifted_valid = skid_valid_q >> 1;
+        end
+        occupied_below = (shifted_valid << 1) | SKID_DEPTH'(1);
+        for (int slot = 0; slot < SKID_DEPTH; slot++) begin
+          load[slot] = drain;
+          if (push && !shifted_valid[slot] && occupied_below[slot]) begin
+            load[slot]    = 1'b1;
+            shifted[slot] = write_entry_s0;
+            shifted_valid[slot] = 1'b1;
+          end
         end
       end
-    end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        skid_valid_q <= '0;
-      end else if (drain || push) begin
-        skid_valid_q <= shifted_valid;
-      end
-    end
-
-    for (genvar slot = 0; slot < SKID_DEPTH; slot++) begin : g_slot
-      always_ff @(posedge clk) begin
-        if (load[slot]) begin
-          skid_q[slot] <= shifted[slot];
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          skid_valid_q <= '0;
+        end else if (drain || push) begin
+          skid_valid_q <= shifted_valid;
         end
       end
 
-      assign forward_match_s0[bank][slot] = read_hit && skid_valid_q[slot] &&
-          (skid_q[slot].address == read_row_s0);
-      assign skid_codeword[bank][slot] = skid_q[slot].codeword;
+      for (genvar slot = 0; slot < SKID_DEPTH; slot++) begin : g_slot
+        always_ff @(posedge clk) begin
+          if (load[slot]) begin
+            skid_q[slot] <= shifted[slot];
+          end
+        end
+
+        assign forward_match_s0[bank][slot] = read_hit && skid_valid_q[slot] &&
+            (skid_q[slot].address == read_row_s0);
+        assign skid_codeword[bank][slot] = skid_q[slot].codeword;
+      end
+
+      // BANK PORT
+      assign ram_req   = read_hit || skid_valid_q[0] || write_hit;
+      assign ram_entry = skid_valid_q[0] ? skid_q[0] : write_entry_s0;
+
+    end else begin : g_no_skid
+      assign bank_write[bank] = write_hit;
+      assign bank_blocked[bank] = read_hit;
+      assign forward_match_s0[bank] = '0;
+      assign skid_codeword[bank] = '0;
+      assign ram_req = read_hit || write_hit;
+      assign ram_entry = write_entry_s0;
     end
 
-    // BANK PORT
-    assign ram_req     = read_hit || skid_valid_q[0] || write_hit;
     assign ram_write   = !read_hit;
-    assign ram_entry   = skid_valid_q[0] ? skid_q[0] : write_entry_s0;
     assign ram_address = read_hit ? read_row_s0 : ram_entry.address;
 
     always_comb begin
@@ -286,12 +305,12 @@ module rh_ram_banked
   // ==========================================================================
   // The youngest matching entry wins. The read holds its bank, so that skid
   // cannot drain and the selected slot keeps its data through stage 1.
-  logic [BANKS-1:0][SKID_DEPTH-1:0] forward_youngest_s0;
+  logic [BANKS-1:0][SKID_SLOTS-1:0] forward_youngest_s0;
 
   always_comb begin
     forward_youngest_s0 = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      for (int slot = SKID_DEPTH - 1; slot >= 0; slot--) begin
+      for (int slot = SKID_SLOTS - 1; slot >= 0; slot--) begin
         if (forward_match_s0[bank][slot] && (forward_youngest_s0[bank] == '0)) begin
           forward_youngest_s0[bank][slot] = 1'b1;
         end
@@ -325,7 +344,7 @@ module rh_ram_banked
     codeword_s1 = '0;
     if (forward_s1) begin
       for (int bank = 0; bank < BANKS; bank++) begin
-        for (int slot = 0; slot < SKID_DEPTH; slot++) begin
+        for (int slot = 0; slot < SKID_SLOTS; slot++) begin
           codeword_s1 |= {STORED_W{forward_select_s1[bank][slot]}} & skid_codeword[bank][slot];
         end
       end
@@ -345,34 +364,53 @@ module rh_ram_banked
     );
   end
 
-  logic forward_hit_s2;
-  logic corrected_s2;
-  logic uncorrectable_s2;
-
   assign corrected_s1 = |word_corrected_s1;
   assign uncorrectable_s1 = |word_uncorrectable_s1;
 
+  // The forward flag is kept in both modes, as benches count forwarded reads by it
+  logic forward_hit_s2;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid       <= 1'b0;
-      forward_hit_s2   <= 1'b0;
-      corrected_s2     <= 1'b0;
-      uncorrectable_s2 <= 1'b0;
+      forward_hit_s2 <= 1'b0;
     end else begin
-      read_valid       <= user_read_s1;
-      forward_hit_s2   <= forward_s1;
-      corrected_s2     <= user_read_s1 && corrected_s1;
-      uncorrectable_s2 <= user_read_s1 && uncorrectable_s1;
+      forward_hit_s2 <= forward_s1;
     end
   end
 
-  assign read_correctable   = corrected_s2 && !forward_hit_s2;
-  assign read_uncorrectable = uncorrectable_s2 && !forward_hit_s2;
+  if (OUTPUT_REGISTER) begin : g_output_register
+    logic corrected_s2;
+    logic uncorrectable_s2;
 
-  always_ff @(posedge clk) begin
-    if (user_read_s1) begin
-      read_data <= decoded_s1;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_valid       <= 1'b0;
+        corrected_s2     <= 1'b0;
+        uncorrectable_s2 <= 1'b0;
+      end else begin
+        read_valid       <= user_read_s1;
+        corrected_s2     <= user_read_s1 && corrected_s1;
+        uncorrectable_s2 <= user_read_s1 && uncorrectable_s1;
+      end
     end
+
+    assign read_correctable   = corrected_s2 && !forward_hit_s2;
+    assign read_uncorrectable = uncorrectable_s2 && !forward_hit_s2;
+
+    always_ff @(posedge clk) begin
+      if (user_read_s1) begin
+        read_data <= decoded_s1;
+      end
+    end
+
+  end else begin : g_output_direct
+    logic unused_forward_hit;
+
+    assign read_valid         = user_read_s1;
+    assign read_data          = decoded_s1;
+    assign read_correctable   = user_read_s1 && corrected_s1 && !forward_s1;
+    assign read_uncorrectable = user_read_s1 && uncorrectable_s1 && !forward_s1;
+    assign unused_forward_hit = forward_hit_s2;
   end
 
 endmodule

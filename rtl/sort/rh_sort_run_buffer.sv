@@ -13,9 +13,9 @@ module rh_sort_run_buffer
     input logic     wide,       // 24-byte records
 
     // Read engine data
-    input  logic                  rd_data_valid,
-    input  rd_data_t              rd_data,
-    output logic [NUM_LEAVES-1:0] rd_ready,
+    input  logic                      rd_data_valid,
+    input  rd_data_t                  rd_data,
+    output logic     [NUM_LEAVES-1:0] rd_ready,
 
     // Run formation lines
     input logic  group_write_valid,
@@ -24,18 +24,18 @@ module rh_sort_run_buffer
     input logic  group_write_end,
 
     // Chunks
-    input  logic                            alloc_valid,
-    input  leaf_t                           alloc_leaf,
-    input  chunk_request_t                  alloc_request,
-    output logic           [NUM_LEAVES-1:0] leaf_room,
-    output logic                            flight_full,
-    input  logic           [NUM_LEAVES-1:0] discard,  // drop the leaf's chunks and lines in flight
-    output leaf_count_t    [NUM_LEAVES-1:0] leaf_lines,
-    output held_t          [NUM_LEAVES-1:0] leaf_flight,
+    input logic alloc_valid,
+    input leaf_t alloc_leaf,
+    input chunk_request_t alloc_request,
+    output logic [NUM_LEAVES-1:0] leaf_room,
+    output logic flight_full,
+    input logic [NUM_LEAVES-1:0] discard,  // drop the leaf's chunks and lines in flight
+    output leaf_count_t [NUM_LEAVES-1:0] leaf_lines,
+    output held_t [NUM_LEAVES-1:0] leaf_flight,
 
     // Last record received per leaf
     output last_key_t [NUM_LEAVES-1:0] leaf_key,
-    output logic  [NUM_LEAVES-1:0] leaf_key_valid,
+    output logic [NUM_LEAVES-1:0] leaf_key_valid,
 
     // Drain reads
     input  logic [NUM_LEAVES-1:0]               read_want,
@@ -45,12 +45,12 @@ module rh_sort_run_buffer
     output logic [NUM_LEAVES-1:0]               read_poison,
 
     // RAS
-    input  ras_inject_t                  inject,
-    output logic                         inject_taken,
-    output ras_event_t                   ras_event,
-    input  ras_scrub_t                   scrub,
-    output ras_event_t  [    SLICES-1:0] scrub_events,
-    output logic                         corrected
+    input  ras_inject_t              inject,
+    output logic                     inject_taken,
+    output ras_event_t               ras_event,
+    input  ras_scrub_t               scrub,
+    output ras_event_t  [SLICES-1:0] scrub_events,
+    output logic                     corrected
 );
 
   localparam int unsigned LANES = 2;
@@ -103,17 +103,17 @@ module rh_sort_run_buffer
   chunk_count_t                    line_offset;
   chunk_request_t                  line_entry;
   logic                            line_keep;
-  chunk_t       [NUM_LEAVES-1:0]   read_chunk;
-  chunk_count_t [NUM_LEAVES-1:0]   read_line;
-  logic         [  CHUNKS_W-1:0]   free_count;
-  held_t        [NUM_LEAVES-1:0]   held;
-  logic         [           2:0]   release_valid;
-  chunk_t       [           2:0]   release_chunk;
+  chunk_t         [NUM_LEAVES-1:0] read_chunk;
+  chunk_count_t   [NUM_LEAVES-1:0] read_line;
+  logic           [  CHUNKS_W-1:0] free_count;
+  held_t          [NUM_LEAVES-1:0] held;
+  logic           [           2:0] release_valid;
+  chunk_t         [           2:0] release_chunk;
   chunk_t                          alloc_chunk;
 
-  assign line_valid = group_write_valid || bus_valid_q;
-  assign line_leaf = group_write_valid ? group_write_leaf : bus_leaf_q;
-  assign line_data = group_write_valid ? group_write_data : bus_data_q;
+  assign line_valid  = group_write_valid || bus_valid_q;
+  assign line_leaf   = group_write_valid ? group_write_leaf : bus_leaf_q;
+  assign line_data   = group_write_valid ? group_write_data : bus_data_q;
   assign line_poison = !group_write_valid && bus_poison_q;
 
   rh_sort_chunk_list u_chunks (
@@ -166,7 +166,7 @@ module rh_sort_run_buffer
   logic line_record;
   last_key_t line_key;
 
-  assign line_words = line_data;
+  assign line_words  = line_data;
   assign line_record = bus_valid_q && !group_write_valid && line_keep && !line_entry.flag;
 
   always_comb begin
@@ -178,8 +178,8 @@ module rh_sort_run_buffer
         default: key_word = 3'd3;
       endcase
     end
-    line_key.key0 = line_words[key_word];
-    line_key.key1 = wide ? line_words[key_word+3'd1] : '0;
+    line_key.key0  = line_words[key_word];
+    line_key.key1  = wide ? line_words[key_word+3'd1] : '0;
     line_key.rowid = wide ? line_words[key_word+3'd2] : line_words[key_word+3'd1];
   end
 
@@ -221,10 +221,10 @@ module rh_sort_run_buffer
   // ==========================================================================
   // Chunk c is placed in slice c mod 16, so a leaf's chunks spread over the
   // slices, and each slice is banked by line.
-  logic              write_valid_q;
-  slice_t            write_slice_q;
-  slice_addr_t       write_address_q;
-  logic [BUFFER_W-1:0] write_data_q;
+  logic                       write_valid_q;
+  slice_t                     write_slice_q;
+  slice_addr_t                write_address_q;
+  logic        [BUFFER_W-1:0] write_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,8 +247,8 @@ module rh_sort_run_buffer
   // ==========================================================================
   // Lane 0 serves the even leaves and lane 1 the odd ones, one line each a
   // cycle. A read never takes the bank that the write stage uses in the same
-  // cycle, so the bank skids stay empty. When both lanes pick one slice, the
-  // lanes take turns.
+  // cycle, so the banks need no write skid. When both lanes pick one slice,
+  // the lanes take turns.
   logic [LANES-1:0] lane_pick;
   logic [LANES-1:0][LANE_W-1:0] lane_index;
   logic [LANES-1:0][LANE_W-1:0] lane_pointer_q;
@@ -287,8 +287,9 @@ module rh_sort_run_buffer
 
     assign lane_leaf[lane] = leaf_t'({lane_index[lane], 1'b0}) | leaf_t'(lane);
     assign lane_slice[lane] = slice_t'(read_chunk[lane_leaf[lane]]);
-    assign lane_address[lane] = {read_chunk[lane_leaf[lane]][CHUNK_W-1:SLICE_W],
-                                 read_line[lane_leaf[lane]][CHUNK_LINE_W-1:0]};
+    assign lane_address[lane] = {
+      read_chunk[lane_leaf[lane]][CHUNK_W-1:SLICE_W], read_line[lane_leaf[lane]][CHUNK_LINE_W-1:0]
+    };
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -327,8 +328,7 @@ module rh_sort_run_buffer
   logic [LANES-1:0] lane_valid_s2_q;
   leaf_t [LANES-1:0] lane_leaf_s1_q;
   leaf_t [LANES-1:0] lane_leaf_s2_q;
-  slice_t [LANES-1:0] lane_slice_s1_q;
-  slice_t [LANES-1:0] lane_slice_s2_q;
+  logic [LANES-1:0][SLICES-1:0] lane_slice_s1_q;  // one-hot
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,10 +341,11 @@ module rh_sort_run_buffer
   end
 
   always_ff @(posedge clk) begin
-    lane_leaf_s1_q  <= lane_leaf;
-    lane_slice_s1_q <= lane_slice;
-    lane_leaf_s2_q  <= lane_leaf_s1_q;
-    lane_slice_s2_q <= lane_slice_s1_q;
+    lane_leaf_s1_q <= lane_leaf;
+    lane_leaf_s2_q <= lane_leaf_s1_q;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_slice_s1_q[lane] <= SLICES'(1) << lane_slice[lane];
+    end
   end
 
   // ==========================================================================
@@ -355,9 +356,11 @@ module rh_sort_run_buffer
   logic [SLICES-1:0] write_enable;
   logic [SLICES-1:0] write_ready;
   logic [SLICES-1:0] slice_inject_taken;
+  logic [SLICES-1:0] slice_correctable_s1;
+  logic [SLICES-1:0] slice_uncorrectable_s1;
   logic [SLICES-1:0] slice_correctable;
   logic [SLICES-1:0] slice_uncorrectable;
-  logic [SLICES-1:0][BUFFER_W-1:0] slice_data;
+  logic [SLICES-1:0][BUFFER_W-1:0] slice_data_s1;
   slice_addr_t [SLICES-1:0] read_address_s1;
   slice_addr_t [SLICES-1:0] read_address_s2;
 
@@ -381,11 +384,12 @@ module rh_sort_run_buffer
     assign slice_inject = write_enable[slice] ? inject : '0;
 
     rh_ram_banked #(
-        .DATA_W    (BUFFER_W),
-        .DEPTH     (SLICE_LINES),
-        .BANKS     (BANKS),
-        .SKID_DEPTH(2),
-        .MEMORY    (MEM_RUN_BUFFER)
+        .DATA_W         (BUFFER_W),
+        .DEPTH          (SLICE_LINES),
+        .BANKS          (BANKS),
+        .SKID_DEPTH     (0),
+        .MEMORY         (MEM_RUN_BUFFER),
+        .OUTPUT_REGISTER(1'b0)
     ) u_ram (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -400,9 +404,9 @@ module rh_sort_run_buffer
         .scrub             (scrub),
         .scrub_event       (scrub_event),
         .read_valid        (unused_read_valid),
-        .read_data         (slice_data[slice]),
-        .read_correctable  (slice_correctable[slice]),
-        .read_uncorrectable(slice_uncorrectable[slice])
+        .read_data         (slice_data_s1[slice]),
+        .read_correctable  (slice_correctable_s1[slice]),
+        .read_uncorrectable(slice_uncorrectable_s1[slice])
     );
 
     // Log the chunk and its line, chunk c being row c / 16 of slice c mod 16
@@ -423,16 +427,43 @@ module rh_sort_run_buffer
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_correctable   <= '0;
+      slice_uncorrectable <= '0;
+    end else begin
+      slice_correctable   <= slice_correctable_s1;
+      slice_uncorrectable <= slice_uncorrectable_s1;
+    end
+  end
+
   assign inject_taken = |slice_inject_taken;
 
-  // Lane data to the leaves
+  // Lane data to the leaves. The slices decode in stage 1 and only the two
+  // lanes register the line, rather than every slice.
   logic [LANES-1:0][BUFFER_W-1:0] lane_data;
   logic [LANES-1:0] lane_poison;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_data
-    assign lane_data[lane] = slice_data[lane_slice_s2_q[lane]];
-    assign lane_poison[lane] = slice_uncorrectable[lane_slice_s2_q[lane]] ||
-        slice_data[lane_slice_s2_q[lane]][AXI_DATA_W+SIDE_POISON];
+    logic [BUFFER_W-1:0] data_s1;
+    logic                poison_s1;
+
+    always_comb begin
+      data_s1   = '0;
+      poison_s1 = 1'b0;
+      for (int slice = 0; slice < SLICES; slice++) begin
+        data_s1 |= {BUFFER_W{lane_slice_s1_q[lane][slice]}} & slice_data_s1[slice];
+        poison_s1 |= lane_slice_s1_q[lane][slice] && slice_uncorrectable_s1[slice];
+      end
+      poison_s1 = poison_s1 || data_s1[AXI_DATA_W+SIDE_POISON];
+    end
+
+    always_ff @(posedge clk) begin
+      if (lane_valid_s1_q[lane]) begin
+        lane_data[lane]   <= data_s1;
+        lane_poison[lane] <= poison_s1;
+      end
+    end
   end
 
   for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_leaf_data
