@@ -250,24 +250,26 @@ module rh_sort_bitonic
     end else begin : g_beats
       localparam int unsigned DISTANCE = PARTNER / LANES;
       localparam int unsigned DISTANCE_BIT = $clog2(DISTANCE);
-      localparam int unsigned QUEUE_W = $clog2(DISTANCE + 1);
+      localparam int unsigned QUEUE_DEPTH = DISTANCE - 1;
 
-      slot_t       [DISTANCE-1:0][ LANES-1:0] hold_q;  // first beats of open pairs
-      logic                                   pair_valid_q;
-      logic        [  BEAT_W-1:0]             pair_beat_q;
-      slot_t       [   LANES-1:0]             first_slots;
-      slot_t       [   LANES-1:0]             second_q;
-      slot_t       [DISTANCE-1:0][ LANES-1:0] queue_slots_q;  // upper beats waiting
-      logic        [DISTANCE-1:0][BEAT_W-1:0] queue_beat_q;
-      logic        [ QUEUE_W-1:0]             queue_level_q;
-      logic                                   in_first;
-      logic                                   in_second;
-      int unsigned                            hold_index;
-      int unsigned                            pair_hold_index;
-      slot_t       [   LANES-1:0]             low_slots;
-      slot_t       [   LANES-1:0]             high_slots;
-      logic        [   LANES-1:0]             less;
-      logic        [   LANES-1:0]             equal;
+      slot_t       [DISTANCE-1:0][LANES-1:0] hold_q;  // first beats of open pairs
+      logic                                  pair_valid_q;
+      logic        [  BEAT_W-1:0]            pair_beat_q;
+      slot_t       [   LANES-1:0]            first_slots;
+      slot_t       [   LANES-1:0]            second_q;  // second beat, then the last upper beat
+      logic                                  second_upper_q;  // second_q holds an upper beat
+      logic                                  in_first;
+      logic                                  in_second;
+      logic                                  pair_last;
+      logic                                  queue_valid;
+      logic        [  BEAT_W-1:0]            queue_beat;
+      slot_t       [   LANES-1:0]            queue_slots;
+      int unsigned                           hold_index;
+      int unsigned                           pair_hold_index;
+      slot_t       [   LANES-1:0]            low_slots;
+      slot_t       [   LANES-1:0]            high_slots;
+      logic        [   LANES-1:0]            less;
+      logic        [   LANES-1:0]            equal;
 
       assign in_first = layer_in.valid && !layer_in.beat[DISTANCE_BIT];
       assign in_second = layer_in.valid && layer_in.beat[DISTANCE_BIT];
@@ -282,10 +284,6 @@ module rh_sort_bitonic
       always_ff @(posedge clk) begin
         if (advance && in_first) begin
           hold_q[hold_index] <= layer_in.slots;
-        end
-        if (advance && in_second) begin
-          pair_beat_q <= layer_in.beat - BEAT_W'(DISTANCE);
-          second_q    <= layer_in.slots;
         end
       end
 
@@ -312,46 +310,95 @@ module rh_sort_bitonic
         assign high_slots[lane] = swap ? first_slots[lane] : second_q[lane];
       end
 
-      // The lower beat leaves at once and the upper one waits. Pairs complete at
-      // most two beats in four, so the queue is empty again before it is needed.
+      // UPPER BEATS
+      // The lower beat of a pair leaves at once and the upper one waits. The
+      // upper beat of a block's last pair stays in second_q, which no second
+      // beat overwrites before the next block's first beats have passed, and
+      // earlier upper beats queue. Pairs complete on at most half of the
+      // beats, so the queue is empty again before it is needed.
+      assign pair_last = (pair_beat_q & BEAT_W'(DISTANCE - 1)) == BEAT_W'(DISTANCE - 1);
+
+      always_ff @(posedge clk) begin
+        if (advance && in_second) begin
+          pair_beat_q <= layer_in.beat - BEAT_W'(DISTANCE);
+          second_q    <= layer_in.slots;
+        end else if (advance && pair_valid_q && pair_last) begin
+          second_q <= high_slots;
+        end
+      end
+
+      if (QUEUE_DEPTH > 0) begin : g_queue
+        localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
+
+        slot_t [QUEUE_DEPTH-1:0][ LANES-1:0] queue_slots_q;
+        logic  [QUEUE_DEPTH-1:0][BEAT_W-1:0] queue_beat_q;
+        logic  [    QUEUE_W-1:0]             queue_level_q;
+        logic                                queue_push;
+        logic                                queue_pop;
+
+        assign queue_push  = pair_valid_q && !pair_last;
+        assign queue_pop   = !pair_valid_q && queue_valid;
+        assign queue_valid = (queue_level_q != '0);
+        assign queue_beat  = queue_beat_q[0];
+        assign queue_slots = queue_slots_q[0];
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            queue_level_q <= '0;
+          end else if (flush) begin
+            queue_level_q <= '0;
+          end else if (advance) begin
+            queue_level_q <= queue_level_q + QUEUE_W'(queue_push) - QUEUE_W'(queue_pop);
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (advance) begin
+            if (queue_push) begin
+              queue_slots_q[queue_level_q] <= high_slots;
+              queue_beat_q[queue_level_q]  <= pair_beat_q + BEAT_W'(DISTANCE);
+            end else if (queue_pop) begin
+              for (int entry = 0; entry + 1 < QUEUE_DEPTH; entry++) begin
+                queue_slots_q[entry] <= queue_slots_q[entry+1];
+                queue_beat_q[entry]  <= queue_beat_q[entry+1];
+              end
+            end
+          end
+        end
+
+      end else begin : g_no_queue
+        assign queue_valid = 1'b0;
+        assign queue_beat  = '0;
+        assign queue_slots = '0;
+      end
+
       always_comb begin
-        layer_out.valid = pair_valid_q || (queue_level_q != '0);
+        layer_out.valid = pair_valid_q || queue_valid || second_upper_q;
         if (pair_valid_q) begin
           layer_out.beat  = pair_beat_q;
           layer_out.slots = low_slots;
+        end else if (queue_valid) begin
+          layer_out.beat  = queue_beat;
+          layer_out.slots = queue_slots;
         end else begin
-          layer_out.beat  = queue_beat_q[0];
-          layer_out.slots = queue_slots_q[0];
+          layer_out.beat  = pair_beat_q + BEAT_W'(DISTANCE);
+          layer_out.slots = second_q;
         end
       end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          pair_valid_q  <= 1'b0;
-          queue_level_q <= '0;
+          pair_valid_q   <= 1'b0;
+          second_upper_q <= 1'b0;
         end else if (flush) begin
-          pair_valid_q  <= 1'b0;
-          queue_level_q <= '0;
+          pair_valid_q   <= 1'b0;
+          second_upper_q <= 1'b0;
         end else if (advance) begin
           pair_valid_q <= in_second;
-          if (pair_valid_q) begin
-            queue_level_q <= queue_level_q + 1'b1;
-          end else if (queue_level_q != '0) begin
-            queue_level_q <= queue_level_q - 1'b1;
-          end
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (advance) begin
-          if (pair_valid_q) begin
-            queue_slots_q[queue_level_q] <= high_slots;
-            queue_beat_q[queue_level_q]  <= pair_beat_q + BEAT_W'(DISTANCE);
-          end else if (queue_level_q != '0) begin
-            for (int entry = 0; entry + 1 < DISTANCE; entry++) begin
-              queue_slots_q[entry] <= queue_slots_q[entry+1];
-              queue_beat_q[entry]  <= queue_beat_q[entry+1];
-            end
+          if (pair_valid_q && pair_last) begin
+            second_upper_q <= 1'b1;
+          end else if (!pair_valid_q && !queue_valid) begin
+            second_upper_q <= 1'b0;
           end
         end
       end
