@@ -322,16 +322,32 @@ module rh_sort_chunk_list
   // ==========================================================================
   // COUNTS
   // ==========================================================================
+  // Shared chunks in use change by the one taken and the up to three
+  // returned this cycle, so the count is kept by its changes rather than
+  // summed over every leaf.
   logic [$clog2(SHARED_CHUNKS+1)-1:0] shared_next;
+  logic [NUM_LEAVES-1:0] shared_taken;
+  logic [NUM_LEAVES-1:0] shared_returned;
+  logic [1:0] shared_return_count;
   logic flight_done;
 
+  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_shared
+    logic returned;
+
+    assign returned = read_release[leaf] || skip_release[leaf];
+    assign shared_taken[leaf] = leaf_alloc[leaf] && !returned &&
+        (held_q[leaf] >= held_t'(OWN_CHUNKS));
+    assign shared_returned[leaf] = returned && !leaf_alloc[leaf] &&
+        (held_q[leaf] > held_t'(OWN_CHUNKS));
+  end
+
   always_comb begin
-    shared_next = '0;
+    shared_return_count = '0;
     for (int unsigned leaf = 0; leaf < NUM_LEAVES; leaf++) begin
-      if (held_next[leaf] > held_t'(OWN_CHUNKS)) begin
-        shared_next = shared_next + $bits(shared_next)'(held_next[leaf] - held_t'(OWN_CHUNKS));
-      end
+      shared_return_count = shared_return_count + 2'(shared_returned[leaf]);
     end
+    shared_next = shared_used_q + $bits(shared_next)'(|shared_taken) -
+        $bits(shared_next)'(shared_return_count);
   end
 
   assign flight_done = write_valid && write_last;
