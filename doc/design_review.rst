@@ -55,8 +55,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - R9
      - The reassembly buffer and run-buffer leaves take a read and a write every cycle on single-port macros.
      - targets missed
-     - Run-buffer leaves are banked by line with a short write skid. The reassembly buffer is built from one-read one-write register-file macros (72 of fakeregfile_128x64), which take a read and a write in one cycle.
-     - read_engine run rate; common_ram banked runs; the RAM checker asserts that no single-port bank sees two accesses in a cycle
+     - Run-buffer leaves are banked by line. The drain lanes never read the bank that the write stage uses in the same cycle, so the run buffer's banks need no write skid, and the banked wrapper keeps one for its other users. The reassembly buffer is built from one-read one-write register-file macros (72 of fakeregfile_128x64), which take a read and a write in one cycle.
+     - read_engine run rate; common_ram banked runs; the RAM checker asserts that no single-port bank sees two accesses in a cycle, and the sort unit's checker asserts the run buffer's write ready on every write
    * - R10
      - The partition write-combining buffer with eight banks conflicts in most cycles.
      - rate missed

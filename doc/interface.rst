@@ -199,7 +199,7 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
      - word
    * - 5
      - other datapath FIFOs (table input, bank and result queues, page decoder line buffer and page description FIFOs, write engine FIFOs and line buffer)
-     - parity, SECDED in the page decoder and write engine line buffers
+     - parity, SECDED in the page decoder and write engine line buffers and the write engine's response tracking
      - FIFO number inside its unit
    * - 6
      - hash table retirement buffer
@@ -864,6 +864,8 @@ An entry whose two copies both fail their parity has at least three flipped bits
 
 In the write engine, an uncorrectable error in a stream line buffer is logged with KIND 3. A corrected one is counted in RAS_CORRECTED and logged with KIND 1, MEMORY 5 and the FIFO number of that stream, the same number that its parity errors log. When a parity error comes in the same cycle, only the parity error is logged. A corrected line buffer read does not set FLAGS bit 2 of the job.
 
+The write engine keeps the tracking word of each outstanding data write in a SECDED memory. An error found in a tracking word, corrected or not, fails that word's job as a parity error of a write engine queue does. This memory is not scrubbed, because a word lives only from its write address to its response.
+
 The filter unit, the hash unit, the partitioner and the hash table also accept a poison flag on the row beats that the page decoder sends. The filter unit and the partitioner fail the job on it, and the hash table stops taking rows. The page decoder in this release fails the job itself instead of sending poisoned rows.
 
 Scrubbing
@@ -896,7 +898,7 @@ Every other SECDED memory is scrubbed inside its RAM wrapper. The memory walks i
 * the scrub read is issued in a cycle in which the read port is idle, and its result is checked one cycle later;
 * a corrected word is written back in the first cycle, from two cycles after the check on, in which the write port is idle;
 * if a write of the engine reaches the word after the scrub read and before the write-back, the write-back is dropped and the newer data stands;
-* a read of the engine is never delayed by a scrub. In the run buffer, which takes writes through a skid per bank, a scrub read or write-back can hold a bank's skid for a cycle and so lower its write ready.
+* a read of the engine is never delayed by a scrub. The run buffer's banks have no write skid, so there a scrub read waits for a cycle in which its slice is neither read nor written, and a write-back waits for one in which its bank is free, so the engine's writes are never held back either.
 
 An idle memory of N words with INTERVAL 0 is scrubbed once in about 2N cycles.
 
