@@ -643,9 +643,9 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
 * Merge rates under 3.6 records per cycle (the three-pass SORTs of 69,632 records now reach 3.60 to 3.74 on every key order): at the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.52 (random), 3.37 (presorted), 3.11 (reverse-sorted), 3.30 (equal) and 3.39 (16 distinct keys), and 2.13 and 2.22 at 900 cycles of latency (``sort_merge_*``). ``sort_rate_presorted`` and ``sort_rate_equal`` reach 3.52. Counters at the sort unit's ports found no write stream stalled in any merge pass. In the last pass of ``sort_rate_presorted`` a leaf command waits at the read engine in 3,749 of 5,366 cycles while fewer than 32 are in flight, and the sort unit's bench with the same 16,384 records ends that pass 180 cycles sooner, so the read engine's admission of leaf streams holds them back. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49 (``sort_unit.rate_*``): a leaf command waits at the read port in 15,009 of 18,794 cycles of the last presorted pass, the tree waits on the ranked leaf while other leaves ask, and it is idle 2,410 cycles against 1,100 on random keys. At 900 cycles the runs reach about 2.0, because a block of 256 records is read as a one-line flag command and two record commands, one of which a 4 KB page boundary cuts in two, so bursts average about 16 lines and 31 read slots hold about 500 lines against the 870 that 900 cycles need. Fixing it needs record blocks aligned to 4 KB and flag lines fetched in bulk, which was not started.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
-* The merge tree locks up on input runs that are not ascending. A failed scratch write now aborts its SORT at once, so this needs scratch damaged in some other way. A read fault or front-end abort that arrives in the same cycle as a settled report may ask the write engine to settle that job twice (found by reading the design, not run). The sequencer and write engine checkers, with the new ABORT and write-fault rules, are bound in their unit benches only.
+* The merge tree locks up on input runs that are not ascending. A failed scratch write now aborts its SORT at once, so this needs scratch damaged in some other way. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are bound in their unit benches only.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,411,739 cells before buffering, with 227,325 flip-flops and 98 macros. Its synthesis took 68.8 minutes at 5.2 GB, and it was not buffered or timed (``make synth``). What dominates it was not analysed.
-* ``syn/synth.py`` grew to about 670 lines with parallel steps, a memory budget, a content-keyed cache and the fallbacks for units that do not finish, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
+* ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
 * The top-level scatter pass measured 3.63 and 3.61 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
 * FILTER measured 7.12 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.65 bytes per cycle in (``filter_rate_quarter``, listed). Probes of that run found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00. The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
 * Timing at 600 MHz is not shown for the whole design. ``make synth`` now reaches the top, but the sort unit and the partitioner's combine stage were timed in their parents from unbuffered netlists and the null stage as a box of its ports (``make synth SYNTH_UNBUFFERED="rh_sort_unit rh_partition_combine" SYNTH_BOXES=rh_partition_nulls``), so ``make synth`` still fails and the top's -4,742.6 ps comes from the sort unit's unbuffered model. The top's own glue fails by 88.3 ps from the sequencer's unit select through the row ready mux into the page decoder, which uses ``row_dec_ready`` 967 ps deep, and by 290.8 ps from the sort unit's join flag through the recovery controller's splice into the write engine, measured against the sort unit's unbuffered model. After buffering before placement, the hash table outside its banks fails by 2.8 ps on the retirement buffer's issue path, from its head pointer through the ready flags to the subarray RAMs' read enable (``make synth SYNTH_TOP=rh_hash_table``). The RAS event counters of ``rh_ras_collect`` (-1,640.1 ps before) and the retirement buffer's ready into the banks (-118.0 ps before) now meet timing. The page decoder fails by 101.2 ps (-426.5 ps before this release's third attempt), from a parser's bitmap line count through the column's ended flag and the zipper's beat load into its full-beat counter, and by 100.0 ps from the unpacker's window head through the byte shift and lane split (``make synth SYNTH_TOP=rh_page_decoder``). The partitioner's null stage fails by 9.2 ps after two attempts, from the placed-row register through the partition decode and the read mux over all partitions into the null staging flops (run as the steps of ``make synth SYNTH_TOP=rh_partition_nulls`` under a 10 GB limit). The combine stage and the partitioner's own netlist were not synthesized after this release's changes. The read engine (+10.9 ps), write engine (+42.4 ps), front end (+3.0 ps), sequencer (+238.7 ps), recovery controller (+178.2 ps), registers (+737.3 ps), interrupt controller (+333.6 ps), RAS unit (+626.3 ps), filter unit (+257.3 ps), table bank (+134.0 ps), bank queue (+334.2 ps), merge node (+64.0 ps), hash unit (+31.8 ps) and scatter stage (+5.1 ps) meet it (``make synth``).
