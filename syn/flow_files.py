@@ -44,6 +44,10 @@ def parameter_values(module, params, sources):
     values = []
     for param in params:
         name, value = param.split("=", 1)
+        # Local parameters, also those of generate blocks, come along in the
+        # netlist's cell and cannot be overridden
+        if source and not re.search(rf"\bparameter\b[^;=]*\b{name}\b", text):
+            continue
         match = re.search(rf"parameter\s+([\w:]+)\s+{name}\b", text)
         builtin = not match or match.group(1) in ["int", "integer", "bit", "logic", "byte"]
         values.append(param if builtin else f"{name}={match.group(1)}'({value})")
