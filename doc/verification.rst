@@ -629,8 +629,8 @@ What is not run
 ---------------
 
 * ``make pnr`` was run on ``rh_ras`` and ``rh_irq_ctrl`` only, and ``make gatesim`` on four units, with the figures in the measured results (Layout). No top-level test was run on a gate-level netlist.
-* ``make synth`` was run for the whole design, finishing each unit before it synthesized the next, but it had not finished the partitioner's combine and null stages, and had not reached the partitioner's own netlist, the sort unit, the write engine, the RAS unit or ``rh_qae``, at the release. The page decoder, the partitioner's scatter stage and the hash table were changed after that run started, and were run again on their own where time allowed. The write engine, the RAS unit, the partitioner's null stage and the merge node keep figures taken before the RAM wrappers' scrubbers, and the partitioner's combine stage and own netlist were synthesized again but not buffered or timed.
-* The top-level testbench binds none of the units' checker modules, so their concurrent assertions run only in their own benches. The recovery controller has no bench of its own, so its checker (``rh_recovery_checker``) ran only in a top-level build made while it was written, and it runs in no committed bench.
+* ``make synth`` was run for the whole ``rh_qae`` of this release, with the units that had not changed since earlier runs of the same flow taken from its cache, and its figures are in the README's synthesis table.
+* The top-level testbench binds the recovery controller's checker (``rh_recovery_checker``), whose assertions and cover properties run in every top-level run, and none of the other units' checker modules, so their concurrent assertions run only in their own benches.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
 * The protocol models were written while the RTL was being written, not before it.
 
@@ -641,22 +641,22 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
-* Merge rates under 3.6 records per cycle (the three-pass SORTs of 69,632 records now reach 3.60 to 3.74 on every key order): at the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.52 (random), 3.37 (presorted), 3.11 (reverse-sorted), 3.30 (equal) and 3.39 (16 distinct keys), and 2.13 and 2.22 at 900 cycles of latency (``sort_merge_*``). ``sort_rate_presorted`` and ``sort_rate_equal`` reach 3.52. Counters at the sort unit's ports found no write stream stalled in any merge pass. In the last pass of ``sort_rate_presorted`` a leaf command waits at the read engine in 3,749 of 5,366 cycles while fewer than 32 are in flight, and the sort unit's bench with the same 16,384 records ends that pass 180 cycles sooner, so the read engine's admission of leaf streams holds them back. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49 (``sort_unit.rate_*``): a leaf command waits at the read port in 15,009 of 18,794 cycles of the last presorted pass, the tree waits on the ranked leaf while other leaves ask, and it is idle 2,410 cycles against 1,100 on random keys. At 900 cycles the runs reach about 2.0, because a block of 256 records is read as a one-line flag command and two record commands, one of which a 4 KB page boundary cuts in two, so bursts average about 16 lines and 31 read slots hold about 500 lines against the 870 that 900 cycles need. Fixing it needs record blocks aligned to 4 KB and flag lines fetched in bulk, which was not started.
+* Merge rates under 3.6 records per cycle, after three attempts at the read scheduling. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches @TWOLONG@ at 200 cycles of latency, and @FARLONG@ at 900 cycles (``sort_merge_*``), and the three-pass SORTs of 69,632 records reach @THREE@. ``sort_rate_presorted`` and ``sort_rate_equal`` reach @PRES@. In the sort unit's bench presorted and reverse-sorted keys reach 3.555 and 3.489 and the 900-cycle runs 2.004 and 2.041 (``sort_unit.rate_*``). What was measured and tried in this release: in the last presorted pass at the top, late bursts of the one stream being drained hold finished read slots, so all 31 are in use in 2,950 of the 4,658 cycles after the first tree beat, and one AXI ID per stream ended the job 1,100 cycles sooner but lowered the measured pass to 3.37 (and ``sort_rate_random`` to 3.55), because the tree then starts before the leaves' bulk reads land. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``, 0.500 against 0.95), and a pick in every cycle failed two of its abort runs in the read checkers. Granting a leaf that asks while the tree waits on the ranked leaf measured 3.519 on presorted keys in the bench. A scratch layout with each run's records contiguous, record bursts ending at 2 KB boundaries and flag lines in an area of their own read four at a time raised the 900-cycle runs to 2.45 and 2.48 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle runs (``sort_rate_presorted`` 3.19, two-pass 2.83 to 3.23), so it was left out. At 900 cycles the first merge pass still reads one-block runs as a flag command and three record commands, about 16 lines per read slot.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
 * The merge tree locks up on input runs that are not ascending. A failed scratch write now aborts its SORT at once, so this needs scratch damaged in some other way. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are bound in their unit benches only.
-* The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells (``make synth SYNTH_TOP=rh_sort_merge_node``). Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,411,739 cells before buffering, with 227,325 flip-flops and 98 macros. Its synthesis took 68.8 minutes at 5.2 GB, and it was not buffered or timed (``make synth``). What dominates it was not analysed.
+* The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells. With 3-deep banks the tree reaches only 3.64 records per cycle on random keys (``sort_core.tree_rate_random``, tried and not kept), so the banks stay at four. Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release's cuts). The 16 leaf drains (629,584 cells) hold most of it, then the run buffer with its 16 banked RAMs (298,718) and the bitonic network (91,129). The leaf drains' line copies, the run buffer's 16 scrubbers (a write-back register and a written flag per word in each slice), the read rank and the chunk list tables hold most of the remaining flip-flops (``make synth``).
 * ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
 * The top-level scatter pass measured 3.63 and 3.61 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
 * FILTER measured 7.12 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.65 bytes per cycle in (``filter_rate_quarter``, listed). Probes of that run found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00. The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
-* Timing at 600 MHz is not shown for the whole design. ``make synth`` now reaches the top, but the sort unit and the partitioner's combine stage were timed in their parents from unbuffered netlists and the null stage as a box of its ports (``make synth SYNTH_UNBUFFERED="rh_sort_unit rh_partition_combine" SYNTH_BOXES=rh_partition_nulls``), so ``make synth`` still fails and the top's -4,742.6 ps comes from the sort unit's unbuffered model. The top's own glue fails by 88.3 ps from the sequencer's unit select through the row ready mux into the page decoder, which uses ``row_dec_ready`` 967 ps deep, and by 290.8 ps from the sort unit's join flag through the recovery controller's splice into the write engine, measured against the sort unit's unbuffered model. After buffering before placement, the hash table outside its banks fails by 2.8 ps on the retirement buffer's issue path, from its head pointer through the ready flags to the subarray RAMs' read enable (``make synth SYNTH_TOP=rh_hash_table``). The RAS event counters of ``rh_ras_collect`` (-1,640.1 ps before) and the retirement buffer's ready into the banks (-118.0 ps before) now meet timing. The page decoder fails by 101.2 ps (-426.5 ps before this release's third attempt), from a parser's bitmap line count through the column's ended flag and the zipper's beat load into its full-beat counter, and by 100.0 ps from the unpacker's window head through the byte shift and lane split (``make synth SYNTH_TOP=rh_page_decoder``). The partitioner's null stage fails by 9.2 ps after two attempts, from the placed-row register through the partition decode and the read mux over all partitions into the null staging flops (run as the steps of ``make synth SYNTH_TOP=rh_partition_nulls`` under a 10 GB limit). The combine stage and the partitioner's own netlist were not synthesized after this release's changes. The read engine (+10.9 ps), write engine (+42.4 ps), front end (+3.0 ps), sequencer (+238.7 ps), recovery controller (+178.2 ps), registers (+737.3 ps), interrupt controller (+333.6 ps), RAS unit (+626.3 ps), filter unit (+257.3 ps), table bank (+134.0 ps), bank queue (+334.2 ps), merge node (+64.0 ps), hash unit (+31.8 ps) and scatter stage (+5.1 ps) meet it (``make synth``).
-* The page decoder is 322,639 cells before buffering (338,196 before this release's cuts on the same flow, 431,567 before the earlier ones), with 37,210 flip-flops and 72 macros (``make synth SYNTH_TOP=rh_page_decoder``). The line buffer RAM holds the 512-bit line alone, with the CRC32C term of each line taken at its output, and keeps two prefetch lines per column. The unpackers (10,957 flip-flops), value queues (8,448) and line buffer prefetch (4,376) hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs, and a two-slot unpacker window lowered null-bitmap pages from 7.94 to 7.82 rows per cycle. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The sort unit (1.41 million cells) and the write engine (210,573 cells, 36,940 flip-flops) were not cut.
+* Timing at 600 MHz fails. ``make synth`` synthesizes, buffers and times the whole ``rh_qae`` without stand-ins, and the worst setup slack is -1,683.1 ps, from the sequencer's job valid into the sort unit, then -1,435.1 ps into the RAS unit's inject taken and -1,247.1 ps from the sequencer's abort into the sort unit. The earlier figures of parents did not cover paths between units, because the pin views of buffered units had no pins, so most of these paths are measured here for the first time. Inside units: the sort unit fails by 1,403.1 ps on paths into the run buffer's read requests and out to its RAS inject output, the run buffer by 749.4 ps into the chunk list's head line counts (-4,090.6 ps before its shared count was kept by its changes), a leaf drain by 476.4 ps from its ``wide`` input into its record outputs (337.0 ps between registers), the partitioner by 379.0 ps into its output row count and its stages' flush (-2,434.9 ps before its histogram's carry pick was split), the page decoder by 172.5 ps into a column's pop count, the combine stage by 31.6 ps (-347.8 ps before), a decoder column by 2.1 ps in the line buffer RAM wrapper's scrub event, and a table bank by 0.6 ps from the bucket RAM wrapper's row select through the SECDED decode. The hash table outside its banks (+73.1 ps), the null stage (+21.6 ps), the write engine (+106.5 ps), the read engine (+10.9 ps), the front end (+1.9 ps), the sequencer, the recovery controller, the filter unit, the hash unit, the bitonic sorter, the writer, the join, the read rank, the leaf fills, the merge node, the scatter stage, the bank queues, the run buffer's RAMs and the small units meet it (``make synth``, every figure in the README's synthesis table).
+* The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
 * A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). The retirement buffer reports one ECC event per cycle across its 8 subarrays, so two read errors in one cycle count once. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
 * CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) took 7,353 CPU-seconds (7,154 user and 198 system, by ``/usr/bin/time``), 123 core-minutes against the budget of 200, and 948 s of wall clock for its make targets (16 minutes in all) on this 8-core machine, in the final rehearsal on a clean clone with an empty HOME. On two cores that is about an hour. The test runs take 4,289 CPU-s of it, the bench builds 1,352, the mutants 1,204, formal 262, elaboration 171 and lint 55. It was not run on a two-core machine.
 * Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
-* The synthesized netlist has not passed a top-level test, because the whole ``rh_qae`` has not yet been synthesized and buffered without stand-ins. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
+* No top-level test was run on the synthesized netlists, which would need a gate-level simulation of about 5.9 million cells. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).

@@ -79,7 +79,7 @@ make lint elab test mutants coverage formal
 | `make coverage` | after `make test`, merges the coverage of every run and reports lines and branches per unit (folder of `rtl/`) and for the whole RTL, checkers and macro models left out, with the exclusions and their reasons in `dv/coverage_exclusions.txt`, and lists every covergroup bin of the top-level bench; it fails below 90% of lines or branches or on a missed bin unless `dv/known_failures.txt` lists the shortfall (`coverage.lines`, `coverage.branches`, `coverage.bins`), and on missing or unreadable data; report in `build/coverage/report.txt`, uncovered lines and branches in `build/coverage/uncovered.txt` |
 | `make formal` | the formal checks of `dv/formal/` under sby (`dv/formal/run.sh`) |
 | `make model` | the Murphi models in `dv/protocol/` under rumur, plus planted model faults that each must be found (outside CI) |
-| `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
+| `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit and parameter set with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
 | `make pnr PNR_TOP=unit` | one unit through the stock OpenROAD flow in `build/pnr/unit/`, from `syn/pnr_config.mk` and `syn/pnr.sdc` (`PARAMS` as for `make synth`), then fails unless every net is routed, the router reports no DRC violation and setup and hold slack are not negative at the slow (WC) and fast (BC) corners (outside CI) |
 | `make gatesim GATE_TOP=unit` | the unit's routed netlist, else its synthesized one, in Icarus from unknown state through reset, failing on any control output bit that is not 0 or 1 in reset or four cycles after it (outside CI) |
 
@@ -127,35 +127,48 @@ Every figure below was measured in this release by the make target named beside 
 | Mutant rows in CI killed (deliberate test bugs) | every row, at most two waived | 31 of 31 killed, 1 waived | `make mutants` |
 | `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU under 200 core-minutes | 948 s of make targets (16 minutes in all), 7,353 CPU-s (123 core-minutes) | `.ci/run` (all targets) |
 
-Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized once on its own, and the units below it stay cells, so the hierarchy is kept at unit boundaries. The table's bank queues, the partitioner's scatter, combine and null stages and the sort unit's merge node are units of their own. Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is repaired and timed with the timing models of its buffered units, so its figures include the paths between them. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of the unit without the units below it.
+Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized on its own and the units below it stay cells, so the hierarchy is kept at unit boundaries. A unit used with one parameter set is synthesized once for all its instances, and a unit used with several gets a netlist for each set, named after the parameters that differ (`rh_sort_leaf_fill_leaf0` to `rh_sort_leaf_fill_leaf15`, `rh_page_column_nullbitmap0` and `rh_page_column_nullbitmap1`). Besides the top's units, the table's banks and bank queues, the partitioner's scatter, combine and null stages, the page decoder's columns, and the sort unit's merge nodes, leaf fills, leaf drains, run buffer, bitonic sorter, read rank, join and writer are units, as are the run buffer's 16 banked RAMs (`rh_ram_banked`). Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is buffered and timed with the timing models and pin views of its buffered units, so its figures include the paths between them, and the step fails if a unit links fewer pins than its model has. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of a unit without the units below it.
 
-`make synth` runs independent units in parallel within a memory budget (`SYNTH_MEMORY_GB`, 20 by default, and `SYNTH_JOBS`, the core count by default), starts a parent only when its units are done, and keeps finished units in `build/synth/cache` (or `RH_SYNTH_CACHE`), keyed by the files each unit reads, its parameters and the scripts, so a second run repeats only what changed. A step past `SYNTH_TIMEOUT_MIN` is stopped. A unit that fails or is stopped is named in the summary and makes the target fail. `SYNTH_UNBUFFERED` and `SYNTH_BOXES` let a parent be timed with a model of a unit's unbuffered netlist or with a box of its ports, and a run that uses either also fails. In this release the whole run reached `rh_qae` only that way: the sort unit's synthesis took 68.8 minutes at 5.2 GB, and the buffering of the partitioner's combine stage and the timing model of its null stage did not finish within an hour, so the last run used `make synth SYNTH_UNBUFFERED="rh_sort_unit rh_partition_combine" SYNTH_BOXES=rh_partition_nulls`. Its total for `rh_qae` is 5,963,485 cells before buffering, 850,093 flip-flops and 1,221 macros, with the hash table, page decoder, read engine and partitioner as they were before this release's changes to them, which were then run on their own (the rows with their own target). The top's -4,742.6 ps comes from the sort unit's unbuffered model. The top's own glue fails by 88.3 ps and 290.8 ps (Known issues).
+`make synth` runs independent steps in parallel within a memory budget (`SYNTH_MEMORY_GB`, 20 by default, and `SYNTH_JOBS`, the core count by default), starts a parent only when its units are done, and keeps every result in `build/synth/cache` (or `RH_SYNTH_CACHE`), keyed by the files each unit reads, its parameters and the scripts, so a later run from this tree or another repeats only what changed. A step past `SYNTH_TIMEOUT_MIN` (360 by default) is stopped. A unit that fails or is stopped is named in the summary (`build/synth/rh_qae/summary.txt`) and makes the target fail.
 
-| Unit | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) | Make target |
+The whole `rh_qae` of this release was synthesized, buffered and timed with no stand-in (`SYNTH_MEMORY_GB=14 SYNTH_JOBS=6 make synth`, units that had not changed taken from the cache of earlier runs of the same flow): 5,263,027 cells before buffering and 5,919,593 after, 746,787 flip-flops and 1,223 macros. Its steps took 112.8 minutes in all, and none used more than 1.5 GB. The worst setup slack is -1,683.1 ps and the worst hold slack +64.7 ps, so 600 MHz is not met (Known issues). The figures of earlier releases did not cover the paths into and out of units, because the pin views of buffered units had no pins.
+
+| Unit | Instances | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rh_registers` | 12,003 | 13,265 | 1,663 | 0 | +737.3 | +83.5 | `make synth` |
-| `rh_irq_ctrl` | 6,151 | 6,734 | 958 | 0 | +333.6 | +80.4 | `make synth` |
-| `rh_ras`, at the top's parameters | 2,424 | 2,597 | 594 | 0 | +626.3 | +82.9 | `make synth` |
-| `rh_job_frontend` | 54,228 | 60,185 | 10,406 | 0 | +3.0 | +67.2 | `make synth` |
-| `rh_job_sequencer` | 31,587 | 34,952 | 6,184 | 19 | +238.7 | +72.8 | `make synth` |
-| `rh_recovery_controller` | 59,956 | 66,404 | 10,516 | 0 | +178.2 | +78.2 | `make synth` |
-| `rh_read_engine` (107,320 cells, 18,065 flip-flops and -129.2 ps before this release) | 50,677 | 60,114 | 8,661 | 72 | +10.9 | +74.5 | `make synth SYNTH_TOP=rh_read_engine` |
-| `rh_page_decoder` (338,196 cells, 40,022 flip-flops and -426.5 ps before this release) | 322,639 | 367,900 | 37,210 | 72 | -101.2 (a parser's bitmap line count through the column's ended flag into the zipper's full-beat counter), -100.0 (the unpacker's window head through the byte shift and lane split) | +76.1 | `make synth SYNTH_TOP=rh_page_decoder` |
-| `rh_hash_unit`, previous release, RTL unchanged | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 | `make synth` |
-| `rh_hash_table` without its banks and bank queues (111,004 cells and -1,640.1 ps before this release) | 110,704 | not recorded | 13,206 | 40 | -2.8 (retirement issue path into the subarray RAMs' read enable) | not recorded | `make synth SYNTH_TOP=rh_hash_table` |
-| `rh_table_bank`, one of 16 (118,133 cells and 13,841 flip-flops before this release) | 90,775 | not recorded | 11,813 | 42 | +134.0 | not recorded | `make synth SYNTH_TOP=rh_hash_table` |
-| `rh_table_bank_queue`, one of 16 | 11,344 | 12,768 | 1,754 | 0 | +334.2 | +103.9 | `make synth` |
-| `rh_filter_unit` | 158,397 | 180,997 | 17,254 | 0 | +257.3 | +79.1 | `make synth` |
-| `rh_write_engine` | 210,573 | 231,359 | 36,940 | 18 | +42.4 | +75.0 | `make synth` |
-| `rh_partition_scatter`, previous release | 30,180 | 33,340 | 2,357 | 0 | +5.1 | +76.9 | `make synth SYNTH_TOP=rh_partition_scatter` |
-| `rh_partition_combine`, before this release's cuts | 273,870 | not finished | 40,671 | 196 | not timed | not timed | `make synth` |
-| `rh_partition_nulls` (117,157 cells before this release) | 110,272 | 130,021 | 10,732 | 28 | -9.2 | +71.5 | the steps of `make synth SYNTH_TOP=rh_partition_nulls` under a 10 GB limit |
-| `rh_partitioner` without the three above | | | | | not reached | | `make synth` |
-| `rh_sort_merge_node`, one of 15 | 50,599 | 54,633 | 8,272 | 0 | +64.0 | +84.4 | `make synth` |
-| `rh_sort_unit` without its merge nodes | 1,411,739 | not buffered | 227,325 | 98 | not timed | not timed | `make synth` |
-| `rh_qae` without its units | 36,118 | 41,388 | 2,409 | 0 | -4,742.6 (the sort unit's unbuffered model), -290.8 and -88.3 (own glue) | +64.7 | `make synth SYNTH_UNBUFFERED="rh_sort_unit rh_partition_combine" SYNTH_BOXES=rh_partition_nulls` |
+| `rh_qae` without its units | 1 | 36,143 | 42,007 | 2,466 | 0 | -1683.1 | +64.7 |
+| `rh_sort_unit` without the units below | 1 | 76,346 | 86,864 | 11,311 | 0 | -1403.1 | +73.1 |
+| `rh_partitioner` without its three stages | 1 | 73,952 | 81,895 | 13,850 | 4 | -379.0 | +71.9 |
+| `rh_page_decoder` without its columns | 1 | 70,860 | 80,064 | 12,832 | 9 | -172.5 | +76.3 |
+| `rh_hash_table` without its banks and bank queues | 1 | 110,774 | 127,387 | 13,238 | 40 | +73.1 | +73.8 |
+| `rh_write_engine` | 1 | 140,353 | 154,462 | 21,197 | 22 | +106.5 | +73.8 |
+| `rh_filter_unit` | 1 | 158,397 | 180,997 | 17,254 | 0 | +257.3 | +79.1 |
+| `rh_read_engine` | 1 | 50,677 | 60,114 | 8,661 | 72 | +10.9 | +74.5 |
+| `rh_hash_unit` | 1 | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 |
+| `rh_recovery_controller` | 1 | 60,034 | 66,478 | 10,517 | 0 | +178.1 | +78.1 |
+| `rh_job_frontend` | 1 | 54,544 | 60,790 | 10,406 | 0 | +1.9 | +67.2 |
+| `rh_job_sequencer` | 1 | 30,929 | 33,804 | 6,188 | 19 | +444.6 | +72.8 |
+| `rh_registers` | 1 | 12,003 | 13,265 | 1,663 | 0 | +737.3 | +83.5 |
+| `rh_irq_ctrl` | 1 | 6,151 | 6,734 | 958 | 0 | +333.6 | +80.4 |
+| `rh_ras`, at the top's parameters | 1 | 2,424 | 2,597 | 594 | 0 | +626.3 | +82.9 |
+| `rh_sort_run_buffer` | 1 | 102,798 | 118,611 | 13,358 | 0 | -749.4 | +73.8 |
+| `rh_sort_leaf_drain` | 16 | 39,349 | 44,160 | 5,309 | 0 | -476.4 | +76.0 |
+| `rh_sort_bitonic` | 1 | 91,129 | 102,314 | 14,177 | 0 | +410.7 | +78.6 |
+| `rh_sort_writer` | 1 | 33,406 | 37,486 | 4,939 | 0 | +2.1 | +79.0 |
+| `rh_sort_join` | 1 | 52,597 | 58,273 | 11,498 | 2 | +219.9 | +71.6 |
+| `rh_sort_read_rank` | 1 | 32,209 | 33,505 | 11,840 | 0 | +1007.3 | +71.5 |
+| `rh_sort_leaf_fill_leaf0` to `_leaf15`, one netlist each | 16 | 2,777 | 3,145 | 456 | 0 | +185.6 | +100.0 |
+| `rh_sort_merge_node` | 15 | 50,599 | 54,633 | 8,272 | 0 | +64.0 | +84.4 |
+| `rh_partition_combine` | 1 | 245,757 | 276,018 | 44,660 | 196 | -31.6 | +71.5 |
+| `rh_partition_nulls` | 1 | 106,722 | 123,970 | 10,769 | 28 | +21.6 | +71.5 |
+| `rh_partition_scatter` | 1 | 30,180 | 33,340 | 2,357 | 0 | +5.1 | +76.9 |
+| `rh_page_column_nullbitmap1` | 3 | 69,083 | 78,295 | 7,404 | 21 | -2.1 | +76.6 |
+| `rh_page_column_nullbitmap0` | 1 | 57,530 | 64,840 | 6,750 | 0 | +74.8 | +80.7 |
+| `rh_table_bank_queue` | 16 | 11,344 | 12,768 | 1,754 | 0 | +334.2 | +103.9 |
+| `rh_table_bank` | 16 | 95,158 | 108,564 | 11,817 | 42 | -0.6 | +71.5 |
+| `rh_ram_banked` | 16 | 12,245 | 14,211 | 1,131 | 6 | 0.0 | +76.5 |
+| whole `rh_qae`, every instance | | 5,263,027 | 5,919,593 | 746,787 | 1,223 | -1683.1 | +64.7 |
 
-The read engine's reassembly buffer is now built from one-read one-write register-file macros, which removes its four banks, their write skids (9,392 flip-flops) and the forwarding mux. The RAM wrappers' scrubber takes the scrubbed word into its write-back register on every scrub read and decides the write-back a stage later, and a read's macro row is held one-hot. The table bank registers only the bucket half its third stage uses and shares one set of SECDED encoders between its halves. The RAS collector counts its sources over two register stages, and the retirement buffer registers its grant from the banks' next heads. The page decoder's column flush comes from a register, its value queue keeps its room in a flop, its line buffer RAM holds the 512-bit line alone with two prefetch lines per column, and the zipper's record count comes from a table. The null stage registers its placed rows and takes the first byte of a line from the line table. The filter unit's row input has a skid register, so its ready to the decoder comes from a flop (the top's `row_dec_ready` path went from -401.5 ps to -88.3 ps).
+The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release). The run buffer's banks have no write skid and its slices no read data register, the bitonic network queues one beat fewer per cross-beat layer, and the chunk list keeps its count of lent chunks by the changes of each cycle. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops: it keeps the line of each outstanding data write in a 256-word register-file RAM instead of flop FIFOs, queues single-line writes ahead of their buffer check instead of carrying them through it, and passes a stream burst's last-line byte count instead of its strobes. The partitioner's histogram picks its lowest pending carry in two levels of 16, its null stage places each partition's null flags from that partition's own position, and its combine stage registers its window compares and wait flags. The page decoder's row output has a spare register, so the ready from the filter unit only enables the output register, and the recovery controller registers the splice's track flag. The read engine's reassembly buffer is built from one-read one-write register-file macros, the RAM wrappers' scrubber decides a write-back a stage after its read, and a read's macro row is held one-hot.
 
 ### Layout
 
@@ -181,13 +194,12 @@ The read engine's reassembly buffer is now built from one-read one-write registe
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues), and each failing run is in `dv/known_failures.txt`. In short:
 
-- Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches 3.11 to 3.52 records per cycle by key order, `sort_rate_presorted` and `sort_rate_equal` 3.52, and 2.13 and 2.22 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Leaf commands wait at the read engine with fewer than 32 in flight, and at 900 cycles the bursts are too short to cover the latency.
-
-- Other missed rates: partition scatter at the top 3.63 and 3.61 records per cycle against 4; FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where a late burst held the read engine's reassembly; the filter unit alone 7.90 at half selection.
-- 600 MHz is not shown for the whole design. After buffering, the page decoder fails by 101.2 ps after three attempts, the hash table outside its banks by 2.8 ps, the partitioner's null stage by 9.2 ps, and the top's glue by 88.3 ps and 290.8 ps. The sort unit (1.41 million cells) and the partitioner's combine stage were synthesized but not buffered or timed, and the partitioner's own netlist was not reached, so `make synth` still fails.
-- The sort unit and the write engine were not cut for area, and the page decoder only by 4.6%.
+- Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches @TWO@ records per cycle by key order, `sort_rate_presorted` and `sort_rate_equal` @PRES@, and @FAR@ at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Late bursts of the stream being drained hold finished read slots, the read engine issues at most one burst every two cycles (`read_engine.leaf_issue`), and at 900 cycles the bursts are too short to cover the latency. A scratch layout with contiguous records and flags read in bulk raised the 900-cycle runs to 2.45 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle rates, and was left out.
+- Other missed rates: partition scatter at the top 3.62 and 3.61 records per cycle against 4; FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where a late burst held the read engine's reassembly; the filter unit alone 7.90 at half selection.
+- 600 MHz is not met. `make synth` synthesizes, buffers and times the whole `rh_qae` without stand-ins, and the worst setup slack is -1,683.1 ps, from the sequencer's job valid into the sort unit. Inside units the sort unit fails by 1,403.1 ps (paths into the run buffer's read requests and out to its RAS inject output), the run buffer by 749.4 ps (the chunk list's head line counts), a leaf drain by 476.4 ps, the partitioner by 379.0 ps (its output row count and the flush into its stages), the page decoder by 172.5 ps (a column's pop count), the combine stage by 31.6 ps, a decoder column by 2.1 ps and a table bank by 0.6 ps.
+- The page decoder is 335,639 cells with its columns, and the merge tree 758,985, and neither was cut in this release.
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
-- The recovery controller reads every input twice (a counting pass), and its cover property `c_issue_stalled` (an internal job held back by a busy sequencer) is never hit (`coverage.bins`).
-- Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, and the read engine, merge node and front-end proofs are bounded at small depths.
-- `syn/synth.py` is about 670 lines, more than the few short scripts the project aims at.
-- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block, and the synthesized netlist has not passed a top-level test. The gate-level reset check was run on four units, with their inputs held at 0.
+- The recovery controller reads every input twice (a counting pass).
+- Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
+- `syn/synth.py` is 376 lines, with 131 more in `syn/flow_files.py`, more than the few short scripts the project aims at.
+- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block, and no top-level test was run on the synthesized netlists. The gate-level reset check was run on four units, with their inputs held at 0.
