@@ -18,8 +18,11 @@ module rh_write_job_account_formal
     input logic       [ BURST_BYTES_W-1:0] bytes_add,
     input job_tag_t                        grant_job,
     input logic       [  NUM_JOB_TAGS-1:0] track_pop,
-    input line_addr_t [  NUM_JOB_TAGS-1:0] track_head,
-    input logic                            b_error,
+    input logic                            answer_valid,
+    input job_tag_t                        answer_job,
+    input logic                            answer_error,
+    input line_addr_t                      answer_line,
+    input logic       [  NUM_JOB_TAGS-1:0] answer_busy,
     input logic       [  NUM_JOB_TAGS-1:0] poison_job,
     input logic                            poison_all,
     input logic                            poison_pending,
@@ -72,8 +75,11 @@ module rh_write_job_account_formal
       .bytes_add                (bytes_add),
       .grant_job                (grant_job),
       .track_pop                (track_pop),
-      .track_head               (track_head),
-      .b_error                  (b_error),
+      .answer_valid             (answer_valid),
+      .answer_job               (answer_job),
+      .answer_error             (answer_error),
+      .answer_line              (answer_line),
+      .answer_busy              (answer_busy),
       .poison_job               (poison_job),
       .poison_all               (poison_all),
       .poison_pending           (poison_pending),
@@ -143,10 +149,12 @@ module rh_write_job_account_formal
     a_not_busy_when_outstanding :
     assert property (@(posedge clk) !rst_n || outstanding_q == '0 || job_busy[job]);
 
-    // Invariant for the induction: the unit counts the same writes, one cycle late
+    // Invariant for the induction: the unit counts the same writes, one cycle late, and takes
+    // a dropped write off one cycle late
     always_comb begin
       unit_count = OUTSTANDING_W'(u_account.g_job[job].pending_q)
-          + OUTSTANDING_W'(u_account.g_job[job].pending_line_add_q);
+          + OUTSTANDING_W'(u_account.g_job[job].pending_line_add_q)
+          - OUTSTANDING_W'(u_account.g_job[job].discard_q);
       for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
         unit_count = unit_count + OUTSTANDING_W'(u_account.g_job[job].pending_stream_add_q[stream]);
       end
