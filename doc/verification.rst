@@ -340,7 +340,7 @@ Each run was run once on this release's design, and ``model_selftest.selftest`` 
      - pass
    * - ``recovery_issue_stalled``
      - a recovering PROBE on ring 0 while rings 1 to 7 have long FILTERs and SORTs and jobs that fail with DESC_ERROR posted again twice during the recovery, with B responses 300 cycles late, then a second recovering PROBE that meets QUIESCE: it runs to its end, QUIESCED is set only after its status write, no job completes for 1,000 cycles while quiesced, and every job of every ring is checked against the model. Aimed at ``c_issue_stalled``
-     - passes, but ``c_issue_stalled`` is still not hit, neither with the other rings busy and B responses late nor under QUIESCE, so ``coverage.bins`` stays listed. The run takes about 188,000 cycles (89 CPU-s on the loaded machine), over the 40 CPU-s aimed at
+     - passes. ``c_issue_stalled`` was not hit, neither with the other rings busy and B responses late nor under QUIESCE, and it was then found unreachable and made an assertion (Coverage). The run takes about 188,000 cycles (89 CPU-s on the loaded machine), over the 40 CPU-s aimed at
    * - ``recovery_build_list_ecc``
      - a double flip armed on the saved BUILD list is taken by the one overflowing BUILD since NEW (INJECT reads disarmed after it, RAS_UNCORRECTED still 0). The recovering PROBE fails with ECC_ERROR, DETAIL 9 and ERROR_ADDRESS 0, the error is counted and logged with KIND 2, MEMORY 10 and an entry below 8, the table is held and invalid, the next PROBE fails with TABLE_ERROR and releases it, and ring 1 then runs a join
      - pass (UNIT 10 is logged)
@@ -438,7 +438,7 @@ Coverage
 
 Every bench is built once with Verilator's ``--coverage-line`` and ``--coverage-user``, and the same build runs the tests. Each run writes ``build/sim/<bench>/coverage/<bench>.<run>.dat``, and ``make coverage`` (``dv/scripts/coverage_report.py``) merges them by source point over every instance and every bench. Line coverage gives the branch points: each arm of an ``if`` (also an ``if`` with no ``else``, whose not-taken arm Verilator counts on its own), each ``case`` item and each arm of a ``?:``. A line counts as covered when a block holding it ran. ``verilator_coverage --write-info`` writes the same points as lcov ``BRDA`` branch records, but it writes covergroup bins as branches too, so the report reads the ``.dat`` files itself. The checkers (``rh_*_checker.sv``) and the macro models (``rtl/macros/``) are left out. Exclusions are in ``dv/coverage_exclusions.txt``, each with its reason; the report fails on one without a reason or with no coverage point under it, on a missing or unreadable coverage file, and on a bench with no data. It lists every covergroup bin and cover property of the top-level bench. A target missed fails the report unless ``dv/known_failures.txt`` lists it as ``coverage.lines``, ``coverage.branches`` or ``coverage.bins``.
 
-Over every run of ``make test`` in the final CI rehearsal of this release (416 coverage files). The 112 covergroup bins of the top-level bench are all hit, and 5 of the 6 cover properties of the checkers (``c_issue_stalled`` is not, listed as ``coverage.bins``).
+Over every run of ``make test`` in the final CI rehearsal of this release (428 coverage files). The 112 covergroup bins of the top-level bench are all hit, and so are the 5 cover properties of the checkers. The report was run by hand on the rehearsal's data, because a failed test kept the target from running there.
 
 .. list-table::
    :header-rows: 1
@@ -447,11 +447,11 @@ Over every run of ``make test`` in the final CI rehearsal of this release (416 c
      - Lines
      - Branches
    * - common
-     - 258 of 258 (100.0%)
-     - 130 of 131 (99.2%)
+     - 261 of 261 (100.0%)
+     - 132 of 133 (99.2%)
    * - decoder
-     - 930 of 964 (96.5%)
-     - 425 of 431 (98.6%)
+     - 968 of 1,002 (96.6%)
+     - 441 of 447 (98.7%)
    * - filter
      - 353 of 362 (97.5%)
      - 121 of 129 (93.8%)
@@ -462,8 +462,8 @@ Over every run of ``make test`` in the final CI rehearsal of this release (416 c
      - 130 of 130 (100.0%)
      - 45 of 45 (100.0%)
    * - partition
-     - 1,140 of 1,146 (99.5%)
-     - 357 of 363 (98.3%)
+     - 1,188 of 1,194 (99.5%)
+     - 371 of 377 (98.4%)
    * - ras
      - 171 of 171 (100.0%)
      - 55 of 55 (100.0%)
@@ -471,32 +471,32 @@ Over every run of ``make test`` in the final CI rehearsal of this release (416 c
      - 373 of 375 (99.5%)
      - 134 of 134 (100.0%)
    * - recovery
-     - 677 of 733 (92.4%)
+     - 682 of 738 (92.4%)
      - 303 of 346 (87.6%)
    * - regs
      - 355 of 358 (99.2%)
      - 154 of 159 (96.9%)
    * - sort
-     - 2,439 of 2,454 (99.4%)
-     - 1,191 of 1,213 (98.2%)
+     - 2,519 of 2,537 (99.3%)
+     - 1,237 of 1,261 (98.1%)
    * - table
-     - 1,005 of 1,013 (99.2%)
+     - 1,012 of 1,020 (99.2%)
      - 322 of 325 (99.1%)
    * - top
      - 95 of 95 (100.0%)
      - 18 of 18 (100.0%)
    * - write
-     - 698 of 704 (99.1%)
-     - 271 of 273 (99.3%)
+     - 756 of 762 (99.2%)
+     - 298 of 300 (99.3%)
    * - all RTL
-     - 9,544 of 9,691 (98.5%)
-     - 3,944 of 4,045 (97.5%)
+     - 9,783 of 9,933 (98.5%)
+     - 4,049 of 4,152 (97.5%)
 
-Both targets of 90% are met over the whole RTL. One range is excluded: ``memory_unit()`` of ``rh_ram_scrub.sv``, which is only called on the wrapper's ``MEMORY`` parameter, so it is evaluated at elaboration and none of its case items runs in simulation. The top-level covergroups are listed under Covergroups. Of its 6 cover properties (in the recovery checkers) 5 are hit; ``c_issue_stalled``, the controller in ISSUE while the sequencer is not ready, never is, and it is listed as ``coverage.bins``.
+Both targets of 90% are met over the whole RTL. One range is excluded: ``memory_unit()`` of ``rh_ram_scrub.sv``, which is only called on the wrapper's ``MEMORY`` parameter, so it is evaluated at elaboration and none of its case items runs in simulation. The top-level covergroups are listed under Covergroups. Its 5 cover properties (in the recovery checker) are all hit. The sixth of the previous release, ``c_issue_stalled``, asked for the recovery controller in ISSUE with the sequencer not ready, which cannot happen: the controller takes a PROBE only while the sequencer is idle and issues each internal job after the sequencer reported the one before. It is now the assertion ``a_issue_ready``.
 
 The uncovered code worth a test, from ``build/coverage/uncovered.txt``:
 
-* The recovery controller and its arithmetic (56 lines, 43 branches): a recovering PROBE with no saved BUILD, which the specification leaves unreachable from the ports, because only a saved BUILD's overflow marks a table for recovery, and an internal job issued while the sequencer is busy (``c_issue_stalled``). ``recovery_build_list_ecc`` and ``recovery_abort_between`` were added for the saved BUILD list's uncorrectable word and an ABORT between sub-partitions.
+* The recovery controller and its arithmetic (56 lines, 43 branches): a recovering PROBE with no saved BUILD, which the specification leaves unreachable from the ports, because only a saved BUILD's overflow marks a table for recovery, and the not-taken arm of the controller's wait for a ready sequencer, which ``a_issue_ready`` shows is never needed. ``recovery_build_list_ecc`` and ``recovery_abort_between`` were added for the saved BUILD list's uncorrectable word and an ABORT between sub-partitions.
 * The job sequencer (6 lines, 4 branches), the sort pass control (6 lines, 7 branches), the filter's predicate evaluation (6 case items of ``rh_filter_eval.sv``), the page decoder's CRC and zipper (18 lines, 2 branches) and the register file (3 lines, 5 branches).
 * The write engine's check of a buffer address above the AXI address range, whose outcome the specification does not give, so no run was added.
 
@@ -641,12 +641,12 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
-* Merge rates under 3.6 records per cycle, after three attempts at the read scheduling. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches @TWOLONG@ at 200 cycles of latency, and @FARLONG@ at 900 cycles (``sort_merge_*``), and the three-pass SORTs of 69,632 records reach @THREE@. ``sort_rate_presorted`` and ``sort_rate_equal`` reach @PRES@. In the sort unit's bench presorted and reverse-sorted keys reach 3.555 and 3.489 and the 900-cycle runs 2.004 and 2.041 (``sort_unit.rate_*``). What was measured and tried in this release: in the last presorted pass at the top, late bursts of the one stream being drained hold finished read slots, so all 31 are in use in 2,950 of the 4,658 cycles after the first tree beat, and one AXI ID per stream ended the job 1,100 cycles sooner but lowered the measured pass to 3.37 (and ``sort_rate_random`` to 3.55), because the tree then starts before the leaves' bulk reads land. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``, 0.500 against 0.95), and a pick in every cycle failed two of its abort runs in the read checkers. Granting a leaf that asks while the tree waits on the ranked leaf measured 3.519 on presorted keys in the bench. A scratch layout with each run's records contiguous, record bursts ending at 2 KB boundaries and flag lines in an area of their own read four at a time raised the 900-cycle runs to 2.45 and 2.48 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle runs (``sort_rate_presorted`` 3.19, two-pass 2.83 to 3.23), so it was left out. At 900 cycles the first merge pass still reads one-block runs as a flag command and three record commands, about 16 lines per read slot.
+* Merge rates under 3.6 records per cycle, after three attempts at the read scheduling. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.53 (random), 3.39 (presorted), 3.06 (reverse-sorted), 3.13 (equal) and 3.40 (16 distinct keys) at 200 cycles of latency, and 2.20 and 2.22 (random and presorted) at 900 cycles (``sort_merge_*``), and the three-pass SORTs of 69,632 records reach 3.60 on random keys (3.598 before rounding, so ``sort_merge_three_random`` is listed), 3.74 presorted, 3.61 reverse-sorted, 3.71 equal and 3.67 with 16 distinct keys. ``sort_rate_presorted`` and ``sort_rate_equal`` reach 3.43. In the sort unit's bench presorted and reverse-sorted keys reach 3.555 and 3.489 and the 900-cycle runs 2.004 and 2.041 (``sort_unit.rate_*``). What was measured and tried in this release: in the last presorted pass at the top, late bursts of the one stream being drained hold finished read slots, so all 31 are in use in 2,950 of the 4,658 cycles after the first tree beat, and one AXI ID per stream ended the job 1,100 cycles sooner but lowered the measured pass to 3.37 (and ``sort_rate_random`` to 3.55), because the tree then starts before the leaves' bulk reads land. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``, 0.500 against 0.95), and a pick in every cycle failed two of its abort runs in the read checkers. Granting a leaf that asks while the tree waits on the ranked leaf measured 3.519 on presorted keys in the bench. A scratch layout with each run's records contiguous, record bursts ending at 2 KB boundaries and flag lines in an area of their own read four at a time raised the 900-cycle runs to 2.45 and 2.48 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle runs (``sort_rate_presorted`` 3.19, two-pass 2.83 to 3.23), so it was left out. At 900 cycles the first merge pass still reads one-block runs as a flag command and three record commands, about 16 lines per read slot.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
 * The merge tree locks up on input runs that are not ascending. A failed scratch write now aborts its SORT at once, so this needs scratch damaged in some other way. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are bound in their unit benches only.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells. With 3-deep banks the tree reaches only 3.64 records per cycle on random keys (``sort_core.tree_rate_random``, tried and not kept), so the banks stay at four. Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release's cuts). The 16 leaf drains (629,584 cells) hold most of it, then the run buffer with its 16 banked RAMs (298,718) and the bitonic network (91,129). The leaf drains' line copies, the run buffer's 16 scrubbers (a write-back register and a written flag per word in each slice), the read rank and the chunk list tables hold most of the remaining flip-flops (``make synth``).
 * ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
-* The top-level scatter pass measured 3.63 and 3.61 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
+* The top-level scatter pass measured 3.57 and 3.64 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Fan-out 16 passed at 3.63 in the previous release and measured 3.62 and 3.63 with this release's partitioner timing changes and write engine cuts each alone, and 3.57 with both, so ``partition_rate_16`` is listed; the cause was not found, and doubling the write engine's tracked writes per job did not change it. Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
 * FILTER measured 7.12 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.65 bytes per cycle in (``filter_rate_quarter``, listed). Probes of that run found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00. The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
 * Timing at 600 MHz fails. ``make synth`` synthesizes, buffers and times the whole ``rh_qae`` without stand-ins, and the worst setup slack is -1,683.1 ps, from the sequencer's job valid into the sort unit, then -1,435.1 ps into the RAS unit's inject taken and -1,247.1 ps from the sequencer's abort into the sort unit. The earlier figures of parents did not cover paths between units, because the pin views of buffered units had no pins, so most of these paths are measured here for the first time. Inside units: the sort unit fails by 1,403.1 ps on paths into the run buffer's read requests and out to its RAS inject output, the run buffer by 749.4 ps into the chunk list's head line counts (-4,090.6 ps before its shared count was kept by its changes), a leaf drain by 476.4 ps from its ``wide`` input into its record outputs (337.0 ps between registers), the partitioner by 379.0 ps into its output row count and its stages' flush (-2,434.9 ps before its histogram's carry pick was split), the page decoder by 172.5 ps into a column's pop count, the combine stage by 31.6 ps (-347.8 ps before), a decoder column by 2.1 ps in the line buffer RAM wrapper's scrub event, and a table bank by 0.6 ps from the bucket RAM wrapper's row select through the SECDED decode. The hash table outside its banks (+73.1 ps), the null stage (+21.6 ps), the write engine (+106.5 ps), the read engine (+10.9 ps), the front end (+1.9 ps), the sequencer, the recovery controller, the filter unit, the hash unit, the bitonic sorter, the writer, the join, the read rank, the leaf fills, the merge node, the scatter stage, the bank queues, the run buffer's RAMs and the small units meet it (``make synth``, every figure in the README's synthesis table).
 * The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).
@@ -654,7 +654,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). The retirement buffer reports one ECC event per cycle across its 8 subarrays, so two read errors in one cycle count once. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) took 7,353 CPU-seconds (7,154 user and 198 system, by ``/usr/bin/time``), 123 core-minutes against the budget of 200, and 948 s of wall clock for its make targets (16 minutes in all) on this 8-core machine, in the final rehearsal on a clean clone with an empty HOME. On two cores that is about an hour. The test runs take 4,289 CPU-s of it, the bench builds 1,352, the mutants 1,204, formal 262, elaboration 171 and lint 55. It was not run on a two-core machine.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) took 10,073 CPU-seconds (9,813 user and 260 system, by ``/usr/bin/time``), 168 core-minutes against the budget of 200, and 1,311 s of wall clock for its make targets (22 minutes in all) on this 8-core machine, in the final rehearsal on a clean clone with an empty HOME. On two cores that is about 85 minutes. The test runs take 5,148 CPU-s of it, the bench builds 1,877, the mutants 2,429 (the sort unit's new rows, whose killing runs reach the cycle watchdog, cost 696 CPU-s of runs), formal 331, elaboration 202 and lint 71. That rehearsal failed two checks, both fixed or listed afterwards and rerun on their own: the write job accounting's formal harness did not follow the unit's new ports (``make formal``, now passing), and ``partition_rate_16`` fell under its limit (listed). Its coverage report did not run, because a test had failed, and was run on the same data by hand (``dv/scripts/coverage_report.py``). It was not run on a two-core machine.
 * Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * No top-level test was run on the synthesized netlists, which would need a gate-level simulation of about 5.9 million cells. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.

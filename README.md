@@ -105,27 +105,27 @@ Every figure below was measured in this release by the make target named beside 
 | Sort merge records per cycle, two passes, random, equal and 16 distinct keys, behavioral read and write engines | at least 3.6 | 3.73, 3.71, 3.74 | `make test` (sort_unit.rate_random, rate_equal, rate_few16) |
 | Same, presorted and reverse-sorted keys | at least 3.6 | 3.56, 3.49 | `make test` (sort_unit.rate_presorted, rate_reverse) |
 | Same, three passes, random and presorted keys | at least 3.6 | 3.83, 3.70 | `make test` (sort_unit.rate_three_pass_random, rate_three_pass_presorted) |
-| Same, two passes at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.02, 2.05 | `make test` (sort_unit.rate_random_900, rate_presorted_900) |
-| Last merge pass records per cycle at the top level, random, presorted and equal keys | at least 3.6 | 3.84, 3.52, 3.52 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
-| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.52, 3.37, 3.11, 3.30, 3.39 | `make test` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
-| Same, three-pass SORT of 69,632 records, the same key orders | at least 3.6 | 3.60, 3.74, 3.61, 3.67, 3.66 | `make test` (top.sort_merge_three_random, _presorted, _reverse, _equal, _few) |
-| Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.13, 2.22 | `make test` (top.sort_merge_far_random, sort_merge_far_presorted) |
+| Same, two passes at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.00, 2.04 | `make test` (sort_unit.rate_random_900, rate_presorted_900) |
+| Last merge pass records per cycle at the top level, random, presorted and equal keys | at least 3.6 | 3.84, 3.43, 3.43 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
+| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.53, 3.39, 3.06, 3.13, 3.40 | `make test` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
+| Same, three-pass SORT of 69,632 records, the same key orders | at least 3.6 | 3.598, 3.74, 3.61, 3.71, 3.67 | `make test` (top.sort_merge_three_random, _presorted, _reverse, _equal, _few) |
+| Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.20, 2.22 | `make test` (top.sort_merge_far_random, sort_merge_far_presorted) |
 | SMJ join pass of two presorted sides of 16,384 rows, records and pairs per cycle | | 1.93, 0.72 | `make test` (top.smj_rate_presorted) |
 | Lines read by each re-read of a 661-line inner SMJ build group, and pairs per cycle | at most one 2 KB burst (32 lines) outside the group | 663 (one line before the group and two after), 0.84 pairs per cycle | `make test` (top.smj_group_reread) |
 | Cycles of a semi and an anti SMJ of equal keys | | 30,766 and 30,556, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.89, 3.93 | `make test` (partitioner.rate_16, rate_256) |
 | Same, with the null array written (a 17-byte row fills the 64-byte write port at 3.76 records per cycle) | 4 | 3.76, 3.72 | `make test` (partitioner.rate_16_nulls, rate_256_nulls) |
-| Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.63, 3.61 | `make test` (top.partition_rate_16, partition_rate_256) |
+| Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.57, 3.64 | `make test` (top.partition_rate_16, partition_rate_256) |
 | Filter rows per cycle in, one 64-bit key column, about half selected (the 16-byte records and the bitmap need 65 bytes per cycle of the 64-byte write channel at 8 rows per cycle) | 8 | 7.12 | `make test` (top.filter_rate) |
 | Filter input bytes per cycle, a quarter selected, so that the output fits the write channel | 64 | 63.65 | `make test` (top.filter_rate_quarter) |
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
 | Same, a quarter selected, one and two key columns | 8 | 8.00, 8.00 | `make test` (filter_unit.rate_quarter, rate_two_keys) |
-| Formal proofs passing and planted faults found (Verification plan, Formal proofs) | every one | 10 of 10 proofs and 10 of 10 faults, 261 CPU seconds (bounded: read engine depth 16, front-end table ownership 60 and status ownership 16, merge node 10, partition write combining 8; the other five by induction) | `make formal` |
-| RTL lines and branches covered over every run of `make test` | 90% each | 98.5% (9,544 of 9,691) and 97.5% (3,944 of 4,045) | `make coverage` |
-| Covergroup bins of the top-level bench hit, and cover properties of the checkers | every one | 112 of 112 bins, 5 of 6 cover properties | `make coverage` |
-| Mutant rows in CI killed (deliberate test bugs) | every row, at most two waived | 31 of 31 killed, 1 waived | `make mutants` |
-| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU under 200 core-minutes | 948 s of make targets (16 minutes in all), 7,353 CPU-s (123 core-minutes) | `.ci/run` (all targets) |
+| Formal proofs passing and planted faults found (Verification plan, Formal proofs) | every one | 11 of 11 proofs and 11 of 11 faults (bounded: read engine depth 16, front-end table ownership 60 and status ownership 16, merge node 10, partition write combining 8, chunk list 9; the other five by induction) | `make formal` |
+| RTL lines and branches covered over every run of `make test` | 90% each | 98.5% (9,783 of 9,933) and 97.5% (4,049 of 4,152) | `make coverage` (its report run by hand on the final rehearsal's data) |
+| Covergroup bins of the top-level bench hit, and cover properties of the checkers | every one | 112 of 112 bins, 5 of 5 cover properties | `make coverage` (as above) |
+| Mutant rows in CI killed (deliberate test bugs) | every row, at most two waived | 37 of 37 killed, 2 waived as equivalent | `make mutants` |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU under 200 core-minutes | 1,311 s of make targets (22 minutes in all), 10,073 CPU-s (168 core-minutes) | `.ci/run` (all targets) |
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized on its own and the units below it stay cells, so the hierarchy is kept at unit boundaries. A unit used with one parameter set is synthesized once for all its instances, and a unit used with several gets a netlist for each set, named after the parameters that differ (`rh_sort_leaf_fill_leaf0` to `rh_sort_leaf_fill_leaf15`, `rh_page_column_nullbitmap0` and `rh_page_column_nullbitmap1`). Besides the top's units, the table's banks and bank queues, the partitioner's scatter, combine and null stages, the page decoder's columns, and the sort unit's merge nodes, leaf fills, leaf drains, run buffer, bitonic sorter, read rank, join and writer are units, as are the run buffer's 16 banked RAMs (`rh_ram_banked`). Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is buffered and timed with the timing models and pin views of its buffered units, so its figures include the paths between them, and the step fails if a unit links fewer pins than its model has. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of a unit without the units below it.
 
@@ -194,8 +194,8 @@ The sort unit outside its merge nodes is 1,258,421 cells before buffering with 1
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues), and each failing run is in `dv/known_failures.txt`. In short:
 
-- Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches @TWO@ records per cycle by key order, `sort_rate_presorted` and `sort_rate_equal` @PRES@, and @FAR@ at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Late bursts of the stream being drained hold finished read slots, the read engine issues at most one burst every two cycles (`read_engine.leaf_issue`), and at 900 cycles the bursts are too short to cover the latency. A scratch layout with contiguous records and flags read in bulk raised the 900-cycle runs to 2.45 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle rates, and was left out.
-- Other missed rates: partition scatter at the top 3.62 and 3.61 records per cycle against 4; FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where a late burst held the read engine's reassembly; the filter unit alone 7.90 at half selection.
+- Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches 3.06 to 3.53 records per cycle by key order, `sort_rate_presorted` and `sort_rate_equal` 3.43, and 2.20 and 2.22 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Late bursts of the stream being drained hold finished read slots, the read engine issues at most one burst every two cycles (`read_engine.leaf_issue`), and at 900 cycles the bursts are too short to cover the latency. A scratch layout with contiguous records and flags read in bulk raised the 900-cycle runs to 2.45 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle rates, and was left out.
+- Other missed rates: partition scatter at the top 3.57 and 3.64 records per cycle against 4 (fan-out 16 fell from 3.63 when this release's partitioner and write engine changes met, and `partition_rate_16` now fails its 3.6, cause not found); FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where a late burst held the read engine's reassembly; the filter unit alone 7.90 at half selection.
 - 600 MHz is not met. `make synth` synthesizes, buffers and times the whole `rh_qae` without stand-ins, and the worst setup slack is -1,683.1 ps, from the sequencer's job valid into the sort unit. Inside units the sort unit fails by 1,403.1 ps (paths into the run buffer's read requests and out to its RAS inject output), the run buffer by 749.4 ps (the chunk list's head line counts), a leaf drain by 476.4 ps, the partitioner by 379.0 ps (its output row count and the flush into its stages), the page decoder by 172.5 ps (a column's pop count), the combine stage by 31.6 ps, a decoder column by 2.1 ps and a table bank by 0.6 ps.
 - The page decoder is 335,639 cells with its columns, and the merge tree 758,985, and neither was cut in this release.
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
