@@ -438,7 +438,7 @@ Coverage
 
 Every bench is built once with Verilator's ``--coverage-line`` and ``--coverage-user``, and the same build runs the tests. Each run writes ``build/sim/<bench>/coverage/<bench>.<run>.dat``, and ``make coverage`` (``dv/scripts/coverage_report.py``) merges them by source point over every instance and every bench. Line coverage gives the branch points: each arm of an ``if`` (also an ``if`` with no ``else``, whose not-taken arm Verilator counts on its own), each ``case`` item and each arm of a ``?:``. A line counts as covered when a block holding it ran. ``verilator_coverage --write-info`` writes the same points as lcov ``BRDA`` branch records, but it writes covergroup bins as branches too, so the report reads the ``.dat`` files itself. The checkers (``rh_*_checker.sv``) and the macro models (``rtl/macros/``) are left out. Exclusions are in ``dv/coverage_exclusions.txt``, each with its reason; the report fails on one without a reason or with no coverage point under it, on a missing or unreadable coverage file, and on a bench with no data. It lists every covergroup bin and cover property of the top-level bench. A target missed fails the report unless ``dv/known_failures.txt`` lists it as ``coverage.lines``, ``coverage.branches`` or ``coverage.bins``.
 
-Over every run of ``make test`` in the final CI rehearsal of this release (428 coverage files). The 112 covergroup bins of the top-level bench are all hit, and so are the 5 cover properties of the checkers. The report was run by hand on the rehearsal's data, because a failed test kept the target from running there.
+Over every run of ``make test`` in the final CI rehearsal of this release (428 coverage files). The 112 covergroup bins of the top-level bench are all hit, and so are the 5 cover properties of the checkers.
 
 .. list-table::
    :header-rows: 1
@@ -654,7 +654,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). The retirement buffer reports one ECC event per cycle across its 8 subarrays, so two read errors in one cycle count once. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) took 10,073 CPU-seconds (9,813 user and 260 system, by ``/usr/bin/time``), 168 core-minutes against the budget of 200, and 1,311 s of wall clock for its make targets (22 minutes in all) on this 8-core machine, in the final rehearsal on a clean clone with an empty HOME. On two cores that is about 85 minutes. The test runs take 5,148 CPU-s of it, the bench builds 1,877, the mutants 2,429 (the sort unit's new rows, whose killing runs reach the cycle watchdog, cost 696 CPU-s of runs), formal 331, elaboration 202 and lint 71. That rehearsal failed two checks, both fixed or listed afterwards and rerun on their own: the write job accounting's formal harness did not follow the unit's new ports (``make formal``, now passing), and ``partition_rate_16`` fell under its limit (listed). Its coverage report did not run, because a test had failed, and was run on the same data by hand (``dv/scripts/coverage_report.py``). It was not run on a two-core machine.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) took 11,661 CPU-seconds (11,388 user and 273 system, by ``/usr/bin/time``), 194 core-minutes against the budget of about 200, and 1,531 s of wall clock for its make targets (26 minutes in all) on this 8-core machine, in the final rehearsal on a clean clone with an empty HOME, which passed. On two cores that is about 97 minutes, close to the 120-minute limit. The test runs take 6,180 CPU-s of it, the bench builds 1,876, the mutants 2,967 (the sort unit's new rows, whose killing runs reach the cycle watchdog, cost most of the growth), formal 337, elaboration 203, lint 64 and the coverage report 14. A first rehearsal of this release, at 10,073 CPU-s, failed two checks, which were then fixed or listed: the write job accounting's formal harness did not follow the unit's new ports, and ``partition_rate_16`` fell under its limit. It was not run on a two-core machine.
 * Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * No top-level test was run on the synthesized netlists, which would need a gate-level simulation of about 5.9 million cells. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.

@@ -122,10 +122,10 @@ Every figure below was measured in this release by the make target named beside 
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
 | Same, a quarter selected, one and two key columns | 8 | 8.00, 8.00 | `make test` (filter_unit.rate_quarter, rate_two_keys) |
 | Formal proofs passing and planted faults found (Verification plan, Formal proofs) | every one | 11 of 11 proofs and 11 of 11 faults (bounded: read engine depth 16, front-end table ownership 60 and status ownership 16, merge node 10, partition write combining 8, chunk list 9; the other five by induction) | `make formal` |
-| RTL lines and branches covered over every run of `make test` | 90% each | 98.5% (9,783 of 9,933) and 97.5% (4,049 of 4,152) | `make coverage` (its report run by hand on the final rehearsal's data) |
-| Covergroup bins of the top-level bench hit, and cover properties of the checkers | every one | 112 of 112 bins, 5 of 5 cover properties | `make coverage` (as above) |
+| RTL lines and branches covered over every run of `make test` | 90% each | 98.5% (9,783 of 9,933) and 97.5% (4,049 of 4,152) | `make coverage` |
+| Covergroup bins of the top-level bench hit, and cover properties of the checkers | every one | 112 of 112 bins, 5 of 5 cover properties | `make coverage` |
 | Mutant rows in CI killed (deliberate test bugs) | every row, at most two waived | 37 of 37 killed, 2 waived as equivalent | `make mutants` |
-| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU under 200 core-minutes | 1,311 s of make targets (22 minutes in all), 10,073 CPU-s (168 core-minutes) | `.ci/run` (all targets) |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU under 200 core-minutes | 1,531 s of make targets (26 minutes in all), 11,661 CPU-s (194 core-minutes) | `.ci/run` (all targets) |
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized on its own and the units below it stay cells, so the hierarchy is kept at unit boundaries. A unit used with one parameter set is synthesized once for all its instances, and a unit used with several gets a netlist for each set, named after the parameters that differ (`rh_sort_leaf_fill_leaf0` to `rh_sort_leaf_fill_leaf15`, `rh_page_column_nullbitmap0` and `rh_page_column_nullbitmap1`). Besides the top's units, the table's banks and bank queues, the partitioner's scatter, combine and null stages, the page decoder's columns, and the sort unit's merge nodes, leaf fills, leaf drains, run buffer, bitonic sorter, read rank, join and writer are units, as are the run buffer's 16 banked RAMs (`rh_ram_banked`). Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is buffered and timed with the timing models and pin views of its buffered units, so its figures include the paths between them, and the step fails if a unit links fewer pins than its model has. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of a unit without the units below it.
 
