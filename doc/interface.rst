@@ -225,8 +225,12 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
      - merge-join build group buffer
      - SECDED
      - entry
+   * - 12
+     - merge tree record banks and queues
+     - parity
+     - merge node (0 to 14)
 
-Values 12 to 15 are not used.
+Values 13 to 15 are not used.
 
 The hash table numbers its FIFOs for MEMORY 5 as follows. When several of them find a parity error in the same cycle, the lowest number is logged, and a failed job gives the same number in ERROR_ADDRESS.
 
@@ -765,6 +769,9 @@ Completion
    * - 0x0A
      - UNSUPPORTED
      - the opcode is not built, or a BUILD without NEW on a table marked for recovery
+   * - 0x0B
+     - SORT_ORDER
+     - a SORT or SMJ read back a run from its scratch or output buffer whose records are not in sort order, for example because the buffer was written by another agent between passes; DETAIL 7, ERROR_ADDRESS 0
 
 ERROR_ADDRESS is the address of the failing line for a read error, the address of the page's header line for a page error, and the address of the first line of the failing burst for a write error. When one job meets more than one fault, which of them is reported, and which code, is free, but such a job never reports SUCCESS. ROWS_IN and ROWS_OUT of a job that failed after it started reading are undefined.
 

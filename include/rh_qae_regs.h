@@ -58,6 +58,13 @@
 #define RH_MEM_RUN_BUFFER          3u
 #define RH_MEM_PARTITION           4u
 #define RH_MEM_FIFO                5u
+#define RH_MEM_RETIRE              6u
+#define RH_MEM_BITMAP              7u
+#define RH_MEM_VALUE_QUEUE         8u
+#define RH_MEM_FRONTEND            9u
+#define RH_MEM_BUILD_LIST          10u
+#define RH_MEM_MERGE_GROUP         11u
+#define RH_MEM_MERGE_TREE          12u
 
 #define RH_RAS_LOG_ADDRESS         0x0104u
 #define RH_RAS_LOG_ADDRESS_MASK    RH_MASK(24, 0)
@@ -199,6 +206,7 @@
 #define RH_CC_ABORTED              0x08u
 #define RH_CC_SCRATCH              0x09u
 #define RH_CC_UNSUPPORTED          0x0Au
+#define RH_CC_SORT_ORDER           0x0Bu
 
 /* Detail unit numbers */
 #define RH_UNIT_FRONTEND           0u

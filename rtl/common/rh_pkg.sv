@@ -75,7 +75,8 @@ package rh_pkg;
     CC_OVERFLOW    = 8'h07,
     CC_ABORTED     = 8'h08,
     CC_SCRATCH     = 8'h09,
-    CC_UNSUPPORTED = 8'h0A
+    CC_UNSUPPORTED = 8'h0A,
+    CC_SORT_ORDER  = 8'h0B
   } ccode_e;
 
   // Status flags
@@ -309,12 +310,30 @@ package rh_pkg;
   localparam int unsigned RD_DRAIN_SKID = 5;  // lines a ready consumer must still take
   typedef logic [STREAM_W-1:0] stream_t;
 
+  // A leaf burst lands in one run-buffer chunk, from its line 0
+  localparam int unsigned RUN_CHUNK_W = 8;  // 256 chunks of 2 KB
+  localparam int unsigned RUN_CHUNK_LINE_W = 5;  // 32 lines a chunk
+  typedef logic [RUN_CHUNK_W-1:0] run_chunk_t;
+  typedef logic [RUN_CHUNK_LINE_W-1:0] run_chunk_line_t;
+
   typedef struct packed {
     stream_t     stream;
     job_tag_t    job;
     addr_t       address;  // 64-byte aligned
-    logic [31:0] lines;    // at least 1
+    logic [31:0] lines;    // at least 1; at most 32 for a leaf
+    run_chunk_t  chunk;    // leaf streams only
   } rd_cmd_t;
+
+  // A leaf beat as it arrives, with no backpressure
+  typedef struct packed {
+    logic [$clog2(NUM_LEAVES)-1:0] leaf;
+    job_tag_t                      job;
+    run_chunk_t                    chunk;
+    run_chunk_line_t               line;
+    line_t                         data;
+    logic                          last;   // final beat of its burst
+    logic                          error;  // SLVERR or DECERR on this beat
+  } rd_leaf_beat_t;
 
   typedef struct packed {
     stream_t  stream;
@@ -420,6 +439,7 @@ package rh_pkg;
     MEM_FRONTEND    = 4'd9,   // descriptor and status FIFOs
     MEM_BUILD_LIST  = 4'd10,  // saved BUILD inputs for recovery
     MEM_MERGE_GROUP = 4'd11,  // merge-join build group buffer
+    MEM_MERGE_TREE  = 4'd12,  // merge node record banks and queues
     MEM_NONE        = 4'd15
   } mem_e;
 

@@ -120,6 +120,7 @@ module rh_frontend_fetch
     if (cmd_load) begin
       cmd_q.stream <= STREAM_W'(STREAM_FRONTEND);
       cmd_q.job    <= '0;
+      cmd_q.chunk  <= '0;
       if (param_request) begin
         cmd_q.address <= pb_job_q.buffer1;
         cmd_q.lines   <= 32'(PARAM_LINES);

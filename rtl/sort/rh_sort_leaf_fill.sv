@@ -214,6 +214,7 @@ module rh_sort_leaf_fill
         (issue_flag ? flag_address : block_line_q + line_addr_t'(offset_q)), {LINE_OFFSET_W{1'b0}}
       };
       cmd.lines <= 32'(issue_lines);
+      cmd.chunk <= '0;
     end
   end
 
