@@ -845,17 +845,19 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
    * - merge-join build group buffer
      - the sort unit fails the SMJ job with ECC_ERROR
 
-Each entry of a write engine or front end queue that belongs to a job or a ring holds its tag twice, and each copy has a parity bit of its own. The tag is the job tag of a data write, the job, ring and line address of a status or MSI line, the ring of a status or MSI response, and the kind and ring of a front end read. One flipped bit always leaves a good copy, so the error is charged to the owner that the good copy names and the entry still goes where it belongs. What the user sees is listed below.
+Each entry of a write engine or front end queue holds its tag twice, and each copy has a parity bit of its own. The tag is the job tag and burst length of a data burst, the job tag of a data line, the job, ring and line address of a status or MSI line, the ring of a status or MSI response, and the kind and ring of a front end read. In the write engine's W burst, W line and W beat queues the tag names the owner of the beat (a data write's job, or the ring of a status or MSI line) and holds the burst control that the AXI channel needs (the source and length of a burst, WLAST of a beat). One flipped bit always leaves a good copy, so the error is charged to the owner that the good copy names, and no address is taken from a damaged field. What the user sees is listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Damaged entry
      - Outcome
-   * - write engine stream burst queue, data line queue, or a job's write response tracking
-     - that job fails with ECC_ERROR, DETAIL 8 (write engine) and ERROR_ADDRESS 0. Other jobs with writes in the engine complete normally. The burst or line itself is issued as it stands
+   * - write engine stream burst queue or data line queue
+     - that job fails with ECC_ERROR, DETAIL 8 (write engine) and ERROR_ADDRESS 0. Other jobs with writes in the engine complete normally. The damaged burst or line is dropped: no address and no data beat is issued for it, and the lines of a dropped burst leave their stream buffer by the good copy of its length. The job's writes still settle, so its status is written
+   * - a job's write response tracking
+     - that job fails as above. The write was already issued and its response is taken as usual
    * - write engine W burst, W line or W beat queue, or an uncorrectable word of a stream line buffer
-     - these carry no tag, so every job that has writes in the engine when the entry is popped fails with ECC_ERROR, DETAIL 8 and ERROR_ADDRESS 0. A burst whose address was already issued still gets all its data beats
+     - the address of the beat was already issued, so every beat it is owed is still sent, with the length and WLAST of the good copy. A beat of a damaged entry, and every beat of a damaged W burst entry, is sent with every byte strobe off. For a data write its job fails as above and other jobs complete normally. The beat of a status line is sent as the failed status of the status queue row below, and the ring's ERROR flag is raised when the write has its response. The beat of an MSI line writes nothing, and the ring's ERROR flag is set as for an MSI write that failed
    * - write engine status queue
      - the status is written to its own descriptor as a failure of its job: code ECC_ERROR, FLAGS 0, DETAIL 8, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0, with the usual strobes on bytes 0 to 31. The ring's ERROR flag is raised when the write has its response, and the job counts in JOBS_DONE
    * - write engine MSI queue
@@ -867,9 +869,9 @@ Each entry of a write engine or front end queue that belongs to a job or a ring 
    * - front end status queue
      - the status of the job that the good copy names is written as a failure: code ECC_ERROR, FLAGS 0, DETAIL 0, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0. The ring's ERROR flag is raised when the write has its response
 
-An entry whose two copies both fail their parity has at least three flipped bits. In the write engine every job with writes in the engine then fails as for a queue without a tag, and a status or MSI line is written with every strobe off. In the front end the tag as stored is used. Every such error is logged and counted like any other parity error (KIND 3, MEMORY 5 in the write engine and 9 in the front end).
+An entry whose two copies both fail their parity has at least three flipped bits. In the write engine every job with writes in the engine then fails, a data burst or line is dropped, a W beat is sent with every strobe off, and a status or MSI line is written with every strobe off. The tag as stored is then used for the rest, so the lines freed by a dropped burst, the beats of a W burst and the address and ring of a status or MSI line can be wrong. In the front end the tag as stored is used. Every such error is logged and counted like any other parity error (KIND 3, MEMORY 5 in the write engine and 9 in the front end).
 
-In the write engine, an uncorrectable error in a stream line buffer is logged with KIND 3. A corrected one is counted in RAS_CORRECTED and logged with KIND 1, MEMORY 5 and the FIFO number of that stream, the same number that its parity errors log. When a parity error comes in the same cycle, only the parity error is logged. A corrected line buffer read does not set FLAGS bit 2 of the job.
+In the write engine, an uncorrectable error in a stream line buffer is logged with KIND 3. A corrected one is counted in RAS_CORRECTED and logged with KIND 1, MEMORY 5 and the FIFO number of that stream, the same number that its parity errors log. When a parity error comes in the same cycle, only the parity error is logged. A corrected line buffer read sets FLAGS bit 2 of the job whose burst read the line, and an uncorrectable one fails that job alone, as a damaged W beat does.
 
 The write engine keeps the tracking word of each outstanding data write in a SECDED memory. An error found in a tracking word, corrected or not, fails that word's job as a parity error of a write engine queue does. This memory is not scrubbed, because a word lives only from its write address to its response.
 
