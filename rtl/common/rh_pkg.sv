@@ -390,6 +390,7 @@ package rh_pkg;
     logic        error;         // bad B response, overflow or poisoned data
     logic        overflow;
     logic        poisoned;      // a write engine FIFO found a parity error
+    logic        corrected;     // a line buffer read of the job was corrected
     addr_t       error_address;
     logic [63:0] bytes_written;
   } wr_settled_t;

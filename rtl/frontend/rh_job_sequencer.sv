@@ -493,6 +493,9 @@ module rh_job_sequencer
         rows_out_q <= exec_seq_done.rows_out;
         flags_q    <= flags_q | exec_seq_done.flags;
       end
+      if (settled_here && wr_seq_settled.corrected) begin
+        flags_q[FLAG_CORRECTED] <= 1'b1;
+      end
     end
   end
 

@@ -356,6 +356,11 @@ module rh_write_engine
   logic                           w_burst_parity_error;
   logic                           w_line_parity_error;
   logic                           w_out_parity_error;
+  logic       [W_EVENTS-1:0]      w_error_valid;
+  logic       [W_EVENTS-1:0]      w_error_lost;
+  w_owner_t   [W_EVENTS-1:0]      w_error_owner;
+  logic                           corrected_valid;
+  job_tag_t                       corrected_job;
 
   rh_write_issue u_issue (
       .clk                  (clk),
@@ -375,6 +380,8 @@ module rh_write_engine
       .burst_valid          (burst_valid),
       .burst_ready          (burst_ready),
       .burst                (burst),
+      .burst_damaged        (stream_parity_error),
+      .data_line_damaged    (data_line_parity_error),
       .job_aborted          (job_aborted),
       .track_ready          (track_ready),
       .status_track_ready   (status_track_ready),
@@ -392,6 +399,8 @@ module rh_write_engine
       .stream_read_enable   (stream_read_enable),
       .stream_read_valid    (stream_read_valid),
       .stream_read_data     (stream_read_data),
+      .stream_read_corrected     (stream_buffer_corrected),
+      .stream_read_uncorrectable (stream_buffer_error),
       .stream_skip_valid    (stream_skip_valid),
       .stream_skip_lines    (stream_skip_lines),
       .m_axi_awvalid        (m_axi_awvalid),
@@ -408,7 +417,12 @@ module rh_write_engine
       .m_axi_wlast          (m_axi_wlast),
       .w_burst_parity_error (w_burst_parity_error),
       .w_line_parity_error  (w_line_parity_error),
-      .w_out_parity_error   (w_out_parity_error)
+      .w_out_parity_error   (w_out_parity_error),
+      .w_error_valid        (w_error_valid),
+      .w_error_lost         (w_error_lost),
+      .w_error_owner        (w_error_owner),
+      .corrected_valid      (corrected_valid),
+      .corrected_job        (corrected_job)
   );
 
   // ==========================================================================
@@ -464,6 +478,8 @@ module rh_write_engine
       .msi_track_parity_error    (msi_track_parity_error),
       .track_ring                (track_ring),
       .track_poisoned            (track_poisoned),
+      .status_damaged            (status_damaged),
+      .msi_damaged               (msi_damaged),
       .ring_track_lost           (ring_track_lost),
       .status_accept             (status_accept),
       .status_accept_ring        (unit_wr_line[WR_PORT_STATUS].ring),
@@ -508,6 +524,7 @@ module rh_write_engine
       .poison_job                (poison_job),
       .poison_all                (poison_all),
       .poison_pending            (poison_pending),
+      .corrected_job             (corrected_job_q),
       .stream_overflow_valid     (stream_overflow_valid),
       .stream_overflow_job       (stream_overflow_job),
       .stream_overflow_address   (stream_overflow_address),
@@ -560,11 +577,11 @@ module rh_write_engine
     msi_track_parity_error
   };
 
-  // PARITY ERRORS TO JOBS
-  // A popped entry with a good copy of its job tag fails that job. One whose
-  // copies are both damaged, or one from a queue whose entries carry no tag,
-  // fails every job with writes in the engine. The pops are registered first
-  // to keep the tag decode off the grant path.
+  // PARITY ERRORS TO OWNERS
+  // A popped entry with a good copy of its owner fails that job, or marks the
+  // ack of that ring's status or MSI. One whose copies are both damaged fails
+  // every job with writes in the engine. The pops are registered first to
+  // keep the tag decode off the grant path.
   logic     [NUM_WR_STREAMS-1:0] burst_error_q;
   logic     [NUM_WR_STREAMS-1:0] burst_lost_q;
   job_tag_t [NUM_WR_STREAMS-1:0] burst_job_q;
@@ -572,8 +589,14 @@ module rh_write_engine
   logic                          line_lost_q;
   job_tag_t                      line_job_q;
   logic     [  NUM_JOB_TAGS-1:0] track_error_q;
+  logic     [      W_EVENTS-1:0] w_error_q;
+  logic     [      W_EVENTS-1:0] w_lost_q;
+  w_owner_t [      W_EVENTS-1:0] w_owner_q;
   logic                          untagged_error_q;
   logic                          lost_owner;
+  logic     [  NUM_JOB_TAGS-1:0] corrected_job_q;
+  logic     [     NUM_RINGS-1:0] status_damaged;
+  logic     [     NUM_RINGS-1:0] msi_damaged;
 
   // A status or MSI line, or its tracking entry, with a good copy of its owner
   // fails only that owner, through the replaced line and the ack.
@@ -584,13 +607,19 @@ module rh_write_engine
       burst_error_q    <= '0;
       line_error_q     <= 1'b0;
       track_error_q    <= '0;
+      w_error_q        <= '0;
       untagged_error_q <= 1'b0;
+      corrected_job_q  <= '0;
     end else begin
       burst_error_q    <= stream_parity_error;
       line_error_q     <= data_line_parity_error;
       track_error_q    <= track_parity_error;
-      untagged_error_q <= (stream_buffer_error != '0) || w_burst_parity_error ||
-          w_line_parity_error || w_out_parity_error || lost_owner;
+      w_error_q        <= w_error_valid;
+      untagged_error_q <= lost_owner;
+      corrected_job_q  <= '0;
+      if (corrected_valid) begin
+        corrected_job_q[corrected_job] <= 1'b1;
+      end
     end
   end
 
@@ -601,6 +630,8 @@ module rh_write_engine
     end
     line_lost_q <= data_line_job_lost;
     line_job_q    <= data_line_entry.line.job;
+    w_lost_q    <= w_error_lost;
+    w_owner_q   <= w_error_owner;
   end
 
   always_comb begin
@@ -620,10 +651,34 @@ module rh_write_engine
     if (line_error_q && line_lost_q) begin
       poison_all = 1'b1;
     end
+    for (int source = 0; source < W_EVENTS; source++) begin
+      if (w_error_q[source] && !w_lost_q[source] && w_owner_q[source].kind == WR_KIND_DATA) begin
+        poison_job[w_owner_q[source].job] = 1'b1;
+      end
+      if (w_error_q[source] && w_lost_q[source]) begin
+        poison_all = 1'b1;
+      end
+    end
+  end
+
+  // A damaged W entry of a status or MSI line marks the next ack of its ring.
+  // The mark is taken a cycle after the pop, before the line's B can be.
+  always_comb begin
+    status_damaged = '0;
+    msi_damaged    = '0;
+    for (int source = 0; source < W_EVENTS; source++) begin
+      if (w_error_q[source] && !w_lost_q[source] &&
+          w_owner_q[source].kind == WR_KIND_STATUS) begin
+        status_damaged[w_owner_q[source].ring] = 1'b1;
+      end
+      if (w_error_q[source] && !w_lost_q[source] && w_owner_q[source].kind == WR_KIND_MSI) begin
+        msi_damaged[w_owner_q[source].ring] = 1'b1;
+      end
+    end
   end
 
   assign poison_pending = (burst_error_q != '0) || line_error_q || (track_error_q != '0) ||
-      untagged_error_q;
+      (w_error_q != '0) || untagged_error_q;
 
   // RAS EVENT
   // A corrected line buffer read is logged under its stream's FIFO number

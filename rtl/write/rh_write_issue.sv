@@ -22,6 +22,8 @@ module rh_write_issue
     input  logic      [NUM_WR_STREAMS-1:0] burst_valid,
     output logic      [NUM_WR_STREAMS-1:0] burst_ready,
     input  wr_burst_t [NUM_WR_STREAMS-1:0] burst,
+    input  logic      [NUM_WR_STREAMS-1:0] burst_damaged,  // the burst popped this cycle
+    input  logic                           data_line_damaged,
     input  logic      [  NUM_JOB_TAGS-1:0] job_aborted,
 
     // Response tracking
@@ -45,6 +47,8 @@ module rh_write_issue
     output logic  [NUM_WR_STREAMS-1:0] stream_read_enable,
     input  logic  [NUM_WR_STREAMS-1:0] stream_read_valid,
     input  line_t [NUM_WR_STREAMS-1:0] stream_read_data,
+    input  logic  [NUM_WR_STREAMS-1:0] stream_read_corrected,
+    input  logic  [NUM_WR_STREAMS-1:0] stream_read_uncorrectable,
     output logic  [NUM_WR_STREAMS-1:0] stream_skip_valid,
     output logic  [   BURST_LEN_W:0]   stream_skip_lines,
 
@@ -64,7 +68,14 @@ module rh_write_issue
 
     output logic w_burst_parity_error,
     output logic w_line_parity_error,
-    output logic w_out_parity_error
+    output logic w_out_parity_error,
+
+    // Damaged W path entries and line buffer reads, with their owners
+    output logic     [W_EVENTS-1:0] w_error_valid,
+    output logic     [W_EVENTS-1:0] w_error_lost,  // both copies of the owner are bad
+    output w_owner_t [W_EVENTS-1:0] w_error_owner,
+    output logic                    corrected_valid,
+    output job_tag_t                corrected_job
 );
 
   localparam axi_id_t STATUS_ID = axi_id_t'(NUM_JOB_TAGS);
@@ -77,11 +88,33 @@ module rh_write_issue
     strb_t strobe;
   } w_line_t;
 
+  // The beat's owner and WLAST are kept twice, and the data and strobes
+  // have a check bit of their own, so a damaged head is known before the pop
   typedef struct packed {
-    line_t data;
-    strb_t strobe;
-    logic  last;
+    w_owner_t first;
+    logic     first_check;
+    w_owner_t second;
+    logic     second_check;
+    line_t    data;
+    strb_t    strobe;
+    logic     beat_check;
   } w_beat_t;
+
+  typedef struct packed {
+    w_burst_t first;
+    logic     first_check;
+    w_burst_t second;
+    logic     second_check;
+  } w_burst_entry_t;
+
+  function automatic w_burst_entry_t make_w_burst_entry(input w_burst_t control);
+    w_burst_entry_t entry;
+    entry.first        = control;
+    entry.first_check  = ^control;
+    entry.second       = control;
+    entry.second_check = ^control;
+    return entry;
+  endfunction
 
   // ==========================================================================
   // WRITE ADDRESS ISSUE
@@ -104,6 +137,8 @@ module rh_write_issue
   logic [             2:0] data_pick;
   logic [             2:0] data_grant;
   grant_e                  grant;
+  logic                    grant_dropped;
+  logic                    grant_damaged;
   logic                    grant_discard;
 
   assign aw_slot_free = !m_axi_awvalid || m_axi_awready;
@@ -138,7 +173,7 @@ module rh_write_issue
 
   always_comb begin
     grant         = GRANT_NONE;
-    grant_discard = 1'b0;
+    grant_dropped = 1'b0;
     grant_job     = '0;
     if (status_valid && aw_slot_free && w_burst_push_ready && w_line_push_ready &&
         status_track_ready) begin
@@ -149,17 +184,23 @@ module rh_write_issue
     end else if (data_grant[0]) begin
       grant         = GRANT_LINE;
       grant_job     = data_line_entry.line.job;
-      grant_discard = job_dropped[grant_job] || data_line_entry.drop;
+      grant_dropped = job_dropped[grant_job] || data_line_entry.drop;
     end else if (data_grant[1]) begin
       grant         = GRANT_STREAM0;
       grant_job     = burst[0].job;
-      grant_discard = job_dropped[grant_job];
+      grant_dropped = job_dropped[grant_job];
     end else if (data_grant[2]) begin
       grant         = GRANT_STREAM1;
       grant_job     = burst[1].job;
-      grant_discard = job_dropped[grant_job];
+      grant_dropped = job_dropped[grant_job];
     end
   end
+
+  // A head that fails its parity is dropped like one of an aborted job. Its
+  // parity result comes with the pop, so it is applied after the grant.
+  assign grant_damaged = (grant == GRANT_LINE && data_line_damaged) ||
+      (grant == GRANT_STREAM0 && burst_damaged[0]) || (grant == GRANT_STREAM1 && burst_damaged[1]);
+  assign grant_discard = grant_dropped || grant_damaged;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,6 +258,9 @@ module rh_write_issue
         aw_address               = issue_line.address;
         w_burst_push             = 1'b1;
         w_burst_push_data.source = W_SOURCE_LINE;
+        w_burst_push_data.owner.kind = (grant == GRANT_STATUS) ? WR_KIND_STATUS : WR_KIND_MSI;
+        w_burst_push_data.owner.job  = issue_line.job;
+        w_burst_push_data.owner.ring = issue_line.ring;
         w_line_push              = 1'b1;
         w_line_push_data.data    = issue_line.data;
         w_line_push_data.strobe  = issue_line.strobe;
@@ -234,6 +278,8 @@ module rh_write_issue
           aw_address               = data_line_entry.line.address;
           w_burst_push             = 1'b1;
           w_burst_push_data.source = W_SOURCE_LINE;
+          w_burst_push_data.owner.kind = WR_KIND_DATA;
+          w_burst_push_data.owner.job  = grant_job;
           w_line_push              = 1'b1;
           w_line_push_data.data    = data_line_entry.line.data;
           w_line_push_data.strobe  = data_line_entry.line.strobe;
@@ -249,6 +295,8 @@ module rh_write_issue
             W_SOURCE_STREAM1;
         w_burst_push_data.len         = issue_burst.len;
         w_burst_push_data.last_bytes  = issue_burst.last_bytes;
+        w_burst_push_data.owner.kind  = WR_KIND_DATA;
+        w_burst_push_data.owner.job   = grant_job;
         if (grant_discard) begin
           w_burst_push_data.skip = 1'b1;
           discard_job[grant_job] = 1'b1;
@@ -290,32 +338,43 @@ module rh_write_issue
   // ==========================================================================
   // WRITE DATA
   // ==========================================================================
-  logic     w_burst_valid;
-  logic     w_burst_pop;
-  w_burst_t w_burst_head;
-  logic     w_line_valid;
-  logic     w_line_pop;
-  w_line_t  w_line_head;
+  logic           w_burst_valid;
+  logic           w_burst_pop;
+  w_burst_entry_t w_burst_entry;
+  w_burst_t       w_burst_head;
+  logic           w_burst_first_good;
+  logic           w_burst_second_good;
+  logic           w_burst_lost;
+  logic           w_line_valid;
+  logic           w_line_pop;
+  w_line_t        w_line_head;
   logic [$clog2(9)-1:0] w_burst_count;
   logic [$clog2(5)-1:0] w_line_count;
 
   rh_fifo #(
-      .WIDTH ($bits(w_burst_t)),
+      .WIDTH ($bits(w_burst_entry_t)),
       .DEPTH (8)
   ) u_w_burst_queue (
       .clk          (clk),
       .rst_n        (rst_n),
       .push_valid   (w_burst_push),
       .push_ready   (w_burst_push_ready),
-      .push_data    (w_burst_push_data),
+      .push_data    (make_w_burst_entry(w_burst_push_data)),
       .inject_single (1'b0),
       .inject_double (1'b0),
       .pop_valid    (w_burst_valid),
       .pop_ready    (w_burst_pop),
-      .pop_data     (w_burst_head),
+      .pop_data     (w_burst_entry),
       .count        (w_burst_count),
       .parity_error (w_burst_parity_error)
   );
+
+  // The walk follows the good copy of a burst
+  assign w_burst_first_good  = w_burst_entry.first_check == ^w_burst_entry.first;
+  assign w_burst_second_good = w_burst_entry.second_check == ^w_burst_entry.second;
+  assign w_burst_head        = (w_burst_first_good || !w_burst_second_good) ?
+      w_burst_entry.first : w_burst_entry.second;
+  assign w_burst_lost        = !w_burst_first_good && !w_burst_second_good;
 
   rh_fifo #(
       .WIDTH ($bits(w_line_t)),
@@ -340,9 +399,12 @@ module rh_write_issue
   w_source_e              walk_source_q;
   logic [BURST_LEN_W-1:0] walk_left_q;
   logic [LINE_COUNT_W-1:0] walk_last_bytes_q;
+  w_owner_t               walk_owner_q;
+  logic                   walk_lost_q;
   logic [            1:0] meta_valid_q;
   logic [            1:0] meta_last_q;
   logic [1:0][LINE_COUNT_W-1:0] meta_bytes_q;
+  w_owner_t [1:0]         meta_owner_q;
   logic [W_OUT_COUNT_W-1:0] w_out_count;
   logic                   w_out_push_ready;
   logic                   w_out_credit;
@@ -351,8 +413,13 @@ module rh_write_issue
   logic                   walk_finish;
   logic                   walk_load;
   logic                   w_out_push;
+  w_owner_t               w_out_push_owner;
+  line_t                  w_out_push_line;
+  strb_t                  w_out_push_strobe;
   w_beat_t                w_out_push_data;
   w_beat_t                w_out_head;
+  logic                   buffer_uncorrectable;
+  logic                   buffer_corrected;
 
   assign w_out_credit = (W_OUT_COUNT_W + 1)'(w_out_count) + (W_OUT_COUNT_W + 1)'(meta_valid_q[0]) +
       (W_OUT_COUNT_W + 1)'(meta_valid_q[1]) < (W_OUT_COUNT_W + 1)'(W_OUT_DEPTH);
@@ -384,11 +451,15 @@ module rh_write_issue
     end
   end
 
+  // Every beat of a damaged burst entry goes with no strobe
   always_ff @(posedge clk) begin
     if (walk_load) begin
       walk_source_q      <= w_burst_head.source;
       walk_left_q        <= w_burst_head.len;
       walk_last_bytes_q  <= w_burst_head.last_bytes;
+      walk_owner_q       <= w_burst_head.owner;
+      walk_owner_q.mask  <= w_burst_head.owner.mask || w_burst_parity_error;
+      walk_lost_q        <= w_burst_lost;
     end else if (walk_stream_beat) begin
       walk_left_q <= walk_left_q - 1'b1;
     end
@@ -406,26 +477,50 @@ module rh_write_issue
   always_ff @(posedge clk) begin
     meta_last_q[1]   <= meta_last_q[0];
     meta_bytes_q[1]  <= meta_bytes_q[0];
+    meta_owner_q[1]  <= meta_owner_q[0];
     if (walk_stream_beat) begin
       meta_last_q[0]   <= walk_left_q == '0;
       meta_bytes_q[0]  <= (walk_left_q == '0) ? walk_last_bytes_q : LINE_COUNT_W'(LINE_BYTES);
+      meta_owner_q[0]  <= walk_owner_q;
+    end
+  end
+
+  // A line buffer read that found an uncorrectable word is sent with no
+  // strobe and fails the burst's owner alone
+  assign buffer_uncorrectable = meta_valid_q[1] && stream_read_uncorrectable != '0;
+  assign buffer_corrected = meta_valid_q[1] && stream_read_corrected != '0;
+
+  always_comb begin
+    w_out_push        = 1'b0;
+    w_out_push_owner  = '0;
+    w_out_push_line   = '0;
+    w_out_push_strobe = '0;
+    if (meta_valid_q[1]) begin
+      w_out_push             = 1'b1;
+      w_out_push_owner       = meta_owner_q[1];
+      w_out_push_owner.mask  = meta_owner_q[1].mask || buffer_uncorrectable;
+      w_out_push_owner.last  = meta_last_q[1];
+      w_out_push_line        = stream_read_valid[1] ? stream_read_data[1] : stream_read_data[0];
+      w_out_push_strobe      = strobe_below(meta_bytes_q[1]);
+    end else if (walk_line_beat) begin
+      w_out_push             = 1'b1;
+      w_out_push_owner       = walk_owner_q;
+      w_out_push_owner.mask  = walk_owner_q.mask || w_line_parity_error;
+      w_out_push_owner.last  = 1'b1;
+      w_out_push_line        = w_line_head.data;
+      w_out_push_strobe      = w_line_head.strobe;
     end
   end
 
   always_comb begin
-    w_out_push      = 1'b0;
-    w_out_push_data = '0;
-    if (meta_valid_q[1]) begin
-      w_out_push             = 1'b1;
-      w_out_push_data.data   = stream_read_valid[1] ? stream_read_data[1] : stream_read_data[0];
-      w_out_push_data.strobe = strobe_below(meta_bytes_q[1]);
-      w_out_push_data.last   = meta_last_q[1];
-    end else if (walk_line_beat) begin
-      w_out_push             = 1'b1;
-      w_out_push_data.data   = w_line_head.data;
-      w_out_push_data.strobe = w_line_head.strobe;
-      w_out_push_data.last   = 1'b1;
-    end
+    w_out_push_data              = '0;
+    w_out_push_data.first        = w_out_push_owner;
+    w_out_push_data.first_check  = ^w_out_push_owner;
+    w_out_push_data.second       = w_out_push_owner;
+    w_out_push_data.second_check = ^w_out_push_owner;
+    w_out_push_data.data         = w_out_push_line;
+    w_out_push_data.strobe       = w_out_push_strobe;
+    w_out_push_data.beat_check   = ^{w_out_push_line, w_out_push_strobe};
   end
 
   rh_fifo #(
@@ -446,6 +541,37 @@ module rh_write_issue
       .parity_error (w_out_parity_error)
   );
 
+  // ==========================================================================
+  // W BEAT OUTPUT
+  // ==========================================================================
+  // The head is checked before its pop, because the beat must already be
+  // masked when it is presented. WLAST comes from the good copy of the owner.
+  logic     w_out_first_good;
+  logic     w_out_second_good;
+  logic     w_out_beat_good;
+  logic     w_out_lost;
+  logic     w_out_masked;
+  w_owner_t w_out_owner;
+
+  assign w_out_first_good  = w_out_head.first_check == ^w_out_head.first;
+  assign w_out_second_good = w_out_head.second_check == ^w_out_head.second;
+  assign w_out_beat_good   = w_out_head.beat_check == ^{w_out_head.data, w_out_head.strobe};
+  assign w_out_owner       = (w_out_first_good || !w_out_second_good) ? w_out_head.first :
+      w_out_head.second;
+  assign w_out_lost        = !w_out_first_good && !w_out_second_good;
+  assign w_out_masked      = w_out_owner.mask || !w_out_first_good || !w_out_second_good ||
+      !w_out_beat_good;
+
+  // A masked status beat is written as a failed status of its job, like a
+  // damaged status queue entry
+  descriptor_t failed_status;
+
+  always_comb begin
+    failed_status               = '0;
+    failed_status.status.code   = CC_ECC_ERROR;
+    failed_status.status.detail = 8'(UNIT_WRITE);
+  end
+
   // Beats owed to addresses issued before a soft reset still go out, but a
   // beat first presented after the request carries no strobe. The mask only
   // changes between beats, so a presented beat stays as it was.
@@ -459,13 +585,53 @@ module rh_write_issue
     end
   end
 
-  assign m_axi_wdata = w_out_head.data;
-  assign m_axi_wstrb = w_mask_q ? '0 : w_out_head.strobe;
-  assign m_axi_wlast = w_out_head.last;
+  always_comb begin
+    m_axi_wdata = w_out_head.data;
+    m_axi_wstrb = w_out_head.strobe;
+    if (w_out_masked) begin
+      m_axi_wstrb = '0;
+      if (w_out_owner.kind == WR_KIND_STATUS && !w_out_lost) begin
+        m_axi_wdata = line_t'(failed_status);
+        m_axi_wstrb = DESC_STATUS_STRB;
+      end
+    end
+    if (w_mask_q) begin
+      m_axi_wstrb = '0;
+    end
+  end
+
+  assign m_axi_wlast = w_out_owner.last;
+
+  // ==========================================================================
+  // W PATH ERRORS
+  // ==========================================================================
+  always_comb begin
+    w_error_valid = '0;
+    w_error_lost  = '0;
+    w_error_owner = '0;
+
+    w_error_valid[W_EVENT_BURST] = w_burst_parity_error;
+    w_error_lost[W_EVENT_BURST]  = w_burst_lost;
+    w_error_owner[W_EVENT_BURST] = w_burst_head.owner;
+
+    w_error_valid[W_EVENT_LINE] = w_line_parity_error;
+    w_error_lost[W_EVENT_LINE]  = walk_lost_q;
+    w_error_owner[W_EVENT_LINE] = walk_owner_q;
+
+    w_error_valid[W_EVENT_BEAT] = w_out_parity_error;
+    w_error_lost[W_EVENT_BEAT]  = w_out_lost;
+    w_error_owner[W_EVENT_BEAT] = w_out_owner;
+
+    w_error_valid[W_EVENT_BUFFER] = buffer_uncorrectable;
+    w_error_owner[W_EVENT_BUFFER] = meta_owner_q[1];
+  end
+
+  assign corrected_valid = buffer_corrected && meta_owner_q[1].kind == WR_KIND_DATA;
+  assign corrected_job   = meta_owner_q[1].job;
 
   // Levels that only the checkers look at
   logic unused_levels;
   assign unused_levels = ^{w_burst_count, w_line_count, w_out_push_ready, stream_read_valid[0],
-                           issue_line.kind, issue_line.job, issue_burst.job};
+                           issue_line.kind, issue_burst.job};
 
 endmodule

@@ -31,6 +31,7 @@ module rh_write_job_account
     input logic       [  NUM_JOB_TAGS-1:0] poison_job,    // the entry named this job
     input logic                            poison_all,    // no tag, or a damaged one
     input logic                            poison_pending,
+    input logic       [  NUM_JOB_TAGS-1:0] corrected_job,  // a line buffer read was corrected
 
     // Overflow and busy sources
     input logic     [NUM_WR_STREAMS-1:0] stream_overflow_valid,
@@ -78,6 +79,7 @@ module rh_write_job_account
     logic                       overflow_q;
     logic                       bad_response_q;
     logic                       poisoned_q;
+    logic                       corrected_q;
     logic                       error_seen_q;
     addr_t                      error_address_q;
     logic  [              31:0] bytes_low_q;
@@ -167,12 +169,14 @@ module rh_write_job_account
         overflow_q      <= 1'b0;
         bad_response_q  <= 1'b0;
         poisoned_q      <= 1'b0;
+        corrected_q     <= 1'b0;
         error_seen_q    <= 1'b0;
         error_address_q <= '0;
       end else if (job_register) begin
         overflow_q      <= 1'b0;
         bad_response_q  <= 1'b0;
         poisoned_q      <= 1'b0;
+        corrected_q     <= 1'b0;
         error_seen_q    <= 1'b0;
         error_address_q <= '0;
       end else begin
@@ -180,6 +184,9 @@ module rh_write_job_account
         // that had writes in the engine when it was popped
         if (poison_job[job] || (poison_all && job_active_q[job])) begin
           poisoned_q <= 1'b1;
+        end
+        if (corrected_job[job]) begin
+          corrected_q <= 1'b1;
         end
         if (overflow_event) begin
           overflow_q <= 1'b1;
@@ -291,6 +298,7 @@ module rh_write_job_account
     assign job_report[job].error = bad_response_q || overflow_q || poisoned_q;
     assign job_report[job].overflow = overflow_q;
     assign job_report[job].poisoned = poisoned_q;
+    assign job_report[job].corrected = corrected_q;
     assign job_report[job].error_address = error_address_q;
     assign job_report[job].bytes_written = {bytes_high_q, bytes_low_q};
   end

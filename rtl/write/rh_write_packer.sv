@@ -447,10 +447,11 @@ module rh_write_packer
   // BURST QUEUE AND LINE BUFFER
   // ==========================================================================
   logic [$clog2(BURST_QUEUE_DEPTH + 1)-1:0] burst_count;
-  job_copy_t                       burst_push_copy;
-  job_copy_t                       burst_pop_copy;
+  burst_copy_t                     burst_push_copy;
+  burst_copy_t                     burst_pop_copy;
   wr_burst_t                       burst_head;
   logic                            burst_head_good;
+  logic                            burst_copy_good;
   logic                            inject_taken;
   logic                            read_correctable;
   logic                            read_uncorrectable;
@@ -460,13 +461,14 @@ module rh_write_packer
   logic unused_ram;
   assign unused_ram = ^{burst_count, inject_taken};
 
-  // Each entry holds a second copy of its job tag, and each copy has a parity
-  // bit of its own. One flipped bit leaves a good copy, so the burst is still
-  // counted against its own job and the parity error fails that job alone.
-  assign burst_push_copy = make_job_copy(burst_push_data.job);
+  // Each entry holds a second copy of its job tag and length, and each copy
+  // has a parity bit of its own. One flipped bit leaves a good copy, so the
+  // damaged burst is dropped against its own job, frees exactly its own
+  // lines, and the parity error fails that job alone.
+  assign burst_push_copy = make_burst_copy(burst_push_data.job, burst_push_data.len);
 
   rh_fifo #(
-      .WIDTH ($bits(job_copy_t) + $bits(wr_burst_t)),
+      .WIDTH ($bits(burst_copy_t) + $bits(wr_burst_t)),
       .DEPTH (BURST_QUEUE_DEPTH)
   ) u_burst_queue (
       .clk          (clk),
@@ -483,16 +485,18 @@ module rh_write_packer
       .parity_error (burst_parity_error)
   );
 
-  assign burst_head_good = burst_pop_copy.head_check == ^burst_head.job;
+  assign burst_head_good = burst_pop_copy.head_check == ^{burst_head.job, burst_head.len};
+  assign burst_copy_good = burst_pop_copy.check == ^{burst_pop_copy.job, burst_pop_copy.len};
 
   always_comb begin
     burst = burst_head;
-    if (!burst_head_good && copy_good(burst_pop_copy.job, burst_pop_copy.check)) begin
+    if (!burst_head_good && burst_copy_good) begin
       burst.job = burst_pop_copy.job;
+      burst.len = burst_pop_copy.len;
     end
   end
 
-  assign burst_job_lost = !burst_head_good && !copy_good(burst_pop_copy.job, burst_pop_copy.check);
+  assign burst_job_lost = !burst_head_good && !burst_copy_good;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -29,13 +29,6 @@ package rh_write_pkg;
     W_SOURCE_LINE    = 2'd2
   } w_source_e;
 
-  typedef struct packed {
-    w_source_e              source;
-    logic                   skip;         // free the lines of a dropped burst, send nothing
-    logic [BURST_LEN_W-1:0]  len;
-    logic [LINE_COUNT_W-1:0] last_bytes;
-  } w_burst_t;
-
   // A checked single-line data write. A line outside the job's buffers, or
   // one with no strobe, is dropped at issue.
   typedef struct packed {
@@ -63,6 +56,50 @@ package rh_write_pkg;
   function automatic logic copy_good(input job_tag_t job, input logic check);
     return check == ^job;
   endfunction
+
+  // Job and length protection of a stream burst, in the same way, so a
+  // damaged burst can still free exactly its own lines
+  typedef struct packed {
+    logic                   head_check;
+    job_tag_t               job;
+    logic [BURST_LEN_W-1:0] len;
+    logic                   check;
+  } burst_copy_t;
+
+  function automatic burst_copy_t make_burst_copy(input job_tag_t job,
+                                                  input logic [BURST_LEN_W-1:0] len);
+    burst_copy_t copy;
+    copy.head_check = ^{job, len};
+    copy.job        = job;
+    copy.len        = len;
+    copy.check      = ^{job, len};
+    return copy;
+  endfunction
+
+  // Owner of a W path entry: a data write's job, or the ring of a status or
+  // MSI line. Each W path entry holds it twice, each copy with a parity bit.
+  typedef struct packed {
+    wr_kind_e kind;
+    job_tag_t job;
+    ring_t    ring;
+    logic     mask;  // every beat goes with no strobe
+    logic     last;  // W beat queue only
+  } w_owner_t;
+
+  // Damaged W path entries and line buffer reads
+  localparam int unsigned W_EVENTS = 4;
+  localparam int unsigned W_EVENT_BURST = 0;
+  localparam int unsigned W_EVENT_LINE = 1;
+  localparam int unsigned W_EVENT_BEAT = 2;
+  localparam int unsigned W_EVENT_BUFFER = 3;
+
+  typedef struct packed {
+    w_source_e               source;
+    logic                    skip;        // free the lines of a dropped burst, send nothing
+    logic [BURST_LEN_W-1:0]  len;
+    logic [LINE_COUNT_W-1:0] last_bytes;
+    w_owner_t                owner;
+  } w_burst_t;
 
   // Owner protection of a status or MSI line, in the same way
   typedef struct packed {

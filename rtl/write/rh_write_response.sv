@@ -46,6 +46,8 @@ module rh_write_response
     output logic  msi_track_parity_error,
     input  ring_t track_ring,
     input  logic  track_poisoned,   // the line was replaced after a parity error
+    input  logic  [NUM_RINGS-1:0] status_damaged,  // a W entry of the ring's status line
+    input  logic  [NUM_RINGS-1:0] msi_damaged,
     output logic  ring_track_lost,  // both ring copies of a popped entry are bad
 
     // Status and MSI lines accepted from the units
@@ -331,6 +333,37 @@ module rh_write_response
                                                              msi_track_entry.ring);
   assign ring_track_lost       = status_track_lost || msi_track_lost;
 
+  // DAMAGED W ENTRIES
+  // A mark is taken by the next ack of its ring and kind. That can be the ack
+  // of an older line of the ring, which raises the same ERROR flag.
+  logic [NUM_RINGS-1:0] status_mark_q;
+  logic [NUM_RINGS-1:0] msi_mark_q;
+  logic                 status_marked;
+  logic                 msi_marked;
+
+  assign status_marked = status_mark_q[status_track_head];
+  assign msi_marked    = msi_mark_q[msi_track_head];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_mark_q <= '0;
+      msi_mark_q    <= '0;
+    end else begin
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        if (status_damaged[ring]) begin
+          status_mark_q[ring] <= 1'b1;
+        end else if (status_b && status_track_head == ring_t'(ring)) begin
+          status_mark_q[ring] <= 1'b0;
+        end
+        if (msi_damaged[ring]) begin
+          msi_mark_q[ring] <= 1'b1;
+        end else if (msi_b && msi_track_head == ring_t'(ring)) begin
+          msi_mark_q[ring] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_fe_ack_valid    <= 1'b0;
@@ -343,11 +376,11 @@ module rh_write_response
       wr_fe_ack.kind     <= WR_KIND_STATUS;
       wr_fe_ack.ring     <= status_track_head;
       wr_fe_ack.error    <= b_error_q;
-      wr_fe_ack_poisoned <= status_b && status_track_poisoned;
+      wr_fe_ack_poisoned <= status_b && (status_track_poisoned || status_marked);
       wr_irq_ack_valid   <= msi_b;
       wr_irq_ack.kind    <= WR_KIND_MSI;
       wr_irq_ack.ring    <= msi_track_head;
-      wr_irq_ack.error   <= b_error_q || msi_track_poisoned;
+      wr_irq_ack.error   <= b_error_q || msi_track_poisoned || msi_marked;
     end
   end
 

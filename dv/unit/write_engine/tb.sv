@@ -379,6 +379,7 @@ module tb;
   longint unsigned allowed_high [$];
 
   task automatic wait_cycles(input int count);
+    /*verilator no_inline_task*/
     repeat (count) @(posedge clk);
   endtask
 
@@ -388,6 +389,7 @@ module tb;
 
   // Registers a job whose four buffers sit in its region with the given capacities
   task automatic register_job(input int job, input longint unsigned capacity[4]);
+    /*verilator no_inline_task*/
     @(posedge clk);
     seq_wr_job_valid <= 1'b1;
     seq_wr_job_tag   <= job_tag_t'(job);
@@ -438,6 +440,7 @@ module tb;
   endtask
 
   task automatic settle(input int job);
+    /*verilator no_inline_task*/
     @(posedge clk);
     seq_wr_settle_valid <= 1'b1;
     seq_wr_settle_job   <= job_tag_t'(job);
@@ -446,10 +449,12 @@ module tb;
   endtask
 
   task automatic wait_settled(input int job, input int count);
+    /*verilator no_inline_task*/
     while (settled_count[job] < count) @(posedge clk);
   endtask
 
   task automatic wait_streams_idle();
+    /*verilator no_inline_task*/
     while (beat_queue[0].size() != 0 || beat_queue[1].size() != 0) @(posedge clk);
     wait_cycles(4);
   endtask
@@ -517,6 +522,7 @@ module tb;
 
   // Random byte counts on both streams of two jobs, against the memory image
   task automatic test_streams();
+    /*verilator no_inline_task*/
     longint unsigned total0, total1;
     register_job(0, big);
     register_job(1, big);
@@ -553,9 +559,14 @@ module tb;
   // A flip is made by forcing the head of a queue to its value with chosen bits
   // inverted until that entry is popped, so the FIFO's own parity and the copies
   // of the tag see the same damaged word.
+  // The forced values live in the module, because a force holds its
+  // expression after the task that made it has moved on.
+  logic [1023:0] flip_value;
+  logic [1023:0] head_value;
+  logic [   1:0] track_flip;
+
   `define FLIP_HEAD(FIFO, MASK) \
     begin \
-      logic [1023:0] flip_value; \
       do @(negedge clk); while (!FIFO.pop_valid); \
       flip_value = 1024'(FIFO.head) ^ (MASK); \
       force FIFO.head = flip_value[$bits(FIFO.head)-1:0]; \
@@ -571,21 +582,60 @@ module tb;
     return 1024'(1) << index;
   endfunction
 
+  // As FLIP_HEAD, with the job of the head's owner taken before the flip from
+  // its first copy, whose lowest bit is OWNER_LOW
+  `define FLIP_OWNED_HEAD(FIFO, OWNER_LOW, MASK, JOB) \
+    begin \
+      rh_write_pkg::w_owner_t owner_value; \
+      do @(negedge clk); while (!FIFO.pop_valid); \
+      head_value = 1024'(FIFO.head); \
+      owner_value = rh_write_pkg::w_owner_t'(head_value >> (OWNER_LOW)); \
+      JOB = int'(owner_value.job); \
+      flip_value = head_value ^ (MASK); \
+      force FIFO.head = flip_value[$bits(FIFO.head)-1:0]; \
+      #0; \
+      while (!(FIFO.pop_valid && FIFO.pop_ready)) @(negedge clk); \
+      @(negedge clk); \
+      release FIFO.head; \
+    end
+
+  // Every byte written lies in a buffer of some job
+  function automatic void check_inside(input string name);
+    foreach (memory[address]) begin
+      bit inside_range = 1'b0;
+      for (int range = 0; range < allowed_low.size(); range++) begin
+        if (address >= allowed_low[range] && address < allowed_high[range]) inside_range = 1'b1;
+      end
+      if (!inside_range) begin
+        fail($sformatf("%s: write outside every buffer at %h", name, address));
+        break;
+      end
+    end
+  endfunction
+
   // Flips the stored word of the next tracking write of one job
   task automatic flip_track(input int job, input logic [1:0] flip);
+    /*verilator no_inline_task*/
     do @(negedge clk);
     while (!(u_dut.u_response.push_valid_q && u_dut.u_response.push_job_q == job_tag_t'(job)));
-    force u_dut.u_response.u_track.inject = flip;
+    track_flip = flip;
+    force u_dut.u_response.u_track.inject = track_flip;
     @(negedge clk);
     release u_dut.u_response.u_track.inject;
   endtask
 
   // Jobs 0 and 1 write on both streams, job 2 on the line port, and one flip
   // lands in the queue named by place. Exactly the jobs in want fail.
-  task automatic parity_round(input int place, input bit [2:0] want, input int round);
+  task automatic parity_round(input int place, input bit [2:0] want_given, input int round);
+    /*verilator no_inline_task*/
     longint unsigned total0, total1;
     int unsigned     top;
+    int              owner_job;
+    bit [2:0]        want;
+    int unsigned     burst_bits;
     longint unsigned line_bytes = 0;
+    want = want_given;
+    burst_bits = $bits(rh_write_pkg::wr_burst_t);
     register_job(0, big);
     register_job(1, big);
     register_job(2, big);
@@ -605,19 +655,19 @@ module tb;
     // Every job has writes in the engine before the flip
     wait_cycles(40);
     case (place)
-      // stream 0 burst: a byte count bit, then the job field, then both tag parities
+      // stream 0 burst: a byte count bit, then the job field, then both tag
+      // parities. Below the copy of the job and length the entry holds the job,
+      // the line, the length, the last bytes and the byte count, from the top.
       0: begin
-        top = $bits(u_dut.g_stream[0].u_packer.u_burst_queue.head) - 1;
         `FLIP_HEAD(u_dut.g_stream[0].u_packer.u_burst_queue, bit_at(0))
       end
       1: begin
-        top = $bits(u_dut.g_stream[0].u_packer.u_burst_queue.head) - 1;
-        `FLIP_HEAD(u_dut.g_stream[0].u_packer.u_burst_queue, bit_at(top - 5))
+        `FLIP_HEAD(u_dut.g_stream[0].u_packer.u_burst_queue, bit_at(burst_bits - 1))
       end
       2: begin
         top = $bits(u_dut.g_stream[0].u_packer.u_burst_queue.head) - 1;
         `FLIP_HEAD(u_dut.g_stream[0].u_packer.u_burst_queue,
-                   bit_at(top - 1) | bit_at(top - 4) | bit_at(0))
+                   bit_at(top - 1) | bit_at(burst_bits) | bit_at(0))
       end
       // data line: a strobe bit, then the job field, then both tag parities
       3: begin
@@ -637,13 +687,51 @@ module tb;
       // bit, which the code corrects, and two
       6: flip_track(1, 2'b10);
       8: flip_track(1, 2'b01);
-      // the W beat queue, whose entries carry no tag. Its head is on the W
-      // channel, so the flip waits for a head that has just come up there.
-      default: begin
+      // a strobe bit of the W beat queue. Its head is on the W channel, so the
+      // flip waits for a head that has just come up there. Only the job that
+      // owns the beat fails.
+      7: begin
         do @(negedge clk);
         while (!(m_axi_wvalid && m_axi_wready && u_dut.u_issue.u_w_out.count > 1));
-        `FLIP_HEAD(u_dut.u_issue.u_w_out, bit_at(5))
+        top = $bits(u_dut.u_issue.u_w_out.head) - 1;
+        `FLIP_OWNED_HEAD(u_dut.u_issue.u_w_out, top - $bits(rh_write_pkg::w_owner_t),
+                         bit_at(5), owner_job)
+        want = 3'b001 << owner_job;
       end
+      // stream 0 burst: line bit 36, far above every buffer, then the lowest
+      // length bit. The burst is dropped and only job 0 fails.
+      9: begin
+        `FLIP_HEAD(u_dut.g_stream[0].u_packer.u_burst_queue,
+                   bit_at(burst_bits - JOB_TAG_W - rh_write_pkg::LINE_ADDR_W + 36))
+      end
+      10: begin
+        `FLIP_HEAD(u_dut.g_stream[0].u_packer.u_burst_queue,
+                   bit_at(burst_bits - JOB_TAG_W - rh_write_pkg::LINE_ADDR_W -
+                          rh_write_pkg::BURST_LEN_W))
+      end
+      // data line: an address bit far above every buffer
+      11: begin
+        `FLIP_HEAD(u_dut.u_line_check.u_queue, bit_at(64 + 512 + 46))
+      end
+      // a length bit in the first copy of a W burst entry, whose owner is its
+      // lowest field, and a data bit of a W line: the owner alone fails
+      12: begin
+        top = $bits(u_dut.u_issue.u_w_burst_queue.head) - 1;
+        `FLIP_OWNED_HEAD(u_dut.u_issue.u_w_burst_queue, top - $bits(rh_write_pkg::w_burst_t),
+                         bit_at(top - $bits(rh_write_pkg::w_burst_t) + 17), owner_job)
+        want = 3'b001 << owner_job;
+      end
+      13: begin
+        `FLIP_HEAD(u_dut.u_issue.u_w_line_queue, bit_at(70))
+      end
+      // an uncorrectable word in stream 1's line buffer, which job 1 writes
+      14: begin
+        do @(negedge clk); while (!u_dut.g_stream[1].u_packer.line_write);
+        force u_dut.g_stream[1].u_packer.u_line_buffer.inject = 2'b01;
+        @(negedge clk);
+        release u_dut.g_stream[1].u_packer.u_line_buffer.inject;
+      end
+      default: fail($sformatf("no flip %0d", place));
     endcase
     wait_streams_idle();
     while (line_queue[WR_PORT_DATA].size() != 0) @(posedge clk);
@@ -665,6 +753,7 @@ module tb;
     if (!want[2]) check_settled(2, 1'b0, 1'b0, line_bytes, 1'b1);
     if (ras_events == 0) fail($sformatf("flip %0d: no parity event", place));
     ras_events = 0;
+    check_inside($sformatf("flip %0d", place));
     // The bytes of the jobs that did not fail are all in memory
     foreach (expected[address]) begin
       if (job_of(address) >= 0 && !want[job_of(address)] &&
@@ -678,6 +767,7 @@ module tb;
   endtask
 
   task automatic test_parity_jobs();
+    /*verilator no_inline_task*/
     parity_round(0, 3'b001, 1);
     parity_round(1, 3'b001, 2);
     parity_round(2, 3'b111, 3);
@@ -685,8 +775,66 @@ module tb;
     parity_round(4, 3'b100, 5);
     parity_round(5, 3'b111, 6);
     parity_round(6, 3'b010, 7);
-    parity_round(7, 3'b111, 8);
-    parity_round(8, 3'b010, 9);
+    parity_round(8, 3'b010, 8);
+  endtask
+
+  // A clean job on both streams and the line port lands exactly, so the
+  // stream buffers kept their place after the dropped bursts
+  task automatic clean_round(input int round);
+    /*verilator no_inline_task*/
+    longint unsigned total0, total1;
+    longint unsigned line_bytes = 0;
+    register_job(0, big);
+    register_job(1, big);
+    register_job(2, big);
+    total0 = 64'($urandom_range(6000, 2000));
+    total1 = 64'($urandom_range(6000, 2000));
+    open_stream(0, 0, job_base(0, 3), 64'h100_0000);
+    open_stream(1, 1, job_base(1, 3), 64'h100_0000);
+    queue_stream(0, job_base(0, 3), total0, total0, 1, 64);
+    queue_stream(1, job_base(1, 3), total1, total1, 1, 64);
+    for (int index = 0; index < 8; index++) begin
+      wr_line_t line;
+      line = make_line(WR_KIND_DATA, 2, 0, job_base(2, 3) + 64 * index, '1);
+      expect_line(line);
+      line_bytes += 64;
+      line_queue[WR_PORT_DATA].push_back(line);
+    end
+    wait_streams_idle();
+    while (line_queue[WR_PORT_DATA].size() != 0) @(posedge clk);
+    wait_cycles(10);
+    settle(0);
+    settle(1);
+    settle(2);
+    wait_settled(0, round);
+    wait_settled(1, round);
+    wait_settled(2, round);
+    check_settled(0, 1'b0, 1'b0, total0, 1'b1);
+    check_settled(1, 1'b0, 1'b0, total1, 1'b1);
+    check_settled(2, 1'b0, 1'b0, line_bytes, 1'b1);
+    check_memory(1'b1);
+    expected.delete();
+    memory.delete();
+  endtask
+
+  // A burst or line whose address or length is damaged is dropped: nothing
+  // lands outside the buffers and only its own job fails
+  task automatic test_parity_drop();
+    /*verilator no_inline_task*/
+    parity_round(9, 3'b001, 1);
+    parity_round(10, 3'b001, 2);
+    parity_round(11, 3'b100, 3);
+    clean_round(4);
+  endtask
+
+  // A damaged W path entry fails only the job that owns it
+  task automatic test_parity_w_owner();
+    /*verilator no_inline_task*/
+    parity_round(7, 3'b000, 1);
+    parity_round(12, 3'b000, 2);
+    parity_round(13, 3'b100, 3);
+    parity_round(14, 3'b010, 4);
+    clean_round(5);
   endtask
 
   // A damaged status line is written to its own descriptor as a failed status
@@ -703,7 +851,7 @@ module tb;
     int unsigned     errors_before;
     int unsigned     irq_errors_before;
     bit              msi;
-    msi = place == 3;
+    msi = place == 3 || place == 6;
     register_job(0, big);
     total = 64'($urandom_range(8000, 2000));
     open_stream(0, 0, job_base(0, 0), 64'h100_0000);
@@ -741,6 +889,8 @@ module tb;
       2: `FLIP_HEAD(u_dut.u_response.u_status_track, bit_at(1))
       // armed through the injection port before the line is pushed
       4: wait (inject_taken != 0);
+      // a data bit of the line on its way to the W channel
+      5, 6: `FLIP_HEAD(u_dut.u_issue.u_w_line_queue, bit_at(70))
       default: `FLIP_HEAD(u_dut.u_msi_queue.u_queue, bit_at(100))
     endcase
     while ((msi ? irq_acks : fe_acks) == (msi ? irq_before : status_before)) @(posedge clk);
@@ -790,6 +940,13 @@ module tb;
     ring_round(3, 4);
   endtask
 
+  // A damaged W entry of a status line writes the failed status and acks it
+  // as poisoned, and one of an MSI line writes nothing and acks an error
+  task automatic test_parity_w_rings();
+    ring_round(5, 1);
+    ring_round(6, 2);
+  endtask
+
   // A single flip armed on MEMORY 5 lands on the next status queue entry
   task automatic test_inject_status();
     ring_round(4, 1);
@@ -800,6 +957,7 @@ module tb;
   // way out: the bytes land as written, the job succeeds, and the corrected
   // read is logged as a corrected error of that stream's FIFO.
   task automatic test_corrected();
+    /*verilator no_inline_task*/
     longint unsigned total = 64'd6000;
     register_job(1, big);
     open_stream(1, 1, job_base(1, 0), 64'h100_0000);
@@ -812,6 +970,7 @@ module tb;
     settle(1);
     wait_settled(1, 1);
     check_settled(1, 1'b0, 1'b0, total, 1'b1);
+    if (!settled[1].corrected) fail("job 1 settled without its corrected read");
     check_memory(1'b1);
     if (ras_corrected != 1 || ras_events != 1) begin
       fail($sformatf("%0d corrected of %0d events, expected 1 of 1", ras_corrected, ras_events));
@@ -854,6 +1013,7 @@ module tb;
   end
 
   task automatic test_soft_hold();
+    /*verilator no_inline_task*/
     int unsigned aw_before;
     register_job(2, big);
     for (int index = 0; index < 200; index++) begin
@@ -911,6 +1071,7 @@ module tb;
   // writes in the engine, and leaves job 1, which has none yet, alone. The
   // check output of the queue is forced for one pop.
   task automatic test_parity();
+    /*verilator no_inline_task*/
     longint unsigned total = 64'd20000;
     register_job(0, big);
     register_job(1, big);
@@ -942,6 +1103,7 @@ module tb;
 
   // A stream past its capacity, and one whose buffer is smaller than its capacity
   task automatic test_overflow();
+    /*verilator no_inline_task*/
     longint unsigned capacity[4];
     longint unsigned stream_capacity;
     capacity = '{64'h2000, 64'd1000, 64'h1000, 64'd0};
@@ -982,6 +1144,7 @@ module tb;
   // Streams of capacity 0 inside buffers with room: each admits nothing and overflows,
   // and a stream after them on the same buffer writes from the buffer's start
   task automatic test_zero_capacity();
+    /*verilator no_inline_task*/
     longint unsigned total;
     register_job(2, big);
     allowed_low.delete();
@@ -1014,6 +1177,7 @@ module tb;
 
   // Single-line writes with strobes, one of them outside the buffers
   task automatic test_lines();
+    /*verilator no_inline_task*/
     longint unsigned capacity[4];
     longint unsigned bytes = 0;
     capacity = '{64'h1000, 64'd200, 64'h1000, 64'h1000};
@@ -1060,6 +1224,7 @@ module tb;
 
   // SLVERR and DECERR on chosen bursts, with the first bad B reported
   task automatic test_errors();
+    /*verilator no_inline_task*/
     longint unsigned total = 64'd40000;
     register_job(1, big);
     for (int index = 0; index < 6; index++) begin
@@ -1097,6 +1262,7 @@ module tb;
   // nothing more: the job is reported once, and the next job on its tag is
   // reported only after its own settle.
   task automatic test_double_settle();
+    /*verilator no_inline_task*/
     longint unsigned total;
     for (int round = 0; round < 6; round++) begin
       longint unsigned address;
@@ -1144,6 +1310,7 @@ module tb;
 
   // Abort with AWs issued and their W held back
   task automatic test_abort();
+    /*verilator no_inline_task*/
     int unsigned aw_before;
     register_job(3, big);
     open_stream(0, 3, job_base(3, 0), 64'h100_0000);
@@ -1184,6 +1351,7 @@ module tb;
   // Abort with data-port lines still queued while the job's B responses come back, so that
   // dropped lines and B responses of the same job land in the same cycles
   task automatic test_abort_lines();
+    /*verilator no_inline_task*/
     int unsigned aw_before;
     latency_min = 2;
     latency_max = 12;
@@ -1229,6 +1397,7 @@ module tb;
 
   // A status write must pass a data stream whose producer has stalled
   task automatic test_status_bypass();
+    /*verilator no_inline_task*/
     longint unsigned start;
     register_job(0, big);
     open_stream(0, 0, job_base(0, 0), 64'h100_0000);
@@ -1262,6 +1431,7 @@ module tb;
 
   // One long stream at full rate
   task automatic test_rate();
+    /*verilator no_inline_task*/
     longint unsigned total = 64'd262144;
     longint unsigned start;
     real rate;
@@ -1288,6 +1458,7 @@ module tb;
 
   // Reset in the middle of traffic, and nothing accepted in the cycle after
   task automatic test_reset();
+    /*verilator no_inline_task*/
     register_job(0, big);
     open_stream(0, 0, job_base(0, 0), 64'h100_0000);
     queue_stream(0, job_base(0, 0), 64'd20000, 64'd20000, 1, 64);
@@ -1367,6 +1538,9 @@ module tb;
       "parity":   test_parity();
       "parity_jobs": test_parity_jobs();
       "parity_rings": test_parity_rings();
+      "parity_drop": test_parity_drop();
+      "parity_w_owner": test_parity_w_owner();
+      "parity_w_rings": test_parity_w_rings();
       "inject_status": test_inject_status();
       "corrected": test_corrected();
       "soft_hold": test_soft_hold();
