@@ -37,7 +37,7 @@ module rh_table_retire_formal
   logic                          retire_ht_busy;
   logic                          retire_emit_valid;
   retire_group_t                 retire_emit_group;
-  table_event_t                  retire_ht_event;
+  table_event_t  [SUBARRAYS-1:0] retire_ht_event;
   ras_event_t    [SUBARRAYS-1:0] retire_ras_scrub_event;
   logic                          retire_ht_parity_error;
 

@@ -44,7 +44,7 @@ module rh_hash_table
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned STEP_W = $clog2(BANKS + 1);
-  localparam int unsigned SOURCES = BANKS + 2;
+  localparam int unsigned SOURCES = BANKS + SUBARRAYS + 1;
   localparam int unsigned FIFOS = 2 * BANKS + 3;  // input, bank and result queues, skid, output
   localparam int unsigned SETTLE_CYCLES = 3;  // counters take two cycles after their last step
   localparam int unsigned CHUNK_ADDR_W = $clog2(OVERFLOW_CHUNKS);
@@ -452,7 +452,7 @@ module rh_hash_table
   logic                          group_valid;
   logic                          group_ready;
   retire_group_t                 group;
-  table_event_t                  retire_event;
+  table_event_t  [SUBARRAYS-1:0] retire_event;
   ras_event_t    [SUBARRAYS-1:0] retire_scrub_event;
   logic                          retire_parity_error;
   logic                          emit_idle;
@@ -604,12 +604,14 @@ module rh_hash_table
     for (int source = 0; source < BANKS; source++) begin
       ras_source[source] = bank_event[source];
     end
-    ras_source[BANKS] = retire_event;
-    ras_source[BANKS+1] = '0;
-    ras_source[BANKS+1].valid = parity_error;
-    ras_source[BANKS+1].kind = RAS_PARITY;
-    ras_source[BANKS+1].memory = MEM_FIFO;
-    ras_source[BANKS+1].address.index = parity_fifo;
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      ras_source[BANKS+sub] = retire_event[sub];
+    end
+    ras_source[SOURCES-1] = '0;
+    ras_source[SOURCES-1].valid = parity_error;
+    ras_source[SOURCES-1].kind = RAS_PARITY;
+    ras_source[SOURCES-1].memory = MEM_FIFO;
+    ras_source[SOURCES-1].address.index = parity_fifo;
     // Scrubber findings are logged but belong to no job
     for (int source = SOURCES - 1; source >= 0; source--) begin
       if (ras_source[source].valid && !ras_source[source].background &&

@@ -24,7 +24,7 @@ module rh_table_retire
     output logic                      retire_emit_valid,
     input  logic                      emit_retire_ready,
     output retire_group_t             retire_emit_group,
-    output table_event_t              retire_ht_event,
+    output table_event_t [SUBARRAYS-1:0] retire_ht_event,  // one per subarray, all counted
     input  ras_scrub_t                ras_retire_scrub,
     output ras_event_t [SUBARRAYS-1:0] retire_ras_scrub_event,
     input  ras_inject_t               ras_retire_inject,
@@ -415,7 +415,7 @@ module rh_table_retire
   // ==========================================================================
   logic         [SUBARRAYS-1:0][SUB_ADDR_W-1:0] read_address_s1;
   logic         [SUBARRAYS-1:0][SUB_ADDR_W-1:0] read_address_s2;
-  table_event_t                                 event_next;
+  table_event_t [SUBARRAYS-1:0]                 event_next;
 
   always_ff @(posedge clk) begin
     read_address_s1 <= read_address;
@@ -424,21 +424,12 @@ module rh_table_retire
 
   always_comb begin
     event_next = '0;
-    for (int sub = SUBARRAYS - 1; sub >= 0; sub--) begin
-      if (read_valid[sub] && read_correctable[sub] && !event_next.valid) begin
-        event_next.valid = 1'b1;
-        event_next.kind = RAS_CORRECTABLE;
-        event_next.memory = MEM_RETIRE;
-        event_next.address.index = CHUNK_W'({read_address_s2[sub], SUBARRAY_W'(sub)});
-      end
-    end
-    for (int sub = SUBARRAYS - 1; sub >= 0; sub--) begin
-      if (read_valid[sub] && read_uncorrectable[sub]) begin
-        event_next.valid = 1'b1;
-        event_next.kind = RAS_UNCORRECTABLE;
-        event_next.memory = MEM_RETIRE;
-        event_next.address.index = CHUNK_W'({read_address_s2[sub], SUBARRAY_W'(sub)});
-      end
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      event_next[sub].valid = read_valid[sub] && (read_correctable[sub] ||
+                                                  read_uncorrectable[sub]);
+      event_next[sub].kind = read_uncorrectable[sub] ? RAS_UNCORRECTABLE : RAS_CORRECTABLE;
+      event_next[sub].memory = MEM_RETIRE;
+      event_next[sub].address.index = CHUNK_W'({read_address_s2[sub], SUBARRAY_W'(sub)});
     end
   end
 

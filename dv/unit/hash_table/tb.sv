@@ -1039,6 +1039,49 @@ module tb;
     probe_and_check("probe after the scrub", probe_rows, JOIN_INNER, 1'b0);
   endtask
 
+  // A flip on the first write of every retirement subarray. The probe's
+  // results retire up to four a cycle, so several flipped words are read in
+  // one cycle, and each of them must be counted.
+  `define RETIRE_FLIP(SUB) \
+    fork \
+      begin \
+        force u_dut.u_retire.g_sub[SUB].u_ram.inject = '{single_bit: 1'b1, double_bit: 1'b0}; \
+        do @(negedge clk); while (!u_dut.u_retire.g_sub[SUB].u_ram.inject_taken); \
+        @(negedge clk); \
+        release u_dut.u_retire.g_sub[SUB].u_ram.inject; \
+      end \
+    join_none
+
+  task automatic test_retire_count();
+    row_s probe_rows[$];
+    logic [7:0] expected[$];
+    longint unsigned records;
+    build_rows.delete();
+    random_rows(build_rows, 300, 200, 0, 0);
+    build(1'b0);
+    for (int index = 0; index < 40; index++) probe_rows.push_back(build_rows[index]);
+    expected_output(probe_rows, JOIN_INNER, 1'b0, expected, records);
+    `RETIRE_FLIP(0)
+    `RETIRE_FLIP(1)
+    `RETIRE_FLIP(2)
+    `RETIRE_FLIP(3)
+    `RETIRE_FLIP(4)
+    `RETIRE_FLIP(5)
+    `RETIRE_FLIP(6)
+    `RETIRE_FLIP(7)
+    run_job(HT_OP_PROBE, JOIN_INNER, 1'b0, probe_rows);
+    check_done("probe with eight flipped retirement words", CC_SUCCESS, probe_rows.size(),
+               records, 8'h04);
+    check_output("probe with eight flipped retirement words", expected);
+    repeat (20) @(posedge clk);
+    if (ras_count(RAS_CORRECTABLE, MEM_RETIRE) != rh_table_pkg::SUBARRAYS ||
+        ras_count(RAS_UNCORRECTABLE, MEM_RETIRE) != 0) begin
+      fail($sformatf("%0d corrected and %0d uncorrectable retirement words counted, expected %0d",
+                     ras_count(RAS_CORRECTABLE, MEM_RETIRE),
+                     ras_count(RAS_UNCORRECTABLE, MEM_RETIRE), rh_table_pkg::SUBARRAYS));
+    end
+  endtask
+
   // An error injected on one write is found by the scrubber. A corrected word
   // is written back, so the next pass and the probe find nothing; an
   // uncorrectable one is left and fails the probe that reads it.
@@ -1224,6 +1267,7 @@ module tb;
       "scrub": test_scrub($test$plusargs("chunk") ? MEM_OVERFLOW : MEM_TABLE,
                           $test$plusargs("double"));
       "scrub_retire": test_scrub_retire();
+      "retire_count": test_retire_count();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
