@@ -57,9 +57,6 @@ module rh_recovery_controller
     output logic       [NUM_WR_STREAMS-1:0] rcv_splice_arm
 );
 
-  localparam int unsigned STREAM_RECORDS = 0;
-  localparam int unsigned STREAM_NULLS = 1;
-  localparam int unsigned SIDE_BUILD = 0;
   localparam int unsigned SIDE_PROBE = 1;
   localparam logic [RCV_INDEX_W-1:0] LAST_INDEX = RCV_INDEX_W'(RCV_FANOUT - 1);
   localparam logic [RCV_LEVEL_W-1:0] LAST_LEVEL = RCV_LEVEL_W'(RCV_LEVELS);
@@ -91,62 +88,27 @@ module rh_recovery_controller
   // ==========================================================================
   // DIVERSION
   // ==========================================================================
-  // A job is looked at for a cycle while the sequencer is idle, so the table
-  // state it is checked against cannot change under it. The sequencer would
-  // refuse exactly these PROBEs as UNSUPPORTED.
-  logic                     decided_q;
-  logic                     divert_check_q;
-  logic                     holder;
-  table_state_e             table_state;
-  logic         [      7:0] check_code;
-  logic                     check_is_probe;
-  logic                     divert;
-  logic                     pass_fire;
-  logic                     divert_fire;
+  logic decided;
+  logic divert;
+  logic pass_fire;
+  logic divert_fire;
 
-  // verilator lint_off PINCONNECTEMPTY
-  // Only the outcome and the opcode class of the check are needed here.
-  rh_job_check u_check (
-      .job              (fe_rcv_job),
-      .holder           (holder),
-      .table_state      (table_state),
-      .build_count      ('0),
-      .check_code       (check_code),
-      .check_detail     (),
-      .check_invalidate (),
-      .is_build         (),
-      .is_probe         (check_is_probe),
-      .takes_table      (),
-      .exec_select      (),
-      .output0          ()
+  rh_recovery_divert u_divert (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .busy                   (busy),
+      .fe_rcv_job_valid       (fe_rcv_job_valid),
+      .fe_rcv_job             (fe_rcv_job),
+      .fe_rcv_table_held      (fe_rcv_table_held),
+      .fe_rcv_table_owner     (fe_rcv_table_owner),
+      .seq_rcv_job_ready      (seq_rcv_job_ready),
+      .seq_rcv_table_invalid  (seq_rcv_table_invalid),
+      .seq_rcv_table_recovery (seq_rcv_table_recovery),
+      .decided                (decided),
+      .divert                 (divert),
+      .pass_fire              (pass_fire),
+      .divert_fire            (divert_fire)
   );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign holder = fe_rcv_table_held && (fe_rcv_table_owner == fe_rcv_job.ring);
-
-  always_comb begin
-    table_state = TABLE_VALID;
-    if (seq_rcv_table_invalid) begin
-      table_state = TABLE_INVALID;
-    end else if (seq_rcv_table_recovery) begin
-      table_state = TABLE_RECOVERY;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      decided_q      <= 1'b0;
-      divert_check_q <= 1'b0;
-    end else begin
-      decided_q      <= !busy && fe_rcv_job_valid && seq_rcv_job_ready && !pass_fire
-                      && !divert_fire;
-      divert_check_q <= check_is_probe && (check_code == CC_UNSUPPORTED);
-    end
-  end
-
-  assign divert      = divert_check_q && holder && seq_rcv_table_recovery;
-  assign pass_fire   = !busy && decided_q && !divert && fe_rcv_job_valid && seq_rcv_job_ready;
-  assign divert_fire = !busy && decided_q && divert && fe_rcv_job_valid && seq_rcv_job_ready;
 
   // ==========================================================================
   // RECOVERED PROBE
@@ -215,10 +177,7 @@ module rh_recovery_controller
   // the split now being worked on, and the index taken at each level.
   logic           [RCV_LEVEL_W-1:0]                    level_q;
   logic           [RCV_LEVELS:1][RCV_INDEX_W-1:0]      index_q;
-  logic           [RCV_LEVELS:1][1:0][RCV_ENTRIES-1:0][RCV_ROWS_W-1:0] offsets_q;
   logic           [RCV_INDEX_W-1:0]                    index;
-  logic           [          1:0][RCV_ROWS_W-1:0]      range_first;
-  logic           [          1:0][RCV_ROWS_W-1:0]      range_after;
   logic           [          1:0][RCV_ROWS_W-1:0]      range_first_q;
   logic           [          1:0][RCV_ROWS_W-1:0]      range_after_q;
   logic                                                 capture;
@@ -231,37 +190,23 @@ module rh_recovery_controller
 
   assign index = (level_q == '0) ? '0 : index_q[level_q];
 
-  always_comb begin
-    for (int side = 0; side < 2; side++) begin
-      if (level_q == '0) begin
-        range_first[side] = '0;
-        range_after[side] = (side == SIDE_BUILD) ? work[R_BCNT][RCV_ROWS_W-1:0]
-                                                 : work[R_PCNT][RCV_ROWS_W-1:0];
-      end else begin
-        range_first[side] = offsets_q[level_q][side][index];
-        range_after[side] = offsets_q[level_q][side][RCV_ENTRY_W'(index)+1'b1];
-      end
-    end
-  end
-
-  // The offset lookup is registered, so a step of the walk passes through
-  // RCV_SEEK before its range is read.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      range_first_q <= '0;
-      range_after_q <= '0;
-    end else begin
-      range_first_q <= range_first;
-      range_after_q <= range_after;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (capture && (part_rcv_start_index <= PART_INDEX_W'(RCV_FANOUT))) begin
-      offsets_q[level_q+1'b1][capture_side][part_rcv_start_index[RCV_ENTRY_W-1:0]] <=
-          RCV_ROWS_W'(part_rcv_start_rows);
-    end
-  end
+  rh_recovery_offsets #(
+      .PART_INDEX_W (PART_INDEX_W),
+      .PART_ROWS_W  (PART_ROWS_W)
+  ) u_offsets (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .level                (level_q),
+      .index                (index),
+      .build_rows           (work[R_BCNT][RCV_ROWS_W-1:0]),
+      .probe_rows           (work[R_PCNT][RCV_ROWS_W-1:0]),
+      .capture              (capture),
+      .capture_side         (capture_side),
+      .part_rcv_start_index (part_rcv_start_index),
+      .part_rcv_start_rows  (part_rcv_start_rows),
+      .range_first_q        (range_first_q),
+      .range_after_q        (range_after_q)
+  );
 
   // ==========================================================================
   // ARITHMETIC
@@ -677,168 +622,18 @@ module rh_recovery_controller
   job_dispatch_t job_q;
   rcv_field_t    field_next;
   rcv_field_t    field_q;
-  logic          reads_level;
-  logic [5:0]    gather_shift;
 
-  job_config_t build_decode;
-
-  // A build input is decoded as its own BUILD decoded it. Seed and KEY1_ENABLE
-  // are the PROBE's, which must match by rule.
-  always_comb begin
-    build_decode                   = '0;
-    build_decode.key1_enable       = key1_enable;
-    build_decode.key0_signed       = build_q.config_word.key0_signed;
-    build_decode.key1_signed       = build_q.config_word.key1_signed;
-    build_decode.side_a_records    = build_q.config_word.side_a_records;
-    build_decode.side_a_rowid_col  = build_q.config_word.side_a_rowid_col;
-    build_decode.side_a_nulls      = build_q.config_word.side_a_nulls;
-  end
-  assign reads_level  = (job_kind_q == JOB_BUILD) || (job_kind_q == JOB_PROBE)
-                      || (job_kind_q == JOB_SPLIT_BUILD) || (job_kind_q == JOB_SPLIT_PROBE);
-
-  // The gather splits on the field it filters on, so every kept row lands in
-  // one partition and the copy keeps its order.
-  assign gather_shift = 6'({level_q - 1'b1, 2'b00});
-
-  function automatic column_t make_column(input logic [63:0] address, input logic [63:0] length);
-    column_t column;
-    column.address = address;
-    column.length  = length;
-    return column;
-  endfunction
-
-  function automatic buffer_t make_buffer(input logic [63:0] address, input logic [63:0] capacity);
-    buffer_t buffer;
-    buffer.address  = address;
-    buffer.capacity = capacity;
-    return buffer;
-  endfunction
-
-  always_comb begin
-    buffer_t output0;
-
-    job_next                           = '0;
-    job_next.ring                      = probe_q.ring;
-    job_next.job                       = probe_q.job;
-    job_next.desc_address              = probe_q.desc_address;
-    job_next.desc.status.own           = 1'b1;
-    job_next.desc.status.code          = CC_PENDING;
-    job_next.desc.control.join_type    = join_type;
-    job_next.params.hash_seed          = probe_q.params.hash_seed;
-    job_next.params.config_word.key1_enable = key1_enable;
-    job_next.params.config_word.key0_signed = probe_q.params.config_word.key0_signed;
-    job_next.params.config_word.key1_signed = probe_q.params.config_word.key1_signed;
-    output0                            = probe_q.params.scratch;
-
-    unique case (job_kind_q)
-      // Row counts: one predicate that never holds selects nothing and writes nothing
-      JOB_COUNT_BUILD, JOB_COUNT_PROBE: begin
-        job_next.desc.control.opcode = OP_FILTER;
-        if (job_kind_q == JOB_COUNT_BUILD) begin
-          job_next.params.side_a_columns    = build_q.columns;
-          job_next.params.side_a_rowid_base = build_q.rowid_base;
-          job_next.params.config_word       = build_decode;
-        end else begin
-          job_next.params.side_a_columns              = probe_q.params.side_a_columns;
-          job_next.params.side_a_rowid_base           = probe_q.params.side_a_rowid_base;
-          job_next.params.config_word.side_a_records   = probe_q.params.config_word.side_a_records;
-          job_next.params.config_word.side_a_rowid_col = probe_q.params.config_word.side_a_rowid_col;
-          job_next.params.config_word.side_a_nulls     = probe_q.params.config_word.side_a_nulls;
-        end
-        job_next.params.predicates[0].enable = 1'b1;
-        job_next.params.predicates[0].column = 2'd0;
-        job_next.params.predicates[0].op     = PRED_SET;
-        job_next.params.predicates[0].hi     = '0;
-      end
-
-      // Copies into one record stream per side, with null arrays
-      JOB_COPY_BUILD: begin
-        job_next.desc.control.opcode                 = OP_FILTER;
-        job_next.params.side_a_columns               = build_q.columns;
-        job_next.params.side_a_rowid_base            = build_q.rowid_base;
-        job_next.params.config_word                  = build_decode;
-        job_next.params.config_word.output_nulls     = 1'b1;
-        output0 = make_buffer(work[R_BRADDR], work[R_CRCAP]);
-        job_next.params.output2 = make_buffer(work[R_BNADDR], work[R_CNCAP]);
-      end
-      JOB_COPY_PROBE: begin
-        job_next.desc.control.opcode                 = OP_FILTER;
-        job_next.params.side_a_columns               = probe_q.params.side_a_columns;
-        job_next.params.side_a_rowid_base            = probe_q.params.side_a_rowid_base;
-        job_next.params.config_word.side_a_records   = probe_q.params.config_word.side_a_records;
-        job_next.params.config_word.side_a_rowid_col = probe_q.params.config_word.side_a_rowid_col;
-        job_next.params.config_word.side_a_nulls     = probe_q.params.config_word.side_a_nulls;
-        job_next.params.config_word.output_nulls     = 1'b1;
-        output0 = make_buffer(work[R_PRADDR], work[R_PR]);
-        job_next.params.output2 = make_buffer(work[R_PNADDR], work[R_PN]);
-      end
-
-      // Splits of a sub-partition into the level below
-      JOB_SPLIT_BUILD, JOB_SPLIT_PROBE: begin
-        job_next.desc.control.opcode               = OP_PARTITION;
-        job_next.params.config_word.side_a_records = 1'b1;
-        job_next.params.config_word.side_a_nulls   = 1'b1;
-        job_next.params.config_word.output_nulls   = 1'b1;
-        job_next.params.config_word.fanout_log2    = 4'(RCV_FANOUT_LOG2);
-        job_next.params.config_word.radix_shift    = fallback_q ? gather_shift
-                                                                : 6'({level_q, 2'b00});
-        job_next.params.output1 = make_buffer(work[R_SB1], 64'(RCV_TABLE_BYTES));
-        if (job_kind_q == JOB_SPLIT_BUILD) begin
-          job_next.params.side_a_columns[COL_KEY0] = make_column(work[R_BRADDR], work[R_BRLEN]);
-          job_next.params.side_a_columns[COL_KEY1] = make_column(work[R_BNADDR], work[R_BNLEN]);
-          output0 = make_buffer(work[R_SB0], work[R_BR]);
-          job_next.params.output2 = make_buffer(work[R_SB2], work[R_BN]);
-        end else begin
-          job_next.params.side_a_columns[COL_KEY0] = make_column(work[R_PRADDR], work[R_PRLEN]);
-          job_next.params.side_a_columns[COL_KEY1] = make_column(work[R_PNADDR], work[R_PNLEN]);
-          output0 = make_buffer(work[R_SB0], work[R_PR]);
-          job_next.params.output2 = make_buffer(work[R_SB2], work[R_PN]);
-        end
-      end
-
-      // Join of one sub-partition
-      JOB_BUILD: begin
-        job_next.desc.control.opcode               = OP_BUILD;
-        job_next.desc.control.new_table            = 1'b1;
-        job_next.params.config_word.side_a_records = 1'b1;
-        job_next.params.config_word.side_a_nulls   = 1'b1;
-        job_next.params.side_a_columns[COL_KEY0]   = make_column(work[R_BRADDR], work[R_BRLEN]);
-        job_next.params.side_a_columns[COL_KEY1]   = make_column(work[R_BNADDR], work[R_BNLEN]);
-      end
-      JOB_PROBE: begin
-        job_next.desc.control.opcode               = OP_PROBE;
-        job_next.params.config_word.side_a_records = 1'b1;
-        job_next.params.config_word.side_a_nulls   = 1'b1;
-        job_next.params.side_a_columns[COL_KEY0]   = make_column(work[R_PRADDR], work[R_PRLEN]);
-        job_next.params.side_a_columns[COL_KEY1]   = make_column(work[R_PNADDR], work[R_PNLEN]);
-        output0 = make_buffer(work[R_OADDR], work[R_OCAP]);
-      end
-      default: begin
-        job_next.desc.control.opcode               = OP_SMJ;
-        job_next.params.config_word.side_a_records = 1'b1;
-        job_next.params.config_word.side_a_nulls   = 1'b1;
-        job_next.params.config_word.side_b_records = 1'b1;
-        job_next.params.config_word.side_b_nulls   = 1'b1;
-        job_next.params.side_a_columns[COL_KEY0]   = make_column(work[R_PRADDR], work[R_PRLEN]);
-        job_next.params.side_a_columns[COL_KEY1]   = make_column(work[R_PNADDR], work[R_PNLEN]);
-        job_next.params.side_b_columns[COL_KEY0]   = make_column(work[R_BRADDR], work[R_BRLEN]);
-        job_next.params.side_b_columns[COL_KEY1]   = make_column(work[R_BNADDR], work[R_BNLEN]);
-        job_next.params.scratch = make_buffer(work[R_SMJB], work[R_SMJC]);
-        output0 = make_buffer(work[R_OADDR], work[R_OCAP]);
-      end
-    endcase
-
-    // A BUILD or PROBE ignores slot 3, so a copy must not take it as a filter column
-    job_next.params.side_a_columns[COL_FILTER] = '0;
-
-    // Internal jobs run in ring mode, so output 0 is BUFFER2 and word 20 both
-    job_next.desc.buffer2        = output0.address;
-    job_next.params.output0      = output0;
-
-    field_next.enable = reads_level && (level_q != '0);
-    field_next.shift  = 6'({level_q - 1'b1, 2'b00});
-    field_next.index  = index;
-  end
+  rh_recovery_job_build u_job_build (
+      .probe      (probe_q),
+      .build      (build_q),
+      .work       (work),
+      .job_kind   (job_kind_q),
+      .level      (level_q),
+      .fallback   (fallback_q),
+      .index      (index),
+      .job_next   (job_next),
+      .field_next (field_next)
+  );
 
   always_ff @(posedge clk) begin
     if (state_q == RCV_PREPARE) begin
@@ -861,60 +656,27 @@ module rh_recovery_controller
   // ==========================================================================
   // WRITE STREAM SPLICE
   // ==========================================================================
-  // The build copies append to one stream pair, and the sub-partition joins
-  // to output 0. The tails left by the probe copy are dropped, so the first
-  // join starts on a fresh line.
-  logic join_active_q;
-  logic smj_running;
-  logic join_begins;
-  logic splice_track_q;
-
-  // The sort unit writes its own scratch runs on the same streams before its
-  // join pass, so the splice follows an SMJ only from its join pass on.
-  assign smj_running = (job_kind_q == JOB_SMJ) && ((state_q == RCV_ISSUE) || (state_q == RCV_WAIT));
-  assign join_begins = smj_running && sort_rcv_join_active && !join_active_q;
-
-  // The track flag is registered, so the splice select starts at a flop and
-  // the sort unit's join flag only reaches flops here and in the splice. It
-  // lags the join flag by a cycle. The arm is not delayed, and it takes
-  // priority over a clear track flag in the splice, so the tail prefix is
-  // still ready a cycle after the join pass starts, which is before the
-  // sort unit's writer can reopen its stream.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      join_active_q  <= 1'b0;
-      splice_track_q <= 1'b0;
-    end else begin
-      join_active_q  <= sort_rcv_join_active;
-      splice_track_q <= busy && !(smj_running && !sort_rcv_join_active);
-    end
-  end
-
-  assign rcv_splice_track = splice_track_q;
-  assign rcv_splice_clear = (state_q == RCV_BEGIN)
-                          || ((state_q == RCV_RESULT) && (job_kind_q == JOB_COPY_PROBE));
-
-  always_comb begin
-    rcv_splice_arm = '0;
-    if (job_fire) begin
-      if ((job_kind_q == JOB_COPY_BUILD) && (build_index_q != '0)) begin
-        rcv_splice_arm[STREAM_RECORDS] = 1'b1;
-        rcv_splice_arm[STREAM_NULLS]   = 1'b1;
-      end
-      if (job_kind_q == JOB_PROBE) begin
-        rcv_splice_arm[STREAM_RECORDS] = 1'b1;
-      end
-    end
-    if (join_begins) begin
-      rcv_splice_arm[STREAM_RECORDS] = 1'b1;
-    end
-  end
+  rh_recovery_splice_arm u_splice_arm (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .busy                 (busy),
+      .job_kind             (job_kind_q),
+      .job_running          ((state_q == RCV_ISSUE) || (state_q == RCV_WAIT)),
+      .job_first            (state_q == RCV_BEGIN),
+      .job_result           (state_q == RCV_RESULT),
+      .job_fire             (job_fire),
+      .build_first          (build_index_q == '0),
+      .sort_rcv_join_active (sort_rcv_join_active),
+      .rcv_splice_track     (rcv_splice_track),
+      .rcv_splice_clear     (rcv_splice_clear),
+      .rcv_splice_arm       (rcv_splice_arm)
+  );
 
   // ==========================================================================
   // SEQUENCER PORT
   // ==========================================================================
   assign rcv_seq_job_valid    = busy ? (state_q == RCV_ISSUE)
-                                     : (decided_q && !divert && fe_rcv_job_valid);
+                                     : (decided && !divert && fe_rcv_job_valid);
   assign rcv_seq_job          = busy ? job_q : fe_rcv_job;
   assign rcv_seq_job_internal = busy;
   assign rcv_fe_job_ready     = pass_fire || divert_fire;
