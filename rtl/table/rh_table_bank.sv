@@ -56,7 +56,6 @@ module rh_table_bank
   localparam int unsigned WAY_W = $clog2(CANDIDATES);
   localparam int unsigned USED_W = $clog2(WAYS + 1);
   localparam int unsigned CHUNK_ADDR_W = $clog2(OVERFLOW_CHUNKS);
-  localparam int unsigned ALLOC_W = CHUNK_ADDR_W + 1;
   localparam int unsigned CREDIT_W = $clog2(RESULT_DEPTH + 1);
   localparam int unsigned KEY_HALF_W = 32;
   localparam int unsigned EQ_W = 4;  // key 0 low, key 0 high, key 1 low, key 1 high
@@ -66,11 +65,6 @@ module rh_table_bank
       BUCKET_ADDR_W + 1 : CHUNK_ADDR_W;
 
   typedef entry_t [WAYS-1:0] bucket_t;
-
-  localparam int unsigned HALF_WORDS = rh_ram_pkg::ecc_words(HALF_W);
-  localparam int unsigned HALF_STORED_W = rh_ram_pkg::stored_width(HALF_W);
-  localparam int unsigned ECC_DATA_W = rh_ram_pkg::ECC_DATA_W;
-  localparam int unsigned ECC_CODE_W = rh_ram_pkg::ECC_CODE_W;
 
   // ==========================================================================
   // BUCKET RAMS
@@ -85,91 +79,22 @@ module rh_table_bank
   logic        [1:0]                    bucket_correctable;
   logic        [1:0]                    bucket_uncorrectable;
 
-  // Only one half is written with data in a cycle, and a clear writes zeros,
-  // whose check bits are zero, so both halves share one set of encoders. The
-  // wrappers store the codewords as they are given.
-  logic [HALF_STORED_W-1:0] bucket_encoded;
-
-  for (genvar word = 0; word < HALF_WORDS; word++) begin : g_encode
-    rh_secded_enc u_enc (
-        .data    (bucket_write_data[word*ECC_DATA_W+:ECC_DATA_W]),
-        .codeword(bucket_encoded[word*ECC_CODE_W+:ECC_CODE_W])
-    );
-  end
-
-  // The bank scrubs its buckets as operations of its own pipeline
-  for (genvar half = 0; half < 2; half++) begin : g_half
-    ras_event_t                     unused_scrub_event;
-    logic                           unused_inject_taken;
-    logic       [HALF_STORED_W-1:0] inject_mask;
-    logic                           read_s1;
-    logic       [HALF_STORED_W-1:0] stored_s1;
-    logic       [       HALF_W-1:0] decoded_s1;
-    logic       [   HALF_WORDS-1:0] corrected_s1;
-    logic       [   HALF_WORDS-1:0] uncorrectable_s1;
-    logic                           unused_correctable;
-    logic                           unused_uncorrectable;
-
-    always_comb begin
-      inject_mask = '0;
-      inject_mask[rh_ram_pkg::INJECT_FIRST_BIT] = bucket_req[half] &&
-          (bucket_inject[half].single_bit || bucket_inject[half].double_bit);
-      inject_mask[rh_ram_pkg::INJECT_SECOND_BIT] = bucket_req[half] &&
-          bucket_inject[half].double_bit;
-    end
-
-    assign bucket_inject_taken[half] = bucket_req[half] && bucket_write[half] &&
-        (bucket_inject[half].single_bit || bucket_inject[half].double_bit);
-
-    rh_ram_1rw #(
-        .DATA_W(HALF_STORED_W),
-        .DEPTH (BUCKETS_PER_HALF),
-        .MEMORY(MEM_TABLE),
-        .ECC   (1'b0),
-        .SCRUB (1'b0)
-    ) u_bucket_ram (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .req               (bucket_req[half]),
-        .write             (bucket_write[half]),
-        .address           (bucket_address[half]),
-        .write_data        (bucket_encoded ^ inject_mask),
-        .inject            ('0),
-        .inject_taken      (unused_inject_taken),
-        .scrub             ('0),
-        .scrub_event       (unused_scrub_event),
-        .read_valid        (read_s1),
-        .read_data         (stored_s1),
-        .read_correctable  (unused_correctable),
-        .read_uncorrectable(unused_uncorrectable)
-    );
-
-    // Decode
-    for (genvar word = 0; word < HALF_WORDS; word++) begin : g_word
-      rh_secded_dec u_dec (
-          .codeword     (stored_s1[word*ECC_CODE_W+:ECC_CODE_W]),
-          .data         (decoded_s1[word*ECC_DATA_W+:ECC_DATA_W]),
-          .corrected    (corrected_s1[word]),
-          .uncorrectable(uncorrectable_s1[word])
-      );
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bucket_correctable[half]   <= 1'b0;
-        bucket_uncorrectable[half] <= 1'b0;
-      end else begin
-        bucket_correctable[half]   <= read_s1 && (|corrected_s1);
-        bucket_uncorrectable[half] <= read_s1 && (|uncorrectable_s1);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (read_s1) begin
-        bucket_read_data[half] <= decoded_s1;
-      end
-    end
-  end
+  rh_table_bucket_ram #(
+      .BUCKETS_PER_HALF (BUCKETS_PER_HALF),
+      .HALF_W           (HALF_W)
+  ) u_buckets (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .bucket_req           (bucket_req),
+      .bucket_write         (bucket_write),
+      .bucket_address       (bucket_address),
+      .bucket_write_data    (bucket_write_data),
+      .bucket_inject        (bucket_inject),
+      .bucket_inject_taken  (bucket_inject_taken),
+      .bucket_read_data     (bucket_read_data),
+      .bucket_correctable   (bucket_correctable),
+      .bucket_uncorrectable (bucket_uncorrectable)
+  );
 
   // ==========================================================================
   // PIPELINE REGISTERS
@@ -513,148 +438,49 @@ module rh_table_bank
   // ==========================================================================
   // STAGE 3 DECISION
   // ==========================================================================
-  logic    [CANDIDATES-1:0] way_valid;
-  logic    [CANDIDATES-1:0] way_match;
-  logic                     any_match;
-  logic    [     WAY_W-1:0] match_way;
+  logic                 any_match;
+  logic [    WAY_W-1:0] match_way;
   // verilator lint_off UNUSEDSIGNAL
-  // The valid bit and reserved field of the matching way are not needed.
-  meta_t                    match_meta;
+  // Only the count and head of the matching way are reported.
+  meta_t                match_meta;
   // verilator lint_on UNUSEDSIGNAL
-  rowid_t                   match_rowid;
-  logic    [    USED_W-1:0] used_left;
-  logic    [    USED_W-1:0] used_right;
-  logic                     choose_right;
-  logic    [     WAY_W-2:0] free_way;
-  logic                     bucket_full;
-  logic                     has_chain;
-  logic                     last_slot;
-  logic                     exhausted;
-  logic                     need_alloc;
-  logic                     alloc_fail;
-  logic    [   ALLOC_W-1:0] allocated_q;
+  rowid_t               match_rowid;
+  logic                 choose_right;
+  logic                 overflow_s3;
+  logic                 insert_s3;
+  logic                 append_s3;
+  append_t              append_next;
+  bucket_t              write_bucket;
   logic                     build_s3;
-  logic                     overflow_s3;
-  logic                     insert_s3;
-  logic                     append_s3;
-  append_t                  append_next;
-  entry_t                   new_entry;
-  bucket_t                  write_bucket;
   logic                     scrub_half_s3;
 
   assign build_s3 = valid_s3 && !scrub_s3 && ht_bank_build;
   assign scrub_half_s3 = scrub_address_s3[BUCKET_ADDR_W];
 
-  always_comb begin
-    any_match  = 1'b0;
-    match_way  = '0;
-    used_left  = '0;
-    used_right = '0;
-    for (int way = CANDIDATES - 1; way >= 0; way--) begin
-      way_valid[way] = read_s3 && stored_s3[way];
-      way_match[way] = way_valid[way] && (&equal_s3[way]);
-      if (way_match[way]) begin
-        any_match = 1'b1;
-        match_way = WAY_W'(way);
-      end
-    end
-    for (int way = 0; way < WAYS; way++) begin
-      used_left  = used_left + USED_W'(way_valid[way]);
-      used_right = used_right + USED_W'(way_valid[WAYS+way]);
-    end
-  end
-
-  assign match_meta   = half_s3[match_way[WAY_W-2:0]].meta;
-  assign match_rowid  = half_s3[match_way[WAY_W-2:0]].rowid;
-  assign choose_right = (used_right < used_left);
-  assign bucket_full  = choose_right ? (used_right == USED_W'(WAYS)) : (used_left == USED_W'(WAYS));
-
-  // First free way of the chosen half
-  always_comb begin
-    free_way = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (!way_valid[choose_right?(WAYS+way) : way]) begin
-        free_way = (WAY_W - 1)'(way);
-      end
-    end
-  end
-
-  // A chain is linked one chunk ahead: the row that fills a chunk also takes
-  // the next one, so the tail always has room and an append never needs two
-  // chunk writes. When the region is used up, the row that fills a chunk
-  // closes the chain instead, so the last chunk of the region holds four rows.
-  assign has_chain   = (match_meta.count != COUNT_W'(1));
-  assign last_slot   = has_chain && (match_meta.fill == FILL_W'(CHUNK_ROWS - 1));
-  assign exhausted   = (allocated_q == ALLOC_W'(OVERFLOW_CHUNKS));
-  assign need_alloc  = !has_chain || last_slot;
-  assign alloc_fail  = match_meta.closed || (!has_chain && exhausted);
-  assign overflow_s3 = build_s3 && (any_match ? alloc_fail : bucket_full);
-  assign append_s3   = build_s3 && any_match && !alloc_fail;
-  assign insert_s3   = build_s3 && !any_match && !bucket_full;
-
-  always_comb begin
-    append_next         = '0;
-    append_next.rowid   = op_s3.rowid;
-    append_next.slot    = match_meta.fill;
-    append_next.address = match_meta.tail;
-    append_next.next    = CHUNK_W'(allocated_q);
-    if (append_s3) begin
-      if (!has_chain) begin
-        append_next.kind    = APPEND_FRESH;
-        append_next.address = CHUNK_W'(allocated_q);
-      end else if (match_meta.fill == '0) begin
-        append_next.kind = APPEND_FRESH;
-      end else begin
-        append_next.kind = APPEND_MERGE;
-        append_next.link = last_slot && !exhausted;
-      end
-    end
-  end
-
-  always_comb begin
-    new_entry            = '0;
-    new_entry.key0       = op_s3.key0;
-    new_entry.key1       = op_s3.key1;
-    new_entry.rowid      = op_s3.rowid;
-    new_entry.meta.valid = 1'b1;
-    new_entry.meta.count = COUNT_W'(1);
-  end
-
-  // Updated half
-  always_comb begin
-    write_bucket = half_s3;
-    for (int way = 0; way < WAYS; way++) begin
-      if (any_match && (match_way[WAY_W-2:0] == (WAY_W - 1)'(way))) begin
-        write_bucket[way].meta.count = match_meta.count + 1'b1;
-        if (!has_chain) begin
-          write_bucket[way].meta.head = CHUNK_W'(allocated_q);
-          write_bucket[way].meta.tail = CHUNK_W'(allocated_q);
-          write_bucket[way].meta.fill = FILL_W'(1);
-        end else if (last_slot && exhausted) begin
-          write_bucket[way].meta.fill   = '0;
-          write_bucket[way].meta.closed = 1'b1;
-        end else if (last_slot) begin
-          write_bucket[way].meta.tail = CHUNK_W'(allocated_q);
-          write_bucket[way].meta.fill = '0;
-        end else begin
-          write_bucket[way].meta.fill = match_meta.fill + 1'b1;
-        end
-      end else if (!any_match && (free_way == (WAY_W - 1)'(way))) begin
-        write_bucket[way] = new_entry;
-      end
-    end
-  end
-
-  // Chunk allocator
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      allocated_q <= '0;
-    end else if (ht_bank_allocator_reset) begin
-      allocated_q <= '0;
-    end else if (append_s3 && need_alloc && !exhausted) begin
-      allocated_q <= allocated_q + 1'b1;
-    end
-  end
+  rh_table_bank_decide #(
+      .WAYS            (WAYS),
+      .OVERFLOW_CHUNKS (OVERFLOW_CHUNKS)
+  ) u_decide (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ht_bank_allocator_reset (ht_bank_allocator_reset),
+      .read_s3                 (read_s3),
+      .build_s3                (build_s3),
+      .stored_s3               (stored_s3),
+      .equal_s3                (equal_s3),
+      .half_s3                 (half_s3),
+      .op_s3                   (op_s3),
+      .any_match               (any_match),
+      .match_way               (match_way),
+      .match_meta              (match_meta),
+      .match_rowid             (match_rowid),
+      .choose_right            (choose_right),
+      .overflow_s3             (overflow_s3),
+      .insert_s3               (insert_s3),
+      .append_s3               (append_s3),
+      .append_next             (append_next),
+      .write_bucket            (write_bucket)
+  );
 
   // ==========================================================================
   // STAGE 4 WRITE AND RESULT
@@ -730,7 +556,6 @@ module rh_table_bank
   logic                              result_push_ready;
   logic [$clog2(RESULT_DEPTH+1)-1:0] result_count;
   logic                              result_push;
-  logic                              result_stays;
 
   rh_table_fifo #(
       .WIDTH($bits(result_t)),
@@ -756,66 +581,19 @@ module rh_table_bank
   // ==========================================================================
   // NEXT HEAD
   // ==========================================================================
-  // The retirement buffer registers its grant from the head of the next
-  // cycle. The subarrays of the queued results are kept again here, under
-  // one-hot pointers, because the queue's own read index fans out to every
-  // entry bit and came out too late for the grant.
-  subarray_t [RESULT_DEPTH-1:0] queued_subarray_q;
-  logic      [RESULT_DEPTH-1:0] subarray_write_q;
-  logic      [RESULT_DEPTH-1:0] subarray_read_q;
-  subarray_t                    head_subarray;
-  subarray_t                    peek_subarray;  // the entry behind the head
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      subarray_write_q <= RESULT_DEPTH'(1);
-      subarray_read_q  <= RESULT_DEPTH'(1);
-    end else if (ht_bank_flush) begin
-      subarray_write_q <= RESULT_DEPTH'(1);
-      subarray_read_q  <= RESULT_DEPTH'(1);
-    end else begin
-      if (result_push) begin
-        subarray_write_q <= {subarray_write_q[RESULT_DEPTH-2:0], subarray_write_q[RESULT_DEPTH-1]};
-      end
-      if (result_pop) begin
-        subarray_read_q <= {subarray_read_q[RESULT_DEPTH-2:0], subarray_read_q[RESULT_DEPTH-1]};
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < RESULT_DEPTH; entry++) begin
-      if (result_push && subarray_write_q[entry]) begin
-        queued_subarray_q[entry] <= result_s4.seq[SUBARRAY_W-1:0];
-      end
-    end
-  end
-
-  always_comb begin
-    head_subarray = '0;
-    peek_subarray = '0;
-    for (int entry = 0; entry < RESULT_DEPTH; entry++) begin
-      if (subarray_read_q[entry]) begin
-        head_subarray = head_subarray | queued_subarray_q[entry];
-      end
-      if (subarray_read_q[(entry+RESULT_DEPTH-1)%RESULT_DEPTH]) begin
-        peek_subarray = peek_subarray | queued_subarray_q[entry];
-      end
-    end
-  end
-
-  assign result_stays = result_count > $bits(result_count)'(result_pop);
-  assign bank_retire_next_valid = result_stays || result_push;
-
-  always_comb begin
-    if (!result_stays) begin
-      bank_retire_next_subarray = result_s4.seq[SUBARRAY_W-1:0];
-    end else if (result_pop) begin
-      bank_retire_next_subarray = peek_subarray;
-    end else begin
-      bank_retire_next_subarray = head_subarray;
-    end
-  end
+  rh_table_bank_next_head #(
+      .RESULT_DEPTH (RESULT_DEPTH)
+  ) u_next_head (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ht_bank_flush             (ht_bank_flush),
+      .result_push               (result_push),
+      .result_pop                (result_pop),
+      .result_count              (result_count),
+      .push_subarray             (result_s4.seq[SUBARRAY_W-1:0]),
+      .bank_retire_next_valid    (bank_retire_next_valid),
+      .bank_retire_next_subarray (bank_retire_next_subarray)
+  );
 
   // ==========================================================================
   // OVERFLOW CHUNKS

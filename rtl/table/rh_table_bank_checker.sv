@@ -182,4 +182,8 @@ bind rh_table_bank rh_table_bank_checker #(
     .WAYS           (WAYS),
     .OVERFLOW_CHUNKS(OVERFLOW_CHUNKS),
     .RESULT_DEPTH   (RESULT_DEPTH)
-) u_checker (.*);
+) u_checker (
+    .*,
+    .way_match  (u_decide.way_match),
+    .allocated_q(u_decide.allocated_q)
+);
