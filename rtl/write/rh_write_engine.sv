@@ -443,6 +443,9 @@ module rh_write_engine
   logic                          msi_track_valid;
   logic                          msi_track_parity_error;
   logic                          ring_track_lost;
+  logic       [   NUM_RINGS-1:0] status_damaged;
+  logic       [   NUM_RINGS-1:0] msi_damaged;
+  logic       [NUM_JOB_TAGS-1:0] corrected_job_q;
 
   rh_write_response #(
       .TRACK_DEPTH      (TRACK_DEPTH),
@@ -594,9 +597,6 @@ module rh_write_engine
   w_owner_t [      W_EVENTS-1:0] w_owner_q;
   logic                          untagged_error_q;
   logic                          lost_owner;
-  logic     [  NUM_JOB_TAGS-1:0] corrected_job_q;
-  logic     [     NUM_RINGS-1:0] status_damaged;
-  logic     [     NUM_RINGS-1:0] msi_damaged;
 
   // A status or MSI line, or its tracking entry, with a good copy of its owner
   // fails only that owner, through the replaced line and the ack.
