@@ -45,6 +45,8 @@ module tb;
 
   assign ras_event = ras_report.first;
   logic         taken_table;
+  ras_inject_t  inject_retire = '0;
+  logic         taken_retire;
   logic         taken_overflow;
 
   always #1 clk = ~clk;
@@ -73,8 +75,8 @@ module tb;
       .ras_ht_scrub                ({1'b1, scrub_tick}),
       .ht_ras_inject_taken_table   (taken_table),
       .ht_ras_inject_taken_overflow(taken_overflow),
-      .ras_ht_inject_retire        ('0),
-      .ht_ras_inject_taken_retire  ()
+      .ras_ht_inject_retire        (inject_retire),
+      .ht_ras_inject_taken_retire  (taken_retire)
   );
 
   // ==========================================================================
@@ -1039,18 +1041,11 @@ module tb;
     probe_and_check("probe after the scrub", probe_rows, JOIN_INNER, 1'b0);
   endtask
 
-  // A flip on the first write of every retirement subarray. The probe's
-  // results retire up to four a cycle, so several flipped words are read in
-  // one cycle, and each of them must be counted.
-  `define RETIRE_FLIP(SUB) \
-    fork \
-      begin \
-        force u_dut.u_retire.g_sub[SUB].u_ram.inject = '{single_bit: 1'b1, double_bit: 1'b0}; \
-        do @(negedge clk); while (!u_dut.u_retire.g_sub[SUB].u_ram.inject_taken); \
-        @(negedge clk); \
-        release u_dut.u_retire.g_sub[SUB].u_ram.inject; \
-      end \
-    join_none
+  // Eight flips armed one after the other through the injection port while
+  // the output is held, so the flipped words wait in the buffer. Once the
+  // output is let go, the results retire four a cycle, so several flipped
+  // words are read in one cycle, and each of them must be counted.
+  localparam int unsigned RETIRE_FLIPS = 8;
 
   task automatic test_retire_count();
     row_s probe_rows[$];
@@ -1059,26 +1054,43 @@ module tb;
     build_rows.delete();
     random_rows(build_rows, 300, 200, 0, 0);
     build(1'b0);
-    for (int index = 0; index < 40; index++) probe_rows.push_back(build_rows[index]);
+    probe_rows = build_rows;
     expected_output(probe_rows, JOIN_INNER, 1'b0, expected, records);
-    `RETIRE_FLIP(0)
-    `RETIRE_FLIP(1)
-    `RETIRE_FLIP(2)
-    `RETIRE_FLIP(3)
-    `RETIRE_FLIP(4)
-    `RETIRE_FLIP(5)
-    `RETIRE_FLIP(6)
-    `RETIRE_FLIP(7)
+    stall_percent = 100;
+    fork
+      begin
+        int unsigned waited = 0;
+        while (u_dut.u_retire.skid_count != 3'(4) && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (waited == 2000) fail("the retirement skid never filled behind the held output");
+        fork
+          begin
+            repeat (400) @(posedge clk);
+            stall_percent = 0;
+          end
+        join_none
+        for (int flip = 0; flip < RETIRE_FLIPS; flip++) begin
+          inject_retire <= '{single_bit: 1'b1, double_bit: 1'b0};
+          @(posedge clk);
+          while (!taken_retire) @(posedge clk);
+          inject_retire <= '0;
+          @(posedge clk);
+        end
+      end
+    join_none
     run_job(HT_OP_PROBE, JOIN_INNER, 1'b0, probe_rows);
     check_done("probe with eight flipped retirement words", CC_SUCCESS, probe_rows.size(),
                records, 8'h04);
     check_output("probe with eight flipped retirement words", expected);
+    if (inject_retire != '0) fail("a retirement flip was never taken");
     repeat (20) @(posedge clk);
-    if (ras_count(RAS_CORRECTABLE, MEM_RETIRE) != rh_table_pkg::SUBARRAYS ||
+    if (ras_count(RAS_CORRECTABLE, MEM_RETIRE) != RETIRE_FLIPS ||
         ras_count(RAS_UNCORRECTABLE, MEM_RETIRE) != 0) begin
       fail($sformatf("%0d corrected and %0d uncorrectable retirement words counted, expected %0d",
                      ras_count(RAS_CORRECTABLE, MEM_RETIRE),
-                     ras_count(RAS_UNCORRECTABLE, MEM_RETIRE), rh_table_pkg::SUBARRAYS));
+                     ras_count(RAS_UNCORRECTABLE, MEM_RETIRE), RETIRE_FLIPS));
     end
   endtask
 
