@@ -1094,6 +1094,39 @@ module tb;
     end
   endtask
 
+  // The corrected flags of every subarray are forced for one cycle in which
+  // several subarrays are read, so that several corrected reads come in one
+  // cycle. Each of them must be counted, and the probe reports FLAGS bit 2.
+  task automatic test_retire_count_cycle();
+    row_s probe_rows[$];
+    logic [7:0] expected[$];
+    longint unsigned records;
+    int unsigned reads = 0;
+    build_rows.delete();
+    random_rows(build_rows, 300, 200, 0, 0);
+    build(1'b0);
+    probe_rows = build_rows;
+    expected_output(probe_rows, JOIN_INNER, 1'b0, expected, records);
+    fork
+      begin
+        do @(negedge clk); while ($countones(u_dut.u_retire.read_valid) < 2);
+        reads = $countones(u_dut.u_retire.read_valid);
+        force u_dut.u_retire.read_correctable = '1;
+        @(negedge clk);
+        release u_dut.u_retire.read_correctable;
+      end
+    join_none
+    run_job(HT_OP_PROBE, JOIN_INNER, 1'b0, probe_rows);
+    check_done("probe with corrected reads forced in one cycle", CC_SUCCESS, probe_rows.size(),
+               records, 8'h04);
+    check_output("probe with corrected reads forced in one cycle", expected);
+    repeat (20) @(posedge clk);
+    if (reads < 2 || ras_count(RAS_CORRECTABLE, MEM_RETIRE) != reads) begin
+      fail($sformatf("%0d corrected retirement reads counted, expected %0d of one cycle",
+                     ras_count(RAS_CORRECTABLE, MEM_RETIRE), reads));
+    end
+  endtask
+
   // An error injected on one write is found by the scrubber. A corrected word
   // is written back, so the next pass and the probe find nothing; an
   // uncorrectable one is left and fails the probe that reads it.
@@ -1280,6 +1313,7 @@ module tb;
                           $test$plusargs("double"));
       "scrub_retire": test_scrub_retire();
       "retire_count": test_retire_count();
+      "retire_count_cycle": test_retire_count_cycle();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
