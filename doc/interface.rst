@@ -845,7 +845,7 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
    * - merge-join build group buffer
      - the sort unit fails the SMJ job with ECC_ERROR
 
-Each entry of a write engine or front end queue holds its tag twice, and each copy has a parity bit of its own. The tag is the job tag and burst length of a data burst, the job tag of a data line, the job, ring and line address of a status or MSI line, the ring of a status or MSI response, and the kind and ring of a front end read. In the write engine's W burst, W line and W beat queues the tag names the owner of the beat (a data write's job, or the ring of a status or MSI line) and holds the burst control that the AXI channel needs (the source and length of a burst, WLAST of a beat). One flipped bit always leaves a good copy, so the error is charged to the owner that the good copy names, and no address is taken from a damaged field. What the user sees is listed below.
+Each entry of a write engine or front end queue holds its tag twice, and each copy has a parity bit of its own. The tag is the job tag and burst length of a data burst, the job tag of a data line, the job, ring and line address of a status or MSI line, the ring of a status or MSI response, and the kind and ring of a front end read. In the write engine's W burst and W beat queues the tag names the owner of the beat (a data write's job, or the ring of a status or MSI line) and holds the burst control that the AXI channel needs (the source and length of a burst, WLAST of a beat). A W line entry is charged to the owner of its W burst entry, which is popped before it. One flipped bit always leaves a good copy, so the error is charged to the owner that the good copy names, and no address is taken from a damaged field. What the user sees is listed below.
 
 .. list-table::
    :header-rows: 1

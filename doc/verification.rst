@@ -37,7 +37,7 @@ Unit benches
      - the hash against a testbench implementation written from the specification, and uniformity of the table fields within one partition
    * - ``hash_table``
      - hash table
-     - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, and joins and the probe rate with scrub requests running
+     - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, eight flipped retirement words and several corrected retirement reads in one cycle, every one of which is counted, and joins and the probe rate with scrub requests running
    * - ``frontend``, ``sequencer``
      - job front end and sequencer
      - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flip armed through the injection port landing on the first descriptor read, JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs
@@ -46,7 +46,7 @@ Unit benches
      - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set
    * - ``write_engine``
      - write engine
-     - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a queue without a tag or a tag whose copies are both damaged), a corrected line buffer read, a flip armed through the injection port taken by the next status queue entry, the soft reset hold in mid-traffic, and the rate
+     - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a tag whose copies are both damaged), bursts and lines with a damaged address or length dropped with nothing written outside the buffers and the stream buffers still in step for a clean job after them, W path entries of status and MSI lines, an uncorrectable line buffer word failing its burst's job alone, a corrected line buffer read setting the job's corrected flag, a flip armed through the injection port taken by the next status queue entry, the soft reset hold in mid-traffic, and the rate
    * - ``sort_core``
      - bitonic network and merge tree of the sort unit
      - groups of 1 to 16 records, random, presorted, reversed and all-equal runs, null keys and all-ones keys at run ends, one leaf holding every record, empty runs, flush in mid-merge, every record out exactly once against a queue sort, and the rate of the network and the tree (one leaf, 16 random leaves, all equal)
@@ -651,9 +651,10 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * Timing at 600 MHz fails. ``make synth`` synthesizes, buffers and times the whole ``rh_qae`` without stand-ins, and the worst setup slack is -1,683.1 ps, from the sequencer's job valid into the sort unit, then -1,435.1 ps into the RAS unit's inject taken and -1,247.1 ps from the sequencer's abort into the sort unit. The earlier figures of parents did not cover paths between units, because the pin views of buffered units had no pins, so most of these paths are measured here for the first time. Inside units: the sort unit fails by 1,403.1 ps on paths into the run buffer's read requests and out to its RAS inject output, the run buffer by 749.4 ps into the chunk list's head line counts (-4,090.6 ps before its shared count was kept by its changes), a leaf drain by 476.4 ps from its ``wide`` input into its record outputs (337.0 ps between registers), the partitioner by 379.0 ps into its output row count and its stages' flush (-2,434.9 ps before its histogram's carry pick was split), the page decoder by 172.5 ps into a column's pop count, the combine stage by 31.6 ps (-347.8 ps before), a decoder column by 2.1 ps in the line buffer RAM wrapper's scrub event, and a table bank by 0.6 ps from the bucket RAM wrapper's row select through the SECDED decode. The hash table outside its banks (+73.1 ps), the null stage (+21.6 ps), the write engine (+106.5 ps), the read engine (+10.9 ps), the front end (+1.9 ps), the sequencer, the recovery controller, the filter unit, the hash unit, the bitonic sorter, the writer, the join, the read rank, the leaf fills, the merge node, the scatter stage, the bank queues, the run buffer's RAMs and the small units meet it (``make synth``, every figure in the README's synthesis table).
 * The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
-* A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.
+* Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity_drop``, ``parity_w_owner``, ``parity_w_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event. A W beat is checked by check bits of its own before it is presented, so a flip of only the FIFO's stored parity bit of a W beat queue entry fails the beat's owner while the beat is sent as it stands. A status or MSI line whose two owner copies are both damaged (three flipped bits or more) is still issued, with every strobe off, to the address as stored. The corrected flag of a line buffer read is checked in the settle report of the ``write_engine`` bench (``corrected``), and no top-level run checks that it reaches FLAGS bit 2.
+* The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
-* A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). The retirement buffer reports one ECC event per cycle across its 8 subarrays, so two read errors in one cycle count once. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
+* A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). A table bank still offers one ECC event a cycle, chosen among its two bucket halves and its overflow chunks, so two of them found in one cycle count once. This was found by reading the design, and no run shows it. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
 * CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) took 11,661 CPU-seconds (11,388 user and 273 system, by ``/usr/bin/time``), 194 core-minutes against the budget of about 200, and 1,531 s of wall clock for its make targets (26 minutes in all) on this 8-core machine, in the final rehearsal on a clean clone with an empty HOME, which passed. On two cores that is about 97 minutes, close to the 120-minute limit. The test runs take 6,180 CPU-s of it, the bench builds 1,876, the mutants 2,967 (the sort unit's new rows, whose killing runs reach the cycle watchdog, cost most of the growth), formal 337, elaboration 203, lint 64 and the coverage report 14. A first rehearsal of this release, at 10,073 CPU-s, failed two checks, which were then fixed or listed: the write job accounting's formal harness did not follow the unit's new ports, and ``partition_rate_16`` fell under its limit. It was not run on a two-core machine.
 * Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * No top-level test was run on the synthesized netlists, which would need a gate-level simulation of about 5.9 million cells. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
