@@ -148,7 +148,30 @@ module rh_axi_mem_model #(
 
   longint unsigned log_low[$];
   longint unsigned log_high[$];
+  longint unsigned log_last_beat[$];  // cycle of the last W beat into each logged range
   log_entry_t      burst_log[$];
+
+  // Damage to lines that the engine wrote and will read back, as another agent would do
+  // between two passes. A line is chosen once its write beat lands: the first line that holds
+  // four records of the chosen row identifiers in strictly ascending key order, after
+  // damage_skip such lines. It is changed when the next read burst covering it is accepted,
+  // so before its data are returned.
+  typedef enum int {
+    DAMAGE_SWAP,  // swap the first and last record of the line
+    DAMAGE_KEY    // overwrite the key of the second record with 0
+  } damage_e;
+
+  bit              damage_armed = 1'b0;
+  damage_e         damage_kind = DAMAGE_SWAP;
+  longint unsigned damage_low[$];
+  longint unsigned damage_high[$];
+  longint unsigned damage_rowid_low = 0;
+  longint unsigned damage_rowid_high = 0;
+  longint unsigned damage_skip = 0;
+  longint unsigned damage_lines_seen = 0;
+  longint unsigned damage_line = 0;            // the chosen line, 0 until one is chosen
+  longint unsigned damage_written_cycle = 0;
+  longint unsigned damage_cycle = 0;           // when the damage was done, 0 before
 
   // CONFIGURATION FUNCTIONS
   function automatic void set_seed(int unsigned seed);
@@ -197,6 +220,83 @@ module rh_axi_mem_model #(
   function automatic void add_log(longint unsigned low, longint unsigned high);
     log_low.push_back(low);
     log_high.push_back(high);
+    log_last_beat.push_back(0);
+  endfunction
+
+  function automatic void clear_log();
+    log_low.delete();
+    log_high.delete();
+    log_last_beat.delete();
+    burst_log.delete();
+  endfunction
+
+  function automatic void note_write_beat(longint unsigned address);
+    foreach (log_low[i]) begin
+      if (address >= log_low[i] && address < log_high[i]) log_last_beat[i] = cycle;
+    end
+  endfunction
+
+  // DAMAGE HOOK
+  function automatic void arm_damage(int kind, longint unsigned rowid_low,
+                                     longint unsigned rowid_high, longint unsigned skip);
+    damage_armed = 1'b1;
+    damage_kind = damage_e'(kind);
+    damage_rowid_low = rowid_low;
+    damage_rowid_high = rowid_high;
+    damage_skip = skip;
+    damage_lines_seen = 0;
+    damage_line = 0;
+    damage_written_cycle = 0;
+    damage_cycle = 0;
+  endfunction
+
+  function automatic void add_damage_range(longint unsigned low, longint unsigned high);
+    damage_low.push_back(low);
+    damage_high.push_back(high);
+  endfunction
+
+  function automatic void clear_damage();
+    damage_armed = 1'b0;
+    damage_low.delete();
+    damage_high.delete();
+  endfunction
+
+  function automatic bit damage_record_line(longint unsigned line);
+    longint unsigned previous = 0;
+    for (int record = 0; record < 4; record++) begin
+      longint unsigned key = rh_mem_read_u64(line + 16 * record);
+      longint unsigned rowid = rh_mem_read_u64(line + 16 * record + 8);
+      if (rowid < damage_rowid_low || rowid >= damage_rowid_high) return 1'b0;
+      if (key <= previous) return 1'b0;  // also keeps a null key, stored as 0, out of record 0
+      previous = key;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void damage_note_write(longint unsigned line);
+    bit in_range = 1'b0;
+    if (!damage_armed || damage_line != 0) return;
+    foreach (damage_low[i]) if (line >= damage_low[i] && line < damage_high[i]) in_range = 1'b1;
+    if (!in_range || !damage_record_line(line)) return;
+    if (damage_lines_seen++ < damage_skip) return;
+    damage_line = line;
+    damage_written_cycle = cycle;
+  endfunction
+
+  function automatic void damage_note_read(longint unsigned address, int unsigned beats);
+    bit [511:0] data;
+    if (!damage_armed || damage_line == 0 || damage_cycle != 0) return;
+    if (damage_line < address || damage_line >= address + 64 * beats) return;
+    rh_mem_read_line(damage_line, data);
+    if (damage_kind == DAMAGE_SWAP) begin
+      bit [127:0] first = data[127:0];
+      data[127:0] = data[511:384];
+      data[511:384] = first;
+    end else begin
+      data[191:128] = '0;
+    end
+    rh_mem_write_line(damage_line, data, '1);
+    damage_cycle = cycle;
   endfunction
 
   function automatic void note_burst(bit write, burst_t item);
@@ -404,6 +504,7 @@ module rh_axi_mem_model #(
         end
         apply_rules(1'b0, item);
         note_burst(1'b0, item);
+        damage_note_read(item.address, item.beats);
         read_queue[arid].push_back(item);
       end
       arready <= chance(arready_percent);
@@ -494,6 +595,8 @@ module rh_axi_mem_model #(
           end
           if (head.resp[0] == RESP_OKAY) rh_mem_write_line(head.address + 64 * head.beat, wdata,
                                                             wstrb);
+          note_write_beat(head.address + 64 * head.beat);
+          if (head.resp[0] == RESP_OKAY) damage_note_write(head.address + 64 * head.beat);
           write_beats++;
           head.beat++;
           if (head.beat == head.beats) begin
