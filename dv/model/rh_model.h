@@ -287,6 +287,9 @@ enum {
   RH_QUEUE_FRONT_STATUS = 4
 };
 void rh_job_expect_queue_poison(int job, int entry, rh_u64 where);
+// SORT_ORDER from a run read back out of order (scratch damaged between passes)
+void rh_job_expect_sort_order(int job);
+void rh_job_skip_output(int job);  // the test compares the outputs itself
 int rh_job_code(int job);
 int rh_job_flags(int job);
 int rh_job_detail(int job);

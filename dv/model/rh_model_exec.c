@@ -915,6 +915,25 @@ void rh_job_expect_poison(int id, int memory, int unit, rh_u64 where) {
   }
 }
 
+// A SORT or SMJ that read back a run out of sort order: DETAIL the sort unit, ERROR_ADDRESS 0
+void rh_job_expect_sort_order(int id) {
+  rh_job_t *job = job_get(id);
+  if (!job) return;
+  job->code = RH_CODE_SORT_ORDER;
+  job->detail = UNIT_SORT;
+  job->flags = 0;
+  job->error_address = 0;
+  job->care |= FIELD_CODE | FIELD_FLAGS | FIELD_DETAIL | FIELD_ERROR_ADDRESS;
+  job->care &= ~(FIELD_ROWS_IN | FIELD_ROWS_OUT | FIELD_OUTPUT);
+  job->guessed &= ~(FIELD_CODE | FIELD_FLAGS | FIELD_DETAIL | FIELD_ERROR_ADDRESS);
+}
+
+// The test compares the outputs itself, for a job whose data the test damaged on purpose
+void rh_job_skip_output(int id) {
+  rh_job_t *job = job_get(id);
+  if (job) job->care &= ~FIELD_OUTPUT;
+}
+
 void rh_job_expect_queue_poison(int id, int queue, rh_u64 where) {
   enum { MEMORY_FIFOS = 5, MEMORY_FRONT_END = 9 };
   rh_job_t *job = job_get(id);

@@ -195,6 +195,8 @@ package rh_model_pkg;
                                                     input longint unsigned where);
   import "DPI-C" function void rh_job_expect_queue_poison(input int job, input int entry,
                                                           input longint unsigned where);
+  import "DPI-C" function void rh_job_expect_sort_order(input int job);
+  import "DPI-C" function void rh_job_skip_output(input int job);
   import "DPI-C" function int rh_job_code(input int job);
   import "DPI-C" function int rh_job_flags(input int job);
   import "DPI-C" function int rh_job_detail(input int job);

@@ -2397,6 +2397,26 @@ static void queue_poison_test(rh_u64 descriptor, rh_u64 block) {
          "a parameter read queue error naming the block's first line is caught");
 }
 
+// SORT_ORDER names the sort unit in DETAIL and gives ERROR_ADDRESS 0, with the counts open
+static int sort_order_case(rh_u64 descriptor, int detail, rh_u64 rows_in, rh_u64 error_address) {
+  int job = rh_job_predict_forced(0, descriptor, 0, RH_CODE_SORT_ORDER);
+  int mismatches;
+  rh_job_expect_sort_order(job);
+  engine_status(descriptor, RH_CODE_SORT_ORDER, 0, rows_in, 0, error_address);
+  rh_mem_write_u8(descriptor + 2, detail);
+  mismatches = quiet_check(job);
+  rh_job_free(job);
+  return mismatches;
+}
+
+static void sort_order_test(rh_u64 descriptor) {
+  EXPECT(sort_order_case(descriptor, 7, 300, 0) == 0,
+         "SORT_ORDER with DETAIL 7 and ERROR_ADDRESS 0 passes, whatever ROWS_IN");
+  EXPECT(sort_order_case(descriptor, 0, 300, 0) == 1, "SORT_ORDER with DETAIL 0 is caught");
+  EXPECT(sort_order_case(descriptor, 7, 300, 0x40) == 1,
+         "SORT_ORDER with ERROR_ADDRESS 0x40 is caught");
+}
+
 // A double flip armed before a BUILD of keys 5 and 7 lands on the bucket of key 5, the first
 // insert. Key 5 goes to its left bucket in an empty bank. A PROBE of 6, 7 and 5 then fails
 // at key 5 with MEMORY 1 above the bucket's log address, and the table is invalid.
@@ -2474,6 +2494,7 @@ static void poison_test(void) {
   EXPECT(rh_job_check(job) == 0, "a write engine FIFO error gives ERROR_ADDRESS 0");
   rh_job_free(job);
   queue_poison_test(rh_ring_desc_address(RING_BASE, 4), param_block(1));
+  sort_order_test(rh_ring_desc_address(RING_BASE, 4));
   rh_model_reset();
 }
 
