@@ -63,45 +63,132 @@
     endcase
   endfunction
 
-  // The last merge pass of a SORT of record input with a null array and OUTPUT_NULLS. Its
-  // rate is taken from the last write of each line of output 0, as in test_sort_rate.
-  task automatic test_sort_merge_rate(int rows, int order);
+  // ==========================================================================
+  // MERGE PASS RATE: WINDOW
+  // ==========================================================================
+  // The last pass of a SORT is timed at the ports, from its first leaf read to its last record
+  // out. It reads the runs that the pass before it wrote to scratch, so the window opens at the
+  // first read burst into scratch accepted at or after the last write burst into scratch, and
+  // it closes at the last write beat into output 0 or output 2. Every record line of scratch
+  // must be read inside the window, or the pass began reading before the pass ahead of it had
+  // written its last line, and the window cannot be taken.
+  localparam int LOG_SCRATCH = 0;  // logged ranges of a timed SORT
+  localparam int LOG_OUTPUT = 1;
+  localparam int LOG_NULLS = 2;
+  localparam int LOG_PARAM = 3;
+  localparam int LOG_DESCRIPTOR = 4;
+
+  typedef struct {
+    longint unsigned start;         // first scratch read of the last pass
+    longint unsigned stop;          // last write beat into output 0 or output 2
+    longint unsigned job_start;     // first read of the parameter block
+    longint unsigned job_stop;      // status write
+    longint unsigned source_lines;  // scratch lines read in the window
+    longint unsigned output_first;  // first of the last writes of the output 0 lines
+    longint unsigned output_last;
+  } pass_window_t;
+
+  function automatic void sort_log_job(sort_job_t job);
     /*verilator no_inline_task*/
-    longint unsigned descriptor;
-    longint unsigned first = '1;
-    longint unsigned last = 0;
-    int unsigned checked_before;
-    real rate;
-    string name = $sformatf("%s_%0d_latency_%0d", merge_order_name(order), rows, u_mem.read_latency);
-    engine_enable();
-    setup_ring(0, 8);
-    descriptor = post_sort(0, sort_record_side(merge_keys(rows, order), 64, 1'b0, 1'b1), 1'b1);
-    sort_watch_low = sort_jobs[descriptor].output_address;
-    sort_watch_high = sort_watch_low + sort_jobs[descriptor].output_bytes;
+    longint unsigned param = jobs[job.descriptor].param;
+    u_mem.clear_log();
+    u_mem.add_log(job.scratch_address, job.scratch_address + job.scratch_bytes);
+    u_mem.add_log(job.output_address, job.output_address + job.output_bytes);
+    u_mem.add_log(job.nulls_address, job.nulls_address + job.nulls_bytes);
+    u_mem.add_log(param, param + 512);
+    u_mem.add_log(job.descriptor, job.descriptor + 64);
+    sort_watch_low = job.output_address;
+    sort_watch_high = job.output_address + job.output_bytes;
     sort_watch_beats = 0;
     sort_watch_line_cycle.delete();
-    checked_before = sort_outputs_checked;
-    doorbell(0);
-    sort_complete(1, max_cycles);
-    if (sort_outputs_checked != checked_before + 1) error("the SORT output was never checked");
+  endfunction
 
-    // RATE OF THE LAST PASS
-    foreach (sort_watch_line_cycle[line]) begin
-      if (sort_watch_line_cycle[line] < first) first = sort_watch_line_cycle[line];
-      if (sort_watch_line_cycle[line] > last) last = sort_watch_line_cycle[line];
+  function automatic bit logged_in(int index, longint unsigned address);
+    /*verilator no_inline_task*/
+    return address >= u_mem.log_low[index] && address < u_mem.log_high[index];
+  endfunction
+
+  function automatic pass_window_t sort_last_pass(sort_job_t job);
+    /*verilator no_inline_task*/
+    pass_window_t window = '{0, 0, 0, 0, 0, '1, 0};
+    longint unsigned last_scratch_write = 0;
+    bit found = 1'b0;
+    bit read_lines[longint unsigned];
+    foreach (u_mem.burst_log[i]) begin
+      if (u_mem.burst_log[i].write && logged_in(LOG_SCRATCH, u_mem.burst_log[i].address)) begin
+        last_scratch_write = u_mem.burst_log[i].cycle;
+      end
     end
+    foreach (u_mem.burst_log[i]) begin
+      longint unsigned address = u_mem.burst_log[i].address;
+      longint unsigned when = u_mem.burst_log[i].cycle;
+      if (u_mem.burst_log[i].write) begin
+        if (logged_in(LOG_DESCRIPTOR, address)) window.job_stop = when;
+      end else if (logged_in(LOG_PARAM, address)) begin
+        if (window.job_start == 0) window.job_start = when;
+      end else if (logged_in(LOG_SCRATCH, address) && when >= last_scratch_write) begin
+        if (!found) window.start = when;
+        found = 1'b1;
+        for (int beat = 0; beat < u_mem.burst_log[i].beats; beat++) read_lines[address + 64 * beat] = 1'b1;
+      end
+    end
+    window.source_lines = read_lines.size();
+    window.stop = u_mem.log_last_beat[LOG_OUTPUT];
+    if (u_mem.log_last_beat[LOG_NULLS] > window.stop) window.stop = u_mem.log_last_beat[LOG_NULLS];
+    foreach (sort_watch_line_cycle[line]) begin
+      if (sort_watch_line_cycle[line] < window.output_first) window.output_first = sort_watch_line_cycle[line];
+      if (sort_watch_line_cycle[line] > window.output_last) window.output_last = sort_watch_line_cycle[line];
+    end
+    return window;
+  endfunction
+
+  // Prints and checks the rate of the last merge pass of a SORT of rows 16-byte records
+  task automatic sort_check_last_pass(longint unsigned descriptor, int rows, string name);
+    /*verilator no_inline_task*/
+    sort_job_t job = sort_jobs[descriptor];
+    pass_window_t window = sort_last_pass(job);
+    real rate;
     $display("MEASURE sort_output_beats_%s %0d", name, sort_watch_beats);
     if (sort_watch_line_cycle.size() != rows / 4) begin
       error($sformatf("output 0 has %0d lines written, %0d expected", sort_watch_line_cycle.size(),
                       rows / 4));
-    end else begin
-      rate = real'(rows) / real'(last - first + 1);
-      $display("MEASURE sort_merge_rate_%s %0.2f over %0d cycles", name, rate, last - first + 1);
-      if (rate < MERGE_RATE_TARGET) begin
-        error($sformatf("last merge pass ran at %0.2f records per cycle, at least %0.1f needed",
-                        rate, MERGE_RATE_TARGET));
-      end
     end
+    if (window.start == 0 || window.stop <= window.start || window.job_stop <= window.job_start) begin
+      error($sformatf("no last merge pass found in the burst log (start %0d, stop %0d, job %0d to %0d)",
+                      window.start, window.stop, window.job_start, window.job_stop));
+      return;
+    end
+    if (window.source_lines < rows / 4) begin
+      error($sformatf("the last pass read %0d scratch lines after the last scratch write, fewer than the %0d record lines it merges",
+                      window.source_lines, rows / 4));
+      return;
+    end
+    rate = real'(rows) / real'(window.stop - window.start + 1);
+    $display("MEASURE sort_merge_rate_%s %0.3f over %0d cycles, job %0d cycles, output lines %0.3f over %0d cycles",
+             name, rate, window.stop - window.start + 1, window.job_stop - window.job_start + 1,
+             real'(rows) / real'(window.output_last - window.output_first + 1),
+             window.output_last - window.output_first + 1);
+    if (rate < MERGE_RATE_TARGET) begin
+      error($sformatf("last merge pass ran at %0.3f records per cycle, at least %0.1f needed", rate,
+                      MERGE_RATE_TARGET));
+    end
+  endtask
+
+  // The last merge pass of a SORT of record input with a null array and OUTPUT_NULLS
+  task automatic test_sort_merge_rate(int rows, int order);
+    /*verilator no_inline_task*/
+    longint unsigned descriptor;
+    int unsigned checked_before;
+    string name = $sformatf("%s_%0d_latency_%0d", merge_order_name(order), rows, u_mem.read_latency);
+    engine_enable();
+    setup_ring(0, 8);
+    descriptor = post_sort(0, sort_record_side(merge_keys(rows, order), 64, 1'b0, 1'b1), 1'b1);
+    sort_log_job(sort_jobs[descriptor]);
+    checked_before = sort_outputs_checked;
+    doorbell(0);
+    sort_complete(1, max_cycles);
+    if (sort_outputs_checked != checked_before + 1) error("the SORT output was never checked");
+    sort_check_last_pass(descriptor, rows, name);
     sort_numpy_check(descriptor);
     check_jobs_done();
   endtask

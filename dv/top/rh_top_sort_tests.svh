@@ -1059,15 +1059,13 @@
     check_jobs_done();
   endtask
 
-  // 16 x 256 x 4 records of 16 bytes: two merge passes, the last one merging four runs.
+  // 16 x 256 x 4 records of 16 bytes: two merge passes, the last one merging four runs. The
+  // pass is timed as in test_sort_merge_rate.
   task automatic test_sort_rate(int unsigned order);
     /*verilator no_inline_task*/
     int rows = 16 * 256 * 4;
     int key;
     longint unsigned descriptor;
-    longint unsigned first = '1;
-    longint unsigned last = 0;
-    real rate;
     string name;
     engine_enable();
     setup_ring(0, 8);
@@ -1087,26 +1085,10 @@
       end
     endcase
     descriptor = post_sort(0, sort_record_side(key, 64, 1'b0), 1'b0);
-    sort_watch_low = sort_jobs[descriptor].output_address;
-    sort_watch_high = sort_watch_low + sort_jobs[descriptor].output_bytes;
-    sort_watch_beats = 0;
-    sort_watch_line_cycle.delete();
+    sort_log_job(sort_jobs[descriptor]);
     doorbell(0);
     sort_complete(1, 2_000_000);
-    foreach (sort_watch_line_cycle[line]) begin
-      if (sort_watch_line_cycle[line] < first) first = sort_watch_line_cycle[line];
-      if (sort_watch_line_cycle[line] > last) last = sort_watch_line_cycle[line];
-    end
-    $display("MEASURE sort_output_beats_%s %0d", name, sort_watch_beats);
-    if (sort_watch_line_cycle.size() != rows / 4) begin
-      error($sformatf("output 0 has %0d lines written, %0d expected", sort_watch_line_cycle.size(),
-                      rows / 4));
-    end else begin
-      rate = real'(rows) / real'(last - first + 1);
-      $display("MEASURE sort_merge_rate_%s %0.2f", name, rate);
-      if (rate < 3.6) error($sformatf("last merge pass ran at %0.2f records per cycle, at least 3.6 needed",
-                                      rate));
-    end
+    sort_check_last_pass(descriptor, rows, name);
     check_jobs_done();
   endtask
 
