@@ -92,6 +92,7 @@ module tb;
   localparam int CODE_SCRATCH = 8'h09;
   localparam int CODE_ABORTED = 8'h08;
   localparam int CODE_UNSUPPORTED = 8'h0A;
+  localparam int CODE_SORT_ORDER = 8'h0B;
 
   localparam longint unsigned CFG_KEY1_ENABLE = 64'h1;
   localparam longint unsigned CFG_KEY0_SIGNED = 64'h2;
@@ -921,6 +922,7 @@ module tb;
     rh_job_expect_corrected(id, job.expect_corrected);
     if (job.expect_error_address >= 0) rh_job_expect_error_address(id, job.expect_error_address);
     closure_prepare(descriptor, id);
+    contain_prepare(descriptor, id);
     mismatches = rh_job_check(id);
     u_coverage.sample_completion(descriptor, status_word);
     if (mismatches != 0) begin
@@ -1062,6 +1064,7 @@ module tb;
   `include "rh_top_closure_tests.svh"
   `include "rh_top_corner_tests.svh"
   `include "rh_top_edge_tests.svh"
+  `include "rh_top_contain_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -1094,6 +1097,7 @@ module tb;
       if (!found) run_signed_recovery_test(test_name, found);
       if (!found) run_corner_test(test_name, found);
       if (!found) run_edge_test(test_name, found);
+      if (!found) run_contain_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
