@@ -154,7 +154,7 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
    * - ``sort_*``, ``smj_*``
      - SORT of 0 to 257 records and of one, two and three merge passes, widths 8 to 64, nulls and all-ones keys at run ends, equal, presorted and reversed keys, the last leaf holding the remaining records, buffers at size and one byte short, bus errors, abort and resets in mid-pass, the NumPy cross-check of sort outputs (``dv/scripts/sort_check.py``), the merge-pass rate, and SMJ inner, semi and anti joins with the all-keys-equal bound (the inner join on half the rows of the semi and anti joins, because its output grows with their product)
    * - ``sort_merge_two_random``, ``sort_merge_two_presorted``, ``sort_merge_two_reverse``, ``sort_merge_two_equal``, ``sort_merge_two_few``
-     - the last merge pass of a two-pass SORT of 16,384 records (64 runs of 256, so each leaf of the first pass takes four runs) with one 64-bit key, a null array with about one row in 64 null, and OUTPUT_NULLS, on random, presorted, reverse-sorted, all-equal and 16-value keys, at 200-cycle latency with no backpressure. The rate is taken from the last write of each output 0 line and checked against 3.6 records per cycle, and the output is checked against the model, by the testbench's exactly-once and order check and by the NumPy cross-check
+     - the last merge pass of a two-pass SORT of 16,384 records (64 runs of 256, so each leaf of the first pass takes four runs) with one 64-bit key, a null array with about one row in 64 null, and OUTPUT_NULLS, on random, presorted, reverse-sorted, all-equal and 16-value keys, at 200-cycle latency with no backpressure. The rate is the pass's records over the cycles from its first read of scratch (the first read burst into scratch accepted at or after the last write burst into scratch) to the last write beat into output 0 or output 2, and it is checked against 3.6 records per cycle. Every record line of scratch must be read inside that window, or the window cannot be taken and the run fails. The job's cycles (from the first read of its parameter block to its status write) and the rate over the output 0 lines alone are printed beside it. The output is checked against the model, by the testbench's exactly-once and order check and by the NumPy cross-check
    * - ``sort_merge_three_random``, ``sort_merge_three_presorted``, ``sort_merge_three_reverse``, ``sort_merge_three_equal``, ``sort_merge_three_few``
      - the same for a three-pass SORT of 69,632 records, whose first pass gives each leaf 17 runs and whose last pass merges a run of 65,536 records with one of 4,096
    * - ``sort_merge_far_random``, ``sort_merge_far_presorted``
@@ -163,6 +163,12 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
      - an inner SMJ whose build group of one key holds 2,600 records (41,600 bytes, above the 32 KB on-chip buffer) between smaller and larger keys, with four probe rows of that key. Besides the model's check of the output, the memory model's burst log is read: the group is found in the part of scratch that holds the sorted build side, each re-read must read every line of the group and at most one 2 KB burst (32 lines) outside it before it jumps back, and there may be no more re-reads than probe rows of the key. Pairs per cycle over the join pass are printed
    * - ``smj_rate_presorted``
      - an inner SMJ of two presorted sides of 16,384 records with 12,288 pairs. Records and pairs per cycle over the join pass (from the first scratch read after the last scratch write to the last output burst) are printed and not checked, because the specification sets no target for them
+   * - ``smj_group_large``
+     - an inner SMJ whose build group of key 0 holds 33,000 records (528,000 bytes, above the 512 KB run buffer), with 120 null keys (also stored as 0) in the block that holds the group's head and 400 rows of larger keys after it. Three probe rows have key 0, two have a null key and 200 have the larger keys. The output is checked against the model in SMJ order, and the burst log is read as in ``smj_group_reread``: each re-read that jumps back must read every line of the group and at most four lines outside the group's records besides one null flag line per block of 256 records that it touches, and there may be no more re-reads than probe rows of the key
+   * - ``sort_order_runs``, ``sort_order_merge``, ``smj_order``
+     - the memory model damages one line of a run after the engine wrote it and before a later pass reads it back (at the read burst's acceptance, so before its data return): two records of a run formation line of a SORT of 5,000 records swapped before the first of its two merge passes, the key of a record of the first merge pass's output set to 0 before the second, and the key of a record of an SMJ's merged build side set to 0 before its join pass. The line is the first one after a count of lines holding four records of the side in strictly ascending key order. The job must complete with SORT_ORDER, DETAIL 7 and ERROR_ADDRESS 0 with ring 0's ERROR flag raised, and a FILTER, a BUILD and PROBE and a PARTITION on rings 1 to 3 must complete against the model with their ERROR flags clear. A job that locks up ends the run at the cycle watchdog
+   * - ``merge_tree_parity_single``, ``merge_tree_parity_double``
+     - INJECT with MEMORY 12 (merge tree record banks and queues) armed while the engine is idle and read back armed, then taken by a SORT of 5,000 records while a FILTER runs on ring 1. With SINGLE the SORT fails with ECC_ERROR, DETAIL 7 and ERROR_ADDRESS 0, RAS_STATUS logs KIND 3, UNIT 7 and MEMORY 12 with a merge node (0 to 14) as the log address, RAS_UNCORRECTED is 1 and ring 0's ERROR flag is raised. With DOUBLE the SORT succeeds, nothing is logged or counted, and output 0 may differ from the model only in one record by at most the two flipped bits. INJECT must read disarmed after both, and the FILTER completes against the model
    * - ``mix_random_1`` to ``mix_random_3``, ``mix_fault_isolation``
      - every opcode on all eight rings with backpressure, reordering, bus errors, injections, aborts, ring resets, a soft reset and quiesce against the model and the monitors, and a faulted ring reporting within 2,000 cycles while the others complete. Each phase of a random run posts one job or join on about half of the rings, and the kinds that a ring has not run by the end are posted to it then
    * - ``mix_reset_rst_n``, ``mix_reset_soft``, ``mix_reset_ring``
@@ -218,70 +224,124 @@ The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of
 Merge-pass rate and SMJ runs
 ----------------------------
 
-The figures are those of the last CI rehearsal of this release, with no backpressure. The rate of a SORT is that of its last merge pass, taken from the last write of each output 0 line. In every run the output matched the model, and every SORT output also passed the testbench's exactly-once and order check and the NumPy cross-check, so where a run fails, it fails on the figure alone.
+The rate of a SORT is that of its last merge pass, its records over the cycles from its first read of scratch to its last write beat into output 0 or output 2 (the window of the ``sort_merge_two_*`` row above), so the leaves' first latency and the tree's fill count. The job's cycles, from the first read of its parameter block to its status write, and the rate over the output 0 lines alone, as earlier releases measured it, are printed beside it. The SORT figures below were measured once on this release's design with the new window, with no backpressure, and every run is checked against 3.6 records per cycle. In every run the output matched the model, and every SORT output also passed the testbench's exactly-once and order check (and the NumPy cross-check in the ``sort_merge_*`` runs), so where a run fails, it fails on the figure alone. The SMJ figures are those of the last CI rehearsal, except ``smj_group_large``, which was run once on this release's design.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Latency
-     - Measured
+     - Last pass, records per cycle (cycles)
+     - Over output lines
+     - Job cycles
      - Result
    * - ``sort_merge_two_random``
      - 200
-     - 3.52 records per cycle
-     - fails (3.6 needed)
+     - 3.225 (5,081)
+     - 3.53
+     - 16,356
+     - fails
    * - ``sort_merge_two_presorted``
      - 200
-     - 3.37
+     - 2.923 (5,606)
+     - 3.39
+     - 16,699
      - fails
    * - ``sort_merge_two_reverse``
      - 200
-     - 3.11
+     - 2.769 (5,917)
+     - 3.06
+     - 17,237
      - fails
    * - ``sort_merge_two_equal``
      - 200
-     - 3.30
+     - 2.883 (5,682)
+     - 3.13
+     - 17,039
      - fails
    * - ``sort_merge_two_few``
      - 200
-     - 3.39
+     - 3.075 (5,328)
+     - 3.40
+     - 16,673
      - fails
    * - ``sort_merge_three_random``
      - 200
+     - 3.548 (19,623)
      - 3.60
-     - passes
+     - 79,651
+     - fails
    * - ``sort_merge_three_presorted``
      - 200
+     - 3.622 (19,226)
      - 3.74
+     - 79,876
      - passes
    * - ``sort_merge_three_reverse``
      - 200
+     - 3.536 (19,692)
      - 3.61
-     - passes
+     - 81,204
+     - fails
    * - ``sort_merge_three_equal``
      - 200
-     - 3.67
+     - 3.645 (19,104)
+     - 3.71
+     - 79,211
      - passes
    * - ``sort_merge_three_few``
      - 200
-     - 3.66
+     - 3.607 (19,307)
+     - 3.67
+     - 80,519
      - passes
    * - ``sort_merge_far_random``
      - 900
-     - 2.13
+     - 1.862 (8,798)
+     - 2.20
+     - 30,592
      - fails
    * - ``sort_merge_far_presorted``
      - 900
+     - 1.888 (8,680)
      - 2.22
+     - 30,558
+     - fails
+   * - ``sort_rate_random``
+     - 200
+     - 3.291 (4,978)
+     - 3.84
+     - 16,142
+     - fails
+   * - ``sort_rate_presorted``
+     - 200
+     - 2.983 (5,492)
+     - 3.43
+     - 16,733
+     - fails
+   * - ``sort_rate_equal``
+     - 200
+     - 2.983 (5,492)
+     - 3.43
+     - 16,733
      - fails
    * - ``smj_group_reread``
      - 200
      - re-reads of 663 lines for a group of 661 lines (one line before it and two after), 0.84 pairs per cycle
+     -
+     -
      - passes (at most 32 lines outside the group)
+   * - ``smj_group_large``
+     - 200
+     - two re-reads for three probe rows, the first of 8,381 lines with 2 outside the group's records, 0.99 pairs per cycle over the join pass (100,871 cycles)
+     -
+     -
+     - passes
    * - ``smj_rate_presorted``
      - 200
      - 1.93 records and 0.72 pairs per cycle
+     -
+     -
      - passes (figures printed only)
 
 ``smj_rate_presorted`` writes the burst log of the job beside its run log (``.bursts.txt``), and so does ``smj_group_reread``. In the latter the sorted build side is stored in blocks of 64 record lines followed by one line of null flags, and the join reads a block's null line before its records. Each re-read starts at most two lines before the group's first record and stops after the line of the first record past the group.
@@ -641,9 +701,10 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
-* Merge rates under 3.6 records per cycle, after three attempts at the read scheduling. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.53 (random), 3.39 (presorted), 3.06 (reverse-sorted), 3.13 (equal) and 3.40 (16 distinct keys) at 200 cycles of latency, and 2.20 and 2.22 (random and presorted) at 900 cycles (``sort_merge_*``), and the three-pass SORTs of 69,632 records reach 3.60 on random keys (3.598 before rounding, so ``sort_merge_three_random`` is listed), 3.74 presorted, 3.61 reverse-sorted, 3.71 equal and 3.67 with 16 distinct keys. ``sort_rate_presorted`` and ``sort_rate_equal`` reach 3.43 (3.52 in the previous release; the sort unit's bench gives the same cycle counts as before, and the cause of the fall at the top was not measured). In the sort unit's bench presorted and reverse-sorted keys reach 3.555 and 3.489 and the 900-cycle runs 2.004 and 2.041 (``sort_unit.rate_*``). What was measured and tried in this release: in the last presorted pass at the top, late bursts of the one stream being drained hold finished read slots, so all 31 are in use in 2,950 of the 4,658 cycles after the first tree beat, and one AXI ID per stream ended the job 1,100 cycles sooner but lowered the measured pass to 3.37 (and ``sort_rate_random`` to 3.55), because the tree then starts before the leaves' bulk reads land. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``, 0.500 against 0.95), and a pick in every cycle failed two of its abort runs in the read checkers. Granting a leaf that asks while the tree waits on the ranked leaf measured 3.519 on presorted keys in the bench. A scratch layout with each run's records contiguous, record bursts ending at 2 KB boundaries and flag lines in an area of their own read four at a time raised the 900-cycle runs to 2.45 and 2.48 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle runs (``sort_rate_presorted`` 3.19, two-pass 2.83 to 3.23), so it was left out. At 900 cycles the first merge pass still reads one-block runs as a flag command and three record commands, about 16 lines per read slot.
+* Merge rates under 3.6 records per cycle, after three attempts at the read scheduling. The last pass is now timed from its first scratch read to its last output beat (Merge-pass rate and SMJ runs), which counts the leaves' first latency and the tree's fill that the output lines alone left out. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.225 (random), 2.923 (presorted), 2.769 (reverse-sorted), 2.883 (equal) and 3.075 (16 distinct keys) at 200 cycles of latency, against 3.53, 3.39, 3.06, 3.13 and 3.40 over its output lines, and 1.862 and 1.888 (random and presorted) at 900 cycles (``sort_merge_*``). The three-pass SORTs of 69,632 records reach 3.548 on random keys, 3.622 presorted, 3.536 reverse-sorted, 3.645 equal and 3.607 with 16 distinct keys, so ``sort_merge_three_random`` and ``sort_merge_three_reverse`` are listed. Without a null array, ``sort_rate_random`` reaches 3.291 (3.84 over its output lines, where it passed) and ``sort_rate_presorted`` and ``sort_rate_equal`` 2.983 (3.43), and all three are listed. In the sort unit's bench presorted and reverse-sorted keys reach 3.555 and 3.489 and the 900-cycle runs 2.004 and 2.041 (``sort_unit.rate_*``). What was measured and tried in this release: in the last presorted pass at the top, late bursts of the one stream being drained hold finished read slots, so all 31 are in use in 2,950 of the 4,658 cycles after the first tree beat, and one AXI ID per stream ended the job 1,100 cycles sooner but lowered the measured pass to 3.37 (and ``sort_rate_random`` to 3.55), because the tree then starts before the leaves' bulk reads land. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``, 0.500 against 0.95), and a pick in every cycle failed two of its abort runs in the read checkers. Granting a leaf that asks while the tree waits on the ranked leaf measured 3.519 on presorted keys in the bench. A scratch layout with each run's records contiguous, record bursts ending at 2 KB boundaries and flag lines in an area of their own read four at a time raised the 900-cycle runs to 2.45 and 2.48 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle runs (``sort_rate_presorted`` 3.19, two-pass 2.83 to 3.23), so it was left out. At 900 cycles the first merge pass still reads one-block runs as a flag command and three record commands, about 16 lines per read slot.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
-* The merge tree locks up on input runs that are not ascending. A failed scratch write now aborts its SORT at once, so this needs scratch damaged in some other way. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are bound in their unit benches only.
+* The merge tree locks up on input runs that are not ascending. A failed scratch write now aborts its SORT at once, so this needs scratch damaged in some other way. The runs that damage one line of a run between passes (``sort_order_runs``, ``sort_order_merge``, ``smj_order``) did not lock up, but each job completed with SUCCESS instead of SORT_ORDER, with the damaged records out of order in the SORT outputs and ring 0's ERROR flag clear, so a run read back out of order is not detected.
+* INJECT with MEMORY 12 reads back not armed (0xC0 after SINGLE or DOUBLE), and a SORT after a SINGLE completes with SUCCESS and nothing logged or counted (``merge_tree_parity_single``, ``merge_tree_parity_double``), because the merge tree's banks and queues carry no parity. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are bound in their unit benches only.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells. With 3-deep banks the tree reaches only 3.64 records per cycle on random keys (``sort_core.tree_rate_random``, tried and not kept), so the banks stay at four. Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release's cuts). The 16 leaf drains (629,584 cells) hold most of it, then the run buffer with its 16 banked RAMs (298,718) and the bitonic network (91,129). The leaf drains' line copies, the run buffer's 16 scrubbers (a write-back register and a written flag per word in each slice), the read rank and the chunk list tables hold most of the remaining flip-flops (``make synth``).
 * ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
 * The top-level scatter pass measured 3.57 and 3.64 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Fan-out 16 passed at 3.63 in the previous release and measured 3.62 and 3.63 with this release's partitioner timing changes and write engine cuts each alone, and 3.57 with both, so ``partition_rate_16`` is listed; the cause was not found, and doubling the write engine's tracked writes per job did not change it. Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
