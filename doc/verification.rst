@@ -165,8 +165,8 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
      - an inner SMJ of two presorted sides of 16,384 records with 12,288 pairs. Records and pairs per cycle over the join pass (from the first scratch read after the last scratch write to the last output burst) are printed and not checked, because the specification sets no target for them
    * - ``smj_group_large``
      - an inner SMJ whose build group of key 0 holds 33,000 records (528,000 bytes, above the 512 KB run buffer), with 120 null keys (also stored as 0) in the block that holds the group's head and 400 rows of larger keys after it. Three probe rows have key 0, two have a null key and 200 have the larger keys. The output is checked against the model in SMJ order, and the burst log is read as in ``smj_group_reread``: each re-read that jumps back must read every line of the group and at most four lines outside the group's records besides one null flag line per block of 256 records that it touches, and there may be no more re-reads than probe rows of the key
-   * - ``sort_order_runs``, ``sort_order_merge``, ``smj_order``
-     - the memory model damages one line of a run after the engine wrote it and before a later pass reads it back (at the read burst's acceptance, so before its data return): two records of a run formation line of a SORT of 5,000 records swapped before the first of its two merge passes, the key of a record of the first merge pass's output set to 0 before the second, and the key of a record of an SMJ's merged build side set to 0 before its join pass. The line is the first one after a count of lines holding four records of the side in strictly ascending key order. The job must complete with SORT_ORDER, DETAIL 7 and ERROR_ADDRESS 0 with ring 0's ERROR flag raised, and a FILTER, a BUILD and PROBE and a PARTITION on rings 1 to 3 must complete against the model with their ERROR flags clear. A job that locks up ends the run at the cycle watchdog
+   * - ``sort_order_runs``, ``sort_order_merge``, ``smj_order``, ``sort_order_runs_high``, ``sort_order_merge_high``
+     - the memory model damages one line of a run after the engine wrote it and before a later pass reads it back (at the read burst's acceptance, so before its data return): two records of a run formation line of a SORT of 5,000 records swapped before the first of its two merge passes, the key of a record of the first merge pass's output set to 0 before the second, and the key of a record of an SMJ's merged build side set to 0 before its join pass. The two ``_high`` runs set the key of a record of the same lines as ``sort_order_runs`` and ``sort_order_merge`` to all ones instead, so that the record is above those after it. The line is the first one after a count of lines holding four records of the side in strictly ascending key order. The job must complete with SORT_ORDER, DETAIL 7 and ERROR_ADDRESS 0 with ring 0's ERROR flag raised, and a FILTER, a BUILD and PROBE and a PARTITION on rings 1 to 3 must complete against the model with their ERROR flags clear. A job that locks up ends the run at the cycle watchdog
    * - ``merge_tree_parity_single``, ``merge_tree_parity_double``
      - INJECT with MEMORY 12 (merge tree record banks and queues) armed while the engine is idle and read back armed, then taken by a SORT of 5,000 records while a FILTER runs on ring 1. With SINGLE the SORT fails with ECC_ERROR, DETAIL 7 and ERROR_ADDRESS 0, RAS_STATUS logs KIND 3, UNIT 7 and MEMORY 12 with a merge node (0 to 14) as the log address, RAS_UNCORRECTED is 1 and ring 0's ERROR flag is raised. With DOUBLE the SORT succeeds, nothing is logged or counted, and output 0 may differ from the model only in one record by at most the two flipped bits. INJECT must read disarmed after both, and the FILTER completes against the model
    * - ``mix_random_1`` to ``mix_random_3``, ``mix_fault_isolation``
@@ -703,7 +703,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
 * Merge rates under 3.6 records per cycle, after three attempts at the read scheduling. The last pass is now timed from its first scratch read to its last output beat (Merge-pass rate and SMJ runs), which counts the leaves' first latency and the tree's fill that the output lines alone left out. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.225 (random), 2.923 (presorted), 2.769 (reverse-sorted), 2.883 (equal) and 3.075 (16 distinct keys) at 200 cycles of latency, against 3.53, 3.39, 3.06, 3.13 and 3.40 over its output lines, and 1.862 and 1.888 (random and presorted) at 900 cycles (``sort_merge_*``). The three-pass SORTs of 69,632 records reach 3.548 on random keys, 3.622 presorted, 3.536 reverse-sorted, 3.645 equal and 3.607 with 16 distinct keys, so ``sort_merge_three_random`` and ``sort_merge_three_reverse`` are listed. Without a null array, ``sort_rate_random`` reaches 3.291 (3.84 over its output lines, where it passed) and ``sort_rate_presorted`` and ``sort_rate_equal`` 2.983 (3.43), and all three are listed. In the sort unit's bench presorted and reverse-sorted keys reach 3.555 and 3.489 and the 900-cycle runs 2.004 and 2.041 (``sort_unit.rate_*``). What was measured and tried in this release: in the last presorted pass at the top, late bursts of the one stream being drained hold finished read slots, so all 31 are in use in 2,950 of the 4,658 cycles after the first tree beat, and one AXI ID per stream ended the job 1,100 cycles sooner but lowered the measured pass to 3.37 (and ``sort_rate_random`` to 3.55), because the tree then starts before the leaves' bulk reads land. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``, 0.500 against 0.95), and a pick in every cycle failed two of its abort runs in the read checkers. Granting a leaf that asks while the tree waits on the ranked leaf measured 3.519 on presorted keys in the bench. A scratch layout with each run's records contiguous, record bursts ending at 2 KB boundaries and flag lines in an area of their own read four at a time raised the 900-cycle runs to 2.45 and 2.48 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle runs (``sort_rate_presorted`` 3.19, two-pass 2.83 to 3.23), so it was left out. At 900 cycles the first merge pass still reads one-block runs as a flag command and three record commands, about 16 lines per read slot.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
-* The merge tree locks up on input runs that are not ascending. A failed scratch write now aborts its SORT at once, so this needs scratch damaged in some other way. The runs that damage one line of a run between passes (``sort_order_runs``, ``sort_order_merge``, ``smj_order``) did not lock up, but each job completed with SUCCESS instead of SORT_ORDER, with the damaged records out of order in the SORT outputs and ring 0's ERROR flag clear, so a run read back out of order is not detected.
+* The merge tree locks up on input runs that are not ascending. A failed scratch write now aborts its SORT at once, so this needs scratch damaged in some other way. With one key of a run set to all ones between passes (``sort_order_runs_high``, ``sort_order_merge_high``) the SORT never completes and nothing is outstanding on the bus, so no job of any ring completes until the watchdog ends the run. With two records swapped or a key set to 0 (``sort_order_runs``, ``sort_order_merge``, ``smj_order``) the job completes with SUCCESS instead of SORT_ORDER, with the damaged records out of order in the SORT outputs and ring 0's ERROR flag clear, so a run read back out of order is not detected.
 * INJECT with MEMORY 12 reads back not armed (0xC0 after SINGLE or DOUBLE), and a SORT after a SINGLE completes with SUCCESS and nothing logged or counted (``merge_tree_parity_single``, ``merge_tree_parity_double``), because the merge tree's banks and queues carry no parity. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are bound in their unit benches only.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells. With 3-deep banks the tree reaches only 3.64 records per cycle on random keys (``sort_core.tree_rate_random``, tried and not kept), so the banks stay at four. Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release's cuts). The 16 leaf drains (629,584 cells) hold most of it, then the run buffer with its 16 banked RAMs (298,718) and the bitonic network (91,129). The leaf drains' line copies, the run buffer's 16 scrubbers (a write-back register and a written flag per word in each slice), the read rank and the chunk list tables hold most of the remaining flip-flops (``make synth``).
 * ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.

@@ -158,7 +158,8 @@ module rh_axi_mem_model #(
   // so before its data are returned.
   typedef enum int {
     DAMAGE_SWAP,  // swap the first and last record of the line
-    DAMAGE_KEY    // overwrite the key of the second record with 0
+    DAMAGE_KEY,   // overwrite the key of the second record with 0
+    DAMAGE_HIGH   // overwrite the key of the second record with all ones
   } damage_e;
 
   bit              damage_armed = 1'b0;
@@ -293,7 +294,7 @@ module rh_axi_mem_model #(
       data[127:0] = data[511:384];
       data[511:384] = first;
     end else begin
-      data[191:128] = '0;
+      data[191:128] = damage_kind == DAMAGE_HIGH ? '1 : '0;
     end
     rh_mem_write_line(damage_line, data, '1);
     damage_cycle = cycle;

@@ -5,6 +5,7 @@
   localparam int UNIT_SORT = 7;
   localparam int DAMAGE_SWAP = 0;  // memory model damage kinds
   localparam int DAMAGE_KEY = 1;
+  localparam int DAMAGE_HIGH = 2;
   localparam int ORDER_SORT_ROWS = 5000;   // 20 runs, then 2, then 1: two merge passes
   localparam int ORDER_SMJ_ROWS = 3000;    // 12 runs a side, merged once before the join pass
   localparam int PARITY_SORT_ROWS = 5000;
@@ -76,8 +77,10 @@
   // pass reads it back: a line of run formation (stage 0) or of the first merge pass (stage 1)
   // of a SORT of two merge passes, or a line of the sorted build side of an SMJ that its join
   // pass reads (stage 2). Lines are counted among those holding four records of the chosen
-  // side, so a skip of a pass's record lines and a quarter more lands in the next pass.
-  task automatic test_sort_order(int stage);
+  // side, so a skip of a pass's record lines and a quarter more lands in the next pass. With
+  // high_key the damaged key is set to all ones instead, so the record is above the ones after
+  // it rather than below the one before it.
+  task automatic test_sort_order(int stage, bit high_key = 1'b0);
     /*verilator no_inline_task*/
     longint unsigned descriptor;
     sort_job_t job;
@@ -111,6 +114,7 @@
       skip = 64'(rows / 4 + rows / 16);
       kind = DAMAGE_KEY;
     end
+    if (high_key) kind = DAMAGE_HIGH;
     job = sort_jobs[descriptor];
     jobs[descriptor].forced_code = CODE_SORT_ORDER;
     u_mem.clear_damage();
@@ -316,6 +320,8 @@
       "sort_order_runs":          fork test_sort_order(0); join
       "sort_order_merge":         fork test_sort_order(1); join
       "smj_order":                fork test_sort_order(2); join
+      "sort_order_runs_high":     fork test_sort_order(0, 1'b1); join
+      "sort_order_merge_high":    fork test_sort_order(1, 1'b1); join
       "merge_tree_parity_single": fork test_merge_tree_parity(1'b0); join
       "merge_tree_parity_double": fork test_merge_tree_parity(1'b1); join
       "smj_group_large":          fork test_smj_group_large(); join

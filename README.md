@@ -197,7 +197,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.769 to 3.225 records per cycle by key order, `sort_rate_random` 3.291, `sort_rate_presorted` and `sort_rate_equal` 2.983, three-pass SORTs 3.536 to 3.645, and 1.862 and 1.888 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Late bursts of the stream being drained hold finished read slots, the read engine issues at most one burst every two cycles (`read_engine.leaf_issue`), and at 900 cycles the bursts are too short to cover the latency. A scratch layout with contiguous records and flags read in bulk raised the 900-cycle runs to 2.45 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle rates, and was left out.
 - Other missed rates: partition scatter at the top 3.57 and 3.64 records per cycle against 4 (fan-out 16 fell from 3.63 when this release's partitioner and write engine changes met, and `partition_rate_16` now fails its 3.6, cause not found); FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where a late burst held the read engine's reassembly; the filter unit alone 7.90 at half selection.
 - 600 MHz is not met. `make synth` synthesizes, buffers and times the whole `rh_qae` without stand-ins, and the worst setup slack is -1,683.1 ps, from the sequencer's job valid into the sort unit. Inside units the sort unit fails by 1,403.1 ps (paths into the run buffer's read requests and out to its RAS inject output), the run buffer by 749.4 ps (the chunk list's head line counts), a leaf drain by 476.4 ps, the partitioner by 379.0 ps (its output row count and the flush into its stages), the page decoder by 172.5 ps (a column's pop count), the combine stage by 31.6 ps, a decoder column by 2.1 ps and a table bank by 0.6 ps.
-- A SORT or SMJ whose scratch is damaged between passes completes with SUCCESS instead of SORT_ORDER (`sort_order_runs`, `sort_order_merge`, `smj_order`), and the merge tree (MEMORY 12) can be neither injected nor checked for parity (`merge_tree_parity_single`, `merge_tree_parity_double`).
+- A SORT or SMJ whose scratch is damaged between passes completes with SUCCESS instead of SORT_ORDER (`sort_order_runs`, `sort_order_merge`, `smj_order`), or locks up the engine when a key is raised to all ones (`sort_order_runs_high`, `sort_order_merge_high`), and the merge tree (MEMORY 12) can be neither injected nor checked for parity (`merge_tree_parity_single`, `merge_tree_parity_double`).
 - The page decoder is 335,639 cells with its columns, and the merge tree 758,985, and neither was cut in this release.
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
 - The recovery controller reads every input twice (a counting pass).
