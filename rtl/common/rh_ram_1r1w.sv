@@ -203,21 +203,39 @@ module rh_ram_1r1w
     if (ROWS == 1) begin : g_one_row
       assign padded_read = tile_read[0];
     end else begin : g_rows
-      logic [ROWS-1:0] read_row_onehot_q;
+      // Every 64 bits of the mux have their own copy of the row, so no select
+      // flop drives more than one group. The copies are kept apart in
+      // synthesis, which would otherwise merge them into one flop.
+      localparam int unsigned GROUPS = ceil_div(PADDED_W, SELECT_GROUP_W);
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          read_row_onehot_q <= '0;
-        end else if (ram_read_enable) begin
-          read_row_onehot_q <= ROWS'(1) << read_row_s0;
+      logic [GROUPS-1:0][ROWS-1:0] read_row_onehot_q;
+      logic [GROUPS*SELECT_GROUP_W-1:0] grouped_read;
+
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        (* keep *)
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            read_row_onehot_q[group] <= '0;
+          end else if (ram_read_enable) begin
+            read_row_onehot_q[group] <= ROWS'(1) << read_row_s0;
+          end
+        end
+
+        always_comb begin
+          grouped_read[group*SELECT_GROUP_W+:SELECT_GROUP_W] = '0;
+          for (int row = 0; row < ROWS; row++) begin
+            grouped_read[group*SELECT_GROUP_W+:SELECT_GROUP_W] |=
+                {SELECT_GROUP_W{read_row_onehot_q[group][row]}} &
+                SELECT_GROUP_W'(tile_read[row] >> (group * SELECT_GROUP_W));
+          end
         end
       end
 
-      always_comb begin
-        padded_read = '0;
-        for (int row = 0; row < ROWS; row++) begin
-          padded_read |= {PADDED_W{read_row_onehot_q[row]}} & tile_read[row];
-        end
+      assign padded_read = grouped_read[PADDED_W-1:0];
+
+      if (GROUPS * SELECT_GROUP_W > PADDED_W) begin : g_group_padding
+        logic unused_group_padding;
+        assign unused_group_padding = ^grouped_read[GROUPS*SELECT_GROUP_W-1:PADDED_W];
       end
     end
 

@@ -326,6 +326,29 @@ module rh_ram_banked
     end
   end
 
+  // READ SELECTS
+  // The bank and skid selects of the read mux are registered once per
+  // codeword, so no select flop drives more than 72 bits of the mux. The
+  // copies are kept apart in synthesis, which would otherwise merge them.
+  logic [WORDS-1:0][BANKS-1:0]                 bank_pick_s1;
+  logic [WORDS-1:0][BANKS-1:0][SKID_SLOTS-1:0] forward_pick_s1;
+  logic [BANKS-1:0]                            bank_pick_s0;
+
+  assign bank_pick_s0 = (forward_youngest_s0 == '0) ? bank_read : '0;
+
+  for (genvar word = 0; word < WORDS; word++) begin : g_pick
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_pick_s1[word]    <= '0;
+        forward_pick_s1[word] <= '0;
+      end else begin
+        bank_pick_s1[word]    <= bank_pick_s0;
+        forward_pick_s1[word] <= forward_youngest_s0;
+      end
+    end
+  end
+
   // ==========================================================================
   // READ RESULT
   // ==========================================================================
@@ -342,15 +365,15 @@ module rh_ram_banked
 
   always_comb begin
     codeword_s1 = '0;
-    if (forward_s1) begin
+    for (int word = 0; word < WORDS; word++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
+        codeword_s1[word*ECC_CODE_W+:ECC_CODE_W] |= {ECC_CODE_W{bank_pick_s1[word][bank]}} &
+            bank_codeword_s1[bank][word*ECC_CODE_W+:ECC_CODE_W];
         for (int slot = 0; slot < SKID_SLOTS; slot++) begin
-          codeword_s1 |= {STORED_W{forward_select_s1[bank][slot]}} & skid_codeword[bank][slot];
+          codeword_s1[word*ECC_CODE_W+:ECC_CODE_W] |=
+              {ECC_CODE_W{forward_pick_s1[word][bank][slot]}} &
+              skid_codeword[bank][slot][word*ECC_CODE_W+:ECC_CODE_W];
         end
-      end
-    end else begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        codeword_s1 |= {STORED_W{bank_read_s1[bank]}} & bank_codeword_s1[bank];
       end
     end
   end

@@ -100,6 +100,9 @@ package rh_ram_pkg;
   // Arrays up to this many data bits are built from flops
   localparam int unsigned FLOP_RAM_MAX_BITS = 4096;
 
+  // Read mux bits driven by one copy of a macro row select
+  localparam int unsigned SELECT_GROUP_W = 64;
+
   function automatic int unsigned ecc_words(int unsigned data_w);
     return (data_w + ECC_DATA_W - 1) / ECC_DATA_W;
   endfunction
