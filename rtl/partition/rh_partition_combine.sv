@@ -153,7 +153,9 @@ module rh_partition_combine
   logic       [WINDOW-1:0]             window_load;
   logic       [WINDOW-1:0]             window_ready;
   logic       [WINDOW-1:0]             window_pick;
-  logic       [WINDOW-1:0]             window_lead;  // the oldest entry
+  logic       [WINDOW-1:0]             window_lead_q;  // the oldest entry
+  logic       [WINDOW-1:0]             window_lead_next;
+  logic       [WINDOW-1:0]             window_valid_next;
   logic       [WINDOW-1:0]             urgent;
   logic       [WINDOW-1:0]             window_waits;
   logic       [WINDOW-1:0][ ROW_W-1:0] window_row;
@@ -192,13 +194,10 @@ module rh_partition_combine
     for (int slot = 0; slot < WINDOW; slot++) begin
       logic behind;
       behind = 1'b0;
-      window_lead[slot] = window_valid_q[slot];
       for (int other = 0; other < WINDOW; other++) begin
-        if ((other != slot) && window_valid_q[other] && older_q[other][slot]) begin
-          window_lead[slot] = 1'b0;
-          if (same_q[other][slot]) begin
-            behind = 1'b1;
-          end
+        if ((other != slot) && window_valid_q[other] && older_q[other][slot] &&
+            same_q[other][slot]) begin
+          behind = 1'b1;
         end
       end
       window_ready[slot] = window_valid_q[slot] && !window_waits[slot] && !behind;
@@ -233,13 +232,36 @@ module rh_partition_combine
     end
   end
 
+  // OLDEST ENTRY
+  // The oldest entry is registered from the next valid flags and ages, which
+  // keeps its wide fan-out to the queue grants off the pick.
+  always_comb begin
+    window_valid_next = flush ? '0 : ((window_valid_q & ~(issue ? window_pick : '0)) | window_load);
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      window_lead_next[slot] = window_valid_next[slot];
+      for (int other = 0; other < WINDOW; other++) begin
+        logic older_next;
+        if (window_load[slot]) begin
+          older_next = window_valid_q[other];
+        end else if (window_load[other]) begin
+          older_next = 1'b0;
+        end else begin
+          older_next = older_q[other][slot];
+        end
+        if ((other != slot) && window_valid_next[other] && older_next) begin
+          window_lead_next[slot] = 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_valid_q <= '0;
-    end else if (flush) begin
-      window_valid_q <= '0;
+      window_lead_q  <= '0;
     end else begin
-      window_valid_q <= (window_valid_q & ~(issue ? window_pick : '0)) | window_load;
+      window_valid_q <= window_valid_next;
+      window_lead_q  <= window_lead_next;
     end
   end
 
@@ -375,7 +397,7 @@ module rh_partition_combine
     for (int slot = 0; slot < WINDOW; slot++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          lead_entry[bank][lane] |= window_lead[slot] && line_entry_q[slot][bank][lane][0];
+          lead_entry[bank][lane] |= window_lead_q[slot] && line_entry_q[slot][bank][lane][0];
         end
       end
     end
@@ -474,7 +496,11 @@ module rh_partition_combine
     end
   end
 
-  assign inject_taken = |bank_inject_taken;
+  // Only a written bank takes the flip, so the flag needs no bank priority
+  logic unused_bank_inject_taken;
+
+  assign inject_taken = (inject.single_bit || inject.double_bit) && (bank_write != '0);
+  assign unused_bank_inject_taken = ^bank_inject_taken;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic                   read;

@@ -21,6 +21,8 @@ module rh_partition_queue #(
 );
 
   localparam int unsigned STEP_W = $clog2(PUSHES + 1);
+  localparam int unsigned GROUP_W = 64;  // entry bits read through one index copy
+  localparam int unsigned GROUPS = (WIDTH + GROUP_W - 1) / GROUP_W;
 
   if ((DEPTH < 2) || ((DEPTH & (DEPTH - 1)) != 0)) begin : g_bad_depth
     $error("rh_partition_queue: DEPTH must be a power of two");
@@ -51,11 +53,38 @@ module rh_partition_queue #(
 
   assign pop = pop_valid && pop_ready;
   assign pop_valid = (count_q != '0);
-  assign pop_data = entries_q[read_index_q];
   assign count = count_q;
   assign room = room_q;
-  assign parity_error = pop && (^{parity_q[read_index_q], entries_q[read_index_q]});
   assign count_next = count_q + COUNT_W'(push_count) - COUNT_W'(pop);
+
+  // HEAD READ
+  // Every 64 bits of the head mux have their own copy of the read index, so
+  // no index flop drives the whole width. The copies are kept apart in
+  // synthesis, which would otherwise merge them into one.
+  logic [ GROUPS-1:0][INDEX_W-1:0] read_copy_q;
+  logic [ GROUPS-1:0]              group_parity;
+  logic [INDEX_W-1:0]              read_index_next;
+
+  assign read_index_next = flush ? '0 : read_index_q + INDEX_W'(pop);
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_head
+    localparam int unsigned LOW = group * GROUP_W;
+    localparam int unsigned BITS = (WIDTH - LOW < GROUP_W) ? WIDTH - LOW : GROUP_W;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_copy_q[group] <= '0;
+      end else begin
+        read_copy_q[group] <= read_index_next;
+      end
+    end
+
+    assign pop_data[LOW+:BITS] = entries_q[read_copy_q[group]][LOW+:BITS];
+    assign group_parity[group] = ^entries_q[read_copy_q[group]][LOW+:BITS];
+  end
+
+  assign parity_error = pop && (parity_q[read_index_q] ^ (^group_parity));
 
   // POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -71,7 +100,7 @@ module rh_partition_queue #(
       room_q        <= 1'b1;
     end else begin
       write_index_q <= write_index_q + INDEX_W'(push_count);
-      read_index_q  <= read_index_q + INDEX_W'(pop);
+      read_index_q  <= read_index_next;
       count_q       <= count_next;
       room_q        <= count_next <= COUNT_W'(DEPTH - RESERVE);
     end
