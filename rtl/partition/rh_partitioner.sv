@@ -81,6 +81,8 @@ module rh_partitioner
   } job_t;
 
   state_e state_q;
+  state_e state_next;
+  logic   scatter_q;  // state_q is PART_SCATTER
   job_t   job_q;
   logic   job_take;
   logic   abort;
@@ -187,6 +189,7 @@ module rh_partitioner
   } beat_t;
 
   logic                              beat_valid_q;
+  logic                              beat_clean_q;  // beat_q has no error or poison
   beat_t                             beat_q;
   logic  [LANES-1:0][PARTITIONS-1:0] beat_select_q;
   logic  [LANES-1:0]                 beat_remaining_q;
@@ -214,9 +217,11 @@ module rh_partitioner
     end
   end
 
-  assign beat_rows = beat_valid_q && !beat_q.poison && !beat_q.error;
+  // Placing comes straight from flops, as the scatter stage's accept and the
+  // next beat's load both follow it in the same cycle.
+  assign beat_rows = beat_valid_q && beat_clean_q;
   assign counting  = (state_q == PART_HIST) && beat_rows;
-  assign placing   = (state_q == PART_SCATTER) && beat_rows;
+  assign placing   = scatter_q && beat_rows;
 
   always_comb begin
     beat_finish = 1'b0;
@@ -250,6 +255,14 @@ module rh_partitioner
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_clean_q <= 1'b0;
+    end else if (input_pop) begin
+      beat_clean_q <= !input_beat.poison && !input_beat.error;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (input_pop) begin
       beat_q        <= beat_next;
@@ -262,6 +275,7 @@ module rh_partitioner
   // ==========================================================================
   logic [ROWS_STEP_W-1:0] count_step;
   logic [ROWS_STEP_W-1:0] place_step;
+  logic [ROWS_STEP_W-1:0] place_step_q;
   logic [           63:0] rows_in;
   logic [           63:0] rows_out;
   logic                   rows_in_settled;
@@ -287,13 +301,25 @@ module rh_partitioner
       .settled(rows_in_settled)
   );
 
+  // The rows placed are counted a cycle late, which keeps the adder off the
+  // scatter stage's accept. The report comes many cycles after the last one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_step_q <= '0;
+    end else if (job_take) begin
+      place_step_q <= '0;
+    end else begin
+      place_step_q <= place_step;
+    end
+  end
+
   rh_partition_counter #(
       .STEP_W(ROWS_STEP_W)
   ) u_rows_out (
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (job_take),
-      .step   (place_step),
+      .step   (place_step_q),
       .value  (rows_out),
       .settled(unused_rows_out_settled)
   );
@@ -598,9 +624,88 @@ module rh_partitioner
 
   assign drained = combine_idle && null_idle && !offset_valid && !out_busy;
 
+  always_comb begin
+    state_next = state_q;
+    if (abort) begin
+      state_next = PART_IDLE;
+    end else if (fail_now) begin
+      state_next = PART_FAIL;
+    end else begin
+      case (state_q)
+        PART_IDLE: begin
+          if (job_take) begin
+            state_next = PART_HIST_COMMAND;
+          end
+        end
+        PART_HIST_COMMAND: begin
+          if (command_take) begin
+            state_next = PART_HIST;
+          end
+        end
+        PART_HIST: begin
+          if (beat_valid_q && beat_q.error) begin
+            state_next = PART_HALT;
+          end else if (input_last_q && !input_valid && !beat_valid_q && decoder_done_q) begin
+            state_next = PART_HIST_SETTLE;
+          end
+        end
+        PART_HIST_SETTLE: begin
+          if (count_idle && rows_in_settled) begin
+            state_next = PART_CHECK;
+          end
+        end
+        PART_CHECK: begin
+          if (check_step_q == 2'(CHECK_STEPS - 1)) begin
+            state_next = check_fail ? PART_REPORT : PART_PREFIX;
+          end
+        end
+        PART_PREFIX: begin
+          if (prefix_done) begin
+            state_next = PART_SCATTER;
+          end
+        end
+        PART_SCATTER: begin
+          if (beat_valid_q && beat_q.error) begin
+            state_next = PART_HALT;
+          end else if (input_last_q && !input_valid && !beat_valid_q && decoder_done_q &&
+                       !command_pending_q) begin
+            state_next = PART_END;
+          end
+        end
+        PART_END: begin
+          if (end_valid && (end_index_q == fanout - 1'b1)) begin
+            state_next = PART_DRAIN;
+          end
+        end
+        PART_DRAIN: begin
+          if (drained) begin
+            state_next = PART_REPORT;
+          end
+        end
+        PART_FAIL: begin
+          if (!out_busy) begin
+            state_next = PART_REPORT;
+          end
+        end
+        PART_REPORT: state_next = PART_IDLE;
+        PART_HALT:   state_next = PART_HALT;
+        default:     state_next = PART_IDLE;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q           <= PART_IDLE;
+      state_q   <= PART_IDLE;
+      scatter_q <= 1'b0;
+    end else begin
+      state_q   <= state_next;
+      scatter_q <= (state_next == PART_SCATTER);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       command_pending_q <= 1'b0;
       decoder_done_q    <= 1'b0;
       scatter_pass_q    <= 1'b0;
@@ -610,7 +715,6 @@ module rh_partitioner
       corrected_q       <= 1'b0;
       code_q            <= CC_SUCCESS;
     end else if (abort) begin
-      state_q           <= PART_IDLE;
       command_pending_q <= 1'b0;
       decoder_done_q    <= 1'b0;
       scatter_pass_q    <= 1'b0;
@@ -630,8 +734,7 @@ module rh_partitioner
       end
 
       if (fail_now) begin
-        code_q  <= CC_ECC_ERROR;
-        state_q <= PART_FAIL;
+        code_q <= CC_ECC_ERROR;
       end else begin
         case (state_q)
           PART_IDLE: begin
@@ -642,81 +745,38 @@ module rh_partitioner
               input_last_q      <= 1'b0;
               corrected_q       <= 1'b0;
               code_q            <= CC_SUCCESS;
-              state_q           <= PART_HIST_COMMAND;
-            end
-          end
-          PART_HIST_COMMAND: begin
-            if (command_take) begin
-              state_q <= PART_HIST;
-            end
-          end
-          PART_HIST: begin
-            if (beat_valid_q && beat_q.error) begin
-              state_q <= PART_HALT;
-            end else if (input_last_q && !input_valid && !beat_valid_q && decoder_done_q) begin
-              state_q <= PART_HIST_SETTLE;
             end
           end
           PART_HIST_SETTLE: begin
             if (count_idle && rows_in_settled) begin
               check_step_q <= '0;
-              state_q      <= PART_CHECK;
             end
           end
           PART_CHECK: begin
             check_step_q <= check_step_q + 1'b1;
             if (check_step_q == 2'(CHECK_STEPS - 1)) begin
               if (check_fail) begin
-                code_q  <= CC_OVERFLOW;
-                state_q <= PART_REPORT;
+                code_q <= CC_OVERFLOW;
               end else begin
                 command_pending_q <= 1'b1;
                 decoder_done_q    <= 1'b0;
                 scatter_pass_q    <= 1'b1;
                 input_last_q      <= 1'b0;
-                state_q           <= PART_PREFIX;
               end
             end
           end
-          PART_PREFIX: begin
-            if (prefix_done) begin
-              state_q <= PART_SCATTER;
-            end
-          end
           PART_SCATTER: begin
-            if (beat_valid_q && beat_q.error) begin
-              state_q <= PART_HALT;
-            end else if (input_last_q && !input_valid && !beat_valid_q && decoder_done_q &&
-                         !command_pending_q) begin
+            if (!(beat_valid_q && beat_q.error) && input_last_q && !input_valid &&
+                !beat_valid_q && decoder_done_q && !command_pending_q) begin
               end_index_q <= '0;
-              state_q     <= PART_END;
             end
           end
           PART_END: begin
             if (end_valid) begin
               end_index_q <= end_index_q + 1'b1;
-              if (end_index_q == fanout - 1'b1) begin
-                state_q <= PART_DRAIN;
-              end
             end
           end
-          PART_DRAIN: begin
-            if (drained) begin
-              state_q <= PART_REPORT;
-            end
-          end
-          PART_FAIL: begin
-            if (!out_busy) begin
-              state_q <= PART_REPORT;
-            end
-          end
-          PART_REPORT: begin
-            state_q <= PART_IDLE;
-          end
-          PART_HALT: begin
-            state_q <= PART_HALT;
-          end
-          default: state_q <= PART_IDLE;
+          default: ;
         endcase
       end
     end

@@ -23,6 +23,7 @@ module rh_partitioner_checker
     input logic                              wr_part_line_ready,
     input wr_line_t                          part_wr_line,
     input logic       [      3:0]            state_q,
+    input logic                              scatter_q,
     input logic                              key1_enable,
     input logic                              placing,
     input logic       [LANES-1:0]            beat_remaining_q,
@@ -36,9 +37,17 @@ module rh_partitioner_checker
     input logic                              end_valid
 );
 
-  // States of rh_partitioner before its size check has passed
+  // States of rh_partitioner before its size check has passed, and the scatter state
   localparam logic [3:0] IDLE = 4'd0;
   localparam logic [3:0] CHECK = 4'd4;
+  localparam logic [3:0] SCATTER = 4'd6;
+
+  // ==========================================================================
+  // STATE COPIES
+  // ==========================================================================
+  a_scatter_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) scatter_q == (state_q == SCATTER))
+  else $error("partitioner: the scatter state flag disagrees with the state");
 
   // ==========================================================================
   // HANDSHAKES
