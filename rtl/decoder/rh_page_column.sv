@@ -90,6 +90,7 @@ module rh_page_column
   logic                      queue_parity_error;
   logic                      header_checking;
   logic                      parser_error_valid;
+  logic                      parser_error_untaken;
   logic  [              7:0] parser_error_code;
   addr_t                     parser_error_address;
 
@@ -141,6 +142,7 @@ module rh_page_column
       .lines_done       (lines_done),
       .checking         (header_checking),
       .error_valid      (parser_error_valid),
+      .error_untaken    (parser_error_untaken),
       .error_code       (parser_error_code),
       .error_address    (parser_error_address),
       .last_page_address(last_page_address),
@@ -405,9 +407,11 @@ module rh_page_column
 
   // Every line is walked, every CRC is checked and every value is queued.
   // The start input is left out, because a column is flushed between jobs,
-  // so started_q is clear when it starts.
+  // so started_q is clear when it starts. Parser errors that need a line
+  // taken are left out too, because no line is taken once every line is done.
   assign ended = started_q && lines_done && !info_pending && !header_checking
-                 && !crc_busy && unpacker_idle && !error_q && !new_error;
+                 && !crc_busy && unpacker_idle && !error_q && !parser_error_untaken
+                 && !(check_valid && check_fail) && !bitmap_uncorrectable && !queue_parity_error;
 
   logic unused_signals;
   assign unused_signals = ^{info_count};

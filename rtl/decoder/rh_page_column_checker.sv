@@ -13,8 +13,17 @@ module rh_page_column_checker #(
     input logic [3:0] out_count,
     input logic       out_valid,
     input logic [3:0] pop_count,
-    input logic [5:0] count
+    input logic [5:0] count,
+    input logic       parser_error_valid,
+    input logic       parser_error_untaken,
+    input logic       lines_done
 );
+
+  // The end flag leaves out the parser errors that need a line taken
+  a_end_error_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parser_error_valid && !parser_error_untaken |-> !lines_done)
+  else $error("parser error without a line taken left out of the end flag");
 
   a_start_flushed :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !started_q)

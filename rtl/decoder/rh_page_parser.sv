@@ -58,6 +58,7 @@ module rh_page_parser
     output logic                      lines_done,
     output logic                      checking,
     output logic                      error_valid,
+    output logic                      error_untaken,  // an error raised without a line taken
     output logic  [              7:0] error_code,
     output addr_t                     error_address,
     output addr_t                     last_page_address,
@@ -512,6 +513,11 @@ module rh_page_parser
       error_address = page_address_q;
     end
   end
+
+  // A short page and a line ECC error need a line taken, which a column that
+  // has ended takes no more, so the end flag can wait on the other errors
+  // alone and stay off the walk.
+  assign error_untaken = arrival_error || info_parity_q || header_error_q;
 
   assign parity_error = info_parity_q;
 

@@ -301,6 +301,9 @@ module rh_page_unpacker
   logic  [          3:0] aligned_count_q;
   logic  [ROW_LANES-1:0] aligned_nulls_q;
   logic  [          6:0] aligned_width_q;
+  logic  [   VALUE_W-1:0] aligned_mask_q;
+  logic  [          6:0] aligned_sign_low_q;
+  logic  [          6:0] aligned_sign_high_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,6 +321,9 @@ module rh_page_unpacker
       aligned_count_q <= emit_count;
       aligned_nulls_q <= (has_bitmap_q && !ignore_nulls_q) ? null_byte : '0;
       aligned_width_q <= width_q;
+      aligned_mask_q <= (width_q >= 7'd64) ? '1 : ((VALUE_W'(1) << width_q) - 1'b1);
+      aligned_sign_low_q <= 7'(width_q - 1'b1);
+      aligned_sign_high_q <= 7'({width_q, 1'b0} - 1'b1);
     end
   end
 
@@ -382,17 +388,18 @@ module rh_page_unpacker
     end
   end
 
-  // The mask and the sign bit positions are worked out from the width a
-  // cycle ahead of the normalize, which is left with the selects alone.
+  // The mask and the sign bit positions are worked out from the width two
+  // cycles ahead of the normalize, which is left with the selects alone, and
+  // apart from the aligned width, whose fan-out to the shifts is wide.
   always_ff @(posedge clk) begin
     if (split_free) begin
       split_q <= by_two;
       split_count_q <= aligned_count_q;
       split_nulls_q <= aligned_nulls_q;
       split_width_q <= aligned_width_q;
-      split_mask_q <= (aligned_width_q >= 7'd64) ? '1 : ((VALUE_W'(1) << aligned_width_q) - 1'b1);
-      split_sign_low_q <= 7'(aligned_width_q - 1'b1);
-      split_sign_high_q <= 7'({aligned_width_q, 1'b0} - 1'b1);
+      split_mask_q <= aligned_mask_q;
+      split_sign_low_q <= aligned_sign_low_q;
+      split_sign_high_q <= aligned_sign_high_q;
     end
   end
 
