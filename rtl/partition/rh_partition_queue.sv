@@ -17,7 +17,7 @@ module rh_partition_queue #(
     input  logic                          pop_ready,
     output logic [  WIDTH-1:0]            pop_data,
     output logic [COUNT_W-1:0]            count,
-    output logic                          parity_error  // the entry popped failed parity
+    output logic                          parity_error  // the entry popped last cycle failed parity
 );
 
   localparam int unsigned STEP_W = $clog2(PUSHES + 1);
@@ -84,7 +84,19 @@ module rh_partition_queue #(
     assign group_parity[group] = ^entries_q[read_copy_q[group]][LOW+:BITS];
   end
 
-  assign parity_error = pop && (parity_q[read_index_q] ^ (^group_parity));
+  // The check of a popped entry is reported a cycle later, which keeps the
+  // parity tree of a wide entry off the job's fail and the stages' flush.
+  logic parity_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_error_q <= 1'b0;
+    end else begin
+      parity_error_q <= pop && (parity_q[read_index_q] ^ (^group_parity));
+    end
+  end
+
+  assign parity_error = parity_error_q;
 
   // POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
