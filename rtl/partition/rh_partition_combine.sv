@@ -49,6 +49,7 @@ module rh_partition_combine
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned DEPTH_W = $clog2(SLOT_DEPTH + 1);
+  localparam int unsigned BANK_GROUPS = BANKS / LINE_WORDS;  // partition bit 0 and half
 
   if (SLOT_DEPTH < 2) begin : g_bad_slot_depth
     $error("rh_partition_combine: SLOT_DEPTH must be at least 2");
@@ -159,12 +160,13 @@ module rh_partition_combine
   logic       [WINDOW-1:0]             urgent;
   logic       [WINDOW-1:0]             window_waits;
   logic       [WINDOW-1:0][ ROW_W-1:0] window_row;
-  logic       [WINDOW-1:0][ BANKS-1:0] window_bank;  // banks holding the entry's half
+  logic       [WINDOW-1:0][BANK_GROUPS-1:0] window_group;  // bank group holding the entry's half
   flush_req_t                          head;
   logic                                head_valid;
   logic                                issue;
   logic       [ ROW_W-1:0]             head_row;
   logic       [ BANKS-1:0]             head_bank;
+  logic       [BANK_GROUPS-1:0]        head_group;
 
   always_comb begin
     logic found;
@@ -183,9 +185,9 @@ module rh_partition_combine
   always_comb begin
     for (int slot = 0; slot < WINDOW; slot++) begin
       window_row[slot] = ROW_W'(window_q[slot].partition[INDEX_W-1:1]);
-      for (int bank = 0; bank < BANKS; bank++) begin
-        window_bank[slot][bank] = window_valid_q[slot] &&
-            (2'(bank >> WORD_INDEX_W) == {window_q[slot].partition[0], window_q[slot].half});
+      for (int group = 0; group < BANK_GROUPS; group++) begin
+        window_group[slot][group] = window_valid_q[slot] &&
+            (2'(group) == {window_q[slot].partition[0], window_q[slot].half});
       end
     end
   end
@@ -222,13 +224,17 @@ module rh_partition_combine
     head_valid = |window_pick;
     head = '0;
     head_row = '0;
-    head_bank = '0;
+    head_group = '0;
     for (int slot = 0; slot < WINDOW; slot++) begin
       if (window_pick[slot]) begin
         head |= window_q[slot];
         head_row |= window_row[slot];
-        head_bank |= window_bank[slot];
+        head_group |= window_group[slot];
       end
+    end
+    // The pick drives the four groups, and each group its eight banks
+    for (int bank = 0; bank < BANKS; bank++) begin
+      head_bank[bank] = head_group[bank>>WORD_INDEX_W];
     end
   end
 
@@ -496,10 +502,27 @@ module rh_partition_combine
     end
   end
 
-  // Only a written bank takes the flip, so the flag needs no bank priority
-  logic unused_bank_inject_taken;
+  // Only a written bank takes the flip, so the flag needs no bank priority. A
+  // bank with a queued word writes unless the flush reads its group, and a
+  // pick implies a head, so the flag is worked out per group from flops and
+  // the pick, away from the grants.
+  logic [BANK_GROUPS-1:0] group_queued;
+  logic                   any_write;
+  logic                   unused_bank_inject_taken;
 
-  assign inject_taken = (inject.single_bit || inject.double_bit) && (bank_write != '0);
+  always_comb begin
+    group_queued = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if ((count_q[bank][lane] != '0) || lead_entry[bank][lane]) begin
+          group_queued[bank>>WORD_INDEX_W] = 1'b1;
+        end
+      end
+    end
+    any_write = !stop_q && ((group_queued & ~(out_room ? head_group : '0)) != '0);
+  end
+
+  assign inject_taken = (inject.single_bit || inject.double_bit) && any_write;
   assign unused_bank_inject_taken = ^bank_inject_taken;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -555,8 +578,15 @@ module rh_partition_combine
       end
 
       for (genvar depth = 0; depth < SLOT_DEPTH; depth++) begin : g_depth
+        // The count is compared before the pop selects, to keep the
+        // subtract off the grant
+        logic lands;
+
+        assign lands = pop ? (count_q[bank][lane] == DEPTH_W'(depth + 1)) :
+            (count_q[bank][lane] == DEPTH_W'(depth));
+
         always_ff @(posedge clk) begin
-          if (push[bank][lane] && (after_pop == DEPTH_W'(depth))) begin
+          if (push[bank][lane] && lands) begin
             entry_q[bank][lane][depth] <= push_entry[bank][lane];
             entry_parity_q[bank][lane][depth] <= push_parity[bank][lane];
           end else if (pop && (depth + 1 < SLOT_DEPTH)) begin
