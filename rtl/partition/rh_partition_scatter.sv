@@ -341,20 +341,23 @@ module rh_partition_scatter
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_slot_q       <= '0;
-      lane_line_first_q <= '0;
-      lane_pending_q    <= '0;
-    end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
+  // Each lane's next state is worked out both for a beat loaded and for the
+  // beat kept, and the load picks one last, because it comes after the
+  // accept in the same cycle.
+  logic [LANES-1:0][1:0][      SLOT_W-1:0] choice_slot;  // [lane][load]
+  logic [LANES-1:0][1:0][WORD_INDEX_W-1:0] choice_first;
+  logic [LANES-1:0][1:0][             1:0] choice_pending;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int loaded = 0; loaded < 2; loaded++) begin
         logic [      SLOT_W-1:0] slot_next;
         logic [WORD_INDEX_W-1:0] first_next;
         logic [             1:0] pending_next;
         logic [       LANES-1:0] match;
         logic                    released;
         logic                    initial_load;
-        if (load) begin
+        if (loaded != 0) begin
           slot_next = load_slot[lane];
           first_next = load_line_first[lane];
           pending_next = load_pending[lane];
@@ -384,9 +387,23 @@ module rh_partition_scatter
           first_next = init.data_slot[WORD_INDEX_W-1:0];
           pending_next = '0;
         end
-        lane_slot_q[lane]       <= slot_next;
-        lane_line_first_q[lane] <= first_next;
-        lane_pending_q[lane]    <= pending_next;
+        choice_slot[lane][loaded] = slot_next;
+        choice_first[lane][loaded] = first_next;
+        choice_pending[lane][loaded] = pending_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_slot_q       <= '0;
+      lane_line_first_q <= '0;
+      lane_pending_q    <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_slot_q[lane]       <= choice_slot[lane][load];
+        lane_line_first_q[lane] <= choice_first[lane][load];
+        lane_pending_q[lane]    <= choice_pending[lane][load];
       end
     end
   end
