@@ -505,6 +505,25 @@ module rh_partition_combine_formal
   a_no_errors :
   assert property (@(posedge clk) !rst_n || (!parity_error && !combine_event.valid));
 
+  // The oldest flush is registered from the next flags and ages, and must be
+  // the one the present flags and ages name
+  logic [WINDOW-1:0] window_oldest;
+
+  always_comb begin
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      window_oldest[slot] = u_combine.window_valid_q[slot];
+      for (int other = 0; other < WINDOW; other++) begin
+        if ((other != slot) && u_combine.window_valid_q[other] &&
+            u_combine.older_q[other][slot]) begin
+          window_oldest[slot] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_oldest_registered :
+  assert property (@(posedge clk) !rst_n || (u_combine.window_lead_q == window_oldest));
+
   // Reachability of an assembled line with the marked record
   c_marked_assembled :
   cover property (@(posedge clk) rst_n && (leaving != '0));
