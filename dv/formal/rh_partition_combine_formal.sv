@@ -505,17 +505,23 @@ module rh_partition_combine_formal
   a_no_errors :
   assert property (@(posedge clk) !rst_n || (!parity_error && !combine_event.valid));
 
-  // The oldest flush is registered from the next flags and ages, and must be
-  // the one the present flags and ages name
+  // The oldest flush and the flushes behind one of their own partition are
+  // registered from the next flags, ages and matches, and must be those that
+  // the present ones name
   logic [WINDOW-1:0] window_oldest;
+  logic [WINDOW-1:0] window_behind;
 
   always_comb begin
     for (int slot = 0; slot < WINDOW; slot++) begin
       window_oldest[slot] = u_combine.window_valid_q[slot];
+      window_behind[slot] = 1'b0;
       for (int other = 0; other < WINDOW; other++) begin
         if ((other != slot) && u_combine.window_valid_q[other] &&
             u_combine.older_q[other][slot]) begin
           window_oldest[slot] = 1'b0;
+          if (u_combine.same_q[other][slot]) begin
+            window_behind[slot] = 1'b1;
+          end
         end
       end
     end
@@ -523,6 +529,11 @@ module rh_partition_combine_formal
 
   a_oldest_registered :
   assert property (@(posedge clk) !rst_n || (u_combine.window_lead_q == window_oldest));
+
+  a_behind_registered :
+  assert property (@(posedge clk) !rst_n ||
+      ((u_combine.window_behind_q & u_combine.window_valid_q) ==
+       (window_behind & u_combine.window_valid_q)));
 
   // Reachability of an assembled line with the marked record
   c_marked_assembled :

@@ -156,6 +156,8 @@ module rh_partition_combine
   logic       [WINDOW-1:0]             window_pick;
   logic       [WINDOW-1:0]             window_lead_q;  // the oldest entry
   logic       [WINDOW-1:0]             window_lead_next;
+  logic       [WINDOW-1:0]             window_behind_q;  // an older entry has the partition
+  logic       [WINDOW-1:0]             window_behind_next;
   logic       [WINDOW-1:0]             window_valid_next;
   logic       [WINDOW-1:0]             urgent;
   logic       [WINDOW-1:0]             window_waits;
@@ -194,15 +196,7 @@ module rh_partition_combine
 
   always_comb begin
     for (int slot = 0; slot < WINDOW; slot++) begin
-      logic behind;
-      behind = 1'b0;
-      for (int other = 0; other < WINDOW; other++) begin
-        if ((other != slot) && window_valid_q[other] && older_q[other][slot] &&
-            same_q[other][slot]) begin
-          behind = 1'b1;
-        end
-      end
-      window_ready[slot] = window_valid_q[slot] && !window_waits[slot] && !behind;
+      window_ready[slot] = window_valid_q[slot] && !window_waits[slot] && !window_behind_q[slot];
     end
     // A flush that a waiting row needs goes first, then the oldest ready one.
     urgent = '0;
@@ -238,24 +232,33 @@ module rh_partition_combine
     end
   end
 
-  // OLDEST ENTRY
-  // The oldest entry is registered from the next valid flags and ages, which
-  // keeps its wide fan-out to the queue grants off the pick.
+  // OLDEST AND BEHIND
+  // The oldest entry, and whether an older entry holds the same partition,
+  // are registered from the next valid flags, ages and partition matches,
+  // which keeps them off the pick and the oldest's fan-out to the grants.
   always_comb begin
     window_valid_next = flush ? '0 : ((window_valid_q & ~(issue ? window_pick : '0)) | window_load);
     for (int slot = 0; slot < WINDOW; slot++) begin
       window_lead_next[slot] = window_valid_next[slot];
+      window_behind_next[slot] = 1'b0;
       for (int other = 0; other < WINDOW; other++) begin
         logic older_next;
+        logic same_next;
         if (window_load[slot]) begin
           older_next = window_valid_q[other];
+          same_next  = window_q[other].partition == queue_head.partition;
         end else if (window_load[other]) begin
           older_next = 1'b0;
+          same_next  = 1'b0;
         end else begin
           older_next = older_q[other][slot];
+          same_next  = same_q[other][slot];
         end
         if ((other != slot) && window_valid_next[other] && older_next) begin
           window_lead_next[slot] = 1'b0;
+          if (same_next) begin
+            window_behind_next[slot] = 1'b1;
+          end
         end
       end
     end
@@ -263,11 +266,13 @@ module rh_partition_combine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_valid_q <= '0;
-      window_lead_q  <= '0;
+      window_valid_q  <= '0;
+      window_lead_q   <= '0;
+      window_behind_q <= '0;
     end else begin
-      window_valid_q <= window_valid_next;
-      window_lead_q  <= window_lead_next;
+      window_valid_q  <= window_valid_next;
+      window_lead_q   <= window_lead_next;
+      window_behind_q <= window_behind_next;
     end
   end
 
