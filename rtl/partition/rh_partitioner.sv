@@ -88,11 +88,29 @@ module rh_partitioner
   logic   abort;
   logic   fail_now;
   logic   unit_flush;
+  logic   stage_fail_q;  // the job failed last cycle
+  logic   stage_flush;
 
   assign abort = seq_part_abort;
   assign part_seq_job_ready = (state_q == PART_IDLE);
   assign job_take = seq_part_job_valid && part_seq_job_ready && !abort;
   assign unit_flush = abort || fail_now;
+
+  // STAGE FLUSH
+  // The histogram, combine and null stages flush a cycle after a failure,
+  // because a late error reaches the fail too close to the end of the cycle
+  // for the flush's fan-out. In that cycle everything they send out is
+  // masked, so nothing more of the job leaves them, as if they had flushed
+  // with the fail.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_fail_q <= 1'b0;
+    end else begin
+      stage_fail_q <= fail_now;
+    end
+  end
+
+  assign stage_flush = abort || stage_fail_q;
 
   always_ff @(posedge clk) begin
     if (job_take) begin
@@ -331,6 +349,10 @@ module rh_partitioner
   logic              prefix_start;
   logic              prefix_done;
   logic              init_valid;
+  logic              hist_init_valid;
+  logic              hist_offset_valid;
+  part_event_t       hist_stage_event;
+  logic              hist_stage_parity_error;
   part_init_t        init;
   logic              offset_valid;
   logic              offset_ready;
@@ -349,7 +371,7 @@ module rh_partitioner
   ) u_histogram (
       .clk         (clk),
       .rst_n       (rst_n),
-      .flush       (unit_flush),
+      .flush       (stage_flush),
       .job_start   (job_take),
       .fanout_log2 (fanout_log2),
       .key1_enable (key1_enable),
@@ -363,18 +385,27 @@ module rh_partitioner
       .count_idle  (count_idle),
       .prefix_start(prefix_start),
       .prefix_done (prefix_done),
-      .init_valid  (init_valid),
+      .init_valid  (hist_init_valid),
       .init        (init),
-      .offset_valid(offset_valid),
+      .offset_valid(hist_offset_valid),
       .offset_ready(offset_ready),
       .offset_line (offset_line),
-      .hist_event  (hist_event),
-      .parity_error(hist_parity_error),
+      .hist_event  (hist_stage_event),
+      .parity_error(hist_stage_parity_error),
       .scrub       (ras_part_scrub),
       .scrub_event (hist_scrub_event)
   );
 
+  assign init_valid = hist_init_valid && !stage_fail_q;
+  assign offset_valid = hist_offset_valid && !stage_fail_q;
   assign part_rcv_start_valid = init_valid;
+
+  always_comb begin
+    hist_event = hist_stage_event;
+    hist_event.valid = hist_stage_event.valid && !stage_fail_q;
+  end
+
+  assign hist_parity_error = hist_stage_parity_error && !stage_fail_q;
   assign part_rcv_start_index = init.index;
   assign part_rcv_start_rows  = init.start_rows;
 
@@ -454,6 +485,13 @@ module rh_partitioner
   // WRITE-COMBINING BUFFER AND NULL ARRAY
   // ==========================================================================
   logic                       data_valid;
+  logic                       combine_valid;
+  part_event_t                combine_stage_event;
+  logic                       combine_stage_parity_error;
+  ras_inject_t                combine_inject;
+  logic                       nulls_stage_valid;
+  part_event_t                null_stage_event;
+  logic                       null_stage_parity_error;
   logic                       data_ready;
   part_line_t                 data_line;
   part_event_t                combine_event;
@@ -473,7 +511,7 @@ module rh_partitioner
   ) u_combine (
       .clk              (clk),
       .rst_n            (rst_n),
-      .flush            (unit_flush),
+      .flush            (stage_flush),
       .key1_enable      (key1_enable),
       .init_valid       (init_valid),
       .init             (init),
@@ -488,13 +526,13 @@ module rh_partitioner
       .release_half     (release_half),
       .wanted_valid     (wanted_valid),
       .wanted_partition (wanted_partition),
-      .line_valid       (data_valid),
+      .line_valid       (combine_valid),
       .line_ready       (data_ready),
       .line             (data_line),
-      .inject           (ras_part_inject),
+      .inject           (combine_inject),
       .inject_taken     (part_ras_inject_taken),
-      .combine_event    (combine_event),
-      .parity_error     (combine_parity_error),
+      .combine_event    (combine_stage_event),
+      .parity_error     (combine_stage_parity_error),
       .idle             (combine_idle),
       .scrub            (ras_part_scrub),
       .scrub_events     (combine_scrub_events)
@@ -505,7 +543,7 @@ module rh_partitioner
   ) u_nulls (
       .clk           (clk),
       .rst_n         (rst_n),
-      .flush         (unit_flush),
+      .flush         (stage_flush),
       .enable        (output_nulls),
       .init_valid    (init_valid),
       .init          (init),
@@ -516,15 +554,28 @@ module rh_partitioner
       .room          (null_room),
       .end_valid     (end_valid),
       .end_partition (end_partition),
-      .line_valid    (nulls_valid),
+      .line_valid    (nulls_stage_valid),
       .line_ready    (nulls_ready),
       .line          (nulls_line),
-      .null_event    (null_event),
-      .parity_error  (null_parity_error),
+      .null_event    (null_stage_event),
+      .parity_error  (null_stage_parity_error),
       .idle          (null_idle),
       .scrub         (ras_part_scrub),
       .scrub_events  (null_scrub_events)
   );
+
+  assign combine_inject = stage_fail_q ? '0 : ras_part_inject;
+  assign data_valid = combine_valid && !stage_fail_q;
+  assign nulls_valid = nulls_stage_valid && !stage_fail_q;
+  assign combine_parity_error = combine_stage_parity_error && !stage_fail_q;
+  assign null_parity_error = null_stage_parity_error && !stage_fail_q;
+
+  always_comb begin
+    combine_event = combine_stage_event;
+    combine_event.valid = combine_stage_event.valid && !stage_fail_q;
+    null_event = null_stage_event;
+    null_event.valid = null_stage_event.valid && !stage_fail_q;
+  end
 
   // ==========================================================================
   // OUTPUT

@@ -199,14 +199,14 @@ module rh_partitioner_checker
   // ==========================================================================
   // Every word placed in a partition's buffer is written out once, by the first flush of its
   // half, with the data it was placed with. The bind connects only the ports above, so the
-  // flush issue, the assembled line and the unit flush are reached by upward names.
+  // flush issue, the assembled line and the combine stage's flush are reached by upward names.
   localparam int unsigned ALL_PARTITIONS = 1 << PART_W;
   localparam int unsigned READ_STAGES = 2;  // flush issue to line assembly
 
   logic [ALL_PARTITIONS-1:0][BUFFER_WORDS-1:0] placed_q;  // word placed, not yet flushed
   word_t placed_data_q[ALL_PARTITIONS][BUFFER_WORDS];
 
-  logic unit_flush;
+  logic combine_flush;
   logic flush_issue;
   flush_req_t flush_head;
   logic [BUFFER_WORDS-1:0] flush_words;  // buffer words the flush reads
@@ -214,9 +214,9 @@ module rh_partitioner_checker
   logic flush_unplaced;
   logic flush_leaves_word;
 
-  assign unit_flush  = rh_partitioner.unit_flush;
-  assign flush_issue = rh_partitioner.u_combine.issue;
-  assign flush_head  = rh_partitioner.u_combine.head;
+  assign combine_flush = rh_partitioner.stage_flush;
+  assign flush_issue   = rh_partitioner.u_combine.issue;
+  assign flush_head    = rh_partitioner.u_combine.head;
 
   always_comb begin
     flush_words = '0;
@@ -277,7 +277,7 @@ module rh_partitioner_checker
     if (!rst_n) begin
       placed_q       <= '0;
       expect_valid_q <= '0;
-    end else if (unit_flush) begin
+    end else if (combine_flush) begin
       placed_q       <= '0;
       expect_valid_q <= '0;
     end else begin
@@ -351,6 +351,38 @@ module rh_partitioner_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rh_partitioner.u_combine.waits_q == window_marked)
   else $error("partitioner: combine window wait flags differ from its line entry marks");
+
+  // The oldest flush and the flushes behind one of their own partition are
+  // registered, and follow the window's present flags and ages
+  logic [COMBINE_WINDOW-1:0] window_oldest;
+  logic [COMBINE_WINDOW-1:0] window_behind;
+
+  always_comb begin
+    for (int slot = 0; slot < COMBINE_WINDOW; slot++) begin
+      window_oldest[slot] = rh_partitioner.u_combine.window_valid_q[slot];
+      window_behind[slot] = 1'b0;
+      for (int other = 0; other < COMBINE_WINDOW; other++) begin
+        if ((other != slot) && rh_partitioner.u_combine.window_valid_q[other] &&
+            rh_partitioner.u_combine.older_q[other][slot]) begin
+          window_oldest[slot] = 1'b0;
+          if (rh_partitioner.u_combine.same_q[other][slot]) begin
+            window_behind[slot] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_oldest_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rh_partitioner.u_combine.window_lead_q == window_oldest)
+  else $error("partitioner: combine window's registered oldest flush differs from its ages");
+
+  a_behind_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rh_partitioner.u_combine.window_behind_q & rh_partitioner.u_combine.window_valid_q) ==
+      (window_behind & rh_partitioner.u_combine.window_valid_q))
+  else $error("partitioner: combine window's registered order flags differ from its ages");
 
   a_buffer_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
