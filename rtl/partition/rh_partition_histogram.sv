@@ -96,6 +96,7 @@ module rh_partition_histogram
   logic                                     carry_2_q;
   logic [   INDEX_W-1:0]                    carry_index_1_q;
   logic [   INDEX_W-1:0]                    carry_index_2_q;
+  logic                                     high_valid_2_q;  // high_valid_q of carry_index_2_q
   logic [    GROUPS-1:0]                    group_any;
   logic [    GROUPS-1:0]                    group_hot;
   logic [    GROUPS-1:0][   GROUP_SIZE-1:0] member_hot;
@@ -131,11 +132,13 @@ module rh_partition_histogram
       high_valid_q    <= '0;
       carry_1_q       <= 1'b0;
       carry_2_q       <= 1'b0;
+      high_valid_2_q  <= 1'b0;
     end else if (flush || job_start) begin
       carry_pending_q <= '0;
       high_valid_q    <= '0;
       carry_1_q       <= 1'b0;
       carry_2_q       <= 1'b0;
+      high_valid_2_q  <= 1'b0;
     end else begin
       for (int part = 0; part < PARTITIONS; part++) begin
         if (count_valid && carry_now[part]) begin
@@ -149,6 +152,10 @@ module rh_partition_histogram
       end
       carry_1_q <= carry_take;
       carry_2_q <= carry_1_q;
+      // The flag is looked up a stage early, with the write landing now, to
+      // keep the 256-way select off the increment and the write encode.
+      high_valid_2_q <= high_valid_q[carry_index_1_q] ||
+          (carry_2_q && (carry_index_2_q == carry_index_1_q));
     end
   end
 
@@ -173,7 +180,7 @@ module rh_partition_histogram
   logic [   PART_W:0] prefix_index_q;
   logic [   PART_W:0] fanout;
 
-  assign high_read = high_valid_q[carry_index_2_q] ? ram_read_data[HIGH_W-1:0] : '0;
+  assign high_read = high_valid_2_q ? ram_read_data[HIGH_W-1:0] : '0;
   assign high_next = high_read + 1'b1;
   assign ram_read = carry_take ||
       (prefix_issue && (prefix_index_q != fanout) && high_valid_q[prefix_index_q[INDEX_W-1:0]]);
@@ -501,7 +508,7 @@ module rh_partition_histogram
   // ==========================================================================
   // A count that never wrapped has nothing in the table to check.
   logic read_used;
-  assign read_used = (carry_2_q && high_valid_q[carry_index_2_q]) ||
+  assign read_used = (carry_2_q && high_valid_2_q) ||
       (read_2_q.valid && read_2_q.high_valid);
   assign parity_error = offset_parity_error;
 
