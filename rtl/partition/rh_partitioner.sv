@@ -82,7 +82,6 @@ module rh_partitioner
 
   state_e state_q;
   state_e state_next;
-  logic   scatter_q;  // state_q is PART_SCATTER
   job_t   job_q;
   logic   job_take;
   logic   abort;
@@ -208,6 +207,12 @@ module rh_partitioner
 
   logic                              beat_valid_q;
   logic                              beat_clean_q;  // beat_q has no error or poison
+  logic                              beat_valid_next;
+  logic                              beat_clean_next;
+  logic  [LANES-1:0]                 beat_remaining_next;
+  logic                              placing_q;  // scatter state and a beat with rows
+  logic                              placing_next;
+  logic  [LANES-1:0]                 place_lanes_q;  // beat_remaining_q while placing
   beat_t                             beat_q;
   logic  [LANES-1:0][PARTITIONS-1:0] beat_select_q;
   logic  [LANES-1:0]                 beat_remaining_q;
@@ -235,11 +240,8 @@ module rh_partitioner
     end
   end
 
-  // Placing comes straight from flops, as the scatter stage's accept and the
-  // next beat's load both follow it in the same cycle.
   assign beat_rows = beat_valid_q && beat_clean_q;
   assign counting  = (state_q == PART_HIST) && beat_rows;
-  assign placing   = scatter_q && beat_rows;
 
   always_comb begin
     beat_finish = 1'b0;
@@ -255,31 +257,45 @@ module rh_partitioner
   assign input_pop = input_valid && (!beat_valid_q || beat_finish) &&
       ((state_q == PART_HIST) || (state_q == PART_SCATTER));
 
+  always_comb begin
+    beat_valid_next     = beat_valid_q;
+    beat_remaining_next = beat_remaining_q;
+    if (unit_flush) begin
+      beat_valid_next     = 1'b0;
+      beat_remaining_next = '0;
+    end else if (input_pop) begin
+      beat_valid_next     = 1'b1;
+      beat_remaining_next = input_beat.lane_valid;
+    end else if (beat_finish) begin
+      beat_valid_next     = 1'b0;
+      beat_remaining_next = '0;
+    end else if (placing) begin
+      beat_remaining_next = beat_remaining_q & ~lane_accept;
+    end
+    beat_clean_next = input_pop ? (!input_beat.poison && !input_beat.error) : beat_clean_q;
+    placing_next = (state_next == PART_SCATTER) && beat_valid_next && beat_clean_next;
+  end
+
+  // Placing and the lanes still to place come straight from flops, as the
+  // scatter stage's accept and the next beat's load both follow them in the
+  // same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q     <= 1'b0;
       beat_remaining_q <= '0;
-    end else if (unit_flush) begin
-      beat_valid_q     <= 1'b0;
-      beat_remaining_q <= '0;
-    end else if (input_pop) begin
-      beat_valid_q     <= 1'b1;
-      beat_remaining_q <= input_beat.lane_valid;
-    end else if (beat_finish) begin
-      beat_valid_q     <= 1'b0;
-      beat_remaining_q <= '0;
-    end else if (placing) begin
-      beat_remaining_q <= beat_remaining_q & ~lane_accept;
+      beat_clean_q     <= 1'b0;
+      placing_q        <= 1'b0;
+      place_lanes_q    <= '0;
+    end else begin
+      beat_valid_q     <= beat_valid_next;
+      beat_remaining_q <= beat_remaining_next;
+      beat_clean_q     <= beat_clean_next;
+      placing_q        <= placing_next;
+      place_lanes_q    <= placing_next ? beat_remaining_next : '0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_clean_q <= 1'b0;
-    end else if (input_pop) begin
-      beat_clean_q <= !input_beat.poison && !input_beat.error;
-    end
-  end
+  assign placing = placing_q;
 
   always_ff @(posedge clk) begin
     if (input_pop) begin
@@ -456,7 +472,7 @@ module rh_partitioner
       .init_valid       (init_valid),
       .init             (init),
       .beat_valid       (placing),
-      .lane_valid       (placing ? beat_remaining_q : '0),
+      .lane_valid       (place_lanes_q),
       .lane_partition   (beat_q.partition),
       .lane_select      (beat_select_q),
       .load             (input_pop),
@@ -745,13 +761,24 @@ module rh_partitioner
     end
   end
 
+  // The end index is used only in PART_END, which it enters cleared, so it
+  // is kept apart from the fail and abort, which come late.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= PART_IDLE;
-      scatter_q <= 1'b0;
+      end_index_q <= '0;
+    end else if ((state_q == PART_SCATTER) && !beat_valid_q && input_last_q && !input_valid &&
+                 decoder_done_q && !command_pending_q) begin
+      end_index_q <= '0;
+    end else if ((state_q == PART_END) && end_valid) begin
+      end_index_q <= end_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= PART_IDLE;
     end else begin
-      state_q   <= state_next;
-      scatter_q <= (state_next == PART_SCATTER);
+      state_q <= state_next;
     end
   end
 
@@ -762,7 +789,6 @@ module rh_partitioner
       scatter_pass_q    <= 1'b0;
       input_last_q      <= 1'b0;
       check_step_q      <= '0;
-      end_index_q       <= '0;
       corrected_q       <= 1'b0;
       code_q            <= CC_SUCCESS;
     end else if (abort) begin
@@ -814,17 +840,6 @@ module rh_partitioner
                 scatter_pass_q    <= 1'b1;
                 input_last_q      <= 1'b0;
               end
-            end
-          end
-          PART_SCATTER: begin
-            if (!(beat_valid_q && beat_q.error) && input_last_q && !input_valid &&
-                !beat_valid_q && decoder_done_q && !command_pending_q) begin
-              end_index_q <= '0;
-            end
-          end
-          PART_END: begin
-            if (end_valid) begin
-              end_index_q <= end_index_q + 1'b1;
             end
           end
           default: ;

@@ -23,7 +23,6 @@ module rh_partitioner_checker
     input logic                              wr_part_line_ready,
     input wr_line_t                          part_wr_line,
     input logic       [      3:0]            state_q,
-    input logic                              scatter_q,
     input logic                              key1_enable,
     input logic                              placing,
     input logic       [LANES-1:0]            beat_remaining_q,
@@ -45,9 +44,12 @@ module rh_partitioner_checker
   // ==========================================================================
   // STATE COPIES
   // ==========================================================================
-  a_scatter_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) scatter_q == (state_q == SCATTER))
-  else $error("partitioner: the scatter state flag disagrees with the state");
+  a_placing_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (placing == ((state_q == SCATTER) && rh_partitioner.beat_valid_q &&
+                   rh_partitioner.beat_clean_q)) &&
+      (rh_partitioner.place_lanes_q == (placing ? beat_remaining_q : '0)))
+  else $error("partitioner: the registered placing flags disagree with the beat stage");
 
   // ==========================================================================
   // HANDSHAKES
@@ -383,6 +385,14 @@ module rh_partitioner_checker
       (rh_partitioner.u_combine.window_behind_q & rh_partitioner.u_combine.window_valid_q) ==
       (window_behind & rh_partitioner.u_combine.window_valid_q))
   else $error("partitioner: combine window's registered order flags differ from its ages");
+
+  // The histogram looks up a carry's high count flag a stage early
+  a_high_valid_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rh_partitioner.u_histogram.carry_2_q |->
+      rh_partitioner.u_histogram.high_valid_2_q ==
+      rh_partitioner.u_histogram.high_valid_q[rh_partitioner.u_histogram.carry_index_2_q])
+  else $error("partitioner: histogram's early high count flag differs from the table's");
 
   a_buffer_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
