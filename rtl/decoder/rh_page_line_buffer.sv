@@ -168,7 +168,10 @@ module rh_page_line_buffer
         if (read_here) begin
           read_slot_q[column] <= read_slot_q[column] + 1'b1;
         end
-        stored_q[column] <= stored_q[column] + COUNT_W'(write_here) - COUNT_W'(read_here);
+        // Both counts are formed ahead of the read pick, which comes late
+        // from the column's pop, and the pick selects one.
+        stored_q[column] <= read_here ? (write_here ? stored_q[column] : stored_q[column] - 1'b1) :
+            (write_here ? stored_q[column] + 1'b1 : stored_q[column]);
       end
     end
   end
