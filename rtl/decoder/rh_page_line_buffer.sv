@@ -106,9 +106,11 @@ module rh_page_line_buffer
     for (int column = 0; column < NUM_COLUMNS; column++) begin
       inflight[column] = PREFETCH_W'(read_valid_s1 && (read_column_s1 == COLUMN_W'(column)))
           + PREFETCH_W'(read_valid_s2 && (read_column_s2 == COLUMN_W'(column)));
-      eligible[column] = (stored_q[column] != '0)
-          && ((3'(held[column]) + 3'(inflight[column]))
-              < (3'(PREFETCH_LINES) + 3'(head_pop[column])));
+      // The room is compared with and without a pop, and the pop, which
+      // comes late from the column, picks one.
+      eligible[column] = (stored_q[column] != '0) && (head_pop[column] ?
+          ((3'(held[column]) + 3'(inflight[column])) <= 3'(PREFETCH_LINES)) :
+          ((3'(held[column]) + 3'(inflight[column])) < 3'(PREFETCH_LINES)));
     end
   end
 
