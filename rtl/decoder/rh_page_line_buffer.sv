@@ -160,8 +160,10 @@ module rh_page_line_buffer
       stored_q     <= '0;
     end else begin
       for (int column = 0; column < NUM_COLUMNS; column++) begin
-        logic write_here;
-        logic read_here;
+        logic               write_here;
+        logic               read_here;
+        logic [COUNT_W-1:0] stored_up;
+        logic [COUNT_W-1:0] stored_down;
         write_here = push && (push_column == COLUMN_W'(column));
         read_here  = ram_read && (read_column == COLUMN_W'(column));
         if (write_here) begin
@@ -171,9 +173,13 @@ module rh_page_line_buffer
           read_slot_q[column] <= read_slot_q[column] + 1'b1;
         end
         // Both counts are formed ahead of the read pick, which comes late
-        // from the column's pop, and the pick selects one.
-        stored_q[column] <= read_here ? (write_here ? stored_q[column] : stored_q[column] - 1'b1) :
-            (write_here ? stored_q[column] + 1'b1 : stored_q[column]);
+        // from the column's pop, and the pick selects one. The decrement is
+        // written as a complemented increment, so that synthesis does not
+        // merge it with the increment into one adder after the pick.
+        stored_up   = stored_q[column] + 1'b1;
+        stored_down = ~(~stored_q[column] + 1'b1);
+        stored_q[column] <= read_here ? (write_here ? stored_q[column] : stored_down) :
+            (write_here ? stored_up : stored_q[column]);
       end
     end
   end
