@@ -578,12 +578,12 @@ Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, 
      - pass
      - the cleaner swaps on less instead of on greater
    * - ``partition_combine`` (``rh_partition_scatter`` with ``rh_partition_combine``, 4 partitions, rows to partitions 0 and 2 on lanes 0 and 1, two-deep conflict queues, bank RAMs replaced by plain models)
-     - Each word of one marked record stays at the head of its lane queue until its bank write, is not overwritten before its half of the buffer is flushed, is flushed only after it is written and by a flush that covers it, and is not read by a second flush before it is written again.
+     - Each word of one marked record stays at the head of its lane queue until its bank write, is not overwritten before its half of the buffer is flushed, is flushed only after it is written and by a flush that covers it, and is not read by a second flush before it is written again. The window's registered oldest flush and its flags for a flush behind one of its own partition match those that its valid flags and ages name.
      - bounded, depth 8
      - pass
      - a bank write granted in the cycle its bank is read for a flush
 
-The twins are ``a_pop_order`` and ``a_count_exact`` in ``rh_fifo_checker`` (every bench that binds the common checkers), ``rh_frontend_arbiter_checker`` (``frontend``), ``rh_write_job_account_checker`` (``write_engine``), ``rh_read_drain_checker`` (``read_engine``), ``a_take_in_order``, ``a_emit_packed`` and ``a_lanes_counted`` in ``rh_table_retire_checker`` (``hash_table``), ``a_out_ascending`` in ``rh_sort_core_checker`` with ``rh_sort_merge_node_checker`` (``sort_core``), ``a_table_exclusive``, ``a_take_kept`` and ``a_status_owned`` in ``rh_frontend_checker`` (``frontend``), ``a_stream_order`` and ``a_stream_data`` in ``rh_read_engine_checker`` (``read_engine``), ``a_slot_free``, ``a_flush_placed``, ``a_flush_whole``, ``a_line_words``, ``a_buffer_empty`` and ``a_window_waits`` in ``rh_partitioner_checker`` (``partitioner``), and ``a_alloc_free_chunk``, ``a_release_held_chunk``, ``a_chunks_counted`` and ``a_own_chunks_free`` in ``rh_sort_unit_checker`` (``sort_unit``) for the chunk list proof. The FIFO twin accepts a popped entry that differs from the reference only when it is flagged by parity, because the FIFO bench damages entries on purpose.
+The twins are ``a_pop_order`` and ``a_count_exact`` in ``rh_fifo_checker`` (every bench that binds the common checkers), ``rh_frontend_arbiter_checker`` (``frontend``), ``rh_write_job_account_checker`` (``write_engine``), ``rh_read_drain_checker`` (``read_engine``), ``a_take_in_order``, ``a_emit_packed`` and ``a_lanes_counted`` in ``rh_table_retire_checker`` (``hash_table``), ``a_out_ascending`` in ``rh_sort_core_checker`` with ``rh_sort_merge_node_checker`` (``sort_core``), ``a_table_exclusive``, ``a_take_kept`` and ``a_status_owned`` in ``rh_frontend_checker`` (``frontend``), ``a_stream_order`` and ``a_stream_data`` in ``rh_read_engine_checker`` (``read_engine``), ``a_slot_free``, ``a_flush_placed``, ``a_flush_whole``, ``a_line_words``, ``a_buffer_empty``, ``a_window_waits``, ``a_oldest_registered`` and ``a_behind_registered`` in ``rh_partitioner_checker`` (``partitioner``), and ``a_alloc_free_chunk``, ``a_release_held_chunk``, ``a_chunks_counted`` and ``a_own_chunks_free`` in ``rh_sort_unit_checker`` (``sort_unit``) for the chunk list proof. The FIFO twin accepts a popped entry that differs from the reference only when it is flagged by parity, because the FIFO bench damages entries on purpose.
 
 In the final CI rehearsal of this release ``make formal`` printed ``20 passed, 0 failed`` (ten proofs and their ten faults) and took 261 CPU seconds.
 
@@ -648,7 +648,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
 * The top-level scatter pass measured 3.57 and 3.64 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Fan-out 16 passed at 3.63 in the previous release and measured 3.62 and 3.63 with this release's partitioner timing changes and write engine cuts each alone, and 3.57 with both, so ``partition_rate_16`` is listed; the cause was not found, and doubling the write engine's tracked writes per job did not change it. Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
 * FILTER measured 7.12 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.65 bytes per cycle in (``filter_rate_quarter``, listed). Probes of that run found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00. The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
-* Timing at 600 MHz fails. ``make synth`` synthesizes, buffers and times the whole ``rh_qae`` without stand-ins, and the worst setup slack is -1,683.1 ps, from the sequencer's job valid into the sort unit, then -1,435.1 ps into the RAS unit's inject taken and -1,247.1 ps from the sequencer's abort into the sort unit. The earlier figures of parents did not cover paths between units, because the pin views of buffered units had no pins, so most of these paths are measured here for the first time. Inside units: the sort unit fails by 1,403.1 ps on paths into the run buffer's read requests and out to its RAS inject output, the run buffer by 749.4 ps into the chunk list's head line counts (-4,090.6 ps before its shared count was kept by its changes), a leaf drain by 476.4 ps from its ``wide`` input into its record outputs (337.0 ps between registers), the partitioner by 379.0 ps into its output row count and its stages' flush (-2,434.9 ps before its histogram's carry pick was split), the page decoder by 172.5 ps into a column's pop count, the combine stage by 31.6 ps (-347.8 ps before), a decoder column by 2.1 ps in the line buffer RAM wrapper's scrub event, and a table bank by 0.6 ps from the bucket RAM wrapper's row select through the SECDED decode. The hash table outside its banks (+73.1 ps), the null stage (+21.6 ps), the write engine (+106.5 ps), the read engine (+10.9 ps), the front end (+1.9 ps), the sequencer, the recovery controller, the filter unit, the hash unit, the bitonic sorter, the writer, the join, the read rank, the leaf fills, the merge node, the scatter stage, the bank queues, the run buffer's RAMs and the small units meet it (``make synth``, every figure in the README's synthesis table).
+* Timing at 600 MHz fails. ``make synth`` synthesizes, buffers and times the whole ``rh_qae`` without stand-ins, and the worst setup slack is -1,683.1 ps, from the sequencer's job valid into the sort unit, then -1,435.1 ps into the RAS unit's inject taken and -1,247.1 ps from the sequencer's abort into the sort unit. The earlier figures of parents did not cover paths between units, because the pin views of buffered units had no pins, so most of these paths are measured here for the first time. Inside units: the sort unit fails by 1,403.1 ps on paths into the run buffer's read requests and out to its RAS inject output, the run buffer by 749.4 ps into the chunk list's head line counts (-4,090.6 ps before its shared count was kept by its changes), a leaf drain by 476.4 ps from its ``wide`` input into its record outputs (337.0 ps between registers), the partitioner by 379.0 ps into its output row count and its stages' flush (-2,434.9 ps before its histogram's carry pick was split), the page decoder by 172.5 ps into a column's pop count, the combine stage by 31.6 ps (-347.8 ps before), a decoder column by 2.1 ps from the unpacker's aligned width into its value mask, and a table bank by 0.6 ps from the bucket RAM wrapper's row select through the SECDED decode. These paths were then changed, and ``make synth SYNTH_TOP=rh_partitioner``, ``SYNTH_TOP=rh_page_decoder`` and the table bank and ``rh_ram_banked`` at their parameters in the whole design were run again on their own (the README's second synthesis table): the partitioner (+9.4 ps, a combine stage slot-full flag through the scatter stage's accept into its beat load), the page decoder (+8.6 ps), the combine stage (+11.8 ps), the decoder columns (+1.2 ps and +114.5 ps), the table bank (+169.3 ps) and ``rh_ram_banked`` (+75.5 ps) meet it, and no hold slack is under +71.5 ps. The whole ``rh_qae`` was not run again with these changes, so the other users of the RAM wrappers, whose read muxes now take a row select copy per 64 bits, were not timed with them. The hash table outside its banks (+73.1 ps), the null stage (+21.6 ps, +148.0 ps after the changes), the write engine (+106.5 ps), the read engine (+10.9 ps), the front end (+1.9 ps), the sequencer, the recovery controller, the filter unit, the hash unit, the bitonic sorter, the writer, the join, the read rank, the leaf fills, the merge node, the scatter stage, the bank queues, the run buffer's RAMs and the small units meet it (``make synth``, every figure in the README's synthesis table).
 * The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
 * A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.

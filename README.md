@@ -170,6 +170,22 @@ The whole `rh_qae` of this release was synthesized, buffered and timed with no s
 
 The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release). The run buffer's banks have no write skid and its slices no read data register, the bitonic network queues one beat fewer per cross-beat layer, and the chunk list keeps its count of lent chunks by the changes of each cycle. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops: it keeps the line of each outstanding data write in a 256-word register-file RAM instead of flop FIFOs, queues single-line writes ahead of their buffer check instead of carrying them through it, and passes a stream burst's last-line byte count instead of its strobes. The partitioner's histogram picks its lowest pending carry in two levels of 16, its null stage places each partition's null flags from that partition's own position, and its combine stage registers its window compares and wait flags. The page decoder's row output has a spare register, so the ready from the filter unit only enables the output register, and the recovery controller registers the splice's track flag. The read engine's reassembly buffer is built from one-read one-write register-file macros, the RAM wrappers' scrubber decides a write-back a stage after its read, and a read's macro row is held one-hot.
 
+After that run, the failing paths of the partitioner, the page decoder and the RAM wrappers were changed in the RTL, and the units that contain them were synthesized again on their own with the same flow and cache, each after its last change (`make synth SYNTH_TOP=rh_partitioner`, `SYNTH_TOP=rh_page_decoder`, and `rh_table_bank` and `rh_ram_banked` with the parameters that the whole design gives them in `PARAMS`). The whole `rh_qae` was not synthesized again, so its total above and the units not listed below, among them every other user of the RAM wrappers, still show the earlier netlists.
+
+| Unit | Cells before buffering | Cells after | Flip-flops | Worst setup slack (ps), before and after | Worst hold slack (ps), before and after | Worst setup path after |
+| --- | --- | --- | --- | --- | --- | --- |
+| `rh_partitioner` without its three stages | 72,558 | 81,038 | 13,892 | -379.0, +9.4 | +71.9, +72.5 | a combine stage slot-full flag through the scatter stage's accept into its beat load |
+| `rh_partition_combine` | 248,240 | 279,636 | 44,768 | -31.6, +11.8 | +71.5, +71.5 | window valid flag through the flush pick to a bank RAM's chip enable |
+| `rh_partition_nulls` | 104,768 | 121,639 | 10,775 | +21.6, +148.0 | +71.5, +71.5 | partition register into the operation queue |
+| `rh_partition_scatter` | 30,292 | 33,715 | 2,357 | +5.1, +2.1 | +76.9, +79.0 | key 1 enable into a partition's buffer word |
+| `rh_page_decoder` without its columns | 70,826 | 80,039 | 12,832 | -172.5, +8.6 | +76.3, +76.4 | a command register into a column's read issue flag |
+| `rh_page_column_nullbitmap1` | 69,445 | 78,512 | 7,474 | -2.1, +1.2 | +76.6, +77.0 | the parser's description FIFO read pointer into the null bitmap RAM address |
+| `rh_page_column_nullbitmap0` | 58,615 | 65,938 | 6,821 | +74.8, +114.5 | +80.7, +80.6 | |
+| `rh_table_bank` | 89,792 | 102,136 | 11,835 | -0.6, +169.3 | +71.5, +71.5 | read stage 3 into the bucket write register |
+| `rh_ram_banked` | 12,355 | 14,342 | 1,147 | 0.0, +75.5 | +76.5, +75.1 | a bank select copy through the SECDED decode to the uncorrectable flag |
+
+The RAM wrappers give every 64 bits of a read mux its own copy of the macro row select (and `rh_ram_banked` its own copy of the bank and skid selects per codeword), kept apart in synthesis, and a single-port RAM of one macro row takes its read data with no select. The partitioner takes its placing flag and the lanes it offers the scatter stage from flops, counts the rows placed a cycle late, looks up the histogram's high count flag a stage early and flushes its histogram, combine and null stages a cycle after a failure, masking what they send in that cycle. Its queues copy their read index per 64 bits of the head and report a parity error a cycle after the pop, its combine stage registers the window's oldest flush and the flushes behind one of their own partition and works out its flush reads per bank group, and its scatter stage chooses each lane's next state by the beat load last. A page column's end flag leaves out the parser errors that need a line taken, the unpacker works out its value mask a stage earlier, and the line buffer forms its stored line counts and prefetch room ahead of the read pick.
+
 ### Layout
 
 `make pnr` takes one unit from RTL through the stock OpenROAD flow for ASAP7: the flow's own synthesis, floorplan, placement, clock tree, global and detailed routing and the final report. Every unit uses the same configuration (`syn/pnr_config.mk`) and SDC (`syn/pnr.sdc`), with a 1,667 ps clock (600 MHz) and input and output delays of 333 ps maximum and 166 ps minimum on every port, as in synthesis. The flow repairs and times both corners, WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C). Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules. The whole block is far past 40,000 cells, so it is laid out unit by unit, smallest first. Cells count the standard cells of the routed netlist, with buffers and clock tree but without taps and fillers. The worst hold paths run from input ports, where the clock tree's insertion delay of about 140 ps takes most of the 166 ps minimum input delay.
@@ -196,7 +212,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 
 - Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches 3.06 to 3.53 records per cycle by key order, `sort_rate_presorted` and `sort_rate_equal` 3.43, and 2.20 and 2.22 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Late bursts of the stream being drained hold finished read slots, the read engine issues at most one burst every two cycles (`read_engine.leaf_issue`), and at 900 cycles the bursts are too short to cover the latency. A scratch layout with contiguous records and flags read in bulk raised the 900-cycle runs to 2.45 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle rates, and was left out.
 - Other missed rates: partition scatter at the top 3.57 and 3.64 records per cycle against 4 (fan-out 16 fell from 3.63 when this release's partitioner and write engine changes met, and `partition_rate_16` now fails its 3.6, cause not found); FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where a late burst held the read engine's reassembly; the filter unit alone 7.90 at half selection.
-- 600 MHz is not met. `make synth` synthesizes, buffers and times the whole `rh_qae` without stand-ins, and the worst setup slack is -1,683.1 ps, from the sequencer's job valid into the sort unit. Inside units the sort unit fails by 1,403.1 ps (paths into the run buffer's read requests and out to its RAS inject output), the run buffer by 749.4 ps (the chunk list's head line counts), a leaf drain by 476.4 ps, the partitioner by 379.0 ps (its output row count and the flush into its stages), the page decoder by 172.5 ps (a column's pop count), the combine stage by 31.6 ps, a decoder column by 2.1 ps and a table bank by 0.6 ps.
+- 600 MHz is not met. `make synth` synthesizes, buffers and times the whole `rh_qae` without stand-ins, and the worst setup slack is -1,683.1 ps, from the sequencer's job valid into the sort unit. Inside units the sort unit fails by 1,403.1 ps (paths into the run buffer's read requests and out to its RAS inject output), the run buffer by 749.4 ps (the chunk list's head line counts), a leaf drain by 476.4 ps, the partitioner by 379.0 ps (its output row count and the flush into its stages), the page decoder by 172.5 ps (a column's pop count), the combine stage by 31.6 ps, a decoder column by 2.1 ps and a table bank by 0.6 ps. Those last paths were changed afterwards and their units synthesized again on their own (the second synthesis table), and the partitioner (+9.4 ps), the page decoder (+8.6 ps), the combine stage (+11.8 ps), the decoder columns (+1.2 ps and +114.5 ps), the table bank (+169.3 ps) and `rh_ram_banked` (+75.5 ps) then meet it. The whole `rh_qae` was not run again, so the other users of the RAM wrappers were not timed with the new wrappers.
 - The page decoder is 335,639 cells with its columns, and the merge tree 758,985, and neither was cut in this release.
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
 - The recovery controller reads every input twice (a counting pass).
