@@ -106,9 +106,11 @@ module rh_page_line_buffer
     for (int column = 0; column < NUM_COLUMNS; column++) begin
       inflight[column] = PREFETCH_W'(read_valid_s1 && (read_column_s1 == COLUMN_W'(column)))
           + PREFETCH_W'(read_valid_s2 && (read_column_s2 == COLUMN_W'(column)));
-      eligible[column] = (stored_q[column] != '0)
-          && ((3'(held[column]) + 3'(inflight[column]))
-              < (3'(PREFETCH_LINES) + 3'(head_pop[column])));
+      // The room is compared with and without a pop, and the pop, which
+      // comes late from the column, picks one.
+      eligible[column] = (stored_q[column] != '0) && (head_pop[column] ?
+          ((3'(held[column]) + 3'(inflight[column])) <= 3'(PREFETCH_LINES)) :
+          ((3'(held[column]) + 3'(inflight[column])) < 3'(PREFETCH_LINES)));
     end
   end
 
@@ -158,8 +160,10 @@ module rh_page_line_buffer
       stored_q     <= '0;
     end else begin
       for (int column = 0; column < NUM_COLUMNS; column++) begin
-        logic write_here;
-        logic read_here;
+        logic               write_here;
+        logic               read_here;
+        logic [COUNT_W-1:0] stored_up;
+        logic [COUNT_W-1:0] stored_down;
         write_here = push && (push_column == COLUMN_W'(column));
         read_here  = ram_read && (read_column == COLUMN_W'(column));
         if (write_here) begin
@@ -168,7 +172,14 @@ module rh_page_line_buffer
         if (read_here) begin
           read_slot_q[column] <= read_slot_q[column] + 1'b1;
         end
-        stored_q[column] <= stored_q[column] + COUNT_W'(write_here) - COUNT_W'(read_here);
+        // Both counts are formed ahead of the read pick, which comes late
+        // from the column's pop, and the pick selects one. The decrement is
+        // written as a complemented increment, so that synthesis does not
+        // merge it with the increment into one adder after the pick.
+        stored_up   = stored_q[column] + 1'b1;
+        stored_down = ~(~stored_q[column] + 1'b1);
+        stored_q[column] <= read_here ? (write_here ? stored_q[column] : stored_down) :
+            (write_here ? stored_up : stored_q[column]);
       end
     end
   end

@@ -49,6 +49,7 @@ module rh_partition_combine
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned DEPTH_W = $clog2(SLOT_DEPTH + 1);
+  localparam int unsigned BANK_GROUPS = BANKS / LINE_WORDS;  // partition bit 0 and half
 
   if (SLOT_DEPTH < 2) begin : g_bad_slot_depth
     $error("rh_partition_combine: SLOT_DEPTH must be at least 2");
@@ -153,16 +154,21 @@ module rh_partition_combine
   logic       [WINDOW-1:0]             window_load;
   logic       [WINDOW-1:0]             window_ready;
   logic       [WINDOW-1:0]             window_pick;
-  logic       [WINDOW-1:0]             window_lead;  // the oldest entry
+  logic       [WINDOW-1:0]             window_lead_q;  // the oldest entry
+  logic       [WINDOW-1:0]             window_lead_next;
+  logic       [WINDOW-1:0]             window_behind_q;  // an older entry has the partition
+  logic       [WINDOW-1:0]             window_behind_next;
+  logic       [WINDOW-1:0]             window_valid_next;
   logic       [WINDOW-1:0]             urgent;
   logic       [WINDOW-1:0]             window_waits;
   logic       [WINDOW-1:0][ ROW_W-1:0] window_row;
-  logic       [WINDOW-1:0][ BANKS-1:0] window_bank;  // banks holding the entry's half
+  logic       [WINDOW-1:0][BANK_GROUPS-1:0] window_group;  // bank group holding the entry's half
   flush_req_t                          head;
   logic                                head_valid;
   logic                                issue;
   logic       [ ROW_W-1:0]             head_row;
   logic       [ BANKS-1:0]             head_bank;
+  logic       [BANK_GROUPS-1:0]        head_group;
 
   always_comb begin
     logic found;
@@ -181,27 +187,16 @@ module rh_partition_combine
   always_comb begin
     for (int slot = 0; slot < WINDOW; slot++) begin
       window_row[slot] = ROW_W'(window_q[slot].partition[INDEX_W-1:1]);
-      for (int bank = 0; bank < BANKS; bank++) begin
-        window_bank[slot][bank] = window_valid_q[slot] &&
-            (2'(bank >> WORD_INDEX_W) == {window_q[slot].partition[0], window_q[slot].half});
+      for (int group = 0; group < BANK_GROUPS; group++) begin
+        window_group[slot][group] = window_valid_q[slot] &&
+            (2'(group) == {window_q[slot].partition[0], window_q[slot].half});
       end
     end
   end
 
   always_comb begin
     for (int slot = 0; slot < WINDOW; slot++) begin
-      logic behind;
-      behind = 1'b0;
-      window_lead[slot] = window_valid_q[slot];
-      for (int other = 0; other < WINDOW; other++) begin
-        if ((other != slot) && window_valid_q[other] && older_q[other][slot]) begin
-          window_lead[slot] = 1'b0;
-          if (same_q[other][slot]) begin
-            behind = 1'b1;
-          end
-        end
-      end
-      window_ready[slot] = window_valid_q[slot] && !window_waits[slot] && !behind;
+      window_ready[slot] = window_valid_q[slot] && !window_waits[slot] && !window_behind_q[slot];
     end
     // A flush that a waiting row needs goes first, then the oldest ready one.
     urgent = '0;
@@ -223,23 +218,61 @@ module rh_partition_combine
     head_valid = |window_pick;
     head = '0;
     head_row = '0;
-    head_bank = '0;
+    head_group = '0;
     for (int slot = 0; slot < WINDOW; slot++) begin
       if (window_pick[slot]) begin
         head |= window_q[slot];
         head_row |= window_row[slot];
-        head_bank |= window_bank[slot];
+        head_group |= window_group[slot];
+      end
+    end
+    // The pick drives the four groups, and each group its eight banks
+    for (int bank = 0; bank < BANKS; bank++) begin
+      head_bank[bank] = head_group[bank>>WORD_INDEX_W];
+    end
+  end
+
+  // OLDEST AND BEHIND
+  // The oldest entry, and whether an older entry holds the same partition,
+  // are registered from the next valid flags, ages and partition matches,
+  // which keeps them off the pick and the oldest's fan-out to the grants.
+  always_comb begin
+    window_valid_next = flush ? '0 : ((window_valid_q & ~(issue ? window_pick : '0)) | window_load);
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      window_lead_next[slot] = window_valid_next[slot];
+      window_behind_next[slot] = 1'b0;
+      for (int other = 0; other < WINDOW; other++) begin
+        logic older_next;
+        logic same_next;
+        if (window_load[slot]) begin
+          older_next = window_valid_q[other];
+          same_next  = window_q[other].partition == queue_head.partition;
+        end else if (window_load[other]) begin
+          older_next = 1'b0;
+          same_next  = 1'b0;
+        end else begin
+          older_next = older_q[other][slot];
+          same_next  = same_q[other][slot];
+        end
+        if ((other != slot) && window_valid_next[other] && older_next) begin
+          window_lead_next[slot] = 1'b0;
+          if (same_next) begin
+            window_behind_next[slot] = 1'b1;
+          end
+        end
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_valid_q <= '0;
-    end else if (flush) begin
-      window_valid_q <= '0;
+      window_valid_q  <= '0;
+      window_lead_q   <= '0;
+      window_behind_q <= '0;
     end else begin
-      window_valid_q <= (window_valid_q & ~(issue ? window_pick : '0)) | window_load;
+      window_valid_q  <= window_valid_next;
+      window_lead_q   <= window_lead_next;
+      window_behind_q <= window_behind_next;
     end
   end
 
@@ -375,7 +408,7 @@ module rh_partition_combine
     for (int slot = 0; slot < WINDOW; slot++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          lead_entry[bank][lane] |= window_lead[slot] && line_entry_q[slot][bank][lane][0];
+          lead_entry[bank][lane] |= window_lead_q[slot] && line_entry_q[slot][bank][lane][0];
         end
       end
     end
@@ -474,7 +507,28 @@ module rh_partition_combine
     end
   end
 
-  assign inject_taken = |bank_inject_taken;
+  // Only a written bank takes the flip, so the flag needs no bank priority. A
+  // bank with a queued word writes unless the flush reads its group, and a
+  // pick implies a head, so the flag is worked out per group from flops and
+  // the pick, away from the grants.
+  logic [BANK_GROUPS-1:0] group_queued;
+  logic                   any_write;
+  logic                   unused_bank_inject_taken;
+
+  always_comb begin
+    group_queued = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if ((count_q[bank][lane] != '0) || lead_entry[bank][lane]) begin
+          group_queued[bank>>WORD_INDEX_W] = 1'b1;
+        end
+      end
+    end
+    any_write = !stop_q && ((group_queued & ~(out_room ? head_group : '0)) != '0);
+  end
+
+  assign inject_taken = (inject.single_bit || inject.double_bit) && any_write;
+  assign unused_bank_inject_taken = ^bank_inject_taken;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic                   read;
@@ -529,8 +583,15 @@ module rh_partition_combine
       end
 
       for (genvar depth = 0; depth < SLOT_DEPTH; depth++) begin : g_depth
+        // The count is compared before the pop selects, to keep the
+        // subtract off the grant
+        logic lands;
+
+        assign lands = pop ? (count_q[bank][lane] == DEPTH_W'(depth + 1)) :
+            (count_q[bank][lane] == DEPTH_W'(depth));
+
         always_ff @(posedge clk) begin
-          if (push[bank][lane] && (after_pop == DEPTH_W'(depth))) begin
+          if (push[bank][lane] && lands) begin
             entry_q[bank][lane][depth] <= push_entry[bank][lane];
             entry_parity_q[bank][lane][depth] <= push_parity[bank][lane];
           end else if (pop && (depth + 1 < SLOT_DEPTH)) begin

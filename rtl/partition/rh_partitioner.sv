@@ -81,16 +81,35 @@ module rh_partitioner
   } job_t;
 
   state_e state_q;
+  state_e state_next;
   job_t   job_q;
   logic   job_take;
   logic   abort;
   logic   fail_now;
   logic   unit_flush;
+  logic   stage_fail_q;  // the job failed last cycle
+  logic   stage_flush;
 
   assign abort = seq_part_abort;
   assign part_seq_job_ready = (state_q == PART_IDLE);
   assign job_take = seq_part_job_valid && part_seq_job_ready && !abort;
   assign unit_flush = abort || fail_now;
+
+  // STAGE FLUSH
+  // The histogram, combine and null stages flush a cycle after a failure,
+  // because a late error reaches the fail too close to the end of the cycle
+  // for the flush's fan-out. In that cycle everything they send out is
+  // masked, so nothing more of the job leaves them, as if they had flushed
+  // with the fail.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_fail_q <= 1'b0;
+    end else begin
+      stage_fail_q <= fail_now;
+    end
+  end
+
+  assign stage_flush = abort || stage_fail_q;
 
   always_ff @(posedge clk) begin
     if (job_take) begin
@@ -187,6 +206,13 @@ module rh_partitioner
   } beat_t;
 
   logic                              beat_valid_q;
+  logic                              beat_clean_q;  // beat_q has no error or poison
+  logic                              beat_valid_next;
+  logic                              beat_clean_next;
+  logic  [LANES-1:0]                 beat_remaining_next;
+  logic                              placing_q;  // scatter state and a beat with rows
+  logic                              placing_next;
+  logic  [LANES-1:0]                 place_lanes_q;  // beat_remaining_q while placing
   beat_t                             beat_q;
   logic  [LANES-1:0][PARTITIONS-1:0] beat_select_q;
   logic  [LANES-1:0]                 beat_remaining_q;
@@ -214,9 +240,8 @@ module rh_partitioner
     end
   end
 
-  assign beat_rows = beat_valid_q && !beat_q.poison && !beat_q.error;
+  assign beat_rows = beat_valid_q && beat_clean_q;
   assign counting  = (state_q == PART_HIST) && beat_rows;
-  assign placing   = (state_q == PART_SCATTER) && beat_rows;
 
   always_comb begin
     beat_finish = 1'b0;
@@ -232,23 +257,45 @@ module rh_partitioner
   assign input_pop = input_valid && (!beat_valid_q || beat_finish) &&
       ((state_q == PART_HIST) || (state_q == PART_SCATTER));
 
+  always_comb begin
+    beat_valid_next     = beat_valid_q;
+    beat_remaining_next = beat_remaining_q;
+    if (unit_flush) begin
+      beat_valid_next     = 1'b0;
+      beat_remaining_next = '0;
+    end else if (input_pop) begin
+      beat_valid_next     = 1'b1;
+      beat_remaining_next = input_beat.lane_valid;
+    end else if (beat_finish) begin
+      beat_valid_next     = 1'b0;
+      beat_remaining_next = '0;
+    end else if (placing) begin
+      beat_remaining_next = beat_remaining_q & ~lane_accept;
+    end
+    beat_clean_next = input_pop ? (!input_beat.poison && !input_beat.error) : beat_clean_q;
+    placing_next = (state_next == PART_SCATTER) && beat_valid_next && beat_clean_next;
+  end
+
+  // Placing and the lanes still to place come straight from flops, as the
+  // scatter stage's accept and the next beat's load both follow them in the
+  // same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q     <= 1'b0;
       beat_remaining_q <= '0;
-    end else if (unit_flush) begin
-      beat_valid_q     <= 1'b0;
-      beat_remaining_q <= '0;
-    end else if (input_pop) begin
-      beat_valid_q     <= 1'b1;
-      beat_remaining_q <= input_beat.lane_valid;
-    end else if (beat_finish) begin
-      beat_valid_q     <= 1'b0;
-      beat_remaining_q <= '0;
-    end else if (placing) begin
-      beat_remaining_q <= beat_remaining_q & ~lane_accept;
+      beat_clean_q     <= 1'b0;
+      placing_q        <= 1'b0;
+      place_lanes_q    <= '0;
+    end else begin
+      beat_valid_q     <= beat_valid_next;
+      beat_remaining_q <= beat_remaining_next;
+      beat_clean_q     <= beat_clean_next;
+      placing_q        <= placing_next;
+      place_lanes_q    <= placing_next ? beat_remaining_next : '0;
     end
   end
+
+  assign placing = placing_q;
 
   always_ff @(posedge clk) begin
     if (input_pop) begin
@@ -262,6 +309,7 @@ module rh_partitioner
   // ==========================================================================
   logic [ROWS_STEP_W-1:0] count_step;
   logic [ROWS_STEP_W-1:0] place_step;
+  logic [ROWS_STEP_W-1:0] place_step_q;
   logic [           63:0] rows_in;
   logic [           63:0] rows_out;
   logic                   rows_in_settled;
@@ -287,13 +335,25 @@ module rh_partitioner
       .settled(rows_in_settled)
   );
 
+  // The rows placed are counted a cycle late, which keeps the adder off the
+  // scatter stage's accept. The report comes many cycles after the last one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_step_q <= '0;
+    end else if (job_take) begin
+      place_step_q <= '0;
+    end else begin
+      place_step_q <= place_step;
+    end
+  end
+
   rh_partition_counter #(
       .STEP_W(ROWS_STEP_W)
   ) u_rows_out (
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (job_take),
-      .step   (place_step),
+      .step   (place_step_q),
       .value  (rows_out),
       .settled(unused_rows_out_settled)
   );
@@ -305,6 +365,10 @@ module rh_partitioner
   logic              prefix_start;
   logic              prefix_done;
   logic              init_valid;
+  logic              hist_init_valid;
+  logic              hist_offset_valid;
+  part_event_t       hist_stage_event;
+  logic              hist_stage_parity_error;
   part_init_t        init;
   logic              offset_valid;
   logic              offset_ready;
@@ -323,7 +387,7 @@ module rh_partitioner
   ) u_histogram (
       .clk         (clk),
       .rst_n       (rst_n),
-      .flush       (unit_flush),
+      .flush       (stage_flush),
       .job_start   (job_take),
       .fanout_log2 (fanout_log2),
       .key1_enable (key1_enable),
@@ -337,18 +401,27 @@ module rh_partitioner
       .count_idle  (count_idle),
       .prefix_start(prefix_start),
       .prefix_done (prefix_done),
-      .init_valid  (init_valid),
+      .init_valid  (hist_init_valid),
       .init        (init),
-      .offset_valid(offset_valid),
+      .offset_valid(hist_offset_valid),
       .offset_ready(offset_ready),
       .offset_line (offset_line),
-      .hist_event  (hist_event),
-      .parity_error(hist_parity_error),
+      .hist_event  (hist_stage_event),
+      .parity_error(hist_stage_parity_error),
       .scrub       (ras_part_scrub),
       .scrub_event (hist_scrub_event)
   );
 
+  assign init_valid = hist_init_valid && !stage_fail_q;
+  assign offset_valid = hist_offset_valid && !stage_fail_q;
   assign part_rcv_start_valid = init_valid;
+
+  always_comb begin
+    hist_event = hist_stage_event;
+    hist_event.valid = hist_stage_event.valid && !stage_fail_q;
+  end
+
+  assign hist_parity_error = hist_stage_parity_error && !stage_fail_q;
   assign part_rcv_start_index = init.index;
   assign part_rcv_start_rows  = init.start_rows;
 
@@ -399,7 +472,7 @@ module rh_partitioner
       .init_valid       (init_valid),
       .init             (init),
       .beat_valid       (placing),
-      .lane_valid       (placing ? beat_remaining_q : '0),
+      .lane_valid       (place_lanes_q),
       .lane_partition   (beat_q.partition),
       .lane_select      (beat_select_q),
       .load             (input_pop),
@@ -428,6 +501,13 @@ module rh_partitioner
   // WRITE-COMBINING BUFFER AND NULL ARRAY
   // ==========================================================================
   logic                       data_valid;
+  logic                       combine_valid;
+  part_event_t                combine_stage_event;
+  logic                       combine_stage_parity_error;
+  ras_inject_t                combine_inject;
+  logic                       nulls_stage_valid;
+  part_event_t                null_stage_event;
+  logic                       null_stage_parity_error;
   logic                       data_ready;
   part_line_t                 data_line;
   part_event_t                combine_event;
@@ -447,7 +527,7 @@ module rh_partitioner
   ) u_combine (
       .clk              (clk),
       .rst_n            (rst_n),
-      .flush            (unit_flush),
+      .flush            (stage_flush),
       .key1_enable      (key1_enable),
       .init_valid       (init_valid),
       .init             (init),
@@ -462,13 +542,13 @@ module rh_partitioner
       .release_half     (release_half),
       .wanted_valid     (wanted_valid),
       .wanted_partition (wanted_partition),
-      .line_valid       (data_valid),
+      .line_valid       (combine_valid),
       .line_ready       (data_ready),
       .line             (data_line),
-      .inject           (ras_part_inject),
+      .inject           (combine_inject),
       .inject_taken     (part_ras_inject_taken),
-      .combine_event    (combine_event),
-      .parity_error     (combine_parity_error),
+      .combine_event    (combine_stage_event),
+      .parity_error     (combine_stage_parity_error),
       .idle             (combine_idle),
       .scrub            (ras_part_scrub),
       .scrub_events     (combine_scrub_events)
@@ -479,7 +559,7 @@ module rh_partitioner
   ) u_nulls (
       .clk           (clk),
       .rst_n         (rst_n),
-      .flush         (unit_flush),
+      .flush         (stage_flush),
       .enable        (output_nulls),
       .init_valid    (init_valid),
       .init          (init),
@@ -490,15 +570,28 @@ module rh_partitioner
       .room          (null_room),
       .end_valid     (end_valid),
       .end_partition (end_partition),
-      .line_valid    (nulls_valid),
+      .line_valid    (nulls_stage_valid),
       .line_ready    (nulls_ready),
       .line          (nulls_line),
-      .null_event    (null_event),
-      .parity_error  (null_parity_error),
+      .null_event    (null_stage_event),
+      .parity_error  (null_stage_parity_error),
       .idle          (null_idle),
       .scrub         (ras_part_scrub),
       .scrub_events  (null_scrub_events)
   );
+
+  assign combine_inject = stage_fail_q ? '0 : ras_part_inject;
+  assign data_valid = combine_valid && !stage_fail_q;
+  assign nulls_valid = nulls_stage_valid && !stage_fail_q;
+  assign combine_parity_error = combine_stage_parity_error && !stage_fail_q;
+  assign null_parity_error = null_stage_parity_error && !stage_fail_q;
+
+  always_comb begin
+    combine_event = combine_stage_event;
+    combine_event.valid = combine_stage_event.valid && !stage_fail_q;
+    null_event = null_stage_event;
+    null_event.valid = null_stage_event.valid && !stage_fail_q;
+  end
 
   // ==========================================================================
   // OUTPUT
@@ -598,19 +691,107 @@ module rh_partitioner
 
   assign drained = combine_idle && null_idle && !offset_valid && !out_busy;
 
+  always_comb begin
+    state_next = state_q;
+    if (abort) begin
+      state_next = PART_IDLE;
+    end else if (fail_now) begin
+      state_next = PART_FAIL;
+    end else begin
+      case (state_q)
+        PART_IDLE: begin
+          if (job_take) begin
+            state_next = PART_HIST_COMMAND;
+          end
+        end
+        PART_HIST_COMMAND: begin
+          if (command_take) begin
+            state_next = PART_HIST;
+          end
+        end
+        PART_HIST: begin
+          if (beat_valid_q && beat_q.error) begin
+            state_next = PART_HALT;
+          end else if (input_last_q && !input_valid && !beat_valid_q && decoder_done_q) begin
+            state_next = PART_HIST_SETTLE;
+          end
+        end
+        PART_HIST_SETTLE: begin
+          if (count_idle && rows_in_settled) begin
+            state_next = PART_CHECK;
+          end
+        end
+        PART_CHECK: begin
+          if (check_step_q == 2'(CHECK_STEPS - 1)) begin
+            state_next = check_fail ? PART_REPORT : PART_PREFIX;
+          end
+        end
+        PART_PREFIX: begin
+          if (prefix_done) begin
+            state_next = PART_SCATTER;
+          end
+        end
+        PART_SCATTER: begin
+          if (beat_valid_q && beat_q.error) begin
+            state_next = PART_HALT;
+          end else if (input_last_q && !input_valid && !beat_valid_q && decoder_done_q &&
+                       !command_pending_q) begin
+            state_next = PART_END;
+          end
+        end
+        PART_END: begin
+          if (end_valid && (end_index_q == fanout - 1'b1)) begin
+            state_next = PART_DRAIN;
+          end
+        end
+        PART_DRAIN: begin
+          if (drained) begin
+            state_next = PART_REPORT;
+          end
+        end
+        PART_FAIL: begin
+          if (!out_busy) begin
+            state_next = PART_REPORT;
+          end
+        end
+        PART_REPORT: state_next = PART_IDLE;
+        PART_HALT:   state_next = PART_HALT;
+        default:     state_next = PART_IDLE;
+      endcase
+    end
+  end
+
+  // The end index is used only in PART_END, which it enters cleared, so it
+  // is kept apart from the fail and abort, which come late.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q           <= PART_IDLE;
+      end_index_q <= '0;
+    end else if ((state_q == PART_SCATTER) && !beat_valid_q && input_last_q && !input_valid &&
+                 decoder_done_q && !command_pending_q) begin
+      end_index_q <= '0;
+    end else if ((state_q == PART_END) && end_valid) begin
+      end_index_q <= end_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= PART_IDLE;
+    end else begin
+      state_q <= state_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       command_pending_q <= 1'b0;
       decoder_done_q    <= 1'b0;
       scatter_pass_q    <= 1'b0;
       input_last_q      <= 1'b0;
       check_step_q      <= '0;
-      end_index_q       <= '0;
       corrected_q       <= 1'b0;
       code_q            <= CC_SUCCESS;
     end else if (abort) begin
-      state_q           <= PART_IDLE;
       command_pending_q <= 1'b0;
       decoder_done_q    <= 1'b0;
       scatter_pass_q    <= 1'b0;
@@ -630,8 +811,7 @@ module rh_partitioner
       end
 
       if (fail_now) begin
-        code_q  <= CC_ECC_ERROR;
-        state_q <= PART_FAIL;
+        code_q <= CC_ECC_ERROR;
       end else begin
         case (state_q)
           PART_IDLE: begin
@@ -642,81 +822,27 @@ module rh_partitioner
               input_last_q      <= 1'b0;
               corrected_q       <= 1'b0;
               code_q            <= CC_SUCCESS;
-              state_q           <= PART_HIST_COMMAND;
-            end
-          end
-          PART_HIST_COMMAND: begin
-            if (command_take) begin
-              state_q <= PART_HIST;
-            end
-          end
-          PART_HIST: begin
-            if (beat_valid_q && beat_q.error) begin
-              state_q <= PART_HALT;
-            end else if (input_last_q && !input_valid && !beat_valid_q && decoder_done_q) begin
-              state_q <= PART_HIST_SETTLE;
             end
           end
           PART_HIST_SETTLE: begin
             if (count_idle && rows_in_settled) begin
               check_step_q <= '0;
-              state_q      <= PART_CHECK;
             end
           end
           PART_CHECK: begin
             check_step_q <= check_step_q + 1'b1;
             if (check_step_q == 2'(CHECK_STEPS - 1)) begin
               if (check_fail) begin
-                code_q  <= CC_OVERFLOW;
-                state_q <= PART_REPORT;
+                code_q <= CC_OVERFLOW;
               end else begin
                 command_pending_q <= 1'b1;
                 decoder_done_q    <= 1'b0;
                 scatter_pass_q    <= 1'b1;
                 input_last_q      <= 1'b0;
-                state_q           <= PART_PREFIX;
               end
             end
           end
-          PART_PREFIX: begin
-            if (prefix_done) begin
-              state_q <= PART_SCATTER;
-            end
-          end
-          PART_SCATTER: begin
-            if (beat_valid_q && beat_q.error) begin
-              state_q <= PART_HALT;
-            end else if (input_last_q && !input_valid && !beat_valid_q && decoder_done_q &&
-                         !command_pending_q) begin
-              end_index_q <= '0;
-              state_q     <= PART_END;
-            end
-          end
-          PART_END: begin
-            if (end_valid) begin
-              end_index_q <= end_index_q + 1'b1;
-              if (end_index_q == fanout - 1'b1) begin
-                state_q <= PART_DRAIN;
-              end
-            end
-          end
-          PART_DRAIN: begin
-            if (drained) begin
-              state_q <= PART_REPORT;
-            end
-          end
-          PART_FAIL: begin
-            if (!out_busy) begin
-              state_q <= PART_REPORT;
-            end
-          end
-          PART_REPORT: begin
-            state_q <= PART_IDLE;
-          end
-          PART_HALT: begin
-            state_q <= PART_HALT;
-          end
-          default: state_q <= PART_IDLE;
+          default: ;
         endcase
       end
     end
