@@ -232,6 +232,8 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
 
 Values 13 to 15 are not used.
 
+The merge nodes are numbered from the leaves up. Node n (0 to 7) merges leaves 2n and 2n + 1, and node 8 + n (n from 0 to 6) merges nodes 2n and 2n + 1, so node 14 is the root. The merge tree's output queue is logged as node 14. When several nodes find a parity error in the same cycle, the lowest node number is logged.
+
 The hash table numbers its FIFOs for MEMORY 5 as follows. When several of them find a parity error in the same cycle, the lowest number is logged, and a failed job gives the same number in ERROR_ADDRESS.
 
 .. list-table:: Hash table FIFO numbers
@@ -250,7 +252,7 @@ The hash table numbers its FIFOs for MEMORY 5 as follows. When several of them f
    * - 34
      - output queue to the write engine
 
-Every memory in the table can be selected in INJECT. An armed flip is taken by the next write to the selected memory and is then disarmed, so INJECT reads 0 in [1:0] again. Where a memory has several instances (the bitmap buffers and value queues of the decoder columns, the retirement subarrays, the two front end queues), the first instance written takes it, and the lowest column, subarray or FIFO number wins when several are written in the same cycle. For MEMORY 5 the flip is taken by the next entry pushed into the write engine status queue, and the other FIFOs of MEMORY 5 cannot be injected. When the status entries of two jobs of different rings can both be pushed next, for example that of a job whose data writes still wait for their responses and that of a job started after it, their order is free, and so is which of them takes the flip. Until that write comes, the flip stays armed.
+Every memory in the table can be selected in INJECT. An armed flip is taken by the next write to the selected memory and is then disarmed, so INJECT reads 0 in [1:0] again. Where a memory has several instances (the bitmap buffers and value queues of the decoder columns, the retirement subarrays, the two front end queues), the first instance written takes it, and the lowest column, subarray or FIFO number wins when several are written in the same cycle. For MEMORY 12 the flip is taken by the next write into the record banks of a merge node or into the merge tree's output queue, which counts as node 14, and the lowest node number wins when several nodes are written in the same cycle. For MEMORY 5 the flip is taken by the next entry pushed into the write engine status queue, and the other FIFOs of MEMORY 5 cannot be injected. When the status entries of two jobs of different rings can both be pushed next, for example that of a job whose data writes still wait for their responses and that of a job started after it, their order is free, and so is which of them takes the flip. Until that write comes, the flip stays armed.
 
 In a SECDED memory the flip lands on one or two bits of the stored codeword. In a parity memory it lands on the low one or two data bits of the stored entry, after its parity is taken. SINGLE is then found as a parity error when the entry is popped, while DOUBLE leaves the parity good and is not found.
 
@@ -674,6 +676,8 @@ SORT reads side A and writes its records to output 0 in the sort order of the se
 
 The engine sorts runs of 256 records on chip and merges up to 16 runs at a time through memory, so a SORT of more than 256 rows, and every SORT of page input, uses the scratch region. Such a job needs a scratch capacity of at least rows x (record size + 1) + 128 bytes. The scratch contents after the job are undefined.
 
+A merge pass reads back runs that the job itself wrote, so every run it reads is in the sort order unless the buffer was changed between passes. A merge leaf that takes a record below the record before it in the same run fails the job with SORT_ORDER, and the job then ends as any failed job does.
+
 Output 0 must hold rows times record size bytes, output 2 rows bytes with OUTPUT_NULLS, and scratch the size above. A job that fails one of these rules fails with OVERFLOW. With record input the row count is known from the length, and the check comes before any write. With page input it is known only when the input has been read, so the check comes then, before the first write to output 0 or output 2. Until then the job writes inside its scratch region only, and a scratch region too small for those writes also fails the job with OVERFLOW.
 
 Merge-pass reads
@@ -710,6 +714,8 @@ SMJ sorts side A (the probe side) and side B (the build side) and joins them in 
 Output 0 is in the sort order of the probe rows, and the matches of one probe row are in the sort order of the build rows. So records leave in key order, then probe row identifier, then build row identifier.
 
 SMJ always uses scratch. The region is cut into four equal parts of capacity / 4 bytes rounded down to a multiple of 64. Parts 0 and 1 hold side A and parts 2 and 3 side B, and each part must hold rows x (record size + 1) + 128 bytes of its side, or the job fails with OVERFLOW when that side's row count is known. Output 0 too small for the join output fails the job with OVERFLOW, and nothing is written outside it. ROWS_IN counts the rows of both sides and ROWS_OUT the records written.
+
+The join pass takes each side in the sort order. A side whose record is below the record before it fails the SMJ with SORT_ORDER. The first record of a re-read build group is not compared with the record before it.
 
 A semi or anti SMJ reads each build key group once in its join pass, so its time grows with its input and not with the square of a key group. With the 200-cycle memory latency it finishes within 16 x (rows of side A + rows of side B) + 20,000 cycles of its dispatch. An inner join reads a build key group again from memory for each probe row of that key when the group is larger than the engine's on-chip buffer, which costs no more than the output that it makes.
 
@@ -844,6 +850,8 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
      - the recovery controller fails the PROBE with ECC_ERROR
    * - merge-join build group buffer
      - the sort unit fails the SMJ job with ECC_ERROR
+   * - merge tree record banks and queues
+     - the sort unit fails the job with ECC_ERROR and ERROR_ADDRESS 0 when the damaged entry reaches the head of its bank, without waiting for the pass to end
 
 Each entry of a write engine or front end queue that belongs to a job or a ring holds its tag twice, and each copy has a parity bit of its own. The tag is the job tag of a data write, the job, ring and line address of a status or MSI line, the ring of a status or MSI response, and the kind and ring of a front end read. One flipped bit always leaves a good copy, so the error is charged to the owner that the good copy names and the entry still goes where it belongs. What the user sees is listed below.
 
