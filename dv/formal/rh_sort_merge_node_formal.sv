@@ -42,9 +42,14 @@ module rh_sort_merge_node_formal
   sort_rec_t [SORT_LANES-1:0] left_records;
   sort_rec_t [SORT_LANES-1:0] right_records;
 
+  logic [SORT_LANES-1:0] left_parity;
+  logic [SORT_LANES-1:0] right_parity;
+
   for (genvar lane = 0; lane < SORT_LANES; lane++) begin : g_record
     assign left_records[lane]  = record_of(left_keys[lane]);
     assign right_records[lane] = record_of(right_keys[lane]);
+    assign left_parity[lane]   = ^left_records[lane];
+    assign right_parity[lane]  = ^right_records[lane];
   end
 
   // UNIT
@@ -54,6 +59,9 @@ module rh_sort_merge_node_formal
   sort_rec_t [SORT_LANES-1:0] out_records;
   logic      [SORT_LANES-1:0] out_lane_valid;
   logic                       out_run_end;
+  logic      [SORT_LANES-1:0] out_parity;
+  logic                       written;
+  logic                       parity_found;
 
   rh_sort_merge_node u_node (
       .clk             (clk),
@@ -64,16 +72,22 @@ module rh_sort_merge_node_formal
       .left_records    (left_records),
       .left_lane_valid (left_lane_valid),
       .left_run_end    (left_run_end),
+      .left_parity     (left_parity),
       .right_valid     (right_valid),
       .right_ready     (right_ready),
       .right_records   (right_records),
       .right_lane_valid(right_lane_valid),
       .right_run_end   (right_run_end),
+      .right_parity    (right_parity),
       .out_valid       (out_valid),
       .out_ready       (out_ready),
       .out_records     (out_records),
       .out_lane_valid  (out_lane_valid),
-      .out_run_end     (out_run_end)
+      .out_run_end     (out_run_end),
+      .out_parity      (out_parity),
+      .inject          ('0),
+      .written         (written),
+      .parity_found    (parity_found)
   );
 
   // BEAT HELPERS
@@ -219,5 +233,21 @@ module rh_sort_merge_node_formal
   // A run that has ended on both sides has left by the time the node is empty
   a_out_run_end_kept :
   assert property (@(posedge clk) !rst_n || !node_empty || ends_out_q == ends_both);
+
+  // Without a flip no parity error is found, and the parity leaves with its record
+  logic [SORT_LANES-1:0] out_parity_good;
+
+  for (genvar lane = 0; lane < SORT_LANES; lane++) begin : g_out_parity
+    assign out_parity_good[lane] = (^out_records[lane]) == out_parity[lane];
+  end
+
+  a_no_parity_error :
+  assert property (@(posedge clk) !rst_n || !parity_found);
+
+  a_out_parity :
+  assert property (@(posedge clk) !rst_n || !out_valid || (&out_parity_good));
+
+  logic unused_written;
+  assign unused_written = written;
 
 endmodule

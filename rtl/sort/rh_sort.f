@@ -3,6 +3,7 @@ rtl/sort/rh_sort_join_pkg.sv
 rtl/sort/rh_sort_compare.sv
 rtl/sort/rh_sort_bitonic.sv
 rtl/sort/rh_sort_merge_node.sv
+rtl/sort/rh_sort_order_check.sv
 rtl/sort/rh_sort_merge_tree.sv
 rtl/sort/rh_sort_join_side.sv
 rtl/sort/rh_sort_join_core.sv

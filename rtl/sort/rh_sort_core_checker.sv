@@ -6,11 +6,13 @@ module rh_sort_core_checker
   import rh_pkg::*;
 #(
     parameter int unsigned INPUTS        = 1,
-    parameter bit          INPUT_ORDERED = 1'b1  // inputs are ascending within each run
+    parameter bit          INPUT_ORDERED = 1'b1,  // outputs ascend while the inputs do
+    parameter bit          ORDER_FLAGGED = 1'b0   // order_error follows an unordered input
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
     input logic                                       flush,
+    input logic                                       order_error,
     input logic      [    INPUTS-1:0]                 in_valid,
     input logic      [    INPUTS-1:0]                 in_ready,
     input sort_rec_t [    INPUTS-1:0][SORT_LANES-1:0] in_records,
@@ -67,6 +69,10 @@ module rh_sort_core_checker
   // ==========================================================================
   // INPUT STREAMS
   // ==========================================================================
+  // An input that is not ascending is legal, as a run read back from a damaged
+  // buffer is. It relaxes the output order until the next flush.
+  logic [INPUTS-1:0] wrong_take;
+  logic              disordered_q;
   // Stalled beats are compared with a registered copy rather than through
   // $stable, which Verilator evaluates wrongly inside generate loops
   for (genvar stream = 0; stream < INPUTS; stream++) begin : g_input
@@ -115,7 +121,9 @@ module rh_sort_core_checker
         in_valid[stream] && !beat.run_end |-> &beat.lane_valid)
     else $error("sort core: input %0d beat short of four records before the end", stream);
 
-    if (INPUT_ORDERED) begin : g_ordered
+    if (!INPUT_ORDERED) begin : g_unordered
+      assign wrong_take[stream] = 1'b0;
+    end else begin : g_ordered
       logic      run_open_q;
       sort_key_t last_key_q;
 
@@ -131,12 +139,49 @@ module rh_sort_core_checker
         end
       end
 
-      a_in_ascending :
-      assert property (@(posedge clk) disable iff (!rst_n) in_valid[stream] |-> beat_ordered(
+      assign wrong_take[stream] = in_valid[stream] && in_ready[stream] && !beat_ordered(
           in_records[stream], in_lane_valid[stream], run_open_q, last_key_q
-      ))
-      else $error("sort core: input %0d run not ascending", stream);
+      );
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disordered_q <= 1'b0;
+    end else if (flush) begin
+      disordered_q <= 1'b0;
+    end else if (|wrong_take) begin
+      disordered_q <= 1'b1;
+    end
+  end
+
+  // ORDER FLAG
+  // Raised two cycles after the unordered beat is taken, and never otherwise
+  if (ORDER_FLAGGED) begin : g_flagged
+    logic [1:0] wrong_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wrong_q <= '0;
+      end else if (flush) begin
+        wrong_q <= '0;
+      end else begin
+        wrong_q <= {wrong_q[0], |wrong_take};
+      end
+    end
+
+    a_order_flagged :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) wrong_q[1] |-> order_error)
+    else $error("sort core: unordered input taken and no order error raised");
+
+    a_order_cause :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) order_error && !$past(
+        order_error
+    ) |-> wrong_q[1])
+    else $error("sort core: order error raised without an unordered input");
+  end else begin : g_not_flagged
+    logic unused_order_error;
+    assign unused_order_error = order_error;
   end
 
   // ==========================================================================
@@ -198,7 +243,7 @@ module rh_sort_core_checker
   else $error("sort core: empty output beat inside a run");
 
   a_out_ascending :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> beat_ordered(
+  assert property (@(posedge clk) disable iff (!rst_n || disordered_q) out_valid |-> beat_ordered(
       out_records, out_lane_valid, out_run_open_q, out_last_key_q
   ))
   else $error("sort core: output run not ascending");
@@ -212,6 +257,7 @@ bind rh_sort_bitonic rh_sort_core_checker #(
     .clk           (clk),
     .rst_n         (rst_n),
     .flush         (flush),
+    .order_error   (1'b0),
     .in_valid      (in_valid),
     .in_ready      (in_ready),
     .in_records    (in_records),
@@ -231,6 +277,7 @@ bind rh_sort_merge_node rh_sort_core_checker #(
     .clk           (clk),
     .rst_n         (rst_n),
     .flush         (flush),
+    .order_error   (1'b0),
     .in_valid      ({right_valid, left_valid}),
     .in_ready      ({right_ready, left_ready}),
     .in_records    ({right_records, left_records}),
@@ -245,11 +292,13 @@ bind rh_sort_merge_node rh_sort_core_checker #(
 
 bind rh_sort_merge_tree rh_sort_core_checker #(
     .INPUTS       (NUM_LEAVES),
-    .INPUT_ORDERED(1'b1)
+    .INPUT_ORDERED(1'b1),
+    .ORDER_FLAGGED(1'b1)
 ) u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .flush         (flush),
+    .order_error   (order_error),
     .in_valid      (leaf_valid),
     .in_ready      (leaf_ready),
     .in_records    (leaf_records),

@@ -33,6 +33,7 @@ module rh_sort_join
     output logic done_valid,  // one-cycle pulse after the last out beat is taken
     output logic [63:0] done_rows_out,  // records written
     output logic done_poison,  // a consumed record carried poison
+    output logic order_error,  // a side is not in sort order, held until start or flush
     output ras_event_t join_ras_event,
     input ras_scrub_t ras_join_scrub,
     output ras_event_t join_ras_scrub_event,
@@ -68,6 +69,8 @@ module rh_sort_join
   logic      b_join_after_valid;
   join_rec_t b_join_after;
   logic      b_join_drained;
+  logic      a_order_error;
+  logic      b_order_error;
 
   rh_sort_join_side u_side_a (
       .clk                  (clk),
@@ -90,7 +93,8 @@ module rh_sort_join
       .side_join_next       (a_join_next),
       .side_join_after_valid(a_join_after_valid),
       .side_join_after      (a_join_after),
-      .side_join_drained    (a_join_drained)
+      .side_join_drained    (a_join_drained),
+      .side_join_order_error(a_order_error)
   );
 
   rh_sort_join_side u_side_b (
@@ -114,7 +118,8 @@ module rh_sort_join
       .side_join_next       (b_join_next),
       .side_join_after_valid(b_join_after_valid),
       .side_join_after      (b_join_after),
-      .side_join_drained    (b_join_drained)
+      .side_join_drained    (b_join_drained),
+      .side_join_order_error(b_order_error)
   );
 
   // ==========================================================================
@@ -226,6 +231,7 @@ module rh_sort_join
   end
 
   assign done_poison = poison_q;
+  assign order_error = a_order_error || b_order_error;
 
   // Side A never drains, its end always reaches the core
   logic unused_side_a;

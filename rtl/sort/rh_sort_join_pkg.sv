@@ -12,6 +12,9 @@ package rh_sort_join_pkg;
   localparam int unsigned KEY_CHUNK_W = 26;
   localparam int unsigned KEY_CHUNKS = JOIN_KEY_W / KEY_CHUNK_W;
 
+  localparam int unsigned ROWID_CHUNK_W = 32;
+  localparam int unsigned ROWID_CHUNKS = $bits(rowid_t) / ROWID_CHUNK_W;
+
   typedef logic [JOIN_KEY_W-1:0] join_key_t;
 
   // One record of a side as the join core sees it

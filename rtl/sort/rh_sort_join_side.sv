@@ -25,7 +25,8 @@ module rh_sort_join_side
     output join_rec_t side_join_next,
     output logic side_join_after_valid,
     output join_rec_t side_join_after,
-    output logic side_join_drained
+    output logic side_join_drained,
+    output logic side_join_order_error  // a record below the one before it, held until clear
 );
 
   localparam int unsigned BEAT_SLOTS = 2;
@@ -181,19 +182,25 @@ module rh_sort_join_side
   // ==========================================================================
   // The first record of a pass starts a group. The first record after a
   // rewind is the start of the group being replayed, so it continues it.
-  logic                       first_pending_q;
-  logic                       first_continues_q;
-  logic                       valid_s1;
-  logic                       valid_s2;
-  join_rec_t                  record_s1;
-  join_rec_t                  record_s2;
-  logic                       first_s1;
-  logic                       first_s2;
-  logic                       first_continues_s1;
-  logic                       first_continues_s2;
-  join_key_t                  previous_key_q;
-  logic      [KEY_CHUNKS-1:0] equal_s2;
-  join_rec_t                  record_done;
+  logic                         first_pending_q;
+  logic                         first_continues_q;
+  logic                         valid_s1;
+  logic                         valid_s2;
+  join_rec_t                    record_s1;
+  join_rec_t                    record_s2;
+  logic                         first_s1;
+  logic                         first_s2;
+  logic                         first_continues_s1;
+  logic                         first_continues_s2;
+  join_key_t                    previous_key_q;
+  rowid_t                       previous_rowid_q;
+  logic      [  KEY_CHUNKS-1:0] equal_s2;
+  logic      [  KEY_CHUNKS-1:0] below_s2;
+  logic      [ROWID_CHUNKS-1:0] rowid_equal_s2;
+  logic      [ROWID_CHUNKS-1:0] rowid_below_s2;
+  logic                         order_wrong;
+  logic                         order_error_q;
+  join_rec_t                    record_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,6 +230,7 @@ module rh_sort_join_side
   always_ff @(posedge clk) begin
     if (emit) begin
       previous_key_q       <= record_s1.key;
+      previous_rowid_q     <= record_s1.rowid;
       record_s1.stream_end <= !lane_has_record;
       record_s1.null_key   <= lane_has_record && lane_record.null_key;
       record_s1.continues  <= 1'b0;
@@ -239,8 +247,43 @@ module rh_sort_join_side
       first_s2           <= first_s1;
       first_continues_s2 <= first_continues_s1;
       equal_s2           <= equal_chunks(record_s1.key, previous_key_q);
+      below_s2           <= compare_chunks(record_s1.key, previous_key_q, 1'b1).less;
+      for (int unsigned chunk = 0; chunk < ROWID_CHUNKS; chunk++) begin
+        rowid_equal_s2[chunk] <= record_s1.rowid[chunk*ROWID_CHUNK_W+:ROWID_CHUNK_W]
+            == previous_rowid_q[chunk*ROWID_CHUNK_W+:ROWID_CHUNK_W];
+        rowid_below_s2[chunk] <= record_s1.rowid[chunk*ROWID_CHUNK_W+:ROWID_CHUNK_W]
+            < previous_rowid_q[chunk*ROWID_CHUNK_W+:ROWID_CHUNK_W];
+      end
     end
   end
+
+  // SORT ORDER
+  // Each record against the one before it, as (key, row identifier). The
+  // first record of a pass or of a re-read group follows nothing.
+  logic rowid_below;
+
+  always_comb begin
+    rowid_below = 1'b0;
+    for (int unsigned chunk = 0; chunk < ROWID_CHUNKS; chunk++) begin
+      rowid_below = rowid_below_s2[chunk] || (rowid_equal_s2[chunk] && rowid_below);
+    end
+  end
+
+  assign order_wrong = valid_s2 && !first_s2 && !record_s2.stream_end && (partial_less(
+      below_s2, equal_s2
+  ) || ((&equal_s2) && rowid_below));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_error_q <= 1'b0;
+    end else if (join_side_clear) begin
+      order_error_q <= 1'b0;
+    end else if (order_wrong) begin
+      order_error_q <= 1'b1;
+    end
+  end
+
+  assign side_join_order_error = order_error_q;
 
   always_comb begin
     record_done = record_s2;

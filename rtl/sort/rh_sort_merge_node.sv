@@ -2,24 +2,30 @@
 module rh_sort_merge_node
   import rh_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       flush,
-    input  logic                       left_valid,
-    output logic                       left_ready,
-    input  sort_rec_t [SORT_LANES-1:0] left_records,
-    input  logic      [SORT_LANES-1:0] left_lane_valid,
-    input  logic                       left_run_end,
-    input  logic                       right_valid,
-    output logic                       right_ready,
-    input  sort_rec_t [SORT_LANES-1:0] right_records,
-    input  logic      [SORT_LANES-1:0] right_lane_valid,
-    input  logic                       right_run_end,
-    output logic                       out_valid,
-    input  logic                       out_ready,
-    output sort_rec_t [SORT_LANES-1:0] out_records,
-    output logic      [SORT_LANES-1:0] out_lane_valid,
-    output logic                       out_run_end
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         flush,
+    input  logic                         left_valid,
+    output logic                         left_ready,
+    input  sort_rec_t   [SORT_LANES-1:0] left_records,
+    input  logic        [SORT_LANES-1:0] left_lane_valid,
+    input  logic                         left_run_end,
+    input  logic        [SORT_LANES-1:0] left_parity,
+    input  logic                         right_valid,
+    output logic                         right_ready,
+    input  sort_rec_t   [SORT_LANES-1:0] right_records,
+    input  logic        [SORT_LANES-1:0] right_lane_valid,
+    input  logic                         right_run_end,
+    input  logic        [SORT_LANES-1:0] right_parity,
+    output logic                         out_valid,
+    input  logic                         out_ready,
+    output sort_rec_t   [SORT_LANES-1:0] out_records,
+    output logic        [SORT_LANES-1:0] out_lane_valid,
+    output logic                         out_run_end,
+    output logic        [SORT_LANES-1:0] out_parity,
+    input  ras_inject_t                  inject,            // flip the next bank write
+    output logic                         written,           // a bank is written
+    output logic                         parity_found       // a bank head fails its parity
 );
 
   localparam int unsigned LANES = SORT_LANES;
@@ -33,11 +39,13 @@ module rh_sort_merge_node
 
   typedef struct packed {
     logic      pad;     // no record, from a selector whose banks are both done
+    logic      parity;  // even parity of the record
     sort_rec_t record;
   } slot_t;
 
   typedef struct packed {
     sort_rec_t [LANES-1:0] records;
+    logic [LANES-1:0]      parity;
     logic [LANES-1:0]      lane_valid;
     logic                  run_end;
   } out_beat_t;
@@ -62,6 +70,7 @@ module rh_sort_merge_node
   logic      [SIDES-1:0]            side_run_end;
   sort_rec_t [SIDES-1:0][LANES-1:0] side_records;
   logic      [SIDES-1:0][LANES-1:0] side_lane_valid;
+  logic      [SIDES-1:0][LANES-1:0] side_parity;
 
   sort_rec_t [SIDES-1:0][LANES-1:0] bank_head;
   logic      [SIDES-1:0][LANES-1:0] bank_done_q;  // popped the last record of the current run
@@ -78,11 +87,16 @@ module rh_sort_merge_node
   sort_rec_t [SIDES-1:0][LANES-1:0] bank_next_second;
   logic      [SIDES-1:0][LANES-1:0] bank_next_head_valid;
   logic      [SIDES-1:0][LANES-1:0] bank_next_second_valid;
+  logic      [SIDES-1:0][LANES-1:0] bank_head_parity;  // computed from the head record
+  logic      [SIDES-1:0][LANES-1:0] bank_write;
+  logic      [SIDES-1:0][LANES-1:0] bank_inject;
+  logic      [SIDES-1:0][LANES-1:0] bank_found;
 
   assign side_valid      = {right_valid, left_valid};
   assign side_run_end    = {right_run_end, left_run_end};
   assign side_records    = {right_records, left_records};
   assign side_lane_valid = {right_lane_valid, left_lane_valid};
+  assign side_parity     = {right_parity, left_parity};
   assign left_ready      = side_ready[LEFT];
   assign right_ready     = side_ready[RIGHT];
 
@@ -101,6 +115,11 @@ module rh_sort_merge_node
       logic      [BANK_DEPTH-1:0] marker_q;  // closes a run without a record
       logic      [BANK_DEPTH-1:0] marker_kept;
       logic      [BANK_DEPTH-1:0] marker_next;
+      logic      [BANK_DEPTH-1:0] parity_q;  // taken before any injected flip
+      logic      [BANK_DEPTH-1:0] parity_kept;
+      logic      [BANK_DEPTH-1:0] parity_next;
+      sort_rec_t                  write_record;
+      logic                       reported_q;  // the head's parity error was reported
       logic      [           2:0] usable_kept;  // present and not a marker
       logic      [           1:0] usable_next;  // next head and the entry behind it
       logic      [   LEVEL_W-1:0] level_q;
@@ -126,16 +145,29 @@ module rh_sort_merge_node
       assign close_tail = side_push[side] && !side_lane_valid[side][lane] && side_run_end[side]
           && tail_open;
       assign write = side_push[side] && push_entry;
+      assign bank_write[side][lane] = write;
+
+      // INJECTION
+      // The flip lands on the low data bits after the parity is taken
+      always_comb begin
+        write_record = side_records[side][lane];
+        if (bank_inject[side][lane]) begin
+          write_record[0] = !write_record[0];
+          write_record[1] = write_record[1] ^ inject.double_bit;
+        end
+      end
 
       // The shift arrives late, so both outcomes are formed first
       always_comb begin
         for (int depth = 0; depth < BANK_DEPTH; depth++) begin
           if (write && (LEVEL_W'(depth) == level_q)) begin
-            record_kept[depth] = side_records[side][lane];
+            record_kept[depth] = write_record;
+            parity_kept[depth] = side_parity[side][lane];
             last_kept[depth]   = side_run_end[side];
             marker_kept[depth] = !side_lane_valid[side][lane];
           end else begin
             record_kept[depth] = record_q[depth];
+            parity_kept[depth] = parity_q[depth];
             last_kept[depth]   = last_q[depth] || (close_tail && (LEVEL_W'(depth + 1) == level_q));
             marker_kept[depth] = marker_q[depth];
           end
@@ -150,6 +182,7 @@ module rh_sort_merge_node
         record_shifted = record_kept >> $bits(sort_rec_t);
         record_next    = shift ? record_shifted : record_kept;
         last_next      = shift ? (last_kept >> 1) : last_kept;
+        parity_next    = shift ? (parity_kept >> 1) : parity_kept;
         marker_next    = shift ? (marker_kept >> 1) : marker_kept;
         usable_next    = shift ? usable_kept[2:1] : usable_kept[1:0];
         level_next     = level_q - LEVEL_W'(shift) + LEVEL_W'(write);
@@ -157,22 +190,34 @@ module rh_sort_merge_node
 
       always_ff @(posedge clk) begin
         record_q <= record_next;
+        parity_q <= parity_next;
         last_q   <= last_next;
         marker_q <= marker_next;
       end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          level_q <= '0;
-          done_q  <= 1'b0;
+          level_q    <= '0;
+          done_q     <= 1'b0;
+          reported_q <= 1'b0;
         end else if (flush) begin
-          level_q <= '0;
-          done_q  <= 1'b0;
+          level_q    <= '0;
+          done_q     <= 1'b0;
+          reported_q <= 1'b0;
         end else begin
-          level_q <= level_next;
-          done_q  <= !run_final && (done_q || (bank_pop[side][lane] && last_q[0]));
+          level_q    <= level_next;
+          done_q     <= !run_final && (done_q || (bank_pop[side][lane] && last_q[0]));
+          reported_q <= !shift && (reported_q || bank_found[side][lane]);
         end
       end
+
+      // HEAD PARITY
+      // A head is checked while it waits, since a damaged key can keep it from
+      // ever leaving, and reported once. It leaves with the parity of what it
+      // now holds, so the parent does not report it again.
+      assign bank_head_parity[side][lane] = ^record_q[0];
+      assign bank_found[side][lane] = (level_q != '0) && !reported_q
+          && (bank_head_parity[side][lane] != parity_q[0]);
 
       assign bank_done_q[side][lane] = done_q;
       assign bank_head[side][lane] = record_q[0];
@@ -261,11 +306,19 @@ module rh_sort_merge_node
 
     always_comb begin
       if (select_left[lane]) begin
-        select_slot[lane] = '{pad: 1'b0, record: bank_head[LEFT][lane]};
+        select_slot[lane] = '{
+            pad: 1'b0,
+            parity: bank_head_parity[LEFT][lane],
+            record: bank_head[LEFT][lane]
+        };
       end else if (select_right[lane]) begin
-        select_slot[lane] = '{pad: 1'b0, record: bank_head[RIGHT][PARTNER]};
+        select_slot[lane] = '{
+            pad: 1'b0,
+            parity: bank_head_parity[RIGHT][PARTNER],
+            record: bank_head[RIGHT][PARTNER]
+        };
       end else begin
-        select_slot[lane] = '{pad: 1'b1, record: '0};
+        select_slot[lane] = '{pad: 1'b1, parity: 1'b0, record: '0};
       end
     end
 
@@ -441,6 +494,7 @@ module rh_sort_merge_node
   // ==========================================================================
   out_beat_t clean_beat;
 
+  // The run_last bit is set here, and the parity follows it
   always_comb begin
     clean_beat.run_end = stage_run_end[1];
     for (int lane = 0; lane < LANES; lane++) begin
@@ -450,6 +504,8 @@ module rh_sort_merge_node
     for (int lane = 0; lane < LANES; lane++) begin
       clean_beat.records[lane].run_last = stage_run_end[1] && clean_beat.lane_valid[lane]
           && ((lane == LANES - 1) || !clean_beat.lane_valid[(lane+1)%LANES]);
+      clean_beat.parity[lane] = stage_out[1][lane].parity ^ stage_out[1][lane].record.run_last
+          ^ clean_beat.records[lane].run_last;
     end
   end
 
@@ -459,5 +515,26 @@ module rh_sort_merge_node
   assign out_records = clean_beat.records;
   assign out_lane_valid = clean_beat.lane_valid;
   assign out_run_end = clean_beat.run_end;
+  assign out_parity = clean_beat.parity;
+
+  // ==========================================================================
+  // PARITY ERRORS AND INJECTION
+  // ==========================================================================
+  // An armed flip goes to the lowest bank written, left side first
+  always_comb begin
+    logic taken;
+    taken = 1'b0;
+    bank_inject = '0;
+    for (int side = 0; side < SIDES; side++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        bank_inject[side][lane] = (inject.single_bit || inject.double_bit)
+            && bank_write[side][lane] && !taken;
+        taken = taken || bank_write[side][lane];
+      end
+    end
+  end
+
+  assign written = |bank_write;
+  assign parity_found = |bank_found;
 
 endmodule

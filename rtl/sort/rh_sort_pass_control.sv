@@ -65,6 +65,10 @@ module rh_sort_pass_control
     input  logic [63:0] join_rows_out,
     input  logic        join_poison,
 
+    // Datapath error that ends the job at once
+    input logic       fail,
+    input logic [7:0] fail_code,
+
     input logic corrected,
     output logic idle
 );
@@ -324,6 +328,13 @@ module rh_sort_pass_control
   logic form_finished;
   logic dec_done_q;
   logic writer_done_q;
+  logic datapath_failed;
+
+  // A failing merge tree or join side may never drain, so the job does not
+  // wait for the writer
+  assign datapath_failed = fail && ((state_q == ST_FORM_CMD) || (state_q == ST_FORM_RUN) ||
+      (state_q == ST_PASS_START) || (state_q == ST_PASS_RUN) || (state_q == ST_JOIN_START) ||
+      (state_q == ST_JOIN_RUN));
 
   assign form_finished = dec_done_q && groups_done && (writer_done || writer_done_q);
 
@@ -480,6 +491,9 @@ module rh_sort_pass_control
         end
         default: state_q <= ST_IDLE;
       endcase
+      if (datapath_failed) begin
+        state_q <= ST_DONE;
+      end
     end
   end
 
@@ -628,6 +642,9 @@ module rh_sort_pass_control
       end
       default: ;
     endcase
+    if (datapath_failed) begin
+      code_q <= fail_code;
+    end
   end
 
   // ==========================================================================

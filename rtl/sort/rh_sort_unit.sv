@@ -47,6 +47,8 @@ module rh_sort_unit
     output logic        sort_ras_inject_taken,
     input  ras_inject_t ras_sort_inject_group,
     output logic        sort_ras_inject_taken_group,
+    input  ras_inject_t ras_sort_inject_tree,
+    output logic        sort_ras_inject_taken_tree,
     input  ras_scrub_t  ras_sort_scrub,
 
     // Recovery controller
@@ -97,6 +99,8 @@ module rh_sort_unit
   logic join_poison;
   logic corrected;
   logic control_idle;
+  logic datapath_fail;
+  logic [7:0] datapath_fail_code;
 
   rh_sort_pass_control u_control (
       .clk              (clk),
@@ -146,6 +150,8 @@ module rh_sort_unit
       .join_done        (join_done),
       .join_rows_out    (join_rows_out),
       .join_poison      (join_poison),
+      .fail             (datapath_fail),
+      .fail_code        (datapath_fail_code),
       .corrected        (corrected),
       .idle             (control_idle)
   );
@@ -778,8 +784,12 @@ module rh_sort_unit
   // ==========================================================================
   // MERGE TREE
   // ==========================================================================
-  sort_rec_t [SORT_LANES-1:0] tree_out_records;
-  logic      [SORT_LANES-1:0] tree_out_lane_valid;
+  sort_rec_t  [SORT_LANES-1:0] tree_out_records;
+  logic       [SORT_LANES-1:0] tree_out_lane_valid;
+  logic                        tree_order_error;
+  logic                        tree_order_poison;
+  logic                        tree_parity_error;
+  ras_event_t [NUM_LEAVES-2:0] tree_ras_events;
 
   rh_sort_merge_tree u_tree (
       .clk            (clk),
@@ -794,7 +804,13 @@ module rh_sort_unit
       .out_ready      (tree_out_ready),
       .out_records    (tree_out_records),
       .out_lane_valid (tree_out_lane_valid),
-      .out_run_end    (tree_out_run_end)
+      .out_run_end    (tree_out_run_end),
+      .order_error    (tree_order_error),
+      .order_poison   (tree_order_poison),
+      .parity_error   (tree_parity_error),
+      .inject         (ras_sort_inject_tree),
+      .inject_taken   (sort_ras_inject_taken_tree),
+      .ras_events     (tree_ras_events)
   );
 
   // ==========================================================================
@@ -802,6 +818,7 @@ module rh_sort_unit
   // ==========================================================================
   ras_event_t join_ras_event;
   ras_event_t join_scrub_event;
+  logic       join_order_error;
   logic       join_out_valid;
   logic       join_out_ready;
   wr_bytes_t  join_out_bytes;
@@ -835,6 +852,7 @@ module rh_sort_unit
       .done_valid           (join_done),
       .done_rows_out        (join_rows_out),
       .done_poison          (join_poison),
+      .order_error          (join_order_error),
       .join_ras_event       (join_ras_event),
       .ras_join_scrub       (ras_sort_scrub),
       .join_ras_scrub_event (join_scrub_event),
@@ -842,15 +860,21 @@ module rh_sort_unit
       .join_ras_inject_taken(sort_ras_inject_taken_group)
   );
 
+  // DATAPATH ERRORS
+  // An order error on poisoned records is taken as the poison's error
+  assign datapath_fail = tree_order_error || tree_parity_error || join_order_error;
+  assign datapath_fail_code = (tree_parity_error || (tree_order_error && tree_order_poison) ||
+      (join_order_error && join_poison)) ? CC_ECC_ERROR : CC_SORT_ORDER;
+
   // ==========================================================================
   // RAS REPORT
   // ==========================================================================
   rh_ras_collect #(
-      .SOURCES(SLICES + 3)
+      .SOURCES(SLICES + NUM_LEAVES + 2)
   ) u_ras_collect (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .events({join_scrub_event, run_scrub_events, join_ras_event, run_ras_event}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .events({tree_ras_events, join_scrub_event, run_scrub_events, join_ras_event, run_ras_event}),
       .report(sort_ras_report)
   );
 

@@ -81,7 +81,7 @@ module rh_qae
   localparam int unsigned NUM_RAS_SOURCES = 6;
   localparam int unsigned NUM_RAS_REPORTS = 4;
   localparam int unsigned NUM_SCRUB_SOURCES = NUM_COLUMNS + NUM_WR_STREAMS + 2;
-  localparam int unsigned NUM_MEMORIES = 12;
+  localparam int unsigned NUM_MEMORIES = 13;
 
   // ==========================================================================
   // RESETS
@@ -353,6 +353,7 @@ module rh_qae
   logic                              fe_ras_inject_taken;
   logic                              seq_ras_inject_taken;
   logic                              sort_ras_inject_taken_group;
+  logic                              sort_ras_inject_taken_tree;
   logic                              ras_scrub_tick;
   ras_scrub_t                        ras_scrub;
   ras_report_t [NUM_RAS_REPORTS-1:0] unit_ras_report;
@@ -902,6 +903,8 @@ module rh_qae
       .sort_ras_inject_taken (sort_ras_inject_taken),
       .ras_sort_inject_group (ras_mem_inject[MEM_MERGE_GROUP]),
       .sort_ras_inject_taken_group (sort_ras_inject_taken_group),
+      .ras_sort_inject_tree  (ras_mem_inject[MEM_MERGE_TREE]),
+      .sort_ras_inject_taken_tree (sort_ras_inject_taken_tree),
       .sort_rcv_join_active  (sort_rcv_join_active),
       .ras_sort_scrub        (ras_scrub)
   );
@@ -1058,6 +1061,7 @@ module rh_qae
     mem_ras_inject_taken[int'(MEM_FRONTEND)]    = fe_ras_inject_taken;
     mem_ras_inject_taken[int'(MEM_BUILD_LIST)]  = seq_ras_inject_taken;
     mem_ras_inject_taken[int'(MEM_MERGE_GROUP)] = sort_ras_inject_taken_group;
+    mem_ras_inject_taken[int'(MEM_MERGE_TREE)]  = sort_ras_inject_taken_tree;
   end
 
   rh_ras #(

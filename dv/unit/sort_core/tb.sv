@@ -47,6 +47,12 @@ module tb;
   sort_rec_t [ LANES-1:0]            tree_out_records;
   logic      [ LANES-1:0]            tree_out_lane_valid;
   logic                              tree_out_run_end;
+  logic                              tree_order_error;
+  logic                              tree_order_poison;
+  logic                              tree_parity_error;
+  ras_inject_t                       tree_inject = '0;
+  logic                              tree_inject_taken;
+  ras_event_t [LEAVES-2:0]           tree_ras_events;
 
   always #1 clk = ~clk;
 
@@ -79,7 +85,13 @@ module tb;
       .out_ready      (tree_out_ready),
       .out_records    (tree_out_records),
       .out_lane_valid (tree_out_lane_valid),
-      .out_run_end    (tree_out_run_end)
+      .out_run_end    (tree_out_run_end),
+      .order_error    (tree_order_error),
+      .order_poison   (tree_order_poison),
+      .parity_error   (tree_parity_error),
+      .inject         (tree_inject),
+      .inject_taken   (tree_inject_taken),
+      .ras_events     (tree_ras_events)
   );
 
   // ==========================================================================
@@ -115,6 +127,9 @@ module tb;
 
   sort_key_t pool[$];
   bit drained = 1'b0;  // nothing queued, driven or expected
+  bit tree_checked = 1'b1;  // tree output is checked, and no tree error may rise
+  int unsigned parity_events = 0;
+  int unsigned parity_node = 0;
 
   function automatic void fail(input string text);
     $display("ERROR at cycle %0d: %s", cycle, text);
@@ -403,13 +418,32 @@ module tb;
             end
             void'(tree_sizes_q.pop_front());
             problem = run_error(tree_run_q, expected);
-            if (problem != "") fail($sformatf("merge %0d: %s", tree_merges_out, problem));
+            if (problem != "" && tree_checked) begin
+              fail($sformatf("merge %0d: %s", tree_merges_out, problem));
+            end
           end
           tree_run_q.delete();
           tree_merges_out++;
         end
       end
       tree_out_ready <= ($urandom_range(99) >= stall_percent);
+    end
+
+    // TREE ERRORS
+    if (rst_n && tree_checked && (tree_order_error || tree_parity_error)) begin
+      fail($sformatf("tree error on ordered input: order %0b parity %0b", tree_order_error,
+                     tree_parity_error));
+    end
+    for (int node = 0; node < LEAVES - 1; node++) begin
+      if (rst_n && tree_ras_events[node].valid) begin
+        if (parity_events == 0) parity_node = node;
+        parity_events++;
+        if ((tree_ras_events[node].kind != RAS_PARITY) || (tree_ras_events[node].unit != UNIT_SORT)
+            || (tree_ras_events[node].memory != MEM_MERGE_TREE)
+            || (tree_ras_events[node].address != 24'(node))) begin
+          fail($sformatf("node %0d: wrong RAS event %p", node, tree_ras_events[node]));
+        end
+      end
     end
 
     drained = (bitonic_beats_q.size() == 0) && !bitonic_in_valid && (bitonic_sizes_q.size() == 0)
@@ -702,6 +736,98 @@ module tb;
     report_rate($sformatf("tree %s", shape), tree_records_out, tree_first_cycle, tree_last_cycle);
   endtask
 
+  // One leaf's run is damaged as a scratch line written between passes would
+  // be: reversed, or one record lowered below its predecessor. The tree must
+  // flag it, and after a flush merge correctly again.
+  task automatic test_tree_disorder(input int unsigned rounds, input int unsigned longest);
+    /*verilator no_inline_task*/
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned victim = $urandom_range(LEAVES - 1);
+      longint unsigned limit;
+      sort_rec_t records[$];
+      beat_t beats[$];
+      tree_checked = 1'b0;
+      for (int leaf = 0; leaf < LEAVES; leaf++) begin
+        if (leaf != victim) fill_run(leaf, $urandom_range(longest), KEYS_RANDOM);
+      end
+      commit_merge();
+      fill_run(victim, 2 + $urandom_range(longest), KEYS_RANDOM);
+      records = merge_runs_q[victim];
+      merge_runs_q[victim].delete();
+      records.sort() with (item.key);
+      if (round % 2 == 0) begin
+        records.reverse();
+      end else begin
+        int unsigned place = 1 + $urandom_range(records.size() - 2);
+        records[place].key = records[place-1].key;
+        records[place].key.rowid = records[place-1].key.rowid - 1;
+        if (records[place].key.rowid > records[place-1].key.rowid) begin
+          records[place].key.key0 = records[place-1].key.key0 - 1;
+        end
+      end
+      // The victim's run goes in place of its empty run of the merge above
+      make_beats(records, 1'b0, beats);
+      leaf_beats_q[victim].delete();
+      leaf_beats_q[victim] = beats;
+      limit = cycle + 5_000;
+      while (!tree_order_error && (cycle < limit)) @(posedge clk);
+      if (!tree_order_error && drained) begin
+        fail($sformatf("round %0d: no order error, and the merge came out", round));
+      end else if (!tree_order_error) begin
+        fail($sformatf("round %0d: no order error, and the tree hung", round));
+      end
+      do_flush();
+      tree_checked = 1'b1;
+      if (tree_order_error) fail("order error held through the flush");
+      for (int leaf = 0; leaf < LEAVES; leaf++) begin
+        fill_run(leaf, $urandom_range(longest), KEYS_RANDOM);
+      end
+      commit_merge();
+      drain("tree after disorder");
+    end
+  endtask
+
+  // An armed flip lands in a bank, is found at its head and reported once by
+  // the node that took it. A double flip keeps the parity good.
+  task automatic test_tree_inject(input int unsigned rounds);
+    /*verilator no_inline_task*/
+    for (int round = 0; round < rounds; round++) begin
+      bit double = (round % 3 == 2);
+      longint unsigned limit;
+      tree_checked = 1'b0;
+      parity_events = 0;
+      tree_inject = '{single_bit: !double, double_bit: double};
+      for (int leaf = 0; leaf < LEAVES; leaf++) begin
+        fill_run(leaf, 1 + $urandom_range(30), KEYS_RANDOM);
+      end
+      commit_merge();
+      limit = cycle + 5_000;
+      while (!tree_inject_taken && (cycle < limit)) @(posedge clk);
+      if (!tree_inject_taken) fail("flip not taken");
+      @(posedge clk);
+      tree_inject = '0;
+      limit = cycle + 5_000;
+      while (!drained && !(double ? 1'b0 : tree_parity_error) && (cycle < limit)) @(posedge clk);
+      repeat (20) @(posedge clk);
+      if (double) begin
+        if (tree_parity_error || (parity_events != 0)) fail("double flip found by parity");
+      end else begin
+        if (!tree_parity_error) fail("single flip not found");
+        if (parity_events != 1) begin
+          fail($sformatf("single flip reported %0d times", parity_events));
+        end
+        $display("round %0d: flip found by node %0d", round, parity_node);
+      end
+      do_flush();
+      tree_checked = 1'b1;
+      for (int leaf = 0; leaf < LEAVES; leaf++) begin
+        fill_run(leaf, $urandom_range(40), KEYS_RANDOM);
+      end
+      commit_merge();
+      drain("tree after flip");
+    end
+  endtask
+
   // ==========================================================================
   // MAIN
   // ==========================================================================
@@ -736,6 +862,8 @@ module tb;
       "tree_empty": test_tree_empty(merges);
       "tree_partial": test_tree_partial(merges);
       "tree_flush": test_tree_flush(count);
+      "tree_disorder": test_tree_disorder(count, length);
+      "tree_inject": test_tree_inject(count);
       "tree_rate_one_leaf": test_tree_rate("one_leaf", merges, length);
       "tree_rate_random": test_tree_rate("random", merges, length);
       "tree_rate_equal": test_tree_rate("equal", merges, length);
@@ -751,7 +879,8 @@ module tb;
     end
     if ((test.substr(
             0, 3
-        ) == "tree") && (test != "tree_flush") && (tree_records_out != tree_records_in)) begin
+        ) == "tree") && (test != "tree_flush") && (test != "tree_disorder")
+            && (test != "tree_inject") && (tree_records_out != tree_records_in)) begin
       fail("tree records in and out differ");
     end
     repeat (20) @(posedge clk);

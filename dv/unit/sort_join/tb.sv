@@ -45,6 +45,9 @@ module tb;
   logic                       done_valid;
   logic      [          63:0] done_rows_out;
   logic                       done_poison;
+  logic                       order_error;
+  bit                         order_expected = 1'b0;  // a side is damaged on purpose
+  logic                       order_error_q = 1'b0;
   ras_event_t                 join_ras_event;
   ras_scrub_t                 ras_join_scrub = '0;
   ras_event_t                 join_ras_scrub_event;
@@ -106,6 +109,7 @@ module tb;
       .done_valid    (done_valid),
       .done_rows_out (done_rows_out),
       .done_poison   (done_poison),
+      .order_error   (order_error),
       .join_ras_event(join_ras_event),
       .ras_join_scrub(ras_join_scrub),
       .join_ras_scrub_event(join_ras_scrub_event),
@@ -333,6 +337,10 @@ module tb;
       if (out_bytes.last) out_lasts++;
     end
     out_ready <= ($urandom_range(99) >= stall_percent);
+    if (rst_n && order_error && !order_error_q && !order_expected) begin
+      fail("order error on sorted sides");
+    end
+    order_error_q <= order_error;
     if (done_valid) begin
       done_count++;
       done_cycle = cycle;
@@ -708,6 +716,8 @@ module tb;
     side_a.delete();
     for (int index = 0; index < 5; index++) side_b.push_back(make_record(31, 1, 1'b0, 0));
     for (int index = 0; index < 3; index++) side_a.push_back(make_record(31, 1, 1'b0, 0));
+    sort_side(side_a, 1'b0);
+    sort_side(side_b, 1'b0);
     fork
       begin
         force u_dut.u_core.u_group_buffer.inject = '{single_bit: 1'b1, double_bit: 1'b0};
@@ -786,6 +796,68 @@ module tb;
     end
   endtask
 
+  // One side is put out of order, as a scratch line written between passes
+  // would leave it. The join must raise its order error, and a flush must
+  // bring it back for a clean pass.
+  task automatic test_disorder(input int unsigned rounds);
+    /*verilator no_inline_task*/
+    for (int round = 0; round < int'(rounds); round++) begin
+      join_e kind;
+      int unsigned previous;
+      int unsigned wait_cycles;
+      int unsigned place;
+      kind = join_e'(round % 3);
+      if (round % 4 == 3) begin
+        test_big_group_sides();
+      end else begin
+        random_side(side_a, 300, 30, 1, 0, 1, 1'b0, 5);
+        random_side(side_b, 300, 30, 1, 0, 1, 1'b0, 5);
+      end
+      if (round % 2 == 0) begin
+        place = 1 + $urandom_range(side_a.size() - 2);
+        side_a[place].key0_present = side_a[place-1].key0_present;
+        side_a[place].key0 = side_a[place-1].key0;
+        side_a[place].rowid = side_a[place-1].rowid - 1;
+      end else begin
+        place = 1 + $urandom_range(side_b.size() - 2);
+        side_b[place] = side_b[place-1];
+        if (side_b[place].key0_present && side_b[place].key0 != 64'd0) begin
+          side_b[place].key0 = side_b[place].key0 - 1;
+        end else begin
+          side_b[place].rowid = side_b[place].rowid - 1;
+        end
+      end
+      order_expected = 1'b1;
+      previous = done_count;
+      begin_pass(kind, 1'b0);
+      wait_cycles = 0;
+      while (!order_error && wait_cycles < 20_000) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+      if (!order_error && done_count != previous) begin
+        fail($sformatf("disorder round %0d: no order error, and the pass ended", round));
+      end else if (!order_error) begin
+        fail($sformatf("disorder round %0d: no order error, and the pass hung", round));
+      end
+      flush        <= 1'b1;
+      providers_on <= 1'b0;
+      @(posedge clk);
+      flush <= 1'b0;
+      @(posedge clk);
+      order_expected = 1'b0;
+      $display("disorder round %0d: %s, side %s record %0d, order error after %0d cycles", round,
+               kind.name(), (round % 2 == 0) ? "A" : "B", place, wait_cycles);
+      repeat (FLUSH_LIMIT) @(posedge clk);
+      if (out_valid || a_ready || b_ready || b_rewind_valid) begin
+        fail($sformatf("disorder round %0d: still busy after flush", round));
+      end
+      random_side(side_a, 200, 40, 1, 0, 1, 1'b0, 5);
+      random_side(side_b, 200, 40, 1, 0, 1, 1'b0, 5);
+      run_pass($sformatf("clean pass after disorder %0d", round), join_e'(round % 3), 1'b0, 0);
+    end
+  endtask
+
   task automatic test_big_group_sides();
     /*verilator no_inline_task*/
     random_side(side_b, 100, 20, 1, 0, 1, 1'b0, 0);
@@ -838,6 +910,7 @@ module tb;
       "poison": test_poison();
       "flush": test_flush(passes);
       "scrub": test_scrub();
+      "disorder": test_disorder(passes);
       default: fail($sformatf("unknown test %s", test));
     endcase
 

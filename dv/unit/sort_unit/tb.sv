@@ -128,6 +128,8 @@ module tb;
       .sort_ras_inject_taken(ras_inject_taken),
       .ras_sort_inject_group('0),
       .sort_ras_inject_taken_group(),
+      .ras_sort_inject_tree('0),
+      .sort_ras_inject_taken_tree(),
       .sort_rcv_join_active (join_active),
       .ras_sort_scrub       ('0)
   );
