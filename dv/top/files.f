@@ -1,5 +1,8 @@
 -f rtl/rh_qae.f
 -f rtl/recovery/rh_recovery_checkers.f
+-f rtl/frontend/rh_frontend_checkers.f
+-f rtl/write/rh_write_checkers.f
+-f rtl/filter/rh_filter_checkers.f
 dv/model/rh_model_pkg.sv
 dv/top/rh_axi_mem_model.sv
 dv/top/rh_top_monitor.sv

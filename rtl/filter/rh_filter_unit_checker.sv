@@ -34,6 +34,15 @@ module rh_filter_unit_checker
     input logic                                  rowid_ordered  // row identifiers rise by row
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int unsigned WORDS = LINE_BYTES / 8;
   localparam int unsigned STREAM_RECORDS = 0;
   localparam int unsigned STREAM_NULLS = 1;
@@ -42,7 +51,7 @@ module rh_filter_unit_checker
   // HANDSHAKES
   // ==========================================================================
   a_command_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       filter_dec_cmd_valid && !dec_filter_cmd_ready && !seq_filter_abort
       |=> filter_dec_cmd_valid && $stable(
       filter_dec_cmd
@@ -50,7 +59,7 @@ module rh_filter_unit_checker
   else $error("filter: decoder command changed or dropped before it was taken");
 
   a_line_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       filter_wr_line_valid && !wr_filter_line_ready && !seq_filter_abort
       |=> filter_wr_line_valid && $stable(
       filter_wr_line
@@ -59,7 +68,7 @@ module rh_filter_unit_checker
 
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream
     a_open_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         filter_wr_open_valid[stream] && !wr_filter_open_ready[stream] && !seq_filter_abort
         |=> filter_wr_open_valid[stream] && $stable(
         filter_wr_open[stream]
@@ -67,7 +76,7 @@ module rh_filter_unit_checker
     else $error("filter: stream %0d open changed or dropped before it was taken", stream);
 
     a_bytes_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         filter_wr_valid[stream] && !wr_filter_ready[stream] && !seq_filter_abort
         |=> filter_wr_valid[stream] && $stable(
         filter_wr_bytes[stream]
@@ -75,28 +84,28 @@ module rh_filter_unit_checker
     else $error("filter: stream %0d beat changed or dropped before it was taken", stream);
 
     a_bytes_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         filter_wr_valid[stream] |-> filter_wr_bytes[stream].count <= WR_COUNT_W'(LINE_BYTES))
     else $error("filter: stream %0d beat of more than 64 bytes", stream);
 
     a_quiet_after_abort :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         seq_filter_abort |=> !filter_wr_valid[stream] && !filter_wr_open_valid[stream])
     else $error("filter: stream %0d still active after the abort", stream);
   end
 
   a_record_words :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       filter_wr_valid[STREAM_RECORDS] |-> filter_wr_bytes[STREAM_RECORDS].count[2:0] == '0)
   else $error("filter: record beat that is not a whole number of words");
 
   a_nulls_only_when_asked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !with_nulls |-> !filter_wr_valid[STREAM_NULLS] && !filter_wr_open_valid[STREAM_NULLS])
   else $error("filter: null stream used without OUTPUT_NULLS");
 
   a_line_quiet_after_abort :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_filter_abort |=> !filter_wr_line_valid && !filter_dec_cmd_valid)
   else $error("filter: bitmap line or decoder command after the abort");
 
@@ -129,7 +138,7 @@ module rh_filter_unit_checker
   end
 
   a_full_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (short_seen_q & data_take) == '0)
   else $error("filter: data beat after a short beat of the same stream");
 
@@ -169,28 +178,28 @@ module rh_filter_unit_checker
   end
 
   a_records_match_selected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       filter_seq_done_valid && filter_seq_done.code == CC_SUCCESS
       |-> record_bytes_q == filter_seq_done.rows_out * (two_keys ? RECORD2_BYTES : RECORD1_BYTES))
   else $error("filter: %0d record bytes written for %0d selected rows", record_bytes_q,
               filter_seq_done.rows_out);
 
   a_nulls_match_selected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       filter_seq_done_valid && filter_seq_done.code == CC_SUCCESS && with_nulls
       |-> null_bytes_q == filter_seq_done.rows_out)
   else $error("filter: %0d null bytes written for %0d selected rows", null_bytes_q,
               filter_seq_done.rows_out);
 
   a_bitmap_bits_match_rows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       filter_seq_done_valid && filter_seq_done.code == CC_SUCCESS
       |-> bitmap_bits_q == filter_seq_done.rows_in)
   else $error("filter: %0d rows reached the bitmap, ROWS_IN %0d", bitmap_bits_q,
               filter_seq_done.rows_in);
 
   a_bitmap_bytes_match_rows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       filter_seq_done_valid && filter_seq_done.code == CC_SUCCESS
       |-> bitmap_bytes_q == (with_bitmap ? (filter_seq_done.rows_in + 7) / 8 : 0))
   else $error("filter: %0d bitmap bytes written for %0d rows", bitmap_bytes_q,
@@ -254,7 +263,7 @@ module rh_filter_unit_checker
   end
 
   a_output_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !order_error_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !order_error_q)
   else $error("filter: a record left ahead of a record of an earlier row");
 
 endmodule

@@ -49,53 +49,62 @@ module rh_sequencer_checker
     input logic          internal_q
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // HANDSHAKES
   // ==========================================================================
   // A command may be withdrawn only by an abort of its job.
   a_dec_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_dec_cmd_valid && !dec_seq_cmd_ready |=> seq_dec_cmd_valid || seq_dec_abort)
   else $error("sequencer: decoder command withdrawn");
 
   a_dec_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_dec_cmd_valid && !dec_seq_cmd_ready && !seq_dec_abort |=> $stable(
       seq_dec_cmd
   ))
   else $error("sequencer: decoder command changed while stalled");
 
   a_ht_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_ht_cmd_valid && !ht_seq_cmd_ready |=> seq_ht_cmd_valid || seq_ht_abort)
   else $error("sequencer: table command withdrawn");
 
   a_ht_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_ht_cmd_valid && !ht_seq_cmd_ready && !seq_ht_abort |=> $stable(
       seq_ht_cmd
   ))
   else $error("sequencer: table command changed while stalled");
 
   a_open_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_wr_open_valid && !wr_seq_open_ready |=> seq_wr_open_valid || seq_wr_abort_valid)
   else $error("sequencer: write open withdrawn");
 
   a_open_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_wr_open_valid && !wr_seq_open_ready && !seq_wr_abort_valid |=> $stable(
       seq_wr_open
   ))
   else $error("sequencer: write open changed while stalled");
 
   a_exec_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_exec_job_valid && !exec_seq_job_ready |=> seq_exec_job_valid || seq_exec_abort)
   else $error("sequencer: unit job withdrawn");
 
   a_exec_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_exec_job_valid && !exec_seq_job_ready && !seq_exec_abort |=> $stable(
       seq_exec_job
   ))
@@ -105,30 +114,30 @@ module rh_sequencer_checker
   // JOB FLOW
   // ==========================================================================
   a_ready_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_fe_job_ready |-> !seq_fe_done_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_fe_job_ready |-> !seq_fe_done_valid)
   else $error("sequencer: ready for a job while reporting one");
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_fe_done_valid |=> !seq_fe_done_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_fe_done_valid |=> !seq_fe_done_valid)
   else $error("sequencer: done held for two cycles");
 
   a_done_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_fe_done_valid |-> seq_fe_done.code != CC_PENDING)
   else $error("sequencer: done without a completion code");
 
   a_abort_together :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_rd_abort_valid |-> seq_dec_abort && seq_hash_abort && seq_ht_abort
                              && seq_wr_abort_valid && seq_exec_abort)
   else $error("sequencer: units of one job aborted in different cycles");
 
   a_settle_once :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_wr_settle_valid |-> !settle_sent_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_wr_settle_valid |-> !settle_sent_q)
   else $error("sequencer: second settle for one job");
 
   a_no_job_in_flight_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (state_q == SEQ_IDLE) |-> !seq_dec_cmd_valid && !seq_ht_cmd_valid && !seq_wr_open_valid
                                 && !seq_exec_job_valid)
   else $error("sequencer: unit command while idle");
@@ -159,7 +168,7 @@ module rh_sequencer_checker
   end
 
   a_abort_keeps_table :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (abort_holder_now || abort_holder_q) && fe_seq_table_release_valid |-> fe_seq_abort_silent)
   else $error("sequencer: table released by an ABORT of its holder");
 
@@ -169,24 +178,26 @@ module rh_sequencer_checker
                       && (seq_fe_done.code != CC_SUCCESS) && (seq_fe_done.code != CC_UNSUPPORTED);
 
   a_failed_build_invalid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       build_failed && holder_job && !fe_seq_table_release_valid |=> table_state_q == TABLE_INVALID)
   else $error("sequencer: failed BUILD left the table it holds valid");
 
   c_abort_holder :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_holder_now);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) abort_holder_now);
 
   c_release_while_running :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       fe_seq_table_release_valid && (state_q != SEQ_IDLE));
 
   c_recovery :
-  cover property (@(posedge clk) disable iff (!rst_n) table_state_q == TABLE_RECOVERY);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) table_state_q == TABLE_RECOVERY);
 
   c_unit_done_abort :
-  cover property (@(posedge clk) disable iff (!rst_n) exec_seq_done_valid && seq_exec_abort);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) exec_seq_done_valid && seq_exec_abort);
 
   c_job_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) fe_seq_job_valid && !seq_fe_job_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fe_seq_job_valid && !seq_fe_job_ready);
 
 endmodule
+
+bind rh_job_sequencer rh_sequencer_checker u_sequencer_checker (.*);

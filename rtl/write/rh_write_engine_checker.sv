@@ -22,11 +22,20 @@ module rh_write_engine_checker
     input logic                 alive_q
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // WRITE ADDRESS
   // ==========================================================================
   property p_aw_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
         {m_axi_awid, m_axi_awaddr, m_axi_awlen}
     );
@@ -36,7 +45,7 @@ module rh_write_engine_checker
   else $error("AW changed or dropped before it was taken");
 
   property p_aw_aligned;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_awvalid |-> m_axi_awaddr[LINE_OFFSET_W-1:0] == '0 && m_axi_awlen < MAX_BURST_BEATS;
   endproperty
   a_aw_aligned :
@@ -44,7 +53,7 @@ module rh_write_engine_checker
   else $error("AW unaligned or longer than 32 beats");
 
   property p_aw_page;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:LINE_OFFSET_W]} + {1'b0, m_axi_awlen[5:0]} <
         7'(PAGE_4K_LINES);
   endproperty
@@ -53,7 +62,7 @@ module rh_write_engine_checker
   else $error("AW crosses a 4 KB boundary");
 
   property p_nothing_after_reset;
-    @(posedge clk) disable iff (!rst_n) !alive_q |-> !m_axi_awvalid && !m_axi_wvalid;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) !alive_q |-> !m_axi_awvalid && !m_axi_wvalid;
   endproperty
   a_nothing_after_reset :
   assert property (p_nothing_after_reset)
@@ -63,7 +72,7 @@ module rh_write_engine_checker
   // WRITE DATA AND RESPONSES
   // ==========================================================================
   property p_w_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
         {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
     );
@@ -73,7 +82,7 @@ module rh_write_engine_checker
   else $error("W changed or dropped before it was taken");
 
   property p_b_tracked;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     b_valid_q |-> (b_id_q < NUM_JOB_TAGS && track_valid[b_id_q[JOB_TAG_W-1:0]]) ||
         (b_id_q == axi_id_t'(NUM_JOB_TAGS) && status_track_valid) ||
         (b_id_q == axi_id_t'(NUM_JOB_TAGS + 1) && msi_track_valid);

@@ -21,6 +21,15 @@ module rh_write_job_account_checker
     input logic        [  NUM_JOB_TAGS-1:0] job_busy
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int unsigned OUTSTANDING_W = 10;
 
   // OUTSTANDING WRITES
@@ -47,11 +56,11 @@ module rh_write_job_account_checker
     end
 
     a_answer_expected :
-    assert property (@(posedge clk) disable iff (!rst_n) answered <= outstanding_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) answered <= outstanding_q)
     else $error("write account: job %0d answered with no write outstanding", job);
 
     a_settled_after_writes :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         wr_seq_settled_valid && (wr_seq_settled.job == job_tag_t'(job)) |-> outstanding_q == '0)
     else $error("write account: job %0d settled with %0d writes outstanding", job, outstanding_q);
 
@@ -69,12 +78,12 @@ module rh_write_job_account_checker
     end
 
     a_settled_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         wr_seq_settled_valid && (wr_seq_settled.job == job_tag_t'(job)) |-> !reported_q)
     else $error("write account: job %0d settled twice, or before it was registered", job);
 
     a_busy_when_outstanding :
-    assert property (@(posedge clk) disable iff (!rst_n) outstanding_q != '0 |-> job_busy[job])
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) outstanding_q != '0 |-> job_busy[job])
     else $error("write account: job %0d idle with %0d writes outstanding", job, outstanding_q);
   end
 

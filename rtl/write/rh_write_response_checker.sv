@@ -21,24 +21,33 @@ module rh_write_response_checker
     input logic     [NUM_JOB_TAGS-1:0]             track_push
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // A pop reads its word before a write in the same cycle lands, so the
   // write of a line must come before the read of its B.
   a_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pop_any && push_valid_q && push_job_q == pop_job |->
       write_slot_q[push_job_q] != read_slot_q[pop_job])
   else $error("response: job %0d tracking word read in the cycle it is written", pop_job);
 
   a_answer_follows_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) answer_valid == $past(pop_any, 2))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) answer_valid == $past(pop_any, 2))
   else $error("response: answer out of step with its pop");
 
   a_one_push :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(track_push))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(track_push))
   else $error("response: two tracking pushes in one cycle");
 
   a_one_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(track_pop))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(track_pop))
   else $error("response: two tracking pops in one cycle");
 
 endmodule

@@ -4,5 +4,4 @@ rtl/frontend/rh_frontend_pkg.sv
 rtl/frontend/rh_job_check.sv
 rtl/frontend/rh_job_sequencer.sv
 rtl/frontend/rh_sequencer_checker.sv
-dv/unit/sequencer/bind.sv
 dv/unit/sequencer/tb.sv

@@ -1,0 +1,1 @@
+rtl/filter/rh_filter_unit_checker.sv

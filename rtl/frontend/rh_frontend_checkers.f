@@ -1,0 +1,1 @@
+rtl/frontend/rh_sequencer_checker.sv
