@@ -50,8 +50,8 @@ module rh_sort_merge_node
     logic                  run_end;
   } out_beat_t;
 
-  function automatic logic [KEY_W:0] slot_key(input slot_t slot);
-    slot_key = {slot.pad, slot.record.key};
+  function automatic logic [KEY_W:0] slot_key(input logic pad, input sort_key_t key);
+    slot_key = {pad, key};
   endfunction
 
   logic                             advance;
@@ -477,8 +477,8 @@ module rh_sort_merge_node
       ) u_compare (
           .clk   (clk),
           .enable(advance),
-          .left  (slot_key(stage_in[stage][LOWER])),
-          .right (slot_key(stage_in[stage][UPPER])),
+          .left  (slot_key(stage_in[stage][LOWER].pad, stage_in[stage][LOWER].record.key)),
+          .right (slot_key(stage_in[stage][UPPER].pad, stage_in[stage][UPPER].record.key)),
           .less  (less),
           .equal (equal)
       );

@@ -332,9 +332,8 @@ module rh_sort_pass_control
 
   // A failing merge tree or join side may never drain, so the job does not
   // wait for the writer
-  assign datapath_failed = fail && ((state_q == ST_FORM_CMD) || (state_q == ST_FORM_RUN) ||
-      (state_q == ST_PASS_START) || (state_q == ST_PASS_RUN) || (state_q == ST_JOIN_START) ||
-      (state_q == ST_JOIN_RUN));
+  assign datapath_failed = fail && ((state_q == ST_FORM_RUN) || (state_q == ST_PASS_START) ||
+      (state_q == ST_PASS_RUN) || (state_q == ST_JOIN_START) || (state_q == ST_JOIN_RUN));
 
   assign form_finished = dec_done_q && groups_done && (writer_done || writer_done_q);
 
