@@ -49,13 +49,13 @@ Unit benches
      - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a queue without a tag or a tag whose copies are both damaged), a corrected line buffer read, a flip armed through the injection port taken by the next status queue entry, the soft reset hold in mid-traffic, and the rate
    * - ``sort_core``
      - bitonic network and merge tree of the sort unit
-     - groups of 1 to 16 records, random, presorted, reversed and all-equal runs, null keys and all-ones keys at run ends, one leaf holding every record, empty runs, flush in mid-merge, every record out exactly once against a queue sort, and the rate of the network and the tree (one leaf, 16 random leaves, all equal)
+     - groups of 1 to 16 records, random, presorted, reversed and all-equal runs, null keys and all-ones keys at run ends, one leaf holding every record, empty runs, flush in mid-merge, every record out exactly once against a queue sort, the rate of the network and the tree (one leaf, 16 random leaves, all equal), a reversed run or a lowered record at one leaf raising the order error and a clean merge after the flush, no order or parity error on any other run, and single and double flips injected into the node banks (a single flip found once by the node that took it, a double flip not found)
    * - ``sort_unit``
      - sort unit, with behavioral decoder, read and write engines
      - SORT of 0 to 65,537 rows, one and two keys, record and page input, nulls with the null array, equal, presorted and reverse keys, scratch one byte short, abort in a merge pass, run buffer injections, decoder poison, SMJ inner, semi and anti with rewinds of large build groups, the re-reads of a build group larger than 32 KB with build rows after it (lines per re-read and pairs per cycle), and the merge-pass rate over two and three passes on random, presorted, reverse-sorted, equal and 16-value keys at 200-cycle latency and on random and presorted keys at 900 cycles, with the read scheduler and chunk pool assertions of the unit's checker on
    * - ``sort_join``
      - merge-join stage
-     - inner, semi and anti joins against nested loops, duplicates, empty sides, nulls, two keys, all keys equal with 8,192 rows a side and no rewind, build groups larger than the buffer, poison, flush, and a flipped group buffer word corrected by each replay and then once by the scrubber
+     - inner, semi and anti joins against nested loops, duplicates, empty sides, nulls, two keys, all keys equal with 8,192 rows a side and no rewind, build groups larger than the buffer, poison, flush, a flipped group buffer word corrected by each replay and then once by the scrubber, a record out of order on either side raising the order error (and no order error on sorted sides, re-reads included)
    * - ``partitioner``
      - partitioner, with behavioral decoder and write engine
      - every fan-out, radix shifts, empty partitions, one partition holding every row, nulls, outputs exactly at capacity and one byte short, zero rows, poison, ECC injection, abort in mid-scatter, random jobs with stalls, and the scatter rate at fan-out 16 and 256
@@ -625,12 +625,87 @@ In the run of this release all 31 rows marked for CI were built once per bench (
 
 The rows of the page decoder and the write engine were killed in a second run after a testbench fix (their benches had not built or passed in the first). The mutant builds cost 783 CPU-s for all benches, the top-level bench 290 of it, against one build per row before; the two recovery rows and their control run ``top.recovery_inner`` (about 100 CPU-s each) cost most of the 435 CPU-s of runs.
 
+FIFO and queue protection
+-------------------------
+
+The requirements ask for parity on every datapath FIFO. The table lists the FIFOs and queues of the design by unit, with their protection. Pipeline registers and control tables are left out. An entry marked none is a gap of this release and is listed among the known issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - FIFO or queue
+     - Protection
+   * - front end
+     - descriptor read queue and status queue (``rh_fifo``)
+     - parity, and two copies of the tag, each with its own parity (MEMORY 9)
+   * - read engine
+     - reassembly buffer
+     - SECDED (MEMORY 0)
+   * - read engine
+     - receive beat entries
+     - none
+   * - page decoder
+     - line buffer
+     - SECDED (MEMORY 5)
+   * - page decoder
+     - page description FIFO (``rh_fifo``)
+     - parity (MEMORY 5)
+   * - page decoder
+     - value queues of the columns
+     - parity (MEMORY 8)
+   * - page decoder
+     - null bitmap buffers
+     - SECDED (MEMORY 7)
+   * - filter unit
+     - gather store and the compaction buffers of records and null bytes
+     - none
+   * - hash unit
+     - output skid of two beats
+     - none
+   * - hash table
+     - input queue, bank operation and result queues, retirement output and output queue (``rh_table_fifo``, ``rh_table_bank_queue``)
+     - parity (MEMORY 5, FIFO numbers 0 to 34)
+   * - hash table
+     - retirement buffer
+     - SECDED (MEMORY 6)
+   * - partitioner
+     - stage queues (``rh_partition_queue``)
+     - parity
+   * - partitioner
+     - write-combining, null array and line table banks
+     - SECDED (MEMORY 4)
+   * - sort unit
+     - run buffer
+     - SECDED (MEMORY 3)
+   * - sort unit
+     - leaf drain line copies
+     - parity, which poisons the line
+   * - sort unit
+     - merge node record banks and the merge tree's output queue
+     - parity (MEMORY 12)
+   * - sort unit
+     - merge-join build group buffer
+     - SECDED (MEMORY 11)
+   * - sort unit
+     - bitonic group and output queues, record input and writer hold registers, leaf drain run queues, join side beat queues and windows, join result queue
+     - none
+   * - write engine
+     - stream burst queue, data line queue, ring queues, status and MSI tracking (``rh_fifo``)
+     - parity, and two copies of the tag, each with its own parity (MEMORY 5)
+   * - write engine
+     - W burst, W line and W beat queues (``rh_fifo``)
+     - parity, with no tag (MEMORY 5)
+   * - write engine
+     - stream line buffers and response tracking memory
+     - SECDED (MEMORY 5)
+
 What is not run
 ---------------
 
 * ``make pnr`` was run on ``rh_ras`` and ``rh_irq_ctrl`` only, and ``make gatesim`` on four units, with the figures in the measured results (Layout). No top-level test was run on a gate-level netlist.
 * ``make synth`` was run for the whole ``rh_qae`` of this release, with the units that had not changed since earlier runs of the same flow taken from its cache, and its figures are in the README's synthesis table.
-* The top-level testbench binds the recovery controller's checker (``rh_recovery_checker``), whose assertions and cover properties run in every top-level run, and none of the other units' checker modules, so their concurrent assertions run only in their own benches.
+* The top-level testbench binds the checkers of the recovery controller, the sequencer, the write engine and the filter unit (``rtl/recovery/rh_recovery_checkers.f``, ``rtl/frontend/rh_frontend_checkers.f``, ``rtl/write/rh_write_checkers.f`` and ``rtl/filter/rh_filter_checkers.f``), whose assertions and cover properties run in every top-level run. The other units' checker modules (common, table, sort, decoder, read engine, hash unit, partitioner, front end, registers and RAS) are not bound there, so their concurrent assertions run only in their own benches. Each bound checker holds its assertions off until the first reset, because the registers start random.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
 * The protocol models were written while the RTL was being written, not before it.
 
@@ -643,11 +718,11 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
 * Merge rates under 3.6 records per cycle, after three attempts at the read scheduling. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.53 (random), 3.39 (presorted), 3.06 (reverse-sorted), 3.13 (equal) and 3.40 (16 distinct keys) at 200 cycles of latency, and 2.20 and 2.22 (random and presorted) at 900 cycles (``sort_merge_*``), and the three-pass SORTs of 69,632 records reach 3.60 on random keys (3.598 before rounding, so ``sort_merge_three_random`` is listed), 3.74 presorted, 3.61 reverse-sorted, 3.71 equal and 3.67 with 16 distinct keys. ``sort_rate_presorted`` and ``sort_rate_equal`` reach 3.43 (3.52 in the previous release; the sort unit's bench gives the same cycle counts as before, and the cause of the fall at the top was not measured). In the sort unit's bench presorted and reverse-sorted keys reach 3.555 and 3.489 and the 900-cycle runs 2.004 and 2.041 (``sort_unit.rate_*``). What was measured and tried in this release: in the last presorted pass at the top, late bursts of the one stream being drained hold finished read slots, so all 31 are in use in 2,950 of the 4,658 cycles after the first tree beat, and one AXI ID per stream ended the job 1,100 cycles sooner but lowered the measured pass to 3.37 (and ``sort_rate_random`` to 3.55), because the tree then starts before the leaves' bulk reads land. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``, 0.500 against 0.95), and a pick in every cycle failed two of its abort runs in the read checkers. Granting a leaf that asks while the tree waits on the ranked leaf measured 3.519 on presorted keys in the bench. A scratch layout with each run's records contiguous, record bursts ending at 2 KB boundaries and flag lines in an area of their own read four at a time raised the 900-cycle runs to 2.45 and 2.48 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle runs (``sort_rate_presorted`` 3.19, two-pass 2.83 to 3.23), so it was left out. At 900 cycles the first merge pass still reads one-block runs as a flag command and three record commands, about 16 lines per read slot.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
-* The merge tree locks up on input runs that are not ascending. A failed scratch write now aborts its SORT at once, so this needs scratch damaged in some other way. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are bound in their unit benches only.
-* The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells. With 3-deep banks the tree reaches only 3.64 records per cycle on random keys (``sort_core.tree_rate_random``, tried and not kept), so the banks stay at four. Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release's cuts). The 16 leaf drains (629,584 cells) hold most of it, then the run buffer with its 16 banked RAMs (298,718) and the bitonic network (91,129). The leaf drains' line copies, the run buffer's 16 scrubbers (a write-back register and a written flag per word in each slice), the read rank and the chunk list tables hold most of the remaining flip-flops (``make synth``).
+* A merge leaf or join side that takes a record below the one before it fails the job with SORT_ORDER (``sort_core.tree_disorder``, ``sort_join.disorder``), and the sort unit ends the job without waiting for the tree. The tree itself still stops on such a run, because the banks of one node side drift apart until a full bank holds back the side's input while another has too few entries to pop. On the previous design ``tree_disorder`` hung the tree on every reversed run, and ``disorder`` found that a join with one displaced record ran to its end and reported SUCCESS. No run damages scratch between passes in the ``sort_unit`` bench, so the pass control's early end is run at the top level only. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are now bound at the top as well.
+* The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells. With 3-deep banks the tree reaches only 3.64 records per cycle on random keys (``sort_core.tree_rate_random``, tried and not kept), so the banks stay at four. The parity of the banks and output queue and the order check at the leaves (64 two-stage compares and a held record per leaf) came after that synthesis, and their area was not measured. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release's cuts). The 16 leaf drains (629,584 cells) hold most of it, then the run buffer with its 16 banked RAMs (298,718) and the bitonic network (91,129). The leaf drains' line copies, the run buffer's 16 scrubbers (a write-back register and a written flag per word in each slice), the read rank and the chunk list tables hold most of the remaining flip-flops (``make synth``).
 * ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
 * The top-level scatter pass measured 3.57 and 3.64 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Fan-out 16 passed at 3.63 in the previous release and measured 3.62 and 3.63 with this release's partitioner timing changes and write engine cuts each alone, and 3.57 with both, so ``partition_rate_16`` is listed; the cause was not found, and doubling the write engine's tracked writes per job did not change it. Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
-* FILTER measured 7.12 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.65 bytes per cycle in (``filter_rate_quarter``, listed). Probes of that run found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00. The filter unit checker fires in the first cycle of the top-level bench, whose registers start random before reset, so it is bound in the filter unit's bench only.
+* FILTER measured 7.12 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.65 bytes per cycle in (``filter_rate_quarter``, listed). Probes of that run found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00.
 * Timing at 600 MHz fails. ``make synth`` synthesizes, buffers and times the whole ``rh_qae`` without stand-ins, and the worst setup slack is -1,683.1 ps, from the sequencer's job valid into the sort unit, then -1,435.1 ps into the RAS unit's inject taken and -1,247.1 ps from the sequencer's abort into the sort unit. The earlier figures of parents did not cover paths between units, because the pin views of buffered units had no pins, so most of these paths are measured here for the first time. Inside units: the sort unit fails by 1,403.1 ps on paths into the run buffer's read requests and out to its RAS inject output, the run buffer by 749.4 ps into the chunk list's head line counts (-4,090.6 ps before its shared count was kept by its changes), a leaf drain by 476.4 ps from its ``wide`` input into its record outputs (337.0 ps between registers), the partitioner by 379.0 ps into its output row count and its stages' flush (-2,434.9 ps before its histogram's carry pick was split), the page decoder by 172.5 ps into a column's pop count, the combine stage by 31.6 ps (-347.8 ps before), a decoder column by 2.1 ps in the line buffer RAM wrapper's scrub event, and a table bank by 0.6 ps from the bucket RAM wrapper's row select through the SECDED decode. The hash table outside its banks (+73.1 ps), the null stage (+21.6 ps), the write engine (+106.5 ps), the read engine (+10.9 ps), the front end (+1.9 ps), the sequencer, the recovery controller, the filter unit, the hash unit, the bitonic sorter, the writer, the join, the read rank, the leaf fills, the merge node, the scatter stage, the bank queues, the run buffer's RAMs and the small units meet it (``make synth``, every figure in the README's synthesis table).
 * The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
@@ -658,5 +733,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * No top-level test was run on the synthesized netlists, which would need a gate-level simulation of about 5.9 million cells. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
+* Datapath queues without parity, against the requirements (section FIFO and queue protection): the read engine's receive beat entries, the filter unit's gather store and compaction buffers, the hash unit's output skid, and in the sort unit the bitonic group and output queues, the record input and writer hold registers, the leaf drain run queues, the join side beat queues and windows and the join result queue. A flip there passes wrong data on as good.
+* A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
 * The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
