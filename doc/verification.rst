@@ -718,7 +718,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
 * Merge rates under 3.6 records per cycle, after three attempts at the read scheduling. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.53 (random), 3.39 (presorted), 3.06 (reverse-sorted), 3.13 (equal) and 3.40 (16 distinct keys) at 200 cycles of latency, and 2.20 and 2.22 (random and presorted) at 900 cycles (``sort_merge_*``), and the three-pass SORTs of 69,632 records reach 3.60 on random keys (3.598 before rounding, so ``sort_merge_three_random`` is listed), 3.74 presorted, 3.61 reverse-sorted, 3.71 equal and 3.67 with 16 distinct keys. ``sort_rate_presorted`` and ``sort_rate_equal`` reach 3.43 (3.52 in the previous release; the sort unit's bench gives the same cycle counts as before, and the cause of the fall at the top was not measured). In the sort unit's bench presorted and reverse-sorted keys reach 3.555 and 3.489 and the 900-cycle runs 2.004 and 2.041 (``sort_unit.rate_*``). What was measured and tried in this release: in the last presorted pass at the top, late bursts of the one stream being drained hold finished read slots, so all 31 are in use in 2,950 of the 4,658 cycles after the first tree beat, and one AXI ID per stream ended the job 1,100 cycles sooner but lowered the measured pass to 3.37 (and ``sort_rate_random`` to 3.55), because the tree then starts before the leaves' bulk reads land. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``, 0.500 against 0.95), and a pick in every cycle failed two of its abort runs in the read checkers. Granting a leaf that asks while the tree waits on the ranked leaf measured 3.519 on presorted keys in the bench. A scratch layout with each run's records contiguous, record bursts ending at 2 KB boundaries and flag lines in an area of their own read four at a time raised the 900-cycle runs to 2.45 and 2.48 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle runs (``sort_rate_presorted`` 3.19, two-pass 2.83 to 3.23), so it was left out. At 900 cycles the first merge pass still reads one-block runs as a flag command and three record commands, about 16 lines per read slot.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
-* A merge leaf or join side that takes a record below the one before it fails the job with SORT_ORDER (``sort_core.tree_disorder``, ``sort_join.disorder``), and the sort unit ends the job without waiting for the tree. The tree itself still stops on such a run, because the banks of one node side drift apart until a full bank holds back the side's input while another has too few entries to pop. On the previous design ``tree_disorder`` hung the tree on every reversed run, and ``disorder`` found that a join with one displaced record ran to its end and reported SUCCESS. No run damages scratch between passes in the ``sort_unit`` bench, so the pass control's early end is run at the top level only. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are now bound at the top as well.
+* A merge leaf or join side that takes a record below the one before it fails the job with SORT_ORDER (``sort_core.tree_disorder``, ``sort_join.disorder``), and the sort unit ends the job without waiting for the tree. The tree itself still stops on such a run, because the banks of one node side drift apart until a full bank holds back the side's input while another has too few entries to pop. On the previous design ``tree_disorder`` hung the tree on every reversed run, and ``disorder`` found that a join with one displaced record ran to its end and reported SUCCESS. No committed run damages scratch between passes or injects MEMORY 12 in the ``sort_unit`` or top-level bench, so the sort unit's early end of such a job, its status and its RAS log entry are not run in CI. A probe that forced the tree's order error in the middle of a merge pass of ``sort_unit.rows_4097`` saw the job end one cycle later with SORT_ORDER, and was not kept. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are now bound at the top as well.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells. With 3-deep banks the tree reaches only 3.64 records per cycle on random keys (``sort_core.tree_rate_random``, tried and not kept), so the banks stay at four. The parity of the banks and output queue and the order check at the leaves (64 two-stage compares and a held record per leaf) came after that synthesis, and their area was not measured. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release's cuts). The 16 leaf drains (629,584 cells) hold most of it, then the run buffer with its 16 banked RAMs (298,718) and the bitonic network (91,129). The leaf drains' line copies, the run buffer's 16 scrubbers (a write-back register and a written flag per word in each slice), the read rank and the chunk list tables hold most of the remaining flip-flops (``make synth``).
 * ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
 * The top-level scatter pass measured 3.57 and 3.64 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Fan-out 16 passed at 3.63 in the previous release and measured 3.62 and 3.63 with this release's partitioner timing changes and write engine cuts each alone, and 3.57 with both, so ``partition_rate_16`` is listed; the cause was not found, and doubling the write engine's tracked writes per job did not change it. Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
