@@ -60,7 +60,6 @@ module rh_job_frontend
     output logic       fe_irq_event_valid,
     output irq_event_t fe_irq_event,
     output logic       fe_soft_reset,
-    output logic       fe_wr_hold,  // soft reset requested or running
 
     // RAS
     output ras_event_t  fe_ras_event,
@@ -122,10 +121,6 @@ module rh_job_frontend
   assign global_enable = reg_fe_global_cfg.enable;
   assign quiesce       = reg_fe_global_cfg.quiesce;
   assign fetch_hold    = quiesce || soft_active;
-
-  // The write engine stops issuing from the cycle in which the register write
-  // is answered, ahead of the aborts that follow the sequence.
-  assign fe_wr_hold    = reg_fe_soft_reset || soft_active;
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin

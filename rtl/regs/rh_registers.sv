@@ -34,6 +34,7 @@ module rh_registers
     output logic        [NUM_RINGS-1:0]                reg_fe_abort,
     output logic        [NUM_RINGS-1:0]                reg_fe_ring_reset,
     output logic                                       reg_fe_soft_reset,
+    output logic                                       reg_wr_hold,  // soft reset answered or running
     output logic        [NUM_RINGS-1:0][IRQ_FLAGS-1:0] reg_irq_clear,
     output logic                                       reg_ras_clear,
     output logic        [          1:0]                reg_ras_irq_clear,
@@ -314,6 +315,20 @@ module rh_registers
           write_ones[1:0] : 2'b00;
       reg_ras_inject_single <= global_write && write_word_q == RAS_INJECT && write_ones[0];
       reg_ras_inject_double <= global_write && write_word_q == RAS_INJECT && write_ones[1];
+    end
+  end
+
+  // The write engine stops issuing from the cycle in which the CONTROL write
+  // is answered, ahead of the aborts of the soft reset sequence. The hold
+  // comes from a flop of its own, so that it reaches the write engine through
+  // no logic, and it ends a cycle after the front end's soft reset does.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_wr_hold <= 1'b0;
+    end else begin
+      reg_wr_hold <= (global_write && write_word_q == GLOBAL_CONTROL && write_ones[8])
+                   || (reg_wr_hold
+                       && (reg_fe_soft_reset || fe_reg_global_status.soft_reset_busy));
     end
   end
 

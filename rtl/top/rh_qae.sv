@@ -90,7 +90,7 @@ module rh_qae
   logic unit_rst_n;
   logic unit_reset_in_n;
   logic fe_soft_reset;
-  logic fe_wr_hold;
+  logic reg_wr_hold;
 
   rh_reset_sync u_core_reset_sync (
       .clk       (clk),
@@ -395,6 +395,7 @@ module rh_qae
       .reg_fe_abort          (reg_fe_abort),
       .reg_fe_ring_reset     (reg_fe_ring_reset),
       .reg_fe_soft_reset     (reg_fe_soft_reset),
+      .reg_wr_hold           (reg_wr_hold),
       .reg_irq_clear         (reg_irq_clear),
       .reg_ras_clear         (reg_ras_clear),
       .reg_ras_irq_clear     (reg_ras_irq_clear),
@@ -472,7 +473,6 @@ module rh_qae
       .seq_fe_table_invalid            (seq_fe_table_invalid),
       .seq_fe_table_recovery           (seq_fe_table_recovery),
       .fe_soft_reset        (fe_soft_reset),
-      .fe_wr_hold           (fe_wr_hold),
       .fe_ras_event         (fe_ras_event),
       .ras_fe_inject        (ras_mem_inject[MEM_FRONTEND]),
       .fe_ras_inject_taken  (fe_ras_inject_taken)
@@ -969,7 +969,7 @@ module rh_qae
   rh_write_engine u_write_engine (
       .clk                  (clk),
       .rst_n                (unit_rst_n),
-      .fe_wr_hold           (fe_wr_hold),
+      .fe_wr_hold           (reg_wr_hold),
       .m_axi_awvalid        (m_axi_awvalid),
       .m_axi_awready        (m_axi_awready),
       .m_axi_awid           (m_axi_awid),

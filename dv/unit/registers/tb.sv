@@ -34,6 +34,7 @@ module tb;
   logic           [NUM_RINGS-1:0]                reg_fe_abort;
   logic           [NUM_RINGS-1:0]                reg_fe_ring_reset;
   logic                                          reg_fe_soft_reset;
+  logic                                          reg_wr_hold;
   logic           [NUM_RINGS-1:0][IRQ_FLAGS-1:0] reg_irq_clear;
   logic                                          reg_ras_clear;
   logic           [1:0]                          reg_ras_irq_clear;
@@ -260,6 +261,17 @@ module tb;
     end
   end
 
+  // The write engine hold must be up in the cycle the soft reset write is
+  // answered, which is the cycle of the front end's pulse.
+  int hold_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && reg_fe_soft_reset && !reg_wr_hold) begin
+      fail("soft reset answered without the write engine hold");
+    end
+    if (reg_wr_hold) hold_cycles++;
+  end
+
   task automatic clear_seen();
     /*verilator no_inline_task*/
     seen_doorbell      = '0;
@@ -410,6 +422,39 @@ module tb;
     if (seen_abort != 0 || seen_ring_reset != 0 || seen_irq_clear != 0 || seen_soft_reset) begin
       fail("a pulse fired without its byte strobe");
     end
+    if (hold_cycles != 0) fail("the write engine hold rose without its byte strobe");
+  endtask
+
+  // The hold lasts while the front end reports the soft reset busy, and ends
+  // a cycle after it, or a cycle after the pulse when the front end never
+  // reports it.
+  task automatic test_soft_hold();
+    /*verilator no_inline_task*/
+    int busy_cycles;
+    fe_reg_global_status.soft_reset_busy = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      clear_seen();
+      hold_cycles = 0;
+      busy_cycles = (round == 0) ? 0 : int'($urandom_range(40, 1));
+      fork
+        write_ok('h0008, 32'h100);
+        begin
+          while (!reg_fe_soft_reset) @(posedge clk);
+          #1 fe_reg_global_status.soft_reset_busy = busy_cycles != 0;
+          repeat (busy_cycles) begin
+            @(posedge clk);
+            if (!reg_wr_hold) fail("the write engine hold fell while the soft reset was busy");
+          end
+          #1 fe_reg_global_status.soft_reset_busy = 1'b0;
+        end
+      join
+      repeat (3) @(posedge clk);
+      if (reg_wr_hold) fail("the write engine hold outlived the soft reset");
+      if (hold_cycles != busy_cycles + 2) begin
+        fail($sformatf("the hold lasted %0d cycles for %0d busy cycles", hold_cycles, busy_cycles));
+      end
+      if (!seen_soft_reset) fail("no soft reset pulse");
+    end
   endtask
 
   task automatic test_unmapped();
@@ -533,6 +578,7 @@ module tb;
       "unmapped":     test_unmapped();
       "reset_busy":   test_reset_busy();
       "port_reset":   test_port_reset();
+      "soft_hold":    test_soft_hold();
       default:        fail($sformatf("unknown mode %s", mode));
     endcase
 
