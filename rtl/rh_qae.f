@@ -3,6 +3,7 @@ rtl/frontend/rh_frontend_pkg.sv
 rtl/table/rh_table_pkg.sv
 rtl/write/rh_write_pkg.sv
 rtl/ras/rh_ras.sv
+rtl/ras/rh_ras_inject_stage.sv
 rtl/regs/rh_registers.sv
 rtl/regs/rh_irq_ctrl.sv
 rtl/frontend/rh_frontend_arbiter.sv

@@ -1,5 +1,6 @@
 -f rtl/rh_qae.f
 -f rtl/recovery/rh_recovery_checkers.f
+rtl/ras/rh_ras_inject_stage_checker.sv
 dv/model/rh_model_pkg.sv
 dv/top/rh_axi_mem_model.sv
 dv/top/rh_top_monitor.sv

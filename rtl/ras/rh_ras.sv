@@ -17,11 +17,12 @@ module rh_ras
     input  logic        [             1:0] irq_enable,
     input  logic                           inject_arm_single,
     input  logic                           inject_arm_double,
-    input  logic        [NUM_MEMORIES-1:0] inject_taken,
+    input  logic        [NUM_MEMORIES-1:0] inject_taken,       // a cycle after the take
     output ras_status_t                    status,
     output logic                           irq_ras,
     output logic                           scrub_tick,
-    output ras_inject_t [NUM_MEMORIES-1:0] inject
+    output ras_inject_t [NUM_MEMORIES-1:0] inject_arm,         // one cycle per arm
+    output logic        [             1:0] inject_armed        // selected memory, for INJECT reads
 );
 
   localparam int unsigned TALLY_W = $clog2(NUM_SOURCES + NUM_REPORTS * ((1 << RAS_TALLY_W) - 1) + 1);
@@ -245,20 +246,55 @@ module rh_ras
   // ==========================================================================
   // INJECTION
   // ==========================================================================
-  // One armed request per memory, held until that memory takes it
+  // The flip itself is held in a stage next to each memory, which takes the
+  // arm a cycle after it leaves here and reports a take a cycle after it
+  // happens. The armed state kept here answers INJECT reads. A take reported
+  // in the two cycles after an arm used the flip armed before it, so it does
+  // not disarm the new one.
+  ras_inject_t [NUM_MEMORIES-1:0] armed_q;
+  ras_inject_t [NUM_MEMORIES-1:0] armed_next;
+  logic        [NUM_MEMORIES-1:0] arm_late_q;
+
   for (genvar memory = 0; memory < NUM_MEMORIES; memory++) begin : g_inject
     logic arm;
 
     assign arm = (inject_arm_single || inject_arm_double) && (cfg.inject_memory == mem_e'(memory));
 
+    always_comb begin
+      armed_next[memory] = armed_q[memory];
+      if (arm) begin
+        armed_next[memory].single_bit = !inject_arm_double;
+        armed_next[memory].double_bit = inject_arm_double;
+      end else if (inject_taken[memory] && (inject_arm[memory] == '0) && !arm_late_q[memory]) begin
+        armed_next[memory] = '0;
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        inject[memory] <= '0;
-      end else if (arm) begin
-        inject[memory].single_bit <= !inject_arm_double;
-        inject[memory].double_bit <= inject_arm_double;
-      end else if (inject_taken[memory]) begin
-        inject[memory] <= '0;
+        armed_q[memory]    <= '0;
+        inject_arm[memory] <= '0;
+        arm_late_q[memory] <= 1'b0;
+      end else begin
+        armed_q[memory]               <= armed_next[memory];
+        inject_arm[memory].single_bit <= arm && !inject_arm_double;
+        inject_arm[memory].double_bit <= arm && inject_arm_double;
+        arm_late_q[memory]            <= inject_arm[memory] != '0;
+      end
+    end
+  end
+
+  // The selected memory's next state is registered, so a read that follows
+  // the INJECT write at once sees the arm.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_armed <= '0;
+    end else begin
+      inject_armed <= '0;
+      for (int memory = 0; memory < NUM_MEMORIES; memory++) begin
+        if (cfg.inject_memory == mem_e'(memory)) begin
+          inject_armed <= {armed_next[memory].double_bit, armed_next[memory].single_bit};
+        end
       end
     end
   end

@@ -13,7 +13,8 @@ module rh_ras_checker #(
     input logic                [             1:0] clear_irq,
     input logic                                   clear_log,
     input logic                                   clear_counters,
-    input rh_pkg::ras_inject_t [NUM_MEMORIES-1:0] inject,
+    input rh_pkg::ras_inject_t [NUM_MEMORIES-1:0] armed_q,
+    input rh_pkg::ras_inject_t [NUM_MEMORIES-1:0] inject_arm,
     input logic                [NUM_MEMORIES-1:0] inject_taken
 );
 
@@ -56,12 +57,18 @@ module rh_ras_checker #(
   for (genvar memory = 0; memory < NUM_MEMORIES; memory++) begin : g_inject
     a_one_kind :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(inject[memory].single_bit && inject[memory].double_bit))
+        !(armed_q[memory].single_bit && armed_q[memory].double_bit)
+        && !(inject_arm[memory].single_bit && inject_arm[memory].double_bit))
     else $error("ras: memory %0d armed for single and double at once", memory);
+
+    a_arm_one_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (inject_arm[memory] != '0) |-> (armed_q[memory] == inject_arm[memory]))
+    else $error("ras: memory %0d sent an arm that its armed state does not hold", memory);
 
     a_held_until_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (inject[memory] != '0) && !inject_taken[memory] |=> inject[memory] != '0)
+        (armed_q[memory] != '0) && !inject_taken[memory] |=> armed_q[memory] != '0)
     else $error("ras: memory %0d lost its armed injection before taking it", memory);
   end
 
@@ -78,6 +85,7 @@ bind rh_ras rh_ras_checker #(
     .clear_irq     (clear_irq),
     .clear_log     (clear_log),
     .clear_counters(clear_counters),
-    .inject        (inject),
+    .armed_q       (armed_q),
+    .inject_arm    (inject_arm),
     .inject_taken  (inject_taken)
 );

@@ -337,6 +337,8 @@ module rh_qae
   ras_event_t  [NUM_RAS_SOURCES-1:0] unit_ras_event;
   ras_inject_t [NUM_MEMORIES-1:0]    ras_mem_inject;
   logic        [NUM_MEMORIES-1:0]    mem_ras_inject_taken;
+  ras_inject_t [NUM_MEMORIES-1:0]    ras_inject_arm;
+  logic        [NUM_MEMORIES-1:0]    ras_inject_taken_s1;
   ras_event_t                        rd_ras_event;
   ras_event_t                        fe_ras_event;
   ras_event_t                        dec_ras_event;
@@ -1076,21 +1078,24 @@ module rh_qae
       .irq_enable        (reg_ras_irq_mask),
       .inject_arm_single (reg_ras_inject_single),
       .inject_arm_double (reg_ras_inject_double),
-      .inject_taken      (mem_ras_inject_taken),
+      .inject_taken      (ras_inject_taken_s1),
       .status            (ras_reg_status),
       .irq_ras           (irq_ras),
       .scrub_tick        (ras_scrub_tick),
-      .inject            (ras_mem_inject)
+      .inject_arm        (ras_inject_arm),
+      .inject_armed      (ras_reg_inject_armed)
   );
 
-  // Armed state of the memory selected for injection
-  always_comb begin
-    ras_reg_inject_armed = '0;
-    for (int memory = 0; memory < NUM_MEMORIES; memory++) begin
-      if (reg_ras_cfg.inject_memory == mem_e'(memory)) begin
-        ras_reg_inject_armed = {ras_mem_inject[memory].double_bit, ras_mem_inject[memory].single_bit};
-      end
-    end
+  // Each memory holds its armed flip in a stage of its own
+  for (genvar memory = 0; memory < NUM_MEMORIES; memory++) begin : g_inject_stage
+    rh_ras_inject_stage u_inject_stage (
+        .clk              (clk),
+        .rst_n            (core_rst_n),
+        .ras_stage_arm    (ras_inject_arm[memory]),
+        .stage_mem_inject (ras_mem_inject[memory]),
+        .mem_stage_taken  (mem_ras_inject_taken[memory]),
+        .stage_ras_taken  (ras_inject_taken_s1[memory])
+    );
   end
 
 endmodule

@@ -23,8 +23,12 @@ module tb;
   logic        [MEMORIES-1:0] inject_taken;
   ras_status_t                status;
   logic                       irq_ras;
-  ras_inject_t [MEMORIES-1:0] inject;
+  ras_inject_t [MEMORIES-1:0] inject_arm;
+  logic        [         1:0] inject_armed;
   logic                       scrub_tick;
+  logic        [MEMORIES-1:0] memory_write;
+  ras_inject_t [MEMORIES-1:0] memory_inject;
+  logic        [MEMORIES-1:0] memory_taken;
 
   rh_ras #(
       .NUM_SOURCES (SOURCES),
@@ -46,8 +50,24 @@ module tb;
       .status           (status),
       .irq_ras          (irq_ras),
       .scrub_tick       (scrub_tick),
-      .inject           (inject)
+      .inject_arm       (inject_arm),
+      .inject_armed     (inject_armed)
   );
+
+  // Each memory takes its armed flip with its next write, through the stage
+  // that the top level places next to it.
+  for (genvar memory = 0; memory < MEMORIES; memory++) begin : g_memory
+    assign memory_taken[memory] = memory_write[memory] && (memory_inject[memory] != '0);
+
+    rh_ras_inject_stage u_stage (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .ras_stage_arm   (inject_arm[memory]),
+        .stage_mem_inject(memory_inject[memory]),
+        .mem_stage_taken (memory_taken[memory]),
+        .stage_ras_taken (inject_taken[memory])
+    );
+  end
 
   initial begin
     clk = 1'b0;
@@ -82,7 +102,14 @@ module tb;
   // REFERENCE MODEL
   // ==========================================================================
   ras_status_t                model;
-  ras_inject_t [MEMORIES-1:0] model_inject;
+  ras_inject_t [MEMORIES-1:0] model_armed;         // INJECT state
+  ras_inject_t [MEMORIES-1:0] model_arm;           // arm on its way to the stage
+  logic        [MEMORIES-1:0] model_arm_late;
+  ras_inject_t [MEMORIES-1:0] model_memory;        // flip held at the memory
+  logic        [         1:0] model_armed_read;
+  int                         flips_taken;
+  int                         arms_sent;
+  int                         late_takes;
   ras_event_t  [ SOURCES-1:0] history      [EVENT_DELAY];
   ras_report_t [ REPORTS-1:0] report_history[EVENT_DELAY];
   int                         errors;
@@ -110,7 +137,11 @@ module tb;
   task automatic model_reset();
     /*verilator no_inline_task*/
     model = '0;
-    model_inject = '0;
+    model_armed = '0;
+    model_arm = '0;
+    model_arm_late = '0;
+    model_memory = '0;
+    model_armed_read = '0;
     model_scrub_tick = 1'b0;
     model_scrub_countdown = '0;
     foreach (history[stage]) history[stage] = '0;
@@ -249,15 +280,39 @@ module tb;
       model_scrub_tick = 1'b0;
     end
 
-    // Injection
+    // Injection. The flip at the memory follows the arm by two edges, and a
+    // take reported while an arm is on its way leaves the new arm alone.
+    model_armed_read = '0;
     for (int memory = 0; memory < MEMORIES; memory++) begin
-      if ((inject_arm_single || inject_arm_double) && int'(cfg.inject_memory) == memory) begin
-        model_inject[memory].single_bit = !inject_arm_double;
-        model_inject[memory].double_bit = inject_arm_double;
+      bit arm;
+      bit taken;
+      ras_inject_t next;
+      arm = (inject_arm_single || inject_arm_double) && int'(cfg.inject_memory) == memory;
+      taken = memory_write[memory] && (model_memory[memory] != '0);
+      next = model_armed[memory];
+      if (arm) begin
+        next.single_bit = !inject_arm_double;
+        next.double_bit = inject_arm_double;
       end else if (inject_taken[memory]) begin
-        if (model_inject[memory] != '0) handoffs++;
-        model_inject[memory] = '0;
+        if (model_arm[memory] != '0 || model_arm_late[memory]) begin
+          late_takes++;
+        end else begin
+          if (next != '0) handoffs++;
+          next = '0;
+        end
       end
+      if (taken) flips_taken++;
+      if (model_arm[memory] != '0) begin
+        model_memory[memory] = model_arm[memory];
+        arms_sent++;
+      end else if (taken) begin
+        model_memory[memory] = '0;
+      end
+      model_arm_late[memory] = model_arm[memory] != '0;
+      model_arm[memory] = '0;
+      if (arm) model_arm[memory] = next;
+      model_armed[memory] = next;
+      if (int'(cfg.inject_memory) == memory) model_armed_read = {next.double_bit, next.single_bit};
     end
   endtask
 
@@ -266,7 +321,15 @@ module tb;
     if (status !== model) begin
       fail($sformatf("status %p, expected %p", status, model));
     end
-    if (inject !== model_inject) fail($sformatf("inject %b, expected %b", inject, model_inject));
+    if (inject_arm !== model_arm) begin
+      fail($sformatf("inject arm %b, expected %b", inject_arm, model_arm));
+    end
+    if (memory_inject !== model_memory) begin
+      fail($sformatf("flips at the memories %b, expected %b", memory_inject, model_memory));
+    end
+    if (inject_armed !== model_armed_read) begin
+      fail($sformatf("INJECT armed %b, expected %b", inject_armed, model_armed_read));
+    end
     if (irq_ras !== |(model.irq_status & irq_enable)) begin
       fail($sformatf("irq_ras %b, status %b, enable %b", irq_ras, model.irq_status, irq_enable));
     end
@@ -320,7 +383,7 @@ module tb;
     clear_irq <= '0;
     inject_arm_single <= 1'b0;
     inject_arm_double <= 1'b0;
-    inject_taken <= '0;
+    memory_write <= '0;
   endtask
 
   // One edge: check, advance the model, then drive the next cycle
@@ -360,7 +423,7 @@ module tb;
     inject_arm_double <= $urandom_range(99, 0) < 3;
     cfg.inject_memory <= mem_e'($urandom_range(7, 0));
     for (int memory = 0; memory < MEMORIES; memory++) begin
-      inject_taken[memory] <= $urandom_range(99, 0) < 10;
+      memory_write[memory] <= $urandom_range(99, 0) < 10;
     end
   endtask
 
@@ -398,7 +461,9 @@ module tb;
         #3 rst_n = 1'b0;
         model_reset();
         @(posedge clk);
-        if (status !== '0 || inject !== '0 || irq_ras || scrub_tick) fail("state survived reset");
+        if (status !== '0 || inject_arm !== '0 || inject_armed !== '0 || memory_inject !== '0 ||
+            irq_ras || scrub_tick)
+          fail("state survived reset");
         #2 rst_n = 1'b1;
       end
       cycle(1'b1);
@@ -423,6 +488,10 @@ module tb;
     if (saturations == 0) fail("no counter saturated");
     if (multi_logs == 0) fail("never logged one of several errors in a cycle");
     if (handoffs == 0) fail("no injection was handed off");
+    if (late_takes == 0) fail("no take was reported while an arm was on its way");
+    if (flips_taken > arms_sent) begin
+      fail($sformatf("%0d flips taken for %0d arms", flips_taken, arms_sent));
+    end
     if (irq_raised == 0) fail("irq_ras never rose");
     if (scrub_ticks == 0) fail("no scrub tick was seen");
     if (collect_full_cycles < 30) fail("the collector never had every source report for 30 cycles");
@@ -434,6 +503,8 @@ module tb;
     $display("ras: %0d overruns, %0d saturating updates, %0d logs among several errors,", overruns,
              saturations, multi_logs, " %0d injection hand-offs, %0d irq cycles, %0d scrub ticks", handoffs,
              irq_raised, scrub_ticks);
+    $display("ras: %0d arms reached a memory, %0d flips taken, %0d takes during an arm", arms_sent,
+             flips_taken, late_takes);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
