@@ -25,7 +25,7 @@ Unit benches
      - random push and pop with backpressure against a reference queue, damaged entries flagged on their pop, reset in mid-traffic
    * - ``ras``
      - RAS unit
-     - first-error log, overrun, counters and saturation, interrupt status and enables, injection arming and hand-off
+     - first-error log, overrun, counters and saturation, interrupt status and enables, injection arming and hand-off through the stage that holds each memory's armed flip (flips taken against arms sent, INJECT reads while a take and a new arm cross)
    * - ``read_engine``
      - read engine
      - per-stream order and exactly-once delivery under out-of-order, interleaved responses, 4 KB splitting, a stalled decoder stream not blocking others, a lone leaf using 31 slots, SLVERR on the last beat of one burst with 31 others outstanding, aborts in mid-traffic with another job reading, ECC injection, reset in mid-traffic, no slot leaked, and the rate at 200-cycle latency
@@ -630,7 +630,7 @@ What is not run
 
 * ``make pnr`` was run on ``rh_ras`` and ``rh_irq_ctrl`` only, and ``make gatesim`` on four units, with the figures in the measured results (Layout). No top-level test was run on a gate-level netlist.
 * ``make synth`` was run for the whole ``rh_qae`` of this release, with the units that had not changed since earlier runs of the same flow taken from its cache, and its figures are in the README's synthesis table.
-* The top-level testbench binds the recovery controller's checker (``rh_recovery_checker``), whose assertions and cover properties run in every top-level run, and none of the other units' checker modules, so their concurrent assertions run only in their own benches.
+* The top-level testbench binds the recovery controller's checker (``rh_recovery_checker``), whose assertions and cover properties run in every top-level run, and the checkers of the register stages between units (``rh_qae_stage_checker`` and ``rh_ras_inject_stage_checker``), and none of the other units' checker modules, so their concurrent assertions run only in their own benches.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
 * The protocol models were written while the RTL was being written, not before it.
 

@@ -50,4 +50,8 @@ rtl/write/rh_write_engine.sv
 -f rtl/partition/rh_partition.f
 -f rtl/sort/rh_sort.f
 -f rtl/recovery/rh_recovery.f
+rtl/top/rh_stage_register.sv
+rtl/top/rh_job_stage.sv
+rtl/top/rh_handoff_stage.sv
+rtl/top/rh_skid_stage.sv
 rtl/top/rh_qae.sv

@@ -1,6 +1,7 @@
 -f rtl/rh_qae.f
 -f rtl/recovery/rh_recovery_checkers.f
 rtl/ras/rh_ras_inject_stage_checker.sv
+rtl/top/rh_qae_stage_checker.sv
 dv/model/rh_model_pkg.sv
 dv/top/rh_axi_mem_model.sv
 dv/top/rh_top_monitor.sv

@@ -357,6 +357,13 @@ module rh_qae
   logic                              sort_ras_inject_taken_group;
   logic                              ras_scrub_tick;
   ras_scrub_t                        ras_scrub;
+  ras_scrub_t                        ras_seq_scrub_s1;
+  ras_scrub_t                        ras_rd_scrub_s1;
+  ras_scrub_t                        ras_dec_scrub_s1;
+  ras_scrub_t                        ras_ht_scrub_s1;
+  ras_scrub_t                        ras_part_scrub_s1;
+  ras_scrub_t                        ras_sort_scrub_s1;
+  ras_scrub_t                        ras_wr_scrub_s1;
   ras_report_t [NUM_RAS_REPORTS-1:0] unit_ras_report;
   ras_report_t                       part_ras_scrub_report;
   ras_report_t                       misc_ras_scrub_report;
@@ -364,6 +371,35 @@ module rh_qae
   ras_event_t [NUM_COLUMNS-1:0]      dec_ras_scrub_event;
   ras_event_t                        seq_ras_scrub_event;
   ras_event_t [NUM_WR_STREAMS-1:0]   wr_ras_scrub_event;
+
+  // Register stages between units
+  logic     filter_stage_ready;
+  logic     part_stage_ready;
+  logic     sort_stage_ready;
+  logic     seq_filter_job_valid_s1;
+  logic     seq_part_job_valid_s1;
+  logic     seq_sort_job_valid_s1;
+  logic     seq_filter_abort_s1;
+  logic     seq_part_abort_s1;
+  logic     seq_sort_abort_s1;
+  logic     seq_dec_abort_s1;
+  logic     seq_hash_abort_s1;
+  logic     seq_ht_abort_s1;
+  logic     seq_rd_abort_valid_s1;
+  job_tag_t seq_rd_abort_job_s1;
+  logic     seq_wr_abort_valid_s1;
+  job_tag_t seq_wr_abort_job_s1;
+  logic     seq_wr_settle_valid_s1;
+  job_tag_t seq_wr_settle_job_s1;
+  logic     seq_wr_job_valid_s1;
+  job_tag_t seq_wr_job_tag_s1;
+  logic     open0_stage_ready;
+  logic     seq_wr_open0_valid_s1;
+  wr_open_t seq_wr_open0_s1;
+  logic     table_path_q;
+  logic     filter_path_q;
+  logic     part_path_q;
+  logic     sort_path_q;
 
   // ==========================================================================
   // REGISTERS AND INTERRUPTS
@@ -546,12 +582,12 @@ module rh_qae
       .seq_rcv_build_uncorrectable     (seq_rcv_build_uncorrectable),
       .seq_rcv_build_count             (seq_rcv_build_count),
       .seq_ras_event                   (seq_ras_event),
-      .ras_seq_scrub                   (ras_scrub),
+      .ras_seq_scrub                   (ras_seq_scrub_s1),
       .seq_ras_scrub_event             (seq_ras_scrub_event),
       .ras_seq_inject                  (ras_mem_inject[MEM_BUILD_LIST]),
       .seq_ras_inject_taken            (seq_ras_inject_taken),
       .seq_dec_cmd_valid     (seq_dec_cmd_valid),
-      .dec_seq_cmd_ready     (dec_seq_cmd_ready && table_path),
+      .dec_seq_cmd_ready     (dec_seq_cmd_ready && table_path_q),
       .seq_dec_cmd           (seq_dec_cmd),
       .seq_dec_abort         (seq_dec_abort),
       .dec_seq_done_valid    (dec_seq_done_valid),
@@ -582,7 +618,7 @@ module rh_qae
       .seq_wr_job_tag        (seq_wr_job_tag),
       .seq_wr_job_buffers    (seq_wr_job_buffers),
       .seq_wr_open_valid     (seq_wr_open0_valid),
-      .wr_seq_open_ready     (wr_seq_open0_ready),
+      .wr_seq_open_ready     (open0_stage_ready),
       .seq_wr_open           (seq_wr_open0),
       .seq_wr_settle_valid   (seq_wr_settle_valid),
       .seq_wr_settle_job     (seq_wr_settle_job),
@@ -593,6 +629,104 @@ module rh_qae
       .wr_seq_fault_valid    (wr_seq_fault_valid),
       .wr_seq_fault_job      (wr_seq_fault_job),
       .wr_seq_fault_address  (wr_seq_fault_address)
+  );
+
+  // ==========================================================================
+  // SEQUENCER STAGES
+  // ==========================================================================
+  // Job starts, commands to the write engine and aborts reach each unit
+  // through a register of its own, a cycle after the sequencer sends them, so
+  // every abort stays in order behind the commands of its job and the settle
+  // after an abort stays a cycle behind the abort.
+  rh_job_stage u_filter_job_stage (
+      .clk                  (clk),
+      .rst_n                (unit_rst_n),
+      .seq_stage_job_valid  (seq_filter_job_valid),
+      .stage_seq_job_ready  (filter_stage_ready),
+      .seq_stage_abort      (seq_exec_abort),
+      .stage_unit_job_valid (seq_filter_job_valid_s1),
+      .unit_stage_job_ready (filter_seq_job_ready),
+      .stage_unit_abort     (seq_filter_abort_s1)
+  );
+
+  rh_job_stage u_part_job_stage (
+      .clk                  (clk),
+      .rst_n                (unit_rst_n),
+      .seq_stage_job_valid  (seq_part_job_valid),
+      .stage_seq_job_ready  (part_stage_ready),
+      .seq_stage_abort      (seq_exec_abort),
+      .stage_unit_job_valid (seq_part_job_valid_s1),
+      .unit_stage_job_ready (part_seq_job_ready),
+      .stage_unit_abort     (seq_part_abort_s1)
+  );
+
+  rh_job_stage u_sort_job_stage (
+      .clk                  (clk),
+      .rst_n                (unit_rst_n),
+      .seq_stage_job_valid  (seq_sort_job_valid),
+      .stage_seq_job_ready  (sort_stage_ready),
+      .seq_stage_abort      (seq_exec_abort),
+      .stage_unit_job_valid (seq_sort_job_valid_s1),
+      .unit_stage_job_ready (sort_seq_job_ready),
+      .stage_unit_abort     (seq_sort_abort_s1)
+  );
+
+  rh_stage_register u_dec_abort_stage (
+      .clk         (clk),
+      .rst_n       (unit_rst_n),
+      .source      (seq_dec_abort),
+      .destination (seq_dec_abort_s1)
+  );
+
+  rh_stage_register u_hash_abort_stage (
+      .clk         (clk),
+      .rst_n       (unit_rst_n),
+      .source      (seq_hash_abort),
+      .destination (seq_hash_abort_s1)
+  );
+
+  rh_stage_register u_ht_abort_stage (
+      .clk         (clk),
+      .rst_n       (unit_rst_n),
+      .source      (seq_ht_abort),
+      .destination (seq_ht_abort_s1)
+  );
+
+  rh_stage_register #(
+      .WIDTH ($bits(job_tag_t) + 1)
+  ) u_rd_abort_stage (
+      .clk         (clk),
+      .rst_n       (unit_rst_n),
+      .source      ({seq_rd_abort_valid, seq_rd_abort_job}),
+      .destination ({seq_rd_abort_valid_s1, seq_rd_abort_job_s1})
+  );
+
+  rh_stage_register #(
+      .WIDTH (3 * ($bits(job_tag_t) + 1))
+  ) u_wr_command_stage (
+      .clk         (clk),
+      .rst_n       (unit_rst_n),
+      .source      ({seq_wr_job_valid, seq_wr_job_tag, seq_wr_settle_valid, seq_wr_settle_job,
+                     seq_wr_abort_valid, seq_wr_abort_job}),
+      .destination ({seq_wr_job_valid_s1, seq_wr_job_tag_s1, seq_wr_settle_valid_s1,
+                     seq_wr_settle_job_s1, seq_wr_abort_valid_s1, seq_wr_abort_job_s1})
+  );
+
+  // The open of a join's output stream follows its job start by a cycle at
+  // least, as the write engine needs, and an abort drops it if the write
+  // engine has not taken it.
+  rh_handoff_stage #(
+      .WIDTH ($bits(wr_open_t))
+  ) u_open0_stage (
+      .clk       (clk),
+      .rst_n     (unit_rst_n),
+      .flush     (seq_wr_abort_valid),
+      .in_valid  (seq_wr_open0_valid),
+      .in_ready  (open0_stage_ready),
+      .in_data   (seq_wr_open0),
+      .out_valid (seq_wr_open0_valid_s1),
+      .out_ready (wr_seq_open0_ready),
+      .out_data  (seq_wr_open0_s1)
   );
 
   // ==========================================================================
@@ -645,15 +779,15 @@ module rh_qae
       .unit_rd_ready        (unit_rd_ready),
       .rd_seq_fault_valid   (rd_seq_fault_valid),
       .rd_seq_fault         (rd_seq_fault),
-      .seq_rd_abort_valid   (seq_rd_abort_valid),
-      .seq_rd_abort_job     (seq_rd_abort_job),
+      .seq_rd_abort_valid   (seq_rd_abort_valid_s1),
+      .seq_rd_abort_job     (seq_rd_abort_job_s1),
       .rd_seq_drained_valid (rd_seq_drained_valid),
       .rd_seq_drained_job   (rd_seq_drained_job),
       .rd_seq_job_busy      (rd_seq_job_busy),
       .rd_ras_event         (rd_ras_event),
       .ras_rd_inject        (ras_mem_inject[MEM_REASSEMBLY]),
       .rd_ras_inject_taken  (rd_ras_inject_taken),
-      .ras_rd_scrub         (ras_scrub),
+      .ras_rd_scrub         (ras_rd_scrub_s1),
       .rd_ras_scrub_event   (rd_ras_scrub_event)
   );
 
@@ -667,6 +801,24 @@ module rh_qae
   assign part_path   = seq_exec_select == EXEC_PARTITION;
   assign sort_path   = seq_exec_select == EXEC_SORT;
 
+  // Registered copies gate the handshakes at the units' ports, which keeps
+  // the select's fan-out to the muxes off those paths. They follow the
+  // select a cycle late, and a job starts no unit in the cycle after its
+  // check, when the select changes.
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      table_path_q  <= 1'b1;
+      filter_path_q <= 1'b0;
+      part_path_q   <= 1'b0;
+      sort_path_q   <= 1'b0;
+    end else begin
+      table_path_q  <= table_path;
+      filter_path_q <= filter_path;
+      part_path_q   <= part_path;
+      sort_path_q   <= sort_path;
+    end
+  end
+
   assign seq_filter_job_valid = seq_exec_job_valid && filter_path;
   assign seq_part_job_valid   = seq_exec_job_valid && part_path;
   assign seq_sort_job_valid   = seq_exec_job_valid && sort_path;
@@ -679,21 +831,21 @@ module rh_qae
     dec_cmd             = seq_dec_cmd;
     unique case (seq_exec_select)
       EXEC_FILTER: begin
-        exec_seq_job_ready  = filter_seq_job_ready;
+        exec_seq_job_ready  = filter_stage_ready;
         exec_seq_done_valid = filter_seq_done_valid;
         exec_seq_done       = filter_seq_done;
         dec_cmd_valid       = filter_dec_cmd_valid;
         dec_cmd             = filter_dec_cmd;
       end
       EXEC_PARTITION: begin
-        exec_seq_job_ready  = part_seq_job_ready;
+        exec_seq_job_ready  = part_stage_ready;
         exec_seq_done_valid = part_seq_done_valid;
         exec_seq_done       = part_seq_done;
         dec_cmd_valid       = part_dec_cmd_valid;
         dec_cmd             = part_dec_cmd;
       end
       EXEC_SORT: begin
-        exec_seq_job_ready  = sort_seq_job_ready;
+        exec_seq_job_ready  = sort_stage_ready;
         exec_seq_done_valid = sort_seq_done_valid;
         exec_seq_done       = sort_seq_done;
         dec_cmd_valid       = sort_dec_cmd_valid;
@@ -721,7 +873,7 @@ module rh_qae
   rh_recovery_row_filter u_recovery_row_filter (
       .clk               (clk),
       .rst_n             (unit_rst_n),
-      .flush             (seq_hash_abort),
+      .flush             (seq_hash_abort_s1),
       .rcv_filter_field  (rcv_filter_field),
       .hash_filter_valid (hash_ht_valid),
       .filter_hash_ready (filter_hash_ready),
@@ -737,7 +889,7 @@ module rh_qae
       .seq_dec_cmd_valid  (dec_cmd_valid),
       .dec_seq_cmd_ready  (dec_cmd_ready),
       .seq_dec_cmd        (dec_cmd),
-      .seq_dec_abort      (seq_dec_abort),
+      .seq_dec_abort      (seq_dec_abort_s1),
       .dec_seq_done_valid (dec_seq_done_valid),
       .dec_seq_done       (dec_seq_done),
       .dec_rd_cmd_valid   (dec_rd_cmd_valid),
@@ -750,7 +902,7 @@ module rh_qae
       .row_dec_ready      (row_dec_ready),
       .dec_row_beat       (dec_row_beat),
       .dec_ras_event      (dec_ras_event),
-      .ras_dec_scrub      (ras_scrub),
+      .ras_dec_scrub      (ras_dec_scrub_s1),
       .dec_ras_scrub_event(dec_ras_scrub_event),
       .ras_dec_inject_bitmap      (ras_mem_inject[MEM_BITMAP]),
       .ras_dec_inject_queue       (ras_mem_inject[MEM_VALUE_QUEUE]),
@@ -766,8 +918,8 @@ module rh_qae
       .rst_n                (unit_rst_n),
       .seq_hash_seed        (seq_hash_seed),
       .seq_hash_key1_enable (seq_hash_key1_enable),
-      .seq_hash_abort       (seq_hash_abort),
-      .row_hash_valid       (dec_row_valid && (table_path || part_path)),
+      .seq_hash_abort       (seq_hash_abort_s1),
+      .row_hash_valid       (dec_row_valid && (table_path_q || part_path_q)),
       .hash_row_ready       (hash_row_ready),
       .row_hash_beat        (dec_row_beat),
       .hash_ht_valid        (hash_ht_valid),
@@ -787,8 +939,8 @@ module rh_qae
       .seq_ht_cmd_valid             (seq_ht_cmd_valid),
       .ht_seq_cmd_ready             (ht_seq_cmd_ready),
       .seq_ht_cmd                   (seq_ht_cmd),
-      .seq_ht_abort                 (seq_ht_abort),
-      .hash_ht_valid                (filter_unit_valid && table_path),
+      .seq_ht_abort                 (seq_ht_abort_s1),
+      .hash_ht_valid                (filter_unit_valid && table_path_q),
       .ht_hash_ready                (ht_hash_ready),
       .hash_ht_beat                 (filter_unit_beat),
       .ht_wr_valid                  (ht_wr_valid),
@@ -799,7 +951,7 @@ module rh_qae
       .ht_ras_report                (ht_ras_report),
       .ras_ht_inject_table          (ras_mem_inject[MEM_TABLE]),
       .ras_ht_inject_overflow       (ras_mem_inject[MEM_OVERFLOW]),
-      .ras_ht_scrub                 (ras_scrub),
+      .ras_ht_scrub                 (ras_ht_scrub_s1),
       .ht_ras_inject_taken_table    (ht_ras_inject_taken_table),
       .ht_ras_inject_taken_overflow (ht_ras_inject_taken_overflow),
       .ras_ht_inject_retire         (ras_mem_inject[MEM_RETIRE]),
@@ -812,28 +964,28 @@ module rh_qae
   rh_filter_unit u_filter_unit (
       .clk                   (clk),
       .rst_n                 (unit_rst_n),
-      .seq_filter_job_valid  (seq_filter_job_valid),
+      .seq_filter_job_valid  (seq_filter_job_valid_s1),
       .filter_seq_job_ready  (filter_seq_job_ready),
       .seq_filter_job        (seq_exec_job),
-      .seq_filter_abort      (seq_exec_abort),
+      .seq_filter_abort      (seq_filter_abort_s1),
       .filter_seq_done_valid (filter_seq_done_valid),
       .filter_seq_done       (filter_seq_done),
       .filter_dec_cmd_valid  (filter_dec_cmd_valid),
-      .dec_filter_cmd_ready  (dec_cmd_ready && filter_path),
+      .dec_filter_cmd_ready  (dec_cmd_ready && filter_path_q),
       .filter_dec_cmd        (filter_dec_cmd),
-      .dec_filter_done_valid (dec_seq_done_valid && filter_path),
+      .dec_filter_done_valid (dec_seq_done_valid && filter_path_q),
       .dec_filter_done       (dec_seq_done),
-      .row_filter_valid      (dec_row_valid && filter_path),
+      .row_filter_valid      (dec_row_valid && filter_path_q),
       .filter_row_ready      (filter_row_ready),
       .row_filter_beat       (dec_row_beat),
       .filter_wr_open_valid  (filter_wr_open_valid),
-      .wr_filter_open_ready  (wr_seq_open_ready & {NUM_WR_STREAMS{filter_path}}),
+      .wr_filter_open_ready  (wr_seq_open_ready & {NUM_WR_STREAMS{filter_path_q}}),
       .filter_wr_open        (filter_wr_open),
       .filter_wr_valid       (filter_wr_valid),
-      .wr_filter_ready       (wr_unit_ready & {NUM_WR_STREAMS{filter_path}}),
+      .wr_filter_ready       (wr_unit_ready & {NUM_WR_STREAMS{filter_path_q}}),
       .filter_wr_bytes       (filter_wr_bytes),
       .filter_wr_line_valid  (filter_wr_line_valid),
-      .wr_filter_line_ready  (wr_unit_line_ready[WR_PORT_DATA] && filter_path),
+      .wr_filter_line_ready  (wr_unit_line_ready[WR_PORT_DATA] && filter_path_q),
       .filter_wr_line        (filter_wr_line),
       .wr_filter_job_busy    (wr_fe_job_busy)
   );
@@ -841,28 +993,28 @@ module rh_qae
   rh_partitioner u_partitioner (
       .clk                   (clk),
       .rst_n                 (unit_rst_n),
-      .seq_part_job_valid    (seq_part_job_valid),
+      .seq_part_job_valid    (seq_part_job_valid_s1),
       .part_seq_job_ready    (part_seq_job_ready),
       .seq_part_job          (seq_exec_job),
-      .seq_part_abort        (seq_exec_abort),
+      .seq_part_abort        (seq_part_abort_s1),
       .part_seq_done_valid   (part_seq_done_valid),
       .part_seq_done         (part_seq_done),
       .part_dec_cmd_valid    (part_dec_cmd_valid),
-      .dec_part_cmd_ready    (dec_cmd_ready && part_path),
+      .dec_part_cmd_ready    (dec_cmd_ready && part_path_q),
       .part_dec_cmd          (part_dec_cmd),
-      .dec_part_done_valid   (dec_seq_done_valid && part_path),
+      .dec_part_done_valid   (dec_seq_done_valid && part_path_q),
       .dec_part_done         (dec_seq_done),
-      .hash_part_valid       (filter_unit_valid && part_path),
+      .hash_part_valid       (filter_unit_valid && part_path_q),
       .part_hash_ready       (part_hash_ready),
       .hash_part_beat        (filter_unit_beat),
       .part_wr_line_valid    (part_wr_line_valid),
-      .wr_part_line_ready    (wr_unit_line_ready[WR_PORT_DATA] && part_path),
+      .wr_part_line_ready    (wr_unit_line_ready[WR_PORT_DATA] && part_path_q),
       .part_wr_line          (part_wr_line),
       .wr_part_job_busy      (wr_fe_job_busy),
       .part_ras_event        (part_ras_event),
       .ras_part_inject       (ras_mem_inject[MEM_PARTITION]),
       .part_ras_inject_taken (part_ras_inject_taken),
-      .ras_part_scrub        (ras_scrub),
+      .ras_part_scrub        (ras_part_scrub_s1),
       .part_ras_scrub_report (part_ras_scrub_report),
       .part_rcv_start_valid  (part_rcv_start_valid),
       .part_rcv_start_index  (part_rcv_start_index),
@@ -872,18 +1024,18 @@ module rh_qae
   rh_sort_unit u_sort_unit (
       .clk                   (clk),
       .rst_n                 (unit_rst_n),
-      .seq_sort_job_valid    (seq_sort_job_valid),
+      .seq_sort_job_valid    (seq_sort_job_valid_s1),
       .sort_seq_job_ready    (sort_seq_job_ready),
       .seq_sort_job          (seq_exec_job),
-      .seq_sort_abort        (seq_exec_abort),
+      .seq_sort_abort        (seq_sort_abort_s1),
       .sort_seq_done_valid   (sort_seq_done_valid),
       .sort_seq_done         (sort_seq_done),
       .sort_dec_cmd_valid    (sort_dec_cmd_valid),
-      .dec_sort_cmd_ready    (dec_cmd_ready && sort_path),
+      .dec_sort_cmd_ready    (dec_cmd_ready && sort_path_q),
       .sort_dec_cmd          (sort_dec_cmd),
-      .dec_sort_done_valid   (dec_seq_done_valid && sort_path),
+      .dec_sort_done_valid   (dec_seq_done_valid && sort_path_q),
       .dec_sort_done         (dec_seq_done),
-      .row_sort_valid        (dec_row_valid && sort_path),
+      .row_sort_valid        (dec_row_valid && sort_path_q),
       .sort_row_ready        (sort_row_ready),
       .row_sort_beat         (dec_row_beat),
       .sort_rd_cmd_valid     (sort_rd_cmd_valid),
@@ -893,10 +1045,10 @@ module rh_qae
       .rd_sort_data          (rd_unit_data),
       .sort_rd_ready         (sort_rd_ready),
       .sort_wr_open_valid    (sort_wr_open_valid),
-      .wr_sort_open_ready    (wr_seq_open_ready & {NUM_WR_STREAMS{sort_path}}),
+      .wr_sort_open_ready    (wr_seq_open_ready & {NUM_WR_STREAMS{sort_path_q}}),
       .sort_wr_open          (sort_wr_open),
       .sort_wr_valid         (sort_wr_valid),
-      .wr_sort_ready         (wr_unit_ready & {NUM_WR_STREAMS{sort_path}}),
+      .wr_sort_ready         (wr_unit_ready & {NUM_WR_STREAMS{sort_path_q}}),
       .sort_wr_bytes         (sort_wr_bytes),
       .wr_sort_job_busy      (wr_fe_job_busy),
       .sort_ras_report       (sort_ras_report),
@@ -905,7 +1057,7 @@ module rh_qae
       .ras_sort_inject_group (ras_mem_inject[MEM_MERGE_GROUP]),
       .sort_ras_inject_taken_group (sort_ras_inject_taken_group),
       .sort_rcv_join_active  (sort_rcv_join_active),
-      .ras_sort_scrub        (ras_scrub)
+      .ras_sort_scrub        (ras_sort_scrub_s1)
   );
 
   // ==========================================================================
@@ -932,8 +1084,8 @@ module rh_qae
         unit_wr_bytes     = sort_wr_bytes;
       end
       default: begin
-        seq_wr_open_valid[0] = seq_wr_open0_valid;
-        seq_wr_open[0]       = seq_wr_open0;
+        seq_wr_open_valid[0] = seq_wr_open0_valid_s1;
+        seq_wr_open[0]       = seq_wr_open0_s1;
         unit_wr_valid[0]     = ht_wr_valid;
         unit_wr_bytes[0]     = ht_wr_bytes;
       end
@@ -949,8 +1101,8 @@ module rh_qae
     unit_wr_line[WR_PORT_DATA]         = part_path ? part_wr_line : filter_wr_line;
   end
 
-  assign wr_seq_open0_ready = wr_seq_open_ready[0] && table_path;
-  assign wr_ht_ready        = wr_unit_ready[0] && table_path;
+  assign wr_seq_open0_ready = wr_seq_open_ready[0] && table_path_q;
+  assign wr_ht_ready        = wr_unit_ready[0] && table_path_q;
   assign wr_fe_line_ready   = wr_unit_line_ready[WR_PORT_STATUS];
   assign wr_irq_line_ready  = wr_unit_line_ready[WR_PORT_MSI];
 
@@ -967,6 +1119,29 @@ module rh_qae
       .wr_splice_ready   (wr_splice_ready),
       .splice_wr_bytes   (splice_wr_bytes)
   );
+
+  // Stream beats reach the write engine through a skid stage, so its ready
+  // and the units' data meet a register on the way. An abort empties the
+  // stage in the cycle the write engine drops the job's unissued data.
+  logic      [NUM_WR_STREAMS-1:0] skid_wr_valid;
+  logic      [NUM_WR_STREAMS-1:0] wr_skid_ready;
+  wr_bytes_t [NUM_WR_STREAMS-1:0] skid_wr_bytes;
+
+  for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_wr_skid
+    rh_skid_stage #(
+        .WIDTH ($bits(wr_bytes_t))
+    ) u_wr_skid (
+        .clk       (clk),
+        .rst_n     (unit_rst_n),
+        .flush     (seq_wr_abort_valid_s1),
+        .in_valid  (splice_wr_valid[stream]),
+        .in_ready  (wr_splice_ready[stream]),
+        .in_data   (splice_wr_bytes[stream]),
+        .out_valid (skid_wr_valid[stream]),
+        .out_ready (wr_skid_ready[stream]),
+        .out_data  (skid_wr_bytes[stream])
+    );
+  end
 
   rh_write_engine u_write_engine (
       .clk                  (clk),
@@ -991,21 +1166,21 @@ module rh_qae
       .seq_wr_open_valid    (seq_wr_open_valid),
       .wr_seq_open_ready    (wr_seq_open_ready),
       .seq_wr_open          (seq_wr_open),
-      .unit_wr_valid        (splice_wr_valid),
-      .wr_unit_ready        (wr_splice_ready),
-      .unit_wr_bytes        (splice_wr_bytes),
+      .unit_wr_valid        (skid_wr_valid),
+      .wr_unit_ready        (wr_skid_ready),
+      .unit_wr_bytes        (skid_wr_bytes),
       .unit_wr_line_valid   (unit_wr_line_valid),
       .wr_unit_line_ready   (wr_unit_line_ready),
       .unit_wr_line         (unit_wr_line),
-      .seq_wr_job_valid     (seq_wr_job_valid),
-      .seq_wr_job_tag       (seq_wr_job_tag),
+      .seq_wr_job_valid     (seq_wr_job_valid_s1),
+      .seq_wr_job_tag       (seq_wr_job_tag_s1),
       .seq_wr_job_buffers   (seq_wr_job_buffers),
-      .seq_wr_settle_valid  (seq_wr_settle_valid),
-      .seq_wr_settle_job    (seq_wr_settle_job),
+      .seq_wr_settle_valid  (seq_wr_settle_valid_s1),
+      .seq_wr_settle_job    (seq_wr_settle_job_s1),
       .wr_seq_settled_valid (wr_seq_settled_valid),
       .wr_seq_settled       (wr_seq_settled),
-      .seq_wr_abort_valid   (seq_wr_abort_valid),
-      .seq_wr_abort_job     (seq_wr_abort_job),
+      .seq_wr_abort_valid   (seq_wr_abort_valid_s1),
+      .seq_wr_abort_job     (seq_wr_abort_job_s1),
       .wr_seq_fault_valid   (wr_seq_fault_valid),
       .wr_seq_fault_job     (wr_seq_fault_job),
       .wr_seq_fault_address (wr_seq_fault_address),
@@ -1017,7 +1192,7 @@ module rh_qae
       .wr_fe_ring_busy      (wr_fe_ring_busy),
       .wr_fe_job_busy       (wr_fe_job_busy),
       .wr_ras_event         (wr_ras_event),
-      .ras_wr_scrub         (ras_scrub),
+      .ras_wr_scrub         (ras_wr_scrub_s1),
       .wr_ras_scrub_event   (wr_ras_scrub_event),
       .ras_wr_inject        (ras_mem_inject[MEM_FIFO]),
       .wr_ras_inject_taken  (wr_ras_inject_taken)
@@ -1032,6 +1207,17 @@ module rh_qae
 
   assign ras_scrub.enable  = reg_ras_cfg.scrub_enable;
   assign ras_scrub.request = ras_scrub_tick;
+
+  // Scrub requests, a register for each unit
+  rh_stage_register #(
+      .WIDTH (7 * $bits(ras_scrub_t))
+  ) u_scrub_stage (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .source      ({7{ras_scrub}}),
+      .destination ({ras_seq_scrub_s1, ras_rd_scrub_s1, ras_dec_scrub_s1, ras_ht_scrub_s1,
+                     ras_part_scrub_s1, ras_sort_scrub_s1, ras_wr_scrub_s1})
+  );
 
   // Scrub findings of the units without a report of their own
   rh_ras_collect #(
