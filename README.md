@@ -93,7 +93,7 @@ Every figure below was measured in this release by the make target named beside 
 | Probes per cycle in the hash table alone, half full | | 3.95 | `make test` (hash_table.rate_half_fill) |
 | Inserts per cycle in the hash table alone, empty to half full | | 3.99 | `make test` (hash_table.rate_half_fill) |
 | Cycles from a faulted job's last read response to its status write | at most 2,000 | 14 | `make test` (top.slverr_last_beat_8) |
-| Same, with SORT, SMJ, PARTITION, FILTER and join jobs on the other seven rings, which complete with every row | at most 2,000 | 1,758 (worst of three faulted jobs) | `make test` (top.mix_fault_isolation) |
+| Same, with SORT, SMJ, PARTITION, FILTER and join jobs on the other seven rings, which complete with every row | at most 2,000 | 941 (worst of three faulted jobs) | `make test` (top.mix_fault_isolation) |
 | Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 15 | `make test` (top.slverr_last_beat) |
 | Table fill at the first overflow, uniform random keys | well past half | 0.779 | `make test` (top.half_fill_1) |
 | Table fill at the first overflow, three seeds | well past half | 0.783, 0.800, 0.800 | `make test` (hash_table.fill_seed1 to fill_seed3) |
@@ -131,11 +131,11 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 
 `make synth` runs independent steps in parallel within a memory budget (`SYNTH_MEMORY_GB`, 20 by default, and `SYNTH_JOBS`, the core count by default), starts a parent only when its units are done, and keeps every result in `build/synth/cache` (or `RH_SYNTH_CACHE`), keyed by the files each unit reads, its parameters and the scripts, so a later run from this tree or another repeats only what changed. A step past `SYNTH_TIMEOUT_MIN` (360 by default) is stopped. A unit that fails or is stopped is named in the summary (`build/synth/rh_qae/summary.txt`) and makes the target fail.
 
-The whole `rh_qae` of this release was synthesized, buffered and timed with no stand-in (`SYNTH_MEMORY_GB=14 SYNTH_JOBS=6 make synth`, units that had not changed taken from the cache of earlier runs of the same flow): 5,263,027 cells before buffering and 5,919,593 after, 746,787 flip-flops and 1,223 macros. Its steps took 112.8 minutes in all, and none used more than 1.5 GB. The worst setup slack is -1,683.1 ps and the worst hold slack +64.7 ps, so 600 MHz is not met (Known issues). The figures of earlier releases did not cover the paths into and out of units, because the pin views of buffered units had no pins.
+The whole `rh_qae` of this release was synthesized, buffered and timed with no stand-in (`SYNTH_MEMORY_GB=6 SYNTH_JOBS=2 make synth`): 5,271,701 cells before buffering and 5,928,898 after, 749,086 flip-flops and 1,223 macros. Its steps took 117.3 minutes in all, and none used more than 1.5 GB. The worst setup slack is -1,401.7 ps and the worst hold slack +64.7 ps, so 600 MHz is not met (Known issues). Every failing path is inside the sort unit or ends on its pins. The rows of the top, the front end, the registers and the RAS unit and the total are from that run, and the other rows from the run before it. The figures of earlier releases did not cover the paths into and out of units, because the pin views of buffered units had no pins.
 
 | Unit | Instances | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rh_qae` without its units | 1 | 36,143 | 42,007 | 2,466 | 0 | -1683.1 | +64.7 |
+| `rh_qae` without its units | 1 | 44,938 | 51,694 | 4,726 | 0 | -1159.4 | +64.7 |
 | `rh_sort_unit` without the units below | 1 | 76,346 | 86,864 | 11,311 | 0 | -1403.1 | +73.1 |
 | `rh_partitioner` without its three stages | 1 | 73,952 | 81,895 | 13,850 | 4 | -379.0 | +71.9 |
 | `rh_page_decoder` without its columns | 1 | 70,860 | 80,064 | 12,832 | 9 | -172.5 | +76.3 |
@@ -145,11 +145,11 @@ The whole `rh_qae` of this release was synthesized, buffered and timed with no s
 | `rh_read_engine` | 1 | 50,677 | 60,114 | 8,661 | 72 | +10.9 | +74.5 |
 | `rh_hash_unit` | 1 | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 |
 | `rh_recovery_controller` | 1 | 60,034 | 66,478 | 10,517 | 0 | +178.1 | +78.1 |
-| `rh_job_frontend` | 1 | 54,544 | 60,790 | 10,406 | 0 | +1.9 | +67.2 |
+| `rh_job_frontend` | 1 | 54,622 | 60,851 | 10,406 | 0 | +31.0 | +67.2 |
 | `rh_job_sequencer` | 1 | 30,929 | 33,804 | 6,188 | 19 | +444.6 | +72.8 |
-| `rh_registers` | 1 | 12,003 | 13,265 | 1,663 | 0 | +737.3 | +83.5 |
+| `rh_registers` | 1 | 11,884 | 13,076 | 1,664 | 0 | +751.2 | +83.9 |
 | `rh_irq_ctrl` | 1 | 6,151 | 6,734 | 958 | 0 | +333.6 | +80.4 |
-| `rh_ras`, at the top's parameters | 1 | 2,424 | 2,597 | 594 | 0 | +626.3 | +82.9 |
+| `rh_ras`, at the top's parameters | 1 | 2,546 | 2,723 | 632 | 0 | +601.3 | +75.5 |
 | `rh_sort_run_buffer` | 1 | 102,798 | 118,611 | 13,358 | 0 | -749.4 | +73.8 |
 | `rh_sort_leaf_drain` | 16 | 39,349 | 44,160 | 5,309 | 0 | -476.4 | +76.0 |
 | `rh_sort_bitonic` | 1 | 91,129 | 102,314 | 14,177 | 0 | +410.7 | +78.6 |
@@ -166,7 +166,7 @@ The whole `rh_qae` of this release was synthesized, buffered and timed with no s
 | `rh_table_bank_queue` | 16 | 11,344 | 12,768 | 1,754 | 0 | +334.2 | +103.9 |
 | `rh_table_bank` | 16 | 95,158 | 108,564 | 11,817 | 42 | -0.6 | +71.5 |
 | `rh_ram_banked` | 16 | 12,245 | 14,211 | 1,131 | 6 | 0.0 | +76.5 |
-| whole `rh_qae`, every instance | | 5,263,027 | 5,919,593 | 746,787 | 1,223 | -1683.1 | +64.7 |
+| whole `rh_qae`, every instance | | 5,271,701 | 5,928,898 | 749,086 | 1,223 | -1401.7 | +64.7 |
 
 The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release). The run buffer's banks have no write skid and its slices no read data register, the bitonic network queues one beat fewer per cross-beat layer, and the chunk list keeps its count of lent chunks by the changes of each cycle. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops: it keeps the line of each outstanding data write in a 256-word register-file RAM instead of flop FIFOs, queues single-line writes ahead of their buffer check instead of carrying them through it, and passes a stream burst's last-line byte count instead of its strobes. The partitioner's histogram picks its lowest pending carry in two levels of 16, its null stage places each partition's null flags from that partition's own position, and its combine stage registers its window compares and wait flags. The page decoder's row output has a spare register, so the ready from the filter unit only enables the output register, and the recovery controller registers the splice's track flag. The read engine's reassembly buffer is built from one-read one-write register-file macros, the RAM wrappers' scrubber decides a write-back a stage after its read, and a read's macro row is held one-hot.
 
@@ -176,7 +176,7 @@ The sort unit outside its merge nodes is 1,258,421 cells before buffering with 1
 
 | Unit | Cells | Macros | Routed | DRC | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Wall time, peak memory | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rh_ras`, at the top's parameters, before pins were set one track apart | 3,352 | 0 | every net | 0 | +857.8 | +30.1 | +951.9 | +38.0 | 26 min, 3.1 GB | `make pnr PNR_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
+| `rh_ras`, at the top's parameters, before pins were set one track apart and before its armed flips moved to stages beside the memories | 3,352 | 0 | every net | 0 | +857.8 | +30.1 | +951.9 | +38.0 | 26 min, 3.1 GB | `make pnr PNR_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
 | `rh_irq_ctrl` | 7,493 | 0 | every net | 0 | +400.8 | +53.4 | +928.5 | +37.3 | 34 min, 4.4 GB | `make pnr PNR_TOP=rh_irq_ctrl` |
 | `rh_job_sequencer`, to the floorplan only | 36,478 after the flow's synthesis | 19, placed with their power grid | not run | | | | | | 6 min, 0.5 GB | `python3 syn/pnr.py --top rh_job_sequencer --stage floorplan` |
 | `rh_registers` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
@@ -185,9 +185,9 @@ The sort unit outside its merge nodes is 1,258,421 cells before buffering with 1
 
 | Unit | Netlist | Outputs checked | Unknown | Make target |
 | --- | --- | --- | --- | --- |
-| `rh_ras`, at the top's parameters | routed | 4 | 0 | `make gatesim GATE_TOP=rh_ras` after `make pnr` |
+| `rh_ras`, at the top's parameters, before its armed flips moved to stages beside the memories | routed | 4 | 0 | `make gatesim GATE_TOP=rh_ras` after `make pnr` |
 | `rh_irq_ctrl` | routed | 3 (the status and MSI line payload is exempt) | 0 | `make gatesim GATE_TOP=rh_irq_ctrl` after `make pnr` |
-| `rh_registers` | synthesized | 21 | 0 | `make gatesim GATE_TOP=rh_registers` after `make synth SYNTH_TOP=rh_registers` |
+| `rh_registers`, before its write engine hold output | synthesized | 21 | 0 | `make gatesim GATE_TOP=rh_registers` after `make synth SYNTH_TOP=rh_registers` |
 | `rh_job_sequencer`, with its 19 macro models | synthesized | 24 (11 payloads and the address and kind of its two RAS events are exempt) | 0 | `make gatesim GATE_TOP=rh_job_sequencer` after `make synth SYNTH_TOP=rh_job_sequencer` |
 
 ## Known issues
@@ -196,7 +196,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 
 - Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches 3.06 to 3.53 records per cycle by key order, `sort_rate_presorted` and `sort_rate_equal` 3.43, and 2.20 and 2.22 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Late bursts of the stream being drained hold finished read slots, the read engine issues at most one burst every two cycles (`read_engine.leaf_issue`), and at 900 cycles the bursts are too short to cover the latency. A scratch layout with contiguous records and flags read in bulk raised the 900-cycle runs to 2.45 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle rates, and was left out.
 - Other missed rates: partition scatter at the top 3.57 and 3.64 records per cycle against 4 (fan-out 16 fell from 3.63 when this release's partitioner and write engine changes met, and `partition_rate_16` now fails its 3.6, cause not found); FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where a late burst held the read engine's reassembly; the filter unit alone 7.90 at half selection.
-- 600 MHz is not met. `make synth` synthesizes, buffers and times the whole `rh_qae` without stand-ins, and the worst setup slack is -1,683.1 ps, from the sequencer's job valid into the sort unit. Inside units the sort unit fails by 1,403.1 ps (paths into the run buffer's read requests and out to its RAS inject output), the run buffer by 749.4 ps (the chunk list's head line counts), a leaf drain by 476.4 ps, the partitioner by 379.0 ps (its output row count and the flush into its stages), the page decoder by 172.5 ps (a column's pop count), the combine stage by 31.6 ps, a decoder column by 2.1 ps and a table bank by 0.6 ps.
+- 600 MHz is not met. `make synth` synthesizes, buffers and times the whole `rh_qae` without stand-ins, and the worst setup slack is -1,401.7 ps, inside the sort unit. The job starts, aborts, write engine commands, injection arms and scrub requests now reach each unit from a register of its own, and the write streams pass a skid register, so the paths between units that still fail are set by the sort unit's own logic: its RAS inject taken into the run buffer's injection stage (-1,159.4 ps, of which 2,723 ps are inside the sort unit) and the job valid and abort registers in front of it (-1,096.4 and -1,078.9 ps, because the sort unit's logic behind those two pins takes about 2,640 ps). Inside units the sort unit fails by 1,401.7 ps (paths into the run buffer's read requests and out to its RAS inject output), the run buffer by 749.4 ps (the chunk list's head line counts), a leaf drain by 476.4 ps, the partitioner by 379.0 ps (its output row count and the flush into its stages), the page decoder by 172.5 ps (a column's pop count), the combine stage by 31.6 ps, a decoder column by 2.1 ps and a table bank by 0.6 ps.
 - The page decoder is 335,639 cells with its columns, and the merge tree 758,985, and neither was cut in this release.
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
 - The recovery controller reads every input twice (a counting pass).
