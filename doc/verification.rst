@@ -641,7 +641,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
-* Merge rates under 3.6 records per cycle, after three attempts at the read scheduling. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.53 (random), 3.39 (presorted), 3.06 (reverse-sorted), 3.13 (equal) and 3.40 (16 distinct keys) at 200 cycles of latency, and 2.20 and 2.22 (random and presorted) at 900 cycles (``sort_merge_*``), and the three-pass SORTs of 69,632 records reach 3.60 on random keys (3.598 before rounding, so ``sort_merge_three_random`` is listed), 3.74 presorted, 3.61 reverse-sorted, 3.71 equal and 3.67 with 16 distinct keys. ``sort_rate_presorted`` and ``sort_rate_equal`` reach 3.54 (3.52 in the previous release, and 3.43 on this release's tree without the register stages between units; the sort unit's bench gives the same cycle counts as before, and neither change at the top was traced to its cause). In the sort unit's bench presorted and reverse-sorted keys reach 3.555 and 3.489 and the 900-cycle runs 2.004 and 2.041 (``sort_unit.rate_*``). What was measured and tried in this release: in the last presorted pass at the top, late bursts of the one stream being drained hold finished read slots, so all 31 are in use in 2,950 of the 4,658 cycles after the first tree beat, and one AXI ID per stream ended the job 1,100 cycles sooner but lowered the measured pass to 3.37 (and ``sort_rate_random`` to 3.55), because the tree then starts before the leaves' bulk reads land. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``, 0.500 against 0.95), and a pick in every cycle failed two of its abort runs in the read checkers. Granting a leaf that asks while the tree waits on the ranked leaf measured 3.519 on presorted keys in the bench. A scratch layout with each run's records contiguous, record bursts ending at 2 KB boundaries and flag lines in an area of their own read four at a time raised the 900-cycle runs to 2.45 and 2.48 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle runs (``sort_rate_presorted`` 3.19, two-pass 2.83 to 3.23), so it was left out. At 900 cycles the first merge pass still reads one-block runs as a flag command and three record commands, about 16 lines per read slot.
+* Merge rates under 3.6 records per cycle, after three attempts at the read scheduling. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.54 (random), 3.44 (presorted), 3.09 (reverse-sorted), 3.18 (equal) and 3.38 (16 distinct keys) at 200 cycles of latency (3.53, 3.39, 3.06, 3.13 and 3.40 on the same tree without the register stages between units, so 16 distinct keys lost 22 cycles, not traced), and 2.20 and 2.22 (random and presorted) at 900 cycles (``sort_merge_*``), and the three-pass SORTs of 69,632 records reach 3.60 on random keys (3.598 before rounding, so ``sort_merge_three_random`` is listed), 3.74 presorted, 3.61 reverse-sorted, 3.71 equal and 3.67 with 16 distinct keys. ``sort_rate_presorted`` and ``sort_rate_equal`` reach 3.54 (3.52 in the previous release, and 3.43 on this release's tree without the register stages between units; the sort unit's bench gives the same cycle counts as before, and neither change at the top was traced to its cause). In the sort unit's bench presorted and reverse-sorted keys reach 3.555 and 3.489 and the 900-cycle runs 2.004 and 2.041 (``sort_unit.rate_*``). What was measured and tried in this release: in the last presorted pass at the top, late bursts of the one stream being drained hold finished read slots, so all 31 are in use in 2,950 of the 4,658 cycles after the first tree beat, and one AXI ID per stream ended the job 1,100 cycles sooner but lowered the measured pass to 3.37 (and ``sort_rate_random`` to 3.55), because the tree then starts before the leaves' bulk reads land. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``, 0.500 against 0.95), and a pick in every cycle failed two of its abort runs in the read checkers. Granting a leaf that asks while the tree waits on the ranked leaf measured 3.519 on presorted keys in the bench. A scratch layout with each run's records contiguous, record bursts ending at 2 KB boundaries and flag lines in an area of their own read four at a time raised the 900-cycle runs to 2.45 and 2.48 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle runs (``sort_rate_presorted`` 3.19, two-pass 2.83 to 3.23), so it was left out. At 900 cycles the first merge pass still reads one-block runs as a flag command and three record commands, about 16 lines per read slot.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
 * The merge tree locks up on input runs that are not ascending. A failed scratch write now aborts its SORT at once, so this needs scratch damaged in some other way. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are bound in their unit benches only.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells. With 3-deep banks the tree reaches only 3.64 records per cycle on random keys (``sort_core.tree_rate_random``, tried and not kept), so the banks stay at four. Its banks and queues carry no parity. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release's cuts). The 16 leaf drains (629,584 cells) hold most of it, then the run buffer with its 16 banked RAMs (298,718) and the bitonic network (91,129). The leaf drains' line copies, the run buffer's 16 scrubbers (a write-back register and a written flag per word in each slice), the read rank and the chunk list tables hold most of the remaining flip-flops (``make synth``).

@@ -107,7 +107,7 @@ Every figure below was measured in this release by the make target named beside 
 | Same, three passes, random and presorted keys | at least 3.6 | 3.83, 3.70 | `make test` (sort_unit.rate_three_pass_random, rate_three_pass_presorted) |
 | Same, two passes at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.00, 2.04 | `make test` (sort_unit.rate_random_900, rate_presorted_900) |
 | Last merge pass records per cycle at the top level, random, presorted and equal keys | at least 3.6 | 3.84, 3.54, 3.54 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
-| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.53, 3.39, 3.06, 3.13, 3.40 | `make test` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
+| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.54, 3.44, 3.09, 3.18, 3.38 | `make test` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
 | Same, three-pass SORT of 69,632 records, the same key orders | at least 3.6 | 3.598, 3.74, 3.61, 3.71, 3.67 | `make test` (top.sort_merge_three_random, _presorted, _reverse, _equal, _few) |
 | Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.20, 2.22 | `make test` (top.sort_merge_far_random, sort_merge_far_presorted) |
 | SMJ join pass of two presorted sides of 16,384 rows, records and pairs per cycle | | 1.93, 0.72 | `make test` (top.smj_rate_presorted) |
@@ -194,7 +194,7 @@ The sort unit outside its merge nodes is 1,258,421 cells before buffering with 1
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues), and each failing run is in `dv/known_failures.txt`. In short:
 
-- Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches 3.06 to 3.53 records per cycle by key order, `sort_rate_presorted` and `sort_rate_equal` 3.54, and 2.20 and 2.22 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Late bursts of the stream being drained hold finished read slots, the read engine issues at most one burst every two cycles (`read_engine.leaf_issue`), and at 900 cycles the bursts are too short to cover the latency. A scratch layout with contiguous records and flags read in bulk raised the 900-cycle runs to 2.45 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle rates, and was left out.
+- Missed merge rates. At the top level the last merge pass of a two-pass SORT of 16,384 records reaches 3.09 to 3.54 records per cycle by key order (16 distinct keys 3.38, down from 3.40 without the register stages between units), `sort_rate_presorted` and `sort_rate_equal` 3.54, and 2.20 and 2.22 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Late bursts of the stream being drained hold finished read slots, the read engine issues at most one burst every two cycles (`read_engine.leaf_issue`), and at 900 cycles the bursts are too short to cover the latency. A scratch layout with contiguous records and flags read in bulk raised the 900-cycle runs to 2.45 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle rates, and was left out.
 - Other missed rates: partition scatter at the top 3.57 and 3.64 records per cycle against 4 (fan-out 16 fell from 3.63 when this release's partitioner and write engine changes met, and `partition_rate_16` now fails its 3.6, cause not found); FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where a late burst held the read engine's reassembly; the filter unit alone 7.90 at half selection.
 - 600 MHz is not met. `make synth` synthesizes, buffers and times the whole `rh_qae` without stand-ins, and the worst setup slack is -1,401.7 ps, inside the sort unit. The job starts, aborts, write engine commands, injection arms and scrub requests now reach each unit from a register of its own, and the write streams pass a skid register, so the paths between units that still fail are set by the sort unit's own logic: its RAS inject taken into the run buffer's injection stage (-1,159.4 ps, of which 2,723 ps are inside the sort unit) and the job valid and abort registers in front of it (-1,096.4 and -1,078.9 ps, because the sort unit's logic behind those two pins takes about 2,640 ps). Inside units the sort unit fails by 1,401.7 ps (paths into the run buffer's read requests and out to its RAS inject output), the run buffer by 749.4 ps (the chunk list's head line counts), a leaf drain by 476.4 ps, the partitioner by 379.0 ps (its output row count and the flush into its stages), the page decoder by 172.5 ps (a column's pop count), the combine stage by 31.6 ps, a decoder column by 2.1 ps and a table bank by 0.6 ps.
 - The page decoder is 335,639 cells with its columns, and the merge tree 758,985, and neither was cut in this release.
