@@ -3,6 +3,7 @@ rtl/frontend/rh_frontend_pkg.sv
 rtl/table/rh_table_pkg.sv
 rtl/write/rh_write_pkg.sv
 rtl/ras/rh_ras.sv
+rtl/ras/rh_ras_inject_stage.sv
 rtl/regs/rh_registers.sv
 rtl/regs/rh_irq_ctrl.sv
 rtl/frontend/rh_frontend_arbiter.sv
@@ -52,4 +53,8 @@ rtl/write/rh_write_engine.sv
 -f rtl/partition/rh_partition.f
 -f rtl/sort/rh_sort.f
 -f rtl/recovery/rh_recovery.f
+rtl/top/rh_stage_register.sv
+rtl/top/rh_job_stage.sv
+rtl/top/rh_handoff_stage.sv
+rtl/top/rh_skid_stage.sv
 rtl/top/rh_qae.sv

@@ -3,6 +3,8 @@
 -f rtl/frontend/rh_frontend_checkers.f
 -f rtl/write/rh_write_checkers.f
 -f rtl/filter/rh_filter_checkers.f
+rtl/ras/rh_ras_inject_stage_checker.sv
+rtl/top/rh_qae_stage_checker.sv
 dv/model/rh_model_pkg.sv
 dv/top/rh_axi_mem_model.sv
 dv/top/rh_top_monitor.sv
