@@ -45,7 +45,7 @@ elab:
 
 # MUTANTS: the rows of dv/mutants/mutants.tsv whose units are in CI, one build per bench
 mutants:
-	bash dv/mutants/run.sh
+	bash dv/mutants/run.sh $(MUTANTS)
 
 # SYNTHESIS (outside CI): full size, ASAP7 slow corner, 600 MHz, macros as black boxes.
 # Units run in parallel, up to SYNTH_JOBS steps within SYNTH_MEMORY_GB, each
@@ -67,7 +67,7 @@ pnr:
 gatesim:
 	@test -n "$$FLOW_HOME" || { echo "gatesim: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(GATE_TOP)" || { echo "gatesim: name the unit in GATE_TOP"; exit 1; }
-	python3 syn/gatesim.py --top $(GATE_TOP)
+	python3 syn/gatesim.py --top $(GATE_TOP) $(if $(GATE_SYNTH),--synth $(GATE_SYNTH))
 
 # PROTOCOL MODELS (outside CI)
 model:

@@ -10,7 +10,8 @@ holds every changed character, else the right-hand side of its assignment:
     in copy:  if ((rh_mutant_pkg::selected == 6) ? (!(!rst_n)) : (!rst_n)) begin
 
 Each bench that a row names is built once in the copy, without coverage, and runs each row's
-test with no row selected (the control, which must pass) and as <run>__M<id> with +mutant=<id>.
+test with no row selected (the control, which must pass), then as <run>__M<id> with +mutant=<id>
+and a watchdog of WATCHDOG_FACTOR times the control's clock cycles plus WATCHDOG_MARGIN.
 """
 import argparse
 import collections
@@ -25,6 +26,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 TREE = WORK / "tree"
+WATCHDOG_FACTOR = 3
+WATCHDOG_MARGIN = 10_000
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "ci", "note"]
 PACKAGE = """// Selects the mutant row of this copy: +mutant=<number of the row>, 0 for none.
 package rh_mutant_pkg;
@@ -35,6 +38,25 @@ package rh_mutant_pkg;
   endfunction
   int unsigned selected = pick();
 endpackage
+
+// Counts the bench's clock cycles, and stops the run at +mutant_cycles=<limit>.
+module rh_mutant_watchdog (
+    input logic clk
+);
+  longint unsigned cycles = 0;
+  longint unsigned limit = 0;
+  initial void'($value$plusargs("mutant_cycles=%d", limit));
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (limit != 0 && cycles == limit) begin
+      $display("TEST FAILED: mutant watchdog expired after %0d cycles", cycles);
+      $finish;
+    end
+  end
+  final $display("mutant watchdog: %0d cycles", cycles);
+endmodule
+
+bind tb rh_mutant_watchdog u_mutant_watchdog (.clk(clk));
 """
 
 
@@ -151,6 +173,33 @@ def apply_rows(rows):
     return problems
 
 
+def run_tests(names, timeout, log_name, options):
+    """Results of the named runs in the copy, by the copy's test runner."""
+    if not names:
+        return {}
+    log = WORK / log_name
+    with open(log, "w") as handle:
+        subprocess.run([sys.executable, str(TREE / "dv" / "scripts" / "run_tests.py"),
+                        "--timeout", str(timeout), *options, *names], cwd=TREE,
+                       env=dict(os.environ, RH_COVERAGE="0", RH_BUILD_DIR="build"),
+                       stdout=handle, stderr=subprocess.STDOUT)
+    results = {}
+    for text in log.read_text().splitlines():
+        found = re.match(r"(PASS|FAIL|KNOWN) (\S+?)(:| |$)(.*)", text)
+        if found:
+            results[found[2]] = (found[1], found[4].strip())
+        elif text.startswith("TIME "):
+            print(text)
+    return results
+
+
+def control_cycles(test):
+    """Clock cycles of a control run, from the watchdog's line in its log."""
+    log = TREE / "build" / "sim" / test.split(".")[0] / f"{test}.log"
+    found = re.findall(r"^mutant watchdog: (\d+) cycles", log.read_text(errors="replace"), re.M)
+    return int(found[-1]) if found else None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="rows to run (all rows marked for CI by default)")
@@ -177,8 +226,8 @@ def main():
             print(f"{key}: {value}")
         return 0
 
-    # The control and one run per row, added to the runs files of the copy
-    selected = set()
+    # The controls first: each row's test with no row selected, in the runs files of the copy
+    tests = {}
     for row in rows:
         bench, run = row["test"].split(".", 1)
         runs = TREE / "dv" / ("top" if bench == "top" else f"unit/{bench}") / "runs"
@@ -190,17 +239,28 @@ def main():
         if run not in arguments:
             problems[row["id"]] = f"no run {row['test']} in the runs file"
             continue
-        with open(runs, "a") as handle:
-            handle.write(f"\n{run}__{row['id']} {' '.join(arguments[run])} "
-                         f"+mutant={int(row['id'][1:])}\n")
-        selected |= {row["test"], f"{row['test']}__{row['id']}"}
+        tests[row["test"]] = (runs, arguments[run])
+    results = run_tests(sorted(tests), opts.timeout, "control.log", [])
 
-    log = WORK / "run.log"
-    with open(log, "w") as handle:
-        subprocess.run([sys.executable, str(TREE / "dv" / "scripts" / "run_tests.py"),
-                        "--timeout", str(opts.timeout), *sorted(selected)], cwd=TREE,
-                       env=dict(os.environ, RH_COVERAGE="0", RH_BUILD_DIR="build"),
-                       stdout=handle, stderr=subprocess.STDOUT)
+    # Then each row whose control passed, stopped at a watchdog sized from the control's cycles
+    selected, limits = [], {}
+    for row in rows:
+        if row["test"] not in tests or results.get(row["test"], ("",))[0] != "PASS":
+            continue
+        cycles = control_cycles(row["test"])
+        if cycles is None:
+            results[row["test"]] = ("FAIL", "no cycle count in its log")
+            continue
+        limits[row["id"]] = (WATCHDOG_FACTOR * cycles + WATCHDOG_MARGIN, cycles)
+        runs, arguments = tests[row["test"]]
+        with open(runs, "a") as handle:
+            handle.write(f"\n{row['test'].split('.', 1)[1]}__{row['id']} {' '.join(arguments)} "
+                         f"+mutant={int(row['id'][1:])} +mutant_cycles={limits[row['id']][0]}\n")
+        print(f"watchdog {row['id']}: {limits[row['id']][0]} cycles, control {row['test']} "
+              f"ran {cycles}")
+        selected.append(f"{row['test']}__{row['id']}")
+    if selected:
+        results.update(run_tests(selected, opts.timeout, "run.log", ["--built"]))
 
     # The copy's build and run seconds go into the main record as mutants:<step>
     times = TREE / "build" / "sim" / "times.txt"
@@ -208,13 +268,6 @@ def main():
         (ROOT / "build" / "sim").mkdir(parents=True, exist_ok=True)
         with open(ROOT / "build" / "sim" / "times.txt", "a") as handle:
             handle.writelines(f"mutants:{line}\n" for line in times.read_text().splitlines())
-    results = {}
-    for text in log.read_text().splitlines():
-        found = re.match(r"(PASS|FAIL|KNOWN) (\S+?)(:| |$)(.*)", text)
-        if found:
-            results[found[2]] = (found[1], found[4].strip())
-        elif text.startswith("TIME "):
-            print(text)
 
     # A row listed in dv/known_failures.txt as mutant.<id> is reported but does not fail
     known = {}
@@ -236,6 +289,11 @@ def main():
             line = f"survived {row['id']}: no result from {row['test']}"
         elif mutant[0] == "FAIL" and "exit" in mutant[1]:
             line = f"killed   {row['id']} by {row['test']}"
+            log = TREE / "build" / "sim" / row["test"].split(".")[0] / \
+                f"{row['test']}__{row['id']}.log"
+            if "mutant watchdog expired" in log.read_text(errors="replace"):
+                line += (f" (watchdog at {limits[row['id']][0]} cycles, control ran "
+                         f"{limits[row['id']][1]})")
         elif mutant[0] == "PASS":
             line = f"survived {row['id']}: {row['test']} passes with the mutant"
         else:

@@ -217,9 +217,13 @@ def run(bench, name, args, timeout):
     return name, ok, "" if ok else f"exit {status}, see {log.relative_to(ROOT)}"
 
 
-def build_and_queue(bench, selected, timeout, slots, record):
+def build_and_queue(bench, selected, timeout, slots, record, built):
     """Build one bench in its slot, then queue its runs, the longest first."""
-    if not build(bench, slots):
+    if built and not (BUILD / bench.name / "Vtb").exists():
+        future = cf.Future()
+        future.set_result((bench.name + ".build", False, "not built"))
+        return [future]
+    if not built and not build(bench, slots):
         log = (BUILD / bench.name / "build.log").relative_to(ROOT)
         future = cf.Future()
         future.set_result((bench.name + ".build", False, f"build failed, see {log}"))
@@ -234,6 +238,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("RH_JOBS", 0))
                         or os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--built", action="store_true", help="run the benches as last built")
     opts = parser.parse_args()
 
     known = {}
@@ -260,7 +265,7 @@ def main():
         priority = 1e9 + (measured * 1e6 if measured else source_bytes(bench / "files.f", set())
                           / 1e3)
         waves.append(slots.submit(priority, build_and_queue, bench, selected, opts.timeout,
-                                  slots, record))
+                                  slots, record, opts.built))
     results = [task.result() for wave in waves for task in wave.result()]
     if not results:
         print("no run selected")

@@ -4,20 +4,22 @@ We check the benches by planting one-line faults in the RTL and running the test
 
 ## Running
 
-`make mutants` runs `run.sh`, which runs `run.py` on every row marked for CI that is not waived (`run.sh M32 M35` runs only the rows named). It builds each bench once for all of its rows:
+`make mutants` runs `run.sh`, which runs `run.py` on every row marked for CI that is not waived (`make mutants MUTANTS="M32 M35"` or `run.sh M32 M35` runs only the rows named). It builds each bench once for all of its rows:
 
 1. One copy of the tree is made, and the line of every row is rewritten so that the row's new text applies only while that row is selected at run time. The smallest bracketed group of the statement that holds every changed character (else the right-hand side of its assignment) becomes `((rh_mutant_pkg::selected == N) ? <new group> : <old group>)`, so the new text keeps the meaning it has on its own. `rh_mutant_pkg::selected` is the plusarg `+mutant=N`, with N the number of the row's id, and 0 without it. When edits have moved the line, the line nearest to it that reads as the old text is taken, and the run says so.
 2. `dv/scripts/run_tests.py` builds, in the copy, each bench that a row names, once and without coverage, and runs in the job slots it shares with the rest of the test command:
    - the control runs: each row's test with no row selected, which must pass, so that a kill can only come from the fault;
-   - one run `<run>__M<id>` per row, with `+mutant=<id>`.
+   - then one run `<run>__M<id>` per row whose control passed, with `+mutant=<id>` and `+mutant_cycles=<limit>`, where the limit is three times the control's clock cycles plus 10,000.
+
+The copy binds a watchdog into every bench's `tb`. It counts the bench's clock, prints the count at the end of every run (`mutant watchdog: N cycles`), and fails the run when the count reaches `+mutant_cycles`. A fault that stalls a unit is then stopped at a few times its control's length rather than at the bench's own watchdog, which is sized for the slowest run of the bench. The limit and the control's cycles are printed for each row and beside each kill by the watchdog.
 
 Only the benches that a row's test names are built: today the top-level bench, for the recovery controller's rows (the controller has no bench of its own) and the rows of the partitioner and the filter unit, and ten unit benches.
 
 | Result | Meaning |
 | --- | --- |
-| killed | the row's run failed through the test (a check, an assertion or the cycle watchdog) and its control passed |
+| killed | the row's run failed through the test (a check, an assertion, the bench's watchdog or the mutant watchdog) and its control passed |
 | survived | the row's run passed, or reached the wall-clock limit |
-| control | the control run failed, so no kill can count |
+| control | the control run failed or printed no cycle count, so no kill can count |
 | gone | no line of the file reads as the row's old text |
 | not applied | no bracketed group or assignment holds the change |
 
