@@ -605,7 +605,7 @@ Not proven: the partitioner's line assembly and whole-buffer flush, and the read
 Mutation testing
 ----------------
 
-``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw.py``) picks each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, and the table is committed before any run. ``dv/mutants/run.py`` (through ``run.sh``) makes one copy of ``rtl/`` and ``dv/`` under ``build/mutants/tree/`` in which the line of every row is rewritten so that the row's new text applies only while that row is selected: the smallest bracketed group of the statement holding the change, else the right-hand side of its assignment, becomes ``((rh_mutant_pkg::selected == N) ? <new> : <old>)``, where ``selected`` is the plusarg ``+mutant=N``. Each bench that a row names is then built once in the copy, without coverage, for all of its rows, and each row's test runs twice: as a control with no row selected, which must pass, and with the row selected. A row is killed only when its own run fails through the test and its control passed. A build error or a wall-clock time-out is never a kill. A row that is not killed and is listed in ``dv/known_failures.txt`` as ``mutant.<id>`` is reported without failing the target, as a listed run does not fail ``make test``.
+``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw.py``) picks each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, and the table is committed before any run. ``dv/mutants/run.py`` (through ``run.sh``) makes one copy of ``rtl/`` and ``dv/`` under ``build/mutants/tree/`` in which the line of every row is rewritten so that the row's new text applies only while that row is selected: the smallest bracketed group of the statement holding the change, else the right-hand side of its assignment, becomes ``((rh_mutant_pkg::selected == N) ? <new> : <old>)``, where ``selected`` is the plusarg ``+mutant=N``. Each bench that a row names is then built once in the copy, without coverage, for all of its rows, and each row's test runs twice: first as a control with no row selected, which must pass, and then with the row selected. The copy binds a watchdog module into every bench's ``tb`` that counts the bench's clock and prints the count at the end of a run. A row's run is stopped, and fails, at three times its control's cycles plus 10,000 (``+mutant_cycles``), so a fault that stalls a unit costs a few times its control rather than the bench's own watchdog, which is sized for the bench's slowest run. The limit and the control's cycles are printed for every row and beside every kill by this watchdog. A row is killed only when its own run fails through the test (a check, an assertion, the bench's watchdog or this one) and its control passed. A build error or a wall-clock time-out is never a kill. A row that is not killed and is listed in ``dv/known_failures.txt`` as ``mutant.<id>`` is reported without failing the target, as a listed run does not fail ``make test``.
 
 The table holds 30 rows drawn over every unit, 15 in control logic and 15 in the datapath, and two rows added for the recovery controller, which had no share when the table was drawn: ``draw.py --unit recovery`` drew its share of the 30 (1.68 of 30 by its lines of RTL, so 2 rows) from the same seed, M49 (control) and M50 (datapath). Each row names the smallest bench that compiles its line: M48 moved from ``top.filter_predicates`` to ``filter_unit.basic``, and the recovery rows run in the top-level bench, since the controller has no bench of its own. M47 is in CI now that a listed run of the sort unit's bench no longer keeps a row out.
 
