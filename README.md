@@ -81,7 +81,7 @@ make lint elab test mutants coverage formal
 | `make model` | the Murphi models in `dv/protocol/` under rumur, plus planted model faults that each must be found (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit and parameter set with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
 | `make pnr PNR_TOP=unit` | one unit through the stock OpenROAD flow in `build/pnr/unit/`, from `syn/pnr_config.mk` and `syn/pnr.sdc` (`PARAMS` as for `make synth`), then fails unless every net is routed, the router reports no DRC violation and setup and hold slack are not negative at the slow (WC) and fast (BC) corners (outside CI) |
-| `make gatesim GATE_TOP=unit` | the unit's routed netlist, else its synthesized one, in Icarus from unknown state through reset, failing on any control output bit that is not 0 or 1 in reset or four cycles after it (outside CI) |
+| `make gatesim GATE_TOP=unit` | the unit's routed netlist, else its synthesized one with those of the units below it, in Icarus from unknown state through reset, failing on any output bit that is not 0 or 1 in reset or four cycles after it, unless it is a payload whose valid is 0 (outside CI) |
 
 ## Measured results
 
@@ -181,14 +181,41 @@ The sort unit outside its merge nodes is 1,258,421 cells before buffering with 1
 | `rh_job_sequencer`, to the floorplan only | 36,478 after the flow's synthesis | 19, placed with their power grid | not run | | | | | | 6 min, 0.5 GB | `python3 syn/pnr.py --top rh_job_sequencer --stage floorplan` |
 | `rh_registers` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
 
-`make gatesim` simulates a unit's netlist in Icarus Verilog with the platform's cell models and the macro models in `rtl/macros`. Every register starts unknown, the inputs are held at 0, and reset is asserted for eight cycles. Every output bit must be 0 or 1 in reset and four cycles after it, except the valid-qualified payloads listed in `syn/gatesim.py`.
+`make gatesim` simulates a unit's netlist in Icarus Verilog with the platform's cell models and the macro models in `rtl/macros`. It takes the routed netlist where `make pnr` made one, else the buffered netlist of `make synth` (`GATE_SYNTH` names another synthesis folder), with the netlists of the units below it. Every register starts unknown, the inputs are held at 0, and reset is asserted for eight cycles. Every output bit must be 0 or 1 in reset and four cycles after it, except a payload while its valid is 0. A payload is paired with its valid by name (`out_records` with `out_valid`, an AXI channel's payload with the channel's valid, the fields of a RAS event with its own valid bit), and `syn/gatesim.py` lists the pairs that do not follow the names: the merge node's, bitonic sorter's and leaf drain's lane flags, the leaf fill's drain run and chunk request (taken only with `drain_push` and `wants`), and a decoder column's queue heads (with `count`) and last page address (read only once the column has `ended`). A payload must be known whenever its valid is not 0.
 
-| Unit | Netlist | Outputs checked | Unknown | Make target |
-| --- | --- | --- | --- | --- |
-| `rh_ras`, at the top's parameters | routed | 4 | 0 | `make gatesim GATE_TOP=rh_ras` after `make pnr` |
-| `rh_irq_ctrl` | routed | 3 (the status and MSI line payload is exempt) | 0 | `make gatesim GATE_TOP=rh_irq_ctrl` after `make pnr` |
-| `rh_registers` | synthesized | 21 | 0 | `make gatesim GATE_TOP=rh_registers` after `make synth SYNTH_TOP=rh_registers` |
-| `rh_job_sequencer`, with its 19 macro models | synthesized | 24 (11 payloads and the address and kind of its two RAS events are exempt) | 0 | `make gatesim GATE_TOP=rh_job_sequencer` after `make synth SYNTH_TOP=rh_job_sequencer` |
+The netlists below are the buffered ones of a `make synth` of the whole `rh_qae` of this release, each run with `make gatesim GATE_TOP=unit GATE_SYNTH=<folder>`. Every unit passed, and the last column names the payloads that were unknown while their valid was 0.
+
+| Unit | Outputs checked | Unknown | Payloads unknown while their valid is 0 |
+| --- | --- | --- | --- |
+| `rh_ras`, at the top's parameters | 4 | 0 | none |
+| `rh_sort_leaf_fill_leaf0` to `_leaf15`, each | 12 | 0 | `cmd`, `drain_run`, `request` |
+| `rh_irq_ctrl` | 4 | 0 | `irq_wr_line` |
+| `rh_table_bank_queue` | 4 | 0 | `queue_bank_op` |
+| `rh_ram_banked` | 7 | 0 | `scrub_event` |
+| `rh_registers` | 21 | 0 | none |
+| `rh_job_sequencer`, with its macro models | 36 | 0 | 13 (the commands, job tags, open requests and done word, and its two RAS events) |
+| `rh_partition_scatter` | 8 | 0 | `wanted_partition` |
+| `rh_sort_read_rank` | 2 | 0 | `winner` |
+| `rh_sort_writer` | 9 | 0 | `bytes` |
+| `rh_sort_leaf_drain` | 8 | 0 | `out_lane_valid`, `out_records`, `out_run_end` |
+| `rh_sort_merge_node` | 6 | 0 | `out_lane_valid`, `out_records` |
+| `rh_read_engine` | 18 | 0 | `m_axi_araddr`, `m_axi_arid`, `m_axi_arlen`, `rd_ras_scrub_event`, `rd_unit_data` |
+| `rh_sort_join` | 15 | 0 | `join_ras_event`, `join_ras_scrub_event`, `out_bytes` |
+| `rh_job_frontend` | 21 | 0 | `fe_rd_cmd`, `fe_seq_job`, `fe_wr_line` |
+| `rh_page_column_nullbitmap0` | 19 | 0 | `error_address`, `error_code`, `last_page_address`, `pop_nulls`, `pop_values` |
+| `rh_recovery_controller` | 15 | 0 | none |
+| `rh_page_column_nullbitmap1` | 19 | 0 | the same and `scrub_event` |
+| `rh_hash_unit` | 3 | 0 | `hash_ht_beat` |
+| `rh_sort_bitonic` | 5 | 0 | `out_group_end`, `out_lane_valid`, `out_records` |
+| `rh_table_bank` | 17 | 0 | `bank_retire_next_subarray`, `bank_retire_result`, `bank_walk_chunk` |
+| `rh_partition_nulls` | 7 | 0 | `line`, `null_event`, `scrub_events` |
+| `rh_write_engine` | 29 | 0 | the AW and W payloads, `wr_fe_ack`, `wr_irq_ack`, `wr_ras_scrub_event` |
+| `rh_filter_unit` | 12 | 0 | `filter_dec_cmd`, `filter_wr_line`, `filter_wr_open` |
+| `rh_partition_combine` | 12 | 0 | `line`, `scrub_events` |
+| `rh_sort_run_buffer`, with its 16 `rh_ram_banked` | 15 | 0 | `leaf_key`, `ras_event`, `read_data`, `read_poison`, `scrub_events` |
+| `rh_page_decoder`, with its four columns | 12 | 0 | `dec_ras_scrub_event`, `dec_rd_cmd`, `dec_row_beat`, `dec_seq_done` |
+
+The run buffer and the page decoder took 3.4 GB each in Icarus. `rh_partitioner` with its three stages passed 3.8 GB while Icarus was still compiling and was stopped, and `rh_hash_table`, `rh_sort_unit` and `rh_qae`, which hold 0.5 to 5.9 million cells with their units, were not run.
 
 ## Known issues
 
