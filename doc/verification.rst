@@ -623,6 +623,8 @@ In the run of this release all 31 rows marked for CI were built once per bench (
    * - waived as equivalent
      - M26 (a reset value written as the constant it already equals, ``AXI_RESP_OKAY`` being ``2'b00``)
 
+With the watchdog, ``make mutants`` on every row marked for CI (37 rows, M26 and M53 waived) built 12 unit benches and the top-level bench, passed all 22 control runs and killed all 37 rows, 10 of them through the watchdog: M10, M17, M19, M27, M45, M47, M51, M54, M55 and M57, each at its printed limit. It took 1,588 CPU-s on the shared machine under a load of about 20 on 8 cores (``RH_JOBS=2``, from ``build/sim/times.txt``): 1,200 for the builds, of which the write engine's bench took 301 because its testbench tasks are inlined into one initial block of about 90,000 lines of C++, and the top-level bench 365, then 227 for the controls and 161 for the rows. ``top.recovery_signed_keys`` and its M50 run cost 295 of the 388 CPU-s of runs.
+
 The rows of the page decoder and the write engine were killed in a second run after a testbench fix (their benches had not built or passed in the first). The mutant builds cost 783 CPU-s for all benches, the top-level bench 290 of it, against one build per row before; the two recovery rows and their control run ``top.recovery_inner`` (about 100 CPU-s each) cost most of the 435 CPU-s of runs.
 
 What is not run
