@@ -656,7 +656,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A corrected error of a write engine line buffer is counted and logged but does not set FLAGS bit 2 of its job, because the write engine's settle report carries no such flag. The write engine's W data path queues carry no job tag, so a parity error there still fails every job with writes in the engine, and a burst or line whose address or length is damaged is issued as it stands. Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity``), and at the top only on the two status queues. No bench shows the saved BUILD list's event.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). The retirement buffer reports one ECC event per cycle across its 8 subarrays, so two read errors in one cycle count once. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) took 11,661 CPU-seconds (11,388 user and 273 system, by ``/usr/bin/time``), 194 core-minutes against the budget of about 200, and 1,531 s of wall clock for its make targets (26 minutes in all) on this 8-core machine, in the final rehearsal on a clean clone with an empty HOME, which passed. On two cores that is about 97 minutes, close to the 120-minute limit. The test runs take 6,180 CPU-s of it, the bench builds 1,876, the mutants 2,967 (the sort unit's new rows, whose killing runs reach the cycle watchdog, cost most of the growth), formal 337, elaboration 203, lint 64 and the coverage report 14. A first rehearsal of this release, at 10,073 CPU-s, failed two checks, which were then fixed or listed: the write job accounting's formal harness did not follow the unit's new ports, and ``partition_rate_16`` fell under its limit. It was not run on a two-core machine.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit. The last full rehearsal, on a clean clone with an empty HOME on this 8-core machine, took 11,661 CPU-seconds (194 core-minutes): test runs 6,180, bench builds 1,876, mutants 2,967, formal 337, elaboration 203, lint 64 and the coverage report 14. It was not run in full again, because the machine is shared, and the figures since were measured on parts with ``RH_JOBS=2`` under a load of about 20 on 8 cores, which raises CPU seconds too. ``make mutants`` fell to 1,588 CPU-s with the mutant watchdog (Mutation testing), which puts CI at about 10,300 CPU-s (172 core-minutes) before this release's new runs, still over the limit. The top-level bench builds in 459 CPU-s with coverage (66 to verilate, 393 to compile, a third of it the coverage tables at -O0) and 365 without, and the write engine's bench in about 300 CPU-s each time, because its testbench tasks are inlined into one initial block of about 90,000 lines of C++. Verilator's DFG pass made the sort unit's bench slower (``rate_random`` 13.95 against 11.95 CPU-s when run side by side, and 27 against 14 CPU-s to verilate), and -O2 for the run-time code raised the top-level compile from 393 to 612 CPU-s with no faster run (``mix_random_1`` 77 against 63 CPU-s), so both were left as they were. Nearly all of the test runs' CPU is the design's own evaluation (the 16 table banks about a quarter of a top-level cycle, then the run buffer's banked RAMs and the merge nodes, by ``perf``), so the remaining cut has to come from the runs or from the design's simulation speed, and neither was found in this release.
 * Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * No top-level test was run on the synthesized netlists, which would need a gate-level simulation of about 5.9 million cells. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
