@@ -6,7 +6,7 @@ export TMPDIR := /tmp
 # One job slot of RH_JOB_SLOTS for each tool run, where .ci/run shares its slots
 SLOT := bash dv/scripts/slot.sh
 
-.PHONY: all lint test elab mutants coverage formal model synth pnr gatesim clean
+.PHONY: all lint test elab mutants coverage formal model synth pnr gatesim gatetop clean
 all: lint test elab
 
 # LINT
@@ -68,6 +68,13 @@ gatesim:
 	@test -n "$$FLOW_HOME" || { echo "gatesim: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(GATE_TOP)" || { echo "gatesim: name the unit in GATE_TOP"; exit 1; }
 	python3 syn/gatesim.py --top $(GATE_TOP) $(if $(GATE_SYNTH),--synth $(GATE_SYNTH))
+
+# GATE-LEVEL TOP RUNS (outside CI): top-level bench runs with the synthesized netlists of the
+# units in GATE_UNITS in place of their RTL
+gatetop:
+	@test -n "$$FLOW_HOME" || { echo "gatetop: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(GATE_UNITS)" || { echo "gatetop: name the units in GATE_UNITS"; exit 1; }
+	python3 syn/gate_top.py $(GATE_UNITS) $(if $(GATE_SYNTH),--synth $(GATE_SYNTH))
 
 # PROTOCOL MODELS (outside CI)
 model:

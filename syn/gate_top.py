@@ -1,0 +1,114 @@
+#!/usr/bin/env python3
+"""Run top-level bench runs with units' synthesized netlists in place of their RTL, under Verilator."""
+
+import argparse
+import os
+import re
+import sys
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+RUNS = ["build_probe_inner", "sort_one_pass"]
+
+
+def read_list(listing):
+    """Every file of a file list, through nested lists, as paths from the repository."""
+    files = []
+    for line in (REPO / listing).read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if line.startswith("-f "):
+            files += read_list(line[3:].strip())
+        elif line:
+            files.append(line)
+    return files
+
+
+def unit_netlists(folder, unit):
+    """Netlist of the unit and of every unit below it, by module name."""
+    found, queue = {}, [unit]
+    while queue:
+        cell = queue.pop(0)
+        home = folder / cell
+        path = next((path for path in [home / f"{cell}.buffered.v", home / f"{cell}.v"]
+                     if path.exists()), None)
+        if path is None:
+            raise RuntimeError(f"no netlist of {cell} in {folder}, run make synth")
+        found[cell] = path
+        children = home / "children.txt"
+        for line in children.read_text().splitlines() if children.exists() else []:
+            words = line.split()
+            if words and words[0] != words[1]:
+                raise RuntimeError(f"{cell} holds {words[0]}, a unit at its own parameters, "
+                                   "whose netlist cannot stand in for its RTL module")
+            if words and words[0] not in found and words[0] not in queue:
+                queue.append(words[0])
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("units", nargs="+", help="units whose netlists replace their RTL")
+    parser.add_argument("--synth", default="build/synth", help="make synth's folder of netlists")
+    parser.add_argument("--runs", nargs="+", default=RUNS, help="runs of dv/top/runs")
+    parser.add_argument("--timeout", type=int, default=7200)
+    args = parser.parse_args()
+    if "FLOW_HOME" not in os.environ:
+        raise RuntimeError("FLOW_HOME is not set")
+
+    # The bench's file list without the RTL of the replaced modules and their bound checkers
+    netlists = {}
+    for unit in args.units:
+        netlists.update(unit_netlists(Path(args.synth), unit))
+    files = []
+    for name in read_list("dv/top/files.f"):
+        text = (REPO / name).read_text(errors="replace") if name.endswith(".sv") else ""
+        defined = set(re.findall(r"^\s*module\s+(\w+)", text, re.M))
+        bound = set(re.findall(r"^\s*bind\s+(\w+)", text, re.M))
+        if (defined | bound) & set(netlists):
+            print(f"gate_top: leaves out {name}")
+            continue
+        files.append(name)
+    cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
+    files += [str(path) for path in netlists.values()]
+    files += sorted(str(path) for path in cells.glob("*RVT*.v")) + [str(cells / "empty.v")]
+
+    name = "gate_" + "_".join(args.units)
+    bench = REPO / "build" / "gate_top" / "benches" / name
+    bench.mkdir(parents=True, exist_ok=True)
+    (bench / "files.f").write_text("\n".join(files) + "\n")
+    # A unit's netlist is made at the parameters its parent passes and declares none, so the
+    # parent's parameter connections are dropped
+    (bench / "verilator.args").write_text(
+        (REPO / "dv" / "top" / "verilator.args").read_text().replace("--coverage-user", "")
+        + " -Wno-SPECIFYIGN -Wno-TIMESCALEMOD -Wno-PINNOTFOUND\n")
+    runs = {words[0]: words[1:] for words in
+            (line.split("#", 1)[0].split() for line in
+             (REPO / "dv" / "top" / "runs").read_text().splitlines()) if words}
+    missing = [run for run in args.runs if run not in runs]
+    if missing:
+        raise RuntimeError(f"no run {' '.join(missing)} in dv/top/runs")
+
+    # The test runner's build and run steps, without coverage, in build/gate_top/sim/
+    os.environ.update(RH_BUILD_DIR="build/gate_top", RH_COVERAGE="0")
+    sys.path.insert(0, str(REPO / "dv" / "scripts"))
+    import run_tests
+    print(f"gate_top: {name}, {len(netlists)} netlists: "
+          + " ".join(str(path) for path in netlists.values()), flush=True)
+    if not run_tests.build(bench, run_tests.Slots(int(os.environ.get("RH_JOBS", 2)))):
+        raise RuntimeError(f"build failed, see {run_tests.BUILD / name / 'build.log'}")
+    failed = 0
+    for run in args.runs:
+        result = run_tests.run(bench, f"{name}.{run}", runs[run], args.timeout)
+        seconds = run_tests.TIMES.get((f"{name}.{run}", "run"), (0, 0))[1]
+        print(f"{'PASS' if result[1] else 'FAIL'} {result[0]} ({seconds:.0f} CPU-s) {result[2]}",
+              flush=True)
+        failed += not result[1]
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (RuntimeError, OSError) as error:
+        print(f"gate_top: {error}", file=sys.stderr)
+        sys.exit(1)
