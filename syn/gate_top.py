@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run top-level bench runs with units' synthesized netlists in place of their RTL, under Verilator."""
+"""Top-level bench runs with units' synthesized netlists in place of their RTL, under Verilator."""
 
 import argparse
 import os

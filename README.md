@@ -126,7 +126,7 @@ Every figure below was measured in this release by the make target named beside 
 | RTL lines and branches covered over every run of `make test` | 90% each | 98.5% (9,783 of 9,933) and 97.5% (4,049 of 4,152) | `make coverage` |
 | Covergroup bins of the top-level bench hit, and cover properties of the checkers | every one | 112 of 112 bins, 5 of 5 cover properties | `make coverage` |
 | Mutant rows in CI killed (deliberate test bugs) | every row, at most two waived | 37 of 37 killed, 2 waived as equivalent | `make mutants` |
-| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU under 200 core-minutes | 1,531 s of make targets (26 minutes in all), 11,661 CPU-s (194 core-minutes) | `.ci/run` (all targets) |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU at most 120 core-minutes | 1,531 s of make targets (26 minutes in all), 11,661 CPU-s (194 core-minutes), in the last full rehearsal, before the mutant watchdog | `.ci/run` (all targets) |
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized on its own and the units below it stay cells, so the hierarchy is kept at unit boundaries. A unit used with one parameter set is synthesized once for all its instances, and a unit used with several gets a netlist for each set, named after the parameters that differ (`rh_sort_leaf_fill_leaf0` to `rh_sort_leaf_fill_leaf15`, `rh_page_column_nullbitmap0` and `rh_page_column_nullbitmap1`). Besides the top's units, the table's banks and bank queues, the partitioner's scatter, combine and null stages, the page decoder's columns, and the sort unit's merge nodes, leaf fills, leaf drains, run buffer, bitonic sorter, read rank, join and writer are units, as are the run buffer's 16 banked RAMs (`rh_ram_banked`). Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is buffered and timed with the timing models and pin views of its buffered units, so its figures include the paths between them, and the step fails if a unit links fewer pins than its model has. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of a unit without the units below it.
 
@@ -231,5 +231,6 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
 - The recovery controller reads every input twice (a counting pass).
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
+- CI is over its budget of 120 core-minutes. The last full rehearsal took 194, and the mutant watchdog cut `make mutants` from 2,967 to 1,588 CPU-s, which leaves about 172 before this release's new runs. Most of the rest is the test runs, whose CPU is the design's own evaluation, and the full `.ci/run` was not repeated on the shared machine (`doc/verification.rst`, Known issues).
 - `syn/synth.py` is 376 lines, with 131 more in `syn/flow_files.py`, more than the few short scripts the project aims at.
 - Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block. The gate-level reset check passed on every unit up to the page decoder (28 netlists, inputs held at 0), and the partitioner, the hash table, the sort unit and the whole `rh_qae` did not fit in Icarus. The top-level test on a synthesized netlist (`make gatetop`) fails on `rh_registers` because Verilator returns every register read one read late with the platform's cell models, where Icarus reads the same netlist correctly, so no top-level test has passed on a netlist.
