@@ -68,9 +68,22 @@ def main():
             print(f"gate_top: leaves out {name}")
             continue
         files.append(name)
+    # The platform's combinational cells, and clocked models of its flip-flops, because Verilator
+    # returns wrong values from its sequential primitives (a register read one read late)
     cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
+    models = REPO / "syn" / "gate_cells.v"
+    modelled = set(re.findall(r"^module\s+(\w+)", models.read_text(), re.M))
+    sequential = set()
+    for path in cells.glob("*SEQ*RVT*.v"):
+        sequential |= set(re.findall(r"^module\s+(\w+)", path.read_text(errors="replace"), re.M))
+    for path in netlists.values():
+        used = set(re.findall(r"^\s*(\w+)\s+\S+\s*\(", path.read_text(), re.M)) & sequential
+        if used - modelled:
+            raise RuntimeError(f"{path} uses {' '.join(sorted(used - modelled))}, which "
+                               f"{models.relative_to(REPO)} does not model")
     files += [str(path) for path in netlists.values()]
-    files += sorted(str(path) for path in cells.glob("*RVT*.v")) + [str(cells / "empty.v")]
+    files += sorted(str(path) for path in cells.glob("*RVT*.v") if "SEQ" not in path.name)
+    files += [str(models), str(cells / "empty.v")]
 
     name = "gate_" + "_".join(args.units)
     bench = REPO / "build" / "gate_top" / "benches" / name

@@ -82,7 +82,7 @@ make lint elab test mutants coverage formal
 | `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit and parameter set with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
 | `make pnr PNR_TOP=unit` | one unit through the stock OpenROAD flow in `build/pnr/unit/`, from `syn/pnr_config.mk` and `syn/pnr.sdc` (`PARAMS` as for `make synth`), then fails unless every net is routed, the router reports no DRC violation and setup and hold slack are not negative at the slow (WC) and fast (BC) corners (outside CI) |
 | `make gatesim GATE_TOP=unit` | the unit's routed netlist, else its synthesized one with those of the units below it, in Icarus from unknown state through reset, failing on any output bit that is not 0 or 1 in reset or four cycles after it, unless it is a payload whose valid is 0 (outside CI) |
-| `make gatetop GATE_UNITS="unit ..."` | the top-level bench under Verilator, without coverage, with the synthesized netlists of the units named (and of the units below them) in place of their RTL and the platform's cell models, running `build_probe_inner` and `sort_one_pass` (outside CI) |
+| `make gatetop GATE_UNITS="unit ..."` | the top-level bench under Verilator, without coverage, with the synthesized netlists of the units named (and of the units below them) in place of their RTL, the platform's combinational cells and the flip-flop models of `syn/gate_cells.v`, running `build_probe_inner` and `sort_one_pass` (outside CI) |
 
 ## Measured results
 
@@ -216,7 +216,12 @@ The netlists below are the buffered ones of a `make synth` of the whole `rh_qae`
 | `rh_sort_run_buffer`, with its 16 `rh_ram_banked` | 15 | 0 | `leaf_key`, `ras_event`, `read_data`, `read_poison`, `scrub_events` |
 | `rh_page_decoder`, with its four columns | 12 | 0 | `dec_ras_scrub_event`, `dec_rd_cmd`, `dec_row_beat`, `dec_seq_done` |
 
-`make gatetop` builds the top-level bench with the synthesized netlists of the named units in place of their RTL, leaving out the RTL files that define those modules and the checkers bound to them. Verilator 5.052 reads the platform's cell models, sequential primitives included, and compiles them with a unit's netlist. With the buffered netlist of `rh_registers` (13,265 cells) the bench built in 434 CPU-s (89 to verilate, 346 to compile), and both runs completed their jobs and data checks but failed on register reads: every AXI-Lite read returned the data of the read before it (`build_probe_inner` read 0x20 from ring 1's JOBS_DONE, ring 0's count, and `sort_one_pass` read 0 and 1 from rings 0 and 1 where 1 and 0 were expected). A short bench that reads the JOBS_DONE registers of rings 0 to 2 from this netlist gets 0x100, 0x101 and 0x102 in Icarus and 0x0, 0x100 and 0x101 under Verilator, with the same netlist and cell models, while a chain of two flip-flops of either flip-flop cell that the netlist uses shifts correctly under both. The fault is therefore in how Verilator evaluates the cell models in this netlist and not in the netlist, and it was not found. Until it is, `make gatetop` cannot stand for the top-level gate-level test, which would need cell models that Verilator evaluates as Icarus does (the flip-flops written as clocked processes, without the primitives and timing checks), or the top-level bench in a simulator that runs both the bench and the cells.
+`make gatetop` builds the top-level bench with the synthesized netlists of the named units in place of their RTL, leaving out the RTL files that define those modules and the checkers bound to them. It takes the platform's combinational cell models and, for the flip-flops, the clocked models in `syn/gate_cells.v`, and it fails when a netlist uses a flip-flop cell that file does not model (every netlist of this release uses only `DFFASRHQNx1` and `DFFHQx4`). Verilator 5.052 compiles the platform's own flip-flop models, but evaluates them wrongly in a unit's netlist: with them the bench ran `rh_registers` with every AXI-Lite read returning the data of the read before it. A short bench that reads the JOBS_DONE registers of rings 0 to 2 from that netlist gets 0x100, 0x101 and 0x102 in Icarus with the platform's models and under Verilator with `syn/gate_cells.v`, but 0x0, 0x100 and 0x101 under Verilator with the platform's models, although a chain of two flip-flops of either cell shifts correctly there. The cause was not found. The reset check from unknown state stays in Icarus with the platform's models, because the clocked models are 2-state under Verilator.
+
+| Units as netlists | Cells | Build CPU-s (verilate, compile) | `build_probe_inner` | `sort_one_pass` | Make target |
+| --- | --- | --- | --- | --- | --- |
+| `rh_registers` with the platform's flip-flop models | 13,265 | 89, 346 | fails (ring 1's JOBS_DONE reads ring 0's count) | fails (JOBS_DONE of rings 0 and 1 swapped by the lag) | before `syn/gate_cells.v` |
+| `rh_registers`, `rh_irq_ctrl`, `rh_ras` and `rh_job_sequencer` (with its macro models) | 56,400 | 129, 310 | passes, 32 jobs checked, 16 CPU-s | passes, 4 CPU-s | `make gatetop GATE_UNITS="rh_registers rh_irq_ctrl rh_ras rh_job_sequencer"` |
 
 The run buffer and the page decoder took 3.4 GB each in Icarus. `rh_partitioner` with its three stages passed 3.8 GB while Icarus was still compiling and was stopped, and `rh_hash_table`, `rh_sort_unit` and `rh_qae`, which hold 0.5 to 5.9 million cells with their units, were not run.
 
@@ -233,4 +238,4 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
 - CI is over its budget of 120 core-minutes. The last full rehearsal took 194, and the mutant watchdog cut `make mutants` from 2,967 to 1,588 CPU-s, which leaves about 172 before this release's new runs. Most of the rest is the test runs, whose CPU is the design's own evaluation, and the full `.ci/run` was not repeated on the shared machine (`doc/verification.rst`, Known issues).
 - `syn/synth.py` is 376 lines, with 131 more in `syn/flow_files.py`, more than the few short scripts the project aims at.
-- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block. The gate-level reset check passed on every unit up to the page decoder (28 netlists, inputs held at 0), and the partitioner, the hash table, the sort unit and the whole `rh_qae` did not fit in Icarus. The top-level test on a synthesized netlist (`make gatetop`) fails on `rh_registers` because Verilator returns every register read one read late with the platform's cell models, where Icarus reads the same netlist correctly, so no top-level test has passed on a netlist.
+- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block. The gate-level reset check passed on every unit up to the page decoder (28 netlists, inputs held at 0), and the partitioner, the hash table, the sort unit and the whole `rh_qae` did not fit in Icarus. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly, and was not run on the larger units.
