@@ -220,7 +220,7 @@ The netlists below are the buffered ones of a `make synth` of the whole `rh_qae`
 
 | Units as netlists | Cells | Build CPU-s (verilate, compile) | `build_probe_inner` | `sort_one_pass` | Make target |
 | --- | --- | --- | --- | --- | --- |
-| `rh_registers` with the platform's flip-flop models | 13,265 | 89, 346 | fails (ring 1's JOBS_DONE reads ring 0's count) | fails (JOBS_DONE of rings 0 and 1 swapped by the lag) | before `syn/gate_cells.v` |
+| `rh_registers` with the platform's flip-flop models | 13,265 | 89, 346 | fails (ring 1's JOBS_DONE reads ring 0's count) | fails (JOBS_DONE of rings 0 and 1 swapped by the lag) | `make gatetop GATE_UNITS=rh_registers`, run before `syn/gate_cells.v` was added |
 | `rh_registers`, `rh_irq_ctrl`, `rh_ras` and `rh_job_sequencer` (with its macro models) | 56,400 | 129, 310 | passes, 32 jobs checked, 16 CPU-s | passes, 4 CPU-s | `make gatetop GATE_UNITS="rh_registers rh_irq_ctrl rh_ras rh_job_sequencer"` |
 
 The run buffer and the page decoder took 3.4 GB each in Icarus. `rh_partitioner` with its three stages passed 3.8 GB while Icarus was still compiling and was stopped, and `rh_hash_table`, `rh_sort_unit` and `rh_qae`, which hold 0.5 to 5.9 million cells with their units, were not run.
