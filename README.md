@@ -238,4 +238,4 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
 - CI is over its budget of 120 core-minutes. The last full rehearsal took 194, and the mutant watchdog cut `make mutants` from 2,967 to 1,588 CPU-s, which leaves about 172 before this release's new runs. Most of the rest is the test runs, whose CPU is the design's own evaluation, and the full `.ci/run` was not repeated on the shared machine (`doc/verification.rst`, Known issues).
 - `syn/synth.py` is 376 lines, with 131 more in `syn/flow_files.py`, more than the few short scripts the project aims at.
-- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block. The gate-level reset check passed on every unit up to the page decoder (28 netlists, inputs held at 0), and the partitioner, the hash table, the sort unit and the whole `rh_qae` did not fit in Icarus. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly, and was not run on the larger units.
+- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block. The gate-level reset check passed on every unit up to the page decoder (42 netlists, inputs held at 0). The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae`, which are larger, were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly, and was not run on the larger units.
