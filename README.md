@@ -57,7 +57,7 @@ The recovery controller sits between the front end and the sequencer. A PROBE on
 | `rtl/macros/` | simulation models of the ASAP7 platform's fakeram and fakeregfile macros (synthesis keeps them as black boxes) |
 | `dv/` | unit benches, the top-level testbench, the C reference model, protocol models and mutants |
 | `doc/` | the interface specification, the design review table and the verification plan |
-| `syn/` | the synthesis driver, the Yosys script for one unit, the OpenROAD and OpenSTA timing scripts, the layout driver with its flow configuration, SDC and sign-off report, and the gate-level reset check |
+| `syn/` | the synthesis driver, the Yosys script for one unit, the OpenROAD and OpenSTA timing scripts, the layout driver with its flow configuration, SDC and sign-off report, the gate-level reset check, and the gate-level top-level runs with their flip-flop models |
 | `include/` | the C register header |
 
 ## Building and testing
