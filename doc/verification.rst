@@ -665,7 +665,7 @@ Not proven: the partitioner's line assembly and whole-buffer flush, and the read
 Mutation testing
 ----------------
 
-``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw.py``) picks each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, and the table is committed before any run. ``dv/mutants/run.py`` (through ``run.sh``) makes one copy of ``rtl/`` and ``dv/`` under ``build/mutants/tree/`` in which the line of every row is rewritten so that the row's new text applies only while that row is selected: the smallest bracketed group of the statement holding the change, else the right-hand side of its assignment, becomes ``((rh_mutant_pkg::selected == N) ? <new> : <old>)``, where ``selected`` is the plusarg ``+mutant=N``. Each bench that a row names is then built once in the copy, without coverage, for all of its rows, and each row's test runs twice: as a control with no row selected, which must pass, and with the row selected. A row is killed only when its own run fails through the test and its control passed. A build error or a wall-clock time-out is never a kill. A row that is not killed and is listed in ``dv/known_failures.txt`` as ``mutant.<id>`` is reported without failing the target, as a listed run does not fail ``make test``.
+``make mutants`` runs the one-line RTL faults of ``dv/mutants/mutants.tsv``. They are deliberate test bugs: the draw script (``dv/mutants/draw.py``) picks each line with ``shuf`` from a fixed seed across the units and each fault from a fixed list of operators, and the table is committed before any run. ``dv/mutants/run.py`` (through ``run.sh``) makes one copy of ``rtl/`` and ``dv/`` under ``build/mutants/tree/`` in which the line of every row is rewritten so that the row's new text applies only while that row is selected: the smallest bracketed group of the statement holding the change, else the right-hand side of its assignment, becomes ``((rh_mutant_pkg::selected == N) ? <new> : <old>)``, where ``selected`` is the plusarg ``+mutant=N``. Each bench that a row names is then built once in the copy, without coverage, for all of its rows, and each row's test runs twice: first as a control with no row selected, which must pass, and then with the row selected. The copy binds a watchdog module into every bench's ``tb`` that counts the bench's clock and prints the count at the end of a run. A row's run is stopped, and fails, at three times its control's cycles plus 10,000 (``+mutant_cycles``), so a fault that stalls a unit costs a few times its control rather than the bench's own watchdog, which is sized for the bench's slowest run. The limit and the control's cycles are printed for every row and beside every kill by this watchdog. A row is killed only when its own run fails through the test (a check, an assertion, the bench's watchdog or this one) and its control passed. A build error or a wall-clock time-out is never a kill. A row that is not killed and is listed in ``dv/known_failures.txt`` as ``mutant.<id>`` is reported without failing the target, as a listed run does not fail ``make test``.
 
 The table holds 30 rows drawn over every unit, 15 in control logic and 15 in the datapath, and two rows added for the recovery controller, which had no share when the table was drawn: ``draw.py --unit recovery`` drew its share of the 30 (1.68 of 30 by its lines of RTL, so 2 rows) from the same seed, M49 (control) and M50 (datapath). Each row names the smallest bench that compiles its line: M48 moved from ``top.filter_predicates`` to ``filter_unit.basic``, and the recovery rows run in the top-level bench, since the controller has no bench of its own. M47 is in CI now that a listed run of the sort unit's bench no longer keeps a row out.
 
@@ -682,6 +682,8 @@ In the run of this release all 31 rows marked for CI were built once per bench (
      - M50: the recovery controller's copy of the PROBE side with ``key0_signed`` stuck at 0. No top-level run recovers a PROBE whose key 0 is a narrow signed page column, so the sign extension of the copy is never checked; it needs a recovery run with signed 8-, 16- or 32-bit keys and negative values, and is listed in ``dv/known_failures.txt`` until then
    * - waived as equivalent
      - M26 (a reset value written as the constant it already equals, ``AXI_RESP_OKAY`` being ``2'b00``)
+
+With the watchdog, ``make mutants`` on every row marked for CI (37 rows, M26 and M53 waived) built 12 unit benches and the top-level bench, passed all 22 control runs and killed all 37 rows, 10 of them through the watchdog: M10, M17, M19, M27, M45, M47, M51, M54, M55 and M57, each at its printed limit. It took 1,588 CPU-s on the shared machine under a load of about 20 on 8 cores (``RH_JOBS=2``, from ``build/sim/times.txt``): 1,200 for the builds, of which the write engine's bench took 301 because its testbench tasks are inlined into one initial block of about 90,000 lines of C++, and the top-level bench 365, then 227 for the controls and 161 for the rows. ``top.recovery_signed_keys`` and its M50 run cost 295 of the 388 CPU-s of runs.
 
 The rows of the page decoder and the write engine were killed in a second run after a testbench fix (their benches had not built or passed in the first). The mutant builds cost 783 CPU-s for all benches, the top-level bench 290 of it, against one build per row before; the two recovery rows and their control run ``top.recovery_inner`` (about 100 CPU-s each) cost most of the 435 CPU-s of runs.
 
@@ -763,7 +765,7 @@ The requirements ask for parity on every datapath FIFO. The table lists the FIFO
 What is not run
 ---------------
 
-* ``make pnr`` was run on ``rh_ras`` and ``rh_irq_ctrl`` only, and ``make gatesim`` on four units, with the figures in the measured results (Layout). No top-level test was run on a gate-level netlist.
+* ``make pnr`` was run on ``rh_ras`` and ``rh_irq_ctrl`` only, and ``make gatesim`` on every unit up to the page decoder, with the figures in the measured results (Layout). The top-level test on gate-level netlists (``make gatetop``) was run with four small units (Known issues).
 * ``make synth`` was run for the whole ``rh_qae`` of this release, and its figures are in the README's synthesis table. The rows of units that this release's register stages did not change are from the run before them.
 * The top-level testbench binds the checkers of the recovery controller, the sequencer, the write engine and the filter unit (``rtl/recovery/rh_recovery_checkers.f``, ``rtl/frontend/rh_frontend_checkers.f``, ``rtl/write/rh_write_checkers.f`` and ``rtl/filter/rh_filter_checkers.f``), and the checkers of the register stages between units (``rh_qae_stage_checker`` and ``rh_ras_inject_stage_checker``), whose assertions and cover properties run in every top-level run. The other units' checker modules (common, table, sort, decoder, read engine, hash unit, partitioner, front end, registers and RAS) are not bound there, so their concurrent assertions run only in their own benches. Each bound checker holds its assertions off until the first reset, because the registers start random.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
@@ -790,9 +792,10 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). A table bank still offers one ECC event a cycle, chosen among its two bucket halves and its overflow chunks, so two of them found in one cycle count once. This was found by reading the design, and no run shows it. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) took 11,661 CPU-seconds (11,388 user and 273 system, by ``/usr/bin/time``), 194 core-minutes against the budget of about 200, and 1,531 s of wall clock for its make targets (26 minutes in all) on this 8-core machine, in the final rehearsal on a clean clone with an empty HOME, which passed. On two cores that is about 97 minutes, close to the 120-minute limit. The test runs take 6,180 CPU-s of it, the bench builds 1,876, the mutants 2,967 (the sort unit's new rows, whose killing runs reach the cycle watchdog, cost most of the growth), formal 337, elaboration 203, lint 64 and the coverage report 14. A first rehearsal of this release, at 10,073 CPU-s, failed two checks, which were then fixed or listed: the write job accounting's formal harness did not follow the unit's new ports, and ``partition_rate_16`` fell under its limit. It was not run on a two-core machine.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit. The last full rehearsal, on a clean clone with an empty HOME on this 8-core machine, took 11,661 CPU-seconds (194 core-minutes): test runs 6,180, bench builds 1,876, mutants 2,967, formal 337, elaboration 203, lint 64 and the coverage report 14. It was not run in full again, because the machine is shared, and the figures since were measured on parts with ``RH_JOBS=2`` under a load of about 20 on 8 cores, which raises CPU seconds too. ``make mutants`` fell to 1,588 CPU-s with the mutant watchdog (Mutation testing), which puts CI at about 10,300 CPU-s (172 core-minutes) before this release's new runs, still over the limit. The top-level bench builds in 459 CPU-s with coverage (66 to verilate, 393 to compile, a third of it the coverage tables at -O0) and 365 without, and the write engine's bench in about 300 CPU-s each time, because its testbench tasks are inlined into one initial block of about 90,000 lines of C++. Verilator's DFG pass made the sort unit's bench slower (``rate_random`` 13.95 against 11.95 CPU-s when run side by side, and 27 against 14 CPU-s to verilate), and -O2 for the run-time code raised the top-level compile from 393 to 612 CPU-s with no faster run (``mix_random_1`` 77 against 63 CPU-s), so both were left as they were. Nearly all of the test runs' CPU is the design's own evaluation (the 16 table banks about a quarter of a top-level cycle, then the run buffer's banked RAMs and the merge nodes, by ``perf``), so the remaining cut has to come from the runs or from the design's simulation speed, and neither was found in this release.
 * Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
-* No top-level test was run on the synthesized netlists, which would need a gate-level simulation of about 5.9 million cells. The gate-level reset check (``make gatesim``) ran on ``rh_ras`` and ``rh_irq_ctrl`` after routing and on ``rh_registers`` and ``rh_job_sequencer`` after synthesis, each with every input held at 0 during and after reset, and found no unknown control output. Valid-qualified payloads without reset are exempt, and the list is in ``syn/gatesim.py``.
+* The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit that ``make synth`` makes, up to the page decoder with its columns, with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages passed 3.8 GB in Icarus and was stopped, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run, so their own logic outside the units below them has no reset check.
+* The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * Datapath queues without parity, against the requirements (section FIFO and queue protection): the read engine's receive beat entries, the filter unit's gather store and compaction buffers, the hash unit's output skid, and in the sort unit the bitonic group and output queues, the record input and writer hold registers, the leaf drain run queues, the join side beat queues and windows and the join result queue. A flip there passes wrong data on as good.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.

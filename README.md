@@ -57,7 +57,7 @@ The recovery controller sits between the front end and the sequencer. A PROBE on
 | `rtl/macros/` | simulation models of the ASAP7 platform's fakeram and fakeregfile macros (synthesis keeps them as black boxes) |
 | `dv/` | unit benches, the top-level testbench, the C reference model, protocol models and mutants |
 | `doc/` | the interface specification, the design review table and the verification plan |
-| `syn/` | the synthesis driver, the Yosys script for one unit, the OpenROAD and OpenSTA timing scripts, the layout driver with its flow configuration, SDC and sign-off report, and the gate-level reset check |
+| `syn/` | the synthesis driver, the Yosys script for one unit, the OpenROAD and OpenSTA timing scripts, the layout driver with its flow configuration, SDC and sign-off report, the gate-level reset check, and the gate-level top-level runs with their flip-flop models |
 | `include/` | the C register header |
 
 ## Building and testing
@@ -81,7 +81,8 @@ make lint elab test mutants coverage formal
 | `make model` | the Murphi models in `dv/protocol/` under rumur, plus planted model faults that each must be found (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit and parameter set with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
 | `make pnr PNR_TOP=unit` | one unit through the stock OpenROAD flow in `build/pnr/unit/`, from `syn/pnr_config.mk` and `syn/pnr.sdc` (`PARAMS` as for `make synth`), then fails unless every net is routed, the router reports no DRC violation and setup and hold slack are not negative at the slow (WC) and fast (BC) corners (outside CI) |
-| `make gatesim GATE_TOP=unit` | the unit's routed netlist, else its synthesized one, in Icarus from unknown state through reset, failing on any control output bit that is not 0 or 1 in reset or four cycles after it (outside CI) |
+| `make gatesim GATE_TOP=unit` | the unit's routed netlist, else its synthesized one with those of the units below it, in Icarus from unknown state through reset, failing on any output bit that is not 0 or 1 in reset or four cycles after it, unless it is a payload whose valid is 0 (outside CI) |
+| `make gatetop GATE_UNITS="unit ..."` | the top-level bench under Verilator, without coverage, with the synthesized netlists of the units named (and of the units below them) in place of their RTL, the platform's combinational cells and the flip-flop models of `syn/gate_cells.v`, running `build_probe_inner` and `sort_one_pass` (outside CI) |
 
 ## Measured results
 
@@ -125,7 +126,7 @@ Every figure below was measured in this release by the make target named beside 
 | RTL lines and branches covered over every run of `make test` | 90% each | 98.5% (9,783 of 9,933) and 97.5% (4,049 of 4,152) | `make coverage` |
 | Covergroup bins of the top-level bench hit, and cover properties of the checkers | every one | 112 of 112 bins, 5 of 5 cover properties | `make coverage` |
 | Mutant rows in CI killed (deliberate test bugs) | every row, at most two waived | 37 of 37 killed, 2 waived as equivalent | `make mutants` |
-| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU under 200 core-minutes | 1,531 s of make targets (26 minutes in all), 11,661 CPU-s (194 core-minutes) | `.ci/run` (all targets) |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU at most 120 core-minutes | 1,531 s of make targets (26 minutes in all), 11,661 CPU-s (194 core-minutes), in the last full rehearsal, before the mutant watchdog | `.ci/run` (all targets) |
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized on its own and the units below it stay cells, so the hierarchy is kept at unit boundaries. A unit used with one parameter set is synthesized once for all its instances, and a unit used with several gets a netlist for each set, named after the parameters that differ (`rh_sort_leaf_fill_leaf0` to `rh_sort_leaf_fill_leaf15`, `rh_page_column_nullbitmap0` and `rh_page_column_nullbitmap1`). Besides the top's units, the table's banks and bank queues, the partitioner's scatter, combine and null stages, the page decoder's columns, and the sort unit's merge nodes, leaf fills, leaf drains, run buffer, bitonic sorter, read rank, join and writer are units, as are the run buffer's 16 banked RAMs (`rh_ram_banked`). Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is buffered and timed with the timing models and pin views of its buffered units, so its figures include the paths between them, and the step fails if a unit links fewer pins than its model has. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of a unit without the units below it.
 
@@ -197,14 +198,48 @@ The RAM wrappers give every 64 bits of a read mux its own copy of the macro row 
 | `rh_job_sequencer`, to the floorplan only | 36,478 after the flow's synthesis | 19, placed with their power grid | not run | | | | | | 6 min, 0.5 GB | `python3 syn/pnr.py --top rh_job_sequencer --stage floorplan` |
 | `rh_registers` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
 
-`make gatesim` simulates a unit's netlist in Icarus Verilog with the platform's cell models and the macro models in `rtl/macros`. Every register starts unknown, the inputs are held at 0, and reset is asserted for eight cycles. Every output bit must be 0 or 1 in reset and four cycles after it, except the valid-qualified payloads listed in `syn/gatesim.py`.
+`make gatesim` simulates a unit's netlist in Icarus Verilog with the platform's cell models and the macro models in `rtl/macros`. It takes the routed netlist where `make pnr` made one, else the buffered netlist of `make synth` (`GATE_SYNTH` names another synthesis folder), with the netlists of the units below it. Every register starts unknown, the inputs are held at 0, and reset is asserted for eight cycles. Every output bit must be 0 or 1 in reset and four cycles after it, except a payload while its valid is 0. A payload is paired with its valid by name (`out_records` with `out_valid`, an AXI channel's payload with the channel's valid, the fields of a RAS event with its own valid bit), and `syn/gatesim.py` lists the pairs that do not follow the names: the merge node's, bitonic sorter's and leaf drain's lane flags, the leaf fill's drain run and chunk request (taken only with `drain_push` and `wants`), and a decoder column's queue heads (with `count`) and last page address (read only once the column has `ended`). A payload must be known whenever its valid is not 0.
 
-| Unit | Netlist | Outputs checked | Unknown | Make target |
-| --- | --- | --- | --- | --- |
-| `rh_ras`, at the top's parameters, before its armed flips moved to stages beside the memories | routed | 4 | 0 | `make gatesim GATE_TOP=rh_ras` after `make pnr` |
-| `rh_irq_ctrl` | routed | 3 (the status and MSI line payload is exempt) | 0 | `make gatesim GATE_TOP=rh_irq_ctrl` after `make pnr` |
-| `rh_registers`, before its write engine hold output | synthesized | 21 | 0 | `make gatesim GATE_TOP=rh_registers` after `make synth SYNTH_TOP=rh_registers` |
-| `rh_job_sequencer`, with its 19 macro models | synthesized | 24 (11 payloads and the address and kind of its two RAS events are exempt) | 0 | `make gatesim GATE_TOP=rh_job_sequencer` after `make synth SYNTH_TOP=rh_job_sequencer` |
+The netlists below are the buffered ones of a `make synth` of the whole `rh_qae` of this release, each run with `make gatesim GATE_TOP=unit GATE_SYNTH=<folder>`. Every unit passed, and the last column names the payloads that were unknown while their valid was 0.
+
+| Unit | Outputs checked | Unknown | Payloads unknown while their valid is 0 |
+| --- | --- | --- | --- |
+| `rh_ras`, at the top's parameters | 4 | 0 | none |
+| `rh_sort_leaf_fill_leaf0` to `_leaf15`, each | 12 | 0 | `cmd`, `drain_run`, `request` |
+| `rh_irq_ctrl` | 4 | 0 | `irq_wr_line` |
+| `rh_table_bank_queue` | 4 | 0 | `queue_bank_op` |
+| `rh_ram_banked` | 7 | 0 | `scrub_event` |
+| `rh_registers` | 21 | 0 | none |
+| `rh_job_sequencer`, with its macro models | 36 | 0 | 13 (the commands, job tags, open requests and done word, and its two RAS events) |
+| `rh_partition_scatter` | 8 | 0 | `wanted_partition` |
+| `rh_sort_read_rank` | 2 | 0 | `winner` |
+| `rh_sort_writer` | 9 | 0 | `bytes` |
+| `rh_sort_leaf_drain` | 8 | 0 | `out_lane_valid`, `out_records`, `out_run_end` |
+| `rh_sort_merge_node` | 6 | 0 | `out_lane_valid`, `out_records` |
+| `rh_read_engine` | 18 | 0 | `m_axi_araddr`, `m_axi_arid`, `m_axi_arlen`, `rd_ras_scrub_event`, `rd_unit_data` |
+| `rh_sort_join` | 15 | 0 | `join_ras_event`, `join_ras_scrub_event`, `out_bytes` |
+| `rh_job_frontend` | 21 | 0 | `fe_rd_cmd`, `fe_seq_job`, `fe_wr_line` |
+| `rh_page_column_nullbitmap0` | 19 | 0 | `error_address`, `error_code`, `last_page_address`, `pop_nulls`, `pop_values` |
+| `rh_recovery_controller` | 15 | 0 | none |
+| `rh_page_column_nullbitmap1` | 19 | 0 | the same and `scrub_event` |
+| `rh_hash_unit` | 3 | 0 | `hash_ht_beat` |
+| `rh_sort_bitonic` | 5 | 0 | `out_group_end`, `out_lane_valid`, `out_records` |
+| `rh_table_bank` | 17 | 0 | `bank_retire_next_subarray`, `bank_retire_result`, `bank_walk_chunk` |
+| `rh_partition_nulls` | 7 | 0 | `line`, `null_event`, `scrub_events` |
+| `rh_write_engine` | 29 | 0 | the AW and W payloads, `wr_fe_ack`, `wr_irq_ack`, `wr_ras_scrub_event` |
+| `rh_filter_unit` | 12 | 0 | `filter_dec_cmd`, `filter_wr_line`, `filter_wr_open` |
+| `rh_partition_combine` | 12 | 0 | `line`, `scrub_events` |
+| `rh_sort_run_buffer`, with its 16 `rh_ram_banked` | 15 | 0 | `leaf_key`, `ras_event`, `read_data`, `read_poison`, `scrub_events` |
+| `rh_page_decoder`, with its four columns | 12 | 0 | `dec_ras_scrub_event`, `dec_rd_cmd`, `dec_row_beat`, `dec_seq_done` |
+
+`make gatetop` builds the top-level bench with the synthesized netlists of the named units in place of their RTL, leaving out the RTL files that define those modules and the checkers bound to them. It takes the platform's combinational cell models and, for the flip-flops, the clocked models in `syn/gate_cells.v`, and it fails when a netlist uses a flip-flop cell that file does not model (every netlist of this release uses only `DFFASRHQNx1` and `DFFHQx4`). Verilator 5.052 compiles the platform's own flip-flop models, but evaluates them wrongly in a unit's netlist: with them the bench ran `rh_registers` with every AXI-Lite read returning the data of the read before it. A short bench that reads the JOBS_DONE registers of rings 0 to 2 from that netlist gets 0x100, 0x101 and 0x102 in Icarus with the platform's models and under Verilator with `syn/gate_cells.v`, but 0x0, 0x100 and 0x101 under Verilator with the platform's models, although a chain of two flip-flops of either cell shifts correctly there. The cause was not found. The reset check from unknown state stays in Icarus with the platform's models, because the clocked models are 2-state under Verilator.
+
+| Units as netlists | Cells | Build CPU-s (verilate, compile) | `build_probe_inner` | `sort_one_pass` | Make target |
+| --- | --- | --- | --- | --- | --- |
+| `rh_registers` with the platform's flip-flop models | 13,265 | 89, 346 | fails (ring 1's JOBS_DONE reads ring 0's count) | fails (JOBS_DONE of rings 0 and 1 swapped by the lag) | `make gatetop GATE_UNITS=rh_registers`, run before `syn/gate_cells.v` was added |
+| `rh_registers`, `rh_irq_ctrl`, `rh_ras` and `rh_job_sequencer` (with its macro models) | 56,400 | 129, 310 | passes, 32 jobs checked, 16 CPU-s | passes, 4 CPU-s | `make gatetop GATE_UNITS="rh_registers rh_irq_ctrl rh_ras rh_job_sequencer"` |
+
+The run buffer and the page decoder took 3.4 GB each in Icarus. `rh_partitioner` with its three stages passed 3.8 GB while Icarus was still compiling and was stopped, and `rh_hash_table`, `rh_sort_unit` and `rh_qae`, which hold 0.5 to 5.9 million cells with their units, were not run.
 
 ## Known issues
 
@@ -218,5 +253,6 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
 - The recovery controller reads every input twice (a counting pass).
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
+- CI is over its budget of 120 core-minutes. The last full rehearsal took 194, and the mutant watchdog cut `make mutants` from 2,967 to 1,588 CPU-s, which leaves about 172 before this release's new runs. Most of the rest is the test runs, whose CPU is the design's own evaluation, and the full `.ci/run` was not repeated on the shared machine (`doc/verification.rst`, Known issues).
 - `syn/synth.py` is 376 lines, with 131 more in `syn/flow_files.py`, more than the few short scripts the project aims at.
-- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block, and no top-level test was run on the synthesized netlists. The gate-level reset check was run on four units, with their inputs held at 0.
+- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block. The gate-level reset check passed on every unit up to the page decoder (42 netlists, inputs held at 0). The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae`, which are larger, were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly, and was not run on the larger units.
