@@ -630,7 +630,7 @@ The rows of the page decoder and the write engine were killed in a second run af
 What is not run
 ---------------
 
-* ``make pnr`` was run on ``rh_ras`` and ``rh_irq_ctrl`` only, and ``make gatesim`` on every unit up to the page decoder, with the figures in the measured results (Layout). The top-level test on gate-level netlists (``make gatetop``) was run with four small units (Known issues).
+* ``make pnr`` was run on ``rh_ras`` and ``rh_irq_ctrl`` only, and ``make gatesim`` on every unit up to the page decoder, with the figures in the measured results (Layout). The top-level test on gate-level netlists (``make gatetop``) passed with four small units and failed with the front end and the read engine (Known issues).
 * ``make synth`` was run for the whole ``rh_qae`` of this release, with the units that had not changed since earlier runs of the same flow taken from its cache, and its figures are in the README's synthesis table.
 * The top-level testbench binds the recovery controller's checker (``rh_recovery_checker``), whose assertions and cover properties run in every top-level run, and none of the other units' checker modules, so their concurrent assertions run only in their own benches.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
