@@ -223,6 +223,7 @@ The netlists below are the buffered ones of a `make synth` of the whole `rh_qae`
 | `rh_registers` with the platform's flip-flop models | 13,265 | 89, 346 | fails (ring 1's JOBS_DONE reads ring 0's count) | fails (JOBS_DONE of rings 0 and 1 swapped by the lag) | `make gatetop GATE_UNITS=rh_registers`, run before `syn/gate_cells.v` was added |
 | `rh_registers`, `rh_irq_ctrl`, `rh_ras` and `rh_job_sequencer` (with its macro models) | 56,400 | 129, 310 | passes, 32 jobs checked, 16 CPU-s | passes, 4 CPU-s | `make gatetop GATE_UNITS="rh_registers rh_irq_ctrl rh_ras rh_job_sequencer"` |
 | `rh_job_frontend` and `rh_read_engine` (with its 72 macro models) | 120,904 | 205, 344 | fails: the first job ends with PAGE_ERROR from the decoder, the next with TABLE_ERROR | fails: the SORT ends with PAGE_ERROR and writes no record | `make gatetop GATE_UNITS="rh_job_frontend rh_read_engine"` |
+| `rh_read_engine` alone | 60,114 | 118, 306 | fails: no job completes in 300,000 cycles, 140 CPU-s | fails: the bench's watchdog at 400,000 cycles, after 16 reads with none outstanding, 192 CPU-s | `make gatetop GATE_UNITS=rh_read_engine` |
 
 The run buffer and the page decoder took 3.4 GB each in Icarus. `rh_partitioner` with its three stages passed 3.8 GB while Icarus was still compiling and was stopped, and `rh_hash_table`, `rh_sort_unit` and `rh_qae`, which hold 0.5 to 5.9 million cells with their units, were not run.
 
@@ -239,4 +240,4 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
 - CI is over its budget of 120 core-minutes. The last full rehearsal took 194, and the mutant watchdog cut `make mutants` from 2,967 to 1,588 CPU-s, which leaves about 172 before this release's new runs. Most of the rest is the test runs, whose CPU is the design's own evaluation, and the full `.ci/run` was not repeated on the shared machine (`doc/verification.rst`, Known issues).
 - `syn/synth.py` is 376 lines, with 131 more in `syn/flow_files.py`, more than the few short scripts the project aims at.
-- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block. The gate-level reset check passed on every unit up to the page decoder (42 netlists, inputs held at 0). The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae`, which are larger, were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly, It failed with the front end and the read engine as netlists, where the decoder finds page errors in the lines it is given, and the cause was not found. It was not run on the larger units.
+- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block. The gate-level reset check passed on every unit up to the page decoder (42 netlists, inputs held at 0). The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae`, which are larger, were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly, It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
