@@ -659,7 +659,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit. The last full rehearsal, on a clean clone with an empty HOME on this 8-core machine, took 11,661 CPU-seconds (194 core-minutes): test runs 6,180, bench builds 1,876, mutants 2,967, formal 337, elaboration 203, lint 64 and the coverage report 14. It was not run in full again, because the machine is shared, and the figures since were measured on parts with ``RH_JOBS=2`` under a load of about 20 on 8 cores, which raises CPU seconds too. ``make mutants`` fell to 1,588 CPU-s with the mutant watchdog (Mutation testing), which puts CI at about 10,300 CPU-s (172 core-minutes) before this release's new runs, still over the limit. The top-level bench builds in 459 CPU-s with coverage (66 to verilate, 393 to compile, a third of it the coverage tables at -O0) and 365 without, and the write engine's bench in about 300 CPU-s each time, because its testbench tasks are inlined into one initial block of about 90,000 lines of C++. Verilator's DFG pass made the sort unit's bench slower (``rate_random`` 13.95 against 11.95 CPU-s when run side by side, and 27 against 14 CPU-s to verilate), and -O2 for the run-time code raised the top-level compile from 393 to 612 CPU-s with no faster run (``mix_random_1`` 77 against 63 CPU-s), so both were left as they were. Nearly all of the test runs' CPU is the design's own evaluation (the 16 table banks about a quarter of a top-level cycle, then the run buffer's banked RAMs and the merge nodes, by ``perf``), so the remaining cut has to come from the runs or from the design's simulation speed, and neither was found in this release.
 * Layout is shown for ``rh_ras`` and ``rh_irq_ctrl`` only (``make pnr``). ``rh_registers``, the units with macros and every larger unit were not laid out, because a layout of about 30,000 cells takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. The macro setup was run to the floorplan only (``syn/pnr.py --stage floorplan``), where ``rh_job_sequencer`` placed its 19 register files and their power grid. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit that ``make synth`` makes, up to the page decoder with its columns, with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages passed 3.8 GB in Icarus and was stopped, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run, so their own logic outside the units below them has no reset check.
-* The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes (16 reads issued and answered, none delivered to a job). It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
+* The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
