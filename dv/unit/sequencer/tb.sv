@@ -293,7 +293,7 @@ module tb;
       wr_settled       <= '{job: job.job, error: settle_code != CC_SUCCESS,
                             overflow: settle_code == CC_OVERFLOW,
                             poisoned: settle_code == CC_ECC_ERROR, error_address: 48'h7777_0000,
-                            bytes_written: 0};
+                            bytes_written: 0, corrected: 1'b0};
       settled_sent = 1'b1;
       settle_due = -1;
     end
