@@ -142,3 +142,28 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - target missed
      - The run buffer is a pool of 256 chunks of 2 KB, two owned by each leaf and the rest shared, so one leaf can keep 31 bursts in flight. The 3.6 target is stated for passes of 16K records or more.
      - sort_unit runs rate_presorted and rate_random at 200 cycles and rate_presorted_900 and rate_random_900 at 900 cycles of latency (both at about 2.0, Known issues)
+   * - G1
+     - In the last pass of a two-pass sort of 16,384 records no leaf has a key yet, so the rank and the waited-on grant both tie to leaf 0, which takes 27 read slots before the leaf needed first gets its second burst, a stall of about 900 cycles (about 3.27 records per cycle).
+     - target missed
+     - In the plan: each leaf's lines in flight capped at the measured read latency plus one burst, no second burst for a leaf that has received nothing of its run, and the waited-on grant only for a leaf with no read in flight. Not in this release, because the direct leaf landing it belongs to measured slower at the top and was not merged (Known issues).
+     - top runs sort_merge_two_random, _presorted, _reverse, _equal and _few and sort_merge_three_random, _presorted, _reverse, _equal and _few (listed while under 3.6)
+   * - G2
+     - The first merge pass reads runs of one 65-line block, so its bursts average about 22 lines and 31 read slots hold about 43 KB, against 57.6 KB for 1.5 us.
+     - target missed at 1.5 us only
+     - Not fixed. The targets are measured at 200 cycles of latency, and the 900-cycle runs print their figure.
+     - top runs sort_merge_far_random and sort_merge_far_presorted; sort_unit runs rate_random_900 and rate_presorted_900 (all listed)
+   * - G3
+     - Timed from the first record out of the tree, a pass leaves out the time to fill its leaves, so it can report up to 4.0 records per cycle while its whole time allows about 3.52.
+     - target missed, hidden by the measurement
+     - A pass is timed at the ports from its first scratch read to its last output beat, with the job's cycles beside it. The first request of a run as its null line and three record lines, and later bursts ending on 2 KB boundaries, belong to the leaf landing that was not merged.
+     - top runs sort_rate_*, sort_merge_two_*, sort_merge_three_* and sort_merge_far_*, each printing the pass rate, the job's cycles and the output-line figure
+   * - G4
+     - An inner SMJ re-reads a build group whose head sits mid-block, and the re-read stream does not carry that block's null line, so rows are dropped or kept by the wrong flags.
+     - join rows lost, or a hang
+     - The present path re-reads the group from its head block's flag line, so the head's null flags come with it. The alternating side-B leaves with discard of chunks past the group belong to the leaf landing that was not merged.
+     - top run smj_group_large (a 33,000-record group past the run buffer with null keys in its head block, against the model); top run smj_group_reread
+   * - G5
+     - A scrub read finds a corrected error, a fill beat writes the same line a cycle later, and the scrub write-back then overwrites the new line with the old one.
+     - silent corruption
+     - Every RAM wrapper drops a write-back when a write reached the word since the scrub read, the run buffer's included.
+     - common_ram runs; ``a_writeback_after_read`` and the write-back assertions of ``rh_ram_scrub_checker``; sort_unit runs with scrubbing on (a run with a flip injected exactly where fill beats meet the scrub was written with the leaf landing and did not reach its case)
