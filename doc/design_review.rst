@@ -160,7 +160,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - G4
      - An inner SMJ re-reads a build group whose head sits mid-block, and the re-read stream does not carry that block's null line, so rows are dropped or kept by the wrong flags.
      - join rows lost, or a hang
-     - The present path re-reads the group from its head block's flag line, so the head's null flags come with it. The alternating side-B leaves with discard of chunks past the group belong to the leaf landing that was not merged.
+     - On the present re-read path a group past the run buffer with null keys in its head block matches the model. The alternating side-B leaves with discard of chunks past the group belong to the leaf landing that was not merged.
      - top run smj_group_large (a 33,000-record group past the run buffer with null keys in its head block, against the model); top run smj_group_reread
    * - G5
      - A scrub read finds a corrected error, a fill beat writes the same line a cycle later, and the scrub write-back then overwrites the new line with the old one.
