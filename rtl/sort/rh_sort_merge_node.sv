@@ -148,12 +148,13 @@ module rh_sort_merge_node
       assign bank_write[side][lane] = write;
 
       // INJECTION
-      // The flip lands on the low data bits after the parity is taken
+      // The flip lands on the low row identifier bits after the parity is
+      // taken, so that a double flip leaves the poison and run-end flags alone.
       always_comb begin
         write_record = side_records[side][lane];
         if (bank_inject[side][lane]) begin
-          write_record[0] = !write_record[0];
-          write_record[1] = write_record[1] ^ inject.double_bit;
+          write_record.key.rowid[0] = !write_record.key.rowid[0];
+          write_record.key.rowid[1] = write_record.key.rowid[1] ^ inject.double_bit;
         end
       end
 

@@ -150,8 +150,8 @@ module rh_sort_merge_tree
   always_comb begin
     out_write_records = stream_records[ROOT];
     if (out_inject) begin
-      out_write_records[0][0] = !out_write_records[0][0];
-      out_write_records[0][1] = out_write_records[0][1] ^ inject.double_bit;
+      out_write_records[0].key.rowid[0] = !out_write_records[0].key.rowid[0];
+      out_write_records[0].key.rowid[1] = out_write_records[0].key.rowid[1] ^ inject.double_bit;
     end
   end
 
