@@ -42,8 +42,8 @@ Built and tested in this release:
 - A seeded, multiplier-free 64-bit hash whose partition and table fields are independent.
 - A hash table of 16 SECDED banks holding 64K entries in two-choice 8-way buckets, an overflow region for duplicates, 4 probe lanes, and a retirement buffer that keeps matches in probe order and duplicates in build order.
 - A write engine with write combining, 4 KB splitting, per-job B-response tracking, buffer bounds checks and overflow errors.
-- Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce.
-- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper skips the words not written since reset, reads idle words and writes a corrected word back when no write reached it in between. A parity error in a write engine or front end queue fails the job or ring that owns the entry, because each entry keeps a second copy of its tag. A parity error in a merge node's record banks fails the SORT or SMJ at once, and a merge leaf or join side that reads back a run out of sort order fails the job with SORT_ORDER.
+- Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce. A merge leaf or join side that takes a record below the one before it ends its SORT or SMJ with SORT_ORDER, so damaged scratch cannot hang the engine, and a write engine burst or line whose address or length fails parity is dropped and fails its job.
+- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper skips the words not written since reset, reads idle words and writes a corrected word back when no write reached it in between. A parity error in a write engine or front end queue, the W data path included, fails the job or ring that owns the entry, because each entry keeps a second copy of its owner. The merge nodes' record banks and the merge tree's output queue carry parity (MEMORY 12). A parity error in a merge node's record banks fails the SORT or SMJ at once, and a merge leaf or join side that reads back a run out of sort order fails the job with SORT_ORDER.
 
 The sort unit is part of `rh_qae`: a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer shared by the 16 leaves as 256 chunks of 2 KB with ranked leaf reads, merge passes through memory and a merge-join stage, for SORT and for SMJ (inner, semi and anti join). It is also linted and elaborated as its own build (`rtl/rh_sort_unit.f`).
 
@@ -107,13 +107,16 @@ Every figure below was measured in this release by the make target named beside 
 | Same, presorted and reverse-sorted keys | at least 3.6 | 3.56, 3.49 | `make test` (sort_unit.rate_presorted, rate_reverse) |
 | Same, three passes, random and presorted keys | at least 3.6 | 3.83, 3.70 | `make test` (sort_unit.rate_three_pass_random, rate_three_pass_presorted) |
 | Same, two passes at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.00, 2.04 | `make test` (sort_unit.rate_random_900, rate_presorted_900) |
-| Last merge pass records per cycle at the top level, from its first scratch read to its last output beat, random, presorted and equal keys | at least 3.6 | 3.291, 2.983, 2.983 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
-| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.225, 2.923, 2.769, 2.883, 3.075 | `make test` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
-| Same, three-pass SORT of 69,632 records, the same key orders | at least 3.6 | 3.548, 3.622, 3.536, 3.645, 3.607 | `make test` (top.sort_merge_three_random, _presorted, _reverse, _equal, _few) |
-| Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 1.862, 1.888 | `make test` (top.sort_merge_far_random, sort_merge_far_presorted) |
+| Last merge pass records per cycle at the top level, from its first scratch read to its last output beat, random, presorted and equal keys | at least 3.6 | 3.291, 3.053, 3.053 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
+| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.228, 2.895, 2.791, 2.927, 3.062 | `make test` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
+| Same, three-pass SORT of 69,632 records, the same key orders | at least 3.6 | 3.547, 3.616, 3.536, 3.607, 3.624 | `make test` (top.sort_merge_three_random, _presorted, _reverse, _equal, _few) |
+| Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 1.846, 1.891 | `make test` (top.sort_merge_far_random, sort_merge_far_presorted) |
 | SMJ join pass of two presorted sides of 16,384 rows, records and pairs per cycle | | 1.93, 0.72 | `make test` (top.smj_rate_presorted) |
 | Lines read by each re-read of a 661-line inner SMJ build group, and pairs per cycle | at most one 2 KB burst (32 lines) outside the group | 663 (one line before the group and two after), 0.84 pairs per cycle | `make test` (top.smj_group_reread) |
-| Cycles of a semi and an anti SMJ of equal keys | | 30,766 and 30,556, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
+| Cycles of a semi and an anti SMJ of equal keys | | 30,784 and 30,711, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
+| Inner SMJ whose build group of 33,000 records is larger than the run buffer, null keys in its head block: pairs per cycle, lines outside the group in a re-read | | 0.99, 2 | `make test` (top.smj_group_large) |
+| SORT or SMJ whose scratch was damaged between passes: completion code, with a FILTER, a BUILD and PROBE and a PARTITION on other rings completing against the model | SORT_ORDER | SORT_ORDER, others complete | `make test` (top.sort_order_runs, sort_order_merge, sort_order_runs_high, sort_order_merge_high, smj_order) |
+| Merge tree parity: a single flip injected with MEMORY 12 fails the SORT, a double flip is not found | ECC_ERROR, SUCCESS | ECC_ERROR with KIND 3 and MEMORY 12 logged, SUCCESS | `make test` (top.merge_tree_parity_single, merge_tree_parity_double) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.89, 3.93 | `make test` (partitioner.rate_16, rate_256) |
 | Same, with the null array written (a 17-byte row fills the 64-byte write port at 3.76 records per cycle) | 4 | 3.76, 3.72 | `make test` (partitioner.rate_16_nulls, rate_256_nulls) |
@@ -132,60 +135,46 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 
 `make synth` runs independent steps in parallel within a memory budget (`SYNTH_MEMORY_GB`, 20 by default, and `SYNTH_JOBS`, the core count by default), starts a parent only when its units are done, and keeps every result in `build/synth/cache` (or `RH_SYNTH_CACHE`), keyed by the files each unit reads, its parameters and the scripts, so a later run from this tree or another repeats only what changed. A step past `SYNTH_TIMEOUT_MIN` (360 by default) is stopped. A unit that fails or is stopped is named in the summary (`build/synth/rh_qae/summary.txt`) and makes the target fail.
 
-The whole `rh_qae` of this release was synthesized, buffered and timed with no stand-in (`SYNTH_MEMORY_GB=6 SYNTH_JOBS=2 make synth`): 5,271,701 cells before buffering and 5,928,898 after, 749,086 flip-flops and 1,223 macros. Its steps took 117.3 minutes in all, and none used more than 1.5 GB. The worst setup slack is -1,401.7 ps and the worst hold slack +64.7 ps, so 600 MHz is not met (Known issues). Every failing path is inside the sort unit or ends on its pins. The rows of the top, the front end, the registers and the RAS unit and the total are from that run, and the other rows from the run before it. The figures of earlier releases did not cover the paths into and out of units, because the pin views of buffered units had no pins.
+The whole `rh_qae` of this release was synthesized, buffered and timed with no stand-in after its last RTL change (`SYNTH_MEMORY_GB=8 SYNTH_JOBS=3 make synth`, units that had not changed taken from the cache of earlier runs of the same flow): 5,275,637 cells before buffering and 5,927,897 after, 756,762 flip-flops and 1,223 macros. Its steps took 94.7 minutes in all, and none used more than 1.5 GB. The worst setup slack is -1,333.6 ps and the worst hold slack +64.7 ps, so 600 MHz is not met (Known issues).
 
 | Unit | Instances | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rh_qae` without its units | 1 | 44,938 | 51,694 | 4,726 | 0 | -1159.4 | +64.7 |
-| `rh_sort_unit` without the units below | 1 | 76,346 | 86,864 | 11,311 | 0 | -1403.1 | +73.1 |
-| `rh_partitioner` without its three stages | 1 | 73,952 | 81,895 | 13,850 | 4 | -379.0 | +71.9 |
-| `rh_page_decoder` without its columns | 1 | 70,860 | 80,064 | 12,832 | 9 | -172.5 | +76.3 |
-| `rh_hash_table` without its banks and bank queues | 1 | 110,774 | 127,387 | 13,238 | 40 | +73.1 | +73.8 |
-| `rh_write_engine` | 1 | 140,353 | 154,462 | 21,197 | 22 | +106.5 | +73.8 |
+| `rh_qae` without its units | 1 | 45,009 | 51,765 | 4,729 | 0 | -1067.8 | +64.7 |
+| `rh_sort_unit` without the units below | 1 | 161,512 | 174,990 | 16,145 | 0 | -1333.6 | +73.1 |
+| `rh_partitioner` without its three stages | 1 | 72,558 | 81,038 | 13,892 | 4 | +9.4 | +72.5 |
+| `rh_page_decoder` without its columns | 1 | 70,826 | 80,039 | 12,832 | 9 | +8.6 | +76.4 |
+| `rh_hash_table` without its banks and bank queues | 1 | 111,271 | 127,787 | 13,367 | 40 | +85.8 | +67.2 |
+| `rh_write_engine` | 1 | 140,009 | 154,388 | 21,392 | 22 | -151.4 | +73.4 |
 | `rh_filter_unit` | 1 | 158,397 | 180,997 | 17,254 | 0 | +257.3 | +79.1 |
-| `rh_read_engine` | 1 | 50,677 | 60,114 | 8,661 | 72 | +10.9 | +74.5 |
+| `rh_read_engine` | 1 | 50,842 | 60,038 | 8,725 | 72 | +91.8 | +74.5 |
 | `rh_hash_unit` | 1 | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 |
-| `rh_recovery_controller` | 1 | 60,034 | 66,478 | 10,517 | 0 | +178.1 | +78.1 |
+| `rh_recovery_controller` | 1 | 60,539 | 67,462 | 10,517 | 0 | +178.8 | +78.6 |
 | `rh_job_frontend` | 1 | 54,622 | 60,851 | 10,406 | 0 | +31.0 | +67.2 |
-| `rh_job_sequencer` | 1 | 30,929 | 33,804 | 6,188 | 19 | +444.6 | +72.8 |
+| `rh_job_sequencer` | 1 | 31,026 | 33,926 | 6,188 | 19 | +441.4 | +72.8 |
 | `rh_registers` | 1 | 11,884 | 13,076 | 1,664 | 0 | +751.2 | +83.9 |
 | `rh_irq_ctrl` | 1 | 6,151 | 6,734 | 958 | 0 | +333.6 | +80.4 |
-| `rh_ras`, at the top's parameters | 1 | 2,546 | 2,723 | 632 | 0 | +601.3 | +75.5 |
-| `rh_sort_run_buffer` | 1 | 102,798 | 118,611 | 13,358 | 0 | -749.4 | +73.8 |
+| `rh_ras`, at the top's parameters | 1 | 2,577 | 2,751 | 637 | 0 | +631.0 | +75.4 |
+| `rh_sort_run_buffer` | 1 | 102,798 | 118,719 | 13,358 | 0 | -732.0 | +73.8 |
 | `rh_sort_leaf_drain` | 16 | 39,349 | 44,160 | 5,309 | 0 | -476.4 | +76.0 |
 | `rh_sort_bitonic` | 1 | 91,129 | 102,314 | 14,177 | 0 | +410.7 | +78.6 |
 | `rh_sort_writer` | 1 | 33,406 | 37,486 | 4,939 | 0 | +2.1 | +79.0 |
-| `rh_sort_join` | 1 | 52,597 | 58,273 | 11,498 | 2 | +219.9 | +71.6 |
+| `rh_sort_join` | 1 | 54,109 | 59,934 | 11,643 | 2 | +182.5 | +71.6 |
 | `rh_sort_read_rank` | 1 | 32,209 | 33,505 | 11,840 | 0 | +1007.3 | +71.5 |
-| `rh_sort_leaf_fill_leaf0` to `_leaf15`, one netlist each | 16 | 2,777 | 3,145 | 456 | 0 | +185.6 | +100.0 |
-| `rh_sort_merge_node` | 15 | 50,599 | 54,633 | 8,272 | 0 | +64.0 | +84.4 |
-| `rh_partition_combine` | 1 | 245,757 | 276,018 | 44,660 | 196 | -31.6 | +71.5 |
-| `rh_partition_nulls` | 1 | 106,722 | 123,970 | 10,769 | 28 | +21.6 | +71.5 |
-| `rh_partition_scatter` | 1 | 30,180 | 33,340 | 2,357 | 0 | +5.1 | +76.9 |
-| `rh_page_column_nullbitmap1` | 3 | 69,083 | 78,295 | 7,404 | 21 | -2.1 | +76.6 |
-| `rh_page_column_nullbitmap0` | 1 | 57,530 | 64,840 | 6,750 | 0 | +74.8 | +80.7 |
+| `rh_sort_leaf_fill_leaf0` to `_leaf15`, one netlist each | 16 | 2,766 | 3,126 | 456 | 0 | +205.0 | +100.0 |
+| `rh_sort_merge_node` | 15 | 50,429 | 54,981 | 8,360 | 0 | +36.5 | +84.5 |
+| `rh_partition_combine` | 1 | 248,240 | 279,636 | 44,768 | 196 | +11.8 | +71.5 |
+| `rh_partition_nulls` | 1 | 104,768 | 121,639 | 10,775 | 28 | +148.0 | +71.5 |
+| `rh_partition_scatter` | 1 | 30,292 | 33,715 | 2,357 | 0 | +2.1 | +79.0 |
+| `rh_page_column_nullbitmap1` | 3 | 69,445 | 78,512 | 7,474 | 21 | +1.2 | +77.0 |
+| `rh_page_column_nullbitmap0` | 1 | 58,615 | 65,938 | 6,821 | 0 | +114.5 | +80.6 |
 | `rh_table_bank_queue` | 16 | 11,344 | 12,768 | 1,754 | 0 | +334.2 | +103.9 |
-| `rh_table_bank` | 16 | 95,158 | 108,564 | 11,817 | 42 | -0.6 | +71.5 |
-| `rh_ram_banked` | 16 | 12,245 | 14,211 | 1,131 | 6 | 0.0 | +76.5 |
-| whole `rh_qae`, every instance | | 5,271,701 | 5,928,898 | 749,086 | 1,223 | -1401.7 | +64.7 |
+| `rh_table_bank` | 16 | 89,884 | 102,172 | 11,835 | 42 | +141.7 | +71.5 |
+| `rh_ram_banked` | 16 | 12,355 | 14,342 | 1,147 | 6 | +75.5 | +75.1 |
+| whole `rh_qae`, every instance | | 5,275,637 | 5,927,897 | 756,762 | 1,223 | -1333.6 | +64.7 |
 
-The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release). The run buffer's banks have no write skid and its slices no read data register, the bitonic network queues one beat fewer per cross-beat layer, and the chunk list keeps its count of lent chunks by the changes of each cycle. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops: it keeps the line of each outstanding data write in a 256-word register-file RAM instead of flop FIFOs, queues single-line writes ahead of their buffer check instead of carrying them through it, and passes a stream burst's last-line byte count instead of its strobes. The partitioner's histogram picks its lowest pending carry in two levels of 16, its null stage places each partition's null flags from that partition's own position, and its combine stage registers its window compares and wait flags. The page decoder's row output has a spare register, so the ready from the filter unit only enables the output register, and the recovery controller registers the splice's track flag. The read engine's reassembly buffer is built from one-read one-write register-file macros, the RAM wrappers' scrubber decides a write-back a stage after its read, and a read's macro row is held one-hot.
+The sequencer's job start and abort, the write engine's commands, the injection arms and the scrub requests now reach each unit from a register stage of its own in the top, the write streams pass a skid register, and the soft-reset hold of the write engine comes from a flop in the registers. The failing paths between units that this removed (-1,683.1 ps from the sequencer's job valid into the sort unit, -1,435.1 ps into the RAS unit's inject taken and -1,247.1 ps from the sequencer's abort) are gone, and what still fails at the top runs from the sort unit's job stage into the sort unit (-1,067.8 ps) and out of the sort unit into the run buffer's inject stage (-933.6 ps), both set by logic inside the sort unit. Inside it, the abort and the pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps), the run buffer fails by 732.0 ps and a leaf drain by 476.4 ps. The write engine fails by 151.4 ps from its line check queue's read pointer into the W line queue, a path that this release's parity check of each W entry added.
 
-After that run, the failing paths of the partitioner, the page decoder and the RAM wrappers were changed in the RTL, and the units that contain them were synthesized again on their own with the same flow and cache, each after its last change (`make synth SYNTH_TOP=rh_partitioner`, `SYNTH_TOP=rh_page_decoder`, and `rh_table_bank` and `rh_ram_banked` with the parameters that the whole design gives them in `PARAMS`). The whole `rh_qae` was not synthesized again, so its total above and the units not listed below, among them every other user of the RAM wrappers, still show the earlier netlists.
-
-| Unit | Cells before buffering | Cells after | Flip-flops | Worst setup slack (ps), before and after | Worst hold slack (ps), before and after | Worst setup path after |
-| --- | --- | --- | --- | --- | --- | --- |
-| `rh_partitioner` without its three stages | 72,558 | 81,038 | 13,892 | -379.0, +9.4 | +71.9, +72.5 | a combine stage slot-full flag through the scatter stage's accept into its beat load |
-| `rh_partition_combine` | 248,240 | 279,636 | 44,768 | -31.6, +11.8 | +71.5, +71.5 | window valid flag through the flush pick to a bank RAM's chip enable |
-| `rh_partition_nulls` | 104,768 | 121,639 | 10,775 | +21.6, +148.0 | +71.5, +71.5 | partition register into the operation queue |
-| `rh_partition_scatter` | 30,292 | 33,715 | 2,357 | +5.1, +2.1 | +76.9, +79.0 | key 1 enable into a partition's buffer word |
-| `rh_page_decoder` without its columns | 70,826 | 80,039 | 12,832 | -172.5, +8.6 | +76.3, +76.4 | a command register into a column's read issue flag |
-| `rh_page_column_nullbitmap1` | 69,445 | 78,512 | 7,474 | -2.1, +1.2 | +76.6, +77.0 | the parser's description FIFO read pointer into the null bitmap RAM address |
-| `rh_page_column_nullbitmap0` | 58,615 | 65,938 | 6,821 | +74.8, +114.5 | +80.7, +80.6 | |
-| `rh_table_bank` | 89,792 | 102,136 | 11,835 | -0.6, +169.3 | +71.5, +71.5 | read stage 3 into the bucket write register |
-| `rh_ram_banked` | 12,355 | 14,342 | 1,147 | 0.0, +75.5 | +76.5, +75.1 | a bank select copy through the SECDED decode to the uncorrectable flag |
-
-The RAM wrappers give every 64 bits of a read mux its own copy of the macro row select (and `rh_ram_banked` its own copy of the bank and skid selects per codeword), kept apart in synthesis, and a single-port RAM of one macro row takes its read data with no select. The partitioner takes its placing flag and the lanes it offers the scatter stage from flops, counts the rows placed a cycle late, looks up the histogram's high count flag a stage early and flushes its histogram, combine and null stages a cycle after a failure, masking what they send in that cycle. Its queues copy their read index per 64 bits of the head and report a parity error a cycle after the pop, its combine stage registers the window's oldest flush and the flushes behind one of their own partition and works out its flush reads per bank group, and its scatter stage chooses each lane's next state by the beat load last. A page column's end flag leaves out the parser errors that need a line taken, the unpacker works out its value mask a stage earlier, and the line buffer forms its stored line counts and prefetch room ahead of the read pick.
+The RAM wrappers give every 64 bits of a read mux its own copy of the macro row select (and `rh_ram_banked` its own copy of the bank and skid selects per codeword), kept apart in synthesis, and a single-port RAM of one macro row takes its read data with no select. The partitioner takes its placing flag and the lanes it offers the scatter stage from flops, counts the rows placed a cycle late, and flushes its stages a cycle after a failure, masking what they send in that cycle. Its combine stage registers the window's oldest flush and works out its flush reads per bank group. A page column's end flag leaves out the parser errors that need a line taken, and the unpacker works out its value mask a stage earlier. These changes took the partitioner from -379.0 to +9.4 ps, the combine stage from -31.6 to +11.8 ps, the page decoder from -172.5 to +8.6 ps, a decoder column from -2.1 to +1.2 ps and a table bank from -0.6 to +141.7 ps. The sort unit outside its units grew from 76,346 to 161,512 cells in this release, which added to it the order check at the leaves (64 two-stage compares and a held record per leaf) and the parity of the merge tree's output queue. How the growth splits between them was not measured. A merge node with its bank parity is 50,429 cells (50,599 before).
 
 ### Layout
 
@@ -196,11 +185,12 @@ The RAM wrappers give every 64 bits of a read mux its own copy of the macro row 
 | `rh_ras`, at the top's parameters, before pins were set one track apart and before its armed flips moved to stages beside the memories | 3,352 | 0 | every net | 0 | +857.8 | +30.1 | +951.9 | +38.0 | 26 min, 3.1 GB | `make pnr PNR_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
 | `rh_irq_ctrl` | 7,493 | 0 | every net | 0 | +400.8 | +53.4 | +928.5 | +37.3 | 34 min, 4.4 GB | `make pnr PNR_TOP=rh_irq_ctrl` |
 | `rh_job_sequencer`, to the floorplan only | 36,478 after the flow's synthesis | 19, placed with their power grid | not run | | | | | | 6 min, 0.5 GB | `python3 syn/pnr.py --top rh_job_sequencer --stage floorplan` |
-| `rh_registers` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
+| `rh_registers` | 16,588 | 0 | every net | 0 | +553.3 | +37.6 | +1,088.0 | +38.1 | 22 min, 6.3 GB | `make pnr PNR_TOP=rh_registers` |
+| `rh_job_sequencer`, `rh_ram_banked`, `rh_sort_merge_node`, `rh_sort_leaf_drain`, `rh_read_engine` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
 
 `make gatesim` simulates a unit's netlist in Icarus Verilog with the platform's cell models and the macro models in `rtl/macros`. It takes the routed netlist where `make pnr` made one, else the buffered netlist of `make synth` (`GATE_SYNTH` names another synthesis folder), with the netlists of the units below it. Every register starts unknown, the inputs are held at 0, and reset is asserted for eight cycles. Every output bit must be 0 or 1 in reset and four cycles after it, except a payload while its valid is 0. A payload is paired with its valid by name (`out_records` with `out_valid`, an AXI channel's payload with the channel's valid, the fields of a RAS event with its own valid bit), and `syn/gatesim.py` lists the pairs that do not follow the names: the merge node's, bitonic sorter's and leaf drain's lane flags, the leaf fill's drain run and chunk request (taken only with `drain_push` and `wants`), and a decoder column's queue heads (with `count`) and last page address (read only once the column has `ended`). A payload must be known whenever its valid is not 0.
 
-The netlists below are the buffered ones of a `make synth` of the whole `rh_qae` of this release, each run with `make gatesim GATE_TOP=unit GATE_SYNTH=<folder>`. Every unit passed, and the last column names the payloads that were unknown while their valid was 0.
+The netlists below are the buffered ones of a `make synth` of the whole `rh_qae` made before this release's RTL changes, each run with `make gatesim GATE_TOP=unit GATE_SYNTH=<folder>`. Every unit passed, and the last column names the payloads that were unknown while their valid was 0. After the last RTL change ten of them were run again on the netlists of the final `make synth` (`make gatesim GATE_TOP=unit` in that tree), and each passed with no unknown output: `rh_ras` (5 outputs), `rh_registers` (22), `rh_ram_banked` (7), `rh_job_sequencer` (36), `rh_partition_scatter` (8), `rh_sort_merge_node` (9, before the change to the bit positions of its injected flip), `rh_job_frontend` (20), `rh_table_bank` (17), `rh_recovery_controller` (15) and `rh_write_engine` (29). The others were not run again.
 
 | Unit | Outputs checked | Unknown | Payloads unknown while their valid is 0 |
 | --- | --- | --- | --- |
@@ -247,14 +237,15 @@ The run buffer and the page decoder took 3.4 GB each in Icarus. `rh_partitioner`
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues), and each failing run is in `dv/known_failures.txt`. In short:
 
-- Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.769 to 3.225 records per cycle by key order, `sort_rate_random` 3.291, `sort_rate_presorted` and `sort_rate_equal` 2.983, three-pass SORTs 3.536 to 3.645, and 1.862 and 1.888 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. Late bursts of the stream being drained hold finished read slots, the read engine issues at most one burst every two cycles (`read_engine.leaf_issue`), and at 900 cycles the bursts are too short to cover the latency. A scratch layout with contiguous records and flags read in bulk raised the 900-cycle runs to 2.45 in the bench and 2.89 and 3.29 at the top, but lowered the 200-cycle rates, and was left out.
-- Other missed rates: partition scatter at the top 3.57 and 3.64 records per cycle against 4 (fan-out 16 fell from 3.63 when this release's partitioner and write engine changes met, and `partition_rate_16` now fails its 3.6, cause not found); FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected, where a late burst held the read engine's reassembly; the filter unit alone 7.90 at half selection.
-- 600 MHz is not met. `make synth` synthesizes, buffers and times the whole `rh_qae` without stand-ins, and the worst setup slack is -1,401.7 ps, inside the sort unit. The job starts, aborts, write engine commands, injection arms and scrub requests now reach each unit from a register of its own, and the write streams pass a skid register, so the paths between units that still fail are set by the sort unit's own logic: its RAS inject taken into the run buffer's injection stage (-1,159.4 ps, of which 2,723 ps are inside the sort unit) and the job valid and abort registers in front of it (-1,096.4 and -1,078.9 ps, because the sort unit's logic behind those two pins takes about 2,640 ps). Inside units the sort unit fails by 1,401.7 ps (paths into the run buffer's read requests and out to its RAS inject output), the run buffer by 749.4 ps (the chunk list's head line counts), a leaf drain by 476.4 ps, the partitioner by 379.0 ps (its output row count and the flush into its stages), the page decoder by 172.5 ps (a column's pop count), the combine stage by 31.6 ps, a decoder column by 2.1 ps and a table bank by 0.6 ps.
-- A SORT or SMJ whose scratch is damaged between passes completes with SUCCESS instead of SORT_ORDER (`sort_order_runs`, `sort_order_merge`, `smj_order`), or locks up the engine when a key is raised to all ones (`sort_order_runs_high`, `sort_order_merge_high`), and the merge tree (MEMORY 12) can be neither injected nor checked for parity (`merge_tree_parity_single`, `merge_tree_parity_double`).
-- The page decoder is 335,639 cells with its columns, and the merge tree 758,985, and neither was cut in this release.
+- Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.791 to 3.228 records per cycle by key order, `sort_rate_random` 3.291, `sort_rate_presorted` and `sort_rate_equal` 3.053, the three-pass SORTs of 69,632 records 3.547 (random) and 3.536 (reverse-sorted), and 1.846 and 1.891 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. The read engine issues at most one burst every two cycles (`read_engine.leaf_issue`).
+- The direct leaf landing of the plan (leaf bursts written straight into their run-buffer chunks, a burst issued every cycle, lines in flight capped at the measured latency) was built and measured in this release and left out, because at the top it lowered two-pass random keys to 2.632 and 16 distinct keys to 2.534 and took the three-pass presorted, equal and 16-value runs under 3.6. The split of `rtl/sort/rh_sort_unit.sv`, still over 600 lines of logic, went with it.
+- Other missed rates: partition scatter at the top 3.57 and 3.64 records per cycle against 4 (`partition_rate_16` fails its 3.6, cause not found); FILTER 7.12 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.65 input bytes per cycle at a quarter selected; the filter unit alone 7.90 at half selection.
+- 600 MHz is not met after two attempts. The whole `rh_qae` fails by 1,333.6 ps inside the sort unit, whose abort and pass control state reach the run buffer's read requests combinationally, and the top's paths into and out of the sort unit fail by 1,067.8 and 933.6 ps for the same reason. The run buffer fails by 732.0 ps, a leaf drain by 476.4 ps and the write engine by 151.4 ps (the parity check of each W entry added in this release). The merge node and tree figures predate a two-line change to the bit positions of their injected flip.
+- A run read back out of order ends its SORT or SMJ with SORT_ORDER, but the merge tree itself still stops on such a run until the job's abort flushes it. A status or MSI line whose two owner copies are both damaged is still issued, with every strobe off, to the address as stored. A table bank reports one ECC event a cycle across its bucket halves and chunks. Several datapath queues carry no parity (`doc/verification.rst`, FIFO and queue protection).
+- The page decoder is 335,639 cells with its columns, and the merge tree about 756,000, and neither was cut in this release.
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
 - The recovery controller reads every input twice (a counting pass).
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
-- CI is over its budget of 120 core-minutes. The last full rehearsal took 194, and the mutant watchdog cut `make mutants` from 2,967 to 1,588 CPU-s, which leaves about 172 before this release's new runs. Most of the rest is the test runs, whose CPU is the design's own evaluation, and the full `.ci/run` was not repeated on the shared machine (`doc/verification.rst`, Known issues).
+- CI is over its budget of 120 core-minutes: RH_CI_SHORT
 - `syn/synth.py` is 376 lines, with 131 more in `syn/flow_files.py`, more than the few short scripts the project aims at.
-- Layout was run on `rh_ras` and `rh_irq_ctrl` only, so `make pnr` is not shown for the block. The gate-level reset check passed on every unit up to the page decoder (42 netlists, inputs held at 0). The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae`, which are larger, were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly, It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
+- Layout was run on `rh_ras`, `rh_irq_ctrl` and `rh_registers` only, so `make pnr` is not shown for the block. The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, and on ten units after the last change. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
