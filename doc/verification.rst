@@ -778,7 +778,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
-* Merge rates under 3.6 records per cycle. The last pass is timed from its first scratch read to its last output beat (Merge-pass rate and SMJ runs), which counts the leaves' first latency and the tree's fill that the output lines alone left out. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.228 (random), 2.895 (presorted), 2.791 (reverse-sorted), 2.927 (equal) and 3.062 (16 distinct keys) at 200 cycles of latency, and 1.846 and 1.891 (random and presorted) at 900 cycles (``sort_merge_*``). The three-pass SORTs of 69,632 records reach 3.548 on random keys and 3.536 on reverse-sorted keys, both listed, and pass on presorted, equal and 16 distinct keys. Without a null array ``sort_rate_random`` reaches 3.291 and ``sort_rate_presorted`` and ``sort_rate_equal`` 3.053, all three listed. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``), and late bursts of the stream being drained hold finished read slots.
+* Merge rates under 3.6 records per cycle. The last pass is timed from its first scratch read to its last output beat (Merge-pass rate and SMJ runs), which counts the leaves' first latency and the tree's fill that the output lines alone left out. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.228 (random), 2.895 (presorted), 2.791 (reverse-sorted), 2.927 (equal) and 3.062 (16 distinct keys) at 200 cycles of latency, and 1.846 and 1.891 (random and presorted) at 900 cycles (``sort_merge_*``). The three-pass SORTs of 69,632 records reach 3.547 on random keys and 3.536 on reverse-sorted keys, both listed, and 3.616, 3.607 and 3.624 on presorted, equal and 16 distinct keys. Without a null array ``sort_rate_random`` reaches 3.291 and ``sort_rate_presorted`` and ``sort_rate_equal`` 3.053, all three listed. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``), and late bursts of the stream being drained hold finished read slots.
   The direct leaf landing of the plan was built and measured in this release and left out of the design. Leaf bursts went from the R channel straight into their run-buffer chunks, each chunk counted its arrived lines, the read engine picked and issued a burst every cycle and measured its own read latency, and each leaf's lines in flight were capped at that latency plus one burst, with a leaf the tree waited on granted first. At the top it measured 2.632 (random), 2.997 (presorted), 2.846 (reverse-sorted), 3.044 (equal) and 2.534 (16 distinct keys) on the two-pass SORTs, ``sort_rate_random`` 2.655, 1.641 and 1.752 at 900 cycles, and 3.497 to 3.566 on the three-pass SORTs, so it lowered random and 16-value keys by about 0.5 and took the passing three-pass presorted, equal and 16-value runs under 3.6. In the last pass all 32 leaf commands were in flight almost all the time, taken by the top-ranked leaves up to their cap, so a leaf needed next waited for a latency. Two changes to the grant (a stand-in grant for the lowest leaf with few chunks, and a cap from each leaf's recent drain) were tried and lowered other key orders. The read engine's earlier failure to pick every cycle was found: a free slot was counted taken only at its allocation, a cycle after the pick, so two picks in a row could take the front end's reserved slot. The scratch layout with each block's null line ahead of its records, and a run's first request of its null line and three record lines, were not built.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
 * A merge leaf or join side that takes a record below the one before it fails the job with SORT_ORDER (``sort_core.tree_disorder``, ``sort_join.disorder``), and the sort unit ends the job without waiting for the tree. The tree itself still stops on such a run, because the banks of one node side drift apart until a full bank holds back the side's input while another has too few entries to pop. On the previous design ``tree_disorder`` hung the tree on every reversed run, and ``disorder`` found that a join with one displaced record ran to its end and reported SUCCESS. No committed run damages scratch between passes or injects MEMORY 12 in the ``sort_unit`` or top-level bench, so the sort unit's early end of such a job, its status and its RAS log entry are not run in CI. A probe that forced the tree's order error in the middle of a merge pass of ``sort_unit.rows_4097`` saw the job end one cycle later with SORT_ORDER, and was not kept. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are now bound at the top as well.
@@ -793,7 +793,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). A table bank still offers one ECC event a cycle, chosen among its two bucket halves and its overflow chunks, so two of them found in one cycle count once. This was found by reading the design, and no run shows it. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and it does not. RH_CI_FIGURES The mutant watchdog (three times the control's cycles plus 10,000) cut ``make mutants`` from 2,967 to about 1,600 CPU-s. Most of the rest is the test runs, whose CPU is the design's own evaluation (about a quarter of it in the 16 table banks), and the bench builds. Verilator's DFG pass, gcc -O2 for the run-time code and a larger output split were each measured and made things slower.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and it does not. The last full rehearsal of this release, ``bash .ci/run`` on a clean clone with an empty HOME on this 8-core machine, took 7,729 CPU-seconds (7,473 user and 256 system, by ``/usr/bin/time``), 129 core-minutes, and 992 s of wall clock for its make targets: test runs 4,109 CPU-s, bench builds 1,691, mutants 1,302, formal 308, elaboration 200, lint 89 and the coverage report 14. The top-level recovery runs and the top bench's two builds (with coverage, and for the mutants) are the largest items. It failed only ``make coverage`` on two cover properties of the sequencer checker, newly bound at the top, which were then listed (``coverage.bins``), and the coverage report passed when run again on the same data. A first rehearsal of the same design, before a fix of the merge tree's injected flip and on a busier machine, took 9,064 CPU-s (151 core-minutes). The mutant watchdog (three times the control's cycles plus 10,000) cut ``make mutants`` from 2,967 to about 1,600 CPU-s. Most of the rest is the test runs, whose CPU is the design's own evaluation (about a quarter of it in the 16 table banks), and the bench builds. Verilator's DFG pass, gcc -O2 for the run-time code and a larger output split were each measured and made things slower.
 * Layout is shown for ``rh_ras``, ``rh_irq_ctrl`` and ``rh_registers`` only (``make pnr``), and ``rh_ras`` was laid out before this release's changes to it. ``rh_job_sequencer``, the other units with macros and every larger unit were not laid out, because a layout of 30,000 cells or more takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
