@@ -103,7 +103,7 @@ Every figure below was measured in this release by the make target named beside 
 | Read engine lines per cycle, all consumers ready | 1.0 (64 B) | 1.000 | `make test` (read_engine.rate) |
 | Write engine bytes per cycle on one long stream | 64 | 63.41 | `make test` (write_engine.rate) |
 | Decoder rows per cycle, one 64-bit key column | 8 | 7.93 | `make test` (page_decoder.rate) |
-| Sort merge records per cycle, two passes, random, equal and 16 distinct keys, behavioral read and write engines | at least 3.6 | 3.73, 3.71, 3.74 | `make test` (sort_unit.rate_random, rate_equal, rate_few16) |
+| Sort merge records per cycle, two passes, random, equal and 16 distinct keys, behavioral read and write engines | at least 3.6 | 3.72, 3.73, 3.72 | `make test` (sort_unit.rate_random, rate_equal, rate_few16) |
 | Same, presorted and reverse-sorted keys | at least 3.6 | 3.56, 3.49 | `make test` (sort_unit.rate_presorted, rate_reverse) |
 | Same, three passes, random and presorted keys | at least 3.6 | 3.83, 3.70 | `make test` (sort_unit.rate_three_pass_random, rate_three_pass_presorted) |
 | Same, two passes at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.00, 2.04 | `make test` (sort_unit.rate_random_900, rate_presorted_900) |
