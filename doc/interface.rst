@@ -66,8 +66,8 @@ Reset
 Three resets are specified.
 
 * ``rst_n`` resets everything, registers included. While it is asserted and in the first cycle after it is released, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and the manager port issues nothing. After reset every ring is disabled and every register holds its reset value.
-* The global soft reset (``CONTROL.SOFT_RESET``) aborts every job, issues nothing new, waits until every outstanding AXI transaction has its response, and then returns all state but the registers to reset. It writes no status and sends no MSI. This takes effect in the cycle in which the CONTROL write is answered. From that cycle no new data write address is issued, and every W beat first presented after it has all byte strobes off. A write address already presented in that cycle may still be accepted, and every accepted write address still gets all its data beats, so the only bytes that can reach memory after the answer are those of a W beat already presented in that cycle. A status or MSI line that the write engine had already taken may still be issued, with every strobe off. ``STATUS.SOFT_RESET_BUSY`` is set until it ends. Register writes are accepted meanwhile. Prefetched descriptors are dropped, and an enabled ring starts again from ``BASE`` when the soft reset ends. The read-only ring state (STATUS, HEAD, ERROR_ADDR, JOBS_DONE and NEXT_ADDR) returns to its reset value, and the read-write registers and IRQ_STATUS keep theirs.
-* The per-ring reset (ring ``CONTROL.RESET``) aborts that ring's running job, drops its prefetched descriptors and parameter block, clears its interrupt flags, coalescing count and pending MSI, and releases the hash table if the ring holds it. The aborted job writes no status and raises no flag or MSI, because software has taken its descriptors back. Ring ``STATUS.RESET_BUSY`` is set until every descriptor read, parameter read, data read, data write, status write and MSI write of that ring has its response. Read data returned meanwhile is discarded. Writes to the ring's registers are ignored while ``RESET_BUSY`` is set. A status write already issued when the ring reset came still completes. If its response is good, it is counted in the ring's JOBS_DONE, but it raises no flag or MSI. Software reclaims the ring's descriptors once RESET_BUSY is clear. Other rings are not affected. The ring reset also clears the ring's ``ENABLE``, so the ring fetches nothing until software has reclaimed and reposted its descriptors and set ``ENABLE`` again. The fetch pointer is then loaded from ``BASE``.
+* The global soft reset (``CONTROL.SOFT_RESET``) aborts every job, issues nothing new, waits until every outstanding AXI transaction has its response, and then returns all state but the registers to reset. It writes no status and sends no MSI. This takes effect in the cycle in which the CONTROL write is answered. A read that the engine had already requested may still be presented up to four cycles after the answer while ARREADY is high, and its data is discarded. From that cycle no new data write address is issued, and every W beat first presented after it has all byte strobes off. A write address already presented in that cycle may still be accepted, and every accepted write address still gets all its data beats, so the only bytes that can reach memory after the answer are those of a W beat already presented in that cycle. A status or MSI line that the write engine had already taken may still be issued, with every strobe off. ``STATUS.SOFT_RESET_BUSY`` is set until it ends. Register writes are accepted meanwhile. Prefetched descriptors are dropped, and an enabled ring starts again from ``BASE`` when the soft reset ends. The read-only ring state (STATUS, HEAD, ERROR_ADDR, JOBS_DONE and NEXT_ADDR) returns to its reset value, except that NEXT_ADDR of an enabled ring may already read BASE when SOFT_RESET_BUSY clears. The read-write registers and IRQ_STATUS keep theirs.
+* The per-ring reset (ring ``CONTROL.RESET``) aborts that ring's running job, drops its prefetched descriptors and parameter block, clears its interrupt flags, coalescing count and pending MSI, and releases the hash table if the ring holds it. The aborted job writes no status and raises no flag or MSI, because software has taken its descriptors back. Ring ``STATUS.RESET_BUSY`` is set until every descriptor read, parameter read, data read, data write, status write and MSI write of that ring has its response. Read data returned meanwhile is discarded. Writes to the ring's registers are ignored while ``RESET_BUSY`` is set. The status of a job whose data writes have all had their responses when the ring reset is answered may still be written, and an MSI that the write engine has already taken is still written. If such a status write's response is good, it is counted in the ring's JOBS_DONE, but it raises no flag or MSI. The ring reset clears ERROR_ADDR and keeps JOBS_DONE. Software reclaims the ring's descriptors once RESET_BUSY is clear. Other rings are not affected. The ring reset also clears the ring's ``ENABLE``, so the ring fetches nothing until software has reclaimed and reposted its descriptors and set ``ENABLE`` again. The fetch pointer is then loaded from ``BASE``.
 
 Registers
 ---------
@@ -115,7 +115,7 @@ Global registers
    * - 0x000C
      - STATUS
      - RO
-     - [0] SOFT_RESET_BUSY, [1] QUIESCED, [2] IDLE, [3] TABLE_HELD, [6:4] TABLE_OWNER, [7] TABLE_INVALID, [8] TABLE_RECOVERY
+     - [0] SOFT_RESET_BUSY, [1] QUIESCED, [2] IDLE (no job running, prefetched or waiting for its status write, no descriptor or parameter block read pending, and nothing outstanding on the manager port), [3] TABLE_HELD, [6:4] TABLE_OWNER, [7] TABLE_INVALID, [8] TABLE_RECOVERY
    * - 0x0010
      - IRQ_SUMMARY
      - RO
@@ -150,7 +150,7 @@ RAS registers
    * - 0x0110
      - RAS_CLEAR
      - W1S
-     - [0] clears the log and both counters
+     - [0] clears LOG_VALID, LOG_OVERRUN and both counters. The other log fields keep their values.
    * - 0x0114
      - RAS_IRQ_STATUS
      - W1C
@@ -394,7 +394,7 @@ A descriptor is 64 bytes, 64-byte aligned, little-endian. Software fills it, set
      - user tag, never read or written by the engine
      - software
 
-OPCODE is 1 FILTER, 2 PARTITION, 3 SORT, 4 BUILD, 5 PROBE, 6 SMJ. JOIN is 0 inner, 1 semi, 2 anti (PROBE and SMJ). IOC asks for the completion flag at once. NEW (BUILD) takes a new, cleared hash table. RELEASE (PROBE) releases the table when the job ends, whatever its outcome.
+OPCODE is 1 FILTER, 2 PARTITION, 3 SORT, 4 BUILD, 5 PROBE, 6 SMJ. Opcodes 0 and 7 to 15 fail with DESC_ERROR. JOIN is 0 inner, 1 semi, 2 anti (PROBE and SMJ). IOC asks for the completion flag at once. NEW (BUILD) takes a new, cleared hash table. RELEASE (PROBE) releases the table when the job ends, whatever its outcome.
 
 The status write is one 64-byte beat to the descriptor's address with byte strobes set on bytes 0 to 31 only.
 
@@ -419,7 +419,7 @@ Rings are served by weighted round-robin at job granularity. A ring with weight 
 Parameter blocks
 ----------------
 
-A parameter block is 512 bytes (64 words of 64 bits, little-endian), 64-byte aligned, at BUFFER1. Every address in it is 64-byte aligned. A field that an opcode does not use is ignored.
+A parameter block is 512 bytes (64 words of 64 bits, little-endian), 64-byte aligned, at BUFFER1. Every address whose length or capacity is not 0 must be 64-byte aligned, whether or not the opcode uses it, or the job fails with DESC_ERROR before it reads any data. Other fields that an opcode does not use are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -620,7 +620,7 @@ PROBE reads side A, looks each row up in the table that its ring holds, and writ
 * Semi: the probe row identifier once for a probe row with at least one match, in probe order.
 * Anti: the probe row identifier of every probe row with no match, including every row whose key is null, in probe order.
 
-Rows match when key 0 (and key 1 with KEY1_ENABLE) are equal and neither is null. ROWS_IN counts the probe rows and ROWS_OUT the records written. A PROBE fails with TABLE_ERROR when its ring does not hold the table or the table is invalid. A PROBE on a table that its ring holds but that holds no rows finds no matches. A PROBE on a table marked for recovery goes through recovery (section Recovery).
+Rows match when key 0 (and key 1 with KEY1_ENABLE) are equal and neither is null. ROWS_IN counts the probe rows and ROWS_OUT the records written. A PROBE fails with TABLE_ERROR when its ring does not hold the table or the table is invalid. A PROBE on a table that its ring holds but that holds no rows finds no matches. A PROBE on a table marked for recovery goes through recovery (section Recovery). A PROBE that fails on a table not marked for recovery does not make it invalid, unless the hash table failed it with ECC_ERROR.
 
 Null keys
 ~~~~~~~~~
@@ -717,7 +717,7 @@ SMJ always uses scratch. The region is cut into four equal parts of capacity / 4
 
 The join pass takes each side in the sort order. A side whose record is below the record before it fails the SMJ with SORT_ORDER. The first record of a re-read build group is not compared with the record before it.
 
-A semi or anti SMJ reads each build key group once in its join pass, so its time grows with its input and not with the square of a key group. With the 200-cycle memory latency it finishes within 16 x (rows of side A + rows of side B) + 20,000 cycles of its dispatch. An inner join reads a build key group again from memory for each probe row of that key when the group is larger than the engine's on-chip buffer, which costs no more than the output that it makes.
+A semi or anti SMJ reads each build key group once in its join pass, so its time grows with its input and not with the square of a key group. With the 200-cycle memory latency it finishes within 16 x (rows of side A + rows of side B) + 20,000 cycles of its dispatch. An inner join reads a build key group again from memory for each probe row of that key when the group is larger than the 2,048 build row identifiers of the engine's group buffer, which costs no more than the output that it makes.
 
 Recovery
 ~~~~~~~~
@@ -762,7 +762,7 @@ Completion
      - an uncorrectable ECC or parity error reached the job
    * - 0x06
      - TABLE_ERROR
-     - PROBE without the table or on an invalid table, BUILD without NEW from a ring that does not hold the table, or a ninth BUILD
+     - PROBE without the table or on an invalid table, BUILD without NEW from a ring that does not hold the table, a BUILD without NEW on an invalid table, or a ninth BUILD
    * - 0x07
      - OVERFLOW
      - an output or scratch buffer is too small; nothing is written outside it
@@ -814,9 +814,9 @@ Every error is contained to its job. The job stops, its reads drain and its writ
    * - QUIESCE
      - no new job starts, the running job finishes, STATUS.QUIESCED is set once nothing is outstanding
 
-A faulted job reports within 2,000 cycles of its last outstanding read response.
+A faulted job reports within 2,000 cycles of its last outstanding response.
 
-A ring ABORT answered before the running job's last data write has its response fails the job with ABORTED. Answered later, it may find the job complete, and the job then reports the status it would have had. Either way the job reports exactly one status.
+A ring ABORT answered before the running job's last data write has its response fails the job with ABORTED. Answered later, it may find the job complete, and the job then reports the status it would have had. Either way the job reports exactly one status. An ABORT answered before the ring's next job has read any data may fail that job with ABORTED or leave it to run.
 
 Poison
 ~~~~~~
@@ -839,7 +839,7 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
    * - null bitmap buffer or value queue
      - the page decoder fails the job with ECC_ERROR, ERROR_ADDRESS the page
    * - hash table bucket, overflow chunk, retirement buffer, or a table FIFO
-     - the hash table fails the job with ECC_ERROR. ERROR_ADDRESS holds MEMORY in [27:24] and the log address below it. A bucket or chunk error also makes the table invalid
+     - the hash table fails the job with ECC_ERROR. ERROR_ADDRESS holds MEMORY in [27:24] and the log address below it. Every such error also makes the table invalid
    * - partition buffers or partitioner queues
      - the partitioner fails the job with ECC_ERROR
    * - run buffer
@@ -965,9 +965,9 @@ The page decoder value queues and the front end queues carry parity only and are
 Interrupts
 ----------
 
-Each ring has two flags in IRQ_STATUS. A failed job, a stopped ring, or a failed MSI write sets ERROR at once. A successful job with IOC sets COMPLETION at once. Other successful jobs are counted, and COMPLETION is set when the count reaches COALESCE or when WATCHDOG cycles have passed since the first uncounted completion. Setting COMPLETION clears the count and stops the watchdog. A flag is set when its job's status write has its response. A set wins over a clear of the same flag in the same cycle.
+Each ring has two flags in IRQ_STATUS. A failed job, a stopped ring, or a failed MSI write sets ERROR at once. A successful job with IOC sets COMPLETION at once. Other successful jobs are counted, and COMPLETION is set when the count reaches COALESCE or when WATCHDOG cycles have passed since the first uncounted completion. Setting COMPLETION clears the count and stops the watchdog. A flag is set when its job's status write has its response. A status write whose response comes after a soft reset is answered sets no flag. A set wins over a clear of the same flag in the same cycle.
 
-``irq_ring[r]`` is the OR of the ring's flags under IRQ_MASK. With MSI_ENABLE, a 32-bit write of MSI_DATA to the MSI address is sent on each rising edge of that condition, and again after each IRQ_STATUS write that leaves any unmasked flag set. A ring has at most one MSI in flight, and a request made meanwhile is sent after it.
+``irq_ring[r]`` is the OR of the ring's flags under IRQ_MASK. With MSI_ENABLE, a 32-bit write of MSI_DATA to the MSI address is sent on each rising edge of that condition, and again after each IRQ_STATUS write that leaves any unmasked flag set. A ring has at most one MSI in flight, and requests made meanwhile are merged into one MSI, sent after it.
 
 Where requests meet
 -------------------
