@@ -181,6 +181,7 @@ module rh_write_engine
   logic      [NUM_WR_STREAMS-1:0] stream_job_lost;
   logic      [NUM_WR_STREAMS-1:0] stream_buffer_error;
   logic      [NUM_WR_STREAMS-1:0] stream_buffer_corrected;
+  logic      [  NUM_JOB_TAGS-1:0] job_aborted;
 
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream
     ras_event_t stream_scrub_event;
@@ -201,6 +202,7 @@ module rh_write_engine
         .bytes_beat       (unit_wr_bytes[stream]),
         .abort_valid      (seq_wr_abort_valid),
         .abort_job        (seq_wr_abort_job),
+        .job_aborted      (job_aborted),
         .burst_valid      (burst_valid[stream]),
         .burst_ready      (burst_ready[stream]),
         .burst            (burst[stream]),
@@ -256,6 +258,9 @@ module rh_write_engine
       .line_valid      (unit_wr_line_valid[WR_PORT_DATA]),
       .line_ready      (wr_unit_line_ready[WR_PORT_DATA]),
       .line_in         (unit_wr_line[WR_PORT_DATA]),
+      .abort_valid     (seq_wr_abort_valid),
+      .abort_job       (seq_wr_abort_job),
+      .job_aborted     (job_aborted),
       .queue_valid     (data_line_valid),
       .queue_ready     (data_line_ready),
       .queue_entry     (data_line_entry),
@@ -339,7 +344,6 @@ module rh_write_engine
   // ==========================================================================
   // WRITE ADDRESS AND DATA ISSUE
   // ==========================================================================
-  logic       [NUM_JOB_TAGS-1:0]  job_aborted;
   logic       [NUM_JOB_TAGS-1:0]  track_ready;
   logic                           status_track_ready;
   logic                           msi_track_ready;

@@ -19,7 +19,13 @@ module rh_write_engine_checker
     input logic [NUM_JOB_TAGS-1:0] track_valid,
     input logic                 status_track_valid,
     input logic                 msi_track_valid,
-    input logic                 alive_q
+    input logic                 alive_q,
+    input logic     [NUM_WR_STREAMS-1:0] stream_active,
+    input job_tag_t [NUM_WR_STREAMS-1:0] stream_job,
+    input logic     [NUM_WR_STREAMS-1:0] burst_push,
+    input job_tag_t [NUM_WR_STREAMS-1:0] burst_push_job,
+    input logic     [  NUM_JOB_TAGS-1:0] job_aborted,
+    input logic     [  NUM_JOB_TAGS-1:0] data_line_check_busy
 );
 
   // Flops hold random values until the first reset, so nothing is checked before it
@@ -90,6 +96,31 @@ module rh_write_engine_checker
   a_b_tracked :
   assert property (p_b_tracked)
   else $error("B response with no outstanding write on its ID");
+
+  // ==========================================================================
+  // ABORTED JOBS
+  // ==========================================================================
+  // From the cycle after an abort no stream serves the job, no burst of it is
+  // queued and no new line of it enters the line checks, until the tag is
+  // registered again.
+  for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream
+    a_no_stream_for_aborted_job :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        stream_active[stream] |-> !job_aborted[stream_job[stream]])
+    else $error("stream %0d active for aborted job %0d", stream, stream_job[stream]);
+
+    a_no_burst_for_aborted_job :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        burst_push[stream] |-> !job_aborted[burst_push_job[stream]])
+    else $error("stream %0d queued a burst of aborted job %0d", stream, burst_push_job[stream]);
+  end
+
+  for (genvar job = 0; job < NUM_JOB_TAGS; job++) begin : g_job
+    a_no_line_for_aborted_job :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        job_aborted[job] && !data_line_check_busy[job] |=> !data_line_check_busy[job])
+    else $error("a line of aborted job %0d entered the line checks", job);
+  end
 
 endmodule
 

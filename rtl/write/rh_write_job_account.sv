@@ -91,6 +91,7 @@ module rh_write_job_account
     logic                       request_taken;
     logic                       abort_request;
     logic                       settle_request;
+    logic                       job_start;
     logic                       job_register;
     logic                       overflow_event;
     addr_t                      overflow_event_address;
@@ -103,6 +104,7 @@ module rh_write_job_account
     logic                       bytes_add_valid_q;
     logic  [ BURST_BYTES_W-1:0] bytes_add_q;
 
+    assign job_start    = register_s1 && register_tag == job_tag_t'(job);
     assign job_register = register_s2 && register_tag == job_tag_t'(job);
 
     // Writes enter the count when queued and leave it at their B or when dropped.
@@ -256,13 +258,15 @@ module rh_write_job_account
     assign abort_request  = seq_wr_abort_valid && seq_wr_abort_job == job_tag_t'(job);
     assign settle_request = seq_wr_settle_valid && seq_wr_settle_job == job_tag_t'(job);
 
+    // The mark is cleared as the registration starts, so an abort taken in
+    // any cycle of the registration still stands once the ports open.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         aborted_job_q <= 1'b0;
-      end else if (job_register) begin
-        aborted_job_q <= 1'b0;
       end else if (abort_request && request_taken) begin
         aborted_job_q <= 1'b1;
+      end else if (job_start) begin
+        aborted_job_q <= 1'b0;
       end
     end
 

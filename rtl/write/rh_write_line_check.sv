@@ -16,6 +16,10 @@ module rh_write_line_check
     output logic     line_ready,
     input  wr_line_t line_in,
 
+    input logic                    abort_valid,
+    input job_tag_t                abort_job,
+    input logic [NUM_JOB_TAGS-1:0] job_aborted,
+
     // Checked lines
     output logic        queue_valid,
     input  logic        queue_ready,
@@ -49,10 +53,16 @@ module rh_write_line_check
 
   logic              push_ready;
   logic              line_take;
+  logic              line_dead;
+  logic              line_push;
   logic [STAGES-1:0] stage_valid;
 
+  // A line of a job aborted in this cycle or before is taken and dropped, so
+  // it is neither counted nor written.
   assign line_ready = port_open && push_ready;
   assign line_take  = line_valid && line_ready;
+  assign line_dead  = job_aborted[line_in.job] || (abort_valid && abort_job == line_in.job);
+  assign line_push  = line_take && !line_dead;
 
   // ==========================================================================
   // STAGE 1: STROBE EDGES AND BYTE COUNT
@@ -86,12 +96,12 @@ module rh_write_line_check
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[STAGES-2:0], line_take};
+      stage_valid <= {stage_valid[STAGES-2:0], line_push};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (line_take) begin
+    if (line_push) begin
       line_s1_q.job     <= line_in.job;
       line_s1_q.address <= line_in.address;
       first_s1_q        <= first_lane;
@@ -211,7 +221,7 @@ module rh_write_line_check
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
-      .push_valid   (line_take),
+      .push_valid   (line_push),
       .push_ready   (push_ready),
       .push_data    ({push_copy, line_in}),
       .inject_single (1'b0),

@@ -23,8 +23,9 @@ module rh_write_packer
     output logic      bytes_ready,
     input  wr_bytes_t bytes_beat,
 
-    input logic     abort_valid,
-    input job_tag_t abort_job,
+    input logic                    abort_valid,
+    input job_tag_t                abort_job,
+    input logic [NUM_JOB_TAGS-1:0] job_aborted,
 
     // Closed bursts
     output logic      burst_valid,
@@ -78,9 +79,16 @@ module rh_write_packer
   logic [63:0] capacity_q;
   logic        abort_hit;
   logic        open_take;
+  logic        open_dead;
+  logic        open_start;
 
-  assign abort_hit = abort_valid && abort_job == job_q && stream_active_q;
-  assign open_take = open_valid && open_ready;
+  // An open of a job aborted in this cycle or before is taken and dropped, so
+  // no stream stays active for a job that sends no bytes.
+  assign abort_hit  = abort_valid && abort_job == job_q && stream_active_q;
+  assign open_take  = open_valid && open_ready;
+  assign open_dead  = job_aborted[open_request.job] ||
+      (abort_valid && abort_job == open_request.job);
+  assign open_start = open_take && !open_dead;
 
   assign stream_active = stream_active_q;
   assign stream_job    = job_q;
@@ -144,7 +152,7 @@ module rh_write_packer
       setup_q <= SETUP_IDLE;
     end else if (abort_hit) begin
       setup_q <= SETUP_IDLE;
-    end else if (open_take) begin
+    end else if (open_start) begin
       setup_q <= SETUP_SUM_LOW;
     end else if (setup_q == SETUP_LOAD) begin
       setup_q <= SETUP_IDLE;
@@ -154,7 +162,7 @@ module rh_write_packer
   end
 
   always_ff @(posedge clk) begin
-    if (open_take) begin
+    if (open_start) begin
       job_q      <= open_request.job;
       start_q    <= {open_request.address[AXI_ADDR_W-1:LINE_OFFSET_W], {LINE_OFFSET_W{1'b0}}};
       capacity_q <= open_request.capacity;
@@ -259,7 +267,7 @@ module rh_write_packer
       fill_q      <= '0;
     end else begin
       if (open_take) begin
-        draining_q <= 1'b0;
+        draining_q <= open_dead;
       end else if (draining_q && beat_take && bytes_beat.last) begin
         draining_q <= 1'b0;
       end
@@ -283,7 +291,7 @@ module rh_write_packer
   always_ff @(posedge clk) begin
     if (flush_q && token_free) begin
       partial_q <= '0;
-    end else if (open_take) begin
+    end else if (open_start) begin
       partial_q <= '0;
     end else if (accepting_q && beat_take) begin
       if (fill_full) begin
@@ -397,7 +405,7 @@ module rh_write_packer
       burst_lines_q   <= '0;
       burst_bytes_q   <= '0;
     end else begin
-      if (open_take) begin
+      if (open_start) begin
         stream_active_q <= 1'b1;
       end else if (token_take && token_last_q) begin
         stream_active_q <= 1'b0;

@@ -283,6 +283,7 @@ module tb;
   int unsigned stream_gap_percent = 0;
   wr_line_t line_queue [NUM_WR_LINE_PORTS][$];
   bit stream_pause [NUM_WR_STREAMS];
+  bit line_flush = 1'b0;  // the data line producer drops its unsent lines, as at its abort
 
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream_driver
     always @(posedge clk) begin
@@ -304,6 +305,9 @@ module tb;
     always @(posedge clk) begin
       if (!rst_n) begin
         unit_wr_line_valid[port] <= 1'b0;
+      end else if (line_flush && port == WR_PORT_DATA) begin
+        unit_wr_line_valid[port] <= 1'b0;
+        line_queue[port].delete();
       end else if (!unit_wr_line_valid[port] || wr_unit_line_ready[port]) begin
         if (unit_wr_line_valid[port]) void'(line_queue[port].pop_front());
         unit_wr_line_valid[port] <= 1'b0;
@@ -1015,6 +1019,7 @@ module tb;
   task automatic test_soft_hold();
     /*verilator no_inline_task*/
     int unsigned aw_before;
+    int unsigned lines_before;
     register_job(2, big);
     for (int index = 0; index < 200; index++) begin
       line_queue[WR_PORT_DATA].push_back(make_line(WR_KIND_DATA, 2, 0,
@@ -1028,20 +1033,24 @@ module tb;
     fe_wr_hold = 1'b1;
     hold_cycle = cycle + 1;
     hold_watch = 1'b1;
-    // The sequencer's abort follows three cycles later
+    lines_before = line_queue[WR_PORT_DATA].size();
+    // The sequencer's abort follows three cycles later, and the producer
+    // drops its unsent lines with it
     repeat (3) @(posedge clk);
     @(negedge clk);
     seq_wr_abort_valid = 1'b1;
     seq_wr_abort_job   = 2'd2;
+    line_flush         = 1'b1;
+    if (line_queue[WR_PORT_DATA].size() == lines_before) fail("no line was taken in the hold");
     @(negedge clk);
     seq_wr_abort_valid = 1'b0;
+    line_flush         = 1'b0;
     wait_settled(2, 1);
     wait_cycles(50);
     hold_watch = 1'b0;
     if (late_aws != 0) fail($sformatf("%0d addresses issued after the hold", late_aws));
     if (late_bytes != 0) fail($sformatf("%0d bytes written after the hold", late_bytes));
     if (aw_queue.size() != 0) fail("an issued address did not get its data beats");
-    if (line_queue[WR_PORT_DATA].size() != 0) fail("lines of the held job were not taken");
     if (wr_fe_job_busy != '0) fail("a job is still busy after the hold");
 
     // The soft reset ends with a reset of the engine, after which it writes again
@@ -1308,6 +1317,234 @@ module tb;
     check_memory(1'b1);
   endtask
 
+  // ==========================================================================
+  // ABORTS THAT MEET OPENS, LINES AND REGISTRATIONS
+  // ==========================================================================
+  // A unit sees its abort in the cycle the engine does, or a stage later, so
+  // it can still present an open or a line in that cycle or after it. The
+  // aborted job must still settle once, hold nothing busy, and leave its
+  // stream and the line port to the next job.
+
+  // Waits up to limit cycles for the count-th report of a job
+  function automatic bit settled_by(input int job, input int count);
+    return settled_count[job] >= count;
+  endfunction
+
+  task automatic expect_settled(input string name, input int job, input int count,
+                                input int limit, output bit ok);
+    /*verilator no_inline_task*/
+    int waited = 0;
+    while (!settled_by(job, count) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    ok = settled_by(job, count);
+    if (!ok) fail($sformatf("%s: job %0d did not settle within %0d cycles", name, job, limit));
+  endtask
+
+  task automatic expect_idle(input string name, input int job, input int stream, output bit ok);
+    /*verilator no_inline_task*/
+    wait_cycles(5);
+    ok = !wr_fe_job_busy[job] && wr_seq_open_ready[stream];
+    if (wr_fe_job_busy[job]) fail($sformatf("%s: job %0d still busy after its report", name, job));
+    if (!wr_seq_open_ready[stream]) begin
+      fail($sformatf("%s: stream %0d still held after the report", name, stream));
+    end
+  endtask
+
+  // Drives one open for the cycle that follows, from a negative edge
+  function automatic void drive_open(input int stream, input int job,
+                                     input longint unsigned address, input bit valid);
+    seq_wr_open_valid[stream]    = valid;
+    seq_wr_open[stream].job      = job_tag_t'(job);
+    seq_wr_open[stream].address  = addr_t'(address);
+    seq_wr_open[stream].capacity = 64'h10_0000;
+  endfunction
+
+  // A clean job on one stream, to show that the stream serves again
+  task automatic stream_job(input int stream, input int job, input int buffer, input int count);
+    /*verilator no_inline_task*/
+    longint unsigned total;
+    bit              ok;
+    register_job(job, big);
+    total = 64'($urandom_range(3000, 200));
+    open_stream(stream, job, job_base(job, buffer), 64'h10_0000);
+    queue_stream(stream, job_base(job, buffer), total, total, 1, 64);
+    wait_streams_idle();
+    settle(job);
+    expect_settled($sformatf("job %0d after the abort", job), job, count, 2000, ok);
+    if (ok) check_settled(job, 1'b0, 1'b0, total, 1'b1);
+  endtask
+
+  // An open of the aborted job in the cycle of its abort, or one cycle after
+  task automatic test_abort_open();
+    /*verilator no_inline_task*/
+    int round = 0;
+    for (int stream = 0; stream < NUM_WR_STREAMS; stream++) begin
+      for (int delay = 0; delay < 2; delay++) begin
+        string name;
+        bit    ok;
+        int    aw_before;
+        name = $sformatf("open on stream %0d, %0d cycles after the abort", stream, delay);
+        round++;
+        register_job(1, big);
+        wait_cycles(10);
+        aw_before = aw_count;
+        @(negedge clk);
+        seq_wr_abort_valid = 1'b1;
+        seq_wr_abort_job   = 2'd1;
+        drive_open(stream, 1, job_base(1, round % 4), delay == 0);
+        @(negedge clk);
+        seq_wr_abort_valid = 1'b0;
+        drive_open(stream, 1, job_base(1, round % 4), delay == 1);
+        @(negedge clk);
+        drive_open(stream, 1, job_base(1, round % 4), 1'b0);
+        expect_settled(name, 1, round, 200, ok);
+        if (!ok) return;
+        check_settled(1, 1'b0, 1'b0, 0, 1'b1);
+        if (aw_count != aw_before) fail($sformatf("%s: the aborted job wrote", name));
+        expect_idle(name, 1, stream, ok);
+        if (!ok) return;
+        stream_job(stream, 2, round % 4, round);
+      end
+    end
+    check_memory(1'b1);
+  endtask
+
+  // An abort in the second or third cycle of its job's registration, then an
+  // open and a line of the job in the first cycle the ports take them
+  task automatic test_abort_register();
+    /*verilator no_inline_task*/
+    for (int round = 1; round <= 2; round++) begin
+      string    name;
+      bit       ok;
+      int       aw_before;
+      wr_line_t line;
+      name = $sformatf("abort %0d cycles after the registration", round);
+      aw_before = aw_count;
+      @(negedge clk);
+      seq_wr_job_valid = 1'b1;
+      seq_wr_job_tag   = 2'd3;
+      for (int buffer = 0; buffer < 4; buffer++) begin
+        seq_wr_job_buffers[buffer].address  = job_base(3, buffer);
+        seq_wr_job_buffers[buffer].capacity = big[buffer];
+      end
+      for (int step = 1; step <= 3; step++) begin
+        @(negedge clk);
+        seq_wr_job_valid   = 1'b0;
+        seq_wr_abort_valid = step == round;
+        seq_wr_abort_job   = 2'd3;
+        // The line driver presents a line from the edge after its push
+        if (step == 2) begin
+          line_queue[WR_PORT_DATA].push_back(make_line(WR_KIND_DATA, 3, 0, job_base(3, 1), '1));
+        end
+        if (step == 3) drive_open(round % 2, 3, job_base(3, 0), 1'b1);
+      end
+      @(negedge clk);
+      seq_wr_abort_valid = 1'b0;
+      drive_open(round % 2, 3, job_base(3, 0), 1'b0);
+      if (line_queue[WR_PORT_DATA].size() != 0) fail($sformatf("%s: the line was not taken", name));
+      expect_settled(name, 3, round, 200, ok);
+      if (!ok) return;
+      check_settled(3, 1'b0, 1'b0, 0, 1'b1);
+      if (aw_count != aw_before) fail($sformatf("%s: the aborted job wrote", name));
+      expect_idle(name, 3, round % 2, ok);
+      if (!ok) return;
+      stream_job(round % 2, 0, round, round);
+    end
+    check_memory(1'b1);
+  endtask
+
+  // Lines of an aborted job: in the cycle of the abort, after its report, and
+  // in the cycle its tag is registered again. The line driver presents a line
+  // from the edge after its push, so each is pushed a cycle early.
+  task automatic test_abort_line();
+    /*verilator no_inline_task*/
+    bit              ok;
+    int              aw_before;
+    bit              busy_again;
+    longint unsigned bytes = 0;
+    register_job(2, big);
+    wait_cycles(10);
+    aw_before = aw_count;
+    @(negedge clk);
+    line_queue[WR_PORT_DATA].push_back(make_line(WR_KIND_DATA, 2, 0, job_base(2, 0), '1));
+    @(negedge clk);
+    seq_wr_abort_valid = 1'b1;
+    seq_wr_abort_job   = 2'd2;
+    @(negedge clk);
+    seq_wr_abort_valid = 1'b0;
+    if (line_queue[WR_PORT_DATA].size() != 0) fail("the line in the abort cycle was not taken");
+    expect_settled("line in the abort cycle", 2, 1, 200, ok);
+    if (!ok) return;
+
+    @(negedge clk);
+    line_queue[WR_PORT_DATA].push_back(make_line(WR_KIND_DATA, 2, 0, job_base(2, 0) + 64, '1));
+    busy_again = 1'b0;
+    repeat (20) begin
+      @(negedge clk);
+      busy_again |= wr_fe_job_busy[2];
+    end
+    if (busy_again) fail("a line after the report made the aborted job busy again");
+    if (line_queue[WR_PORT_DATA].size() != 0) fail("the line after the report was not taken");
+
+    @(negedge clk);
+    line_queue[WR_PORT_DATA].push_back(make_line(WR_KIND_DATA, 2, 0, job_base(2, 0) + 128, '1));
+    @(negedge clk);
+    seq_wr_job_valid = 1'b1;
+    seq_wr_job_tag   = 2'd2;
+    for (int buffer = 0; buffer < 4; buffer++) begin
+      seq_wr_job_buffers[buffer].address  = job_base(2, buffer);
+      seq_wr_job_buffers[buffer].capacity = big[buffer];
+    end
+    @(negedge clk);
+    seq_wr_job_valid = 1'b0;
+    wait_cycles(20);
+    if (line_queue[WR_PORT_DATA].size() != 0) fail("the line at the registration was not taken");
+    if (aw_count != aw_before) fail("a line of the aborted job was written");
+
+    // The new job on the tag writes its own lines and counts only them
+    for (int index = 0; index < 10; index++) begin
+      wr_line_t line;
+      line = make_line(WR_KIND_DATA, 2, 0, job_base(2, 1) + 64 * index, '1);
+      expect_line(line);
+      bytes += 64;
+      line_queue[WR_PORT_DATA].push_back(line);
+    end
+    while (line_queue[WR_PORT_DATA].size() != 0) @(posedge clk);
+    wait_cycles(10);
+    settle(2);
+    expect_settled("the next job on the tag", 2, 2, 2000, ok);
+    if (ok) check_settled(2, 1'b0, 1'b0, bytes, 1'b1);
+    check_memory(1'b1);
+  endtask
+
+  // The soft reset's abort of a job whose stream opens in the same cycle
+  task automatic test_soft_hold_open();
+    /*verilator no_inline_task*/
+    bit ok;
+    int aw_before;
+    register_job(1, big);
+    wait_cycles(10);
+    aw_before = aw_count;
+    @(negedge clk);
+    fe_wr_hold = 1'b1;
+    repeat (3) @(negedge clk);
+    seq_wr_abort_valid = 1'b1;
+    seq_wr_abort_job   = 2'd1;
+    drive_open(0, 1, job_base(1, 0), 1'b1);
+    drive_open(1, 1, job_base(1, 1), 1'b1);
+    @(negedge clk);
+    seq_wr_abort_valid = 1'b0;
+    drive_open(0, 1, job_base(1, 0), 1'b0);
+    drive_open(1, 1, job_base(1, 1), 1'b0);
+    expect_settled("soft reset", 1, 1, 200, ok);
+    if (!ok) return;
+    wait_cycles(5);
+    if (wr_fe_job_busy != '0) fail("a job is still busy after the soft reset's abort");
+    if (aw_count != aw_before) fail("an address was issued after the hold");
+  endtask
+
   // Abort with AWs issued and their W held back
   task automatic test_abort();
     /*verilator no_inline_task*/
@@ -1349,7 +1586,8 @@ module tb;
   endtask
 
   // Abort with data-port lines still queued while the job's B responses come back, so that
-  // dropped lines and B responses of the same job land in the same cycles
+  // dropped lines and B responses of the same job land in the same cycles. The producer drops
+  // its unsent lines at the abort.
   task automatic test_abort_lines();
     /*verilator no_inline_task*/
     int unsigned aw_before;
@@ -1368,12 +1606,13 @@ module tb;
     @(posedge clk);
     seq_wr_abort_valid <= 1'b1;
     seq_wr_abort_job   <= 2'd2;
+    line_flush         <= 1'b1;
     @(posedge clk);
     seq_wr_abort_valid <= 1'b0;
+    line_flush         <= 1'b0;
     aw_ready_percent = 100;
     w_hold = 1'b0;
     wait_settled(2, 1);
-    if (line_queue[WR_PORT_DATA].size() != 0) fail("lines of the aborted job were not taken");
     if (aw_queue.size() != 0) fail("an issued AW did not get its W data");
     wait_cycles(5);
     if (wr_fe_job_busy[2]) fail("job 2 still busy after its abort settled");
@@ -1547,6 +1786,10 @@ module tb;
       "abort":    test_abort();
       "double_settle": test_double_settle();
       "abort_lines": test_abort_lines();
+      "abort_open": test_abort_open();
+      "abort_register": test_abort_register();
+      "abort_line": test_abort_line();
+      "soft_hold_open": test_soft_hold_open();
       "bypass":   test_status_bypass();
       "rate":     test_rate();
       "reset":    test_reset();
