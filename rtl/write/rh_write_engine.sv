@@ -291,6 +291,12 @@ module rh_write_engine
   logic       msi_lost;
   logic       msi_parity_error;
   logic       msi_inject_taken;
+  logic       status_drop_valid;
+  logic       status_drop_ready;
+  ring_t      status_drop_ring;
+  logic       msi_drop_valid;
+  logic       msi_drop_ready;
+  ring_t      msi_drop_ring;
   logic       status_accept;
   logic       msi_accept;
   logic [RING_QUEUE_COUNT_W-1:0] status_count;
@@ -317,6 +323,9 @@ module rh_write_engine
       .pop_line     (status_line),
       .pop_poisoned (status_poisoned),
       .pop_lost     (status_lost),
+      .drop_valid   (status_drop_valid),
+      .drop_ready   (status_drop_ready),
+      .drop_ring    (status_drop_ring),
       .count        (status_count),
       .parity_error (status_parity_error)
   );
@@ -337,6 +346,9 @@ module rh_write_engine
       .pop_line     (msi_line),
       .pop_poisoned (msi_poisoned),
       .pop_lost     (msi_lost),
+      .drop_valid   (msi_drop_valid),
+      .drop_ready   (msi_drop_ready),
+      .drop_ring    (msi_drop_ring),
       .count        (msi_count),
       .parity_error (msi_parity_error)
   );
@@ -492,6 +504,12 @@ module rh_write_engine
       .status_accept_ring        (unit_wr_line[WR_PORT_STATUS].ring),
       .msi_accept                (msi_accept),
       .msi_accept_ring           (unit_wr_line[WR_PORT_MSI].ring),
+      .status_drop_valid         (status_drop_valid),
+      .status_drop_ready         (status_drop_ready),
+      .status_drop_ring          (status_drop_ring),
+      .msi_drop_valid            (msi_drop_valid),
+      .msi_drop_ready            (msi_drop_ready),
+      .msi_drop_ring             (msi_drop_ring),
       .wr_fe_ack_valid           (wr_fe_ack_valid),
       .wr_fe_ack                 (wr_fe_ack),
       .wr_fe_ack_poisoned        (wr_fe_ack_poisoned),
@@ -604,7 +622,7 @@ module rh_write_engine
 
   // A status or MSI line, or its tracking entry, with a good copy of its owner
   // fails only that owner, through the replaced line and the ack.
-  assign lost_owner = (status_lost && status_ready) || (msi_lost && msi_ready) || ring_track_lost;
+  assign lost_owner = status_lost || msi_lost || ring_track_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

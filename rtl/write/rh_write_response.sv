@@ -56,6 +56,14 @@ module rh_write_response
     input logic  msi_accept,
     input ring_t msi_accept_ring,
 
+    // Lines dropped unwritten, answered as failed writes
+    input  logic  status_drop_valid,
+    output logic  status_drop_ready,
+    input  ring_t status_drop_ring,
+    input  logic  msi_drop_valid,
+    output logic  msi_drop_ready,
+    input  ring_t msi_drop_ring,
+
     output logic                    wr_fe_ack_valid,
     output wr_ack_t                 wr_fe_ack,
     output logic                    wr_fe_ack_poisoned,
@@ -364,6 +372,16 @@ module rh_write_response
     end
   end
 
+  // ACKS
+  // A dropped line is answered in a cycle with no B of its kind
+  logic status_drop;
+  logic msi_drop;
+
+  assign status_drop_ready = !status_b;
+  assign msi_drop_ready    = !msi_b;
+  assign status_drop       = status_drop_valid && status_drop_ready;
+  assign msi_drop          = msi_drop_valid && msi_drop_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_fe_ack_valid    <= 1'b0;
@@ -372,15 +390,15 @@ module rh_write_response
       wr_irq_ack_valid   <= 1'b0;
       wr_irq_ack         <= '0;
     end else begin
-      wr_fe_ack_valid    <= status_b;
+      wr_fe_ack_valid    <= status_b || status_drop;
       wr_fe_ack.kind     <= WR_KIND_STATUS;
-      wr_fe_ack.ring     <= status_track_head;
-      wr_fe_ack.error    <= b_error_q;
+      wr_fe_ack.ring     <= status_b ? status_track_head : status_drop_ring;
+      wr_fe_ack.error    <= b_error_q || !status_b;
       wr_fe_ack_poisoned <= status_b && (status_track_poisoned || status_marked);
-      wr_irq_ack_valid   <= msi_b;
+      wr_irq_ack_valid   <= msi_b || msi_drop;
       wr_irq_ack.kind    <= WR_KIND_MSI;
-      wr_irq_ack.ring    <= msi_track_head;
-      wr_irq_ack.error   <= b_error_q || msi_track_poisoned || msi_marked;
+      wr_irq_ack.ring    <= msi_b ? msi_track_head : msi_drop_ring;
+      wr_irq_ack.error   <= b_error_q || msi_track_poisoned || msi_marked || !msi_b;
     end
   end
 
@@ -389,19 +407,22 @@ module rh_write_response
     logic [RING_COUNT_W-1:0] count_q;
     logic                    add_status;
     logic                    add_msi;
-    logic                    remove;
+    logic                    remove_status;
+    logic                    remove_msi;
 
-    assign add_status = status_accept && status_accept_ring == ring_t'(ring);
-    assign add_msi    = msi_accept && msi_accept_ring == ring_t'(ring);
-    assign remove     = (status_b && status_track_head == ring_t'(ring)) ||
-        (msi_b && msi_track_head == ring_t'(ring));
+    assign add_status    = status_accept && status_accept_ring == ring_t'(ring);
+    assign add_msi       = msi_accept && msi_accept_ring == ring_t'(ring);
+    assign remove_status = (status_b && status_track_head == ring_t'(ring)) ||
+        (status_drop && status_drop_ring == ring_t'(ring));
+    assign remove_msi    = (msi_b && msi_track_head == ring_t'(ring)) ||
+        (msi_drop && msi_drop_ring == ring_t'(ring));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q <= '0;
       end else begin
         count_q <= count_q + RING_COUNT_W'(add_status) + RING_COUNT_W'(add_msi) -
-            RING_COUNT_W'(remove);
+            RING_COUNT_W'(remove_status) - RING_COUNT_W'(remove_msi);
       end
     end
 

@@ -20,7 +20,12 @@ module rh_write_ring_queue
     input  logic     pop_ready,
     output wr_line_t pop_line,
     output logic     pop_poisoned,  // the line failed parity and is replaced
-    output logic     pop_lost,      // both copies of its owner failed their parity
+    output logic     pop_lost,      // an entry left the queue with both owner copies bad
+
+    // A line with both owner copies bad is not written, only answered
+    output logic  drop_valid,
+    input  logic  drop_ready,
+    output ring_t drop_ring,
 
     output logic [COUNT_W:0] count,
     output logic             parity_error  // the entry popped this cycle failed parity
@@ -60,21 +65,34 @@ module rh_write_ring_queue
 
   assign inject_taken = push_valid && push_ready && (inject.single_bit || inject.double_bit);
 
-  assign queue_pop = queue_valid && (!stage_valid_q || pop_ready);
-
   // ==========================================================================
   // OWNER RECOVERY
   // ==========================================================================
   // One flipped bit leaves one good copy of the owner, so a damaged line still
   // goes to its own descriptor or MSI address and its ack to its own ring.
+  // With both copies bad the line's ring is still known when it is the last
+  // line pushed, that is when it is alone in the queue.
   logic     line_good;
   logic     spare_good;
+  logic     queue_lost;
+  logic     owner_known;
+  ring_t    last_ring_q;
   wr_line_t owned_line;
 
   assign line_good = queue_copy.head_check == owner_parity(
       queue_line.job, queue_line.ring, queue_line.address[AXI_ADDR_W-1:LINE_OFFSET_W]);
   assign spare_good = queue_copy.check == owner_parity(
       queue_copy.job, queue_copy.ring, queue_copy.line);
+  assign queue_lost = parity_error && !line_good && !spare_good;
+  assign owner_known = queue_count == COUNT_W'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_ring_q <= '0;
+    end else if (push_valid && push_ready) begin
+      last_ring_q <= push_line.ring;
+    end
+  end
 
   always_comb begin
     owned_line = queue_line;
@@ -82,6 +100,9 @@ module rh_write_ring_queue
       owned_line.job     = queue_copy.job;
       owned_line.ring    = queue_copy.ring;
       owned_line.address = {queue_copy.line, {LINE_OFFSET_W{1'b0}}};
+    end
+    if (!line_good && !spare_good) begin
+      owned_line.ring = last_ring_q;
     end
   end
 
@@ -93,17 +114,25 @@ module rh_write_ring_queue
   wr_line_t stage_line_q;
   logic     stage_poisoned_q;
   logic     stage_lost_q;
+  logic     stage_known_q;
+  logic     stage_leave;
+
+  // A lost line whose ring is not known leaves the stage unanswered
+  assign stage_leave = pop_ready || (drop_valid && drop_ready) || (stage_lost_q && !stage_known_q);
+  assign queue_pop   = queue_valid && (!stage_valid_q || stage_leave);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q    <= 1'b0;
       stage_poisoned_q <= 1'b0;
       stage_lost_q     <= 1'b0;
+      stage_known_q    <= 1'b0;
     end else if (queue_pop) begin
       stage_valid_q    <= 1'b1;
       stage_poisoned_q <= parity_error;
-      stage_lost_q     <= parity_error && !line_good && !spare_good;
-    end else if (pop_ready) begin
+      stage_lost_q     <= queue_lost;
+      stage_known_q    <= owner_known;
+    end else if (stage_leave) begin
       stage_valid_q    <= 1'b0;
       stage_poisoned_q <= 1'b0;
       stage_lost_q     <= 1'b0;
@@ -116,8 +145,8 @@ module rh_write_ring_queue
     end
   end
 
-  // A damaged status line is written as a failed status of its job. A damaged
-  // MSI line, and any line whose owner is lost, writes no byte.
+  // A damaged status line is written as a failed status of its job, and a
+  // damaged MSI line writes no byte.
   descriptor_t failed_status;
 
   always_comb begin
@@ -133,15 +162,17 @@ module rh_write_ring_queue
         pop_line.data   = line_t'(failed_status);
         pop_line.strobe = DESC_STATUS_STRB;
       end
-      if (!STATUS || stage_lost_q) begin
+      if (!STATUS) begin
         pop_line.strobe = '0;
       end
     end
   end
 
-  assign pop_valid    = stage_valid_q;
+  assign pop_valid    = stage_valid_q && !stage_lost_q;
   assign pop_poisoned = stage_poisoned_q;
-  assign pop_lost     = stage_lost_q;
+  assign pop_lost     = queue_lost;
+  assign drop_valid   = stage_valid_q && stage_lost_q && stage_known_q;
+  assign drop_ring    = stage_line_q.ring;
   assign count        = (COUNT_W + 1)'(queue_count) + (COUNT_W + 1)'(stage_valid_q);
 
 endmodule

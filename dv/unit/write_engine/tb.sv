@@ -1545,6 +1545,77 @@ module tb;
     if (aw_count != aw_before) fail("an address was issued after the hold");
   endtask
 
+  // A status or MSI line whose two owner copies are both damaged: an address
+  // bit of the line, the check bit of the copy and a data bit, so the FIFO
+  // parity fails too. The line is not written, and its ring, known as that of
+  // the only line in the queue, gets an ack as for a failed write.
+  task automatic lost_round(input bit msi, input int round);
+    /*verilator no_inline_task*/
+    wr_line_t        line;
+    longint unsigned address;
+    int              aw_before;
+    int unsigned     acks_before;
+    int unsigned     errors_before;
+    int              waited;
+    string           name;
+    name    = msi ? "lost MSI owner" : "lost status owner";
+    address = (msi ? MSI_REGION : STATUS_REGION) + 64'h40 * (round + 1);
+    line    = make_line(msi ? WR_KIND_MSI : WR_KIND_STATUS, 2, 5, address,
+                        msi ? 64'hF : DESC_STATUS_STRB);
+    aw_before     = aw_count;
+    acks_before   = msi ? irq_acks : fe_acks;
+    errors_before = msi ? irq_ack_errors : fe_ack_errors;
+    line_queue[msi ? WR_PORT_MSI : WR_PORT_STATUS].push_back(line);
+    if (msi) begin
+      `FLIP_HEAD(u_dut.u_msi_queue.u_queue,
+                 bit_at(64 + 512 + 9) | bit_at($bits(wr_line_t)) | bit_at(70))
+    end else begin
+      `FLIP_HEAD(u_dut.u_status_queue.u_queue,
+                 bit_at(64 + 512 + 9) | bit_at($bits(wr_line_t)) | bit_at(70))
+    end
+    waited = 0;
+    while ((msi ? irq_acks : fe_acks) == acks_before && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(40);
+    if (aw_count != aw_before) fail($sformatf("%s: the line was issued", name));
+    if ((msi ? irq_acks : fe_acks) != acks_before + 1) begin
+      fail($sformatf("%s: %0d acks, expected 1", name, (msi ? irq_acks : fe_acks) - acks_before));
+    end
+    if ((msi ? irq_ack_errors : fe_ack_errors) != errors_before + 1) begin
+      fail($sformatf("%s: not acked as a failed write", name));
+    end
+    if ((msi ? irq_ack_ring : fe_ack_ring) != ring_t'(5)) begin
+      fail($sformatf("%s: acked to ring %0d", name, msi ? irq_ack_ring : fe_ack_ring));
+    end
+    if (wr_fe_ring_busy != '0) fail($sformatf("%s: ring busy %b", name, wr_fe_ring_busy));
+    if (ras_events == 0) fail($sformatf("%s: no parity event", name));
+    ras_events = 0;
+
+    // The next line of the ring is written as usual
+    line = make_line(msi ? WR_KIND_MSI : WR_KIND_STATUS, 2, 5, address + 64'h800,
+                     msi ? 64'hF : DESC_STATUS_STRB);
+    expect_line(line);
+    acks_before = msi ? irq_acks : fe_acks;
+    line_queue[msi ? WR_PORT_MSI : WR_PORT_STATUS].push_back(line);
+    waited = 0;
+    while ((msi ? irq_acks : fe_acks) == acks_before && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if ((msi ? irq_acks : fe_acks) == acks_before) fail($sformatf("%s: next line not acked", name));
+  endtask
+
+  task automatic test_parity_lost_owner();
+    /*verilator no_inline_task*/
+    allowed_low.push_back(STATUS_REGION);
+    allowed_high.push_back(MSI_REGION + 64'h1000);
+    lost_round(1'b0, 1);
+    lost_round(1'b1, 2);
+    check_memory(1'b1);
+  endtask
+
   // Abort with AWs issued and their W held back
   task automatic test_abort();
     /*verilator no_inline_task*/
@@ -1790,6 +1861,7 @@ module tb;
       "abort_register": test_abort_register();
       "abort_line": test_abort_line();
       "soft_hold_open": test_soft_hold_open();
+      "parity_lost_owner": test_parity_lost_owner();
       "bypass":   test_status_bypass();
       "rate":     test_rate();
       "reset":    test_reset();
