@@ -31,8 +31,8 @@ module rh_write_line_check
     output job_tag_t                refused_job,
     output addr_t                   refused_address,
     output logic [NUM_JOB_TAGS-1:0] check_busy,  // jobs with a line in the check stages
-    output logic                    parity_error,  // the popped line or its check failed parity
-    output logic                    queue_job_lost  // both copies of the popped job tag are bad
+    output logic                    parity_error,  // the granted line or its check failed parity
+    output logic                    queue_job_lost  // both copies of the head job tag are bad
 );
 
   localparam int unsigned HALF_W = 24;
@@ -211,6 +211,7 @@ module rh_write_line_check
   logic          [QUEUE_COUNT_W-1:0] result_count;
   logic                              result_parity_error;
   logic                              head_good;
+  logic                              queue_pop;
   logic                              unused_queue;
 
   assign push_copy = make_job_copy(line_in.job);
@@ -227,7 +228,7 @@ module rh_write_line_check
       .inject_single (1'b0),
       .inject_double (1'b0),
       .pop_valid    (line_valid_head),
-      .pop_ready    (queue_ready),
+      .pop_ready    (queue_pop),
       .pop_data     ({pop_copy, queue_head}),
       .count        (queue_count),
       .parity_error (line_parity_error)
@@ -251,28 +252,66 @@ module rh_write_line_check
       .inject_single(1'b0),
       .inject_double(1'b0),
       .pop_valid    (result_valid),
-      .pop_ready    (queue_ready),
+      .pop_ready    (queue_pop),
       .pop_data     (pop_result),
       .count        (result_count),
       .parity_error (result_parity_error)
   );
 
-  assign queue_valid  = line_valid_head && result_valid;
-  assign parity_error = line_parity_error || result_parity_error;
   assign unused_queue = ^{queue_count, result_count, result_push_ready};
 
   // A line whose own job field fails its parity takes the job from the copy
+  line_entry_t head_entry;
+
   assign head_good = pop_copy.head_check == ^queue_head.job;
 
   always_comb begin
-    queue_entry.line  = queue_head;
-    queue_entry.bytes = pop_result.bytes;
-    queue_entry.drop  = pop_result.drop;
+    head_entry.line  = queue_head;
+    head_entry.bytes = pop_result.bytes;
+    head_entry.drop  = pop_result.drop;
     if (!head_good && copy_good(pop_copy.job, pop_copy.check)) begin
-      queue_entry.line.job = pop_copy.job;
+      head_entry.line.job = pop_copy.job;
     end
   end
 
-  assign queue_job_lost = !head_good && !copy_good(pop_copy.job, pop_copy.check);
+  // ==========================================================================
+  // OUTPUT STAGE
+  // ==========================================================================
+  // The head and its parity result are registered before the grant, so the
+  // parity tree of the queue head stays off the issue path. The error is
+  // reported when the line is granted, as it would be at a pop.
+  logic        stage_valid_q;
+  line_entry_t stage_entry_q;
+  logic        stage_damaged_q;
+  logic        stage_lost_q;
+
+  assign queue_pop = line_valid_head && result_valid && (!stage_valid_q || queue_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q   <= 1'b0;
+      stage_damaged_q <= 1'b0;
+      stage_lost_q    <= 1'b0;
+    end else if (queue_pop) begin
+      stage_valid_q   <= 1'b1;
+      stage_damaged_q <= line_parity_error || result_parity_error;
+      stage_lost_q    <= !head_good && !copy_good(pop_copy.job, pop_copy.check);
+    end else if (queue_ready) begin
+      stage_valid_q   <= 1'b0;
+      stage_damaged_q <= 1'b0;
+      stage_lost_q    <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      stage_entry_q <= head_entry;
+    end
+  end
+
+  assign queue_valid    = stage_valid_q;
+  assign queue_entry    = stage_entry_q;
+  assign parity_error   = stage_damaged_q && queue_ready;
+  assign queue_job_lost = stage_lost_q;
 
 endmodule
