@@ -171,15 +171,22 @@ module rh_write_issue
   assign data_pick  = (data_upper != '0) ? data_upper : data_request;
   assign data_grant = data_pick & (~data_pick + 1'b1);
 
+  // Status and MSI lines go first, whatever the data heads hold
+  logic status_pick;
+  logic msi_pick;
+
+  assign status_pick = status_valid && aw_slot_free && w_burst_push_ready && w_line_push_ready &&
+      status_track_ready;
+  assign msi_pick = !status_pick && msi_valid && aw_slot_free && w_burst_push_ready &&
+      w_line_push_ready && msi_track_ready;
+
   always_comb begin
     grant         = GRANT_NONE;
     grant_dropped = 1'b0;
     grant_job     = '0;
-    if (status_valid && aw_slot_free && w_burst_push_ready && w_line_push_ready &&
-        status_track_ready) begin
+    if (status_pick) begin
       grant = GRANT_STATUS;
-    end else if (msi_valid && aw_slot_free && w_burst_push_ready && w_line_push_ready &&
-                 msi_track_ready) begin
+    end else if (msi_pick) begin
       grant = GRANT_MSI;
     end else if (data_grant[0]) begin
       grant         = GRANT_LINE;
@@ -229,7 +236,7 @@ module rh_write_issue
   wr_line_t issue_line;
   wr_burst_t issue_burst;
 
-  assign issue_line  = (grant == GRANT_STATUS) ? status_line : msi_line;
+  assign issue_line  = status_pick ? status_line : msi_line;
   assign issue_burst = (grant == GRANT_STREAM0) ? burst[0] : burst[1];
 
   always_comb begin
@@ -240,7 +247,6 @@ module rh_write_issue
     w_burst_push      = 1'b0;
     w_burst_push_data = '0;
     w_line_push       = 1'b0;
-    w_line_push_data  = '0;
     track_push        = '0;
     status_track_push = 1'b0;
     msi_track_push    = 1'b0;
@@ -262,8 +268,6 @@ module rh_write_issue
         w_burst_push_data.owner.job  = issue_line.job;
         w_burst_push_data.owner.ring = issue_line.ring;
         w_line_push              = 1'b1;
-        w_line_push_data.data    = issue_line.data;
-        w_line_push_data.strobe  = issue_line.strobe;
         status_track_push        = grant == GRANT_STATUS;
         msi_track_push           = grant == GRANT_MSI;
         track_ring               = issue_line.ring;
@@ -281,8 +285,6 @@ module rh_write_issue
           w_burst_push_data.owner.kind = WR_KIND_DATA;
           w_burst_push_data.owner.job  = grant_job;
           w_line_push              = 1'b1;
-          w_line_push_data.data    = data_line_entry.line.data;
-          w_line_push_data.strobe  = data_line_entry.line.strobe;
           track_push[grant_job]    = 1'b1;
           track_line               = data_line_entry.line.address[AXI_ADDR_W-1:LINE_OFFSET_W];
           bytes_add_valid          = 1'b1;
@@ -314,6 +316,18 @@ module rh_write_issue
       default: begin
       end
     endcase
+  end
+
+  // The line is chosen without the data grant, so the parity tree of the W
+  // line queue does not wait for it. It is pushed only with a grant.
+  always_comb begin
+    if (status_pick || msi_pick) begin
+      w_line_push_data.data   = issue_line.data;
+      w_line_push_data.strobe = issue_line.strobe;
+    end else begin
+      w_line_push_data.data   = data_line_entry.line.data;
+      w_line_push_data.strobe = data_line_entry.line.strobe;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
