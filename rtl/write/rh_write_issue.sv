@@ -432,6 +432,8 @@ module rh_write_issue
   strb_t                  w_out_push_strobe;
   w_beat_t                w_out_push_data;
   w_beat_t                w_out_head;
+  logic                   w_out_valid;
+  logic                   w_out_pop;
   logic                   buffer_uncorrectable;
   logic                   buffer_corrected;
 
@@ -548,8 +550,8 @@ module rh_write_issue
       .push_data    (w_out_push_data),
       .inject_single (1'b0),
       .inject_double (1'b0),
-      .pop_valid    (m_axi_wvalid),
-      .pop_ready    (m_axi_wready),
+      .pop_valid    (w_out_valid),
+      .pop_ready    (w_out_pop),
       .pop_data     (w_out_head),
       .count        (w_out_count),
       .parity_error (w_out_parity_error)
@@ -558,8 +560,8 @@ module rh_write_issue
   // ==========================================================================
   // W BEAT OUTPUT
   // ==========================================================================
-  // The head is checked before its pop, because the beat must already be
-  // masked when it is presented. WLAST comes from the good copy of the owner.
+  // The head is checked and masked as it moves into the W register, so the
+  // channel is driven from flops. WLAST comes from the good copy of the owner.
   logic     w_out_first_good;
   logic     w_out_second_good;
   logic     w_out_beat_good;
@@ -587,34 +589,43 @@ module rh_write_issue
   end
 
   // Beats owed to addresses issued before a soft reset still go out, but a
-  // beat first presented after the request carries no strobe. The mask only
-  // changes between beats, so a presented beat stays as it was.
-  logic w_mask_q;
+  // beat loaded after the request carries no strobe. A presented beat stays
+  // as it was.
+  line_t beat_data;
+  strb_t beat_strobe;
+
+  always_comb begin
+    beat_data   = w_out_head.data;
+    beat_strobe = w_out_head.strobe;
+    if (w_out_masked) begin
+      beat_strobe = '0;
+      if (w_out_owner.kind == WR_KIND_STATUS && !w_out_lost) begin
+        beat_data   = line_t'(failed_status);
+        beat_strobe = DESC_STATUS_STRB;
+      end
+    end
+    if (hold) begin
+      beat_strobe = '0;
+    end
+  end
+
+  assign w_out_pop = w_out_valid && (!m_axi_wvalid || m_axi_wready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_mask_q <= 1'b0;
+      m_axi_wvalid <= 1'b0;
     end else if (!m_axi_wvalid || m_axi_wready) begin
-      w_mask_q <= hold;
+      m_axi_wvalid <= w_out_valid;
     end
   end
 
-  always_comb begin
-    m_axi_wdata = w_out_head.data;
-    m_axi_wstrb = w_out_head.strobe;
-    if (w_out_masked) begin
-      m_axi_wstrb = '0;
-      if (w_out_owner.kind == WR_KIND_STATUS && !w_out_lost) begin
-        m_axi_wdata = line_t'(failed_status);
-        m_axi_wstrb = DESC_STATUS_STRB;
-      end
-    end
-    if (w_mask_q) begin
-      m_axi_wstrb = '0;
+  always_ff @(posedge clk) begin
+    if (w_out_pop) begin
+      m_axi_wdata <= beat_data;
+      m_axi_wstrb <= beat_strobe;
+      m_axi_wlast <= w_out_owner.last;
     end
   end
-
-  assign m_axi_wlast = w_out_owner.last;
 
   // ==========================================================================
   // W PATH ERRORS
