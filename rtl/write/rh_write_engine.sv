@@ -181,6 +181,7 @@ module rh_write_engine
   logic      [NUM_WR_STREAMS-1:0] stream_job_lost;
   logic      [NUM_WR_STREAMS-1:0] stream_buffer_error;
   logic      [NUM_WR_STREAMS-1:0] stream_buffer_corrected;
+  logic      [  NUM_JOB_TAGS-1:0] job_aborted;
 
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream
     ras_event_t stream_scrub_event;
@@ -201,6 +202,7 @@ module rh_write_engine
         .bytes_beat       (unit_wr_bytes[stream]),
         .abort_valid      (seq_wr_abort_valid),
         .abort_job        (seq_wr_abort_job),
+        .job_aborted      (job_aborted),
         .burst_valid      (burst_valid[stream]),
         .burst_ready      (burst_ready[stream]),
         .burst            (burst[stream]),
@@ -256,6 +258,9 @@ module rh_write_engine
       .line_valid      (unit_wr_line_valid[WR_PORT_DATA]),
       .line_ready      (wr_unit_line_ready[WR_PORT_DATA]),
       .line_in         (unit_wr_line[WR_PORT_DATA]),
+      .abort_valid     (seq_wr_abort_valid),
+      .abort_job       (seq_wr_abort_job),
+      .job_aborted     (job_aborted),
       .queue_valid     (data_line_valid),
       .queue_ready     (data_line_ready),
       .queue_entry     (data_line_entry),
@@ -286,6 +291,12 @@ module rh_write_engine
   logic       msi_lost;
   logic       msi_parity_error;
   logic       msi_inject_taken;
+  logic       status_drop_valid;
+  logic       status_drop_ready;
+  ring_t      status_drop_ring;
+  logic       msi_drop_valid;
+  logic       msi_drop_ready;
+  ring_t      msi_drop_ring;
   logic       status_accept;
   logic       msi_accept;
   logic [RING_QUEUE_COUNT_W-1:0] status_count;
@@ -312,6 +323,9 @@ module rh_write_engine
       .pop_line     (status_line),
       .pop_poisoned (status_poisoned),
       .pop_lost     (status_lost),
+      .drop_valid   (status_drop_valid),
+      .drop_ready   (status_drop_ready),
+      .drop_ring    (status_drop_ring),
       .count        (status_count),
       .parity_error (status_parity_error)
   );
@@ -332,6 +346,9 @@ module rh_write_engine
       .pop_line     (msi_line),
       .pop_poisoned (msi_poisoned),
       .pop_lost     (msi_lost),
+      .drop_valid   (msi_drop_valid),
+      .drop_ready   (msi_drop_ready),
+      .drop_ring    (msi_drop_ring),
       .count        (msi_count),
       .parity_error (msi_parity_error)
   );
@@ -339,7 +356,6 @@ module rh_write_engine
   // ==========================================================================
   // WRITE ADDRESS AND DATA ISSUE
   // ==========================================================================
-  logic       [NUM_JOB_TAGS-1:0]  job_aborted;
   logic       [NUM_JOB_TAGS-1:0]  track_ready;
   logic                           status_track_ready;
   logic                           msi_track_ready;
@@ -488,6 +504,12 @@ module rh_write_engine
       .status_accept_ring        (unit_wr_line[WR_PORT_STATUS].ring),
       .msi_accept                (msi_accept),
       .msi_accept_ring           (unit_wr_line[WR_PORT_MSI].ring),
+      .status_drop_valid         (status_drop_valid),
+      .status_drop_ready         (status_drop_ready),
+      .status_drop_ring          (status_drop_ring),
+      .msi_drop_valid            (msi_drop_valid),
+      .msi_drop_ready            (msi_drop_ready),
+      .msi_drop_ring             (msi_drop_ring),
       .wr_fe_ack_valid           (wr_fe_ack_valid),
       .wr_fe_ack                 (wr_fe_ack),
       .wr_fe_ack_poisoned        (wr_fe_ack_poisoned),
@@ -600,7 +622,7 @@ module rh_write_engine
 
   // A status or MSI line, or its tracking entry, with a good copy of its owner
   // fails only that owner, through the replaced line and the ack.
-  assign lost_owner = (status_lost && status_ready) || (msi_lost && msi_ready) || ring_track_lost;
+  assign lost_owner = status_lost || msi_lost || ring_track_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

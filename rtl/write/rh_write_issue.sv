@@ -171,15 +171,22 @@ module rh_write_issue
   assign data_pick  = (data_upper != '0) ? data_upper : data_request;
   assign data_grant = data_pick & (~data_pick + 1'b1);
 
+  // Status and MSI lines go first, whatever the data heads hold
+  logic status_pick;
+  logic msi_pick;
+
+  assign status_pick = status_valid && aw_slot_free && w_burst_push_ready && w_line_push_ready &&
+      status_track_ready;
+  assign msi_pick = !status_pick && msi_valid && aw_slot_free && w_burst_push_ready &&
+      w_line_push_ready && msi_track_ready;
+
   always_comb begin
     grant         = GRANT_NONE;
     grant_dropped = 1'b0;
     grant_job     = '0;
-    if (status_valid && aw_slot_free && w_burst_push_ready && w_line_push_ready &&
-        status_track_ready) begin
+    if (status_pick) begin
       grant = GRANT_STATUS;
-    end else if (msi_valid && aw_slot_free && w_burst_push_ready && w_line_push_ready &&
-                 msi_track_ready) begin
+    end else if (msi_pick) begin
       grant = GRANT_MSI;
     end else if (data_grant[0]) begin
       grant         = GRANT_LINE;
@@ -229,7 +236,7 @@ module rh_write_issue
   wr_line_t issue_line;
   wr_burst_t issue_burst;
 
-  assign issue_line  = (grant == GRANT_STATUS) ? status_line : msi_line;
+  assign issue_line  = status_pick ? status_line : msi_line;
   assign issue_burst = (grant == GRANT_STREAM0) ? burst[0] : burst[1];
 
   always_comb begin
@@ -240,7 +247,6 @@ module rh_write_issue
     w_burst_push      = 1'b0;
     w_burst_push_data = '0;
     w_line_push       = 1'b0;
-    w_line_push_data  = '0;
     track_push        = '0;
     status_track_push = 1'b0;
     msi_track_push    = 1'b0;
@@ -262,8 +268,6 @@ module rh_write_issue
         w_burst_push_data.owner.job  = issue_line.job;
         w_burst_push_data.owner.ring = issue_line.ring;
         w_line_push              = 1'b1;
-        w_line_push_data.data    = issue_line.data;
-        w_line_push_data.strobe  = issue_line.strobe;
         status_track_push        = grant == GRANT_STATUS;
         msi_track_push           = grant == GRANT_MSI;
         track_ring               = issue_line.ring;
@@ -281,8 +285,6 @@ module rh_write_issue
           w_burst_push_data.owner.kind = WR_KIND_DATA;
           w_burst_push_data.owner.job  = grant_job;
           w_line_push              = 1'b1;
-          w_line_push_data.data    = data_line_entry.line.data;
-          w_line_push_data.strobe  = data_line_entry.line.strobe;
           track_push[grant_job]    = 1'b1;
           track_line               = data_line_entry.line.address[AXI_ADDR_W-1:LINE_OFFSET_W];
           bytes_add_valid          = 1'b1;
@@ -314,6 +316,18 @@ module rh_write_issue
       default: begin
       end
     endcase
+  end
+
+  // The line is chosen without the data grant, so the parity tree of the W
+  // line queue does not wait for it. It is pushed only with a grant.
+  always_comb begin
+    if (status_pick || msi_pick) begin
+      w_line_push_data.data   = issue_line.data;
+      w_line_push_data.strobe = issue_line.strobe;
+    end else begin
+      w_line_push_data.data   = data_line_entry.line.data;
+      w_line_push_data.strobe = data_line_entry.line.strobe;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -418,6 +432,8 @@ module rh_write_issue
   strb_t                  w_out_push_strobe;
   w_beat_t                w_out_push_data;
   w_beat_t                w_out_head;
+  logic                   w_out_valid;
+  logic                   w_out_pop;
   logic                   buffer_uncorrectable;
   logic                   buffer_corrected;
 
@@ -534,8 +550,8 @@ module rh_write_issue
       .push_data    (w_out_push_data),
       .inject_single (1'b0),
       .inject_double (1'b0),
-      .pop_valid    (m_axi_wvalid),
-      .pop_ready    (m_axi_wready),
+      .pop_valid    (w_out_valid),
+      .pop_ready    (w_out_pop),
       .pop_data     (w_out_head),
       .count        (w_out_count),
       .parity_error (w_out_parity_error)
@@ -544,8 +560,8 @@ module rh_write_issue
   // ==========================================================================
   // W BEAT OUTPUT
   // ==========================================================================
-  // The head is checked before its pop, because the beat must already be
-  // masked when it is presented. WLAST comes from the good copy of the owner.
+  // The head is checked and masked as it moves into the W register, so the
+  // channel is driven from flops. WLAST comes from the good copy of the owner.
   logic     w_out_first_good;
   logic     w_out_second_good;
   logic     w_out_beat_good;
@@ -573,34 +589,43 @@ module rh_write_issue
   end
 
   // Beats owed to addresses issued before a soft reset still go out, but a
-  // beat first presented after the request carries no strobe. The mask only
-  // changes between beats, so a presented beat stays as it was.
-  logic w_mask_q;
+  // beat loaded after the request carries no strobe. A presented beat stays
+  // as it was.
+  line_t beat_data;
+  strb_t beat_strobe;
+
+  always_comb begin
+    beat_data   = w_out_head.data;
+    beat_strobe = w_out_head.strobe;
+    if (w_out_masked) begin
+      beat_strobe = '0;
+      if (w_out_owner.kind == WR_KIND_STATUS && !w_out_lost) begin
+        beat_data   = line_t'(failed_status);
+        beat_strobe = DESC_STATUS_STRB;
+      end
+    end
+    if (hold) begin
+      beat_strobe = '0;
+    end
+  end
+
+  assign w_out_pop = w_out_valid && (!m_axi_wvalid || m_axi_wready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_mask_q <= 1'b0;
+      m_axi_wvalid <= 1'b0;
     end else if (!m_axi_wvalid || m_axi_wready) begin
-      w_mask_q <= hold;
+      m_axi_wvalid <= w_out_valid;
     end
   end
 
-  always_comb begin
-    m_axi_wdata = w_out_head.data;
-    m_axi_wstrb = w_out_head.strobe;
-    if (w_out_masked) begin
-      m_axi_wstrb = '0;
-      if (w_out_owner.kind == WR_KIND_STATUS && !w_out_lost) begin
-        m_axi_wdata = line_t'(failed_status);
-        m_axi_wstrb = DESC_STATUS_STRB;
-      end
-    end
-    if (w_mask_q) begin
-      m_axi_wstrb = '0;
+  always_ff @(posedge clk) begin
+    if (w_out_pop) begin
+      m_axi_wdata <= beat_data;
+      m_axi_wstrb <= beat_strobe;
+      m_axi_wlast <= w_out_owner.last;
     end
   end
-
-  assign m_axi_wlast = w_out_owner.last;
 
   // ==========================================================================
   // W PATH ERRORS
