@@ -13,6 +13,8 @@ module rh_fifo_checker #(
     input logic               push_valid,
     input logic               push_ready,
     input logic [  WIDTH-1:0] push_data,
+    input logic               inject_single,
+    input logic               inject_double,
     input logic               pop_valid,
     input logic               pop_ready,
     input logic [  WIDTH-1:0] pop_data,
@@ -55,7 +57,12 @@ module rh_fifo_checker #(
   else $error("fifo: ready or valid disagrees with count");
 
   // ORDER AGAINST A REFERENCE QUEUE
+  // The queue holds each entry as the armed flip leaves it, on bit 0 for a
+  // single flip and bits 0 and 1 for a double, so a double flip that keeps
+  // the parity good must leave with exactly those two bits changed.
   logic [  DEPTH-1:0][WIDTH-1:0] model_entry_q;
+  logic [  DEPTH-1:0]            model_odd_q;  // a flip that parity finds
+  logic [  WIDTH-1:0]            inject_mask;
   logic [INDEX_W-1:0]            model_head_q;
   logic [INDEX_W-1:0]            model_tail_q;
   logic [COUNT_W-1:0]            model_count_q;
@@ -76,17 +83,26 @@ module rh_fifo_checker #(
     end
   end
 
+  // A one-bit FIFO has no bit 1, so a double flip changes bit 0 alone
+  assign inject_mask = WIDTH'({inject_double, inject_single || inject_double});
+
   always_ff @(posedge clk) begin
     if (push) begin
-      model_entry_q[model_tail_q] <= push_data;
+      model_entry_q[model_tail_q] <= push_data ^ inject_mask;
+      model_odd_q[model_tail_q]   <= ^inject_mask;
     end
   end
 
-  // An entry damaged in place must leave flagged, and every other one unchanged
+  // An entry damaged in place must leave flagged, and every other one as pushed and flipped
   a_pop_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       pop |-> parity_error || (pop_data == model_entry_q[model_head_q]))
   else $error("fifo: popped entry is not the oldest one pushed");
+
+  a_single_flip_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && model_odd_q[model_head_q] |-> parity_error)
+  else $error("fifo: an entry with an injected single flip left without a parity error");
 
   a_count_exact :
   assert property (@(posedge clk) disable iff (!rst_n) count == model_count_q)
@@ -109,14 +125,16 @@ bind rh_fifo rh_fifo_checker #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_fifo_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .push_valid  (push_valid),
-    .push_ready  (push_ready),
-    .push_data   (push_data),
-    .pop_valid   (pop_valid),
-    .pop_ready   (pop_ready),
-    .pop_data    (pop_data),
-    .count       (count),
-    .parity_error(parity_error)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .push_valid   (push_valid),
+    .push_ready   (push_ready),
+    .push_data    (push_data),
+    .inject_single(inject_single),
+    .inject_double(inject_double),
+    .pop_valid    (pop_valid),
+    .pop_ready    (pop_ready),
+    .pop_data     (pop_data),
+    .count        (count),
+    .parity_error (parity_error)
 );
