@@ -60,6 +60,8 @@ module rh_read_drain_formal
   rd_data_t                rd_unit_data;
   logic                    deliver_valid_d3_q;
   logic                    ram_read_valid;
+  logic                    rd_seq_corrected_valid;
+  job_tag_t                rd_seq_corrected_job;
   ras_event_t              rd_ras_event;
   logic                    rd_ras_inject_taken;
   ras_event_t              rd_ras_scrub_event;
@@ -101,6 +103,8 @@ module rh_read_drain_formal
       .rd_unit_data        (rd_unit_data),
       .deliver_valid_d3_q  (deliver_valid_d3_q),
       .ram_read_valid      (ram_read_valid),
+      .rd_seq_corrected_valid(rd_seq_corrected_valid),
+      .rd_seq_corrected_job  (rd_seq_corrected_job),
       .rd_ras_event        (rd_ras_event),
       .ras_rd_inject       (ras_rd_inject),
       .rd_ras_inject_taken (rd_ras_inject_taken),

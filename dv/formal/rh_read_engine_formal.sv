@@ -67,6 +67,8 @@ module rh_read_engine_formal
   logic                          rd_seq_drained_valid;
   job_tag_t                      rd_seq_drained_job;
   logic       [NUM_JOB_TAGS-1:0] rd_seq_job_busy;
+  logic                          rd_seq_corrected_valid;
+  job_tag_t                      rd_seq_corrected_job;
   ras_event_t                    rd_ras_event;
   logic                          rd_ras_inject_taken;
   ras_event_t                    rd_ras_scrub_event;
@@ -103,6 +105,8 @@ module rh_read_engine_formal
       .rd_seq_drained_valid(rd_seq_drained_valid),
       .rd_seq_drained_job  (rd_seq_drained_job),
       .rd_seq_job_busy     (rd_seq_job_busy),
+      .rd_seq_corrected_valid(rd_seq_corrected_valid),
+      .rd_seq_corrected_job  (rd_seq_corrected_job),
       .rd_ras_event        (rd_ras_event),
       .ras_rd_inject       ('0),
       .rd_ras_inject_taken (rd_ras_inject_taken),

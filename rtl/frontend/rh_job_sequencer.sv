@@ -69,6 +69,8 @@ module rh_job_sequencer
     output job_tag_t  seq_rd_abort_job,
     input  logic      rd_seq_drained_valid,
     input  job_tag_t  rd_seq_drained_job,
+    input  logic      rd_seq_corrected_valid,
+    input  job_tag_t  rd_seq_corrected_job,
 
     // Write engine
     output logic              seq_wr_job_valid,
@@ -436,6 +438,31 @@ module rh_job_sequencer
   logic [63:0] error_address_q;
   logic        silent_q;
   logic        ecc_q;
+  logic [ 7:0] flags_set;
+  logic        read_corrected;
+  logic        build_corrected_q;
+  logic        build_corrected_take;
+
+  assign read_corrected = rd_seq_corrected_valid && (rd_seq_corrected_job == job_q.job)
+                        && (state_q != SEQ_IDLE);
+
+  // The decoder reports here for every opcode, also while a unit drives it,
+  // and every pass of a job adds its flags.
+  always_comb begin
+    flags_set = '0;
+    if (units_active && dec_seq_done_valid) begin
+      flags_set = flags_set | dec_seq_done.flags;
+    end
+    if ((state_q == SEQ_RUN) && !is_unit_job && ht_seq_done_valid) begin
+      flags_set = flags_set | ht_seq_done.flags;
+    end
+    if ((state_q == SEQ_RUN) && is_unit_job && exec_seq_done_valid) begin
+      flags_set = flags_set | exec_seq_done.flags;
+    end
+    if (read_corrected || build_corrected_take || (settled_here && wr_seq_settled.corrected)) begin
+      flags_set[FLAG_CORRECTED] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -480,21 +507,16 @@ module rh_job_sequencer
         code_q <= CC_SUCCESS;
       end
 
+      flags_q <= flags_q | flags_set;
       if ((state_q == SEQ_RUN) && !is_unit_job && dec_seq_done_valid) begin
         rows_in_q <= dec_seq_done.rows_out;
-        flags_q   <= flags_q | dec_seq_done.flags;
       end
       if ((state_q == SEQ_RUN) && !is_unit_job && ht_seq_done_valid) begin
         rows_out_q <= ht_seq_done.rows_out;
-        flags_q <= flags_q | ht_seq_done.flags | (dec_seq_done_valid ? dec_seq_done.flags : 8'd0);
       end
       if ((state_q == SEQ_RUN) && is_unit_job && exec_seq_done_valid) begin
         rows_in_q  <= exec_seq_done.rows_in;
         rows_out_q <= exec_seq_done.rows_out;
-        flags_q    <= flags_q | exec_seq_done.flags;
-      end
-      if (settled_here && wr_seq_settled.corrected) begin
-        flags_q[FLAG_CORRECTED] <= 1'b1;
       end
     end
   end
@@ -678,6 +700,25 @@ module rh_job_sequencer
   end
 
   assign seq_rcv_build_count = build_count_q;
+
+  // A corrected saved BUILD record is charged to the next internal job held
+  // here, whose report hands the flag on to the recovered PROBE. A job already
+  // in its report cycle leaves it to the next one, and the end of the
+  // recovery drops it.
+  assign build_corrected_take = build_corrected_q && internal_q
+                              && (state_q != SEQ_IDLE) && (state_q != SEQ_REPORT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_corrected_q <= 1'b0;
+    end else if (!rcv_seq_job_internal) begin
+      build_corrected_q <= 1'b0;
+    end else if (seq_rcv_build_valid && build_correctable) begin
+      build_corrected_q <= 1'b1;
+    end else if (build_corrected_take) begin
+      build_corrected_q <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // UNIT COMMANDS

@@ -51,6 +51,10 @@ module rh_read_drain
     output logic     deliver_valid_d3_q,
     output logic     ram_read_valid,
 
+    // Corrected lines of jobs
+    output logic     rd_seq_corrected_valid,
+    output job_tag_t rd_seq_corrected_job,
+
     // RAS
     output ras_event_t  rd_ras_event,
     input  ras_inject_t ras_rd_inject,
@@ -235,6 +239,29 @@ module rh_read_drain
   assign rd_unit_data.last   = line_d3_q.last;
   assign rd_unit_data.error  = line_d3_q.error;
   assign rd_unit_data.poison = ram_read_uncorrectable;
+
+  // CORRECTED LINES
+  // A corrected front end line is counted and logged only, because no job owns it yet.
+  logic     corrected_valid_q;
+  job_tag_t corrected_job_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_valid_q <= 1'b0;
+    end else begin
+      corrected_valid_q <= deliver_valid_d3_q && ram_read_correctable
+                         && (line_d3_q.stream != stream_t'(STREAM_FRONTEND));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (deliver_valid_d3_q) begin
+      corrected_job_q <= line_d3_q.job;
+    end
+  end
+
+  assign rd_seq_corrected_valid = corrected_valid_q;
+  assign rd_seq_corrected_job   = corrected_job_q;
 
   // RAS EVENT
   ras_event_t ras_event_q;

@@ -17,7 +17,10 @@ module rh_read_drain_checker
     input logic                 abort_valid,
     input job_tag_t             abort_job,
     input logic                 rd_unit_data_valid,
-    input rd_data_t             rd_unit_data
+    input rd_data_t             rd_unit_data,
+    input logic                 ram_read_correctable,
+    input logic                 rd_seq_corrected_valid,
+    input job_tag_t             rd_seq_corrected_job
 );
 
   localparam int unsigned WAIT_W = SLOT_W + 2;
@@ -85,6 +88,30 @@ module rh_read_drain_checker
         |-> !abort_seen_q[stage] || (abort_job_q[stage] != rd_unit_data.job))
     else $error("read drain: line of job %0d delivered after its abort", rd_unit_data.job);
   end
+
+  // CORRECTED LINES
+  logic     corrected_line_q;
+  job_tag_t corrected_line_job_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_line_q     <= 1'b0;
+      corrected_line_job_q <= '0;
+    end else begin
+      corrected_line_q <= rd_unit_data_valid && ram_read_correctable
+                        && (rd_unit_data.stream != stream_t'(STREAM_FRONTEND));
+      corrected_line_job_q <= rd_unit_data.job;
+    end
+  end
+
+  a_corrected_report :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_seq_corrected_valid == corrected_line_q)
+  else $error("read drain: corrected report does not match the line delivered");
+
+  a_corrected_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_seq_corrected_valid |-> rd_seq_corrected_job == corrected_line_job_q)
+  else $error("read drain: corrected report names job %0d", rd_seq_corrected_job);
 
 endmodule
 

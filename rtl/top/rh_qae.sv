@@ -145,6 +145,8 @@ module rh_qae
   logic                       rd_seq_drained_valid;
   job_tag_t                   rd_seq_drained_job;
   logic     [NUM_JOB_TAGS-1:0] rd_seq_job_busy;
+  logic                       rd_seq_corrected_valid;
+  job_tag_t                   rd_seq_corrected_job;
 
   // Front end
   logic          fe_rd_cmd_valid;
@@ -615,6 +617,8 @@ module rh_qae
       .seq_rd_abort_job      (seq_rd_abort_job),
       .rd_seq_drained_valid  (rd_seq_drained_valid),
       .rd_seq_drained_job    (rd_seq_drained_job),
+      .rd_seq_corrected_valid(rd_seq_corrected_valid),
+      .rd_seq_corrected_job  (rd_seq_corrected_job),
       .seq_wr_job_valid      (seq_wr_job_valid),
       .seq_wr_job_tag        (seq_wr_job_tag),
       .seq_wr_job_buffers    (seq_wr_job_buffers),
@@ -785,6 +789,8 @@ module rh_qae
       .rd_seq_drained_valid (rd_seq_drained_valid),
       .rd_seq_drained_job   (rd_seq_drained_job),
       .rd_seq_job_busy      (rd_seq_job_busy),
+      .rd_seq_corrected_valid(rd_seq_corrected_valid),
+      .rd_seq_corrected_job (rd_seq_corrected_job),
       .rd_ras_event         (rd_ras_event),
       .ras_rd_inject        (ras_mem_inject[MEM_REASSEMBLY]),
       .rd_ras_inject_taken  (rd_ras_inject_taken),
