@@ -1,4 +1,4 @@
-// Random push and pop with backpressure, parity damage and a reference queue for one rh_fifo.
+// Random push and pop with backpressure, parity damage and injected flips for one rh_fifo.
 module rh_tb_fifo #(
     parameter int unsigned WIDTH  = 37,
     parameter int unsigned DEPTH  = 5,
@@ -17,11 +17,14 @@ module rh_tb_fifo #(
   typedef struct {
     logic [WIDTH-1:0] data;
     bit               damaged;
+    bit               double_flip;
   } entry_t;
 
   logic               push_valid;
   logic               push_ready;
   logic [  WIDTH-1:0] push_data;
+  logic               inject_single;
+  logic               inject_double;
   logic               pop_valid;
   logic               pop_ready;
   logic [  WIDTH-1:0] pop_data;
@@ -37,8 +40,8 @@ module rh_tb_fifo #(
       .push_valid  (push_valid),
       .push_ready  (push_ready),
       .push_data   (push_data),
-      .inject_single (1'b0),
-      .inject_double (1'b0),
+      .inject_single(inject_single),
+      .inject_double(inject_double),
       .pop_valid   (pop_valid),
       .pop_ready   (pop_ready),
       .pop_data    (pop_data),
@@ -51,6 +54,7 @@ module rh_tb_fifo #(
   int               pops;
   int               full_cycles;
   int               parity_seen;
+  int               doubles_popped;
   int               damage_slot;
   logic   [WIDTH:0] damage_mask;
   event             damage_event;
@@ -92,6 +96,8 @@ module rh_tb_fifo #(
     push_valid = 1'b0;
     pop_ready = 1'b0;
     push_data = '0;
+    inject_single = 1'b0;
+    inject_double = 1'b0;
     done = 1'b0;
     errors = 0;
     after_reset = 1'b0;
@@ -106,6 +112,8 @@ module rh_tb_fifo #(
         after_reset = 1'b1;
         push_valid <= 1'b0;
         pop_ready  <= 1'b0;
+        inject_single <= 1'b0;
+        inject_double <= 1'b0;
         continue;
       end
 
@@ -128,6 +136,7 @@ module rh_tb_fifo #(
                ));
         end
         if (parity_error) parity_seen++;
+        if (pop_ready && model[0].double_flip) doubles_popped++;
       end else if (parity_error) begin
         fail("parity_error without a pop");
       end
@@ -138,8 +147,12 @@ module rh_tb_fifo #(
         void'(model.pop_front());
         pops++;
       end
+      // An armed flip lands on bit 0, and on bit 1 too for a double, which a
+      // one-bit entry does not have. An even count of flips leaves the parity good.
       if (push_valid && push_ready) begin
-        model.push_back('{data: push_data, damaged: 1'b0});
+        logic [WIDTH-1:0] flip;
+        flip = WIDTH'({inject_double, inject_single || inject_double});
+        model.push_back('{data: push_data ^ flip, damaged: ^flip, double_flip: inject_double});
         pushes++;
       end
 
@@ -158,6 +171,12 @@ module rh_tb_fifo #(
       end
       push_data <= WIDTH'({$urandom, $urandom});
       pop_ready <= $urandom_range(99, 0) < pop_percent;
+      inject_single <= 1'b0;
+      inject_double <= 1'b0;
+      if ($urandom_range(99, 0) < 2) begin
+        if ($urandom_range(1, 0) == 0) inject_single <= 1'b1;
+        else inject_double <= 1'b1;
+      end
 
       // Damage the head entry now and then, after this edge has settled. A
       // stalled head is left alone, since the pop side must hold it stable.
@@ -182,8 +201,10 @@ module rh_tb_fifo #(
     if (pushes == 0 || pops == 0) fail("no traffic");
     if (full_cycles == 0) fail("never full");
     if (parity_seen == 0) fail("no parity error was seen");
-    $display("fifo %0d (%0d x %0d): %0d pushes, %0d pops, %0d full cycles, %0d parity errors",
-             STREAM, DEPTH, WIDTH, pushes, pops, full_cycles, parity_seen);
+    if (doubles_popped == 0) fail("no entry with a double flip was popped");
+    $display("fifo %0d (%0d x %0d): %0d pushes, %0d pops, %0d full cycles, %0d parity errors, %0d %s",
+             STREAM, DEPTH, WIDTH, pushes, pops, full_cycles, parity_seen, doubles_popped,
+             "double flips popped");
     done = 1'b1;
   end
 
