@@ -97,13 +97,24 @@ module tb;
   logic                  exec_done_valid;
   unit_done_t            exec_done;
 
+  logic                  rcv_internal = 1'b0;
+  logic                  build_read_valid = 1'b0;
+  logic [rh_frontend_pkg::BUILD_INDEX_W-1:0] build_read_index = '0;
+  logic                  build_valid;
+  logic                  build_uncorrectable;
+  ras_event_t            seq_ras_event;
+  ras_inject_t           build_inject = '0;
+  logic                  build_inject_taken;
+  logic                  rd_corrected_valid = 1'b0;
+  job_tag_t              rd_corrected_job = '0;
+
   rh_job_sequencer u_dut (
       .clk                             (clk),
       .rst_n                           (rst_n),
       .fe_seq_job_valid                (job_valid),
       .seq_fe_job_ready                (job_ready),
       .fe_seq_job                      (job),
-      .rcv_seq_job_internal            (1'b0),
+      .rcv_seq_job_internal            (rcv_internal),
       .seq_fe_done_valid               (done_valid),
       .seq_fe_done                     (done),
       .fe_seq_abort_valid              (abort_valid),
@@ -143,6 +154,8 @@ module tb;
       .seq_rd_abort_job                (rd_abort_job),
       .rd_seq_drained_valid            (rd_drained_valid),
       .rd_seq_drained_job              (rd_drained_job),
+      .rd_seq_corrected_valid          (rd_corrected_valid),
+      .rd_seq_corrected_job            (rd_corrected_job),
       .seq_wr_job_valid                (wr_job_valid),
       .seq_wr_job_tag                  (wr_job_tag),
       .seq_wr_job_buffers              (wr_job_buffers),
@@ -155,17 +168,17 @@ module tb;
       .wr_seq_settled                  (wr_settled),
       .seq_wr_abort_valid              (wr_abort_valid),
       .seq_wr_abort_job                (wr_abort_job),
-      .rcv_seq_build_read_valid        (1'b0),
-      .rcv_seq_build_read_index        ('0),
-      .seq_rcv_build_valid             (),
+      .rcv_seq_build_read_valid        (build_read_valid),
+      .rcv_seq_build_read_index        (build_read_index),
+      .seq_rcv_build_valid             (build_valid),
       .seq_rcv_build                   (),
-      .seq_rcv_build_uncorrectable     (),
+      .seq_rcv_build_uncorrectable     (build_uncorrectable),
       .seq_rcv_build_count             (),
-      .seq_ras_event                   (),
+      .seq_ras_event                   (seq_ras_event),
       .ras_seq_scrub                   ('0),
       .seq_ras_scrub_event             (),
-      .ras_seq_inject                  ('0),
-      .seq_ras_inject_taken            ()
+      .ras_seq_inject                  (build_inject),
+      .seq_ras_inject_taken            (build_inject_taken)
   );
 
   // ==========================================================================
@@ -177,6 +190,12 @@ module tb;
   logic [7:0] ht_flags = '0;
   logic [7:0] settle_code = CC_SUCCESS;
   logic [7:0] exec_code = CC_SUCCESS;
+  logic [7:0] dec_flags = 8'(1 << FLAG_CORRECTED);
+  logic [7:0] exec_flags = 8'(1 << FLAG_CORRECTED);
+  bit         unit_dec_done = 1'b0;  // a unit job's decoder also reports to the sequencer
+  int         read_corrected_delay = -1;  // cycles after the job's first command, -1 for none
+  job_tag_t   read_corrected_offset = '0;  // added to the job's tag
+  longint     read_corrected_due = -1;
   longint     exec_due = -1;
   bit         exec_seen;
   exec_e      exec_select_seen;
@@ -207,10 +226,12 @@ module tb;
     rd_fault_valid   <= 1'b0;
     rd_drained_valid <= 1'b0;
     wr_settled_valid <= 1'b0;
+    rd_corrected_valid <= 1'b0;
 
     if (dec_cmd_valid && dec_cmd_ready) begin
       dec_seen = 1'b1;
       dec_due  = cycle + pick(5, 40);
+      if (read_corrected_delay >= 0) read_corrected_due = cycle + read_corrected_delay;
       if (fault_delay >= 0) fault_due = cycle + fault_delay;
       if (dec_cmd.columns != job.params.side_a_columns || dec_cmd.side != 1'b0
           || dec_cmd.rowid_base != job.params.side_a_rowid_base || dec_cmd.job != job.job) begin
@@ -231,6 +252,8 @@ module tb;
       exec_seen        = 1'b1;
       exec_select_seen = exec_select;
       exec_due         = cycle + pick(5, 60);
+      if (unit_dec_done) dec_due = exec_due - pick(0, 4);
+      if (read_corrected_delay >= 0) read_corrected_due = cycle + read_corrected_delay;
       if (exec_job.job != job.job || exec_job.opcode != job.desc.control.opcode
           || exec_job.params != job.params || exec_job.join_type != job.desc.control.join_type) begin
         fail("unit job does not carry the dispatched job");
@@ -247,6 +270,7 @@ module tb;
       ht_due    = -1;
       exec_due  = -1;
       fault_due = -1;
+      read_corrected_due = -1;
       if (rd_abort_job != job.job || wr_abort_job != job.job) fail("abort with the wrong tag");
       drain_due = cycle + pick(1, 30);
     end
@@ -257,7 +281,7 @@ module tb;
 
     if (dec_due >= 0 && cycle >= dec_due) begin
       dec_done_valid <= 1'b1;
-      dec_done       <= '{code: dec_code, flags: 8'h04, rows_in: 64'd999, rows_out: 64'd123,
+      dec_done       <= '{code: dec_code, flags: dec_flags, rows_in: 64'd999, rows_out: 64'd123,
                           error_address: 48'h1234_5000};
       dec_due = -1;
     end
@@ -273,9 +297,15 @@ module tb;
     end
     if (exec_due >= 0 && cycle >= exec_due) begin
       exec_done_valid <= 1'b1;
-      exec_done       <= '{code: exec_code, flags: 8'h04, rows_in: 64'd321, rows_out: 64'd87,
+      exec_done       <= '{code: exec_code, flags: exec_flags, rows_in: 64'd321, rows_out: 64'd87,
                            error_address: 48'h0};
       exec_due = -1;
+    end
+    if (build_inject_taken) build_inject <= '0;
+    if (read_corrected_due >= 0 && cycle >= read_corrected_due) begin
+      rd_corrected_valid <= 1'b1;
+      rd_corrected_job   <= job.job + read_corrected_offset;
+      read_corrected_due = -1;
     end
     if (fault_due >= 0 && cycle >= fault_due) begin
       rd_fault_valid <= 1'b1;
@@ -390,6 +420,38 @@ module tb;
     if (table_invalid != invalid || table_recovery != recovery) begin
       fail($sformatf("table invalid %0b recovery %0b, expected %0b %0b", table_invalid,
                      table_recovery, invalid, recovery));
+    end
+  endtask
+
+  task automatic expect_corrected(bit expected, string what);
+    if (done.flags[FLAG_CORRECTED] != expected) begin
+      fail($sformatf("%s: CORRECTED %0b, expected %0b", what, done.flags[FLAG_CORRECTED],
+                     expected));
+    end
+  endtask
+
+  // One read of a saved BUILD record as the recovery controller makes it
+  task automatic read_build_record(int index, bit corrected);
+    int waited = 0;
+    @(negedge clk);
+    build_read_valid = 1'b1;
+    build_read_index = rh_frontend_pkg::BUILD_INDEX_W'(index);
+    @(negedge clk);
+    build_read_valid = 1'b0;
+    while (!build_valid && waited < 8) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!build_valid) begin
+      fail("no saved BUILD record read back");
+      return;
+    end
+    if (build_uncorrectable) fail("saved BUILD record read back uncorrectable");
+    @(negedge clk);
+    if (seq_ras_event.valid != corrected || (corrected && (seq_ras_event.kind != RAS_CORRECTABLE
+        || seq_ras_event.memory != MEM_BUILD_LIST || seq_ras_event.unit != UNIT_SEQUENCER))) begin
+      fail($sformatf("saved BUILD record read: RAS event valid %0b kind %0d memory %0d",
+                     seq_ras_event.valid, seq_ras_event.kind, seq_ras_event.memory));
     end
   endtask
 
@@ -607,6 +669,55 @@ module tb;
     @(posedge clk);
     expect_table(1'b0, 1'b0);
     run_job(make_job(3, OP_PROBE), CC_TABLE_ERROR, UNIT_SEQUENCER);
+
+    // The decoder of a unit job reports to the sequencer too
+    dec_flags     = 8'(1 << FLAG_CORRECTED);
+    exec_flags    = '0;
+    unit_dec_done = 1'b1;
+    for (int opcode = 1; opcode <= 3; opcode++) begin
+      run_job(make_job(1, opcode_e'(opcode)), CC_SUCCESS, UNIT_SEQUENCER);
+      expect_corrected(1'b1, $sformatf("decoder report of opcode %0d", opcode));
+    end
+    run_job(make_job(1, OP_SMJ, 1'b0, 1'b0, 1'b1), CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b1, "decoder report of an SMJ");
+    dec_flags = '0;
+    run_job(make_job(1, OP_SORT), CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b0, "SORT without a correction");
+    unit_dec_done = 1'b0;
+
+    // Corrected reassembly buffer lines of the job, and of another tag
+    read_corrected_delay = 3;
+    run_job(make_job(1, OP_FILTER), CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b1, "corrected line of a FILTER");
+    run_job(make_job(3, OP_BUILD, 1'b1), CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b1, "corrected line of a BUILD");
+    read_corrected_offset = 1;
+    run_job(make_job(3, OP_PROBE), CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b0, "corrected line of another job");
+    read_corrected_offset = 0;
+    read_corrected_delay  = -1;
+
+    // A corrected saved BUILD record reaches the next internal job of its recovery alone
+    build_inject = '{single_bit: 1'b1, double_bit: 1'b0};
+    run_job(make_job(3, OP_BUILD, 1'b1), CC_SUCCESS, UNIT_SEQUENCER);
+    if (build_inject != '0) fail("the armed flip was not taken by the saved BUILD record");
+    expect_corrected(1'b0, "BUILD whose saved record took the flip");
+    rcv_internal = 1'b1;
+    read_build_record(0, 1'b1);
+    run_job(make_job(3, OP_FILTER), CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b1, "internal job after a corrected saved BUILD record");
+    run_job(make_job(3, OP_FILTER), CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b0, "second internal job after one corrected record");
+    read_build_record(0, 1'b1);
+    @(negedge clk);
+    rcv_internal = 1'b0;
+    repeat (2) @(negedge clk);
+    rcv_internal = 1'b1;
+    run_job(make_job(3, OP_PARTITION), CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b0, "internal job of a later recovery");
+    rcv_internal = 1'b0;
+    dec_flags    = 8'(1 << FLAG_CORRECTED);
+    exec_flags   = 8'(1 << FLAG_CORRECTED);
 
     if (errors == 0) $display("TEST PASSED: seed %0d, %0d cycles", seed, cycle);
     else $display("TEST FAILED: %0d errors", errors);
