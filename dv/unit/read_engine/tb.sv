@@ -35,6 +35,8 @@ module tb;
   logic                           rd_seq_drained_valid;
   job_tag_t                       rd_seq_drained_job;
   logic        [NUM_JOB_TAGS-1:0] rd_seq_job_busy;
+  logic                           rd_seq_corrected_valid;
+  job_tag_t                       rd_seq_corrected_job;
   ras_event_t                     rd_ras_event;
   ras_inject_t                    ras_rd_inject;
   logic                           rd_ras_inject_taken;
@@ -75,6 +77,8 @@ module tb;
       .rd_seq_drained_valid(rd_seq_drained_valid),
       .rd_seq_drained_job  (rd_seq_drained_job),
       .rd_seq_job_busy     (rd_seq_job_busy),
+      .rd_seq_corrected_valid(rd_seq_corrected_valid),
+      .rd_seq_corrected_job  (rd_seq_corrected_job),
       .rd_ras_event        (rd_ras_event),
       .ras_rd_inject       (ras_rd_inject),
       .rd_ras_inject_taken (rd_ras_inject_taken),
@@ -303,6 +307,7 @@ module tb;
   int       faults_seen;
   int       error_lines_seen;
   int       ras_correctable;
+  int       corrected_reports  [NUM_JOB_TAGS];
   int       scrub_corrected;
   int       scrub_uncorrectable;
   int       ras_uncorrectable;
@@ -546,6 +551,7 @@ module tb;
         else fail("RAS event of an unexpected kind");
       end
       if (rd_ras_inject_taken) inject_taken_count++;
+      if (rd_seq_corrected_valid) corrected_reports[rd_seq_corrected_job]++;
       if (rd_ras_scrub_event.valid) begin
         if (rd_ras_scrub_event.unit != UNIT_READ || rd_ras_scrub_event.memory != MEM_REASSEMBLY)
         begin
@@ -1053,6 +1059,44 @@ module tb;
     check_idle("ecc");
   endtask
 
+  function automatic int corrected_total();
+    int total = 0;
+    foreach (corrected_reports[job]) total += corrected_reports[job];
+    return total;
+  endfunction
+
+  // A corrected line of a job is reported to the sequencer with its tag. A
+  // front end line carrying the same tag belongs to no job and is not.
+  task automatic test_ecc_corrected();
+    /*verilator no_inline_task*/
+    set_consumers(100, 0);
+    poison_allowed = 1;
+    add_command(STREAM_SIDE_B, 2, 64);
+    inject_error(0);
+    wait_done("corrected job line", 10_000);
+    if (ras_correctable != 1 || corrected_reports[2] != 1 || corrected_total() != 1) begin
+      fail($sformatf("job line: %0d correctable events, %0d reports for job 2, %0d in all",
+                     ras_correctable, corrected_reports[2], corrected_total()));
+    end
+
+    add_command(STREAM_FRONTEND, 2, 8, 0, 0);
+    inject_error(0);
+    wait_done("corrected front end line", 10_000);
+    if (ras_correctable != 2 || corrected_total() != 1) begin
+      fail($sformatf("front end line: %0d correctable events, %0d reports",
+                     ras_correctable, corrected_total()));
+    end
+
+    add_command(STREAM_LEAF + 3, 3, 64);
+    inject_error(1);
+    wait_done("uncorrectable job line", 10_000);
+    if (ras_uncorrectable != 1 || poisoned_lines != 1 || corrected_total() != 1) begin
+      fail($sformatf("double-bit error: %0d uncorrectable events, %0d poisoned lines, %0d reports",
+                     ras_uncorrectable, poisoned_lines, corrected_total()));
+    end
+    check_idle("ecc corrected");
+  endtask
+
   // Requests every cycle on an idle engine. One pass over the buffer's 1,024
   // lines takes at most two cycles a line and a write-back.
   task automatic scrub_cycles(input int cycles);
@@ -1151,6 +1195,7 @@ module tb;
       "reset": test_reset();
       "frontend_job": test_frontend_job();
       "ecc": test_ecc();
+      "ecc_corrected": test_ecc_corrected();
       "scrub": test_scrub();
       default: fail({"unknown test ", test_name});
     endcase
@@ -1159,6 +1204,10 @@ module tb;
              cycle, bursts_issued, bursts_outstanding_max);
     $display("%0d lines flagged with a bus error, %0d faults reported", error_lines_seen,
              faults_seen);
+    if (corrected_total() > ras_correctable) begin
+      fail($sformatf("%0d corrected lines reported for %0d corrected reads", corrected_total(),
+                     ras_correctable));
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
