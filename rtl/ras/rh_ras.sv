@@ -218,7 +218,14 @@ module rh_ras
     end
   end
 
-  assign irq_ras = |(irq_status_q & irq_enable);
+  // The output leaves for another clock domain, so it comes from a flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_ras <= 1'b0;
+    end else begin
+      irq_ras <= |(irq_status_q & irq_enable);
+    end
+  end
 
   // ==========================================================================
   // SCRUB TICKS

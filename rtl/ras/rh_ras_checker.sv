@@ -20,8 +20,10 @@ module rh_ras_checker #(
 
   // INTERRUPT
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_ras == |(status.irq_status & irq_enable))
-  else $error("ras: irq_ras disagrees with status and enable");
+  assert property (@(posedge clk) disable iff (!rst_n) irq_ras == $past(
+      |(status.irq_status & irq_enable)
+  ))
+  else $error("ras: irq_ras disagrees with the status and enable of the cycle before");
 
   a_irq_sticky :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -119,6 +119,7 @@ module tb;
   int                         handoffs;
   int                         irq_raised;
   logic                       model_scrub_tick;
+  logic                       model_irq_ras;  // the masked status of the cycle before
   logic        [        15:0] model_scrub_countdown;
   int                         scrub_ticks;
 
@@ -143,6 +144,7 @@ module tb;
     model_memory = '0;
     model_armed_read = '0;
     model_scrub_tick = 1'b0;
+    model_irq_ras = 1'b0;
     model_scrub_countdown = '0;
     foreach (history[stage]) history[stage] = '0;
     foreach (report_history[stage]) report_history[stage] = '0;
@@ -330,8 +332,9 @@ module tb;
     if (inject_armed !== model_armed_read) begin
       fail($sformatf("INJECT armed %b, expected %b", inject_armed, model_armed_read));
     end
-    if (irq_ras !== |(model.irq_status & irq_enable)) begin
-      fail($sformatf("irq_ras %b, status %b, enable %b", irq_ras, model.irq_status, irq_enable));
+    if (irq_ras !== model_irq_ras) begin
+      fail($sformatf("irq_ras %b, expected %b from the status and enable a cycle earlier", irq_ras,
+                     model_irq_ras));
     end
     if (irq_ras) irq_raised++;
     if (scrub_tick !== model_scrub_tick) begin
@@ -396,6 +399,7 @@ module tb;
       return;
     end
     compare();
+    model_irq_ras = |(model.irq_status & irq_enable);
     model_edge();
     collect_edge();
     if (!random_traffic) begin
