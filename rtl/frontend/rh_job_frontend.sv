@@ -57,9 +57,10 @@ module rh_job_frontend
     input  logic          seq_fe_table_recovery,
 
     // Interrupt controller and soft reset
-    output logic       fe_irq_event_valid,
-    output irq_event_t fe_irq_event,
-    output logic       fe_soft_reset,
+    output logic                 fe_irq_event_valid,
+    output irq_event_t           fe_irq_event,
+    output logic [NUM_RINGS-1:0] fe_irq_ring_reset,
+    output logic                 fe_soft_reset,
 
     // RAS
     output ras_event_t  fe_ras_event,
@@ -85,6 +86,21 @@ module rh_job_frontend
       ring_reset_request_q <= reg_fe_ring_reset;
     end
   end
+
+  // The status unit holds the event of a response taken in the last cycle
+  // before a ring reset for one more cycle, so the interrupt controller gets
+  // the reset a cycle late, in step with that event.
+  logic [NUM_RINGS-1:0] irq_ring_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_ring_reset_q <= '0;
+    end else begin
+      irq_ring_reset_q <= ring_reset_request_q;
+    end
+  end
+
+  assign fe_irq_ring_reset = irq_ring_reset_q;
 
   // ==========================================================================
   // SOFT RESET SEQUENCE

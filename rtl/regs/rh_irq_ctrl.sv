@@ -3,14 +3,17 @@ module rh_irq_ctrl
   import rh_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic rst_n,       // flags and interrupt outputs
+    input logic unit_rst_n,  // everything else, also asserted by a soft reset
 
     input ring_cfg_t [NUM_RINGS-1:0]                reg_fe_ring_cfg,
     input logic      [NUM_RINGS-1:0][IRQ_FLAGS-1:0] reg_irq_clear,
     input logic      [NUM_RINGS-1:0]                reg_fe_ring_reset,
+    input logic                                     reg_irq_soft_hold,  // during a soft reset
 
-    input logic       fe_irq_event_valid,
-    input irq_event_t fe_irq_event,
+    input logic                 fe_irq_event_valid,
+    input irq_event_t           fe_irq_event,
+    input logic [NUM_RINGS-1:0] fe_irq_ring_reset,  // with the ring's last event
 
     output logic     irq_wr_line_valid,
     input  logic     wr_irq_line_ready,
@@ -50,9 +53,28 @@ module rh_irq_ctrl
     logic                 msi_request;
     logic                 msi_pending_q;
     logic                 msi_in_flight_q;
+    logic                 reset_wait_q;
     logic                 ring_reset;
+    logic                 quiet;
+    logic                 irq_ring_q;
 
-    assign ring_reset = reg_fe_ring_reset[ring];
+    // A ring reset runs from the cycle in which its write is answered to the
+    // front end's own ring reset, which comes with the last event that a status
+    // response taken before it can raise. Events in between are dropped, so no
+    // flag or MSI of the ring appears after the answer.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reset_wait_q <= 1'b0;
+      end else if (reg_fe_ring_reset[ring]) begin
+        reset_wait_q <= 1'b1;
+      end else if (fe_irq_ring_reset[ring]) begin
+        reset_wait_q <= 1'b0;
+      end
+    end
+
+    assign ring_reset = reg_fe_ring_reset[ring] || reset_wait_q || fe_irq_ring_reset[ring];
+    assign quiet      = ring_reset || reg_irq_soft_hold;
+
     assign event_hit  = fe_irq_event_valid && fe_irq_event.ring == ring_t'(ring);
     assign msi_bad_ack = wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
         wr_irq_ack.ring == ring_t'(ring) && wr_irq_ack.error;
@@ -83,10 +105,10 @@ module rh_irq_ctrl
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge unit_rst_n) begin
+      if (!unit_rst_n) begin
         count_q <= '0;
-      end else if (ring_reset || flags_set[IRQ_COMPLETION]) begin
+      end else if (quiet || flags_set[IRQ_COMPLETION]) begin
         count_q <= '0;
       end else if (completion_counted) begin
         count_q <= count_plus[COUNT_W-1:0];
@@ -94,11 +116,11 @@ module rh_irq_ctrl
     end
 
     // Watchdog, loaded by the first unsignalled completion
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge unit_rst_n) begin
+      if (!unit_rst_n) begin
         watchdog_running_q   <= 1'b0;
         watchdog_remaining_q <= '0;
-      end else if (ring_reset || flags_set[IRQ_COMPLETION] ||
+      end else if (quiet || flags_set[IRQ_COMPLETION] ||
                    reg_fe_ring_cfg[ring].watchdog == '0) begin
         watchdog_running_q   <= 1'b0;
         watchdog_remaining_q <= '0;
@@ -110,12 +132,15 @@ module rh_irq_ctrl
       end
     end
 
-    // Flags: a set wins over a clear in the same cycle
+    // Flags: a set wins over a clear in the same cycle. A soft reset keeps
+    // them as they were when it was answered, and clears still act.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         flags_q <= '0;
       end else if (ring_reset) begin
         flags_q <= '0;
+      end else if (reg_irq_soft_hold) begin
+        flags_q <= flags_q & ~reg_irq_clear[ring];
       end else begin
         flags_q <= (flags_q & ~reg_irq_clear[ring]) | flags_set;
       end
@@ -140,10 +165,10 @@ module rh_irq_ctrl
     assign msi_request = reg_fe_ring_cfg[ring].msi_enable &&
         ((condition && !condition_prev_q) || (cleared_q && condition));
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge unit_rst_n) begin
+      if (!unit_rst_n) begin
         msi_pending_q <= 1'b0;
-      end else if (ring_reset || !reg_fe_ring_cfg[ring].msi_enable) begin
+      end else if (quiet || !reg_fe_ring_cfg[ring].msi_enable) begin
         msi_pending_q <= 1'b0;
       end else if (msi_request) begin
         msi_pending_q <= 1'b1;
@@ -153,8 +178,8 @@ module rh_irq_ctrl
     end
 
     // An MSI already handed to the write engine completes even across a ring reset
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge unit_rst_n) begin
+      if (!unit_rst_n) begin
         msi_in_flight_q <= 1'b0;
       end else if (msi_launch[ring]) begin
         msi_in_flight_q <= 1'b1;
@@ -164,9 +189,19 @@ module rh_irq_ctrl
       end
     end
 
-    assign msi_eligible[ring]  = msi_pending_q && !msi_in_flight_q;
+    assign msi_eligible[ring]  = msi_pending_q && !msi_in_flight_q && !quiet;
     assign irq_reg_flags[ring] = flags_q;
-    assign irq_ring[ring]      = condition;
+
+    // The output leaves for another clock domain, so it comes from a flop
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        irq_ring_q <= 1'b0;
+      end else begin
+        irq_ring_q <= condition;
+      end
+    end
+
+    assign irq_ring[ring] = irq_ring_q;
   end
 
   // ==========================================================================
@@ -198,8 +233,8 @@ module rh_irq_ctrl
   assign output_load = !irq_wr_line_valid || wr_irq_line_ready;
   assign msi_launch  = output_load ? grant : '0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       priority_q <= NUM_RINGS'(1);
     end else if (|msi_launch) begin
       priority_q <= {grant[NUM_RINGS-2:0], grant[NUM_RINGS-1]};
@@ -227,8 +262,8 @@ module rh_irq_ctrl
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       irq_wr_line_valid <= 1'b0;
     end else if (output_load) begin
       irq_wr_line_valid <= |grant;

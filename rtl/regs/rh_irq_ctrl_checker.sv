@@ -4,6 +4,7 @@ module rh_irq_ctrl_checker
 (
     input logic                 clk,
     input logic                 rst_n,
+    input logic                 unit_rst_n,
     input logic                 irq_wr_line_valid,
     input logic                 wr_irq_line_ready,
     input wr_line_t             irq_wr_line,
@@ -12,7 +13,7 @@ module rh_irq_ctrl_checker
 );
 
   property p_line_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !unit_rst_n)
     irq_wr_line_valid && !wr_irq_line_ready |=> irq_wr_line_valid && $stable(irq_wr_line);
   endproperty
   a_line_held :
@@ -20,14 +21,15 @@ module rh_irq_ctrl_checker
   else $error("MSI line changed or dropped before it was taken");
 
   property p_one_launch;
-    @(posedge clk) disable iff (!rst_n) $onehot0(msi_launch) && ((msi_launch & ~msi_eligible) == '0);
+    @(posedge clk) disable iff (!rst_n || !unit_rst_n)
+    $onehot0(msi_launch) && ((msi_launch & ~msi_eligible) == '0);
   endproperty
   a_one_launch :
   assert property (p_one_launch)
   else $error("MSI launched for more than one ring, or for a ring with one in flight");
 
   property p_line_kind;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !unit_rst_n)
     irq_wr_line_valid |-> irq_wr_line.kind == WR_KIND_MSI && $countones(irq_wr_line.strobe) == 4;
   endproperty
   a_line_kind :

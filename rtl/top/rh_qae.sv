@@ -162,6 +162,7 @@ module rh_qae
   logic          fe_seq_abort_silent;
   logic          fe_irq_event_valid;
   irq_event_t    fe_irq_event;
+  logic [NUM_RINGS-1:0] fe_irq_ring_reset;
   logic          fe_seq_table_held;
   ring_t         fe_seq_table_owner;
   logic          fe_seq_table_release_valid;
@@ -453,11 +454,14 @@ module rh_qae
   rh_irq_ctrl u_irq_ctrl (
       .clk                (clk),
       .rst_n              (core_rst_n),
+      .unit_rst_n         (unit_rst_n),
       .reg_fe_ring_cfg    (reg_fe_ring_cfg),
       .reg_irq_clear      (reg_irq_clear),
       .reg_fe_ring_reset  (reg_fe_ring_reset),
+      .reg_irq_soft_hold  (reg_wr_hold),
       .fe_irq_event_valid (fe_irq_event_valid),
       .fe_irq_event       (fe_irq_event),
+      .fe_irq_ring_reset  (fe_irq_ring_reset),
       .irq_wr_line_valid  (irq_wr_line_valid),
       .wr_irq_line_ready  (wr_irq_line_ready),
       .irq_wr_line        (irq_wr_line),
@@ -505,6 +509,7 @@ module rh_qae
       .fe_seq_abort_silent  (fe_seq_abort_silent),
       .fe_irq_event_valid   (fe_irq_event_valid),
       .fe_irq_event         (fe_irq_event),
+      .fe_irq_ring_reset    (fe_irq_ring_reset),
       .fe_seq_table_held               (fe_seq_table_held),
       .fe_seq_table_owner              (fe_seq_table_owner),
       .fe_seq_table_release_valid      (fe_seq_table_release_valid),

@@ -5,14 +5,17 @@ module tb;
 
   logic clk = 1'b0;
   logic rst_n;
+  logic unit_rst_n;
 
   always #1 clk = !clk;
 
   ring_cfg_t  [NUM_RINGS-1:0]                reg_fe_ring_cfg;
   logic       [NUM_RINGS-1:0][IRQ_FLAGS-1:0] reg_irq_clear;
   logic       [NUM_RINGS-1:0]                reg_fe_ring_reset;
+  logic                                      reg_irq_soft_hold;
   logic                                      fe_irq_event_valid;
   irq_event_t                                fe_irq_event;
+  logic       [NUM_RINGS-1:0]                fe_irq_ring_reset;
   logic                                      irq_wr_line_valid;
   logic                                      wr_irq_line_ready;
   wr_line_t                                  irq_wr_line;
@@ -24,11 +27,14 @@ module tb;
   rh_irq_ctrl u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
+      .unit_rst_n         (unit_rst_n),
       .reg_fe_ring_cfg    (reg_fe_ring_cfg),
       .reg_irq_clear      (reg_irq_clear),
       .reg_fe_ring_reset  (reg_fe_ring_reset),
+      .reg_irq_soft_hold  (reg_irq_soft_hold),
       .fe_irq_event_valid (fe_irq_event_valid),
       .fe_irq_event       (fe_irq_event),
+      .fe_irq_ring_reset  (fe_irq_ring_reset),
       .irq_wr_line_valid  (irq_wr_line_valid),
       .wr_irq_line_ready  (wr_irq_line_ready),
       .irq_wr_line        (irq_wr_line),
@@ -55,31 +61,81 @@ module tb;
   end
 
   // ==========================================================================
+  // FRONT END TIMING
+  // ==========================================================================
+  // The front end makes a ring's status responses quiet a cycle after the
+  // register pulse and holds each response's event one more cycle, so its ring
+  // reset to the controller comes two cycles after the pulse. The last event
+  // that a response taken before the reset can raise arrives with it.
+  logic [NUM_RINGS-1:0] fe_request_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_request_q      <= '0;
+      fe_irq_ring_reset <= '0;
+    end else begin
+      fe_request_q      <= reg_fe_ring_reset;
+      fe_irq_ring_reset <= fe_request_q;
+    end
+  end
+
+  // ==========================================================================
   // REFERENCE FLAGS
   // ==========================================================================
   // Written from the interrupt rules: error sets ERROR, IOC sets COMPLETION,
   // other completions count to COALESCE or run the watchdog, a set wins over a
-  // clear, a ring reset clears everything. The watchdog sets COMPLETION W
-  // cycles after the flag would have been set by an IOC completion.
+  // clear. A ring reset clears everything from its register pulse until the
+  // front end's reset and drops the ring's events meanwhile. A soft reset keeps
+  // the flags as they are, apart from clears, and drops the count, the
+  // watchdog and every event. The watchdog sets COMPLETION W cycles after the
+  // flag would have been set by an IOC completion.
   logic [NUM_RINGS-1:0][IRQ_FLAGS-1:0] model_flags;
   int unsigned model_count [NUM_RINGS];
   longint      model_deadline [NUM_RINGS];  // cycle at which the watchdog sets, or -1
+  bit          model_wait [NUM_RINGS];
+  bit          model_quiet [NUM_RINGS];     // ring reset or soft reset in this cycle
   bit          model_enable = 1'b1;
+  logic [NUM_RINGS-1:0] irq_expected = '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      model_flags = '0;
+      model_flags  = '0;
+      irq_expected = '0;
       foreach (model_count[ring]) begin
         model_count[ring]    = 0;
         model_deadline[ring] = -1;
+        model_wait[ring]     = 1'b0;
+        model_quiet[ring]    = 1'b0;
       end
     end else begin
       if (model_enable && irq_reg_flags != model_flags) begin
         fail($sformatf("flags %h, expected %h", irq_reg_flags, model_flags));
       end
+
+      // Each interrupt output follows its masked flags a cycle later
+      if (irq_ring != irq_expected) begin
+        fail($sformatf("irq_ring %b, expected %b from the flags a cycle earlier", irq_ring,
+                       irq_expected));
+      end
       for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        irq_expected[ring] = |(irq_reg_flags[ring] & reg_fe_ring_cfg[ring].irq_mask);
+      end
+
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        bit                   resetting;
         logic [IRQ_FLAGS-1:0] set;
         logic                 msi_error;
+        resetting = reg_fe_ring_reset[ring] || model_wait[ring] || fe_irq_ring_reset[ring];
+        model_quiet[ring] = resetting || reg_irq_soft_hold;
+        if (reg_fe_ring_reset[ring]) model_wait[ring] = 1'b1;
+        else if (fe_irq_ring_reset[ring]) model_wait[ring] = 1'b0;
+        if (model_quiet[ring] || !unit_rst_n) begin
+          model_count[ring]    = 0;
+          model_deadline[ring] = -1;
+          if (resetting) model_flags[ring] = '0;
+          else model_flags[ring] = model_flags[ring] & ~reg_irq_clear[ring];
+          continue;
+        end
         set = '0;
         msi_error = wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
             wr_irq_ack.ring == ring_t'(ring) && wr_irq_ack.error;
@@ -106,11 +162,6 @@ module tb;
           model_deadline[ring] = -1;
         end
         model_flags[ring] = (model_flags[ring] & ~reg_irq_clear[ring]) | set;
-        if (reg_fe_ring_reset[ring]) begin
-          model_flags[ring]    = '0;
-          model_count[ring]    = 0;
-          model_deadline[ring] = -1;
-        end
       end
     end
   end
@@ -133,12 +184,15 @@ module tb;
   longint unsigned last_event_cycle [NUM_RINGS];
 
   always @(posedge clk) begin
-    wr_irq_line_ready <= rst_n && ($urandom_range(99) < ready_percent);
+    wr_irq_line_ready <= rst_n && unit_rst_n && ($urandom_range(99) < ready_percent);
   end
 
+  // A soft reset resets the write engine too, which drops the MSIs it holds
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !unit_rst_n) begin
       wr_irq_ack_valid <= 1'b0;
+      msi_pending.delete();
+      foreach (msi_in_flight[ring]) msi_in_flight[ring] = 0;
     end else begin
       wr_irq_ack_valid <= 1'b0;
       if (irq_wr_line_valid && wr_irq_line_ready) begin
@@ -170,6 +224,26 @@ module tb;
         wr_irq_ack.ring  <= done.ring;
         wr_irq_ack.error <= ack_error;
       end
+    end
+  end
+
+  // No MSI line is offered after a ring reset or a soft reset has been
+  // answered and before it has ended
+  logic line_valid_prev = 1'b0;
+  bit   hold_prev = 1'b0;
+  bit   quiet_prev [NUM_RINGS];
+
+  always @(posedge clk) begin
+    if (rst_n && irq_wr_line_valid && !line_valid_prev) begin
+      if (hold_prev) fail("MSI line offered during a soft reset");
+      if (quiet_prev[irq_wr_line.ring]) begin
+        fail($sformatf("MSI line of ring %0d offered during its ring reset", irq_wr_line.ring));
+      end
+    end
+    line_valid_prev = irq_wr_line_valid;
+    hold_prev       = reg_irq_soft_hold;
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      quiet_prev[ring] = reg_fe_ring_reset[ring] || fe_request_q[ring] || fe_irq_ring_reset[ring];
     end
   end
 
@@ -211,6 +285,21 @@ module tb;
     reg_fe_ring_reset[ring] <= 1'b1;
     @(posedge clk);
     reg_fe_ring_reset[ring] <= 1'b0;
+  endtask
+
+  // As at the top: the hold from the answer of the CONTROL write, the unit
+  // reset in the middle of it once the engine has drained, and the hold ending
+  // after the unit reset
+  task automatic soft_reset();
+    @(posedge clk);
+    reg_irq_soft_hold <= 1'b1;
+    wait_cycles(10);
+    unit_rst_n <= 1'b0;
+    wait_cycles(8);
+    unit_rst_n <= 1'b1;
+    wait_cycles(12);
+    reg_irq_soft_hold <= 1'b0;
+    @(posedge clk);
   endtask
 
   task automatic expect_flags(input int ring, input logic [1:0] flags, input string what);
@@ -392,8 +481,131 @@ module tb;
     expect_flags(0, 2'b00, "count survived the ring reset");
   endtask
 
+  // A ring reset whose register pulse comes a few cycles before or after an
+  // event of the ring. Events up to two cycles after the pulse are those of
+  // status responses that the front end took before the reset made the ring
+  // quiet. None of them may leave a flag, an interrupt or an MSI behind.
+  task automatic test_ring_reset_late();
+    reg_fe_ring_cfg[0].msi_enable     <= 1'b1;
+    reg_fe_ring_cfg[0].irq_mask       <= 2'b11;
+    reg_fe_ring_cfg[0].coalesce_count <= 8'd0;
+    reg_fe_ring_cfg[0].msi_address    <= 48'h0000_FEE0_0080;
+    reg_fe_ring_cfg[0].msi_data       <= 32'h0BAD_F00D;
+    for (int error = 0; error < 2; error++) begin
+      for (int offset = -3; offset <= 2; offset++) begin
+        wait_msi_idle();
+        for (int step = 0; step < 20; step++) begin
+          @(posedge clk);
+          if (step >= 7 && irq_reg_flags[0] != 2'b00) begin
+            fail($sformatf("event %0d cycles after the reset pulse left flags %b", offset,
+                           irq_reg_flags[0]));
+          end
+          if (step >= 7 && irq_ring[0]) begin
+            fail($sformatf("event %0d cycles after the reset pulse left irq_ring[0] high",
+                           offset));
+          end
+          reg_fe_ring_reset[0] <= (step == 4);
+          fe_irq_event_valid   <= (step == 4 + offset);
+          fe_irq_event.ring    <= 3'd0;
+          fe_irq_event.ioc     <= 1'b0;
+          fe_irq_event.error   <= 1'(error);
+        end
+      end
+    end
+    $display("ring_reset_late: %0d MSIs sent, from events before the reset", msi_count[0]);
+  endtask
+
+  // Coalescing count, watchdog and MSI state across a soft reset, which keeps
+  // only the flags
+  task automatic test_soft_reset();
+    int unsigned watchdog;
+    int unsigned sent;
+
+    // Count
+    reg_fe_ring_cfg[0].coalesce_count <= 8'd2;
+    reg_fe_ring_cfg[0].irq_mask       <= 2'b11;
+    send_event(0, 1'b0, 1'b0);
+    wait_cycles(2);
+    expect_flags(0, 2'b00, "first of two completions");
+    soft_reset();
+    send_event(0, 1'b0, 1'b0);
+    wait_cycles(2);
+    expect_flags(0, 2'b00, "count survived the soft reset");
+
+    // Watchdog
+    watchdog = $urandom_range(3000, 500);
+    reg_fe_ring_cfg[1].coalesce_count <= 8'd8;
+    reg_fe_ring_cfg[1].watchdog       <= 32'(watchdog);
+    reg_fe_ring_cfg[1].irq_mask       <= 2'b11;
+    reg_fe_ring_cfg[1].msi_enable     <= 1'b1;
+    reg_fe_ring_cfg[1].msi_address    <= 48'h0000_FEE0_1000;
+    reg_fe_ring_cfg[1].msi_data       <= 32'h0000_0001;
+    send_event(1, 1'b0, 1'b0);
+    wait_cycles(20);
+    soft_reset();
+    wait_cycles(watchdog + 200);
+    expect_flags(1, 2'b00, $sformatf("watchdog of %0d survived the soft reset", watchdog));
+    if (msi_count[1] != 0) fail($sformatf("ring 1 sent %0d MSIs after the soft reset",
+                                          msi_count[1]));
+
+    // An MSI in flight and one pending behind it. The flags stay, and the
+    // next rising edge sends an MSI, because the one in flight was dropped.
+    reg_fe_ring_cfg[2].irq_mask    <= 2'b11;
+    reg_fe_ring_cfg[2].msi_enable  <= 1'b1;
+    reg_fe_ring_cfg[2].msi_address <= 48'h0000_FEE0_2004;
+    reg_fe_ring_cfg[2].msi_data    <= 32'h0000_0002;
+    ack_hold = 1'b1;
+    send_event(2, 1'b1, 1'b0);
+    wait_cycles(20);
+    clear(2, 2'b01);
+    send_event(2, 1'b0, 1'b1);
+    wait_cycles(20);
+    if (msi_count[2] != 1) fail($sformatf("ring 2 sent %0d MSIs, expected 1", msi_count[2]));
+    soft_reset();
+    ack_hold = 1'b0;
+    wait_cycles(50);
+    expect_flags(2, 2'b10, "flags across the soft reset");
+    if (msi_count[2] != 1) fail("the pending MSI was sent after the soft reset");
+    clear(2, 2'b10);
+    send_event(2, 1'b1, 1'b0);
+    wait_msi_idle();
+    if (msi_count[2] != 2) fail("no MSI after the soft reset, the one in flight survived it");
+
+    // An MSI line not yet taken is dropped
+    reg_fe_ring_cfg[3].irq_mask    <= 2'b11;
+    reg_fe_ring_cfg[3].msi_enable  <= 1'b1;
+    reg_fe_ring_cfg[3].msi_address <= 48'h0000_FEE0_3008;
+    reg_fe_ring_cfg[3].msi_data    <= 32'h0000_0003;
+    ready_percent = 0;
+    send_event(3, 1'b1, 1'b0);
+    wait_cycles(10);
+    if (!irq_wr_line_valid) fail("ring 3 offered no MSI line");
+    soft_reset();
+    ready_percent = 100;
+    wait_cycles(50);
+    if (msi_count[3] != 0) fail("an MSI line offered before the soft reset was sent after it");
+    expect_flags(3, 2'b01, "ring 3 flags across the soft reset");
+
+    // Events during the soft reset are dropped, and a clear still acts
+    reg_fe_ring_cfg[4].irq_mask <= 2'b11;
+    @(posedge clk);
+    reg_irq_soft_hold <= 1'b1;
+    send_event(4, 1'b1, 1'b0);
+    send_event(4, 1'b0, 1'b1);
+    clear(3, 2'b01);
+    wait_cycles(4);
+    reg_irq_soft_hold <= 1'b0;
+    wait_cycles(4);
+    expect_flags(4, 2'b00, "event during the soft reset");
+    expect_flags(3, 2'b00, "clear during the soft reset");
+    sent = msi_count.sum();
+    $display("soft_reset: %0d MSIs sent", sent);
+  endtask
+
   // Random events, clears and resets against the reference flags
   task automatic test_random();
+    int unsigned soft_step = 0;
+    int unsigned soft_resets = 0;
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       reg_fe_ring_cfg[ring].coalesce_count <= 8'($urandom_range(5));
       reg_fe_ring_cfg[ring].watchdog       <= ($urandom_range(3) == 0) ? 32'd0 :
@@ -406,6 +618,14 @@ module tb;
     ready_percent = 60;
     for (int step = 0; step < 20000; step++) begin
       @(posedge clk);
+      // Soft resets, each a hold of 30 cycles with the unit reset inside it
+      if (soft_step == 0 && $urandom_range(1999) == 0) soft_step = 30;
+      if (soft_step != 0) begin
+        soft_step--;
+        soft_resets += (soft_step == 0);
+      end
+      reg_irq_soft_hold <= (soft_step != 0);
+      unit_rst_n        <= !(soft_step inside {[12 : 19]});
       fe_irq_event_valid <= ($urandom_range(3) == 0);
       fe_irq_event.ring  <= ring_t'($urandom);
       fe_irq_event.ioc   <= ($urandom_range(5) == 0);
@@ -420,9 +640,12 @@ module tb;
     fe_irq_event_valid <= 1'b0;
     reg_irq_clear      <= '0;
     reg_fe_ring_reset  <= '0;
+    reg_irq_soft_hold  <= 1'b0;
+    unit_rst_n         <= 1'b1;
     ack_error = 1'b0;
     wait_msi_idle();
-    $display("random: %0d MSIs sent", msi_count.sum());
+    $display("random: %0d MSIs sent, %0d soft resets", msi_count.sum(), soft_resets);
+    if (soft_resets == 0) fail("no soft reset in the random run");
   endtask
 
   initial begin
@@ -433,9 +656,11 @@ module tb;
     void'($urandom(seed));
 
     rst_n              = 1'b0;
+    unit_rst_n         = 1'b0;
     reg_fe_ring_cfg    = '0;
     reg_irq_clear      = '0;
     reg_fe_ring_reset  = '0;
+    reg_irq_soft_hold  = 1'b0;
     fe_irq_event_valid = 1'b0;
     fe_irq_event       = '0;
     wr_irq_ack         = '0;
@@ -445,7 +670,8 @@ module tb;
       last_event_cycle[ring] = 0;
     end
     wait_cycles(5);
-    rst_n <= 1'b1;
+    rst_n      <= 1'b1;
+    unit_rst_n <= 1'b1;
     wait_cycles(3);
 
     case (mode)
@@ -454,6 +680,8 @@ module tb;
       "set_wins":   test_set_wins();
       "msi":        test_msi();
       "ring_reset": test_ring_reset();
+      "ring_reset_late": test_ring_reset_late();
+      "soft_reset": test_soft_reset();
       "random":     test_random();
       default:      fail($sformatf("unknown mode %s", mode));
     endcase
