@@ -33,14 +33,20 @@ formal:
 	$(SLOT) "formal run" bash dv/formal/run.sh
 
 # ELABORATION
+# Every bit of the interrupt outputs of rh_qae leaves for another clock domain,
+# so it must be driven by a flip-flop with no cell between
+ELAB_IRQ_CHECK := select -assert-count 1 rh_qae/o:irq_ring; select -assert-count 1 rh_qae/o:irq_ras; \
+  splitnets -ports rh_qae/o:irq_ring rh_qae/o:irq_ras; opt_clean -purge; \
+  select -assert-none rh_qae/o:irq_ring* rh_qae/o:irq_ras %u rh_qae/t:\$$*ff* %co1 %d
 elab:
 	@test -n "$(BUILDS)" || { echo "elab: no build file list in rtl/"; exit 1; }
 	@set -e; mkdir -p build/elab; for top in $(BUILDS); do \
 	  echo "elab: yosys $$top"; \
+	  irq_check=""; if [ $$top = rh_qae ]; then irq_check="$(ELAB_IRQ_CHECK)"; fi; \
 	  $(SLOT) "elab:$$top yosys" yosys -q -l build/elab/$$top.log -p "read_slang --top $$top -f rtl/$$top.f; \
 	    hierarchy -check -top $$top; proc; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    check -assert -noinit"; \
+	    check -assert -noinit; $$irq_check"; \
 	done
 
 # MUTANTS: the rows of dv/mutants/mutants.tsv whose units are in CI, one build per bench

@@ -73,7 +73,7 @@ make lint elab test mutants coverage formal
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each build in `rtl/` (`rh_qae.f` and `rh_sort_unit.f`), with the waivers and their reasons in `rtl/lint_waivers.vlt` |
-| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net, and on a bit of `irq_ring` or `irq_ras` that does not come straight from a flip-flop |
 | `make test` | every bench under `dv/` that has a `files.f`, each run in its `runs` file, with assertions on and random initial state, builds and runs sharing one job slot per core, every build ahead of every run and the longest of each first (by the times recorded in `build/sim/times.txt`, else by size and cycle limit); each bench is built once with line and user coverage, and each run writes `build/sim/<bench>/coverage/<run>.dat`; `make test BENCH=top.filter_rate` runs one bench or run; runs listed in `dv/known_failures.txt` are reported but do not fail |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs) against the runs that must catch them: one copy of the repository under `build/mutants/tree/` holds every row, each selected at run time by `+mutant=<n>`, so each bench is built once for all its rows, and each row's test first runs with no row selected as a control that must pass (`dv/mutants/README.md`) |
 | `make coverage` | after `make test`, merges the coverage of every run and reports lines and branches per unit (folder of `rtl/`) and for the whole RTL, checkers and macro models left out, with the exclusions and their reasons in `dv/coverage_exclusions.txt`, and lists every covergroup bin of the top-level bench; it fails below 90% of lines or branches or on a missed bin unless `dv/known_failures.txt` lists the shortfall (`coverage.lines`, `coverage.branches`, `coverage.bins`), and on missing or unreadable data; report in `build/coverage/report.txt`, uncovered lines and branches in `build/coverage/uncovered.txt` |
