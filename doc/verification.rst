@@ -43,7 +43,7 @@ Unit benches
      - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flip armed through the injection port landing on the first descriptor read, JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs
    * - ``registers``, ``irq``
      - registers and interrupts
-     - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set
+     - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set, events from three cycles before to two cycles after a ring reset leaving no flag, interrupt or MSI after it, the count, watchdog, MSI in flight and MSI line cleared by a soft reset that keeps the flags, and each interrupt output following its flags a cycle later
    * - ``write_engine``
      - write engine
      - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a tag whose copies are both damaged), bursts and lines with a damaged address or length dropped with nothing written outside the buffers and the stream buffers still in step for a clean job after them, W path entries of status and MSI lines, an uncorrectable line buffer word failing its burst's job alone, a corrected line buffer read setting the job's corrected flag, a flip armed through the injection port taken by the next status queue entry, the soft reset hold in mid-traffic, and the rate
