@@ -136,6 +136,7 @@ module rh_axi_mem_model #(
   longint unsigned watch_high[$];
   longint unsigned watch_last_read[$];
   longint unsigned watch_first_read[$];
+  longint unsigned watch_last_write[$];  // last B of a burst that starts in the range
   longint unsigned last_write_cycle[longint unsigned];
 
   // Bursts accepted inside the logged ranges, in acceptance order
@@ -215,7 +216,14 @@ module rh_axi_mem_model #(
     watch_high.push_back(high);
     watch_last_read.push_back(0);
     watch_first_read.push_back(0);
+    watch_last_write.push_back(0);
     return watch_low.size() - 1;
+  endfunction
+
+  // Cycle of the last R beat or B response in a watched range
+  function automatic longint unsigned watch_last_response(int index);
+    return watch_last_write[index] > watch_last_read[index] ? watch_last_write[index] :
+        watch_last_read[index];
   endfunction
 
   function automatic void add_log(longint unsigned low, longint unsigned high);
@@ -436,6 +444,12 @@ module rh_axi_mem_model #(
     end
   endfunction
 
+  function automatic void note_write_response(longint unsigned address);
+    foreach (watch_low[i]) begin
+      if (address >= watch_low[i] && address < watch_high[i]) watch_last_write[i] = cycle;
+    end
+  endfunction
+
   // Picks a ready head among the ID queues, at random when reordering is on.
   function automatic int pick_ready(bit write);
     int candidates[$];
@@ -620,6 +634,7 @@ module rh_axi_mem_model #(
         b_stall_cycles = 0;
       end
       if (bvalid && bready) begin
+        note_write_response(write_response_queue[bid][0].address);
         void'(write_response_queue[bid].pop_front());
         b_active = 1'b0;
         bvalid <= 1'b0;

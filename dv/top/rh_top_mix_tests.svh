@@ -86,6 +86,37 @@
     end
   endfunction
 
+  // Every range a job reads or writes, its status word left out, watched for its last response
+  function automatic void watch_job(longint unsigned descriptor, ref int watches[$]);
+    /*verilator no_inline_task*/
+    longint unsigned param = jobs[descriptor].param;
+    longint unsigned low[$];
+    longint unsigned high[$];
+    job_read_ranges(param, low, high);
+    low.push_back(param);
+    high.push_back(param + 512);
+    if (rh_param_word(param, 21) != 0) begin
+      low.push_back(jobs[descriptor].output_address);
+      high.push_back(jobs[descriptor].output_address + rh_param_word(param, 21));
+    end
+    for (int word = 22; word < 26; word += 2) begin
+      if (rh_param_word(param, word + 1) != 0) begin
+        low.push_back(rh_param_word(param, word));
+        high.push_back(rh_param_word(param, word) + rh_param_word(param, word + 1));
+      end
+    end
+    foreach (low[i]) watches.push_back(u_mem.add_watch(low[i], high[i]));
+  endfunction
+
+  function automatic longint unsigned watched_last_response(int watches[$]);
+    /*verilator no_inline_task*/
+    longint unsigned last = 0;
+    foreach (watches[i]) begin
+      if (u_mem.watch_last_response(watches[i]) > last) last = u_mem.watch_last_response(watches[i]);
+    end
+    return last;
+  endfunction
+
   // SLVERR or DECERR on one line of key column 0
   function automatic longint unsigned fault_read(longint unsigned descriptor);
     /*verilator no_inline_task*/
@@ -1181,14 +1212,12 @@
   // BUS ERROR ON ONE RING
   // ==========================================================================
   // The faulted job on ring 0 must report within the specification's 2,000 cycles of its last
-  // read response, and every job of the seven other rings must complete with its rows.
+  // outstanding response, read or write, and every job of the seven other rings must complete
+  // with its rows.
   task automatic fault_round(int kind);
     /*verilator no_inline_task*/
     longint unsigned descriptor;
     longint unsigned line = 0;
-    longint unsigned low[$];
-    longint unsigned high[$];
-    longint unsigned last_read = 0;
     longint unsigned report;
     int watches[$];
     logic [31:0] flags;
@@ -1214,8 +1243,7 @@
       rh_mem_set_response(line, 1, SLVERR);
     end
     void'(mix_filter(0, 1'b0));
-    job_read_ranges(jobs[descriptor].param, low, high);
-    foreach (low[i]) watches.push_back(u_mem.add_watch(low[i], high[i]));
+    watch_job(descriptor, watches);
 
     // Seven other rings: SORT, PARTITION, joins, SMJ and FILTER. Without SORT and SMJ in the
     // kinds, PARTITION, joins and FILTER take their places.
@@ -1234,13 +1262,10 @@
     for (int r = 0; r < NUM_RINGS; r++) doorbell(r);
     complete_all(600_000);
 
-    foreach (watches[i]) begin
-      if (u_mem.watch_last_read[watches[i]] > last_read) last_read = u_mem.watch_last_read[watches[i]];
-    end
-    report = u_mem.last_write_cycle[descriptor] - last_read;
+    report = u_mem.last_write_cycle[descriptor] - watched_last_response(watches);
     $display("MEASURE fault_report_cycles_%0d %0d", kind, report);
     if (report > FAULT_REPORT_LIMIT) begin
-      error($sformatf("the faulted job reported %0d cycles after its last read response", report));
+      error($sformatf("the faulted job reported %0d cycles after its last response", report));
     end
     axil_read(ring_reg(0, RING_IRQ_STATUS), flags);
     if (!flags[IRQ_ERROR]) error("ring 0 ERROR flag clear after its bus error");

@@ -765,7 +765,7 @@
 
   task automatic test_filter_rate();
     /*verilator no_inline_task*/
-    side_t side = side_default(uniform_keys(65_536, 64'hF117));
+    side_t side = side_default(uniform_keys(65_536, 64'hF117 * 64'(seed)));
     op_job_t job;
     longint unsigned column;
     int watch;
@@ -803,7 +803,7 @@
   // the write port and the input side sets the rate. The input is timed on the column's own
   // read beats, header and trailer lines included, so the read latency does not count.
   task automatic test_filter_rate_quarter();
-    side_t side = side_default(uniform_keys(65_536, 64'hF118));
+    side_t side = side_default(uniform_keys(65_536, 64'hF118 * 64'(seed)));
     op_job_t job;
     longint unsigned column;
     longint unsigned column_bytes;

@@ -571,7 +571,7 @@
     longint unsigned faulted;
     longint unsigned column;
     longint unsigned column_bytes;
-    int watch;
+    int watches[$];
     int unsigned outstanding = 32;
     void'($value$plusargs("slverr_outstanding=%d", outstanding));
     engine_enable();
@@ -581,9 +581,9 @@
     rh_param_set_config(param, place_side_a(param, build));
     column = rh_param_word(param, 4);
     column_bytes = rh_param_word(param, 5);
-    watch = u_mem.add_watch(column, column + column_bytes);
     u_mem.add_error(1'b0, 0, column, column + column_bytes, 0, 1, SLVERR, 1, outstanding);
     faulted = post_job(0, OP_BUILD, JOIN_INNER, param, 0, 0, 1'b0, 1'b1, 1'b0, CODE_BUS_ERROR);
+    watch_job(faulted, watches);
     void'(post_probe(0, side_default(domain_keys(20, 10, 0)), 64'h5150, JOIN_INNER, 1'b1, 1'b0,
                      CODE_TABLE_ERROR));
 
@@ -621,10 +621,11 @@
     end
     complete_jobs(2 + 2 * (NUM_RINGS - 1), 3_000_000);
     if (u_mem.error_events.size() != 0) begin
-      longint unsigned report = u_mem.last_write_cycle[faulted] - u_mem.watch_last_read[watch];
+      longint unsigned report = u_mem.last_write_cycle[faulted] - watched_last_response(watches);
       $display("MEASURE fault_report_cycles %0d", report);
-      if (report > 2000) error($sformatf("faulted job reported %0d cycles after its last read",
-                                         report));
+      if (report > 2000) begin
+        error($sformatf("the faulted job reported %0d cycles after its last response", report));
+      end
       axil_expect(ring_reg(0, RING_IRQ_STATUS), 32'h2, 32'h2);
     end
     for (int r = 1; r < NUM_RINGS; r++) poll_jobs_done(r, 2);
@@ -993,7 +994,7 @@
   // ==========================================================================
   task automatic test_probe_rate();
     /*verilator no_inline_task*/
-    int key = uniform_keys(32_768, 64'hABCD);
+    int key = uniform_keys(32_768, 64'hABCD * 64'(seed));
     side_t probe = with_rowids(side_default(probe_keys_from(key, 32_768, 64)), 0);
     longint unsigned descriptor;
     longint unsigned column;

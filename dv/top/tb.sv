@@ -1071,6 +1071,7 @@ module tb;
   // ==========================================================================
   initial begin
     int unsigned latency = 200;
+    int unsigned write_latency;
     int unsigned backpressure = 85;
     if (!$value$plusargs("test=%s", test_name)) test_name = "registers";
     void'($value$plusargs("seed=%d", seed));
@@ -1079,7 +1080,8 @@ module tb;
     void'($value$plusargs("ready=%d", backpressure));
     u_mem.set_seed(seed);
     u_mem.read_latency = latency;
-    u_mem.write_latency = latency / 4;
+    if (!$value$plusargs("write_latency=%d", write_latency)) write_latency = latency / 4;
+    u_mem.write_latency = write_latency;
     u_mem.set_backpressure(backpressure);
     rh_mem_reset();
     rh_model_reset();
