@@ -141,7 +141,6 @@ package rh_pkg;
   // ==========================================================================
   // PARAMETER BLOCK (512 bytes, 64 words of 64 bits, word 0 in bits 63:0)
   // ==========================================================================
-  localparam int unsigned PARAM_WORDS = 64;
   localparam int unsigned PARAM_LINES = 8;
   localparam int unsigned NUM_COLUMNS = 4;
   localparam int unsigned NUM_PREDICATES = 4;
@@ -284,7 +283,6 @@ package rh_pkg;
   localparam int unsigned HASH_RIGHT_LSB = 12;
   localparam int unsigned HASH_BUCKET_W = 8;
   localparam int unsigned HASH_PART_LSB = 32;
-  localparam int unsigned RECOVERY_RADIX_W = 4;
 
   // Mixing rounds: v = v + (rotl(v, A) ^ C); v = v ^ rotl(v, B)
   localparam int unsigned HASH_ROUNDS = 4;
