@@ -6,7 +6,7 @@ export TMPDIR := /tmp
 # One job slot of RH_JOB_SLOTS for each tool run, where .ci/run shares its slots
 SLOT := bash dv/scripts/slot.sh
 
-.PHONY: all lint test elab mutants coverage formal model synth pnr gatesim gatetop clean
+.PHONY: all lint test rates elab mutants coverage formal model synth pnr gatesim gatetop clean
 all: lint test elab
 
 # LINT
@@ -22,6 +22,13 @@ lint:
 # TESTS: every bench built once with coverage, each run writing build/sim/<bench>/coverage/
 test:
 	python3 dv/scripts/run_tests.py $(BENCH)
+
+# RATES (outside CI): the top-level bench's measured figures over four seeds, each run's own and
+# the three above it, with the lowest and highest of each figure
+RATE_RUNS := top.probe_rate 'top.slverr_last_beat*' 'top.mix_fault_isolation*' \
+  'top.partition_rate_*' 'top.filter_rate*' 'top.sort_rate_*' 'top.sort_merge_*'
+rates:
+	python3 dv/scripts/run_tests.py --seeds 4 $(RATE_RUNS)
 
 # COVERAGE: lines and branches per unit and for the whole RTL, and the top bench's covergroup
 # bins, merged over every run of make test (dv/scripts/coverage_report.py)

@@ -23,6 +23,8 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+import known_failures  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 TREE = WORK / "tree"
@@ -269,12 +271,10 @@ def main():
         with open(ROOT / "build" / "sim" / "times.txt", "a") as handle:
             handle.writelines(f"mutants:{line}\n" for line in times.read_text().splitlines())
 
-    # A row listed in dv/known_failures.txt as mutant.<id> is reported but does not fail
-    known = {}
-    for text in (ROOT / "dv" / "known_failures.txt").read_text().splitlines():
-        if text.startswith("mutant."):
-            name, _, why = text.partition(" ")
-            known[name.split(".", 1)[1]] = why.strip()
+    # A row listed in dv/known_failures.txt as mutant.<id> is reported but does not fail, while
+    # its result line matches the listed expression
+    known = {name.split(".", 1)[1]: entry for name, entry in known_failures.read().items()
+             if name.startswith("mutant.")}
     lines, killed, listed = [], 0, 0
     for row in rows:
         build = results.get(f"{row['test'].split('.')[0]}.build")
@@ -299,9 +299,10 @@ def main():
         else:
             line = f"survived {row['id']}: no kill from {row['test']} ({mutant[1]})"
         killed += line.startswith("killed")
-        if row["id"] in known and not line.startswith("killed"):
+        if row["id"] in known and not line.startswith("killed") and \
+                known[row["id"]][0].search(line):
             listed += 1
-            line += f"; known issue: {known[row['id']]}"
+            line += f"; known issue: {known[row['id']][1]}"
         elif row["id"] in known:
             line += "  (listed as a known failure, now killed)"
         lines.append(line)

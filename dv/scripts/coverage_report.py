@@ -7,13 +7,16 @@ arm. Checkers and macro models are left out, and so are the exclusions of
 dv/coverage_exclusions.txt, each with its reason. The targets are 90% of lines and of branches
 over the whole RTL and every covergroup bin and cover property of the top-level bench hit; a
 target missed fails unless dv/known_failures.txt lists it (coverage.lines, coverage.branches,
-coverage.bins). Missing or unreadable data, a bench without data and a bad exclusion fail too.
+coverage.bins) and its line of the report matches the listed expression. Missing or unreadable
+data, a bench without data, a bad exclusion and a list that cannot be read fail too.
 """
 import argparse
 import collections
 import pathlib
 import re
 import sys
+
+import known_failures
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 SIM = ROOT / "build" / "sim"
@@ -80,11 +83,11 @@ def main():
     opts = parser.parse_args()
     OUT.mkdir(parents=True, exist_ok=True)
     problems, notes = [], []
-    known = {}
-    for line in (ROOT / "dv" / "known_failures.txt").read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            name, _, why = line.partition(" ")
-            known[name] = why.strip()
+    try:
+        known = known_failures.read()
+    except (OSError, ValueError) as error:
+        known = {}
+        problems.append(f"known failures list: {error}")
 
     # DATA: every run of every bench, a missing file allowed only for a listed failing run
     lines = collections.defaultdict(int)      # (file, line)
@@ -205,18 +208,23 @@ def main():
     checks = [(name, figures[name] >= target,
                f"{name.split('.')[1]} {figures[name]:.1f}% (target {target:.0f}%)")
               for name, target in TARGETS.items()]
+    missed_points = sorted({point for (_, point, _), count in bins.items() if not count} |
+                           {point for (_, point, _, _), count in user.items() if not count})
     checks.append(("coverage.bins", all(bins.values()) and all(user.values()),
                    f"covergroup bins {sum(1 for c in bins.values() if c)} of {len(bins)} and "
                    f"cover properties {sum(1 for c in user.values() if c)} of {len(user)} hit "
-                   f"(target all)"))
+                   f"(target all), missed: {', '.join(missed_points) or 'none'}"))
     report.append("")
     failed = 0
     for name, met, text in checks:
         if met:
             report.append(f"PASS {name}: {text}" + ("  (listed as a known failure, now met)"
                                                    if name in known else ""))
+        elif name in known and known[name][0].search(text):
+            report.append(f"KNOWN {name}: {text}; known issue: {known[name][1]}")
         elif name in known:
-            report.append(f"KNOWN {name}: {text}; known issue: {known[name]}")
+            failed += 1
+            report.append(f"FAIL {name}: {text}; not the listed shortfall")
         else:
             failed += 1
             report.append(f"FAIL {name}: {text}")

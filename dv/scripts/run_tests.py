@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Build every Verilator bench under dv/ and run each line of its runs file."""
 import argparse
+import collections
 import concurrent.futures as cf
+import fnmatch
 import hashlib
 import heapq
 import itertools
@@ -14,6 +16,8 @@ import sys
 import tempfile
 import threading
 import time
+
+import known_failures
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / os.environ.get("RH_BUILD_DIR", "build") / "sim"
@@ -140,14 +144,25 @@ def source_bytes(listing, seen):
     return total
 
 
-def read_runs(bench, selected):
+def read_runs(bench, selected, seeds=1):
+    """(name, arguments) of each selected run, once per seed when seeds is over 1."""
     runs = []
     for line in (bench / "runs").read_text().splitlines():
         words = line.split("#", 1)[0].split()
         full = f"{bench.name}.{words[0]}" if words else ""
-        if words and (not selected or bench.name in selected or full in selected):
+        if words and (not selected or bench.name in selected or
+                      any(fnmatch.fnmatchcase(full, pattern) for pattern in selected)):
             runs.append((full, words[1:]))
-    return runs
+    if seeds == 1:
+        return runs
+    spread = []
+    for full, args in runs:
+        base = next((int(arg.split("=", 1)[1]) for arg in args if arg.startswith("+seed=")), 1)
+        for seed in range(base, base + seeds):
+            spread.append((f"{full}.seed{seed}",
+                           [arg for arg in args if not arg.startswith("+seed=")] +
+                           [f"+seed={seed}"]))
+    return spread
 
 
 def run_priority(bench, name, args, record):
@@ -198,7 +213,12 @@ def build(bench, slots):
     return status == 0
 
 
-def run(bench, name, args, timeout):
+def listed_as(name):
+    """The run's name in the known failures list, without the seed of `--seeds`."""
+    return re.sub(r"\.seed\d+$", "", name)
+
+
+def run(bench, name, args, timeout, known):
     out = BUILD / bench.name
     log = out / f"{name}.log"
     coverage = out / "coverage" / f"{name}.dat"
@@ -211,25 +231,51 @@ def run(bench, name, args, timeout):
             status = execute((name, "run"), cmd, timeout, cwd=ROOT, stdout=handle,
                              stderr=subprocess.STDOUT)
     except subprocess.TimeoutExpired:
-        return name, False, f"wall-clock time-out after {timeout} s"
+        return name, "FAIL", f"wall-clock time-out after {timeout} s"
     text = log.read_text(errors="replace")
-    ok = status == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    return name, ok, "" if ok else f"exit {status}, see {log.relative_to(ROOT)}"
+    if status == 0 and "TEST PASSED" in text and "TEST FAILED" not in text:
+        return name, "PASS", ""
+    where = f"exit {status}, see {log.relative_to(ROOT)}"
+    if listed_as(name) not in known:
+        return name, "FAIL", where
+    if status != 0:
+        return name, "FAIL", f"{where}; not the listed failure"
+    differs = known_failures.judge_log(text, known[listed_as(name)][0])
+    if differs:
+        return name, "FAIL", f"{where}; not the listed failure, {differs}"
+    return name, "KNOWN", where
 
 
-def build_and_queue(bench, selected, timeout, slots, record, built):
+def build_and_queue(bench, opts, slots, record, known):
     """Build one bench in its slot, then queue its runs, the longest first."""
-    if built and not (BUILD / bench.name / "Vtb").exists():
+    if opts.built and not (BUILD / bench.name / "Vtb").exists():
         future = cf.Future()
-        future.set_result((bench.name + ".build", False, "not built"))
+        future.set_result((bench.name + ".build", "FAIL", "not built"))
         return [future]
-    if not built and not build(bench, slots):
+    if not opts.built and not build(bench, slots):
         log = (BUILD / bench.name / "build.log").relative_to(ROOT)
         future = cf.Future()
-        future.set_result((bench.name + ".build", False, f"build failed, see {log}"))
+        future.set_result((bench.name + ".build", "FAIL", f"build failed, see {log}"))
         return [future]
-    return [slots.submit(run_priority(bench, name, args, record), run, bench, name, args, timeout)
-            for name, args in read_runs(bench, selected)]
+    return [slots.submit(run_priority(bench, listed_as(name), args, record), run, bench, name,
+                         args, opts.timeout, known)
+            for name, args in read_runs(bench, set(opts.select), opts.seeds)]
+
+
+def print_figures(results):
+    """Each MEASURE figure of the runs repeated over seeds, with its lowest and highest."""
+    figures = collections.defaultdict(dict)
+    for name, _, _ in results:
+        log = BUILD / name.split(".", 1)[0] / f"{name}.log"
+        seed = int(name.rsplit(".seed", 1)[1]) if ".seed" in name else 0
+        for line in log.read_text(errors="replace").splitlines() if log.exists() else []:
+            found = re.match(r"MEASURE (\S+) (-?[\d.]+)\b", line)
+            if found:
+                figures[(listed_as(name), found[1])][seed] = float(found[2])
+    for (name, figure), values in sorted(figures.items()):
+        print(f"FIGURE {name} {figure}: " +
+              ", ".join(f"seed {seed} {value:g}" for seed, value in sorted(values.items())) +
+              f" (lowest {min(values.values()):g}, highest {max(values.values()):g})")
 
 
 def main():
@@ -239,18 +285,26 @@ def main():
                         or os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--built", action="store_true", help="run the benches as last built")
+    parser.add_argument("--seeds", type=int, default=1,
+                        help="run each selected run this many times, from its own seed up")
     opts = parser.parse_args()
 
-    known = {}
-    for line in (ROOT / "dv" / "known_failures.txt").read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            name, _, why = line.partition(" ")
-            known[name] = why.strip()
+    try:
+        known = known_failures.read()
+    except (OSError, ValueError) as error:
+        print(f"FAIL known failures list: {error}")
+        return 1
 
     selected = set(opts.select)
     names = {name.split(".", 1)[0] for name in selected}
-    found = [bench for bench in sorted(p.parent for p in ROOT.glob("dv/**/files.f"))
-             if not names or bench.name in names]
+    benches = sorted(p.parent for p in ROOT.glob("dv/**/files.f"))
+    every_run = {name for bench in benches for name, _ in read_runs(bench, set())}
+    stale = sorted(name for name in set(known) - every_run - {"coverage.lines",
+                   "coverage.branches", "coverage.bins"} if not name.startswith("mutant."))
+    if stale:
+        print(f"FAIL known failures list: {', '.join(stale)} in no runs file")
+        return 1
+    found = [bench for bench in benches if not names or bench.name in names]
     if not found:
         print("no bench found")
         return 1
@@ -264,29 +318,31 @@ def main():
         measured = sum(record.get((bench.name, step), 0.0) for step in ("verilate", "compile"))
         priority = 1e9 + (measured * 1e6 if measured else source_bytes(bench / "files.f", set())
                           / 1e3)
-        waves.append(slots.submit(priority, build_and_queue, bench, selected, opts.timeout,
-                                  slots, record, opts.built))
+        waves.append(slots.submit(priority, build_and_queue, bench, opts, slots, record, known))
     results = [task.result() for wave in waves for task in wave.result()]
     if not results:
         print("no run selected")
         return 1
 
     passed = failed = expected = 0
-    for name, ok, reason in sorted(results):
-        if ok:
+    for name, verdict, reason in sorted(results):
+        if verdict == "PASS":
             passed += 1
             print(f"PASS {name}" + ("  (listed as a known failure, now passing)"
-                                    if name in known else ""))
-        elif name in known:
+                                    if listed_as(name) in known else ""))
+        elif verdict == "KNOWN":
             expected += 1
-            print(f"KNOWN {name}: {reason}; known issue: {known[name]}")
+            print(f"KNOWN {name}: {reason}; known issue: {known[listed_as(name)][1]}")
         else:
             failed += 1
             print(f"FAIL {name}: {reason}")
+    if opts.seeds > 1:
+        print_figures(results)
 
     # Seconds inside a job slot for each step, wall clock and CPU
     for bench in found:
-        runs = [name for name, _ in read_runs(bench, selected) if (name, "run") in TIMES]
+        runs = [name for name, _ in read_runs(bench, selected, opts.seeds)
+                if (name, "run") in TIMES]
         steps = [f"{step} {TIMES.get((bench.name, step), (0, 0))[0]:.0f} s "
                  f"(CPU {TIMES.get((bench.name, step), (0, 0))[1]:.0f} s)"
                  for step in ("verilate", "compile")]
