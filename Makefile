@@ -14,7 +14,8 @@ lint:
 	@test -n "$(BUILDS)" || { echo "lint: no build file list in rtl/"; exit 1; }
 	@set -e; for top in $(BUILDS); do \
 	  echo "lint: verilator -Wall $$top"; \
-	  $(SLOT) "lint:$$top verilator" verilator --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt -f rtl/$$top.f; \
+	  $(SLOT) "lint:$$top verilator" verilator --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt \
+	    $$(ls rtl/$$top.vlt 2>/dev/null) -f rtl/$$top.f; \
 	  echo "lint: slang $$top"; \
 	  $(SLOT) "lint:$$top slang" slang --quiet --top $$top -f rtl/$$top.f; \
 	done
