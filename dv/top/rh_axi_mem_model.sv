@@ -112,6 +112,7 @@ module rh_axi_mem_model #(
   burst_t          write_response_queue[NUM_IDS][$];
   int unsigned     reads_outstanding = 0;
   int unsigned     reads_outstanding_peak = 0;
+  int unsigned     writes_outstanding_peak = 0;  // bursts from AW to B
   longint unsigned read_bursts = 0;
   longint unsigned write_bursts = 0;
   longint unsigned read_beats = 0;
@@ -594,6 +595,9 @@ module rh_axi_mem_model #(
         last_write_cycle[item.address] = cycle;
         note_burst(1'b1, item);
         write_address_queue.push_back(item);
+        if (outstanding_writes() > writes_outstanding_peak) begin
+          writes_outstanding_peak = outstanding_writes();
+        end
       end
       awready <= chance(awready_percent);
 

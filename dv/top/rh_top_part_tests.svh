@@ -757,6 +757,7 @@
     end else begin
       rate = 32_768.0 / real'(rate_last - rate_first + 1);
       $display("MEASURE partition_scatter_rate_fanout_%0d %0.2f", 1 << fanout_log2, rate);
+      $display("MEASURE partition_writes_outstanding_peak %0d", u_mem.writes_outstanding_peak);
       if (rate < 3.6) error($sformatf("scatter rate %0.2f records per cycle, at least 3.6 needed",
                                       rate));
     end
