@@ -112,6 +112,7 @@ module rh_axi_mem_model #(
   burst_t          write_response_queue[NUM_IDS][$];
   int unsigned     reads_outstanding = 0;
   int unsigned     reads_outstanding_peak = 0;
+  int unsigned     writes_outstanding_peak = 0;  // bursts from AW to B
   longint unsigned read_bursts = 0;
   longint unsigned write_bursts = 0;
   longint unsigned read_beats = 0;
@@ -136,6 +137,7 @@ module rh_axi_mem_model #(
   longint unsigned watch_high[$];
   longint unsigned watch_last_read[$];
   longint unsigned watch_first_read[$];
+  longint unsigned watch_last_write[$];  // last B of a burst that starts in the range
   longint unsigned last_write_cycle[longint unsigned];
 
   // Bursts accepted inside the logged ranges, in acceptance order
@@ -215,7 +217,14 @@ module rh_axi_mem_model #(
     watch_high.push_back(high);
     watch_last_read.push_back(0);
     watch_first_read.push_back(0);
+    watch_last_write.push_back(0);
     return watch_low.size() - 1;
+  endfunction
+
+  // Cycle of the last R beat or B response in a watched range
+  function automatic longint unsigned watch_last_response(int index);
+    return watch_last_write[index] > watch_last_read[index] ? watch_last_write[index] :
+        watch_last_read[index];
   endfunction
 
   function automatic void add_log(longint unsigned low, longint unsigned high);
@@ -436,6 +445,12 @@ module rh_axi_mem_model #(
     end
   endfunction
 
+  function automatic void note_write_response(longint unsigned address);
+    foreach (watch_low[i]) begin
+      if (address >= watch_low[i] && address < watch_high[i]) watch_last_write[i] = cycle;
+    end
+  endfunction
+
   // Picks a ready head among the ID queues, at random when reordering is on.
   function automatic int pick_ready(bit write);
     int candidates[$];
@@ -580,6 +595,9 @@ module rh_axi_mem_model #(
         last_write_cycle[item.address] = cycle;
         note_burst(1'b1, item);
         write_address_queue.push_back(item);
+        if (outstanding_writes() > writes_outstanding_peak) begin
+          writes_outstanding_peak = outstanding_writes();
+        end
       end
       awready <= chance(awready_percent);
 
@@ -620,6 +638,7 @@ module rh_axi_mem_model #(
         b_stall_cycles = 0;
       end
       if (bvalid && bready) begin
+        note_write_response(write_response_queue[bid][0].address);
         void'(write_response_queue[bid].pop_front());
         b_active = 1'b0;
         bvalid <= 1'b0;

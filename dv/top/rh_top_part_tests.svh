@@ -757,6 +757,7 @@
     end else begin
       rate = 32_768.0 / real'(rate_last - rate_first + 1);
       $display("MEASURE partition_scatter_rate_fanout_%0d %0.2f", 1 << fanout_log2, rate);
+      $display("MEASURE partition_writes_outstanding_peak %0d", u_mem.writes_outstanding_peak);
       if (rate < 3.6) error($sformatf("scatter rate %0.2f records per cycle, at least 3.6 needed",
                                       rate));
     end
@@ -765,7 +766,7 @@
 
   task automatic test_filter_rate();
     /*verilator no_inline_task*/
-    side_t side = side_default(uniform_keys(65_536, 64'hF117));
+    side_t side = side_default(uniform_keys(65_536, 64'hF117 * 64'(seed)));
     op_job_t job;
     longint unsigned column;
     int watch;
@@ -803,7 +804,7 @@
   // the write port and the input side sets the rate. The input is timed on the column's own
   // read beats, header and trailer lines included, so the read latency does not count.
   task automatic test_filter_rate_quarter();
-    side_t side = side_default(uniform_keys(65_536, 64'hF118));
+    side_t side = side_default(uniform_keys(65_536, 64'hF118 * 64'(seed)));
     op_job_t job;
     longint unsigned column;
     longint unsigned column_bytes;
