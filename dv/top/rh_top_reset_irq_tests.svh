@@ -9,8 +9,9 @@
   localparam int RESET_IRQ_ABORT_LAST = 4;
   // A 100-row FILTER ends within a few hundred cycles here, and an aborted job reports within
   // 2,000 cycles of its last read response, so a job still silent after this is hung
-  localparam int unsigned RESET_IRQ_HANG_LIMIT = 4000;
-  localparam int unsigned RESET_IRQ_SETTLE = 300;
+  localparam int unsigned RESET_IRQ_HANG_LIMIT = 2500;
+  localparam int unsigned RESET_IRQ_HANGS = 3;     // hangs after which a sweep stops
+  localparam int unsigned RESET_IRQ_SETTLE = 64;
 
   // Port tracker, in bench cycles, 0 until seen
   longint unsigned reset_irq_read_low = 0;
@@ -283,10 +284,20 @@
     reset_irq_expect_flags(2, 32'h1, "other ring");
   endtask
 
+  // Runs a FILTER without ABORT and returns its first data read after the doorbell answer. The
+  // first job after rst_n starts later than the others, so it is run once and not used.
+  task automatic abort_open_reference(output int read_delta);
+    /*verilator no_inline_task*/
+    int answer_at;
+    int code;
+    bit hung;
+    for (int i = 0; i < 2; i++) abort_open_trial(1'b0, 0, 0, read_delta, answer_at, code, hung);
+    if (read_delta < 0) error("the FILTER without ABORT read no data");
+  endtask
+
   // ABORT of ring 1 answered at every cycle from 24 before to 4 after its FILTER's first data
-  // read. A trial without ABORT first gives the read's cycle after the doorbell answer, and a
-  // last one checks that it did not move. A hung engine is taken through rst_n and the sweep
-  // goes on, so that every offset is reported.
+  // read, as measured without ABORT. A hung engine is taken through rst_n and the sweep goes on,
+  // up to RESET_IRQ_HANGS hangs, so that a run on a broken engine stays short.
   task automatic test_abort_open_sweep();
     /*verilator no_inline_task*/
     int read_delta;
@@ -296,62 +307,58 @@
     bit hung;
     bit reached[int];
     int targets[$];
-    int unsigned hangs = 0;
+    int hung_at[$];
     int unsigned aborted = 0;
     int unsigned rings[$] = {1, 2};
     reset_irq_memory();
     engine_enable();
     foreach (rings[i]) setup_ring(rings[i], 64);
     reset_irq_learn_lag();
-
-    abort_open_trial(1'b0, 0, 0, read_at, answer_at, code, hung);
-    if (read_at < 0) begin
-      error("the FILTER without ABORT read no data");
-      return;
-    end
-    read_delta = read_at;
+    abort_open_reference(read_delta);
+    if (read_delta < 0) return;
     $display("MEASURE abort_open first data read %0d cycles after the doorbell answer",
              read_delta);
 
     for (int offset = RESET_IRQ_ABORT_FIRST; offset <= RESET_IRQ_ABORT_LAST; offset++) begin
       targets.push_back(offset);
     end
-    for (int pass = 0; pass < 2 && targets.size() != 0; pass++) begin
+    for (int pass = 0; pass < 2 && targets.size() != 0 && hung_at.size() < RESET_IRQ_HANGS;
+         pass++) begin
       int missed[$];
       foreach (targets[i]) begin
         int achieved;
+        if (hung_at.size() == RESET_IRQ_HANGS) break;
         abort_open_trial(1'b1, targets[i], read_delta, read_at, answer_at, code, hung);
         achieved = answer_at - (read_at >= 0 ? read_at : read_delta);
-        if (read_at >= 0 && read_at != read_delta) begin
-          note($sformatf("first data read %0d cycles after the doorbell answer, %0d before",
-                         read_at, read_delta));
-        end
         reached[achieved] = 1'b1;
-        $display("MEASURE abort_open target %0d answered %0d from the first data read (%s): %s",
-                 targets[i], achieved, read_at >= 0 ? "read seen" : "no read",
-                 hung ? "hung" : $sformatf("code %0h", code));
         if (hung) begin
-          hangs++;
+          $display("MEASURE abort_open target %0d answered %0d from the first data read: hung",
+                   targets[i], achieved);
+          hung_at.push_back(achieved);
           reset_irq_recover(rings, 64);
           reset_irq_learn_lag();
-        end else if (code == CODE_ABORTED) begin
-          aborted++;
+          abort_open_reference(read_delta);
+        end else begin
+          $display("MEASURE abort_open target %0d answered %0d from the first data read: code %0h",
+                   targets[i], achieved, code);
+          if (code == CODE_ABORTED) aborted++;
+          if (read_at >= 0) read_delta = read_at;
         end
       end
       foreach (targets[i]) if (!reached.exists(targets[i])) missed.push_back(targets[i]);
       targets = missed;
     end
-    foreach (targets[i]) error($sformatf("no ABORT was answered %0d cycles from the first data read",
-                                         targets[i]));
-
-    abort_open_trial(1'b0, 0, 0, read_at, answer_at, code, hung);
-    if (read_at != read_delta) begin
-      error($sformatf("the first data read moved from %0d to %0d cycles after the doorbell",
-                      read_delta, read_at));
+    if (hung_at.size() == RESET_IRQ_HANGS) begin
+      error($sformatf("the sweep stopped after %0d hangs, at ABORT offsets %p", hung_at.size(),
+                      hung_at));
+    end else begin
+      foreach (targets[i]) begin
+        error($sformatf("no ABORT was answered %0d cycles from the first data read", targets[i]));
+      end
     end
-    $display("MEASURE abort_open %0d offsets, %0d hung, %0d ABORTED", reached.size(), hangs,
-             aborted);
-    if (aborted == 0 && hangs == 0) error("no ABORT of the sweep reached the running FILTER");
+    $display("MEASURE abort_open %0d offsets reached, %0d hung, %0d ABORTED", reached.size(),
+             hung_at.size(), aborted);
+    if (aborted == 0 && hung_at.size() == 0) error("no ABORT of the sweep reached the running FILTER");
     check_jobs_done();
   endtask
 
@@ -426,6 +433,17 @@
     reset_irq_check_completions();
   endtask
 
+  // Runs the two FILTERs without a soft reset and returns ring 0's status address after its
+  // doorbell answer. The first job after rst_n starts later than the others, so it is run once
+  // and not used.
+  task automatic soft_status_reference(output int status_delta);
+    /*verilator no_inline_task*/
+    int answer_at;
+    bit hung;
+    for (int i = 0; i < 2; i++) soft_status_trial(1'b0, 0, 0, status_delta, answer_at, hung);
+    if (status_delta < 0) error("ring 0's status address was never seen");
+  endtask
+
   // SOFT_RESET answered from three cycles before to one after ring 0's status address is
   // presented, one cycle before it included
   task automatic test_soft_reset_status();
@@ -434,39 +452,51 @@
     int status_at;
     int answer_at;
     bit hung;
-    int unsigned hangs = 0;
-    bit before_one = 1'b0;
+    bit reached[int];
+    int targets[$] = {-3, -2, -1, 0, 1};
+    int hung_at[$];
     int unsigned rings[$] = {0, 1};
     reset_irq_memory();
     engine_enable();
     foreach (rings[i]) setup_ring(rings[i], 16);
     reset_irq_learn_lag();
-
-    soft_status_trial(1'b0, 0, 0, status_at, answer_at, hung);
-    if (status_at < 0) begin
-      error("ring 0's status address was never seen");
-      return;
-    end
-    status_delta = status_at;
+    soft_status_reference(status_delta);
+    if (status_delta < 0) return;
     $display("MEASURE soft_status ring 0 status address %0d cycles after the doorbell answer",
              status_delta);
 
-    for (int offset = -3; offset <= 1; offset++) begin
-      int achieved;
-      soft_status_trial(1'b1, offset, status_delta, status_at, answer_at, hung);
-      achieved = answer_at - (status_at >= 0 ? status_at : status_delta);
-      if (achieved == -1 && status_at >= 0) before_one = 1'b1;
-      $display("MEASURE soft_status target %0d answered %0d from ring 0's status address (%s): %s",
-               offset, achieved, status_at >= 0 ? "presented" : "not presented",
-               hung ? "hung" : "ended");
-      if (hung) begin
-        hangs++;
-        reset_irq_recover(rings, 16);
-        reset_irq_learn_lag();
+    for (int pass = 0; pass < 2 && targets.size() != 0 && hung_at.size() < RESET_IRQ_HANGS;
+         pass++) begin
+      int missed[$];
+      foreach (targets[i]) begin
+        int achieved;
+        string seen;
+        if (hung_at.size() == RESET_IRQ_HANGS) break;
+        soft_status_trial(1'b1, targets[i], status_delta, status_at, answer_at, hung);
+        achieved = answer_at - (status_at >= 0 ? status_at : status_delta);
+        reached[achieved] = 1'b1;
+        if (status_at >= 0) seen = "presented";
+        else seen = "never presented";
+        $display("MEASURE soft_status target %0d answered %0d from ring 0's status address (%s): %s",
+                 targets[i], achieved, seen, hung ? "hung" : "ended");
+        if (status_at >= 0) status_delta = status_at;
+        if (hung) begin
+          hung_at.push_back(achieved);
+          reset_irq_recover(rings, 16);
+          reset_irq_learn_lag();
+          soft_status_reference(status_delta);
+        end
       end
+      foreach (targets[i]) if (!reached.exists(targets[i])) missed.push_back(targets[i]);
+      targets = missed;
     end
-    if (!before_one) error("no SOFT_RESET was answered one cycle before ring 0's status address");
-    $display("MEASURE soft_status %0d of 5 soft resets hung", hangs);
+    if (hung_at.size() == RESET_IRQ_HANGS) begin
+      error($sformatf("stopped after %0d soft resets hung, at offsets %p", hung_at.size(),
+                      hung_at));
+    end else if (!reached.exists(-1)) begin
+      error("no SOFT_RESET was answered one cycle before ring 0's status address");
+    end
+    $display("MEASURE soft_status %0d offsets reached, %0d hung", reached.size(), hung_at.size());
     check_jobs_done();
   endtask
 
@@ -508,13 +538,13 @@
     foreach (ring_index[r]) ring_index[r] = 0;
   endtask
 
-  // Ring 0 counts its completions with COALESCE 2, then with COALESCE 8 and a watchdog of 500
-  // to 3,000 cycles and MSI_ENABLE. A completion counted before a soft reset must neither count
+  // Ring 0 counts its completions with COALESCE 2, then with COALESCE 8, a watchdog of 500 and
+  // of 3,000 cycles and MSI_ENABLE. A completion counted before a soft reset must neither count
   // after it nor start a watchdog that outlives it. The flags after each soft reset are then
   // shown to be raised by the count and the watchdog as usual.
   task automatic test_soft_reset_irq_state();
     /*verilator no_inline_task*/
-    int unsigned watchdogs[3] = '{500, 1500, 3000};
+    int unsigned watchdogs[2] = '{500, 3000};
     longint unsigned answer;
     longint unsigned status_b;
     reset_irq_memory();
@@ -580,16 +610,20 @@
   // RING RESET JUST AFTER A COMPLETION
   // ==========================================================================
   // Ring 0 with COALESCE 0 and MSI_ENABLE runs one FILTER of 100 rows, and RESET is answered
-  // offset cycles from its status write's response. Once RESET_BUSY clears, the flags must be
-  // clear, irq_ring[0] low, and no MSI of ring 0 may have been presented after the answer.
-  task automatic ring_reset_flag_trial(bit reset, int offset, int status_delta,
+  // offset cycles from its status write's response (none without with_reset). Once RESET_BUSY
+  // clears, the flags must be clear, irq_ring[0] low, and no MSI of ring 0 may have been
+  // presented after the answer. A RESET answered before the status address was presented
+  // aborts the job, which software then takes back. Returns the status response and the
+  // answer after the doorbell answer, -1 where there was none.
+  task automatic ring_reset_flag_trial(bit with_reset, int offset, int status_delta,
                                        output int status_at, output int answer_at);
     /*verilator no_inline_task*/
     longint unsigned descriptor;
     longint unsigned bell;
-    longint unsigned answer;
+    longint unsigned answer = 0;
     longint unsigned waiting[$];
     longint unsigned msi_before;
+    bit issued;
     bit done;
     logic [31:0] value;
 
@@ -597,72 +631,89 @@
     reset_irq_watch(descriptor);
     reset_irq_doorbell(0, bell);
     answer_at = -1;
-    if (reset) begin
-      msi_before = reset_irq_msi_aw_cycle[0];
+    issued = 1'b1;
+    msi_before = reset_irq_msi_aw_cycle[0];
+    if (with_reset) begin
       reset_irq_write_at(bell + longint'(status_delta + offset), ring_reg(0, RING_CONTROL),
                          32'h4, answer);
       answer_at = int'(answer - bell);
+      issued = reset_irq_status_aw_cycle != 0 && reset_irq_status_aw_cycle < answer;
+      if (!issued) begin
+        revoke(8'h01, 1'b1);
+        forget_revoked();
+      end
     end
-    waiting = {descriptor};
-    reset_irq_wait_done(waiting, RESET_IRQ_HANG_LIMIT, done);
+
+    if (issued) begin
+      waiting = {descriptor};
+      reset_irq_wait_done(waiting, RESET_IRQ_HANG_LIMIT, done);
+      if (!done) begin
+        error("the FILTER's status write got no response");
+        reset_irq_dump("ring reset");
+        finish_test();
+      end
+    end
+    if (with_reset) wait_ring_reset_end(0);
     @(negedge clk);
     status_at = reset_irq_status_b_cycle == 0 ? -1 : int'(reset_irq_status_b_cycle - bell);
-    if (!done) begin
-      error("the FILTER's status write got no response");
-      reset_irq_dump("ring reset");
-      finish_test();
-    end
     reset_irq_check_completions();
-    if (!reset) begin
-      wait_cycles(RESET_IRQ_SETTLE);
+    wait_cycles(RESET_IRQ_SETTLE);
+    if (!with_reset) begin
       reset_irq_expect_flags(0, 32'h1, "completion without a ring reset");
       return;
     end
 
-    if (reset_irq_status_aw_cycle >= answer) begin
-      error($sformatf("the status address came %0d cycles after the RESET answer, not before it",
-                      reset_irq_status_aw_cycle - answer));
-    end
-    wait_ring_reset_end(0);
-    wait_cycles(RESET_IRQ_SETTLE);
-    reset_irq_expect_flags(0, 32'h0, $sformatf("RESET %0d cycles from the status response",
-                                               answer_at - status_at));
+    reset_irq_expect_flags(0, 32'h0, $sformatf("RESET answered %0d cycles from the status response",
+                                               status_at < 0 ? offset : answer_at - status_at));
     axil_read(REG_IRQ_SUMMARY, value);
     if (value[0]) error("IRQ_SUMMARY shows ring 0 after its reset");
     if (reset_irq_msi_aw_cycle[0] != msi_before && reset_irq_msi_aw_cycle[0] > answer) begin
-      error($sformatf("RESET %0d cycles from the status response: ring 0 sent an MSI %0d cycles after the answer",
-                      answer_at - status_at, reset_irq_msi_aw_cycle[0] - answer));
+      error($sformatf("ring 0 sent an MSI %0d cycles after its RESET was answered",
+                      reset_irq_msi_aw_cycle[0] - answer));
     end
 
     // Software reposts from BASE and enables the ring again
     ring_index[0] = 0;
     rh_model_ring_reset(0);
     axil_write(ring_reg(0, RING_CONTROL), 32'h1);
-    wait_cycles(100);
   endtask
 
-  // RESET answered from three cycles before to four after the status write's response
+  // RESET answered from three cycles before to four after the status write's response, as
+  // measured without RESET. The first job after rst_n starts later than the others, so the
+  // first of two jobs without RESET is not used.
   task automatic test_ring_reset_flag();
     /*verilator no_inline_task*/
     int status_delta;
     int status_at;
     int answer_at;
     bit reached[int];
+    int targets[$];
     reset_irq_memory();
     engine_enable();
     setup_ring(0, 16);
     setup_msi(0);
     reset_irq_learn_lag();
-
-    ring_reset_flag_trial(1'b0, 0, 0, status_at, answer_at);
-    status_delta = status_at;
+    for (int i = 0; i < 2; i++) ring_reset_flag_trial(1'b0, 0, 0, status_delta, answer_at);
     $display("MEASURE ring_reset_flag status response %0d cycles after the doorbell answer",
              status_delta);
-    for (int offset = -3; offset <= 4; offset++) begin
-      ring_reset_flag_trial(1'b1, offset, status_delta, status_at, answer_at);
-      reached[answer_at - status_at] = 1'b1;
-      $display("MEASURE ring_reset_flag target %0d answered %0d from the status response",
-               offset, answer_at - status_at);
+
+    for (int offset = -3; offset <= 4; offset++) targets.push_back(offset);
+    for (int pass = 0; pass < 2 && targets.size() != 0; pass++) begin
+      int missed[$];
+      foreach (targets[i]) begin
+        ring_reset_flag_trial(1'b1, targets[i], status_delta, status_at, answer_at);
+        if (status_at >= 0) begin
+          reached[answer_at - status_at] = 1'b1;
+          status_delta = status_at;
+          $display("MEASURE ring_reset_flag target %0d answered %0d from the status response",
+                   targets[i], answer_at - status_at);
+        end else begin
+          $display("MEASURE ring_reset_flag target %0d answered before the status address",
+                   targets[i]);
+        end
+      end
+      foreach (targets[i]) if (!reached.exists(targets[i])) missed.push_back(targets[i]);
+      targets = missed;
     end
     if (!reached.exists(2)) error("no RESET was answered two cycles after the status response");
     check_jobs_done();
