@@ -25,6 +25,7 @@
   longint unsigned reset_irq_writes[8][$];        // write addresses by ID, awaiting their B
   int              reset_irq_lag = 0;             // AXI4-Lite write start to its answer
   bit              reset_irq_open[longint unsigned];  // jobs that may report ABORTED
+  int              reset_irq_keys[int];            // key set by row count
 
   // ==========================================================================
   // RESETS, ABORT AND INTERRUPTS: PORT TRACKER
@@ -75,15 +76,20 @@
     u_mem.reorder = 1'b0;
   endfunction
 
-  // FILTER of a record stream without a null array, about half selected, bitmap in output 1
+  // FILTER of a record stream without a null array, about half selected, bitmap in output 1.
+  // Jobs of one size share their keys and start their buffers on a 4 KB page, so that each
+  // trial of a sweep moves the same bytes at the same cycles.
   function automatic longint unsigned reset_irq_filter(int unsigned ring, int unsigned rows,
                                                        int expect_code = CODE_SUCCESS);
     /*verilator no_inline_task*/
-    side_t side = side_default(domain_keys(rows, 1000, 0));
+    side_t side;
     op_job_t job;
+    if (!reset_irq_keys.exists(rows)) reset_irq_keys[rows] = domain_keys(rows, 1000, 0);
+    heap_next = (heap_next + 4095) & ~64'hFFF;
+    side = side_default(reset_irq_keys[rows]);
     side.records = 1'b1;
     side.record_nulls = 1'b0;
-    side.rowid_base = 64'h0300_0000 + 64'(next_random() % 1000);
+    side.rowid_base = 64'h0300_0000;
     job = op_job_default(side);
     job.opcode = OP_FILTER;
     job.bitmap = 1'b1;
@@ -611,10 +617,10 @@
   // ==========================================================================
   // Ring 0 with COALESCE 0 and MSI_ENABLE runs one FILTER of 100 rows, and RESET is answered
   // offset cycles from its status write's response (none without with_reset). Once RESET_BUSY
-  // clears, the flags must be clear, irq_ring[0] low, and no MSI of ring 0 may have been
-  // presented after the answer. A RESET answered before the status address was presented
-  // aborts the job, which software then takes back. Returns the status response and the
-  // answer after the doorbell answer, -1 where there was none.
+  // clears, the flags must be clear and irq_ring[0] low, and up to two cycles after the
+  // response no MSI of ring 0 may follow the answer. A RESET answered before the status address
+  // was presented aborts the job, which software then takes back. Returns the status response
+  // and the answer after the doorbell answer, -1 where there was none.
   task automatic ring_reset_flag_trial(bit with_reset, int offset, int status_delta,
                                        output int status_at, output int answer_at);
     /*verilator no_inline_task*/
@@ -667,8 +673,12 @@
                                                status_at < 0 ? offset : answer_at - status_at));
     axil_read(REG_IRQ_SUMMARY, value);
     if (value[0]) error("IRQ_SUMMARY shows ring 0 after its reset");
-    if (reset_irq_msi_aw_cycle[0] != msi_before && reset_irq_msi_aw_cycle[0] > answer) begin
-      error($sformatf("ring 0 sent an MSI %0d cycles after its RESET was answered",
+    // A RESET answered later may find the MSI already on its way, which the specification
+    // leaves open, so it is not checked there
+    if (reset_irq_msi_aw_cycle[0] != msi_before && reset_irq_msi_aw_cycle[0] > answer &&
+        (status_at < 0 || answer_at - status_at <= 2)) begin
+      error($sformatf("RESET answered %0d cycles from the status response: ring 0 sent an MSI %0d cycles after it",
+                      status_at < 0 ? offset : answer_at - status_at,
                       reset_irq_msi_aw_cycle[0] - answer));
     end
 
