@@ -93,6 +93,8 @@ module rh_axi_mem_model #(
   // CONFIGURATION
   int unsigned     read_latency = 200;
   int unsigned     write_latency = 200;
+  int unsigned     read_latency_spread = 0;   // a burst waits up to this many cycles more
+  int unsigned     write_latency_spread = 0;
   int unsigned     arready_percent = 100;
   int unsigned     awready_percent = 100;
   int unsigned     wready_percent = 100;
@@ -498,6 +500,7 @@ module rh_axi_mem_model #(
         item.beats = int'(arlen) + 1;
         item.beat = 0;
         item.ready_cycle = cycle + read_latency;
+        if (read_latency_spread != 0) item.ready_cycle += next_random() % (read_latency_spread + 1);
         item.number = read_bursts;
         foreach (item.resp[k]) item.resp[k] = RESP_OKAY;
         for (int beat = 0; beat < item.beats; beat++) begin
@@ -603,6 +606,9 @@ module rh_axi_mem_model #(
           if (head.beat == head.beats) begin
             void'(write_address_queue.pop_front());
             head.ready_cycle = cycle + write_latency;
+            if (write_latency_spread != 0) begin
+              head.ready_cycle += next_random() % (write_latency_spread + 1);
+            end
             if (head.resp[0] != RESP_OKAY) log_error(1'b1, head.address, head.resp[0], head.id);
             write_response_queue[head.id].push_back(head);
           end else begin
