@@ -1065,6 +1065,7 @@ module tb;
   `include "rh_top_corner_tests.svh"
   `include "rh_top_edge_tests.svh"
   `include "rh_top_contain_tests.svh"
+  `include "rh_top_contain2_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -1098,6 +1099,7 @@ module tb;
       if (!found) run_corner_test(test_name, found);
       if (!found) run_edge_test(test_name, found);
       if (!found) run_contain_test(test_name, found);
+      if (!found) run_contain2_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
