@@ -477,14 +477,17 @@
       foreach (targets[i]) begin
         int achieved;
         string seen;
+        string outcome;
         if (hung_at.size() == RESET_IRQ_HANGS) break;
         soft_status_trial(1'b1, targets[i], status_delta, status_at, answer_at, hung);
         achieved = answer_at - (status_at >= 0 ? status_at : status_delta);
         reached[achieved] = 1'b1;
         if (status_at >= 0) seen = "presented";
         else seen = "never presented";
+        if (hung) outcome = "hung";
+        else outcome = "ended";
         $display("MEASURE soft_status target %0d answered %0d from ring 0's status address (%s): %s",
-                 targets[i], achieved, seen, hung ? "hung" : "ended");
+                 targets[i], achieved, seen, outcome);
         if (status_at >= 0) status_delta = status_at;
         if (hung) begin
           hung_at.push_back(achieved);
