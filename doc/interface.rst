@@ -877,7 +877,7 @@ Each entry of a write engine or front end queue holds its tag twice, and each co
    * - front end status queue
      - the status of the job that the good copy names is written as a failure: code ECC_ERROR, FLAGS 0, DETAIL 0, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0. The ring's ERROR flag is raised when the write has its response
 
-An entry whose two copies both fail their parity has at least three flipped bits. In the write engine every job with writes in the engine then fails, a data burst or line is dropped, a W beat is sent with every strobe off, and a status or MSI line is written with every strobe off. The tag as stored is then used for the rest, so the lines freed by a dropped burst, the beats of a W burst and the address and ring of a status or MSI line can be wrong. In the front end the tag as stored is used. Every such error is logged and counted like any other parity error (KIND 3, MEMORY 5 in the write engine and 9 in the front end).
+An entry whose two copies both fail their parity has at least three flipped bits. In the write engine every job with writes in the engine then fails, a data burst or line is dropped, and a W beat is sent with every strobe off. A status or MSI line is not written. Its ring is that of the last line its queue took, which is the damaged line because each of the two queues holds one line, and the ring is answered as for a write that failed: a status stops the ring (STOPPED, ERROR flag, ERROR_ADDR) and is not counted in JOBS_DONE, and an MSI sets the ring's ERROR flag. The tag as stored is then used for the rest, so the lines freed by a dropped burst and the beats of a W burst can be wrong. In the front end the tag as stored is used. Every such error is logged and counted like any other parity error (KIND 3, MEMORY 5 in the write engine and 9 in the front end).
 
 In the write engine, an uncorrectable error in a stream line buffer is logged with KIND 3. A corrected one is counted in RAS_CORRECTED and logged with KIND 1, MEMORY 5 and the FIFO number of that stream, the same number that its parity errors log. When a parity error comes in the same cycle, only the parity error is logged. A corrected line buffer read sets FLAGS bit 2 of the job whose burst read the line, and an uncorrectable one fails that job alone, as a damaged W beat does.
 
