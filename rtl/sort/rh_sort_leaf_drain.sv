@@ -10,7 +10,7 @@ module rh_sort_leaf_drain
     input logic rst_n,
     input logic clear,
     input logic wide,   // 24-byte records
-    input logic side,   // side bit given to every record
+    input logic side,   // join side B: side bit of every record, short beats allowed
 
     // Runs
     input  logic       run_push,
@@ -348,7 +348,9 @@ module rh_sort_leaf_drain
   // ==========================================================================
   // The merge tree takes four records a beat until a run ends, so the
   // records of short lines (block ends, skips, 24-byte records) are held
-  // until four are there.
+  // until four are there. Side B of a join sends each line's records at
+  // once, because a re-read of a build group stops after the line of the
+  // record that closes the group, and a held closing record would never leave.
   localparam int unsigned HOLD = SORT_LANES - 1;
 
   sort_rec_t [HOLD-1:0] hold_q;
@@ -389,7 +391,7 @@ module rh_sort_leaf_drain
     end
     emit_full = merged_count >= 3'(SORT_LANES);
     emit_end = end_pending_q || (step && step_run_end && (merged_count <= 3'(SORT_LANES)));
-    emit = out_free && (emit_full || emit_end);
+    emit = out_free && (emit_full || emit_end || (side && step));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

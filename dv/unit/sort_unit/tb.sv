@@ -30,6 +30,7 @@ module tb;
   int unsigned rows_a;
   int unsigned rows_b;
   int unsigned latency;
+  int unsigned latency_spread;  // each burst waits up to this many cycles more
   int unsigned null_percent;
   int unsigned stall_percent;
   int unsigned abort_at;
@@ -47,8 +48,8 @@ module tb;
   string join_name;
   real min_rate;
   longint unsigned watchdog;
-  int unsigned group_rows;  // pattern group: side B rows of the repeated key
-  int unsigned probe_rows;  // pattern group: side A rows of the repeated key
+  int unsigned group_rows;  // patterns group and near: side B rows of the repeated key
+  int unsigned probe_rows;  // patterns group and near: side A rows of the repeated key
 
   // ==========================================================================
   // CLOCK, RESET AND DUT
@@ -320,7 +321,8 @@ module tb;
             burst.job = leaf_command[leaf].job;
             burst.address = address;
             burst.lines = (remaining < to_page) ? remaining : to_page;
-            burst.ready_at = cycle + latency;
+            burst.ready_at = cycle + latency +
+                ((latency_spread == 0) ? 0 : random_below(latency_spread + 1));
             burst.command_last = (burst.lines == remaining);
             leaf_bursts[leaf].push_back(burst);
             leaf_command_issued[leaf] += burst.lines;
@@ -475,6 +477,8 @@ module tb;
     return value;
   endfunction
 
+  localparam longint unsigned NEAR_KEY = 64'd1_000_000;
+
   task automatic make_side(input int side, input int unsigned count, input longint unsigned base);
     /*verilator no_inline_task*/
     longint unsigned identifiers[$];
@@ -490,9 +494,20 @@ module tb;
         row.key0 = (index < ((side == 1) ? group_rows : probe_rows)) ? 64'd100 :
             64'd1000 + 64'(random_below(1 << 20));
       end
+      // The group among keys within 500 of it on both sides, side A also with random keys
+      if (pattern == "near") begin
+        if (index < ((side == 1) ? group_rows : probe_rows)) begin
+          row.key0 = NEAR_KEY;
+        end else if (side == 1 || random_below(2) == 0) begin
+          row.key0 = (random_below(2) == 0) ? NEAR_KEY - 64'(1 + random_below(500)) :
+              NEAR_KEY + 64'(1 + random_below(500));
+        end
+      end
       row.key1 = (pattern == "random" || pattern == "few") ? 64'(random_below(3)) :
           random_key(index, count);
       row.key0_null = random_below(100) < null_percent;
+      if (pattern == "near" && index < ((side == 1) ? group_rows : probe_rows))
+        row.key0_null = 1'b0;
       row.key1_null = two_keys && (random_below(100) < null_percent);
       if (row.key0_null) row.key0 = 0;
       if (row.key1_null || !two_keys) row.key1 = 0;
@@ -960,6 +975,7 @@ module tb;
     if (!$value$plusargs("rows=%d", rows_a)) rows_a = 100;
     if (!$value$plusargs("rows_b=%d", rows_b)) rows_b = 100;
     if (!$value$plusargs("latency=%d", latency)) latency = 200;
+    if (!$value$plusargs("latency_spread=%d", latency_spread)) latency_spread = 0;
     if (!$value$plusargs("nulls=%d", null_percent)) null_percent = 0;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 10;
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 300;
