@@ -34,6 +34,7 @@ module rh_sort_join
     output logic [63:0] done_rows_out,  // records written
     output logic done_poison,  // a consumed record carried poison
     output logic order_error,  // a side is not in sort order, held until start or flush
+    output logic corrected,  // a replayed build row was corrected
     output ras_event_t join_ras_event,
     input ras_scrub_t ras_join_scrub,
     output ras_event_t join_ras_scrub_event,
@@ -232,6 +233,9 @@ module rh_sort_join
 
   assign done_poison = poison_q;
   assign order_error = a_order_error || b_order_error;
+
+  // Corrected replay reads, for FLAGS
+  assign corrected = join_ras_event.valid && (join_ras_event.kind == RAS_CORRECTABLE);
 
   // Side A never drains, its end always reaches the core
   logic unused_side_a;

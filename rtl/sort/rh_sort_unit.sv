@@ -98,6 +98,7 @@ module rh_sort_unit
   logic [63:0] join_rows_out;
   logic join_poison;
   logic corrected;
+  logic join_corrected;
   logic control_idle;
   logic datapath_fail;
   logic [7:0] datapath_fail_code;
@@ -152,7 +153,7 @@ module rh_sort_unit
       .join_poison      (join_poison),
       .fail             (datapath_fail),
       .fail_code        (datapath_fail_code),
-      .corrected        (corrected),
+      .corrected        (corrected || join_corrected),
       .idle             (control_idle)
   );
 
@@ -853,6 +854,7 @@ module rh_sort_unit
       .done_rows_out        (join_rows_out),
       .done_poison          (join_poison),
       .order_error          (join_order_error),
+      .corrected            (join_corrected),
       .join_ras_event       (join_ras_event),
       .ras_join_scrub       (ras_sort_scrub),
       .join_ras_scrub_event (join_scrub_event),

@@ -52,11 +52,14 @@ module tb;
   ras_scrub_t                 ras_join_scrub = '0;
   ras_event_t                 join_ras_scrub_event;
   int unsigned                read_corrected;
+  logic                       corrected;
+  int unsigned                flagged_corrected;  // corrections reported for FLAGS
   int unsigned                scrub_corrected;
   int unsigned                scrub_other;
 
   // Group buffer errors found by replays and by the scrubber
   always @(posedge clk) begin
+    if (rst_n && corrected) flagged_corrected++;
     if (rst_n && join_ras_event.valid) begin
       if (join_ras_event.memory != MEM_MERGE_GROUP || join_ras_event.unit != UNIT_SORT ||
           join_ras_event.kind != RAS_CORRECTABLE) begin
@@ -110,6 +113,7 @@ module tb;
       .done_rows_out (done_rows_out),
       .done_poison   (done_poison),
       .order_error   (order_error),
+      .corrected     (corrected),
       .join_ras_event(join_ras_event),
       .ras_join_scrub(ras_join_scrub),
       .join_ras_scrub_event(join_ras_scrub_event),
@@ -730,6 +734,8 @@ module tb;
     run_pass("group with a flipped word", JOIN_INNER, 1'b0, 0);
     if (read_corrected != 2) fail($sformatf("%0d corrected replay reads, expected 2",
                                             read_corrected));
+    if (flagged_corrected != 2) fail($sformatf("%0d corrected replay reads reported for FLAGS",
+                                               flagged_corrected));
     for (int pass = 0; pass < 2; pass++) begin
       @(negedge clk);
       ras_join_scrub = '{enable: 1'b1, request: 1'b1};
@@ -744,6 +750,7 @@ module tb;
     if (scrub_other != 0) fail("group buffer events of another kind or address");
     run_pass("group after the scrub", JOIN_INNER, 1'b0, 0);
     if (read_corrected != 2) fail("a replay read after the scrub found an error");
+    if (flagged_corrected != 2) fail("a scrub correction was reported for FLAGS");
   endtask
 
   // Flush at a random point of a pass, then a clean pass. Inner passes over

@@ -44,6 +44,7 @@ module tb;
   bit inject_double;
   bit decoder_poison;
   bit measure_reread;
+  bit inject_group;
   string pattern;
   string join_name;
   real min_rate;
@@ -92,6 +93,8 @@ module tb;
   assign ras_event = ras_report.first;
   ras_inject_t                           ras_inject = '0;
   logic                                  ras_inject_taken;
+  ras_inject_t                           ras_inject_group = '0;
+  logic                                  ras_inject_taken_group;
   logic                                  join_active;
 
   rh_sort_unit u_dut (
@@ -127,8 +130,8 @@ module tb;
       .sort_ras_report      (ras_report),
       .ras_sort_inject      (ras_inject),
       .sort_ras_inject_taken(ras_inject_taken),
-      .ras_sort_inject_group('0),
-      .sort_ras_inject_taken_group(),
+      .ras_sort_inject_group(ras_inject_group),
+      .sort_ras_inject_taken_group(ras_inject_taken_group),
       .ras_sort_inject_tree('0),
       .sort_ras_inject_taken_tree(),
       .sort_rcv_join_active (join_active),
@@ -776,9 +779,11 @@ module tb;
   // ==========================================================================
   int unsigned corrected_events = 0;
   int unsigned uncorrectable_events = 0;
+  int unsigned group_events = 0;
 
   bit arm_single = 1'b0;
   bit arm_double = 1'b0;
+  bit arm_group = 1'b0;
 
   always @(posedge clk) begin
     if (ras_inject_taken) begin
@@ -789,9 +794,18 @@ module tb;
       arm_single = 1'b0;
       arm_double = 1'b0;
     end
+    // The group buffer's flip lands on its next write, the first row of a key group
+    if (ras_inject_taken_group) begin
+      ras_inject_group <= '0;
+    end else if (arm_group) begin
+      ras_inject_group.single_bit <= 1'b1;
+      arm_group = 1'b0;
+    end
     if (rst_n && ras_event.valid) begin
-      if (ras_event.unit != UNIT_SORT || ras_event.memory != MEM_RUN_BUFFER)
+      if (ras_event.unit != UNIT_SORT || !(ras_event.memory == MEM_RUN_BUFFER ||
+          (inject_group && ras_event.memory == MEM_MERGE_GROUP)))
         fail("RAS event with the wrong unit or memory");
+      if (ras_event.memory == MEM_MERGE_GROUP) group_events++;
       corrected_events += ras_report.corrected;
       uncorrectable_events += ras_report.uncorrected;
     end
@@ -855,6 +869,7 @@ module tb;
     prepare_job(tag, smj, join_type);
     arm_single = inject_single;
     arm_double = inject_double;
+    arm_group = inject_group;
     submit();
     wait_done(result);
     repeat (BUSY_HOLD + 4) @(posedge clk);
@@ -876,9 +891,10 @@ module tb;
       fail($sformatf("rows in %0d, expected %0d", result.rows_in, rows_a + (smj ? rows_b : 0)));
     if (result.rows_out != 64'(smj ? expected0.size() / ((join_type == JOIN_INNER) ? 16 : 8) : rows_a))
       fail($sformatf("rows out %0d", result.rows_out));
-    if (inject_single) begin
+    if (inject_single || inject_group) begin
       if (!result.flags[FLAG_CORRECTED]) fail("a corrected error did not set CORRECTED");
       if (corrected_events == 0) fail("no corrected RAS event");
+      if (inject_group && group_events == 0) fail("no RAS event from the group buffer");
     end else if (result.flags[FLAG_CORRECTED]) begin
       fail("CORRECTED set without an error");
     end
@@ -996,6 +1012,7 @@ module tb;
     inject_single = $test$plusargs("inject_single");
     inject_double = $test$plusargs("inject_double");
     decoder_poison = $test$plusargs("decoder_poison");
+    inject_group = $test$plusargs("inject_group");
     void'($urandom(seed));
 
     repeat (4) @(posedge clk);
