@@ -337,6 +337,21 @@ module rh_sort_pass_control
 
   assign form_finished = dec_done_q && groups_done && (writer_done || writer_done_q);
 
+  // A failed join pass keeps its sides on the join until the abort that
+  // follows the failure, or the next job, flushes them, so that no side beat
+  // is withdrawn unflushed and none reaches the merge tree.
+  logic join_failed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_failed_q <= 1'b0;
+    end else if (abort || (job_valid && job_ready)) begin
+      join_failed_q <= 1'b0;
+    end else if (datapath_failed && ((state_q == ST_JOIN_START) || (state_q == ST_JOIN_RUN))) begin
+      join_failed_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q       <= ST_IDLE;
@@ -653,7 +668,7 @@ module rh_sort_pass_control
   assign formation_start = (state_q == ST_SIDE) && !(side_records && rows_zero_q[side_q]);
   assign reading = (state_q == ST_PASS_RUN) || (state_q == ST_PASS_START) ||
       (state_q == ST_JOIN_RUN) || (state_q == ST_JOIN_START);
-  assign join_mode = (state_q == ST_JOIN_START) || (state_q == ST_JOIN_RUN);
+  assign join_mode = (state_q == ST_JOIN_START) || (state_q == ST_JOIN_RUN) || join_failed_q;
 
   always_comb begin
     dec_cmd = '0;

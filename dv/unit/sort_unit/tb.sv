@@ -45,6 +45,7 @@ module tb;
   bit decoder_poison;
   bit measure_reread;
   bit inject_group;
+  int damage_side;  // side whose sorted run is damaged before the join pass, else -1
   string pattern;
   string join_name;
   real min_rate;
@@ -811,6 +812,21 @@ module tb;
     end
   end
 
+  // ==========================================================================
+  // SCRATCH DAMAGE
+  // ==========================================================================
+  // As the join pass starts, the first key of the eleventh record line of the
+  // damaged side is raised above every other key, so the record after it in
+  // the same line is out of order.
+  always @(posedge clk) begin
+    if (rst_n && damage_side >= 0 && u_dut.join_start) begin
+      longint unsigned address;
+      address = 64'(u_dut.u_control.sorted_store_q[damage_side].record_line) * 64 + 10 * 64;
+      for (int index = 0; index < 8; index++) memory[address + 64'(index)] = 8'hFF;
+      $display("side %0d damaged at 0x%0h", damage_side, address);
+    end
+  end
+
   bit debug_trace;
   longint unsigned trace_from;
   initial begin
@@ -872,6 +888,13 @@ module tb;
     arm_group = inject_group;
     submit();
     wait_done(result);
+    // The sequencer aborts a job that failed
+    if (damage_side >= 0 && result.code != CC_SUCCESS) begin
+      repeat (2) @(posedge clk);
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+    end
     repeat (BUSY_HOLD + 4) @(posedge clk);
     $display("done: code %0h flags %0h rows in %0d rows out %0d, %0d bytes written",
              result.code, result.flags, result.rows_in, result.rows_out, bytes_total);
@@ -880,6 +903,10 @@ module tb;
       if (result.code != CC_OVERFLOW) fail($sformatf("code %0h, expected OVERFLOW", result.code));
       if (!page_input && opens != 0) fail("a record-input job that overflows opened a stream");
       if (bytes_to[0] != 0 || bytes_to[2] != 0) fail("an overflowing job wrote output 0 or 2");
+      return;
+    end
+    if (damage_side >= 0) begin
+      if (result.code != CC_SORT_ORDER) fail($sformatf("code %0h, expected SORT_ORDER", result.code));
       return;
     end
     if (inject_double || decoder_poison) begin
@@ -992,6 +1019,7 @@ module tb;
     if (!$value$plusargs("rows_b=%d", rows_b)) rows_b = 100;
     if (!$value$plusargs("latency=%d", latency)) latency = 200;
     if (!$value$plusargs("latency_spread=%d", latency_spread)) latency_spread = 0;
+    if (!$value$plusargs("damage=%d", damage_side)) damage_side = -1;
     if (!$value$plusargs("nulls=%d", null_percent)) null_percent = 0;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 10;
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 300;
@@ -1027,6 +1055,19 @@ module tb;
                      (join_name == "semi") ? JOIN_SEMI : (join_name == "anti") ? JOIN_ANTI :
                      JOIN_INNER, scratch_short);
       "abort": run_abort();
+      "smj_damage": begin
+        // The failed job leaves its streams to the write engine, and the next one must be right
+        run_job(job_tag_t'(3), 1'b1,
+                (join_name == "semi") ? JOIN_SEMI : (join_name == "anti") ? JOIN_ANTI : JOIN_INNER,
+                1'b0);
+        for (int stream = 0; stream < NUM_WR_STREAMS; stream++) stream_open[stream] = 1'b0;
+        damage_side = -1;
+        make_side(0, rows_a, 64'h20_0000);
+        make_side(1, rows_b, 64'h9000_0000);
+        run_job(job_tag_t'(1), 1'b1,
+                (join_name == "semi") ? JOIN_SEMI : (join_name == "anti") ? JOIN_ANTI : JOIN_INNER,
+                1'b0);
+      end
       "sequence": run_sequence();
       "two_jobs": begin
         // A second job behind the first, with nothing reset in between
