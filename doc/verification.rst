@@ -52,10 +52,10 @@ Unit benches
      - groups of 1 to 16 records, random, presorted, reversed and all-equal runs, null keys and all-ones keys at run ends, one leaf holding every record, empty runs, flush in mid-merge, every record out exactly once against a queue sort, the rate of the network and the tree (one leaf, 16 random leaves, all equal), a reversed run or a lowered record at one leaf raising the order error and a clean merge after the flush, no order or parity error on any other run, and single and double flips injected into the node banks (a single flip found once by the node that took it, a double flip not found)
    * - ``sort_unit``
      - sort unit, with behavioral decoder, read and write engines
-     - SORT of 0 to 65,537 rows, one and two keys, record and page input, nulls with the null array, equal, presorted and reverse keys, scratch one byte short, abort in a merge pass, run buffer injections, decoder poison, SMJ inner, semi and anti with rewinds of large build groups, the re-reads of a build group larger than 32 KB with build rows after it (lines per re-read and pairs per cycle), and the merge-pass rate over two and three passes on random, presorted, reverse-sorted, equal and 16-value keys at 200-cycle latency and on random and presorted keys at 900 cycles, with the read scheduler and chunk pool assertions of the unit's checker on
+     - SORT of 0 to 65,537 rows, one and two keys, record and page input, nulls with the null array, equal, presorted and reverse keys, scratch one byte short, abort in a merge pass, run buffer injections, decoder poison, SMJ inner, semi and anti with rewinds of large build groups, the re-reads of a build group larger than 32 KB with build rows after it (lines per re-read and pairs per cycle), re-reads of groups of 2,144 to 2,530 records among keys within 500 of their own, which start and end part-way through a line, with reads answered 2 to 8 cycles after their command, an SMJ whose sorted side A or side B is damaged before its join pass ending with SORT_ORDER and a clean SMJ after it, a flip injected into the join's group buffer setting CORRECTED, and the merge-pass rate over two and three passes on random, presorted, reverse-sorted, equal and 16-value keys at 200-cycle latency and on random and presorted keys at 900 cycles, with the read scheduler and chunk pool assertions of the unit's checker on
    * - ``sort_join``
      - merge-join stage
-     - inner, semi and anti joins against nested loops, duplicates, empty sides, nulls, two keys, all keys equal with 8,192 rows a side and no rewind, build groups larger than the buffer, poison, flush, a flipped group buffer word corrected by each replay and then once by the scrubber, a record out of order on either side raising the order error (and no order error on sorted sides, re-reads included)
+     - inner, semi and anti joins against nested loops, duplicates, empty sides, nulls, two keys, all keys equal with 8,192 rows a side and no rewind, build groups larger than the buffer, poison, flush, a flipped group buffer word corrected by each replay, each correction reported for FLAGS, and then once by the scrubber, a record out of order on either side raising the order error (and no order error on sorted sides, re-reads included)
    * - ``partitioner``
      - partitioner, with behavioral decoder and write engine
      - every fan-out, radix shifts, empty partitions, one partition holding every row, nulls, outputs exactly at capacity and one byte short, zero rows, poison, ECC injection, abort in mid-scatter, random jobs with stalls, and the scatter rate at fan-out 16 and 256
