@@ -348,9 +348,11 @@ module rh_sort_leaf_drain
   // ==========================================================================
   // The merge tree takes four records a beat until a run ends, so the
   // records of short lines (block ends, skips, 24-byte records) are held
-  // until four are there. Side B of a join sends each line's records at
-  // once, because a re-read of a build group stops after the line of the
-  // record that closes the group, and a held closing record would never leave.
+  // until four are there. Side B of a join sends held records on in the
+  // next cycle, because a re-read of a build group stops after the line of
+  // the record that closes the group, and a held closing record would never
+  // leave. The held count alone decides this, to keep it off the path from
+  // the line step.
   localparam int unsigned HOLD = SORT_LANES - 1;
 
   sort_rec_t [HOLD-1:0] hold_q;
@@ -391,7 +393,7 @@ module rh_sort_leaf_drain
     end
     emit_full = merged_count >= 3'(SORT_LANES);
     emit_end = end_pending_q || (step && step_run_end && (merged_count <= 3'(SORT_LANES)));
-    emit = out_free && (emit_full || emit_end || (side && step));
+    emit = out_free && (emit_full || emit_end || (side && (hold_count_q != '0)));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
