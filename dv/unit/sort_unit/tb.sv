@@ -30,6 +30,7 @@ module tb;
   int unsigned rows_a;
   int unsigned rows_b;
   int unsigned latency;
+  int unsigned latency_spread;  // each burst waits up to this many cycles more
   int unsigned null_percent;
   int unsigned stall_percent;
   int unsigned abort_at;
@@ -43,12 +44,14 @@ module tb;
   bit inject_double;
   bit decoder_poison;
   bit measure_reread;
+  bit inject_group;
+  int damage_side;  // side whose sorted run is damaged before the join pass, else -1
   string pattern;
   string join_name;
   real min_rate;
   longint unsigned watchdog;
-  int unsigned group_rows;  // pattern group: side B rows of the repeated key
-  int unsigned probe_rows;  // pattern group: side A rows of the repeated key
+  int unsigned group_rows;  // patterns group and near: side B rows of the repeated key
+  int unsigned probe_rows;  // patterns group and near: side A rows of the repeated key
 
   // ==========================================================================
   // CLOCK, RESET AND DUT
@@ -91,6 +94,8 @@ module tb;
   assign ras_event = ras_report.first;
   ras_inject_t                           ras_inject = '0;
   logic                                  ras_inject_taken;
+  ras_inject_t                           ras_inject_group = '0;
+  logic                                  ras_inject_taken_group;
   logic                                  join_active;
 
   rh_sort_unit u_dut (
@@ -126,8 +131,8 @@ module tb;
       .sort_ras_report      (ras_report),
       .ras_sort_inject      (ras_inject),
       .sort_ras_inject_taken(ras_inject_taken),
-      .ras_sort_inject_group('0),
-      .sort_ras_inject_taken_group(),
+      .ras_sort_inject_group(ras_inject_group),
+      .sort_ras_inject_taken_group(ras_inject_taken_group),
       .ras_sort_inject_tree('0),
       .sort_ras_inject_taken_tree(),
       .sort_rcv_join_active (join_active),
@@ -320,7 +325,8 @@ module tb;
             burst.job = leaf_command[leaf].job;
             burst.address = address;
             burst.lines = (remaining < to_page) ? remaining : to_page;
-            burst.ready_at = cycle + latency;
+            burst.ready_at = cycle + latency +
+                ((latency_spread == 0) ? 0 : random_below(latency_spread + 1));
             burst.command_last = (burst.lines == remaining);
             leaf_bursts[leaf].push_back(burst);
             leaf_command_issued[leaf] += burst.lines;
@@ -475,6 +481,8 @@ module tb;
     return value;
   endfunction
 
+  localparam longint unsigned NEAR_KEY = 64'd1_000_000;
+
   task automatic make_side(input int side, input int unsigned count, input longint unsigned base);
     /*verilator no_inline_task*/
     longint unsigned identifiers[$];
@@ -490,9 +498,20 @@ module tb;
         row.key0 = (index < ((side == 1) ? group_rows : probe_rows)) ? 64'd100 :
             64'd1000 + 64'(random_below(1 << 20));
       end
+      // The group among keys within 500 of it on both sides, side A also with random keys
+      if (pattern == "near") begin
+        if (index < ((side == 1) ? group_rows : probe_rows)) begin
+          row.key0 = NEAR_KEY;
+        end else if (side == 1 || random_below(2) == 0) begin
+          row.key0 = (random_below(2) == 0) ? NEAR_KEY - 64'(1 + random_below(500)) :
+              NEAR_KEY + 64'(1 + random_below(500));
+        end
+      end
       row.key1 = (pattern == "random" || pattern == "few") ? 64'(random_below(3)) :
           random_key(index, count);
       row.key0_null = random_below(100) < null_percent;
+      if (pattern == "near" && index < ((side == 1) ? group_rows : probe_rows))
+        row.key0_null = 1'b0;
       row.key1_null = two_keys && (random_below(100) < null_percent);
       if (row.key0_null) row.key0 = 0;
       if (row.key1_null || !two_keys) row.key1 = 0;
@@ -761,9 +780,11 @@ module tb;
   // ==========================================================================
   int unsigned corrected_events = 0;
   int unsigned uncorrectable_events = 0;
+  int unsigned group_events = 0;
 
   bit arm_single = 1'b0;
   bit arm_double = 1'b0;
+  bit arm_group = 1'b0;
 
   always @(posedge clk) begin
     if (ras_inject_taken) begin
@@ -774,11 +795,35 @@ module tb;
       arm_single = 1'b0;
       arm_double = 1'b0;
     end
+    // The group buffer's flip lands on its next write, the first row of a key group
+    if (ras_inject_taken_group) begin
+      ras_inject_group <= '0;
+    end else if (arm_group) begin
+      ras_inject_group.single_bit <= 1'b1;
+      arm_group = 1'b0;
+    end
     if (rst_n && ras_event.valid) begin
-      if (ras_event.unit != UNIT_SORT || ras_event.memory != MEM_RUN_BUFFER)
+      if (ras_event.unit != UNIT_SORT || !(ras_event.memory == MEM_RUN_BUFFER ||
+          (inject_group && ras_event.memory == MEM_MERGE_GROUP)))
         fail("RAS event with the wrong unit or memory");
+      if (ras_event.memory == MEM_MERGE_GROUP) group_events++;
       corrected_events += ras_report.corrected;
       uncorrectable_events += ras_report.uncorrected;
+    end
+  end
+
+  // ==========================================================================
+  // SCRATCH DAMAGE
+  // ==========================================================================
+  // As the join pass starts, the first key of the eleventh record line of the
+  // damaged side is raised above every other key, so the record after it in
+  // the same line is out of order.
+  always @(posedge clk) begin
+    if (rst_n && damage_side >= 0 && u_dut.join_start) begin
+      longint unsigned address;
+      address = 64'(u_dut.u_control.sorted_store_q[damage_side].record_line) * 64 + 10 * 64;
+      for (int index = 0; index < 8; index++) memory[address + 64'(index)] = 8'hFF;
+      $display("side %0d damaged at 0x%0h", damage_side, address);
     end
   end
 
@@ -840,8 +885,16 @@ module tb;
     prepare_job(tag, smj, join_type);
     arm_single = inject_single;
     arm_double = inject_double;
+    arm_group = inject_group;
     submit();
     wait_done(result);
+    // The sequencer aborts a job that failed
+    if (damage_side >= 0 && result.code != CC_SUCCESS) begin
+      repeat (2) @(posedge clk);
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+    end
     repeat (BUSY_HOLD + 4) @(posedge clk);
     $display("done: code %0h flags %0h rows in %0d rows out %0d, %0d bytes written",
              result.code, result.flags, result.rows_in, result.rows_out, bytes_total);
@@ -850,6 +903,10 @@ module tb;
       if (result.code != CC_OVERFLOW) fail($sformatf("code %0h, expected OVERFLOW", result.code));
       if (!page_input && opens != 0) fail("a record-input job that overflows opened a stream");
       if (bytes_to[0] != 0 || bytes_to[2] != 0) fail("an overflowing job wrote output 0 or 2");
+      return;
+    end
+    if (damage_side >= 0) begin
+      if (result.code != CC_SORT_ORDER) fail($sformatf("code %0h, expected SORT_ORDER", result.code));
       return;
     end
     if (inject_double || decoder_poison) begin
@@ -861,9 +918,10 @@ module tb;
       fail($sformatf("rows in %0d, expected %0d", result.rows_in, rows_a + (smj ? rows_b : 0)));
     if (result.rows_out != 64'(smj ? expected0.size() / ((join_type == JOIN_INNER) ? 16 : 8) : rows_a))
       fail($sformatf("rows out %0d", result.rows_out));
-    if (inject_single) begin
+    if (inject_single || inject_group) begin
       if (!result.flags[FLAG_CORRECTED]) fail("a corrected error did not set CORRECTED");
       if (corrected_events == 0) fail("no corrected RAS event");
+      if (inject_group && group_events == 0) fail("no RAS event from the group buffer");
     end else if (result.flags[FLAG_CORRECTED]) begin
       fail("CORRECTED set without an error");
     end
@@ -960,6 +1018,8 @@ module tb;
     if (!$value$plusargs("rows=%d", rows_a)) rows_a = 100;
     if (!$value$plusargs("rows_b=%d", rows_b)) rows_b = 100;
     if (!$value$plusargs("latency=%d", latency)) latency = 200;
+    if (!$value$plusargs("latency_spread=%d", latency_spread)) latency_spread = 0;
+    if (!$value$plusargs("damage=%d", damage_side)) damage_side = -1;
     if (!$value$plusargs("nulls=%d", null_percent)) null_percent = 0;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 10;
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 300;
@@ -980,6 +1040,7 @@ module tb;
     inject_single = $test$plusargs("inject_single");
     inject_double = $test$plusargs("inject_double");
     decoder_poison = $test$plusargs("decoder_poison");
+    inject_group = $test$plusargs("inject_group");
     void'($urandom(seed));
 
     repeat (4) @(posedge clk);
@@ -994,6 +1055,19 @@ module tb;
                      (join_name == "semi") ? JOIN_SEMI : (join_name == "anti") ? JOIN_ANTI :
                      JOIN_INNER, scratch_short);
       "abort": run_abort();
+      "smj_damage": begin
+        // The failed job leaves its streams to the write engine, and the next one must be right
+        run_job(job_tag_t'(3), 1'b1,
+                (join_name == "semi") ? JOIN_SEMI : (join_name == "anti") ? JOIN_ANTI : JOIN_INNER,
+                1'b0);
+        for (int stream = 0; stream < NUM_WR_STREAMS; stream++) stream_open[stream] = 1'b0;
+        damage_side = -1;
+        make_side(0, rows_a, 64'h20_0000);
+        make_side(1, rows_b, 64'h9000_0000);
+        run_job(job_tag_t'(1), 1'b1,
+                (join_name == "semi") ? JOIN_SEMI : (join_name == "anti") ? JOIN_ANTI : JOIN_INNER,
+                1'b0);
+      end
       "sequence": run_sequence();
       "two_jobs": begin
         // A second job behind the first, with nothing reset in between
