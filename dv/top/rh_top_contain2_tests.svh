@@ -16,9 +16,9 @@
   localparam int REREAD_INDEX_FIRST = 114;
   localparam int REREAD_GROUP_LOW = 2144;
   localparam int REREAD_GROUP_HIGH = 2530;
-  localparam longint unsigned REREAD_LIMIT = 300_000;
+  localparam longint unsigned REREAD_LIMIT = 40_000;
 
-  // Build records below the group that stopped the join pass on an earlier design
+  // Build records below the group in the later cases
   int contain2_reread_index[4] = '{109, 113, 114, 115};
 
   // RAS log of a corrected error: KIND 1 and the memory, UNIT unless it is negative. The
