@@ -204,6 +204,8 @@
   // holds. Two flipped data bits keep the parity good, so nothing is found: no log, no count,
   // and the FILTER reports with at most those two bits changed. The ring then runs a second
   // FILTER that matches the model.
+  localparam logic [63:0] STATUS_STROBE_DOUBLE_FLIP = 64'h0000_0000_FFFF_FFFC;
+
   task automatic test_parity_double(int memory);
     /*verilator no_inline_task*/
     op_job_t job = filter_job(600, 64, 1'b0);
@@ -217,6 +219,11 @@
 
     // Compared here with the flipped bits allowed, so check_job passes it by
     jobs[descriptor].revoked = 1'b1;
+    // The status line is the write engine's next entry, and its low bits are the strobes of
+    // bytes 0 and 1
+    if (memory == MEM_DATAPATH_FIFOS) begin
+      u_monitor.expect_status_strobe_once(descriptor, STATUS_STROBE_DOUBLE_FLIP);
+    end
     doorbell(0);
     complete_jobs(1, max_cycles);
     contain2_compare_flipped(descriptor);

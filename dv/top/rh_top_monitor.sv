@@ -111,6 +111,8 @@ module rh_top_monitor #(
 
   // Soft reset window, from the cycle after the answer to the next posting
   bit              soft_window = 1'b0;
+  longint unsigned strobe_once_address = '1;  // one status line with other strobes
+  logic [63:0]     strobe_once = '0;
   bit              soft_aw_held = 1'b0;  // write address presented in the answer cycle
   bit              soft_w_held = 1'b0;   // W beat presented in the answer cycle
 
@@ -173,6 +175,12 @@ module rh_top_monitor #(
 
   function automatic void clear_causes();
     foreach (msi_causes[r]) msi_causes[r] = 0;
+  endfunction
+
+  // The next status write to this descriptor must carry these strobes instead
+  function automatic void expect_status_strobe_once(longint unsigned address, logic [63:0] strobe);
+    strobe_once_address = address;
+    strobe_once = strobe;
   endfunction
 
   function automatic void reset_state();
@@ -357,7 +365,14 @@ module rh_top_monitor #(
           automatic longint unsigned line = item.address + 64 * item.beat;
           case (item.kind)
             WRITE_STATUS: begin
-              if (wstrb != STATUS_STROBE) fail($sformatf("status write strobe %h", wstrb));
+              if (line == strobe_once_address) begin
+                if (wstrb != strobe_once) begin
+                  fail($sformatf("status write strobe %h, expected %h", wstrb, strobe_once));
+                end
+                strobe_once_address = '1;
+              end else if (wstrb != STATUS_STROBE) begin
+                fail($sformatf("status write strobe %h", wstrb));
+              end
               if (wdata[31] || wdata[30:24] != 0 || wdata[63:32] != 0) begin
                 fail($sformatf("status word %h or reserved bytes %h not as specified",
                                wdata[31:0], wdata[63:32]));
