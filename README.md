@@ -72,11 +72,12 @@ make lint elab test mutants coverage formal
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each build in `rtl/` (`rh_qae.f` and `rh_sort_unit.f`), with the waivers and their reasons in `rtl/lint_waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on each build in `rtl/` (`rh_qae.f` and `rh_sort_unit.f`), with the waivers and their reasons in `rtl/lint_waivers.vlt` (and, for the sort unit's own build, `rtl/rh_sort_unit.vlt`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net, and on a bit of `irq_ring` or `irq_ras` that does not come straight from a flip-flop |
-| `make test` | every bench under `dv/` that has a `files.f`, each run in its `runs` file, with assertions on and random initial state, builds and runs sharing one job slot per core, every build ahead of every run and the longest of each first (by the times recorded in `build/sim/times.txt`, else by size and cycle limit); each bench is built once with line and user coverage, and each run writes `build/sim/<bench>/coverage/<run>.dat`; `make test BENCH=top.filter_rate` runs one bench or run; runs listed in `dv/known_failures.txt` are reported but do not fail |
+| `make test` | every bench under `dv/` that has a `files.f`, each run in its `runs` file, with assertions on and random initial state, builds and runs sharing one job slot per core, every build ahead of every run and the longest of each first (by the times recorded in `build/sim/times.txt`, else by size and cycle limit); each bench is built once with line and user coverage, and each run writes `build/sim/<bench>/coverage/<run>.dat`; `make test BENCH=top.filter_rate` runs one bench or run; a run listed in `dv/known_failures.txt` is reported as known and does not fail only when it fails with exactly the failure its entry expects, and fails otherwise |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs) against the runs that must catch them: one copy of the repository under `build/mutants/tree/` holds every row, each selected at run time by `+mutant=<n>`, so each bench is built once for all its rows, and each row's test first runs with no row selected as a control that must pass (`dv/mutants/README.md`) |
-| `make coverage` | after `make test`, merges the coverage of every run and reports lines and branches per unit (folder of `rtl/`) and for the whole RTL, checkers and macro models left out, with the exclusions and their reasons in `dv/coverage_exclusions.txt`, and lists every covergroup bin of the top-level bench; it fails below 90% of lines or branches or on a missed bin unless `dv/known_failures.txt` lists the shortfall (`coverage.lines`, `coverage.branches`, `coverage.bins`), and on missing or unreadable data; report in `build/coverage/report.txt`, uncovered lines and branches in `build/coverage/uncovered.txt` |
+| `make coverage` | after `make test`, merges the coverage of every run and reports lines and branches per unit (folder of `rtl/`) and for the whole RTL, checkers and macro models left out, with the exclusions and their reasons in `dv/coverage_exclusions.txt`, and lists every covergroup bin of the top-level bench; it fails below 90% of lines or branches or on a missed bin unless `dv/known_failures.txt` lists the shortfall (`coverage.lines`, `coverage.branches`, `coverage.bins`) with the report line it expects, and on missing or unreadable data; report in `build/coverage/report.txt`, uncovered lines and branches in `build/coverage/uncovered.txt` |
+| `make rates` | the top-level runs that measure a figure, each over four seeds (its own and the three after it), printing the lowest and highest of each figure (outside CI) |
 | `make formal` | the formal checks of `dv/formal/` under sby (`dv/formal/run.sh`) |
 | `make model` | the Murphi models in `dv/protocol/` under rumur, plus planted model faults that each must be found (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit and parameter set with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
@@ -86,16 +87,16 @@ make lint elab test mutants coverage formal
 
 ## Measured results
 
-Every figure below was measured in this release by the make target named beside it. The targets are the requirements'. The memory model's latency is 200 cycles.
+Every figure below was measured by the make target named beside it. The targets are the requirements'. In every run that measures a figure the memory model answers reads and write responses after 200 cycles (900 where the row says so). Runs that measure nothing answer writes after a quarter of the read latency. Where the make target is `make rates`, the figure is the worst over four seeds (the lowest rate, the most cycles).
 
 | Figure | Target | Measured | Make target (run) |
 | --- | --- | --- | --- |
-| Probes per cycle, uniform random 64-bit keys, table half full, row identifier column | at least 3.2 | 3.52 | `make test` (top.probe_rate) |
+| Probes per cycle, uniform random 64-bit keys, table half full, row identifier column | at least 3.2 | 3.44 | `make rates` (top.probe_rate) |
 | Probes per cycle in the hash table alone, half full | | 3.95 | `make test` (hash_table.rate_half_fill) |
 | Inserts per cycle in the hash table alone, empty to half full | | 3.99 | `make test` (hash_table.rate_half_fill) |
-| Cycles from a faulted job's last read response to its status write | at most 2,000 | 14 | `make test` (top.slverr_last_beat_8) |
-| Same, with SORT, SMJ, PARTITION, FILTER and join jobs on the other seven rings, which complete with every row | at most 2,000 | 941 (worst of three faulted jobs) | `make test` (top.mix_fault_isolation) |
-| Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 15 | `make test` (top.slverr_last_beat) |
+| Cycles from a faulted job's last outstanding response, read or write, to its status write, SLVERR with 8 reads outstanding | at most 2,000 | 15 | `make rates` (top.slverr_last_beat_8) |
+| Same, with SORT, SMJ, PARTITION, FILTER and join jobs on the other seven rings, which complete with every row | at most 2,000 | 15 (worst of three faulted jobs) | `make rates` (top.mix_fault_isolation) |
+| Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 15 | `make rates` (top.slverr_last_beat) |
 | Table fill at the first overflow, uniform random keys | well past half | 0.779 | `make test` (top.half_fill_1) |
 | Table fill at the first overflow, three seeds | well past half | 0.783, 0.800, 0.800 | `make test` (hash_table.fill_seed1 to fill_seed3) |
 | Table clear, buckets and overflow chunks | at most 1,024 cycles | 525 cycles | `make test` (hash_table.clear) |
@@ -107,10 +108,11 @@ Every figure below was measured in this release by the make target named beside 
 | Same, presorted and reverse-sorted keys | at least 3.6 | 3.56, 3.49 | `make test` (sort_unit.rate_presorted, rate_reverse) |
 | Same, three passes, random and presorted keys | at least 3.6 | 3.83, 3.70 | `make test` (sort_unit.rate_three_pass_random, rate_three_pass_presorted) |
 | Same, two passes at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.00, 2.04 | `make test` (sort_unit.rate_random_900, rate_presorted_900) |
-| Last merge pass records per cycle at the top level, from its first scratch read to its last output beat, random, presorted and equal keys | at least 3.6 | 3.291, 3.053, 3.053 | `make test` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
-| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.228, 2.895, 2.791, 2.927, 3.062 | `make test` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
-| Same, three-pass SORT of 69,632 records, the same key orders | at least 3.6 | 3.547, 3.616, 3.536, 3.607, 3.624 | `make test` (top.sort_merge_three_random, _presorted, _reverse, _equal, _few) |
-| Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 1.846, 1.891 | `make test` (top.sort_merge_far_random, sort_merge_far_presorted) |
+| Last merge pass records per cycle at the top level, from its first scratch read to its last output beat, random, presorted and equal keys | at least 3.6 | 3.187, 2.953, 2.953 | `make rates` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
+| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.092, 2.893, 2.755, 2.929, 2.930 | `make rates` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
+| Same, three-pass SORT of 69,632 records, random keys | at least 3.6 | 3.527 | `make rates` (top.sort_merge_three_random) |
+| Same, three-pass, presorted, reverse-sorted, equal and 16 distinct keys, one seed each | at least 3.6 | 3.616, 3.535, 3.633, 3.615 | `make test` (top.sort_merge_three_presorted, _reverse, _equal, _few) |
+| Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 1.859, 1.886 (one seed each, reads and write responses at 900 cycles) | `make test` (top.sort_merge_far_random, sort_merge_far_presorted) |
 | SMJ join pass of two presorted sides of 16,384 rows, records and pairs per cycle | | 1.93, 0.72 | `make test` (top.smj_rate_presorted) |
 | Lines read by each re-read of a 661-line inner SMJ build group, and pairs per cycle | at most one 2 KB burst (32 lines) outside the group | 663 (one line before the group and two after), 0.84 pairs per cycle | `make test` (top.smj_group_reread) |
 | Cycles of a semi and an anti SMJ of equal keys | | 30,784 and 30,711, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
@@ -120,9 +122,9 @@ Every figure below was measured in this release by the make target named beside 
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.89, 3.93 | `make test` (partitioner.rate_16, rate_256) |
 | Same, with the null array written (a 17-byte row fills the 64-byte write port at 3.76 records per cycle) | 4 | 3.76, 3.72 | `make test` (partitioner.rate_16_nulls, rate_256_nulls) |
-| Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 3.57, 3.64 | `make test` (top.partition_rate_16, partition_rate_256) |
-| Filter rows per cycle in, one 64-bit key column, about half selected (the 16-byte records and the bitmap need 65 bytes per cycle of the 64-byte write channel at 8 rows per cycle) | 8 | 7.12 | `make test` (top.filter_rate) |
-| Filter input bytes per cycle, a quarter selected, so that the output fits the write channel | 64 | 63.65 | `make test` (top.filter_rate_quarter) |
+| Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 1.22, 1.19 | `make rates` (top.partition_rate_16, partition_rate_256) |
+| Filter rows per cycle in, one 64-bit key column, about half selected (the 16-byte records and the bitmap need 65 bytes per cycle of the 64-byte write channel at 8 rows per cycle) | 8 | 7.01 | `make rates` (top.filter_rate) |
+| Filter input bytes per cycle, a quarter selected, so that the output fits the write channel | 64 | 63.90 | `make rates` (top.filter_rate_quarter) |
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
 | Same, a quarter selected, one and two key columns | 8 | 8.00, 8.00 | `make test` (filter_unit.rate_quarter, rate_two_keys) |
 | Formal proofs passing and planted faults found (Verification plan, Formal proofs) | every one | 11 of 11 proofs and 11 of 11 faults (bounded: read engine depth 16, front-end table ownership 60 and status ownership 16, merge node 10, partition write combining 8, chunk list 9; the other five by induction) | `make formal` |
