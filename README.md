@@ -137,7 +137,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 
 `make synth` runs independent steps in parallel within a memory budget (`SYNTH_MEMORY_GB`, 20 by default, and `SYNTH_JOBS`, the core count by default), starts a parent only when its units are done, and keeps every result in `build/synth/cache` (or `RH_SYNTH_CACHE`), keyed by the files each unit reads, its parameters and the scripts, so a later run from this tree or another repeats only what changed. A step past `SYNTH_TIMEOUT_MIN` (360 by default) is stopped. A unit that fails or is stopped is named in the summary (`build/synth/rh_qae/summary.txt`) and makes the target fail.
 
-The whole `rh_qae` of this release was synthesized, buffered and timed with no stand-in after its last RTL change (`SYNTH_MEMORY_GB=8 SYNTH_JOBS=3 make synth`, units that had not changed taken from the cache of earlier runs of the same flow): 5,275,637 cells before buffering and 5,927,897 after, 756,762 flip-flops and 1,223 macros. Its steps took 94.7 minutes in all, and none used more than 1.5 GB. The worst setup slack is -1,333.6 ps and the worst hold slack +64.7 ps, so 600 MHz is not met (Known issues).
+The whole `rh_qae` was synthesized, buffered and timed with no stand-in before this release's mends of the write engine, the interrupt controller, the RAS unit, the read engine, the sequencer and the sort unit (`SYNTH_MEMORY_GB=8 SYNTH_JOBS=3 make synth`, units that had not changed taken from the cache of earlier runs of the same flow): 5,275,637 cells before buffering and 5,927,897 after, 756,762 flip-flops and 1,223 macros. Its steps took 94.7 minutes in all, and none used more than 1.5 GB. The worst setup slack is -1,333.6 ps and the worst hold slack +64.7 ps, so 600 MHz is not met (Known issues).
 
 | Unit | Instances | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -173,6 +173,15 @@ The whole `rh_qae` of this release was synthesized, buffered and timed with no s
 | `rh_table_bank` | 16 | 89,884 | 102,172 | 11,835 | 42 | +141.7 | +71.5 |
 | `rh_ram_banked` | 16 | 12,355 | 14,342 | 1,147 | 6 | +75.5 | +75.1 |
 | whole `rh_qae`, every instance | | 5,275,637 | 5,927,897 | 756,762 | 1,223 | -1333.6 | +64.7 |
+
+The units that those mends changed on a timing path were synthesized again on their own (`make synth SYNTH_TOP=<unit>`). The interrupt controller and the RAS unit were laid out instead (Layout), and the sort unit itself was not synthesized again.
+
+| Unit | Cells before buffering | Cells after | Flip-flops | Worst setup slack (ps) | Worst hold slack (ps) |
+| --- | --- | --- | --- | --- | --- |
+| `rh_write_engine` | 142,484 | 157,246 | 22,614 | +15.2 | +73.4 |
+| `rh_read_engine` | 50,903 | | 8,728 | +119.2 | +75.6 |
+| `rh_job_sequencer` | 31,424 | | 6,189 | +433.0 | +72.8 |
+| `rh_sort_leaf_drain` | 40,181 | | | -514.0 | |
 
 The sequencer's job start and abort, the write engine's commands, the injection arms and the scrub requests now reach each unit from a register stage of its own in the top, the write streams pass a skid register, and the soft-reset hold of the write engine comes from a flop in the registers. The failing paths between units that this removed (-1,683.1 ps from the sequencer's job valid into the sort unit, -1,435.1 ps into the RAS unit's inject taken and -1,247.1 ps from the sequencer's abort) are gone, and what still fails at the top runs from the sort unit's job stage into the sort unit (-1,067.8 ps) and out of the sort unit into the run buffer's inject stage (-933.6 ps), both set by logic inside the sort unit. Inside it, the abort and the pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps), the run buffer fails by 732.0 ps and a leaf drain by 476.4 ps. The write engine fails by 151.4 ps from its line check queue's read pointer into the W line queue, a path that this release's parity check of each W entry added.
 
