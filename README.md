@@ -179,9 +179,9 @@ The units that those mends changed on a timing path were synthesized again on th
 | Unit | Cells before buffering | Cells after | Flip-flops | Worst setup slack (ps) | Worst hold slack (ps) |
 | --- | --- | --- | --- | --- | --- |
 | `rh_write_engine` | 142,484 | 157,246 | 22,614 | +15.2 | +73.4 |
-| `rh_read_engine` | 50,903 | | 8,728 | +119.2 | +75.6 |
-| `rh_job_sequencer` | 31,424 | | 6,189 | +433.0 | +72.8 |
-| `rh_sort_leaf_drain` | 40,181 | | | -514.0 | |
+| `rh_read_engine` | 50,903 | not recorded | 8,728 | +119.2 | +75.6 |
+| `rh_job_sequencer` | 31,424 | not recorded | 6,189 | +433.0 | +72.8 |
+| `rh_sort_leaf_drain` | 40,181 | not recorded | not recorded | -514.0 | not recorded |
 
 The sequencer's job start and abort, the write engine's commands, the injection arms and the scrub requests now reach each unit from a register stage of its own in the top, the write streams pass a skid register, and the soft-reset hold of the write engine comes from a flop in the registers. The failing paths between units that this removed (-1,683.1 ps from the sequencer's job valid into the sort unit, -1,435.1 ps into the RAS unit's inject taken and -1,247.1 ps from the sequencer's abort) are gone, and what still fails at the top runs from the sort unit's job stage into the sort unit (-1,067.8 ps) and out of the sort unit into the run buffer's inject stage (-933.6 ps), both set by logic inside the sort unit. Inside it, the abort and the pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps), the run buffer fails by 732.0 ps and a leaf drain by 476.4 ps. The write engine fails by 151.4 ps from its line check queue's read pointer into the W line queue, a path that this release's parity check of each W entry added.
 
@@ -193,8 +193,8 @@ The RAM wrappers give every 64 bits of a read mux its own copy of the macro row 
 
 | Unit | Cells | Macros | Routed | DRC | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Wall time, peak memory | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rh_ras`, at the top's parameters, before pins were set one track apart and before its armed flips moved to stages beside the memories | 3,352 | 0 | every net | 0 | +857.8 | +30.1 | +951.9 | +38.0 | 26 min, 3.1 GB | `make pnr PNR_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=6"` |
-| `rh_irq_ctrl` | 7,493 | 0 | every net | 0 | +400.8 | +53.4 | +928.5 | +37.3 | 34 min, 4.4 GB | `make pnr PNR_TOP=rh_irq_ctrl` |
+| `rh_ras`, at the top's parameters | 3,637 | 0 | every net | 0 | +831.7 | +29.5 | +1,153.6 | +34.2 | 37 min, 3.2 GB | `make pnr PNR_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=13"` |
+| `rh_irq_ctrl` | 7,383 | 0 | every net | 0 | +251.7 | +40.8 | +806.4 | +38.4 | 59 min, 4.6 GB | `make pnr PNR_TOP=rh_irq_ctrl` |
 | `rh_job_sequencer`, to the floorplan only | 36,478 after the flow's synthesis | 19, placed with their power grid | not run | | | | | | 6 min, 0.5 GB | `python3 syn/pnr.py --top rh_job_sequencer --stage floorplan` |
 | `rh_registers` | 16,588 | 0 | every net | 0 | +553.3 | +37.6 | +1,088.0 | +38.1 | 22 min, 6.3 GB | `make pnr PNR_TOP=rh_registers` |
 | `rh_job_sequencer`, `rh_ram_banked`, `rh_sort_merge_node`, `rh_sort_leaf_drain`, `rh_read_engine` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
@@ -259,4 +259,4 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
 - CI is over its budget of 120 core-minutes: the last rehearsal took 129 (7,729 CPU-s), most of it in the top-level recovery runs and the bench builds, after the mutant watchdog cut `make mutants` to about 1,300 CPU-s.
 - `syn/synth.py` is 376 lines, with 131 more in `syn/flow_files.py`, more than the few short scripts the project aims at.
-- Layout was run on `rh_ras`, `rh_irq_ctrl` and `rh_registers` only, so `make pnr` is not shown for the block. The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, and on ten units after the last change. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
+- Layout was run on `rh_ras`, `rh_irq_ctrl` and `rh_registers` only, so `make pnr` is not shown for the block. `rh_ras` and `rh_irq_ctrl` were laid out again after this release's interrupt and reset mends, and `rh_registers`, which they left unchanged, was not. Their routed netlists passed `make gatesim` (`rh_ras` 5 outputs, `rh_irq_ctrl` 4, none unknown). The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, and on ten units after the last change. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
