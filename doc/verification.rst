@@ -778,30 +778,32 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
-* Merge rates under 3.6 records per cycle. The last pass is timed from its first scratch read to its last output beat (Merge-pass rate and SMJ runs), which counts the leaves' first latency and the tree's fill that the output lines alone left out. At the top level the last pass of a two-pass SORT of 16,384 records with a null array reaches 3.228 (random), 2.895 (presorted), 2.791 (reverse-sorted), 2.927 (equal) and 3.062 (16 distinct keys) at 200 cycles of latency, and 1.846 and 1.891 (random and presorted) at 900 cycles (``sort_merge_*``). The three-pass SORTs of 69,632 records reach 3.547 on random keys and 3.536 on reverse-sorted keys, both listed, and 3.616, 3.607 and 3.624 on presorted, equal and 16 distinct keys. Without a null array ``sort_rate_random`` reaches 3.291 and ``sort_rate_presorted`` and ``sort_rate_equal`` 3.053, all three listed. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``), and late bursts of the stream being drained hold finished read slots.
+* Merge rates under 3.6 records per cycle. The last pass is timed from its first scratch read to its last output beat (Merge-pass rate and SMJ runs), which counts the leaves' first latency and the tree's fill that the output lines alone left out. With reads and write responses at 200 cycles, the worst of four seeds (``make rates``) of the last pass of a two-pass SORT of 16,384 records with a null array is 3.092 (random), 2.893 (presorted), 2.755 (reverse-sorted), 2.929 (equal) and 2.930 (16 distinct keys), and one seed each at 900 cycles gives 1.859 and 1.886 (random and presorted, ``sort_merge_far_*``). The three-pass SORTs of 69,632 records reach 3.527 on random keys (worst of four seeds) and, one seed each, 3.535 on reverse-sorted keys, both listed, and 3.616, 3.633 and 3.615 on presorted, equal and 16 distinct keys, which pass by 0.015 to 0.033 and were not run on other seeds. Without a null array ``sort_rate_random`` reaches 3.187 and ``sort_rate_presorted`` and ``sort_rate_equal`` 2.953 (worst of four seeds), all three listed. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``), and late bursts of the stream being drained hold finished read slots.
   The direct leaf landing of the plan was built and measured in this release and left out of the design. Leaf bursts went from the R channel straight into their run-buffer chunks, each chunk counted its arrived lines, the read engine picked and issued a burst every cycle and measured its own read latency, and each leaf's lines in flight were capped at that latency plus one burst, with a leaf the tree waited on granted first. At the top it measured 2.632 (random), 2.997 (presorted), 2.846 (reverse-sorted), 3.044 (equal) and 2.534 (16 distinct keys) on the two-pass SORTs, ``sort_rate_random`` 2.655, 1.641 and 1.752 at 900 cycles, and 3.497 to 3.566 on the three-pass SORTs, so it lowered random and 16-value keys by about 0.5 and took the passing three-pass presorted, equal and 16-value runs under 3.6. In the last pass all 32 leaf commands were in flight almost all the time, taken by the top-ranked leaves up to their cap, so a leaf needed next waited for a latency. Two changes to the grant (a stand-in grant for the lowest leaf with few chunks, and a cap from each leaf's recent drain) were tried and lowered other key orders. The read engine's earlier failure to pick every cycle was found: a free slot was counted taken only at its allocation, a cycle after the pick, so two picks in a row could take the front end's reserved slot. The scratch layout with each block's null line ahead of its records, and a run's first request of its null line and three record lines, were not built.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
-* A merge leaf or join side that takes a record below the one before it fails the job with SORT_ORDER (``sort_core.tree_disorder``, ``sort_join.disorder``), and the sort unit ends the job without waiting for the tree. The tree itself still stops on such a run, because the banks of one node side drift apart until a full bank holds back the side's input while another has too few entries to pop. On the previous design ``tree_disorder`` hung the tree on every reversed run, and ``disorder`` found that a join with one displaced record ran to its end and reported SUCCESS. No committed run damages scratch between passes or injects MEMORY 12 in the ``sort_unit`` or top-level bench, so the sort unit's early end of such a job, its status and its RAS log entry are not run in CI. A probe that forced the tree's order error in the middle of a merge pass of ``sort_unit.rows_4097`` saw the job end one cycle later with SORT_ORDER, and was not kept. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are now bound at the top as well.
+* A merge leaf or join side that takes a record below the one before it fails the job with SORT_ORDER (``sort_core.tree_disorder``, ``sort_join.disorder``), and the sort unit ends the job without waiting for the tree. The tree itself still stops on such a run, because the banks of one node side drift apart until a full bank holds back the side's input while another has too few entries to pop. On the previous design ``tree_disorder`` hung the tree on every reversed run, and ``disorder`` found that a join with one displaced record ran to its end and reported SUCCESS. The top-level ``sort_order_*``, ``smj_order`` and ``contain2_smj_order_join`` runs and the ``sort_unit`` runs ``smj_damage_*`` damage a sorted run before it is read back, and the top-level ``merge_tree_parity_*`` runs inject MEMORY 12. A probe that forced the tree's order error in the middle of a merge pass of ``sort_unit.rows_4097`` saw the job end one cycle later with SORT_ORDER, and was not kept. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are now bound at the top as well.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells. With 3-deep banks the tree reaches only 3.64 records per cycle on random keys (``sort_core.tree_rate_random``, tried and not kept), so the banks stay at four. The parity of the banks and output queue and the order check at the leaves (64 two-stage compares and a held record per leaf) came after that synthesis, and their area was not measured. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release's cuts). The 16 leaf drains (629,584 cells) hold most of it, then the run buffer with its 16 banked RAMs (298,718) and the bitonic network (91,129). The leaf drains' line copies, the run buffer's 16 scrubbers (a write-back register and a written flag per word in each slice), the read rank and the chunk list tables hold most of the remaining flip-flops (``make synth``).
 * ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
-* The top-level scatter pass measured 3.57 and 3.64 records per cycle at fan-out 16 and 256 (``partition_rate_16``, ``partition_rate_256``; the runs require 3.6, the plan 4). Fan-out 16 passed at 3.63 in the previous release and measured 3.62 and 3.63 with this release's partitioner timing changes and write engine cuts each alone, and 3.57 with both, so ``partition_rate_16`` is listed; the cause was not found, and doubling the write engine's tracked writes per job did not change it. Every partition line leaves as a one-line burst, so the write engine's tracked writes per job bound the rate at the write latency. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
-* FILTER measured 7.12 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.65 bytes per cycle in (``filter_rate_quarter``, listed). Probes of that run found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00.
-* Timing at 600 MHz fails after two attempts on the paths between units and on the datapath paths. ``make synth`` on the whole ``rh_qae`` after the last RTL change gives a worst setup slack of -1,333.6 ps and a worst hold slack of +64.7 ps (README, synthesis table). Register stages between units took the sequencer's job valid into the sort unit (-1,683.1 ps), the RAS unit's inject taken (-1,435.1 ps) and the sequencer's abort (-1,247.1 ps) off the failing list. What still fails is set by the sort unit. Its abort and its pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps inside the sort unit), so the top's paths from the sort unit's job stage into it fail by 1,067.8 ps and its inject taken into the run buffer's inject stage by 933.6 ps. The run buffer fails by 732.0 ps and a leaf drain by 476.4 ps. The fix is to take the sort unit's datapath clear and its inject taken from flops, which was built only with the leaf landing that was left out. The write engine now fails by 151.4 ps from its line check queue's read pointer into the W line queue, through the parity check of each W entry that this release added. The partitioner (-379.0 to +9.4 ps), the combine stage (-31.6 to +11.8 ps), the page decoder (-172.5 to +8.6 ps), the decoder columns (-2.1 to +1.2 ps) and the table bank (-0.6 to +141.7 ps) now meet it. Yosys merges flops with the same input, so the per-destination copies of a broadcast register (the scrub requests and the job stages' abort flops) become one flop before placement.
+* The top-level scatter pass measured 1.22 and 1.19 records per cycle at fan-out 16 and 256, the worst of four seeds with reads and write responses at 200 cycles (``make rates``; ``partition_rate_16`` and ``partition_rate_256`` are listed, as the runs require 3.6 and the plan 4). Every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per write latency: ``partition_rate_256`` measured 2.28, 1.21 and 0.62 at write latencies of 100, 200 and 400 cycles. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
+* FILTER measured 7.01 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key, worst of four seeds) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.90 bytes per cycle in (``filter_rate_quarter``, worst of four seeds, listed). Probes of that run, made while writes were answered after a quarter of the read latency, found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00.
+* Timing at 600 MHz fails after two attempts on the paths between units and on the datapath paths. ``make synth`` on the whole ``rh_qae`` after the last RTL change gives a worst setup slack of -1,333.6 ps and a worst hold slack of +64.7 ps (README, synthesis table). Register stages between units took the sequencer's job valid into the sort unit (-1,683.1 ps), the RAS unit's inject taken (-1,435.1 ps) and the sequencer's abort (-1,247.1 ps) off the failing list. What still fails is set by the sort unit. Its abort and its pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps inside the sort unit), so the top's paths from the sort unit's job stage into it fail by 1,067.8 ps and its inject taken into the run buffer's inject stage by 933.6 ps. The run buffer fails by 732.0 ps and a leaf drain by 514.0 ps (476.4 ps before this release's side B hand-over fix, ``make synth SYNTH_TOP=rh_sort_leaf_drain``). The fix is to take the sort unit's datapath clear and its inject taken from flops, which was built only with the leaf landing that was left out. The write engine, which failed by 151.4 ps through the parity check of each W entry, now meets it (+15.2 ps, ``make synth SYNTH_TOP=rh_write_engine``), because its W channel and its data line queue head come from registers. The whole ``rh_qae`` was not synthesized again after this release's mends. The partitioner (-379.0 to +9.4 ps), the combine stage (-31.6 to +11.8 ps), the page decoder (-172.5 to +8.6 ps), the decoder columns (-2.1 to +1.2 ps) and the table bank (-0.6 to +141.7 ps) now meet it. Yosys merges flops with the same input, so the per-destination copies of a broadcast register (the scrub requests and the job stages' abort flops) become one flop before placement.
 * The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
-* Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity_drop``, ``parity_w_owner``, ``parity_w_rings``, ``parity``), and at the top only on the two status queues. Only the ``sequencer`` bench shows the saved BUILD list's event, for a corrected read. A W beat is checked by check bits of its own before it is presented, so a flip of only the FIFO's stored parity bit of a W beat queue entry fails the beat's owner while the beat is sent as it stands. A status or MSI line whose two owner copies are both damaged (three flipped bits or more) is still issued, with every strobe off, to the address as stored. The corrected flag of a line buffer read is checked in the settle report of the ``write_engine`` bench (``corrected``), and no top-level run checks that it reaches FLAGS bit 2.
+* Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity_drop``, ``parity_w_owner``, ``parity_w_rings``, ``parity``), and at the top only on the two status queues. Only the ``sequencer`` bench shows the saved BUILD list's event, for a corrected read. A W beat is checked by check bits of its own before it is presented, so a flip of only the FIFO's stored parity bit of a W beat queue entry fails the beat's owner while the beat is sent as it stands. A status or MSI line whose two owner copies are both damaged (three flipped bits or more) is not written, and its ring, taken from the last line its queue took, is answered as for a failed write (``write_engine.parity_lost_owner``); no top-level run reaches it. The corrected flag of a line buffer read is checked in the settle report of the ``write_engine`` bench (``corrected``), and no top-level run checks that it reaches FLAGS bit 2.
 * A corrected reassembly buffer line of a descriptor or parameter block read is counted and logged, but it does not set FLAGS bit 2 of the job that the descriptor or block belongs to. Front end reads carry no job in the read engine, so the flag would have to travel with the fetched descriptor and parameter block through the front end and the recovery controller's divert, which was not built.
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). A table bank still offers one ECC event a cycle, chosen among its two bucket halves and its overflow chunks, so two of them found in one cycle count once. This was found by reading the design, and no run shows it. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
 * CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and it does not. The last full rehearsal of this release, ``bash .ci/run`` on a clean clone with an empty HOME on this 8-core machine, took 7,729 CPU-seconds (7,473 user and 256 system, by ``/usr/bin/time``), 129 core-minutes, and 992 s of wall clock for its make targets: test runs 4,109 CPU-s, bench builds 1,691, mutants 1,302, formal 308, elaboration 200, lint 89 and the coverage report 14. The top-level recovery runs and the top bench's two builds (with coverage, and for the mutants) are the largest items. It failed only ``make coverage`` on two cover properties of the sequencer checker, newly bound at the top, which were then listed (``coverage.bins``), and the coverage report passed when run again on the same data. A first rehearsal of the same design, before a fix of the merge tree's injected flip and on a busier machine, took 9,064 CPU-s (151 core-minutes). The mutant watchdog (three times the control's cycles plus 10,000) cut ``make mutants`` from 2,967 to about 1,600 CPU-s. Most of the rest is the test runs, whose CPU is the design's own evaluation (about a quarter of it in the 16 table banks), and the bench builds. Verilator's DFG pass, gcc -O2 for the run-time code and a larger output split were each measured and made things slower.
-* Layout is shown for ``rh_ras``, ``rh_irq_ctrl`` and ``rh_registers`` only (``make pnr``), and ``rh_ras`` was laid out before this release's changes to it. ``rh_job_sequencer``, the other units with macros and every larger unit were not laid out, because a layout of 30,000 cells or more takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
+* Layout is shown for ``rh_ras``, ``rh_irq_ctrl`` and ``rh_registers`` only (``make pnr``). ``rh_ras`` and ``rh_irq_ctrl`` were laid out again after this release's interrupt and reset mends, and ``rh_registers``, which they left unchanged, was not. ``rh_job_sequencer``, the other units with macros and every larger unit were not laid out, because a layout of 30,000 cells or more takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * Datapath queues without parity, against the requirements (section FIFO and queue protection): the read engine's receive beat entries, the filter unit's gather store and compaction buffers, the hash unit's output skid, and in the sort unit the bitonic group and output queues, the record input and writer hold registers, the leaf drain run queues, the join side beat queues and windows and the join result queue. A flip there passes wrong data on as good.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
-* The probe rate (3.52 per cycle) is measured with no backpressure on the manager port.
+* The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
 
 * ``rtl/sort/rh_sort_unit.sv`` holds more than 600 lines of logic. Its split, with the leaf read section as a module of its own, was made with the leaf landing and left out with it.
+* The interrupt controller keeps a ring's MSI line in its output register until the write engine takes it, and a ring's RESET_BUSY does not count that line. Found by reading the design, no run shows it.
+* A DOUBLE flip on MEMORY 5 lands on the status line's strobes of bytes 0 and 1, as the Poison section now places it, so the status of that job is written without its CODE and FLAGS bytes and nothing is logged (``contain2_parity_double_write``). That is what parity allows, and it leaves the software's status word in those two bytes.
