@@ -17,7 +17,9 @@ rtl/sort/rh_sort_leaf_drain.sv
 rtl/sort/rh_sort_run_buffer.sv
 rtl/sort/rh_sort_chunk_list.sv
 rtl/sort/rh_sort_read_rank.sv
+rtl/sort/rh_sort_read_schedule.sv
 rtl/sort/rh_sort_walker.sv
+rtl/sort/rh_sort_side_b.sv
 rtl/sort/rh_sort_geometry.sv
 rtl/sort/rh_sort_writer.sv
 rtl/sort/rh_sort_pass_control.sv

@@ -251,213 +251,62 @@ module rh_sort_unit
   );
 
   // ==========================================================================
-  // JOIN REWIND OF SIDE B
+  // JOIN SIDE B
   // ==========================================================================
-  // Side B is read by leaf 1 or leaf 2, whichever the join takes from. A
-  // rewind with nothing read ahead clears that leaf at once. Its drain stays
-  // cleared until the fill has had its last command taken, then the region
-  // and the lines still in flight are dropped and the walker hands the leaf
-  // the group again, limited to the group.
-  //
-  // While a leaf re-reads a group that the join will ask for again, the
-  // walker hands the same group to the other leaf as soon as the tail has
-  // left for the read engine's AR channel, so the head is on its way one
-  // latency before the join asks for it. The next rewind then only moves the
-  // join over to that leaf, and the old one is dropped behind it. A release,
-  // or a rewind to another group, drops the leaf read ahead.
-  typedef enum logic [1:0] {
-    REWIND_IDLE    = 2'd0,
-    REWIND_WAIT    = 2'd1,
-    REWIND_DISCARD = 2'd2,
-    REWIND_WALK    = 2'd3
-  } rewind_e;
-
-  typedef enum logic [1:0] {
-    AHEAD_IDLE  = 2'd0,
-    AHEAD_WALK  = 2'd1,
-    AHEAD_READY = 2'd2
-  } ahead_e;
-
-  typedef enum logic [1:0] {
-    DROP_IDLE    = 2'd0,
-    DROP_WAIT    = 2'd1,
-    DROP_DISCARD = 2'd2
-  } drop_e;
-
-  localparam leaf_t SIDE_B_FIRST = leaf_t'(1);
-  localparam leaf_t SIDE_B_SECOND = leaf_t'(2);
-
-  rewind_e rewind_q;
-  ahead_e ahead_q;
-  drop_e drop_q;
-  logic b_second_q;  // leaf 2 reads side B
-  leaf_t drop_leaf_q;
-  logic [39:0] rewind_index_q;
-  logic [39:0] rewind_end_q;
   logic join_rewind_valid;
   logic join_rewind_ready;
   logic [39:0] join_rewind_index;
   logic [39:0] join_rewind_end;
   logic join_release;
   logic join_again;
-  logic rewind_take;
+  logic walker_rewind_valid;
   logic walker_rewind_ready;
+  logic [39:0] walker_rewind_index;
+  logic [39:0] walker_rewind_end;
+  logic [NUM_LEAVES-1:0] walker_push;
+  logic [NUM_LEAVES-1:0] walker_run_ready;
   logic [NUM_LEAVES-1:0] fill_idle;
   logic [NUM_LEAVES-1:0] fill_tail;
-  leaf_t b_leaf;
-  leaf_t spare_leaf;
-  leaf_t push_leaf;
-  logic same_group;
-  logic ahead_start;
-  logic ahead_switch;
-  logic ahead_cancel;
-  logic drop_start;
-  leaf_t drop_leaf;
-
-  assign b_leaf = b_second_q ? SIDE_B_SECOND : SIDE_B_FIRST;
-  assign spare_leaf = b_second_q ? SIDE_B_FIRST : SIDE_B_SECOND;
-  assign push_leaf = (ahead_q != AHEAD_IDLE) ? spare_leaf : b_leaf;
-  assign same_group = (join_rewind_index == rewind_index_q) && (join_rewind_end == rewind_end_q);
-
-  // HANDSHAKE
-  // The walker must be idle, so that a group read ahead has been handed over
-  // before the join moves to it.
-  assign join_rewind_ready = join_mode && (rewind_q == REWIND_IDLE) && (drop_q == DROP_IDLE) &&
-      walker_rewind_ready && (ahead_q != AHEAD_WALK) && ((ahead_q != AHEAD_READY) || same_group);
-  assign rewind_take = join_rewind_valid && join_rewind_ready;
-  assign ahead_switch = rewind_take && (ahead_q == AHEAD_READY);
-
-  // READ AHEAD
-  // The tail must have left both command registers, so that no burst of the
-  // group's head can pass it on AR.
-  assign ahead_start = join_mode && join_again && !join_rewind_valid && fill_tail[b_leaf] &&
-      !sort_rd_cmd_valid[b_leaf] && rd_sort_cmd_ready[b_leaf] && (ahead_q == AHEAD_IDLE) &&
-      (rewind_q == REWIND_IDLE) && (drop_q == DROP_IDLE) && walker_rewind_ready;
-  assign ahead_cancel = (ahead_q == AHEAD_READY) && walker_rewind_ready &&
-      (join_release || (join_rewind_valid && !same_group));
-
-  assign drop_start = ahead_switch || ahead_cancel;
-  assign drop_leaf = ahead_switch ? b_leaf : spare_leaf;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rewind_q    <= REWIND_IDLE;
-      ahead_q     <= AHEAD_IDLE;
-      drop_q      <= DROP_IDLE;
-      b_second_q  <= 1'b0;
-      drop_leaf_q <= SIDE_B_FIRST;
-    end else if (datapath_clear || walker_start) begin
-      rewind_q    <= REWIND_IDLE;
-      ahead_q     <= AHEAD_IDLE;
-      drop_q      <= DROP_IDLE;
-      b_second_q  <= 1'b0;
-      drop_leaf_q <= SIDE_B_FIRST;
-    end else begin
-      unique case (rewind_q)
-        REWIND_IDLE: begin
-          if (rewind_take && !ahead_switch) begin
-            rewind_q <= REWIND_WAIT;
-          end
-        end
-        REWIND_WAIT: begin
-          if (fill_idle[b_leaf]) begin
-            rewind_q <= REWIND_DISCARD;
-          end
-        end
-        REWIND_DISCARD: rewind_q <= REWIND_WALK;
-        REWIND_WALK: begin
-          if (walker_rewind_ready) begin
-            rewind_q <= REWIND_IDLE;
-          end
-        end
-        default: rewind_q <= REWIND_IDLE;
-      endcase
-
-      unique case (ahead_q)
-        AHEAD_IDLE: begin
-          if (ahead_start) begin
-            ahead_q <= AHEAD_WALK;
-          end
-        end
-        AHEAD_WALK: ahead_q <= AHEAD_READY;
-        AHEAD_READY: begin
-          if (drop_start) begin
-            ahead_q <= AHEAD_IDLE;
-          end
-        end
-        default: ahead_q <= AHEAD_IDLE;
-      endcase
-
-      if (ahead_switch) begin
-        b_second_q <= !b_second_q;
-      end
-
-      unique case (drop_q)
-        DROP_IDLE: begin
-          if (drop_start) begin
-            drop_q      <= DROP_WAIT;
-            drop_leaf_q <= drop_leaf;
-          end
-        end
-        DROP_WAIT: begin
-          if (fill_idle[drop_leaf_q]) begin
-            drop_q <= DROP_DISCARD;
-          end
-        end
-        DROP_DISCARD: drop_q <= DROP_IDLE;
-        default: drop_q <= DROP_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rewind_take) begin
-      rewind_index_q <= join_rewind_index;
-      rewind_end_q   <= join_rewind_end;
-    end
-  end
-
-  logic [NUM_LEAVES-1:0] leaf_discard;
+  logic [NUM_LEAVES-1:0] fill_run_valid;
+  logic [NUM_LEAVES-1:0] fill_run_ready;
   logic [NUM_LEAVES-1:0] fill_clear;
   logic [NUM_LEAVES-1:0] drain_clear;
+  logic [NUM_LEAVES-1:0] leaf_discard;
+  leaf_t b_leaf;
 
-  always_comb begin
-    leaf_discard = '0;
-    fill_clear   = '0;
-    drain_clear  = {NUM_LEAVES{datapath_clear}};
-
-    // Rewind with nothing read ahead
-    if (rewind_take && !ahead_switch) begin
-      fill_clear[b_leaf]  = 1'b1;
-      drain_clear[b_leaf] = 1'b1;
-    end
-    if ((rewind_q == REWIND_WAIT) || (rewind_q == REWIND_DISCARD)) begin
-      drain_clear[b_leaf] = 1'b1;
-    end
-    if (rewind_q == REWIND_DISCARD) begin
-      leaf_discard[b_leaf] = 1'b1;
-    end
-
-    // Leaf dropped behind a switch or a cancelled read ahead
-    if (drop_start) begin
-      fill_clear[drop_leaf]  = 1'b1;
-      drain_clear[drop_leaf] = 1'b1;
-    end
-    if ((drop_q == DROP_WAIT) || (drop_q == DROP_DISCARD)) begin
-      drain_clear[drop_leaf_q] = 1'b1;
-    end
-    if (drop_q == DROP_DISCARD) begin
-      leaf_discard[drop_leaf_q] = 1'b1;
-    end
-  end
+  rh_sort_side_b u_side_b (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (datapath_clear),
+      .pass_start         (walker_start),
+      .join_mode          (join_mode),
+      .join_rewind_valid  (join_rewind_valid),
+      .join_rewind_ready  (join_rewind_ready),
+      .join_rewind_index  (join_rewind_index),
+      .join_rewind_end    (join_rewind_end),
+      .join_release       (join_release),
+      .join_again         (join_again),
+      .walker_rewind_valid(walker_rewind_valid),
+      .walker_rewind_ready(walker_rewind_ready),
+      .walker_rewind_index(walker_rewind_index),
+      .walker_rewind_end  (walker_rewind_end),
+      .walker_push        (walker_push),
+      .walker_run_ready   (walker_run_ready),
+      .fill_idle          (fill_idle),
+      .fill_tail          (fill_tail),
+      .cmd_valid          (sort_rd_cmd_valid),
+      .cmd_ready          (rd_sort_cmd_ready),
+      .fill_run_valid     (fill_run_valid),
+      .fill_run_ready     (fill_run_ready),
+      .fill_clear         (fill_clear),
+      .drain_clear        (drain_clear),
+      .leaf_discard       (leaf_discard),
+      .b_leaf             (b_leaf)
+  );
 
   // ==========================================================================
   // WALKER AND LEAF FILLS
   // ==========================================================================
-  logic [NUM_LEAVES-1:0] walker_push;
-  logic [NUM_LEAVES-1:0] walker_run_ready;
-  logic [NUM_LEAVES-1:0] fill_run_valid;
-  logic [NUM_LEAVES-1:0] fill_run_ready;
   leaf_run_t walker_run;
   logic walker_done;
 
@@ -476,10 +325,10 @@ module rh_sort_unit
       .records_zero_b(walker_zero_b),
       .last_record_b (walker_last_b),
       .block_stride  (leaf_config.block_stride),
-      .rewind_valid  ((rewind_q == REWIND_WALK) || (ahead_q == AHEAD_WALK)),
+      .rewind_valid  (walker_rewind_valid),
       .rewind_ready  (walker_rewind_ready),
-      .rewind_index  (rewind_index_q),
-      .rewind_end    (rewind_end_q),
+      .rewind_index  (walker_rewind_index),
+      .rewind_end    (walker_rewind_end),
       .run_push      (walker_push),
       .run_ready     (walker_run_ready),
       .run           (walker_run),
@@ -489,27 +338,9 @@ module rh_sort_unit
   logic unused_walker_done;
   assign unused_walker_done = walker_done;
 
-  // SIDE B RUNS
-  // The walker hands side B's runs to leaf 1, and they are steered to the
-  // leaf that reads side B or to the one reading ahead.
-  always_comb begin
-    fill_run_valid   = walker_push;
-    walker_run_ready = fill_run_ready;
-    if (join_mode) begin
-      fill_run_valid[SIDE_B_FIRST]   = walker_push[SIDE_B_FIRST] && (push_leaf == SIDE_B_FIRST);
-      fill_run_valid[SIDE_B_SECOND]  = walker_push[SIDE_B_FIRST] && (push_leaf == SIDE_B_SECOND);
-      walker_run_ready[SIDE_B_FIRST] = fill_run_ready[push_leaf];
-    end
-  end
-
   // ==========================================================================
   // READ SCHEDULING
   // ==========================================================================
-  // One leaf is granted a chunk and a read a cycle. The ranked leaf is
-  // granted when it asks, and waited for while it still has lines and room,
-  // since its command port frees within a cycle or two. Otherwise the lowest
-  // asking leaf is taken, so the command port is not left idle while the
-  // rank, some ten cycles behind, moves on.
   logic [NUM_LEAVES-1:0] drain_valid;
   logic [NUM_LEAVES-1:0] drain_ready;
   logic [NUM_LEAVES-1:0] fill_wants;
@@ -518,6 +349,7 @@ module rh_sort_unit
   group_distance_t [NUM_LEAVES-1:0] fill_run_count;
   chunk_request_t [NUM_LEAVES-1:0] fill_request;
   logic flight_full;
+  held_t [NUM_LEAVES-1:0] leaf_flight;
   last_key_t [NUM_LEAVES-1:0] leaf_key;
   logic [NUM_LEAVES-1:0] leaf_key_valid;
   logic tree_out_valid;
@@ -527,11 +359,6 @@ module rh_sort_unit
   group_distance_t [NUM_LEAVES-1:0] leaf_distance;
   logic [NUM_LEAVES-1:0] read_candidate;
   logic [NUM_LEAVES-1:0] read_ask;
-  logic rank_valid;
-  leaf_t rank_leaf;
-  logic rank_candidate;
-  logic lowest_found;
-  leaf_t lowest_leaf;
   logic grant_valid;
   leaf_t grant_leaf;
   logic [NUM_LEAVES-1:0] fill_grant;
@@ -546,94 +373,28 @@ module rh_sort_unit
     end
   end
 
-  // SHARES
-  // A leaf that the tree has taken from in the last window ranks ahead
-  // while its bursts in flight are fewer than its share, which grows with
-  // the beats taken. The leaf drained alone so covers the latency, and on
-  // random keys the leaf whose last key is smallest, and stays so until its
-  // bursts return, cannot take every grant. Leaves not drained lately rank
-  // by key alone.
-  localparam int unsigned SHARE_WINDOW = 64;
-  localparam int unsigned SHARE_BASE = 2;
-
-  logic [$clog2(SHARE_WINDOW)-1:0] window_q;
-  held_t [NUM_LEAVES-1:0] leaf_flight;
-  logic [NUM_LEAVES-1:0] in_share;
-  logic [NUM_LEAVES-1:0] read_grant;
-  logic [NUM_LEAVES-1:0] drain_taken;
-
-  assign drain_taken = drain_valid & drain_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_q <= '0;
-    end else begin
-      window_q <= window_q + 1'b1;
-    end
-  end
-
-  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_share
-    logic [$clog2(SHARE_WINDOW+1)-1:0] count_q;
-    logic [$clog2(SHARE_WINDOW+1)-1:0] rate_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        count_q <= '0;
-        rate_q  <= '0;
-      end else if (datapath_clear) begin
-        count_q <= '0;
-        rate_q  <= '0;
-      end else if (window_q == '1) begin
-        count_q <= ($bits(count_q))'(drain_taken[leaf]);
-        rate_q  <= count_q;
-      end else if (drain_taken[leaf]) begin
-        count_q <= count_q + 1'b1;
-      end
-    end
-
-    assign in_share[leaf] = (rate_q != '0) &&
-        (leaf_flight[leaf] < held_t'(SHARE_BASE) + (held_t'(rate_q) >> 2));
-  end
-
   for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_ask
     assign leaf_distance[leaf] = join_mode ? '0 : fill_run_count[leaf] - tree_group_q - 1'b1;
     assign read_candidate[leaf] = fill_active[leaf] && leaf_room[leaf];
     assign read_ask[leaf] = fill_wants[leaf] && leaf_room[leaf] && !flight_full && !formation;
   end
 
-  rh_sort_read_rank u_rank (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (datapath_clear),
-      .candidate   (read_candidate),
-      .distance    (leaf_distance),
-      .first       (fill_first),
-      .in_share    (in_share),
-      .key_valid   (leaf_key_valid),
-      .key         (leaf_key),
-      .winner_valid(rank_valid),
-      .winner      (rank_leaf)
+  rh_sort_read_schedule u_schedule (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (datapath_clear),
+      .read_candidate(read_candidate),
+      .read_ask      (read_ask),
+      .leaf_distance (leaf_distance),
+      .fill_first    (fill_first),
+      .drain_taken   (drain_valid & drain_ready),
+      .leaf_flight   (leaf_flight),
+      .leaf_key      (leaf_key),
+      .leaf_key_valid(leaf_key_valid),
+      .grant_valid   (grant_valid),
+      .grant_leaf    (grant_leaf),
+      .fill_grant    (fill_grant)
   );
-
-  always_comb begin
-    lowest_found = 1'b0;
-    lowest_leaf  = '0;
-    for (int leaf = NUM_LEAVES - 1; leaf >= 0; leaf--) begin
-      if (read_ask[leaf]) begin
-        lowest_found = 1'b1;
-        lowest_leaf  = leaf_t'(leaf);
-      end
-    end
-  end
-
-  assign rank_candidate = rank_valid && read_candidate[rank_leaf];
-  assign grant_valid = rank_candidate ? read_ask[rank_leaf] : lowest_found;
-  assign grant_leaf = rank_candidate ? rank_leaf : lowest_leaf;
-
-  always_comb begin
-    fill_grant = '0;
-    fill_grant[grant_leaf] = grant_valid;
-  end
 
   logic alloc_valid;
   leaf_t alloc_leaf;
@@ -682,6 +443,7 @@ module rh_sort_unit
   // RUN BUFFER
   // ==========================================================================
   logic [NUM_LEAVES-1:0] read_want;
+  logic [NUM_LEAVES-1:0] read_grant;
   logic [NUM_LEAVES-1:0] read_valid;
   logic [NUM_LEAVES-1:0][BUFFER_W-1:0] read_data;
   logic [NUM_LEAVES-1:0] read_poison;

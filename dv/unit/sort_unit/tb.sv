@@ -746,7 +746,7 @@ module tb;
       if (in_join) join_cycles <= join_cycles + 1;
       if (rd_data_valid && rd_data.stream == stream_t'(STREAM_LEAF + 1) && rewound)
         reread_count = reread_count + 1;
-      if (u_dut.rewind_take) begin
+      if (u_dut.u_side_b.rewind_take) begin
         if (rewound) reread_lines.push_back(reread_count);
         rewound = 1'b1;
         reread_count = 0;
@@ -861,8 +861,8 @@ module tb;
                   u_dut.leaf_lines[leaf], u_dut.drain_valid[leaf] ? "v" : "-",
                   u_dut.fill_active[leaf] ? "a" : "-")};
       $display("%0d flight %0d rank %b %0d tree %b%s", cycle,
-               u_dut.u_run_buffer.u_chunks.flight_total_q, u_dut.rank_valid, u_dut.rank_leaf,
-               u_dut.tree_out_valid, leaves);
+               u_dut.u_run_buffer.u_chunks.flight_total_q, u_dut.u_schedule.rank_valid,
+               u_dut.u_schedule.rank_leaf, u_dut.tree_out_valid, leaves);
     end
     if (debug_trace && cycle > trace_from && cycle < trace_from + 40)
       $display("%0d v=%b r=%b tr=%b lanes=%b end=%b rec0=%h st=%0d free=%b emit=%b hold=%0d pend=%b", cycle,
