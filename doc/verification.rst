@@ -804,6 +804,6 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
 
-* ``rtl/sort/rh_sort_unit.sv`` holds more than 600 lines of logic. Its split, with the leaf read section as a module of its own, was made with the leaf landing and left out with it.
+* The sort unit's side B rewind and read grant are modules of their own (``rh_sort_side_b``, ``rh_sort_read_schedule``), which leaves ``rh_sort_unit`` at 591 lines of logic, just under the 600 of the house style. ``rh_sort_pass_control`` holds 633 lines of logic and was not split.
 * The interrupt controller keeps a ring's MSI line in its output register until the write engine takes it, and a ring's RESET_BUSY does not count that line. Found by reading the design, no run shows it.
 * A DOUBLE flip on MEMORY 5 lands on the status line's strobes of bytes 0 and 1, as the Poison section now places it, so the status of that job is written without its CODE and FLAGS bytes and nothing is logged (``contain2_parity_double_write``). That is what parity allows, and it leaves the software's status word in those two bytes.

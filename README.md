@@ -249,7 +249,7 @@ The run buffer and the page decoder took 3.4 GB each in Icarus. `rh_partitioner`
 The full list, with reasons, is in `doc/verification.rst` (Known issues), and each failing run is in `dv/known_failures.txt`. In short:
 
 - Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.755 to 3.092 records per cycle by key order, `sort_rate_random` 3.187, `sort_rate_presorted` and `sort_rate_equal` 2.953, the three-pass SORTs of 69,632 records 3.527 (random) and 3.535 (reverse-sorted), each the worst of four seeds where `make rates` ran them, and 1.859 and 1.886 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. The read engine issues at most one burst every two cycles (`read_engine.leaf_issue`).
-- The direct leaf landing of the plan (leaf bursts written straight into their run-buffer chunks, a burst issued every cycle, lines in flight capped at the measured latency) was built and measured in this release and left out, because at the top it lowered two-pass random keys to 2.632 and 16 distinct keys to 2.534 and took the three-pass presorted, equal and 16-value runs under 3.6. The split of `rtl/sort/rh_sort_unit.sv`, still over 600 lines of logic, went with it.
+- The direct leaf landing of the plan (leaf bursts written straight into their run-buffer chunks, a burst issued every cycle, lines in flight capped at the measured latency) was built and measured in this release and left out, because at the top it lowered two-pass random keys to 2.632 and 16 distinct keys to 2.534 and took the three-pass presorted, equal and 16-value runs under 3.6.
 - Other missed rates: partition scatter at the top 1.22 and 1.19 records per cycle at fan-out 16 and 256 against 4, because every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per 200-cycle write latency; FILTER 7.01 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.90 input bytes per cycle at a quarter selected; the filter unit alone 7.90 at half selection.
 - 600 MHz is not met after two attempts. The whole `rh_qae` fails by 1,333.6 ps inside the sort unit, whose abort and pass control state reach the run buffer's read requests combinationally, and the top's paths into and out of the sort unit fail by 1,067.8 and 933.6 ps for the same reason. The run buffer fails by 732.0 ps and a leaf drain by 514.0 ps (476.4 before this release's fix of its side B hand-over). The write engine now meets it (+15.2 ps) with its W channel and data line queue head from registers. These unit figures come from `make synth SYNTH_TOP=<unit>` on the changed units, and the whole `rh_qae` was not synthesized again. The merge node and tree figures predate a two-line change to the bit positions of their injected flip.
 - A run read back out of order ends its SORT or SMJ with SORT_ORDER, but the merge tree itself still stops on such a run until the job's abort flushes it. A table bank reports one ECC event a cycle across its bucket halves and chunks. Several datapath queues carry no parity (`doc/verification.rst`, FIFO and queue protection).
