@@ -20,6 +20,7 @@ BUILD = ROOT / os.environ.get("RH_BUILD_DIR", "build") / "sim"
 RUNTIME = pathlib.Path(os.environ.get("RH_RUNTIME_DIR", BUILD / "runtime"))
 VERSION = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
 LOCK = threading.Lock()
+RUNTIME_LOCKS = {}
 TIMES = {}
 
 # Testbench tasks carry no_inline_task, so each is one C++ function and Verilator's IMPURE
@@ -169,32 +170,40 @@ def build(bench, slots):
                    stderr=subprocess.STDOUT) != 0:
             return False
 
-        # The runtime objects depend only on the model's switches and the C++ flags, so one
-        # build of each is copied into every bench that has the same ones
+        # The runtime objects depend only on the model's switches and the C++ flags, so the
+        # first bench with a new set compiles them while the others wait, and every bench
+        # copies them
         classes = (out / "Vtb_classes.mk").read_text()
         cflags = (out / "Vtb.mk").read_text().split("VM_USER_CFLAGS", 1)[1].split("\n\n")[0]
         key = hashlib.sha256("\n".join([VERSION, cflags, classes.split("### Object file")[0],
                                         " ".join(MAKE_OPT)]).encode()).hexdigest()[:16]
         runtime = RUNTIME / key
         names = re.findall(r"\w+", classes.split("VM_GLOBAL_FAST +=", 1)[1].split("\n\n")[0])
-        for name in names:
-            if (runtime / f"{name}.o").exists():
-                shutil.copy(runtime / f"{name}.o", out / f"{name}.o")
-
-        # Verilator groups its output by dependency set, so a rebuild after a small change
-        # recompiles only the files whose text changed
         env = dict(os.environ, MAKEFLAGS=slots.makeflags)
         if shutil.which("ccache"):
             env["OBJCACHE"] = "ccache"
             env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
             env.setdefault("CCACHE_BASEDIR", str(ROOT))
+        with LOCK:
+            runtime_lock = RUNTIME_LOCKS.setdefault(key, threading.Lock())
+        with runtime_lock:
+            missing = [name for name in names if not (runtime / f"{name}.o").exists()]
+            if missing and execute((bench.name, "runtime"), ["make", "-C", str(out), "-f",
+                                   "Vtb.mk", *[f"{name}.o" for name in missing], *MAKE_OPT],
+                                   env=env, stdout=log, stderr=subprocess.STDOUT) != 0:
+                return False
+            runtime.mkdir(parents=True, exist_ok=True)
+            for name in missing:
+                shutil.copy(out / f"{name}.o", out / f"{name}.o.shared")
+                os.replace(out / f"{name}.o.shared", runtime / f"{name}.o")
+        for name in names:
+            if name not in missing:
+                shutil.copy(runtime / f"{name}.o", out / f"{name}.o")
+
+        # Verilator groups its output by dependency set, so a rebuild after a small change
+        # recompiles only the files whose text changed
         status = execute((bench.name, "compile"), ["make", "-C", str(out), "-f", "Vtb.mk", "Vtb",
                          *MAKE_OPT], env=env, stdout=log, stderr=subprocess.STDOUT)
-    runtime.mkdir(parents=True, exist_ok=True)
-    for name in names if status == 0 else []:
-        if not (runtime / f"{name}.o").exists():
-            shutil.copy(out / f"{name}.o", out / f"{name}.o.shared")
-            os.replace(out / f"{name}.o.shared", runtime / f"{name}.o")
     return status == 0
 
 
