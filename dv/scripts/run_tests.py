@@ -172,10 +172,11 @@ def build(bench, slots):
 
         # The runtime objects depend only on the model's switches and the C++ flags, so the
         # first bench with a new set compiles them while the others wait, and every bench
-        # copies them
+        # copies them. Whether the model's own files are built in parallel is no such switch.
         classes = (out / "Vtb_classes.mk").read_text()
         cflags = (out / "Vtb.mk").read_text().split("VM_USER_CFLAGS", 1)[1].split("\n\n")[0]
-        key = hashlib.sha256("\n".join([VERSION, cflags, classes.split("### Object file")[0],
+        switches = re.sub(r"(?m)^VM_PARALLEL_BUILDS .*$", "", classes.split("### Object file")[0])
+        key = hashlib.sha256("\n".join([VERSION, cflags, switches,
                                         " ".join(MAKE_OPT)]).encode()).hexdigest()[:16]
         runtime = RUNTIME / key
         names = re.findall(r"\w+", classes.split("VM_GLOBAL_FAST +=", 1)[1].split("\n\n")[0])
