@@ -111,8 +111,8 @@ Every figure below was measured by the make target named beside it. The targets 
 | Last merge pass records per cycle at the top level, from its first scratch read to its last output beat, random, presorted and equal keys | at least 3.6 | 3.187, 2.953, 2.953 | `make rates` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
 | Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.092, 2.893, 2.755, 2.929, 2.930 | `make rates` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
 | Same, three-pass SORT of 69,632 records, random keys | at least 3.6 | 3.527 | `make rates` (top.sort_merge_three_random) |
-| Same, three-pass, presorted, reverse-sorted, equal and 16 distinct keys, one seed each | at least 3.6 | 3.616, 3.535, 3.633, 3.615 | `make test` (top.sort_merge_three_presorted, _reverse, _equal, _few) |
-| Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 1.859, 1.886 (one seed each, reads and write responses at 900 cycles) | `make test` (top.sort_merge_far_random, sort_merge_far_presorted) |
+| Same, three-pass, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.609, 3.494, 3.624, 3.590 | `make rates` (top.sort_merge_three_presorted, _reverse, _equal, _few) |
+| Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 1.853, 1.864 (reads and write responses at 900 cycles) | `make rates` (top.sort_merge_far_random, sort_merge_far_presorted) |
 | SMJ join pass of two presorted sides of 16,384 rows, records and pairs per cycle | | 1.93, 0.72 | `make test` (top.smj_rate_presorted) |
 | Lines read by each re-read of a 661-line inner SMJ build group, and pairs per cycle | at most one 2 KB burst (32 lines) outside the group | 663 (one line before the group and two after), 0.84 pairs per cycle | `make test` (top.smj_group_reread) |
 | Cycles of a semi and an anti SMJ of equal keys | | 30,784 and 30,711, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
@@ -248,7 +248,7 @@ The run buffer and the page decoder took 3.4 GB each in Icarus. `rh_partitioner`
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues), and each failing run is in `dv/known_failures.txt`. In short:
 
-- Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.755 to 3.092 records per cycle by key order, `sort_rate_random` 3.187, `sort_rate_presorted` and `sort_rate_equal` 2.953, the three-pass SORTs of 69,632 records 3.527 (random) and 3.535 (reverse-sorted), each the worst of four seeds where `make rates` ran them, and 1.859 and 1.886 at 900 cycles of latency, against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. The read engine issues at most one burst every two cycles (`read_engine.leaf_issue`).
+- Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.755 to 3.092 records per cycle by key order, `sort_rate_random` 3.187, `sort_rate_presorted` and `sort_rate_equal` 2.953, the three-pass SORTs of 69,632 records 3.527 (random), 3.494 (reverse-sorted) and 3.590 (16 distinct keys, whose seed in CI passes at 3.601), and 1.853 and 1.864 at 900 cycles of latency, each the worst of four seeds (`make rates`), against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. The read engine issues at most one burst every two cycles (`read_engine.leaf_issue`).
 - The direct leaf landing of the plan (leaf bursts written straight into their run-buffer chunks, a burst issued every cycle, lines in flight capped at the measured latency) was built and measured in this release and left out, because at the top it lowered two-pass random keys to 2.632 and 16 distinct keys to 2.534 and took the three-pass presorted, equal and 16-value runs under 3.6.
 - Other missed rates: partition scatter at the top 1.22 and 1.19 records per cycle at fan-out 16 and 256 against 4, because every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per 200-cycle write latency; FILTER 7.01 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.90 input bytes per cycle at a quarter selected; the filter unit alone 7.90 at half selection.
 - 600 MHz is not met after two attempts. The whole `rh_qae` fails by 1,333.6 ps inside the sort unit, whose abort and pass control state reach the run buffer's read requests combinationally, and the top's paths into and out of the sort unit fail by 1,067.8 and 933.6 ps for the same reason. The run buffer fails by 732.0 ps and a leaf drain by 514.0 ps (476.4 before this release's fix of its side B hand-over). The write engine now meets it (+15.2 ps) with its W channel and data line queue head from registers. These unit figures come from `make synth SYNTH_TOP=<unit>` on the changed units, and the whole `rh_qae` was not synthesized again. The merge node and tree figures predate a two-line change to the bit positions of their injected flip.
