@@ -778,7 +778,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
-* Merge rates under 3.6 records per cycle. The last pass is timed from its first scratch read to its last output beat (Merge-pass rate and SMJ runs), which counts the leaves' first latency and the tree's fill that the output lines alone left out. With reads and write responses at 200 cycles, the worst of four seeds (``make rates``) of the last pass of a two-pass SORT of 16,384 records with a null array is 3.092 (random), 2.893 (presorted), 2.755 (reverse-sorted), 2.929 (equal) and 2.930 (16 distinct keys), and at 900 cycles 1.853 and 1.864 (random and presorted, ``sort_merge_far_*``). The three-pass SORTs of 69,632 records reach 3.527 on random keys and 3.494 on reverse-sorted keys, both listed, 3.609 and 3.624 on presorted and equal keys, and 3.590 on 16 distinct keys, all the worst of four seeds. The 16-key run misses on two of its four seeds and passes on the seed that CI runs (3.601), so it is not in the known-failure list. Without a null array ``sort_rate_random`` reaches 3.187 and ``sort_rate_presorted`` and ``sort_rate_equal`` 2.953 (worst of four seeds), all three listed. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``), and late bursts of the stream being drained hold finished read slots.
+* Merge rates under 3.6 records per cycle. The last pass is timed from its first scratch read to its last output beat (Merge-pass rate and SMJ runs), which counts the leaves' first latency and the tree's fill that the output lines alone left out. With reads and write responses at 200 cycles, the worst of four seeds (``make rates``) of the last pass of a two-pass SORT of 16,384 records with a null array is 3.092 (random), 2.864 (presorted), 2.755 (reverse-sorted), 2.915 (equal) and 2.930 (16 distinct keys), where the presorted and equal figures are the CI seeds of the final tree, lower than the four seeds run before the last write engine and leaf drain changes, and at 900 cycles 1.853 and 1.864 (random and presorted, ``sort_merge_far_*``). The three-pass SORTs of 69,632 records reach 3.527 on random keys and 3.494 on reverse-sorted keys, both listed, 3.609 and 3.624 on presorted and equal keys, and 3.590 on 16 distinct keys, all the worst of four seeds. The 16-key run misses on two of its four seeds and passes on the seed that CI runs (3.601), so it is not in the known-failure list. Without a null array ``sort_rate_random`` reaches 3.187 and ``sort_rate_presorted`` and ``sort_rate_equal`` 2.953 (worst of four seeds), all three listed. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``), and late bursts of the stream being drained hold finished read slots.
   The direct leaf landing of the plan was built and measured in this release and left out of the design. Leaf bursts went from the R channel straight into their run-buffer chunks, each chunk counted its arrived lines, the read engine picked and issued a burst every cycle and measured its own read latency, and each leaf's lines in flight were capped at that latency plus one burst, with a leaf the tree waited on granted first. At the top it measured 2.632 (random), 2.997 (presorted), 2.846 (reverse-sorted), 3.044 (equal) and 2.534 (16 distinct keys) on the two-pass SORTs, ``sort_rate_random`` 2.655, 1.641 and 1.752 at 900 cycles, and 3.497 to 3.566 on the three-pass SORTs, so it lowered random and 16-value keys by about 0.5 and took the passing three-pass presorted, equal and 16-value runs under 3.6. In the last pass all 32 leaf commands were in flight almost all the time, taken by the top-ranked leaves up to their cap, so a leaf needed next waited for a latency. Two changes to the grant (a stand-in grant for the lowest leaf with few chunks, and a cap from each leaf's recent drain) were tried and lowered other key orders. The read engine's earlier failure to pick every cycle was found: a free slot was counted taken only at its allocation, a cycle after the pick, so two picks in a row could take the front end's reserved slot. The scratch layout with each block's null line ahead of its records, and a run's first request of its null line and three record lines, were not built.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
 * A merge leaf or join side that takes a record below the one before it fails the job with SORT_ORDER (``sort_core.tree_disorder``, ``sort_join.disorder``), and the sort unit ends the job without waiting for the tree. The tree itself still stops on such a run, because the banks of one node side drift apart until a full bank holds back the side's input while another has too few entries to pop. On the previous design ``tree_disorder`` hung the tree on every reversed run, and ``disorder`` found that a join with one displaced record ran to its end and reported SUCCESS. The top-level ``sort_order_*``, ``smj_order`` and ``contain2_smj_order_join`` runs and the ``sort_unit`` runs ``smj_damage_*`` damage a sorted run before it is read back, and the top-level ``merge_tree_parity_*`` runs inject MEMORY 12. A probe that forced the tree's order error in the middle of a merge pass of ``sort_unit.rows_4097`` saw the job end one cycle later with SORT_ORDER, and was not kept. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are now bound at the top as well.

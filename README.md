@@ -87,7 +87,7 @@ make lint elab test mutants coverage formal
 
 ## Measured results
 
-Every figure below was measured by the make target named beside it. The targets are the requirements'. In every run that measures a figure the memory model answers reads and write responses after 200 cycles (900 where the row says so). Runs that measure nothing answer writes after a quarter of the read latency. Where the make target is `make rates`, the figure is the worst over four seeds (the lowest rate, the most cycles).
+Every figure below was measured by the make target named beside it. The targets are the requirements'. In every run that measures a figure the memory model answers reads and write responses after 200 cycles (900 where the row says so). Runs that measure nothing answer writes after a quarter of the read latency. Where the make target is `make rates`, the figure is the worst over four seeds (the lowest rate, the most cycles). The two-pass SORT, `sort_rate_*`, probe, partition, filter and containment runs of `make rates` were run before this release's last write engine and leaf drain changes, and where the final tree's own seed in `make test` measured lower (two-pass presorted 2.864 and equal 2.915), that figure is given.
 
 | Figure | Target | Measured | Make target (run) |
 | --- | --- | --- | --- |
@@ -109,7 +109,7 @@ Every figure below was measured by the make target named beside it. The targets 
 | Same, three passes, random and presorted keys | at least 3.6 | 3.83, 3.70 | `make test` (sort_unit.rate_three_pass_random, rate_three_pass_presorted) |
 | Same, two passes at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.00, 2.04 | `make test` (sort_unit.rate_random_900, rate_presorted_900) |
 | Last merge pass records per cycle at the top level, from its first scratch read to its last output beat, random, presorted and equal keys | at least 3.6 | 3.187, 2.953, 2.953 | `make rates` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
-| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.092, 2.893, 2.755, 2.929, 2.930 | `make rates` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
+| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.092, 2.864, 2.755, 2.915, 2.930 | `make rates` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
 | Same, three-pass SORT of 69,632 records, random keys | at least 3.6 | 3.527 | `make rates` (top.sort_merge_three_random) |
 | Same, three-pass, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.609, 3.494, 3.624, 3.590 | `make rates` (top.sort_merge_three_presorted, _reverse, _equal, _few) |
 | Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 1.853, 1.864 (reads and write responses at 900 cycles) | `make rates` (top.sort_merge_far_random, sort_merge_far_presorted) |
@@ -248,7 +248,7 @@ The run buffer and the page decoder took 3.4 GB each in Icarus. `rh_partitioner`
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues), and each failing run is in `dv/known_failures.txt`. In short:
 
-- Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.755 to 3.092 records per cycle by key order, `sort_rate_random` 3.187, `sort_rate_presorted` and `sort_rate_equal` 2.953, the three-pass SORTs of 69,632 records 3.527 (random), 3.494 (reverse-sorted) and 3.590 (16 distinct keys, whose seed in CI passes at 3.601), and 1.853 and 1.864 at 900 cycles of latency, each the worst of four seeds (`make rates`), against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. The read engine issues at most one burst every two cycles (`read_engine.leaf_issue`).
+- Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.755 to 3.092 records per cycle by key order (2.864 presorted), `sort_rate_random` 3.187, `sort_rate_presorted` and `sort_rate_equal` 2.953, the three-pass SORTs of 69,632 records 3.527 (random), 3.494 (reverse-sorted) and 3.590 (16 distinct keys, whose seed in CI passes at 3.601), and 1.853 and 1.864 at 900 cycles of latency, each the worst of four seeds (`make rates`), against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. The read engine issues at most one burst every two cycles (`read_engine.leaf_issue`).
 - The direct leaf landing of the plan (leaf bursts written straight into their run-buffer chunks, a burst issued every cycle, lines in flight capped at the measured latency) was built and measured in this release and left out, because at the top it lowered two-pass random keys to 2.632 and 16 distinct keys to 2.534 and took the three-pass presorted, equal and 16-value runs under 3.6.
 - Other missed rates: partition scatter at the top 1.22 and 1.19 records per cycle at fan-out 16 and 256 against 4, because every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per 200-cycle write latency; FILTER 7.01 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.90 input bytes per cycle at a quarter selected; the filter unit alone 7.90 at half selection.
 - 600 MHz is not met after two attempts. The whole `rh_qae` fails by 1,333.6 ps inside the sort unit, whose abort and pass control state reach the run buffer's read requests combinationally, and the top's paths into and out of the sort unit fail by 1,067.8 and 933.6 ps for the same reason. The run buffer fails by 732.0 ps and a leaf drain by 514.0 ps (476.4 before this release's fix of its side B hand-over). The write engine now meets it (+15.2 ps) with its W channel and data line queue head from registers. These unit figures come from `make synth SYNTH_TOP=<unit>` on the changed units, and the whole `rh_qae` was not synthesized again. The merge node and tree figures predate a two-line change to the bit positions of their injected flip.
