@@ -198,7 +198,7 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
      - SECDED
      - word
    * - 5
-     - other datapath FIFOs (table input, bank and result queues, page decoder line buffer and page description FIFOs, write engine FIFOs and line buffer)
+     - other datapath FIFOs (table input, bank and result queues, page decoder line buffer and page description FIFOs, merge-join beat queues, windows and result queue, write engine FIFOs and line buffer)
      - parity, SECDED in the page decoder and write engine line buffers and the write engine's response tracking
      - FIFO number inside its unit
    * - 6
@@ -251,6 +251,24 @@ The hash table numbers its FIFOs for MEMORY 5 as follows. When several of them f
      - retirement buffer output
    * - 34
      - output queue to the write engine
+
+The sort unit numbers its FIFOs for MEMORY 5 as follows. When several of the merge join's queues find a parity error in the same cycle, each is counted and the lowest number is logged. Each of these queues reports only its first parity error of a join pass, and later ones in that pass are neither logged nor counted.
+
+.. list-table:: Sort unit FIFO numbers
+   :header-rows: 1
+
+   * - FIFO
+     - Queue
+   * - 32
+     - merge-join side A beat queue
+   * - 33
+     - merge-join side B beat queue
+   * - 34
+     - merge-join side A record window
+   * - 35
+     - merge-join side B record window
+   * - 36
+     - merge-join result queue
 
 Every memory in the table can be selected in INJECT. An armed flip is taken by the next write to the selected memory and is then disarmed, so INJECT reads 0 in [1:0] again. The flip reaches its memory two cycles after the cycle in which the INJECT write is answered, and a write to the memory before then does not take it. A read of INJECT that follows the answer returns the armed flip, and INJECT reads 0 from the second cycle after the write that took the flip. Where a memory has several instances (the bitmap buffers and value queues of the decoder columns, the retirement subarrays, the two front end queues), the first instance written takes it, and the lowest column, subarray or FIFO number wins when several are written in the same cycle. For MEMORY 12 the flip is taken by the next write into the record banks of a merge node or into the merge tree's output queue, which counts as node 14, and the lowest node number wins when several nodes are written in the same cycle. There the flip lands on the low one or two bits of the row identifier of the first record of the entry. For MEMORY 5 the flip is taken by the next entry pushed into the write engine status queue, and the other FIFOs of MEMORY 5 cannot be injected. When the status entries of two jobs of different rings can both be pushed next, for example that of a job whose data writes still wait for their responses and that of a job started after it, their order is free, and so is which of them takes the flip. Until that write comes, the flip stays armed.
 
@@ -850,6 +868,8 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
      - the recovery controller fails the PROBE with ECC_ERROR
    * - merge-join build group buffer
      - the sort unit fails the SMJ job with ECC_ERROR
+   * - merge-join beat queues, record windows and result queue
+     - the sort unit fails the SMJ job with ECC_ERROR and ERROR_ADDRESS 0 when the damaged entry is read, without waiting for the pass to end, and writes no join result after it
    * - merge tree record banks and queues
      - the sort unit fails the job with ECC_ERROR and ERROR_ADDRESS 0 when the damaged entry reaches the head of its bank, without waiting for the pass to end
 

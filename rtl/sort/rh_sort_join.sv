@@ -32,8 +32,8 @@ module rh_sort_join
     output wr_bytes_t out_bytes,
     output logic done_valid,  // one-cycle pulse after the last out beat is taken
     output logic [63:0] done_rows_out,  // records written
-    output logic done_poison,  // a consumed record carried poison
-    output logic order_error,  // a side is not in sort order, held until start or flush
+    output logic done_poison,  // a consumed record carried poison, or a queue failed parity
+    output logic order_error,  // a side is out of order or a queue failed parity, held to clear
     output logic corrected,  // a replayed build row was corrected
     output ras_event_t join_ras_event,
     input ras_scrub_t ras_join_scrub,
@@ -72,6 +72,10 @@ module rh_sort_join
   logic      b_join_drained;
   logic      a_order_error;
   logic      b_order_error;
+  logic      a_beat_parity_error;
+  logic      b_beat_parity_error;
+  logic      a_window_parity_error;
+  logic      b_window_parity_error;
 
   rh_sort_join_side u_side_a (
       .clk                  (clk),
@@ -95,7 +99,9 @@ module rh_sort_join
       .side_join_after_valid(a_join_after_valid),
       .side_join_after      (a_join_after),
       .side_join_drained    (a_join_drained),
-      .side_join_order_error(a_order_error)
+      .side_join_order_error(a_order_error),
+      .side_join_beat_parity_error  (a_beat_parity_error),
+      .side_join_window_parity_error(a_window_parity_error)
   );
 
   rh_sort_join_side u_side_b (
@@ -120,7 +126,9 @@ module rh_sort_join
       .side_join_after_valid(b_join_after_valid),
       .side_join_after      (b_join_after),
       .side_join_drained    (b_join_drained),
-      .side_join_order_error(b_order_error)
+      .side_join_order_error(b_order_error),
+      .side_join_beat_parity_error  (b_beat_parity_error),
+      .side_join_window_parity_error(b_window_parity_error)
   );
 
   // ==========================================================================
@@ -132,6 +140,7 @@ module rh_sort_join
   logic         join_pack_finish;
   logic         pack_join_closed;
   logic         join_buffer_uncorrectable;
+  ras_event_t   core_ras_event;
 
   rh_sort_join_core #(
       .BUFFER_DEPTH(BUFFER_DEPTH),
@@ -172,7 +181,7 @@ module rh_sort_join
       .join_pack_finish         (join_pack_finish),
       .pack_join_closed         (pack_join_closed),
       .join_buffer_uncorrectable(join_buffer_uncorrectable),
-      .join_ras_event           (join_ras_event),
+      .join_ras_event           (core_ras_event),
       .ras_join_scrub           (ras_join_scrub),
       .join_ras_scrub_event     (join_ras_scrub_event),
       .ras_join_inject          (ras_join_inject),
@@ -183,6 +192,9 @@ module rh_sort_join
   // ==========================================================================
   // OUTPUT
   // ==========================================================================
+  logic join_pack_stop;
+  logic pack_join_parity_error;
+
   rh_sort_join_pack #(
       .OUT_DEPTH(OUT_DEPTH)
   ) u_pack (
@@ -195,11 +207,85 @@ module rh_sort_join
       .pack_join_taken (pack_join_taken),
       .join_pack_finish(join_pack_finish),
       .pack_join_closed(pack_join_closed),
+      .join_pack_stop  (join_pack_stop),
+      .pack_join_parity_error(pack_join_parity_error),
       .out_valid       (out_valid),
       .out_ready       (out_ready),
       .out_bytes       (out_bytes),
       .pack_rows_out   (done_rows_out)
   );
+
+  // ==========================================================================
+  // QUEUE PARITY
+  // ==========================================================================
+  // A parity error fails the pass: the sort unit sees an order error with
+  // poison, and the packer sends nothing more, so a result of a damaged entry
+  // never leaves. Each queue reports its first error of a pass.
+  logic [JOIN_FIFOS-1:0] parity_found;
+  logic [JOIN_FIFOS-1:0] parity_new;
+  logic [JOIN_FIFOS-1:0] parity_seen_q;
+  logic [JOIN_FIFOS-1:0] parity_pending_q;
+  logic [JOIN_FIFOS-1:0] parity_sent;
+  logic                  parity_failed_q;
+
+  always_comb begin
+    parity_found = '0;
+    parity_found[JOIN_FIFO_A_BEATS] = a_beat_parity_error;
+    parity_found[JOIN_FIFO_B_BEATS] = b_beat_parity_error;
+    parity_found[JOIN_FIFO_A_WINDOW] = a_window_parity_error;
+    parity_found[JOIN_FIFO_B_WINDOW] = b_window_parity_error;
+    parity_found[JOIN_FIFO_RESULTS] = pack_join_parity_error;
+  end
+
+  assign parity_new = parity_found & ~parity_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_seen_q   <= '0;
+      parity_failed_q <= 1'b0;
+    end else if (clear) begin
+      parity_seen_q   <= '0;
+      parity_failed_q <= 1'b0;
+    end else begin
+      parity_seen_q   <= parity_seen_q | parity_found;
+      parity_failed_q <= parity_failed_q || (|parity_found);
+    end
+  end
+
+  assign join_pack_stop = parity_failed_q;
+
+  // RAS EVENTS
+  // Found errors wait while the group buffer reports, and leave lowest FIFO
+  // number first, one a cycle. A flush does not drop them.
+  ras_event_t parity_event;
+
+  always_comb begin
+    parity_sent = '0;
+    parity_event = '0;
+    parity_event.kind = RAS_PARITY;
+    parity_event.unit = UNIT_SORT;
+    parity_event.memory = MEM_FIFO;
+    for (int fifo = JOIN_FIFOS - 1; fifo >= 0; fifo--) begin
+      if (parity_pending_q[fifo]) begin
+        parity_event.valid = 1'b1;
+        parity_event.address = 24'(JOIN_FIFO_BASE + fifo);
+        parity_sent = JOIN_FIFOS'(1) << fifo;
+      end
+    end
+    if (core_ras_event.valid) begin
+      parity_sent = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_pending_q <= '0;
+    end else begin
+      parity_pending_q <= (parity_pending_q & ~parity_sent) | parity_new;
+    end
+  end
+
+  assign join_ras_event = core_ras_event.valid ? core_ras_event : parity_event;
 
   // ==========================================================================
   // POISON
@@ -226,16 +312,17 @@ module rh_sort_join
       poison_q <= 1'b0;
     end else if (clear) begin
       poison_q <= 1'b0;
-    end else if (a_poison_taken || b_poison_taken || join_buffer_uncorrectable) begin
+    end else if (a_poison_taken || b_poison_taken || join_buffer_uncorrectable ||
+                 (|parity_found)) begin
       poison_q <= 1'b1;
     end
   end
 
   assign done_poison = poison_q;
-  assign order_error = a_order_error || b_order_error;
+  assign order_error = a_order_error || b_order_error || parity_failed_q;
 
   // Corrected replay reads, for FLAGS
-  assign corrected = join_ras_event.valid && (join_ras_event.kind == RAS_CORRECTABLE);
+  assign corrected = core_ras_event.valid && (core_ras_event.kind == RAS_CORRECTABLE);
 
   // Side A never drains, its end always reaches the core
   logic unused_side_a;

@@ -15,6 +15,8 @@ module rh_sort_join_pack
     output logic                pack_join_taken,
     input  logic                join_pack_finish,
     output logic                pack_join_closed,
+    input  logic                join_pack_stop,        // a join queue failed parity
+    output logic                pack_join_parity_error,  // the result taken failed parity
     output logic                out_valid,
     input  logic                out_ready,
     output wr_bytes_t           out_bytes,
@@ -35,6 +37,9 @@ module rh_sort_join_pack
   // ==========================================================================
   // Never full on a push: the core issues a result only against a free entry.
   join_result_t [OUT_DEPTH-1:0] queue_q;
+  logic         [OUT_DEPTH-1:0] queue_parity_q;
+  logic                         result_parity;
+  logic                         head_parity;
   logic         [POINTER_W-1:0] write_pointer_q;
   logic         [POINTER_W-1:0] read_pointer_q;
   logic         [  COUNT_W-1:0] count_q;
@@ -42,10 +47,15 @@ module rh_sort_join_pack
   join_result_t                 queue_head;
   logic                         take;
 
+  // Both row identifiers come from flops: the core's result stage and the
+  // group buffer's read register.
+  assign result_parity = ^join_pack_result;
+
   for (genvar slot = 0; slot < OUT_DEPTH; slot++) begin : g_queue
     always_ff @(posedge clk) begin
       if (join_pack_valid && (write_pointer_q == POINTER_W'(slot))) begin
-        queue_q[slot] <= join_pack_result;
+        queue_q[slot]        <= join_pack_result;
+        queue_parity_q[slot] <= result_parity;
       end
     end
   end
@@ -74,7 +84,25 @@ module rh_sort_join_pack
 
   assign queue_valid     = (count_q != '0);
   assign queue_head      = queue_q[read_pointer_q];
+  assign head_parity     = queue_parity_q[read_pointer_q];
   assign pack_join_taken = take;
+
+  // RESULT PARITY
+  // Checked on the pop and registered. The damaged result sits in the line
+  // being assembled by then, and the stop keeps that line from being sent.
+  logic parity_error_q;
+  logic stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_error_q <= 1'b0;
+    end else begin
+      parity_error_q <= !clear && take && (^{head_parity, queue_head});
+    end
+  end
+
+  assign stop = join_pack_stop || parity_error_q;
+  assign pack_join_parity_error = parity_error_q;
 
   // ==========================================================================
   // LINE ASSEMBLY
@@ -97,9 +125,9 @@ module rh_sort_join_pack
   assign capacity   = is_inner ? SLOT_W'(WORDS / 2) : SLOT_W'(WORDS);
   assign line_full  = (slots_q == capacity);
   assign out_free   = !out_valid || out_ready;
-  assign take       = queue_valid && (!line_full || out_free);
+  assign take       = queue_valid && (!line_full || out_free) && !stop;
   assign send_line  = take && line_full;
-  assign send_final = join_pack_finish && !queue_valid && !final_sent_q && out_free;
+  assign send_final = join_pack_finish && !queue_valid && !final_sent_q && out_free && !stop;
   assign write_slot = send_line ? '0 : slots_q;
 
   for (genvar word = 0; word < WORDS; word++) begin : g_word

@@ -40,6 +40,22 @@ package rh_sort_join_pkg;
   } join_result_t;
 
   // ==========================================================================
+  // QUEUE PARITY
+  // ==========================================================================
+  // Sort unit FIFO numbers of the join's queues, logged with MEMORY 5
+  localparam int unsigned JOIN_FIFO_BASE = 32;
+
+  typedef enum logic [2:0] {
+    JOIN_FIFO_A_BEATS  = 3'd0,
+    JOIN_FIFO_B_BEATS  = 3'd1,
+    JOIN_FIFO_A_WINDOW = 3'd2,
+    JOIN_FIFO_B_WINDOW = 3'd3,
+    JOIN_FIFO_RESULTS  = 3'd4
+  } join_fifo_e;
+
+  localparam int unsigned JOIN_FIFOS = 5;
+
+  // ==========================================================================
   // FUNCTIONS
   // ==========================================================================
   function automatic join_key_t join_key(input logic key0_present, input key_t key0,

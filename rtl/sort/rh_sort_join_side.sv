@@ -26,13 +26,16 @@ module rh_sort_join_side
     output logic side_join_after_valid,
     output join_rec_t side_join_after,
     output logic side_join_drained,
-    output logic side_join_order_error  // a record below the one before it, held until clear
+    output logic side_join_order_error,  // a record below the one before it, held until clear
+    output logic side_join_beat_parity_error,  // the head beat failed parity
+    output logic side_join_window_parity_error  // a record read from the window failed parity
 );
 
   localparam int unsigned BEAT_SLOTS = 2;
   localparam int unsigned LANE_W = $clog2(SORT_LANES + 1);
   localparam int unsigned WINDOW_COUNT_W = $clog2(WINDOW_DEPTH + 1);
   localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_SLOTS + 1);
+  localparam int unsigned WINDOW_READ = 3;  // head, next and after
 
   if (WINDOW_DEPTH < 6) begin : g_bad_depth
     $error("rh_sort_join_side: WINDOW_DEPTH below 6 cannot keep three records ready");
@@ -62,6 +65,9 @@ module rh_sort_join_side
   logic                     beat_pop;
   beat_t                    beat_in;
   beat_t [  BEAT_SLOTS-1:0] beat_q;
+  logic  [  BEAT_SLOTS-1:0] beat_parity_q;
+  logic                     beat_in_parity;
+  logic                     beat_head_parity;
   logic                     beat_write_slot_q;
   logic                     beat_read_slot_q;
   logic  [BEAT_COUNT_W-1:0] beat_count_q;
@@ -90,10 +96,13 @@ module rh_sort_join_side
     beat_in.stream_end = in_end;
   end
 
+  assign beat_in_parity = ^beat_in;
+
   for (genvar slot = 0; slot < BEAT_SLOTS; slot++) begin : g_beat
     always_ff @(posedge clk) begin
       if (beat_push && (beat_write_slot_q == 1'(slot))) begin
-        beat_q[slot] <= beat_in;
+        beat_q[slot]        <= beat_in;
+        beat_parity_q[slot] <= beat_in_parity;
       end
     end
   end
@@ -126,7 +135,25 @@ module rh_sort_join_side
   end
 
   assign beat_head = beat_q[beat_read_slot_q];
+  assign beat_head_parity = beat_parity_q[beat_read_slot_q];
   assign side_join_drained = end_taken_q;
+
+  // BEAT PARITY
+  // The head beat is read in place, lane by lane, so it is checked in every
+  // cycle that it is there. The result is registered to keep the tree off the
+  // serializer's path.
+  logic beat_parity_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_parity_error_q <= 1'b0;
+    end else begin
+      beat_parity_error_q <= !clear && join_side_enable && (beat_count_q != '0) &&
+          (^{beat_head_parity, beat_head});
+    end
+  end
+
+  assign side_join_beat_parity_error = beat_parity_error_q;
 
   // ==========================================================================
   // SERIALIZER
@@ -201,6 +228,8 @@ module rh_sort_join_side
   logic                         order_wrong;
   logic                         order_error_q;
   join_rec_t                    record_done;
+  logic                         parity_s2;  // record_s2 without its group flag
+  logic                         record_done_parity;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,6 +273,8 @@ module rh_sort_join_side
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       record_s2          <= record_s1;
+      parity_s2          <= ^{record_s1.stream_end, record_s1.null_key, record_s1.key,
+                              record_s1.rowid};
       first_s2           <= first_s1;
       first_continues_s2 <= first_continues_s1;
       equal_s2           <= equal_chunks(record_s1.key, previous_key_q);
@@ -291,12 +322,15 @@ module rh_sort_join_side
         ((&equal_s2) && !record_s2.null_key));
   end
 
+  assign record_done_parity = parity_s2 ^ record_done.continues;
+
   // ==========================================================================
   // WINDOW
   // ==========================================================================
   // Shift register, so the three records at the head sit in fixed flops for
   // the cross-side compares.
   join_rec_t [  WINDOW_DEPTH-1:0] window_q;
+  logic      [  WINDOW_DEPTH-1:0] window_parity_q;
   logic      [WINDOW_COUNT_W-1:0] window_count_q;
   logic      [WINDOW_COUNT_W-1:0] window_write_slot;
   logic                           window_push;
@@ -313,15 +347,18 @@ module rh_sort_join_side
     if (slot == WINDOW_DEPTH - 1) begin : g_top
       always_ff @(posedge clk) begin
         if (write_here) begin
-          window_q[slot] <= record_done;
+          window_q[slot]        <= record_done;
+          window_parity_q[slot] <= record_done_parity;
         end
       end
     end else begin : g_shift
       always_ff @(posedge clk) begin
         if (write_here) begin
-          window_q[slot] <= record_done;
+          window_q[slot]        <= record_done;
+          window_parity_q[slot] <= record_done_parity;
         end else if (window_pop) begin
-          window_q[slot] <= window_q[slot+1];
+          window_q[slot]        <= window_q[slot+1];
+          window_parity_q[slot] <= window_parity_q[slot+1];
         end
       end
     end
@@ -343,6 +380,26 @@ module rh_sort_join_side
   assign side_join_head        = window_q[0];
   assign side_join_next        = window_q[1];
   assign side_join_after       = window_q[2];
+
+  // WINDOW PARITY
+  // The three records at the head are read in place by the core, so each is
+  // checked in every cycle that it holds a record.
+  logic [WINDOW_READ-1:0] window_damaged;
+  logic                   window_parity_error_q;
+
+  assign window_damaged[0] = side_join_head_valid && (^{window_parity_q[0], side_join_head});
+  assign window_damaged[1] = side_join_next_valid && (^{window_parity_q[1], side_join_next});
+  assign window_damaged[2] = side_join_after_valid && (^{window_parity_q[2], side_join_after});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_parity_error_q <= 1'b0;
+    end else begin
+      window_parity_error_q <= !clear && join_side_enable && (|window_damaged);
+    end
+  end
+
+  assign side_join_window_parity_error = window_parity_error_q;
 
   // Side and run flags belong to the merge tree, and poison is counted by the caller
   logic [SORT_LANES-1:0] unused_flags;

@@ -56,11 +56,14 @@ module tb;
   int unsigned                flagged_corrected;  // corrections reported for FLAGS
   int unsigned                scrub_corrected;
   int unsigned                scrub_other;
+  ras_event_t                 parity_events[$];  // queue parity errors, kept apart
 
   // Group buffer errors found by replays and by the scrubber
   always @(posedge clk) begin
     if (rst_n && corrected) flagged_corrected++;
-    if (rst_n && join_ras_event.valid) begin
+    if (rst_n && join_ras_event.valid && join_ras_event.kind == RAS_PARITY) begin
+      parity_events.push_back(join_ras_event);
+    end else if (rst_n && join_ras_event.valid) begin
       if (join_ras_event.memory != MEM_MERGE_GROUP || join_ras_event.unit != UNIT_SORT ||
           join_ras_event.kind != RAS_CORRECTABLE) begin
         $display("unexpected group buffer event %p", join_ras_event);
@@ -143,6 +146,8 @@ module tb;
   int unsigned            rewinds = 0;
   longint unsigned        next_rowid = 64'h10;
   longint unsigned        watchdog_cycles = WATCHDOG_CYCLES;
+  logic            [ 7:0] fail_code_seen = '0;
+  longint unsigned        fail_cycle = 0;
 
   function automatic void fail(input string text);
     $display("ERROR at cycle %0d: %s", cycle, text);
@@ -343,6 +348,11 @@ module tb;
     out_ready <= ($urandom_range(99) >= stall_percent);
     if (rst_n && order_error && !order_error_q && !order_expected) begin
       fail("order error on sorted sides");
+    end
+    // The sort unit takes its completion code from the first cycle of the error
+    if (rst_n && order_error && !order_error_q) begin
+      fail_code_seen = (done_poison ? CC_ECC_ERROR : CC_SORT_ORDER);
+      fail_cycle = cycle;
     end
     order_error_q <= order_error;
     if (done_valid) begin
@@ -865,6 +875,192 @@ module tb;
     end
   endtask
 
+  // A single flip is forced on the read-out of one stored entry of a join
+  // queue in the middle of a pass, held until that entry leaves or the pass
+  // has stopped. The pass must fail as a parity error of that queue, nothing
+  // damaged may leave, and a clean pass must follow the flush.
+  logic [1023:0] flip_value;
+
+  function automatic bit parity_queue_ready(input string queue);
+    case (queue)
+      "a_beats": return u_dut.u_side_a.beat_count_q != 0 && u_dut.u_side_a.lane_q == 0 &&
+          u_dut.u_side_a.beat_head.lane_valid[0];
+      "b_beats": return u_dut.u_side_b.beat_count_q != 0 && u_dut.u_side_b.lane_q == 0 &&
+          u_dut.u_side_b.beat_head.lane_valid[0];
+      "a_window": return u_dut.a_join_head_valid && !u_dut.a_join_head.stream_end;
+      "b_window": return u_dut.b_join_head_valid && !u_dut.b_join_head.stream_end;
+      default: return u_dut.u_pack.count_q != 0;
+    endcase
+  endfunction
+
+  function automatic bit parity_entry_left(input string queue);
+    case (queue)
+      "a_beats": return u_dut.u_side_a.beat_pop;
+      "b_beats": return u_dut.u_side_b.beat_pop;
+      "a_window": return u_dut.join_a_pop;
+      "b_window": return u_dut.join_b_pop;
+      default: return u_dut.u_pack.take;
+    endcase
+  endfunction
+
+  task automatic test_parity(input string queue, input int unsigned rounds);
+    /*verilator no_inline_task*/
+    int unsigned fifo;
+    case (queue)
+      "a_beats": fifo = 32;
+      "b_beats": fifo = 33;
+      "a_window": fifo = 34;
+      "b_window": fifo = 35;
+      "results": fifo = 36;
+      default: begin
+        fail($sformatf("unknown queue %s", queue));
+        return;
+      end
+    endcase
+    for (int round = 0; round < int'(rounds); round++) begin
+      join_e kind;
+      logic [7:0] expected[$];
+      longint unsigned records;
+      int unsigned previous;
+      int unsigned wait_cycles;
+      int unsigned width;
+      int unsigned flip_bit;
+      longint unsigned flipped_at;
+      kind = join_e'(round % 3);
+      // Side B holds the even keys only, so every join type has output
+      random_side(side_a, 300, 60, 1, 0, 1, 1'b0, 5);
+      random_side(side_b, 300, 30, 1, 0, 2, 1'b0, 5);
+      expected_output(kind, 1'b0, expected, records);
+      parity_events.delete();
+      fail_code_seen = '0;
+      previous = done_count;
+      begin_pass(kind, 1'b0);
+
+      // Middle of the pass, then an entry in the queue
+      wait_cycles = 0;
+      do begin
+        @(negedge clk);
+        wait_cycles++;
+      end while ((a_pointer < side_a.size() / 3 || !parity_queue_ready(queue)) &&
+                 wait_cycles < 20_000 && done_count == previous);
+      if (wait_cycles == 20_000 || done_count != previous) begin
+        fail($sformatf("parity round %0d: no %s entry in the middle of the pass", round, queue));
+        break;
+      end
+
+      // Round 0 damages a row identifier, the others any bit of the entry
+      order_expected = 1'b1;
+      flipped_at = cycle;
+      case (queue)
+        "a_beats", "b_beats": begin
+          width = (queue == "a_beats") ? $bits(u_dut.u_side_a.beat_head) :
+              $bits(u_dut.u_side_b.beat_head);
+          flip_bit = (round == 0) ? 1 + SORT_LANES + $urandom_range(31) : $urandom_range(width - 1);
+          if (queue == "a_beats") begin
+            flip_value = 1024'(u_dut.u_side_a.beat_head) ^ (1024'(1) << flip_bit);
+            force u_dut.u_side_a.beat_head = flip_value[$bits(u_dut.u_side_a.beat_head)-1:0];
+          end else begin
+            flip_value = 1024'(u_dut.u_side_b.beat_head) ^ (1024'(1) << flip_bit);
+            force u_dut.u_side_b.beat_head = flip_value[$bits(u_dut.u_side_b.beat_head)-1:0];
+          end
+        end
+        "a_window": begin
+          width = $bits(u_dut.u_side_a.side_join_head);
+          flip_bit = (round == 0) ? $urandom_range(31) : $urandom_range(width - 1);
+          flip_value = 1024'(u_dut.u_side_a.side_join_head) ^ (1024'(1) << flip_bit);
+          force u_dut.u_side_a.side_join_head = flip_value[$bits(u_dut.u_side_a.side_join_head)-1:0];
+        end
+        "b_window": begin
+          width = $bits(u_dut.u_side_b.side_join_head);
+          flip_bit = (round == 0) ? $urandom_range(31) : $urandom_range(width - 1);
+          flip_value = 1024'(u_dut.u_side_b.side_join_head) ^ (1024'(1) << flip_bit);
+          force u_dut.u_side_b.side_join_head = flip_value[$bits(u_dut.u_side_b.side_join_head)-1:0];
+        end
+        default: begin
+          width = $bits(u_dut.u_pack.queue_head);
+          flip_bit = (round == 0) ? $urandom_range(31) : $urandom_range(width - 1);
+          flip_value = 1024'(u_dut.u_pack.queue_head) ^ (1024'(1) << flip_bit);
+          force u_dut.u_pack.queue_head = flip_value[$bits(u_dut.u_pack.queue_head)-1:0];
+        end
+      endcase
+      #0;
+      wait_cycles = 0;
+      while (!parity_entry_left(queue) && wait_cycles < 200) begin
+        @(negedge clk);
+        wait_cycles++;
+      end
+      @(negedge clk);
+      case (queue)
+        "a_beats": release u_dut.u_side_a.beat_head;
+        "b_beats": release u_dut.u_side_b.beat_head;
+        "a_window": release u_dut.u_side_a.side_join_head;
+        "b_window": release u_dut.u_side_b.side_join_head;
+        default: release u_dut.u_pack.queue_head;
+      endcase
+
+      // The pass stops: let whatever can still leave go
+      wait_cycles = 0;
+      while (!order_error && wait_cycles < 200) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+      repeat (300) @(posedge clk);
+      $display("parity round %0d: %s, %s bit %0d of %0d flipped at cycle %0d, %0d of %0d output bytes, %s",
+               round, kind.name(), queue, flip_bit, width, flipped_at, out_bytes_q.size(),
+               expected.size(), order_error ? $sformatf("failed after %0d cycles",
+               fail_cycle - flipped_at) : "not failed");
+      if (!order_error) begin
+        fail($sformatf("parity round %0d: %s flip did not fail the pass", round, queue));
+      end else if (fail_code_seen != CC_ECC_ERROR) begin
+        fail($sformatf("parity round %0d: the pass failed without poison, code %0h", round,
+                       fail_code_seen));
+      end
+      if (done_count != previous) begin
+        fail($sformatf("parity round %0d: done after the flip", round));
+      end
+      if (parity_events.size() != 1) begin
+        fail($sformatf("parity round %0d: %0d parity events, expected 1", round,
+                       parity_events.size()));
+      end
+      foreach (parity_events[index]) begin
+        if (parity_events[index].unit != UNIT_SORT || parity_events[index].memory != MEM_FIFO
+            || parity_events[index].address != 24'(fifo)) begin
+          fail($sformatf("parity round %0d: event %p, expected unit 7, memory 5, FIFO %0d", round,
+                         parity_events[index], fifo));
+        end
+      end
+      if (out_bytes_q.size() >= expected.size()) begin
+        fail($sformatf("parity round %0d: the whole output left, %0d bytes", round,
+                       out_bytes_q.size()));
+      end
+      foreach (out_bytes_q[index]) begin
+        if (index >= expected.size() || out_bytes_q[index] != expected[index]) begin
+          fail($sformatf("parity round %0d: output byte %0d is %0h, expected %0h", round, index,
+                         out_bytes_q[index], index < expected.size() ? expected[index] : 8'h0));
+          break;
+        end
+      end
+
+      flush        <= 1'b1;
+      providers_on <= 1'b0;
+      @(posedge clk);
+      flush <= 1'b0;
+      @(posedge clk);
+      order_expected = 1'b0;
+      repeat (FLUSH_LIMIT) @(posedge clk);
+      if (out_valid || a_ready || b_ready || b_rewind_valid || order_error) begin
+        fail($sformatf("parity round %0d: still busy or failing after flush", round));
+      end
+      parity_events.delete();
+      random_side(side_a, 200, 40, 1, 0, 1, 1'b0, 5);
+      random_side(side_b, 200, 40, 1, 0, 1, 1'b0, 5);
+      run_pass($sformatf("clean pass after parity round %0d", round), kind, 1'b0, 0);
+      if (parity_events.size() != 0) begin
+        fail($sformatf("parity round %0d: parity event in the clean pass", round));
+      end
+    end
+  endtask
+
   task automatic test_big_group_sides();
     /*verilator no_inline_task*/
     random_side(side_b, 100, 20, 1, 0, 1, 1'b0, 0);
@@ -918,6 +1114,11 @@ module tb;
       "flush": test_flush(passes);
       "scrub": test_scrub();
       "disorder": test_disorder(passes);
+      "parity": begin
+        string queue;
+        if (!$value$plusargs("queue=%s", queue)) queue = "";
+        test_parity(queue, passes);
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
 
