@@ -776,6 +776,7 @@ What is not run
 * The top-level testbench binds the checkers of the recovery controller, the sequencer, the write engine and the filter unit (``rtl/recovery/rh_recovery_checkers.f``, ``rtl/frontend/rh_frontend_checkers.f``, ``rtl/write/rh_write_checkers.f`` and ``rtl/filter/rh_filter_checkers.f``), and the checkers of the register stages between units (``rh_qae_stage_checker`` and ``rh_ras_inject_stage_checker``), whose assertions and cover properties run in every top-level run. The other units' checker modules (common, table, sort, decoder, read engine, hash unit, partitioner, front end, registers and RAS) are not bound there, so their concurrent assertions run only in their own benches. Each bound checker holds its assertions off until the first reset, because the registers start random.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
 * The protocol models were written while the RTL was being written, not before it.
+* Parity errors of the merge join's queues are injected in the ``sort_join`` bench only. In the sort unit they take the ports that a disorder with poison takes. A probe run of ``sort_unit``, not kept, forced a flip on a result queue entry in the middle of an inner SMJ and saw the job end four cycles later with ECC_ERROR and ERROR_ADDRESS 0, one parity event (KIND 3, UNIT 7, MEMORY 5, FIFO 36) counted as uncorrected, and a clean SMJ after it. No top-level run injects them, because MEMORY 5 injection reaches only the write engine's status queue.
 
 Known issues
 ------------

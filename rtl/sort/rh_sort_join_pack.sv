@@ -15,7 +15,7 @@ module rh_sort_join_pack
     output logic                pack_join_taken,
     input  logic                join_pack_finish,
     output logic                pack_join_closed,
-    input  logic                join_pack_stop,        // a join queue failed parity
+    input  logic                join_pack_stop,          // a join queue failed parity
     output logic                pack_join_parity_error,  // the result taken failed parity
     output logic                out_valid,
     input  logic                out_ready,

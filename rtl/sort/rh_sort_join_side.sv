@@ -228,7 +228,8 @@ module rh_sort_join_side
   logic                         order_wrong;
   logic                         order_error_q;
   join_rec_t                    record_done;
-  logic                         parity_s2;  // record_s2 without its group flag
+  logic                         parity_s1;  // record_s1 without its group flag
+  logic                         parity_s2;
   logic                         record_done_parity;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -270,11 +271,12 @@ module rh_sort_join_side
     end
   end
 
+  assign parity_s1 = ^{record_s1.stream_end, record_s1.null_key, record_s1.key, record_s1.rowid};
+
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       record_s2          <= record_s1;
-      parity_s2          <= ^{record_s1.stream_end, record_s1.null_key, record_s1.key,
-                              record_s1.rowid};
+      parity_s2          <= parity_s1;
       first_s2           <= first_s1;
       first_continues_s2 <= first_continues_s1;
       equal_s2           <= equal_chunks(record_s1.key, previous_key_q);
