@@ -44,7 +44,7 @@ module rh_hash_table
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned STEP_W = $clog2(BANKS + 1);
-  localparam int unsigned SOURCES = BANKS + SUBARRAYS + 1;
+  localparam int unsigned SOURCES = BANKS * BANK_EVENTS + SUBARRAYS + 1;
   localparam int unsigned FIFOS = 2 * BANKS + 3;  // input, bank and result queues, skid, output
   localparam int unsigned SETTLE_CYCLES = 3;  // counters take two cycles after their last step
   localparam int unsigned CHUNK_ADDR_W = $clog2(OVERFLOW_CHUNKS);
@@ -342,7 +342,7 @@ module rh_hash_table
   // Scrub occupancy is for the checker; the clear waits a fixed time instead.
   logic         [  BANKS-1:0] bank_scrub_busy;
   // verilator lint_on UNUSEDSIGNAL
-  table_event_t [  BANKS-1:0] bank_event;
+  bank_events_t [  BANKS-1:0] bank_events;
   logic         [  BANKS-1:0] bank_parity_error;
   logic                       bank_stop;
   logic                       emit_walk_read;
@@ -412,7 +412,7 @@ module rh_hash_table
         .bank_ht_overflow             (bank_overflow[bank]),
         .bank_ht_busy                 (bank_busy[bank]),
         .bank_ht_scrub_busy           (bank_scrub_busy[bank]),
-        .bank_ht_event                (bank_event[bank]),
+        .bank_ht_events               (bank_events[bank]),
         .bank_ht_parity_error         (bank_parity_error[bank])
     );
 
@@ -598,45 +598,38 @@ module rh_hash_table
 
   assign parity_error = |parity_flags_q;
 
+  // Sources in log order: each bank's events, the retirement subarrays, parity
   always_comb begin
-    fail_event = '0;
-    corrected_now = 1'b0;
-    for (int source = 0; source < BANKS; source++) begin
-      ras_source[source] = bank_event[source];
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int port = 0; port < BANK_EVENTS; port++) begin
+        ras_source[bank*BANK_EVENTS+port] = bank_events[bank][port];
+      end
     end
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
-      ras_source[BANKS+sub] = retire_event[sub];
+      ras_source[BANKS*BANK_EVENTS+sub] = retire_event[sub];
     end
     ras_source[SOURCES-1] = '0;
     ras_source[SOURCES-1].valid = parity_error;
     ras_source[SOURCES-1].kind = RAS_PARITY;
     ras_source[SOURCES-1].memory = MEM_FIFO;
     ras_source[SOURCES-1].address.index = parity_fifo;
-    // Scrubber findings are logged but belong to no job
-    for (int source = SOURCES - 1; source >= 0; source--) begin
-      if (ras_source[source].valid && !ras_source[source].background &&
-          (ras_source[source].kind != RAS_CORRECTABLE)) begin
-        fail_event = ras_source[source];
-      end
-      if (ras_source[source].valid && !ras_source[source].background &&
-          (ras_source[source].kind == RAS_CORRECTABLE)) begin
-        corrected_now = 1'b1;
-      end
-    end
   end
 
-  assign fail_now = job_active && fail_event.valid && !failed_q;
-
   rh_table_ras #(
+      .BANKS        (BANKS),
       .SOURCES      (SOURCES),
       .SCRUB_SOURCES(SUBARRAYS)
   ) u_ras (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .source_ras_event(ras_source),
-      .scrub_ras_event (retire_scrub_event),
-      .ht_ras_report   (ht_ras_report)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .source_ras_event    (ras_source),
+      .scrub_ras_event     (retire_scrub_event),
+      .ht_ras_report       (ht_ras_report),
+      .errors_ht_fail_event(fail_event),
+      .errors_ht_corrected (corrected_now)
   );
+
+  assign fail_now = job_active && fail_event.valid && !failed_q;
 
   // ==========================================================================
   // CONTROL

@@ -47,7 +47,7 @@ module rh_table_bank
     output logic                             bank_ht_overflow,
     output logic                             bank_ht_busy,
     output logic                             bank_ht_scrub_busy,
-    output table_event_t                     bank_ht_event,
+    output bank_events_t                     bank_ht_events,
     output logic                             bank_ht_parity_error
 );
 
@@ -634,61 +634,39 @@ module rh_table_bank
   // ==========================================================================
   logic         [1:0] report_half;
   logic               scrub_bucket_s2;
-  table_event_t       bucket_event;
-  table_event_t       event_next;
+  bank_events_t       event_next;
 
   // A scrub read reports only the half it scrubs
   assign scrub_bucket_s2 = scrub_bucket_in_range(scrub_address_s2);
   assign report_half[HALF_LEFT] = read_s2 && (!scrub_s2 || (scrub_bucket_s2 && !scrub_half_s2));
   assign report_half[HALF_RIGHT] = read_s2 && (!scrub_s2 || (scrub_bucket_s2 && scrub_half_s2));
 
-  // Bucket event, uncorrectable first
+  // One event per bucket half and one for the chunk RAM, so that errors
+  // found together are all counted
   always_comb begin
-    bucket_event              = '0;
-    bucket_event.background   = scrub_s2;
-    bucket_event.memory       = MEM_TABLE;
-    bucket_event.address.bank = ht_bank_index;
-    if (report_half[HALF_LEFT] && bucket_uncorrectable[HALF_LEFT]) begin
-      bucket_event.valid         = 1'b1;
-      bucket_event.kind          = RAS_UNCORRECTABLE;
-      bucket_event.address.index = CHUNK_W'(op_s2.left[BUCKET_ADDR_W-1:0]);
-    end else if (report_half[HALF_RIGHT] && bucket_uncorrectable[HALF_RIGHT]) begin
-      bucket_event.valid         = 1'b1;
-      bucket_event.kind          = RAS_UNCORRECTABLE;
-      bucket_event.address.right = 1'b1;
-      bucket_event.address.index = CHUNK_W'(op_s2.right[BUCKET_ADDR_W-1:0]);
-    end else if (report_half[HALF_LEFT] && bucket_correctable[HALF_LEFT]) begin
-      bucket_event.valid         = 1'b1;
-      bucket_event.kind          = RAS_CORRECTABLE;
-      bucket_event.address.index = CHUNK_W'(op_s2.left[BUCKET_ADDR_W-1:0]);
-    end else if (report_half[HALF_RIGHT] && bucket_correctable[HALF_RIGHT]) begin
-      bucket_event.valid         = 1'b1;
-      bucket_event.kind          = RAS_CORRECTABLE;
-      bucket_event.address.right = 1'b1;
-      bucket_event.address.index = CHUNK_W'(op_s2.right[BUCKET_ADDR_W-1:0]);
+    for (int half = 0; half < 2; half++) begin
+      event_next[half]               = '0;
+      event_next[half].valid         = report_half[half] &&
+          (bucket_correctable[half] || bucket_uncorrectable[half]);
+      event_next[half].background    = scrub_s2;
+      event_next[half].kind          = bucket_uncorrectable[half] ? RAS_UNCORRECTABLE :
+          RAS_CORRECTABLE;
+      event_next[half].memory        = MEM_TABLE;
+      event_next[half].address.bank  = ht_bank_index;
+      event_next[half].address.right = (half == HALF_RIGHT);
     end
+    event_next[HALF_LEFT].address.index  = CHUNK_W'(op_s2.left[BUCKET_ADDR_W-1:0]);
+    event_next[HALF_RIGHT].address.index = CHUNK_W'(op_s2.right[BUCKET_ADDR_W-1:0]);
+    event_next[BANK_EVENT_CHUNK]         = chunk_event;
   end
-
-  // One event a cycle: a job's uncorrectable error first, then the scrubber's,
-  // then corrected ones, the bucket winning ties
-  logic [2:0] bucket_rank;
-  logic [2:0] chunk_rank;
-
-  assign bucket_rank = {
-    bucket_event.valid, bucket_event.kind == RAS_UNCORRECTABLE, !bucket_event.background
-  };
-  assign chunk_rank = {
-    chunk_event.valid, chunk_event.kind == RAS_UNCORRECTABLE, !chunk_event.background
-  };
-  assign event_next = (chunk_rank > bucket_rank) ? chunk_event : bucket_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_ht_event <= '0;
+      bank_ht_events <= '0;
     end else if (ht_bank_flush) begin
-      bank_ht_event <= '0;
+      bank_ht_events <= '0;
     end else begin
-      bank_ht_event <= event_next;
+      bank_ht_events <= event_next;
     end
   end
 

@@ -127,4 +127,10 @@ package rh_table_pkg;
     ras_address_t address;
   } table_event_t;
 
+  // Events of one bank: left bucket half, right bucket half, overflow chunk
+  localparam int unsigned BANK_EVENTS = 3;
+  localparam int unsigned BANK_EVENT_CHUNK = 2;
+
+  typedef table_event_t [BANK_EVENTS-1:0] bank_events_t;
+
 endpackage

@@ -191,25 +191,51 @@ module tb;
       last_done  = done;
       done_cycle = cycle;
     end
-    // The report counts every event of a cycle and names the first one
+    // The report counts every event of a cycle and names the first one. A
+    // count carried over from a busier cycle comes without a first event and
+    // is charged to the memory of the last one.
     if (ras_event.valid) begin
       last_ras = ras_event;
-      if (ras_report.corrected != 0) begin
-        ras_by_memory[RAS_CORRECTABLE][ras_event.memory] += ras_report.corrected;
-      end
-      if (ras_report.uncorrected != 0) begin
-        ras_by_memory[ras_event.kind == RAS_CORRECTABLE ? RAS_UNCORRECTABLE : ras_event.kind]
-            [ras_event.memory] += ras_report.uncorrected;
-      end
       if (ras_shown < 4) begin
         $display("RAS event: %s in %s at %h", ras_event.kind.name(), ras_event.memory.name(),
                  ras_event.address);
         ras_shown++;
       end
-      if (ras_event.kind == RAS_UNCORRECTABLE) begin
-        ras_uncorrectable += ras_report.uncorrected;
+    end
+    if (ras_report.corrected != 0) begin
+      ras_by_memory[RAS_CORRECTABLE][last_ras.memory] += ras_report.corrected;
+    end
+    if (ras_report.uncorrected != 0) begin
+      ras_by_memory[last_ras.kind == RAS_CORRECTABLE ? RAS_UNCORRECTABLE : last_ras.kind]
+          [last_ras.memory] += ras_report.uncorrected;
+    end
+    if (last_ras.kind == RAS_UNCORRECTABLE) begin
+      ras_uncorrectable += ras_report.uncorrected;
+    end
+    ras_correctable += ras_report.corrected;
+  end
+
+  // ==========================================================================
+  // BANK ERROR FLAGS
+  // ==========================================================================
+  // Reads that report an error in this cycle, per bank: both bucket halves of
+  // a job read, and the chunk read
+  logic [BANKS-1:0][1:0] bank_reads;
+  bit                    force_bank_correctable = 1'b0;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_flags
+    assign bank_reads[bank] = ((u_dut.g_bank[bank].u_bank.read_s2 &&
+                                !u_dut.g_bank[bank].u_bank.scrub_s2) ? 2'd2 : 2'd0) +
+        2'(u_dut.g_bank[bank].u_bank.u_chunk.read_q[1]);
+
+    always @(force_bank_correctable) begin
+      if (force_bank_correctable) begin
+        force u_dut.g_bank[bank].u_bank.bucket_correctable = '1;
+        force u_dut.g_bank[bank].u_bank.u_chunk.chunk_correctable = 1'b1;
+      end else begin
+        release u_dut.g_bank[bank].u_bank.bucket_correctable;
+        release u_dut.g_bank[bank].u_bank.u_chunk.chunk_correctable;
       end
-      ras_correctable += ras_report.corrected;
     end
   end
 
@@ -1127,6 +1153,73 @@ module tb;
     end
   endtask
 
+  // The corrected flags of every bucket half and chunk RAM are forced for one
+  // cycle in which a bank reads both halves of a bucket and a chunk of a chain
+  // walk, so that one bank finds three corrected words at once. Every read of
+  // that cycle must be counted, the log must take the lowest bank's first
+  // event (left half, right half, then the chunk), and the probe reports FLAGS
+  // bit 2.
+  task automatic test_bank_count_cycle();
+    /*verilator no_inline_task*/
+    row_s probe_rows[$];
+    logic [7:0] expected[$];
+    longint unsigned records;
+    int unsigned reads = 0;
+    int unsigned most = 0;
+    int first_bank = -1;
+    bit first_chunk = 1'b0;
+    build_rows.delete();
+    random_rows(build_rows, 600, 40, 0, 0);
+    build(1'b0);
+    probe_rows = build_rows;
+    probe_rows.shuffle();
+    expected_output(probe_rows, JOIN_INNER, 1'b0, expected, records);
+    ras_correctable = 0;
+    ras_uncorrectable = 0;
+    fork
+      begin
+        bit found = 1'b0;
+        while (!found) begin
+          @(negedge clk);
+          for (int bank = 0; bank < BANKS; bank++) begin
+            if (bank_reads[bank] == 2'd3) found = 1'b1;
+          end
+        end
+        for (int bank = BANKS - 1; bank >= 0; bank--) begin
+          reads += bank_reads[bank];
+          if (bank_reads[bank] > most) most = bank_reads[bank];
+          if (bank_reads[bank] != 0) begin
+            first_bank = bank;
+            first_chunk = (bank_reads[bank] == 2'd1);
+          end
+        end
+        force_bank_correctable = 1'b1;
+        @(negedge clk);
+        force_bank_correctable = 1'b0;
+      end
+    join_none
+    run_job(HT_OP_PROBE, JOIN_INNER, 1'b0, probe_rows);
+    check_done("probe with corrected bank reads forced in one cycle", CC_SUCCESS,
+               probe_rows.size(), records, 8'h04);
+    check_output("probe with corrected bank reads forced in one cycle", expected);
+    repeat (20) @(posedge clk);
+    $display("%0d bucket half and chunk reads forced in one cycle, at most %0d in one bank", reads,
+             most);
+    if (most != 3) begin
+      fail("no cycle read both bucket halves and a chunk of one bank");
+    end
+    if (ras_correctable != reads || ras_uncorrectable != 0) begin
+      fail($sformatf("%0d corrected and %0d uncorrectable bank reads counted, expected %0d",
+                     ras_correctable, ras_uncorrectable, reads));
+    end
+    if (!last_ras.valid || last_ras.kind != RAS_CORRECTABLE ||
+        last_ras.memory != (first_chunk ? MEM_OVERFLOW : MEM_TABLE) ||
+        last_ras.address[13:10] != 4'(first_bank) || last_ras.address[9] != 1'b0) begin
+      fail($sformatf("logged %s in %s at %h, expected the first read of bank %0d",
+                     last_ras.kind.name(), last_ras.memory.name(), last_ras.address, first_bank));
+    end
+  endtask
+
   // An error injected on one write is found by the scrubber. A corrected word
   // is written back, so the next pass and the probe find nothing; an
   // uncorrectable one is left and fails the probe that reads it.
@@ -1314,6 +1407,7 @@ module tb;
       "scrub_retire": test_scrub_retire();
       "retire_count": test_retire_count();
       "retire_count_cycle": test_retire_count_cycle();
+      "bank_count_cycle": test_bank_count_cycle();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
