@@ -37,7 +37,7 @@ Unit benches
      - the hash against a testbench implementation written from the specification, and uniformity of the table fields within one partition
    * - ``hash_table``
      - hash table
-     - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, eight flipped retirement words and several corrected retirement reads in one cycle, every one of which is counted, and joins and the probe rate with scrub requests running
+     - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, eight flipped retirement words and several corrected retirement reads in one cycle, both bucket halves and a chunk of one bank read with corrected errors in one cycle, every one of which is counted with the lowest bank's left half logged, and joins and the probe rate with scrub requests running
    * - ``frontend``, ``sequencer``
      - job front end and sequencer
      - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flip armed through the injection port landing on the first descriptor read, JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone)
@@ -455,6 +455,7 @@ The cover points of the plan are these scenarios. Each is reached by the run nam
 * All keys equal forcing the sort-merge fallback (``recovery_smj_fallback``, ``recovery_smj_fallback_semi``, ``recovery_smj_fallback_anti`` and ``recovery_smj_fallback_partial``), and a build one row past capacity probed through recovery (``recovery_capacity``).
 * A bank's overflow chunks all taken by several keys, with chains closed (``duplicates_several_keys``).
 * A scrub read finding a corrected and an uncorrectable bucket word (``scrub_corrects_bucket``, ``scrub_leaves_uncorrectable``).
+* One bank finding errors in both bucket halves and an overflow chunk in one cycle (``hash_table`` run ``bank_count_cycle``, which fails when no cycle reads all three).
 
 Covergroups
 ~~~~~~~~~~~
@@ -690,77 +691,335 @@ The rows of the page decoder and the write engine were killed in a second run af
 FIFO and queue protection
 -------------------------
 
-The requirements ask for parity on every datapath FIFO. The table lists the FIFOs and queues of the design by unit, with their protection. Pipeline registers and control tables are left out. An entry marked none is a gap of this release and is listed among the known issues.
+The requirements ask for parity on every datapath FIFO. The table lists every FIFO, queue, buffer, window and RAM of the design by unit, with its entries and bits and its protection. Where an entry has no protection, the reason is given, for example a queue that holds control only, or a one-entry register. An entry marked none without a reason is a gap of this release and is listed among the known issues.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - FIFO or queue
+     - Entries x bits
      - Protection
    * - front end
-     - descriptor read queue and status queue (``rh_fifo``)
+     - descriptor read queue (``rh_frontend_fetch`` ``u_read_queue``, ``rh_fifo``)
+     - 16 x 10
      - parity, and two copies of the tag, each with its own parity (MEMORY 9)
+   * - front end
+     - status queue (``rh_frontend_status`` ``u_status_queue``, ``rh_fifo``)
+     - 4 x 6
+     - parity, and two copies of the tag, each with its own parity (MEMORY 9)
+   * - front end
+     - descriptor prefetch slots (``rh_frontend_ring`` ``slot_q``)
+     - 8 rings x 2 x 163
+     - none
+   * - front end
+     - parameter block buffer (``rh_frontend_fetch`` ``pb_data_q``)
+     - 8 x 512
+     - none
+   * - front end
+     - status words of running jobs (``rh_frontend_tag_table`` ``tag_data_q``)
+     - 4 x 266
+     - none
+   * - sequencer
+     - saved BUILD list (``rh_job_sequencer`` ``u_build_records``, ``rh_ram_1r1w``)
+     - 8 x 768
+     - SECDED (MEMORY 10)
    * - read engine
-     - reassembly buffer
+     - reassembly buffer (``rh_read_drain`` ``u_buffer``, ``rh_ram_1r1w``)
+     - 1,024 x 512
      - SECDED (MEMORY 0)
    * - read engine
-     - receive beat entries
-     - none
+     - receive beat entries (``rh_read_receive`` ``beat_entry_q``)
+     - 2 x 516
+     - parity (MEMORY 5, being added)
+   * - read engine
+     - slot, stream and ID tables, stream commands (``rh_read_engine``, ``rh_read_receive``, ``rh_read_drain`` ``slot_*_q``, ``rh_read_issue`` ``command_*_q``)
+     - 32 slots, 25 streams
+     - none, control only (addresses, counts and links)
    * - page decoder
-     - line buffer
+     - line buffer (``rh_page_line_buffer`` ``u_ram``, ``rh_ram_1r1w``)
+     - 64 x 512
      - SECDED (MEMORY 5)
    * - page decoder
-     - page description FIFO (``rh_fifo``)
+     - line buffer prefetch slots (``rh_page_line_buffer`` ``g_prefetch`` ``slot_q``)
+     - 4 columns x 2 x 545
+     - none
+   * - page decoder
+     - page description FIFOs (``rh_page_parser`` ``u_info_fifo``, ``rh_fifo``)
+     - 4 columns x 2 x 120
      - parity (MEMORY 5)
    * - page decoder
-     - value queues of the columns
+     - unpacker line windows (``rh_page_unpacker`` ``slot_data_q``)
+     - 4 columns x 3 x 512
+     - none
+   * - page decoder
+     - value queues (``rh_page_value_queue``)
+     - 4 columns x 32 x 66
      - parity (MEMORY 8)
    * - page decoder
-     - null bitmap buffers
+     - null bitmap buffers (``rh_page_column`` ``u_bitmap``, ``rh_ram_codeword``)
+     - 64 x 512 per bitmap column
      - SECDED (MEMORY 7)
+   * - page decoder
+     - spare row beat (``rh_page_zipper`` ``spare_beat_q``)
+     - 1 x 2,083
+     - none, one-entry register
    * - filter unit
-     - gather store and the compaction buffers of records and null bytes
+     - gather stores of records and null bytes (``rh_filter_gather`` in ``rh_filter_compact``)
+     - 64 x 64, 128 x 8
+     - parity (MEMORY 5, being added)
+   * - filter unit
+     - compaction buffers (``rh_filter_compact`` ``lanes_s1_q``, ``words_s2_q``, ``null_s2_q``)
+     - one beat each
+     - parity (MEMORY 5, being added)
+   * - filter unit
+     - selection bitmap line and output line (``rh_filter_bitmap`` ``bits_q``, ``out_bits_q``)
+     - 2 x 512
      - none
    * - hash unit
-     - output skid of two beats
-     - none
+     - output skid (``rh_hash_unit`` ``skid_entry_q``)
+     - 2 x 1,039
+     - parity (MEMORY 5, being added)
+   * - hash unit
+     - hash pipeline beats (``rh_hash_unit`` ``upper_beat_q``, ``entry_beat_q``, ``low_beat_q``, ``high_beat_q``)
+     - one beat a stage
+     - none, pipeline registers
    * - hash table
-     - input queue, bank operation and result queues, retirement output and output queue (``rh_table_fifo``, ``rh_table_bank_queue``)
-     - parity (MEMORY 5, FIFO numbers 0 to 34)
+     - input queue (``rh_hash_table`` ``u_in_fifo``, ``rh_table_fifo``)
+     - 2 x 1,039
+     - parity (MEMORY 5, FIFO 0)
    * - hash table
-     - retirement buffer
+     - input take flags (``rh_hash_table`` ``control_q``)
+     - 2 x 49
+     - none, control only (each entry's bank needs and halt flag)
+   * - hash table
+     - bank operation queues (``rh_table_bank_queue``)
+     - 16 x 8 x 217
+     - parity (MEMORY 5, FIFOs 1 to 16)
+   * - hash table
+     - bank result queues (``rh_table_bank`` ``u_result_fifo``, ``rh_table_fifo``)
+     - 16 x 8 x 162
+     - parity (MEMORY 5, FIFOs 17 to 32)
+   * - hash table
+     - result subarray queues (``rh_table_bank_next_head`` ``queued_subarray_q``)
+     - 16 x 8 x 3
+     - none, control only (a copy of the low sequence bits of each queued result)
+   * - hash table
+     - bucket halves (``rh_table_bucket_ram``, ``rh_ram_1rw``)
+     - 16 banks x 2 x 256 x 2,304
+     - SECDED (MEMORY 1)
+   * - hash table
+     - overflow chunks (``rh_table_bank_chunk`` ``u_chunk_ram``, ``rh_ram_1rw``)
+     - 16 banks x 512 x 320
+     - SECDED (MEMORY 2)
+   * - hash table
+     - retirement buffer (``rh_table_retire`` ``u_ram``, ``rh_ram_1r1w``)
+     - 8 subarrays x 32 x 192
      - SECDED (MEMORY 6)
+   * - hash table
+     - retirement write registers (``rh_table_retire`` ``write_entry_q``)
+     - 8 x 154
+     - none, one-entry register per subarray ahead of its RAM write
+   * - hash table
+     - retirement output (``rh_table_retire`` ``u_skid``, ``rh_table_fifo``)
+     - 4 x 620
+     - parity (MEMORY 5, FIFO 33)
+   * - hash table
+     - output queue to the write engine (``rh_table_emit`` ``u_out_fifo``, ``rh_table_fifo``)
+     - 3 x 520
+     - parity (MEMORY 5, FIFO 34)
+   * - hash table
+     - emit stage beat and walked chunk (``rh_table_emit`` ``stage_beat_q``, ``walk_chunk_q``)
+     - 1 x 520, 1 x 320
+     - none, one-entry registers
    * - partitioner
-     - stage queues (``rh_partition_queue``)
+     - input queue (``rh_partitioner`` ``u_input_queue``, ``rh_partition_queue``)
+     - 2 x 1,039
      - parity
    * - partitioner
-     - write-combining, null array and line table banks
+     - offset queue (``rh_partition_histogram`` ``u_offset_queue``, ``rh_partition_queue``)
+     - 2 x 618
+     - parity
+   * - partitioner
+     - histogram counts (``rh_partition_histogram`` ``u_high_ram``, ``rh_ram_1r1w``)
+     - 256 x 64
      - SECDED (MEMORY 4)
+   * - partitioner
+     - write-combining slot entries (``rh_partition_combine`` ``entry_q``)
+     - 32 banks x 4 lanes x 3
+     - parity
+   * - partitioner
+     - write-combining banks (``rh_partition_combine`` ``u_ram``, ``rh_ram_1rw``)
+     - 32 x 128 x 64
+     - SECDED (MEMORY 4)
+   * - partitioner
+     - line tables of the combine and null stages (``rh_partition_line_table``, ``rh_ram_1r1w``)
+     - 2 x 256 x 64
+     - SECDED (MEMORY 4)
+   * - partitioner
+     - flush queue (``rh_partition_combine`` ``u_flush_queue``, ``rh_partition_queue``)
+     - 32 x 16
+     - parity
+   * - partitioner
+     - flush window (``rh_partition_combine`` ``window_q``, ``line_entry_q``)
+     - 4 x 16
+     - none, control only (partition numbers of flushes in flight)
+   * - partitioner
+     - output queue (``rh_partition_combine`` ``u_out_queue``, ``rh_partition_queue``)
+     - 8 x 560
+     - parity
+   * - partitioner
+     - null operation queue (``rh_partition_nulls`` ``u_op_queue``, ``rh_partition_queue``)
+     - 16 x 36
+     - parity
+   * - partitioner
+     - null bytes of each partition's open word (``rh_partition_nulls`` ``staging_q``)
+     - 256 x 16
+     - none
+   * - partitioner
+     - null array banks (``rh_partition_nulls`` ``u_ram``, ``rh_ram_1rw``)
+     - 8 x 256 x 64
+     - SECDED (MEMORY 4)
+   * - partitioner
+     - null output queue (``rh_partition_nulls`` ``u_out_queue``, ``rh_partition_queue``)
+     - 4 x 182
+     - parity
+   * - partitioner
+     - scatter slot and line tables (``rh_partition_scatter`` ``slot_q``, ``line_first_q``)
+     - 256 x 4, 256 x 3
+     - none, control only (buffer positions)
    * - sort unit
-     - run buffer
+     - run buffer (``rh_sort_run_buffer`` ``u_ram``, ``rh_ram_banked``)
+     - 16 x 512 x 576
      - SECDED (MEMORY 3)
    * - sort unit
-     - leaf drain line copies
+     - run buffer write skids (``rh_ram_banked`` ``skid_q``)
+     - 2 per bank
+     - SECDED, the entries hold the encoded word
+   * - sort unit
+     - run buffer write data (``rh_sort_run_buffer`` ``write_data_q``)
+     - 1 x 576
+     - none, one-entry register
+   * - sort unit
+     - record input hold (``rh_sort_record_in`` ``hold_q``)
+     - 11 x 197
+     - parity (MEMORY 5, being added)
+   * - sort unit
+     - bitonic group and output queues and pair hold (``rh_sort_bitonic`` ``queue_beat_q``, ``queue_slots_q``, ``hold_q``, ``out_beat_q``)
+     - a few beats each
+     - parity (MEMORY 5, being added)
+   * - sort unit
+     - bitonic group sizes (``rh_sort_bitonic`` ``group_size_q``)
+     - 8 x 5
+     - none, control only
+   * - sort unit
+     - run write packer (``rh_sort_group_fill`` ``u_packer``, ``rh_sort_word_packer`` ``hold_q``)
+     - 19 x 64
+     - none
+   * - sort unit
+     - leaf drain line copies (``rh_sort_leaf_drain`` ``lines_q``)
+     - 16 leaves x 4 x 578
      - parity, which poisons the line
    * - sort unit
-     - merge node record banks and the merge tree's output queue
+     - leaf drain run queues (``rh_sort_leaf_drain`` ``runs_q``)
+     - 16 leaves x 8 x 107
+     - parity (MEMORY 5, being added)
+   * - sort unit
+     - leaf drain record hold (``rh_sort_leaf_drain`` ``hold_q``)
+     - 16 leaves x 3 x 197
+     - none
+   * - sort unit
+     - merge node record banks (``rh_sort_merge_node`` ``record_q``)
+     - 15 nodes x 2 sides x 4 lanes x 4 x 197
      - parity (MEMORY 12)
    * - sort unit
-     - merge-join build group buffer
+     - merge tree output queue (``rh_sort_merge_tree`` ``out_beat_q``)
+     - 2 beats
+     - parity (MEMORY 12)
+   * - sort unit
+     - writer hold (``rh_sort_writer`` ``hold_q``)
+     - 3 x 197
+     - parity (MEMORY 5, being added)
+   * - sort unit
+     - writer beat, flag line and null line (``rh_sort_writer`` ``beat_records_q``, ``flag_line_q``, ``null_line_q``) and its packer (``u_packer`` ``hold_q``)
+     - 4 x 197, 2 x 512, 19 x 64
+     - none
+   * - sort unit
+     - join side beat queues and windows (``rh_sort_join_side`` ``beat_q``, ``window_q``, sides A and B)
+     - 2 beats, 6 x 197 a side
+     - parity (MEMORY 5, being added)
+   * - sort unit
+     - join result queue (``rh_sort_join_pack`` ``queue_q``)
+     - 8 x 128
+     - parity (MEMORY 5, being added)
+   * - sort unit
+     - join output line (``rh_sort_join_pack`` ``line_q``)
+     - 8 x 64
+     - none
+   * - sort unit
+     - merge-join build group buffer (``rh_sort_join_core`` ``u_group_buffer``, ``rh_ram_1rw``)
+     - 2,048 x 64
      - SECDED (MEMORY 11)
    * - sort unit
-     - bitonic group and output queues, record input and writer hold registers, leaf drain run queues, join side beat queues and windows, join result queue
-     - none
+     - join key compares (``rh_sort_join_core`` ``partial_q``)
+     - 3 x 3
+     - none, compare results of records held in the windows
+   * - sort unit
+     - chunk list, read rank, read schedule and pass control tables
+     - per leaf or chunk
+     - none, control only (chunk links, line counts, ranks and addresses)
    * - write engine
-     - stream burst queue, data line queue, ring queues, status and MSI tracking (``rh_fifo``)
+     - stream burst queues (``rh_write_packer`` ``u_burst_queue``, ``rh_fifo``)
+     - 2 streams x 8 x 77
      - parity, and two copies of the tag, each with its own parity (MEMORY 5)
    * - write engine
-     - W burst, W line and W beat queues (``rh_fifo``)
+     - stream line buffers (``rh_write_packer``, ``rh_ram_1r1w``)
+     - 2 streams x 64 x 512
+     - SECDED (MEMORY 5)
+   * - write engine
+     - data line queue and its check results (``rh_write_line_check`` ``u_queue``, ``u_result_queue``, ``rh_fifo``)
+     - 6 x 635, 6 x 8
+     - parity, and two copies of the tag, each with its own parity (MEMORY 5)
+   * - write engine
+     - status and MSI queues (``rh_write_ring_queue``, ``rh_fifo``)
+     - 2 x 1 x 680
+     - parity, and two copies of the tag, each with its own parity (MEMORY 5)
+   * - write engine
+     - status and MSI tracking (``rh_write_response`` ``u_status_track``, ``u_msi_track``, ``rh_fifo``)
+     - 2 x 8 x 9
+     - parity, and two copies of the tag, each with its own parity (MEMORY 5)
+   * - write engine
+     - W burst, W line and W beat queues (``rh_write_issue`` ``u_w_burst_queue``, ``u_w_line_queue``, ``u_w_out``, ``rh_fifo``)
+     - 8 x 50, 4 x 576, 4 x 597
      - parity, with no tag (MEMORY 5)
    * - write engine
-     - stream line buffers and response tracking memory
+     - response tracking memory (``rh_write_response`` ``u_track``, ``rh_ram_1r1w``)
+     - 256 x 64
      - SECDED (MEMORY 5)
+   * - write engine
+     - job buffer bounds (``rh_write_engine`` ``job_buffer_base_q``, ``job_buffer_end_q``)
+     - 4 tags x 4 buffers
+     - none, control only
+   * - recovery controller
+     - row filter output beat (``rh_recovery_row_filter`` ``out_beat_q``) and splice tail line (``rh_recovery_splice`` ``tail_q``)
+     - 1 x 1,039, 1 x 512
+     - none, one-entry registers
+   * - recovery controller
+     - saved job fields (``rh_recovery_arith`` ``store_q``)
+     - 43 x 64
+     - none, control only
+   * - top
+     - write stream skid stages (``rh_qae`` ``g_wr_skid`` ``u_wr_skid``, ``rh_skid_stage``)
+     - 2 streams x 2 x 520
+     - none
+   * - top
+     - register stages between units (``rh_stage_register``, ``rh_handoff_stage``, ``rh_job_stage``)
+     - one entry each
+     - none, one-entry registers
+   * - interrupt controller
+     - MSI line (``rh_irq_ctrl``)
+     - 1 line
+     - none, one-entry register
 
 What is not run
 ---------------
@@ -793,13 +1052,14 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * A corrected reassembly buffer line of a descriptor or parameter block read is counted and logged, but it does not set FLAGS bit 2 of the job that the descriptor or block belongs to. Front end reads carry no job in the read engine, so the flag would have to travel with the fetched descriptor and parameter block through the front end and the recovery controller's divert, which was not built.
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
-* A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). A table bank still offers one ECC event a cycle, chosen among its two bucket halves and its overflow chunks, so two of them found in one cycle count once. This was found by reading the design, and no run shows it. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
+* A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). Every table bank reports its left bucket half, right bucket half and overflow chunk RAM as events of their own, so the two or three errors one bank finds in one cycle are all counted (``hash_table.bank_count_cycle`` forces the corrected flags of every bucket half and chunk RAM in a cycle in which one bank reads both halves and a chunk, and counted 5 of 11 reads on the previous RTL). The table sums two collectors' reports and carries a count above the report's 63 into the next cycle, and no run finds more than 63 errors in one cycle, so that carry is not exercised. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
 * CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and it does not. The rehearsal of this release, ``bash .ci/run`` on a clean clone with an empty HOME on an 8-core machine, passed in 3,096 s and took 17,507 CPU-seconds (16,981 user and 525 system, by ``/usr/bin/time``), 292 core-minutes: test runs 9,316 CPU-s, bench builds 3,695, mutants 3,185, formal 677, elaboration 408, lint 152 and the coverage report 22. Other builds loaded the machine to 8 to 15 for its first half, and the previous release's rehearsal took 7,729 CPU-s on a quiet machine, so how much of the rise is load and how much is this release's new runs and its 200-cycle write responses in the rate runs was not measured. The Verilator runtime objects are now compiled once per set of flags (about 130 CPU-s less in ``make test``). Binding every unit checker in the top-level bench, each holding its assertions off until the first reset, was built and 40 top-level runs passed with it, but it raised the CPU of five sample runs by 47% and was left out, so those checkers still run in their own benches only.
 * Layout is shown for ``rh_ras``, ``rh_irq_ctrl`` and ``rh_registers`` only (``make pnr``). ``rh_ras`` and ``rh_irq_ctrl`` were laid out again after this release's interrupt and reset mends, and ``rh_registers``, which they left unchanged, was not. ``rh_job_sequencer``, the other units with macros and every larger unit were not laid out, because a layout of 30,000 cells or more takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * Datapath queues without parity, against the requirements (section FIFO and queue protection): the read engine's receive beat entries, the filter unit's gather store and compaction buffers, the hash unit's output skid, and in the sort unit the bitonic group and output queues, the record input and writer hold registers, the leaf drain run queues, the join side beat queues and windows and the join result queue. A flip there passes wrong data on as good.
+* More datapath storage without parity was found by reading every unit for the table of section FIFO and queue protection: the front end's descriptor prefetch slots, parameter block buffer and the status words of running jobs, the page decoder's line buffer prefetch slots and unpacker line windows, the filter unit's selection bitmap line and output line, the partitioner's null bytes of each partition's open word, and in the sort unit the run write packer, the leaf drain record hold, the writer's beat, flag line, null line and packer, and the join output line, and at the top the two write stream skid stages. A flip there also passes wrong data on as good.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
 * The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
