@@ -94,7 +94,7 @@ module rh_table_ras
     end
   end
 
-  // Two collectors, because one tally field cannot count every source at once
+  // Two collectors, because one takes fewer sources than 2**RAS_TALLY_W
   rh_ras_collect #(
       .SOURCES(SOURCES)
   ) u_collect (
