@@ -729,6 +729,10 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - 1,024 x 512
      - SECDED (MEMORY 0)
    * - read engine
+     - drain line stages (``rh_read_drain`` ``line_d1_q`` to ``line_d3_q``)
+     - one entry each
+     - none, one-entry registers
+   * - read engine
      - receive beat entries (``rh_read_receive`` ``beat_entry_q``)
      - 2 x 516
      - parity (MEMORY 5, being added)
@@ -761,9 +765,13 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - 64 x 512 per bitmap column
      - SECDED (MEMORY 7)
    * - page decoder
-     - spare row beat (``rh_page_zipper`` ``spare_beat_q``)
-     - 1 x 2,083
-     - none, one-entry register
+     - key values of earlier row groups (``rh_page_zipper`` ``saved_q``)
+     - 2 x 512
+     - none
+   * - page decoder
+     - spare row beat (``rh_page_zipper`` ``spare_beat_q``), the last decoded line and the unpacker's aligned line (``rh_page_decoder`` ``line_data_q``, ``rh_page_unpacker`` ``aligned_q``, ``split_q``)
+     - one entry each
+     - none, one-entry registers
    * - filter unit
      - gather stores of records and null bytes (``rh_filter_gather`` in ``rh_filter_compact``)
      - 64 x 64, 128 x 8
@@ -776,6 +784,10 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - selection bitmap line and output line (``rh_filter_bitmap`` ``bits_q``, ``out_bits_q``)
      - 2 x 512
      - none
+   * - filter unit
+     - input skid and predicate stages (``rh_filter_unit`` ``skid_beat_q``, ``rh_filter_eval`` ``beat_s1_q``, ``beat_s2_q``)
+     - 1 x 2,083 each
+     - none, one-entry registers
    * - hash unit
      - output skid (``rh_hash_unit`` ``skid_entry_q``)
      - 2 x 1,039
@@ -845,6 +857,14 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - 256 x 64
      - SECDED (MEMORY 4)
    * - partitioner
+     - low count bits of each partition (``rh_partition_histogram`` ``low_q``)
+     - 256 x 8
+     - none, counters beside the SECDED high bits
+   * - partitioner
+     - offset line (``rh_partition_histogram`` ``offset_data_q``)
+     - 1 x 512
+     - none, one-entry register
+   * - partitioner
      - write-combining slot entries (``rh_partition_combine`` ``entry_q``)
      - 32 banks x 4 lanes x 3
      - parity
@@ -888,6 +908,10 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - scatter slot and line tables (``rh_partition_scatter`` ``slot_q``, ``line_first_q``)
      - 256 x 4, 256 x 3
      - none, control only (buffer positions)
+   * - partitioner
+     - output line and its skid (``rh_partition_output`` ``out_line_q``, ``skid_line_q``)
+     - 2 x 618
+     - none
    * - sort unit
      - run buffer (``rh_sort_run_buffer`` ``u_ram``, ``rh_ram_banked``)
      - 16 x 512 x 576
@@ -941,9 +965,13 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - 3 x 197
      - parity (MEMORY 5, being added)
    * - sort unit
-     - writer beat, flag line and null line (``rh_sort_writer`` ``beat_records_q``, ``flag_line_q``, ``null_line_q``) and its packer (``u_packer`` ``hold_q``)
-     - 4 x 197, 2 x 512, 19 x 64
+     - writer beat records and packer (``rh_sort_writer`` ``beat_records_q``, ``u_packer`` ``hold_q``)
+     - 4 x 197, 19 x 64
      - none
+   * - sort unit
+     - writer flag line, null line and side beat (``rh_sort_writer`` ``flag_line_q``, ``null_line_q``, ``side_q``), leaf drain carried words (``rh_sort_leaf_drain`` ``carry_q``), run buffer read line (``rh_sort_run_buffer`` ``bus_data_q``)
+     - one entry each
+     - none, one-entry registers
    * - sort unit
      - join side beat queues and windows (``rh_sort_join_side`` ``beat_q``, ``window_q``, sides A and B)
      - 2 beats, 6 x 197 a side
@@ -954,8 +982,8 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - parity (MEMORY 5, being added)
    * - sort unit
      - join output line (``rh_sort_join_pack`` ``line_q``)
-     - 8 x 64
-     - none
+     - 1 x 512
+     - none, one-entry register
    * - sort unit
      - merge-join build group buffer (``rh_sort_join_core`` ``u_group_buffer``, ``rh_ram_1rw``)
      - 2,048 x 64
@@ -977,9 +1005,13 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - 2 streams x 64 x 512
      - SECDED (MEMORY 5)
    * - write engine
-     - data line queue and its check results (``rh_write_line_check`` ``u_queue``, ``u_result_queue``, ``rh_fifo``)
-     - 6 x 635, 6 x 8
+     - data line queue (``rh_write_line_check`` ``u_queue``, ``rh_fifo``)
+     - 6 x 635
      - parity, and two copies of the tag, each with its own parity (MEMORY 5)
+   * - write engine
+     - line check results (``rh_write_line_check`` ``u_result_queue``, ``rh_fifo``)
+     - 6 x 8
+     - parity (MEMORY 5)
    * - write engine
      - status and MSI queues (``rh_write_ring_queue``, ``rh_fifo``)
      - 2 x 1 x 680
@@ -1000,6 +1032,10 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - job buffer bounds (``rh_write_engine`` ``job_buffer_base_q``, ``job_buffer_end_q``)
      - 4 tags x 4 buffers
      - none, control only
+   * - write engine
+     - line check stages, ring queue stage line and packer token line (``rh_write_line_check`` ``line_s1_q`` to ``line_s3_q``, ``rh_write_ring_queue`` ``stage_line_q``, ``rh_write_packer`` ``token_data_q``)
+     - one entry each
+     - none, one-entry registers
    * - recovery controller
      - row filter output beat (``rh_recovery_row_filter`` ``out_beat_q``) and splice tail line (``rh_recovery_splice`` ``tail_q``)
      - 1 x 1,039, 1 x 512
@@ -1059,7 +1095,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * Datapath queues without parity, against the requirements (section FIFO and queue protection): the read engine's receive beat entries, the filter unit's gather store and compaction buffers, the hash unit's output skid, and in the sort unit the bitonic group and output queues, the record input and writer hold registers, the leaf drain run queues, the join side beat queues and windows and the join result queue. A flip there passes wrong data on as good.
-* More datapath storage without parity was found by reading every unit for the table of section FIFO and queue protection: the front end's descriptor prefetch slots, parameter block buffer and the status words of running jobs, the page decoder's line buffer prefetch slots and unpacker line windows, the filter unit's selection bitmap line and output line, the partitioner's null bytes of each partition's open word, and in the sort unit the run write packer, the leaf drain record hold, the writer's beat, flag line, null line and packer, and the join output line, and at the top the two write stream skid stages. A flip there also passes wrong data on as good.
+* More datapath storage without parity was found by reading every unit for the table of section FIFO and queue protection: the front end's descriptor prefetch slots, parameter block buffer and the status words of running jobs, the page decoder's line buffer prefetch slots, unpacker line windows and the key values its zipper keeps of earlier row groups, the filter unit's selection bitmap line and output line, the partitioner's null bytes of each partition's open word and its output line with its skid, in the sort unit the run write packer, the leaf drain record hold and the writer's beat records and packer, and at the top the two write stream skid stages. A flip there also passes wrong data on as good.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
 * The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
