@@ -22,5 +22,7 @@ rtl/sort/rh_sort_walker.sv
 rtl/sort/rh_sort_side_b.sv
 rtl/sort/rh_sort_geometry.sv
 rtl/sort/rh_sort_writer.sv
+rtl/sort/rh_sort_row_divide.sv
+rtl/sort/rh_sort_pass_stores.sv
 rtl/sort/rh_sort_pass_control.sv
 rtl/sort/rh_sort_unit.sv

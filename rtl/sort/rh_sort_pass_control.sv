@@ -173,28 +173,22 @@ module rh_sort_pass_control
   // ==========================================================================
   // ROWS OF A RECORD SIDE
   // ==========================================================================
-  // Length / 16, or length / 8 / 3 by a serial division four bits a cycle.
-  logic [63:0] divide_q;
-  logic [63:0] quotient_q;
-  logic [1:0]  remainder_q;
-  logic [4:0]  divide_count_q;  // 16 steps of four bits
   logic [63:0] side_length;
-  logic [63:0] quotient_next;
-  logic [1:0]  remainder_next;
+  logic        divide_done;
+  logic [63:0] divide_quotient;
 
   assign side_length = side_q ? job_q.params.side_b_columns[COL_KEY0].length :
       job_q.params.side_a_columns[COL_KEY0].length;
 
-  always_comb begin
-    logic [2:0] partial;
-    quotient_next = quotient_q;
-    remainder_next = remainder_q;
-    for (int unsigned bit_index = 0; bit_index < 4; bit_index++) begin
-      partial = {remainder_next, divide_q[63-bit_index]};
-      quotient_next = {quotient_next[62:0], partial >= 3'd3};
-      remainder_next = (partial >= 3'd3) ? 2'(partial - 3'd3) : 2'(partial);
-    end
-  end
+  rh_sort_row_divide u_divide (
+      .clk     (clk),
+      .load    (state_q == ST_PREPARE),
+      .step    (state_q == ST_DIVIDE),
+      .wide    (wide),
+      .length  (side_length),
+      .done    (divide_done),
+      .quotient(divide_quotient)
+  );
 
   // ==========================================================================
   // CHECKS
@@ -254,73 +248,39 @@ module rh_sort_pass_control
   assign plan_passes = rows_zero_q[side_q] ? '0 :
       merge_passes_q[side_q] + 4'(plan_copy);
 
-  store_t scratch_store;
-  store_t split_store;
-  store_t final_store;
-  store_t join_store;
-  store_t [3:0] part_store;
-
-  always_comb begin
-    scratch_store = '0;
-    scratch_store.layout = LAYOUT_BLOCKS;
-    scratch_store.record_line = job_q.params.scratch.address[AXI_ADDR_W-1:LINE_OFFSET_W];
-    scratch_store.record_capacity = job_q.params.scratch.capacity;
-
-    split_store = '0;
-    split_store.layout = LAYOUT_SPLIT;
-    split_store.record_line = job_q.output0.address[AXI_ADDR_W-1:LINE_OFFSET_W];
-    split_store.flag_line = flag_area_q;
-    split_store.record_capacity = job_q.output0.capacity;
-    split_store.flag_capacity = 64'(total_blocks_q) << LINE_OFFSET_W;
-
-    final_store = '0;
-    final_store.layout = LAYOUT_FINAL;
-    final_store.record_line = job_q.output0.address[AXI_ADDR_W-1:LINE_OFFSET_W];
-    final_store.flag_line = job_q.params.output2.address[AXI_ADDR_W-1:LINE_OFFSET_W];
-    final_store.record_capacity = job_q.output0.capacity;
-    final_store.flag_capacity = output_nulls ? job_q.params.output2.capacity : '0;
-
-    join_store = final_store;
-    join_store.layout = LAYOUT_JOIN;
-    join_store.flag_capacity = '0;
-
-    for (int unsigned part = 0; part < 4; part++) begin
-      part_store[part] = '0;
-      part_store[part].layout = LAYOUT_BLOCKS;
-      part_store[part].record_line = part_address_q[part][AXI_ADDR_W-1:LINE_OFFSET_W];
-      part_store[part].record_capacity = part_capacity;
-    end
-  end
-
-  // Store written by pass k of the current side (0 is run formation)
-  function automatic store_t pass_store(input logic [3:0] pass, input logic [3:0] passes,
-                                        input logic smj_job, input logic side,
-                                        input store_t scratch, input store_t split,
-                                        input store_t final_out, input store_t [3:0] parts);
-    if (smj_job) begin
-      return parts[{side, pass[0]}];
-    end
-    if (pass == passes) begin
-      return final_out;
-    end
-    return ((passes - pass) & 4'd1) != '0 ? scratch : split;
-  endfunction
-
+  line_addr_t [3:0] part_line;
   store_t formation_store;
-  store_t pass_dest;
-
   store_t source_store;
+  store_t pass_dest;
+  store_t join_store;
   store_t [1:0] sorted_store_q;  // where each side's sorted run lies
 
-  always_comb begin
-    source_store = pass_store(pass_q - 4'd1, passes_q, smj, side_q, scratch_store, split_store,
-                              final_store, part_store);
-    pass_dest = pass_store(pass_q, passes_q, smj, side_q, scratch_store, split_store,
-                           final_store, part_store);
-    formation_store = (!side_records && !smj) ? scratch_store :
-        pass_store('0, passes_q, smj, side_q, scratch_store, split_store, final_store,
-                   part_store);
+  for (genvar part = 0; part < 4; part++) begin : g_part
+    assign part_line[part] = part_address_q[part][AXI_ADDR_W-1:LINE_OFFSET_W];
   end
+
+  rh_sort_pass_stores u_stores (
+      .scratch_line    (job_q.params.scratch.address[AXI_ADDR_W-1:LINE_OFFSET_W]),
+      .scratch_capacity(job_q.params.scratch.capacity),
+      .output0_line    (job_q.output0.address[AXI_ADDR_W-1:LINE_OFFSET_W]),
+      .output0_capacity(job_q.output0.capacity),
+      .output2_line    (job_q.params.output2.address[AXI_ADDR_W-1:LINE_OFFSET_W]),
+      .output2_capacity(job_q.params.output2.capacity),
+      .smj             (smj),
+      .side            (side_q),
+      .side_records    (side_records),
+      .output_nulls    (output_nulls),
+      .part_line       (part_line),
+      .part_capacity   (part_capacity),
+      .flag_area       (flag_area_q),
+      .total_blocks    (total_blocks_q),
+      .pass            (pass_q),
+      .passes          (passes_q),
+      .formation_store (formation_store),
+      .source_store    (source_store),
+      .pass_dest       (pass_dest),
+      .join_store      (join_store)
+  );
 
   // ==========================================================================
   // SEQUENCE
@@ -395,7 +355,7 @@ module rh_sort_pass_control
         end
         ST_PREPARE: state_q <= side_records ? ST_DIVIDE : ST_CHECK_WAIT;
         ST_DIVIDE: begin
-          if (divide_count_q[4]) begin
+          if (divide_done) begin
             state_q <= ST_CHECK_START;
           end
         end
@@ -545,24 +505,9 @@ module rh_sort_pass_control
           part_step_q <= part_step_q + 1'b1;
         end
       end
-      ST_PREPARE: begin
-        divide_q       <= wide ? side_length >> 3 : '0;
-        quotient_q     <= '0;
-        remainder_q    <= '0;
-        divide_count_q <= '0;
-        if (!wide) begin
-          divide_count_q <= 5'd16;
-          quotient_q     <= side_length >> 4;
-        end
-      end
       ST_DIVIDE: begin
-        if (!divide_count_q[4]) begin
-          divide_q       <= divide_q << 4;
-          quotient_q     <= quotient_next;
-          remainder_q    <= remainder_next;
-          divide_count_q <= divide_count_q + 1'b1;
-        end else begin
-          rows_q[side_q] <= quotient_q;
+        if (divide_done) begin
+          rows_q[side_q] <= divide_quotient;
         end
       end
       ST_CHECK_WAIT: begin
