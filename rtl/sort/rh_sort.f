@@ -24,5 +24,6 @@ rtl/sort/rh_sort_geometry.sv
 rtl/sort/rh_sort_writer.sv
 rtl/sort/rh_sort_row_divide.sv
 rtl/sort/rh_sort_pass_stores.sv
+rtl/sort/rh_sort_errors.sv
 rtl/sort/rh_sort_pass_control.sv
 rtl/sort/rh_sort_unit.sv

@@ -14,7 +14,11 @@ module rh_sort_bitonic
     input  logic                       out_ready,
     output sort_rec_t [SORT_LANES-1:0] out_records,
     output logic      [SORT_LANES-1:0] out_lane_valid,
-    output logic                       out_group_end
+    output logic                       out_group_end,
+
+    // Parity errors of entries popped last cycle
+    output logic group_error,
+    output logic out_error
 );
 
   localparam int unsigned LANES = SORT_LANES;
@@ -138,20 +142,24 @@ module rh_sort_bitonic
   // ==========================================================================
   // Record count of every group that has entered and not yet left
   logic [    GROUP_DEPTH-1:0][COUNT_W-1:0] group_size_q;
+  logic [    GROUP_DEPTH-1:0]              group_parity_q;
   logic [GROUP_POINTER_W-1:0]              group_write_q;
   logic [GROUP_POINTER_W-1:0]              group_read_q;
   logic [  GROUP_LEVEL_W-1:0]              group_level_q;
   logic                                    group_push;
   logic                                    group_pop;
+  logic [          COUNT_W:0]              group_entry;  // parity, size
   logic [        COUNT_W-1:0]              group_size;
 
-  assign group_room = (group_level_q != GROUP_LEVEL_W'(GROUP_DEPTH));
-  assign group_push = in_accept && in_group_close;
-  assign group_size = group_size_q[group_read_q];
+  assign group_room  = (group_level_q != GROUP_LEVEL_W'(GROUP_DEPTH));
+  assign group_push  = in_accept && in_group_close;
+  assign group_entry = {group_parity_q[group_read_q], group_size_q[group_read_q]};
+  assign group_size  = group_entry[COUNT_W-1:0];
 
   always_ff @(posedge clk) begin
     if (group_push) begin
-      group_size_q[group_write_q] <= in_count_sum;
+      group_size_q[group_write_q]   <= in_count_sum;
+      group_parity_q[group_write_q] <= ^in_count_sum;
     end
   end
 
@@ -435,22 +443,44 @@ module rh_sort_bitonic
   end
 
   // Output queue of two beats, so that the layers advance on a registered condition
-  out_beat_t [OUT_DEPTH-1:0] out_beat_q;
-  logic                      out_write_q;
-  logic                      out_read_q;
-  logic      [          1:0] out_level_q;
-  logic                      out_pop;
+  out_beat_t [         OUT_DEPTH-1:0] out_beat_q;
+  logic      [         OUT_DEPTH-1:0] out_parity_q;
+  logic                               out_write_q;
+  logic                               out_read_q;
+  logic      [                   1:0] out_level_q;
+  logic                               out_pop;
+  logic      [$bits(out_beat_t):0]    out_entry;  // parity, beat
+  out_beat_t                          out_head;
 
   assign advance = (out_level_q != 2'(OUT_DEPTH));
   assign out_valid = (out_level_q != '0);
   assign out_pop = out_valid && out_ready;
-  assign out_records = out_beat_q[out_read_q].records;
-  assign out_lane_valid = out_beat_q[out_read_q].lane_valid;
-  assign out_group_end = out_beat_q[out_read_q].group_end;
+  assign out_entry = {out_parity_q[out_read_q], out_beat_q[out_read_q]};
+  assign out_head = out_entry[$bits(out_beat_t)-1:0];
+  assign out_records = out_head.records;
+  assign out_lane_valid = out_head.lane_valid;
+  assign out_group_end = out_head.group_end;
 
   always_ff @(posedge clk) begin
     if (out_push) begin
-      out_beat_q[out_write_q] <= sorted_beat;
+      out_beat_q[out_write_q]   <= sorted_beat;
+      out_parity_q[out_write_q] <= ^sorted_beat;
+    end
+  end
+
+  // PARITY CHECKS
+  // A group size is checked as its last beat leaves the layers, and both
+  // checks are registered to keep their trees off the queue paths.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_error <= 1'b0;
+      out_error   <= 1'b0;
+    end else if (flush) begin
+      group_error <= 1'b0;
+      out_error   <= 1'b0;
+    end else begin
+      group_error <= group_pop && (^group_entry);
+      out_error   <= out_pop && (^out_entry);
     end
   end
 

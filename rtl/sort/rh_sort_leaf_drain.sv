@@ -33,7 +33,8 @@ module rh_sort_leaf_drain
     output logic                       out_run_end,
 
     output logic idle,
-    output logic parity_error
+    output logic parity_error,  // a line copy failed its parity, which poisons the line
+    output logic run_error      // a run popped last cycle failed its parity
 );
 
   localparam int unsigned RUN_PTR_W = $clog2(RUN_DEPTH);
@@ -46,14 +47,19 @@ module rh_sort_leaf_drain
   // RUN QUEUE
   // ==========================================================================
   drain_run_t [RUN_DEPTH-1:0] runs_q;
+  logic [RUN_DEPTH-1:0] run_parity_q;
   logic [RUN_PTR_W-1:0] run_write_q;
   logic [RUN_PTR_W-1:0] run_read_q;
   logic [RUN_COUNT_W-1:0] run_count_q;
   logic run_pop;
+  logic [$bits(drain_run_t):0] run_entry;  // parity, run
   drain_run_t run_head;
+  logic run_head_error;
 
   assign run_space = (run_count_q < RUN_COUNT_W'(RUN_DEPTH));
-  assign run_head  = runs_q[run_read_q];
+  assign run_entry = {run_parity_q[run_read_q], runs_q[run_read_q]};
+  assign run_head = run_entry[$bits(drain_run_t)-1:0];
+  assign run_head_error = ^run_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,6 +84,7 @@ module rh_sort_leaf_drain
   always_ff @(posedge clk) begin
     if (run_push) begin
       runs_q[run_write_q] <= run_in;
+      run_parity_q[run_write_q] <= ^run_in;
     end
   end
 
@@ -166,6 +173,7 @@ module rh_sort_leaf_drain
   logic [1:0] phase_q;
   word_t [1:0] carry_q;  // words 6 and 7 of the previous line
   logic carry_poison_q;
+  logic run_poison_q;  // the run came from a damaged entry
   logic [FLAG_LINE_W-1:0] flags_q;
   logic block_poison_q;
   logic [SORT_GROUP-1:0] group_poison_q;
@@ -236,7 +244,7 @@ module rh_sort_leaf_drain
         candidate_words[lane][2],
         flags_q[NULL_FLAG_W*lane+:NULL_FLAG_W],
         wide,
-        head_poison || block_poison_q || group_poison_q[lane] ||
+        head_poison || block_poison_q || group_poison_q[lane] || run_poison_q ||
           ((lane == 0) && straddle && carry_poison_q),
         side
       );
@@ -285,6 +293,15 @@ module rh_sort_leaf_drain
   assign line_pop = flag_take || line_take;
   assign step = step_empty || (line_take && ((taken != first) || run_end));
 
+  // The check is registered to keep its tree off the run step
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_error <= 1'b0;
+    end else begin
+      run_error <= run_take && run_head_error;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= DRAIN_RUN;
@@ -312,6 +329,7 @@ module rh_sort_leaf_drain
       start_groups_q <= run_head.skip[BLOCK_W-1:3];
       phase_q        <= '0;
       block_poison_q <= 1'b0;
+      run_poison_q   <= run_head_error;
       for (int unsigned record = 0; record < SORT_GROUP; record++) begin
         flags_q[NULL_FLAG_W*record+:NULL_FLAG_W] <= run_head.group_flags[record][NULL_FLAG_W-1:0];
         group_poison_q[record] <= run_head.group_flags[record][NULL_FLAG_W];

@@ -51,6 +51,14 @@ package rh_sort_pkg;
     logic         key_first;  // first record lines of a run
   } chunk_request_t;
 
+  // FIFO numbers of the record queues, logged with MEMORY 5
+  localparam int unsigned SORT_QUEUES = 32;
+  localparam int unsigned QUEUE_DRAIN_RUNS = 0;  // one per leaf
+  localparam int unsigned QUEUE_BITONIC_GROUPS = 16;
+  localparam int unsigned QUEUE_BITONIC_OUT = 17;
+  localparam int unsigned QUEUE_RECORD_IN = 18;
+  localparam int unsigned QUEUE_WRITER = 19;
+
   // ==========================================================================
   // RECORDS IN MEMORY
   // ==========================================================================

@@ -24,7 +24,9 @@ module rh_sort_record_in
     // Totals, held once ended is set
     output logic        ended,    // every record of the side has left
     output blocks_t     groups,   // groups sent
-    output logic [63:0] rows
+    output logic [63:0] rows,
+
+    output logic parity_error  // a held record that left last cycle failed its parity
 );
 
   localparam int unsigned HOLD = ROW_LANES + SORT_LANES - 1;  // 11
@@ -36,6 +38,7 @@ module rh_sort_record_in
   logic last_seen_q;
   logic [HOLD_W-1:0] hold_count_q;
   sort_rec_t [HOLD-1:0] hold_q;
+  logic [HOLD-1:0] hold_parity_q;
   logic [$clog2(GROUP_BEATS)-1:0] group_beat_q;
   logic group_open_q;
   logic out_free;
@@ -49,6 +52,7 @@ module rh_sort_record_in
   // ROWS TO RECORDS
   // ==========================================================================
   sort_rec_t [ROW_LANES-1:0] in_records;
+  logic [ROW_LANES-1:0] in_parity;
   logic [LANE_COUNT_W-1:0] in_count;
 
   always_comb begin
@@ -67,20 +71,27 @@ module rh_sort_record_in
     end
   end
 
+  for (genvar lane = 0; lane < ROW_LANES; lane++) begin : g_parity
+    assign in_parity[lane] = ^in_records[lane];
+  end
+
   // ==========================================================================
   // REPACK INTO FULL BEATS
   // ==========================================================================
   sort_rec_t [HOLD-1:0] merged;
+  logic [HOLD-1:0] merged_parity;
   logic [HOLD_W-1:0] merged_count;
 
   always_comb begin
     merged = hold_q;
+    merged_parity = hold_parity_q;
     merged_count = hold_count_q;
     if (accept) begin
       for (int unsigned offset = 0; offset < SORT_LANES; offset++) begin
         if (hold_count_q == HOLD_W'(offset)) begin
           for (int unsigned lane = 0; lane < ROW_LANES; lane++) begin
             merged[offset+lane] = in_records[lane];
+            merged_parity[offset+lane] = in_parity[lane];
           end
         end
       end
@@ -169,10 +180,38 @@ module rh_sort_record_in
       for (int unsigned slot = 0; slot < HOLD; slot++) begin
         if (!emit || !emit_full) begin
           hold_q[slot] <= merged[slot];
+          hold_parity_q[slot] <= merged_parity[slot];
         end else if (slot + SORT_LANES < HOLD) begin
           hold_q[slot] <= merged[slot+SORT_LANES];
+          hold_parity_q[slot] <= merged_parity[slot+SORT_LANES];
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // HOLD PARITY
+  // ==========================================================================
+  // Held records move down as a beat leaves, so each is checked once, as it
+  // leaves from one of the first four slots. The check is registered.
+  logic [SORT_LANES-1:0] hold_bad;
+  logic hold_found;
+
+  always_comb begin
+    hold_found = 1'b0;
+    for (int unsigned slot = 0; slot < SORT_LANES; slot++) begin
+      hold_bad[slot] = ^{hold_parity_q[slot], hold_q[slot]};
+      hold_found = hold_found || (hold_bad[slot] && (HOLD_W'(slot) < hold_count_q));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_error <= 1'b0;
+    end else if (clear) begin
+      parity_error <= 1'b0;
+    end else begin
+      parity_error <= emit && hold_found;
     end
   end
 

@@ -60,6 +60,10 @@ module rh_sort_unit
   logic datapath_clear;
   assign datapath_clear = seq_sort_abort || (seq_sort_job_valid && sort_seq_job_ready);
 
+  // Parity errors of the record queues, by FIFO number
+  logic [SORT_QUEUES-1:0] queue_found;
+  assign queue_found[SORT_QUEUES-1:QUEUE_WRITER+1] = '0;
+
   // ==========================================================================
   // PASS CONTROL
   // ==========================================================================
@@ -159,10 +163,6 @@ module rh_sort_unit
 
   assign sort_rcv_join_active = join_mode;
 
-  // The decoder's own row count is not needed: the unit counts the rows it takes
-  unit_done_t unused_dec_done;
-  assign unused_dec_done = dec_sort_done;
-
   // ==========================================================================
   // RUN FORMATION
   // ==========================================================================
@@ -193,7 +193,8 @@ module rh_sort_unit
       .out_group_end (bitonic_in_group_end),
       .ended         (input_ended),
       .groups        (input_groups),
-      .rows          (input_rows)
+      .rows          (input_rows),
+      .parity_error  (queue_found[QUEUE_RECORD_IN])
   );
 
   rh_sort_bitonic u_bitonic (
@@ -209,7 +210,9 @@ module rh_sort_unit
       .out_ready     (bitonic_out_ready),
       .out_records   (bitonic_out_records),
       .out_lane_valid(bitonic_out_lane_valid),
-      .out_group_end (bitonic_out_group_end)
+      .out_group_end (bitonic_out_group_end),
+      .group_error   (queue_found[QUEUE_BITONIC_GROUPS]),
+      .out_error     (queue_found[QUEUE_BITONIC_OUT])
   );
 
   logic [NUM_LEAVES-1:0] leaf_room;
@@ -335,9 +338,6 @@ module rh_sort_unit
       .done          (walker_done)
   );
 
-  logic unused_walker_done;
-  assign unused_walker_done = walker_done;
-
   // ==========================================================================
   // READ SCHEDULING
   // ==========================================================================
@@ -397,12 +397,7 @@ module rh_sort_unit
   );
 
   logic alloc_valid;
-  leaf_t alloc_leaf;
-  chunk_request_t alloc_request;
-
   assign alloc_valid = formation ? group_alloc_valid : grant_valid;
-  assign alloc_leaf = formation ? group_alloc_leaf : grant_leaf;
-  assign alloc_request = formation ? '0 : fill_request[grant_leaf];
 
   logic [NUM_LEAVES-1:0] fill_drain_push;
   drain_run_t [NUM_LEAVES-1:0] fill_drain_run;
@@ -465,8 +460,8 @@ module rh_sort_unit
       .group_write_data (group_write_data),
       .group_write_end  (group_write_end),
       .alloc_valid      (alloc_valid),
-      .alloc_leaf       (alloc_leaf),
-      .alloc_request    (alloc_request),
+      .alloc_leaf       (formation ? group_alloc_leaf : grant_leaf),
+      .alloc_request    (formation ? '0 : fill_request[grant_leaf]),
       .leaf_room        (leaf_room),
       .flight_full      (flight_full),
       .discard          (leaf_discard),
@@ -527,7 +522,8 @@ module rh_sort_unit
         .out_lane_valid(drain_lane_valid[leaf]),
         .out_run_end   (drain_run_end[leaf]),
         .idle          (drain_idle[leaf]),
-        .parity_error  (drain_parity_error[leaf])
+        .parity_error  (drain_parity_error[leaf]),
+        .run_error     (queue_found[QUEUE_DRAIN_RUNS+leaf])
     );
 
     if (leaf == 0) begin : g_side_a
@@ -539,10 +535,6 @@ module rh_sort_unit
       assign drain_ready[leaf] = !join_mode && tree_leaf_ready[leaf];
     end
   end
-
-  // A parity error poisons the line it hit, so it needs no report of its own
-  logic unused_drain;
-  assign unused_drain = ^{drain_idle, drain_parity_error};
 
   // ==========================================================================
   // MERGE TREE
@@ -624,22 +616,27 @@ module rh_sort_unit
       .join_ras_inject_taken(sort_ras_inject_taken_group)
   );
 
-  // DATAPATH ERRORS
-  // An order error on poisoned records is taken as the poison's error
-  assign datapath_fail = tree_order_error || tree_parity_error || join_order_error;
-  assign datapath_fail_code = (tree_parity_error || (tree_order_error && tree_order_poison) ||
-      (join_order_error && join_poison)) ? CC_ECC_ERROR : CC_SORT_ORDER;
-
   // ==========================================================================
-  // RAS REPORT
+  // ERRORS AND RAS REPORT
   // ==========================================================================
-  rh_ras_collect #(
-      .SOURCES(SLICES + NUM_LEAVES + 2)
-  ) u_ras_collect (
-      .clk(clk),
-      .rst_n(rst_n),
-      .events({tree_ras_events, join_scrub_event, run_scrub_events, join_ras_event, run_ras_event}),
-      .report(sort_ras_report)
+  rh_sort_errors #(
+      .QUEUES(SORT_QUEUES),
+      .EVENTS(SLICES + NUM_LEAVES + 2)
+  ) u_errors (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (datapath_clear),
+      .tree_order_error (tree_order_error),
+      .tree_order_poison(tree_order_poison),
+      .tree_parity_error(tree_parity_error),
+      .join_order_error (join_order_error),
+      .join_poison      (join_poison),
+      .queue_found      (queue_found),
+      .fail             (datapath_fail),
+      .fail_code        (datapath_fail_code),
+      .events           ({tree_ras_events, join_scrub_event, run_scrub_events, join_ras_event,
+                          run_ras_event}),
+      .report           (sort_ras_report)
   );
 
   // ==========================================================================
@@ -675,10 +672,14 @@ module rh_sort_unit
       .bytes        (sort_wr_bytes),
       .done         (writer_done),
       .poison_seen  (writer_poison),
-      .active       (writer_active)
+      .active       (writer_active),
+      .hold_error   (queue_found[QUEUE_WRITER])
   );
 
-  logic unused_writer_active;
-  assign unused_writer_active = writer_active ^ control_idle;
+  // The decoder's own row count is not needed, because the unit counts the rows it takes. A
+  // leaf drain's line parity error poisons the line it hit, so it needs no report of its own.
+  logic unused_status;
+  assign unused_status = ^{dec_sort_done, walker_done, drain_idle, drain_parity_error,
+      writer_active, control_idle};
 
 endmodule

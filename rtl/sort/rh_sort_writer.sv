@@ -39,7 +39,8 @@ module rh_sort_writer
 
     output logic done,         // every stream of the pass is closed
     output logic poison_seen,  // a poisoned record was written
-    output logic active
+    output logic active,
+    output logic hold_error    // a held record that left last cycle failed its parity
 );
 
   localparam int unsigned HOLD = SORT_LANES - 1;
@@ -142,6 +143,7 @@ module rh_sort_writer
   // ==========================================================================
   // Blocks are 256 records, so full beats never cross a block edge.
   sort_rec_t [HOLD-1:0] hold_q;
+  logic [HOLD-1:0] hold_parity_q;
   logic [1:0] hold_count_q;
   logic final_pending_q;  // the final run end has been taken
   logic ended_q;          // the final beat has left the repacker
@@ -168,6 +170,8 @@ module rh_sort_writer
   end
 
   sort_rec_t [HOLD+SORT_LANES-1:0] merged;
+  logic [HOLD+SORT_LANES-1:0] merged_parity;
+  logic [SORT_LANES-1:0] in_parity;
   logic [2:0] merged_count;
   logic final_seen;
   logic emit;
@@ -176,8 +180,13 @@ module rh_sort_writer
 
   always_comb begin
     merged = '0;
+    merged_parity = '0;
+    for (int unsigned lane = 0; lane < SORT_LANES; lane++) begin
+      in_parity[lane] = ^in_records[lane];
+    end
     for (int unsigned slot = 0; slot < HOLD; slot++) begin
       merged[slot] = hold_q[slot];
+      merged_parity[slot] = hold_parity_q[slot];
     end
     merged_count = 3'(hold_count_q);
     if (in_take) begin
@@ -185,6 +194,7 @@ module rh_sort_writer
         if (hold_count_q == 2'(offset)) begin
           for (int unsigned lane = 0; lane < SORT_LANES; lane++) begin
             merged[offset+lane] = in_records[lane];
+            merged_parity[offset+lane] = in_parity[lane];
           end
         end
       end
@@ -233,7 +243,35 @@ module rh_sort_writer
     if (emit || in_take) begin
       for (int unsigned slot = 0; slot < HOLD; slot++) begin
         hold_q[slot] <= (emit && emit_full) ? merged[slot+SORT_LANES] : merged[slot];
+        hold_parity_q[slot] <= (emit && emit_full) ? merged_parity[slot+SORT_LANES] :
+            merged_parity[slot];
       end
+    end
+  end
+
+  // HOLD PARITY
+  // Every held record leaves with the next beat. The check is registered.
+  logic hold_found;
+  logic unused_lane_parity;
+
+  // The last lane of a full beat never stays in the hold
+  assign unused_lane_parity = merged_parity[SORT_LANES-1];
+
+  always_comb begin
+    hold_found = 1'b0;
+    for (int unsigned slot = 0; slot < HOLD; slot++) begin
+      hold_found = hold_found ||
+          ((^{hold_parity_q[slot], hold_q[slot]}) && (2'(slot) < hold_count_q));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_error <= 1'b0;
+    end else if (abort) begin
+      hold_error <= 1'b0;
+    end else begin
+      hold_error <= emit && hold_found;
     end
   end
 

@@ -50,6 +50,8 @@ module tb;
   logic                              tree_order_error;
   logic                              tree_order_poison;
   logic                              tree_parity_error;
+  logic                              bitonic_group_error;
+  logic                              bitonic_out_error;
   ras_inject_t                       tree_inject = '0;
   logic                              tree_inject_taken;
   ras_event_t [LEAVES-2:0]           tree_ras_events;
@@ -69,7 +71,9 @@ module tb;
       .out_ready     (bitonic_out_ready),
       .out_records   (bitonic_out_records),
       .out_lane_valid(bitonic_out_lane_valid),
-      .out_group_end (bitonic_out_group_end)
+      .out_group_end (bitonic_out_group_end),
+      .group_error   (bitonic_group_error),
+      .out_error     (bitonic_out_error)
   );
 
   rh_sort_merge_tree u_tree (
@@ -427,6 +431,12 @@ module tb;
         end
       end
       tree_out_ready <= ($urandom_range(99) >= stall_percent);
+    end
+
+    // No queue of the network is damaged in this bench
+    if (rst_n && (bitonic_group_error || bitonic_out_error)) begin
+      fail($sformatf("bitonic parity error: group queue %0b output queue %0b", bitonic_group_error,
+                     bitonic_out_error));
     end
 
     // TREE ERRORS

@@ -46,6 +46,7 @@ module tb;
   bit measure_reread;
   bit inject_group;
   int damage_side;  // side whose sorted run is damaged before the join pass, else -1
+  string flip_queue;  // record queue that takes one flipped bit in the first job, else ""
   string pattern;
   string join_name;
   real min_rate;
@@ -781,6 +782,7 @@ module tb;
   int unsigned corrected_events = 0;
   int unsigned uncorrectable_events = 0;
   int unsigned group_events = 0;
+  int unsigned fifo_events = 0;
 
   bit arm_single = 1'b0;
   bit arm_double = 1'b0;
@@ -804,9 +806,16 @@ module tb;
     end
     if (rst_n && ras_event.valid) begin
       if (ras_event.unit != UNIT_SORT || !(ras_event.memory == MEM_RUN_BUFFER ||
-          (inject_group && ras_event.memory == MEM_MERGE_GROUP)))
+          (inject_group && ras_event.memory == MEM_MERGE_GROUP) ||
+          (flip_queue != "" && ras_event.memory == MEM_FIFO)))
         fail("RAS event with the wrong unit or memory");
       if (ras_event.memory == MEM_MERGE_GROUP) group_events++;
+      if (ras_event.memory == MEM_FIFO) begin
+        fifo_events++;
+        if (ras_event.kind != RAS_PARITY || ras_event.address != 24'(flip_fifo))
+          fail($sformatf("FIFO event of kind %0d and FIFO %0d, expected parity in FIFO %0d",
+                         ras_event.kind, ras_event.address, flip_fifo));
+      end
       corrected_events += ras_report.corrected;
       uncorrectable_events += ras_report.uncorrected;
     end
@@ -876,6 +885,123 @@ module tb;
   end
 
   // ==========================================================================
+  // QUEUE FLIPS
+  // ==========================================================================
+  // A hold is damaged by inverting, for one cycle, the parity taken for a
+  // record that it stores, or one bit of a record that it is about to store. A queue is damaged by forcing its head, parity included,
+  // to its value with one bit inverted until that entry is popped. Queues of
+  // run formation are damaged once half the input has been taken.
+  localparam int unsigned RECORD_BITS = $bits(sort_rec_t);
+  localparam int unsigned ROWID_BIT = 3 + 20;  // bit 20 of the row identifier of a record
+  localparam int unsigned RUN_BITS = $bits(rh_sort_pkg::drain_run_t);
+  localparam int unsigned OUT_BEAT_BITS = SORT_LANES * RECORD_BITS + SORT_LANES + 1;
+  localparam int unsigned GROUP_SIZE_BITS = $clog2(SORT_GROUP + 1);
+  localparam int unsigned FLIP_LEAF = 5;
+
+  int flip_fifo = -1;
+  bit flip_done = 1'b0;
+  logic [RUN_BITS:0] flip_run;
+  logic [GROUP_SIZE_BITS:0] flip_group;
+  logic [OUT_BEAT_BITS:0] flip_out;
+  logic [ROW_LANES-1:0] flip_rows;
+  logic [7*RECORD_BITS-1:0] flip_writer;
+
+  function automatic int fifo_of(input string queue);
+    case (queue)
+      "drain_runs": return int'(rh_sort_pkg::QUEUE_DRAIN_RUNS + FLIP_LEAF);
+      "bitonic_groups": return int'(rh_sort_pkg::QUEUE_BITONIC_GROUPS);
+      "bitonic_out": return int'(rh_sort_pkg::QUEUE_BITONIC_OUT);
+      "record_in": return int'(rh_sort_pkg::QUEUE_RECORD_IN);
+      "writer": return int'(rh_sort_pkg::QUEUE_WRITER);
+      default: return -1;
+    endcase
+  endfunction
+
+  task automatic flip_entry();
+    /*verilator no_inline_task*/
+    bit half_in;
+    forever begin
+      @(negedge clk);
+      if (flip_done || !rst_n) continue;
+      half_in = u_dut.formation && (u_dut.input_rows >= 64'(rows_a / 2));
+      case (flip_queue)
+        // The null flag of key 0 of the first record of a run formation group
+        "drain_runs": begin
+          if (half_in && (u_dut.g_drain[FLIP_LEAF].u_drain.run_count_q != '0) &&
+              u_dut.g_drain[FLIP_LEAF].u_drain.run_head.group) begin
+            flip_run = u_dut.g_drain[FLIP_LEAF].u_drain.run_entry ^ (RUN_BITS + 1)'(1);
+            force u_dut.g_drain[FLIP_LEAF].u_drain.run_entry = flip_run;
+            while (!u_dut.g_drain[FLIP_LEAF].u_drain.run_take) @(negedge clk);
+            @(negedge clk);
+            release u_dut.g_drain[FLIP_LEAF].u_drain.run_entry;
+            flip_done = 1'b1;
+          end
+        end
+        // The stored parity of the group size being read
+        "bitonic_groups": begin
+          if (half_in && (u_dut.u_bitonic.group_level_q != '0)) begin
+            flip_group = u_dut.u_bitonic.group_entry ^ {1'b1, GROUP_SIZE_BITS'(0)};
+            force u_dut.u_bitonic.group_entry = flip_group;
+            while (!u_dut.u_bitonic.group_pop) @(negedge clk);
+            @(negedge clk);
+            release u_dut.u_bitonic.group_entry;
+            flip_done = 1'b1;
+          end
+        end
+        // A record of a beat as it comes to the head
+        "bitonic_out": begin
+          if (half_in && u_dut.u_bitonic.out_valid && u_dut.u_bitonic.out_push &&
+              (u_dut.u_bitonic.out_level_q == 2'd1) && u_dut.u_bitonic.out_pop) begin
+            @(negedge clk);
+            flip_out = u_dut.u_bitonic.out_entry ^ ((OUT_BEAT_BITS + 1)'(1) << (SORT_LANES + 1 +
+                ROWID_BIT));
+            force u_dut.u_bitonic.out_entry = flip_out;
+            while (!u_dut.u_bitonic.out_pop) @(negedge clk);
+            @(negedge clk);
+            release u_dut.u_bitonic.out_entry;
+            flip_done = 1'b1;
+          end
+        end
+        // The parity taken for the last row of a beat, which always stays in the hold
+        "record_in": begin
+          if (half_in && u_dut.u_record_in.accept && row_beat.lane_valid[ROW_LANES-1]) begin
+            flip_rows = u_dut.u_record_in.in_parity ^ (ROW_LANES'(1) << (ROW_LANES - 1));
+            force u_dut.u_record_in.in_parity = flip_rows;
+            @(negedge clk);
+            release u_dut.u_record_in.in_parity;
+            flip_done = 1'b1;
+          end
+        end
+        "writer": begin
+          if (u_dut.u_writer.in_take && !u_dut.u_writer.emit &&
+              (u_dut.u_writer.merged_count != '0)) begin
+            flip_writer = u_dut.u_writer.merged;
+            flip_writer[ROWID_BIT] ^= 1'b1;
+            force u_dut.u_writer.merged = flip_writer;
+            @(negedge clk);
+            release u_dut.u_writer.merged;
+            flip_done = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  initial begin
+    if ($value$plusargs("flip=%s", flip_queue)) begin
+      flip_fifo = fifo_of(flip_queue);
+      if (flip_fifo < 0) begin
+        $display("unknown queue %s", flip_queue);
+        $finish;
+      end
+      flip_entry();
+    end else begin
+      flip_queue = "";
+    end
+  end
+
+  // ==========================================================================
   // TESTS
   // ==========================================================================
   task automatic run_job(input job_tag_t tag, input bit smj, input join_e join_type,
@@ -889,11 +1015,14 @@ module tb;
     submit();
     wait_done(result);
     // The sequencer aborts a job that failed
-    if (damage_side >= 0 && result.code != CC_SUCCESS) begin
+    if ((damage_side >= 0 || flip_queue != "") && result.code != CC_SUCCESS) begin
       repeat (2) @(posedge clk);
       abort <= 1'b1;
+      aborting = (flip_queue != "");
       @(posedge clk);
       abort <= 1'b0;
+      repeat (4) @(posedge clk);
+      aborting = 1'b0;
     end
     repeat (BUSY_HOLD + 4) @(posedge clk);
     $display("done: code %0h flags %0h rows in %0d rows out %0d, %0d bytes written",
@@ -911,6 +1040,18 @@ module tb;
     end
     if (inject_double || decoder_poison) begin
       if (result.code != CC_ECC_ERROR) fail($sformatf("code %0h, expected ECC_ERROR", result.code));
+      return;
+    end
+    if (flip_queue != "") begin
+      if (!flip_done) begin
+        fail($sformatf("no entry of the %s queue was held to be flipped", flip_queue));
+        return;
+      end
+      if (result.code != CC_ECC_ERROR) fail($sformatf("code %0h, expected ECC_ERROR", result.code));
+      if (result.error_address != '0) fail("ERROR_ADDRESS not 0");
+      if (fifo_events != 1 || uncorrectable_events != 1)
+        fail($sformatf("%0d FIFO events and %0d uncorrectable errors, expected one", fifo_events,
+                       uncorrectable_events));
       return;
     end
     if (result.code != CC_SUCCESS) fail($sformatf("code %0h, expected SUCCESS", result.code));
@@ -1069,6 +1210,15 @@ module tb;
                 1'b0);
       end
       "sequence": run_sequence();
+      "queue_parity": begin
+        // The damaged job fails, and the next one must be right
+        run_job(job_tag_t'(1), 1'b0, JOIN_INNER, 1'b0);
+        for (int stream = 0; stream < NUM_WR_STREAMS; stream++) stream_open[stream] = 1'b0;
+        flip_queue = "";
+        make_side(0, rows_a, 64'h20_0000);
+        run_job(job_tag_t'(2), 1'b0, JOIN_INNER, 1'b0);
+        if (flip_done && fifo_events != 1) fail("a FIFO event in the job after the flip");
+      end
       "two_jobs": begin
         // A second job behind the first, with nothing reset in between
         run_job(job_tag_t'(1), 1'b0, JOIN_INNER, 1'b0);
