@@ -198,7 +198,7 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
      - SECDED
      - word
    * - 5
-     - other datapath FIFOs (table input, bank and result queues, page decoder line buffer and page description FIFOs, write engine FIFOs and line buffer)
+     - other datapath FIFOs (table input, bank and result queues, page decoder line buffer and page description FIFOs, sort unit record queues, write engine FIFOs and line buffer)
      - parity, SECDED in the page decoder and write engine line buffers and the write engine's response tracking
      - FIFO number inside its unit
    * - 6
@@ -251,6 +251,26 @@ The hash table numbers its FIFOs for MEMORY 5 as follows. When several of them f
      - retirement buffer output
    * - 34
      - output queue to the write engine
+
+The sort unit numbers its record queues for MEMORY 5 as follows. When several of them find a parity error in the same cycle, the lowest number is logged.
+
+.. list-table:: Sort unit FIFO numbers
+   :header-rows: 1
+
+   * - FIFO
+     - Queue
+   * - 0 to 15
+     - run queues of leaf drains 0 to 15
+   * - 16
+     - group size queue of the bitonic network
+   * - 17
+     - output queue of the bitonic network
+   * - 18
+     - record input hold, where decoder rows wait to fill beats of four records
+   * - 19
+     - writer hold, where merged records wait to fill beats of four records
+   * - 20 to 31
+     - not used
 
 Every memory in the table can be selected in INJECT. An armed flip is taken by the next write to the selected memory and is then disarmed, so INJECT reads 0 in [1:0] again. The flip reaches its memory two cycles after the cycle in which the INJECT write is answered, and a write to the memory before then does not take it. A read of INJECT that follows the answer returns the armed flip, and INJECT reads 0 from the second cycle after the write that took the flip. Where a memory has several instances (the bitmap buffers and value queues of the decoder columns, the retirement subarrays, the two front end queues), the first instance written takes it, and the lowest column, subarray or FIFO number wins when several are written in the same cycle. For MEMORY 12 the flip is taken by the next write into the record banks of a merge node or into the merge tree's output queue, which counts as node 14, and the lowest node number wins when several nodes are written in the same cycle. There the flip lands on the low one or two bits of the row identifier of the first record of the entry. For MEMORY 5 the flip is taken by the next entry pushed into the write engine status queue, and the other FIFOs of MEMORY 5 cannot be injected. When the status entries of two jobs of different rings can both be pushed next, for example that of a job whose data writes still wait for their responses and that of a job started after it, their order is free, and so is which of them takes the flip. Until that write comes, the flip stays armed.
 
@@ -852,6 +872,8 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
      - the sort unit fails the SMJ job with ECC_ERROR
    * - merge tree record banks and queues
      - the sort unit fails the job with ECC_ERROR and ERROR_ADDRESS 0 when the damaged entry reaches the head of its bank, without waiting for the pass to end
+   * - sort unit record queues (MEMORY 5)
+     - the sort unit fails the job with ECC_ERROR and ERROR_ADDRESS 0 when the damaged entry leaves its queue, without waiting for the pass to end. The records of a damaged leaf drain run are poisoned
 
 Each entry of a write engine or front end queue holds its tag twice, and each copy has a parity bit of its own. The tag is the job tag and burst length of a data burst, the job tag of a data line, the job, ring and line address of a status or MSI line, the ring of a status or MSI response, and the kind and ring of a front end read. In the write engine's W burst and W beat queues the tag names the owner of the beat (a data write's job, or the ring of a status or MSI line) and holds the burst control that the AXI channel needs (the source and length of a burst, WLAST of a beat). A W line entry is charged to the owner of its W burst entry, which is popped before it. One flipped bit always leaves a good copy, so the error is charged to the owner that the good copy names, and no address is taken from a damaged field. What the user sees is listed below.
 

@@ -52,7 +52,7 @@ Unit benches
      - groups of 1 to 16 records, random, presorted, reversed and all-equal runs, null keys and all-ones keys at run ends, one leaf holding every record, empty runs, flush in mid-merge, every record out exactly once against a queue sort, the rate of the network and the tree (one leaf, 16 random leaves, all equal), a reversed run or a lowered record at one leaf raising the order error and a clean merge after the flush, no order or parity error on any other run, and single and double flips injected into the node banks (a single flip found once by the node that took it, a double flip not found)
    * - ``sort_unit``
      - sort unit, with behavioral decoder, read and write engines
-     - SORT of 0 to 65,537 rows, one and two keys, record and page input, nulls with the null array, equal, presorted and reverse keys, scratch one byte short, abort in a merge pass, run buffer injections, decoder poison, SMJ inner, semi and anti with rewinds of large build groups, the re-reads of a build group larger than 32 KB with build rows after it (lines per re-read and pairs per cycle), re-reads of groups of 2,144 to 2,530 records among keys within 500 of their own, which start and end part-way through a line, with reads answered 2 to 8 cycles after their command, an SMJ whose sorted side A or side B is damaged before its join pass ending with SORT_ORDER and a clean SMJ after it, a flip injected into the join's group buffer setting CORRECTED, and the merge-pass rate over two and three passes on random, presorted, reverse-sorted, equal and 16-value keys at 200-cycle latency and on random and presorted keys at 900 cycles, with the read scheduler and chunk pool assertions of the unit's checker on
+     - SORT of 0 to 65,537 rows, one and two keys, record and page input, nulls with the null array, equal, presorted and reverse keys, scratch one byte short, abort in a merge pass, run buffer injections, decoder poison, SMJ inner, semi and anti with rewinds of large build groups, the re-reads of a build group larger than 32 KB with build rows after it (lines per re-read and pairs per cycle), re-reads of groups of 2,144 to 2,530 records among keys within 500 of their own, which start and end part-way through a line, with reads answered 2 to 8 cycles after their command, an SMJ whose sorted side A or side B is damaged before its join pass ending with SORT_ORDER and a clean SMJ after it, a flip injected into the join's group buffer setting CORRECTED, one bit flipped in the middle of a SORT in a leaf drain's run queue, in the bitonic network's group size queue (its stored parity) and output queue, and in the record input hold (the stored parity of a record) each failing the job with ECC_ERROR, ERROR_ADDRESS 0 and one MEMORY 5 parity event with the queue's FIFO number, followed by a clean SORT, and the merge-pass rate over two and three passes on random, presorted, reverse-sorted, equal and 16-value keys at 200-cycle latency and on random and presorted keys at 900 cycles, with the read scheduler and chunk pool assertions of the unit's checker on
    * - ``sort_join``
      - merge-join stage
      - inner, semi and anti joins against nested loops, duplicates, empty sides, nulls, two keys, all keys equal with 8,192 rows a side and no rewind, build groups larger than the buffer, poison, flush, a flipped group buffer word corrected by each replay, each correction reported for FLAGS, and then once by the scrubber, a record out of order on either side raising the order error (and no order error on sorted sides, re-reads included)
@@ -750,7 +750,10 @@ The requirements ask for parity on every datapath FIFO. The table lists the FIFO
      - merge-join build group buffer
      - SECDED (MEMORY 11)
    * - sort unit
-     - bitonic group and output queues, record input and writer hold registers, leaf drain run queues, join side beat queues and windows, join result queue
+     - leaf drain run queues, the bitonic network's group size and output queues, record input and writer holds
+     - parity (MEMORY 5, FIFO numbers 0 to 19)
+   * - sort unit
+     - pair holds and upper-beat queue of the bitonic network's layers, full-beat holds of the leaf drains, join side beat queues and windows, join result queue
      - none
    * - write engine
      - stream burst queue, data line queue, ring queues, status and MSI tracking (``rh_fifo``)
@@ -799,11 +802,12 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
-* Datapath queues without parity, against the requirements (section FIFO and queue protection): the read engine's receive beat entries, the filter unit's gather store and compaction buffers, the hash unit's output skid, and in the sort unit the bitonic group and output queues, the record input and writer hold registers, the leaf drain run queues, the join side beat queues and windows and the join result queue. A flip there passes wrong data on as good.
+* Datapath queues without parity, against the requirements (section FIFO and queue protection): the read engine's receive beat entries, the filter unit's gather store and compaction buffers, the hash unit's output skid, and in the sort unit the pair holds and upper-beat queue of the bitonic network's layers, the full-beat holds of the leaf drains, the join side beat queues and windows and the join result queue. A flip there passes wrong data on as good.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
 * The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
 
-* The sort unit's side B rewind and read grant are modules of their own (``rh_sort_side_b``, ``rh_sort_read_schedule``), which leaves ``rh_sort_unit`` at 591 lines of logic, just under the 600 of the house style. ``rh_sort_pass_control`` holds 633 lines of logic and was not split.
+* The sort unit's record queues outside the join carry parity (MEMORY 5, FIFO numbers 0 to 19), and the runs ``sort_unit.parity_*`` flip one bit in each of them. The writer's hold is never filled by a SORT, because a merge tree beat is short only at the end of a run, every run but the last of a pass is a whole number of 256-record blocks, and the last run's short beat closes the pass. So ``parity_writer`` finds no held record to damage and is listed, and the writer's parity check is reached by no run. The new checks were not synthesized, so their effect on the leaf drain's and the bitonic network's timing is not known.
+* The sort unit's side B rewind, read grant and error report are modules of their own (``rh_sort_side_b``, ``rh_sort_read_schedule``, ``rh_sort_errors``), which leaves ``rh_sort_unit`` at 597 lines of logic, just under the 600 of the house style, so a further port or stage in it needs another cut.
 * The interrupt controller keeps a ring's MSI line in its output register until the write engine takes it, and a ring's RESET_BUSY does not count that line. Found by reading the design, no run shows it.
 * A DOUBLE flip on MEMORY 5 lands on the status line's strobes of bytes 0 and 1, as the Poison section now places it, so the status of that job is written without its CODE and FLAGS bytes and nothing is logged (``contain2_parity_double_write``). That is what parity allows, and it leaves the software's status word in those two bytes.

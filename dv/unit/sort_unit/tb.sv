@@ -1021,8 +1021,11 @@ module tb;
       aborting = (flip_queue != "");
       @(posedge clk);
       abort <= 1'b0;
-      repeat (4) @(posedge clk);
-      aborting = 1'b0;
+      // The decoder model stops the damaged job's rows
+      if (aborting) begin
+        repeat (4) @(posedge clk);
+        aborting = 1'b0;
+      end
     end
     repeat (BUSY_HOLD + 4) @(posedge clk);
     $display("done: code %0h flags %0h rows in %0d rows out %0d, %0d bytes written",

@@ -43,7 +43,7 @@ Built and tested in this release:
 - A hash table of 16 SECDED banks holding 64K entries in two-choice 8-way buckets, an overflow region for duplicates, 4 probe lanes, and a retirement buffer that keeps matches in probe order and duplicates in build order.
 - A write engine with write combining, 4 KB splitting, per-job B-response tracking, buffer bounds checks and overflow errors.
 - Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce. A merge leaf or join side that takes a record below the one before it ends its SORT or SMJ with SORT_ORDER, so damaged scratch cannot hang the engine, and a write engine burst or line whose address or length fails parity is dropped and fails its job.
-- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper skips the words not written since reset, reads idle words and writes a corrected word back when no write reached it in between. A parity error in a write engine or front end queue, the W data path included, fails the job or ring that owns the entry, because each entry keeps a second copy of its owner. The merge nodes' record banks and the merge tree's output queue carry parity (MEMORY 12). A parity error in a merge node's record banks fails the SORT or SMJ at once, and a merge leaf or join side that reads back a run out of sort order fails the job with SORT_ORDER.
+- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper skips the words not written since reset, reads idle words and writes a corrected word back when no write reached it in between. A parity error in a write engine or front end queue, the W data path included, fails the job or ring that owns the entry, because each entry keeps a second copy of its owner. The merge nodes' record banks and the merge tree's output queue carry parity (MEMORY 12), and so do the sort unit's other record queues outside the join (MEMORY 5), whose parity errors fail the job at once. A parity error in a merge node's record banks fails the SORT or SMJ at once, and a merge leaf or join side that reads back a run out of sort order fails the job with SORT_ORDER.
 
 The sort unit is part of `rh_qae`: a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer shared by the 16 leaves as 256 chunks of 2 KB with ranked leaf reads, merge passes through memory and a merge-join stage, for SORT and for SMJ (inner, semi and anti join). It is also linted and elaborated as its own build (`rtl/rh_sort_unit.f`).
 
