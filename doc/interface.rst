@@ -198,7 +198,7 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
      - SECDED
      - word
    * - 5
-     - other datapath FIFOs (table input, bank and result queues, page decoder line buffer and page description FIFOs, merge-join beat queues, windows and result queue, write engine FIFOs and line buffer)
+     - other datapath FIFOs (table input, bank and result queues, page decoder line buffer and page description FIFOs, sort unit record queues, merge-join beat queues, windows and result queue, write engine FIFOs and line buffer)
      - parity, SECDED in the page decoder and write engine line buffers and the write engine's response tracking
      - FIFO number inside its unit
    * - 6
@@ -254,13 +254,25 @@ The hash table numbers its FIFOs for MEMORY 5 as follows. When several of them f
 
 The hash table counts every error it finds, also several in one cycle, and offers the first of a cycle to the log in this order: banks 0 to 15, and within a bank the left bucket half, the right bucket half and the overflow chunk, then retirement subarrays 0 to 7, then a table FIFO's parity error, then the retirement buffer's scrub findings. When a job meets several uncorrectable or parity errors in one cycle, its ERROR_ADDRESS names the first of them in the same order.
 
-The sort unit numbers its FIFOs for MEMORY 5 as follows. When several of the merge join's queues find a parity error in the same cycle, each is counted and the lowest number is logged. Each of these queues reports only its first parity error of a join pass, and later ones in that pass are neither logged nor counted.
+The sort unit numbers its FIFOs for MEMORY 5 as follows. When several of them find a parity error in the same cycle, the lowest number is logged. Each merge-join queue reports only its first parity error of a join pass, and later ones in that pass are neither logged nor counted.
 
 .. list-table:: Sort unit FIFO numbers
    :header-rows: 1
 
    * - FIFO
      - Queue
+   * - 0 to 15
+     - run queues of leaf drains 0 to 15
+   * - 16
+     - group size queue of the bitonic network
+   * - 17
+     - output queue of the bitonic network
+   * - 18
+     - record input hold, where decoder rows wait to fill beats of four records
+   * - 19
+     - writer hold, where merged records wait to fill beats of four records
+   * - 20 to 31
+     - not used
    * - 32
      - merge-join side A beat queue
    * - 33
@@ -874,6 +886,8 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
      - the sort unit fails the SMJ job with ECC_ERROR and ERROR_ADDRESS 0 when the damaged entry is read, without waiting for the pass to end, and writes no join result after it
    * - merge tree record banks and queues
      - the sort unit fails the job with ECC_ERROR and ERROR_ADDRESS 0 when the damaged entry reaches the head of its bank, without waiting for the pass to end
+   * - sort unit record queues (MEMORY 5)
+     - the sort unit fails the job with ECC_ERROR and ERROR_ADDRESS 0 when the damaged entry leaves its queue, without waiting for the pass to end. The records of a damaged leaf drain run are poisoned
 
 Each entry of a write engine or front end queue holds its tag twice, and each copy has a parity bit of its own. The tag is the job tag and burst length of a data burst, the job tag of a data line, the job, ring and line address of a status or MSI line, the ring of a status or MSI response, and the kind and ring of a front end read. In the write engine's W burst and W beat queues the tag names the owner of the beat (a data write's job, or the ring of a status or MSI line) and holds the burst control that the AXI channel needs (the source and length of a burst, WLAST of a beat). A W line entry is charged to the owner of its W burst entry, which is popped before it. One flipped bit always leaves a good copy, so the error is charged to the owner that the good copy names, and no address is taken from a damaged field. What the user sees is listed below.
 

@@ -52,7 +52,7 @@ Unit benches
      - groups of 1 to 16 records, random, presorted, reversed and all-equal runs, null keys and all-ones keys at run ends, one leaf holding every record, empty runs, flush in mid-merge, every record out exactly once against a queue sort, the rate of the network and the tree (one leaf, 16 random leaves, all equal), a reversed run or a lowered record at one leaf raising the order error and a clean merge after the flush, no order or parity error on any other run, and single and double flips injected into the node banks (a single flip found once by the node that took it, a double flip not found)
    * - ``sort_unit``
      - sort unit, with behavioral decoder, read and write engines
-     - SORT of 0 to 65,537 rows, one and two keys, record and page input, nulls with the null array, equal, presorted and reverse keys, scratch one byte short, abort in a merge pass, run buffer injections, decoder poison, SMJ inner, semi and anti with rewinds of large build groups, the re-reads of a build group larger than 32 KB with build rows after it (lines per re-read and pairs per cycle), re-reads of groups of 2,144 to 2,530 records among keys within 500 of their own, which start and end part-way through a line, with reads answered 2 to 8 cycles after their command, an SMJ whose sorted side A or side B is damaged before its join pass ending with SORT_ORDER and a clean SMJ after it, a flip injected into the join's group buffer setting CORRECTED, and the merge-pass rate over two and three passes on random, presorted, reverse-sorted, equal and 16-value keys at 200-cycle latency and on random and presorted keys at 900 cycles, with the read scheduler and chunk pool assertions of the unit's checker on
+     - SORT of 0 to 65,537 rows, one and two keys, record and page input, nulls with the null array, equal, presorted and reverse keys, scratch one byte short, abort in a merge pass, run buffer injections, decoder poison, SMJ inner, semi and anti with rewinds of large build groups, the re-reads of a build group larger than 32 KB with build rows after it (lines per re-read and pairs per cycle), re-reads of groups of 2,144 to 2,530 records among keys within 500 of their own, which start and end part-way through a line, with reads answered 2 to 8 cycles after their command, an SMJ whose sorted side A or side B is damaged before its join pass ending with SORT_ORDER and a clean SMJ after it, a flip injected into the join's group buffer setting CORRECTED, one bit flipped in the middle of a SORT in a leaf drain's run queue, in the bitonic network's group size queue (its stored parity) and output queue, and in the record input hold (the stored parity of a record) each failing the job with ECC_ERROR, ERROR_ADDRESS 0 and one MEMORY 5 parity event with the queue's FIFO number, followed by a clean SORT, and the merge-pass rate over two and three passes on random, presorted, reverse-sorted, equal and 16-value keys at 200-cycle latency and on random and presorted keys at 900 cycles, with the read scheduler and chunk pool assertions of the unit's checker on
    * - ``sort_join``
      - merge-join stage
      - inner, semi and anti joins against nested loops, duplicates, empty sides, nulls, two keys, all keys equal with 8,192 rows a side and no rewind, build groups larger than the buffer, poison, flush, a flipped group buffer word corrected by each replay, each correction reported for FLAGS, and then once by the scrubber, a record out of order on either side raising the order error (and no order error on sorted sides, re-reads included), and a flip forced on an entry of either side's beat queue or record window or of the result queue in the middle of an inner, semi or anti pass, which must fail the pass with poison and one parity event of that queue (MEMORY 5, FIFO 32 to 36), let out only correct bytes and leave a clean pass after the flush
@@ -927,15 +927,19 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
    * - sort unit
      - record input hold (``rh_sort_record_in`` ``hold_q``)
      - 11 x 197
-     - parity (MEMORY 5, being added)
+     - parity (MEMORY 5, FIFO number 18)
    * - sort unit
-     - bitonic group and output queues and pair hold (``rh_sort_bitonic`` ``queue_beat_q``, ``queue_slots_q``, ``hold_q``, ``out_beat_q``)
-     - a few beats each
-     - parity (MEMORY 5, being added)
+     - bitonic output queue (``rh_sort_bitonic`` ``out_beat_q``)
+     - 2 beats
+     - parity (MEMORY 5, FIFO number 17)
    * - sort unit
      - bitonic group sizes (``rh_sort_bitonic`` ``group_size_q``)
      - 8 x 5
-     - none, control only
+     - parity (MEMORY 5, FIFO number 16)
+   * - sort unit
+     - bitonic upper-beat queue and pair holds of the layers (``rh_sort_bitonic`` ``queue_beat_q``, ``queue_slots_q``, ``hold_q``)
+     - a few beats each
+     - none
    * - sort unit
      - run write packer (``rh_sort_group_fill`` ``u_packer``, ``rh_sort_word_packer`` ``hold_q``)
      - 19 x 64
@@ -947,7 +951,7 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
    * - sort unit
      - leaf drain run queues (``rh_sort_leaf_drain`` ``runs_q``)
      - 16 leaves x 8 x 107
-     - parity (MEMORY 5, being added)
+     - parity (MEMORY 5, FIFO numbers 0 to 15)
    * - sort unit
      - leaf drain record hold (``rh_sort_leaf_drain`` ``hold_q``)
      - 16 leaves x 3 x 197
@@ -963,7 +967,7 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
    * - sort unit
      - writer hold (``rh_sort_writer`` ``hold_q``)
      - 3 x 197
-     - parity (MEMORY 5, being added)
+     - parity (MEMORY 5, FIFO number 19)
    * - sort unit
      - writer beat records and packer (``rh_sort_writer`` ``beat_records_q``, ``u_packer`` ``hold_q``)
      - 4 x 197, 19 x 64
@@ -1101,6 +1105,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
 
-* The sort unit's side B rewind and read grant are modules of their own (``rh_sort_side_b``, ``rh_sort_read_schedule``), which leaves ``rh_sort_unit`` at 591 lines of logic, just under the 600 of the house style. ``rh_sort_pass_control`` holds 633 lines of logic and was not split.
+* The sort unit's record queues outside the join carry parity (MEMORY 5, FIFO numbers 0 to 19), and the runs ``sort_unit.parity_*`` flip one bit in each of them. The writer's hold is never filled by a SORT, because a merge tree beat is short only at the end of a run, every run but the last of a pass is a whole number of 256-record blocks, and the last run's short beat closes the pass. So ``parity_writer`` finds no held record to damage and is listed, and the writer's parity check is reached by no run. The new checks were not synthesized, so their effect on the leaf drain's and the bitonic network's timing is not known.
+* The sort unit's side B rewind, read grant and error report are modules of their own (``rh_sort_side_b``, ``rh_sort_read_schedule``, ``rh_sort_errors``), which leaves ``rh_sort_unit`` at 597 lines of logic, just under the 600 of the house style, so a further port or stage in it needs another cut.
 * The interrupt controller keeps a ring's MSI line in its output register until the write engine takes it, and a ring's RESET_BUSY does not count that line. Found by reading the design, no run shows it.
 * A DOUBLE flip on MEMORY 5 lands on the status line's strobes of bytes 0 and 1, as the Poison section now places it, so the status of that job is written without its CODE and FLAGS bytes and nothing is logged (``contain2_parity_double_write``). That is what parity allows, and it leaves the software's status word in those two bytes.
