@@ -442,6 +442,9 @@ package rh_pkg;
     MEM_NONE        = 4'd15
   } mem_e;
 
+  // FIFOs of the filter unit that log parity errors: record and null buffers
+  localparam int unsigned NUM_FILTER_FIFOS = 2;
+
   typedef enum logic [1:0] {
     RAS_NONE          = 2'd0,
     RAS_CORRECTABLE   = 2'd1,

@@ -31,7 +31,11 @@ module rh_filter_compact
     // Null bytes, 64 to a beat
     output logic      null_valid,
     input  logic      null_ready,
-    output wr_bytes_t null_bytes
+    output wr_bytes_t null_bytes,
+
+    // A beat taken a cycle ago failed its parity
+    output logic record_parity_error,
+    output logic null_parity_error
 );
 
   localparam int unsigned WORD_W = 64;
@@ -195,7 +199,8 @@ module rh_filter_compact
       .out_ready(record_ready),
       .out_items(record_words),
       .out_count(record_word_count),
-      .empty    (record_empty)
+      .empty         (record_empty),
+      .parity_error_q(record_parity_error)
   );
 
   always_comb begin
@@ -230,7 +235,8 @@ module rh_filter_compact
       .out_ready(null_ready),
       .out_items(null_line),
       .out_count(null_line_count),
-      .empty    (null_empty)
+      .empty         (null_empty),
+      .parity_error_q(null_parity_error)
   );
 
   assign null_valid = with_nulls && null_out_valid;

@@ -26,7 +26,8 @@ module rh_filter_gather #(
     input  logic                                 out_ready,
     output logic [OUT_ITEMS-1:0][    ITEM_W-1:0] out_items,
     output logic [OUT_COUNT_W-1:0]               out_count,
-    output logic                                 empty
+    output logic                                 empty,
+    output logic                                 parity_error_q  // a beat taken a cycle ago failed
 );
 
   localparam int unsigned ROWS = DEPTH / OUT_ITEMS;
@@ -85,30 +86,43 @@ module rh_filter_gather #(
   // ==========================================================================
   // WRITE
   // ==========================================================================
-  logic [DEPTH-1:0][ITEM_W-1:0] padded;
-  logic [DEPTH-1:0][ITEM_W-1:0] rotated;
-  logic [DEPTH-1:0]             write_enable;
-  logic [DEPTH-1:0][ITEM_W-1:0] store_q;
+  // Each item is stored with a parity bit of its own, rotated along with it.
+  logic [IN_ITEMS-1:0]             in_parity;
+  logic [   DEPTH-1:0][ITEM_W-1:0] padded;
+  logic [   DEPTH-1:0]             padded_parity;
+  logic [   DEPTH-1:0][ITEM_W-1:0] rotated;
+  logic [   DEPTH-1:0]             rotated_parity;
+  logic [   DEPTH-1:0]             write_enable;
+  logic [   DEPTH-1:0][  ITEM_W:0] stored;  // parity in the top bit
 
   always_comb begin
-    padded = '0;
+    padded        = '0;
+    padded_parity = '0;
     for (int item = 0; item < IN_ITEMS; item++) begin
-      padded[item] = in_items[item];
+      in_parity[item]     = ^in_items[item];
+      padded[item]        = in_items[item];
+      padded_parity[item] = in_parity[item];
     end
   end
 
   // Barrel rotation by the tail
   logic [INDEX_W:0][DEPTH-1:0][ITEM_W-1:0] level;
+  logic [INDEX_W:0][DEPTH-1:0]             parity_level;
 
-  assign level[0] = padded;
+  assign level[0]        = padded;
+  assign parity_level[0] = padded_parity;
 
   for (genvar stage = 0; stage < INDEX_W; stage++) begin : g_rotate
     localparam int unsigned SHIFT = 1 << stage;
     assign level[stage+1] = tail_q[stage] ?
         {level[stage][DEPTH-1-SHIFT:0], level[stage][DEPTH-1-:SHIFT]} : level[stage];
+    assign parity_level[stage+1] = tail_q[stage] ?
+        {parity_level[stage][DEPTH-1-SHIFT:0], parity_level[stage][DEPTH-1-:SHIFT]}
+        : parity_level[stage];
   end
 
-  assign rotated = level[INDEX_W];
+  assign rotated        = level[INDEX_W];
+  assign rotated_parity = parity_level[INDEX_W];
 
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin
@@ -118,20 +132,46 @@ module rh_filter_gather #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < DEPTH; slot++) begin
+  for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
+    logic [ITEM_W:0] item_q;
+
+    always_ff @(posedge clk) begin
       if (write_enable[slot]) begin
-        store_q[slot] <= rotated[slot];
+        item_q <= {rotated_parity[slot], rotated[slot]};
       end
     end
+
+    assign stored[slot] = item_q;
   end
 
   // ==========================================================================
   // READ
   // ==========================================================================
+  logic [OUT_ITEMS-1:0] out_parity;
+
   always_comb begin
     for (int item = 0; item < OUT_ITEMS; item++) begin
-      out_items[item] = store_q[{head_row_q, COLUMN_W'(item)}];
+      {out_parity[item], out_items[item]} = stored[{head_row_q, COLUMN_W'(item)}];
+    end
+  end
+
+  // PARITY CHECK
+  // Only the items that leave are checked, because the rest of a short last
+  // row was never written.
+  logic [OUT_ITEMS-1:0] item_bad;
+
+  always_comb begin
+    for (int item = 0; item < OUT_ITEMS; item++) begin
+      item_bad[item] = (^{out_items[item], out_parity[item]})
+                     && (OUT_COUNT_W'(item) < out_count);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_error_q <= 1'b0;
+    end else begin
+      parity_error_q <= out_take && (|item_bad);
     end
   end
 

@@ -40,14 +40,19 @@ module rh_filter_unit
     output wr_line_t filter_wr_line,
     // verilator lint_off UNUSEDSIGNAL
     // The sequencer settles the job's writes, so no pass waits on them here.
-    input  logic     [NUM_JOB_TAGS-1:0] wr_filter_job_busy
+    input  logic     [NUM_JOB_TAGS-1:0] wr_filter_job_busy,
     // verilator lint_on UNUSEDSIGNAL
+
+    // Parity errors of the record and null buffers, FIFO numbers 0 and 1
+    output ras_event_t [NUM_FILTER_FIFOS-1:0] filter_ras_event
 );
 
   localparam int unsigned STREAM_RECORDS = 0;
   localparam int unsigned STREAM_NULLS = 1;
   localparam int unsigned COUNT_W = $clog2(ROW_LANES + 1);
   localparam int unsigned HALF_ROWS_W = 24;  // row counts are 48 bits
+  localparam int unsigned FIFO_RECORDS = 0;
+  localparam int unsigned FIFO_NULLS = 1;
 
   typedef enum logic [2:0] {
     FILTER_IDLE   = 3'd0,
@@ -210,6 +215,7 @@ module rh_filter_unit
   logic [NUM_WR_STREAMS-1:0] data_valid;
   logic [NUM_WR_STREAMS-1:0] close_valid;
   wr_bytes_t [NUM_WR_STREAMS-1:0] data_bytes;
+  logic [NUM_FILTER_FIFOS-1:0] buffer_parity_error;
 
   // The bitmap and the compaction take each beat in the same cycle.
   assign eval_ready = rows_open && compact_ready && bitmap_take_ready;
@@ -218,24 +224,39 @@ module rh_filter_unit
   assign drain      = rows_done;
 
   rh_filter_compact u_compact (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (accept || seq_filter_abort),
-      .two_keys    (two_keys),
-      .with_nulls  (with_nulls),
-      .in_valid    (eval_valid && rows_open && bitmap_take_ready),
-      .in_ready    (compact_ready),
-      .in_beat     (eval_beat),
-      .in_select   (eval_select),
-      .drain       (drain),
-      .empty       (compact_empty),
-      .record_valid(data_valid[STREAM_RECORDS]),
-      .record_ready(wr_filter_ready[STREAM_RECORDS]),
-      .record_bytes(data_bytes[STREAM_RECORDS]),
-      .null_valid  (data_valid[STREAM_NULLS]),
-      .null_ready  (wr_filter_ready[STREAM_NULLS]),
-      .null_bytes  (data_bytes[STREAM_NULLS])
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (accept || seq_filter_abort),
+      .two_keys           (two_keys),
+      .with_nulls         (with_nulls),
+      .in_valid           (eval_valid && rows_open && bitmap_take_ready),
+      .in_ready           (compact_ready),
+      .in_beat            (eval_beat),
+      .in_select          (eval_select),
+      .drain              (drain),
+      .empty              (compact_empty),
+      .record_valid       (data_valid[STREAM_RECORDS]),
+      .record_ready       (wr_filter_ready[STREAM_RECORDS]),
+      .record_bytes       (data_bytes[STREAM_RECORDS]),
+      .null_valid         (data_valid[STREAM_NULLS]),
+      .null_ready         (wr_filter_ready[STREAM_NULLS]),
+      .null_bytes         (data_bytes[STREAM_NULLS]),
+      .record_parity_error(buffer_parity_error[FIFO_RECORDS]),
+      .null_parity_error  (buffer_parity_error[FIFO_NULLS])
   );
+
+  // BUFFER PARITY
+  // A damaged buffer entry fails the job when it ends, as a poisoned row does.
+  always_comb begin
+    for (int fifo = 0; fifo < NUM_FILTER_FIFOS; fifo++) begin
+      filter_ras_event[fifo]         = '0;
+      filter_ras_event[fifo].valid   = buffer_parity_error[fifo];
+      filter_ras_event[fifo].kind    = RAS_PARITY;
+      filter_ras_event[fifo].unit    = UNIT_FILTER;
+      filter_ras_event[fifo].memory  = MEM_FIFO;
+      filter_ras_event[fifo].address = 24'(fifo);
+    end
+  end
 
   // ==========================================================================
   // STREAM BEATS
@@ -345,6 +366,9 @@ module rh_filter_unit
         beat_in_q  <= COUNT_W'($countones(eval_beat.lane_valid));
         beat_out_q <= COUNT_W'($countones(eval_select));
         poison_q   <= poison_q || eval_beat.poison;
+      end
+      if (|buffer_parity_error) begin
+        poison_q <= 1'b1;
       end
 
       if (count_valid_q) begin

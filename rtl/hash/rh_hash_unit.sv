@@ -12,7 +12,8 @@ module rh_hash_unit
     input  row_beat_t    row_hash_beat,
     output logic         hash_ht_valid,
     input  logic         ht_hash_ready,
-    output hashed_beat_t hash_ht_beat
+    output hashed_beat_t hash_ht_beat,
+    output ras_event_t   hash_ras_event
 );
 
   localparam int unsigned WORD_W = 64;
@@ -279,12 +280,21 @@ module rh_hash_unit
   // ==========================================================================
   // OUTPUT SKID
   // ==========================================================================
-  hashed_beat_t skid_entry_q [SKID_DEPTH];
-  logic         skid_write_q;
-  logic         skid_read_q;
-  hashed_beat_t result_beat;
-  logic         skid_push;
-  logic         skid_pop;
+  localparam int unsigned SKID_FIFO = 0;
+
+  typedef struct packed {
+    hashed_beat_t beat;
+    logic         parity;
+  } skid_entry_t;
+
+  skid_entry_t  [SKID_DEPTH-1:0] skid_entry;
+  logic         [SKID_DEPTH-1:0] skid_bad;
+  logic                          skid_write_q;
+  logic                          skid_read_q;
+  hashed_beat_t                  result_beat;
+  logic                          skid_push;
+  logic                          skid_pop;
+  logic                          head_bad;
 
   always_comb begin
     result_beat = '0;
@@ -325,13 +335,51 @@ module rh_hash_unit
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (skid_push) begin
-      skid_entry_q[skid_write_q] <= result_beat;
+  // The parity is taken from the last round's registers. Each entry is
+  // checked from its own flops, and the read index picks the result.
+  for (genvar entry = 0; entry < SKID_DEPTH; entry++) begin : g_skid
+    skid_entry_t entry_q;
+
+    always_ff @(posedge clk) begin
+      if (skid_push && (skid_write_q == 1'(entry))) begin
+        entry_q <= {result_beat, ^result_beat};
+      end
     end
+
+    assign skid_entry[entry] = entry_q;
+    assign skid_bad[entry]   = ^entry_q;
+  end
+
+  // A damaged entry leaves poisoned, and the unit that takes it fails the job
+  assign head_bad = skid_bad[skid_read_q];
+
+  always_comb begin
+    hash_ht_beat        = skid_entry[skid_read_q].beat;
+    hash_ht_beat.poison = skid_entry[skid_read_q].beat.poison || head_bad;
   end
 
   assign hash_ht_valid = (skid_count_q != '0);
-  assign hash_ht_beat  = skid_entry_q[skid_read_q];
+
+  // ==========================================================================
+  // RAS EVENT
+  // ==========================================================================
+  logic parity_found_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_found_q <= 1'b0;
+    end else begin
+      parity_found_q <= skid_pop && head_bad;
+    end
+  end
+
+  always_comb begin
+    hash_ras_event         = '0;
+    hash_ras_event.valid   = parity_found_q;
+    hash_ras_event.kind    = RAS_PARITY;
+    hash_ras_event.unit    = UNIT_HASH;
+    hash_ras_event.memory  = MEM_FIFO;
+    hash_ras_event.address = 24'(SKID_FIFO);
+  end
 
 endmodule

@@ -218,19 +218,26 @@ module rh_read_engine
   // R CHANNEL AND BEAT WRITE
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
-  logic                        beat_valid;  // left to the checker
+  logic                           beat_valid;  // left to the checker
   // verilator lint_on UNUSEDSIGNAL
-  logic    [        SLOTS-1:0] beat_onehot;
-  logic                        beat_hit;
-  slot_t                       beat_slot;
-  logic    [SLOT_W+LINE_W-1:0] beat_buffer_address;
-  logic                        beat_final;
-  logic                        beat_accept;
-  logic                        beat_write;
-  axi_id_t                     beat_head_id;
-  line_t                       beat_head_data;
-  logic                        beat_head_error;
-  logic                        ram_write_ready;
+  logic       [        SLOTS-1:0] beat_onehot;
+  logic                           beat_hit;
+  slot_t                          beat_slot;
+  logic       [SLOT_W+LINE_W-1:0] beat_buffer_address;
+  logic                           beat_final;
+  logic                           beat_accept;
+  logic                           beat_write;
+  axi_id_t                        beat_head_id;
+  line_t                          beat_head_data;
+  logic                           beat_head_error;
+  logic                           ram_write_ready;
+
+  // Drain pick and line poison
+  logic                           drain_pick;
+  logic       [        SLOTS-1:0] drain_grant;
+  logic                           deliver_poison_d3_q;
+  rd_data_t                       drain_unit_data;
+  ras_event_t                     buffer_ras_event;
 
   rh_read_receive #(
       .SLOTS     (SLOTS),
@@ -268,23 +275,33 @@ module rh_read_engine
       .beat_head_data     (beat_head_data),
       .beat_head_error    (beat_head_error),
       .rd_seq_fault_valid (rd_seq_fault_valid),
-      .rd_seq_fault       (rd_seq_fault)
+      .rd_seq_fault       (rd_seq_fault),
+      .drain_pick         (drain_pick),
+      .drain_grant        (drain_grant),
+      .slot_drained_q     (slot_drained_q),
+      .deliver_poison_d3_q(deliver_poison_d3_q),
+      .buffer_ras_event   (buffer_ras_event),
+      .rd_ras_event       (rd_ras_event)
   );
+
+  // A line written from a damaged beat entry leaves poisoned
+  always_comb begin
+    rd_unit_data        = drain_unit_data;
+    rd_unit_data.poison = drain_unit_data.poison || deliver_poison_d3_q;
+  end
 
   // ==========================================================================
   // DRAIN AND DATA OUTPUT
   // ==========================================================================
-  logic                 drain_pick;
-  logic     [SLOTS-1:0] drain_grant;
-  logic                 drain_free;
-  logic                 drain_linked;
-  slot_t                drain_next;
-  stream_t              drain_stream;
-  job_tag_t             drain_job;
+  logic     drain_free;
+  logic     drain_linked;
+  slot_t    drain_next;
+  stream_t  drain_stream;
+  job_tag_t drain_job;
   // verilator lint_off UNUSEDSIGNAL
   // Left to the bound checker.
-  logic                 deliver_valid_d3_q;
-  logic                 ram_read_valid;
+  logic     deliver_valid_d3_q;
+  logic     ram_read_valid;
   // verilator lint_on UNUSEDSIGNAL
 
   rh_read_drain #(
@@ -321,12 +338,12 @@ module rh_read_engine
       .beat_data             (beat_head_data),
       .ram_write_ready       (ram_write_ready),
       .rd_unit_data_valid    (rd_unit_data_valid),
-      .rd_unit_data          (rd_unit_data),
+      .rd_unit_data          (drain_unit_data),
       .deliver_valid_d3_q    (deliver_valid_d3_q),
       .ram_read_valid        (ram_read_valid),
       .rd_seq_corrected_valid(rd_seq_corrected_valid),
       .rd_seq_corrected_job  (rd_seq_corrected_job),
-      .rd_ras_event          (rd_ras_event),
+      .rd_ras_event          (buffer_ras_event),
       .ras_rd_inject         (ras_rd_inject),
       .rd_ras_inject_taken   (rd_ras_inject_taken),
       .ras_rd_scrub          (ras_rd_scrub),

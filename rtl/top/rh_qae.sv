@@ -80,7 +80,7 @@ module rh_qae
 
   localparam int unsigned NUM_RAS_SOURCES = 6;
   localparam int unsigned NUM_RAS_REPORTS = 4;
-  localparam int unsigned NUM_SCRUB_SOURCES = NUM_COLUMNS + NUM_WR_STREAMS + 2;
+  localparam int unsigned NUM_COLLECT_SOURCES = NUM_COLUMNS + NUM_WR_STREAMS + NUM_FILTER_FIFOS + 3;
   localparam int unsigned NUM_MEMORIES = 13;
 
   // ==========================================================================
@@ -370,10 +370,12 @@ module rh_qae
   ras_scrub_t                        ras_wr_scrub_s1;
   ras_report_t [NUM_RAS_REPORTS-1:0] unit_ras_report;
   ras_report_t                       part_ras_scrub_report;
-  ras_report_t                       misc_ras_scrub_report;
+  ras_report_t                       misc_ras_report;
   ras_event_t                        rd_ras_scrub_event;
   ras_event_t [NUM_COLUMNS-1:0]      dec_ras_scrub_event;
   ras_event_t                        seq_ras_scrub_event;
+  ras_event_t [NUM_FILTER_FIFOS-1:0] filter_ras_event;
+  ras_event_t                        hash_ras_event;
   ras_event_t [NUM_WR_STREAMS-1:0]   wr_ras_scrub_event;
 
   // Register stages between units
@@ -936,7 +938,8 @@ module rh_qae
       .row_hash_beat        (dec_row_beat),
       .hash_ht_valid        (hash_ht_valid),
       .ht_hash_ready        (filter_hash_ready),
-      .hash_ht_beat         (hash_ht_beat)
+      .hash_ht_beat         (hash_ht_beat),
+      .hash_ras_event       (hash_ras_event)
   );
 
   rh_hash_table #(
@@ -999,7 +1002,8 @@ module rh_qae
       .filter_wr_line_valid  (filter_wr_line_valid),
       .wr_filter_line_ready  (wr_unit_line_ready[WR_PORT_DATA] && filter_path_q),
       .filter_wr_line        (filter_wr_line),
-      .wr_filter_job_busy    (wr_fe_job_busy)
+      .wr_filter_job_busy    (wr_fe_job_busy),
+      .filter_ras_event      (filter_ras_event)
   );
 
   rh_partitioner u_partitioner (
@@ -1233,17 +1237,19 @@ module rh_qae
                      ras_part_scrub_s1, ras_sort_scrub_s1, ras_wr_scrub_s1})
   );
 
-  // Scrub findings of the units without a report of their own
+  // Scrub findings, and the FIFO parity errors of the filter and hash units,
+  // which have no report of their own
   rh_ras_collect #(
-      .SOURCES(NUM_SCRUB_SOURCES)
-  ) u_scrub_collect (
+      .SOURCES(NUM_COLLECT_SOURCES)
+  ) u_misc_collect (
       .clk   (clk),
       .rst_n (core_rst_n),
-      .events({wr_ras_scrub_event, seq_ras_scrub_event, dec_ras_scrub_event, rd_ras_scrub_event}),
-      .report(misc_ras_scrub_report)
+      .events({wr_ras_scrub_event, seq_ras_scrub_event, dec_ras_scrub_event, rd_ras_scrub_event,
+               hash_ras_event, filter_ras_event}),
+      .report(misc_ras_report)
   );
 
-  assign unit_ras_report = {misc_ras_scrub_report, part_ras_scrub_report, sort_ras_report,
+  assign unit_ras_report = {misc_ras_report, part_ras_scrub_report, sort_ras_report,
                             ht_ras_report};
 
   always_comb begin

@@ -46,6 +46,7 @@ module tb;
   logic                                 line_valid;
   logic                                 line_ready = 1'b0;
   wr_line_t                             line;
+  ras_event_t [NUM_FILTER_FIFOS-1:0]    ras_event;
 
   always #1 clk = ~clk;
 
@@ -75,7 +76,8 @@ module tb;
       .filter_wr_line_valid (line_valid),
       .wr_filter_line_ready (line_ready),
       .filter_wr_line       (line),
-      .wr_filter_job_busy   ('0)
+      .wr_filter_job_busy   ('0),
+      .filter_ras_event     (ras_event)
   );
 
   // ==========================================================================
@@ -121,6 +123,7 @@ module tb;
   longint unsigned rows_taken = 0;
   longint unsigned held_cycles = 0;  // a beat offered and not taken
   int unsigned     jobs_checked = 0;
+  int unsigned     parity_events[NUM_FILTER_FIFOS];
   longint unsigned rows_checked = 0;
   longint unsigned rows_selected = 0;
 
@@ -225,6 +228,17 @@ module tb;
     end
 
     if (row_valid && !row_ready && source_run) held_cycles++;
+    for (int fifo = 0; fifo < NUM_FILTER_FIFOS; fifo++) begin
+      if (rst_n && ras_event[fifo].valid) begin
+        parity_events[fifo]++;
+        if (ras_event[fifo].kind != RAS_PARITY || ras_event[fifo].unit != UNIT_FILTER ||
+            ras_event[fifo].memory != MEM_FIFO || ras_event[fifo].address != 24'(fifo)) begin
+          fail($sformatf("RAS event of FIFO %0d: kind %0d unit %0d memory %0d address %0d", fifo,
+                         ras_event[fifo].kind, ras_event[fifo].unit, ras_event[fifo].memory,
+                         ras_event[fifo].address));
+        end
+      end
+    end
   end
 
   // ==========================================================================
@@ -620,6 +634,104 @@ module tb;
     poison_beat = -1;
   endtask
 
+  // ==========================================================================
+  // BUFFER PARITY
+  // ==========================================================================
+  // One bit of an item in the head row of the record buffer (FIFO 0) or the
+  // null buffer (FIFO 1) is flipped while the row waits for its stream, a data
+  // bit or the item's stored parity bit. The job must fail with ECC_ERROR and
+  // one parity event of that FIFO, and the next job must run cleanly.
+  localparam int unsigned RECORD_DEPTH = 64;
+  localparam int unsigned NULL_DEPTH = 128;
+
+  int   flip_fifo;
+  int   flip_slot;
+  int   flip_position;  // bit of the item, its parity bit on top
+  event flip_now;
+
+  // Each stored item is a flop of its own, reached by a constant index
+  for (genvar slot = 0; slot < RECORD_DEPTH; slot++) begin : g_record_flip
+    logic [64:0] value;
+    always @(flip_now) begin
+      if (flip_fifo == 0 && flip_slot == slot) begin
+        value = u_dut.u_compact.u_record_gather.g_slot[slot].item_q;
+        value[flip_position] = !value[flip_position];
+        force u_dut.u_compact.u_record_gather.g_slot[slot].item_q = value;
+        release u_dut.u_compact.u_record_gather.g_slot[slot].item_q;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < NULL_DEPTH; slot++) begin : g_null_flip
+    logic [8:0] value;
+    always @(flip_now) begin
+      if (flip_fifo == 1 && flip_slot == slot) begin
+        value = u_dut.u_compact.u_null_gather.g_slot[slot].item_q;
+        value[flip_position] = !value[flip_position];
+        force u_dut.u_compact.u_null_gather.g_slot[slot].item_q = value;
+        release u_dut.u_compact.u_null_gather.g_slot[slot].item_q;
+      end
+    end
+  end
+
+  task automatic flip_buffer(input int fifo, input bit parity_bit);
+    /*verilator no_inline_task*/
+    longint unsigned start = cycle;
+    repeat ($urandom_range(40, 10)) @(posedge clk);
+    // A full head row that its stream does not take at the next edge
+    do begin
+      @(negedge clk);
+      if (cycle - start > 50_000) begin
+        fail("the buffer never held a full row");
+        return;
+      end
+    end while (!((fifo == 0) ?
+        (u_dut.u_compact.u_record_gather.fill_q >= 8 && !bytes_ready[0]) :
+        (u_dut.u_compact.u_null_gather.fill_q >= 64 && !bytes_ready[1])));
+    flip_fifo = fifo;
+    if (fifo == 0) begin
+      flip_slot = int'(u_dut.u_compact.u_record_gather.head_row_q) * 8 + $urandom_range(7);
+      flip_position = parity_bit ? 64 : $urandom_range(63);
+    end else begin
+      flip_slot = int'(u_dut.u_compact.u_null_gather.head_row_q) * 64 + $urandom_range(63);
+      flip_position = parity_bit ? 8 : $urandom_range(7);
+    end
+    ->flip_now;
+  endtask
+
+  task automatic test_buffer_parity(input int fifo);
+    /*verilator no_inline_task*/
+    bit parity_bit = $test$plusargs("parity_bit");
+    stall_percent = 40;
+    enable_percent = 0;  // every row selected, so both buffers fill
+    make_job($urandom_range(1), 1'b1, 1'b1);
+    make_rows(2000, 1'b0);
+    clear_observations();
+    parity_events = '{0, 0};
+    hand_over_job();
+    source_run = 1'b1;
+    fork
+      play_rows();
+      flip_buffer(fifo, parity_bit);
+    join
+    wait_done(200_000);
+    source_run = 1'b0;
+    check_outputs(1'b1);
+    if (parity_events[fifo] != 1 || parity_events[1-fifo] != 0) begin
+      fail($sformatf("parity events %0d and %0d for one flip in FIFO %0d", parity_events[0],
+                     parity_events[1], fifo));
+    end
+    // The next jobs are clean
+    stall_percent  = 20;
+    enable_percent = 67;
+    for (int index = 0; index < 3; index++) begin
+      make_job($urandom_range(1), 1'b1, 1'b1);
+      make_rows($urandom_range(800, 100), 1'b0);
+      run_job();
+    end
+    if (parity_events[0] + parity_events[1] != 1) fail("parity events in the clean jobs");
+  endtask
+
   // A page error ends the side, and the unit must wait for the sequencer's
   // abort without completing. The next job must run cleanly.
   task automatic abort_job(input bit page_error);
@@ -687,6 +799,8 @@ module tb;
       "random": test_random(40, 700);
       "empty": test_random(6, 0);
       "poison": test_poison();
+      "parity_records": test_buffer_parity(0);
+      "parity_nulls": test_buffer_parity(1);
       "abort": test_abort();
       "rate_half": test_rate(1'b0, 50, min_rate);
       "rate_quarter": test_rate(1'b0, 25, min_rate);

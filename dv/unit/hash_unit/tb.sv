@@ -15,6 +15,7 @@ module tb;
   logic         hash_ht_valid;
   logic         ht_hash_ready;
   hashed_beat_t hash_ht_beat;
+  ras_event_t   hash_ras_event;
 
   always #1 clk = !clk;
 
@@ -29,7 +30,8 @@ module tb;
       .row_hash_beat       (row_hash_beat),
       .hash_ht_valid       (hash_ht_valid),
       .ht_hash_ready       (ht_hash_ready),
-      .hash_ht_beat        (hash_ht_beat)
+      .hash_ht_beat        (hash_ht_beat),
+      .hash_ras_event      (hash_ras_event)
   );
 
   // ==========================================================================
@@ -85,6 +87,9 @@ module tb;
   longint           cycle = 0;
   longint           first_take_cycle = -1;
   longint           last_take_cycle = 0;
+  int               flip_countdown = 0;  // beats out until the damaged skid entry
+  int               damaged_beats = 0;
+  int               parity_events = 0;
 
   function automatic void fail(input string text);
     errors++;
@@ -125,6 +130,7 @@ module tb;
     ht_hash_ready <= ($urandom_range(99) < ready_percent);
     if (rst_n && hash_ht_valid && ht_hash_ready && !seq_hash_abort) begin
       automatic int lanes = 0;
+      automatic bit damaged = (flip_countdown == 1);
       last_take_cycle = cycle;
       for (int lane = 0; lane < HASH_LANES; lane++) begin
         if (hash_ht_beat.lane_valid[lane]) begin
@@ -138,6 +144,12 @@ module tb;
           e = expect_queue.pop_front();
           rows_seen++;
           if (collect_hashes) collected.push_back(hash_ht_beat.rows[lane].hash);
+          // The damaged beat must leave poisoned, and its rows may differ
+          if (damaged) begin
+            if (!hash_ht_beat.poison) fail($sformatf("row %0d of the damaged entry not poisoned",
+                                                     rows_seen));
+            continue;
+          end
           if (hash_ht_beat.rows[lane].hash !== e.hash)
             fail($sformatf(
                  "row %0d hash %h expected %h", rows_seen, hash_ht_beat.rows[lane].hash, e.hash));
@@ -160,6 +172,15 @@ module tb;
         fail("error without last");
       end
       if (lanes == 0 && !hash_ht_beat.last) fail("empty beat without last");
+      if (damaged) damaged_beats++;
+      if (flip_countdown > 0) flip_countdown--;
+    end
+    if (rst_n && hash_ras_event.valid) begin
+      parity_events++;
+      if (hash_ras_event.kind != RAS_PARITY || hash_ras_event.unit != UNIT_HASH ||
+          hash_ras_event.memory != MEM_FIFO || hash_ras_event.address != 24'd0)
+        fail($sformatf("RAS event kind %0d unit %0d memory %0d address %0d", hash_ras_event.kind,
+                       hash_ras_event.unit, hash_ras_event.memory, hash_ras_event.address));
     end
   end
 
@@ -279,6 +300,82 @@ module tb;
     rst_n = 1'b1;
   endtask
 
+  // ==========================================================================
+  // SKID PARITY
+  // ==========================================================================
+  // One bit of the skid entry behind the head is flipped while it waits, a
+  // row's field or the stored parity bit, and the entry must leave poisoned
+  // with one parity event. The job goes on, and the next job must be clean.
+  localparam int unsigned ENTRY_W = $bits(hashed_beat_t) + 1;  // parity in bit 0
+
+  int   flip_position;
+  event flip_now;
+
+  // Forces are made outside the test tasks, which Verilator compiles as functions
+  for (genvar entry = 0; entry < 2; entry++) begin : g_skid_flip
+    logic [ENTRY_W-1:0] value;
+    always @(flip_now) begin
+      if (u_dut.skid_read_q != 1'(entry)) begin
+        value = u_dut.g_skid[entry].entry_q;
+        value[flip_position] = !value[flip_position];
+        force u_dut.g_skid[entry].entry_q = value;
+        release u_dut.g_skid[entry].entry_q;
+      end
+    end
+  end
+
+  task automatic parity_job(input bit flip_parity_bit);
+    /*verilator no_inline_task*/
+    int position;
+    longint start = cycle;
+    ready_percent = 30;
+    valid_percent = 100;
+    seq_hash_key1_enable = 1'b1;
+    seq_hash_seed = {$urandom(), $urandom()};
+    end_seen = 0;
+    rows_seen = 0;
+    queue_job(600, 1'b1, 1, 1'b0, 1'b0, 0);
+    // Wait for a full skid in the middle of the job, with full beats in it
+    repeat ($urandom_range(60, 30)) @(posedge clk);
+    do begin
+      @(negedge clk);
+      if (cycle - start > 100_000) begin
+        fail("the skid never filled");
+        return;
+      end
+    end while (!(u_dut.skid_count_q == 2 && !ht_hash_ready && hash_ht_beat.lane_valid == '1
+                 && !hash_ht_beat.last));
+    // A row field of lane 0 to 3, above the poison, error and last flags, or the parity bit
+    position = flip_parity_bit ? 0 : 4 + $urandom_range(HASH_LANES * $bits(hashed_row_t) - 1);
+    flip_position = position;
+    ->flip_now;
+    flip_countdown = 2;
+    #0;
+    while (!end_seen) begin
+      @(posedge clk);
+      if (cycle - start > 200_000) begin
+        fail("job did not finish");
+        break;
+      end
+    end
+    @(posedge clk);
+    if (expect_queue.size() != 0) fail($sformatf("%0d rows never came out", expect_queue.size()));
+    expect_queue.delete();
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic test_parity();
+    /*verilator no_inline_task*/
+    bit flip_parity_bit = $test$plusargs("parity_bit");
+    parity_job(flip_parity_bit);
+    if (damaged_beats != 1) fail($sformatf("%0d damaged beats left", damaged_beats));
+    if (parity_events != 1) fail($sformatf("%0d parity events for one flip", parity_events));
+    ready_percent = $urandom_range(100, 20);
+    run_job(500, 1'b0, 0, 1'b0, 1'b0, 0);
+    run_job(300, 1'b1, 0, 1'b1, 1'b0, 10);
+    if (parity_events != 1) fail($sformatf("%0d parity events after clean jobs", parity_events));
+  endtask
+
   function automatic real chi_square(input int field_lsb, input int field_w, input int part);
     int bin_count = 1 << field_w;
     int count[] = new[bin_count];
@@ -370,6 +467,7 @@ module tb;
           run_job($urandom_range(200), $urandom_range(1), 0, 0, 0, 0);
         end
       end
+      "parity": test_parity();
       "uniform": begin
         uniformity(1, "sequential");
         uniformity(2, "random");

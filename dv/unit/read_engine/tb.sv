@@ -287,6 +287,7 @@ module tb;
   int       lines_total;
   int       poisoned_lines;
   bit       poison_allowed;
+  addr_t    poisoned_address;
   addr_t    next_address;
 
   // Consumers
@@ -311,6 +312,7 @@ module tb;
   int       scrub_corrected;
   int       scrub_uncorrectable;
   int       ras_uncorrectable;
+  int       ras_parity;
 
   task automatic add_command(input int stream, input job_tag_t job, input int lines,
                              input int delay = 0, input int page_offset = -1);
@@ -481,6 +483,7 @@ module tb;
           if (rd_unit_data.error) error_lines_seen++;
           if (rd_unit_data.poison) begin
             poisoned_lines++;
+            poisoned_address = entry.address;
             if (!poison_allowed)
               fail($sformatf("stream %0d line %h poisoned", stream, entry.address));
           end else if (rd_unit_data.data != line_data(entry.address)) begin
@@ -542,7 +545,13 @@ module tb;
         drained_seen[job]  = 1;
         drained_cycle[job] = cycle;
       end
-      if (rd_ras_event.valid) begin
+      if (rd_ras_event.valid && rd_ras_event.kind == RAS_PARITY) begin
+        if (rd_ras_event.unit != UNIT_READ || rd_ras_event.memory != MEM_FIFO ||
+            rd_ras_event.address != 24'd0) begin
+          fail("parity event names the wrong unit, memory or FIFO");
+        end
+        ras_parity++;
+      end else if (rd_ras_event.valid) begin
         if (rd_ras_event.unit != UNIT_READ || rd_ras_event.memory != MEM_REASSEMBLY) begin
           fail("RAS event names the wrong unit or memory");
         end
@@ -1142,6 +1151,76 @@ module tb;
   endtask
 
   // ==========================================================================
+  // BEAT ENTRY PARITY
+  // ==========================================================================
+  // One bit of the beat entry at the head of the R channel input is flipped
+  // in the cycle before it is written into the buffer. Its line must be
+  // delivered poisoned in its place, with one parity event and no bus fault,
+  // and every other line must be delivered as it arrived.
+  localparam int unsigned BEAT_W = 2 * (AXI_ID_W + 1) + AXI_DATA_W + 2;
+  // Bits of an entry from bit 0: data parity, bus error flag, data, the ID
+  // copy's parity, the ID copy, the ID's parity, the ID
+  localparam int unsigned BEAT_ERROR_BIT = 1;
+  localparam int unsigned BEAT_DATA_LSB = 2;
+  localparam int unsigned BEAT_ID_COPY_LSB = BEAT_DATA_LSB + AXI_DATA_W;
+  localparam int unsigned BEAT_ID_LSB = BEAT_ID_COPY_LSB + AXI_ID_W + 1;
+
+  int    flip_position;
+  event  flip_now;
+  line_t flipped_line;
+
+  // Forces are made outside the test tasks, which Verilator compiles as functions
+  for (genvar entry = 0; entry < 2; entry++) begin : g_beat_flip
+    logic [BEAT_W-1:0] value;
+    always @(flip_now) begin
+      if (u_dut.u_receive.beat_read_index_q == 1'(entry)) begin
+        value = u_dut.u_receive.g_beat_entry[entry].entry_q;
+        flipped_line = value[BEAT_DATA_LSB+:AXI_DATA_W];
+        value[flip_position] = !value[flip_position];
+        force u_dut.u_receive.g_beat_entry[entry].entry_q = value;
+        release u_dut.u_receive.g_beat_entry[entry].entry_q;
+      end
+    end
+  end
+
+  task automatic test_beat_parity(input string field);
+    /*verilator no_inline_task*/
+    int position;
+    set_consumers(100, 0);
+    poison_allowed = 1;
+    add_command(STREAM_SIDE_A, 1, 96);
+    add_command(STREAM_LEAF + 3, 2, 64);
+    add_command(STREAM_FRONTEND, 0, 8);
+    while (lines_total < 40) @(posedge clk);
+    do @(negedge clk); while (!u_dut.u_receive.beat_valid);
+    case (field)
+      "data": position = $urandom_range(1) ? 0 : BEAT_DATA_LSB + $urandom_range(AXI_DATA_W - 1);
+      "error": position = BEAT_ERROR_BIT;
+      "id": position = BEAT_ID_LSB + $urandom_range(AXI_ID_W);
+      default: position = BEAT_ID_COPY_LSB + $urandom_range(AXI_ID_W);
+    endcase
+    flip_position = position;
+    ->flip_now;
+    #0;
+    wait_done("beat parity", 20_000);
+    if (poisoned_lines != 1 || ras_parity != 1 || ras_uncorrectable != 0 || faults_seen != 0) begin
+      fail($sformatf("flip in the %s: %0d poisoned lines, %0d parity events, %0d ECC events, %0d faults",
+                     field, poisoned_lines, ras_parity, ras_uncorrectable, faults_seen));
+    end else if (line_data(poisoned_address) != flipped_line) begin
+      fail($sformatf("line %h poisoned, not the line of the damaged beat", poisoned_address));
+    end
+    check_idle("beat parity");
+
+    // The same streams and jobs again, clean
+    add_command(STREAM_SIDE_A, 1, 64);
+    add_command(STREAM_LEAF + 3, 2, 40);
+    add_command(STREAM_FRONTEND, 0, 4);
+    wait_done("after beat parity", 20_000);
+    if (poisoned_lines != 1 || ras_parity != 1) fail("lines poisoned after the damaged beat");
+    check_idle("after beat parity");
+  endtask
+
+  // ==========================================================================
   // MAIN
   // ==========================================================================
   initial begin
@@ -1169,6 +1248,7 @@ module tb;
     error_lines_seen = 0;
     ras_correctable = 0;
     ras_uncorrectable = 0;
+    ras_parity = 0;
     inject_taken_count = 0;
     faults_seen = 0;
     next_address = 48'h0001_0000_0000;
@@ -1197,6 +1277,10 @@ module tb;
       "ecc": test_ecc();
       "ecc_corrected": test_ecc_corrected();
       "scrub": test_scrub();
+      "beat_parity_data": test_beat_parity("data");
+      "beat_parity_error": test_beat_parity("error");
+      "beat_parity_id": test_beat_parity("id");
+      "beat_parity_id_copy": test_beat_parity("id_copy");
       default: fail({"unknown test ", test_name});
     endcase
 
