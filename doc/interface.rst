@@ -198,7 +198,7 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
      - SECDED
      - word
    * - 5
-     - other datapath FIFOs (table input, bank and result queues, page decoder line buffer and page description FIFOs, write engine FIFOs and line buffer)
+     - other datapath FIFOs (read engine beat entries, filter record and null buffers, hash unit output skid, table input, bank and result queues, page decoder line buffer and page description FIFOs, write engine FIFOs and line buffer)
      - parity, SECDED in the page decoder and write engine line buffers and the write engine's response tracking
      - FIFO number inside its unit
    * - 6
@@ -251,6 +251,34 @@ The hash table numbers its FIFOs for MEMORY 5 as follows. When several of them f
      - retirement buffer output
    * - 34
      - output queue to the write engine
+
+The read engine, the filter unit and the hash unit number their FIFOs for MEMORY 5 as follows. Each event of the filter's two buffers is counted, and when both find an error in one cycle, FIFO 0 is logged.
+
+.. list-table:: Read engine FIFO numbers
+   :header-rows: 1
+
+   * - FIFO
+     - Queue
+   * - 0
+     - R channel beat entries
+
+.. list-table:: Filter unit FIFO numbers
+   :header-rows: 1
+
+   * - FIFO
+     - Queue
+   * - 0
+     - record buffer
+   * - 1
+     - null byte buffer
+
+.. list-table:: Hash unit FIFO numbers
+   :header-rows: 1
+
+   * - FIFO
+     - Queue
+   * - 0
+     - output skid
 
 Every memory in the table can be selected in INJECT. An armed flip is taken by the next write to the selected memory and is then disarmed, so INJECT reads 0 in [1:0] again. The flip reaches its memory two cycles after the cycle in which the INJECT write is answered, and a write to the memory before then does not take it. A read of INJECT that follows the answer returns the armed flip, and INJECT reads 0 from the second cycle after the write that took the flip. Where a memory has several instances (the bitmap buffers and value queues of the decoder columns, the retirement subarrays, the two front end queues), the first instance written takes it, and the lowest column, subarray or FIFO number wins when several are written in the same cycle. For MEMORY 12 the flip is taken by the next write into the record banks of a merge node or into the merge tree's output queue, which counts as node 14, and the lowest node number wins when several nodes are written in the same cycle. There the flip lands on the low one or two bits of the row identifier of the first record of the entry. For MEMORY 5 the flip is taken by the next entry pushed into the write engine status queue, and the other FIFOs of MEMORY 5 cannot be injected. When the status entries of two jobs of different rings can both be pushed next, for example that of a job whose data writes still wait for their responses and that of a job started after it, their order is free, and so is which of them takes the flip. Until that write comes, the flip stays armed.
 
@@ -836,6 +864,12 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
      - the page decoder drops the line and fails the job with ECC_ERROR, ERROR_ADDRESS the line
    * - reassembly buffer, a merge leaf line
      - the line's records carry the poison through the merge tree, and the sort unit fails the job when one of them reaches its writer
+   * - read engine beat entry
+     - the line that the beat is written to is poisoned, and its consumer acts on it as on a reassembly buffer line of its kind in the rows above. The beat's ID is held twice, each copy with its own parity, so the beat reaches its own line through a good copy, and the bus error flag of a beat whose data fails parity is not used
+   * - filter unit record or null buffer
+     - the filter unit fails the job with ECC_ERROR, DETAIL 3 and ERROR_ADDRESS 0 when the job ends. The damaged beat may reach the job's output buffer
+   * - hash unit output skid
+     - the beat leaves poisoned, and the partitioner or the hash table that takes it fails the job with ECC_ERROR and ERROR_ADDRESS 0
    * - null bitmap buffer or value queue
      - the page decoder fails the job with ECC_ERROR, ERROR_ADDRESS the page
    * - hash table bucket, overflow chunk, retirement buffer, or a table FIFO
@@ -883,7 +917,7 @@ In the write engine, an uncorrectable error in a stream line buffer is logged wi
 
 The write engine keeps the tracking word of each outstanding data write in a SECDED memory. An error found in a tracking word, corrected or not, fails that word's job as a parity error of a write engine queue does. This memory is not scrubbed, because a word lives only from its write address to its response.
 
-The filter unit, the hash unit, the partitioner and the hash table also accept a poison flag on the row beats that the page decoder sends. The filter unit and the partitioner fail the job on it, and the hash table stops taking rows. The page decoder in this release fails the job itself instead of sending poisoned rows.
+The filter unit, the hash unit, the partitioner and the hash table also accept a poison flag on the row beats that the page decoder sends. The filter unit and the partitioner fail the job on it, and the hash table stops taking rows. The page decoder in this release fails the job itself instead of sending poisoned rows. A beat that the hash unit poisons has no other report, so the hash table must fail the job on it.
 
 Scrubbing
 ~~~~~~~~~

@@ -28,13 +28,16 @@ Unit benches
      - first-error log, overrun, counters and saturation, interrupt status and enables, injection arming and hand-off through the stage that holds each memory's armed flip (flips taken against arms sent, INJECT reads while a take and a new arm cross)
    * - ``read_engine``
      - read engine
-     - per-stream order and exactly-once delivery under out-of-order, interleaved responses, 4 KB splitting, a stalled decoder stream not blocking others, a lone leaf using 31 slots, SLVERR on the last beat of one burst with 31 others outstanding, aborts in mid-traffic with another job reading, ECC injection, a corrected line reported to the sequencer with its job (a front end line with the same tag not), reset in mid-traffic, no slot leaked, and the rate at 200-cycle latency
+     - per-stream order and exactly-once delivery under out-of-order, interleaved responses, 4 KB splitting, a stalled decoder stream not blocking others, a lone leaf using 31 slots, SLVERR on the last beat of one burst with 31 others outstanding, aborts in mid-traffic with another job reading, ECC injection, a corrected line reported to the sequencer with its job (a front end line with the same tag not), reset in mid-traffic, no slot leaked, the rate at 200-cycle latency, and a flipped bit in the data, the bus error flag or either ID copy of a beat entry, which poisons exactly the line of that beat with one parity event and no bus fault (``beat_parity_*``)
    * - ``page_decoder``
      - page decoder
      - every width from 1 to 64, signed and unsigned, null bitmaps, two key columns and a row identifier column, implicit row identifiers, record input with and without a null array, multi-page columns, every page error, bus errors and poisoned lines, and bitmap buffer scrubbing (every flipped bitmap line found once, written back and not found again, then jobs with a scrub request every cycle)
    * - ``hash_unit``
      - hash unit
-     - the hash against a testbench implementation written from the specification, and uniformity of the table fields within one partition
+     - the hash against a testbench implementation written from the specification, uniformity of the table fields within one partition, and a flipped row bit or parity bit of a waiting skid entry, which leaves poisoned with one parity event while the beats around it and the next jobs are clean (``parity_*``)
+   * - ``filter_unit``
+     - filter unit
+     - FILTER against a model of its rules, with and without key 1, nulls and the bitmap, stalls, empty inputs, poisoned rows, aborts and page errors, the rates at a half and a quarter selected, and a flipped data or parity bit of an item in the record or null buffer, which fails the job with ECC_ERROR and one parity event of that buffer before clean jobs (``parity_*``)
    * - ``hash_table``
      - hash table
      - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, eight flipped retirement words and several corrected retirement reads in one cycle, every one of which is counted, and joins and the probe rate with scrub requests running
@@ -705,8 +708,8 @@ The requirements ask for parity on every datapath FIFO. The table lists the FIFO
      - reassembly buffer
      - SECDED (MEMORY 0)
    * - read engine
-     - receive beat entries
-     - none
+     - R channel beat entries
+     - parity, and two copies of the ID, each with its own parity (MEMORY 5, FIFO 0)
    * - page decoder
      - line buffer
      - SECDED (MEMORY 5)
@@ -720,11 +723,11 @@ The requirements ask for parity on every datapath FIFO. The table lists the FIFO
      - null bitmap buffers
      - SECDED (MEMORY 7)
    * - filter unit
-     - gather store and the compaction buffers of records and null bytes
-     - none
+     - record and null byte buffers of the compaction (``rh_filter_gather``)
+     - parity on every item (MEMORY 5, FIFOs 0 and 1)
    * - hash unit
      - output skid of two beats
-     - none
+     - parity (MEMORY 5, FIFO 0)
    * - hash table
      - input queue, bank operation and result queues, retirement output and output queue (``rh_table_fifo``, ``rh_table_bank_queue``)
      - parity (MEMORY 5, FIFO numbers 0 to 34)
@@ -799,7 +802,9 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
-* Datapath queues without parity, against the requirements (section FIFO and queue protection): the read engine's receive beat entries, the filter unit's gather store and compaction buffers, the hash unit's output skid, and in the sort unit the bitonic group and output queues, the record input and writer hold registers, the leaf drain run queues, the join side beat queues and windows and the join result queue. A flip there passes wrong data on as good.
+* Datapath queues without parity, against the requirements (section FIFO and queue protection): in the sort unit the bitonic group and output queues, the record input and writer hold registers, the leaf drain run queues, the join side beat queues and windows and the join result queue. A flip there passes wrong data on as good.
+* A hash unit skid entry that fails parity leaves poisoned, and the partitioner fails the job on it, but the hash table stops taking rows on a poisoned beat and waits for an abort, as it does for the decoder's poison. Nothing reports the job, so a BUILD or PROBE that meets such a beat hangs until its ring is aborted, and the table stays halted for the other rings meanwhile. The Poison section asks the hash table to fail the job. The hash unit's poison is checked in its own bench only, and no top-level run reaches it.
+* The read engine sends a beat entry's parity event on the same port as the reassembly buffer's events, after them, and counts the events that wait up to 15. More than 15 in a row behind buffer events would lose counts. Found by reading the design, no run shows it.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
 * The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
