@@ -31,7 +31,11 @@ module rh_filter_compact
     // Null bytes, 64 to a beat
     output logic      null_valid,
     input  logic      null_ready,
-    output wr_bytes_t null_bytes
+    output wr_bytes_t null_bytes,
+
+    // A beat taken a cycle ago failed its parity
+    output logic record_parity_error,
+    output logic null_parity_error
 );
 
   localparam int unsigned WORD_W = 64;
@@ -183,19 +187,20 @@ module rh_filter_compact
       .OUT_ITEMS(LINE_WORDS),
       .DEPTH    (RECORD_DEPTH)
   ) u_record_gather (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .in_valid (valid_s2_q && (!with_nulls || null_in_ready)),
-      .in_ready (record_in_ready),
-      .in_items (words_s2_q),
-      .in_count (word_count_s2_q),
-      .drain    (drain_buffers),
-      .out_valid(record_valid),
-      .out_ready(record_ready),
-      .out_items(record_words),
-      .out_count(record_word_count),
-      .empty    (record_empty)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .in_valid      (valid_s2_q && (!with_nulls || null_in_ready)),
+      .in_ready      (record_in_ready),
+      .in_items      (words_s2_q),
+      .in_count      (word_count_s2_q),
+      .drain         (drain_buffers),
+      .out_valid     (record_valid),
+      .out_ready     (record_ready),
+      .out_items     (record_words),
+      .out_count     (record_word_count),
+      .empty         (record_empty),
+      .parity_error_q(record_parity_error)
   );
 
   always_comb begin
@@ -218,19 +223,20 @@ module rh_filter_compact
       .OUT_ITEMS(LINE_BYTES),
       .DEPTH    (NULL_DEPTH)
   ) u_null_gather (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .in_valid (valid_s2_q && with_nulls && record_in_ready),
-      .in_ready (null_in_ready),
-      .in_items (null_s2_q),
-      .in_count (null_count_s2_q),
-      .drain    (drain_buffers),
-      .out_valid(null_out_valid),
-      .out_ready(null_ready),
-      .out_items(null_line),
-      .out_count(null_line_count),
-      .empty    (null_empty)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .in_valid      (valid_s2_q && with_nulls && record_in_ready),
+      .in_ready      (null_in_ready),
+      .in_items      (null_s2_q),
+      .in_count      (null_count_s2_q),
+      .drain         (drain_buffers),
+      .out_valid     (null_out_valid),
+      .out_ready     (null_ready),
+      .out_items     (null_line),
+      .out_count     (null_line_count),
+      .empty         (null_empty),
+      .parity_error_q(null_parity_error)
   );
 
   assign null_valid = with_nulls && null_out_valid;
