@@ -23,6 +23,7 @@ module rh_frontend_fetch
     // Stream 0 lines belong to no job, so their job field is not read.
     input  rd_data_t rd_fe_data,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic     rd_fe_data_corrected,
     output logic     fe_rd_ready,
 
     // Injection into the read queue
@@ -32,6 +33,7 @@ module rh_frontend_fetch
     // Descriptor lines to the rings
     output logic  desc_return_valid,
     output logic  desc_return_error,
+    output logic  desc_return_corrected,
     output ring_t desc_return_ring,
 
     // Job selection and dispatch
@@ -187,6 +189,7 @@ module rh_frontend_fetch
   // poisons that line, so a descriptor line stops its ring and a parameter
   // block line fails its job.
   assign desc_return_error = rd_fe_data.error || rd_fe_data.poison || queue_parity_error;
+  assign desc_return_corrected = rd_fe_data_corrected;
   assign desc_return_ring = queue_head.ring;
   assign param_beat = beat_valid && (queue_head.kind == READ_PARAM);
   assign param_beat_live = param_beat && (param_stale_q == '0);
@@ -277,15 +280,24 @@ module rh_frontend_fetch
 
   logic [LINE_ADDRESS_W-1:0] pb_line_address_q;
   logic                      pb_error_beat;
+  logic                      pb_corrected_beat;
 
   assign pb_error_beat = param_beat_live && (pb_state_q == PB_LOADING)
                        && (rd_fe_data.error || rd_fe_data.poison || queue_parity_error);
+  assign pb_corrected_beat = param_beat_live && (pb_state_q == PB_LOADING)
+                           && rd_fe_data_corrected;
 
+  // A corrected line of the block marks the job for FLAGS bit 2
   always_ff @(posedge clk) begin
     if (select_fire) begin
       pb_job_q <= ring_head[arb_pick_ring];
-    end else if (pb_error_beat && (pb_job_q.fail_code == CC_PENDING)) begin
-      pb_job_q.fail_code <= rd_fe_data.error ? CC_BUS_ERROR : CC_ECC_ERROR;
+    end else begin
+      if (pb_error_beat && (pb_job_q.fail_code == CC_PENDING)) begin
+        pb_job_q.fail_code <= rd_fe_data.error ? CC_BUS_ERROR : CC_ECC_ERROR;
+      end
+      if (pb_corrected_beat) begin
+        pb_job_q.corrected <= 1'b1;
+      end
     end
   end
 

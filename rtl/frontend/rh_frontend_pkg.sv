@@ -25,6 +25,7 @@ package rh_frontend_pkg;
     addr_t      buffer2;
     logic [7:0] fail_code;      // CC_PENDING unless the front end failed the job
     logic       stop_after;     // chain ends here, the ring stops once it is dispatched
+    logic       corrected;      // a descriptor or parameter block line was corrected
   } fe_job_t;
 
   // Stream 0 commands in flight, in issue order

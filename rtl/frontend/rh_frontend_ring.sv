@@ -30,6 +30,7 @@ module rh_frontend_ring
     input logic        fe_ring_return_valid,
     input descriptor_t fe_ring_return_desc,
     input logic        fe_ring_return_error,
+    input logic        fe_ring_return_corrected,
 
     // Oldest prefetched job
     output logic    ring_fe_head_valid,
@@ -138,6 +139,7 @@ module rh_frontend_ring
     new_job.buffer1       = desc.buffer1[AXI_ADDR_W-1:0];
     new_job.buffer2       = desc.buffer2[AXI_ADDR_W-1:0];
     new_job.stop_after    = chain_bad;
+    new_job.corrected     = fe_ring_return_corrected;
     new_job.fail_code     = CC_PENDING;
     if (chain_bad || param_misaligned || (!fe_ring_cfg.chain && desc.control.chain)) begin
       new_job.fail_code = CC_DESC_ERROR;

@@ -25,6 +25,7 @@ module rh_job_frontend
     // Stream 0 lines belong to no job, so their job field is not read.
     input  rd_data_t rd_fe_data,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic     rd_fe_data_corrected,
     output logic     fe_rd_ready,
 
     // Write engine status line port
@@ -187,42 +188,44 @@ module rh_job_frontend
   logic    [ NUM_RINGS-1:0]                   ring_slots_empty;
   logic                                       desc_return_valid;
   logic                                       desc_return_error;
+  logic                                       desc_return_corrected;
   ring_t                                      desc_return_ring;
 
   for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_ring
     rh_frontend_ring u_ring (
-        .clk                   (clk),
-        .rst_n                 (local_rst_n),
-        .fe_ring_cfg           (ring_cfg_q[ring]),
-        .fe_ring_global_enable (global_enable),
-        .fe_ring_fetch_hold    (fetch_hold),
-        .fe_ring_doorbell      (reg_fe_doorbell[ring]),
-        .fe_ring_reset         (ring_reset[ring]),
-        .fe_ring_reset_busy    (reset_busy_q[ring]),
-        .fe_ring_guard_address (guard_address),
-        .fe_ring_guard_valid   (guard_valid),
-        .ring_fe_fetch_request (ring_fetch_request[ring]),
-        .ring_fe_fetch_address (ring_fetch_address[ring]),
-        .fe_ring_fetch_grant   (ring_fetch_grant[ring]),
-        .fe_ring_return_valid  (ring_return_valid[ring]),
-        .fe_ring_return_desc   (rd_fe_data.data),
-        .fe_ring_return_error  (desc_return_error),
-        .ring_fe_head_valid    (ring_head_valid[ring]),
-        .ring_fe_head          (ring_head[ring]),
-        .fe_ring_head_pop      (ring_head_pop[ring]),
-        .fe_ring_status_error  (ring_status_error[ring]),
-        .fe_ring_status_address(status_error_address),
-        .ring_fe_read_pending  (ring_read_pending[ring]),
-        .ring_fe_flush         (ring_flush[ring]),
-        .ring_fe_stop_event    (ring_stop_event[ring]),
-        .ring_fe_stopped       (ring_stopped[ring]),
-        .ring_fe_fetch_error   (ring_fetch_error[ring]),
-        .ring_fe_chain_stopped (ring_chain_stopped[ring]),
-        .ring_fe_fetch_stalled (ring_fetch_stalled[ring]),
-        .ring_fe_head_index    (ring_head_index[ring]),
-        .ring_fe_next_address  (ring_next_address[ring]),
-        .ring_fe_error_address (ring_error_address[ring]),
-        .ring_fe_slots_empty   (ring_slots_empty[ring])
+        .clk                     (clk),
+        .rst_n                   (local_rst_n),
+        .fe_ring_cfg             (ring_cfg_q[ring]),
+        .fe_ring_global_enable   (global_enable),
+        .fe_ring_fetch_hold      (fetch_hold),
+        .fe_ring_doorbell        (reg_fe_doorbell[ring]),
+        .fe_ring_reset           (ring_reset[ring]),
+        .fe_ring_reset_busy      (reset_busy_q[ring]),
+        .fe_ring_guard_address   (guard_address),
+        .fe_ring_guard_valid     (guard_valid),
+        .ring_fe_fetch_request   (ring_fetch_request[ring]),
+        .ring_fe_fetch_address   (ring_fetch_address[ring]),
+        .fe_ring_fetch_grant     (ring_fetch_grant[ring]),
+        .fe_ring_return_valid    (ring_return_valid[ring]),
+        .fe_ring_return_desc     (rd_fe_data.data),
+        .fe_ring_return_error    (desc_return_error),
+        .fe_ring_return_corrected(desc_return_corrected),
+        .ring_fe_head_valid      (ring_head_valid[ring]),
+        .ring_fe_head            (ring_head[ring]),
+        .fe_ring_head_pop        (ring_head_pop[ring]),
+        .fe_ring_status_error    (ring_status_error[ring]),
+        .fe_ring_status_address  (status_error_address),
+        .ring_fe_read_pending    (ring_read_pending[ring]),
+        .ring_fe_flush           (ring_flush[ring]),
+        .ring_fe_stop_event      (ring_stop_event[ring]),
+        .ring_fe_stopped         (ring_stopped[ring]),
+        .ring_fe_fetch_error     (ring_fetch_error[ring]),
+        .ring_fe_chain_stopped   (ring_chain_stopped[ring]),
+        .ring_fe_fetch_stalled   (ring_fetch_stalled[ring]),
+        .ring_fe_head_index      (ring_head_index[ring]),
+        .ring_fe_next_address    (ring_next_address[ring]),
+        .ring_fe_error_address   (ring_error_address[ring]),
+        .ring_fe_slots_empty     (ring_slots_empty[ring])
     );
 
     assign ring_return_valid[ring] = desc_return_valid && (desc_return_ring == RING_W'(ring));
@@ -264,44 +267,46 @@ module rh_job_frontend
   // verilator lint_on UNUSEDSIGNAL
 
   rh_frontend_fetch u_fetch (
-      .clk                (clk),
-      .rst_n              (local_rst_n),
-      .ring_fetch_request (ring_fetch_request),
-      .ring_fetch_address (ring_fetch_address),
-      .ring_fetch_grant   (ring_fetch_grant),
-      .ring_flush         (ring_flush),
-      .ring_stopped       (ring_stopped),
-      .ring_reset         (ring_reset),
-      .fe_rd_cmd_valid    (fe_rd_cmd_valid),
-      .rd_fe_cmd_ready    (rd_fe_cmd_ready),
-      .fe_rd_cmd          (fe_rd_cmd),
-      .rd_fe_data_valid   (rd_fe_data_valid),
-      .rd_fe_data         (rd_fe_data),
-      .fe_rd_ready        (fe_rd_ready),
-      .inject             (ras_fe_inject),
-      .inject_taken       (fetch_inject_taken),
-      .desc_return_valid  (desc_return_valid),
-      .desc_return_error  (desc_return_error),
-      .desc_return_ring   (desc_return_ring),
-      .select_fire        (select_fire),
-      .arb_pick_ring      (arb_pick_ring),
-      .ring_head          (ring_head),
-      .dispatch_fire      (dispatch_fire),
-      .pb_state_q         (pb_state_q),
-      .pb_ring_q          (pb_ring_q),
-      .pb_job_q           (pb_job_q),
-      .pb_data_q          (pb_data_q),
-      .pb_error_address_q (pb_error_address_q),
-      .pb_drop            (pb_drop),
-      .cmd_valid_q        (cmd_valid_q),
-      .queue_count        (queue_count),
-      .param_outstanding_q(param_outstanding_q),
-      .cmd_load           (cmd_load),
-      .param_request      (param_request),
-      .desc_pick          (desc_pick),
-      .queue_push_ready   (queue_push_ready),
-      .queue_pop_valid    (queue_pop_valid),
-      .queue_parity_error (queue_parity_error)
+      .clk                  (clk),
+      .rst_n                (local_rst_n),
+      .ring_fetch_request   (ring_fetch_request),
+      .ring_fetch_address   (ring_fetch_address),
+      .ring_fetch_grant     (ring_fetch_grant),
+      .ring_flush           (ring_flush),
+      .ring_stopped         (ring_stopped),
+      .ring_reset           (ring_reset),
+      .fe_rd_cmd_valid      (fe_rd_cmd_valid),
+      .rd_fe_cmd_ready      (rd_fe_cmd_ready),
+      .fe_rd_cmd            (fe_rd_cmd),
+      .rd_fe_data_valid     (rd_fe_data_valid),
+      .rd_fe_data           (rd_fe_data),
+      .rd_fe_data_corrected (rd_fe_data_corrected),
+      .fe_rd_ready          (fe_rd_ready),
+      .inject               (ras_fe_inject),
+      .inject_taken         (fetch_inject_taken),
+      .desc_return_valid    (desc_return_valid),
+      .desc_return_error    (desc_return_error),
+      .desc_return_corrected(desc_return_corrected),
+      .desc_return_ring     (desc_return_ring),
+      .select_fire          (select_fire),
+      .arb_pick_ring        (arb_pick_ring),
+      .ring_head            (ring_head),
+      .dispatch_fire        (dispatch_fire),
+      .pb_state_q           (pb_state_q),
+      .pb_ring_q            (pb_ring_q),
+      .pb_job_q             (pb_job_q),
+      .pb_data_q            (pb_data_q),
+      .pb_error_address_q   (pb_error_address_q),
+      .pb_drop              (pb_drop),
+      .cmd_valid_q          (cmd_valid_q),
+      .queue_count          (queue_count),
+      .param_outstanding_q  (param_outstanding_q),
+      .cmd_load             (cmd_load),
+      .param_request        (param_request),
+      .desc_pick            (desc_pick),
+      .queue_push_ready     (queue_push_ready),
+      .queue_pop_valid      (queue_pop_valid),
+      .queue_parity_error   (queue_parity_error)
   );
 
   // ==========================================================================
@@ -392,13 +397,15 @@ module rh_job_frontend
   end
 
   // Fields the sequencer does not use go out as zero. A job that the front
-  // end has already failed carries its code in the status word.
+  // end has already failed carries its code in the status word, and one whose
+  // descriptor or parameter block line was corrected carries FLAGS bit 2.
   descriptor_t dispatch_desc;
 
   always_comb begin
     dispatch_desc = '0;
     dispatch_desc.status.own = 1'b1;
     dispatch_desc.status.code = pb_job_q.fail_code;
+    dispatch_desc.status.flags[FLAG_CORRECTED] = pb_job_q.corrected;
     dispatch_desc.status.detail = (pb_job_q.fail_code == CC_PENDING) ? 8'd0 : 8'(UNIT_FRONTEND);
     dispatch_desc.error_address = 64'(pb_error_address_q);
     dispatch_desc.control.opcode = pb_job_q.opcode;

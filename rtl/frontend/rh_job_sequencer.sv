@@ -478,6 +478,8 @@ module rh_job_sequencer
       code_q          <= CC_PENDING;
       detail_q        <= '0;
       flags_q         <= '0;
+      // A corrected descriptor or parameter block line comes with the job
+      flags_q[FLAG_CORRECTED] <= fe_seq_job.desc.status.flags[FLAG_CORRECTED];
       rows_in_q       <= '0;
       rows_out_q      <= '0;
       error_address_q <= '0;

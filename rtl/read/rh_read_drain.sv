@@ -48,6 +48,7 @@ module rh_read_drain
     // Stream data
     output logic     rd_unit_data_valid,
     output rd_data_t rd_unit_data,
+    output logic     rd_unit_data_corrected,  // the line had a corrected error
     output logic     deliver_valid_d3_q,
     output logic     ram_read_valid,
 
@@ -239,9 +240,11 @@ module rh_read_drain
   assign rd_unit_data.last   = line_d3_q.last;
   assign rd_unit_data.error  = line_d3_q.error;
   assign rd_unit_data.poison = ram_read_uncorrectable;
+  assign rd_unit_data_corrected = ram_read_correctable;
 
   // CORRECTED LINES
-  // A corrected front end line is counted and logged only, because no job owns it yet.
+  // Front end lines carry no job, so their corrected mark goes with the line
+  // to the front end instead.
   logic     corrected_valid_q;
   job_tag_t corrected_job_q;
 

@@ -35,6 +35,7 @@ module rh_read_engine
     // Stream data
     output logic                       rd_unit_data_valid,
     output rd_data_t                   rd_unit_data,
+    output logic                       rd_unit_data_corrected,
     input  logic     [NUM_STREAMS-1:0] unit_rd_ready,
 
     // Faults and abort
@@ -322,6 +323,7 @@ module rh_read_engine
       .ram_write_ready       (ram_write_ready),
       .rd_unit_data_valid    (rd_unit_data_valid),
       .rd_unit_data          (rd_unit_data),
+      .rd_unit_data_corrected(rd_unit_data_corrected),
       .deliver_valid_d3_q    (deliver_valid_d3_q),
       .ram_read_valid        (ram_read_valid),
       .rd_seq_corrected_valid(rd_seq_corrected_valid),

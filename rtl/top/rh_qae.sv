@@ -138,6 +138,7 @@ module rh_qae
   logic     [NUM_STREAMS-1:0] unit_rd_ready;
   logic                       rd_unit_data_valid;
   rd_data_t                   rd_unit_data;
+  logic                       rd_unit_data_corrected;
   logic                       rd_seq_fault_valid;
   rd_fault_t                  rd_seq_fault;
   logic                       seq_rd_abort_valid;
@@ -492,6 +493,7 @@ module rh_qae
       .fe_rd_cmd            (fe_rd_cmd),
       .rd_fe_data_valid     (rd_unit_data_valid),
       .rd_fe_data           (rd_unit_data),
+      .rd_fe_data_corrected (rd_unit_data_corrected),
       .fe_rd_ready          (fe_rd_ready),
       .fe_wr_line_valid     (fe_wr_line_valid),
       .wr_fe_line_ready     (wr_fe_line_ready),
@@ -786,6 +788,7 @@ module rh_qae
       .unit_rd_cmd          (unit_rd_cmd),
       .rd_unit_data_valid   (rd_unit_data_valid),
       .rd_unit_data         (rd_unit_data),
+      .rd_unit_data_corrected(rd_unit_data_corrected),
       .unit_rd_ready        (unit_rd_ready),
       .rd_seq_fault_valid   (rd_seq_fault_valid),
       .rd_seq_fault         (rd_seq_fault),

@@ -64,6 +64,7 @@ module tb;
   rd_cmd_t                           fe_rd_cmd;
   logic                              rd_fe_data_valid;
   rd_data_t                          rd_fe_data;
+  logic                              rd_fe_data_corrected;
   logic                              fe_rd_ready;
   logic                              fe_wr_line_valid;
   logic                              wr_fe_line_ready;
@@ -106,6 +107,7 @@ module tb;
       .fe_rd_cmd                       (fe_rd_cmd),
       .rd_fe_data_valid                (rd_fe_data_valid),
       .rd_fe_data                      (rd_fe_data),
+      .rd_fe_data_corrected            (rd_fe_data_corrected),
       .fe_rd_ready                     (fe_rd_ready),
       .fe_wr_line_valid                (fe_wr_line_valid),
       .wr_fe_line_ready                (wr_fe_line_ready),
@@ -175,6 +177,9 @@ module tb;
   int unsigned seq_ready_percent = 80;
 
   bit          rd_error_line  [line_index_t];  // SLVERR on a read of this line
+  bit          rd_corrected_line[line_index_t];  // the next read of this line is corrected
+  int unsigned rd_corrected_per_mille = 0;  // lines marked corrected at random
+  addr_t       param_base = 48'h40_0000;  // parameter block of job id at 512 id above it
   bit          wr_error_line  [line_index_t];  // SLVERR on a write of this line
 
   // ==========================================================================
@@ -188,11 +193,14 @@ module tb;
   bit          plan_silent    [int];  // taken back by a ring or soft reset
   addr_t       plan_error     [int];  // error address expected in the status
   bit          plan_forgotten [int];  // software took the job back
+  bit          plan_corrected [int];  // FLAGS bit 2 expected, set at dispatch
   longint      abort_request  [NUM_RINGS];
 
   // Ownership monitor, by descriptor address
   bit          read_owned     [addr_t];
   int          read_id        [addr_t];
+  bit          read_corrected [addr_t];  // the last descriptor read came corrected
+  bit          param_corrected[int];  // a parameter block line of the job came corrected
   int          in_flight      [addr_t];  // dispatched, status not issued
   int          status_due     [addr_t];  // done reported, status expected
   int          status_unacked [addr_t];  // status issued, no B yet
@@ -213,6 +221,8 @@ module tb;
     bit     last;
     bit     error;
     bit     descriptor;
+    bit     corrected;
+    int     param_id;  // job of a parameter block line, else -1
   } rd_beat_t;
 
   rd_beat_t rd_beats[$];
@@ -229,6 +239,8 @@ module tb;
   always @(posedge clk) begin
     rd_fe_cmd_ready  <= (next_random() % 100) < rd_ready_percent;
     rd_fe_data_valid <= 1'b0;
+    // The mark means nothing without a stream 0 line, so it is left set
+    rd_fe_data_corrected <= 1'b1;
 
     if (rst_n && fe_rd_cmd_valid && rd_fe_cmd_ready) begin
       automatic longint due = cycle + pick(rd_latency_min, rd_latency_max);
@@ -254,6 +266,12 @@ module tb;
         beat.last       = (line == fe_rd_cmd.lines - 1);
         beat.error      = rd_error_line.exists(address[AXI_ADDR_W-1:LINE_OFFSET_W]);
         beat.descriptor = fe_rd_cmd.lines == 1;
+        beat.param_id   = beat.descriptor ? -1 : int'((fe_rd_cmd.address - param_base) / 512);
+        beat.corrected  = rd_corrected_line.exists(address[AXI_ADDR_W-1:LINE_OFFSET_W]);
+        rd_corrected_line.delete(address[AXI_ADDR_W-1:LINE_OFFSET_W]);
+        if (rd_corrected_per_mille != 0 && (next_random() % 1000) < rd_corrected_per_mille) begin
+          beat.corrected = 1'b1;
+        end
         rd_beats.push_back(beat);
       end
       rd_last_due = due + fe_rd_cmd.lines - 1;
@@ -269,10 +287,13 @@ module tb;
       rd_fe_data.last    <= beat.last;
       rd_fe_data.error   <= beat.error;
       rd_fe_data.poison  <= 1'b0;
+      rd_fe_data_corrected <= beat.corrected;
       if (beat.descriptor && !beat.error) begin
-        read_owned[beat.address] = desc.status.own;
-        read_id[beat.address]    = int'(desc.user_tag);
+        read_owned[beat.address]     = desc.status.own;
+        read_id[beat.address]        = int'(desc.user_tag);
+        read_corrected[beat.address] = beat.corrected;
       end
+      if (beat.corrected && beat.param_id >= 0) param_corrected[beat.param_id] = 1'b1;
     end else if ((next_random() % 8) == 0) begin
       // Lines of other streams share the bus and must be ignored.
       rd_fe_data_valid  <= 1'b1;
@@ -318,6 +339,9 @@ module tb;
     if (written.status.code != plan_code[id]) begin
       fail($sformatf("job %0d status code %h, expected %h", id, written.status.code,
                      plan_code[id]));
+    end
+    if (written.status.flags != (plan_corrected.exists(id) ? 8'(1 << FLAG_CORRECTED) : 8'h00)) begin
+      fail($sformatf("job %0d status FLAGS %h", id, written.status.flags));
     end
     if (written.status.code == CC_SUCCESS) begin
       if (written.rows_in != 64'(id * 3) || written.rows_out != 64'(id * 2)) begin
@@ -406,6 +430,13 @@ module tb;
       fail($sformatf("dispatched unknown job %0d", id));
       return;
     end
+    // A corrected line of the descriptor read that gave the job, or of its
+    // parameter block, marks it, and nothing else does.
+    if (read_corrected[address] || param_corrected.exists(id)) plan_corrected[id] = 1'b1;
+    if (job.desc.status.flags != (plan_corrected.exists(id) ? 8'(1 << FLAG_CORRECTED) : 8'h00)) begin
+      fail($sformatf("job %0d dispatched with FLAGS %h, corrected lines %0b", id,
+                     job.desc.status.flags, plan_corrected.exists(id)));
+    end
     dispatched_id[id] = 1'b1;
     in_flight[address] = id;
     dispatch_ring_log.push_back(int'(job.ring));
@@ -447,8 +478,9 @@ module tb;
 
     if (rst_n && seq_busy && cycle >= seq_finish) begin
       automatic job_done_t done = '0;
-      done.ring = seq_job.ring;
-      done.job  = seq_job.job;
+      done.ring  = seq_job.ring;
+      done.job   = seq_job.job;
+      done.flags = seq_job.desc.status.flags;
       if (seq_job.desc.status.code != CC_PENDING) begin
         done.code          = seq_job.desc.status.code;
         done.detail        = seq_job.desc.status.detail;
@@ -545,7 +577,6 @@ module tb;
   bit    chain_mode  [NUM_RINGS];
   bit    auto_post   [NUM_RINGS];
   int    next_id = 1;
-  addr_t param_base = 48'h40_0000;
 
   opcode_e     next_opcode   [NUM_RINGS];
   bit          next_new      [NUM_RINGS];
@@ -746,6 +777,7 @@ module tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("corrected=%d", rd_corrected_per_mille));
     random_state = 64'(seed) * 64'h9E37_79B9_7F4A_7C15 + 1;
 
     ring_cfg         = '0;

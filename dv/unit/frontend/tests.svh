@@ -523,6 +523,11 @@ task automatic test_random();
   for (int ring = 0; ring < NUM_RINGS; ring++) wait_until_done(ring, 200000);
   wait_cycles(200);
   if (!global_status.idle) fail("not idle at the end");
+  if (rd_corrected_per_mille != 0) begin
+    $display("%0d of %0d jobs dispatched with corrected lines", plan_corrected.size(),
+             dispatched_id.size());
+    if (plan_corrected.size() == 0) fail("no job had a corrected line");
+  end
 endtask
 
 // ============================================================================
@@ -562,6 +567,7 @@ task automatic status_flip(int mask);
   errors_before = irq_errors[ring];
   plan_code[id] = CC_ECC_ERROR;
   plan_error[id] = '0;
+  plan_corrected.delete(id);
   `FE_FLIP_HEAD(u_dut.u_status.u_status_queue, mask)
   while (status_due.exists(address) || status_unacked.exists(address)) @(posedge clk);
   wait_cycles(20);
@@ -668,6 +674,116 @@ task automatic test_reset_count();
 endtask
 
 // ============================================================================
+// CORRECTED DESCRIPTOR AND PARAMETER BLOCK LINES
+// ============================================================================
+function automatic line_index_t param_line(int id, int line);
+  addr_t address = param_base + addr_t'(512 * id + 64 * line);
+  return address[AXI_ADDR_W-1:LINE_OFFSET_W];
+endfunction
+
+function automatic line_index_t desc_line(int id);
+  return plan_address[id][AXI_ADDR_W-1:LINE_OFFSET_W];
+endfunction
+
+// The dispatched job and its written status both carry the flag.
+task automatic expect_job_corrected(int id, bit expected, string what);
+  descriptor_t written = mem_read(plan_address[id]);
+  if (!dispatched_id.exists(id) || !completed_id.exists(id)) begin
+    fail($sformatf("%s: job %0d did not run", what, id));
+  end else if (plan_corrected.exists(id) != expected) begin
+    fail($sformatf("%s: job %0d dispatched with CORRECTED %0b, expected %0b", what, id,
+                   plan_corrected.exists(id), expected));
+  end else if (written.status.flags[FLAG_CORRECTED] != expected) begin
+    fail($sformatf("%s: job %0d status FLAGS %h", what, id, written.status.flags));
+  end
+endtask
+
+task automatic wait_ring0_prefetched(int timeout = 5000);
+  automatic longint limit = cycle + timeout;
+  while (u_dut.g_ring[0].u_ring.count_q != 2 && cycle < limit) @(posedge clk);
+  if (cycle >= limit) fail("ring 0 did not prefetch two jobs");
+endtask
+
+task automatic test_corrected();
+  int ids[4];
+  int chain_ids[2];
+  int stall_id;
+  int dropped[2];
+  int reposted[2];
+
+  // Ring mode, with every job prefetched before the sequencer takes one
+  seq_hold = 1'b1;
+  setup_ring(0, 1'b0, 4);
+  for (int index = 0; index < 4; index++) ids[index] = post_job(0);
+  rd_corrected_line[desc_line(ids[0])]     = 1'b1;
+  rd_corrected_line[param_line(ids[1], 5)] = 1'b1;
+  rd_corrected_line[desc_line(ids[3])]     = 1'b1;
+  rd_corrected_line[param_line(ids[3], 0)] = 1'b1;
+  enable_ring(0);
+  ring_doorbell(0);
+  wait_ring0_prefetched();
+  seq_hold = 1'b0;
+  wait_jobs(0, 4, 20000);
+  expect_job_corrected(ids[0], 1'b1, "corrected descriptor line");
+  expect_job_corrected(ids[1], 1'b1, "corrected parameter block line");
+  expect_job_corrected(ids[2], 1'b0, "job after a corrected parameter block line");
+  expect_job_corrected(ids[3], 1'b1, "corrected descriptor and parameter block lines");
+
+  // Chain mode, the last line of the block
+  setup_ring(1, 1'b1, 2);
+  chain_ids[0] = post_job(1);
+  chain_ids[1] = post_job(1);
+  rd_corrected_line[param_line(chain_ids[0], PARAM_LINES - 1)] = 1'b1;
+  enable_ring(1);
+  ring_doorbell(1);
+  wait_jobs(1, 2, 20000);
+  expect_job_corrected(chain_ids[0], 1'b1, "chain job with a corrected last block line");
+  expect_job_corrected(chain_ids[1], 1'b0, "chain job after it");
+
+  // A descriptor that software does not own takes its mark with it
+  setup_ring(2, 1'b0, 2);
+  rd_corrected_line[position[2][0][AXI_ADDR_W-1:LINE_OFFSET_W]] = 1'b1;
+  enable_ring(2);
+  wait_cycles(300);
+  if (!ring_status[2].fetch_stalled) fail("ring 2 did not stall on a descriptor it does not own");
+  if (rd_corrected_line.size() != 0) fail("the corrected line was not read");
+  stall_id = post_job(2);
+  ring_doorbell(2);
+  wait_jobs(2, 1, 20000);
+  expect_job_corrected(stall_id, 1'b0, "job read again after a corrected line it did not own");
+
+  // A ring reset drops prefetched marks, in the parameter buffer and in the ring
+  seq_hold = 1'b1;
+  setup_ring(3, 1'b0, 4);
+  dropped[0] = post_job(3);
+  dropped[1] = post_job(3);
+  rd_corrected_line[desc_line(dropped[0])]     = 1'b1;
+  rd_corrected_line[param_line(dropped[0], 2)] = 1'b1;
+  rd_corrected_line[desc_line(dropped[1])]     = 1'b1;
+  enable_ring(3);
+  ring_doorbell(3);
+  while (!(u_dut.pb_state_q == rh_frontend_pkg::PB_FULL && u_dut.pb_ring_q == 3
+           && u_dut.g_ring[3].u_ring.count_q == 1)) begin
+    @(posedge clk);
+  end
+  pulse_ring_reset(3);
+  reset_watch[3] = 1'b1;
+  forget_ring(3);
+  do @(negedge clk); while (ring_status[3].reset_busy);
+  forget_status(3);
+  for (int index = 0; index < 2; index++) reposted[index] = post_job(3);
+  ring_cfg[3].enable = 1'b1;
+  ring_doorbell(3);
+  seq_hold = 1'b0;
+  wait_jobs(3, 2, 20000);
+  if (dispatched_id.exists(dropped[0]) || dispatched_id.exists(dropped[1])) begin
+    fail("a job dropped by the ring reset ran");
+  end
+  expect_job_corrected(reposted[0], 1'b0, "job posted after a ring reset dropped a marked job");
+  expect_job_corrected(reposted[1], 1'b0, "second job posted after the ring reset");
+endtask
+
+// ============================================================================
 // DISPATCH
 // ============================================================================
 task automatic run_test(string name);
@@ -689,6 +805,7 @@ task automatic run_test(string name);
     "parity":        test_parity();
     "inject":        test_inject();
     "reset_count":   test_reset_count();
+    "corrected":     test_corrected();
     default:         fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -27,6 +27,7 @@ module tb;
   rd_cmd_t     [ NUM_STREAMS-1:0] unit_rd_cmd;
   logic                           rd_unit_data_valid;
   rd_data_t                       rd_unit_data;
+  logic                           rd_unit_data_corrected;
   logic        [ NUM_STREAMS-1:0] unit_rd_ready;
   logic                           rd_seq_fault_valid;
   rd_fault_t                      rd_seq_fault;
@@ -69,6 +70,7 @@ module tb;
       .unit_rd_cmd         (unit_rd_cmd),
       .rd_unit_data_valid  (rd_unit_data_valid),
       .rd_unit_data        (rd_unit_data),
+      .rd_unit_data_corrected(rd_unit_data_corrected),
       .unit_rd_ready       (unit_rd_ready),
       .rd_seq_fault_valid  (rd_seq_fault_valid),
       .rd_seq_fault        (rd_seq_fault),
@@ -1097,6 +1099,81 @@ module tb;
     check_idle("ecc corrected");
   endtask
 
+  // Corrected marks delivered with the lines, by stream. With the alignment
+  // check on, every corrected RAS event must follow a marked line by one cycle.
+  int     corrected_marks[NUM_STREAMS] = '{default: 0};
+  longint corrected_mark_cycle = -1;
+  bit     corrected_mark_align = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rd_unit_data_valid && rd_unit_data_corrected) begin
+        if (int'(rd_unit_data.stream) < NUM_STREAMS) corrected_marks[rd_unit_data.stream]++;
+        if (rd_unit_data.poison) fail("a poisoned line is marked corrected");
+        corrected_mark_cycle = cycle;
+      end
+      if (corrected_mark_align && rd_ras_event.valid && rd_ras_event.kind == RAS_CORRECTABLE
+          && corrected_mark_cycle != cycle - 1) begin
+        fail("corrected RAS event without a marked line the cycle before");
+      end
+    end
+  end
+
+  function automatic int corrected_marks_total();
+    int total = 0;
+    foreach (corrected_marks[stream]) total += corrected_marks[stream];
+    return total;
+  endfunction
+
+  // A corrected front end line is marked for the front end and not reported
+  // to the sequencer, a corrected job line is marked and reported, and an
+  // uncorrectable front end line is poisoned and not marked.
+  task automatic test_frontend_corrected();
+    /*verilator no_inline_task*/
+    set_consumers(100, 0);
+    poison_allowed = 1;
+    corrected_mark_align = 1;
+    add_command(STREAM_FRONTEND, 0, 8, 0, 0);
+    inject_error(0);
+    wait_done("corrected front end line", 10_000);
+    if (ras_correctable != 1 || corrected_marks[STREAM_FRONTEND] != 1
+        || corrected_marks_total() != 1 || corrected_total() != 0) begin
+      fail($sformatf("front end line: %0d correctable events, %0d front end marks, %0d in all, %0d reports",
+                     ras_correctable, corrected_marks[STREAM_FRONTEND], corrected_marks_total(),
+                     corrected_total()));
+    end
+
+    add_command(STREAM_FRONTEND, 0, 1);
+    add_command(STREAM_FRONTEND, 0, 8, 40, 0);
+    add_command(STREAM_FRONTEND, 0, 1, 80);
+    repeat (100) @(posedge clk);
+    inject_error(0);
+    wait_done("corrected front end lines among others", 10_000);
+    if (ras_correctable != 2 || corrected_marks[STREAM_FRONTEND] != 2
+        || corrected_total() != 0) begin
+      fail($sformatf("second front end line: %0d correctable events, %0d marks, %0d reports",
+                     ras_correctable, corrected_marks[STREAM_FRONTEND], corrected_total()));
+    end
+
+    add_command(STREAM_SIDE_A, 3, 16);
+    inject_error(0);
+    wait_done("corrected job line", 10_000);
+    if (ras_correctable != 3 || corrected_marks[STREAM_SIDE_A] != 1 || corrected_reports[3] != 1
+        || corrected_total() != 1) begin
+      fail($sformatf("job line: %0d correctable events, %0d marks, %0d reports for job 3",
+                     ras_correctable, corrected_marks[STREAM_SIDE_A], corrected_reports[3]));
+    end
+
+    add_command(STREAM_FRONTEND, 0, 8, 0, 0);
+    inject_error(1);
+    wait_done("uncorrectable front end line", 10_000);
+    if (ras_uncorrectable != 1 || poisoned_lines != 1 || corrected_marks_total() != 3) begin
+      fail($sformatf("double-bit error: %0d uncorrectable events, %0d poisoned, %0d marks",
+                     ras_uncorrectable, poisoned_lines, corrected_marks_total()));
+    end
+    check_idle("frontend corrected");
+  endtask
+
   // Requests every cycle on an idle engine. One pass over the buffer's 1,024
   // lines takes at most two cycles a line and a write-back.
   task automatic scrub_cycles(input int cycles);
@@ -1196,6 +1273,7 @@ module tb;
       "frontend_job": test_frontend_job();
       "ecc": test_ecc();
       "ecc_corrected": test_ecc_corrected();
+      "frontend_corrected": test_frontend_corrected();
       "scrub": test_scrub();
       default: fail({"unknown test ", test_name});
     endcase
@@ -1204,6 +1282,10 @@ module tb;
              cycle, bursts_issued, bursts_outstanding_max);
     $display("%0d lines flagged with a bus error, %0d faults reported", error_lines_seen,
              faults_seen);
+    if (corrected_marks_total() > ras_correctable) begin
+      fail($sformatf("%0d lines marked corrected for %0d corrected reads", corrected_marks_total(),
+                     ras_correctable));
+    end
     if (corrected_total() > ras_correctable) begin
       fail($sformatf("%0d corrected lines reported for %0d corrected reads", corrected_total(),
                      ras_correctable));

@@ -455,6 +455,38 @@ module tb;
     end
   endtask
 
+  // A job that the front end marked for a corrected descriptor or parameter
+  // block line reports FLAGS bit 2, and the job after it does not.
+  task automatic test_front_corrected();
+    job_dispatch_t made;
+    dec_flags  = '0;
+    exec_flags = '0;
+    made = make_job(2, OP_FILTER);
+    made.desc.status.flags[FLAG_CORRECTED] = 1'b1;
+    run_job(made, CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b1, "FILTER marked by the front end");
+    run_job(make_job(2, OP_FILTER), CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b0, "FILTER after a marked one");
+    made = make_job(3, OP_BUILD, 1'b1);
+    made.desc.status.flags[FLAG_CORRECTED] = 1'b1;
+    run_job(made, CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b1, "BUILD marked by the front end");
+    run_job(make_job(3, OP_PROBE), CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b0, "PROBE after a marked BUILD");
+    made = make_job(3, OP_PROBE);
+    made.desc.status.flags[FLAG_CORRECTED] = 1'b1;
+    run_job(made, CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b1, "PROBE marked by the front end");
+    made = make_job(1, OP_SORT);
+    made.desc.status.flags[FLAG_CORRECTED] = 1'b1;
+    run_job(made, CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b1, "SORT marked by the front end");
+    run_job(make_job(1, OP_PARTITION), CC_SUCCESS, UNIT_SEQUENCER);
+    expect_corrected(1'b0, "PARTITION after a marked SORT");
+    dec_flags  = 8'(1 << FLAG_CORRECTED);
+    exec_flags = 8'(1 << FLAG_CORRECTED);
+  endtask
+
   task automatic pulse_release();
     @(negedge clk);
     release_valid = 1'b1;
@@ -468,12 +500,22 @@ module tb;
   // ==========================================================================
   initial begin
     int unsigned seed = 1;
+    string test_name = "directed";
     job_dispatch_t made;
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
     random_state = 64'(seed) * 64'h9E37_79B9_7F4A_7C15 + 1;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     repeat (2) @(posedge clk);
+
+    if (test_name == "front_corrected") begin
+      test_front_corrected();
+      report_and_finish(seed);
+    end else if (test_name != "directed") begin
+      fail($sformatf("unknown test %s", test_name));
+      report_and_finish(seed);
+    end
 
     // Checks before any unit starts
     made = make_job(0, opcode_e'(4'h7));
@@ -719,9 +761,13 @@ module tb;
     dec_flags    = 8'(1 << FLAG_CORRECTED);
     exec_flags   = 8'(1 << FLAG_CORRECTED);
 
+    report_and_finish(seed);
+  end
+
+  task automatic report_and_finish(int unsigned seed);
     if (errors == 0) $display("TEST PASSED: seed %0d, %0d cycles", seed, cycle);
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
-  end
+  endtask
 
 endmodule
