@@ -783,7 +783,7 @@ ERROR_ADDRESS is the address of the failing line for a read error, the address o
 
 A BUILD with NEW that fails for any reason leaves its ring holding an invalid table. A released table is free and not invalid. A BUILD without NEW on a table marked for recovery completes with UNSUPPORTED, also when it is the ninth, and the table stays marked.
 
-DETAIL holds the unit that failed the job in [3:0]: 0 front end, 1 read engine, 2 page decoder, 3 filter, 4 hash unit, 5 hash table, 6 partitioner, 7 sort unit, 8 write engine, 9 recovery controller, 10 sequencer. FLAGS are [0] TABLE_OVERFLOW, [1] RECOVERED, [2] CORRECTED (a correctable ECC error was corrected during the job), [3] SMJ_FALLBACK.
+DETAIL holds the unit that failed the job in [3:0]: 0 front end, 1 read engine, 2 page decoder, 3 filter, 4 hash unit, 5 hash table, 6 partitioner, 7 sort unit, 8 write engine, 9 recovery controller, 10 sequencer. FLAGS are [0] TABLE_OVERFLOW, [1] RECOVERED, [2] CORRECTED (a correctable ECC error was corrected during the job, or in its descriptor or parameter block), [3] SMJ_FALLBACK.
 
 The contents of a failed job's output buffers are undefined. A failed job never writes outside the buffers named in its parameters.
 
@@ -813,6 +813,8 @@ Every error is contained to its job. The job stops, its reads drain and its writ
      - the running job of the ring fails with ABORTED; jobs behind it run
    * - QUIESCE
      - no new job starts, the running job finishes, STATUS.QUIESCED is set once nothing is outstanding
+
+A corrected reassembly buffer line of a descriptor read or a parameter block read sets FLAGS bit 2 of the job that the descriptor starts, although the line is read before that job runs. A descriptor that starts no job, because the engine does not own it or because a ring reset, a disable, a stop of its ring or a soft reset drops it from the prefetch or the parameter buffer, sets no job's FLAGS bit 2. The line is counted and logged either way.
 
 A faulted job reports within 2,000 cycles of its last outstanding response.
 

@@ -28,7 +28,7 @@ Unit benches
      - first-error log, overrun, counters and saturation, interrupt status and enables, injection arming and hand-off through the stage that holds each memory's armed flip (flips taken against arms sent, INJECT reads while a take and a new arm cross)
    * - ``read_engine``
      - read engine
-     - per-stream order and exactly-once delivery under out-of-order, interleaved responses, 4 KB splitting, a stalled decoder stream not blocking others, a lone leaf using 31 slots, SLVERR on the last beat of one burst with 31 others outstanding, aborts in mid-traffic with another job reading, ECC injection, a corrected line reported to the sequencer with its job (a front end line with the same tag not), reset in mid-traffic, no slot leaked, and the rate at 200-cycle latency
+     - per-stream order and exactly-once delivery under out-of-order, interleaved responses, 4 KB splitting, a stalled decoder stream not blocking others, a lone leaf using 31 slots, SLVERR on the last beat of one burst with 31 others outstanding, aborts in mid-traffic with another job reading, ECC injection, a corrected line reported to the sequencer with its job (a front end line with the same tag not), a corrected front end line marked for the front end alone and a poisoned one not marked (``frontend_corrected``), reset in mid-traffic, no slot leaked, and the rate at 200-cycle latency
    * - ``page_decoder``
      - page decoder
      - every width from 1 to 64, signed and unsigned, null bitmaps, two key columns and a row identifier column, implicit row identifiers, record input with and without a null array, multi-page columns, every page error, bus errors and poisoned lines, and bitmap buffer scrubbing (every flipped bitmap line found once, written back and not found again, then jobs with a scrub request every cycle)
@@ -40,7 +40,7 @@ Unit benches
      - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, eight flipped retirement words and several corrected retirement reads in one cycle, every one of which is counted, and joins and the probe rate with scrub requests running
    * - ``frontend``, ``sequencer``
      - job front end and sequencer
-     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flip armed through the injection port landing on the first descriptor read, JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone)
+     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flip armed through the injection port landing on the first descriptor read, JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone). A corrected descriptor line or parameter block line sets FLAGS bit 2 of its own job alone, in the dispatched job and its written status, through a two-deep prefetch and in chain mode, and a corrected line of a descriptor that is not owned or is dropped by a ring reset marks no job (``frontend.corrected``, and ``corrected_random_s1`` and ``_s2`` with lines corrected at random among aborts, ring resets and quiesce). The sequencer reports the flag that the front end dispatched with the job, and not for the job after it (``sequencer.front_corrected``)
    * - ``registers``, ``irq``
      - registers and interrupts
      - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set, events from three cycles before to two cycles after a ring reset leaving no flag, interrupt or MSI after it, the count, watchdog, MSI in flight and MSI line cleared by a soft reset that keeps the flags, and each interrupt output following its flags a cycle later
@@ -769,6 +769,7 @@ What is not run
 * ``make synth`` was run for the whole ``rh_qae`` of this release, and its figures are in the README's synthesis table. The rows of units that this release's register stages did not change are from the run before them.
 * The top-level testbench binds the checkers of the recovery controller, the sequencer, the write engine and the filter unit (``rtl/recovery/rh_recovery_checkers.f``, ``rtl/frontend/rh_frontend_checkers.f``, ``rtl/write/rh_write_checkers.f`` and ``rtl/filter/rh_filter_checkers.f``), and the checkers of the register stages between units (``rh_qae_stage_checker`` and ``rh_ras_inject_stage_checker``), whose assertions and cover properties run in every top-level run. The other units' checker modules (common, table, sort, decoder, read engine, hash unit, partitioner, front end, registers and RAS) are not bound there, so their concurrent assertions run only in their own benches. Each bound checker holds its assertions off until the first reset, because the registers start random.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
+* A corrected descriptor or parameter block line is shown to reach FLAGS bit 2 in the ``read_engine``, ``frontend`` and ``sequencer`` benches only. No run corrects such a line of a PROBE that the recovery controller takes, whose report starts its CORRECTED flag from the mark the PROBE was dispatched with, because no unit bench holds the controller.
 * The protocol models were written while the RTL was being written, not before it.
 
 Known issues
@@ -790,7 +791,6 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
 * Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity_drop``, ``parity_w_owner``, ``parity_w_rings``, ``parity``), and at the top only on the two status queues. Only the ``sequencer`` bench shows the saved BUILD list's event, for a corrected read. A W beat is checked by check bits of its own before it is presented, so a flip of only the FIFO's stored parity bit of a W beat queue entry fails the beat's owner while the beat is sent as it stands. A status or MSI line whose two owner copies are both damaged (three flipped bits or more) is not written, and its ring, taken from the last line its queue took, is answered as for a failed write (``write_engine.parity_lost_owner``); no top-level run reaches it. The corrected flag of a line buffer read is checked in the settle report of the ``write_engine`` bench (``corrected``), and no top-level run checks that it reaches FLAGS bit 2.
-* A corrected reassembly buffer line of a descriptor or parameter block read is counted and logged, but it does not set FLAGS bit 2 of the job that the descriptor or block belongs to. Front end reads carry no job in the read engine, so the flag would have to travel with the fetched descriptor and parameter block through the front end and the recovery controller's divert, which was not built.
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). A table bank still offers one ECC event a cycle, chosen among its two bucket halves and its overflow chunks, so two of them found in one cycle count once. This was found by reading the design, and no run shows it. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.

@@ -477,9 +477,8 @@ module rh_job_sequencer
     end else if (accept) begin
       code_q          <= CC_PENDING;
       detail_q        <= '0;
-      flags_q         <= '0;
       // A corrected descriptor or parameter block line comes with the job
-      flags_q[FLAG_CORRECTED] <= fe_seq_job.desc.status.flags[FLAG_CORRECTED];
+      flags_q         <= fe_seq_job.desc.status.flags & 8'(1 << FLAG_CORRECTED);
       rows_in_q       <= '0;
       rows_out_q      <= '0;
       error_address_q <= '0;

@@ -583,7 +583,7 @@ module rh_recovery_controller
       smj_used_q  <= 1'b0;
       build_q     <= '0;
     end else begin
-      // The front end's mark of the PROBE's own descriptor or parameter block
+      // A corrected line of the PROBE's own descriptor or parameter block counts
       if (state_q == RCV_BEGIN) begin
         corrected_q <= probe_q.desc.status.flags[FLAG_CORRECTED];
         smj_used_q  <= 1'b0;
