@@ -179,7 +179,7 @@ module tb;
   bit          rd_error_line  [line_index_t];  // SLVERR on a read of this line
   bit          rd_corrected_line[line_index_t];  // the next read of this line is corrected
   int unsigned rd_corrected_per_mille = 0;  // lines marked corrected at random
-  addr_t       param_base = 48'h40_0000;  // parameter block of job id at 512 id above it
+  addr_t       param_base = 48'h40_0000;  // parameter blocks, 512 bytes a job id
   bit          wr_error_line  [line_index_t];  // SLVERR on a write of this line
 
   // ==========================================================================
