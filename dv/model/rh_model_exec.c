@@ -842,9 +842,14 @@ int rh_job_predict_forced(int ring, rh_u64 address, int chain_mode, int code) {
 // ============================================================================
 // ACCESSORS
 // ============================================================================
+// A correctable error corrected during the job sets FLAGS bit 2, so the predicted flags carry it
+// once a test names such an error. The model cannot see where an injected flip lands.
 void rh_job_expect_corrected(int id, int corrected) {
   rh_job_t *job = job_get(id);
-  if (job) job->corrected = corrected;
+  if (!job) return;
+  job->corrected = corrected;
+  job->flags &= ~RH_FLAG_CORRECTED;
+  if (corrected == 1) job->flags |= RH_FLAG_CORRECTED;
 }
 
 // The model cannot see where an injected error was found, so a test that knows names it.

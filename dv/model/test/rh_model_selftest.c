@@ -295,6 +295,18 @@ static void join_test(void) {
   rh_mem_write_u64(descriptor + 16, 4);
   rh_mem_write_u8(descriptor + 3, 0x80);
   EXPECT(quiet_check(job) == 1, "OWN left set is caught");
+  rh_mem_write_u8(descriptor + 3, 0);
+
+  // A corrected error named by the test puts FLAGS bit 2 into the prediction
+  rh_job_expect_corrected(job, 1);
+  EXPECT(rh_job_flags(job) == RH_FLAG_CORRECTED && rh_job_status_word(job) == 0x0401,
+         "corrected BUILD predicts FLAGS 0x%x, status 0x%x", rh_job_flags(job), rh_job_status_word(job));
+  EXPECT(quiet_check(job) == 1, "FLAGS bit 2 missing is caught");
+  rh_mem_write_u8(descriptor + 1, RH_FLAG_CORRECTED);
+  EXPECT(rh_job_check(job) == 0, "FLAGS bit 2 set passes");
+  rh_job_expect_corrected(job, 0);
+  EXPECT(rh_job_flags(job) == 0 && quiet_check(job) == 1, "FLAGS bit 2 not expected is caught");
+  rh_mem_write_u8(descriptor + 1, 0);
 
   // PROBE INNER, SEMI AND ANTI
   for (i = 0; i < 3; i++) {
