@@ -197,6 +197,12 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
      - a recovered table stays marked, so the next PROBE recovers again, until RELEASE, with probe keys near one depth-1 sub-partition (as in ``recovery_depth2``)
    * - ``recovery_bus_error``, ``recovery_abort``, ``recovery_reset_ring``
      - SLVERR on the scratch reads, ABORT and a ring reset in mid-recovery, the table state after each, and a clean job after
+   * - ``contain3_corrected_descriptor``, ``contain3_corrected_parameter_block``
+     - a single flip on the reassembly buffer (MEMORY 0) taken by a job's descriptor line (INJECT written while the engine is idle, then the doorbell) or by the first line of its parameter block (INJECT written as the block's read is accepted), with reads answered in order after 80 cycles, write responses after 20 and ring 0 of two descriptors. The first line returned after the INJECT answer must be the aimed line. Six jobs per run, FILTERs from pages, SORTs from records with a null array and BUILDs with NEW of 20 to 200 rows in turn, must each match the model and succeed with FLAGS 0x04 alone, with INJECT disarmed, RAS_CORRECTED 1, RAS_UNCORRECTED 0 and KIND 1, UNIT 1 and MEMORY 0 logged without LOG_OVERRUN. The FILTER posted behind each must have FLAGS 0 and leave RAS_CORRECTED at 1
+   * - ``contain3_abort_first_read``
+     - ABORT of ring 1 answered at every cycle from 24 before to 4 after the first data read address of a FILTER of 100 rows from a record stream, found from a trial without ABORT, with reads answered in order after 12 cycles, write responses after 10 and rings 1 and 2 of four descriptors, so that the slots wrap. Each FILTER reports exactly one status and raises its own flag. It must report ABORTED when the ABORT was answered after the cycle in which its first data read address was presented, and may report SUCCESS otherwise. A FILTER of 20 rows on ring 2 after each trial must match the model
+   * - ``contain3_abort_reset_stress_1``, ``contain3_abort_reset_stress_2``
+     - 40 events 50 to 900 cycles apart on four rings, each an ABORT of a ring with jobs pending or a ring reset, while ring 0 runs joins and FILTERs and rings 1 to 3 (ring 3 in chain mode) run FILTERs, SORTs and PARTITIONs of a few hundred rows, with reads after 30 to 60 cycles and writes after 10 to 30, reordered, at 90% readiness. A job may report ABORTED only if it was one of its ring's first two jobs without a status response when an ABORT was answered, and must report it if it had issued a data read before the answer and had a data write response after it. After a ring reset, a status may come only from a job whose data writes all had their responses at the answer, and the ring's other jobs are taken back once RESET_BUSY clears, before the ring is set up again. Every other job must match the model, the engine must not hang, and every ring must then run a FILTER that succeeds
 
 Runs of the RAS, overflow chunk, fallback and filter additions
 --------------------------------------------------------------
@@ -790,7 +796,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
 * Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity_drop``, ``parity_w_owner``, ``parity_w_rings``, ``parity``), and at the top only on the two status queues. Only the ``sequencer`` bench shows the saved BUILD list's event, for a corrected read. A W beat is checked by check bits of its own before it is presented, so a flip of only the FIFO's stored parity bit of a W beat queue entry fails the beat's owner while the beat is sent as it stands. A status or MSI line whose two owner copies are both damaged (three flipped bits or more) is not written, and its ring, taken from the last line its queue took, is answered as for a failed write (``write_engine.parity_lost_owner``); no top-level run reaches it. The corrected flag of a line buffer read is checked in the settle report of the ``write_engine`` bench (``corrected``), and no top-level run checks that it reaches FLAGS bit 2.
-* A corrected reassembly buffer line of a descriptor or parameter block read is counted and logged, but it does not set FLAGS bit 2 of the job that the descriptor or block belongs to. Front end reads carry no job in the read engine, so the flag would have to travel with the fetched descriptor and parameter block through the front end and the recovery controller's divert, which was not built.
+* A corrected reassembly buffer line of a descriptor or parameter block read is counted and logged, but it does not set FLAGS bit 2 of the job that the descriptor or block belongs to (``contain3_corrected_descriptor`` and ``contain3_corrected_parameter_block`` fail, with status 0x00000001 where the model predicts 0x00000401). Front end reads carry no job in the read engine, so the flag would have to travel with the fetched descriptor and parameter block through the front end and the recovery controller's divert, which was not built.
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). A table bank still offers one ECC event a cycle, chosen among its two bucket halves and its overflow chunks, so two of them found in one cycle count once. This was found by reading the design, and no run shows it. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.

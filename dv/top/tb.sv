@@ -1067,6 +1067,7 @@ module tb;
   `include "rh_top_contain_tests.svh"
   `include "rh_top_reset_irq_tests.svh"
   `include "rh_top_contain2_tests.svh"
+  `include "rh_top_contain3_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -1104,6 +1105,7 @@ module tb;
       if (!found) run_contain_test(test_name, found);
       if (!found) run_reset_irq_test(test_name, found);
       if (!found) run_contain2_test(test_name, found);
+      if (!found) run_contain3_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
