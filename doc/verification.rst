@@ -200,6 +200,12 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
      - a recovered table stays marked, so the next PROBE recovers again, until RELEASE, with probe keys near one depth-1 sub-partition (as in ``recovery_depth2``)
    * - ``recovery_bus_error``, ``recovery_abort``, ``recovery_reset_ring``
      - SLVERR on the scratch reads, ABORT and a ring reset in mid-recovery, the table state after each, and a clean job after
+   * - ``contain3_corrected_descriptor``, ``contain3_corrected_parameter_block``
+     - a single flip on the reassembly buffer (MEMORY 0) taken by a job's descriptor line (INJECT written while the engine is idle, then the doorbell) or by the first line of its parameter block (INJECT written as the block's read is accepted), with reads answered in order after 80 cycles, write responses after 20 and ring 0 of two descriptors. The first line returned after the INJECT answer must be the aimed line. Six jobs per run, FILTERs from pages, SORTs from records with a null array and BUILDs with NEW of 20 to 200 rows in turn, must each match the model and succeed with FLAGS 0x04 alone, with INJECT disarmed, RAS_CORRECTED 1, RAS_UNCORRECTED 0 and KIND 1, UNIT 1 and MEMORY 0 logged without LOG_OVERRUN. The FILTER posted behind each must have FLAGS 0 and leave RAS_CORRECTED at 1
+   * - ``contain3_abort_first_read``
+     - ABORT of ring 1 answered at every cycle from 24 before to 4 after the first data read address of a FILTER of 100 rows from a record stream, found from a trial without ABORT, with reads answered in order after 12 cycles, write responses after 10 and rings 1 and 2 of four descriptors, so that the slots wrap. Each FILTER reports exactly one status and raises its own flag. It must report ABORTED when the ABORT was answered after the cycle in which its first data read address was presented, and may report SUCCESS otherwise. A FILTER of 20 rows on ring 2 after each trial must match the model
+   * - ``contain3_abort_reset_stress_1``, ``contain3_abort_reset_stress_2``
+     - 40 events 50 to 900 cycles apart on four rings, each an ABORT of a ring with jobs pending or a ring reset, while ring 0 runs joins and FILTERs and rings 1 to 3 (ring 3 in chain mode) run FILTERs, SORTs and PARTITIONs of a few hundred rows, with reads after 30 to 60 cycles and writes after 10 to 30, reordered, at 90% readiness. A job may report ABORTED only if it was one of its ring's first two jobs without a status response when an ABORT was answered, and must report it if it had issued a data read before the answer and had a data write response after it. After a ring reset, a status may come only from a job whose data writes all had their responses at the answer, and the ring's other jobs are taken back once RESET_BUSY clears, before the ring is set up again. Every other job must match the model, the engine must not hang, and every ring must then run a FILTER that succeeds
 
 Runs of the RAS, overflow chunk, fallback and filter additions
 --------------------------------------------------------------
