@@ -33,6 +33,7 @@ module rh_page_column
     input  line_t                           buffer_data,
     input  logic  [             31:0]       buffer_crc_term,
     input  logic                            buffer_error,
+    input  logic                            buffer_parity_error,
     input  logic  [ LINE_COUNT_W-1:0]       buffer_count,
     // Values to the zipper
     input  logic  [              3:0]       pop_count,
@@ -48,6 +49,7 @@ module rh_page_column
     output logic                            corrected,
     output logic                            ras_parity,
     output logic                            ras_queue_parity,
+    output logic                            ras_window_parity,
     output logic                            ras_correctable,
     output logic                            ras_uncorrectable,
     input  ras_scrub_t                      scrub,
@@ -88,6 +90,7 @@ module rh_page_column
   logic                      lines_done;
   logic                      parser_parity_error;
   logic                      queue_parity_error;
+  logic                      window_parity_error;
   logic                      header_checking;
   logic                      parser_error_valid;
   logic                      parser_error_untaken;
@@ -117,6 +120,7 @@ module rh_page_column
       .buffer_data      (buffer_data),
       .buffer_crc_term  (buffer_crc_term),
       .buffer_error     (buffer_error),
+      .buffer_parity_error(buffer_parity_error),
       .buffer_count     (buffer_count),
       .crc_valid        (crc_valid),
       .crc_first        (crc_first),
@@ -275,6 +279,7 @@ module rh_page_column
 
   assign ras_parity        = parser_parity_error;
   assign ras_queue_parity  = queue_parity_error;
+  assign ras_window_parity = window_parity_error;
   assign ras_correctable   = bitmap_correctable;
   assign ras_uncorrectable = bitmap_uncorrectable;
 
@@ -307,6 +312,7 @@ module rh_page_column
       .info_bitmap        (info_bitmap),
       .info_address       (info_address),
       .page_address       (unpack_page_address),
+      .parity_error       (window_parity_error),
       .bitmap_read        (bitmap_read),
       .bitmap_read_address(bitmap_read_address),
       .bitmap_word        (bitmap_word),
@@ -362,7 +368,7 @@ module rh_page_column
     end else if (check_valid && check_fail) begin
       new_code = CC_PAGE_ERROR;
       new_address = check_page_address;
-    end else if (bitmap_uncorrectable || queue_parity_error) begin
+    end else if (bitmap_uncorrectable || queue_parity_error || window_parity_error) begin
       new_code = CC_ECC_ERROR;
       new_address = unpack_page_address;
     end else begin
@@ -411,7 +417,8 @@ module rh_page_column
   // taken are left out too, because no line is taken once every line is done.
   assign ended = started_q && lines_done && !info_pending && !header_checking
                  && !crc_busy && unpacker_idle && !error_q && !parser_error_untaken
-                 && !(check_valid && check_fail) && !bitmap_uncorrectable && !queue_parity_error;
+                 && !(check_valid && check_fail) && !bitmap_uncorrectable && !queue_parity_error
+                 && !window_parity_error;
 
   logic unused_signals;
   assign unused_signals = ^{info_count};

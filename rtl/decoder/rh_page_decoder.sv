@@ -47,6 +47,12 @@ module rh_page_decoder
   localparam int unsigned NULL_WIDTH = 8;
   localparam int unsigned WORD_WIDTH = 64;
 
+  // FIFO numbers of MEMORY 5 events, above the columns' line buffer and
+  // page description numbers 0 to 3
+  localparam int unsigned FIFO_PREFETCH = NUM_COLUMNS;
+  localparam int unsigned FIFO_WINDOW = 2 * NUM_COLUMNS;
+  localparam int unsigned FIFO_KEY_STORE = 3 * NUM_COLUMNS;
+
   typedef enum logic [2:0] {
     DEC_IDLE,
     DEC_CHECK,
@@ -358,6 +364,7 @@ module rh_page_decoder
   logic  [NUM_COLUMNS-1:0]                          column_corrected;
   logic  [NUM_COLUMNS-1:0]                          column_parity;
   logic  [NUM_COLUMNS-1:0]                          column_queue_parity;
+  logic  [NUM_COLUMNS-1:0]                          column_window_parity;
   logic  [NUM_COLUMNS-1:0]                          column_correctable;
   logic  [NUM_COLUMNS-1:0]                          column_uncorrectable;
 
@@ -370,6 +377,7 @@ module rh_page_decoder
   line_t [NUM_COLUMNS-1:0]                          buffer_data;
   logic  [NUM_COLUMNS-1:0][             31:0]       buffer_crc_term;
   logic  [NUM_COLUMNS-1:0]                          buffer_error;
+  logic  [NUM_COLUMNS-1:0]                          buffer_parity_error;
   logic  [NUM_COLUMNS-1:0][ LINE_COUNT_W-1:0]       buffer_count;
   logic                                             buffer_correctable;
   logic                                             buffer_uncorrectable;
@@ -392,6 +400,7 @@ module rh_page_decoder
       .pop_data         (buffer_data),
       .pop_crc_term     (buffer_crc_term),
       .pop_error        (buffer_error),
+      .pop_parity_error (buffer_parity_error),
       .count            (buffer_count),
       .ras_correctable  (buffer_correctable),
       .ras_uncorrectable(buffer_uncorrectable),
@@ -461,6 +470,7 @@ module rh_page_decoder
         .buffer_data(buffer_data[column]),
         .buffer_crc_term(buffer_crc_term[column]),
         .buffer_error(buffer_error[column]),
+        .buffer_parity_error(buffer_parity_error[column]),
         .buffer_count(buffer_count[column]),
         .pop_count(column_pop[column]),
         .pop_values(column_values[column]),
@@ -474,6 +484,7 @@ module rh_page_decoder
         .corrected(column_corrected[column]),
         .ras_parity(column_parity[column]),
         .ras_queue_parity(column_queue_parity[column]),
+        .ras_window_parity(column_window_parity[column]),
         .ras_correctable(column_correctable[column]),
         .ras_uncorrectable(column_uncorrectable[column]),
         .scrub(ras_dec_scrub),
@@ -513,6 +524,7 @@ module rh_page_decoder
   logic                   zip_idle;
   logic                   zip_error_end;
   logic                   zip_mismatch;
+  logic                   zip_parity_error;
   logic [NUM_COLUMNS-1:0] zip_mismatch_short;
   logic                   zip_finished;
   logic                   zip_final_loaded;
@@ -539,6 +551,7 @@ module rh_page_decoder
       .row_dec_ready   (row_dec_ready),
       .dec_row_beat    (dec_row_beat),
       .mismatch        (zip_mismatch),
+      .parity_error    (zip_parity_error),
       .mismatch_short  (zip_mismatch_short),
       .finished        (zip_finished),
       .final_loaded    (zip_final_loaded),
@@ -563,6 +576,11 @@ module rh_page_decoder
         run_error_code = records ? CC_DESC_ERROR : CC_PAGE_ERROR;
         run_error_address = column_page_address[column];
       end
+    end
+    if (zip_parity_error) begin
+      run_error = 1'b1;
+      run_error_code = CC_ECC_ERROR;
+      run_error_address = '0;
     end
     for (int column = NUM_COLUMNS - 1; column >= 0; column--) begin
       if (column_error[column] && present_q[column]) begin
@@ -698,6 +716,32 @@ module rh_page_decoder
         dec_ras_event.unit <= UNIT_DECODER;
         dec_ras_event.memory <= MEM_FIFO;
         dec_ras_event.address <= 24'(buffer_ras_column);
+      end
+      // Datapath FIFO parity, the lowest FIFO number last
+      if (zip_parity_error) begin
+        dec_ras_event.valid <= 1'b1;
+        dec_ras_event.kind <= RAS_PARITY;
+        dec_ras_event.unit <= UNIT_DECODER;
+        dec_ras_event.memory <= MEM_FIFO;
+        dec_ras_event.address <= 24'(FIFO_KEY_STORE);
+      end
+      for (int column = NUM_COLUMNS - 1; column >= 0; column--) begin
+        if (column_window_parity[column]) begin
+          dec_ras_event.valid <= 1'b1;
+          dec_ras_event.kind <= RAS_PARITY;
+          dec_ras_event.unit <= UNIT_DECODER;
+          dec_ras_event.memory <= MEM_FIFO;
+          dec_ras_event.address <= 24'(FIFO_WINDOW + column);
+        end
+      end
+      for (int column = NUM_COLUMNS - 1; column >= 0; column--) begin
+        if (buffer_parity_error[column]) begin
+          dec_ras_event.valid <= 1'b1;
+          dec_ras_event.kind <= RAS_PARITY;
+          dec_ras_event.unit <= UNIT_DECODER;
+          dec_ras_event.memory <= MEM_FIFO;
+          dec_ras_event.address <= 24'(FIFO_PREFETCH + column);
+        end
       end
       for (int column = NUM_COLUMNS - 1; column >= 0; column--) begin
         if (column_parity[column] || column_queue_parity[column] ||

@@ -19,6 +19,7 @@ module rh_page_line_buffer
     output line_t [NUM_COLUMNS-1:0]              pop_data,
     output logic  [NUM_COLUMNS-1:0][       31:0] pop_crc_term,
     output logic  [NUM_COLUMNS-1:0]              pop_error,          // head line failed its ECC
+    output logic  [NUM_COLUMNS-1:0]              pop_parity_error,   // line popped last cycle failed parity
     output logic  [NUM_COLUMNS-1:0][COUNT_W-1:0] count,
     // RAS
     output logic                                 ras_correctable,
@@ -36,6 +37,7 @@ module rh_page_line_buffer
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned CRC_W = 32;
   localparam int unsigned ENTRY_W = AXI_DATA_W + CRC_W;
+  localparam int unsigned SLOT_ENTRY_W = ENTRY_W + 2;  // parity, ECC failure, CRC term, line
 
   if ((1 << SLOT_W) != COLUMN_LINES) begin : g_bad_lines
     $error("rh_page_line_buffer: COLUMN_LINES must be a power of two");
@@ -205,7 +207,19 @@ module rh_page_line_buffer
 
   localparam logic [CRC_W-1:0][AXI_DATA_W-1:0] CRC_TERM_MASK = crc_term_masks();
 
+  // The parity of a line and its CRC term is linear in the line alone, so
+  // one tree on the RAM output gives it beside the term instead of after it.
+  function automatic logic [AXI_DATA_W-1:0] entry_parity_mask();
+    entry_parity_mask = '1;
+    for (int row = 0; row < CRC_W; row++) begin
+      entry_parity_mask ^= CRC_TERM_MASK[row];
+    end
+  endfunction
+
+  localparam logic [AXI_DATA_W-1:0] ENTRY_PARITY_MASK = entry_parity_mask();
+
   logic [CRC_W-1:0] ram_crc_term;
+  logic             ram_parity;
 
   always_comb begin
     for (int row = 0; row < CRC_W; row++) begin
@@ -213,12 +227,17 @@ module rh_page_line_buffer
     end
   end
 
+  assign ram_parity = ^{ram_uncorrectable, ram_line & ENTRY_PARITY_MASK};
+
   // ==========================================================================
   // PREFETCH
   // ==========================================================================
-  // The RAM output goes straight to an empty column's head
+  // The RAM output goes straight to an empty column's head. A slot's parity
+  // is checked as it is popped and the result is registered, to keep the
+  // tree off the column's take.
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_prefetch
-    logic [ENTRY_W:0] slot_q[PREFETCH_LINES];  // ECC failure in the top bit
+    logic [SLOT_ENTRY_W-1:0] slot_q[PREFETCH_LINES];
+    logic [PREFETCH_LINES-1:0] slot_bad;
     logic [POINTER_W-1:0] head_q;
     logic [POINTER_W-1:0] tail_q;
     logic [PREFETCH_W-1:0] held_q;
@@ -227,11 +246,13 @@ module rh_page_line_buffer
     logic bypass;
     logic pop;
     logic fill;
+    logic parity_error_q;
 
     assign arriving = read_valid_s2 && (read_column_s2 == COLUMN_W'(column));
     assign held[column] = held_q;
     assign bypass = (held_q == '0);
-    assign head_entry = bypass ? {ram_uncorrectable, ram_crc_term, ram_line} : slot_q[head_q];
+    assign head_entry = bypass ? {ram_uncorrectable, ram_crc_term, ram_line} :
+        slot_q[head_q][ENTRY_W:0];
     assign pop_valid[column] = !bypass || arriving;
     assign pop = pop_valid[column] && pop_ready[column];
     assign head_pop[column] = pop;
@@ -263,9 +284,24 @@ module rh_page_line_buffer
 
     always_ff @(posedge clk) begin
       if (fill) begin
-        slot_q[tail_q] <= {ram_uncorrectable, ram_crc_term, ram_line};
+        slot_q[tail_q] <= {ram_parity, ram_uncorrectable, ram_crc_term, ram_line};
       end
     end
+
+    // Parity check
+    for (genvar slot = 0; slot < PREFETCH_LINES; slot++) begin : g_check
+      assign slot_bad[slot] = ^slot_q[slot];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        parity_error_q <= 1'b0;
+      end else begin
+        parity_error_q <= pop && !bypass && slot_bad[head_q] && !flush;
+      end
+    end
+
+    assign pop_parity_error[column] = parity_error_q;
 
     assign count[column] = stored_q[column] + COUNT_W'(inflight[column]) + COUNT_W'(held_q);
   end

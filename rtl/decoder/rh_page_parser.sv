@@ -29,6 +29,7 @@ module rh_page_parser
     input  line_t                     buffer_data,
     input  logic  [             31:0] buffer_crc_term,
     input  logic                      buffer_error,
+    input  logic                      buffer_parity_error,  // the line taken last cycle failed parity
     input  logic  [ LINE_COUNT_W-1:0] buffer_count,
     // CRC feed
     output logic                      crc_valid,
@@ -122,6 +123,7 @@ module rh_page_parser
   logic bitmap_part_q;  // a bitmap line with fewer rows is left
   logic [BITMAP_ADDR_W-1:0] bitmap_index_q;
   addr_t line_address_q;
+  addr_t taken_address_q;  // the line taken last
   addr_t page_address_q;
 
   page_header_t header;
@@ -229,6 +231,7 @@ module rh_page_parser
       page_address_q <= start_address;
     end else if (take) begin
       line_address_q <= line_address_q + addr_t'(LINE_BYTES);
+      taken_address_q <= line_address_q;
       if (is_header) begin
         page_address_q <= line_address_q;
       end
@@ -503,6 +506,10 @@ module rh_page_parser
       error_valid = 1'b1;
       error_code = CC_ECC_ERROR;
       error_address = line_address_q;
+    end else if (buffer_parity_error) begin
+      error_valid = 1'b1;
+      error_code = CC_ECC_ERROR;
+      error_address = taken_address_q;
     end else if (header_error_q) begin
       error_valid = 1'b1;
       error_code = CC_PAGE_ERROR;
@@ -516,8 +523,9 @@ module rh_page_parser
 
   // A short page and a line ECC error need a line taken, which a column that
   // has ended takes no more, so the end flag can wait on the other errors
-  // alone and stay off the walk.
-  assign error_untaken = arrival_error || info_parity_q || header_error_q;
+  // alone and stay off the walk. A prefetch parity error comes the cycle
+  // after its line was taken, when the last line may already be done.
+  assign error_untaken = arrival_error || info_parity_q || buffer_parity_error || header_error_q;
 
   assign parity_error = info_parity_q;
 

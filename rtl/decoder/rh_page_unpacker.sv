@@ -36,6 +36,7 @@ module rh_page_unpacker
     output logic  [    ROW_LANES-1:0]       out_nulls,
     input  logic                            queue_room,
     output addr_t                           page_address,
+    output logic                            parity_error,  // a window line read last cycle failed parity
     output logic                            idle
 );
 
@@ -53,6 +54,9 @@ module rh_page_unpacker
   // ==========================================================================
   line_t              slot_data_q    [WINDOW_SLOTS];
   logic               slot_last_q    [WINDOW_SLOTS];
+  logic               slot_parity_q  [WINDOW_SLOTS];  // even parity over the line and its last flag
+  logic  [WINDOW_SLOTS-1:0] slot_bad;
+  logic               value_parity;
   logic  [SLOT_W-1:0] window_head_q;
   logic  [SLOT_W-1:0] window_tail_q;
   logic  [SLOT_W-1:0] window_count_q;
@@ -99,13 +103,18 @@ module rh_page_unpacker
     end
   end
 
+  assign value_parity = ^{value_last, value_data};
+
   for (genvar slot = 0; slot < WINDOW_SLOTS; slot++) begin : g_slot
     always_ff @(posedge clk) begin
       if (window_push && (window_tail_q == SLOT_W'(slot))) begin
-        slot_data_q[slot] <= value_data;
-        slot_last_q[slot] <= value_last;
+        slot_data_q[slot]   <= value_data;
+        slot_last_q[slot]   <= value_last;
+        slot_parity_q[slot] <= value_parity;
       end
     end
+
+    assign slot_bad[slot] = ^{slot_parity_q[slot], slot_last_q[slot], slot_data_q[slot]};
   end
 
   // ==========================================================================
@@ -290,6 +299,36 @@ module rh_page_unpacker
       .shifted(window_aligned)
   );
   assign null_byte = bitmap_word_data[byte_index_q[2:0]*8+:8];
+
+  // ==========================================================================
+  // WINDOW PARITY
+  // ==========================================================================
+  // Every emit reads the current line, and the next one when the group
+  // crosses into it. The check is registered beside the aligned group, and
+  // only the first failure of a job is reported, because a line is read by
+  // several emits and the column is flushed a few cycles later.
+  logic window_bad;
+  logic parity_error_q;
+  logic parity_seen_q;
+
+  assign window_bad = slot_bad[window_head_q] || (need_next && slot_bad[window_next]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_error_q <= 1'b0;
+      parity_seen_q  <= 1'b0;
+    end else if (flush) begin
+      parity_error_q <= 1'b0;
+      parity_seen_q  <= 1'b0;
+    end else begin
+      parity_error_q <= emit && window_bad && !parity_seen_q;
+      if (emit && window_bad) begin
+        parity_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  assign parity_error = parity_error_q;
 
   // ==========================================================================
   // ALIGNED GROUP

@@ -28,6 +28,7 @@ module rh_page_zipper
     output row_beat_t                                            dec_row_beat,
     // Status
     output logic                                                 mismatch,
+    output logic                                                 parity_error,  // saved key words read last cycle failed parity
     output logic      [NUM_COLUMNS-1:0]                          mismatch_short,
     output logic                                                 finished,
     output logic                                                 final_loaded,
@@ -121,7 +122,8 @@ module rh_page_zipper
   localparam logic [(1<<WORD_INDEX_W)-1:0][3:0] RECORD_THIRDS = record_thirds();
 
   logic [             1:0]                      group_q;
-  logic [      GROUPS-2:0][ROW_LANES-1:0][63:0] saved_q;
+  logic [   ROW_LANES-1:0][         63:0]       saved_q        [GROUPS-1];
+  logic [   ROW_LANES-1:0]                      saved_parity_q [GROUPS-1];  // even parity of each word
   logic [             1:0]                      last_group;
   logic [GATHER_WORDS-1:0][         63:0]       gathered;
   logic [WORD_INDEX_W-1:0]                      gathered_count;
@@ -180,6 +182,40 @@ module rh_page_zipper
   end
 
   // ==========================================================================
+  // KEY WORD PARITY
+  // ==========================================================================
+  // A record beat that would read a saved word failing parity is not loaded.
+  // The check comes from flops and only gates the load. The error is
+  // registered and holds the beat selection for the cycle until the decoder
+  // ends the stream with its error beat, so that no final beat slips out.
+  logic [GROUPS-2:0] saved_group_bad;
+  logic              saved_bad;
+  logic              saved_read_bad;
+  logic              parity_error_q;
+
+  always_comb begin
+    for (int group = 0; group < GROUPS - 1; group++) begin
+      saved_group_bad[group] = 1'b0;
+      for (int lane = 0; lane < ROW_LANES; lane++) begin
+        saved_group_bad[group] |= ^{saved_parity_q[group][lane], saved_q[group][lane]};
+      end
+    end
+    saved_bad = ((group_q != '0) && saved_group_bad[0]) || ((group_q == 2'd2) && saved_group_bad[1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_error_q <= 1'b0;
+    end else if (flush) begin
+      parity_error_q <= 1'b0;
+    end else begin
+      parity_error_q <= saved_read_bad;
+    end
+  end
+
+  assign parity_error = parity_error_q;
+
+  // ==========================================================================
   // BEAT SELECTION
   // ==========================================================================
   always_comb begin
@@ -192,8 +228,9 @@ module rh_page_zipper
     next_beat = '0;
     mismatch = 1'b0;
     mismatch_short = '0;
+    saved_read_bad = 1'b0;
 
-    if (state_q == ZIP_RUN) begin
+    if ((state_q == ZIP_RUN) && !parity_error_q) begin
       if (!records_q) begin
         if (page_short) begin
           mismatch = 1'b1;
@@ -219,6 +256,8 @@ module rh_page_zipper
         end else if (word_store) begin
           word_take = 1'b1;
           column_pop[COL_KEY0] = 4'd8;
+        end else if (record_complete && spare_free && record_nulls_ready && saved_bad) begin
+          saved_read_bad = 1'b1;
         end else if (record_complete && spare_free && record_nulls_ready) begin
           load_beat = 1'b1;
           word_take = 1'b1;
@@ -362,6 +401,9 @@ module rh_page_zipper
     end
     if (word_take && !load_beat && (group_q != last_group)) begin
       saved_q[group_q[0]] <= column_values[COL_KEY0];
+      for (int lane = 0; lane < ROW_LANES; lane++) begin
+        saved_parity_q[group_q[0]][lane] <= ^column_values[COL_KEY0][lane];
+      end
     end
   end
 

@@ -398,6 +398,8 @@ module tb;
   longint     last_row_cycle = 0;
   bit         done_seen = 0;
   int         ras_events           [4];
+  int         parity_memory = -1;  // of the last parity event
+  int         parity_address = -1;
   unit_done_t done_value;
 
   always @(posedge clk) begin
@@ -410,6 +412,10 @@ module tb;
     if (rst_n && dec_ras_event.valid) begin
       if (dec_ras_event.unit != UNIT_DECODER) fail("RAS event names another unit");
       ras_events[dec_ras_event.kind]++;
+      if (dec_ras_event.kind == RAS_PARITY) begin
+        parity_memory  = int'(dec_ras_event.memory);
+        parity_address = int'(dec_ras_event.address);
+      end
     end
     if (rst_n && dec_seq_done_valid) begin
       if (done_seen) fail("second done for one job");
@@ -623,6 +629,19 @@ module tb;
   task automatic record_job(input int records, input bit two_keys, input bit nulls,
                             input bit bad_length, input bit bad_nulls);
     /*verilator no_inline_task*/
+    build_records(records, two_keys, nulls, bad_length, bad_nulls);
+    if (bad_length || bad_nulls) begin
+      compare_rows = 0;
+      run_and_check(CC_DESC_ERROR, column_base[COL_KEY0], 0);
+      compare_rows = 1;
+    end else begin
+      run_and_check(CC_SUCCESS, 0, records);
+    end
+  endtask
+
+  task automatic build_records(input int records, input bit two_keys, input bit nulls,
+                               input bit bad_length, input bit bad_nulls);
+    /*verilator no_inline_task*/
     int    record_bytes = two_keys ? 24 : 16;
     int    words = records * (two_keys ? 3 : 2);
     line_t lines[$];
@@ -667,13 +686,6 @@ module tb;
     job_cmd.columns[COL_KEY0].length  = length;
     job_cmd.columns[COL_KEY1].address = column_base[COL_KEY1];
     job_cmd.columns[COL_KEY1].length  = bad_nulls ? records + 1 : records;
-    if (bad_length || bad_nulls) begin
-      compare_rows = 0;
-      run_and_check(CC_DESC_ERROR, column_base[COL_KEY0], 0);
-      compare_rows = 1;
-    end else begin
-      run_and_check(CC_SUCCESS, 0, records);
-    end
   endtask
 
   // A page fault in one column of a two-column job
@@ -926,6 +938,132 @@ module tb;
     if (ras_events[RAS_PARITY] == 0) fail("no parity RAS event");
   endtask
 
+  // ==========================================================================
+  // FLIPS IN STORED ENTRIES
+  // ==========================================================================
+  // One bit of an entry held in a prefetch slot, a line window or the key
+  // store is inverted in mid-job and left for the design to read, as an
+  // upset would. The force lasts one cycle, after which the flop keeps the
+  // flipped bit until it is written again.
+  typedef enum int {
+    STORE_PREFETCH,
+    STORE_WINDOW,
+    STORE_KEYS
+  } store_e;
+
+  logic [1023:0] flip_value;
+  bit     flip_done;
+  longint flip_address;  // ERROR_ADDRESS the job must fail with
+
+  `define FLIP_ONE_CYCLE(TARGET, BIT) \
+    begin \
+      flip_value = 1024'(TARGET) ^ (1024'(1) << (BIT)); \
+      force TARGET = flip_value[$bits(TARGET)-1:0]; \
+      @(negedge clk); \
+      release TARGET; \
+    end
+
+  task automatic flip_stored_entry(input store_e store, input int bit_pick);
+    /*verilator no_inline_task*/
+    int waited = 0;
+    flip_done = 0;
+    repeat ($urandom_range(120, 20)) @(negedge clk);
+    while (!flip_done && !done_seen && waited < 20_000) begin
+      @(negedge clk);
+      waited++;
+      case (store)
+        STORE_PREFETCH: begin
+          // Slot 0 holds column 0's next line, at the parser's line address
+          if (u_dut.u_line_buffer.g_prefetch[0].held_q != 0 &&
+              u_dut.u_line_buffer.g_prefetch[0].head_q == 0) begin
+            flip_address = longint'(u_dut.g_column[0].u_column.u_parser.line_address_q);
+            flip_done = 1;
+            case (bit_pick)
+              0: `FLIP_ONE_CYCLE(u_dut.u_line_buffer.g_prefetch[0].slot_q[0], 5)
+              1: `FLIP_ONE_CYCLE(u_dut.u_line_buffer.g_prefetch[0].slot_q[0], 300)
+              2: `FLIP_ONE_CYCLE(u_dut.u_line_buffer.g_prefetch[0].slot_q[0], 511)
+              default: `FLIP_ONE_CYCLE(u_dut.u_line_buffer.g_prefetch[0].slot_q[0], 530)
+            endcase
+          end
+        end
+        STORE_WINDOW: begin
+          // Slot 0 holds the line the next emit reads, of the page in unpacking
+          if (u_dut.g_column[0].u_column.u_unpacker.run_q &&
+              u_dut.g_column[0].u_column.u_unpacker.window_count_q != 0 &&
+              u_dut.g_column[0].u_column.u_unpacker.window_head_q == 0) begin
+            flip_address = longint'(u_dut.g_column[0].u_column.u_unpacker.page_address);
+            flip_done = 1;
+            case (bit_pick)
+              0: `FLIP_ONE_CYCLE(u_dut.g_column[0].u_column.u_unpacker.slot_data_q[0], 0)
+              1: `FLIP_ONE_CYCLE(u_dut.g_column[0].u_column.u_unpacker.slot_data_q[0], 3)
+              2: `FLIP_ONE_CYCLE(u_dut.g_column[0].u_column.u_unpacker.slot_data_q[0], 64)
+              default: `FLIP_ONE_CYCLE(u_dut.g_column[0].u_column.u_unpacker.slot_data_q[0], 200)
+            endcase
+          end
+        end
+        default: begin
+          // Group 0 of a record beat is saved and waits for the rest
+          if (u_dut.u_zipper.state_q == 1 && u_dut.u_zipper.group_q != 0) begin
+            flip_address = 0;
+            flip_done = 1;
+            case (bit_pick)
+              0: `FLIP_ONE_CYCLE(u_dut.u_zipper.saved_q[0], 0)
+              1: `FLIP_ONE_CYCLE(u_dut.u_zipper.saved_q[0], 232)
+              2: `FLIP_ONE_CYCLE(u_dut.u_zipper.saved_q[0], 447)
+              default: `FLIP_ONE_CYCLE(u_dut.u_zipper.saved_q[0], 465)
+            endcase
+          end
+        end
+      endcase
+    end
+  endtask
+
+  // The job fails with ECC_ERROR and the address of the rules, exactly one
+  // parity event names the store's FIFO, and every row that leaves matches
+  // the model. A clean job on the same decoder follows.
+  task automatic stored_flip_job(input store_e store);
+    /*verilator no_inline_task*/
+    longint length, unused;
+    int rows = $urandom_range(4000, 1500);
+    int bit_pick = $urandom_range(3);
+    int fifo;
+    if (store == STORE_KEYS) begin
+      build_records(rows, $urandom_range(1), $urandom_range(1), 0, 0);
+      fifo = 12;
+    end else begin
+      new_job($urandom_range(1), $urandom_range(3));
+      model.build_page_column(COL_KEY0, column_base[COL_KEY0], rows, 700,
+                              (store == STORE_PREFETCH) ? 64 : $urandom_range(64, 1), 0, 0, 20,
+                              CORRUPT_NONE, length, unused);
+      job_cmd.columns[COL_KEY0].address = column_base[COL_KEY0];
+      job_cmd.columns[COL_KEY0].length  = length;
+      model.expect_page_rows(rows, 0, 0, 0, job_cmd.rowid_base);
+      fifo = (store == STORE_PREFETCH) ? 4 : 8;
+    end
+    for (int k = 0; k < 4; k++) ras_events[k] = 0;
+    parity_memory = -1;
+    parity_address = -1;
+    flip_address = -1;
+    done_seen = 0;
+    fork
+      run_and_check(CC_ECC_ERROR, -1, 0);
+      flip_stored_entry(store, bit_pick);
+    join
+    if (!flip_done) fail("no entry was flipped");
+    if (done_value.error_address !== addr_t'(flip_address))
+      fail($sformatf("error address %h expected %h", done_value.error_address, flip_address));
+    if (ras_events[RAS_PARITY] != 1)
+      fail($sformatf("%0d parity events, expected 1", ras_events[RAS_PARITY]));
+    if (ras_events[RAS_UNCORRECTABLE] != 0 || ras_events[RAS_CORRECTABLE] != 0)
+      fail("ECC events for a parity flip");
+    if (parity_memory != int'(MEM_FIFO) || parity_address != fifo)
+      fail($sformatf("parity event memory %0d FIFO %0d, expected 5 and %0d", parity_memory,
+                     parity_address, fifo));
+    if (!stream_error) fail("row stream did not end with an error beat");
+    if (store == STORE_KEYS) record_job($urandom_range(600, 1), $urandom_range(1), 1, 0, 0);
+    else page_job(0, $urandom_range(1), 20, $urandom_range(2000, 1), 500);
+  endtask
+
   task automatic empty_column_job();
     /*verilator no_inline_task*/
     new_job($urandom_range(1), $urandom_range(3));
@@ -1105,6 +1243,14 @@ module tb;
           bitmap_ecc_job(job % 2);
           queue_parity_job();
           page_job(0, 1, 20, $urandom_range(1000, 1), 300);
+        end
+      end
+      "prefetch_parity", "window_parity", "key_parity": begin
+        for (int job = 0; job < 6; job++) begin
+          ready_percent = $urandom_range(60, 10);
+          deliver_percent = $urandom_range(100, 50);
+          stored_flip_job(mode == "prefetch_parity" ? STORE_PREFETCH :
+                          (mode == "window_parity" ? STORE_WINDOW : STORE_KEYS));
         end
       end
       "scrub": begin
