@@ -198,7 +198,7 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
      - SECDED
      - word
    * - 5
-     - other datapath FIFOs (table input, bank and result queues, page decoder line buffer and page description FIFOs, merge-join beat queues, windows and result queue, write engine FIFOs and line buffer)
+     - other datapath FIFOs (table input, bank and result queues, page decoder line buffer with its prefetch slots, page description FIFOs, unpacker line windows and zipper key store, merge-join beat queues, windows and result queue, write engine FIFOs and line buffer)
      - parity, SECDED in the page decoder and write engine line buffers and the write engine's response tracking
      - FIFO number inside its unit
    * - 6
@@ -271,6 +271,22 @@ The sort unit numbers its FIFOs for MEMORY 5 as follows. When several of the mer
      - merge-join side B record window
    * - 36
      - merge-join result queue
+
+The page decoder numbers its FIFOs for MEMORY 5 as follows. The line buffer RAM of a column and that column's page description FIFO share one number, and the KIND of the event tells them apart (1 or 2 for the RAM, 3 for the FIFO). When several of them find an error in the same cycle, the lowest number is logged.
+
+.. list-table:: Page decoder FIFO numbers
+   :header-rows: 1
+
+   * - FIFO
+     - Queue
+   * - 0 to 3
+     - line buffer RAM and page description FIFO of columns 0 to 3
+   * - 4 to 7
+     - line buffer prefetch slots of columns 0 to 3
+   * - 8 to 11
+     - unpacker line windows of columns 0 to 3
+   * - 12
+     - zipper key store (the key words of earlier row groups of a record beat)
 
 Every memory in the table can be selected in INJECT. An armed flip is taken by the next write to the selected memory and is then disarmed, so INJECT reads 0 in [1:0] again. The flip reaches its memory two cycles after the cycle in which the INJECT write is answered, and a write to the memory before then does not take it. A read of INJECT that follows the answer returns the armed flip, and INJECT reads 0 from the second cycle after the write that took the flip. Where a memory has several instances (the bitmap buffers and value queues of the decoder columns, the retirement subarrays, the two front end queues), the first instance written takes it, and the lowest column, subarray or FIFO number wins when several are written in the same cycle. For MEMORY 12 the flip is taken by the next write into the record banks of a merge node or into the merge tree's output queue, which counts as node 14, and the lowest node number wins when several nodes are written in the same cycle. There the flip lands on the low one or two bits of the row identifier of the first record of the entry. For MEMORY 5 the flip is taken by the next entry pushed into the write engine status queue, and the other FIFOs of MEMORY 5 cannot be injected. When the status entries of two jobs of different rings can both be pushed next, for example that of a job whose data writes still wait for their responses and that of a job started after it, their order is free, and so is which of them takes the flip. Until that write comes, the flip stays armed.
 
@@ -856,8 +872,12 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
      - the page decoder drops the line and fails the job with ECC_ERROR, ERROR_ADDRESS the line
    * - reassembly buffer, a merge leaf line
      - the line's records carry the poison through the merge tree, and the sort unit fails the job when one of them reaches its writer
-   * - null bitmap buffer or value queue
+   * - page decoder line buffer or its prefetch slots
+     - the page decoder fails the job with ECC_ERROR, ERROR_ADDRESS the line
+   * - null bitmap buffer, value queue or unpacker line window
      - the page decoder fails the job with ECC_ERROR, ERROR_ADDRESS the page
+   * - zipper key store
+     - the page decoder fails the job with ECC_ERROR and ERROR_ADDRESS 0, without sending the record beat that would read the damaged word
    * - hash table bucket, overflow chunk, retirement buffer, or a table FIFO
      - the hash table fails the job with ECC_ERROR. ERROR_ADDRESS holds MEMORY in [27:24] and the log address below it. Every such error also makes the table invalid
    * - partition buffers or partitioner queues

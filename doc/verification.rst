@@ -31,7 +31,7 @@ Unit benches
      - per-stream order and exactly-once delivery under out-of-order, interleaved responses, 4 KB splitting, a stalled decoder stream not blocking others, a lone leaf using 31 slots, SLVERR on the last beat of one burst with 31 others outstanding, aborts in mid-traffic with another job reading, ECC injection, a corrected line reported to the sequencer with its job (a front end line with the same tag not), reset in mid-traffic, no slot leaked, and the rate at 200-cycle latency
    * - ``page_decoder``
      - page decoder
-     - every width from 1 to 64, signed and unsigned, null bitmaps, two key columns and a row identifier column, implicit row identifiers, record input with and without a null array, multi-page columns, every page error, bus errors and poisoned lines, and bitmap buffer scrubbing (every flipped bitmap line found once, written back and not found again, then jobs with a scrub request every cycle)
+     - every width from 1 to 64, signed and unsigned, null bitmaps, two key columns and a row identifier column, implicit row identifiers, record input with and without a null array, multi-page columns, every page error, bus errors and poisoned lines, a bit flipped in mid-job in a line buffer prefetch slot, an unpacker line window and the zipper's key store (ECC_ERROR with the line, the page or 0, one parity event with the store's FIFO number, no damaged row out, and a clean job after it), and bitmap buffer scrubbing (every flipped bitmap line found once, written back and not found again, then jobs with a scrub request every cycle)
    * - ``hash_unit``
      - hash unit
      - the hash against a testbench implementation written from the specification, and uniformity of the table fields within one partition
@@ -746,16 +746,16 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - SECDED (MEMORY 5)
    * - page decoder
      - line buffer prefetch slots (``rh_page_line_buffer`` ``g_prefetch`` ``slot_q``)
-     - 4 columns x 2 x 545
-     - none
+     - 4 columns x 2 x 546
+     - parity (MEMORY 5)
    * - page decoder
      - page description FIFOs (``rh_page_parser`` ``u_info_fifo``, ``rh_fifo``)
      - 4 columns x 2 x 120
      - parity (MEMORY 5)
    * - page decoder
-     - unpacker line windows (``rh_page_unpacker`` ``slot_data_q``)
-     - 4 columns x 3 x 512
-     - none
+     - unpacker line windows (``rh_page_unpacker`` ``slot_data_q``, ``slot_last_q``)
+     - 4 columns x 3 x 514
+     - parity (MEMORY 5)
    * - page decoder
      - value queues (``rh_page_value_queue``)
      - 4 columns x 32 x 66
@@ -766,8 +766,8 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - SECDED (MEMORY 7)
    * - page decoder
      - key values of earlier row groups (``rh_page_zipper`` ``saved_q``)
-     - 2 x 512
-     - none
+     - 2 x 520
+     - parity per word (MEMORY 5)
    * - page decoder
      - spare row beat (``rh_page_zipper`` ``spare_beat_q``), the last decoded line and the unpacker's aligned line (``rh_page_decoder`` ``line_data_q``, ``rh_page_unpacker`` ``aligned_q``, ``split_q``)
      - one entry each
@@ -1096,7 +1096,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * Datapath queues without parity, against the requirements (section FIFO and queue protection): the read engine's receive beat entries, the filter unit's gather store and compaction buffers, the hash unit's output skid, and in the sort unit the bitonic group and output queues, the record input and writer hold registers, and the leaf drain run queues. A flip there passes wrong data on as good.
-* More datapath storage without parity was found by reading every unit for the table of section FIFO and queue protection: the front end's descriptor prefetch slots, parameter block buffer and the status words of running jobs, the page decoder's line buffer prefetch slots, unpacker line windows and the key values its zipper keeps of earlier row groups, the filter unit's selection bitmap line and output line, the partitioner's null bytes of each partition's open word and its output line with its skid, in the sort unit the run write packer, the leaf drain record hold and the writer's beat records and packer, and at the top the two write stream skid stages. A flip there also passes wrong data on as good.
+* More datapath storage without parity was found by reading every unit for the table of section FIFO and queue protection: the front end's descriptor prefetch slots, parameter block buffer and the status words of running jobs, the filter unit's selection bitmap line and output line, the partitioner's null bytes of each partition's open word and its output line with its skid, in the sort unit the run write packer, the leaf drain record hold and the writer's beat records and packer, and at the top the two write stream skid stages. A flip there also passes wrong data on as good.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
 * The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
