@@ -41,6 +41,7 @@ module rh_frontend_fetch
     input ring_t                    arb_pick_ring,
     input fe_job_t [NUM_RINGS-1:0] ring_head,
     input logic                     dispatch_fire,
+    input logic                     offer_active,  // the job is offered and must hold still
 
     // Parameter buffer
     output param_state_e                            pb_state_q,
@@ -49,6 +50,8 @@ module rh_frontend_fetch
     output logic [PARAM_LINES-1:0][AXI_DATA_W-1:0] pb_data_q,
     output addr_t                                   pb_error_address_q,
     output logic                                    pb_drop,
+    output logic                                    pb_ready,         // checked, may be offered
+    output logic                                    pb_parity_error,
 
     // Outstanding reads
     output logic                                          cmd_valid_q,
@@ -213,6 +216,7 @@ module rh_frontend_fetch
   // PARAMETER BUFFER
   // ==========================================================================
   logic [PARAM_LINE_W-1:0] pb_line_q;
+  logic                    pb_parity_fail;  // a damaged line fails the job at the next edge
 
   // A job whose ring is reset, disabled or stopped leaves the buffer. If its
   // read is still out, the lines that come back are counted off as stale.
@@ -294,6 +298,8 @@ module rh_frontend_fetch
     end else begin
       if (pb_error_beat && (pb_job_q.fail_code == CC_PENDING)) begin
         pb_job_q.fail_code <= rd_fe_data.error ? CC_BUS_ERROR : CC_ECC_ERROR;
+      end else if (pb_parity_fail) begin
+        pb_job_q.fail_code <= CC_ECC_ERROR;
       end
       if (pb_corrected_beat) begin
         pb_job_q.corrected <= 1'b1;
@@ -314,6 +320,8 @@ module rh_frontend_fetch
       pb_error_address_q <= ring_head[arb_pick_ring].address;
     end else if (pb_error_beat && (pb_job_q.fail_code == CC_PENDING)) begin
       pb_error_address_q <= {pb_line_address_q, LINE_OFFSET_W'(0)};
+    end else if (pb_parity_fail) begin
+      pb_error_address_q <= {pb_bad_line_address, LINE_OFFSET_W'(0)};
     end
   end
 
@@ -324,5 +332,81 @@ module rh_frontend_fetch
       pb_data_q[pb_line_q] <= rd_fe_data.data;
     end
   end
+
+  // ==========================================================================
+  // PARAMETER BUFFER PARITY
+  // ==========================================================================
+  // A line's parity is taken from the buffer in the cycle after the line is
+  // written, and every line is checked from the buffer into a register. The
+  // job is offered only after a check of the settled buffer, and the check is
+  // not acted on once the offer stands, because an offer must not change.
+  logic                                      pb_write;
+  logic                                      pb_fresh_q;
+  logic             [      PARAM_LINE_W-1:0] pb_fresh_line_q;
+  logic             [       PARAM_LINES-1:0] pb_parity_q;
+  logic             [       PARAM_LINES-1:0] pb_line_parity;
+  logic             [       PARAM_LINES-1:0] pb_line_bad_q;
+  logic                                      pb_checked_q;
+  logic                                      pb_parity_seen_q;
+  logic                                      pb_bad_found;
+  logic             [      PARAM_LINE_W-1:0] pb_bad_line;
+  logic             [LINE_ADDRESS_W-1:0] pb_bad_line_address;
+
+  assign pb_write = param_beat_live && (pb_state_q == PB_LOADING);
+
+  always_comb begin
+    for (int line = 0; line < PARAM_LINES; line++) begin
+      pb_line_parity[line] = ^pb_data_q[line];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pb_fresh_q   <= 1'b0;
+      pb_checked_q <= 1'b0;
+    end else begin
+      pb_fresh_q   <= pb_write && !select_fire;
+      pb_checked_q <= !pb_write && !select_fire && !pb_fresh_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pb_fresh_line_q <= pb_line_q;
+    pb_line_bad_q   <= pb_line_parity ^ pb_parity_q;
+    if (select_fire) begin
+      pb_parity_q <= '0;
+    end else if (pb_fresh_q) begin
+      pb_parity_q[pb_fresh_line_q] <= pb_line_parity[pb_fresh_line_q];
+    end
+  end
+
+  // Lowest damaged line
+  always_comb begin
+    pb_bad_line = '0;
+    for (int line = PARAM_LINES - 1; line >= 0; line--) begin
+      if (pb_line_bad_q[line]) begin
+        pb_bad_line = PARAM_LINE_W'(line);
+      end
+    end
+  end
+
+  assign pb_bad_line_address = pb_job_q.buffer1[AXI_ADDR_W-1:LINE_OFFSET_W]
+                             + LINE_ADDRESS_W'(pb_bad_line);
+  assign pb_bad_found   = pb_checked_q && (pb_line_bad_q != '0) && (pb_state_q != PB_EMPTY)
+                        && !pb_drop && !pb_parity_seen_q && !offer_active;
+  assign pb_parity_fail = pb_bad_found && (pb_job_q.fail_code == CC_PENDING) && !pb_error_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pb_parity_seen_q <= 1'b0;
+    end else if (select_fire) begin
+      pb_parity_seen_q <= 1'b0;
+    end else if (pb_bad_found) begin
+      pb_parity_seen_q <= 1'b1;
+    end
+  end
+
+  assign pb_parity_error = pb_bad_found;
+  assign pb_ready        = pb_checked_q && ((pb_line_bad_q == '0) || pb_parity_seen_q);
 
 endmodule

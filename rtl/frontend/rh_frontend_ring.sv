@@ -52,7 +52,8 @@ module rh_frontend_ring
     output logic  [RING_INDEX_W-1:0] ring_fe_head_index,
     output addr_t                    ring_fe_next_address,
     output addr_t                    ring_fe_error_address,
-    output logic                     ring_fe_slots_empty
+    output logic                     ring_fe_slots_empty,
+    output logic                     ring_fe_slot_parity_error  // damaged head slot, ring stops
 );
 
   localparam int unsigned LINE_ADDRESS_W = AXI_ADDR_W - LINE_OFFSET_W;
@@ -96,7 +97,11 @@ module rh_frontend_ring
   logic        [RING_INDEX_W-1:0] index_q;
   addr_t                          error_address_q;
   logic        [SLOT_COUNT_W-1:0] count_q;
-  fe_job_t                        slot_q           [SLOTS_PER_RING];
+  fe_job_t     [SLOTS_PER_RING-1:0] slot_q;
+  logic        [SLOTS_PER_RING-1:0] slot_parity_q;
+  logic        [SLOTS_PER_RING-1:0] slot_fresh_q;  // parity not taken yet
+  logic                           slot_error;
+  logic                           slot_drop;
 
   logic                           return_live;
   logic                           return_error;
@@ -117,7 +122,7 @@ module rh_frontend_ring
   logic        [RING_INDEX_W-1:0] index_advance;
 
   assign desc = fe_ring_return_desc;
-  assign return_live = fe_ring_return_valid && !read_stale_q;
+  assign return_live = fe_ring_return_valid && !read_stale_q && !slot_error;
   assign return_error = return_live && fe_ring_return_error;
   assign return_owned = return_live && !fe_ring_return_error && desc.status.own;
   assign return_not_owned = return_live && !fe_ring_return_error && !desc.status.own;
@@ -202,7 +207,7 @@ module rh_frontend_ring
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_stale_q <= 1'b0;
-    end else if (ring_fe_flush && read_pending_q && !fe_ring_return_valid) begin
+    end else if (slot_drop && read_pending_q && !fe_ring_return_valid) begin
       read_stale_q <= 1'b1;
     end else if (fe_ring_return_valid) begin
       read_stale_q <= 1'b0;
@@ -252,7 +257,7 @@ module rh_frontend_ring
       fetch_error_q <= 1'b0;
       stopped_q     <= 1'b0;
     end else begin
-      if (return_error) begin
+      if (return_error || slot_error) begin
         fetch_error_q <= 1'b1;
       end
       if (fe_ring_status_error) begin
@@ -286,6 +291,8 @@ module rh_frontend_ring
         error_address_q <= fe_ring_status_address;
       end else if (return_error) begin
         error_address_q <= fetch_address_q;
+      end else if (slot_error) begin
+        error_address_q <= slot_q[0].address;
       end else if (head_pop_stop) begin
         error_address_q <= slot_q[0].address;
       end
@@ -295,14 +302,22 @@ module rh_frontend_ring
   // ==========================================================================
   // PREFETCH SLOTS
   // ==========================================================================
-  logic slot_push;
+  logic                      slot_push;
+  logic                      slot_into_second;
+  logic [SLOTS_PER_RING-1:0] slot_write;
 
-  assign slot_push = return_owned;
+  // A damaged head drops every prefetched job of the ring, as a flush does
+  assign slot_drop        = ring_fe_flush || slot_error;
+  assign slot_push        = return_owned;
+  assign slot_into_second = (count_q == SLOT_COUNT_W'(2))
+                          || ((count_q == SLOT_COUNT_W'(1)) && !fe_ring_head_pop);
+  assign slot_write[0]    = fe_ring_head_pop || (slot_push && !slot_into_second);
+  assign slot_write[1]    = slot_push && slot_into_second;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (ring_fe_flush) begin
+    end else if (slot_drop) begin
       count_q <= '0;
     end else if (slot_push && !fe_ring_head_pop) begin
       count_q <= count_q + 1'b1;
@@ -316,7 +331,7 @@ module rh_frontend_ring
       slot_q[0] <= slot_q[1];
     end
     if (slot_push) begin
-      if (count_q == SLOT_COUNT_W'(2) || (count_q == SLOT_COUNT_W'(1) && !fe_ring_head_pop)) begin
+      if (slot_into_second) begin
         slot_q[1] <= new_job;
       end else begin
         slot_q[0] <= new_job;
@@ -324,9 +339,54 @@ module rh_frontend_ring
     end
   end
 
-  assign ring_fe_head_valid  = count_q != '0;
-  assign ring_fe_head        = slot_q[0];
-  assign ring_fe_slots_empty = count_q == '0;
+  // SLOT PARITY
+  // The parity of a new job is taken from the slot in the cycle after the
+  // push, which keeps the XOR tree off the descriptor return path. A job that
+  // moves up takes its parity with it.
+  logic [SLOTS_PER_RING-1:0] slot_parity_now;
+  logic                      head_check_q;
+  logic                      head_checked_q;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS_PER_RING; slot++) begin
+      slot_parity_now[slot] = slot_fresh_q[slot] ? ^slot_q[slot] : slot_parity_q[slot];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_fresh_q <= '0;
+    end else begin
+      slot_fresh_q[0] <= slot_push && !slot_into_second;
+      slot_fresh_q[1] <= slot_write[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_parity_q <= slot_parity_now;
+    if (fe_ring_head_pop) begin
+      slot_parity_q[0] <= slot_parity_now[1];
+    end
+  end
+
+  // The check of the head is registered, and the head is offered only once
+  // a check of its settled contents has come back clean.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_check_q   <= 1'b0;
+      head_checked_q <= 1'b0;
+    end else begin
+      head_check_q   <= (^slot_q[0]) != slot_parity_q[0];
+      head_checked_q <= !slot_write[0] && !slot_fresh_q[0];
+    end
+  end
+
+  assign slot_error                = (count_q != '0) && head_checked_q && head_check_q
+                                   && !ring_fe_flush;
+  assign ring_fe_slot_parity_error = slot_error;
+  assign ring_fe_head_valid        = (count_q != '0) && head_checked_q && !head_check_q;
+  assign ring_fe_head              = slot_q[0];
+  assign ring_fe_slots_empty       = count_q == '0;
 
   // ==========================================================================
   // ADDRESS GUARD
@@ -380,7 +440,7 @@ module rh_frontend_ring
   // STATUS
   // ==========================================================================
   assign ring_fe_read_pending = read_pending_q;
-  assign ring_fe_stop_event = return_error && !fetch_error_q;
+  assign ring_fe_stop_event = (return_error || slot_error) && !fetch_error_q;
   assign ring_fe_stopped = stopped_q;
   assign ring_fe_fetch_error = fetch_error_q;
   assign ring_fe_chain_stopped = chain_stopped_q;

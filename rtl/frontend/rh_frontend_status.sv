@@ -24,6 +24,8 @@ module rh_frontend_status
     input tag_data_t                       tag_data_q   [NUM_JOB_TAGS],
     // verilator lint_on UNUSEDSIGNAL
     input logic         [NUM_JOB_TAGS-1:0] tag_quiet_now,
+    input logic         [NUM_JOB_TAGS-1:0] tag_checked,
+    input logic         [NUM_JOB_TAGS-1:0] tag_damaged,
 
     // Status queue
     output logic                                        done_silent,
@@ -32,6 +34,7 @@ module rh_frontend_status
     output job_tag_t                                    status_head,
     output logic     [$clog2(STATUS_QUEUE_DEPTH+1)-1:0] status_count,
     output logic                                        status_parity_error,
+    output logic                                        status_word_error,
     output logic     [                   NUM_RINGS-1:0] status_busy_q,
     input  ras_inject_t                                 inject,
     output logic                                        inject_taken,
@@ -74,6 +77,7 @@ module rh_frontend_status
   assign line_free = !line_valid_q || wr_fe_line_ready;
   assign status_drop = status_head_valid && tag_quiet_now[status_head];
   assign status_issue = status_head_valid && !tag_quiet_now[status_head]
+                      && tag_checked[status_head]
                       && !status_busy_q[head_ring] && line_free && !soft_active;
   assign status_pop = status_drop || status_issue;
 
@@ -128,11 +132,15 @@ module rh_frontend_status
     status_desc.error_address = tag_data_q[status_head].error_address;
   end
 
-  // A status whose queue entry failed parity is written as a failure of its
-  // job. The line is replaced on its way out, because the parity result comes
-  // late in the issue cycle.
+  // A status whose queue entry or status word failed parity is written as a
+  // failure of its job. The line is replaced on its way out, because the
+  // queue's parity result comes late in the issue cycle.
   logic  line_poisoned_q;
   line_t failed_line;
+  logic  status_failed;
+
+  assign status_word_error = status_issue && tag_damaged[status_head];
+  assign status_failed     = status_parity_error || status_word_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,7 +148,7 @@ module rh_frontend_status
       line_poisoned_q <= 1'b0;
     end else if (line_free) begin
       line_valid_q    <= status_issue;
-      line_poisoned_q <= status_issue && status_parity_error;
+      line_poisoned_q <= status_issue && status_failed;
     end
   end
 
@@ -199,7 +207,7 @@ module rh_frontend_status
         if (status_issue && (head_ring == RING_W'(ring))) begin
           status_busy_q[ring]   <= 1'b1;
           status_tag_q[ring]    <= status_head;
-          status_failed_q[ring] <= status_parity_error;
+          status_failed_q[ring] <= status_failed;
         end else if (ack_status && (ack_ring == RING_W'(ring))) begin
           status_busy_q[ring] <= 1'b0;
         end

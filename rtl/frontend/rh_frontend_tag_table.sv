@@ -41,7 +41,9 @@ module rh_frontend_tag_table
     output ring_t                           running_ring,
     output job_tag_t                        running_tag,
     output addr_t        [  TAG_GUARDS-1:0] guard_address,
-    output logic         [  TAG_GUARDS-1:0] guard_valid
+    output logic         [  TAG_GUARDS-1:0] guard_valid,
+    output logic         [NUM_JOB_TAGS-1:0] tag_checked,  // the check below is of the settled word
+    output logic         [NUM_JOB_TAGS-1:0] tag_damaged
 );
 
   // ==========================================================================
@@ -120,6 +122,63 @@ module rh_frontend_tag_table
       end
     end
   end
+
+  // ==========================================================================
+  // STATUS WORD PARITY
+  // ==========================================================================
+  // The fields written at dispatch and those written at completion each have
+  // a parity bit. Each is taken from the word in the cycle after its write,
+  // off the sequencer's done path, and the check is registered.
+  logic [NUM_JOB_TAGS-1:0] start_parity;
+  logic [NUM_JOB_TAGS-1:0] end_parity;
+  logic [NUM_JOB_TAGS-1:0] start_parity_q;
+  logic [NUM_JOB_TAGS-1:0] end_parity_q;
+  logic [NUM_JOB_TAGS-1:0] start_fresh_q;
+  logic [NUM_JOB_TAGS-1:0] end_fresh_q;
+  logic [NUM_JOB_TAGS-1:0] tag_write;
+  logic [NUM_JOB_TAGS-1:0] tag_damaged_q;
+  logic [NUM_JOB_TAGS-1:0] tag_checked_q;
+
+  always_comb begin
+    for (int tag = 0; tag < NUM_JOB_TAGS; tag++) begin
+      start_parity[tag] = ^{tag_data_q[tag].address, tag_data_q[tag].ioc,
+                            tag_data_q[tag].release_table};
+      end_parity[tag]   = ^{tag_data_q[tag].code, tag_data_q[tag].flags, tag_data_q[tag].detail,
+                            tag_data_q[tag].rows_in, tag_data_q[tag].rows_out,
+                            tag_data_q[tag].error_address};
+      tag_write[tag]    = (dispatch_fire && (offer_tag_q == JOB_TAG_W'(tag)))
+                        || (seq_fe_done_valid && (seq_fe_done.job == JOB_TAG_W'(tag)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_fresh_q <= '0;
+      end_fresh_q   <= '0;
+      tag_checked_q <= '0;
+    end else begin
+      for (int tag = 0; tag < NUM_JOB_TAGS; tag++) begin
+        start_fresh_q[tag] <= dispatch_fire && (offer_tag_q == JOB_TAG_W'(tag));
+        end_fresh_q[tag]   <= seq_fe_done_valid && (seq_fe_done.job == JOB_TAG_W'(tag));
+      end
+      tag_checked_q <= ~tag_write & ~start_fresh_q & ~end_fresh_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int tag = 0; tag < NUM_JOB_TAGS; tag++) begin
+      if (start_fresh_q[tag]) begin
+        start_parity_q[tag] <= start_parity[tag];
+      end
+      if (end_fresh_q[tag]) begin
+        end_parity_q[tag] <= end_parity[tag];
+      end
+    end
+    tag_damaged_q <= (start_parity ^ start_parity_q) | (end_parity ^ end_parity_q);
+  end
+
+  assign tag_checked = tag_checked_q;
+  assign tag_damaged = tag_damaged_q;
 
   always_comb begin
     for (int tag = 0; tag < NUM_JOB_TAGS; tag++) begin

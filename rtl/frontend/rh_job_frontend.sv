@@ -186,6 +186,7 @@ module rh_job_frontend
   addr_t   [ NUM_RINGS-1:0]                   ring_next_address;
   addr_t   [ NUM_RINGS-1:0]                   ring_error_address;
   logic    [ NUM_RINGS-1:0]                   ring_slots_empty;
+  logic    [ NUM_RINGS-1:0]                   ring_slot_parity_error;
   logic                                       desc_return_valid;
   logic                                       desc_return_error;
   logic                                       desc_return_corrected;
@@ -225,7 +226,8 @@ module rh_job_frontend
         .ring_fe_head_index      (ring_head_index[ring]),
         .ring_fe_next_address    (ring_next_address[ring]),
         .ring_fe_error_address   (ring_error_address[ring]),
-        .ring_fe_slots_empty     (ring_slots_empty[ring])
+        .ring_fe_slots_empty     (ring_slots_empty[ring]),
+        .ring_fe_slot_parity_error(ring_slot_parity_error[ring])
     );
 
     assign ring_return_valid[ring] = desc_return_valid && (desc_return_ring == RING_W'(ring));
@@ -243,6 +245,9 @@ module rh_job_frontend
   logic         [PARAM_LINES-1:0][AXI_DATA_W-1:0] pb_data_q;
   addr_t                                         pb_error_address_q;
   logic                                          pb_drop;
+  logic                                          pb_ready;
+  logic                                          offer_q;
+  logic                                          pb_parity_error;
   logic                                          cmd_valid_q;
   logic         [$clog2(READ_QUEUE_DEPTH+1)-1:0] queue_count;
   logic         [                 NUM_RINGS-1:0] param_outstanding_q;
@@ -292,12 +297,15 @@ module rh_job_frontend
       .arb_pick_ring        (arb_pick_ring),
       .ring_head            (ring_head),
       .dispatch_fire        (dispatch_fire),
+      .offer_active         (offer_q),
       .pb_state_q           (pb_state_q),
       .pb_ring_q            (pb_ring_q),
       .pb_job_q             (pb_job_q),
       .pb_data_q            (pb_data_q),
       .pb_error_address_q   (pb_error_address_q),
       .pb_drop              (pb_drop),
+      .pb_ready             (pb_ready),
+      .pb_parity_error      (pb_parity_error),
       .cmd_valid_q          (cmd_valid_q),
       .queue_count          (queue_count),
       .param_outstanding_q  (param_outstanding_q),
@@ -354,7 +362,6 @@ module rh_job_frontend
   // ==========================================================================
   // The offer is registered and held until the sequencer takes it, so valid
   // drops early only when the job itself is dropped.
-  logic                        offer_q;
   job_tag_t                    offer_tag_q;
   job_tag_t                    tag_pointer_q;
   logic     [NUM_JOB_TAGS-1:0] tag_free;
@@ -376,7 +383,7 @@ module rh_job_frontend
     end
   end
 
-  assign offer_start   = (pb_state_q == PB_FULL) && !pb_drop && !offer_q && tag_found
+  assign offer_start   = (pb_state_q == PB_FULL) && pb_ready && !pb_drop && !offer_q && tag_found
                        && global_enable && !quiesce && !soft_active;
   assign dispatch_fire = offer_q && seq_fe_job_ready;
 
@@ -465,6 +472,9 @@ module rh_job_frontend
   job_tag_t                                    ack_tag;
   logic     [               NUM_RINGS-1:0][31:0] jobs_done_q;
   logic                                        status_parity_error;
+  logic                                        status_word_error;
+  logic     [                NUM_JOB_TAGS-1:0] tag_checked;
+  logic     [                NUM_JOB_TAGS-1:0] tag_damaged;
   // verilator lint_off UNUSEDSIGNAL
   // Left to the bound checker.
   logic     [                   NUM_RINGS-1:0] status_busy_q;
@@ -487,6 +497,9 @@ module rh_job_frontend
       .status_head         (status_head),
       .status_count        (status_count),
       .status_parity_error (status_parity_error),
+      .status_word_error   (status_word_error),
+      .tag_checked         (tag_checked),
+      .tag_damaged         (tag_damaged),
       .status_busy_q       (status_busy_q),
       .inject              (status_inject),
       .inject_taken        (status_inject_taken),
@@ -538,7 +551,9 @@ module rh_job_frontend
       .running_ring     (running_ring),
       .running_tag      (running_tag),
       .guard_address    (guard_address),
-      .guard_valid      (guard_valid)
+      .guard_valid      (guard_valid),
+      .tag_checked      (tag_checked),
+      .tag_damaged      (tag_damaged)
   );
 
   // ==========================================================================
@@ -661,17 +676,39 @@ module rh_job_frontend
 
   assign fe_ras_inject_taken = fetch_inject_taken || status_inject_taken;
 
-  // The address names the FIFO: 0 the stream 0 read queue, 1 the status queue
+  // The address names the FIFO, and the lowest number is logged
+  logic        slot_parity_error;
+  logic        parity_found;
+  logic [23:0] parity_fifo;
+
+  assign slot_parity_error = ring_slot_parity_error != '0;
+  assign parity_found      = queue_parity_error || status_parity_error || slot_parity_error
+                           || pb_parity_error || status_word_error;
+
+  always_comb begin
+    if (queue_parity_error) begin
+      parity_fifo = 24'd0;
+    end else if (status_parity_error) begin
+      parity_fifo = 24'd1;
+    end else if (slot_parity_error) begin
+      parity_fifo = 24'd2;
+    end else if (pb_parity_error) begin
+      parity_fifo = 24'd3;
+    end else begin
+      parity_fifo = 24'd4;
+    end
+  end
+
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       fe_ras_event <= '0;
     end else begin
       fe_ras_event         <= '0;
-      fe_ras_event.valid   <= queue_parity_error || status_parity_error;
+      fe_ras_event.valid   <= parity_found;
       fe_ras_event.kind    <= RAS_PARITY;
       fe_ras_event.unit    <= UNIT_FRONTEND;
       fe_ras_event.memory  <= MEM_FRONTEND;
-      fe_ras_event.address <= queue_parity_error ? 24'd0 : 24'd1;
+      fe_ras_event.address <= parity_fifo;
     end
   end
 

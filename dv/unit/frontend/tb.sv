@@ -194,6 +194,7 @@ module tb;
   addr_t       plan_error     [int];  // error address expected in the status
   bit          plan_forgotten [int];  // software took the job back
   bit          plan_corrected [int];  // FLAGS bit 2 expected, set at dispatch
+  descriptor_t status_written [int];  // status bytes of each job as written
   longint      abort_request  [NUM_RINGS];
 
   // Ownership monitor, by descriptor address
@@ -332,6 +333,7 @@ module tb;
     end
     id = status_due[line.address];
     status_due.delete(line.address);
+    status_written[id] = written;
     if (line.kind != WR_KIND_STATUS) fail("status line with the wrong kind");
     if (line.strobe != DESC_STATUS_STRB) fail("status line strobe covers more than bytes 0..31");
     if (int'(line.ring) != plan_ring[id]) fail("status line on the wrong ring");
@@ -546,12 +548,14 @@ module tb;
   // Parity events that the front end sends to the RAS unit
   int          ras_events = 0;
   logic [23:0] ras_address;
+  ras_event_t  ras_last;
   int          inject_taken = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.fe_ras_event.valid) begin
       ras_events++;
       ras_address = u_dut.fe_ras_event.address;
+      ras_last    = u_dut.fe_ras_event;
     end
   end
 

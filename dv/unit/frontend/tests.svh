@@ -649,6 +649,190 @@ task automatic test_inject();
   if (irq_errors[5] == 0) fail("no error event for ring 5");
 endtask
 
+// ============================================================================
+// PARITY OF PREFETCH SLOTS, PARAMETER BUFFER AND STATUS WORDS
+// ============================================================================
+// These flips are deposited: a force released at once leaves the stored
+// value flipped until the design writes it again.
+task automatic expect_ras_event(int events_before, int fifo, string what);
+  if (ras_events != events_before + 1) begin
+    fail($sformatf("%s: %0d parity events for one flip", what, ras_events - events_before));
+  end else if (ras_last.kind != RAS_PARITY || ras_last.unit != UNIT_FRONTEND
+               || ras_last.memory != MEM_FRONTEND || ras_last.address != 24'(fifo)) begin
+    fail($sformatf("%s: event KIND %0d UNIT %0d MEMORY %0d FIFO %0d, expected 3, 0, 9, %0d", what,
+                   ras_last.kind, ras_last.unit, ras_last.memory, ras_last.address, fifo));
+  end
+endtask
+
+// A damaged prefetch slot stops its ring as a poisoned descriptor line does:
+// neither the damaged job nor the one behind it runs, and after a ring reset
+// the ring runs again. The flip is of the corrected mark, which on its own
+// would change the job's FLAGS.
+task automatic test_slot_parity();
+  int      victim;
+  int      behind;
+  int      events_before;
+  int      errors_before;
+  int      again;
+  rh_frontend_pkg::fe_job_t flipped;
+  seq_hold = 1'b1;
+  for (int ring = 0; ring < 4; ring++) setup_ring(ring, ring == 1, 4);
+  victim = post_job(2);
+  behind = post_job(2);
+  for (int ring = 0; ring < 4; ring++) begin
+    if (ring != 2) start_auto(ring, 6);
+    enable_ring(ring);
+  end
+  ring_doorbell(2);
+  while (!(u_dut.g_ring[2].u_ring.count_q == 2 && u_dut.pb_state_q != rh_frontend_pkg::PB_EMPTY
+           && u_dut.pb_ring_q != 2)) begin
+    @(negedge clk);
+  end
+  wait_cycles(4);
+  @(negedge clk);
+  events_before = ras_events;
+  errors_before = irq_errors[2];
+  flipped = u_dut.g_ring[2].u_ring.slot_q[0];
+  if (int'(flipped.address) != int'(plan_address[victim])) fail("ring 2 head is not the first job");
+  flipped.corrected = !flipped.corrected;
+  force u_dut.g_ring[2].u_ring.slot_q[0] = flipped;
+  release u_dut.g_ring[2].u_ring.slot_q[0];
+  seq_hold = 1'b0;
+  for (int ring = 0; ring < 4; ring++) begin
+    if (ring != 2) wait_until_done(ring, 100000);
+  end
+  wait_cycles(300);
+  if (dispatched_id.exists(victim) || dispatched_id.exists(behind)) begin
+    fail("a job of the damaged prefetch slots ran");
+  end
+  check_stopped(2, plan_address[victim]);
+  if (irq_errors[2] != errors_before + 1) fail("no single error event for ring 2");
+  expect_ras_event(events_before, 2, "prefetch slot");
+  for (int ring = 0; ring < 4; ring++) begin
+    if (ring != 2 && (ring_status[ring].stopped || completions[ring] != 6)) begin
+      fail($sformatf("ring %0d stopped or ran %0d jobs", ring, completions[ring]));
+    end
+  end
+
+  // The stopped ring is reset and runs its next job
+  pulse_ring_reset(2);
+  reset_watch[2] = 1'b1;
+  forget_ring(2);
+  do @(negedge clk); while (ring_status[2].reset_busy);
+  forget_status(2);
+  again = post_job(2);
+  ring_cfg[2].enable = 1'b1;
+  ring_doorbell(2);
+  wait_jobs(2, 1, 20000);
+  if (!completed_id.exists(again)) fail("ring 2 did not run after its reset");
+endtask
+
+// A damaged parameter block line fails its own job with ECC_ERROR, DETAIL 0
+// and the address of that line, and the ring's next job runs with its block.
+task automatic test_param_parity();
+  int          victim;
+  int          after;
+  int          events_before;
+  descriptor_t written;
+  logic [PARAM_LINES-1:0][AXI_DATA_W-1:0] flipped;
+  setup_ring(0, 1'b0, 4);
+  setup_ring(1, 1'b1, 3);
+  start_auto(1, 6);
+  enable_ring(1);
+  void'(post_job(0));
+  victim = post_job(0);
+  after  = post_job(0);
+  enable_ring(0);
+  ring_doorbell(0);
+  while (!(u_dut.pb_state_q == rh_frontend_pkg::PB_LOADING && u_dut.pb_ring_q == 0
+           && u_dut.u_fetch.pb_line_q >= 3
+           && read_id[u_dut.pb_job_q.address] == victim)) begin
+    @(negedge clk);
+  end
+  events_before = ras_events;
+  plan_code[victim]  = CC_ECC_ERROR;
+  plan_error[victim] = param_base + addr_t'(512 * victim + 64);
+  flipped = u_dut.pb_data_q;
+  flipped[1][100] = !flipped[1][100];
+  force u_dut.u_fetch.pb_data_q = flipped;
+  release u_dut.u_fetch.pb_data_q;
+  wait_jobs(0, 3, 20000);
+  wait_until_done(1, 50000);
+  written = status_written[victim];
+  if (written.status.code != CC_ECC_ERROR || written.status.detail != 8'(UNIT_FRONTEND)) begin
+    fail($sformatf("damaged block: code %h detail %h", written.status.code,
+                   written.status.detail));
+  end
+  if (!completed_id.exists(after)) fail("the job after the damaged block did not run");
+  expect_ras_event(events_before, 3, "parameter block buffer");
+  if (ring_status[0].stopped || ring_status[1].stopped) fail("a ring stopped");
+endtask
+
+`define FE_FLIP_IOC(TAG) \
+  begin \
+    if (u_dut.u_tag_table.tag_data_q[TAG].ioc) force u_dut.u_tag_table.tag_data_q[TAG].ioc = 1'b0; \
+    else force u_dut.u_tag_table.tag_data_q[TAG].ioc = 1'b1; \
+    release u_dut.u_tag_table.tag_data_q[TAG].ioc; \
+  end
+
+// A damaged status word of a running job is written as a failure of that job:
+// ECC_ERROR, FLAGS 0, DETAIL 0, no rows and ERROR_ADDRESS 0, with the ring's
+// ERROR flag. The next job on the ring succeeds.
+task automatic test_status_word_parity();
+  int          victim;
+  int          ring;
+  int          events_before;
+  int          errors_before;
+  job_tag_t    tag;
+  descriptor_t written;
+  seq_time_min = 60;
+  seq_time_max = 80;
+  for (int r = 0; r < 3; r++) begin
+    setup_ring(r, r == 2, 3);
+    start_auto(r, 6);
+    enable_ring(r);
+  end
+  wait_jobs(1, 2, 20000);
+  do @(negedge clk); while (!(seq_busy && int'(seq_job.ring) == 1 && !seq_aborting));
+  wait_cycles(4);
+  @(negedge clk);
+  victim        = seq_id;
+  ring          = int'(seq_job.ring);
+  tag           = seq_job.job;
+  events_before = ras_events;
+  errors_before = irq_errors[ring];
+  plan_code[victim]  = CC_ECC_ERROR;
+  plan_error[victim] = '0;
+  plan_corrected.delete(victim);
+  case (tag)
+    2'd0: `FE_FLIP_IOC(0)
+    2'd1: `FE_FLIP_IOC(1)
+    2'd2: `FE_FLIP_IOC(2)
+    default: `FE_FLIP_IOC(3)
+  endcase
+  for (int r = 0; r < 3; r++) wait_until_done(r, 100000);
+  wait_cycles(100);
+  if (!completed_id.exists(victim)) fail("the damaged job's status was not written");
+  written = status_written[victim];
+  if (written.status.code != CC_ECC_ERROR || written.status.flags != 8'h00
+      || written.status.detail != 8'(UNIT_FRONTEND) || written.rows_in != '0
+      || written.rows_out != '0 || written.error_address != '0) begin
+    fail($sformatf("damaged status word written as code %h flags %h detail %h rows %0d/%0d at %h",
+                   written.status.code, written.status.flags, written.status.detail,
+                   written.rows_in, written.rows_out, written.error_address));
+  end
+  if (irq_errors[ring] != errors_before + 1) begin
+    fail($sformatf("ring %0d: %0d error events after the damaged status word", ring,
+                   irq_errors[ring] - errors_before));
+  end
+  expect_ras_event(events_before, 4, "status word");
+  for (int r = 0; r < 3; r++) begin
+    if (ring_status[r].stopped || completions[r] != 6) begin
+      fail($sformatf("ring %0d stopped or ran %0d jobs", r, completions[r]));
+    end
+  end
+endtask
+
 // A status write taken before a ring reset still lands with a good response,
 // and JOBS_DONE counts it.
 task automatic test_reset_count();
@@ -804,6 +988,9 @@ task automatic run_test(string name);
     "random":        test_random();
     "parity":        test_parity();
     "inject":        test_inject();
+    "slot_parity":   test_slot_parity();
+    "param_parity":  test_param_parity();
+    "status_word_parity": test_status_word_parity();
     "reset_count":   test_reset_count();
     "corrected":     test_corrected();
     default:         fail($sformatf("unknown test %s", name));
