@@ -285,6 +285,7 @@ module rh_frontend_fetch
   logic [LINE_ADDRESS_W-1:0] pb_line_address_q;
   logic                      pb_error_beat;
   logic                      pb_corrected_beat;
+  logic [LINE_ADDRESS_W-1:0] pb_bad_line_address;  // lowest damaged line
 
   assign pb_error_beat = param_beat_live && (pb_state_q == PB_LOADING)
                        && (rd_fe_data.error || rd_fe_data.poison || queue_parity_error);
@@ -340,17 +341,16 @@ module rh_frontend_fetch
   // written, and every line is checked from the buffer into a register. The
   // job is offered only after a check of the settled buffer, and the check is
   // not acted on once the offer stands, because an offer must not change.
-  logic                                      pb_write;
-  logic                                      pb_fresh_q;
-  logic             [      PARAM_LINE_W-1:0] pb_fresh_line_q;
-  logic             [       PARAM_LINES-1:0] pb_parity_q;
-  logic             [       PARAM_LINES-1:0] pb_line_parity;
-  logic             [       PARAM_LINES-1:0] pb_line_bad_q;
-  logic                                      pb_checked_q;
-  logic                                      pb_parity_seen_q;
-  logic                                      pb_bad_found;
-  logic             [      PARAM_LINE_W-1:0] pb_bad_line;
-  logic             [LINE_ADDRESS_W-1:0] pb_bad_line_address;
+  logic                    pb_write;
+  logic                    pb_fresh_q;
+  logic [PARAM_LINE_W-1:0] pb_fresh_line_q;
+  logic [ PARAM_LINES-1:0] pb_parity_q;
+  logic [ PARAM_LINES-1:0] pb_line_parity;
+  logic [ PARAM_LINES-1:0] pb_line_bad_q;
+  logic                    pb_checked_q;
+  logic                    pb_parity_seen_q;
+  logic                    pb_bad_found;
+  logic [PARAM_LINE_W-1:0] pb_bad_line;
 
   assign pb_write = param_beat_live && (pb_state_q == PB_LOADING);
 

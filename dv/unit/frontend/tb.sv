@@ -195,6 +195,7 @@ module tb;
   bit          plan_forgotten [int];  // software took the job back
   bit          plan_corrected [int];  // FLAGS bit 2 expected, set at dispatch
   descriptor_t status_written [int];  // status bytes of each job as written
+  logic  [7:0] plan_front_fail[int];  // code of a job the front end fails, unseen by the stand-in
   longint      abort_request  [NUM_RINGS];
 
   // Ownership monitor, by descriptor address
@@ -338,9 +339,9 @@ module tb;
     if (line.strobe != DESC_STATUS_STRB) fail("status line strobe covers more than bytes 0..31");
     if (int'(line.ring) != plan_ring[id]) fail("status line on the wrong ring");
     if (written.status.own) fail("status written with OWN set");
-    if (written.status.code != plan_code[id]) begin
+    if (written.status.code != (plan_front_fail.exists(id) ? plan_front_fail[id] : plan_code[id])) begin
       fail($sformatf("job %0d status code %h, expected %h", id, written.status.code,
-                     plan_code[id]));
+                     plan_front_fail.exists(id) ? plan_front_fail[id] : plan_code[id]));
     end
     if (written.status.flags != (plan_corrected.exists(id) ? 8'(1 << FLAG_CORRECTED) : 8'h00)) begin
       fail($sformatf("job %0d status FLAGS %h", id, written.status.flags));

@@ -750,7 +750,7 @@ task automatic test_param_parity();
     @(negedge clk);
   end
   events_before = ras_events;
-  plan_code[victim]  = CC_ECC_ERROR;
+  plan_front_fail[victim] = CC_ECC_ERROR;
   plan_error[victim] = param_base + addr_t'(512 * victim + 64);
   flipped = u_dut.pb_data_q;
   flipped[1][100] = !flipped[1][100];
@@ -801,7 +801,7 @@ task automatic test_status_word_parity();
   tag           = seq_job.job;
   events_before = ras_events;
   errors_before = irq_errors[ring];
-  plan_code[victim]  = CC_ECC_ERROR;
+  plan_front_fail[victim] = CC_ECC_ERROR;
   plan_error[victim] = '0;
   plan_corrected.delete(victim);
   case (tag)
