@@ -214,9 +214,9 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
      - parity
      - column slot
    * - 9
-     - front end stream 0 read queue and status queue
+     - front end stream 0 read queue, status queue, descriptor prefetch slots, parameter block buffer and status words of running jobs
      - parity
-     - 0 read queue, 1 status queue
+     - 0 read queue, 1 status queue, 2 descriptor prefetch slots, 3 parameter block buffer, 4 status words; the lowest number is logged when several find an error in one cycle
    * - 10
      - sequencer list of saved BUILDs
      - SECDED
@@ -948,6 +948,12 @@ Each entry of a write engine or front end queue holds its tag twice, and each co
      - the last line of that read is poisoned. A descriptor read stops its ring as a poisoned descriptor line does, and a parameter block read fails its job with ECC_ERROR, DETAIL 0 and ERROR_ADDRESS the block's last line
    * - front end status queue
      - the status of the job that the good copy names is written as a failure: code ECC_ERROR, FLAGS 0, DETAIL 0, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0. The ring's ERROR flag is raised when the write has its response
+   * - front end descriptor prefetch slot
+     - handled as a poisoned descriptor line, because no job has started: the damaged job and the job prefetched behind it are dropped, fetching ends and the ring stops (STOPPED, ERROR flag), with ERROR_ADDR the descriptor address that the slot holds. The check covers the corrected mark of the slot (FLAGS bit 2). Other rings go on
+   * - front end parameter block buffer
+     - the job fails with ECC_ERROR, DETAIL 0 and ERROR_ADDRESS the damaged line (the lowest one when several are damaged), as for a poisoned parameter block line. A line damaged once the job is offered to the sequencer is not found
+   * - front end status word of a running job
+     - the status is written to the descriptor address as stored, as a failure of its job: code ECC_ERROR, FLAGS 0, DETAIL 0, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0. The ring's ERROR flag is raised when the write has its response
 
 An entry whose two copies both fail their parity has at least three flipped bits. In the write engine every job with writes in the engine then fails, a data burst or line is dropped, and a W beat is sent with every strobe off. A status or MSI line is not written. Its ring is that of the last line its queue took, which is the damaged line because each of the two queues holds one line, and the ring is answered as for a write that failed: a status stops the ring (STOPPED, ERROR flag, ERROR_ADDR) and is not counted in JOBS_DONE, and an MSI sets the ring's ERROR flag. The tag as stored is then used for the rest, so the lines freed by a dropped burst and the beats of a W burst can be wrong. In the front end the tag as stored is used. Every such error is logged and counted like any other parity error (KIND 3, MEMORY 5 in the write engine and 9 in the front end).
 

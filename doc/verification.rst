@@ -43,7 +43,7 @@ Unit benches
      - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, eight flipped retirement words and several corrected retirement reads in one cycle, both bucket halves and a chunk of one bank read with corrected errors in one cycle, every one of which is counted with the lowest bank's left half logged, and joins and the probe rate with scrub requests running
    * - ``frontend``, ``sequencer``
      - job front end and sequencer
-     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flip armed through the injection port landing on the first descriptor read, JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone). A corrected descriptor line or parameter block line sets FLAGS bit 2 of its own job alone, in the dispatched job and its written status, through a two-deep prefetch and in chain mode, and a corrected line of a descriptor that is not owned or is dropped by a ring reset marks no job (``frontend.corrected``, and ``corrected_random_s1`` and ``_s2`` with lines corrected at random among aborts, ring resets and quiesce). The sequencer reports the flag that the front end dispatched with the job, and not for the job after it (``sequencer.front_corrected``)
+     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flipped corrected mark in a prefetch slot stopping its ring with the other rings going on and the ring running again after its reset (``slot_parity``), a flipped parameter block line failing its own job with the line's address (``param_parity``) and a flipped running job's status word written as its failure (``status_word_parity``), each with one event naming its FIFO, a flip armed through the injection port landing on the first descriptor read, JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone). A corrected descriptor line or parameter block line sets FLAGS bit 2 of its own job alone, in the dispatched job and its written status, through a two-deep prefetch and in chain mode, and a corrected line of a descriptor that is not owned or is dropped by a ring reset marks no job (``frontend.corrected``, and ``corrected_random_s1`` and ``_s2`` with lines corrected at random among aborts, ring resets and quiesce). The sequencer reports the flag that the front end dispatched with the job, and not for the job after it (``sequencer.front_corrected``)
    * - ``registers``, ``irq``
      - registers and interrupts
      - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set, events from three cycles before to two cycles after a ring reset leaving no flag, interrupt or MSI after it, the count, watchdog, MSI in flight and MSI line cleared by a soft reset that keeps the flags, and each interrupt output following its flags a cycle later
@@ -714,15 +714,15 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
    * - front end
      - descriptor prefetch slots (``rh_frontend_ring`` ``slot_q``)
      - 8 rings x 2 x 163
-     - none
+     - parity, checked at the head before the job is offered for selection (MEMORY 9)
    * - front end
      - parameter block buffer (``rh_frontend_fetch`` ``pb_data_q``)
      - 8 x 512
-     - none
+     - parity per line, checked before the job is offered to the sequencer (MEMORY 9)
    * - front end
      - status words of running jobs (``rh_frontend_tag_table`` ``tag_data_q``)
      - 4 x 266
-     - none
+     - parity on the dispatch fields and on the completion fields, checked when the status is issued (MEMORY 9)
    * - sequencer
      - saved BUILD list (``rh_job_sequencer`` ``u_build_records``, ``rh_ram_1r1w``)
      - 8 x 768
@@ -1093,7 +1093,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * Timing at 600 MHz fails after two attempts on the paths between units and on the datapath paths. ``make synth`` on the whole ``rh_qae`` after the last RTL change gives a worst setup slack of -1,333.6 ps and a worst hold slack of +64.7 ps (README, synthesis table). Register stages between units took the sequencer's job valid into the sort unit (-1,683.1 ps), the RAS unit's inject taken (-1,435.1 ps) and the sequencer's abort (-1,247.1 ps) off the failing list. What still fails is set by the sort unit. Its abort and its pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps inside the sort unit), so the top's paths from the sort unit's job stage into it fail by 1,067.8 ps and its inject taken into the run buffer's inject stage by 933.6 ps. The run buffer fails by 732.0 ps and a leaf drain by 514.0 ps (476.4 ps before this release's side B hand-over fix, ``make synth SYNTH_TOP=rh_sort_leaf_drain``). The fix is to take the sort unit's datapath clear and its inject taken from flops, which was built only with the leaf landing that was left out. The write engine, which failed by 151.4 ps through the parity check of each W entry, now meets it (+15.2 ps, ``make synth SYNTH_TOP=rh_write_engine``), because its W channel and its data line queue head come from registers. The whole ``rh_qae`` was not synthesized again after this release's mends. The partitioner (-379.0 to +9.4 ps), the combine stage (-31.6 to +11.8 ps), the page decoder (-172.5 to +8.6 ps), the decoder columns (-2.1 to +1.2 ps) and the table bank (-0.6 to +141.7 ps) now meet it. Yosys merges flops with the same input, so the per-destination copies of a broadcast register (the scrub requests and the job stages' abort flops) become one flop before placement.
 * The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
-* Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity_drop``, ``parity_w_owner``, ``parity_w_rings``, ``parity``), and at the top only on the two status queues. Only the ``sequencer`` bench shows the saved BUILD list's event, for a corrected read. A W beat is checked by check bits of its own before it is presented, so a flip of only the FIFO's stored parity bit of a W beat queue entry fails the beat's owner while the beat is sent as it stands. A status or MSI line whose two owner copies are both damaged (three flipped bits or more) is not written, and its ring, taken from the last line its queue took, is answered as for a failed write (``write_engine.parity_lost_owner``); no top-level run reaches it. The corrected flag of a line buffer read is checked in the settle report of the ``write_engine`` bench (``corrected``), and no top-level run checks that it reaches FLAGS bit 2.
+* Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity_drop``, ``parity_w_owner``, ``parity_w_rings``, ``parity``, ``slot_parity``, ``param_parity``, ``status_word_parity``), and at the top only on the two status queues. Only the ``sequencer`` bench shows the saved BUILD list's event, for a corrected read. A W beat is checked by check bits of its own before it is presented, so a flip of only the FIFO's stored parity bit of a W beat queue entry fails the beat's owner while the beat is sent as it stands. A status or MSI line whose two owner copies are both damaged (three flipped bits or more) is not written, and its ring, taken from the last line its queue took, is answered as for a failed write (``write_engine.parity_lost_owner``); no top-level run reaches it. The corrected flag of a line buffer read is checked in the settle report of the ``write_engine`` bench (``corrected``), and no top-level run checks that it reaches FLAGS bit 2.
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). Every table bank reports its left bucket half, right bucket half and overflow chunk RAM as events of their own, so the two or three errors one bank finds in one cycle are all counted (``hash_table.bank_count_cycle`` forces the corrected flags of every bucket half and chunk RAM in a cycle in which one bank reads both halves and a chunk, and counted 5 of 11 reads on the previous RTL). The table sums two collectors' reports and carries a count above the report's 63 into the next cycle, and no run finds more than 63 errors in one cycle, so that carry is not exercised. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
@@ -1103,7 +1103,8 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * Datapath queues without parity, against the requirements (section FIFO and queue protection): in the sort unit the bitonic network's upper-beat queue and the pair holds of its layers, and the leaf drain record holds. A flip there passes wrong data on as good.
-* More datapath storage without parity was found by reading every unit for the table of section FIFO and queue protection: the front end's descriptor prefetch slots, parameter block buffer and the status words of running jobs, the page decoder's line buffer prefetch slots, unpacker line windows and the key values its zipper keeps of earlier row groups, the filter unit's selection bitmap line and output line, the partitioner's null bytes of each partition's open word and its output line with its skid, in the sort unit the run write packer, the leaf drain record hold and the writer's beat records and packer, and at the top the two write stream skid stages. A flip there also passes wrong data on as good.
+* The front end checks its parameter block buffer until the job is offered to the sequencer, because an offer must not change, so a line damaged while the offer waits is passed on as good. The selected job's descriptor copy next to the buffer (one entry) has no parity. A damaged status word is written to the descriptor address as stored, and its release flag is used at completion before the word is checked.
+* More datapath storage without parity was found by reading every unit for the table of section FIFO and queue protection: the page decoder's line buffer prefetch slots, unpacker line windows and the key values its zipper keeps of earlier row groups, the filter unit's selection bitmap line and output line, the partitioner's null bytes of each partition's open word and its output line with its skid, in the sort unit the run write packer, the leaf drain record hold and the writer's beat records and packer, and at the top the two write stream skid stages. A flip there also passes wrong data on as good.
 * A hash unit skid entry that fails parity leaves poisoned, and the partitioner fails the job on it, but the hash table stops taking rows on a poisoned beat and waits for an abort, as it does for the decoder's poison. Nothing reports the job, so a BUILD or PROBE that meets such a beat hangs until its ring is aborted, and the table stays halted for the other rings meanwhile. The Poison section asks the hash table to fail the job. The hash unit's poison is checked in its own bench only, and no top-level run reaches it.
 * The read engine sends a beat entry's parity event on the same port as the reassembly buffer's events, after them, and counts the events that wait up to 15. More than 15 in a row behind buffer events would lose counts. Found by reading the design, no run shows it.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
