@@ -39,7 +39,7 @@ module rh_partition_combine
     input  ras_inject_t                        inject,
     output logic                               inject_taken,
     output part_event_t                        combine_event,
-    output logic                               parity_error,
+    output logic        [      2:0]            parity_error,       // flush, lane and output queues
     output logic                               idle,
     input  ras_scrub_t                         scrub,
     output ras_event_t  [  BANKS:0]            scrub_events        // banks, then the line table
@@ -774,7 +774,7 @@ module rh_partition_combine
     end
   end
 
-  assign parity_error = flush_parity_error || out_parity_error || (|bank_parity_bad_q);
+  assign parity_error = {out_parity_error, |bank_parity_bad_q, flush_parity_error};
 
   // After an uncorrectable word nothing more is read or written.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -782,7 +782,7 @@ module rh_partition_combine
       stop_q <= 1'b0;
     end else if (flush) begin
       stop_q <= 1'b0;
-    end else if ((read_2_q.valid && read_uncorrectable) || parity_error) begin
+    end else if ((read_2_q.valid && read_uncorrectable) || (|parity_error)) begin
       stop_q <= 1'b1;
     end
   end

@@ -32,7 +32,7 @@ module rh_partition_nulls
     output part_line_t                             line,
     // Errors and state
     output part_event_t                            null_event,
-    output logic                                   parity_error,
+    output logic        [         2:0]             parity_error,    // op, output, staging
     output logic                                   idle,
     input  ras_scrub_t                             scrub,
     output ras_event_t  [LINE_WORDS:0]             scrub_events     // banks, then the line table
@@ -110,6 +110,7 @@ module rh_partition_nulls
   // kept with its address in the line table.
   logic [PARTITIONS-1:0][LINE_OFFSET_W-1:0]             position_q;  // byte of the next record
   logic [PARTITIONS-1:0][   WORD_BYTES-1:0][NULL_W-1:0] staging_q;
+  logic [PARTITIONS-1:0]                                staging_parity_q;
 
   // LANE READ
   // Only the ops read a partition's state through the mux, and they end in
@@ -117,14 +118,17 @@ module rh_partition_nulls
   logic [     LANES-1:0][LINE_OFFSET_W-1:0]             lane_base;
   logic [     LANES-1:0][   WORD_BYTES-1:0][NULL_W-1:0] lane_staging;
   logic [     LANES-1:0][   POSITION_W-1:0]             lane_position;
+  logic [     LANES-1:0]                                lane_staging_parity;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_base[lane] = '0;
       lane_staging[lane] = '0;
+      lane_staging_parity[lane] = 1'b0;
       for (int part = 0; part < PARTITIONS; part++) begin
         lane_base[lane] |= lane_select[lane][part] ? position_q[part] : '0;
         lane_staging[lane] |= lane_select[lane][part] ? staging_q[part] : '0;
+        lane_staging_parity[lane] |= lane_select[lane][part] && staging_parity_q[part];
       end
       lane_position[lane] = POSITION_W'(lane_base[lane]) + POSITION_W'(lane_rank_q[lane]);
     end
@@ -218,12 +222,65 @@ module rh_partition_nulls
     end
   end
 
+  // Every open word is cleared with its partition's start, so its parity
+  // covers all of its bytes, also those below the first record of a line.
+  logic [PARTITIONS-1:0]                             part_init;
+  logic [PARTITIONS-1:0][WORD_BYTES-1:0][NULL_W-1:0] staging_next;
+
+  always_comb begin
+    for (int part = 0; part < PARTITIONS; part++) begin
+      part_init[part] = init_valid && !init.last && (init.index[INDEX_W-1:0] == INDEX_W'(part));
+      for (int byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin
+        staging_next[part][byte_index] = part_byte_write[part][byte_index] ?
+            part_byte_flags[part][byte_index] : staging_q[part][byte_index];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int part = 0; part < PARTITIONS; part++) begin
-      for (int byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin
-        if (part_byte_write[part][byte_index]) begin
-          staging_q[part][byte_index] <= part_byte_flags[part][byte_index];
+      if (part_init[part]) begin
+        staging_q[part]        <= '0;
+        staging_parity_q[part] <= 1'b0;
+      end else if (part_byte_write[part] != '0) begin
+        staging_q[part]        <= staging_next[part];
+        staging_parity_q[part] <= ^staging_next[part];
+      end
+    end
+  end
+
+  // STAGING CHECK
+  // The words read for the ops are checked from registers a cycle later, and
+  // the result is registered again, to keep the parity tree off the read mux.
+  // The damaged op is then still ahead of its line read, which the error stops.
+  logic [LANES-1:0]                             check_valid_q;
+  logic [LANES-1:0][WORD_BYTES-1:0][NULL_W-1:0] check_word_q;
+  logic [LANES-1:0]                             check_parity_q;
+  logic                                         staging_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q   <= '0;
+      staging_error_q <= 1'b0;
+    end else if (flush) begin
+      check_valid_q   <= '0;
+      staging_error_q <= 1'b0;
+    end else begin
+      check_valid_q   <= lane_valid_q | LANES'(end_valid_q);
+      staging_error_q <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (check_valid_q[lane] && (check_parity_q[lane] ^ (^check_word_q[lane]))) begin
+          staging_error_q <= 1'b1;
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_valid_q[lane] || ((lane == 0) && end_valid_q)) begin
+        check_word_q[lane]   <= lane_staging[lane];
+        check_parity_q[lane] <= lane_staging_parity[lane];
       end
     end
   end
@@ -479,14 +536,14 @@ module rh_partition_nulls
     end
   end
 
-  assign parity_error = op_parity_error || out_parity_error;
+  assign parity_error = {staging_error_q, out_parity_error, op_parity_error};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stop_q <= 1'b0;
     end else if (flush) begin
       stop_q <= 1'b0;
-    end else if ((read_2_q.valid && read_uncorrectable) || parity_error) begin
+    end else if ((read_2_q.valid && read_uncorrectable) || (|parity_error)) begin
       stop_q <= 1'b1;
     end
   end

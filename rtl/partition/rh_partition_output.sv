@@ -19,7 +19,8 @@ module rh_partition_output
     output logic       part_wr_line_valid,
     input  logic       wr_part_line_ready,
     output wr_line_t   part_wr_line,
-    output logic       busy                 // a line waits for the write engine
+    output logic       busy,                // a line waits for the write engine
+    output logic       parity_error         // a line was dropped on its parity last cycle
 );
 
   // The offset table goes first. Buffer lines and null lines then take turns.
@@ -28,8 +29,13 @@ module rh_partition_output
   // no further than this module.
   logic       out_valid_q;
   part_line_t out_line_q;
+  logic       out_parity_q;
   logic       skid_valid_q;
   part_line_t skid_line_q;
+  logic       skid_parity_q;
+  logic       out_bad;
+  logic       out_send;
+  logic       parity_error_q;
   logic       accept;
   logic       out_take;
   logic       null_turn_q;
@@ -38,8 +44,28 @@ module rh_partition_output
   logic       take_nulls;
   part_line_t take_line;
 
+  // PARITY
+  // The parity moves with its line from the skid to the output register, so
+  // one check at the output covers both. A damaged line is dropped there and
+  // never offered to the write engine.
+  logic       take_parity;
+
+  assign take_parity = ^take_line;
+  assign out_bad = out_parity_q ^ (^out_line_q);
+  assign out_send = out_valid_q && !out_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_error_q <= 1'b0;
+    end else begin
+      parity_error_q <= out_valid_q && out_bad && !abort;
+    end
+  end
+
+  assign parity_error = parity_error_q;
+
   assign accept = !skid_valid_q;
-  assign out_take = out_valid_q && wr_part_line_ready;
+  assign out_take = out_valid_q && (wr_part_line_ready || out_bad);
   assign take_offset = accept && offset_valid;
   assign take_data = accept && !offset_valid && data_valid && (!nulls_valid || !null_turn_q);
   assign take_nulls = accept && !offset_valid && nulls_valid && (!data_valid || null_turn_q);
@@ -85,15 +111,17 @@ module rh_partition_output
 
   always_ff @(posedge clk) begin
     if (!out_valid_q || out_take) begin
-      out_line_q <= skid_valid_q ? skid_line_q : take_line;
+      out_line_q   <= skid_valid_q ? skid_line_q : take_line;
+      out_parity_q <= skid_valid_q ? skid_parity_q : take_parity;
     end
     if (accept && (out_valid_q && !out_take)) begin
-      skid_line_q <= take_line;
+      skid_line_q   <= take_line;
+      skid_parity_q <= take_parity;
     end
   end
 
   always_comb begin
-    part_wr_line_valid = out_valid_q;
+    part_wr_line_valid = out_send;
     part_wr_line.kind = WR_KIND_DATA;
     part_wr_line.job = job;
     part_wr_line.ring = '0;

@@ -503,21 +503,21 @@ module rh_partitioner
   logic                       data_valid;
   logic                       combine_valid;
   part_event_t                combine_stage_event;
-  logic                       combine_stage_parity_error;
+  logic        [         2:0] combine_stage_parity_error;
   ras_inject_t                combine_inject;
   logic                       nulls_stage_valid;
   part_event_t                null_stage_event;
-  logic                       null_stage_parity_error;
+  logic        [         2:0] null_stage_parity_error;
   logic                       data_ready;
   part_line_t                 data_line;
   part_event_t                combine_event;
-  logic                       combine_parity_error;
+  logic        [         2:0] combine_parity_error;
   logic                       combine_idle;
   logic                       nulls_valid;
   logic                       nulls_ready;
   part_line_t                 nulls_line;
   part_event_t                null_event;
-  logic                       null_parity_error;
+  logic        [         2:0] null_parity_error;
   logic                       null_idle;
   ras_event_t  [     BANKS:0] combine_scrub_events;
   ras_event_t  [LINE_WORDS:0] null_scrub_events;
@@ -583,8 +583,8 @@ module rh_partitioner
   assign combine_inject = stage_fail_q ? '0 : ras_part_inject;
   assign data_valid = combine_valid && !stage_fail_q;
   assign nulls_valid = nulls_stage_valid && !stage_fail_q;
-  assign combine_parity_error = combine_stage_parity_error && !stage_fail_q;
-  assign null_parity_error = null_stage_parity_error && !stage_fail_q;
+  assign combine_parity_error = stage_fail_q ? '0 : combine_stage_parity_error;
+  assign null_parity_error = stage_fail_q ? '0 : null_stage_parity_error;
 
   always_comb begin
     combine_event = combine_stage_event;
@@ -597,6 +597,7 @@ module rh_partitioner
   // OUTPUT
   // ==========================================================================
   logic out_busy;
+  logic out_parity_error;
 
   rh_partition_output u_output (
       .clk               (clk),
@@ -615,14 +616,17 @@ module rh_partitioner
       .part_wr_line_valid(part_wr_line_valid),
       .wr_part_line_ready(wr_part_line_ready),
       .part_wr_line      (part_wr_line),
-      .busy              (out_busy)
+      .busy              (out_busy),
+      .parity_error      (out_parity_error)
   );
 
   // ==========================================================================
   // ERRORS
   // ==========================================================================
   localparam int unsigned SOURCES = 4;
+  localparam int unsigned FIFOS = 9;
   part_event_t [SOURCES-1:0] source_event;
+  logic        [  FIFOS-1:0] fifo_parity_error;
   mem_e        [SOURCES-1:0] source_memory;
   logic                      parity_error;
   logic                      uncorrectable_now;
@@ -630,8 +634,11 @@ module rh_partitioner
   logic                      job_running;
   logic                      poison_now;
 
-  assign parity_error = input_parity_error || hist_parity_error || combine_parity_error ||
-      null_parity_error;
+  // FIFO numbers of the log, lowest first
+  assign fifo_parity_error = {
+    out_parity_error, null_parity_error, combine_parity_error, hist_parity_error, input_parity_error
+  };
+  assign parity_error = fifo_parity_error != '0;
 
   always_comb begin
     source_event[0] = hist_event;
@@ -640,6 +647,11 @@ module rh_partitioner
     source_event[3] = '0;
     source_event[3].valid = parity_error;
     source_event[3].kind = RAS_PARITY;
+    for (int fifo = FIFOS - 1; fifo >= 0; fifo--) begin
+      if (fifo_parity_error[fifo]) begin
+        source_event[3].address = RAS_ADDRESS_W'(fifo);
+      end
+    end
     source_memory[0] = MEM_PARTITION;
     source_memory[1] = MEM_PARTITION;
     source_memory[2] = MEM_PARTITION;

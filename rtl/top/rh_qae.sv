@@ -1140,6 +1140,7 @@ module rh_qae
   logic      [NUM_WR_STREAMS-1:0] skid_wr_valid;
   logic      [NUM_WR_STREAMS-1:0] wr_skid_ready;
   wr_bytes_t [NUM_WR_STREAMS-1:0] skid_wr_bytes;
+  logic      [NUM_WR_STREAMS-1:0] skid_wr_poison;
 
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_wr_skid
     rh_skid_stage #(
@@ -1153,7 +1154,8 @@ module rh_qae
         .in_data   (splice_wr_bytes[stream]),
         .out_valid (skid_wr_valid[stream]),
         .out_ready (wr_skid_ready[stream]),
-        .out_data  (skid_wr_bytes[stream])
+        .out_data  (skid_wr_bytes[stream]),
+        .out_poison(skid_wr_poison[stream])
     );
   end
 
@@ -1183,6 +1185,7 @@ module rh_qae
       .unit_wr_valid        (skid_wr_valid),
       .wr_unit_ready        (wr_skid_ready),
       .unit_wr_bytes        (skid_wr_bytes),
+      .unit_wr_poison       (skid_wr_poison),
       .unit_wr_line_valid   (unit_wr_line_valid),
       .wr_unit_line_ready   (wr_unit_line_ready),
       .unit_wr_line         (unit_wr_line),

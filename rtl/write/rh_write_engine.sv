@@ -36,6 +36,7 @@ module rh_write_engine
     input  logic      [NUM_WR_STREAMS-1:0] unit_wr_valid,
     output logic      [NUM_WR_STREAMS-1:0] wr_unit_ready,
     input  wr_bytes_t [NUM_WR_STREAMS-1:0] unit_wr_bytes,
+    input  logic      [NUM_WR_STREAMS-1:0] unit_wr_poison,  // the beat failed its parity
 
     // Line ports
     input  logic     [NUM_WR_LINE_PORTS-1:0] unit_wr_line_valid,
@@ -200,6 +201,7 @@ module rh_write_engine
         .bytes_valid      (unit_wr_valid[stream]),
         .bytes_ready      (wr_unit_ready[stream]),
         .bytes_beat       (unit_wr_bytes[stream]),
+        .bytes_poison     (unit_wr_poison[stream]),
         .abort_valid      (seq_wr_abort_valid),
         .abort_job        (seq_wr_abort_job),
         .job_aborted      (job_aborted),

@@ -22,6 +22,7 @@ module rh_write_packer
     input  logic      bytes_valid,
     output logic      bytes_ready,
     input  wr_bytes_t bytes_beat,
+    input  logic      bytes_poison,  // the beat failed its parity on the way here
 
     input logic                    abort_valid,
     input job_tag_t                abort_job,
@@ -233,6 +234,8 @@ module rh_write_packer
   logic                      token_take;
   logic                      token_free;
   line_t                     partial_q;
+  logic                      token_poison_q;  // the token holds bytes of a poisoned beat
+  logic                      partial_poison_q;
   logic [LINE_OFFSET_W-1:0]  fill_q;
   logic                      flush_q;  // a last beat left a second line to send
   logic                      beat_take;
@@ -299,6 +302,35 @@ module rh_write_packer
       end else begin
         partial_q <= bytes_beat.last ? '0 : merged;
       end
+    end
+  end
+
+  // POISON
+  // A poisoned beat marks every line that takes one of its bytes. The line is
+  // then read out of the buffer as an uncorrectable word.
+  logic beat_poison;
+
+  assign beat_poison = bytes_poison && accepting_q && beat_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partial_poison_q <= 1'b0;
+    end else if (abort_hit || open_start || (flush_q && token_free)) begin
+      partial_poison_q <= 1'b0;
+    end else if (accepting_q && beat_take) begin
+      if (fill_full) begin
+        partial_poison_q <= beat_poison && fill_sum > (LINE_COUNT_W + 1)'(LINE_BYTES);
+      end else begin
+        partial_poison_q <= !bytes_beat.last && (partial_poison_q || beat_poison);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_q && token_free) begin
+      token_poison_q <= partial_poison_q;
+    end else if (accepting_q && beat_take) begin
+      token_poison_q <= partial_poison_q || beat_poison;
     end
   end
 
@@ -537,7 +569,25 @@ module rh_write_packer
       .read_uncorrectable (read_uncorrectable)
   );
 
-  assign buffer_uncorrectable = read_valid && read_uncorrectable;
+  // Poison flags of the buffer lines, read with the same latency as the RAM
+  logic [BUFFER_LINES-1:0] line_poison_q;
+  logic                    read_poison_s1_q;
+  logic                    read_poison_q;
+
+  always_ff @(posedge clk) begin
+    if (line_write) begin
+      line_poison_q[write_pointer_q[POINTER_W-2:0]] <= token_poison_q;
+    end
+    if (read_enable) begin
+      read_poison_s1_q <= line_poison_q[read_pointer_q[POINTER_W-2:0]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_poison_q <= read_poison_s1_q;
+  end
+
+  assign buffer_uncorrectable = read_valid && (read_uncorrectable || read_poison_q);
   assign buffer_correctable   = read_valid && read_correctable;
 
 endmodule

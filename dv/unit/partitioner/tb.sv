@@ -8,6 +8,7 @@ module tb;
   localparam logic [63:0] OUTPUT1_BASE = 64'h0000_2000_0000;
   localparam logic [63:0] OUTPUT2_BASE = 64'h0000_3000_0000;
   localparam int unsigned ABORT_IDLE_CYCLES = 16;
+  localparam int unsigned PARTITION_COUNT = 256;
 
   typedef struct {
     logic [63:0] key0;
@@ -115,6 +116,9 @@ module tb;
   int unsigned commands_seen = 0;
   int unsigned ras_correctable = 0;
   int unsigned ras_uncorrectable = 0;
+  int unsigned ras_parity = 0;
+  logic [23:0] ras_parity_address = '0;
+  mem_e ras_parity_memory = MEM_REASSEMBLY;
   longint unsigned scatter_first_cycle = 0;
   longint unsigned scatter_last_cycle = 0;
   int unsigned scatter_beats = 0;
@@ -206,6 +210,13 @@ module tb;
       if (ras_event.unit != UNIT_PARTITION) fail("RAS event of another unit");
       if (ras_event.kind == RAS_CORRECTABLE) ras_correctable++;
       else ras_uncorrectable++;
+      if (ras_event.kind == RAS_PARITY) begin
+        if (ras_parity == 0) begin
+          ras_parity_address = ras_event.address;
+          ras_parity_memory  = ras_event.memory;
+        end
+        ras_parity++;
+      end
       if ((ras_event.kind != RAS_PARITY) && (ras_event.memory != MEM_PARTITION)) begin
         fail("RAS event names another memory");
       end
@@ -906,6 +917,137 @@ module tb;
   endtask
 
   // ==========================================================================
+  // PARITY OF THE NULL STAGING AND THE OUTPUT REGISTERS
+  // ==========================================================================
+  // The value forced here is released at once, so it stays in the flops only
+  // until the design writes them again, like a flipped bit.
+  logic [PARTITION_COUNT-1:0][7:0][1:0] staging_flip;
+  rh_partition_pkg::part_line_t line_flip;
+
+  // Every byte that a failed job wrote holds what the model gives for it
+  task automatic check_written_bytes();
+    /*verilator no_inline_task*/
+    logic [7:0] data[$];
+    logic [7:0] offsets[$];
+    logic [7:0] null_bytes[$];
+    int unsigned bad = 0;
+    expected_outputs(data, offsets, null_bytes);
+    foreach (memory[address]) begin
+      logic [7:0] want;
+      bit known;
+      known = 1'b0;
+      if ((address >= out0) && (address < out0 + 64'(data.size()))) begin
+        want  = data[address-out0];
+        known = 1'b1;
+      end else if ((address >= out1) && (address < out1 + 64'(offsets.size()))) begin
+        want  = offsets[address-out1];
+        known = 1'b1;
+      end else if (nulls && (address >= out2) && (address < out2 + 64'(null_bytes.size()))) begin
+        want  = null_bytes[address-out2];
+        known = 1'b1;
+      end
+      if (!known || (memory[address] !== want)) begin
+        if (bad++ < 5) fail($sformatf("failed job wrote %h at %h", memory[address], address));
+      end
+    end
+  endtask
+
+  task automatic expect_parity_event(input int unsigned fifo);
+    /*verilator no_inline_task*/
+    if (ras_parity == 0) begin
+      fail("no parity RAS event");
+    end else begin
+      if (ras_parity_memory != MEM_FIFO) fail($sformatf("parity event MEMORY %0d", ras_parity_memory));
+      if (ras_parity_address != 24'(fifo)) begin
+        fail($sformatf("parity event FIFO %0d, expected %0d", ras_parity_address, fifo));
+      end
+    end
+  endtask
+
+  // Flips the null flag of the last row placed in an open word of the pass
+  task automatic flip_staging();
+    /*verilator no_inline_task*/
+    bit done_flip = 1'b0;
+    while (!done_flip) begin
+      @(negedge clk);
+      if ((u_dut.state_q == 4'd6) && (scatter_beats > 40)) begin
+        for (int part = 0; part < (1 << fanout_log2); part++) begin
+          int unsigned position;
+          position = int'(u_dut.u_nulls.position_q[part]) % 8;
+          if (!done_flip && (position != 0)) begin
+            staging_flip = u_dut.u_nulls.staging_q;
+            staging_flip[part][position-1][0] = ~staging_flip[part][position-1][0];
+            force u_dut.u_nulls.staging_q = staging_flip;
+            release u_dut.u_nulls.staging_q;
+            if (u_dut.u_nulls.staging_q !== staging_flip) fail("staging flip did not land");
+            $display("flipped the null staging of partition %0d, byte %0d", part, position - 1);
+            done_flip = 1'b1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Flips bit 0 of the first written byte of the line held in the output
+  // register while the write engine stalls, or in the skid register
+  task automatic flip_output(input bit skid);
+    /*verilator no_inline_task*/
+    bit done_flip = 1'b0;
+    while (!done_flip) begin
+      @(negedge clk);
+      if ((u_dut.state_q == 4'd6) && (scatter_beats > 40)) begin
+        if (skid ? u_dut.u_output.skid_valid_q :
+                   (u_dut.u_output.out_valid_q && !line_ready)) begin
+          line_flip = skid ? u_dut.u_output.skid_line_q : u_dut.u_output.out_line_q;
+          for (int lane = 0; lane < 64; lane++) begin
+            if (!done_flip && line_flip.strobe[lane]) begin
+              line_flip.data[lane*8] = ~line_flip.data[lane*8];
+              done_flip = 1'b1;
+            end
+          end
+          if (skid) begin
+            force u_dut.u_output.skid_line_q = line_flip;
+            release u_dut.u_output.skid_line_q;
+            if (u_dut.u_output.skid_line_q !== line_flip) fail("skid flip did not land");
+          end else begin
+            force u_dut.u_output.out_line_q = line_flip;
+            release u_dut.u_output.out_line_q;
+            if (u_dut.u_output.out_line_q !== line_flip) fail("output flip did not land");
+          end
+          $display("flipped the %s line of %h", skid ? "skid" : "output",
+                   {line_flip.line, 6'd0});
+        end
+      end
+    end
+  endtask
+
+  // One flip in the middle of a PARTITION with nulls: the job fails with
+  // ECC_ERROR, the log names the FIFO, no damaged byte is written, and the
+  // next job is right.
+  task automatic test_parity(input int unsigned place);
+    /*verilator no_inline_task*/
+    if (place != 0) stall_percent = 50;
+    fanout_log2 = 4;
+    radix_shift = 0;
+    key1 = 1'b1;
+    make_rows(1500, 30, none);
+    setup_job(4, 0, 1'b1, 1'b1, 1'b0);
+    ras_parity = 0;
+    fork
+      begin
+        if (place == 0) flip_staging();
+        else flip_output(place == 2);
+      end
+    join_none
+    run_job(CC_ECC_ERROR, 1'b0, 1'b0);
+    expect_parity_event((place == 0) ? 7 : 8);
+    check_written_bytes();
+    abort_pulse();
+    stall_percent = 0;
+    test_nulls(1'b1, 800);
+  endtask
+
+  // ==========================================================================
   // MAIN
   // ==========================================================================
   initial begin
@@ -946,6 +1088,9 @@ module tb;
       "rate_16": test_rate(4, 32768, min_rate);
       "rate_256": test_rate(8, 65536, min_rate);
       "random": test_random(12);
+      "parity_staging": test_parity(0);
+      "parity_output": test_parity(1);
+      "parity_skid": test_parity(2);
       default: fail($sformatf("unknown test %s", test));
     endcase
     repeat (10) @(posedge clk);

@@ -36,6 +36,7 @@ module tb;
   logic        [NUM_WR_STREAMS-1:0]      unit_wr_valid;
   logic        [NUM_WR_STREAMS-1:0]      wr_unit_ready;
   wr_bytes_t   [NUM_WR_STREAMS-1:0]      unit_wr_bytes;
+  logic        [NUM_WR_STREAMS-1:0]      unit_wr_poison;
   logic        [NUM_WR_LINE_PORTS-1:0]   unit_wr_line_valid;
   logic        [NUM_WR_LINE_PORTS-1:0]   wr_unit_line_ready;
   wr_line_t    [NUM_WR_LINE_PORTS-1:0]   unit_wr_line;
@@ -87,6 +88,7 @@ module tb;
       .unit_wr_valid        (unit_wr_valid),
       .wr_unit_ready        (wr_unit_ready),
       .unit_wr_bytes        (unit_wr_bytes),
+      .unit_wr_poison       (unit_wr_poison),
       .unit_wr_line_valid   (unit_wr_line_valid),
       .wr_unit_line_ready   (wr_unit_line_ready),
       .unit_wr_line         (unit_wr_line),
@@ -284,6 +286,14 @@ module tb;
   wr_line_t line_queue [NUM_WR_LINE_PORTS][$];
   bit stream_pause [NUM_WR_STREAMS];
   bit line_flush = 1'b0;  // the data line producer drops its unsent lines, as at its abort
+  // Beats presented on each stream since reset, with their bytes, and the one
+  // beat sent with the poison flag
+  longint unsigned beats_sent [NUM_WR_STREAMS];
+  longint unsigned bytes_sent [NUM_WR_STREAMS];
+  longint signed poison_at [NUM_WR_STREAMS] = '{-1, -1};
+  longint unsigned poison_offset [NUM_WR_STREAMS];
+  int unsigned poison_count [NUM_WR_STREAMS];
+  longint unsigned bytes_before_round;
 
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream_driver
     always @(posedge clk) begin
@@ -292,10 +302,18 @@ module tb;
       end else if (!unit_wr_valid[stream] || wr_unit_ready[stream]) begin
         if (unit_wr_valid[stream]) void'(beat_queue[stream].pop_front());
         unit_wr_valid[stream] <= 1'b0;
+        unit_wr_poison[stream] <= 1'b0;
         if (beat_queue[stream].size() != 0 && !stream_pause[stream] &&
             $urandom_range(99) >= stream_gap_percent) begin
           unit_wr_valid[stream] <= 1'b1;
           unit_wr_bytes[stream] <= beat_queue[stream][0];
+          if (longint'(beats_sent[stream]) == poison_at[stream]) begin
+            unit_wr_poison[stream] <= 1'b1;
+            poison_offset[stream] = bytes_sent[stream];
+            poison_count[stream] = int'(beat_queue[stream][0].count);
+          end
+          beats_sent[stream]++;
+          bytes_sent[stream] += longint'(beat_queue[stream][0].count);
         end
       end
     end
@@ -640,6 +658,7 @@ module tb;
     longint unsigned line_bytes = 0;
     want = want_given;
     burst_bits = $bits(rh_write_pkg::wr_burst_t);
+    bytes_before_round = bytes_sent[1];
     register_job(0, big);
     register_job(1, big);
     register_job(2, big);
@@ -735,6 +754,12 @@ module tb;
         @(negedge clk);
         release u_dut.g_stream[1].u_packer.u_line_buffer.inject;
       end
+      // a beat of stream 1 that failed its parity before the port
+      15: begin
+        poison_at[1] = longint'(beats_sent[1]) + 20;
+        while (longint'(beats_sent[1]) <= poison_at[1]) @(posedge clk);
+        poison_at[1] = -1;
+      end
       default: fail($sformatf("no flip %0d", place));
     endcase
     wait_streams_idle();
@@ -756,6 +781,23 @@ module tb;
     if (!want[1]) check_settled(1, 1'b0, 1'b0, total1, 1'b1);
     if (!want[2]) check_settled(2, 1'b0, 1'b0, line_bytes, 1'b1);
     if (ras_events == 0) fail($sformatf("flip %0d: no parity event", place));
+    if (place == 15) begin
+      // Each of the one or two lines that hold the beat is logged under stream
+      // 1's FIFO number, and no byte of the beat is written
+      longint unsigned start;
+      if (ras_events > 2 || ras_last.kind != RAS_PARITY || ras_last.memory != MEM_FIFO ||
+          ras_last.address != 24'd10) begin
+        fail($sformatf("poisoned beat: %0d events, last kind %0d memory %0d address %0d",
+                       ras_events, ras_last.kind, ras_last.memory, ras_last.address));
+      end
+      start = job_base(1, 1) + poison_offset[1] - bytes_before_round;
+      for (int lane = 0; lane < poison_count[1]; lane++) begin
+        if (memory.exists(start + lane)) begin
+          fail($sformatf("poisoned beat: byte at %h written", start + lane));
+          break;
+        end
+      end
+    end
     ras_events = 0;
     check_inside($sformatf("flip %0d", place));
     // The bytes of the jobs that did not fail are all in memory
@@ -829,6 +871,14 @@ module tb;
     parity_round(10, 3'b001, 2);
     parity_round(11, 3'b100, 3);
     clean_round(4);
+  endtask
+
+  // A beat that failed its parity before the stream port fails its own job
+  // alone, and the line that takes it is written with every strobe off
+  task automatic test_parity_stream_poison();
+    /*verilator no_inline_task*/
+    parity_round(15, 3'b010, 1);
+    clean_round(2);
   endtask
 
   // A damaged W path entry fails only the job that owns it
@@ -1820,6 +1870,7 @@ module tb;
     seq_wr_open_valid   = '0;
     seq_wr_open         = '0;
     unit_wr_bytes       = '0;
+    unit_wr_poison      = '0;
     unit_wr_line        = '0;
     seq_wr_job_valid    = 1'b0;
     seq_wr_job_tag      = '0;
@@ -1850,6 +1901,7 @@ module tb;
       "parity_rings": test_parity_rings();
       "parity_drop": test_parity_drop();
       "parity_w_owner": test_parity_w_owner();
+      "parity_stream_poison": test_parity_stream_poison();
       "parity_w_rings": test_parity_w_rings();
       "inject_status": test_inject_status();
       "corrected": test_corrected();
