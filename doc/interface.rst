@@ -198,7 +198,7 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
      - SECDED
      - word
    * - 5
-     - other datapath FIFOs (table input, bank and result queues, page decoder line buffer and page description FIFOs, merge-join beat queues, windows and result queue, write engine FIFOs and line buffer)
+     - other datapath FIFOs (table input, bank and result queues, page decoder line buffer and page description FIFOs, partitioner queues, null staging and output registers, merge-join beat queues, windows and result queue, write engine FIFOs and line buffer, write stream skid stages)
      - parity, SECDED in the page decoder and write engine line buffers and the write engine's response tracking
      - FIFO number inside its unit
    * - 6
@@ -253,6 +253,32 @@ The hash table numbers its FIFOs for MEMORY 5 as follows. When several of them f
      - output queue to the write engine
 
 The hash table counts every error it finds, also several in one cycle, and offers the first of a cycle to the log in this order: banks 0 to 15, and within a bank the left bucket half, the right bucket half and the overflow chunk, then retirement subarrays 0 to 7, then a table FIFO's parity error, then the retirement buffer's scrub findings. When a job meets several uncorrectable or parity errors in one cycle, its ERROR_ADDRESS names the first of them in the same order.
+
+The partitioner numbers its FIFOs for MEMORY 5 as follows. When several of them find a parity error in the same cycle, the lowest number is logged. A failed PARTITION gives ERROR_ADDRESS 0.
+
+.. list-table:: Partitioner FIFO numbers
+   :header-rows: 1
+
+   * - FIFO
+     - Queue
+   * - 0
+     - input queue
+   * - 1
+     - offset queue
+   * - 2
+     - flush queue
+   * - 3
+     - write-combining slot entries
+   * - 4
+     - output queue of the write-combining buffer
+   * - 5
+     - null operation queue
+   * - 6
+     - null output queue
+   * - 7
+     - null bytes of each partition's open word
+   * - 8
+     - output line and its skid
 
 The sort unit numbers its FIFOs for MEMORY 5 as follows. When several of the merge join's queues find a parity error in the same cycle, each is counted and the lowest number is logged. Each of these queues reports only its first parity error of a join pass, and later ones in that pass are neither logged nor counted.
 
@@ -860,8 +886,8 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
      - the page decoder fails the job with ECC_ERROR, ERROR_ADDRESS the page
    * - hash table bucket, overflow chunk, retirement buffer, or a table FIFO
      - the hash table fails the job with ECC_ERROR. ERROR_ADDRESS holds MEMORY in [27:24] and the log address below it. Every such error also makes the table invalid
-   * - partition buffers or partitioner queues
-     - the partitioner fails the job with ECC_ERROR
+   * - partition buffers, partitioner queues, null staging or output registers
+     - the partitioner fails the job with ECC_ERROR. A damaged output line is dropped and not written
    * - run buffer
      - the records read carry the poison as for a merge leaf line
    * - write engine and front end queues
@@ -886,7 +912,7 @@ Each entry of a write engine or front end queue holds its tag twice, and each co
      - that job fails with ECC_ERROR, DETAIL 8 (write engine) and ERROR_ADDRESS 0. Other jobs with writes in the engine complete normally. The damaged burst or line is dropped: no address and no data beat is issued for it, and the lines of a dropped burst leave their stream buffer by the good copy of its length. The job's writes still settle, so its status is written
    * - a job's write response tracking
      - that job fails as above. The write was already issued and its response is taken as usual
-   * - write engine W burst, W line or W beat queue, or an uncorrectable word of a stream line buffer
+   * - write engine W burst, W line or W beat queue, an uncorrectable word of a stream line buffer, or a stream line that holds a byte of a poisoned beat
      - the address of the beat was already issued, so every beat it is owed is still sent, with the length and WLAST of the good copy. A beat of a damaged entry, and every beat of a damaged W burst entry, is sent with every byte strobe off. For a data write its job fails as above and other jobs complete normally. The beat of a status line is sent as the failed status of the status queue row below, and the ring's ERROR flag is raised when the write has its response. The beat of an MSI line writes nothing, and the ring's ERROR flag is set as for an MSI write that failed
    * - write engine status queue
      - the status is written to its own descriptor as a failure of its job: code ECC_ERROR, FLAGS 0, DETAIL 8, ROWS_IN 0, ROWS_OUT 0 and ERROR_ADDRESS 0, with the usual strobes on bytes 0 to 31. The ring's ERROR flag is raised when the write has its response, and the job counts in JOBS_DONE
@@ -902,6 +928,8 @@ Each entry of a write engine or front end queue holds its tag twice, and each co
 An entry whose two copies both fail their parity has at least three flipped bits. In the write engine every job with writes in the engine then fails, a data burst or line is dropped, and a W beat is sent with every strobe off. A status or MSI line is not written. Its ring is that of the last line its queue took, which is the damaged line because each of the two queues holds one line, and the ring is answered as for a write that failed: a status stops the ring (STOPPED, ERROR flag, ERROR_ADDR) and is not counted in JOBS_DONE, and an MSI sets the ring's ERROR flag. The tag as stored is then used for the rest, so the lines freed by a dropped burst and the beats of a W burst can be wrong. In the front end the tag as stored is used. Every such error is logged and counted like any other parity error (KIND 3, MEMORY 5 in the write engine and 9 in the front end).
 
 In the write engine, an uncorrectable error in a stream line buffer is logged with KIND 3. A corrected one is counted in RAS_CORRECTED and logged with KIND 1, MEMORY 5 and the FIFO number of that stream, the same number that its parity errors log. When a parity error comes in the same cycle, only the parity error is logged. A corrected line buffer read sets FLAGS bit 2 of the job whose burst read the line, and an uncorrectable one fails that job alone, as a damaged W beat does.
+
+Each write stream skid stage between the units and the write engine keeps a parity bit with each beat. A beat that fails it reaches the write engine's stream port poisoned. Every line of the stream that takes a byte of a poisoned beat is read out of the stream line buffer as an uncorrectable word, so it is logged with KIND 3, MEMORY 5 and the FIFO number of that stream (9 for stream 0, 10 for stream 1), its beat is sent with every byte strobe off, and its job fails alone.
 
 The write engine keeps the tracking word of each outstanding data write in a SECDED memory. An error found in a tracking word, corrected or not, fails that word's job as a parity error of a write engine queue does. This memory is not scrubbed, because a word lives only from its write address to its response.
 

@@ -46,7 +46,7 @@ Unit benches
      - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set, events from three cycles before to two cycles after a ring reset leaving no flag, interrupt or MSI after it, the count, watchdog, MSI in flight and MSI line cleared by a soft reset that keeps the flags, and each interrupt output following its flags a cycle later
    * - ``write_engine``
      - write engine
-     - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a tag whose copies are both damaged), bursts and lines with a damaged address or length dropped with nothing written outside the buffers and the stream buffers still in step for a clean job after them, W path entries of status and MSI lines, an uncorrectable line buffer word failing its burst's job alone, a corrected line buffer read setting the job's corrected flag, a flip armed through the injection port taken by the next status queue entry, the soft reset hold in mid-traffic, and the rate
+     - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a tag whose copies are both damaged), bursts and lines with a damaged address or length dropped with nothing written outside the buffers and the stream buffers still in step for a clean job after them, W path entries of status and MSI lines, an uncorrectable line buffer word failing its burst's job alone, a poisoned beat at a stream port failing its job alone with none of its bytes written and the FIFO number of its stream logged, a corrected line buffer read setting the job's corrected flag, a flip armed through the injection port taken by the next status queue entry, the soft reset hold in mid-traffic, and the rate
    * - ``sort_core``
      - bitonic network and merge tree of the sort unit
      - groups of 1 to 16 records, random, presorted, reversed and all-equal runs, null keys and all-ones keys at run ends, one leaf holding every record, empty runs, flush in mid-merge, every record out exactly once against a queue sort, the rate of the network and the tree (one leaf, 16 random leaves, all equal), a reversed run or a lowered record at one leaf raising the order error and a clean merge after the flush, no order or parity error on any other run, and single and double flips injected into the node banks (a single flip found once by the node that took it, a double flip not found)
@@ -58,7 +58,7 @@ Unit benches
      - inner, semi and anti joins against nested loops, duplicates, empty sides, nulls, two keys, all keys equal with 8,192 rows a side and no rewind, build groups larger than the buffer, poison, flush, a flipped group buffer word corrected by each replay, each correction reported for FLAGS, and then once by the scrubber, a record out of order on either side raising the order error (and no order error on sorted sides, re-reads included), and a flip forced on an entry of either side's beat queue or record window or of the result queue in the middle of an inner, semi or anti pass, which must fail the pass with poison and one parity event of that queue (MEMORY 5, FIFO 32 to 36), let out only correct bytes and leave a clean pass after the flush
    * - ``partitioner``
      - partitioner, with behavioral decoder and write engine
-     - every fan-out, radix shifts, empty partitions, one partition holding every row, nulls, outputs exactly at capacity and one byte short, zero rows, poison, ECC injection, abort in mid-scatter, random jobs with stalls, and the scatter rate at fan-out 16 and 256
+     - every fan-out, radix shifts, empty partitions, one partition holding every row, nulls, outputs exactly at capacity and one byte short, zero rows, poison, ECC injection, a flipped bit in the null staging, the output line and its skid (the job fails with ECC_ERROR and the FIFO number logged, no damaged byte is written, and the next job is right), abort in mid-scatter, random jobs with stalls, and the scatter rate at fan-out 16 and 256
    * - ``model_selftest``
      - reference model
      - hash vectors, CRC32C check values, normalization, page layout, a BUILD and PROBE worked by hand, the table rules, three keys sharing one bank's overflow chunks up to the last one worked by hand, random joins against a nested loop, recovery against a nested loop put in sub-partition order, and the sort-merge fallback against an answer written out from the specification
@@ -894,8 +894,8 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - parity
    * - partitioner
      - null bytes of each partition's open word (``rh_partition_nulls`` ``staging_q``)
-     - 256 x 16
-     - none
+     - 256 x 17
+     - parity (MEMORY 5, FIFO 7)
    * - partitioner
      - null array banks (``rh_partition_nulls`` ``u_ram``, ``rh_ram_1rw``)
      - 8 x 256 x 64
@@ -910,8 +910,8 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - none, control only (buffer positions)
    * - partitioner
      - output line and its skid (``rh_partition_output`` ``out_line_q``, ``skid_line_q``)
-     - 2 x 618
-     - none
+     - 2 x 619
+     - parity (MEMORY 5, FIFO 8)
    * - sort unit
      - run buffer (``rh_sort_run_buffer`` ``u_ram``, ``rh_ram_banked``)
      - 16 x 512 x 576
@@ -1005,6 +1005,10 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - 2 streams x 64 x 512
      - SECDED (MEMORY 5)
    * - write engine
+     - poison flags of the stream line buffers (``rh_write_packer`` ``line_poison_q``, ``line_poison_copy_q``)
+     - 2 streams x 64 x 2
+     - two copies of the flag, either of which poisons its line
+   * - write engine
      - data line queue (``rh_write_line_check`` ``u_queue``, ``rh_fifo``)
      - 6 x 635
      - parity, and two copies of the tag, each with its own parity (MEMORY 5)
@@ -1046,8 +1050,8 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - none, control only
    * - top
      - write stream skid stages (``rh_qae`` ``g_wr_skid`` ``u_wr_skid``, ``rh_skid_stage``)
-     - 2 streams x 2 x 520
-     - none
+     - 2 streams x 2 x 521
+     - parity, a failing beat reaches the write engine poisoned (MEMORY 5, the stream's FIFO number)
    * - top
      - register stages between units (``rh_stage_register``, ``rh_handoff_stage``, ``rh_job_stage``)
      - one entry each
@@ -1096,7 +1100,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * Datapath queues without parity, against the requirements (section FIFO and queue protection): the read engine's receive beat entries, the filter unit's gather store and compaction buffers, the hash unit's output skid, and in the sort unit the bitonic group and output queues, the record input and writer hold registers, and the leaf drain run queues. A flip there passes wrong data on as good.
-* More datapath storage without parity was found by reading every unit for the table of section FIFO and queue protection: the front end's descriptor prefetch slots, parameter block buffer and the status words of running jobs, the page decoder's line buffer prefetch slots, unpacker line windows and the key values its zipper keeps of earlier row groups, the filter unit's selection bitmap line and output line, the partitioner's null bytes of each partition's open word and its output line with its skid, in the sort unit the run write packer, the leaf drain record hold and the writer's beat records and packer, and at the top the two write stream skid stages. A flip there also passes wrong data on as good.
+* More datapath storage without parity was found by reading every unit for the table of section FIFO and queue protection: the front end's descriptor prefetch slots, parameter block buffer and the status words of running jobs, the page decoder's line buffer prefetch slots, unpacker line windows and the key values its zipper keeps of earlier row groups, the filter unit's selection bitmap line and output line, and in the sort unit the run write packer, the leaf drain record hold and the writer's beat records and packer. A flip there also passes wrong data on as good.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
 * The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).

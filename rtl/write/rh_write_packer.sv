@@ -569,17 +569,27 @@ module rh_write_packer
       .read_uncorrectable (read_uncorrectable)
   );
 
-  // Poison flags of the buffer lines, read with the same latency as the RAM
+  // POISON FLAGS
+  // Each buffer line keeps its poison flag twice, and either copy set poisons
+  // the line, so one flipped flag never lets a damaged line pass. The copies
+  // are kept apart in synthesis, which would otherwise merge them.
   logic [BUFFER_LINES-1:0] line_poison_q;
+  logic [BUFFER_LINES-1:0] line_poison_copy_q;
   logic                    read_poison_s1_q;
   logic                    read_poison_q;
 
+  (* keep *)
   always_ff @(posedge clk) begin
     if (line_write) begin
-      line_poison_q[write_pointer_q[POINTER_W-2:0]] <= token_poison_q;
+      line_poison_q[write_pointer_q[POINTER_W-2:0]]      <= token_poison_q;
+      line_poison_copy_q[write_pointer_q[POINTER_W-2:0]] <= token_poison_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (read_enable) begin
-      read_poison_s1_q <= line_poison_q[read_pointer_q[POINTER_W-2:0]];
+      read_poison_s1_q <= line_poison_q[read_pointer_q[POINTER_W-2:0]] ||
+          line_poison_copy_q[read_pointer_q[POINTER_W-2:0]];
     end
   end
 
