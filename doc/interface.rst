@@ -198,7 +198,7 @@ KIND is 1 for corrected, 2 for uncorrectable and 3 for parity. UNIT is the compl
      - SECDED
      - word
    * - 5
-     - other datapath FIFOs (read engine beat entries, filter record and null buffers, hash unit output skid, table input, bank and result queues, page decoder line buffer and page description FIFOs, sort unit record queues, merge-join beat queues, windows and result queue, write engine FIFOs and line buffer)
+     - other datapath FIFOs (read engine beat entries, filter record and null buffers, hash unit output skid, table input, bank and result queues, page decoder line buffer and page description FIFOs, sort unit record queues, holds and packers, merge-join beat queues, windows and result queue, write engine FIFOs and line buffer)
      - parity, SECDED in the page decoder and write engine line buffers and the write engine's response tracking
      - FIFO number inside its unit
    * - 6
@@ -271,7 +271,19 @@ The sort unit numbers its FIFOs for MEMORY 5 as follows. When several of them fi
      - record input hold, where decoder rows wait to fill beats of four records
    * - 19
      - writer hold, where merged records wait to fill beats of four records
-   * - 20 to 31
+   * - 20
+     - record holds of leaf drains 0 to 15, which share the number, so one event is logged when several leaves find an error in one cycle
+   * - 21
+     - pair holds of the bitonic network's layers, where the first beat of each pair waits for the second
+   * - 22
+     - upper-beat queue of the bitonic network
+   * - 23
+     - writer beat records, a beat of four records on its way to the word packer
+   * - 24
+     - writer word packer hold, where output words wait to fill a line
+   * - 25
+     - run write packer hold, where the words of run formation wait to fill a run buffer line
+   * - 26 to 31
      - not used
    * - 32
      - merge-join side A beat queue
@@ -923,7 +935,7 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
    * - merge tree record banks and queues
      - the sort unit fails the job with ECC_ERROR and ERROR_ADDRESS 0 when the damaged entry reaches the head of its bank, without waiting for the pass to end
    * - sort unit record queues (MEMORY 5)
-     - the sort unit fails the job with ECC_ERROR and ERROR_ADDRESS 0 when the damaged entry leaves its queue, without waiting for the pass to end. The records of a damaged leaf drain run are poisoned
+     - the sort unit fails the job with ECC_ERROR and ERROR_ADDRESS 0 when the damaged entry leaves its queue, hold or packer, without waiting for the pass to end. The records of a damaged leaf drain run are poisoned
 
 Each entry of a write engine or front end queue holds its tag twice, and each copy has a parity bit of its own. The tag is the job tag and burst length of a data burst, the job tag of a data line, the job, ring and line address of a status or MSI line, the ring of a status or MSI response, and the kind and ring of a front end read. In the write engine's W burst and W beat queues the tag names the owner of the beat (a data write's job, or the ring of a status or MSI line) and holds the burst control that the AXI channel needs (the source and length of a burst, WLAST of a beat). A W line entry is charged to the owner of its W burst entry, which is popped before it. One flipped bit always leaves a good copy, so the error is charged to the owner that the good copy names, and no address is taken from a damaged field. What the user sees is listed below.
 

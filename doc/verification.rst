@@ -940,13 +940,17 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - 8 x 5
      - parity (MEMORY 5, FIFO number 16)
    * - sort unit
-     - bitonic upper-beat queue and pair holds of the layers (``rh_sort_bitonic`` ``queue_beat_q``, ``queue_slots_q``, ``hold_q``)
-     - a few beats each
-     - none
+     - bitonic pair holds of the layers (``rh_sort_bitonic`` ``hold_q``)
+     - 1, 2 and 1 beats in the three layers whose partners are a beat or more apart
+     - parity of each slot, carried through the layers (MEMORY 5, FIFO number 21)
+   * - sort unit
+     - bitonic upper-beat queue (``rh_sort_bitonic`` ``queue_beat_q``, ``queue_slots_q``)
+     - 1 beat
+     - parity of each slot and of the beat number (MEMORY 5, FIFO number 22)
    * - sort unit
      - run write packer (``rh_sort_group_fill`` ``u_packer``, ``rh_sort_word_packer`` ``hold_q``)
      - 19 x 64
-     - none
+     - parity of each word (MEMORY 5, FIFO number 25)
    * - sort unit
      - leaf drain line copies (``rh_sort_leaf_drain`` ``lines_q``)
      - 16 leaves x 4 x 578
@@ -958,7 +962,7 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
    * - sort unit
      - leaf drain record hold (``rh_sort_leaf_drain`` ``hold_q``)
      - 16 leaves x 3 x 197
-     - none
+     - parity (MEMORY 5, FIFO number 20 for every leaf, because the numbers left do not give each leaf its own)
    * - sort unit
      - merge node record banks (``rh_sort_merge_node`` ``record_q``)
      - 15 nodes x 2 sides x 4 lanes x 4 x 197
@@ -972,11 +976,15 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
      - 3 x 197
      - parity (MEMORY 5, FIFO number 19)
    * - sort unit
-     - writer beat records and packer (``rh_sort_writer`` ``beat_records_q``, ``u_packer`` ``hold_q``)
-     - 4 x 197, 19 x 64
-     - none
+     - writer beat records (``rh_sort_writer`` ``beat_records_q``)
+     - 4 x 197
+     - parity (MEMORY 5, FIFO number 23)
    * - sort unit
-     - writer flag line, null line and side beat (``rh_sort_writer`` ``flag_line_q``, ``null_line_q``, ``side_q``), leaf drain carried words (``rh_sort_leaf_drain`` ``carry_q``), run buffer read line (``rh_sort_run_buffer`` ``bus_data_q``)
+     - writer word packer (``rh_sort_writer`` ``u_packer``, ``rh_sort_word_packer`` ``hold_q``)
+     - 19 x 64
+     - parity of each word (MEMORY 5, FIFO number 24)
+   * - sort unit
+     - writer flag line, null line and side beat (``rh_sort_writer`` ``flag_line_q``, ``null_line_q``, ``side_q``), leaf drain carried words (``rh_sort_leaf_drain`` ``carry_q``), bitonic last upper beat of a block (``rh_sort_bitonic`` ``second_q``), run buffer read line (``rh_sort_run_buffer`` ``bus_data_q``)
      - one entry each
      - none, one-entry registers
    * - sort unit
@@ -1102,15 +1110,14 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
-* Datapath queues without parity, against the requirements (section FIFO and queue protection): in the sort unit the bitonic network's upper-beat queue and the pair holds of its layers, and the leaf drain record holds. A flip there passes wrong data on as good.
-* More datapath storage without parity was found by reading every unit for the table of section FIFO and queue protection: the front end's descriptor prefetch slots, parameter block buffer and the status words of running jobs, the page decoder's line buffer prefetch slots, unpacker line windows and the key values its zipper keeps of earlier row groups, the filter unit's selection bitmap line and output line, the partitioner's null bytes of each partition's open word and its output line with its skid, in the sort unit the run write packer, the leaf drain record hold and the writer's beat records and packer, and at the top the two write stream skid stages. A flip there also passes wrong data on as good.
+* More datapath storage without parity was found by reading every unit for the table of section FIFO and queue protection: the front end's descriptor prefetch slots, parameter block buffer and the status words of running jobs, the page decoder's line buffer prefetch slots, unpacker line windows and the key values its zipper keeps of earlier row groups, the filter unit's selection bitmap line and output line, the partitioner's null bytes of each partition's open word and its output line with its skid, and at the top the two write stream skid stages. A flip there also passes wrong data on as good.
 * A hash unit skid entry that fails parity leaves poisoned, and the partitioner fails the job on it, but the hash table stops taking rows on a poisoned beat and waits for an abort, as it does for the decoder's poison. Nothing reports the job, so a BUILD or PROBE that meets such a beat hangs until its ring is aborted, and the table stays halted for the other rings meanwhile. The Poison section asks the hash table to fail the job. The hash unit's poison is checked in its own bench only, and no top-level run reaches it.
 * The read engine sends a beat entry's parity event on the same port as the reassembly buffer's events, after them, and counts the events that wait up to 15. More than 15 in a row behind buffer events would lose counts. Found by reading the design, no run shows it.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
 * The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
 
-* The sort unit's record queues outside the join carry parity (MEMORY 5, FIFO numbers 0 to 19), and the runs ``sort_unit.parity_*`` flip one bit in each of them. The writer's hold is never filled by a SORT, because a merge tree beat is short only at the end of a run, every run but the last of a pass is a whole number of 256-record blocks, and the last run's short beat closes the pass. So ``parity_writer`` finds no held record to damage and is listed, and the writer's parity check is reached by no run. The new checks were not synthesized, so their effect on the leaf drain's and the bitonic network's timing is not known.
-* The sort unit's side B rewind, read grant and error report are modules of their own (``rh_sort_side_b``, ``rh_sort_read_schedule``, ``rh_sort_errors``), which leaves ``rh_sort_unit`` at 597 lines of logic, just under the 600 of the house style, so a further port or stage in it needs another cut.
+* The sort unit's record queues, holds and packers outside the join carry parity (MEMORY 5, FIFO numbers 0 to 25), and the runs ``sort_unit.parity_*`` flip one bit in each of them. The writer's hold is never filled by a SORT, because a merge tree beat is short only at the end of a run, every run but the last of a pass is a whole number of 256-record blocks, and the last run's short beat closes the pass. So ``parity_writer`` finds no held record to damage and is listed, and the writer's parity check is reached by no run. The new checks were not synthesized, so their effect on the leaf drain's and the bitonic network's timing is not known. Each check is registered and reads stored data, and each parity is taken from registered data, except in the leaf drain, where a record's parity is taken from the parities of its queued words and then takes its poison bit, one gate after the poison that the line's own parity check sets.
+* The sort unit's side B rewind, read grant and error report are modules of their own (``rh_sort_side_b``, ``rh_sort_read_schedule``, ``rh_sort_errors``), which leaves ``rh_sort_unit`` at 605 lines of logic, about the 600 of the house style, so a further port or stage in it needs another cut.
 * The interrupt controller keeps a ring's MSI line in its output register until the write engine takes it, and a ring's RESET_BUSY does not count that line. Found by reading the design, no run shows it.
 * A DOUBLE flip on MEMORY 5 lands on the status line's strobes of bytes 0 and 1, as the Poison section now places it, so the status of that job is written without its CODE and FLAGS bytes and nothing is logged (``contain2_parity_double_write``). That is what parity allows, and it leaves the software's status word in those two bytes.

@@ -18,7 +18,9 @@ module rh_sort_bitonic
 
     // Parity errors of entries popped last cycle
     output logic group_error,
-    output logic out_error
+    output logic out_error,
+    output logic hold_error,  // first beat of a pair, in any layer
+    output logic upper_error  // queued upper beat
 );
 
   localparam int unsigned LANES = SORT_LANES;
@@ -40,7 +42,10 @@ module rh_sort_bitonic
   localparam int unsigned LAYER_PARTNER[LAYERS] = '{1, 2, 1, 4, 2, 1, 8, 4, 2, 1};
   localparam int unsigned LAYER_BLOCK[LAYERS] = '{2, 4, 4, 8, 8, 8, 16, 16, 16, 16};
 
+  // The parity of a slot travels with it through every layer, so the holds
+  // and the upper-beat queues store it without a tree of their own.
   typedef struct packed {
+    logic      parity;
     logic      pad;     // fills a short group and sorts after every record
     sort_rec_t record;
   } slot_t;
@@ -57,12 +62,14 @@ module rh_sort_bitonic
     logic                  group_end;
   } out_beat_t;
 
-  function automatic logic [KEY_W:0] slot_key(input slot_t slot);
-    slot_key = {slot.pad, slot.record.key};
+  function automatic logic [KEY_W:0] slot_key(input logic pad, input sort_key_t key);
+    slot_key = {pad, key};
   endfunction
 
   logic                       advance;
   stream_t                    layer_stream   [LAYERS+1];
+  logic    [      LAYERS-1:0] layer_hold_found;
+  logic    [      LAYERS-1:0] layer_upper_found;
 
   // ==========================================================================
   // INPUT AND GROUP FILL
@@ -96,9 +103,13 @@ module rh_sort_bitonic
     layer_stream[0].beat  = fill_q ? fill_beat_q : in_beat_q;
     for (int lane = 0; lane < LANES; lane++) begin
       if (!fill_q && in_lane_valid[lane]) begin
-        layer_stream[0].slots[lane] = '{pad: 1'b0, record: in_records[lane]};
+        layer_stream[0].slots[lane] = '{
+            parity: ^in_records[lane],
+            pad: 1'b0,
+            record: in_records[lane]
+        };
       end else begin
-        layer_stream[0].slots[lane] = '{pad: 1'b1, record: '0};
+        layer_stream[0].slots[lane] = '{parity: 1'b1, pad: 1'b1, record: '0};
       end
     end
   end
@@ -239,8 +250,8 @@ module rh_sort_bitonic
         ) u_compare (
             .clk   (clk),
             .enable(advance),
-            .left  (slot_key(layer_in.slots[LOWER])),
-            .right (slot_key(layer_in.slots[UPPER])),
+            .left  (slot_key(layer_in.slots[LOWER].pad, layer_in.slots[LOWER].record.key)),
+            .right (slot_key(layer_in.slots[UPPER].pad, layer_in.slots[UPPER].record.key)),
             .less  (less[pair]),
             .equal (equal[pair])
         );
@@ -254,6 +265,8 @@ module rh_sort_bitonic
 
       assign layer_out.valid = valid_q;
       assign layer_out.beat  = beat_q;
+      assign layer_hold_found[layer] = 1'b0;
+      assign layer_upper_found[layer] = 1'b0;
 
     end else begin : g_beats
       localparam int unsigned DISTANCE = PARTNER / LANES;
@@ -305,8 +318,8 @@ module rh_sort_bitonic
         ) u_compare (
             .clk   (clk),
             .enable(advance),
-            .left  (slot_key(hold_q[hold_index][lane])),
-            .right (slot_key(layer_in.slots[lane])),
+            .left  (slot_key(hold_q[hold_index][lane].pad, hold_q[hold_index][lane].record.key)),
+            .right (slot_key(layer_in.slots[lane].pad, layer_in.slots[lane].record.key)),
             .less  (less[lane]),
             .equal (equal[lane])
         );
@@ -340,7 +353,10 @@ module rh_sort_bitonic
 
         slot_t [QUEUE_DEPTH-1:0][ LANES-1:0] queue_slots_q;
         logic  [QUEUE_DEPTH-1:0][BEAT_W-1:0] queue_beat_q;
+        logic  [QUEUE_DEPTH-1:0]             queue_beat_parity_q;
         logic  [    QUEUE_W-1:0]             queue_level_q;
+        logic  [   BEAT_W-1:0]               queue_push_beat;
+        logic                                queue_head_bad;
         logic                                queue_push;
         logic                                queue_pop;
 
@@ -349,6 +365,16 @@ module rh_sort_bitonic
         assign queue_valid = (queue_level_q != '0);
         assign queue_beat  = queue_beat_q[0];
         assign queue_slots = queue_slots_q[0];
+        assign queue_push_beat = pair_beat_q + BEAT_W'(DISTANCE);
+
+        always_comb begin
+          queue_head_bad = ^{queue_beat_parity_q[0], queue_beat};
+          for (int lane = 0; lane < LANES; lane++) begin
+            queue_head_bad = queue_head_bad || (^queue_slots[lane]);
+          end
+        end
+
+        assign layer_upper_found[layer] = advance && queue_pop && queue_head_bad;
 
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
@@ -363,12 +389,14 @@ module rh_sort_bitonic
         always_ff @(posedge clk) begin
           if (advance) begin
             if (queue_push) begin
-              queue_slots_q[queue_level_q] <= high_slots;
-              queue_beat_q[queue_level_q]  <= pair_beat_q + BEAT_W'(DISTANCE);
+              queue_slots_q[queue_level_q]       <= high_slots;
+              queue_beat_q[queue_level_q]        <= queue_push_beat;
+              queue_beat_parity_q[queue_level_q] <= ^queue_push_beat;
             end else if (queue_pop) begin
               for (int entry = 0; entry + 1 < QUEUE_DEPTH; entry++) begin
-                queue_slots_q[entry] <= queue_slots_q[entry+1];
-                queue_beat_q[entry]  <= queue_beat_q[entry+1];
+                queue_slots_q[entry]       <= queue_slots_q[entry+1];
+                queue_beat_q[entry]        <= queue_beat_q[entry+1];
+                queue_beat_parity_q[entry] <= queue_beat_parity_q[entry+1];
               end
             end
           end
@@ -378,7 +406,20 @@ module rh_sort_bitonic
         assign queue_valid = 1'b0;
         assign queue_beat  = '0;
         assign queue_slots = '0;
+        assign layer_upper_found[layer] = 1'b0;
       end
+
+      // The first beat of a pair is checked as the pair leaves
+      logic first_bad;
+
+      always_comb begin
+        first_bad = 1'b0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          first_bad = first_bad || (^first_slots[lane]);
+        end
+      end
+
+      assign layer_hold_found[layer] = advance && pair_valid_q && first_bad;
 
       always_comb begin
         layer_out.valid = pair_valid_q || queue_valid || second_upper_q;
@@ -469,18 +510,33 @@ module rh_sort_bitonic
   end
 
   // PARITY CHECKS
-  // A group size is checked as its last beat leaves the layers, and both
-  // checks are registered to keep their trees off the queue paths.
+  // A group size is checked as its last beat leaves the layers, and every
+  // check is registered to keep its tree off the queue and layer paths. A
+  // damaged slot keeps its parity through the later layers, so the holds and
+  // upper-beat queues report only their first error until the next flush.
+  logic layer_reported_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_error <= 1'b0;
-      out_error   <= 1'b0;
+      group_error      <= 1'b0;
+      out_error        <= 1'b0;
+      hold_error       <= 1'b0;
+      upper_error      <= 1'b0;
+      layer_reported_q <= 1'b0;
     end else if (flush) begin
-      group_error <= 1'b0;
-      out_error   <= 1'b0;
+      group_error      <= 1'b0;
+      out_error        <= 1'b0;
+      hold_error       <= 1'b0;
+      upper_error      <= 1'b0;
+      layer_reported_q <= 1'b0;
     end else begin
       group_error <= group_pop && (^group_entry);
       out_error   <= out_pop && (^out_entry);
+      hold_error  <= !layer_reported_q && (|layer_hold_found);
+      upper_error <= !layer_reported_q && (|layer_upper_found);
+      if ((|layer_hold_found) || (|layer_upper_found)) begin
+        layer_reported_q <= 1'b1;
+      end
     end
   end
 

@@ -32,7 +32,8 @@ module rh_sort_group_fill
     output logic        [NUM_LEAVES-1:0] run_push,
     output drain_run_t                   run,
 
-    output logic done  // every group and empty run has been handed to the leaves
+    output logic done,         // every group and empty run has been handed to the leaves
+    output logic packer_error  // a held word that left last cycle failed its parity
 );
 
   localparam int unsigned GROUP_BEATS = SORT_GROUP / SORT_LANES;
@@ -164,19 +165,20 @@ module rh_sort_group_fill
   logic packer_end;
 
   rh_sort_word_packer u_packer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear || start),
-      .in_valid (in_valid && room && active_q),
-      .in_ready (packer_ready),
-      .in_words (in_words),
-      .in_count (in_word_count),
-      .in_end   (in_group_end),
-      .out_valid(packer_valid),
-      .out_ready(1'b1),
-      .out_words(packer_words),
-      .out_count(packer_count),
-      .out_end  (packer_end)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear || start),
+      .in_valid  (in_valid && room && active_q),
+      .in_ready  (packer_ready),
+      .in_words  (in_words),
+      .in_count  (in_word_count),
+      .in_end    (in_group_end),
+      .out_valid (packer_valid),
+      .out_ready (1'b1),
+      .out_words (packer_words),
+      .out_count (packer_count),
+      .out_end   (packer_end),
+      .hold_error(packer_error)
   );
 
   logic unused_packer_count;

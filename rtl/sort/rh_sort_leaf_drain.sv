@@ -34,7 +34,8 @@ module rh_sort_leaf_drain
 
     output logic idle,
     output logic parity_error,  // a line copy failed its parity, which poisons the line
-    output logic run_error      // a run popped last cycle failed its parity
+    output logic run_error,     // a run popped last cycle failed its parity
+    output logic hold_error     // a held record that left last cycle failed its parity
 );
 
   localparam int unsigned RUN_PTR_W = $clog2(RUN_DEPTH);
@@ -172,6 +173,7 @@ module rh_sort_leaf_drain
   logic [BLOCK_W-1:0] skip_q;
   logic [1:0] phase_q;
   word_t [1:0] carry_q;  // words 6 and 7 of the previous line
+  logic [1:0] carry_parity_q;
   logic carry_poison_q;
   logic run_poison_q;  // the run came from a damaged entry
   logic [FLAG_LINE_W-1:0] flags_q;
@@ -183,20 +185,32 @@ module rh_sort_leaf_drain
   // CANDIDATES
   // ==========================================================================
   word_t [LINE_WORDS-1:0] words;
+  logic [LINE_WORDS-1:0] word_parity;
   word_t [SORT_LANES-1:0][2:0] candidate_words;  // key 0, key 1, row identifier
+  logic [SORT_LANES-1:0][2:0] candidate_word_parity;
   logic [2:0] candidates;
   logic straddle;  // candidate 0 began in the previous line
 
   assign words = head_data;
 
+  // Word parities come from the queued line, ahead of its own parity check
+  always_comb begin
+    for (int unsigned word = 0; word < LINE_WORDS; word++) begin
+      word_parity[word] = ^words[word];
+    end
+  end
+
   always_comb begin
     candidate_words = '0;
+    candidate_word_parity = '0;
     candidates = 3'd4;
     straddle = 1'b0;
     if (!wide) begin
       for (int unsigned lane = 0; lane < SORT_LANES; lane++) begin
         candidate_words[lane][0] = words[2*lane];
         candidate_words[lane][2] = words[2*lane+1];
+        candidate_word_parity[lane][0] = word_parity[2*lane];
+        candidate_word_parity[lane][2] = word_parity[2*lane+1];
       end
     end else begin
       unique case (phase_q)
@@ -206,6 +220,9 @@ module rh_sort_leaf_drain
           candidate_words[0] = {words[0], carry_q[1], carry_q[0]};
           candidate_words[1] = {words[3], words[2], words[1]};
           candidate_words[2] = {words[6], words[5], words[4]};
+          candidate_word_parity[0] = {word_parity[0], carry_parity_q[1], carry_parity_q[0]};
+          candidate_word_parity[1] = word_parity[3:1];
+          candidate_word_parity[2] = word_parity[6:4];
         end
         2'd2: begin
           candidates = 3'd3;
@@ -213,11 +230,16 @@ module rh_sort_leaf_drain
           candidate_words[0] = {words[1], words[0], carry_q[1]};
           candidate_words[1] = {words[4], words[3], words[2]};
           candidate_words[2] = {words[7], words[6], words[5]};
+          candidate_word_parity[0] = {word_parity[1:0], carry_parity_q[1]};
+          candidate_word_parity[1] = word_parity[4:2];
+          candidate_word_parity[2] = word_parity[7:5];
         end
         default: begin
           candidates = 3'd2;
           candidate_words[0] = {words[2], words[1], words[0]};
           candidate_words[1] = {words[5], words[4], words[3]};
+          candidate_word_parity[0] = word_parity[2:0];
+          candidate_word_parity[1] = word_parity[5:3];
         end
       endcase
     end
@@ -231,6 +253,8 @@ module rh_sort_leaf_drain
   logic block_end;
   logic run_end;
   sort_rec_t [SORT_LANES-1:0] candidate_records;
+  logic [SORT_LANES-1:0] candidate_parity;
+  logic [NULL_FLAG_W-1:0] candidate_nulls;
 
   always_comb begin
     taken = (block_left_q < block_slot_t'(candidates)) ? 3'(block_left_q) : candidates;
@@ -248,20 +272,29 @@ module rh_sort_leaf_drain
           ((lane == 0) && straddle && carry_poison_q),
         side
       );
+      // Record parity from the word parities, with the poison bit last
+      candidate_nulls = flags_q[NULL_FLAG_W*lane+:NULL_FLAG_W];
+      candidate_parity[lane] = candidate_word_parity[lane][0] ^
+          (wide && candidate_word_parity[lane][1]) ^ candidate_word_parity[lane][2] ^
+          !candidate_nulls[0] ^ (wide && !candidate_nulls[1]) ^ side ^
+          candidate_records[lane].poison;
     end
   end
 
   // Packed output lanes
   sort_rec_t [SORT_LANES-1:0] packed_records;
+  logic [SORT_LANES-1:0] packed_parity;
   logic [SORT_LANES-1:0] packed_valid;
 
   always_comb begin
     packed_records = '0;
+    packed_parity  = '0;
     packed_valid   = '0;
     for (int unsigned lane = 0; lane < SORT_LANES; lane++) begin
       for (int unsigned source = 0; source < SORT_LANES; source++) begin
         if (3'(source) == first + 3'(lane)) begin
           packed_records[lane] = candidate_records[source];
+          packed_parity[lane]  = candidate_parity[source];
         end
       end
       packed_valid[lane] = (first + 3'(lane)) < taken;
@@ -270,6 +303,7 @@ module rh_sort_leaf_drain
       for (int unsigned lane = 0; lane < SORT_LANES; lane++) begin
         if ((first + 3'(lane) + 3'd1) == taken) begin
           packed_records[lane].run_last = 1'b1;
+          packed_parity[lane] = !packed_parity[lane];
         end
       end
     end
@@ -353,6 +387,7 @@ module rh_sort_leaf_drain
       flags_q        <= flags_q >> (NULL_FLAG_W * taken);
       group_poison_q <= group_poison_q >> taken;
       carry_q        <= {words[7], words[6]};
+      carry_parity_q <= word_parity[7:6];
       carry_poison_q <= head_poison;
       phase_q        <= (phase_q == 2'd2) ? 2'd0 : phase_q + 1'b1;
       if (block_end) begin
@@ -374,11 +409,13 @@ module rh_sort_leaf_drain
   localparam int unsigned HOLD = SORT_LANES - 1;
 
   sort_rec_t [HOLD-1:0] hold_q;
+  logic [HOLD-1:0] hold_parity_q;
   logic [1:0] hold_count_q;
   logic end_pending_q;  // held records close their run
   logic out_free;
   logic [2:0] step_count;
   sort_rec_t [HOLD+SORT_LANES-1:0] merged;
+  logic [HOLD+SORT_LANES-1:0] merged_parity;
   logic [2:0] merged_count;
   logic emit;
   logic emit_full;
@@ -395,8 +432,10 @@ module rh_sort_leaf_drain
       step_count = step_count + 3'(packed_valid[lane] && !step_empty);
     end
     merged = '0;
+    merged_parity = '0;
     for (int unsigned slot = 0; slot < HOLD; slot++) begin
       merged[slot] = hold_q[slot];
+      merged_parity[slot] = hold_parity_q[slot];
     end
     merged_count = 3'(hold_count_q);
     if (step) begin
@@ -404,6 +443,7 @@ module rh_sort_leaf_drain
         if (hold_count_q == 2'(offset)) begin
           for (int unsigned lane = 0; lane < SORT_LANES; lane++) begin
             merged[offset+lane] = packed_records[lane];
+            merged_parity[offset+lane] = packed_parity[lane];
           end
         end
       end
@@ -447,7 +487,35 @@ module rh_sort_leaf_drain
     if (emit || step) begin
       for (int unsigned slot = 0; slot < HOLD; slot++) begin
         hold_q[slot] <= (emit && emit_full) ? merged[slot+SORT_LANES] : merged[slot];
+        hold_parity_q[slot] <= (emit && emit_full) ? merged_parity[slot+SORT_LANES] :
+            merged_parity[slot];
       end
+    end
+  end
+
+  // HOLD PARITY
+  // Every held record leaves with the next beat. The check is registered.
+  logic hold_found;
+  logic unused_lane_parity;
+
+  // The last lane of a full beat never stays in the hold
+  assign unused_lane_parity = merged_parity[SORT_LANES-1];
+
+  always_comb begin
+    hold_found = 1'b0;
+    for (int unsigned slot = 0; slot < HOLD; slot++) begin
+      hold_found = hold_found ||
+          ((^{hold_parity_q[slot], hold_q[slot]}) && (2'(slot) < hold_count_q));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_error <= 1'b0;
+    end else if (clear) begin
+      hold_error <= 1'b0;
+    end else begin
+      hold_error <= emit && hold_found;
     end
   end
 

@@ -58,6 +58,12 @@ package rh_sort_pkg;
   localparam int unsigned QUEUE_BITONIC_OUT = 17;
   localparam int unsigned QUEUE_RECORD_IN = 18;
   localparam int unsigned QUEUE_WRITER = 19;
+  localparam int unsigned QUEUE_DRAIN_HOLDS = 20;  // every leaf
+  localparam int unsigned QUEUE_BITONIC_HOLDS = 21;
+  localparam int unsigned QUEUE_BITONIC_UPPER = 22;
+  localparam int unsigned QUEUE_WRITER_BEAT = 23;
+  localparam int unsigned QUEUE_WRITER_PACKER = 24;
+  localparam int unsigned QUEUE_FILL_PACKER = 25;
 
   // ==========================================================================
   // RECORDS IN MEMORY

@@ -62,7 +62,7 @@ module rh_sort_unit
 
   // Parity errors of the record queues, by FIFO number
   logic [SORT_QUEUES-1:0] queue_found;
-  assign queue_found[SORT_QUEUES-1:QUEUE_WRITER+1] = '0;
+  assign queue_found[SORT_QUEUES-1:QUEUE_FILL_PACKER+1] = '0;
 
   // ==========================================================================
   // PASS CONTROL
@@ -212,7 +212,9 @@ module rh_sort_unit
       .out_lane_valid(bitonic_out_lane_valid),
       .out_group_end (bitonic_out_group_end),
       .group_error   (queue_found[QUEUE_BITONIC_GROUPS]),
-      .out_error     (queue_found[QUEUE_BITONIC_OUT])
+      .out_error     (queue_found[QUEUE_BITONIC_OUT]),
+      .hold_error    (queue_found[QUEUE_BITONIC_HOLDS]),
+      .upper_error   (queue_found[QUEUE_BITONIC_UPPER])
   );
 
   logic [NUM_LEAVES-1:0] leaf_room;
@@ -250,7 +252,8 @@ module rh_sort_unit
       .write_end     (group_write_end),
       .run_push      (group_run_push),
       .run           (group_run),
-      .done          (groups_done)
+      .done          (groups_done),
+      .packer_error  (queue_found[QUEUE_FILL_PACKER])
   );
 
   // ==========================================================================
@@ -490,6 +493,10 @@ module rh_sort_unit
   logic      [NUM_LEAVES-1:0]                 drain_run_end;
   logic      [NUM_LEAVES-1:0]                 drain_idle;
   logic      [NUM_LEAVES-1:0]                 drain_parity_error;
+  logic      [NUM_LEAVES-1:0]                 drain_hold_error;
+
+  // Every leaf's record hold reports under one FIFO number
+  assign queue_found[QUEUE_DRAIN_HOLDS] = |drain_hold_error;
   logic      [NUM_LEAVES-1:0]                 tree_leaf_ready;
   logic                                       join_a_ready;
   logic                                       join_b_ready;
@@ -523,7 +530,8 @@ module rh_sort_unit
         .out_run_end   (drain_run_end[leaf]),
         .idle          (drain_idle[leaf]),
         .parity_error  (drain_parity_error[leaf]),
-        .run_error     (queue_found[QUEUE_DRAIN_RUNS+leaf])
+        .run_error     (queue_found[QUEUE_DRAIN_RUNS+leaf]),
+        .hold_error    (drain_hold_error[leaf])
     );
 
     if (leaf == 0) begin : g_side_a
@@ -673,7 +681,9 @@ module rh_sort_unit
       .done         (writer_done),
       .poison_seen  (writer_poison),
       .active       (writer_active),
-      .hold_error   (queue_found[QUEUE_WRITER])
+      .hold_error   (queue_found[QUEUE_WRITER]),
+      .beat_error   (queue_found[QUEUE_WRITER_BEAT]),
+      .packer_error (queue_found[QUEUE_WRITER_PACKER])
   );
 
   // The decoder's own row count is not needed, because the unit counts the rows it takes. A

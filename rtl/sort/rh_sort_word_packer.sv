@@ -20,7 +20,9 @@ module rh_sort_word_packer
     input  logic                             out_ready,
     output word_t       [LINE_WORDS-1:0]     out_words,
     output logic        [OUT_COUNT_W-1:0]    out_count,
-    output logic                             out_end
+    output logic                             out_end,
+
+    output logic hold_error  // a held word that left last cycle failed its parity
 );
 
   localparam int unsigned HOLD_WORDS = LINE_WORDS - 1 + BEAT_WORDS;  // 19
@@ -28,6 +30,7 @@ module rh_sort_word_packer
 
   logic [HOLD_COUNT_W-1:0] hold_count_q;
   word_t [HOLD_WORDS-1:0] hold_q;
+  logic [HOLD_WORDS-1:0] hold_parity_q;
   logic end_pending_q;
   logic out_free;
   logic accept;
@@ -40,17 +43,24 @@ module rh_sort_word_packer
   // MERGE HELD AND NEW WORDS
   // ==========================================================================
   word_t [HOLD_WORDS-1:0] merged;
+  logic [HOLD_WORDS-1:0] merged_parity;
+  logic [BEAT_WORDS-1:0] in_parity;
   logic [HOLD_COUNT_W-1:0] merged_count;
   logic segment_end;
 
   always_comb begin
+    for (int unsigned word = 0; word < BEAT_WORDS; word++) begin
+      in_parity[word] = ^in_words[word];
+    end
     merged = hold_q;
+    merged_parity = hold_parity_q;
     merged_count = hold_count_q;
     if (accept) begin
       for (int unsigned offset = 0; offset < LINE_WORDS; offset++) begin
         if (hold_count_q == HOLD_COUNT_W'(offset)) begin
           for (int unsigned word = 0; word < BEAT_WORDS; word++) begin
             merged[offset+word] = in_words[word];
+            merged_parity[offset+word] = in_parity[word];
           end
         end
       end
@@ -111,10 +121,37 @@ module rh_sort_word_packer
       for (int unsigned word = 0; word < HOLD_WORDS; word++) begin
         if (!emit || !emit_full) begin
           hold_q[word] <= merged[word];
+          hold_parity_q[word] <= merged_parity[word];
         end else if (word + LINE_WORDS < HOLD_WORDS) begin
           hold_q[word] <= merged[word+LINE_WORDS];
+          hold_parity_q[word] <= merged_parity[word+LINE_WORDS];
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // HOLD PARITY
+  // ==========================================================================
+  // Held words are checked as they leave in a line. Words past the first line
+  // stay and are checked when they leave. The check is registered.
+  logic hold_found;
+
+  always_comb begin
+    hold_found = 1'b0;
+    for (int unsigned word = 0; word < LINE_WORDS; word++) begin
+      hold_found = hold_found ||
+          ((^{hold_parity_q[word], hold_q[word]}) && (HOLD_COUNT_W'(word) < hold_count_q));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_error <= 1'b0;
+    end else if (clear) begin
+      hold_error <= 1'b0;
+    end else begin
+      hold_error <= emit && hold_found;
     end
   end
 

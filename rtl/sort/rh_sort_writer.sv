@@ -40,7 +40,9 @@ module rh_sort_writer
     output logic done,         // every stream of the pass is closed
     output logic poison_seen,  // a poisoned record was written
     output logic active,
-    output logic hold_error    // a held record that left last cycle failed its parity
+    output logic hold_error,    // a held record that left last cycle failed its parity
+    output logic beat_error,    // a beat record that left last cycle failed its parity
+    output logic packer_error   // a held word that left last cycle failed its parity
 );
 
   localparam int unsigned HOLD = SORT_LANES - 1;
@@ -149,6 +151,7 @@ module rh_sort_writer
   logic ended_q;          // the final beat has left the repacker
   logic beat_valid_q;
   sort_rec_t [SORT_LANES-1:0] beat_records_q;
+  logic [SORT_LANES-1:0] beat_parity_q;
   logic [2:0] beat_count_q;
   logic beat_final_q;
   logic beat_take;
@@ -236,6 +239,7 @@ module rh_sort_writer
     if (emit) begin
       for (int unsigned lane = 0; lane < SORT_LANES; lane++) begin
         beat_records_q[lane] <= merged[lane];
+        beat_parity_q[lane]  <= merged_parity[lane];
       end
       beat_count_q <= emit_full ? 3'(SORT_LANES) : merged_count;
       beat_final_q <= emit_final;
@@ -252,10 +256,6 @@ module rh_sort_writer
   // HOLD PARITY
   // Every held record leaves with the next beat. The check is registered.
   logic hold_found;
-  logic unused_lane_parity;
-
-  // The last lane of a full beat never stays in the hold
-  assign unused_lane_parity = merged_parity[SORT_LANES-1];
 
   always_comb begin
     hold_found = 1'b0;
@@ -272,6 +272,28 @@ module rh_sort_writer
       hold_error <= 1'b0;
     end else begin
       hold_error <= emit && hold_found;
+    end
+  end
+
+  // BEAT PARITY
+  // The records of a beat are checked as the beat is taken, and the check is registered.
+  logic beat_found;
+
+  always_comb begin
+    beat_found = 1'b0;
+    for (int unsigned lane = 0; lane < SORT_LANES; lane++) begin
+      beat_found = beat_found ||
+          ((^{beat_parity_q[lane], beat_records_q[lane]}) && (3'(lane) < beat_count_q));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_error <= 1'b0;
+    end else if (abort) begin
+      beat_error <= 1'b0;
+    end else begin
+      beat_error <= beat_take && beat_found;
     end
   end
 
@@ -519,19 +541,20 @@ module rh_sort_writer
   logic packer_out_ready;
 
   rh_sort_word_packer u_packer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (abort || start),
-      .in_valid (packer_in_valid),
-      .in_ready (packer_in_ready),
-      .in_words (packer_in_words),
-      .in_count (packer_in_count),
-      .in_end   (packer_in_end),
-      .out_valid(packer_out_valid),
-      .out_ready(packer_out_ready),
-      .out_words(packer_out_words),
-      .out_count(packer_out_count),
-      .out_end  (packer_out_end)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (abort || start),
+      .in_valid  (packer_in_valid),
+      .in_ready  (packer_in_ready),
+      .in_words  (packer_in_words),
+      .in_count  (packer_in_count),
+      .in_end    (packer_in_end),
+      .out_valid (packer_out_valid),
+      .out_ready (packer_out_ready),
+      .out_words (packer_out_words),
+      .out_count (packer_out_count),
+      .out_end   (packer_out_end),
+      .hold_error(packer_error)
   );
 
   logic join_mode;

@@ -52,6 +52,8 @@ module tb;
   logic                              tree_parity_error;
   logic                              bitonic_group_error;
   logic                              bitonic_out_error;
+  logic                              bitonic_hold_error;
+  logic                              bitonic_upper_error;
   ras_inject_t                       tree_inject = '0;
   logic                              tree_inject_taken;
   ras_event_t [LEAVES-2:0]           tree_ras_events;
@@ -73,7 +75,9 @@ module tb;
       .out_lane_valid(bitonic_out_lane_valid),
       .out_group_end (bitonic_out_group_end),
       .group_error   (bitonic_group_error),
-      .out_error     (bitonic_out_error)
+      .out_error     (bitonic_out_error),
+      .hold_error    (bitonic_hold_error),
+      .upper_error   (bitonic_upper_error)
   );
 
   rh_sort_merge_tree u_tree (
@@ -434,9 +438,11 @@ module tb;
     end
 
     // No queue of the network is damaged in this bench
-    if (rst_n && (bitonic_group_error || bitonic_out_error)) begin
-      fail($sformatf("bitonic parity error: group queue %0b output queue %0b", bitonic_group_error,
-                     bitonic_out_error));
+    if (rst_n && (bitonic_group_error || bitonic_out_error || bitonic_hold_error ||
+        bitonic_upper_error)) begin
+      fail($sformatf("bitonic parity error: groups %0b output %0b pair holds %0b upper beats %0b",
+                     bitonic_group_error, bitonic_out_error, bitonic_hold_error,
+                     bitonic_upper_error));
     end
 
     // TREE ERRORS

@@ -812,6 +812,7 @@ module tb;
       if (ras_event.memory == MEM_MERGE_GROUP) group_events++;
       if (ras_event.memory == MEM_FIFO) begin
         fifo_events++;
+        if (debug_trace) $display("FIFO event %0d in cycle %0d", ras_event.address, cycle);
         if (ras_event.kind != RAS_PARITY || ras_event.address != 24'(flip_fifo))
           fail($sformatf("FIFO event of kind %0d and FIFO %0d, expected parity in FIFO %0d",
                          ras_event.kind, ras_event.address, flip_fifo));
@@ -888,15 +889,19 @@ module tb;
   // QUEUE FLIPS
   // ==========================================================================
   // A hold is damaged by inverting, for one cycle, the parity taken for a
-  // record that it stores, or one bit of a record that it is about to store. A queue is damaged by forcing its head, parity included,
-  // to its value with one bit inverted until that entry is popped. Queues of
-  // run formation are damaged once half the input has been taken.
+  // record that it stores, or one bit of a record or word that it is about to
+  // store. A queue or a bitonic pair hold is damaged by forcing its head,
+  // parity included, to its value with one bit inverted until that entry is
+  // popped. Queues of run formation are damaged once half the input has been
+  // taken.
   localparam int unsigned RECORD_BITS = $bits(sort_rec_t);
   localparam int unsigned ROWID_BIT = 3 + 20;  // bit 20 of the row identifier of a record
   localparam int unsigned RUN_BITS = $bits(rh_sort_pkg::drain_run_t);
   localparam int unsigned OUT_BEAT_BITS = SORT_LANES * RECORD_BITS + SORT_LANES + 1;
   localparam int unsigned GROUP_SIZE_BITS = $clog2(SORT_GROUP + 1);
   localparam int unsigned FLIP_LEAF = 5;
+  localparam int unsigned SLOT_BITS = RECORD_BITS + 2;  // parity, pad, record
+  localparam int unsigned PACKER_WORDS = rh_sort_pkg::LINE_WORDS - 1 + rh_sort_pkg::BEAT_WORDS;
 
   int flip_fifo = -1;
   bit flip_done = 1'b0;
@@ -905,6 +910,10 @@ module tb;
   logic [OUT_BEAT_BITS:0] flip_out;
   logic [ROW_LANES-1:0] flip_rows;
   logic [7*RECORD_BITS-1:0] flip_writer;
+  logic [7*RECORD_BITS-1:0] flip_drain;
+  logic [SORT_LANES*SLOT_BITS-1:0] flip_slots;
+  logic [PACKER_WORDS*64-1:0] flip_words;
+  logic flip_bit;
 
   function automatic int fifo_of(input string queue);
     case (queue)
@@ -913,6 +922,12 @@ module tb;
       "bitonic_out": return int'(rh_sort_pkg::QUEUE_BITONIC_OUT);
       "record_in": return int'(rh_sort_pkg::QUEUE_RECORD_IN);
       "writer": return int'(rh_sort_pkg::QUEUE_WRITER);
+      "drain_hold": return int'(rh_sort_pkg::QUEUE_DRAIN_HOLDS);
+      "bitonic_holds": return int'(rh_sort_pkg::QUEUE_BITONIC_HOLDS);
+      "bitonic_upper": return int'(rh_sort_pkg::QUEUE_BITONIC_UPPER);
+      "writer_beat": return int'(rh_sort_pkg::QUEUE_WRITER_BEAT);
+      "writer_packer": return int'(rh_sort_pkg::QUEUE_WRITER_PACKER);
+      "fill_packer": return int'(rh_sort_pkg::QUEUE_FILL_PACKER);
       default: return -1;
     endcase
   endfunction
@@ -980,6 +995,77 @@ module tb;
             force u_dut.u_writer.merged = flip_writer;
             @(negedge clk);
             release u_dut.u_writer.merged;
+            flip_done = 1'b1;
+          end
+        end
+        // The first record past a full beat, which stays in the leaf's hold
+        "drain_hold": begin
+          if (u_dut.g_drain[FLIP_LEAF].u_drain.emit && u_dut.g_drain[FLIP_LEAF].u_drain.emit_full &&
+              (u_dut.g_drain[FLIP_LEAF].u_drain.merged_count > 3'(SORT_LANES))) begin
+            flip_drain = u_dut.g_drain[FLIP_LEAF].u_drain.merged;
+            flip_drain[SORT_LANES*RECORD_BITS+ROWID_BIT] ^= 1'b1;
+            force u_dut.g_drain[FLIP_LEAF].u_drain.merged = flip_drain;
+            @(negedge clk);
+            release u_dut.g_drain[FLIP_LEAF].u_drain.merged;
+            flip_done = 1'b1;
+          end
+        end
+        // The first beat of a pair of the second layer of distance four, as it is read
+        "bitonic_holds": begin
+          if (half_in && u_dut.u_bitonic.advance && u_dut.u_bitonic.g_layer[7].g_beats.pair_valid_q)
+              begin
+            flip_slots = u_dut.u_bitonic.g_layer[7].g_beats.first_slots;
+            flip_slots[ROWID_BIT] ^= 1'b1;
+            force u_dut.u_bitonic.g_layer[7].g_beats.first_slots = flip_slots;
+            @(negedge clk);
+            release u_dut.u_bitonic.g_layer[7].g_beats.first_slots;
+            flip_done = 1'b1;
+          end
+        end
+        // The queued upper beat of the layer of distance eight, as it is popped
+        "bitonic_upper": begin
+          if (half_in && u_dut.u_bitonic.advance &&
+              u_dut.u_bitonic.g_layer[6].g_beats.g_queue.queue_pop) begin
+            flip_slots = u_dut.u_bitonic.g_layer[6].g_beats.queue_slots;
+            flip_slots[ROWID_BIT] ^= 1'b1;
+            force u_dut.u_bitonic.g_layer[6].g_beats.queue_slots = flip_slots;
+            @(negedge clk);
+            release u_dut.u_bitonic.g_layer[6].g_beats.queue_slots;
+            flip_done = 1'b1;
+          end
+        end
+        // The first record of a beat as the beat is stored
+        "writer_beat": begin
+          if (u_dut.u_writer.emit && (u_dut.u_writer.merged_count != '0)) begin
+            flip_writer = u_dut.u_writer.merged;
+            flip_writer[ROWID_BIT] ^= 1'b1;
+            force u_dut.u_writer.merged = flip_writer;
+            @(negedge clk);
+            release u_dut.u_writer.merged;
+            flip_done = 1'b1;
+          end
+        end
+        // The first word past a full line, which stays in the packer's hold.
+        // Only that bit is forced, because a whole forced vector keeps its
+        // forced value after the release until the next line is merged.
+        "writer_packer": begin
+          if (u_dut.u_writer.u_packer.emit &&
+              (u_dut.u_writer.u_packer.merged_count == 5'(2 * rh_sort_pkg::LINE_WORDS))) begin
+            flip_bit = !u_dut.u_writer.u_packer.merged[rh_sort_pkg::LINE_WORDS][20];
+            force u_dut.u_writer.u_packer.merged[rh_sort_pkg::LINE_WORDS][20] = flip_bit;
+            @(negedge clk);
+            release u_dut.u_writer.u_packer.merged[rh_sort_pkg::LINE_WORDS][20];
+            flip_done = 1'b1;
+          end
+        end
+        "fill_packer": begin
+          if (half_in && u_dut.u_group_fill.u_packer.emit &&
+              u_dut.u_group_fill.u_packer.emit_full && (u_dut.u_group_fill.u_packer.merged_count > 5'(rh_sort_pkg::LINE_WORDS))) begin
+            flip_words = u_dut.u_group_fill.u_packer.merged;
+            flip_words[rh_sort_pkg::LINE_WORDS*64+20] ^= 1'b1;
+            force u_dut.u_group_fill.u_packer.merged = flip_words;
+            @(negedge clk);
+            release u_dut.u_group_fill.u_packer.merged;
             flip_done = 1'b1;
           end
         end
