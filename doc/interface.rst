@@ -254,7 +254,7 @@ The hash table numbers its FIFOs for MEMORY 5 as follows. When several of them f
 
 The hash table counts every error it finds, also several in one cycle, and offers the first of a cycle to the log in this order: banks 0 to 15, and within a bank the left bucket half, the right bucket half and the overflow chunk, then retirement subarrays 0 to 7, then a table FIFO's parity error, then the retirement buffer's scrub findings. When a job meets several uncorrectable or parity errors in one cycle, its ERROR_ADDRESS names the first of them in the same order.
 
-The sort unit numbers its FIFOs for MEMORY 5 as follows. When several of them find a parity error in the same cycle, the lowest number is logged. Each merge-join queue reports only its first parity error of a join pass, and later ones in that pass are neither logged nor counted.
+The sort unit numbers its FIFOs for MEMORY 5 as follows. When several of them find a parity error in the same cycle, the lowest number is logged. Each merge-join queue reports only its first parity error of a join pass, and later ones in that pass are neither logged nor counted. The bitonic network's pair holds and upper-beat queue together report only their first parity error of a job, because a damaged record keeps its parity through the later layers of the network.
 
 .. list-table:: Sort unit FIFO numbers
    :header-rows: 1
