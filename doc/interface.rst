@@ -903,7 +903,7 @@ Data read with an uncorrectable error, or popped from a FIFO with a parity error
    * - filter unit record or null buffer
      - the filter unit fails the job with ECC_ERROR, DETAIL 3 and ERROR_ADDRESS 0 when the job ends. The damaged beat may reach the job's output buffer
    * - hash unit output skid
-     - the beat leaves poisoned, and the partitioner or the hash table that takes it fails the job with ECC_ERROR and ERROR_ADDRESS 0
+     - the beat leaves poisoned, and the partitioner or the hash table that takes it fails the job with ECC_ERROR, DETAIL naming itself (6 or 5) and ERROR_ADDRESS 0. The hash table takes no row of the poisoned beat or behind it and logs nothing of its own, and the BUILD or PROBE that it fails leaves the table invalid, as every ECC_ERROR of the hash table does
    * - null bitmap buffer or value queue
      - the page decoder fails the job with ECC_ERROR, ERROR_ADDRESS the page
    * - hash table bucket, overflow chunk, retirement buffer, or a table FIFO
@@ -955,7 +955,7 @@ In the write engine, an uncorrectable error in a stream line buffer is logged wi
 
 The write engine keeps the tracking word of each outstanding data write in a SECDED memory. An error found in a tracking word, corrected or not, fails that word's job as a parity error of a write engine queue does. This memory is not scrubbed, because a word lives only from its write address to its response.
 
-The filter unit, the hash unit, the partitioner and the hash table also accept a poison flag on the row beats that the page decoder sends. The filter unit and the partitioner fail the job on it, and the hash table stops taking rows. The page decoder in this release fails the job itself instead of sending poisoned rows. A beat that the hash unit poisons has no other report, so the hash table must fail the job on it.
+The filter unit, the hash unit, the partitioner and the hash table also accept a poison flag on the row beats that the page decoder sends. The hash unit passes it on with the beat, and the filter unit, the partitioner and the hash table fail the job on it as on a beat that the hash unit poisons. The page decoder in this release fails the job itself instead of sending poisoned rows. A beat that carries the decoder's error flag ends the input, and the hash table then takes no more rows and leaves the report to the page decoder.
 
 Scrubbing
 ~~~~~~~~~

@@ -40,7 +40,7 @@ Unit benches
      - FILTER against a model of its rules, with and without key 1, nulls and the bitmap, stalls, empty inputs, poisoned rows, aborts and page errors, the rates at a half and a quarter selected, and a flipped data or parity bit of an item in the record or null buffer, which fails the job with ECC_ERROR and one parity event of that buffer before clean jobs (``parity_*``)
    * - ``hash_table``
      - hash table
-     - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, eight flipped retirement words and several corrected retirement reads in one cycle, both bucket halves and a chunk of one bank read with corrected errors in one cycle, every one of which is counted with the lowest bank's left half logged, and joins and the probe rate with scrub requests running
+     - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, eight flipped retirement words and several corrected retirement reads in one cycle, both bucket halves and a chunk of one bank read with corrected errors in one cycle, every one of which is counted with the lowest bank's left half logged, joins and the probe rate with scrub requests running, a decoder error beat that leaves the report to the decoder, and a poisoned beat in the middle of a BUILD or PROBE, which fails it with ECC_ERROR and ERROR_ADDRESS 0 with no event of the table's own and no row of that beat or behind it in the output, followed by a clean job (``input_poison*``)
    * - ``frontend``, ``sequencer``
      - job front end and sequencer
      - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flip armed through the injection port landing on the first descriptor read, JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone). A corrected descriptor line or parameter block line sets FLAGS bit 2 of its own job alone, in the dispatched job and its written status, through a two-deep prefetch and in chain mode, and a corrected line of a descriptor that is not owned or is dropped by a ring reset marks no job (``frontend.corrected``, and ``corrected_random_s1`` and ``_s2`` with lines corrected at random among aborts, ring resets and quiesce). The sequencer reports the flag that the front end dispatched with the job, and not for the job after it (``sequencer.front_corrected``)
@@ -1104,7 +1104,6 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * Datapath queues without parity, against the requirements (section FIFO and queue protection): in the sort unit the bitonic network's upper-beat queue and the pair holds of its layers, and the leaf drain record holds. A flip there passes wrong data on as good.
 * More datapath storage without parity was found by reading every unit for the table of section FIFO and queue protection: the front end's descriptor prefetch slots, parameter block buffer and the status words of running jobs, the page decoder's line buffer prefetch slots, unpacker line windows and the key values its zipper keeps of earlier row groups, the filter unit's selection bitmap line and output line, the partitioner's null bytes of each partition's open word and its output line with its skid, in the sort unit the run write packer, the leaf drain record hold and the writer's beat records and packer, and at the top the two write stream skid stages. A flip there also passes wrong data on as good.
-* A hash unit skid entry that fails parity leaves poisoned, and the partitioner fails the job on it, but the hash table stops taking rows on a poisoned beat and waits for an abort, as it does for the decoder's poison. Nothing reports the job, so a BUILD or PROBE that meets such a beat hangs until its ring is aborted, and the table stays halted for the other rings meanwhile. The Poison section asks the hash table to fail the job. The hash unit's poison is checked in its own bench only, and no top-level run reaches it.
 * The read engine sends a beat entry's parity event on the same port as the reassembly buffer's events, after them, and counts the events that wait up to 15. More than 15 in a row behind buffer events would lose counts. Found by reading the design, no run shows it.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
 * The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.

@@ -100,6 +100,7 @@ module rh_hash_table
   logic                 failed_q;
   logic                 fail_now;
   logic                 halt_beat;
+  logic                 poison_beat;
   logic                 drained;
   logic   [        7:0] code_q;
   addr_t                error_address_q;
@@ -215,6 +216,7 @@ module rh_hash_table
   // own read index.
   typedef struct packed {
     logic                               halt;
+    logic                               poison;  // the job fails on it
     logic [BANKS-1:0][LANE_COUNT_W-1:0] need;
   } in_control_t;
 
@@ -230,6 +232,7 @@ module rh_hash_table
   always_comb begin
     push_control = '0;
     push_control.halt = hash_ht_beat.error || hash_ht_beat.poison;
+    push_control.poison = hash_ht_beat.poison && !hash_ht_beat.error;
     for (int lane = 0; lane < LANES; lane++) begin
       logic                     push_null;
       logic                     push_lane;
@@ -282,6 +285,8 @@ module rh_hash_table
   assign banks_fit = |(control_head_q & control_fits);
   assign halt_beat = (control_head_q[0] && control_q[0].halt)
                      || (control_head_q[1] && control_q[1].halt);
+  assign poison_beat = (control_head_q[0] && control_q[0].poison)
+                       || (control_head_q[1] && control_q[1].poison);
 
   // A beat takes at most LANES entries, so room for two beats a cycle ahead
   // leaves room for this one whatever was taken in between.
@@ -721,6 +726,14 @@ module rh_hash_table
             failed_q        <= 1'b1;
             code_q          <= CC_ECC_ERROR;
             error_address_q <= addr_t'({fail_event.memory, fail_event.address});
+            settle_q        <= '0;
+            state_q         <= HT_SETTLE;
+          // A poisoned beat has no other report, so the job fails here. An
+          // error beat waits for the abort, because the decoder reports it.
+          end else if ((state_q == HT_RUN) && in_take && halt_beat && poison_beat) begin
+            failed_q        <= 1'b1;
+            code_q          <= CC_ECC_ERROR;
+            error_address_q <= '0;
             settle_q        <= '0;
             state_q         <= HT_SETTLE;
           end else if ((state_q == HT_RUN) && in_take && halt_beat) begin

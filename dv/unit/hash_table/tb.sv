@@ -96,6 +96,7 @@ module tb;
   longint unsigned        done_cycle;
   int unsigned            ras_uncorrectable = 0;
   int unsigned            ras_correctable = 0;
+  int unsigned            ras_events = 0;  // every event and count the table reports
   ras_event_t             last_ras;
   longint unsigned        first_in_cycle;
   longint unsigned        last_in_cycle;
@@ -194,6 +195,9 @@ module tb;
     // The report counts every event of a cycle and names the first one. A
     // count carried over from a busier cycle comes without a first event and
     // is charged to the memory of the last one.
+    if (ras_event.valid || ras_report.corrected != 0 || ras_report.uncorrected != 0) begin
+      ras_events++;
+    end
     if (ras_event.valid) begin
       last_ras = ras_event;
       if (ras_shown < 4) begin
@@ -878,7 +882,9 @@ module tb;
   endtask
 
   // A beat flagged as failed upstream stops the job without a done report
-  task automatic test_input_error(input bit poison);
+  // An error beat from the page decoder closes the input, and the table waits
+  // for the abort because the decoder reports that job.
+  task automatic test_input_error();
     /*verilator no_inline_task*/
     row_s rows[$];
     int unsigned previous;
@@ -897,8 +903,7 @@ module tb;
     beat.rows[1].key0 = rows[1].key0;
     beat.rows[1].hash = hash_of(rows[1], 1'b0);
     beat.last = 1'b1;
-    beat.error = !poison;
-    beat.poison = poison;
+    beat.error = 1'b1;
     in_valid <= 1'b1;
     in_beat  <= beat;
     @(posedge clk);
@@ -918,6 +923,121 @@ module tb;
     rows.delete();
     random_rows(rows, 500, 250, 0, 0);
     probe_and_check("probe after input error", rows, JOIN_INNER, 1'b0);
+  endtask
+
+  task automatic drive_beat(input hashed_beat_t beat);
+    /*verilator no_inline_task*/
+    in_valid <= 1'b1;
+    in_beat  <= beat;
+    @(posedge clk);
+    while (!in_ready) @(posedge clk);
+    in_valid <= 1'b0;
+  endtask
+
+  function automatic hashed_beat_t rows_beat(input row_s rows[$], input int unsigned first);
+    hashed_beat_t beat;
+    beat = '0;
+    for (int lane = 0; lane < HASH_LANES; lane++) begin
+      if (first + lane >= rows.size()) break;
+      beat.lane_valid[lane]     = 1'b1;
+      beat.rows[lane].key0      = rows[first+lane].key0;
+      beat.rows[lane].key1      = rows[first+lane].key1;
+      beat.rows[lane].rowid     = rows[first+lane].rowid;
+      beat.rows[lane].hash      = hash_of(rows[first+lane], 1'b0);
+    end
+    return beat;
+  endfunction
+
+  // A beat that the hash unit poisons in mid-job fails the BUILD or PROBE
+  // with ECC_ERROR. Its rows and every row behind it are kept out of the
+  // table and the output, the table logs nothing of its own (the hash unit
+  // logged the error), and it waits for the abort before the next job.
+  task automatic test_input_poison(input bit in_build);
+    /*verilator no_inline_task*/
+    row_s leading[$];
+    row_s poisoned[$];
+    row_s trailing[$];
+    row_s probe_rows[$];
+    bit   kept_out[longint unsigned];
+    int unsigned previous;
+    hashed_beat_t beat;
+    build_rows.delete();
+    random_rows(build_rows, 300, 200, 0, 0);
+    build(1'b0);
+    random_rows(leading, 200, 200, 0, 0);
+    random_rows(poisoned, HASH_LANES, 200, 0, 0);
+    random_rows(trailing, 100, 200, 0, 0);
+    foreach (poisoned[index]) kept_out[poisoned[index].rowid] = 1'b1;
+    foreach (trailing[index]) kept_out[trailing[index].rowid] = 1'b1;
+
+    previous = done_count;
+    ras_events = 0;
+    out_bytes_q.delete();
+    out_lasts = 0;
+    send_command(in_build ? HT_OP_BUILD : HT_OP_PROBE, JOIN_INNER, 1'b0);
+    fork
+      begin
+        for (int unsigned first = 0; first < leading.size(); first += HASH_LANES) begin
+          drive_beat(rows_beat(leading, first));
+        end
+        beat = rows_beat(poisoned, 0);
+        beat.poison = 1'b1;
+        drive_beat(beat);
+        for (int unsigned first = 0; first < trailing.size(); first += HASH_LANES) begin
+          beat = rows_beat(trailing, first);
+          beat.last = (first + HASH_LANES >= trailing.size());
+          drive_beat(beat);
+        end
+      end
+    join_none
+    wait_done(previous, 20_000);
+    if (done_count == previous + 1) begin
+      if (last_done.code != CC_ECC_ERROR) begin
+        fail($sformatf("%s over a poisoned beat gave code %0h", in_build ? "build" : "probe",
+                       last_done.code));
+      end
+      if (last_done.error_address != '0) begin
+        fail($sformatf("error address %0h after a poisoned beat", last_done.error_address));
+      end
+    end
+    repeat (200) @(posedge clk);
+    if (done_count > previous + 1) begin
+      fail("more than one done report after a poisoned beat");
+    end
+    if (in_ready || cmd_ready) begin
+      fail("table took input or a command before the abort");
+    end
+    if (ras_events != 0) begin
+      fail("table logged the hash unit's poison as an error of its own");
+    end
+    if (in_build && out_bytes_q.size() != 0) begin
+      fail("build wrote output");
+    end
+    for (int index = 0; index + 16 <= out_bytes_q.size(); index += 16) begin
+      longint unsigned rowid;
+      rowid = 0;
+      for (int b = 0; b < 8; b++) rowid[b*8+:8] = out_bytes_q[index+b];
+      if (kept_out.exists(rowid)) begin
+        fail($sformatf("probe row %0h at or behind the poisoned beat reached the output", rowid));
+        break;
+      end
+    end
+    $display("poisoned beat: done code %0h, %0d output bytes before the abort", last_done.code,
+             out_bytes_q.size());
+    disable fork;
+    in_valid <= 1'b0;
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    @(posedge clk);
+
+    if (in_build) begin
+      build_rows.delete();
+      random_rows(build_rows, 300, 200, 0, 0);
+      build(1'b0);
+    end
+    random_rows(probe_rows, 500, 250, 0, 0);
+    probe_and_check("probe after a poisoned beat", probe_rows, JOIN_INNER, 1'b0);
   endtask
 
   // A parity error on a bank queue or bank result queue entry fails the probe
@@ -1399,7 +1519,8 @@ module tb;
       "rate": test_rate(CAPACITY, rows);
       "chain_overflow": test_chain_overflow();
       "empty": test_empty();
-      "input_error": test_input_error($test$plusargs("poison"));
+      "input_error": test_input_error();
+      "input_poison": test_input_poison($test$plusargs("build"));
       "queue_parity": test_queue_parity($test$plusargs("result"));
       "duplicates": test_duplicates($test$plusargs("one_more"));
       "scrub": test_scrub($test$plusargs("chunk") ? MEM_OVERFLOW : MEM_TABLE,
