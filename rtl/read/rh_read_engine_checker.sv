@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in a checker that is never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_read_engine_checker
   import rh_pkg::*;
 #(
@@ -67,6 +69,15 @@ module rh_read_engine_checker
   localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
   localparam int unsigned PAGE_BYTES = PAGE_4K_LINES * (1 << LINE_OFFSET_W);
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // AR CHANNEL
   // ==========================================================================
@@ -75,7 +86,7 @@ module rh_read_engine_checker
       13'(({5'b0, m_axi_arlen} + 13'd1) << LINE_OFFSET_W);
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_axi_arvalid && !m_axi_arready |=>
       m_axi_arvalid && $stable(
       m_axi_arid
   ) && $stable(
@@ -86,23 +97,23 @@ module rh_read_engine_checker
   else $error("read checker: AR changed while stalled");
 
   a_ar_page :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_axi_arvalid |->
       (ar_end_offset <= 13'(PAGE_BYTES)))
   else $error("read checker: burst at %h crosses 4 KB", m_axi_araddr);
 
   a_ar_length :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_axi_arvalid |->
       (m_axi_arlen < AXI_LEN_W'(SLOT_LINES)))
   else $error("read checker: burst of %0d beats is longer than a slot", m_axi_arlen + 1);
 
   a_ar_format :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_axi_arvalid |->
       (m_axi_arsize == 3'(LINE_OFFSET_W)) && (m_axi_arburst == 2'b01) &&
       (m_axi_araddr[LINE_OFFSET_W-1:0] == '0))
   else $error("read checker: burst size, type or alignment is wrong");
 
   a_ar_idle_in_reset :
-  assert property (@(posedge clk) !active_q |-> !m_axi_arvalid && !m_axi_rready &&
+  assert property (@(posedge clk) disable iff (!reset_seen) !active_q |-> !m_axi_arvalid && !m_axi_rready &&
       (rd_unit_cmd_ready == '0))
   else $error("read checker: a port is open in the first cycle after reset");
 
@@ -121,6 +132,12 @@ module rh_read_engine_checker
   assign r_expect_last = r_expect_burst &&
       (id_beat[m_axi_rid] + 1 == id_lengths[m_axi_rid][id_head[m_axi_rid]]);
 
+  logic r_take;
+  logic ar_take;
+
+  assign r_take  = m_axi_rvalid && m_axi_rready && r_expect_burst;
+  assign ar_take = m_axi_arvalid && m_axi_arready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int id = 0; id < NUM_IDS; id++) begin
@@ -129,27 +146,31 @@ module rh_read_engine_checker
         id_beat[id]  <= 0;
       end
     end else begin
-      for (int id = 0; id < NUM_IDS; id++) begin
-        automatic
-        bit
-        pop = m_axi_rvalid && m_axi_rready && (m_axi_rid == axi_id_t'(id)) && r_expect_last;
-        automatic bit push = m_axi_arvalid && m_axi_arready && (m_axi_arid == axi_id_t'(id));
-        if (m_axi_rvalid && m_axi_rready && (m_axi_rid == axi_id_t'(id)) && r_expect_burst) begin
-          id_beat[id] <= pop ? 0 : id_beat[id] + 1;
+      if (r_take) begin
+        id_beat[m_axi_rid] <= r_expect_last ? 0 : id_beat[m_axi_rid] + 1;
+        if (r_expect_last) begin
+          id_head[m_axi_rid] <= (id_head[m_axi_rid] + 1) % SLOTS;
         end
-        if (pop) begin
-          id_head[id] <= (id_head[id] + 1) % SLOTS;
+      end
+      if (ar_take) begin
+        id_lengths[m_axi_arid][(id_head[m_axi_arid]+id_count[m_axi_arid])%SLOTS] <=
+            int'(m_axi_arlen) + 1;
+      end
+      if (ar_take && r_take && r_expect_last && (m_axi_arid == m_axi_rid)) begin
+        id_count[m_axi_rid] <= id_count[m_axi_rid];
+      end else begin
+        if (ar_take) begin
+          id_count[m_axi_arid] <= id_count[m_axi_arid] + 1;
         end
-        if (push) begin
-          id_lengths[id][(id_head[id]+id_count[id])%SLOTS] <= int'(m_axi_arlen) + 1;
+        if (r_take && r_expect_last) begin
+          id_count[m_axi_rid] <= id_count[m_axi_rid] - 1;
         end
-        id_count[id] <= id_count[id] + int'(push) - int'(pop);
       end
     end
   end
 
   a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_axi_rvalid && !m_axi_rready |=>
       m_axi_rvalid && $stable(
       m_axi_rid
   ) && $stable(
@@ -158,17 +179,17 @@ module rh_read_engine_checker
   else $error("read checker: R changed while stalled");
 
   a_r_has_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_axi_rvalid && m_axi_rready |->
       r_expect_burst)
   else $error("read checker: beat on ID %0d with no burst outstanding", m_axi_rid);
 
   a_r_last :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_axi_rvalid && m_axi_rready |->
       (m_axi_rlast == r_expect_last))
   else $error("read checker: rlast does not match the burst length");
 
   a_beat_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_hit)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_valid |-> beat_hit)
   else $error("read checker: beat with no slot at the head of its ID");
 
   // ==========================================================================
@@ -176,7 +197,7 @@ module rh_read_engine_checker
   // ==========================================================================
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_command
     a_cmd_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         unit_rd_cmd_valid[stream] && !rd_unit_cmd_ready[stream] && !seq_rd_abort_valid |=>
         unit_rd_cmd_valid[stream] && $stable(
         unit_rd_cmd[stream]
@@ -184,7 +205,7 @@ module rh_read_engine_checker
     else $error("read checker: command on stream %0d changed while stalled", stream);
 
     a_cmd_format :
-    assert property (@(posedge clk) disable iff (!rst_n) unit_rd_cmd_valid[stream] |->
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) unit_rd_cmd_valid[stream] |->
         (unit_rd_cmd[stream].lines != '0) &&
         (unit_rd_cmd[stream].address[LINE_OFFSET_W-1:0] == '0))
     else $error("read checker: command on stream %0d is empty or unaligned", stream);
@@ -221,7 +242,7 @@ module rh_read_engine_checker
   // A slot freed in the last cycle is still in the counts, and a stream
   // appended behind a leaving tail gets its head a cycle late
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (int'(free_slots_q) + slots_used + int'(free_count_q) == SLOTS))
   else
     $error(
@@ -229,20 +250,20 @@ module rh_read_engine_checker
     );
 
   a_stream_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       stream_slot_sum == slots_used + int'(free_count_q))
   else $error("read checker: per-stream slot counts do not add up");
 
   a_job_count :
-  assert property (@(posedge clk) disable iff (!rst_n) job_slot_sum == shared_slots)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) job_slot_sum == shared_slots)
   else $error("read checker: per-job slot counts do not add up");
 
   a_frontend_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n) shared_slots < SLOTS)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) shared_slots < SLOTS)
   else $error("read checker: streams other than the front end hold every slot");
 
   a_one_head_per_list :
-  assert property (@(posedge clk) disable iff (!rst_n) heads + int'(append_orphan) == listed)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) heads + int'(append_orphan) == listed)
   else $error("read checker: %0d list heads for %0d listed streams", heads, listed);
 
   // Decoder column cap, recomputed here from the columns in use
@@ -276,20 +297,20 @@ module rh_read_engine_checker
 
   // A burst is picked a cycle before its slot is allocated.
   a_column_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid_q && issue_decoder |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) issue_valid_q && issue_decoder |->
       column_room_q[issue_stream_q])
   else $error("read checker: decoder stream %0d took a slot over its share", issue_stream_q);
 
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     a_slot_counts :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q[slot] |->
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_valid_q[slot] |->
         (slot_drained_q[slot] <= slot_received_q[slot]) &&
         (slot_received_q[slot] <= slot_lines_q[slot]) && (slot_lines_q[slot] != '0))
     else $error("read checker: slot %0d counts out of order", slot);
 
     a_slot_stream :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q[slot] |->
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_valid_q[slot] |->
         (slot_stream_q[slot] < stream_t'(NUM_STREAMS)))
     else $error("read checker: slot %0d has no stream", slot);
   end
@@ -298,11 +319,11 @@ module rh_read_engine_checker
   // DELIVERY AND ABORT
   // ==========================================================================
   a_read_returns :
-  assert property (@(posedge clk) disable iff (!rst_n) deliver_valid_d3_q |-> ram_read_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) deliver_valid_d3_q |-> ram_read_valid)
   else $error("read checker: line delivered without a buffer read");
 
   a_abort_stops_data :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_rd_abort_valid |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_rd_abort_valid |=>
       !(rd_unit_data_valid && (rd_unit_data_stream != stream_t'(STREAM_FRONTEND)) &&
       (rd_unit_data_job == $past(
       seq_rd_abort_job
@@ -310,7 +331,7 @@ module rh_read_engine_checker
   else $error("read checker: aborted job still delivers data");
 
   a_drained_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_seq_drained_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_seq_drained_valid |->
       !rd_seq_job_busy[rd_seq_drained_job])
   else $error("read checker: drained reported while the job is busy");
 
@@ -331,19 +352,18 @@ module rh_read_engine_checker
   } order_cmd_t;
 
   // Memory line of each pick, shifted along with the drain pipeline
-  line_address_t                   picked_line;
   line_address_t [PICK_STAGES-1:0] picked_line_q;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
+    line_address_t picked_line;
     picked_line = '0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (rh_read_engine.drain_grant[slot]) begin
-        picked_line = rh_read_engine.slot_address_q[slot] + line_address_t'(slot_drained_q[slot]);
+    if (rh_read_engine.drain_grant != '0) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (rh_read_engine.drain_grant[slot]) begin
+          picked_line = rh_read_engine.slot_address_q[slot] + line_address_t'(slot_drained_q[slot]);
+        end
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
     picked_line_q <= {picked_line_q[PICK_STAGES-2:0], picked_line};
   end
 
@@ -358,7 +378,7 @@ module rh_read_engine_checker
     order_expected = 1'b0;
     order_line = '0;
     order_last = 1'b0;
-    if (order_queue[rd_unit_data_stream].size() != 0) begin
+    if (rd_unit_data_valid && (order_queue[rd_unit_data_stream].size() != 0)) begin
       order_expected = 1'b1;
       order_line = order_queue[rd_unit_data_stream][0].line +
           line_address_t'(order_offset[rd_unit_data_stream]);
@@ -367,16 +387,44 @@ module rh_read_engine_checker
     end
   end
 
+  // Data of each memory line as it arrived on R, kept until every read of it is delivered.
+  // A line of an aborted job is never delivered, and stays until it is read again.
+  typedef struct {
+    line_t       data;
+    int unsigned reads;
+  } arrived_t;
+
+  line_address_t order_ar_line[       NUM_IDS] [$];
+  int unsigned   order_beat   [       NUM_IDS];
+  arrived_t      order_data   [line_address_t];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         order_queue[stream].delete();
         order_offset[stream] = 0;
       end
+      for (int id = 0; id < NUM_IDS; id++) begin
+        order_ar_line[id].delete();
+        order_beat[id] = 0;
+      end
+      order_data.delete();
     end else begin
       // Delivery first, then an abort's cut, then new commands
-      if (rd_unit_data_valid && order_expected) begin
-        if (order_last) begin
+      if (rd_unit_data_valid && (order_queue[rd_unit_data_stream].size() != 0)) begin
+        automatic
+        line_address_t
+        delivered = order_queue[rd_unit_data_stream][0].line +
+            line_address_t'(order_offset[rd_unit_data_stream]);
+        if (order_data.exists(delivered)) begin
+          if (order_data[delivered].reads <= 1) begin
+            order_data.delete(delivered);
+          end else begin
+            order_data[delivered].reads--;
+          end
+        end
+        if (order_offset[rd_unit_data_stream] + 1 == order_queue[rd_unit_data_stream][0].lines)
+        begin
           void'(order_queue[rd_unit_data_stream].pop_front());
           order_offset[rd_unit_data_stream] = 0;
         end else begin
@@ -399,33 +447,27 @@ module rh_read_engine_checker
         end
       end
 
+      // The engine drops a command whose job is aborted in the cycle it is offered
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-        if (unit_rd_cmd_valid[stream] && rd_unit_cmd_ready[stream]) begin
+        if (unit_rd_cmd_valid[stream] && rd_unit_cmd_ready[stream] &&
+            (unit_rd_cmd[stream].lines != '0) &&
+            !(seq_rd_abort_valid && (stream != STREAM_FRONTEND) &&
+              (unit_rd_cmd[stream].job == seq_rd_abort_job))) begin
           order_queue[stream].push_back(
               '{job: unit_rd_cmd[stream].job,
               line: unit_rd_cmd[stream].address[AXI_ADDR_W-1:LINE_OFFSET_W],
               lines: longint'(unit_rd_cmd[stream].lines)});
         end
       end
-    end
-  end
 
-  // Data of each memory line as it arrived on R
-  line_address_t order_ar_line[       NUM_IDS] [$];
-  int unsigned   order_beat   [       NUM_IDS];
-  line_t         order_data   [line_address_t];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int id = 0; id < NUM_IDS; id++) begin
-        order_ar_line[id].delete();
-        order_beat[id] = 0;
-      end
-      order_data.delete();
-    end else begin
       if (m_axi_rvalid && m_axi_rready && (order_ar_line[m_axi_rid].size() != 0)) begin
-        order_data[order_ar_line[m_axi_rid][0] + line_address_t'(order_beat[m_axi_rid])] =
-            rh_read_engine.m_axi_rdata;
+        automatic
+        line_address_t
+        arrived = order_ar_line[m_axi_rid][0] + line_address_t'(order_beat[m_axi_rid]);
+        order_data[arrived] = '{
+            data: rh_read_engine.m_axi_rdata,
+            reads: order_data.exists(arrived) ? order_data[arrived].reads + 1 : 1
+        };
         if (m_axi_rlast) begin
           void'(order_ar_line[m_axi_rid].pop_front());
           order_beat[m_axi_rid] = 0;
@@ -442,13 +484,15 @@ module rh_read_engine_checker
   logic order_data_match;
 
   always_comb begin
-    order_data_match = order_data.exists(order_line) &&
-        (order_data[order_line] == rh_read_engine.rd_unit_data.data);
+    order_data_match = 1'b0;
+    if (order_expected && order_data.exists(order_line)) begin
+      order_data_match = (order_data[order_line].data == rh_read_engine.rd_unit_data.data);
+    end
   end
 
   // Error and poisoned lines carry no data to compare
   a_stream_data :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_unit_data_valid &&
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_unit_data_valid &&
       !rh_read_engine.rd_unit_data.error && !rh_read_engine.rd_unit_data.poison |->
       order_data_match)
   else
@@ -459,7 +503,7 @@ module rh_read_engine_checker
     );
 
   a_stream_order :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_unit_data_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_unit_data_valid |->
       order_expected && (picked_line_q[PICK_STAGES-1] == order_line) &&
       (rh_read_engine.rd_unit_data.last == order_last))
   else
@@ -522,3 +566,5 @@ bind rh_read_engine rh_read_engine_checker #(
     .deliver_valid_d3_q  (deliver_valid_d3_q),
     .ram_read_valid      (ram_read_valid)
 );
+
+/* verilator coverage_on */

@@ -961,6 +961,50 @@ module tb;
     check_idle("abort");
   endtask
 
+  // An abort that meets a command in the cycle the engine would take it drops that command.
+  // Front end reads carry the job's tag and are kept. Another job's command follows on each
+  // stream, and the aborted tag reads again on the same streams once it has drained.
+  task automatic test_abort_offered();
+    /*verilator no_inline_task*/
+    int streams[$] = '{STREAM_SIDE_A + 1, STREAM_LEAF + 4, STREAM_FRONTEND};
+    set_consumers(100, 0);
+    for (int round = 0; round < 3; round++) begin
+      int delay = 20 + round * 7;
+      int front_before = lines_delivered[STREAM_FRONTEND];
+      foreach (streams[index]) add_command(streams[index], 1, 12 + round, delay);
+      add_command(STREAM_SIDE_B, 2, 20, delay);
+      foreach (streams[index]) add_command(streams[index], 2, 9, delay + round);
+
+      // Wait for the offer, then abort job 1 in the same cycle
+      @(negedge clk);
+      while (!unit_rd_cmd_valid[STREAM_SIDE_A+1]) @(negedge clk);
+      if (!rd_unit_cmd_ready[STREAM_SIDE_A+1] || !unit_rd_cmd_valid[STREAM_LEAF+4] ||
+          !rd_unit_cmd_ready[STREAM_LEAF+4] || (unit_rd_cmd[STREAM_SIDE_A+1].job != 1)) begin
+        fail("the commands of job 1 were not offered together with the engine ready");
+      end
+      seq_rd_abort_valid = 1'b1;
+      seq_rd_abort_job   = 1;
+      @(negedge clk);
+      seq_rd_abort_valid = 1'b0;
+      begin
+        longint start = cycle;
+        while (!drained_seen[1] && cycle - start < 2000) @(posedge clk);
+        if (!drained_seen[1]) fail("no drained report after the abort");
+      end
+      wait_done("abort_offered", 20_000);
+      if (lines_delivered[STREAM_FRONTEND] - front_before != 12 + round + 9) begin
+        fail($sformatf("front end got %0d of %0d lines across the abort",
+                       lines_delivered[STREAM_FRONTEND] - front_before, 12 + round + 9));
+      end
+
+      // The aborted tag reads again on the same streams
+      job_aborted[1] = 0;
+      foreach (streams[index]) add_command(streams[index], 1, 5);
+      wait_done("abort_offered reuse", 20_000);
+    end
+    check_idle("abort_offered");
+  endtask
+
   task automatic test_frontend_job();
     /*verilator no_inline_task*/
     addr_t bad_line;
@@ -1192,6 +1236,7 @@ module tb;
       "leaf_issue": test_leaf_issue();
       "slverr_last": test_slverr_last();
       "abort": test_abort();
+      "abort_offered": test_abort_offered();
       "reset": test_reset();
       "frontend_job": test_frontend_job();
       "ecc": test_ecc();
