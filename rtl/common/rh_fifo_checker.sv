@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_fifo_checker #(
     parameter  int unsigned WIDTH   = 32,
     parameter  int unsigned DEPTH   = 4,
@@ -22,6 +24,15 @@ module rh_fifo_checker #(
     input logic               parity_error
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic push;
   logic pop;
 
@@ -30,19 +41,19 @@ module rh_fifo_checker #(
 
   // OCCUPANCY
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count <= COUNT_W'(DEPTH))
   else $error("fifo: count %0d above depth %0d", count, DEPTH);
 
   a_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < COUNT_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push |-> count < COUNT_W'(DEPTH))
   else $error("fifo: push while full");
 
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop |-> count != '0)
   else $error("fifo: pop while empty");
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 1'b1 |=> count == $past(
       count
   ) + COUNT_W'($past(
       push
@@ -52,7 +63,7 @@ module rh_fifo_checker #(
   else $error("fifo: count does not follow pushes and pops");
 
   a_flags_match_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (pop_valid == (count != '0)) && (push_ready == (count != COUNT_W'(DEPTH))))
   else $error("fifo: ready or valid disagrees with count");
 
@@ -95,17 +106,17 @@ module rh_fifo_checker #(
 
   // An entry damaged in place must leave flagged, and every other one as pushed and flipped
   a_pop_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pop |-> parity_error || (pop_data == model_entry_q[model_head_q]))
   else $error("fifo: popped entry is not the oldest one pushed");
 
   a_single_flip_found :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pop && model_odd_q[model_head_q] |-> parity_error)
   else $error("fifo: an entry with an injected single flip left without a parity error");
 
   a_count_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) count == model_count_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count == model_count_q)
   else $error("fifo: count %0d differs from %0d entries held", count, model_count_q);
 
   // POP SIDE
@@ -138,3 +149,5 @@ bind rh_fifo rh_fifo_checker #(
     .count        (count),
     .parity_error (parity_error)
 );
+
+/* verilator coverage_on */

@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_handshake_checker #(
     parameter int unsigned WIDTH = 1
 ) (
@@ -12,16 +14,46 @@ module rh_handshake_checker #(
     input logic [WIDTH-1:0] payload
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(valid))
   else $error("handshake: valid is unknown");
 
+  // The payload is copied in the first cycle of a stall, not every cycle
+  logic             stalled_q;
+  logic [WIDTH-1:0] payload_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled_q <= 1'b0;
+    end else begin
+      stalled_q <= valid && !ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid && !ready && !stalled_q) begin
+      payload_q <= payload;
+    end
+  end
+
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stalled_q |-> valid)
   else $error("handshake: valid dropped before ready");
 
   a_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(payload))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      stalled_q |-> payload == payload_q)
   else $error("handshake: payload changed while stalled");
 
 endmodule
+
+/* verilator coverage_on */

@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_ram_checker #(
     parameter int unsigned BANKS  = 1,
     parameter int unsigned DEPTH  = 2,
@@ -17,19 +19,28 @@ module rh_ram_checker #(
     input logic [ADDR_W-1:0] write_address
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // SINGLE PORT
   a_one_access_per_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_read & bank_write) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (bank_read & bank_write) == '0)
   else $error("ram: bank read and written in one cycle (%b)", bank_read & bank_write);
 
   // ADDRESS RANGE
   a_read_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       read_enable |-> {1'b0, read_address} < (ADDR_W + 1)'(DEPTH))
   else $error("ram: read address %0d past depth %0d", read_address, DEPTH);
 
   a_write_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       write_enable |-> {1'b0, write_address} < (ADDR_W + 1)'(DEPTH))
   else $error("ram: write address %0d past depth %0d", write_address, DEPTH);
 
@@ -76,3 +87,5 @@ bind rh_ram_banked rh_ram_checker #(
     .write_enable (write_enable),
     .write_address(write_address)
 );
+
+/* verilator coverage_on */

@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_filter_unit_checker
   import rh_pkg::*;
 (
@@ -273,3 +275,5 @@ bind rh_filter_unit rh_filter_unit_checker u_checker (
     .rowid_ordered(!job_q.params.config_word.side_a_rowid_col
                    && !job_q.params.config_word.side_a_records)
 );
+
+/* verilator coverage_on */

@@ -1,5 +1,7 @@
 // Pick and wait-bound assertions of the ring arbiter.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_frontend_arbiter_checker
   import rh_pkg::*;
 (
@@ -11,6 +13,15 @@ module rh_frontend_arbiter_checker
     input logic                                arb_fe_pick_valid,
     input ring_t                               arb_fe_pick_ring
 );
+
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   localparam int unsigned WAIT_W = 7;
   localparam int unsigned WEIGHT_MAX = 16;
@@ -29,12 +40,12 @@ module rh_frontend_arbiter_checker
 
   // PICK
   a_pick_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       arb_fe_pick_valid |-> fe_arb_eligible[arb_fe_pick_ring])
   else $error("arbiter: ring %0d picked while not eligible", arb_fe_pick_ring);
 
   a_pick_when_any :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_fe_pick_valid == (fe_arb_eligible != '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) arb_fe_pick_valid == (fe_arb_eligible != '0))
   else $error("arbiter: pick valid %0b with eligible rings %b", arb_fe_pick_valid, fe_arb_eligible);
 
   // WAIT BOUND
@@ -62,7 +73,7 @@ module rh_frontend_arbiter_checker
             WAIT_W'(fe_arb_weight[other]);
 
         a_wait_bound :
-        assert property (@(posedge clk) disable iff (!rst_n || weight_changed)
+        assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || weight_changed)
             fe_arb_eligible[waiting] |-> passed_q <= 2 * weight_effective)
         else
           $error("arbiter: ring %0d took %0d jobs while ring %0d waited", other, passed_q, waiting);
@@ -73,3 +84,5 @@ module rh_frontend_arbiter_checker
 endmodule
 
 bind rh_frontend_arbiter rh_frontend_arbiter_checker u_arbiter_checker (.*);
+
+/* verilator coverage_on */

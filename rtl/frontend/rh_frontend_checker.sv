@@ -2,6 +2,8 @@
 /* verilator lint_off SYNCASYNCNET */
 // Whole structs come in by port for the bind, and only some fields are checked.
 /* verilator lint_off UNUSEDSIGNAL */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_frontend_checker
   import rh_pkg::*;
   import rh_frontend_pkg::*;
@@ -58,6 +60,15 @@ module rh_frontend_checker
     input logic drained
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // HANDSHAKES
   // ==========================================================================
@@ -83,12 +94,12 @@ module rh_frontend_checker
 
   // The offer is withdrawn only when its ring drops the job.
   a_job_held :
-  assert property (@(posedge clk) disable iff (!local_rst_n)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen)
       fe_seq_job_valid && !seq_fe_job_ready && !pb_drop |=> fe_seq_job_valid)
   else $error("frontend: job offer withdrawn without a drop");
 
   a_job_stable :
-  assert property (@(posedge clk) disable iff (!local_rst_n)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen)
       fe_seq_job_valid && !seq_fe_job_ready && !pb_drop |=> $stable(
       fe_seq_job
   ))
@@ -98,11 +109,11 @@ module rh_frontend_checker
   // STREAM 0 QUEUE
   // ==========================================================================
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!local_rst_n) queue_push_ready)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen) queue_push_ready)
   else $error("frontend: stream 0 queue full, more reads out than destinations");
 
   a_beat_expected :
-  assert property (@(posedge clk) disable iff (!local_rst_n)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen)
       rd_fe_data_valid && (rd_fe_data.stream == STREAM_W'(STREAM_FRONTEND)) |-> queue_pop_valid)
   else $error("frontend: stream 0 line with no read outstanding");
 
@@ -122,12 +133,12 @@ module rh_frontend_checker
   end
 
   a_queue_parity :
-  assert property (@(posedge clk) disable iff (!local_rst_n || parity_injected || inject_seen_q)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen || parity_injected || inject_seen_q)
       !queue_parity_error)
   else $error("frontend: parity error in the stream 0 queue");
 
   a_status_parity :
-  assert property (@(posedge clk) disable iff (!local_rst_n || parity_injected || inject_seen_q)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen || parity_injected || inject_seen_q)
       !status_parity_error)
   else $error("frontend: parity error in the status queue");
 
@@ -148,7 +159,7 @@ module rh_frontend_checker
   end
 
   a_fetch_guarded :
-  assert property (@(posedge clk) disable iff (!local_rst_n)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen)
       cmd_load && !param_request |-> !fetch_hits_guard)
   else $error("frontend: descriptor read of an address in use");
 
@@ -167,27 +178,27 @@ module rh_frontend_checker
   end
 
   a_address_once :
-  assert property (@(posedge clk) disable iff (!local_rst_n) !address_twice)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen) !address_twice)
   else $error("frontend: two live jobs share a descriptor address");
 
   a_one_running :
-  assert property (@(posedge clk) disable iff (!local_rst_n) $onehot0(tag_running))
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen) $onehot0(tag_running))
   else $error("frontend: more than one job running");
 
   a_done_running :
-  assert property (@(posedge clk) disable iff (!local_rst_n)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen)
       seq_fe_done_valid |-> tag_running[seq_fe_done.job]
                             && (tag_q[seq_fe_done.job].ring == seq_fe_done.ring))
   else $error("frontend: done for a job that is not running");
 
   a_status_line_owned :
-  assert property (@(posedge clk) disable iff (!local_rst_n)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen)
       fe_wr_line_valid |-> (fe_wr_line.kind == WR_KIND_STATUS)
                            && (fe_wr_line.strobe == DESC_STATUS_STRB))
   else $error("frontend: status line with the wrong kind or strobe");
 
   a_ack_expected :
-  assert property (@(posedge clk) disable iff (!local_rst_n)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen)
       wr_fe_ack_valid && (wr_fe_ack.kind == WR_KIND_STATUS) |-> status_busy_q[wr_fe_ack.ring])
   else $error("frontend: status response for a ring with no status write out");
 
@@ -195,12 +206,12 @@ module rh_frontend_checker
   // TABLE AND SOFT RESET
   // ==========================================================================
   a_table_exclusive :
-  assert property (@(posedge clk) disable iff (!local_rst_n)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen)
       take_table |-> !table_held_q || (table_owner_q == pb_ring_q))
   else $error("frontend: BUILD with NEW dispatched while another ring holds the table");
 
   a_take_kept :
-  assert property (@(posedge clk) disable iff (!local_rst_n)
+  assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen)
       take_table && !release_reset && !soft_active
       |=> table_held_q && (table_owner_q == $past(
       pb_ring_q
@@ -226,7 +237,10 @@ module rh_frontend_checker
   assign status_write = fe_wr_line_valid && wr_fe_line_ready && (fe_wr_line.kind == WR_KIND_STATUS);
 
   always_comb begin
-    owned_now = owned_reads.exists(fe_wr_line.address) ? owned_reads[fe_wr_line.address] : 0;
+    owned_now = 0;
+    if (status_write && owned_reads.exists(fe_wr_line.address)) begin
+      owned_now = owned_reads[fe_wr_line.address];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,22 +264,34 @@ module rh_frontend_checker
           line_offset <= line_offset + 1;
         end
       end
-      if (status_write && (owned_now != 0)) begin
+      if (status_write && (owned_now == 1)) begin
+        owned_reads.delete(fe_wr_line.address);
+      end else if (status_write && (owned_now != 0)) begin
         owned_reads[fe_wr_line.address]--;
       end
     end
   end
 
   a_status_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) status_write |-> owned_now != 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) status_write |-> owned_now != 0)
   else $error("frontend: status write to %h, which was not read with OWN set", fe_wr_line.address);
 
   a_soft_pulse_length :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(fe_soft_reset) |=> fe_soft_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
+      fe_soft_reset
+  ) |=> fe_soft_reset)
   else $error("frontend: soft reset pulse shorter than two cycles");
 
   a_soft_pulse_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(fe_soft_reset) |-> $past(drained))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
+      fe_soft_reset
+  ) |-> $past(
+      drained
+  ))
   else $error("frontend: soft reset pulse with work outstanding");
 
 endmodule
+
+bind rh_job_frontend rh_frontend_checker u_frontend_checker (.*);
+
+/* verilator coverage_on */

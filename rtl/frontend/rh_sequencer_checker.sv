@@ -2,6 +2,8 @@
 /* verilator lint_off SYNCASYNCNET */
 // Whole structs come in by port for the bind, and only some fields are checked.
 /* verilator lint_off UNUSEDSIGNAL */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_sequencer_checker
   import rh_pkg::*;
   import rh_frontend_pkg::*;
@@ -201,3 +203,5 @@ module rh_sequencer_checker
 endmodule
 
 bind rh_job_sequencer rh_sequencer_checker u_sequencer_checker (.*);
+
+/* verilator coverage_on */

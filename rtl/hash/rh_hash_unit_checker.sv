@@ -1,4 +1,6 @@
 // Protocol and invariant checks bound into rh_hash_unit.
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_hash_unit_checker
   import rh_pkg::*;
 (
@@ -15,11 +17,20 @@ module rh_hash_unit_checker
     input logic               upper_pending_q
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // OUTPUT HANDSHAKE
   // ==========================================================================
   property p_output_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     hash_ht_valid && !ht_hash_ready && !seq_hash_abort
     |=> seq_hash_abort || (hash_ht_valid && $stable(
         hash_ht_beat
@@ -30,7 +41,7 @@ module rh_hash_unit_checker
   else $error("hash output beat changed or dropped before it was taken");
 
   property p_output_packed;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     hash_ht_valid |-> ((hash_ht_beat.lane_valid & (hash_ht_beat.lane_valid + 1'b1)) == '0);
   endproperty
   a_output_packed :
@@ -38,7 +49,7 @@ module rh_hash_unit_checker
   else $error("hash output lanes are not packed from lane 0");
 
   property p_output_not_empty;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     hash_ht_valid && (hash_ht_beat.lane_valid == '0) |-> hash_ht_beat.last;
   endproperty
   a_output_not_empty :
@@ -46,7 +57,7 @@ module rh_hash_unit_checker
   else $error("hash output beat with no rows does not end the stream");
 
   property p_error_ends;
-    @(posedge clk) disable iff (!rst_n) hash_ht_valid && hash_ht_beat.error |-> hash_ht_beat.last;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) hash_ht_valid && hash_ht_beat.error |-> hash_ht_beat.last;
   endproperty
   a_error_ends :
   assert property (p_error_ends)
@@ -56,7 +67,7 @@ module rh_hash_unit_checker
   // INPUT HANDSHAKE
   // ==========================================================================
   property p_input_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     row_hash_valid && !hash_row_ready && !seq_hash_abort
     |=> seq_hash_abort || (row_hash_valid && $stable(
         row_hash_beat
@@ -70,21 +81,21 @@ module rh_hash_unit_checker
   // ABORT AND STATE
   // ==========================================================================
   property p_abort_empties;
-    @(posedge clk) disable iff (!rst_n) seq_hash_abort |=> !hash_ht_valid && !upper_pending_q;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) seq_hash_abort |=> !hash_ht_valid && !upper_pending_q;
   endproperty
   a_abort_empties :
   assert property (p_abort_empties)
   else $error("hash unit still holds a beat after abort");
 
   property p_skid_bound;
-    @(posedge clk) disable iff (!rst_n) skid_count_q <= 2'd2;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) skid_count_q <= 2'd2;
   endproperty
   a_skid_bound :
   assert property (p_skid_bound)
   else $error("hash output skid over capacity");
 
   property p_reset_not_ready;
-    @(posedge clk) !rst_n |-> !hash_row_ready;
+    @(posedge clk) disable iff (!reset_seen) !rst_n |-> !hash_row_ready;
   endproperty
   a_reset_not_ready :
   assert property (p_reset_not_ready)
@@ -93,3 +104,5 @@ module rh_hash_unit_checker
 endmodule
 
 bind rh_hash_unit rh_hash_unit_checker u_checker (.*);
+
+/* verilator coverage_on */

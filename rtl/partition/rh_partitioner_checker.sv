@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_partitioner_checker
   import rh_pkg::*;
   import rh_partition_pkg::*;
@@ -36,6 +38,15 @@ module rh_partitioner_checker
     input logic                              end_valid
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // States of rh_partitioner before its size check has passed, and the scatter state
   localparam logic [3:0] IDLE = 4'd0;
   localparam logic [3:0] CHECK = 4'd4;
@@ -45,7 +56,7 @@ module rh_partitioner_checker
   // STATE COPIES
   // ==========================================================================
   a_placing_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (placing == ((state_q == SCATTER) && rh_partitioner.beat_valid_q &&
                    rh_partitioner.beat_clean_q)) &&
       (rh_partitioner.place_lanes_q == (placing ? beat_remaining_q : '0)))
@@ -55,7 +66,7 @@ module rh_partitioner_checker
   // HANDSHAKES
   // ==========================================================================
   a_command_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       part_dec_cmd_valid && !dec_part_cmd_ready && !seq_part_abort
       |=> part_dec_cmd_valid && $stable(
       part_dec_cmd
@@ -63,7 +74,7 @@ module rh_partitioner_checker
   else $error("partitioner: decoder command changed or dropped before it was taken");
 
   a_line_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       part_wr_line_valid && !wr_part_line_ready && !seq_part_abort
       |=> part_wr_line_valid && $stable(
       part_wr_line
@@ -71,7 +82,7 @@ module rh_partitioner_checker
   else $error("partitioner: line changed or dropped before it was taken");
 
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
       {
         part_wr_line_valid,
         part_dec_cmd_valid,
@@ -86,7 +97,7 @@ module rh_partitioner_checker
   // LINES
   // ==========================================================================
   a_line_format :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       part_wr_line_valid |-> (part_wr_line.kind == WR_KIND_DATA) && (part_wr_line.ring == '0) &&
                              (part_wr_line.strobe != '0) &&
                              (part_wr_line.address[LINE_OFFSET_W-1:0] == '0))
@@ -94,11 +105,11 @@ module rh_partitioner_checker
 
   // Nothing is written until the sizes have been checked
   a_no_write_before_check :
-  assert property (@(posedge clk) disable iff (!rst_n) part_wr_line_valid |-> state_q > CHECK)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) part_wr_line_valid |-> state_q > CHECK)
   else $error("partitioner: line write before the size check");
 
   a_command_side_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       part_dec_cmd_valid |-> (part_dec_cmd.side == 1'b0) && (part_dec_cmd.opcode == OP_PARTITION))
   else $error("partitioner: decoder command for the wrong side or opcode");
 
@@ -106,28 +117,28 @@ module rh_partitioner_checker
   // JOBS, DONE AND ABORT
   // ==========================================================================
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) part_seq_done_valid |=> !part_seq_done_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) part_seq_done_valid |=> !part_seq_done_valid)
   else $error("partitioner: done held for more than one cycle");
 
   a_done_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) part_seq_done_valid |-> !part_wr_line_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) part_seq_done_valid |-> !part_wr_line_valid)
   else $error("partitioner: done sent with a line still to hand over");
 
   a_done_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       part_seq_done_valid |-> (part_seq_done.code == CC_SUCCESS) ||
                               (part_seq_done.code == CC_OVERFLOW) ||
                               (part_seq_done.code == CC_ECC_ERROR))
   else $error("partitioner: done with code %0h", part_seq_done.code);
 
   a_abort_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_part_abort |=> part_seq_job_ready && !part_wr_line_valid && !part_dec_cmd_valid &&
                          !part_seq_done_valid && !part_hash_ready)
   else $error("partitioner: still active the cycle after an abort");
 
   a_ready_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       part_seq_job_ready |-> (state_q == IDLE) && !part_hash_ready && !part_wr_line_valid)
   else $error("partitioner: takes a job while busy");
 
@@ -135,7 +146,7 @@ module rh_partitioner_checker
   // PLACEMENT
   // ==========================================================================
   a_accept_subset :
-  assert property (@(posedge clk) disable iff (!rst_n) (lane_accept & ~beat_remaining_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (lane_accept & ~beat_remaining_q) == '0)
   else $error("partitioner: placed a lane that holds no row");
 
   // Placed lanes are a prefix of the waiting ones
@@ -157,17 +168,17 @@ module rh_partitioner_checker
   endfunction
 
   a_accept_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) placing |-> placed_in_order(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) placing |-> placed_in_order(
       beat_remaining_q, lane_accept
   ))
   else $error("partitioner: a lane was placed behind one that waits");
 
   a_flush_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (flush_valid != '0) |-> flush_room)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (flush_valid != '0) |-> flush_room)
   else $error("partitioner: closed a line with the flush queue short of room");
 
   a_null_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ((lane_accept != '0) || end_valid) |-> null_room)
   else $error("partitioner: placed a row with the null queue short of room");
 
@@ -190,7 +201,7 @@ module rh_partitioner_checker
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     a_slot_room :
-    assert property (@(posedge clk) disable iff (!rst_n) record_valid[lane] |-> words_fit(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) record_valid[lane] |-> words_fit(
         record[lane], key1_enable, slot_full, lane
     ))
     else $error("partitioner: lane %0d pushed into a full conflict queue", lane);
@@ -205,8 +216,11 @@ module rh_partitioner_checker
   localparam int unsigned ALL_PARTITIONS = 1 << PART_W;
   localparam int unsigned READ_STAGES = 2;  // flush issue to line assembly
 
-  logic [ALL_PARTITIONS-1:0][BUFFER_WORDS-1:0] placed_q;  // word placed, not yet flushed
+  // The placed flags and data are written per word on placements and flushes, so an idle
+  // partitioner costs nothing here
+  logic [BUFFER_WORDS-1:0] placed_q[ALL_PARTITIONS];  // word placed, not yet flushed
   word_t placed_data_q[ALL_PARTITIONS][BUFFER_WORDS];
+  int unsigned placed_count_q;
 
   logic combine_flush;
   logic flush_issue;
@@ -222,9 +236,12 @@ module rh_partitioner_checker
 
   always_comb begin
     flush_words = '0;
-    for (int word = 0; word < LINE_WORDS; word++) begin
-      if ((WORD_INDEX_W'(word) >= flush_head.first) && (WORD_INDEX_W'(word) <= flush_head.last)) begin
-        flush_words[{flush_head.half, WORD_INDEX_W'(word)}] = flush_issue;
+    if (flush_issue) begin
+      for (int word = 0; word < LINE_WORDS; word++) begin
+        if ((WORD_INDEX_W'(word) >= flush_head.first) && (WORD_INDEX_W'(word) <= flush_head.last))
+        begin
+          flush_words[{flush_head.half, WORD_INDEX_W'(word)}] = 1'b1;
+        end
       end
     end
   end
@@ -232,15 +249,17 @@ module rh_partitioner_checker
   // A word placed on one still waiting for its flush, or on one being flushed, overwrites it
   always_comb begin
     slot_reused = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int word = 0; word < RECORD_WORDS; word++) begin
-        logic [SLOT_W-1:0] slot;
-        slot = record[lane].slot + SLOT_W'(word);
-        if (record_valid[lane] && ((word < 2) || key1_enable) &&
-            (placed_q[record[lane].partition][slot] ||
-             (flush_issue && (flush_head.partition == record[lane].partition) &&
-              (flush_head.half == slot[SLOT_W-1])))) begin
-          slot_reused = 1'b1;
+    if (record_valid != '0) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int word = 0; word < RECORD_WORDS; word++) begin
+          logic [SLOT_W-1:0] slot;
+          slot = record[lane].slot + SLOT_W'(word);
+          if (record_valid[lane] && ((word < 2) || key1_enable) &&
+              (placed_q[record[lane].partition][slot] ||
+               (flush_issue && (flush_head.partition == record[lane].partition) &&
+                (flush_head.half == slot[SLOT_W-1])))) begin
+            slot_reused = 1'b1;
+          end
         end
       end
     end
@@ -249,68 +268,88 @@ module rh_partitioner_checker
   // A flush reads only placed words, and leaves none of its half behind
   always_comb begin
     logic [BUFFER_WORDS-1:0] half_words;
-    half_words = '0;
-    for (int word = 0; word < LINE_WORDS; word++) begin
-      half_words[{flush_head.half, WORD_INDEX_W'(word)}] = 1'b1;
+    flush_unplaced = 1'b0;
+    flush_leaves_word = 1'b0;
+    if (flush_issue) begin
+      half_words = '0;
+      for (int word = 0; word < LINE_WORDS; word++) begin
+        half_words[{flush_head.half, WORD_INDEX_W'(word)}] = 1'b1;
+      end
+      flush_unplaced = (flush_words & ~placed_q[flush_head.partition]) != '0;
+      flush_leaves_word = (placed_q[flush_head.partition] & half_words & ~flush_words) != '0;
     end
-    flush_unplaced = (flush_words & ~placed_q[flush_head.partition]) != '0;
-    flush_leaves_word = flush_issue &&
-        ((placed_q[flush_head.partition] & half_words & ~flush_words) != '0);
   end
 
   // Words each flush should read, carried to the line it assembles
   logic  [READ_STAGES-1:0] expect_valid_q;
   strb_t [READ_STAGES-1:0] expect_strobe_q;
   line_t [READ_STAGES-1:0] expect_data_q;
-  line_t                   expect_data;
-  strb_t                   expect_strobe;
-
-  always_comb begin
-    expect_data   = '0;
-    expect_strobe = word_strobe(flush_head.first, flush_head.last);
-    for (int word = 0; word < LINE_WORDS; word++) begin
-      expect_data[word*WORD_W+:WORD_W] = placed_data_q[flush_head.partition][{
-        flush_head.half, WORD_INDEX_W'(word)
-      }];
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      placed_q       <= '0;
+      for (int partition = 0; partition < ALL_PARTITIONS; partition++) begin
+        placed_q[partition] <= '0;
+      end
+      placed_count_q <= 0;
       expect_valid_q <= '0;
     end else if (combine_flush) begin
-      placed_q       <= '0;
+      if (placed_count_q != 0) begin
+        for (int partition = 0; partition < ALL_PARTITIONS; partition++) begin
+          placed_q[partition] <= '0;
+        end
+      end
+      placed_count_q <= 0;
       expect_valid_q <= '0;
     end else begin
-      logic [ALL_PARTITIONS-1:0][BUFFER_WORDS-1:0] placed;
-      placed = placed_q;
+      logic        [BUFFER_WORDS-1:0] flushed;
+      int unsigned                    count;
+      count = placed_count_q;
       if (flush_issue) begin
-        placed[flush_head.partition] = placed[flush_head.partition] & ~flush_words;
+        line_t expect_data;
+        flushed = placed_q[flush_head.partition];
+        count -= $countones(flushed & flush_words);
+        flushed &= ~flush_words;
+        placed_q[flush_head.partition] <= flushed;
+        for (int word = 0; word < LINE_WORDS; word++) begin
+          expect_data[word*WORD_W+:WORD_W] = placed_data_q[flush_head.partition][{
+            flush_head.half, WORD_INDEX_W'(word)
+          }];
+        end
+        expect_data_q[0]   <= expect_data;
+        expect_strobe_q[0] <= word_strobe(flush_head.first, flush_head.last);
       end
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int word = 0; word < RECORD_WORDS; word++) begin
-          logic [SLOT_W-1:0] slot;
-          slot = record[lane].slot + SLOT_W'(word);
-          if (record_valid[lane] && ((word < 2) || key1_enable)) begin
-            placed[record[lane].partition][slot] = 1'b1;
-            placed_data_q[record[lane].partition][slot] <= record[lane].words[word];
+      if (record_valid != '0) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          for (int word = 0; word < RECORD_WORDS; word++) begin
+            logic [SLOT_W-1:0] slot;
+            slot = record[lane].slot + SLOT_W'(word);
+            if (record_valid[lane] && ((word < 2) || key1_enable)) begin
+              if (!placed_q[record[lane].partition][slot] ||
+                  (flush_issue && (flush_head.partition == record[lane].partition) &&
+                   flush_words[slot])) begin
+                count++;
+              end
+              placed_q[record[lane].partition][slot] <= 1'b1;
+              placed_data_q[record[lane].partition][slot] <= record[lane].words[word];
+            end
           end
         end
       end
-      placed_q        <= placed;
-      expect_valid_q  <= {expect_valid_q[READ_STAGES-2:0], flush_issue};
-      expect_strobe_q <= {expect_strobe_q[READ_STAGES-2:0], expect_strobe};
-      expect_data_q   <= {expect_data_q[READ_STAGES-2:0], expect_data};
+      if (expect_valid_q[0]) begin
+        expect_data_q[1]   <= expect_data_q[0];
+        expect_strobe_q[1] <= expect_strobe_q[0];
+      end
+      placed_count_q <= count;
+      expect_valid_q <= {expect_valid_q[READ_STAGES-2:0], flush_issue};
     end
   end
 
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !slot_reused)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !slot_reused)
   else $error("partitioner: a record was placed on a buffer word that was not yet written out");
 
   a_flush_placed :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_issue |-> !flush_unplaced)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) flush_issue |-> !flush_unplaced)
   else
     $error(
         "partitioner: flush of partition %0d half %0d reads a word never placed",
@@ -319,7 +358,7 @@ module rh_partitioner_checker
     );
 
   a_flush_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) !flush_leaves_word)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !flush_leaves_word)
   else
     $error(
         "partitioner: flush of partition %0d half %0d leaves a placed word behind",
@@ -329,7 +368,7 @@ module rh_partitioner_checker
 
   // An assembled line carries the placed words, unless an uncorrectable word dropped it
   a_line_words :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       expect_valid_q[READ_STAGES-1] && rh_partitioner.u_combine.out_push |->
       (word_strobe(
       rh_partitioner.u_combine.out_line.first, rh_partitioner.u_combine.out_line.last
@@ -350,7 +389,7 @@ module rh_partitioner_checker
   end
 
   a_window_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rh_partitioner.u_combine.waits_q == window_marked)
   else $error("partitioner: combine window wait flags differ from its line entry marks");
 
@@ -376,27 +415,27 @@ module rh_partitioner_checker
   end
 
   a_oldest_registered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rh_partitioner.u_combine.window_lead_q == window_oldest)
   else $error("partitioner: combine window's registered oldest flush differs from its ages");
 
   a_behind_registered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (rh_partitioner.u_combine.window_behind_q & rh_partitioner.u_combine.window_valid_q) ==
       (window_behind & rh_partitioner.u_combine.window_valid_q))
   else $error("partitioner: combine window's registered order flags differ from its ages");
 
   // The histogram looks up a carry's high count flag a stage early
   a_high_valid_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rh_partitioner.u_histogram.carry_2_q |->
       rh_partitioner.u_histogram.high_valid_2_q ==
       rh_partitioner.u_histogram.high_valid_q[rh_partitioner.u_histogram.carry_index_2_q])
   else $error("partitioner: histogram's early high count flag differs from the table's");
 
   a_buffer_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      part_seq_done_valid && (part_seq_done.code == CC_SUCCESS) |-> (placed_q == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      part_seq_done_valid && (part_seq_done.code == CC_SUCCESS) |-> (placed_count_q == 0))
   else $error("partitioner: job done with placed words never written out");
 
   function automatic line_t strobe_bits(input strb_t strobe);
@@ -408,3 +447,10 @@ module rh_partitioner_checker
   endfunction
 
 endmodule
+
+bind rh_partitioner rh_partitioner_checker u_partitioner_checker (
+    .*,
+    .state_q(4'(state_q))
+);
+
+/* verilator coverage_on */

@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_ras_inject_stage_checker (
     input logic                clk,
     input logic                rst_n,
@@ -45,3 +47,5 @@ module rh_ras_inject_stage_checker (
 endmodule
 
 bind rh_ras_inject_stage rh_ras_inject_stage_checker u_checker (.*);
+
+/* verilator coverage_on */

@@ -2,6 +2,8 @@
 /* verilator lint_off SYNCASYNCNET */
 // Whole structs come in by port for the bind, and only some fields are checked.
 /* verilator lint_off UNUSEDSIGNAL */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_read_drain_checker
   import rh_pkg::*;
 #(
@@ -23,16 +25,25 @@ module rh_read_drain_checker
     input job_tag_t             rd_seq_corrected_job
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int unsigned WAIT_W = SLOT_W + 2;
   localparam int unsigned STAGES = 3;  // pick to output
 
   // GRANTS
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(drain_grant))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(drain_grant))
   else $error("read drain: grants %b", drain_grant);
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (drain_grant & ~drain_request) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (drain_grant & ~drain_request) == '0)
   else $error("read drain: grant %b without a request", drain_grant);
 
   // DISCARDED SLOTS
@@ -53,16 +64,16 @@ module rh_read_drain_checker
     end
 
     a_request_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         waiting |=> drain_request[slot] && slot_discard_q[slot])
     else $error("read drain: discarded slot %0d left its stream head before it was freed", slot);
 
     a_drain_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) wait_q < WAIT_W'(SLOTS))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wait_q < WAIT_W'(SLOTS))
     else $error("read drain: discarded slot %0d waited %0d cycles", slot, wait_q);
 
     a_discard_freed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         drain_grant[slot] && slot_discard_q[slot] |-> drain_free)
     else $error("read drain: discarded slot %0d granted without being freed", slot);
   end
@@ -83,7 +94,7 @@ module rh_read_drain_checker
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     a_abort_cut :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         rd_unit_data_valid && (rd_unit_data.stream != stream_t'(STREAM_FRONTEND))
         |-> !abort_seen_q[stage] || (abort_job_q[stage] != rd_unit_data.job))
     else $error("read drain: line of job %0d delivered after its abort", rd_unit_data.job);
@@ -105,14 +116,16 @@ module rh_read_drain_checker
   end
 
   a_corrected_report :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_seq_corrected_valid == corrected_line_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_seq_corrected_valid == corrected_line_q)
   else $error("read drain: corrected report does not match the line delivered");
 
   a_corrected_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rd_seq_corrected_valid |-> rd_seq_corrected_job == corrected_line_job_q)
   else $error("read drain: corrected report names job %0d", rd_seq_corrected_job);
 
 endmodule
 
 bind rh_read_drain rh_read_drain_checker #(.SLOTS(SLOTS)) u_drain_checker (.*);
+
+/* verilator coverage_on */

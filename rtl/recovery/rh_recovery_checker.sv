@@ -2,6 +2,8 @@
 /* verilator lint_off SYNCASYNCNET */
 // Whole structs come in by port for the bind, and only some fields are checked.
 /* verilator lint_off UNUSEDSIGNAL */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_recovery_checker
   import rh_pkg::*;
   import rh_recovery_pkg::*;
@@ -226,3 +228,5 @@ bind rh_recovery_controller rh_recovery_checker u_checker (
     .*,
     .state_q(state_q)
 );
+
+/* verilator coverage_on */

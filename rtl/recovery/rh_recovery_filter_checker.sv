@@ -2,6 +2,8 @@
 /* verilator lint_off SYNCASYNCNET */
 // The whole input beat comes in by the bind, and only its lane valids are checked.
 /* verilator lint_off UNUSEDSIGNAL */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_recovery_filter_checker
   import rh_pkg::*;
   import rh_recovery_pkg::*;
@@ -96,3 +98,5 @@ module rh_recovery_filter_checker
 endmodule
 
 bind rh_recovery_row_filter rh_recovery_filter_checker u_checker (.*);
+
+/* verilator coverage_on */

@@ -1,4 +1,6 @@
 // Protocol checks bound into rh_irq_ctrl.
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_irq_ctrl_checker
   import rh_pkg::*;
 (
@@ -12,8 +14,17 @@ module rh_irq_ctrl_checker
     input logic [NUM_RINGS-1:0] msi_eligible
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   property p_line_held;
-    @(posedge clk) disable iff (!rst_n || !unit_rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen || !unit_rst_n)
     irq_wr_line_valid && !wr_irq_line_ready |=> irq_wr_line_valid && $stable(irq_wr_line);
   endproperty
   a_line_held :
@@ -21,7 +32,7 @@ module rh_irq_ctrl_checker
   else $error("MSI line changed or dropped before it was taken");
 
   property p_one_launch;
-    @(posedge clk) disable iff (!rst_n || !unit_rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen || !unit_rst_n)
     $onehot0(msi_launch) && ((msi_launch & ~msi_eligible) == '0);
   endproperty
   a_one_launch :
@@ -29,7 +40,7 @@ module rh_irq_ctrl_checker
   else $error("MSI launched for more than one ring, or for a ring with one in flight");
 
   property p_line_kind;
-    @(posedge clk) disable iff (!rst_n || !unit_rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen || !unit_rst_n)
     irq_wr_line_valid |-> irq_wr_line.kind == WR_KIND_MSI && $countones(irq_wr_line.strobe) == 4;
   endproperty
   a_line_kind :
@@ -39,3 +50,5 @@ module rh_irq_ctrl_checker
 endmodule
 
 bind rh_irq_ctrl rh_irq_ctrl_checker u_checker (.*);
+
+/* verilator coverage_on */

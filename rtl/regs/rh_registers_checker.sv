@@ -1,4 +1,6 @@
 // Protocol checks bound into rh_registers.
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_registers_checker
   import rh_pkg::*;
 (
@@ -17,8 +19,17 @@ module rh_registers_checker
     input logic                   port_open_q
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   property p_b_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp);
   endproperty
   a_b_held :
@@ -26,7 +37,7 @@ module rh_registers_checker
   else $error("B changed or dropped before it was taken");
 
   property p_r_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp});
   endproperty
   a_r_held :
@@ -34,7 +45,7 @@ module rh_registers_checker
   else $error("R changed or dropped before it was taken");
 
   property p_closed_after_reset;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     !port_open_q |-> !s_axil_awready && !s_axil_wready && !s_axil_arready;
   endproperty
   a_closed_after_reset :
@@ -42,7 +53,7 @@ module rh_registers_checker
   else $error("register port ready in the first cycle after reset");
 
   property p_error_reads_zero;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axil_rvalid && s_axil_rresp == AXI_RESP_SLVERR |-> s_axil_rdata == '0;
   endproperty
   a_error_reads_zero :
@@ -52,3 +63,5 @@ module rh_registers_checker
 endmodule
 
 bind rh_registers rh_registers_checker u_checker (.*);
+
+/* verilator coverage_on */

@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_sort_core_checker
   import rh_pkg::*;
 #(
@@ -24,6 +26,15 @@ module rh_sort_core_checker
     input logic      [SORT_LANES-1:0]                 out_lane_valid,
     input logic                                       out_end
 );
+
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   localparam int unsigned LANES = SORT_LANES;
 
@@ -74,7 +85,9 @@ module rh_sort_core_checker
   logic [INPUTS-1:0] wrong_take;
   logic              disordered_q;
   // Stalled beats are compared with a registered copy rather than through
-  // $stable, which Verilator evaluates wrongly inside generate loops
+  // $stable, which Verilator evaluates wrongly inside generate loops. The copy
+  // is taken in the first cycle of a stall only, and every later cycle of the
+  // stall is compared with it.
   for (genvar stream = 0; stream < INPUTS; stream++) begin : g_input
     beat_t beat;
     beat_t beat_q;
@@ -95,29 +108,33 @@ module rh_sort_core_checker
     end
 
     always_ff @(posedge clk) begin
-      beat_q <= beat;
+      if (in_valid[stream] && !in_ready[stream] && !stalled_q) begin
+        beat_q <= beat;
+      end
     end
 
     a_in_valid_known :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_valid[stream]))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
+        in_valid[stream]
+    ))
     else $error("sort core: input %0d valid is unknown", stream);
 
     a_in_valid_held :
-    assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> in_valid[stream] || flush)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stalled_q |-> in_valid[stream] || flush)
     else $error("sort core: input %0d valid dropped before ready", stream);
 
     a_in_beat_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> (beat == beat_q) || flush)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stalled_q |-> (beat == beat_q) || flush)
     else $error("sort core: input %0d beat changed while stalled", stream);
 
     a_in_lanes_packed :
-    assert property (@(posedge clk) disable iff (!rst_n) in_valid[stream] |-> lanes_packed(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid[stream] |-> lanes_packed(
         beat.lane_valid
     ))
     else $error("sort core: input %0d lanes not packed from lane 0", stream);
 
     a_in_full_before_end :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         in_valid[stream] && !beat.run_end |-> &beat.lane_valid)
     else $error("sort core: input %0d beat short of four records before the end", stream);
 
@@ -171,11 +188,11 @@ module rh_sort_core_checker
     end
 
     a_order_flagged :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) wrong_q[1] |-> order_error)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush) wrong_q[1] |-> order_error)
     else $error("sort core: unordered input taken and no order error raised");
 
     a_order_cause :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) order_error && !$past(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush) order_error && !$past(
         order_error
     ) |-> wrong_q[1])
     else $error("sort core: order error raised without an unordered input");
@@ -208,42 +225,59 @@ module rh_sort_core_checker
   end
 
   a_out_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(out_valid))
   else $error("sort core: output valid is unknown");
 
   a_out_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       out_valid && !out_ready && !flush |=> out_valid || flush)
   else $error("sort core: output valid dropped before ready");
 
+  logic  out_stalled_q;
+  beat_t out_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_stalled_q <= 1'b0;
+    end else begin
+      out_stalled_q <= out_valid && !out_ready && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid && !out_ready && !out_stalled_q) begin
+      out_beat_q <= out_beat;
+    end
+  end
+
   a_out_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready && !flush |=> $stable(
-      out_beat
-  ) || flush)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      out_stalled_q |-> (out_beat == out_beat_q) || flush)
   else $error("sort core: output beat changed while stalled");
 
   a_out_beat_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> !$isunknown(
       {out_lane_valid, out_end}
   ))
   else $error("sort core: output lane valid or end is unknown");
 
   a_out_lanes_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> lanes_packed(out_lane_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> lanes_packed(
+      out_lane_valid
+  ))
   else $error("sort core: output lanes not packed from lane 0");
 
   a_out_full_before_end :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_end |-> &out_lane_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && !out_end |-> &out_lane_valid)
   else $error("sort core: output beat short of four records before the end");
 
   a_out_empty_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       out_valid && (out_lane_valid == '0) |-> !out_run_open_q)
   else $error("sort core: empty output beat inside a run");
 
   a_out_ascending :
-  assert property (@(posedge clk) disable iff (!rst_n || disordered_q) out_valid |-> beat_ordered(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || disordered_q) out_valid |-> beat_ordered(
       out_records, out_lane_valid, out_run_open_q, out_last_key_q
   ))
   else $error("sort core: output run not ascending");
@@ -310,3 +344,5 @@ bind rh_sort_merge_tree rh_sort_core_checker #(
     .out_lane_valid(out_lane_valid),
     .out_end       (out_run_end)
 );
+
+/* verilator coverage_on */

@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_sort_join_checker
   import rh_pkg::*;
 #(
@@ -42,6 +44,15 @@ module rh_sort_join_checker
     input logic      [   COUNT_W-1:0] queue_count
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic rewind_taken;
   logic a_taken;
   logic b_taken;
@@ -54,7 +65,7 @@ module rh_sort_join_checker
   // SIDE INPUTS
   // ==========================================================================
   property p_a_held;
-    @(posedge clk) disable iff (!rst_n) a_valid && !a_ready && !flush |=> a_valid && $stable(
+    @(posedge clk) disable iff (!rst_n || !reset_seen) a_valid && !a_ready && !flush |=> a_valid && $stable(
         {a_records, a_lane_valid, a_end}
     );
   endproperty
@@ -64,7 +75,7 @@ module rh_sort_join_checker
 
   // A rewind lets the provider drop the beat that it offers
   property p_b_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     b_valid && !b_ready && !flush && !rewind_taken |=> b_valid && $stable(
         {b_records, b_lane_valid, b_end}
     );
@@ -74,28 +85,28 @@ module rh_sort_join_checker
   else $error("side B beat changed or dropped before it was taken");
 
   property p_a_packed;
-    @(posedge clk) disable iff (!rst_n) a_valid |-> (a_lane_valid & (a_lane_valid + 1'b1)) == '0;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) a_valid |-> (a_lane_valid & (a_lane_valid + 1'b1)) == '0;
   endproperty
   a_a_packed :
   assert property (p_a_packed)
   else $error("side A lanes are not packed from lane 0");
 
   property p_b_packed;
-    @(posedge clk) disable iff (!rst_n) b_valid |-> (b_lane_valid & (b_lane_valid + 1'b1)) == '0;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) b_valid |-> (b_lane_valid & (b_lane_valid + 1'b1)) == '0;
   endproperty
   a_b_packed :
   assert property (p_b_packed)
   else $error("side B lanes are not packed from lane 0");
 
   property p_a_not_empty;
-    @(posedge clk) disable iff (!rst_n) a_valid && (a_lane_valid == '0) |-> a_end;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) a_valid && (a_lane_valid == '0) |-> a_end;
   endproperty
   a_a_not_empty :
   assert property (p_a_not_empty)
   else $error("side A beat with no record does not end the side");
 
   property p_b_not_empty;
-    @(posedge clk) disable iff (!rst_n) b_valid && (b_lane_valid == '0) |-> b_end;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) b_valid && (b_lane_valid == '0) |-> b_end;
   endproperty
   a_b_not_empty :
   assert property (p_b_not_empty)
@@ -105,7 +116,7 @@ module rh_sort_join_checker
   // REWIND
   // ==========================================================================
   property p_rewind_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     b_rewind_valid && !b_rewind_ready && !flush |=> b_rewind_valid && $stable(
         b_rewind_index
     );
@@ -115,7 +126,7 @@ module rh_sort_join_checker
   else $error("rewind request changed or dropped before it was taken");
 
   property p_rewind_span;
-    @(posedge clk) disable iff (!rst_n) b_rewind_valid |-> b_rewind_end > b_rewind_index;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) b_rewind_valid |-> b_rewind_end > b_rewind_index;
   endproperty
   a_rewind_span :
   assert property (p_rewind_span)
@@ -123,21 +134,21 @@ module rh_sort_join_checker
 
   // The side may read past the group only while no rewind can come
   property p_release_quiet;
-    @(posedge clk) disable iff (!rst_n) b_release |-> !b_rewind_valid;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) b_release |-> !b_rewind_valid;
   endproperty
   a_release_quiet :
   assert property (p_release_quiet)
   else $error("side B released while a rewind is requested");
 
   property p_rewind_inner;
-    @(posedge clk) disable iff (!rst_n) b_rewind_valid |-> join_type == JOIN_INNER;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) b_rewind_valid |-> join_type == JOIN_INNER;
   endproperty
   a_rewind_inner :
   assert property (p_rewind_inner)
   else $error("rewind requested in a semi or anti join");
 
   property p_rewind_no_take;
-    @(posedge clk) disable iff (!rst_n) b_rewind_valid |-> !b_ready;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) b_rewind_valid |-> !b_ready;
   endproperty
   a_rewind_no_take :
   assert property (p_rewind_no_take)
@@ -147,7 +158,7 @@ module rh_sort_join_checker
   // OUTPUT
   // ==========================================================================
   property p_out_held;
-    @(posedge clk) disable iff (!rst_n) out_valid && !out_ready && !flush |=> out_valid && $stable(
+    @(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && !out_ready && !flush |=> out_valid && $stable(
         out_bytes
     );
   endproperty
@@ -156,7 +167,7 @@ module rh_sort_join_checker
   else $error("output beat changed or dropped before it was taken");
 
   property p_out_count;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     out_valid |-> (out_bytes.count <= WR_COUNT_W'(LINE_BYTES)) &&
         ((join_type == JOIN_INNER) ? (out_bytes.count[3:0] == '0) : (out_bytes.count[2:0] == '0));
   endproperty
@@ -165,7 +176,7 @@ module rh_sort_join_checker
   else $error("output beat count %0d is not whole records", out_bytes.count);
 
   property p_out_full_unless_last;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     out_valid && !out_bytes.last |-> out_bytes.count == WR_COUNT_W'(LINE_BYTES);
   endproperty
   a_out_full_unless_last :
@@ -176,21 +187,21 @@ module rh_sort_join_checker
   // INTERNAL
   // ==========================================================================
   property p_a_pop_valid;
-    @(posedge clk) disable iff (!rst_n) join_a_pop |-> a_join_head_valid;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) join_a_pop |-> a_join_head_valid;
   endproperty
   a_a_pop_valid :
   assert property (p_a_pop_valid)
   else $error("side A popped with no record");
 
   property p_b_pop_valid;
-    @(posedge clk) disable iff (!rst_n) join_b_pop |-> b_join_head_valid;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) join_b_pop |-> b_join_head_valid;
   endproperty
   a_b_pop_valid :
   assert property (p_b_pop_valid)
   else $error("side B popped with no record");
 
   property p_queue_room;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     join_pack_valid |-> (queue_count < COUNT_W'(OUT_DEPTH)) || pack_join_taken;
   endproperty
   a_queue_room :
@@ -198,7 +209,7 @@ module rh_sort_join_checker
   else $error("result pushed into a full queue");
 
   property p_queue_bound;
-    @(posedge clk) disable iff (!rst_n) queue_count <= COUNT_W'(OUT_DEPTH);
+    @(posedge clk) disable iff (!rst_n || !reset_seen) queue_count <= COUNT_W'(OUT_DEPTH);
   endproperty
   a_queue_bound :
   assert property (p_queue_bound)
@@ -208,14 +219,14 @@ module rh_sort_join_checker
   // PASS CONTROL
   // ==========================================================================
   property p_start_idle;
-    @(posedge clk) disable iff (!rst_n) start |-> !join_side_enable;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) start |-> !join_side_enable;
   endproperty
   a_start_idle :
   assert property (p_start_idle)
   else $error("start while a pass is running");
 
   property p_flush_idle;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     flush |=> !join_side_enable && !out_valid && !b_rewind_valid && !done_valid;
   endproperty
   a_flush_idle :
@@ -223,14 +234,14 @@ module rh_sort_join_checker
   else $error("join stage still busy after flush");
 
   property p_idle_quiet;
-    @(posedge clk) disable iff (!rst_n) !join_side_enable |-> !a_ready && !b_ready && !out_valid;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) !join_side_enable |-> !a_ready && !b_ready && !out_valid;
   endproperty
   a_idle_quiet :
   assert property (p_idle_quiet)
   else $error("join stage moves data while idle");
 
   property p_done_pulse;
-    @(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) done_valid |=> !done_valid;
   endproperty
   a_done_pulse :
   assert property (p_done_pulse)
@@ -250,14 +261,14 @@ module rh_sort_join_checker
   end
 
   property p_closed_quiet;
-    @(posedge clk) disable iff (!rst_n) closed_q |-> !out_valid;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) closed_q |-> !out_valid;
   endproperty
   a_closed_quiet :
   assert property (p_closed_quiet)
   else $error("output beat after the closing beat");
 
   property p_done_after_close;
-    @(posedge clk) disable iff (!rst_n) done_valid |-> closed_q;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) done_valid |-> closed_q;
   endproperty
   a_done_after_close :
   assert property (p_done_after_close)
@@ -287,14 +298,14 @@ module rh_sort_join_checker
   end
 
   property p_a_after_end;
-    @(posedge clk) disable iff (!rst_n) a_ended_q |-> !a_ready;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) a_ended_q |-> !a_ready;
   endproperty
   a_a_after_end :
   assert property (p_a_after_end)
   else $error("side A ready after its end was taken");
 
   property p_b_after_end;
-    @(posedge clk) disable iff (!rst_n) b_ended_q |-> !b_ready;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) b_ended_q |-> !b_ready;
   endproperty
   a_b_after_end :
   assert property (p_b_after_end)
@@ -308,3 +319,5 @@ bind rh_sort_join rh_sort_join_checker #(
     .queue_count(u_pack.count_q),
     .*
 );
+
+/* verilator coverage_on */

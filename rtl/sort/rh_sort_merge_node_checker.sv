@@ -1,5 +1,7 @@
 // Run-end assertions of one merge node, bound to rh_sort_merge_node.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_sort_merge_node_checker
   import rh_pkg::*;
 (
@@ -17,6 +19,15 @@ module rh_sort_merge_node_checker
     input logic out_run_end,
     input logic node_empty      // no record, marker or beat held
 );
+
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   localparam int unsigned ENDS_W = 32;
 
@@ -45,12 +56,12 @@ module rh_sort_merge_node_checker
 
   // RUN ENDS
   a_out_run_end_paired :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
       out_valid && out_ready && out_run_end |-> out_ends_q < both_ends)
   else $error("merge node: output run end before both inputs ended the run");
 
   a_out_run_end_kept :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) node_empty |-> out_ends_q == both_ends)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush) node_empty |-> out_ends_q == both_ends)
   else
     $error(
         "merge node: empty with %0d runs ended on both sides and %0d out", both_ends, out_ends_q
@@ -77,3 +88,5 @@ bind rh_sort_merge_node rh_sort_merge_node_checker u_node_checker (
         && (g_side[1].g_bank[0].level_q == '0) && (g_side[1].g_bank[1].level_q == '0)
         && (g_side[1].g_bank[2].level_q == '0) && (g_side[1].g_bank[3].level_q == '0))
 );
+
+/* verilator coverage_on */

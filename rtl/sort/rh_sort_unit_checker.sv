@@ -1,7 +1,9 @@
-// Protocol, credit and abort assertions of the sort unit, bound by its testbench.
+// Protocol, credit and abort assertions of the sort unit, bound to rh_sort_unit.
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_sort_unit_checker
   import rh_pkg::*;
   import rh_sort_pkg::*;
@@ -53,6 +55,15 @@ module rh_sort_unit_checker
     input chunk_t                                           pool_alloc_chunk
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int unsigned WAIT_GRANTS = 512;  // grants to other leaves while one starves
 
   function automatic logic lanes_packed(input logic [SORT_LANES-1:0] lanes);
@@ -82,42 +93,42 @@ module rh_sort_unit_checker
   end
 
   a_abort_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       aborted_q && (since_abort_q >= 5'd16) |-> sort_seq_job_ready)
   else $error("sort unit: not ready 16 cycles after an abort");
 
   a_abort_silent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       aborted_q |-> !sort_seq_done_valid && !sort_dec_cmd_valid && (sort_rd_cmd_valid == '0) &&
       (sort_wr_open_valid == '0))
   else $error("sort unit: command, open or done after an abort");
 
   a_done_not_in_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_sort_abort |-> !sort_seq_done_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_sort_abort |-> !sort_seq_done_valid)
   else $error("sort unit: done in the abort cycle");
 
   // ==========================================================================
   // HANDSHAKES
   // ==========================================================================
   a_dec_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n || seq_sort_abort)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || seq_sort_abort)
       sort_dec_cmd_valid && !dec_sort_cmd_ready |=> sort_dec_cmd_valid && $stable(sort_dec_cmd))
   else $error("sort unit: decoder command dropped or changed while stalled");
 
   a_dec_cmd_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sort_dec_cmd_valid |-> sort_dec_cmd.job == job)
   else $error("sort unit: decoder command with another job tag");
 
   for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_leaf
     a_cmd_held :
-    assert property (@(posedge clk) disable iff (!rst_n || seq_sort_abort)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || seq_sort_abort)
         sort_rd_cmd_valid[leaf] && !rd_sort_cmd_ready[leaf] |=>
         sort_rd_cmd_valid[leaf] && $stable(sort_rd_cmd[leaf]))
     else $error("sort unit: leaf %0d command dropped or changed while stalled", leaf);
 
     a_cmd_shape :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         sort_rd_cmd_valid[leaf] |->
         (sort_rd_cmd[leaf].stream == stream_t'(STREAM_LEAF + leaf)) &&
         (sort_rd_cmd[leaf].job == job) && (sort_rd_cmd[leaf].lines != '0) &&
@@ -126,30 +137,30 @@ module rh_sort_unit_checker
     else $error("sort unit: leaf %0d command malformed", leaf);
 
     a_grant_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         fill_grant[leaf] |-> leaf_room[leaf] && fill_wants[leaf] && !flight_full)
     else $error("sort unit: leaf %0d granted without a free chunk or a ready command", leaf);
 
     a_drain_packed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         drain_valid[leaf] |-> lanes_packed(drain_lane_valid[leaf]))
     else $error("sort unit: leaf %0d lanes not packed", leaf);
 
     a_write_taken :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         ram_write_enable[leaf] |-> ram_write_ready[leaf])
     else $error("sort unit: leaf %0d region write met a full bank skid", leaf);
   end
 
   a_one_region_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_write_enable))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(ram_write_enable))
   else $error("sort unit: two run buffer writes in one cycle");
 
   // ==========================================================================
   // CHUNK POOL
   // ==========================================================================
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_grant))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(fill_grant))
   else $error("sort unit: two leaf grants in one cycle");
 
   // The free list always covers the chunks that each leaf owns and has not
@@ -169,52 +180,62 @@ module rh_sort_unit_checker
   end
 
   a_own_chunks_free :
-  assert property (@(posedge clk) disable iff (!rst_n) pool_free_count >= owned_idle)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pool_free_count >= owned_idle)
   else $error("sort unit: %0d chunks free, fewer than the %0d owned and idle", pool_free_count,
               owned_idle);
 
   a_chunks_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ($bits(held_total))'(pool_free_count) + held_total == ($bits(held_total))'(CHUNKS))
   else $error("sort unit: %0d free and %0d held chunks", pool_free_count, held_total);
 
   // A chunk leaves the free list only when no list holds it, and returns to
   // it only from a list.
   logic [CHUNKS-1:0] taken_q;
-  logic [CHUNKS-1:0] taken_next;
   logic release_unheld;
 
   always_comb begin
-    taken_next = taken_q;
     release_unheld = 1'b0;
     for (int unsigned port = 0; port < 3; port++) begin
       if (pool_release_valid[port]) begin
-        release_unheld = release_unheld || !taken_next[pool_release_chunk[port]];
-        taken_next[pool_release_chunk[port]] = 1'b0;
+        release_unheld = release_unheld || !taken_q[pool_release_chunk[port]];
+        for (int unsigned earlier = 0; earlier < port; earlier++) begin
+          if (pool_release_valid[earlier] && (pool_release_chunk[earlier] == pool_release_chunk[port]))
+          begin
+            release_unheld = 1'b1;
+          end
+        end
       end
-    end
-    if (alloc_valid) begin
-      taken_next[pool_alloc_chunk] = 1'b1;
     end
   end
 
+  // Only the chunks that move are written, and a clear of an empty pool writes nothing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_q <= '0;
     end else if (datapath_clear) begin
-      taken_q <= '0;
+      if (taken_q != '0) begin
+        taken_q <= '0;
+      end
     end else begin
-      taken_q <= taken_next;
+      for (int unsigned port = 0; port < 3; port++) begin
+        if (pool_release_valid[port]) begin
+          taken_q[pool_release_chunk[port]] <= 1'b0;
+        end
+      end
+      if (alloc_valid) begin
+        taken_q[pool_alloc_chunk] <= 1'b1;
+      end
     end
   end
 
   a_alloc_free_chunk :
-  assert property (@(posedge clk) disable iff (!rst_n || datapath_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || datapath_clear)
       alloc_valid |-> !taken_q[pool_alloc_chunk])
   else $error("sort unit: chunk %0d taken while a list holds it", pool_alloc_chunk);
 
   a_release_held_chunk :
-  assert property (@(posedge clk) disable iff (!rst_n || datapath_clear) !release_unheld)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || datapath_clear) !release_unheld)
   else $error("sort unit: a chunk returned that no list held");
 
   // ==========================================================================
@@ -241,7 +262,7 @@ module rh_sort_unit_checker
     end
 
     a_wait_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         passed_q <= ($bits(passed_q))'(WAIT_GRANTS))
     else $error("sort unit: leaf %0d passed over by %0d grants while the tree waits on it", leaf,
                 passed_q);
@@ -249,26 +270,26 @@ module rh_sort_unit_checker
 
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_stream
     a_open_held :
-    assert property (@(posedge clk) disable iff (!rst_n || seq_sort_abort)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || seq_sort_abort)
         sort_wr_open_valid[stream] && !wr_sort_open_ready[stream] |=>
         sort_wr_open_valid[stream] && $stable(sort_wr_open[stream]))
     else $error("sort unit: stream %0d open dropped or changed while stalled", stream);
 
     a_open_aligned :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         sort_wr_open_valid[stream] |->
         (sort_wr_open[stream].address[LINE_OFFSET_W-1:0] == '0) &&
         (sort_wr_open[stream].job == job))
     else $error("sort unit: stream %0d open malformed", stream);
 
     a_bytes_held :
-    assert property (@(posedge clk) disable iff (!rst_n || seq_sort_abort)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || seq_sort_abort)
         sort_wr_valid[stream] && !wr_sort_ready[stream] |=>
         sort_wr_valid[stream] && $stable(sort_wr_bytes[stream]))
     else $error("sort unit: stream %0d bytes dropped or changed while stalled", stream);
 
     a_bytes_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         sort_wr_valid[stream] |-> sort_wr_bytes[stream].count <= WR_COUNT_W'(LINE_BYTES))
     else $error("sort unit: stream %0d beat of more than a line", stream);
   end
@@ -277,16 +298,29 @@ module rh_sort_unit_checker
   // PASSES
   // ==========================================================================
   a_tree_packed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tree_out_valid |-> lanes_packed(tree_out_lane_valid))
   else $error("sort unit: merge tree lanes not packed");
 
   a_modes_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(join_mode && formation))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(join_mode && formation))
   else $error("sort unit: run formation during the join pass");
 
   a_rewind_in_join :
-  assert property (@(posedge clk) disable iff (!rst_n) join_rewind_valid |-> join_mode)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) join_rewind_valid |-> join_mode)
   else $error("sort unit: join rewind outside the join pass");
 
 endmodule
+
+bind rh_sort_unit rh_sort_unit_checker u_unit_checker (
+    .*,
+    .ram_write_enable  (u_run_buffer.write_enable),
+    .ram_write_ready   (u_run_buffer.write_ready),
+    .pool_free_count   (u_run_buffer.free_count),
+    .pool_held         (u_run_buffer.held),
+    .pool_release_valid(u_run_buffer.release_valid),
+    .pool_release_chunk(u_run_buffer.release_chunk),
+    .pool_alloc_chunk  (u_run_buffer.alloc_chunk)
+);
+
+/* verilator coverage_on */

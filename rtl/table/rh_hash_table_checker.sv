@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_hash_table_checker
   import rh_pkg::*;
 #(
@@ -26,11 +28,20 @@ module rh_hash_table_checker
     input logic       [INDEX_W:0] retire_used
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // OUTPUT STREAM
   // ==========================================================================
   property p_output_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     ht_wr_valid && !wr_ht_ready && !seq_ht_abort |=> ht_wr_valid && $stable(
         ht_wr_bytes
     );
@@ -40,7 +51,7 @@ module rh_hash_table_checker
   else $error("table output beat changed or dropped before it was taken");
 
   property p_output_whole_rows;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     ht_wr_valid |-> (ht_wr_bytes.count <= 7'd64) && (ht_wr_bytes.count[2:0] == 3'd0);
   endproperty
   a_output_whole_rows :
@@ -48,7 +59,7 @@ module rh_hash_table_checker
   else $error("table output beat is not a whole number of row identifiers");
 
   property p_output_in_probe;
-    @(posedge clk) disable iff (!rst_n) ht_wr_valid && ht_wr_bytes.last |-> probe_mode;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) ht_wr_valid && ht_wr_bytes.last |-> probe_mode;
   endproperty
   a_output_in_probe :
   assert property (p_output_in_probe)
@@ -58,21 +69,21 @@ module rh_hash_table_checker
   // COMMAND AND DONE
   // ==========================================================================
   property p_done_pulse;
-    @(posedge clk) disable iff (!rst_n) ht_seq_done_valid |=> !ht_seq_done_valid;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) ht_seq_done_valid |=> !ht_seq_done_valid;
   endproperty
   a_done_pulse :
   assert property (p_done_pulse)
   else $error("table done longer than one cycle");
 
   property p_done_code;
-    @(posedge clk) disable iff (!rst_n) ht_seq_done_valid |-> (ht_seq_done.code != CC_PENDING);
+    @(posedge clk) disable iff (!rst_n || !reset_seen) ht_seq_done_valid |-> (ht_seq_done.code != CC_PENDING);
   endproperty
   a_done_code :
   assert property (p_done_code)
   else $error("table done without a completion code");
 
   property p_abort_idle;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     seq_ht_abort |=> ht_seq_cmd_ready && !ht_wr_valid && !ht_seq_done_valid;
   endproperty
   a_abort_idle :
@@ -80,21 +91,21 @@ module rh_hash_table_checker
   else $error("table not idle and empty in the cycle after an abort");
 
   property p_input_in_job;
-    @(posedge clk) disable iff (!rst_n) ht_hash_ready |-> job_active;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) ht_hash_ready |-> job_active;
   endproperty
   a_input_in_job :
   assert property (p_input_in_job)
   else $error("table takes rows outside a build or probe");
 
   property p_command_alone;
-    @(posedge clk) disable iff (!rst_n) ht_seq_cmd_ready |-> !job_active;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) ht_seq_cmd_ready |-> !job_active;
   endproperty
   a_command_alone :
   assert property (p_command_alone)
   else $error("table takes a command while a job runs");
 
   property p_reset_quiet;
-    @(posedge clk) !rst_n |-> !ht_seq_cmd_ready && !ht_hash_ready && !ht_wr_valid;
+    @(posedge clk) disable iff (!reset_seen) !rst_n |-> !ht_seq_cmd_ready && !ht_hash_ready && !ht_wr_valid;
   endproperty
   a_reset_quiet :
   assert property (p_reset_quiet)
@@ -104,7 +115,7 @@ module rh_hash_table_checker
   // RETIREMENT
   // ==========================================================================
   property p_retire_bound;
-    @(posedge clk) disable iff (!rst_n) retire_used <= (INDEX_W + 1)'(RETIRE_DEPTH);
+    @(posedge clk) disable iff (!rst_n || !reset_seen) retire_used <= (INDEX_W + 1)'(RETIRE_DEPTH);
   endproperty
   a_retire_bound :
   assert property (p_retire_bound)
@@ -113,3 +124,5 @@ module rh_hash_table_checker
 endmodule
 
 bind rh_hash_table rh_hash_table_checker #(.RETIRE_DEPTH(RETIRE_DEPTH)) u_checker (.*);
+
+/* verilator coverage_on */

@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_table_chunk_checker (
     input logic clk,
     input logic rst_n,
@@ -16,30 +18,39 @@ module rh_table_chunk_checker (
     input logic bank_chunk_scrub_s4
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // PORT
   property p_chunk_port;
-    @(posedge clk) disable iff (!rst_n) chunk_write_now |-> !chunk_merge_read && !scrub_chunk_read;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) chunk_write_now |-> !chunk_merge_read && !scrub_chunk_read;
   endproperty
   a_chunk_port :
   assert property (p_chunk_port)
   else $error("chunk read and write in the same cycle");
 
   property p_walk_first;
-    @(posedge clk) disable iff (!rst_n) walk_now |-> !chunk_write_now && !chunk_merge_read;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) walk_now |-> !chunk_write_now && !chunk_merge_read;
   endproperty
   a_walk_first :
   assert property (p_walk_first)
   else $error("chain walk read lost the chunk port");
 
   property p_probe_no_append;
-    @(posedge clk) disable iff (!rst_n) ht_bank_probe |-> !append_write_s8 && !chunk_merge_read;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) ht_bank_probe |-> !append_write_s8 && !chunk_merge_read;
   endproperty
   a_probe_no_append :
   assert property (p_probe_no_append)
   else $error("chunk append during a probe");
 
   property p_clear_alone;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     chunk_clear |-> !chunk_write_now && !chunk_merge_read && !scrub_chunk_read && !walk_now;
   endproperty
   a_clear_alone :
@@ -48,14 +59,14 @@ module rh_table_chunk_checker (
 
   // SCRUB
   property p_scrub_write_alone;
-    @(posedge clk) disable iff (!rst_n) scrub_chunk_write_s8 |-> !append_write_s8;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) scrub_chunk_write_s8 |-> !append_write_s8;
   endproperty
   a_scrub_write_alone :
   assert property (p_scrub_write_alone)
   else $error("chunk scrub write-back met an append write");
 
   property p_scrub_read_own_slot;
-    @(posedge clk) disable iff (!rst_n) scrub_chunk_read |-> bank_chunk_scrub_s4 && !chunk_merge_read;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) scrub_chunk_read |-> bank_chunk_scrub_s4 && !chunk_merge_read;
   endproperty
   a_scrub_read_own_slot :
   assert property (p_scrub_read_own_slot)
@@ -64,3 +75,5 @@ module rh_table_chunk_checker (
 endmodule
 
 bind rh_table_bank_chunk rh_table_chunk_checker u_checker (.*);
+
+/* verilator coverage_on */

@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_table_queue_checker #(
     parameter int unsigned DEPTH   = 4,
     parameter int unsigned COUNT_W = 3,
@@ -15,15 +17,24 @@ module rh_table_queue_checker #(
     input logic               popped
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   property p_count_bound;
-    @(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(DEPTH);
+    @(posedge clk) disable iff (!rst_n || !reset_seen) count_q <= COUNT_W'(DEPTH);
   endproperty
   a_count_bound :
   assert property (p_count_bound)
   else $error("queue holds more entries than its depth");
 
   property p_no_overflow;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
     (int'(count_q) + int'(pushed) - int'(popped)) <= int'(DEPTH);
   endproperty
   a_no_overflow :
@@ -31,14 +42,14 @@ module rh_table_queue_checker #(
   else $error("queue pushed past its depth");
 
   property p_no_underflow;
-    @(posedge clk) disable iff (!rst_n) popped |-> (count_q != '0);
+    @(posedge clk) disable iff (!rst_n || !reset_seen) popped |-> (count_q != '0);
   endproperty
   a_no_underflow :
   assert property (p_no_underflow)
   else $error("queue popped while empty");
 
   property p_flush_empties;
-    @(posedge clk) disable iff (!rst_n) flush |=> (count_q == '0);
+    @(posedge clk) disable iff (!rst_n || !reset_seen) flush |=> (count_q == '0);
   endproperty
   a_flush_empties :
   assert property (p_flush_empties)
@@ -71,3 +82,5 @@ bind rh_table_bank_queue rh_table_queue_checker #(
     .pushed (push_count),
     .popped (pop)
 );
+
+/* verilator coverage_on */

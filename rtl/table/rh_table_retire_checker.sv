@@ -2,6 +2,8 @@
 // The disable iff terms sample the asynchronous reset, which is fine in checkers that are never
 // synthesized.
 /* verilator lint_off SYNCASYNCNET */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_table_retire_checker
   import rh_table_pkg::*;
 #(
@@ -29,10 +31,19 @@ module rh_table_retire_checker
     input logic          [       BANKS-1:0]            taken_q
 );
 
+  // Flops hold random values until the first reset, so nothing is checked before it
+  bit reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // REGISTERED GRANT
   // A grant worked out from the banks' next heads finds that head in place
   property p_grant_finds_result;
-    @(posedge clk) disable iff (!rst_n) (taken_q & ~bank_retire_valid) == '0;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) (taken_q & ~bank_retire_valid) == '0;
   endproperty
   a_grant_finds_result :
   assert property (p_grant_finds_result)
@@ -41,7 +52,7 @@ module rh_table_retire_checker
   for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_grant
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       property p_grant_subarray;
-        @(posedge clk) disable iff (!rst_n)
+        @(posedge clk) disable iff (!rst_n || !reset_seen)
             grant_q[sub][bank] |-> (bank_retire_result[bank].seq[SUBARRAY_W-1:0] == SUBARRAY_W'(sub));
       endproperty
       a_grant_subarray :
@@ -51,21 +62,21 @@ module rh_table_retire_checker
   end
 
   property p_single_result;
-    @(posedge clk) disable iff (!rst_n) (done_q & done_set) == '0;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) (done_q & done_set) == '0;
   endproperty
   a_single_result :
   assert property (p_single_result)
   else $error("second result for a retirement entry");
 
   property p_retire_ready;
-    @(posedge clk) disable iff (!rst_n) (done_clear & ~done_q) == '0;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) (done_clear & ~done_q) == '0;
   endproperty
   a_retire_ready :
   assert property (p_retire_ready)
   else $error("entry retired before its result");
 
   property p_skid_room;
-    @(posedge clk) disable iff (!rst_n) issue_s2 |-> skid_push_ready;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) issue_s2 |-> skid_push_ready;
   endproperty
   a_skid_room :
   assert property (p_skid_room)
@@ -106,7 +117,7 @@ module rh_table_retire_checker
   end
 
   property p_take_in_order;
-    @(posedge clk) disable iff (!rst_n) take != '0 |-> lanes_packed(
+    @(posedge clk) disable iff (!rst_n || !reset_seen) take != '0 |-> lanes_packed(
         take
     ) && (head_q[INDEX_W-1:0] == INDEX_W'(retired_q));
   endproperty
@@ -115,7 +126,7 @@ module rh_table_retire_checker
   else $error("retire: take %b at head %0d after %0d retired", take, head_q, retired_q);
 
   property p_emit_packed;
-    @(posedge clk) disable iff (!rst_n) retire_emit_valid |-> lanes_packed(
+    @(posedge clk) disable iff (!rst_n || !reset_seen) retire_emit_valid |-> lanes_packed(
         retire_emit_group.lane_valid
     );
   endproperty
@@ -124,7 +135,7 @@ module rh_table_retire_checker
   else $error("retire: emitted lanes %b not packed", retire_emit_group.lane_valid);
 
   property p_lanes_counted;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
         (emitted_q <= retired_q) && (retire_ht_busy || (emitted_q == retired_q));
   endproperty
   a_lanes_counted :
@@ -137,3 +148,5 @@ bind rh_table_retire rh_table_retire_checker #(
     .BANKS       (BANKS),
     .RETIRE_DEPTH(RETIRE_DEPTH)
 ) u_checker (.*);
+
+/* verilator coverage_on */

@@ -4,6 +4,8 @@
 /* verilator lint_off SYNCASYNCNET */
 // The whole job comes in by port for the bind, and only its stability is checked.
 /* verilator lint_off UNUSEDSIGNAL */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_qae_stage_checker
   import rh_pkg::*;
 (
@@ -81,3 +83,5 @@ bind rh_qae rh_qae_stage_checker u_stage_checker (
     .seq_wr_job_valid_s1    (seq_wr_job_valid_s1),
     .seq_wr_abort_valid_s1  (seq_wr_abort_valid_s1)
 );
+
+/* verilator coverage_on */

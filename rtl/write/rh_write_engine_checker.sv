@@ -1,4 +1,6 @@
 // Protocol and invariant checks bound into rh_write_engine.
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_write_engine_checker
   import rh_pkg::*;
 (
@@ -125,3 +127,5 @@ module rh_write_engine_checker
 endmodule
 
 bind rh_write_engine rh_write_engine_checker u_checker (.*);
+
+/* verilator coverage_on */

@@ -2,6 +2,8 @@
 /* verilator lint_off SYNCASYNCNET */
 // Whole ports come in for the bind, and only some are checked.
 /* verilator lint_off UNUSEDSIGNAL */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_write_job_account_checker
   import rh_pkg::*;
   import rh_write_pkg::*;
@@ -90,3 +92,5 @@ module rh_write_job_account_checker
 endmodule
 
 bind rh_write_job_account rh_write_job_account_checker u_account_checker (.*);
+
+/* verilator coverage_on */

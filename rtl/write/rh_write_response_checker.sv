@@ -2,6 +2,8 @@
 /* verilator lint_off SYNCASYNCNET */
 // Whole ports come in for the bind, and only some are checked.
 /* verilator lint_off UNUSEDSIGNAL */
+// Line coverage leaves the checkers out, so they carry no line points. Cover properties stay.
+/* verilator coverage_off */
 module rh_write_response_checker
   import rh_pkg::*;
 #(
@@ -55,3 +57,5 @@ endmodule
 bind rh_write_response rh_write_response_checker #(
     .TRACK_DEPTH(TRACK_DEPTH)
 ) u_response_checker (.*);
+
+/* verilator coverage_on */

@@ -12,5 +12,4 @@ rtl/frontend/rh_frontend_tag_table.sv
 rtl/frontend/rh_job_frontend.sv
 rtl/frontend/rh_frontend_checker.sv
 rtl/frontend/rh_frontend_arbiter_checker.sv
-dv/unit/frontend/bind.sv
 dv/unit/frontend/tb.sv

@@ -139,17 +139,6 @@ module tb;
       .ras_sort_scrub       ('0)
   );
 
-  bind rh_sort_unit rh_sort_unit_checker u_unit_checker (
-      .*,
-      .ram_write_enable  (u_run_buffer.write_enable),
-      .ram_write_ready   (u_run_buffer.write_ready),
-      .pool_free_count   (u_run_buffer.free_count),
-      .pool_held         (u_run_buffer.held),
-      .pool_release_valid(u_run_buffer.release_valid),
-      .pool_release_chunk(u_run_buffer.release_chunk),
-      .pool_alloc_chunk  (u_run_buffer.alloc_chunk)
-  );
-
   // ==========================================================================
   // BENCH STATE
   // ==========================================================================

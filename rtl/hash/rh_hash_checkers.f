@@ -1,0 +1,1 @@
+rtl/hash/rh_hash_unit_checker.sv

@@ -1,0 +1,1 @@
+rtl/partition/rh_partitioner_checker.sv

@@ -1,0 +1,1 @@
+rtl/top/rh_qae_stage_checker.sv
