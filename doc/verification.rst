@@ -577,7 +577,7 @@ Formal proofs
 
 ``make formal`` runs ``dv/formal/run.sh``, which runs every SymbiYosys proof in ``dv/formal/`` on the unit as built, at the small parameters below, and then the proof's planted fault. A fault is one line of ``dv/formal/faults.tsv`` (proof, file, old text, new text), applied to a copy of the repository under ``build/formal/fault/``, and it counts as found only when the proof returns a counterexample. A time-out, an undecided induction or a tool error counts as a failure for both. The script prints one line per proof and per fault with the kind of proof, the CPU seconds of all tool runs, and ``N passed, N failed``, and exits non-zero unless every proof passes and every fault is found.
 
-Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, drives its inputs under assumptions, and holds the properties as immediate or single-expression assertions, because the ``read_slang`` frontend reads no SVA implication or sequence. The induction invariants read the unit's own registers by hierarchical name. Each property also has a concurrent SVA twin in a bound checker module, which runs in the unit's bench in Verilator. Most assumptions about a unit's neighbours are assertions in its checker too (``a_answer_expected``, ``a_request_held``, ``a_single_result``, ``a_done_running`` and ``a_ack_expected``, and the input checks of ``rh_sort_core_checker``), so the benches check what the proofs assumed.
+Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, drives its inputs under assumptions, and holds the properties as immediate or single-expression assertions, because the ``read_slang`` frontend reads no SVA implication or sequence. The induction invariants read the unit's own registers by hierarchical name. Each property also has a concurrent SVA twin in a bound checker module, which runs in the unit's bench and in the top-level bench in Verilator. Most assumptions about a unit's neighbours are assertions in its checker too (``a_answer_expected``, ``a_request_held``, ``a_single_result``, ``a_done_running`` and ``a_ack_expected``, and the input checks of ``rh_sort_core_checker``), so the benches check what the proofs assumed.
 
 .. list-table::
    :header-rows: 1
@@ -767,7 +767,7 @@ What is not run
 
 * ``make pnr`` was run on ``rh_ras`` and ``rh_irq_ctrl`` only, and ``make gatesim`` on every unit up to the page decoder, with the figures in the measured results (Layout). The top-level test on gate-level netlists (``make gatetop``) passed with four small units and failed with the front end and the read engine (Known issues).
 * ``make synth`` was run for the whole ``rh_qae`` of this release, and its figures are in the README's synthesis table. The rows of units that this release's register stages did not change are from the run before them.
-* The top-level testbench binds the checkers of the recovery controller, the sequencer, the write engine and the filter unit (``rtl/recovery/rh_recovery_checkers.f``, ``rtl/frontend/rh_frontend_checkers.f``, ``rtl/write/rh_write_checkers.f`` and ``rtl/filter/rh_filter_checkers.f``), and the checkers of the register stages between units (``rh_qae_stage_checker`` and ``rh_ras_inject_stage_checker``), whose assertions and cover properties run in every top-level run. The other units' checker modules (common, table, sort, decoder, read engine, hash unit, partitioner, front end, registers and RAS) are not bound there, so their concurrent assertions run only in their own benches. Each bound checker holds its assertions off until the first reset, because the registers start random.
+* Every unit checker module is bound in the top-level testbench as well as in its unit's bench. ``dv/top/files.f`` takes the checker file list of every folder of ``rtl/`` (``rh_*_checkers.f``), so the assertions of the common FIFO, handshake, RAM and scrubber checkers, the register, interrupt and RAS checkers, the front end, arbiter, sequencer and recovery checkers, the read engine and drain, decoder, hash unit, table, filter, partitioner, sort, write engine and register stage checkers run in every top-level run. The recovery checkers have no unit bench and run at the top only. Each checker holds its assertions off until it has seen its own reset input low at a clock edge, because the registers start random and the units' resets come from synchronizers that start random too. The checkers carry no line coverage points (the coverage report leaves them out), and their cover properties are kept.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
 * The protocol models were written while the RTL was being written, not before it.
 
@@ -794,7 +794,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). A table bank still offers one ECC event a cycle, chosen among its two bucket halves and its overflow chunks, so two of them found in one cycle count once. This was found by reading the design, and no run shows it. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and it does not. The rehearsal of this release, ``bash .ci/run`` on a clean clone with an empty HOME on an 8-core machine, passed in 3,096 s and took 17,507 CPU-seconds (16,981 user and 525 system, by ``/usr/bin/time``), 292 core-minutes: test runs 9,316 CPU-s, bench builds 3,695, mutants 3,185, formal 677, elaboration 408, lint 152 and the coverage report 22. Other builds loaded the machine to 8 to 15 for its first half, and the previous release's rehearsal took 7,729 CPU-s on a quiet machine, so how much of the rise is load and how much is this release's new runs and its 200-cycle write responses in the rate runs was not measured. The Verilator runtime objects are now compiled once per set of flags (about 130 CPU-s less in ``make test``). Binding every unit checker in the top-level bench, each holding its assertions off until the first reset, was built and 40 top-level runs passed with it, but it raised the CPU of five sample runs by 47% and was left out, so those checkers still run in their own benches only.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and it does not. The rehearsal of this release, ``bash .ci/run`` on a clean clone with an empty HOME on an 8-core machine, passed in 3,096 s and took 17,507 CPU-seconds (16,981 user and 525 system, by ``/usr/bin/time``), 292 core-minutes: test runs 9,316 CPU-s, bench builds 3,695, mutants 3,185, formal 677, elaboration 408, lint 152 and the coverage report 22. Other builds loaded the machine to 8 to 15 for its first half, and the previous release's rehearsal took 7,729 CPU-s on a quiet machine, so how much of the rise is load and how much is this release's new runs and its 200-cycle write responses in the rate runs was not measured. The Verilator runtime objects are now compiled once per set of flags (about 130 CPU-s less in ``make test``). Every unit checker is now bound in the top-level bench (What is not run), which adds CPU to every top-level run. Five sample runs were each run twice on the build without the binding and on the build with it, in turn, on a machine shared with other builds, and the lower CPU seconds of each pair were 22.5 and 21.5 (``build_probe_inner``), 4.7 and 5.6 (``sort_one_pass``), 6.9 and 7.8 (``filter_rate``), 21.2 and 23.8 (``partition_rate_16``) and 49.5 and 61.3 (``mix_random_1``), 105 and 120 in all, or 14% more, against the 10% aimed at. Two runs of one build differed by up to 30% with the load, so the figures per run are not firm. The cost is spread over the checkers rather than held by one. Each concurrent assertion is evaluated in every cycle, idle units included, and a profile of ``partition_rate_16`` put about 2% of the run each in the checkers of the 16 table banks, the order checks of the 15 merge nodes and the copies of the values that the assertions sample. The bench builds took 101 CPU-s to verilate and 696 to compile with the binding, against 92 and 643 without it.
 * Layout is shown for ``rh_ras``, ``rh_irq_ctrl`` and ``rh_registers`` only (``make pnr``). ``rh_ras`` and ``rh_irq_ctrl`` were laid out again after this release's interrupt and reset mends, and ``rh_registers``, which they left unchanged, was not. ``rh_job_sequencer``, the other units with macros and every larger unit were not laid out, because a layout of 30,000 cells or more takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.

@@ -1,10 +1,18 @@
 -f rtl/rh_qae.f
--f rtl/recovery/rh_recovery_checkers.f
+-f rtl/common/rh_common_checkers.f
+-f rtl/regs/rh_regs_checkers.f
+-f rtl/ras/rh_ras_checkers.f
 -f rtl/frontend/rh_frontend_checkers.f
--f rtl/write/rh_write_checkers.f
+-f rtl/recovery/rh_recovery_checkers.f
+-f rtl/read/rh_read_checkers.f
+-f rtl/decoder/rh_decoder_checkers.f
+-f rtl/hash/rh_hash_checkers.f
+-f rtl/table/rh_table_checkers.f
 -f rtl/filter/rh_filter_checkers.f
-rtl/ras/rh_ras_inject_stage_checker.sv
-rtl/top/rh_qae_stage_checker.sv
+-f rtl/partition/rh_partition_checkers.f
+-f rtl/sort/rh_sort_checkers.f
+-f rtl/write/rh_write_checkers.f
+-f rtl/top/rh_top_checkers.f
 dv/model/rh_model_pkg.sv
 dv/top/rh_axi_mem_model.sv
 dv/top/rh_top_monitor.sv

@@ -105,9 +105,19 @@ module rh_fifo_checker #(
   end
 
   // An entry damaged in place must leave flagged, and every other one as pushed and flipped
+  // The entry is compared only on a pop, and the assertion samples one bit
+  logic pop_differs;
+
+  always_comb begin
+    pop_differs = 1'b0;
+    if (pop) begin
+      pop_differs = (pop_data != model_entry_q[model_head_q]);
+    end
+  end
+
   a_pop_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      pop |-> parity_error || (pop_data == model_entry_q[model_head_q]))
+      pop |-> parity_error || !pop_differs)
   else $error("fifo: popped entry is not the oldest one pushed");
 
   a_single_flip_found :

@@ -49,9 +49,18 @@ module rh_handshake_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stalled_q |-> valid)
   else $error("handshake: valid dropped before ready");
 
+  logic payload_changed;
+
+  always_comb begin
+    payload_changed = 1'b0;
+    if (stalled_q) begin
+      payload_changed = (payload != payload_q);
+    end
+  end
+
   a_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      stalled_q |-> payload == payload_q)
+      stalled_q |-> !payload_changed)
   else $error("handshake: payload changed while stalled");
 
 endmodule

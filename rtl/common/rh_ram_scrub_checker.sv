@@ -8,21 +8,21 @@ module rh_ram_scrub_checker #(
     parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input rh_pkg::ras_scrub_t        scrub,
-    input logic                      read_idle,
-    input logic                      write_idle,
-    input logic                      user_write,
-    input logic         [ADDR_W-1:0] user_write_address,
-    input logic                      scrub_read,
-    input logic         [ADDR_W-1:0] scrub_address,
-    input logic                      scrub_read_s1,
-    input logic                      check_s2,
-    input logic                      writeback,
-    input logic         [ADDR_W-1:0] writeback_address,
-    input logic                      busy,
-    input logic         [ DEPTH-1:0] written_q
+    input logic                            clk,
+    input logic                            rst_n,
+    input rh_pkg::ras_scrub_t              scrub,
+    input logic                            read_idle,
+    input logic                            write_idle,
+    input logic                            user_write,
+    input logic               [ADDR_W-1:0] user_write_address,
+    input logic                            scrub_read,
+    input logic               [ADDR_W-1:0] scrub_address,
+    input logic                            scrub_read_s1,
+    input logic                            check_s2,
+    input logic                            writeback,
+    input logic               [ADDR_W-1:0] writeback_address,
+    input logic                            busy,
+    input logic               [ DEPTH-1:0] written_q
 );
 
   // Flops hold random values until the first reset, so nothing is checked before it
@@ -80,8 +80,19 @@ module rh_ram_scrub_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) writeback |-> write_idle)
   else $error("scrub: write-back while the user writes");
 
+  // The written flag is looked up only on a scrub read, so the assertion samples one bit
+  logic scrub_word_written;
+
+  always_comb begin
+    scrub_word_written = 1'b1;
+    if (scrub_read) begin
+      scrub_word_written = written_q[scrub_address];
+    end
+  end
+
   a_read_written_word :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) scrub_read |-> written_q[scrub_address])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      scrub_read |-> scrub_word_written)
   else $error("scrub: read of word %0d, never written since reset", scrub_address);
 
   // ONE OPERATION AT A TIME

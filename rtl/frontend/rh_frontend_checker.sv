@@ -98,11 +98,35 @@ module rh_frontend_checker
       fe_seq_job_valid && !seq_fe_job_ready && !pb_drop |=> fe_seq_job_valid)
   else $error("frontend: job offer withdrawn without a drop");
 
+  // The offer is copied in the first cycle of its stall, so the wide job is not sampled
+  logic          offer_stalled_q;
+  job_dispatch_t offer_q;
+  logic          offer_changed;
+
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      offer_stalled_q <= 1'b0;
+    end else begin
+      offer_stalled_q <= fe_seq_job_valid && !seq_fe_job_ready && !pb_drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fe_seq_job_valid && !seq_fe_job_ready && !pb_drop && !offer_stalled_q) begin
+      offer_q <= fe_seq_job;
+    end
+  end
+
+  always_comb begin
+    offer_changed = 1'b0;
+    if (offer_stalled_q) begin
+      offer_changed = (fe_seq_job != offer_q);
+    end
+  end
+
   a_job_stable :
   assert property (@(posedge clk) disable iff (!local_rst_n || !reset_seen)
-      fe_seq_job_valid && !seq_fe_job_ready && !pb_drop |=> $stable(
-      fe_seq_job
-  ))
+      offer_stalled_q |-> !offer_changed)
   else $error("frontend: job offer changed while stalled");
 
   // ==========================================================================

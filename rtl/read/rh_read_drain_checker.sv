@@ -51,21 +51,26 @@ module rh_read_drain_checker
   // turn of the round robin.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     logic              waiting;
+    logic              waiting_q;
     logic [WAIT_W-1:0] wait_q;
 
     assign waiting = drain_request[slot] && slot_discard_q[slot] && !drain_grant[slot];
 
+    // The request of the cycle before is registered here rather than taken by |=>, which the
+    // simulator evaluated against the wrong cycle inside this generate loop at the top level
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        wait_q <= '0;
+        wait_q    <= '0;
+        waiting_q <= 1'b0;
       end else begin
-        wait_q <= waiting ? wait_q + 1'b1 : '0;
+        wait_q    <= waiting ? wait_q + 1'b1 : '0;
+        waiting_q <= waiting;
       end
     end
 
     a_request_held :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        waiting |=> drain_request[slot] && slot_discard_q[slot])
+        waiting_q |-> drain_request[slot] && slot_discard_q[slot])
     else $error("read drain: discarded slot %0d left its stream head before it was freed", slot);
 
     a_drain_bound :

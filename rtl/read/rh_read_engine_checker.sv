@@ -195,19 +195,49 @@ module rh_read_engine_checker
   // ==========================================================================
   // COMMANDS
   // ==========================================================================
+  // A stalled command is copied in the first cycle of its stall, and the wide compares run
+  // only while a command is offered, so the assertions sample single bits
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_command
+    logic    stalled;
+    logic    stalled_q;
+    rd_cmd_t command_q;
+    logic    command_changed;
+    logic    command_malformed;
+
+    assign stalled = unit_rd_cmd_valid[stream] && !rd_unit_cmd_ready[stream] && !seq_rd_abort_valid;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stalled_q <= 1'b0;
+      end else begin
+        stalled_q <= stalled;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stalled && !stalled_q) begin
+        command_q <= unit_rd_cmd[stream];
+      end
+    end
+
+    always_comb begin
+      command_changed   = 1'b0;
+      command_malformed = 1'b0;
+      if (unit_rd_cmd_valid[stream]) begin
+        command_changed = stalled_q && (unit_rd_cmd[stream] != command_q);
+        command_malformed = (unit_rd_cmd[stream].lines == '0) ||
+            (unit_rd_cmd[stream].address[LINE_OFFSET_W-1:0] != '0);
+      end
+    end
+
     a_cmd_held :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        unit_rd_cmd_valid[stream] && !rd_unit_cmd_ready[stream] && !seq_rd_abort_valid |=>
-        unit_rd_cmd_valid[stream] && $stable(
-        unit_rd_cmd[stream]
-    ))
+        stalled_q |-> unit_rd_cmd_valid[stream] && !command_changed)
     else $error("read checker: command on stream %0d changed while stalled", stream);
 
     a_cmd_format :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) unit_rd_cmd_valid[stream] |->
-        (unit_rd_cmd[stream].lines != '0) &&
-        (unit_rd_cmd[stream].address[LINE_OFFSET_W-1:0] == '0))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        unit_rd_cmd_valid[stream] |-> !command_malformed)
     else $error("read checker: command on stream %0d is empty or unaligned", stream);
   end
 

@@ -123,19 +123,30 @@ module rh_sort_core_checker
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stalled_q |-> in_valid[stream] || flush)
     else $error("sort core: input %0d valid dropped before ready", stream);
 
+    // The wide compare runs only in a stall, and the assertion samples one bit
+    logic beat_changed;
+
+    always_comb begin
+      beat_changed = 1'b0;
+      if (stalled_q) begin
+        beat_changed = (beat != beat_q);
+      end
+    end
+
     a_in_beat_stable :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stalled_q |-> (beat == beat_q) || flush)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        stalled_q |-> !beat_changed || flush)
     else $error("sort core: input %0d beat changed while stalled", stream);
 
     a_in_lanes_packed :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid[stream] |-> lanes_packed(
-        beat.lane_valid
+        in_lane_valid[stream]
     ))
     else $error("sort core: input %0d lanes not packed from lane 0", stream);
 
     a_in_full_before_end :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        in_valid[stream] && !beat.run_end |-> &beat.lane_valid)
+        in_valid[stream] && !in_end[stream] |-> &in_lane_valid[stream])
     else $error("sort core: input %0d beat short of four records before the end", stream);
 
     if (!INPUT_ORDERED) begin : g_unordered
@@ -156,9 +167,13 @@ module rh_sort_core_checker
         end
       end
 
-      assign wrong_take[stream] = in_valid[stream] && in_ready[stream] && !beat_ordered(
-          in_records[stream], in_lane_valid[stream], run_open_q, last_key_q
-      );
+      always_comb begin
+        wrong_take[stream] = 1'b0;
+        if (in_valid[stream] && in_ready[stream]) begin
+          wrong_take[stream] =
+              !beat_ordered(in_records[stream], in_lane_valid[stream], run_open_q, last_key_q);
+        end
+      end
     end
   end
 
@@ -250,9 +265,28 @@ module rh_sort_core_checker
     end
   end
 
+  // The wide compare and the order check run only when there is a beat, and the
+  // assertions sample one bit each
+  logic out_changed;
+  logic out_unordered;
+
+  always_comb begin
+    out_changed = 1'b0;
+    if (out_stalled_q) begin
+      out_changed = (out_beat != out_beat_q);
+    end
+  end
+
+  always_comb begin
+    out_unordered = 1'b0;
+    if (out_valid) begin
+      out_unordered = !beat_ordered(out_records, out_lane_valid, out_run_open_q, out_last_key_q);
+    end
+  end
+
   a_out_beat_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      out_stalled_q |-> (out_beat == out_beat_q) || flush)
+      out_stalled_q |-> !out_changed || flush)
   else $error("sort core: output beat changed while stalled");
 
   a_out_beat_known :
@@ -277,9 +311,8 @@ module rh_sort_core_checker
   else $error("sort core: empty output beat inside a run");
 
   a_out_ascending :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || disordered_q) out_valid |-> beat_ordered(
-      out_records, out_lane_valid, out_run_open_q, out_last_key_q
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || disordered_q)
+      out_valid |-> !out_unordered)
   else $error("sort core: output run not ascending");
 
 endmodule

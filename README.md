@@ -257,6 +257,6 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
 - The recovery controller reads every input twice (a counting pass).
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
-- CI is over its budget of 120 core-minutes. The rehearsal of this release took 17,507 CPU-s (292 core-minutes) on a clean clone: test runs 9,316, bench builds 3,695, mutants 3,185, formal 677, elaboration 408 and lint 152. A load of 8 to 15 from other builds shared the 8 cores for its first half, which inflates CPU seconds (the previous release measured 7,729 on a quiet machine), so the figure for a quiet machine is not known. The Verilator runtime is now compiled once per set of flags. Binding every unit checker in the top-level bench was built and run (40 top-level runs passed with every checker bound, no assertion fired) but left out, because it raised the CPU of five sample runs by 47%.
+- CI is over its budget of 120 core-minutes. The rehearsal of this release took 17,507 CPU-s (292 core-minutes) on a clean clone: test runs 9,316, bench builds 3,695, mutants 3,185, formal 677, elaboration 408 and lint 152. A load of 8 to 15 from other builds shared the 8 cores for its first half, which inflates CPU seconds (the previous release measured 7,729 on a quiet machine), so the figure for a quiet machine is not known. The Verilator runtime is now compiled once per set of flags. Every unit checker is now bound in the top-level bench as well as in its own, which raised the CPU of five sample runs by 14% in all (against the 10% aimed at), with the figures of each run in the verification plan (Known issues).
 - `syn/synth.py` is 376 lines, with 131 more in `syn/flow_files.py`, more than the few short scripts the project aims at.
 - Layout was run on `rh_ras`, `rh_irq_ctrl` and `rh_registers` only, so `make pnr` is not shown for the block. `rh_ras` and `rh_irq_ctrl` were laid out again after this release's interrupt and reset mends, and `rh_registers`, which they left unchanged, was not. Their routed netlists passed `make gatesim` (`rh_ras` 5 outputs, `rh_irq_ctrl` 4, none unknown). The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, and on ten units after the last change. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
