@@ -767,7 +767,7 @@ What is not run
 
 * ``make pnr`` was run on ``rh_ras`` and ``rh_irq_ctrl`` only, and ``make gatesim`` on every unit up to the page decoder, with the figures in the measured results (Layout). The top-level test on gate-level netlists (``make gatetop``) passed with four small units and failed with the front end and the read engine (Known issues).
 * ``make synth`` was run for the whole ``rh_qae`` of this release, and its figures are in the README's synthesis table. The rows of units that this release's register stages did not change are from the run before them.
-* Every unit checker module is bound in the top-level testbench as well as in its unit's bench. ``dv/top/files.f`` takes the checker file list of every folder of ``rtl/`` (``rh_*_checkers.f``), so the assertions of the common FIFO, handshake, RAM and scrubber checkers, the register, interrupt and RAS checkers, the front end, arbiter, sequencer and recovery checkers, the read engine and drain, decoder, hash unit, table, filter, partitioner, sort, write engine and register stage checkers run in every top-level run. The recovery checkers have no unit bench and run at the top only. Each checker holds its assertions off until it has seen its own reset input low at a clock edge, because the registers start random and the units' resets come from synchronizers that start random too. The checkers carry no line coverage points (the coverage report leaves them out), and their cover properties are kept.
+* Every unit checker module is bound in the top-level testbench as well as in its unit's bench. ``dv/top/files.f`` takes the checker file list of every folder of ``rtl/`` (``rh_*_checkers.f``), so the assertions of the common FIFO, handshake, RAM and scrubber checkers, the register, interrupt and RAS checkers, the front end, arbiter, sequencer and recovery checkers, the read engine and drain, decoder, hash unit, table, filter, partitioner, sort, write engine and register stage checkers run in every top-level run. The recovery checkers have no unit bench and run at the top only. Each checker holds its assertions off until it has seen its own reset input low at a clock edge, because the registers start random and the units' resets come from synchronizers that start random too. The checkers carry no line coverage points (the coverage report leaves them out), and their cover properties are kept. With the binding, 35 top-level runs of every kind (build and probe, filter, partition, sort, SMJ, recovery, reset, ABORT, containment, RAS and mix) passed, and the other top-level runs were not run with it.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
 * The protocol models were written while the RTL was being written, not before it.
 
