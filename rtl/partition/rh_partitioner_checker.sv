@@ -35,7 +35,8 @@ module rh_partitioner_checker
     input logic       [LANES-1:0]            flush_valid,
     input logic                              flush_room,
     input logic                              null_room,
-    input logic                              end_valid
+    input logic                              end_valid,
+    input logic                              line_dropped  // output line dropped on its parity
 );
 
   // Flops hold random values until the first reset, so nothing is checked before it
@@ -73,12 +74,13 @@ module rh_partitioner_checker
   ))
   else $error("partitioner: decoder command changed or dropped before it was taken");
 
+  // A held line that fails its parity is dropped instead of offered
   a_line_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       part_wr_line_valid && !wr_part_line_ready && !seq_part_abort
-      |=> part_wr_line_valid && $stable(
+      |=> line_dropped || (part_wr_line_valid && $stable(
       part_wr_line
-  ))
+  )))
   else $error("partitioner: line changed or dropped before it was taken");
 
   a_valid_known :
@@ -450,7 +452,8 @@ endmodule
 
 bind rh_partitioner rh_partitioner_checker u_partitioner_checker (
     .*,
-    .state_q(4'(state_q))
+    .state_q(4'(state_q)),
+    .line_dropped(u_output.out_valid_q && u_output.out_bad)
 );
 
 /* verilator coverage_on */
