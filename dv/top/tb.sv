@@ -1068,6 +1068,7 @@ module tb;
   `include "rh_top_reset_irq_tests.svh"
   `include "rh_top_contain2_tests.svh"
   `include "rh_top_contain3_tests.svh"
+  `include "rh_top_recovery2_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -1106,6 +1107,7 @@ module tb;
       if (!found) run_reset_irq_test(test_name, found);
       if (!found) run_contain2_test(test_name, found);
       if (!found) run_contain3_test(test_name, found);
+      if (!found) run_recovery2_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
