@@ -207,7 +207,7 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
    * - ``contain3_abort_reset_stress_1``, ``contain3_abort_reset_stress_2``
      - 40 events 50 to 900 cycles apart on four rings, each an ABORT of a ring with jobs pending or a ring reset, while ring 0 runs joins and FILTERs and rings 1 to 3 (ring 3 in chain mode) run FILTERs, SORTs and PARTITIONs of a few hundred rows, with reads after 30 to 60 cycles and writes after 10 to 30, reordered, at 90% readiness. A job may report ABORTED only if it was one of its ring's first two jobs without a status response when an ABORT was answered, and must report it if it had issued a data read before the answer and had a data write response after it. After a ring reset, a status may come only from a job whose data writes all had their responses at the answer, and the ring's other jobs are taken back once RESET_BUSY clears, before the ring is set up again. Every other job must match the model, the engine must not hang, and every ring must then run a FILTER that succeeds
    * - ``recovery_signed_bucket``
-     - one BUILD with KEY0_SIGNED from 32-bit pages with null bitmaps marks the table through seventeen keys of one bucket pair, among 120 values from -48 to 47 and the 16-bit extremes. One inner PROBE of 16-bit signed pages with nulls, values on both sides of zero, then recovers with no job on another ring. FLAGS, depth 1, every output record and the table state are checked against the model, and the run refuses a probe side that would join the same read as unsigned. It is the cheaper catching run of mutant M50
+     - one BUILD with KEY0_SIGNED from 32-bit pages with null bitmaps marks the table through seventeen keys of one bucket pair, among 120 values from -48 to 47 and the 16-bit extremes. One inner PROBE of 16-bit signed pages with nulls, values on both sides of zero, then recovers with no job on another ring. FLAGS, depth 1, every output record and the table state are checked against the model, and the run refuses a probe side that would join the same read as unsigned. With mutant M50 selected, the PROBE writes no record where the model gives 119 (ROWS_OUT 0x77), so the run kills M50 in about 12 CPU-s (25,000 cycles) where ``recovery_signed_keys`` takes about 240
 
 Runs of the RAS, overflow chunk, fallback and filter additions
 --------------------------------------------------------------
