@@ -10,7 +10,7 @@
 
   // One BUILD of 32-bit signed pages overflows one bucket pair with seventeen keys, among
   // values on both sides of zero. One inner PROBE of 16-bit signed pages then recovers, and
-  // most of its matches exist only after sign extension.
+  // its negative keys match only after sign extension.
   task automatic test_recovery_signed_bucket();
     /*verilator no_inline_task*/
     longint unsigned hash_seed = 64'h5161_0002;
