@@ -1129,6 +1129,6 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
 
 * The sort unit's record queues, holds and packers outside the join carry parity (MEMORY 5, FIFO numbers 0 to 25), and the runs ``sort_unit.parity_*`` flip one bit in each of them. The writer's hold is never filled by a SORT, because a merge tree beat is short only at the end of a run, every run but the last of a pass is a whole number of 256-record blocks, and the last run's short beat closes the pass. So ``parity_writer`` finds no held record to damage and is listed, and the writer's parity check is reached by no run. The new checks were not synthesized, so their effect on the leaf drain's and the bitonic network's timing is not known. Each check is registered and reads stored data, and each parity is taken from registered data, except in the leaf drain, where a record's parity is taken from the parities of its queued words and then takes its poison bit, one gate after the poison that the line's own parity check sets.
-* The sort unit's side B rewind, read grant and error report are modules of their own (``rh_sort_side_b``, ``rh_sort_read_schedule``, ``rh_sort_errors``), which leaves ``rh_sort_unit`` at 605 lines of logic, about the 600 of the house style, so a further port or stage in it needs another cut.
+* The sort unit's side B rewind, read grant and error report are modules of their own (``rh_sort_side_b``, ``rh_sort_read_schedule``, ``rh_sort_errors``), which leaves ``rh_sort_unit`` at 605 lines of logic, about the 600 of the house style, so a further port or stage in it needs another cut. ``rh_sort_pass_control`` is at 587 after its store selection and row division became ``rh_sort_pass_stores`` and ``rh_sort_row_divide``. Six more files are past about 600 lines of logic and were not split: ``rh_partitioner`` (753), ``rh_partition_combine`` (665), ``rh_hash_table`` (662), ``rh_write_engine`` (651), ``rh_job_sequencer`` (650) and ``rh_page_decoder`` (644), counted without comment and blank lines.
 * The interrupt controller keeps a ring's MSI line in its output register until the write engine takes it, and a ring's RESET_BUSY does not count that line. Found by reading the design, no run shows it.
 * A DOUBLE flip on MEMORY 5 lands on the status line's strobes of bytes 0 and 1, as the Poison section now places it, so the status of that job is written without its CODE and FLAGS bytes and nothing is logged (``contain2_parity_double_write``). That is what parity allows, and it leaves the software's status word in those two bytes.

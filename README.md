@@ -43,7 +43,7 @@ Built and tested in this release:
 - A hash table of 16 SECDED banks holding 64K entries in two-choice 8-way buckets, an overflow region for duplicates, 4 probe lanes, and a retirement buffer that keeps matches in probe order and duplicates in build order.
 - A write engine with write combining, 4 KB splitting, per-job B-response tracking, buffer bounds checks and overflow errors.
 - Error containment per job for bus errors, page errors, descriptor errors, ECC errors and table errors, ring abort, per-ring reset, global soft reset and quiesce. A merge leaf or join side that takes a record below the one before it ends its SORT or SMJ with SORT_ORDER, so damaged scratch cannot hang the engine, and a write engine burst or line whose address or length fails parity is dropped and fails its job.
-- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper skips the words not written since reset, reads idle words and writes a corrected word back when no write reached it in between. A parity error in a write engine or front end queue, the W data path included, fails the job or ring that owns the entry, because each entry keeps a second copy of its owner. The merge nodes' record banks and the merge tree's output queue carry parity (MEMORY 12), and so do the sort unit's other record queues outside the join (MEMORY 5), whose parity errors fail the job at once. A parity error in a merge node's record banks fails the SORT or SMJ at once, and a merge leaf or join side that reads back a run out of sort order fails the job with SORT_ORDER.
+- A RAS unit with a first-error log, corrected and uncorrected counters, an interrupt, one-shot error injection into the memories, and background scrubbing under SCRUB_CONTROL: the hash table banks scrub as low-priority bank operations, and every other SECDED RAM wrapper skips the words not written since reset, reads idle words and writes a corrected word back when no write reached it in between. Every datapath FIFO, queue and window carries parity or SECDED, and every one-entry register and control table that does not is listed with its reason in the verification plan (FIFO and queue protection). A parity error poisons what the entry carries or fails the job that owns it, and is logged with the FIFO number of its unit (MEMORY 5, 9 or 12). In the write engine and front end queues, the W data path included, each entry keeps a second copy of its owner, so a parity error fails the job or ring that owns the entry. A merge leaf or join side that reads back a run out of sort order fails the job with SORT_ORDER. Every corrected error sets FLAGS bit 2 of its job, a corrected descriptor or parameter block line included, and every ECC event a hash table bank finds in a cycle is counted.
 
 The sort unit is part of `rh_qae`: a folded bitonic network for groups of 16, a 16-way merge tree of 15 nodes at 4 records per cycle, a 512 KB run buffer shared by the 16 leaves as 256 chunks of 2 KB with ranked leaf reads, merge passes through memory and a merge-join stage, for SORT and for SMJ (inner, semi and anti join). It is also linted and elaborated as its own build (`rtl/rh_sort_unit.f`).
 
@@ -252,7 +252,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - The direct leaf landing of the plan (leaf bursts written straight into their run-buffer chunks, a burst issued every cycle, lines in flight capped at the measured latency) was built and measured in this release and left out, because at the top it lowered two-pass random keys to 2.632 and 16 distinct keys to 2.534 and took the three-pass presorted, equal and 16-value runs under 3.6.
 - Other missed rates: partition scatter at the top 1.22 and 1.19 records per cycle at fan-out 16 and 256 against 4, because every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per 200-cycle write latency; FILTER 7.01 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.90 input bytes per cycle at a quarter selected; the filter unit alone 7.90 at half selection.
 - 600 MHz is not met after two attempts. The whole `rh_qae` fails by 1,333.6 ps inside the sort unit, whose abort and pass control state reach the run buffer's read requests combinationally, and the top's paths into and out of the sort unit fail by 1,067.8 and 933.6 ps for the same reason. The run buffer fails by 732.0 ps and a leaf drain by 514.0 ps (476.4 before this release's fix of its side B hand-over). The write engine now meets it (+15.2 ps) with its W channel and data line queue head from registers. These unit figures come from `make synth SYNTH_TOP=<unit>` on the changed units, and the whole `rh_qae` was not synthesized again. The merge node and tree figures predate a two-line change to the bit positions of their injected flip.
-- A run read back out of order ends its SORT or SMJ with SORT_ORDER, but the merge tree itself still stops on such a run until the job's abort flushes it. A table bank reports one ECC event a cycle across its bucket halves and chunks. Several datapath queues carry no parity (`doc/verification.rst`, FIFO and queue protection).
+- A run read back out of order ends its SORT or SMJ with SORT_ORDER, but the merge tree itself still stops on such a run until the job's abort flushes it. The one-entry registers between stages carry no parity, and the front end checks a parameter block line only until its job is offered to the sequencer (`doc/verification.rst`, FIFO and queue protection and Known issues). The sort unit's writer hold is never filled by a SORT, so its parity check is reached by no run (`sort_unit.parity_writer`, listed). `rh_sort_unit` holds 605 lines of logic and `rh_hash_table`, `rh_partitioner`, `rh_partition_combine`, `rh_job_sequencer`, `rh_write_engine` and `rh_page_decoder` are past 600 too, against the house style's split at about 600.
 - The page decoder is 335,639 cells with its columns, and the merge tree about 756,000, and neither was cut in this release.
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
 - The recovery controller reads every input twice (a counting pass).
