@@ -201,7 +201,7 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
    * - ``recovery_bus_error``, ``recovery_abort``, ``recovery_reset_ring``
      - SLVERR on the scratch reads, ABORT and a ring reset in mid-recovery, the table state after each, and a clean job after
    * - ``contain3_corrected_descriptor``, ``contain3_corrected_parameter_block``
-     - a single flip on the reassembly buffer (MEMORY 0) taken by a job's descriptor line (INJECT written while the engine is idle, then the doorbell) or by the first line of its parameter block (INJECT written as the block's read is accepted), with reads answered in order after 80 cycles, write responses after 20 and ring 0 of two descriptors. The first line returned after the INJECT answer must be the aimed line. Six jobs per run, FILTERs from pages, SORTs from records with a null array and BUILDs with NEW of 20 to 200 rows in turn, must each match the model and succeed with FLAGS 0x04 alone, with INJECT disarmed, RAS_CORRECTED 1, RAS_UNCORRECTED 0 and KIND 1, UNIT 1 and MEMORY 0 logged without LOG_OVERRUN. The FILTER posted behind each must have FLAGS 0 and leave RAS_CORRECTED at 1
+     - a single flip on the reassembly buffer (MEMORY 0) taken by a job's descriptor line (INJECT written while the engine is idle, then the doorbell) or by the first line of its parameter block (INJECT written once the block's read is the only read outstanding, its response held until the INJECT answer), with reads answered in order after 80 cycles, write responses after 20 and ring 0 of two descriptors. The first line returned after the INJECT answer must be the aimed line. Six jobs per run, FILTERs from pages, SORTs from records with a null array and BUILDs with NEW of 20 to 200 rows in turn, must each match the model and succeed with FLAGS 0x04 alone, with INJECT disarmed, RAS_CORRECTED 1, RAS_UNCORRECTED 0 and KIND 1, UNIT 1 and MEMORY 0 logged without LOG_OVERRUN. The FILTER posted behind each must have FLAGS 0 and leave RAS_CORRECTED at 1
    * - ``contain3_abort_first_read``
      - ABORT of ring 1 answered at every cycle from 24 before to 4 after the first data read address of a FILTER of 100 rows from a record stream, found from a trial without ABORT, with reads answered in order after 12 cycles, write responses after 10 and rings 1 and 2 of four descriptors, so that the slots wrap. Each FILTER reports exactly one status and raises its own flag. It must report ABORTED when the ABORT was answered after the cycle in which its first data read address was presented, and may report SUCCESS otherwise. A FILTER of 20 rows on ring 2 after each trial must match the model
    * - ``contain3_abort_reset_stress_1``, ``contain3_abort_reset_stress_2``

@@ -5,6 +5,7 @@
   localparam int unsigned CORRECTED_WRITE_LATENCY = 20;
   localparam int unsigned CORRECTED_IDLE = 200;       // cycles with nothing outstanding
   localparam int unsigned CORRECTED_FLIP_DELAY = 2;   // INJECT answer to the armed flip
+  localparam longint unsigned CORRECTED_HOLD = 64'hffff_ffff_ffff_ffff;  // never answered
   localparam int unsigned CORRECTED_ROWS_LOW = 20;
   localparam int unsigned CORRECTED_ROWS_HIGH = 200;
   localparam longint unsigned CORRECTED_LIMIT = 100_000;
@@ -194,6 +195,21 @@
   // ==========================================================================
   // FLAGS BIT 2 AFTER A CORRECTED DESCRIPTOR OR PARAMETER BLOCK LINE
   // ==========================================================================
+  // Sets when the model may answer the read burst at this address, which must be outstanding
+  function automatic bit contain3_hold_read(longint unsigned address, longint unsigned ready);
+    /*verilator no_inline_task*/
+    foreach (u_mem.read_queue[id]) begin
+      foreach (u_mem.read_queue[id][k]) begin
+        if (u_mem.read_queue[id][k].address == address && u_mem.read_queue[id][k].beat == 0) begin
+          u_mem.read_queue[id][k].ready_cycle = ready;
+          return 1'b1;
+        end
+      end
+    end
+    error($sformatf("the read of %h is not outstanding in the memory model", address));
+    return 1'b0;
+  endfunction
+
   task automatic contain3_wait_idle();
     /*verilator no_inline_task*/
     longint unsigned start = cycle;
@@ -227,9 +243,10 @@
 
   // One job of the given kind takes a single flip in the reassembly buffer: on its descriptor
   // line (INJECT written while the engine is idle, before the doorbell) or on the first line of
-  // its parameter block (INJECT written as the block's read is accepted). The first line
-  // returned after the INJECT answer must be that line. The job must succeed with FLAGS bit 2
-  // alone, the error be logged once, and a FILTER behind it must have FLAGS bit 2 clear.
+  // its parameter block (INJECT written once the block's read is the only read outstanding,
+  // with its response held until the INJECT answer). The first line returned after the INJECT
+  // answer must be that line. The job must succeed with FLAGS bit 2 alone, the error be logged
+  // once, and a FILTER behind it must have FLAGS bit 2 clear.
   task automatic contain3_corrected_case(bit block, int kind, int rows);
     /*verilator no_inline_task*/
     longint unsigned descriptor;
@@ -264,9 +281,24 @@
           return;
         end
       end while (!(m_axi_arvalid && m_axi_arready && longint'(m_axi_araddr) == target));
+
+      // Hold the block's response until INJECT is armed. Every other read then returns before
+      // the INJECT write or after the block, the descriptor prefetch read beside it included.
+      @(posedge clk);
+      if (!contain3_hold_read(target, CORRECTED_HOLD)) return;
+      start = cycle;
+      while (u_mem.reads_outstanding != 1) begin
+        @(posedge clk);
+        if (cycle - start > CORRECTED_LIMIT) begin
+          error($sformatf("reads other than the parameter block read of %h never drained", target));
+          return;
+        end
+      end
+
       axil_write(REG_INJECT, {24'd0, 4'(MEM_REASSEMBLY), 4'b0001});
       reset_irq_answer(answer);
       contain3_mark = answer;
+      if (!contain3_hold_read(target, u_mem.cycle + CORRECTED_FLIP_DELAY)) return;
     end
 
     complete_jobs(1, CORRECTED_LIMIT);
