@@ -877,32 +877,18 @@ module tb;
   // ==========================================================================
   // QUEUE FLIPS
   // ==========================================================================
-  // A hold is damaged by inverting, for one cycle, the parity taken for a
-  // record that it stores, or one bit of a record or word that it is about to
-  // store. A queue or a bitonic pair hold is damaged by forcing its head,
-  // parity included, to its value with one bit inverted until that entry is
-  // popped. Queues of run formation are damaged once half the input has been
-  // taken.
-  localparam int unsigned RECORD_BITS = $bits(sort_rec_t);
-  localparam int unsigned ROWID_BIT = 3 + 20;  // bit 20 of the row identifier of a record
-  localparam int unsigned RUN_BITS = $bits(rh_sort_pkg::drain_run_t);
-  localparam int unsigned OUT_BEAT_BITS = SORT_LANES * RECORD_BITS + SORT_LANES + 1;
-  localparam int unsigned GROUP_SIZE_BITS = $clog2(SORT_GROUP + 1);
+  // Each flip inverts one bit of an entry that a queue or hold already
+  // stores, with a nonblocking write at a falling edge. The entry keeps that bit
+  // until the design next writes the place, after the entry has left, so it is
+  // checked exactly once. Nothing is forced, because a released force of a
+  // combinational vector keeps its value until that logic is evaluated again
+  // and can be stored a second time. Queues of run formation are damaged once
+  // half the input has been taken.
+  localparam int unsigned FLIP_BIT = 20;  // of a row identifier or word
   localparam int unsigned FLIP_LEAF = 5;
-  localparam int unsigned SLOT_BITS = RECORD_BITS + 2;  // parity, pad, record
-  localparam int unsigned PACKER_WORDS = rh_sort_pkg::LINE_WORDS - 1 + rh_sort_pkg::BEAT_WORDS;
 
   int flip_fifo = -1;
   bit flip_done = 1'b0;
-  logic [RUN_BITS:0] flip_run;
-  logic [GROUP_SIZE_BITS:0] flip_group;
-  logic [OUT_BEAT_BITS:0] flip_out;
-  logic [ROW_LANES-1:0] flip_rows;
-  logic [7*RECORD_BITS-1:0] flip_writer;
-  logic [7*RECORD_BITS-1:0] flip_drain;
-  logic [SORT_LANES*SLOT_BITS-1:0] flip_slots;
-  logic [PACKER_WORDS*64-1:0] flip_words;
-  logic flip_bit;
 
   function automatic int fifo_of(input string queue);
     case (queue)
@@ -933,69 +919,46 @@ module tb;
         "drain_runs": begin
           if (half_in && (u_dut.g_drain[FLIP_LEAF].u_drain.run_count_q != '0) &&
               u_dut.g_drain[FLIP_LEAF].u_drain.run_head.group) begin
-            flip_run = u_dut.g_drain[FLIP_LEAF].u_drain.run_entry ^ (RUN_BITS + 1)'(1);
-            force u_dut.g_drain[FLIP_LEAF].u_drain.run_entry = flip_run;
-            while (!u_dut.g_drain[FLIP_LEAF].u_drain.run_take) @(negedge clk);
-            @(negedge clk);
-            release u_dut.g_drain[FLIP_LEAF].u_drain.run_entry;
+            u_dut.g_drain[FLIP_LEAF].u_drain.runs_q[u_dut.g_drain[FLIP_LEAF].u_drain.run_read_q][0] <=
+                !u_dut.g_drain[FLIP_LEAF].u_drain.runs_q[u_dut.g_drain[FLIP_LEAF].u_drain.run_read_q][0];
             flip_done = 1'b1;
           end
         end
-        // The stored parity of the group size being read
+        // The stored parity of the group size at the head
         "bitonic_groups": begin
           if (half_in && (u_dut.u_bitonic.group_level_q != '0)) begin
-            flip_group = u_dut.u_bitonic.group_entry ^ {1'b1, GROUP_SIZE_BITS'(0)};
-            force u_dut.u_bitonic.group_entry = flip_group;
-            while (!u_dut.u_bitonic.group_pop) @(negedge clk);
-            @(negedge clk);
-            release u_dut.u_bitonic.group_entry;
+            u_dut.u_bitonic.group_parity_q[u_dut.u_bitonic.group_read_q] <=
+                !u_dut.u_bitonic.group_parity_q[u_dut.u_bitonic.group_read_q];
             flip_done = 1'b1;
           end
         end
-        // A record of a beat as it comes to the head
+        // The first record of the beat at the head
         "bitonic_out": begin
-          if (half_in && u_dut.u_bitonic.out_valid && u_dut.u_bitonic.out_push &&
-              (u_dut.u_bitonic.out_level_q == 2'd1) && u_dut.u_bitonic.out_pop) begin
-            @(negedge clk);
-            flip_out = u_dut.u_bitonic.out_entry ^ ((OUT_BEAT_BITS + 1)'(1) << (SORT_LANES + 1 +
-                ROWID_BIT));
-            force u_dut.u_bitonic.out_entry = flip_out;
-            while (!u_dut.u_bitonic.out_pop) @(negedge clk);
-            @(negedge clk);
-            release u_dut.u_bitonic.out_entry;
+          if (half_in && (u_dut.u_bitonic.out_level_q != '0)) begin
+            u_dut.u_bitonic.out_beat_q[u_dut.u_bitonic.out_read_q].records[0].key.rowid[FLIP_BIT] <=
+                !u_dut.u_bitonic.out_beat_q[u_dut.u_bitonic.out_read_q].records[0].key.rowid[FLIP_BIT];
             flip_done = 1'b1;
           end
         end
-        // The parity taken for the last row of a beat, which always stays in the hold
+        // The stored parity of the first held row
         "record_in": begin
-          if (half_in && u_dut.u_record_in.accept && row_beat.lane_valid[ROW_LANES-1]) begin
-            flip_rows = u_dut.u_record_in.in_parity ^ (ROW_LANES'(1) << (ROW_LANES - 1));
-            force u_dut.u_record_in.in_parity = flip_rows;
-            @(negedge clk);
-            release u_dut.u_record_in.in_parity;
+          if (half_in && (u_dut.u_record_in.hold_count_q != '0)) begin
+            u_dut.u_record_in.hold_parity_q[0] <= !u_dut.u_record_in.hold_parity_q[0];
             flip_done = 1'b1;
           end
         end
+        // The first held record of each unit below
         "writer": begin
-          if (u_dut.u_writer.in_take && !u_dut.u_writer.emit &&
-              (u_dut.u_writer.merged_count != '0)) begin
-            flip_writer = u_dut.u_writer.merged;
-            flip_writer[ROWID_BIT] ^= 1'b1;
-            force u_dut.u_writer.merged = flip_writer;
-            @(negedge clk);
-            release u_dut.u_writer.merged;
+          if (u_dut.u_writer.hold_count_q != '0) begin
+            u_dut.u_writer.hold_q[0].key.rowid[FLIP_BIT] <=
+                !u_dut.u_writer.hold_q[0].key.rowid[FLIP_BIT];
             flip_done = 1'b1;
           end
         end
-        // The first record past a full beat, which stays in the leaf's hold
         "drain_hold": begin
-          if (u_dut.g_drain[FLIP_LEAF].u_drain.emit && u_dut.g_drain[FLIP_LEAF].u_drain.emit_full &&
-              (u_dut.g_drain[FLIP_LEAF].u_drain.merged_count > 3'(SORT_LANES))) begin
-            flip_drain = u_dut.g_drain[FLIP_LEAF].u_drain.merged;
-            flip_drain[SORT_LANES*RECORD_BITS+ROWID_BIT] ^= 1'b1;
-            force u_dut.g_drain[FLIP_LEAF].u_drain.merged = flip_drain;
-            @(negedge clk);
-            release u_dut.g_drain[FLIP_LEAF].u_drain.merged;
+          if (u_dut.g_drain[FLIP_LEAF].u_drain.hold_count_q != '0) begin
+            u_dut.g_drain[FLIP_LEAF].u_drain.hold_q[0].key.rowid[FLIP_BIT] <=
+                !u_dut.g_drain[FLIP_LEAF].u_drain.hold_q[0].key.rowid[FLIP_BIT];
             flip_done = 1'b1;
           end
         end
@@ -1003,11 +966,8 @@ module tb;
         "bitonic_holds": begin
           if (half_in && u_dut.u_bitonic.advance && u_dut.u_bitonic.g_layer[7].g_beats.pair_valid_q)
               begin
-            flip_slots = u_dut.u_bitonic.g_layer[7].g_beats.first_slots;
-            flip_slots[ROWID_BIT] ^= 1'b1;
-            force u_dut.u_bitonic.g_layer[7].g_beats.first_slots = flip_slots;
-            @(negedge clk);
-            release u_dut.u_bitonic.g_layer[7].g_beats.first_slots;
+            u_dut.u_bitonic.g_layer[7].g_beats.hold_q[u_dut.u_bitonic.g_layer[7].g_beats.pair_hold_index][0].record.key.rowid[FLIP_BIT] <=
+                !u_dut.u_bitonic.g_layer[7].g_beats.hold_q[u_dut.u_bitonic.g_layer[7].g_beats.pair_hold_index][0].record.key.rowid[FLIP_BIT];
             flip_done = 1'b1;
           end
         end
@@ -1015,46 +975,30 @@ module tb;
         "bitonic_upper": begin
           if (half_in && u_dut.u_bitonic.advance &&
               u_dut.u_bitonic.g_layer[6].g_beats.g_queue.queue_pop) begin
-            flip_slots = u_dut.u_bitonic.g_layer[6].g_beats.queue_slots;
-            flip_slots[ROWID_BIT] ^= 1'b1;
-            force u_dut.u_bitonic.g_layer[6].g_beats.queue_slots = flip_slots;
-            @(negedge clk);
-            release u_dut.u_bitonic.g_layer[6].g_beats.queue_slots;
+            u_dut.u_bitonic.g_layer[6].g_beats.g_queue.queue_slots_q[0][0].record.key.rowid[FLIP_BIT] <=
+                !u_dut.u_bitonic.g_layer[6].g_beats.g_queue.queue_slots_q[0][0].record.key.rowid[FLIP_BIT];
             flip_done = 1'b1;
           end
         end
-        // The first record of a beat as the beat is stored
+        // The first record of the stored beat
         "writer_beat": begin
-          if (u_dut.u_writer.emit && (u_dut.u_writer.merged_count != '0)) begin
-            flip_writer = u_dut.u_writer.merged;
-            flip_writer[ROWID_BIT] ^= 1'b1;
-            force u_dut.u_writer.merged = flip_writer;
-            @(negedge clk);
-            release u_dut.u_writer.merged;
+          if (u_dut.u_writer.beat_valid_q && (u_dut.u_writer.beat_count_q != '0)) begin
+            u_dut.u_writer.beat_records_q[0].key.rowid[FLIP_BIT] <=
+                !u_dut.u_writer.beat_records_q[0].key.rowid[FLIP_BIT];
             flip_done = 1'b1;
           end
         end
-        // The first word past a full line, which stays in the packer's hold.
-        // Only that bit is forced, because a whole forced vector keeps its
-        // forced value after the release until the next line is merged.
+        // The first held word of each packer below
         "writer_packer": begin
-          if (u_dut.u_writer.u_packer.emit &&
-              (u_dut.u_writer.u_packer.merged_count == 5'(2 * rh_sort_pkg::LINE_WORDS))) begin
-            flip_bit = !u_dut.u_writer.u_packer.merged[rh_sort_pkg::LINE_WORDS][20];
-            force u_dut.u_writer.u_packer.merged[rh_sort_pkg::LINE_WORDS][20] = flip_bit;
-            @(negedge clk);
-            release u_dut.u_writer.u_packer.merged[rh_sort_pkg::LINE_WORDS][20];
+          if (u_dut.u_writer.u_packer.hold_count_q != '0) begin
+            u_dut.u_writer.u_packer.hold_q[0][FLIP_BIT] <= !u_dut.u_writer.u_packer.hold_q[0][FLIP_BIT];
             flip_done = 1'b1;
           end
         end
         "fill_packer": begin
-          if (half_in && u_dut.u_group_fill.u_packer.emit &&
-              u_dut.u_group_fill.u_packer.emit_full && (u_dut.u_group_fill.u_packer.merged_count > 5'(rh_sort_pkg::LINE_WORDS))) begin
-            flip_words = u_dut.u_group_fill.u_packer.merged;
-            flip_words[rh_sort_pkg::LINE_WORDS*64+20] ^= 1'b1;
-            force u_dut.u_group_fill.u_packer.merged = flip_words;
-            @(negedge clk);
-            release u_dut.u_group_fill.u_packer.merged;
+          if (half_in && (u_dut.u_group_fill.u_packer.hold_count_q != '0)) begin
+            u_dut.u_group_fill.u_packer.hold_q[0][FLIP_BIT] <=
+                !u_dut.u_group_fill.u_packer.hold_q[0][FLIP_BIT];
             flip_done = 1'b1;
           end
         end
