@@ -366,7 +366,7 @@ The page decoder numbers its FIFOs for MEMORY 5 as follows. The line buffer RAM 
    * - 12
      - zipper key store (the key words of earlier row groups of a record beat)
 
-Every memory in the table can be selected in INJECT. An armed flip is taken by the next write to the selected memory and is then disarmed, so INJECT reads 0 in [1:0] again. The flip reaches its memory two cycles after the cycle in which the INJECT write is answered, and a write to the memory before then does not take it. A read of INJECT that follows the answer returns the armed flip, and INJECT reads 0 from the second cycle after the write that took the flip. Where a memory has several instances (the bitmap buffers and value queues of the decoder columns, the retirement subarrays, the two front end queues), the first instance written takes it, and the lowest column, subarray or FIFO number wins when several are written in the same cycle. For MEMORY 12 the flip is taken by the next write into the record banks of a merge node or into the merge tree's output queue, which counts as node 14, and the lowest node number wins when several nodes are written in the same cycle. There the flip lands on the low one or two bits of the row identifier of the first record of the entry. For MEMORY 5 the flip is taken by the next entry pushed into the write engine status queue, and the other FIFOs of MEMORY 5 cannot be injected. When the status entries of two jobs of different rings can both be pushed next, for example that of a job whose data writes still wait for their responses and that of a job started after it, their order is free, and so is which of them takes the flip. Until that write comes, the flip stays armed.
+Every memory in the table can be selected in INJECT. An armed flip is taken by the next write to the selected memory and is then disarmed, so INJECT reads 0 in [1:0] again. The flip reaches its memory two cycles after the cycle in which the INJECT write is answered, and a write to the memory before then does not take it. A read of INJECT that follows the answer returns the armed flip, and INJECT reads 0 from the second cycle after the write that took the flip. Where a memory has several instances (the bitmap buffers and value queues of the decoder columns, the retirement subarrays, the two front end queues), the first instance written takes it, and the lowest column, subarray or FIFO number wins when several are written in the same cycle. For MEMORY 9 the flip is taken by the stream 0 read queue or the status queue and lands on the low one or two bits of the second copy of the entry's tag, so the entry is routed by its first copy and a DOUBLE flip is not found. The descriptor prefetch slots, the parameter block buffer and the status words of MEMORY 9 cannot be injected. For MEMORY 12 the flip is taken by the next write into the record banks of a merge node or into the merge tree's output queue, which counts as node 14, and the lowest node number wins when several nodes are written in the same cycle. There the flip lands on the low one or two bits of the row identifier of the first record of the entry. For MEMORY 5 the flip is taken by the next entry pushed into the write engine status queue, and the other FIFOs of MEMORY 5 cannot be injected. When the status entries of two jobs of different rings can both be pushed next, for example that of a job whose data writes still wait for their responses and that of a job started after it, their order is free, and so is which of them takes the flip. Until that write comes, the flip stays armed.
 
 In a SECDED memory the flip lands on one or two bits of the stored codeword. In a parity memory it lands on the low one or two data bits of the stored entry, after its parity is taken. SINGLE is then found as a parity error when the entry is popped, while DOUBLE leaves the parity good and is not found. In the write engine (MEMORY 5) the entry is a status or MSI line, whose low data bits are the byte strobes of bytes 0 and 1 of its line, so DOUBLE leaves those two bytes unwritten.
 

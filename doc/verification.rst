@@ -43,7 +43,7 @@ Unit benches
      - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, eight flipped retirement words and several corrected retirement reads in one cycle, both bucket halves and a chunk of one bank read with corrected errors in one cycle, every one of which is counted with the lowest bank's left half logged, joins and the probe rate with scrub requests running, a decoder error beat that leaves the report to the decoder, and a poisoned beat in the middle of a BUILD or PROBE, which fails it with ECC_ERROR and ERROR_ADDRESS 0 with no event of the table's own and no row of that beat or behind it in the output, followed by a clean job (``input_poison*``)
    * - ``frontend``, ``sequencer``
      - job front end and sequencer
-     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flipped corrected mark in a prefetch slot stopping its ring with the other rings going on and the ring running again after its reset (``slot_parity``), a flipped parameter block line failing its own job with the line's address (``param_parity``) and a flipped running job's status word written as its failure (``status_word_parity``), each with one event naming its FIFO, a flip armed through the injection port landing on the first descriptor read, JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone). A corrected descriptor line or parameter block line sets FLAGS bit 2 of its own job alone, in the dispatched job and its written status, through a two-deep prefetch and in chain mode, and a corrected line of a descriptor that is not owned or is dropped by a ring reset marks no job (``frontend.corrected``, and ``corrected_random_s1`` and ``_s2`` with lines corrected at random among aborts, ring resets and quiesce). The sequencer reports the flag that the front end dispatched with the job, and not for the job after it (``sequencer.front_corrected``)
+     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flipped corrected mark in a prefetch slot stopping its ring with the other rings going on and the ring running again after its reset (``slot_parity``), a flipped parameter block line failing its own job with the line's address (``param_parity``) and a flipped running job's status word written as its failure (``status_word_parity``), each with one event naming its FIFO, a flip armed through the injection port landing on the first descriptor read, double flips armed through the port finding nothing and every job of the ring completing (``inject_double``), JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone). A corrected descriptor line or parameter block line sets FLAGS bit 2 of its own job alone, in the dispatched job and its written status, through a two-deep prefetch and in chain mode, and a corrected line of a descriptor that is not owned or is dropped by a ring reset marks no job (``frontend.corrected``, and ``corrected_random_s1`` and ``_s2`` with lines corrected at random among aborts, ring resets and quiesce). The sequencer reports the flag that the front end dispatched with the job, and not for the job after it (``sequencer.front_corrected``)
    * - ``registers``, ``irq``
      - registers and interrupts
      - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set, events from three cycles before to two cycles after a ring reset leaving no flag, interrupt or MSI after it, the count, watchdog, MSI in flight and MSI line cleared by a soft reset that keeps the flags, and each interrupt output following its flags a cycle later

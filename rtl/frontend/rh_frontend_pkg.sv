@@ -41,18 +41,20 @@ package rh_frontend_pkg;
 
   // Queue entries keep a second copy of their tag, and the tag in the entry
   // and the copy each have a parity bit, so one flipped bit leaves a good copy.
+  // The copy sits in the low bits, where an injected flip lands, because two
+  // flipped bits of the entry itself keep its parity and would misroute it.
   typedef struct packed {
     logic        head_check;
-    read_entry_t copy;
-    logic        copy_check;
     read_entry_t entry;
+    logic        copy_check;
+    read_entry_t copy;
   } read_slot_t;
 
   typedef struct packed {
     logic     head_check;
-    job_tag_t copy;
-    logic     copy_check;
     job_tag_t job;
+    logic     copy_check;
+    job_tag_t copy;
   } status_slot_t;
 
   typedef enum logic [1:0] {

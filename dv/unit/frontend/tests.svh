@@ -603,7 +603,7 @@ task automatic test_parity();
   end
   for (int r = 0; r < 4; r++) enable_ring(r);
 
-  // The job field of the entry, then the second copy
+  // The second copy of the tag, then the entry's own field
   status_flip(1 << 0);
   status_flip(1 << (JOB_TAG_W + 1));
 
@@ -647,6 +647,32 @@ task automatic test_inject();
   if (ras_address != 24'd0) fail($sformatf("parity event names FIFO %0d", ras_address));
   if (!ring_status[5].stopped) fail("ring 5 did not stop after its damaged descriptor entry");
   if (irq_errors[5] == 0) fail("no error event for ring 5");
+endtask
+
+// Double flips armed at spread times while one ring runs keep both parity
+// bits of the entry that takes each, so nothing is found and every job
+// completes with its status on its own descriptor.
+task automatic test_inject_double();
+  setup_ring(5, 1'b0, 4);
+  start_auto(5, 12);
+  enable_ring(5);
+  for (int flip = 0; flip < 3; flip++) begin
+    automatic longint limit;
+    wait_cycles(20 + 40 * flip);
+    @(negedge clk);
+    ras_fe_inject.double_bit = 1'b1;
+    limit = cycle + 5000;
+    while (ras_fe_inject != '0 && cycle < limit) @(posedge clk);
+    $display("[%0d] double flip %0d armed, %0d taken, %0d jobs done", cycle, flip, inject_taken,
+             completions[5]);
+  end
+  wait_until_done(5, 100000);
+  wait_cycles(10);
+  if (inject_taken != 3) fail($sformatf("three flips were taken %0d times", inject_taken));
+  if (ras_events != 0) fail($sformatf("%0d parity events for double flips", ras_events));
+  if (completions[5] != 12) fail($sformatf("ring 5 ran %0d jobs", completions[5]));
+  if (ring_status[5].stopped) fail("ring 5 stopped after a double flip");
+  if (irq_errors[5] != 0) fail($sformatf("%0d error events on ring 5", irq_errors[5]));
 endtask
 
 // ============================================================================
@@ -988,6 +1014,7 @@ task automatic run_test(string name);
     "random":        test_random();
     "parity":        test_parity();
     "inject":        test_inject();
+    "inject_double": test_inject_double();
     "slot_parity":   test_slot_parity();
     "param_parity":  test_param_parity();
     "status_word_parity": test_status_word_parity();
