@@ -681,23 +681,9 @@ Mutation testing
 
 The table holds 30 rows drawn over every unit, 15 in control logic and 15 in the datapath, and two rows added for the recovery controller, which had no share when the table was drawn: ``draw.py --unit recovery`` drew its share of the 30 (1.68 of 30 by its lines of RTL, so 2 rows) from the same seed, M49 (control) and M50 (datapath). Each row names the smallest bench that compiles its line: M48 moved from ``top.filter_predicates`` to ``filter_unit.basic``, and the recovery rows run in the top-level bench, since the controller has no bench of its own. M47 is in CI now that a listed run of the sort unit's bench no longer keeps a row out.
 
-In the run of this release all 31 rows marked for CI were built once per bench (12 unit benches and the top-level bench) and their controls passed. 30 were killed by the run named in the table and M50 survived.
+Rows whose test was changed keep the reason in their note. M50 (the recovery controller's copy of the PROBE side with ``key0_signed`` stuck at 0) survived ``top.recovery_inner``, which recovers no PROBE on a narrow signed page column, and was killed by ``top.recovery_signed_keys``, then pointed at ``top.recovery_signed_bucket``, which recovers one such PROBE at far less CPU: with the row selected the recovered PROBE writes no record where the model gives 119. M26 (a reset value written as the constant it already equals, ``AXI_RESP_OKAY`` being ``2'b00``) and M53 are waived as equivalent.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Result
-     - Rows
-   * - killed
-     - M03, M04, M06, M08, M10, M11, M12, M13, M17, M19, M20, M23, M27, M28, M31, M32, M35, M37, M38, M39, M40, M41, M42, M43, M44, M45, M46, M47, M48, M49
-   * - survived
-     - M50: the recovery controller's copy of the PROBE side with ``key0_signed`` stuck at 0. No top-level run recovers a PROBE whose key 0 is a narrow signed page column, so the sign extension of the copy is never checked; it needs a recovery run with signed 8-, 16- or 32-bit keys and negative values, and is listed in ``dv/known_failures.txt`` until then
-   * - waived as equivalent
-     - M26 (a reset value written as the constant it already equals, ``AXI_RESP_OKAY`` being ``2'b00``)
-
-With the watchdog, ``make mutants`` on every row marked for CI (37 rows, M26 and M53 waived) built 12 unit benches and the top-level bench, passed all 22 control runs and killed all 37 rows, 10 of them through the watchdog: M10, M17, M19, M27, M45, M47, M51, M54, M55 and M57, each at its printed limit. It took 1,588 CPU-s on the shared machine under a load of about 20 on 8 cores (``RH_JOBS=2``, from ``build/sim/times.txt``): 1,200 for the builds, of which the write engine's bench took 301 because its testbench tasks are inlined into one initial block of about 90,000 lines of C++, and the top-level bench 365, then 227 for the controls and 161 for the rows. ``top.recovery_signed_keys`` and its M50 run cost 295 of the 388 CPU-s of runs.
-
-The rows of the page decoder and the write engine were killed in a second run after a testbench fix (their benches had not built or passed in the first). The mutant builds cost 783 CPU-s for all benches, the top-level bench 290 of it, against one build per row before; the two recovery rows and their control run ``top.recovery_inner`` (about 100 CPU-s each) cost most of the 435 CPU-s of runs.
+``make mutants`` on every row marked for CI (37 rows, M26 and M53 waived) built 12 unit benches and the top-level bench in the copy, passed every control run and killed all 37 rows, 9 of them through the watchdog (M10, M17, M19, M27, M45, M47, M51, M54 and M55), each at its printed limit. It took 1,416 CPU-s on a machine shared with other builds (``RH_JOBS=5``, from ``build/sim/times.txt``): 1,262 for verilating and compiling the benches, 28 for the Verilator runtime and 127 for the controls and the rows.
 
 FIFO and queue protection
 -------------------------
@@ -1110,7 +1096,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
 * The top-level scatter pass measured 1.22 and 1.19 records per cycle at fan-out 16 and 256, the worst of four seeds with reads and write responses at 200 cycles (``make rates``; ``partition_rate_16`` and ``partition_rate_256`` are listed, as the runs require 3.6 and the plan 4). Every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per write latency: ``partition_rate_256`` measured 2.28, 1.21 and 0.62 at write latencies of 100, 200 and 400 cycles. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
 * FILTER measured 7.01 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key, worst of four seeds) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.90 bytes per cycle in (``filter_rate_quarter``, worst of four seeds, listed). Probes of that run, made while writes were answered after a quarter of the read latency, found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00.
-* Timing at 600 MHz fails after two attempts on the paths between units and on the datapath paths. ``make synth`` on the whole ``rh_qae`` after the last RTL change gives a worst setup slack of -1,333.6 ps and a worst hold slack of +64.7 ps (README, synthesis table). Register stages between units took the sequencer's job valid into the sort unit (-1,683.1 ps), the RAS unit's inject taken (-1,435.1 ps) and the sequencer's abort (-1,247.1 ps) off the failing list. What still fails is set by the sort unit. Its abort and its pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps inside the sort unit), so the top's paths from the sort unit's job stage into it fail by 1,067.8 ps and its inject taken into the run buffer's inject stage by 933.6 ps. The run buffer fails by 732.0 ps and a leaf drain by 514.0 ps (476.4 ps before this release's side B hand-over fix, ``make synth SYNTH_TOP=rh_sort_leaf_drain``). The fix is to take the sort unit's datapath clear and its inject taken from flops, which was built only with the leaf landing that was left out. The write engine, which failed by 151.4 ps through the parity check of each W entry, now meets it (+15.2 ps, ``make synth SYNTH_TOP=rh_write_engine``), because its W channel and its data line queue head come from registers. The whole ``rh_qae`` was not synthesized again after this release's mends. The partitioner (-379.0 to +9.4 ps), the combine stage (-31.6 to +11.8 ps), the page decoder (-172.5 to +8.6 ps), the decoder columns (-2.1 to +1.2 ps) and the table bank (-0.6 to +141.7 ps) now meet it. Yosys merges flops with the same input, so the per-destination copies of a broadcast register (the scrub requests and the job stages' abort flops) become one flop before placement.
+* Timing at 600 MHz fails after two attempts on the paths between units and on the datapath paths. ``make synth`` on the whole ``rh_qae`` after the last RTL change gives a worst setup slack of -1,333.6 ps and a worst hold slack of +64.7 ps (README, synthesis table). Register stages between units took the sequencer's job valid into the sort unit (-1,683.1 ps), the RAS unit's inject taken (-1,435.1 ps) and the sequencer's abort (-1,247.1 ps) off the failing list. What still fails is set by the sort unit. Its abort and its pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps inside the sort unit), so the top's paths from the sort unit's job stage into it fail by 1,067.8 ps and its inject taken into the run buffer's inject stage by 933.6 ps. The run buffer fails by 732.0 ps and a leaf drain by 514.0 ps (476.4 ps before this release's side B hand-over fix, ``make synth SYNTH_TOP=rh_sort_leaf_drain``). The fix is to take the sort unit's datapath clear and its inject taken from flops, which was built only with the leaf landing that was left out. The write engine, which failed by 151.4 ps through the parity check of each W entry, now meets it (+15.2 ps, ``make synth SYNTH_TOP=rh_write_engine``), because its W channel and its data line queue head come from registers. The whole ``rh_qae`` was not synthesized again after this release's mends. The partitioner (-379.0 to +9.4 ps), the combine stage (-31.6 to +11.8 ps), the page decoder (-172.5 to +8.6 ps), the decoder columns (-2.1 to +1.2 ps) and the table bank (-0.6 to +141.7 ps) now meet it. Yosys merges flops with the same input, so the per-destination copies of a broadcast register (the scrub requests and the job stages' abort flops) become one flop before placement. After this release's parity changes the changed units were synthesized again on their own (README, synthesis tables): a leaf drain went from -514.0 to -667.8 ps through the parity of its run queue and record hold, the page decoder outside its columns from +8.6 to -32.8 ps through the zipper key store's check, which feeds the record beat load without a register because the decoder must not send a non-final beat with no rows, and the sort writer to 0.0 ps. The other changed units still meet it. The sort unit outside its units, which now collects the parity errors of its queues, was not synthesized again.
 * The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
 * Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity_drop``, ``parity_w_owner``, ``parity_w_rings``, ``parity``, ``slot_parity``, ``param_parity``, ``status_word_parity``), and at the top only on the two status queues. Only the ``sequencer`` bench shows the saved BUILD list's event, for a corrected read. A W beat is checked by check bits of its own before it is presented, so a flip of only the FIFO's stored parity bit of a W beat queue entry fails the beat's owner while the beat is sent as it stands. A status or MSI line whose two owner copies are both damaged (three flipped bits or more) is not written, and its ring, taken from the last line its queue took, is answered as for a failed write (``write_engine.parity_lost_owner``); no top-level run reaches it. The corrected flag of a line buffer read is checked in the settle report of the ``write_engine`` bench (``corrected``), and no top-level run checks that it reaches FLAGS bit 2.
@@ -1123,6 +1109,8 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The front end checks its parameter block buffer until the job is offered to the sequencer, because an offer must not change, so a line damaged while the offer waits is passed on as good. The selected job's descriptor copy next to the buffer (one entry) has no parity. A damaged status word is written to the descriptor address as stored, and its release flag is used at completion before the word is checked.
+* In the front end's read and status queues two flipped bits in one copy of an entry's tag keep its parity good, so the entry is routed by a wrong tag: a descriptor read sent to another ring leaves its own ring waiting for ever, and a parameter block read leaves its ring's outstanding flag set. An injected DOUBLE flip lands on the second copy, which is not used for routing, so ``contain2_parity_double_front_end`` and ``frontend.inject_double`` pass, but an upset of two bits in the first copy is not covered. A cross-check of the two copies would find it and was not built, because the Poison section says a DOUBLE flip in a parity memory is not found. Found by reading the design while mending that run's hang.
+* The parity bits of a job tag's status word that was never written start unknown after reset, so a status sent to such a tag could read as damaged. No legal sequence sends one, and no run shows it.
 * The read engine sends a beat entry's parity event on the same port as the reassembly buffer's events, after them, and counts the events that wait up to 15. More than 15 in a row behind buffer events would lose counts. Found by reading the design, no run shows it.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
 * The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.

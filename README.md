@@ -137,7 +137,7 @@ Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full 
 
 `make synth` runs independent steps in parallel within a memory budget (`SYNTH_MEMORY_GB`, 20 by default, and `SYNTH_JOBS`, the core count by default), starts a parent only when its units are done, and keeps every result in `build/synth/cache` (or `RH_SYNTH_CACHE`), keyed by the files each unit reads, its parameters and the scripts, so a later run from this tree or another repeats only what changed. A step past `SYNTH_TIMEOUT_MIN` (360 by default) is stopped. A unit that fails or is stopped is named in the summary (`build/synth/rh_qae/summary.txt`) and makes the target fail.
 
-The whole `rh_qae` was synthesized, buffered and timed with no stand-in before this release's mends of the write engine, the interrupt controller, the RAS unit, the read engine, the sequencer and the sort unit (`SYNTH_MEMORY_GB=8 SYNTH_JOBS=3 make synth`, units that had not changed taken from the cache of earlier runs of the same flow): 5,275,637 cells before buffering and 5,927,897 after, 756,762 flip-flops and 1,223 macros. Its steps took 94.7 minutes in all, and none used more than 1.5 GB. The worst setup slack is -1,333.6 ps and the worst hold slack +64.7 ps, so 600 MHz is not met (Known issues).
+The whole `rh_qae` was synthesized, buffered and timed with no stand-in before the previous release's mends of the write engine, the interrupt controller, the RAS unit, the read engine, the sequencer and the sort unit and before this release's parity changes (`SYNTH_MEMORY_GB=8 SYNTH_JOBS=3 make synth`, units that had not changed taken from the cache of earlier runs of the same flow): 5,275,637 cells before buffering and 5,927,897 after, 756,762 flip-flops and 1,223 macros. Its steps took 94.7 minutes in all, and none used more than 1.5 GB. The worst setup slack is -1,333.6 ps and the worst hold slack +64.7 ps, so 600 MHz is not met (Known issues).
 
 | Unit | Instances | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -174,14 +174,28 @@ The whole `rh_qae` was synthesized, buffered and timed with no stand-in before t
 | `rh_ram_banked` | 16 | 12,355 | 14,342 | 1,147 | 6 | +75.5 | +75.1 |
 | whole `rh_qae`, every instance | | 5,275,637 | 5,927,897 | 756,762 | 1,223 | -1333.6 | +64.7 |
 
-The units that those mends changed on a timing path were synthesized again on their own (`make synth SYNTH_TOP=<unit>`). The interrupt controller and the RAS unit were laid out instead (Layout), and the sort unit itself was not synthesized again.
+The units that later changes touched were synthesized again on their own (`SYNTH_MEMORY_GB=6 SYNTH_JOBS=2 make synth SYNTH_TOP=<unit>`), last after this release's parity changes, which took the leaf drain from -514.0 to -667.8 ps and the page decoder from +8.6 to -32.8 ps (Known issues). The figures below are from that run, and the front end's was made before a change to the field order of its two queue entries. The sort unit itself, the hash table outside its banks, the sequencer, the recovery controller and the top were not synthesized again after this release's changes to them, and the interrupt controller and the RAS unit were laid out instead (Layout).
 
 | Unit | Cells before buffering | Cells after | Flip-flops | Worst setup slack (ps) | Worst hold slack (ps) |
 | --- | --- | --- | --- | --- | --- |
-| `rh_write_engine` | 142,484 | 157,246 | 22,614 | +15.2 | +73.4 |
-| `rh_read_engine` | 50,903 | not recorded | 8,728 | +119.2 | +75.6 |
-| `rh_job_sequencer` | 31,424 | not recorded | 6,189 | +433.0 | +72.8 |
-| `rh_sort_leaf_drain` | 40,181 | not recorded | not recorded | -514.0 | not recorded |
+| `rh_sort_leaf_drain` | 41,499 | 46,787 | 5,325 | -667.8 | +75.9 |
+| `rh_page_decoder` without its columns | 78,122 | 88,539 | 12,855 | -32.8 | +76.4 |
+| `rh_page_column_nullbitmap1` | 71,502 | 82,147 | 7,527 | +42.6 | +77.0 |
+| `rh_page_column_nullbitmap0` | 61,177 | 70,079 | 6,874 | +207.2 | +80.7 |
+| `rh_sort_writer` | 36,001 | 40,633 | 4,989 | 0.0 | +79.0 |
+| `rh_write_engine` | 143,722 | 158,380 | 22,878 | +1.2 | +73.4 |
+| `rh_partition_scatter` | 30,292 | 33,715 | 2,357 | +2.1 | +79.0 |
+| `rh_job_frontend` | 61,731 | 68,216 | 10,588 | +9.6 | +67.2 |
+| `rh_hash_unit` | 90,030 | 98,013 | 21,543 | +32.3 | +99.7 |
+| `rh_partitioner` without its three stages | 74,533 | 82,988 | 13,899 | +44.4 | +72.4 |
+| `rh_partition_nulls` | 117,381 | 135,640 | 11,090 | +59.8 | +71.5 |
+| `rh_read_engine` | 58,676 | 68,410 | 9,763 | +80.9 | +73.8 |
+| `rh_partition_combine` | 244,045 | 275,149 | 44,768 | +89.3 | +71.5 |
+| `rh_table_bank` | 89,994 | 102,161 | 11,855 | +115.9 | +71.5 |
+| `rh_sort_join` | 60,746 | 67,060 | 11,685 | +131.3 | +71.6 |
+| `rh_filter_unit` | 161,475 | 184,626 | 17,448 | +224.9 | +79.3 |
+| `rh_sort_bitonic` | 99,978 | 113,064 | 14,289 | +386.9 | +79.1 |
+| `rh_job_sequencer`, before this release | 31,424 | not recorded | 6,189 | +433.0 | +72.8 |
 
 The sequencer's job start and abort, the write engine's commands, the injection arms and the scrub requests now reach each unit from a register stage of its own in the top, the write streams pass a skid register, and the soft-reset hold of the write engine comes from a flop in the registers. The failing paths between units that this removed (-1,683.1 ps from the sequencer's job valid into the sort unit, -1,435.1 ps into the RAS unit's inject taken and -1,247.1 ps from the sequencer's abort) are gone, and what still fails at the top runs from the sort unit's job stage into the sort unit (-1,067.8 ps) and out of the sort unit into the run buffer's inject stage (-933.6 ps), both set by logic inside the sort unit. Inside it, the abort and the pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps), the run buffer fails by 732.0 ps and a leaf drain by 476.4 ps. The write engine fails by 151.4 ps from its line check queue's read pointer into the W line queue, a path that this release's parity check of each W entry added.
 
@@ -251,7 +265,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.755 to 3.092 records per cycle by key order (2.864 presorted), `sort_rate_random` 3.187, `sort_rate_presorted` and `sort_rate_equal` 2.953, the three-pass SORTs of 69,632 records 3.527 (random), 3.494 (reverse-sorted) and 3.590 (16 distinct keys, whose seed in CI passes at 3.601), and 1.853 and 1.864 at 900 cycles of latency, each the worst of four seeds (`make rates`), against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. The read engine issues at most one burst every two cycles (`read_engine.leaf_issue`).
 - The direct leaf landing of the plan (leaf bursts written straight into their run-buffer chunks, a burst issued every cycle, lines in flight capped at the measured latency) was built and measured in this release and left out, because at the top it lowered two-pass random keys to 2.632 and 16 distinct keys to 2.534 and took the three-pass presorted, equal and 16-value runs under 3.6.
 - Other missed rates: partition scatter at the top 1.22 and 1.19 records per cycle at fan-out 16 and 256 against 4, because every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per 200-cycle write latency; FILTER 7.01 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.90 input bytes per cycle at a quarter selected; the filter unit alone 7.90 at half selection.
-- 600 MHz is not met after two attempts. The whole `rh_qae` fails by 1,333.6 ps inside the sort unit, whose abort and pass control state reach the run buffer's read requests combinationally, and the top's paths into and out of the sort unit fail by 1,067.8 and 933.6 ps for the same reason. The run buffer fails by 732.0 ps and a leaf drain by 514.0 ps (476.4 before this release's fix of its side B hand-over). The write engine now meets it (+15.2 ps) with its W channel and data line queue head from registers. These unit figures come from `make synth SYNTH_TOP=<unit>` on the changed units, and the whole `rh_qae` was not synthesized again. The merge node and tree figures predate a two-line change to the bit positions of their injected flip.
+- 600 MHz is not met after two attempts. The whole `rh_qae` fails by 1,333.6 ps inside the sort unit, whose abort and pass control state reach the run buffer's read requests combinationally, and the top's paths into and out of the sort unit fail by 1,067.8 and 933.6 ps for the same reason. The run buffer fails by 732.0 ps. This release's parity took a leaf drain from -514.0 to -667.8 ps (the parity of its run queue and record hold) and the page decoder outside its columns from +8.6 to -32.8 ps (the zipper key store's check, which feeds the record beat load without a register), and left the sort writer at 0.0 ps and the write engine at +1.2 ps. These unit figures come from `make synth SYNTH_TOP=<unit>` on the changed units, and the whole `rh_qae` was not synthesized again, nor the sort unit outside its units, which holds this release's parity error collection. The merge node and tree figures predate a two-line change to the bit positions of their injected flip.
 - A run read back out of order ends its SORT or SMJ with SORT_ORDER, but the merge tree itself still stops on such a run until the job's abort flushes it. The one-entry registers between stages carry no parity, and the front end checks a parameter block line only until its job is offered to the sequencer (`doc/verification.rst`, FIFO and queue protection and Known issues). The sort unit's writer hold is never filled by a SORT, so its parity check is reached by no run (`sort_unit.parity_writer`, listed). `rh_sort_unit` holds 605 lines of logic and `rh_hash_table`, `rh_partitioner`, `rh_partition_combine`, `rh_job_sequencer`, `rh_write_engine` and `rh_page_decoder` are past 600 too, against the house style's split at about 600.
 - The page decoder is 335,639 cells with its columns, and the merge tree about 756,000, and neither was cut in this release.
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
