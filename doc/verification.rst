@@ -636,7 +636,7 @@ Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, 
      - the eligibility check of a BUILD with NEW against the table holder removed
    * - ``job_frontend_status`` (``rh_job_frontend``, one watched descriptor address)
      - Every status write to the watched descriptor answers an earlier read of it that returned OWN set without an error.
-     - bounded, depth 16
+     - bounded, depth 20, because the head check of the prefetch slots' parity puts the planted fault's first status write past depth 16
      - pass
      - a descriptor read without OWN is queued as a job
    * - ``sort_chunk_list`` (``rh_sort_chunk_list``, 2 leaves, 4 chunks, 1 owned per leaf, one line per chunk, run formation not driven)
@@ -1114,7 +1114,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The read engine sends a beat entry's parity event on the same port as the reassembly buffer's events, after them, and counts the events that wait up to 15. More than 15 in a row behind buffer events would lose counts. Found by reading the design, no run shows it.
 * A merge node reports a damaged bank head once, when it reaches the head of its bank, and the output queue of the tree checks an entry when it is popped. Injection into the output queue needs a cycle in which the tree's output is written and no node is, which ``sort_core.tree_inject`` does not reach, so that path is not run.
 * The probe rate (3.44 per cycle, worst of four seeds) is measured with no backpressure on the manager port.
-* The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 16 (Formal proofs).
+* The partitioner's write-combining proof is bounded at depth 8 with two lanes, two used partitions and plain RAM models, and reaches neither an assembled line nor a whole buffer filled and flushed, so its line checks are not exercised. The read engine's order proof stops at depth 16, before two bursts of one ID are out at once. The merge node proof is bounded at depth 10 with flush held low, and the front end's status ownership at depth 20 (Formal proofs).
 
 * The sort unit's record queues, holds and packers outside the join carry parity (MEMORY 5, FIFO numbers 0 to 25), and the runs ``sort_unit.parity_*`` flip one bit in each of them. The writer's hold is never filled by a SORT, because a merge tree beat is short only at the end of a run, every run but the last of a pass is a whole number of 256-record blocks, and the last run's short beat closes the pass. So ``parity_writer`` finds no held record to damage and is listed, and the writer's parity check is reached by no run. The new checks were not synthesized, so their effect on the leaf drain's and the bitonic network's timing is not known. Each check is registered and reads stored data, and each parity is taken from registered data, except in the leaf drain, where a record's parity is taken from the parities of its queued words and then takes its poison bit, one gate after the poison that the line's own parity check sets.
 * The sort unit's side B rewind, read grant and error report are modules of their own (``rh_sort_side_b``, ``rh_sort_read_schedule``, ``rh_sort_errors``), which leaves ``rh_sort_unit`` at 605 lines of logic, about the 600 of the house style, so a further port or stage in it needs another cut. ``rh_sort_pass_control`` is at 587 after its store selection and row division became ``rh_sort_pass_stores`` and ``rh_sort_row_divide``. Six more files are past about 600 lines of logic and were not split: ``rh_partitioner`` (753), ``rh_partition_combine`` (665), ``rh_hash_table`` (662), ``rh_write_engine`` (651), ``rh_job_sequencer`` (650) and ``rh_page_decoder`` (644), counted without comment and blank lines.

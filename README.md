@@ -127,7 +127,7 @@ Every figure below was measured by the make target named beside it. The targets 
 | Filter input bytes per cycle, a quarter selected, so that the output fits the write channel | 64 | 63.90 | `make rates` (top.filter_rate_quarter) |
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
 | Same, a quarter selected, one and two key columns | 8 | 8.00, 8.00 | `make test` (filter_unit.rate_quarter, rate_two_keys) |
-| Formal proofs passing and planted faults found (Verification plan, Formal proofs) | every one | 11 of 11 proofs and 11 of 11 faults (bounded: read engine depth 16, front-end table ownership 60 and status ownership 16, merge node 10, partition write combining 8, chunk list 9; the other five by induction) | `make formal` |
+| Formal proofs passing and planted faults found (Verification plan, Formal proofs) | every one | 11 of 11 proofs and 11 of 11 faults (bounded: read engine depth 16, front-end table ownership 60 and status ownership 20, merge node 10, partition write combining 8, chunk list 9; the other five by induction) | `make formal` |
 | RTL lines and branches covered over every run of `make test` | 90% each | 98.6% (10,303 of 10,446) and 97.8% (4,259 of 4,357) | `make coverage` |
 | Covergroup bins of the top-level bench hit, and cover properties of the checkers bound there | every one | 112 of 112 bins, 8 of 10 cover properties (two of the sequencer checker missed, listed) | `make coverage` |
 | Mutant rows in CI killed (deliberate test bugs) | every row, at most two waived | 37 of 37 killed, 2 waived as equivalent | `make mutants` |
