@@ -235,7 +235,7 @@ The reset runs (``reset_first_cycle_*`` and ``mix_reset_*``) and the monitors of
 Merge-pass rate and SMJ runs
 ----------------------------
 
-The rate of a SORT is that of its last merge pass, its records over the cycles from its first read of scratch to its last write beat into output 0 or output 2 (the window of the ``sort_merge_two_*`` row above), so the leaves' first latency and the tree's fill count. The job's cycles, from the first read of its parameter block to its status write, and the rate over the output 0 lines alone, as earlier releases measured it, are printed beside it. The SORT figures below were measured once on this release's design with the new window, with no backpressure, and every run is checked against 3.6 records per cycle. In every run the output matched the model, and every SORT output also passed the testbench's exactly-once and order check (and the NumPy cross-check in the ``sort_merge_*`` runs), so where a run fails, it fails on the figure alone. The SMJ figures are those of the last CI rehearsal, except ``smj_group_large``, which was run once on this release's design.
+The rate of a SORT is that of its last merge pass, its records over the cycles from its first read of scratch to its last write beat into output 0 or output 2 (the window of the ``sort_merge_two_*`` row above), so the leaves' first latency and the tree's fill count. The job's cycles, from the first read of its parameter block to its status write, and the rate over the output 0 lines alone, as earlier releases measured it, are printed beside it. The SORT figures below are those of each run's own seed in the run of ``make rates`` on the final tree, with no backpressure, and every run is checked against 3.6 records per cycle. In every run the output matched the model, and every SORT output also passed the testbench's exactly-once and order check (and the NumPy cross-check in the ``sort_merge_*`` runs), so where a run fails, it fails on the figure alone. The SMJ figures are those of the CI rehearsal of the final tree.
 
 .. list-table::
    :header-rows: 1
@@ -248,93 +248,93 @@ The rate of a SORT is that of its last merge pass, its records over the cycles f
      - Result
    * - ``sort_merge_two_random``
      - 200
-     - 3.225 (5,081)
-     - 3.53
-     - 16,356
+     - 3.201 (5,119)
+     - 3.50
+     - 16,922
      - fails
    * - ``sort_merge_two_presorted``
      - 200
-     - 2.923 (5,606)
-     - 3.39
-     - 16,699
+     - 2.885 (5,679)
+     - 3.34
+     - 17,302
      - fails
    * - ``sort_merge_two_reverse``
      - 200
-     - 2.769 (5,917)
+     - 2.767 (5,921)
      - 3.06
-     - 17,237
+     - 17,829
      - fails
    * - ``sort_merge_two_equal``
      - 200
-     - 2.883 (5,682)
-     - 3.13
-     - 17,039
+     - 2.897 (5,655)
+     - 3.14
+     - 17,468
      - fails
    * - ``sort_merge_two_few``
      - 200
-     - 3.075 (5,328)
-     - 3.40
-     - 16,673
+     - 2.930 (5,592)
+     - 3.22
+     - 17,382
      - fails
    * - ``sort_merge_three_random``
      - 200
-     - 3.548 (19,623)
-     - 3.60
-     - 79,651
+     - 3.542 (19,659)
+     - 3.59
+     - 79,898
      - fails
    * - ``sort_merge_three_presorted``
      - 200
-     - 3.622 (19,226)
+     - 3.615 (19,260)
      - 3.74
-     - 79,876
+     - 80,141
      - passes
    * - ``sort_merge_three_reverse``
      - 200
-     - 3.536 (19,692)
+     - 3.535 (19,699)
      - 3.61
-     - 81,204
+     - 82,329
      - fails
    * - ``sort_merge_three_equal``
      - 200
-     - 3.645 (19,104)
-     - 3.71
-     - 79,211
+     - 3.632 (19,174)
+     - 3.70
+     - 79,736
      - passes
    * - ``sort_merge_three_few``
      - 200
-     - 3.607 (19,307)
-     - 3.67
-     - 80,519
+     - 3.604 (19,319)
+     - 3.66
+     - 81,372
      - passes
    * - ``sort_merge_far_random``
      - 900
-     - 1.862 (8,798)
-     - 2.20
-     - 30,592
+     - 1.867 (8,776)
+     - 2.21
+     - 32,562
      - fails
    * - ``sort_merge_far_presorted``
      - 900
-     - 1.888 (8,680)
+     - 1.885 (8,690)
      - 2.22
-     - 30,558
+     - 32,592
      - fails
    * - ``sort_rate_random``
      - 200
-     - 3.291 (4,978)
-     - 3.84
-     - 16,142
+     - 3.226 (5,079)
+     - 3.75
+     - 16,582
      - fails
    * - ``sort_rate_presorted``
      - 200
-     - 2.983 (5,492)
-     - 3.43
-     - 16,733
+     - 3.092 (5,299)
+     - 3.57
+     - 16,883
      - fails
    * - ``sort_rate_equal``
      - 200
-     - 2.983 (5,492)
-     - 3.43
-     - 16,733
+     - 3.092 (5,299)
+     - 3.57
+     - 16,883
      - fails
    * - ``smj_group_reread``
      - 200
@@ -344,7 +344,7 @@ The rate of a SORT is that of its last merge pass, its records over the cycles f
      - passes (at most 32 lines outside the group)
    * - ``smj_group_large``
      - 200
-     - two re-reads for three probe rows, the first of 8,381 lines with 2 outside the group's records, 0.99 pairs per cycle over the join pass (100,871 cycles)
+     - two re-reads for three probe rows, the first of 8,381 lines with 2 outside the group's records, 0.99 pairs per cycle over the join pass (100,872 cycles)
      -
      -
      - passes
@@ -1088,13 +1088,13 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * ``mix_random_3`` failed in the previous release because the write engine learned of a soft reset only from the sequencer's abort, three cycles after the CONTROL write was answered, and issued one more burst of the running job meanwhile. The engine now drops data writes from the cycle of the answer and sends later beats with no strobe, the run passes, and ``write_engine.soft_hold`` reproduces the fault in the unit. The top-level write monitor now follows the Reset section, so an address presented in the answer cycle and a late status or MSI line with every strobe off pass, and every other write after the answer still fails. We did not count how often the soft reset runs meet that cycle. The reset hangs of the previous release (``partition_errors``, ``reset_first_cycle_soft``, ``reset_first_cycle_ring``, ``mix_reset_soft``, ``mix_reset_ring``, ``mix_random_1`` and ``mix_random_2``) came from the write engine losing a pending-write count when a B response and a dropped line of one job arrived in the same cycle after an abort, and those runs pass on this release (``write_engine.abort_lines`` reproduces the fault in the unit).
 * The recovery controller reads every input twice (a counting pass, then the copy). Dropping the counting pass needs the BUILDs' ROWS_IN saved by the sequencer, so the scratch check before any write would otherwise weaken. The sort-merge fallback copies each depth-3 pair once more through the row filter before the sort unit reads it, and its rate was not measured. No recovery unit bench exists, so the recovery checkers are bound in the top-level bench only, and the recovery controller's share of mutants was not drawn, because the table's control and datapath halves were full and a larger draw adds rows of the larger units first.
-* Merge rates under 3.6 records per cycle. The last pass is timed from its first scratch read to its last output beat (Merge-pass rate and SMJ runs), which counts the leaves' first latency and the tree's fill that the output lines alone left out. With reads and write responses at 200 cycles, the worst of four seeds (``make rates``) of the last pass of a two-pass SORT of 16,384 records with a null array is 3.092 (random), 2.864 (presorted), 2.755 (reverse-sorted), 2.915 (equal) and 2.930 (16 distinct keys), where the presorted and equal figures are the CI seeds of the final tree, lower than the four seeds run before the last write engine and leaf drain changes, and at 900 cycles 1.853 and 1.864 (random and presorted, ``sort_merge_far_*``). The three-pass SORTs of 69,632 records reach 3.527 on random keys and 3.494 on reverse-sorted keys, both listed, 3.609 and 3.624 on presorted and equal keys, and 3.590 on 16 distinct keys, all the worst of four seeds. The 16-key run misses on two of its four seeds and passes on the seed that CI runs (3.601), so it is not in the known-failure list. Without a null array ``sort_rate_random`` reaches 3.187 and ``sort_rate_presorted`` and ``sort_rate_equal`` 2.953 (worst of four seeds), all three listed. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``), and late bursts of the stream being drained hold finished read slots.
+* Merge rates under 3.6 records per cycle. The last pass is timed from its first scratch read to its last output beat (Merge-pass rate and SMJ runs), which counts the leaves' first latency and the tree's fill that the output lines alone left out. With reads and write responses at 200 cycles, the worst of four seeds (``make rates``) of the last pass of a two-pass SORT of 16,384 records with a null array is 3.070 (random), 2.885 (presorted), 2.767 (reverse-sorted), 2.869 (equal) and 2.930 (16 distinct keys), and at 900 cycles 1.826 and 1.864 (random and presorted, ``sort_merge_far_*``), from one run of ``make rates`` on the final tree. The three-pass SORTs of 69,632 records reach 3.523 on random keys and 3.494 on reverse-sorted keys, both listed, and 3.615, 3.623 and 3.604 on presorted, equal and 16 distinct keys, which pass on all four seeds. Without a null array ``sort_rate_random`` reaches 3.209 and ``sort_rate_presorted`` and ``sort_rate_equal`` 2.991, all three listed. The read engine picks a burst only while its AR register is empty, so it issues at most one burst every two cycles (``read_engine.leaf_issue``), and late bursts of the stream being drained hold finished read slots.
   The direct leaf landing of the plan was built and measured in this release and left out of the design. Leaf bursts went from the R channel straight into their run-buffer chunks, each chunk counted its arrived lines, the read engine picked and issued a burst every cycle and measured its own read latency, and each leaf's lines in flight were capped at that latency plus one burst, with a leaf the tree waited on granted first. At the top it measured 2.632 (random), 2.997 (presorted), 2.846 (reverse-sorted), 3.044 (equal) and 2.534 (16 distinct keys) on the two-pass SORTs, ``sort_rate_random`` 2.655, 1.641 and 1.752 at 900 cycles, and 3.497 to 3.566 on the three-pass SORTs, so it lowered random and 16-value keys by about 0.5 and took the passing three-pass presorted, equal and 16-value runs under 3.6. In the last pass all 32 leaf commands were in flight almost all the time, taken by the top-ranked leaves up to their cap, so a leaf needed next waited for a latency. Two changes to the grant (a stand-in grant for the lowest leaf with few chunks, and a cap from each leaf's recent drain) were tried and lowered other key orders. The read engine's earlier failure to pick every cycle was found: a free slot was counted taken only at its allocation, a cycle after the pick, so two picks in a row could take the front end's reserved slot. The scratch layout with each block's null line ahead of its records, and a run's first request of its null line and three record lines, were not built.
 * An inner SMJ re-read of a build group starts at most two lines before the group and stops after the line of the first record past it (``sort_unit.smj_reread``, 662 lines for a 661-line group, and ``smj_group_reread``, one line before and two after). The other side-B leaf requests the group's head as soon as the tail has been issued, and the re-read run makes 0.792 pairs per cycle (``sort_unit.smj_reread``).
 * A merge leaf or join side that takes a record below the one before it fails the job with SORT_ORDER (``sort_core.tree_disorder``, ``sort_join.disorder``), and the sort unit ends the job without waiting for the tree. The tree itself still stops on such a run, because the banks of one node side drift apart until a full bank holds back the side's input while another has too few entries to pop. On the previous design ``tree_disorder`` hung the tree on every reversed run, and ``disorder`` found that a join with one displaced record ran to its end and reported SUCCESS. The top-level ``sort_order_*``, ``smj_order`` and ``contain2_smj_order_join`` runs and the ``sort_unit`` runs ``smj_damage_*`` damage a sorted run before it is read back, and the top-level ``merge_tree_parity_*`` runs inject MEMORY 12. A probe that forced the tree's order error in the middle of a merge pass of ``sort_unit.rows_4097`` saw the job end one cycle later with SORT_ORDER, and was not kept. A read fault or front-end abort that met a settled report used to give a second settled report of the job, which the sequencer ignored. The write engine now drops a settle or abort for a job that is not open or whose report is being picked (``write_engine.double_settle``), and the top-level runs ``edge_read_fault_end`` and ``edge_abort_completion`` sweep faults and ABORTs across a job's end. The sequencer and write engine checkers, with the new ABORT and write-fault rules, are now bound at the top as well.
 * The merge tree is large: one merge node is 50,599 cells before buffering with 8,272 flip-flops, most of it in its 4-deep record banks, so the 15-node tree is 758,985 cells. With 3-deep banks the tree reaches only 3.64 records per cycle on random keys (``sort_core.tree_rate_random``, tried and not kept), so the banks stay at four. The parity of the banks and output queue and the order check at the leaves (64 two-stage compares and a held record per leaf) came after that synthesis, and their area was not measured. The top-level simulation runs at about 1,300 cycles per CPU second with the sort unit in. The sort unit outside its merge nodes is 1,258,421 cells before buffering with 177,459 flip-flops and 98 macros (1,411,739 cells and 227,325 flip-flops as one netlist before this release's cuts). The 16 leaf drains (629,584 cells) hold most of it, then the run buffer with its 16 banked RAMs (298,718) and the bitonic network (91,129). The leaf drains' line copies, the run buffer's 16 scrubbers (a write-back register and a written flag per word in each slice), the read rank and the chunk list tables hold most of the remaining flip-flops (``make synth``).
 * ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
-* The top-level scatter pass measured 1.22 and 1.19 records per cycle at fan-out 16 and 256, the worst of four seeds with reads and write responses at 200 cycles (``make rates``; ``partition_rate_16`` and ``partition_rate_256`` are listed, as the runs require 3.6 and the plan 4). Every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per write latency: ``partition_rate_256`` measured 2.28, 1.21 and 0.62 at write latencies of 100, 200 and 400 cycles. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
+* The top-level scatter pass measured 1.22 and 1.18 records per cycle at fan-out 16 and 256, the worst of four seeds with reads and write responses at 200 cycles (``make rates``; ``partition_rate_16`` and ``partition_rate_256`` are listed, as the runs require 3.6 and the plan 4). Every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per write latency: ``partition_rate_256`` measured 2.28, 1.21 and 0.62 at write latencies of 100, 200 and 400 cycles. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
 * FILTER measured 7.01 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key, worst of four seeds) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.90 bytes per cycle in (``filter_rate_quarter``, worst of four seeds, listed). Probes of that run, made while writes were answered after a quarter of the read latency, found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00.
 * Timing at 600 MHz fails after two attempts on the paths between units and on the datapath paths. ``make synth`` on the whole ``rh_qae`` after the last RTL change gives a worst setup slack of -1,333.6 ps and a worst hold slack of +64.7 ps (README, synthesis table). Register stages between units took the sequencer's job valid into the sort unit (-1,683.1 ps), the RAS unit's inject taken (-1,435.1 ps) and the sequencer's abort (-1,247.1 ps) off the failing list. What still fails is set by the sort unit. Its abort and its pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps inside the sort unit), so the top's paths from the sort unit's job stage into it fail by 1,067.8 ps and its inject taken into the run buffer's inject stage by 933.6 ps. The run buffer fails by 732.0 ps and a leaf drain by 514.0 ps (476.4 ps before this release's side B hand-over fix, ``make synth SYNTH_TOP=rh_sort_leaf_drain``). The fix is to take the sort unit's datapath clear and its inject taken from flops, which was built only with the leaf landing that was left out. The write engine, which failed by 151.4 ps through the parity check of each W entry, now meets it (+15.2 ps, ``make synth SYNTH_TOP=rh_write_engine``), because its W channel and its data line queue head come from registers. The whole ``rh_qae`` was not synthesized again after this release's mends. The partitioner (-379.0 to +9.4 ps), the combine stage (-31.6 to +11.8 ps), the page decoder (-172.5 to +8.6 ps), the decoder columns (-2.1 to +1.2 ps) and the table bank (-0.6 to +141.7 ps) now meet it. Yosys merges flops with the same input, so the per-destination copies of a broadcast register (the scrub requests and the job stages' abort flops) become one flop before placement. After this release's parity changes the changed units were synthesized again on their own (README, synthesis tables): a leaf drain went from -514.0 to -667.8 ps through the parity of its run queue and record hold, the page decoder outside its columns from +8.6 to -32.8 ps through the zipper key store's check, which feeds the record beat load without a register because the decoder must not send a non-final beat with no rows, and the sort writer to 0.0 ps. The other changed units still meet it. The sort unit outside its units, which now collects the parity errors of its queues, was not synthesized again.
 * The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).

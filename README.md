@@ -87,42 +87,42 @@ make lint elab test mutants coverage formal
 
 ## Measured results
 
-Every figure below was measured by the make target named beside it. The targets are the requirements'. In every run that measures a figure the memory model answers reads and write responses after 200 cycles (900 where the row says so). Runs that measure nothing answer writes after a quarter of the read latency. Where the make target is `make rates`, the figure is the worst over four seeds (the lowest rate, the most cycles). The two-pass SORT, `sort_rate_*`, probe, partition, filter and containment runs of `make rates` were run before this release's last write engine and leaf drain changes, and where the final tree's own seed in `make test` measured lower (two-pass presorted 2.864 and equal 2.915), that figure is given.
+Every figure below was measured by the make target named beside it. The targets are the requirements'. In every run that measures a figure the memory model answers reads and write responses after 200 cycles (900 where the row says so). Runs that measure nothing answer writes after a quarter of the read latency. Where the make target is `make rates`, the figure is the worst over four seeds (the lowest rate, the most cycles), from one run of `make rates` on the final tree.
 
 | Figure | Target | Measured | Make target (run) |
 | --- | --- | --- | --- |
 | Probes per cycle, uniform random 64-bit keys, table half full, row identifier column | at least 3.2 | 3.44 | `make rates` (top.probe_rate) |
 | Probes per cycle in the hash table alone, half full | | 3.95 | `make test` (hash_table.rate_half_fill) |
 | Inserts per cycle in the hash table alone, empty to half full | | 3.99 | `make test` (hash_table.rate_half_fill) |
-| Cycles from a faulted job's last outstanding response, read or write, to its status write, SLVERR with 8 reads outstanding | at most 2,000 | 15 | `make rates` (top.slverr_last_beat_8) |
-| Same, with SORT, SMJ, PARTITION, FILTER and join jobs on the other seven rings, which complete with every row | at most 2,000 | 15 (worst of three faulted jobs) | `make rates` (top.mix_fault_isolation) |
-| Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 15 | `make rates` (top.slverr_last_beat) |
+| Cycles from a faulted job's last outstanding response, read or write, to its status write, SLVERR with 8 reads outstanding | at most 2,000 | 17 | `make rates` (top.slverr_last_beat_8) |
+| Same, with SORT, SMJ, PARTITION, FILTER and join jobs on the other seven rings, which complete with every row | at most 2,000 | 19 (worst of three faulted jobs) | `make rates` (top.mix_fault_isolation) |
+| Same, SLVERR on a last beat with 31 other reads outstanding | at most 2,000 | 20 | `make rates` (top.slverr_last_beat) |
 | Table fill at the first overflow, uniform random keys | well past half | 0.779 | `make test` (top.half_fill_1) |
 | Table fill at the first overflow, three seeds | well past half | 0.783, 0.800, 0.800 | `make test` (hash_table.fill_seed1 to fill_seed3) |
 | Table clear, buckets and overflow chunks | at most 1,024 cycles | 525 cycles | `make test` (hash_table.clear) |
 | Probes per cycle in the hash table alone, half full, a scrub request every 16 cycles | | 3.95 | `make test` (hash_table.rate_half_fill_scrub) |
 | Read engine lines per cycle, all consumers ready | 1.0 (64 B) | 1.000 | `make test` (read_engine.rate) |
-| Write engine bytes per cycle on one long stream | 64 | 63.41 | `make test` (write_engine.rate) |
+| Write engine bytes per cycle on one long stream | 64 | 63.40 | `make test` (write_engine.rate) |
 | Decoder rows per cycle, one 64-bit key column | 8 | 7.93 | `make test` (page_decoder.rate) |
 | Sort merge records per cycle, two passes, random, equal and 16 distinct keys, behavioral read and write engines | at least 3.6 | 3.72, 3.73, 3.72 | `make test` (sort_unit.rate_random, rate_equal, rate_few16) |
 | Same, presorted and reverse-sorted keys | at least 3.6 | 3.56, 3.49 | `make test` (sort_unit.rate_presorted, rate_reverse) |
 | Same, three passes, random and presorted keys | at least 3.6 | 3.83, 3.70 | `make test` (sort_unit.rate_three_pass_random, rate_three_pass_presorted) |
 | Same, two passes at 900 cycles of latency, random and presorted keys | at least 3.6 | 2.00, 2.04 | `make test` (sort_unit.rate_random_900, rate_presorted_900) |
-| Last merge pass records per cycle at the top level, from its first scratch read to its last output beat, random, presorted and equal keys | at least 3.6 | 3.187, 2.953, 2.953 | `make rates` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
-| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.092, 2.864, 2.755, 2.915, 2.930 | `make rates` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
-| Same, three-pass SORT of 69,632 records, random keys | at least 3.6 | 3.527 | `make rates` (top.sort_merge_three_random) |
-| Same, three-pass, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.609, 3.494, 3.624, 3.590 | `make rates` (top.sort_merge_three_presorted, _reverse, _equal, _few) |
-| Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 1.853, 1.864 (reads and write responses at 900 cycles) | `make rates` (top.sort_merge_far_random, sort_merge_far_presorted) |
+| Last merge pass records per cycle at the top level, from its first scratch read to its last output beat, random, presorted and equal keys | at least 3.6 | 3.209, 2.991, 2.991 | `make rates` (top.sort_rate_random, sort_rate_presorted, sort_rate_equal) |
+| Same, two-pass SORT of 16,384 records with a null array: random, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.070, 2.885, 2.767, 2.869, 2.930 | `make rates` (top.sort_merge_two_random, _presorted, _reverse, _equal, _few) |
+| Same, three-pass SORT of 69,632 records, random keys | at least 3.6 | 3.523 | `make rates` (top.sort_merge_three_random) |
+| Same, three-pass, presorted, reverse-sorted, equal and 16 distinct keys | at least 3.6 | 3.615, 3.494, 3.623, 3.604 | `make rates` (top.sort_merge_three_presorted, _reverse, _equal, _few) |
+| Same, two-pass SORT at 900 cycles of latency, random and presorted keys | at least 3.6 | 1.826, 1.864 (reads and write responses at 900 cycles) | `make rates` (top.sort_merge_far_random, sort_merge_far_presorted) |
 | SMJ join pass of two presorted sides of 16,384 rows, records and pairs per cycle | | 1.93, 0.72 | `make test` (top.smj_rate_presorted) |
 | Lines read by each re-read of a 661-line inner SMJ build group, and pairs per cycle | at most one 2 KB burst (32 lines) outside the group | 663 (one line before the group and two after), 0.84 pairs per cycle | `make test` (top.smj_group_reread) |
-| Cycles of a semi and an anti SMJ of equal keys | | 31,666 and 31,247, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
+| Cycles of a semi and an anti SMJ of equal keys | | 31,896 and 31,635, against the specification's bound of 282,144 | `make test` (top.smj_equal_semi, smj_equal_anti) |
 | Inner SMJ whose build group of 33,000 records is larger than the run buffer, null keys in its head block: pairs per cycle, lines outside the group in a re-read | | 0.99, 2 | `make test` (top.smj_group_large) |
 | SORT or SMJ whose scratch was damaged between passes: completion code, with a FILTER, a BUILD and PROBE and a PARTITION on other rings completing against the model | SORT_ORDER | SORT_ORDER, others complete | `make test` (top.sort_order_runs, sort_order_merge, sort_order_runs_high, sort_order_merge_high, smj_order) |
 | Merge tree parity: a single flip injected with MEMORY 12 fails the SORT, a double flip is not found | ECC_ERROR, SUCCESS | ECC_ERROR with KIND 3 and MEMORY 12 logged, SUCCESS | `make test` (top.merge_tree_parity_single, merge_tree_parity_double) |
 | Merge tree and bitonic network records per cycle (one leaf, 16 leaves, equal keys) | 4 | 4.000 | `make test` (sort_core.tree_rate_one_leaf, tree_rate_random, tree_rate_equal, bitonic_rate) |
 | Partition scatter records per cycle in the partitioner alone, fan-out 16 and 256 | 4 | 3.89, 3.93 | `make test` (partitioner.rate_16, rate_256) |
 | Same, with the null array written (a 17-byte row fills the 64-byte write port at 3.76 records per cycle) | 4 | 3.76, 3.72 | `make test` (partitioner.rate_16_nulls, rate_256_nulls) |
-| Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 1.22, 1.19 | `make rates` (top.partition_rate_16, partition_rate_256) |
+| Partition scatter records per cycle at the top level, fan-out 16 and 256 | 4 | 1.22, 1.18 | `make rates` (top.partition_rate_16, partition_rate_256) |
 | Filter rows per cycle in, one 64-bit key column, about half selected (the 16-byte records and the bitmap need 65 bytes per cycle of the 64-byte write channel at 8 rows per cycle) | 8 | 7.01 | `make rates` (top.filter_rate) |
 | Filter input bytes per cycle, a quarter selected, so that the output fits the write channel | 64 | 63.90 | `make rates` (top.filter_rate_quarter) |
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
@@ -262,15 +262,15 @@ The run buffer and the page decoder took 3.4 GB each in Icarus. `rh_partitioner`
 
 The full list, with reasons, is in `doc/verification.rst` (Known issues), and each failing run is in `dv/known_failures.txt`. In short:
 
-- Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.755 to 3.092 records per cycle by key order (2.864 presorted), `sort_rate_random` 3.187, `sort_rate_presorted` and `sort_rate_equal` 2.953, the three-pass SORTs of 69,632 records 3.527 (random), 3.494 (reverse-sorted) and 3.590 (16 distinct keys, whose seed in CI passes at 3.601), and 1.853 and 1.864 at 900 cycles of latency, each the worst of four seeds (`make rates`), against 3.6. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. The read engine issues at most one burst every two cycles (`read_engine.leaf_issue`).
-- The direct leaf landing of the plan (leaf bursts written straight into their run-buffer chunks, a burst issued every cycle, lines in flight capped at the measured latency) was built and measured in this release and left out, because at the top it lowered two-pass random keys to 2.632 and 16 distinct keys to 2.534 and took the three-pass presorted, equal and 16-value runs under 3.6.
-- Other missed rates: partition scatter at the top 1.22 and 1.19 records per cycle at fan-out 16 and 256 against 4, because every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per 200-cycle write latency; FILTER 7.01 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.90 input bytes per cycle at a quarter selected; the filter unit alone 7.90 at half selection.
+- Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.767 to 3.070 records per cycle by key order (2.885 presorted), `sort_rate_random` 3.209, `sort_rate_presorted` and `sort_rate_equal` 2.991, the three-pass SORTs of 69,632 records 3.523 (random) and 3.494 (reverse-sorted), and 1.826 and 1.864 at 900 cycles of latency, each the worst of four seeds (`make rates`), against 3.6. The three-pass presorted, equal and 16-value SORTs reach 3.615, 3.623 and 3.604. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. The read engine issues at most one burst every two cycles (`read_engine.leaf_issue`).
+- The direct leaf landing of the plan (leaf bursts written straight into their run-buffer chunks, a burst issued every cycle, lines in flight capped at the measured latency) was built and measured in an earlier release and left out, because at the top it lowered two-pass random keys to 2.632 and 16 distinct keys to 2.534 and took the three-pass presorted, equal and 16-value runs under 3.6.
+- Other missed rates: partition scatter at the top 1.22 and 1.18 records per cycle at fan-out 16 and 256 against 4, because every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per 200-cycle write latency; FILTER 7.01 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.90 input bytes per cycle at a quarter selected; the filter unit alone 7.90 at half selection.
 - 600 MHz is not met after two attempts. The whole `rh_qae` fails by 1,333.6 ps inside the sort unit, whose abort and pass control state reach the run buffer's read requests combinationally, and the top's paths into and out of the sort unit fail by 1,067.8 and 933.6 ps for the same reason. The run buffer fails by 732.0 ps. This release's parity took a leaf drain from -514.0 to -667.8 ps (the parity of its run queue and record hold) and the page decoder outside its columns from +8.6 to -32.8 ps (the zipper key store's check, which feeds the record beat load without a register), and left the sort writer at 0.0 ps and the write engine at +1.2 ps. These unit figures come from `make synth SYNTH_TOP=<unit>` on the changed units, and the whole `rh_qae` was not synthesized again, nor the sort unit outside its units, which holds this release's parity error collection. The merge node and tree figures predate a two-line change to the bit positions of their injected flip.
 - A run read back out of order ends its SORT or SMJ with SORT_ORDER, but the merge tree itself still stops on such a run until the job's abort flushes it. The one-entry registers between stages carry no parity, and the front end checks a parameter block line only until its job is offered to the sequencer (`doc/verification.rst`, FIFO and queue protection and Known issues). The sort unit's writer hold is never filled by a SORT, so its parity check is reached by no run (`sort_unit.parity_writer`, listed). `rh_sort_unit` holds 605 lines of logic and `rh_hash_table`, `rh_partitioner`, `rh_partition_combine`, `rh_job_sequencer`, `rh_write_engine` and `rh_page_decoder` are past 600 too, against the house style's split at about 600.
-- The page decoder is 335,639 cells with its columns, and the merge tree about 756,000, and neither was cut in this release.
+- The page decoder is 353,805 cells with its columns after this release's parity (335,639 before), and the merge tree about 756,000, and neither was cut.
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
 - The recovery controller reads every input twice (a counting pass).
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
 - CI is over its budget of 120 core-minutes after two attempts. The rehearsal of the final tree took 8,495 CPU-s (142 core-minutes) on a clean clone with an empty HOME on 8 cores, with `make rates` at the lowest priority beside it: test runs 4,322, bench builds 1,985, mutants 1,283, formal 442, elaboration 283 and lint 112. On two cores that is about 71 minutes. The single-port RAM wrapper is now one shared class in the benches, which cut the top-level bench's compile by about a quarter and its runs by about 6%, and mutant M50 is caught by a run of 16 CPU-s instead of one of about 240. Every unit checker is now bound in the top-level bench as well as in its own, which raised the CPU of five sample runs by 14% in all. At least 97% of a top-level run's time is the RTL's own evaluation, so what is left to cut lies in fewer or shorter runs, which this release does not make.
 - `syn/synth.py` is 376 lines, with 131 more in `syn/flow_files.py`, more than the few short scripts the project aims at.
-- Layout was run on `rh_ras`, `rh_irq_ctrl` and `rh_registers` only, so `make pnr` is not shown for the block. `rh_ras` and `rh_irq_ctrl` were laid out again after this release's interrupt and reset mends, and `rh_registers`, which they left unchanged, was not. Their routed netlists passed `make gatesim` (`rh_ras` 5 outputs, `rh_irq_ctrl` 4, none unknown). The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, and on ten units after the last change. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
+- Layout was run on `rh_ras`, `rh_irq_ctrl` and `rh_registers` only, so `make pnr` is not shown for the block. `rh_ras` and `rh_irq_ctrl` were laid out again after the previous release's interrupt and reset mends, and `rh_registers`, which they left unchanged, was not. This release changed none of the three (only their checkers, which are not synthesized), so their layouts stand. Their routed netlists passed `make gatesim` (`rh_ras` 5 outputs, `rh_irq_ctrl` 4, none unknown). The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, and on ten units after the last change. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
