@@ -829,7 +829,7 @@ Output 0 is in the sort order of the probe rows, and the matches of one probe ro
 
 SMJ always uses scratch. The region is cut into four equal parts of capacity / 4 bytes rounded down to a multiple of 64. Parts 0 and 1 hold side A and parts 2 and 3 side B, and each part must hold rows x (record size + 1) + 128 bytes of its side, or the job fails with OVERFLOW when that side's row count is known. Output 0 too small for the join output fails the job with OVERFLOW, and nothing is written outside it. ROWS_IN counts the rows of both sides and ROWS_OUT the records written.
 
-The join pass takes each side in the sort order. A side whose record is below the record before it fails the SMJ with SORT_ORDER. The first record of a re-read build group is not compared with the record before it.
+The join pass takes each side in the sort order. A side whose record is below the record before it fails the SMJ with SORT_ORDER. Once side A has ended, the rest of side B is read and dropped without this check. The first record of a re-read build group is not compared with the record before it.
 
 A semi or anti SMJ reads each build key group once in its join pass, so its time grows with its input and not with the square of a key group. With the 200-cycle memory latency it finishes within 16 x (rows of side A + rows of side B) + 20,000 cycles of its dispatch. An inner join reads a build key group again from memory for each probe row of that key when the group is larger than the 2,048 build row identifiers of the engine's group buffer, which costs no more than the output that it makes.
 
@@ -1105,7 +1105,7 @@ Interrupts
 
 Each ring has two flags in IRQ_STATUS. A failed job, a stopped ring, or a failed MSI write sets ERROR at once. A successful job with IOC sets COMPLETION at once. Other successful jobs are counted, and COMPLETION is set when the count reaches COALESCE or when WATCHDOG cycles have passed since the first uncounted completion. Setting COMPLETION clears the count and stops the watchdog. A flag is set when its job's status write has its response. A status write whose response comes after a soft reset is answered sets no flag. A set wins over a clear of the same flag in the same cycle.
 
-``irq_ring[r]`` is the OR of the ring's flags under IRQ_MASK, driven from a flip-flop, so it follows a change of a flag or of IRQ_MASK one cycle later. With MSI_ENABLE, a 32-bit write of MSI_DATA to the MSI address is sent on each rising edge of that condition, and again after each IRQ_STATUS write that leaves any unmasked flag set. A ring has at most one MSI in flight, and requests made meanwhile are merged into one MSI, sent after it.
+``irq_ring[r]`` is the OR of the ring's flags under IRQ_MASK, driven from a flip-flop, so it follows a change of a flag or of IRQ_MASK one cycle later. With MSI_ENABLE, a 32-bit write of MSI_DATA to the MSI address is sent on each rising edge of that condition, and again after each IRQ_STATUS write that leaves any unmasked flag set. A ring has at most one MSI in flight, and requests made meanwhile are merged into one MSI, sent after it. An MSI is in flight from when the engine takes it, which can be some cycles before its address is presented, until its write response.
 
 Where requests meet
 -------------------
