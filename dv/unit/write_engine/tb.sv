@@ -1595,6 +1595,50 @@ module tb;
     if (aw_count != aw_before) fail("an address was issued after the hold");
   endtask
 
+  // Status and MSI lines that reach the engine after a soft reset request.
+  // Four status lines are sent while every write address is refused, so the
+  // last of them waits on its port, and an MSI line follows the hold. Only
+  // the lines taken before the hold may still be issued.
+  task automatic test_soft_hold_lines();
+    /*verilator no_inline_task*/
+    int unsigned taken_before;
+    int unsigned aw_before;
+    int unsigned issued;
+    aw_ready_percent = 0;
+    for (int ring = 1; ring <= 4; ring++) begin
+      line_queue[WR_PORT_STATUS].push_back(make_line(WR_KIND_STATUS, ring, ring,
+                                                     STATUS_REGION + 64 * ring,
+                                                     DESC_STATUS_STRB));
+    end
+    wait_cycles(40);
+    taken_before = 4 - line_queue[WR_PORT_STATUS].size();
+    if (taken_before == 4) fail("no status line is left waiting on its port");
+
+    @(negedge clk);
+    fe_wr_hold = 1'b1;
+    hold_cycle = cycle + 1;
+    hold_watch = 1'b1;
+    aw_before  = aw_count;
+    wait_cycles(3);
+    line_queue[WR_PORT_MSI].push_back(make_line(WR_KIND_MSI, 0, 5, MSI_REGION + 64 * 5,
+                                                64'h0000_0000_0000_F000));
+    wait_cycles(3);
+    aw_ready_percent = 100;
+    wait_cycles(300);
+    hold_watch = 1'b0;
+
+    issued = aw_count - aw_before;
+    if (issued > taken_before) begin
+      fail($sformatf("%0d status or MSI addresses issued after the hold, %0d lines taken before",
+                     issued, taken_before));
+    end
+    if (late_bytes != 0) fail($sformatf("%0d bytes written after the hold", late_bytes));
+    if (aw_queue.size() != 0) fail("an issued address did not get its data beat");
+    if (wr_fe_ring_busy != '0) begin
+      fail($sformatf("rings %b still busy after the hold", wr_fe_ring_busy));
+    end
+  endtask
+
   // A status or MSI line whose two owner copies are both damaged: an address
   // bit of the line, the check bit of the copy and a data bit, so the FIFO
   // parity fails too. The line is not written, and its ring, known as that of
@@ -1913,6 +1957,7 @@ module tb;
       "abort_register": test_abort_register();
       "abort_line": test_abort_line();
       "soft_hold_open": test_soft_hold_open();
+      "soft_hold_lines": test_soft_hold_lines();
       "parity_lost_owner": test_parity_lost_owner();
       "bypass":   test_status_bypass();
       "rate":     test_rate();
