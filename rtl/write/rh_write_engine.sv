@@ -315,6 +315,7 @@ module rh_write_engine
   ) u_status_queue (
       .clk          (clk),
       .rst_n        (rst_n),
+      .hold         (fe_wr_hold),
       .push_valid   (status_accept),
       .push_ready   (status_push_ready),
       .push_line    (unit_wr_line[WR_PORT_STATUS]),
@@ -338,6 +339,7 @@ module rh_write_engine
   ) u_msi_queue (
       .clk          (clk),
       .rst_n        (rst_n),
+      .hold         (fe_wr_hold),
       .push_valid   (msi_accept),
       .push_ready   (msi_push_ready),
       .push_line    (unit_wr_line[WR_PORT_MSI]),

@@ -3,7 +3,9 @@
 /* verilator coverage_off */
 module rh_write_engine_checker
   import rh_pkg::*;
-(
+#(
+    parameter int unsigned RING_QUEUE_COUNT_W = 2
+) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 m_axi_awvalid,
@@ -27,7 +29,14 @@ module rh_write_engine_checker
     input logic     [NUM_WR_STREAMS-1:0] burst_push,
     input job_tag_t [NUM_WR_STREAMS-1:0] burst_push_job,
     input logic     [  NUM_JOB_TAGS-1:0] job_aborted,
-    input logic     [  NUM_JOB_TAGS-1:0] data_line_check_busy
+    input logic     [  NUM_JOB_TAGS-1:0] data_line_check_busy,
+    input logic                          fe_wr_hold,
+    input logic [RING_QUEUE_COUNT_W-1:0] status_count,
+    input logic [RING_QUEUE_COUNT_W-1:0] msi_count,
+    input logic                          status_valid,
+    input logic                          status_ready,
+    input logic                          msi_valid,
+    input logic                          msi_ready
 );
 
   // Flops hold random values until the first reset, so nothing is checked before it
@@ -124,8 +133,51 @@ module rh_write_engine_checker
     else $error("a line of aborted job %0d entered the line checks", job);
   end
 
+  // ==========================================================================
+  // SOFT RESET HOLD
+  // ==========================================================================
+  // Only the status and MSI lines already queued when the hold rises may be
+  // issued during it. The queues are in order, so counting those lines down
+  // as they are issued is enough.
+  logic                          hold_seen_q;
+  logic [RING_QUEUE_COUNT_W-1:0] status_allowed_q;
+  logic [RING_QUEUE_COUNT_W-1:0] msi_allowed_q;
+  logic [RING_QUEUE_COUNT_W-1:0] status_allowed;
+  logic [RING_QUEUE_COUNT_W-1:0] msi_allowed;
+  logic                          status_issue;
+  logic                          msi_issue;
+
+  assign status_allowed = hold_seen_q ? status_allowed_q : status_count;
+  assign msi_allowed    = hold_seen_q ? msi_allowed_q : msi_count;
+  assign status_issue   = status_valid && status_ready;
+  assign msi_issue      = msi_valid && msi_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_seen_q      <= 1'b0;
+      status_allowed_q <= '0;
+      msi_allowed_q    <= '0;
+    end else begin
+      hold_seen_q      <= fe_wr_hold;
+      status_allowed_q <= status_allowed - RING_QUEUE_COUNT_W'(status_issue && status_allowed != '0);
+      msi_allowed_q    <= msi_allowed - RING_QUEUE_COUNT_W'(msi_issue && msi_allowed != '0);
+    end
+  end
+
+  a_no_status_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fe_wr_hold && status_issue |-> status_allowed != '0)
+  else $error("a status line taken during the soft reset hold was issued");
+
+  a_no_msi_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fe_wr_hold && msi_issue |-> msi_allowed != '0)
+  else $error("an MSI line taken during the soft reset hold was issued");
+
 endmodule
 
-bind rh_write_engine rh_write_engine_checker u_checker (.*);
+bind rh_write_engine rh_write_engine_checker #(
+    .RING_QUEUE_COUNT_W(RING_QUEUE_COUNT_W)
+) u_checker (.*);
 
 /* verilator coverage_on */

@@ -9,6 +9,7 @@ module rh_write_ring_queue
 ) (
     input logic clk,
     input logic rst_n,
+    input logic hold,  // soft reset requested or running
 
     input  logic     push_valid,
     output logic     push_ready,
@@ -22,7 +23,8 @@ module rh_write_ring_queue
     output logic     pop_poisoned,  // the line failed parity and is replaced
     output logic     pop_lost,      // an entry left the queue with both owner copies bad
 
-    // A line with both owner copies bad is not written, only answered
+    // A line with both owner copies bad, or one taken during the soft reset
+    // hold, is not written, only answered
     output logic  drop_valid,
     input  logic  drop_ready,
     output ring_t drop_ring,
@@ -39,26 +41,29 @@ module rh_write_ring_queue
   logic                   queue_pop;
   wr_line_t               queue_line;
   owner_copy_t            queue_copy;
+  logic                   queue_held;
   logic     [COUNT_W-1:0] queue_count;
   logic                   stage_valid_q;
 
   assign push_copy = make_owner_copy(push_line.job, push_line.ring,
                                      push_line.address[AXI_ADDR_W-1:LINE_OFFSET_W]);
 
+  // The hold bit sits above the line and its owner copy, so the injected
+  // flips still land on the low line bits.
   rh_fifo #(
-      .WIDTH ($bits(owner_copy_t) + $bits(wr_line_t)),
+      .WIDTH (1 + $bits(owner_copy_t) + $bits(wr_line_t)),
       .DEPTH (DEPTH)
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
       .push_valid   (push_valid),
       .push_ready   (push_ready),
-      .push_data    ({push_copy, push_line}),
+      .push_data    ({hold, push_copy, push_line}),
       .inject_single(inject.single_bit),
       .inject_double(inject.double_bit),
       .pop_valid    (queue_valid),
       .pop_ready    (queue_pop),
-      .pop_data     ({queue_copy, queue_line}),
+      .pop_data     ({queue_held, queue_copy, queue_line}),
       .count        (queue_count),
       .parity_error (parity_error)
   );
@@ -115,11 +120,18 @@ module rh_write_ring_queue
   logic     stage_poisoned_q;
   logic     stage_lost_q;
   logic     stage_known_q;
+  logic     stage_held_q;
   logic     stage_leave;
+  logic     pop_held;
 
   // A lost line whose ring is not known leaves the stage unanswered
   assign stage_leave = pop_ready || (drop_valid && drop_ready) || (stage_lost_q && !stage_known_q);
   assign queue_pop   = queue_valid && (!stage_valid_q || stage_leave);
+
+  // An entry that fails parity takes the hold as it is at the pop, because
+  // its stored hold bit cannot be trusted. A damaged line taken before the
+  // hold may then be dropped, which the soft reset allows.
+  assign pop_held = parity_error ? hold : queue_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,15 +139,18 @@ module rh_write_ring_queue
       stage_poisoned_q <= 1'b0;
       stage_lost_q     <= 1'b0;
       stage_known_q    <= 1'b0;
+      stage_held_q     <= 1'b0;
     end else if (queue_pop) begin
       stage_valid_q    <= 1'b1;
       stage_poisoned_q <= parity_error;
       stage_lost_q     <= queue_lost;
       stage_known_q    <= owner_known;
+      stage_held_q     <= pop_held;
     end else if (stage_leave) begin
       stage_valid_q    <= 1'b0;
       stage_poisoned_q <= 1'b0;
       stage_lost_q     <= 1'b0;
+      stage_held_q     <= 1'b0;
     end
   end
 
@@ -168,10 +183,11 @@ module rh_write_ring_queue
     end
   end
 
-  assign pop_valid    = stage_valid_q && !stage_lost_q;
+  assign pop_valid    = stage_valid_q && !stage_lost_q && !stage_held_q;
   assign pop_poisoned = stage_poisoned_q;
   assign pop_lost     = queue_lost;
-  assign drop_valid   = stage_valid_q && stage_lost_q && stage_known_q;
+  assign drop_valid   = stage_valid_q && (stage_lost_q || stage_held_q) &&
+      (!stage_lost_q || stage_known_q);
   assign drop_ring    = stage_line_q.ring;
   assign count        = (COUNT_W + 1)'(queue_count) + (COUNT_W + 1)'(stage_valid_q);
 
