@@ -61,6 +61,7 @@ module rh_job_frontend
     output logic                 fe_irq_event_valid,
     output irq_event_t           fe_irq_event,
     output logic [NUM_RINGS-1:0] fe_irq_ring_reset,
+    input  logic [NUM_RINGS-1:0] irq_fe_ring_busy,  // MSI line held for the write engine
     output logic                 fe_soft_reset,
 
     // RAS
@@ -611,7 +612,7 @@ module rh_job_frontend
   always_comb begin
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       ring_outstanding[ring] = ring_read_pending[ring] || param_outstanding_q[ring]
-                             || wr_fe_ring_busy[ring]
+                             || wr_fe_ring_busy[ring] || irq_fe_ring_busy[ring]
                              || (fe_wr_line_valid && (fe_wr_line.ring == RING_W'(ring)));
       for (int tag = 0; tag < NUM_JOB_TAGS; tag++) begin
         if ((tag_q[tag].ring == RING_W'(ring))

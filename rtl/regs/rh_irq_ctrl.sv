@@ -21,6 +21,8 @@ module rh_irq_ctrl
     input  logic     wr_irq_ack_valid,
     input  wr_ack_t  wr_irq_ack,
 
+    output logic [NUM_RINGS-1:0] irq_fe_ring_busy,  // the held line is of this ring
+
     output logic [NUM_RINGS-1:0][IRQ_FLAGS-1:0] irq_reg_flags,
     output logic [NUM_RINGS-1:0]                irq_ring
 );
@@ -31,6 +33,8 @@ module rh_irq_ctrl
 
   logic [NUM_RINGS-1:0] msi_eligible;
   logic [NUM_RINGS-1:0] msi_launch;
+  logic [NUM_RINGS-1:0] ring_reset_active;
+  logic [NUM_RINGS-1:0] line_drop;
 
   // ==========================================================================
   // PER-RING FLAGS AND COALESCING
@@ -74,6 +78,8 @@ module rh_irq_ctrl
 
     assign ring_reset = reg_fe_ring_reset[ring] || reset_wait_q || fe_irq_ring_reset[ring];
     assign quiet      = ring_reset || reg_irq_soft_hold;
+
+    assign ring_reset_active[ring] = ring_reset;
 
     assign event_hit  = fe_irq_event_valid && fe_irq_event.ring == ring_t'(ring);
     assign msi_bad_ack = wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
@@ -177,14 +183,16 @@ module rh_irq_ctrl
       end
     end
 
-    // An MSI already handed to the write engine completes even across a ring reset
+    // An MSI already handed to the write engine completes even across a ring
+    // reset. One still held in the output register is dropped by the reset and
+    // gets no response, so it ends here.
     always_ff @(posedge clk or negedge unit_rst_n) begin
       if (!unit_rst_n) begin
         msi_in_flight_q <= 1'b0;
       end else if (msi_launch[ring]) begin
         msi_in_flight_q <= 1'b1;
-      end else if (wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
-                   wr_irq_ack.ring == ring_t'(ring)) begin
+      end else if (line_drop[ring] || (wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
+                                       wr_irq_ack.ring == ring_t'(ring))) begin
         msi_in_flight_q <= 1'b0;
       end
     end
@@ -208,6 +216,8 @@ module rh_irq_ctrl
   // MSI ARBITRATION AND LINE
   // ==========================================================================
   logic                 output_load;
+  logic                 line_valid_q;
+  logic [NUM_RINGS-1:0] line_ring;  // one-hot, the ring of the held line
   logic [NUM_RINGS-1:0] priority_q;  // one-hot, the ring served first
   logic [NUM_RINGS-1:0] grant;
   ring_t                grant_ring;
@@ -229,6 +239,19 @@ module rh_irq_ctrl
       end
     end
   end
+
+  // A held line whose ring reset is in progress is not presented, and it is
+  // replaced or emptied in that cycle. The mask is on the valid path, which
+  // stays short because the reset request comes from a register block flop.
+  always_comb begin
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      line_ring[ring] = line_valid_q && irq_wr_line.ring == ring_t'(ring);
+    end
+  end
+
+  assign line_drop         = line_ring & ring_reset_active;
+  assign irq_wr_line_valid = |(line_ring & ~ring_reset_active);
+  assign irq_fe_ring_busy  = line_ring;
 
   assign output_load = !irq_wr_line_valid || wr_irq_line_ready;
   assign msi_launch  = output_load ? grant : '0;
@@ -264,9 +287,9 @@ module rh_irq_ctrl
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
-      irq_wr_line_valid <= 1'b0;
+      line_valid_q <= 1'b0;
     end else if (output_load) begin
-      irq_wr_line_valid <= |grant;
+      line_valid_q <= |grant;
     end
   end
 

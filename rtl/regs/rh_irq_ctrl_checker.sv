@@ -11,7 +11,8 @@ module rh_irq_ctrl_checker
     input logic                 wr_irq_line_ready,
     input wr_line_t             irq_wr_line,
     input logic [NUM_RINGS-1:0] msi_launch,
-    input logic [NUM_RINGS-1:0] msi_eligible
+    input logic [NUM_RINGS-1:0] msi_eligible,
+    input logic [NUM_RINGS-1:0] ring_reset_active
 );
 
   // Flops hold random values until the first reset, so nothing is checked before it
@@ -23,13 +24,23 @@ module rh_irq_ctrl_checker
     end
   end
 
+  // A held line leaves untaken only in a cycle of its ring's reset
   property p_line_held;
     @(posedge clk) disable iff (!rst_n || !reset_seen || !unit_rst_n)
-    irq_wr_line_valid && !wr_irq_line_ready |=> irq_wr_line_valid && $stable(irq_wr_line);
+    irq_wr_line_valid && !wr_irq_line_ready |=>
+        $stable(irq_wr_line) && (irq_wr_line_valid || ring_reset_active[irq_wr_line.ring]);
   endproperty
   a_line_held :
   assert property (p_line_held)
-  else $error("MSI line changed or dropped before it was taken");
+  else $error("MSI line changed, or dropped outside a reset of its ring, before it was taken");
+
+  property p_line_not_reset;
+    @(posedge clk) disable iff (!rst_n || !reset_seen || !unit_rst_n)
+    irq_wr_line_valid |-> !ring_reset_active[irq_wr_line.ring];
+  endproperty
+  a_line_not_reset :
+  assert property (p_line_not_reset)
+  else $error("MSI line presented while the reset of its ring is in progress");
 
   property p_one_launch;
     @(posedge clk) disable iff (!rst_n || !reset_seen || !unit_rst_n)

@@ -333,9 +333,10 @@ module rh_qae
   logic                                   sort_rcv_join_active;
 
   // Interrupt controller
-  logic     irq_wr_line_valid;
-  logic     wr_irq_line_ready;
-  wr_line_t irq_wr_line;
+  logic                 irq_wr_line_valid;
+  logic                 wr_irq_line_ready;
+  wr_line_t             irq_wr_line;
+  logic [NUM_RINGS-1:0] irq_fe_ring_busy;
 
   // RAS
   ras_event_t  [NUM_RAS_SOURCES-1:0] unit_ras_event;
@@ -472,6 +473,7 @@ module rh_qae
       .irq_wr_line        (irq_wr_line),
       .wr_irq_ack_valid   (wr_irq_ack_valid),
       .wr_irq_ack         (wr_irq_ack),
+      .irq_fe_ring_busy   (irq_fe_ring_busy),
       .irq_reg_flags      (irq_reg_flags),
       .irq_ring           (irq_ring)
   );
@@ -516,6 +518,7 @@ module rh_qae
       .fe_irq_event_valid   (fe_irq_event_valid),
       .fe_irq_event         (fe_irq_event),
       .fe_irq_ring_reset    (fe_irq_ring_reset),
+      .irq_fe_ring_busy     (irq_fe_ring_busy),
       .fe_seq_table_held               (fe_seq_table_held),
       .fe_seq_table_owner              (fe_seq_table_owner),
       .fe_seq_table_release_valid      (fe_seq_table_release_valid),

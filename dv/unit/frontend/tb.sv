@@ -87,6 +87,7 @@ module tb;
   logic                              fe_seq_table_release_valid;
   logic                              fe_irq_event_valid;
   irq_event_t                        fe_irq_event;
+  logic           [   NUM_RINGS-1:0] irq_fe_ring_busy;  // MSI lines held by the stand-in controller
   logic                              fe_soft_reset;
   ras_inject_t                       ras_fe_inject;
   logic                              fe_ras_inject_taken;
@@ -132,6 +133,7 @@ module tb;
       .seq_fe_table_recovery           (1'b0),
       .fe_irq_event_valid              (fe_irq_event_valid),
       .fe_irq_event                    (fe_irq_event),
+      .irq_fe_ring_busy                (irq_fe_ring_busy),
       .fe_soft_reset                   (fe_soft_reset),
       .ras_fe_inject                   (ras_fe_inject),
       .fe_ras_inject_taken             (fe_ras_inject_taken)
@@ -761,7 +763,8 @@ module tb;
   always @(posedge clk) begin
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       if (rst_n && reset_watch[ring] && !ring_status[ring].reset_busy) begin
-        automatic bit busy = status_out[ring] != 0 || data_busy[ring] != 0;
+        automatic bit busy = status_out[ring] != 0 || data_busy[ring] != 0
+                           || irq_fe_ring_busy[ring];
         foreach (rd_beats[beat]) begin
           if (ring_of_address(rd_beats[beat].address) == ring) busy = 1'b1;
         end
@@ -794,6 +797,7 @@ module tb;
     rd_fe_job_busy   = '0;
     wr_fe_job_busy   = '0;
     wr_fe_ring_busy  = '0;
+    irq_fe_ring_busy = '0;
     ras_fe_inject    = '0;
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       to_post[ring]    = 0;

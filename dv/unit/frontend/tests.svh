@@ -883,6 +883,63 @@ task automatic test_reset_count();
   end
 endtask
 
+// An MSI line that the interrupt controller holds for a ring keeps the ring's
+// RESET_BUSY set after a ring reset until the line is gone. Lines of other
+// rings hold neither a ring reset at the same time nor a ring that is not reset.
+task automatic test_reset_irq_busy();
+  int     again;
+  longint limit;
+  for (int ring = 0; ring < NUM_RINGS; ring++) begin
+    if (ring inside {2, 5}) begin
+      setup_ring(ring, 1'b0, 4);
+      start_auto(ring, 4);
+      enable_ring(ring);
+    end
+  end
+  wait_until_done(2);
+  wait_until_done(5);
+  wait_cycles(100);
+
+  @(negedge clk);
+  irq_fe_ring_busy[2] = 1'b1;
+  irq_fe_ring_busy[6] = 1'b1;
+  ring_reset_pulse[2] = 1'b1;
+  ring_reset_pulse[5] = 1'b1;
+  ring_cfg[2].enable  = 1'b0;
+  ring_cfg[5].enable  = 1'b0;
+  @(posedge clk);
+  #1 ring_reset_pulse = '0;
+  reset_watch[2] = 1'b1;
+  reset_watch[5] = 1'b1;
+  forget_ring(2);
+  forget_ring(5);
+
+  for (int step = 0; step < 60; step++) begin
+    @(negedge clk);
+    if (!ring_status[2].reset_busy) begin
+      fail($sformatf("ring 2 RESET_BUSY clear %0d cycles after its reset with its MSI line held",
+                     step));
+      break;
+    end
+  end
+  if (ring_status[5].reset_busy) fail("ring 5 RESET_BUSY held by the MSI line of ring 2 or 6");
+  if (ring_status[6].reset_busy) fail("ring 6 RESET_BUSY set by its MSI line with no reset");
+
+  irq_fe_ring_busy[2] = 1'b0;
+  limit = cycle + 3;
+  do @(negedge clk); while (ring_status[2].reset_busy && cycle < limit);
+  if (ring_status[2].reset_busy) fail("ring 2 RESET_BUSY still set after its MSI line left");
+  irq_fe_ring_busy[6] = 1'b0;
+
+  // The ring runs again
+  forget_status(2);
+  again = post_job(2);
+  ring_cfg[2].enable = 1'b1;
+  ring_doorbell(2);
+  wait_jobs(2, completions[2] + 1, 20000);
+  if (!completed_id.exists(again)) fail("ring 2 did not run after its reset");
+endtask
+
 // ============================================================================
 // CORRECTED DESCRIPTOR AND PARAMETER BLOCK LINES
 // ============================================================================
@@ -1019,6 +1076,7 @@ task automatic run_test(string name);
     "param_parity":  test_param_parity();
     "status_word_parity": test_status_word_parity();
     "reset_count":   test_reset_count();
+    "reset_irq_busy": test_reset_irq_busy();
     "corrected":     test_corrected();
     default:         fail($sformatf("unknown test %s", name));
   endcase

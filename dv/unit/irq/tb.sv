@@ -21,6 +21,7 @@ module tb;
   wr_line_t                                  irq_wr_line;
   logic                                      wr_irq_ack_valid;
   wr_ack_t                                   wr_irq_ack;
+  logic       [NUM_RINGS-1:0]                irq_fe_ring_busy;
   logic       [NUM_RINGS-1:0][IRQ_FLAGS-1:0] irq_reg_flags;
   logic       [NUM_RINGS-1:0]                irq_ring;
 
@@ -40,6 +41,7 @@ module tb;
       .irq_wr_line        (irq_wr_line),
       .wr_irq_ack_valid   (wr_irq_ack_valid),
       .wr_irq_ack         (wr_irq_ack),
+      .irq_fe_ring_busy   (irq_fe_ring_busy),
       .irq_reg_flags      (irq_reg_flags),
       .irq_ring           (irq_ring)
   );
@@ -244,6 +246,59 @@ module tb;
     hold_prev       = reg_irq_soft_hold;
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       quiet_prev[ring] = reg_fe_ring_reset[ring] || fe_request_q[ring] || fe_irq_ring_reset[ring];
+    end
+  end
+
+  // No MSI line is presented while the ring reset of its ring is in progress,
+  // and none is taken before a flag of its ring has been set since that reset.
+  // A line presented and not taken in the cycle before its ring's reset pulse
+  // is counted, to show that the random runs reach the case.
+  bit          flag_since_reset [NUM_RINGS];
+  int unsigned held_resets = 0;
+  bit          held_prev = 1'b0;
+  ring_t       held_ring_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (flag_since_reset[ring]) flag_since_reset[ring] = 1'b0;
+      held_prev = 1'b0;
+    end else begin
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        if (reg_fe_ring_reset[ring] || fe_request_q[ring] || fe_irq_ring_reset[ring]) begin
+          if (irq_wr_line_valid && irq_wr_line.ring == ring_t'(ring)) begin
+            fail($sformatf("MSI line of ring %0d presented while its ring reset is in progress",
+                           ring));
+          end
+          flag_since_reset[ring] = 1'b0;
+        end else if (irq_reg_flags[ring] != '0) begin
+          flag_since_reset[ring] = 1'b1;
+        end
+      end
+      if (irq_wr_line_valid && wr_irq_line_ready && !flag_since_reset[irq_wr_line.ring]) begin
+        fail($sformatf("MSI of ring %0d taken with no flag of the ring since its last reset",
+                       irq_wr_line.ring));
+      end
+      if (held_prev && reg_fe_ring_reset[held_ring_prev]) held_resets++;
+      held_prev      = irq_wr_line_valid && !wr_irq_line_ready;
+      held_ring_prev = irq_wr_line.ring;
+    end
+  end
+
+  // The busy output names the ring of the line held for the write engine. A
+  // line that is not presented is held only in the cycle its ring reset drops it.
+  always @(posedge clk) begin
+    if (rst_n && unit_rst_n) begin
+      logic [NUM_RINGS-1:0] line_ring;
+      line_ring = NUM_RINGS'(1) << irq_wr_line.ring;
+      if (irq_wr_line_valid && irq_fe_ring_busy != line_ring) begin
+        fail($sformatf("irq_fe_ring_busy %b with a line of ring %0d presented", irq_fe_ring_busy,
+                       irq_wr_line.ring));
+      end
+      if (!irq_wr_line_valid && irq_fe_ring_busy != '0 &&
+          (irq_fe_ring_busy != line_ring || !(reg_fe_ring_reset[irq_wr_line.ring] ||
+           fe_request_q[irq_wr_line.ring] || fe_irq_ring_reset[irq_wr_line.ring]))) begin
+        fail($sformatf("irq_fe_ring_busy %b with no line presented", irq_fe_ring_busy));
+      end
     end
   end
 
@@ -515,6 +570,125 @@ module tb;
     $display("ring_reset_late: %0d MSIs sent, from events before the reset", msi_count[0]);
   endtask
 
+  // An MSI line of ring r is held while the write engine is not ready, and r is
+  // reset in the first cycle the line is held or DELAY cycles later. The line
+  // is never written, ready may rise in the reset cycle itself, and the MSI of
+  // ring o, requested a cycle after r's, goes out. A new flag of r after the
+  // reset sends an MSI again, because the dropped line is no longer in flight.
+  task automatic reset_held_line(input int r, input int o, input int delay, input bit ready_early);
+    int unsigned sent_r;
+    int unsigned sent_o;
+    int          wait_count;
+    string       what;
+    what = $sformatf("ring %0d reset %0d cycles into its held MSI", r, delay);
+    if (ready_early) what = {what, ", ready in the reset cycle"};
+    wait_msi_idle();
+    clear(r, 2'b11);
+    clear(o, 2'b11);
+    wait_msi_idle();
+    sent_r = msi_count[r];
+    sent_o = msi_count[o];
+    ready_percent = 0;
+    wait_cycles(2);
+
+    @(posedge clk);
+    fe_irq_event_valid <= 1'b1;
+    fe_irq_event.ring  <= ring_t'(r);
+    fe_irq_event.ioc   <= 1'b1;
+    fe_irq_event.error <= 1'b0;
+    @(posedge clk);
+    fe_irq_event.ring <= ring_t'(o);
+    @(posedge clk);
+    fe_irq_event_valid <= 1'b0;
+
+    // The line is loaded at the end of the cycle in which it is launched
+    wait_count = 0;
+    @(negedge clk);
+    while (!u_dut.msi_launch[r] && wait_count < 20) begin
+      @(negedge clk);
+      wait_count++;
+    end
+    if (wait_count == 20) fail($sformatf("%s: the MSI was never launched", what));
+    repeat (delay) @(negedge clk);
+    if (delay != 0 && irq_fe_ring_busy != NUM_RINGS'(1) << r) begin
+      fail($sformatf("%s: irq_fe_ring_busy %b before the reset", what, irq_fe_ring_busy));
+    end
+    if (ready_early) ready_percent = 100;
+    @(posedge clk);
+    reg_fe_ring_reset[r] <= 1'b1;
+    @(negedge clk);
+    if (irq_fe_ring_busy != NUM_RINGS'(1) << r || irq_wr_line_valid) begin
+      fail($sformatf("%s: irq_fe_ring_busy %b, valid %b in the reset cycle", what,
+                     irq_fe_ring_busy, irq_wr_line_valid));
+    end
+    @(posedge clk);
+    reg_fe_ring_reset[r] <= 1'b0;
+    @(negedge clk);
+    if (irq_fe_ring_busy[r]) fail($sformatf("%s: irq_fe_ring_busy set after the reset", what));
+    wait_cycles(20);
+    ready_percent = 100;
+    wait_msi_idle();
+    if (msi_count[r] != sent_r) fail($sformatf("%s: the held MSI was written", what));
+    if (msi_count[o] != sent_o + 1) begin
+      fail($sformatf("%s: ring %0d sent %0d MSIs, expected 1", what, o, msi_count[o] - sent_o));
+    end
+    expect_flags(r, 2'b00, what);
+
+    send_event(r, 1'b1, 1'b0);
+    wait_msi_idle();
+    if (msi_count[r] != sent_r + 1) begin
+      fail($sformatf("%s: %0d MSIs after a new flag, expected 1", what, msi_count[r] - sent_r));
+    end
+  endtask
+
+  // The held line belongs to ring o and ring r is pending behind it when r is
+  // reset. The line of o is still written, and r's MSI is not.
+  task automatic reset_behind_held_line(input int r, input int o);
+    int unsigned sent_r;
+    int unsigned sent_o;
+    string       what;
+    what = $sformatf("ring %0d reset behind the held MSI of ring %0d", r, o);
+    wait_msi_idle();
+    clear(r, 2'b11);
+    clear(o, 2'b11);
+    wait_msi_idle();
+    sent_r = msi_count[r];
+    sent_o = msi_count[o];
+    ready_percent = 0;
+    wait_cycles(2);
+    send_event(o, 1'b1, 1'b0);
+    send_event(r, 1'b1, 1'b0);
+    wait_cycles(6);
+    if (!irq_wr_line_valid || irq_wr_line.ring != ring_t'(o)) begin
+      fail($sformatf("%s: no line of ring %0d held", what, o));
+    end
+    ring_reset(r);
+    wait_cycles(20);
+    ready_percent = 100;
+    wait_msi_idle();
+    if (msi_count[o] != sent_o + 1) fail($sformatf("%s: the held MSI was not written", what));
+    if (msi_count[r] != sent_r) fail($sformatf("%s: the pending MSI was written", what));
+  endtask
+
+  task automatic test_ring_reset_held();
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      reg_fe_ring_cfg[ring].msi_enable     <= 1'b1;
+      reg_fe_ring_cfg[ring].irq_mask       <= 2'b11;
+      reg_fe_ring_cfg[ring].coalesce_count <= 8'd1;
+      reg_fe_ring_cfg[ring].msi_address    <= 48'h0000_FEE0_0000 + 48'h1000 * ring + 4 * ring;
+      reg_fe_ring_cfg[ring].msi_data       <= 32'h5A5A_0000 + ring;
+    end
+    wait_cycles(2);
+    for (int delay = 0; delay < 4; delay++) begin
+      for (int ready_early = 0; ready_early < 2; ready_early++) begin
+        automatic int r = (2 * delay + ready_early) % NUM_RINGS;
+        reset_held_line(r, (r + 3) % NUM_RINGS, delay + (delay == 3 ? 7 : 0), 1'(ready_early));
+      end
+    end
+    reset_behind_held_line(2, 6);
+    reset_behind_held_line(7, 0);
+  endtask
+
   // Coalescing count, watchdog and MSI state across a soft reset, which keeps
   // only the flags
   task automatic test_soft_reset();
@@ -602,8 +776,10 @@ module tb;
     $display("soft_reset: %0d MSIs sent", sent);
   endtask
 
-  // Random events, clears and resets against the reference flags
-  task automatic test_random();
+  // Random events, clears and resets against the reference flags. READY is the
+  // write engine's ready percentage and RESET_ODDS the odds, one in that many,
+  // of a ring reset of each ring in a cycle.
+  task automatic test_random(input int unsigned ready, input int unsigned reset_odds);
     int unsigned soft_step = 0;
     int unsigned soft_resets = 0;
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
@@ -615,7 +791,7 @@ module tb;
       reg_fe_ring_cfg[ring].msi_address    <= 48'h0000_FEE0_0000 + 4 * $urandom_range(15);
       reg_fe_ring_cfg[ring].msi_data       <= $urandom;
     end
-    ready_percent = 60;
+    ready_percent = ready;
     for (int step = 0; step < 20000; step++) begin
       @(posedge clk);
       // Soft resets, each a hold of 30 cycles with the unit reset inside it
@@ -632,7 +808,7 @@ module tb;
       fe_irq_event.error <= ($urandom_range(9) == 0);
       for (int ring = 0; ring < NUM_RINGS; ring++) begin
         reg_irq_clear[ring]     <= ($urandom_range(15) == 0) ? 2'($urandom) : 2'b00;
-        reg_fe_ring_reset[ring] <= ($urandom_range(500) == 0);
+        reg_fe_ring_reset[ring] <= ($urandom_range(reset_odds - 1) == 0);
       end
       ack_error = ($urandom_range(7) == 0);
     end
@@ -644,7 +820,8 @@ module tb;
     unit_rst_n         <= 1'b1;
     ack_error = 1'b0;
     wait_msi_idle();
-    $display("random: %0d MSIs sent, %0d soft resets", msi_count.sum(), soft_resets);
+    $display("random: %0d MSIs sent, %0d soft resets, %0d held lines met a reset of their ring",
+             msi_count.sum(), soft_resets, held_resets);
     if (soft_resets == 0) fail("no soft reset in the random run");
   endtask
 
@@ -682,7 +859,12 @@ module tb;
       "ring_reset": test_ring_reset();
       "ring_reset_late": test_ring_reset_late();
       "soft_reset": test_soft_reset();
-      "random":     test_random();
+      "ring_reset_held": test_ring_reset_held();
+      "random":     test_random(60, 501);
+      "random_held": begin
+        test_random(15, 120);
+        if (held_resets == 0) fail("no held MSI line met a reset of its ring");
+      end
       default:      fail($sformatf("unknown mode %s", mode));
     endcase
 
