@@ -28,6 +28,7 @@ module rh_job_frontend_formal
     input job_done_t seq_fe_done,
     input logic seq_fe_table_invalid,
     input logic seq_fe_table_recovery,
+    input logic [NUM_RINGS-1:0] irq_fe_ring_busy,
     input addr_t watched  // descriptor whose ownership is followed
 );
 
@@ -103,6 +104,7 @@ module rh_job_frontend_formal
       .seq_fe_table_recovery          (seq_fe_table_recovery),
       .fe_irq_event_valid             (fe_irq_event_valid),
       .fe_irq_event                   (fe_irq_event),
+      .irq_fe_ring_busy               (irq_fe_ring_busy),
       .fe_soft_reset                  (fe_soft_reset),
       .fe_ras_event                   (fe_ras_event),
       .ras_fe_inject                  ('0),

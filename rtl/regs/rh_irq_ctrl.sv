@@ -35,6 +35,7 @@ module rh_irq_ctrl
   logic [NUM_RINGS-1:0] msi_launch;
   logic [NUM_RINGS-1:0] ring_reset_active;
   logic [NUM_RINGS-1:0] line_drop;
+  logic [NUM_RINGS-1:0] msi_bad_ack;
 
   // ==========================================================================
   // PER-RING FLAGS AND COALESCING
@@ -50,13 +51,14 @@ module rh_irq_ctrl
     logic                 watchdog_expired;
     logic                 event_hit;
     logic                 completion_counted;
-    logic                 msi_bad_ack;
+    logic                 msi_ack;
     logic                 condition;
     logic                 condition_prev_q;
     logic                 cleared_q;
     logic                 msi_request;
     logic                 msi_pending_q;
     logic                 msi_in_flight_q;
+    logic                 msi_before_reset_q;
     logic                 reset_wait_q;
     logic                 ring_reset;
     logic                 quiet;
@@ -82,8 +84,9 @@ module rh_irq_ctrl
     assign ring_reset_active[ring] = ring_reset;
 
     assign event_hit  = fe_irq_event_valid && fe_irq_event.ring == ring_t'(ring);
-    assign msi_bad_ack = wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
-        wr_irq_ack.ring == ring_t'(ring) && wr_irq_ack.error;
+    assign msi_ack    = wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
+        wr_irq_ack.ring == ring_t'(ring);
+    assign msi_bad_ack[ring] = msi_ack && wr_irq_ack.error && !msi_before_reset_q;
 
     // Coalescing
     assign count_plus        = {1'b0, count_q} + 1'b1;
@@ -106,7 +109,7 @@ module rh_irq_ctrl
       if (watchdog_expired) begin
         flags_set[IRQ_COMPLETION] = 1'b1;
       end
-      if (msi_bad_ack) begin
+      if (msi_bad_ack[ring]) begin
         flags_set[IRQ_ERROR] = 1'b1;
       end
     end
@@ -191,9 +194,21 @@ module rh_irq_ctrl
         msi_in_flight_q <= 1'b0;
       end else if (msi_launch[ring]) begin
         msi_in_flight_q <= 1'b1;
-      end else if (line_drop[ring] || (wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
-                                       wr_irq_ack.ring == ring_t'(ring))) begin
+      end else if (line_drop[ring] || msi_ack) begin
         msi_in_flight_q <= 1'b0;
+      end
+    end
+
+    // The response of an MSI taken before a reset of its ring can come after
+    // the reset has been answered and RESET_BUSY read clear. Its error then
+    // raises no flag, and so no MSI.
+    always_ff @(posedge clk or negedge unit_rst_n) begin
+      if (!unit_rst_n) begin
+        msi_before_reset_q <= 1'b0;
+      end else if (line_drop[ring] || msi_ack) begin
+        msi_before_reset_q <= 1'b0;
+      end else if (ring_reset && msi_in_flight_q) begin
+        msi_before_reset_q <= 1'b1;
       end
     end
 

@@ -10,9 +10,12 @@ module rh_irq_ctrl_checker
     input logic                 irq_wr_line_valid,
     input logic                 wr_irq_line_ready,
     input wr_line_t             irq_wr_line,
+    input logic                 wr_irq_ack_valid,
+    input wr_ack_t              wr_irq_ack,
     input logic [NUM_RINGS-1:0] msi_launch,
     input logic [NUM_RINGS-1:0] msi_eligible,
-    input logic [NUM_RINGS-1:0] ring_reset_active
+    input logic [NUM_RINGS-1:0] ring_reset_active,
+    input logic [NUM_RINGS-1:0] msi_bad_ack
 );
 
   // Flops hold random values until the first reset, so nothing is checked before it
@@ -41,6 +44,38 @@ module rh_irq_ctrl_checker
   a_line_not_reset :
   assert property (p_line_not_reset)
   else $error("MSI line presented while the reset of its ring is in progress");
+
+  // MSIs taken by the write engine, and those a reset of their ring has overtaken
+  logic [NUM_RINGS-1:0] taken_q;
+  logic [NUM_RINGS-1:0] overtaken_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !unit_rst_n) begin
+      taken_q     <= '0;
+      overtaken_q <= '0;
+    end else begin
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        if (wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
+            wr_irq_ack.ring == ring_t'(ring)) begin
+          taken_q[ring]     <= 1'b0;
+          overtaken_q[ring] <= 1'b0;
+        end else if (irq_wr_line_valid && wr_irq_line_ready &&
+                     irq_wr_line.ring == ring_t'(ring)) begin
+          taken_q[ring] <= 1'b1;
+        end else if (taken_q[ring] && ring_reset_active[ring]) begin
+          overtaken_q[ring] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  property p_no_flag_after_reset;
+    @(posedge clk) disable iff (!rst_n || !reset_seen || !unit_rst_n)
+    (msi_bad_ack & overtaken_q) == '0;
+  endproperty
+  a_no_flag_after_reset :
+  assert property (p_no_flag_after_reset)
+  else $error("error response of an MSI taken before its ring's reset raised a flag");
 
   property p_one_launch;
     @(posedge clk) disable iff (!rst_n || !reset_seen || !unit_rst_n)

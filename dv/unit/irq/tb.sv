@@ -87,7 +87,8 @@ module tb;
   // Written from the interrupt rules: error sets ERROR, IOC sets COMPLETION,
   // other completions count to COALESCE or run the watchdog, a set wins over a
   // clear. A ring reset clears everything from its register pulse until the
-  // front end's reset and drops the ring's events meanwhile. A soft reset keeps
+  // front end's reset and drops the ring's events meanwhile, and the error
+  // response of an MSI taken before the reset sets nothing. A soft reset keeps
   // the flags as they are, apart from clears, and drops the count, the
   // watchdog and every event. The watchdog sets COMPLETION W cycles after the
   // flag would have been set by an IOC completion.
@@ -98,6 +99,7 @@ module tb;
   bit          model_quiet [NUM_RINGS];     // ring reset or soft reset in this cycle
   bit          model_enable = 1'b1;
   logic [NUM_RINGS-1:0] irq_expected = '0;
+  int unsigned late_error_acks = 0;  // error responses that came after a reset of their ring
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -141,6 +143,10 @@ module tb;
         set = '0;
         msi_error = wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
             wr_irq_ack.ring == ring_t'(ring) && wr_irq_ack.error;
+        if (msi_error && wr_irq_ack_before_reset) begin
+          late_error_acks++;
+          msi_error = 1'b0;
+        end
         if (fe_irq_event_valid && fe_irq_event.ring == ring_t'(ring)) begin
           if (fe_irq_event.error) begin
             set[IRQ_ERROR] = 1'b1;
@@ -174,6 +180,7 @@ module tb;
   typedef struct {
     ring_t           ring;
     longint unsigned due;
+    bit              before_reset;  // taken before a reset of its ring
   } pending_t;
 
   pending_t        msi_pending [$];
@@ -183,6 +190,7 @@ module tb;
   int unsigned     ack_delay = 10;
   bit              ack_error = 1'b0;
   bit              ack_hold = 1'b0;
+  logic            wr_irq_ack_before_reset = 1'b0;
   longint unsigned last_event_cycle [NUM_RINGS];
 
   always @(posedge clk) begin
@@ -197,6 +205,13 @@ module tb;
       foreach (msi_in_flight[ring]) msi_in_flight[ring] = 0;
     end else begin
       wr_irq_ack_valid <= 1'b0;
+      foreach (msi_pending[index]) begin
+        ring_t ring;
+        ring = msi_pending[index].ring;
+        if (reg_fe_ring_reset[ring] || fe_request_q[ring] || fe_irq_ring_reset[ring]) begin
+          msi_pending[index].before_reset = 1'b1;
+        end
+      end
       if (irq_wr_line_valid && wr_irq_line_ready) begin
         pending_t entry;
         int       ring;
@@ -215,6 +230,7 @@ module tb;
         msi_count[ring]++;
         entry.ring = irq_wr_line.ring;
         entry.due  = cycle + ack_delay;
+        entry.before_reset = 1'b0;
         msi_pending.push_back(entry);
       end
       if (msi_pending.size() != 0 && msi_pending[0].due <= cycle && !ack_hold) begin
@@ -225,6 +241,7 @@ module tb;
         wr_irq_ack.kind  <= WR_KIND_MSI;
         wr_irq_ack.ring  <= done.ring;
         wr_irq_ack.error <= ack_error;
+        wr_irq_ack_before_reset <= done.before_reset;
       end
     end
   end
@@ -689,6 +706,121 @@ module tb;
     reset_behind_held_line(7, 0);
   endtask
 
+  // Cycle of each ring's last MSI response and last reset pulse
+  longint unsigned ack_cycle [NUM_RINGS];
+  longint unsigned reset_cycle [NUM_RINGS];
+
+  always @(posedge clk) begin
+    if (wr_irq_ack_valid) ack_cycle[wr_irq_ack.ring] = cycle;
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      if (reg_fe_ring_reset[ring]) reset_cycle[ring] = cycle;
+    end
+  end
+
+  // An MSI of ring r is taken and its response held, the flags of r are
+  // cleared, and the response comes back with an error DELAY cycles after the
+  // reset pulse of ring RESET_RING (none if negative). A reset of r leaves no
+  // flag and sends no MSI. Without one, ERROR is set and sends an MSI. With
+  // EVENT_AFTER, an IOC completion of r follows the reset, and its MSI waits
+  // for the response and then goes out.
+  task automatic late_bad_ack(input int r, input int reset_ring, input int delay,
+                              input bit event_after);
+    int unsigned sent_r;
+    int          wait_count;
+    int unsigned expected_msis;
+    logic [1:0]  expected_flags;
+    longint      response_cycle;
+    int unsigned late_before;
+    bit          late;
+    string       what;
+    if (reset_ring < 0) what = $sformatf("error response of ring %0d with no reset", r);
+    else begin
+      what = $sformatf("error response of ring %0d %0d cycles after the reset of ring %0d", r,
+                       delay, reset_ring);
+    end
+    if (event_after) what = {what, ", completion after the reset"};
+    wait_msi_idle();
+    clear(r, 2'b11);
+    wait_msi_idle();
+    sent_r   = msi_count[r];
+    ack_hold = 1'b1;
+    send_event(r, 1'b1, 1'b0);
+    wait_count = 0;
+    while (msi_in_flight[r] == 0 && wait_count < 20) begin
+      @(posedge clk);
+      wait_count++;
+    end
+    if (msi_in_flight[r] == 0) fail($sformatf("%s: the MSI was never taken", what));
+    wait_cycles(ack_delay + 2);
+    clear(r, 2'b11);
+    wait_cycles(2);
+    ack_error   = 1'b1;
+    late_before = late_error_acks;
+
+    // Step 0 is the reset pulse, and the response is released so that it
+    // arrives in step DELAY
+    for (int step = -1; step <= 3 || step < delay; step++) begin
+      @(negedge clk);
+      if (reset_ring >= 0) reg_fe_ring_reset[reset_ring] <= (step == 0);
+      fe_irq_event_valid <= event_after && step == 3;
+      fe_irq_event.ring  <= ring_t'(r);
+      fe_irq_event.ioc   <= 1'b1;
+      fe_irq_event.error <= 1'b0;
+      if (step == delay - 1) ack_hold = 1'b0;
+    end
+    wait_cycles(3);
+    ack_error = 1'b0;
+    response_cycle = longint'(ack_cycle[r]);
+    wait_cycles(40);
+    wait_msi_idle();
+
+    if (reset_ring >= 0 && response_cycle != longint'(reset_cycle[reset_ring]) + delay) begin
+      fail($sformatf("%s: the response came %0d cycles after the reset", what,
+                     response_cycle - longint'(reset_cycle[reset_ring])));
+    end
+    // The ring reset lasts three cycles in this bench, from the pulse to the
+    // front end's reset
+    late = reset_ring == r && delay >= 3;
+    if (late_error_acks - late_before != int'(late)) begin
+      fail($sformatf("%s: the reference took %0d responses as late, expected %0d", what,
+                     late_error_acks - late_before, late));
+    end
+    if (reset_ring == r) begin
+      expected_flags = event_after ? 2'b01 : 2'b00;
+      expected_msis  = event_after ? 2 : 1;
+    end else begin
+      expected_flags = 2'b10;
+      expected_msis  = 2;
+    end
+    expect_flags(r, expected_flags, what);
+    if (irq_ring[r] != (expected_flags != 2'b00)) begin
+      fail($sformatf("%s: irq_ring %b", what, irq_ring[r]));
+    end
+    if (msi_count[r] - sent_r != expected_msis) begin
+      fail($sformatf("%s: %0d MSIs, expected %0d", what, msi_count[r] - sent_r, expected_msis));
+    end
+  endtask
+
+  task automatic test_ring_reset_bad_ack();
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      reg_fe_ring_cfg[ring].msi_enable     <= 1'b1;
+      reg_fe_ring_cfg[ring].irq_mask       <= 2'b11;
+      reg_fe_ring_cfg[ring].coalesce_count <= 8'd1;
+      reg_fe_ring_cfg[ring].msi_address    <= 48'h0000_FEE0_0000 + 48'h1000 * ring + 8 * ring;
+      reg_fe_ring_cfg[ring].msi_data       <= 32'hC3C3_0000 + ring;
+    end
+    wait_cycles(2);
+    for (int delay = 0; delay <= 20; delay++) begin
+      automatic int r = delay % NUM_RINGS;
+      late_bad_ack(r, r, delay, 1'b0);
+      late_bad_ack(r, -1, delay, 1'b0);
+      late_bad_ack(r, (r + 5) % NUM_RINGS, delay, 1'b0);
+      if (delay >= 5) late_bad_ack(r, r, delay, 1'b1);
+    end
+    $display("ring_reset_bad_ack: %0d error responses after a reset of their ring",
+             late_error_acks);
+  endtask
+
   // Coalescing count, watchdog and MSI state across a soft reset, which keeps
   // only the flags
   task automatic test_soft_reset();
@@ -778,8 +910,10 @@ module tb;
 
   // Random events, clears and resets against the reference flags. READY is the
   // write engine's ready percentage and RESET_ODDS the odds, one in that many,
-  // of a ring reset of each ring in a cycle.
-  task automatic test_random(input int unsigned ready, input int unsigned reset_odds);
+  // of a ring reset of each ring in a cycle. LONG_ACKS gives each MSI a
+  // response delay of 2 to 100 cycles, so more responses come after a reset.
+  task automatic test_random(input int unsigned ready, input int unsigned reset_odds,
+                             input bit long_acks);
     int unsigned soft_step = 0;
     int unsigned soft_resets = 0;
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
@@ -811,7 +945,9 @@ module tb;
         reg_fe_ring_reset[ring] <= ($urandom_range(reset_odds - 1) == 0);
       end
       ack_error = ($urandom_range(7) == 0);
+      if (long_acks) ack_delay = $urandom_range(100, 2);
     end
+    ack_delay = 10;
     @(posedge clk);
     fe_irq_event_valid <= 1'b0;
     reg_irq_clear      <= '0;
@@ -822,6 +958,7 @@ module tb;
     wait_msi_idle();
     $display("random: %0d MSIs sent, %0d soft resets, %0d held lines met a reset of their ring",
              msi_count.sum(), soft_resets, held_resets);
+    $display("random: %0d error responses came after a reset of their ring", late_error_acks);
     if (soft_resets == 0) fail("no soft reset in the random run");
   endtask
 
@@ -845,6 +982,8 @@ module tb;
       msi_count[ring]        = 0;
       msi_in_flight[ring]    = 0;
       last_event_cycle[ring] = 0;
+      ack_cycle[ring]        = 0;
+      reset_cycle[ring]      = 0;
     end
     wait_cycles(5);
     rst_n      <= 1'b1;
@@ -860,10 +999,12 @@ module tb;
       "ring_reset_late": test_ring_reset_late();
       "soft_reset": test_soft_reset();
       "ring_reset_held": test_ring_reset_held();
-      "random":     test_random(60, 501);
+      "ring_reset_bad_ack": test_ring_reset_bad_ack();
+      "random":     test_random(60, 501, 1'b0);
       "random_held": begin
-        test_random(15, 120);
+        test_random(15, 120, 1'b1);
         if (held_resets == 0) fail("no held MSI line met a reset of its ring");
+        if (late_error_acks == 0) fail("no error response came after a reset of its ring");
       end
       default:      fail($sformatf("unknown mode %s", mode));
     endcase
