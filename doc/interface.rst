@@ -67,7 +67,7 @@ Three resets are specified.
 
 * ``rst_n`` resets everything, registers included. While it is asserted and in the first cycle after it is released, ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and the manager port issues nothing. After reset every ring is disabled and every register holds its reset value.
 * The global soft reset (``CONTROL.SOFT_RESET``) aborts every job, issues nothing new, waits until every outstanding AXI transaction has its response, and then returns all state but the registers to reset. It writes no status and sends no MSI. This takes effect in the cycle in which the CONTROL write is answered. A read that the engine had already requested may still be presented up to four cycles after the answer while ARREADY is high, and its data is discarded. From that cycle no new data write address is issued, and every W beat first presented after it has all byte strobes off. A write address already presented in that cycle may still be accepted, and every accepted write address still gets all its data beats, so the only bytes that can reach memory after the answer are those of a W beat already presented in that cycle. A status or MSI line that the write engine had already taken may still be issued, with every strobe off. ``STATUS.SOFT_RESET_BUSY`` is set until it ends. Register writes are accepted meanwhile. Prefetched descriptors are dropped, and an enabled ring starts again from ``BASE`` when the soft reset ends. The read-only ring state (STATUS, HEAD, ERROR_ADDR, JOBS_DONE and NEXT_ADDR) returns to its reset value, except that NEXT_ADDR of an enabled ring may already read BASE when SOFT_RESET_BUSY clears. The read-write registers and IRQ_STATUS keep theirs.
-* The per-ring reset (ring ``CONTROL.RESET``) aborts that ring's running job, drops its prefetched descriptors and parameter block, clears its interrupt flags, coalescing count and pending MSI, and releases the hash table if the ring holds it. The aborted job writes no status and raises no flag or MSI, because software has taken its descriptors back. Ring ``STATUS.RESET_BUSY`` is set until every descriptor read, parameter read, data read, data write, status write and MSI write of that ring has its response. Read data returned meanwhile is discarded. Writes to the ring's registers are ignored while ``RESET_BUSY`` is set. The status of a job whose data writes have all had their responses when the ring reset is answered may still be written, and an MSI that the write engine has already taken is still written. If such a status write's response is good, it is counted in the ring's JOBS_DONE, but it raises no flag or MSI. A status response taken in or after the cycle in which the RESET write is answered raises no flag or MSI, and no MSI of the ring is issued from that cycle. The ring reset clears ERROR_ADDR and keeps JOBS_DONE. Software reclaims the ring's descriptors once RESET_BUSY is clear. Other rings are not affected. The ring reset also clears the ring's ``ENABLE``, so the ring fetches nothing until software has reclaimed and reposted its descriptors and set ``ENABLE`` again. The fetch pointer is then loaded from ``BASE``.
+* The per-ring reset (ring ``CONTROL.RESET``) aborts that ring's running job, drops its prefetched descriptors and parameter block, clears its interrupt flags, coalescing count and pending MSI, and releases the hash table if the ring holds it. The aborted job writes no status and raises no flag or MSI, because software has taken its descriptors back. Ring ``STATUS.RESET_BUSY`` is set until every descriptor read, parameter read, data read, data write, status write and MSI write of that ring has its response. Read data returned meanwhile is discarded. Writes to the ring's registers are ignored while ``RESET_BUSY`` is set. The status of a job whose data writes have all had their responses when the ring reset is answered may still be written, and an MSI that the write engine has already taken is still written. If such a status write's response is good, it is counted in the ring's JOBS_DONE, but it raises no flag or MSI. A status or MSI response taken in or after the cycle in which the RESET write is answered raises no flag or MSI, and no MSI of the ring is issued from that cycle. The ring reset clears ERROR_ADDR and keeps JOBS_DONE. Software reclaims the ring's descriptors once RESET_BUSY is clear. Other rings are not affected. The ring reset also clears the ring's ``ENABLE``, so the ring fetches nothing until software has reclaimed and reposted its descriptors and set ``ENABLE`` again. The fetch pointer is then loaded from ``BASE``.
 
 Registers
 ---------

@@ -200,8 +200,8 @@ module rh_irq_ctrl
     end
 
     // The response of an MSI taken before a reset of its ring can come after
-    // the reset has been answered and RESET_BUSY read clear. Its error then
-    // raises no flag, and so no MSI.
+    // the reset window, and RESET_BUSY clears with it. Its error then raises
+    // no flag, and so no MSI.
     always_ff @(posedge clk or negedge unit_rst_n) begin
       if (!unit_rst_n) begin
         msi_before_reset_q <= 1'b0;
