@@ -733,6 +733,614 @@
   endtask
 
   // ==========================================================================
+  // MSI HELD ACROSS A RING RESET: CONSTANTS AND STATE
+  // ==========================================================================
+  localparam int unsigned MSI_HELD_READ_LATENCY = 40;
+  localparam int unsigned MSI_HELD_WRITE_LATENCY = 20;
+  localparam int unsigned MSI_HELD_ROWS = 24;
+  localparam int unsigned MSI_HELD_SPACING = 25;      // between the requests of the reported case
+  localparam int unsigned MSI_HELD_RISE = 3201;       // AWREADY rise after ring 0's request
+  localparam int unsigned MSI_HELD_BUSY_LIMIT = 2000; // RESET_BUSY after its answer or the rise
+  localparam int unsigned MSI_HELD_JOB_LIMIT = 5000;
+  localparam int unsigned MSI_HELD_SETTLE = 200;
+  localparam int unsigned MSI_HELD_TRIALS = 32;
+  localparam int unsigned MSI_HELD_LATER_MIN = 5;
+  localparam int unsigned MSI_HELD_LATER_SPAN = 60;
+
+  // Ring reset of a sweep trial against its MSI requests
+  typedef enum int {
+    MSI_HELD_BEFORE,  // before the requests
+    MSI_HELD_HELD,    // after them, while AWREADY is low
+    MSI_HELD_RISE_0,  // 0 to 3 cycles after AWREADY rises
+    MSI_HELD_LATER    // a few cycles on
+  } msi_held_mode_e;
+
+  typedef struct {
+    int unsigned     ring;
+    longint unsigned presented;
+    longint unsigned accepted;  // 0 until seen
+    longint unsigned answered;
+  } msi_held_msi_t;
+
+  typedef struct {
+    int          ring;       // -1 for a write of no ring
+    bit          msi;
+    bit          status;
+    int          msi_index;  // into msi_held_msis, -1 for other writes
+    int unsigned beats;
+    int unsigned beat;
+  } msi_held_write_t;
+
+  bit              msi_held_active = 1'b0;
+  bit              msi_held_low = 1'b0;              // AWREADY held low
+  longint unsigned msi_held_rise_at = '1;
+  longint unsigned msi_held_quiet[NUM_RINGS];       // RESET_BUSY read clear, 0 while allowed
+  bit              msi_held_caught[NUM_RINGS];      // one port failure per ring reset
+  longint unsigned msi_held_status_b[NUM_RINGS];
+  longint unsigned msi_held_requests[NUM_RINGS][$];  // IRQ_STATUS write answers
+  msi_held_msi_t   msi_held_msis[$];
+  msi_held_write_t msi_held_order[$];               // accepted addresses awaiting W beats
+  msi_held_write_t msi_held_responses[8][$];         // by ID, awaiting their B
+  msi_held_write_t msi_held_shown;
+  bit              msi_held_showing = 1'b0;
+  bit              msi_held_merging = 1'b0;          // requests may merge into one MSI
+  bit              msi_held_give_back[NUM_RINGS] = '{default: 0};
+
+  // ==========================================================================
+  // MSI HELD ACROSS A RING RESET: PORT CHECK
+  // ==========================================================================
+  // Owner ring of a write burst: an MSI line, a descriptor's status line or a job buffer
+  function automatic msi_held_write_t msi_held_classify(longint unsigned address,
+                                                        int unsigned beats);
+    msi_held_write_t item;
+    item.ring = -1;
+    item.msi = 1'b0;
+    item.status = 1'b0;
+    item.msi_index = -1;
+    item.beats = beats;
+    item.beat = 0;
+    if (beats == 1) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (u_monitor.msi_enabled[r] && (u_monitor.msi_address[r] & ~64'h3F) == address) begin
+          item.ring = r;
+          item.msi = 1'b1;
+          return item;
+        end
+      end
+      if (u_monitor.descriptors.exists(address)) begin
+        item.ring = int'(u_monitor.descriptors[address].ring);
+        item.status = 1'b1;
+        return item;
+      end
+    end
+    foreach (u_monitor.regions[i]) begin
+      if (address < u_monitor.regions[i].high &&
+          u_monitor.regions[i].low < address + 64 * beats &&
+          u_monitor.descriptors.exists(u_monitor.regions[i].owner)) begin
+        item.ring = int'(u_monitor.descriptors[u_monitor.regions[i].owner].ring);
+        return item;
+      end
+    end
+    return item;
+  endfunction
+
+  function automatic bit msi_held_broken(int ring);
+    if (ring < 0 || msi_held_quiet[ring] == 0 || msi_held_caught[ring]) return 1'b0;
+    if (cycle <= msi_held_quiet[ring]) return 1'b0;
+    msi_held_caught[ring] = 1'b1;
+    return 1'b1;
+  endfunction
+
+  function automatic string msi_held_kind(msi_held_write_t item);
+    if (item.msi) return "MSI";
+    if (item.status) return "status write";
+    return "data write";
+  endfunction
+
+  // No address, W beat or response of a ring's write after software read its RESET_BUSY clear
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      msi_held_order.delete();
+      foreach (msi_held_responses[i]) msi_held_responses[i].delete();
+      msi_held_showing = 1'b0;
+    end else if (msi_held_active) begin
+      // The monitor takes a ring's MSI causes when an MSI address is accepted, but a request
+      // made after the engine took that MSI is owed one more MSI after it. Where requests
+      // merge, the causes are given back a cycle later and msi_held_check_ring counts the MSIs
+      // against the requests instead.
+      foreach (msi_held_give_back[r]) begin
+        if (msi_held_give_back[r]) u_monitor.msi_causes[r]++;
+        msi_held_give_back[r] = 1'b0;
+      end
+
+      if (msi_held_low && cycle >= msi_held_rise_at) begin
+        u_mem.awready_percent = 100;
+        msi_held_low = 1'b0;
+      end
+
+      // Write address
+      if (m_axi_awvalid && !msi_held_showing) begin
+        msi_held_shown = msi_held_classify(longint'(m_axi_awaddr), int'(m_axi_awlen) + 1);
+        if (msi_held_shown.msi) begin
+          msi_held_shown.msi_index = msi_held_msis.size();
+          msi_held_msis.push_back('{msi_held_shown.ring, cycle, 0, 0});
+        end
+        msi_held_showing = 1'b1;
+      end
+      if (m_axi_awvalid && msi_held_broken(msi_held_shown.ring)) begin
+        error($sformatf("ring %0d: %s address %h presented %0d cycles after RESET_BUSY read clear",
+                        msi_held_shown.ring, msi_held_kind(msi_held_shown), m_axi_awaddr,
+                        cycle - msi_held_quiet[msi_held_shown.ring]));
+      end
+
+      // Write data, in address order, and a beat ahead of its address
+      if (m_axi_wvalid) begin
+        automatic int index = -1;
+        automatic msi_held_write_t item;
+        foreach (msi_held_order[i]) begin
+          if (msi_held_order[i].beat < msi_held_order[i].beats) begin
+            index = i;
+            break;
+          end
+        end
+        if (index >= 0) item = msi_held_order[index];
+        else if (msi_held_showing) item = msi_held_shown;
+        else item.ring = -1;
+        if (item.ring >= 0 && msi_held_broken(item.ring)) begin
+          error($sformatf("ring %0d: W beat of its %s with strobes %h presented %0d cycles after RESET_BUSY read clear",
+                          item.ring, msi_held_kind(item), m_axi_wstrb,
+                          cycle - msi_held_quiet[item.ring]));
+        end
+        if (m_axi_wready && index >= 0) begin
+          if (item.msi) begin
+            automatic int unsigned offset = int'(u_monitor.msi_address[item.ring] & 64'h3F);
+            if (m_axi_wstrb != (64'hF << offset) ||
+                m_axi_wdata[8*offset+:32] != ring_msi_data[item.ring]) begin
+              error($sformatf("ring %0d: MSI data %h with strobes %h, expected %h with strobes %h",
+                              item.ring, m_axi_wdata[8*offset+:32], m_axi_wstrb,
+                              ring_msi_data[item.ring], 64'hF << offset));
+            end
+          end
+          msi_held_order[index].beat++;
+          if (msi_held_order[index].beat == msi_held_order[index].beats) begin
+            msi_held_order.delete(index);
+          end
+        end
+      end
+
+      if (m_axi_awvalid && m_axi_awready) begin
+        if (msi_held_shown.msi) begin
+          msi_held_msis[msi_held_shown.msi_index].accepted = cycle;
+          if (msi_held_merging) msi_held_give_back[msi_held_shown.ring] = 1'b1;
+        end
+        msi_held_order.push_back(msi_held_shown);
+        msi_held_responses[m_axi_awid].push_back(msi_held_shown);
+        msi_held_showing = 1'b0;
+      end
+
+      // Write response
+      if (m_axi_bvalid && m_axi_bready && msi_held_responses[m_axi_bid].size() != 0) begin
+        automatic msi_held_write_t item = msi_held_responses[m_axi_bid].pop_front();
+        if (item.msi) msi_held_msis[item.msi_index].answered = cycle;
+        if (item.status) msi_held_status_b[item.ring] = cycle;
+        if (msi_held_broken(item.ring)) begin
+          error($sformatf("ring %0d: response to its %s %0d cycles after RESET_BUSY read clear",
+                          item.ring, msi_held_kind(item), cycle - msi_held_quiet[item.ring]));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // MSI HELD ACROSS A RING RESET: HELPERS
+  // ==========================================================================
+  // AWREADY low from the next cycle until msi_held_rise_at
+  function automatic void msi_held_hold(longint unsigned rise_at);
+    /*verilator no_inline_task*/
+    u_mem.awready_percent = 0;
+    msi_held_rise_at = rise_at;
+    msi_held_low = 1'b1;
+  endfunction
+
+  // FILTER of 24 rows with IOC
+  function automatic longint unsigned msi_held_job(int unsigned ring);
+    /*verilator no_inline_task*/
+    longint unsigned descriptor = reset_irq_filter(ring, MSI_HELD_ROWS, CODE_SUCCESS);
+    rh_mem_write_u64(descriptor + 32, rh_mem_read_u64(descriptor + 32) | 64'h100);
+    return descriptor;
+  endfunction
+
+  // IRQ_STATUS write that clears ERROR only, answered at target or as soon as it can be
+  task automatic msi_held_request(int unsigned ring, longint unsigned target,
+                                  output longint unsigned answer);
+    /*verilator no_inline_task*/
+    if (target > cycle + longint'(reset_irq_lag)) begin
+      reset_irq_write_at(target, ring_reg(ring, RING_IRQ_STATUS), 32'h2, answer);
+    end else begin
+      axil_write(ring_reg(ring, RING_IRQ_STATUS), 32'h2);
+      reset_irq_answer(answer);
+    end
+    msi_held_requests[ring].push_back(answer);
+  endtask
+
+  task automatic msi_held_reset(int unsigned ring, longint unsigned target,
+                                output longint unsigned answer);
+    /*verilator no_inline_task*/
+    if (target > cycle + longint'(reset_irq_lag)) begin
+      reset_irq_write_at(target, ring_reg(ring, RING_CONTROL), 32'h4, answer);
+    end else begin
+      axil_write(ring_reg(ring, RING_CONTROL), 32'h4);
+      reset_irq_answer(answer);
+    end
+  endtask
+
+  // Polls RESET_BUSY and returns the cycle it read clear, 0 when it stayed set
+  // MSI_HELD_BUSY_LIMIT cycles past the answer and the AWREADY rise. From that cycle the ring
+  // may write nothing.
+  task automatic msi_held_wait_clear(int unsigned ring, longint unsigned answer,
+                                     output longint unsigned cleared);
+    /*verilator no_inline_task*/
+    logic [31:0] status;
+    longint unsigned from = answer;
+    if (msi_held_rise_at != '1 && msi_held_rise_at > from) from = msi_held_rise_at;
+    cleared = 0;
+    forever begin
+      axil_read(ring_reg(ring, RING_STATUS), status);
+      if (!status[RING_RESET_BUSY]) break;
+      if (cycle > from + MSI_HELD_BUSY_LIMIT) begin
+        error($sformatf("ring %0d RESET_BUSY still set %0d cycles after its answer%s", ring,
+                        cycle - answer, msi_held_low ? "" : " with AWREADY high"));
+        reset_irq_dump("RESET_BUSY stuck");
+        return;
+      end
+    end
+    cleared = cycle;
+    msi_held_quiet[ring] = cleared;
+    msi_held_caught[ring] = 1'b0;
+  endtask
+
+  // Waits for AWREADY to rise and every write to be answered
+  task automatic msi_held_drain();
+    /*verilator no_inline_task*/
+    longint unsigned start;
+    while (msi_held_low) @(posedge clk);
+    start = cycle;
+    while (u_mem.outstanding_writes() != 0 && cycle - start < MSI_HELD_BUSY_LIMIT) @(posedge clk);
+    if (u_mem.outstanding_writes() != 0) begin
+      error($sformatf("%0d writes unanswered %0d cycles after AWREADY rose",
+                      u_mem.outstanding_writes(), MSI_HELD_BUSY_LIMIT));
+    end
+    wait_cycles(MSI_HELD_SETTLE);
+  endtask
+
+  // Memory, rings 0 to 7 with IRQ_MASK 0x1, COALESCE 0, WATCHDOG 0 and MSI_ENABLE, and one
+  // FILTER with IOC each, completed with its MSI answered
+  task automatic msi_held_setup();
+    /*verilator no_inline_task*/
+    longint unsigned waiting[$];
+    longint unsigned start;
+    bit done;
+    u_mem.read_latency = MSI_HELD_READ_LATENCY;
+    u_mem.write_latency = MSI_HELD_WRITE_LATENCY;
+    u_mem.set_backpressure(100);
+    u_mem.reorder = 1'b0;
+    foreach (msi_held_quiet[r]) begin
+      msi_held_quiet[r] = 0;
+      msi_held_caught[r] = 1'b0;
+      msi_held_status_b[r] = 0;
+    end
+    msi_held_active = 1'b1;
+    engine_enable();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      setup_ring(r, 4);
+      axil_write(ring_reg(r, RING_IRQ_MASK), 32'h1);
+      axil_write(ring_reg(r, RING_COALESCE), 32'h0);
+      axil_write(ring_reg(r, RING_WATCHDOG), 32'h0);
+      setup_msi(r);
+    end
+    for (int r = 0; r < NUM_RINGS; r++) waiting.push_back(msi_held_job(r));
+    for (int r = 0; r < NUM_RINGS; r++) doorbell(r);
+    reset_irq_wait_done(waiting, MSI_HELD_JOB_LIMIT, done);
+    if (!done) begin
+      error("the first FILTER of every ring did not complete");
+      reset_irq_dump("setup");
+      finish_test();
+    end
+    reset_irq_check_completions();
+    start = cycle;
+    while (u_mem.outstanding_writes() != 0 && cycle - start < MSI_HELD_JOB_LIMIT) @(posedge clk);
+    wait_cycles(MSI_HELD_SETTLE);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (u_monitor.msi_count[r] != 1) begin
+        error($sformatf("ring %0d sent %0d MSIs for its first FILTER, one expected", r,
+                        u_monitor.msi_count[r]));
+      end
+      msi_held_requests[r].delete();
+    end
+    reset_irq_learn_lag();
+  endtask
+
+  // MSIs of a ring presented from cycle from, against its requests since then. Every request
+  // must be followed by an MSI presented after it, the ring has one MSI in flight at most and
+  // never more MSIs than requests, and each is answered. Requests to a ring reset at
+  // reset_answer (0 for none) may be dropped, those after the answer find the flags clear, and
+  // at most the MSI already taken follows the answer.
+  function automatic void msi_held_check_ring(int unsigned ring, longint unsigned from,
+                                              longint unsigned reset_answer, string what);
+    /*verilator no_inline_task*/
+    msi_held_msi_t sent[$];
+    int unsigned counted = 0;
+    int unsigned late = 0;
+    foreach (msi_held_msis[i]) begin
+      if (msi_held_msis[i].ring == ring && msi_held_msis[i].presented >= from) begin
+        sent.push_back(msi_held_msis[i]);
+      end
+    end
+    foreach (msi_held_requests[ring][k]) begin
+      if (reset_answer == 0 || msi_held_requests[ring][k] < reset_answer) counted++;
+    end
+    if (sent.size() > counted) begin
+      error($sformatf("%s: ring %0d sent %0d MSIs for %0d requests", what, ring, sent.size(),
+                      counted));
+    end
+    foreach (sent[i]) begin
+      if (sent[i].answered == 0) begin
+        error($sformatf("%s: ring %0d MSI presented at %0d got no response", what, ring,
+                        sent[i].presented));
+      end else if (i > 0 && sent[i].presented <= sent[i-1].answered) begin
+        error($sformatf("%s: ring %0d MSI presented at %0d while the one before waits for its response until %0d",
+                        what, ring, sent[i].presented, sent[i-1].answered));
+      end
+      if (reset_answer != 0 && sent[i].presented > reset_answer) late++;
+    end
+    if (late > 1) begin
+      error($sformatf("%s: ring %0d presented %0d MSIs after its reset was answered", what, ring,
+                      late));
+    end
+    if (reset_answer != 0) return;
+    foreach (msi_held_requests[ring][k]) begin
+      bit followed = 1'b0;
+      foreach (sent[i]) if (sent[i].presented > msi_held_requests[ring][k]) followed = 1'b1;
+      if (!followed) begin
+        error($sformatf("%s: ring %0d request answered at %0d has no MSI after it", what, ring,
+                        msi_held_requests[ring][k]));
+      end
+    end
+  endfunction
+
+  function automatic void msi_held_show(int unsigned ring, longint unsigned from,
+                                        longint unsigned origin, string what);
+    /*verilator no_inline_task*/
+    foreach (msi_held_msis[i]) begin
+      if (msi_held_msis[i].ring == ring && msi_held_msis[i].presented >= from) begin
+        $display("MEASURE %s ring %0d MSI presented %0d accepted %0d answered %0d", what, ring,
+                 int'(msi_held_msis[i].presented - origin),
+                 int'(msi_held_msis[i].accepted - origin),
+                 int'(msi_held_msis[i].answered - origin));
+      end
+    end
+  endfunction
+
+  // Flags of a ring, left as they are
+  task automatic msi_held_expect_flags(int unsigned ring, logic [31:0] expected, string what);
+    /*verilator no_inline_task*/
+    logic [31:0] flags;
+    axil_read(ring_reg(ring, RING_IRQ_STATUS), flags);
+    if (flags != expected || irq_ring[ring] != (expected != 0)) begin
+      error($sformatf("%s: ring %0d IRQ_STATUS %h with irq_ring %0d, expected %h", what, ring,
+                      flags, irq_ring[ring], expected));
+    end
+  endtask
+
+  // Software reclaims the reset rings, posts a FILTER with IOC on each and enables them again.
+  // Each must raise its flag and send exactly one MSI after its status response.
+  task automatic msi_held_renew(int unsigned rings[$], string what);
+    /*verilator no_inline_task*/
+    longint unsigned waiting[$];
+    longint unsigned from;
+    longint unsigned answer;
+    longint unsigned start;
+    bit done;
+    foreach (rings[i]) begin
+      ring_index[rings[i]] = 0;
+      rh_model_ring_reset(rings[i]);
+      waiting.push_back(msi_held_job(rings[i]));
+    end
+    from = cycle;
+    foreach (rings[i]) begin
+      axil_write(ring_reg(rings[i], RING_CONTROL), 32'h1);
+      reset_irq_answer(answer);
+      msi_held_quiet[rings[i]] = 0;
+      doorbell(rings[i]);
+    end
+    reset_irq_wait_done(waiting, MSI_HELD_JOB_LIMIT, done);
+    if (!done) begin
+      error($sformatf("%s: the FILTERs on the reenabled rings %p did not complete", what, rings));
+      reset_irq_dump("renew");
+      finish_test();
+    end
+    reset_irq_check_completions();
+    start = cycle;
+    while (u_mem.outstanding_writes() != 0 && cycle - start < MSI_HELD_JOB_LIMIT) @(posedge clk);
+    wait_cycles(MSI_HELD_SETTLE);
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      int unsigned sent = 0;
+      bit renewed = 1'b0;
+      foreach (rings[i]) if (rings[i] == ring) renewed = 1'b1;
+      if (renewed) continue;
+      foreach (msi_held_msis[k]) begin
+        if (msi_held_msis[k].ring == ring && msi_held_msis[k].presented >= from) sent++;
+      end
+      if (sent != 0) begin
+        error($sformatf("%s: ring %0d sent %0d MSIs with no request", what, ring, sent));
+      end
+    end
+    foreach (rings[i]) begin
+      int unsigned ring = rings[i];
+      int unsigned sent = 0;
+      bit after = 1'b1;
+      foreach (msi_held_msis[k]) begin
+        if (msi_held_msis[k].ring == ring && msi_held_msis[k].presented >= from) begin
+          sent++;
+          if (msi_held_msis[k].presented <= msi_held_status_b[ring] ||
+              msi_held_msis[k].answered == 0) after = 1'b0;
+        end
+      end
+      if (sent != 1 || !after) begin
+        error($sformatf("%s: ring %0d sent %0d MSIs for its FILTER with IOC after the reset, one after the status response expected",
+                        what, ring, sent));
+      end
+      msi_held_expect_flags(ring, 32'h1, $sformatf("%s: FILTER with IOC after the reset", what));
+    end
+  endtask
+
+  // ==========================================================================
+  // MSI HELD ACROSS A RING RESET
+  // ==========================================================================
+  // Every ring has COMPLETION set and AWREADY is held low. An IRQ_STATUS write that leaves
+  // COMPLETION set requests one MSI on each ring, 25 cycles apart from ring 0, whose MSI address
+  // is then presented. Rings 7 to 2 are reset in turn, each once the one before reads
+  // RESET_BUSY clear, and AWREADY rises 3,201 cycles after ring 0's request. Rings 0 and 1 must
+  // send their one MSI after the rise, a reset ring nothing once its RESET_BUSY read clear, and
+  // every RESET_BUSY must clear. A FILTER with IOC on each reset ring then sends its MSI.
+  task automatic test_reset_msi_held();
+    /*verilator no_inline_task*/
+    longint unsigned first;
+    longint unsigned answer;
+    longint unsigned from;
+    longint unsigned reset_answer[NUM_RINGS] = '{default: 0};
+    longint unsigned cleared[NUM_RINGS] = '{default: 0};
+    int unsigned reset_rings[$];
+    msi_held_setup();
+
+    // Requests behind AWREADY low
+    from = cycle;
+    msi_held_hold('1);
+    wait_cycles(2);
+    msi_held_request(0, 0, first);
+    msi_held_rise_at = first + MSI_HELD_RISE;
+    for (int r = 1; r < NUM_RINGS; r++) msi_held_request(r, first + MSI_HELD_SPACING * r, answer);
+
+    // Ring resets from ring 7 down
+    for (int r = NUM_RINGS - 1; r >= 2; r--) begin
+      msi_held_reset(r, 0, reset_answer[r]);
+      msi_held_wait_clear(r, reset_answer[r], cleared[r]);
+      reset_rings.push_back(r);
+      $display("MEASURE reset_msi_held ring %0d RESET answered at %0d, RESET_BUSY read clear at %0d",
+               r, int'(reset_answer[r] - first), cleared[r] == 0 ? -1 : int'(cleared[r] - first));
+    end
+    msi_held_drain();
+    for (int r = 0; r < NUM_RINGS; r++) msi_held_show(r, from, first, "reset_msi_held");
+
+    // One MSI on each ring not reset, accepted after the rise
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      msi_held_check_ring(r, from, reset_answer[r], "AWREADY held");
+    end
+    for (int r = 0; r < 2; r++) begin
+      int unsigned after_rise = 0;
+      foreach (msi_held_msis[i]) begin
+        if (msi_held_msis[i].ring == r && msi_held_msis[i].presented >= from &&
+            msi_held_msis[i].accepted >= msi_held_rise_at) after_rise++;
+      end
+      if (after_rise != 1) begin
+        error($sformatf("ring %0d sent %0d MSIs after AWREADY rose, one expected", r,
+                        after_rise));
+      end
+    end
+
+    msi_held_renew(reset_rings, "reset_msi_held");
+    check_jobs_done();
+  endtask
+
+  // One sweep trial: AWREADY low for low_time cycles, none, one or two MSI requests on each
+  // ring in a random order, and the reset of ring as mode says, offset cycles after the rise
+  // for the modes after it. Requests to the reset ring after its answer must send nothing.
+  // Returns the answer relative to the rise.
+  task automatic msi_held_trial(int unsigned trial, int unsigned ring, msi_held_mode_e mode,
+                                int unsigned low_time, int unsigned offset, output int achieved);
+    /*verilator no_inline_task*/
+    longint unsigned from = cycle;
+    longint unsigned rise = cycle + low_time;
+    longint unsigned answer = 0;
+    longint unsigned cleared = 0;
+    longint unsigned ignored;
+    int unsigned order[$];
+    string counts = "";
+    int unsigned rings[$] = {ring};
+    string what = $sformatf("trial %0d", trial);
+    foreach (msi_held_requests[r]) msi_held_requests[r].delete();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      int unsigned count = next_random() % 3;
+      if (r == ring && count == 0 && mode != MSI_HELD_BEFORE) count = 1;
+      counts = $sformatf("%s%0d", counts, count);
+      repeat (count) order.push_back(r);
+    end
+    for (int i = order.size() - 1; i > 0; i--) begin
+      int j = int'(next_random() % (i + 1));
+      int unsigned swap = order[i];
+      order[i] = order[j];
+      order[j] = swap;
+    end
+
+    msi_held_hold(rise);
+    if (mode == MSI_HELD_BEFORE) begin
+      msi_held_reset(ring, 0, answer);
+      msi_held_wait_clear(ring, answer, cleared);
+    end
+    foreach (order[i]) begin
+      longint unsigned at;
+      wait_cycles(next_random() % 6);
+      msi_held_request(order[i], 0, at);
+    end
+    if (mode != MSI_HELD_BEFORE) begin
+      msi_held_reset(ring, mode == MSI_HELD_HELD ? 0 : rise + offset, answer);
+      msi_held_request(ring, 0, ignored);
+      msi_held_wait_clear(ring, answer, cleared);
+    end
+    msi_held_request(ring, 0, ignored);
+    msi_held_drain();
+
+    achieved = int'(longint'(answer) - longint'(rise));
+    $display("MEASURE reset_msi_held_sweep trial %0d ring %0d %s low %0d requests by ring %s: RESET answered %0d from the rise, RESET_BUSY read clear %0d",
+             trial, ring, mode.name(), low_time, counts, achieved,
+             cleared == 0 ? -1 : int'(longint'(cleared) - longint'(rise)));
+    msi_held_show(ring, from, rise, what);
+    for (int r = 0; r < NUM_RINGS; r++) msi_held_check_ring(r, from, r == ring ? answer : 0, what);
+    msi_held_renew(rings, what);
+  endtask
+
+  // Every ring reset four times, once in each mode, with AWREADY low for 200, 500 or 1,200
+  // cycles. Each mode must be reached as planned at least once.
+  task automatic test_reset_msi_held_sweep();
+    /*verilator no_inline_task*/
+    int unsigned low_times[3] = '{200, 500, 1200};
+    int unsigned rises = 0;
+    bit reached[4] = '{default: 0};
+    msi_held_setup();
+    msi_held_merging = 1'b1;
+    for (int unsigned trial = 0; trial < MSI_HELD_TRIALS; trial++) begin
+      int unsigned ring = (trial + seed) % NUM_RINGS;
+      msi_held_mode_e mode = msi_held_mode_e'((trial / NUM_RINGS + trial) % 4);
+      int unsigned offset = 0;
+      int achieved;
+      if (mode == MSI_HELD_RISE_0) offset = rises++ % 4;
+      if (mode == MSI_HELD_LATER) offset = MSI_HELD_LATER_MIN + next_random() % MSI_HELD_LATER_SPAN;
+      msi_held_trial(trial, ring, mode, low_times[(trial + trial / NUM_RINGS) % 3], offset,
+                     achieved);
+      case (mode)
+        MSI_HELD_BEFORE, MSI_HELD_HELD: if (achieved < 0) reached[int'(mode)] = 1'b1;
+        MSI_HELD_RISE_0: if (achieved >= 0 && achieved <= 3) reached[int'(mode)] = 1'b1;
+        default: if (achieved >= int'(MSI_HELD_LATER_MIN)) reached[int'(mode)] = 1'b1;
+      endcase
+    end
+    for (int m = 0; m < 4; m++) begin
+      msi_held_mode_e mode = msi_held_mode_e'(m);
+      if (!reached[m]) error($sformatf("no trial reset its ring as %s plans", mode.name()));
+    end
+    check_jobs_done();
+  endtask
+
+  // ==========================================================================
   // RESETS, ABORT AND INTERRUPTS: DISPATCH
   // ==========================================================================
   task automatic run_reset_irq_test(string name, output bit found);
@@ -744,6 +1352,8 @@
       "soft_reset_status":    fork test_soft_reset_status(); join
       "soft_reset_irq_state": fork test_soft_reset_irq_state(); join
       "ring_reset_flag":      fork test_ring_reset_flag(); join
+      "reset_msi_held":       fork test_reset_msi_held(); join
+      "reset_msi_held_sweep": fork test_reset_msi_held_sweep(); join
       default: found = 1'b0;
     endcase
   endtask
