@@ -1304,7 +1304,7 @@
     $display("MEASURE reset_msi_held_sweep trial %0d ring %0d %s low %0d requests by ring %s: RESET answered %0d from the rise, RESET_BUSY read clear %0d",
              trial, ring, mode.name(), low_time, counts, achieved,
              cleared == 0 ? -1 : int'(longint'(cleared) - longint'(rise)));
-    msi_held_show(ring, from, rise, what);
+    msi_held_show(ring, from, rise, $sformatf("reset_msi_held_sweep %s", what));
     for (int r = 0; r < NUM_RINGS; r++) msi_held_check_ring(r, from, r == ring ? answer : 0, what);
     msi_held_renew(rings, what);
   endtask
