@@ -738,7 +738,7 @@
   localparam int unsigned MSI_HELD_READ_LATENCY = 40;
   localparam int unsigned MSI_HELD_WRITE_LATENCY = 20;
   localparam int unsigned MSI_HELD_ROWS = 24;
-  localparam int unsigned MSI_HELD_SPACING = 25;      // between the requests of the reported case
+  localparam int unsigned MSI_HELD_SPACING = 25;      // between requests in reset_msi_held
   localparam int unsigned MSI_HELD_RISE = 3201;       // AWREADY rise after ring 0's request
   localparam int unsigned MSI_HELD_BUSY_LIMIT = 2000; // RESET_BUSY after its answer or the rise
   localparam int unsigned MSI_HELD_JOB_LIMIT = 5000;
