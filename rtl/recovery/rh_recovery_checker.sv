@@ -28,9 +28,11 @@ module rh_recovery_checker
     input logic          rcv_seq_job_internal,
     input logic          seq_rcv_done_valid,
     input logic          rcv_seq_table_invalidate,
+    input logic          abort_pending,
 
     input rcv_field_t                      rcv_filter_field,
-    input logic       [NUM_WR_STREAMS-1:0] rcv_splice_arm
+    input logic       [NUM_WR_STREAMS-1:0] rcv_splice_arm,
+    input logic                            rcv_splice_flush
 );
 
   // Flops hold random values until the first reset, so nothing is checked before it.
@@ -145,6 +147,22 @@ module rh_recovery_checker
   a_splice_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !busy |-> (rcv_splice_arm == '0))
   else $error("recovery: splice armed outside recovery");
+
+  a_no_arm_on_abort :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      busy && abort_pending |-> (rcv_splice_arm == '0))
+  else $error("recovery: splice armed for a job whose abort is pending");
+
+  // A failed recovery empties the write skids in its report cycle, and only then
+  a_flush_at_failed_report :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      busy && rcv_fe_done_valid |-> rcv_splice_flush == (rcv_fe_done.code != CC_SUCCESS))
+  else $error("recovery: failed report without a skid flush, or a flush on success");
+
+  a_flush_only_at_report :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rcv_splice_flush |-> busy && rcv_fe_done_valid)
+  else $error("recovery: write skids flushed outside a recovery report");
 
   a_filter_from_level_one :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -54,7 +54,8 @@ module rh_recovery_controller
     output rcv_field_t                      rcv_filter_field,
     output logic                            rcv_splice_track,
     output logic                            rcv_splice_clear,
-    output logic       [NUM_WR_STREAMS-1:0] rcv_splice_arm
+    output logic       [NUM_WR_STREAMS-1:0] rcv_splice_arm,
+    output logic                            rcv_splice_flush
 );
 
   localparam int unsigned SIDE_PROBE = 1;
@@ -144,8 +145,10 @@ module rh_recovery_controller
   logic silent_q;
   logic resend_q;
   logic job_fire;
+  logic abort_pending;
 
-  assign job_fire = (state_q == RCV_ISSUE) && seq_rcv_job_ready;
+  assign job_fire      = (state_q == RCV_ISSUE) && seq_rcv_job_ready;
+  assign abort_pending = abort_q || fe_rcv_abort_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,7 +166,7 @@ module rh_recovery_controller
           silent_q <= 1'b1;
         end
       end
-      resend_q <= job_fire && (abort_q || fe_rcv_abort_valid);
+      resend_q <= job_fire && abort_pending;
     end
   end
 
@@ -666,11 +669,14 @@ module rh_recovery_controller
       .job_first            (state_q == RCV_BEGIN),
       .job_result           (state_q == RCV_RESULT),
       .job_fire             (job_fire),
+      .abort_pending        (abort_pending),
+      .failing              (state_q == RCV_FAIL),
       .build_first          (build_index_q == '0),
       .sort_rcv_join_active (sort_rcv_join_active),
       .rcv_splice_track     (rcv_splice_track),
       .rcv_splice_clear     (rcv_splice_clear),
-      .rcv_splice_arm       (rcv_splice_arm)
+      .rcv_splice_arm       (rcv_splice_arm),
+      .rcv_splice_flush     (rcv_splice_flush)
   );
 
   // ==========================================================================

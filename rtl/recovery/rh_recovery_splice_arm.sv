@@ -1,4 +1,4 @@
-// Arms and clears the write stream splice around the internal jobs of a recovery.
+// Arms and clears the write stream splice of a recovery, and empties the write skids when it fails.
 module rh_recovery_splice_arm
   import rh_pkg::*;
   import rh_recovery_pkg::*;
@@ -11,11 +11,14 @@ module rh_recovery_splice_arm
     input  logic                          job_first,             // recovery begins
     input  logic                          job_result,
     input  logic                          job_fire,
+    input  logic                          abort_pending,
+    input  logic                          failing,               // recovery ends in failure
     input  logic                          build_first,           // the first saved BUILD is copied
     input  logic                          sort_rcv_join_active,
     output logic                          rcv_splice_track,
     output logic                          rcv_splice_clear,
-    output logic     [NUM_WR_STREAMS-1:0] rcv_splice_arm
+    output logic     [NUM_WR_STREAMS-1:0] rcv_splice_arm,
+    output logic                          rcv_splice_flush
 );
 
   localparam int unsigned STREAM_RECORDS = 0;
@@ -51,7 +54,23 @@ module rh_recovery_splice_arm
   end
 
   assign rcv_splice_track = splice_track_q;
-  assign rcv_splice_clear = job_first || (job_result && (job_kind == JOB_COPY_PROBE));
+  assign rcv_splice_clear = job_first || (job_result && (job_kind == JOB_COPY_PROBE)) || failing;
+
+  // No prefix is armed once an abort is pending, and a failing recovery
+  // empties the write skids a cycle after it drops the tails. An internal job
+  // aborted in the sequencer's check gets no write abort, so a prefix beat
+  // sent for it would otherwise wait in a skid for the next job of any ring.
+  logic splice_flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      splice_flush_q <= 1'b0;
+    end else begin
+      splice_flush_q <= failing;
+    end
+  end
+
+  assign rcv_splice_flush = splice_flush_q;
 
   always_comb begin
     rcv_splice_arm = '0;
@@ -66,6 +85,9 @@ module rh_recovery_splice_arm
     end
     if (join_begins) begin
       rcv_splice_arm[STREAM_RECORDS] = 1'b1;
+    end
+    if (abort_pending) begin
+      rcv_splice_arm = '0;
     end
   end
 

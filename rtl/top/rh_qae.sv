@@ -193,6 +193,7 @@ module rh_qae
   logic                                  rcv_splice_track;
   logic                                  rcv_splice_clear;
   logic [NUM_WR_STREAMS-1:0]             rcv_splice_arm;
+  logic                                  rcv_splice_flush;
   logic                                  part_rcv_start_valid;
   logic [rh_partition_pkg::PART_W:0]     part_rcv_start_index;
   logic [rh_partition_pkg::COUNT_W-1:0]  part_rcv_start_rows;
@@ -566,7 +567,8 @@ module rh_qae
       .rcv_filter_field            (rcv_filter_field),
       .rcv_splice_track            (rcv_splice_track),
       .rcv_splice_clear            (rcv_splice_clear),
-      .rcv_splice_arm              (rcv_splice_arm)
+      .rcv_splice_arm              (rcv_splice_arm),
+      .rcv_splice_flush            (rcv_splice_flush)
   );
 
   rh_job_sequencer u_sequencer (
@@ -1143,11 +1145,15 @@ module rh_qae
 
   // Stream beats reach the write engine through a skid stage, so its ready
   // and the units' data meet a register on the way. An abort empties the
-  // stage in the cycle the write engine drops the job's unissued data.
+  // stage in the cycle the write engine drops the job's unissued data, and a
+  // failing recovery empties it in its report cycle.
   logic      [NUM_WR_STREAMS-1:0] skid_wr_valid;
   logic      [NUM_WR_STREAMS-1:0] wr_skid_ready;
   wr_bytes_t [NUM_WR_STREAMS-1:0] skid_wr_bytes;
   logic      [NUM_WR_STREAMS-1:0] skid_wr_poison;
+  logic                           skid_flush;
+
+  assign skid_flush = seq_wr_abort_valid_s1 || rcv_splice_flush;
 
   for (genvar stream = 0; stream < NUM_WR_STREAMS; stream++) begin : g_wr_skid
     rh_skid_stage #(
@@ -1155,7 +1161,7 @@ module rh_qae
     ) u_wr_skid (
         .clk       (clk),
         .rst_n     (unit_rst_n),
-        .flush     (seq_wr_abort_valid_s1),
+        .flush     (skid_flush),
         .in_valid  (splice_wr_valid[stream]),
         .in_ready  (wr_splice_ready[stream]),
         .in_data   (splice_wr_bytes[stream]),
