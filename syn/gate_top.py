@@ -9,6 +9,8 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
 RUNS = ["build_probe_inner", "sort_one_pass"]
+# A module's name at an instance, before its parameters or its instance name and array ranges
+INSTANCE = r"\b(\w+)\s*(?:#\s*\(|\w+\s*(?:\[[^]]*\]\s*)*\()"
 
 
 def read_list(listing):
@@ -45,6 +47,50 @@ def unit_netlists(folder, unit):
     return found
 
 
+def bench_files(netlists, bench):
+    """The bench's files without the RTL of the replaced units, the modules only they held and
+    the checkers bound to modules that are no longer RTL."""
+    names = read_list("dv/top/files.f")
+    texts = {name: (REPO / name).read_text(errors="replace") for name in names
+             if name.endswith(".sv")}
+    defines, held, binds = {}, {}, {}
+    for name, text in texts.items():
+        for module, body in re.findall(r"^\s*module\s+(\w+)(.*?)^\s*endmodule", text, re.M | re.S):
+            defines.setdefault(name, set()).add(module)
+            held.setdefault(module, set()).update(re.findall(INSTANCE, body))
+        binds[name] = re.findall(r"^(\s*bind\s+(\w+)\s+(\w+)[^;]*;)", text, re.M)
+        for _, target, checker in binds[name]:
+            held.setdefault(target, set()).add(checker)
+
+    # Modules still elaborated from RTL, from the bench's top and the netlists' cells (macros)
+    live, queue = set(), ["tb"]
+    for path in netlists.values():
+        queue += set(re.findall(r"^\s*(\w+)\s+\S+\s*\(", Path(path).read_text(), re.M))
+    while queue:
+        module = queue.pop()
+        if module not in live and module not in netlists and module in held:
+            live.add(module)
+            queue += held[module]
+
+    files = []
+    for name in names:
+        if defines.get(name) and not defines[name] & live:
+            print(f"gate_top: leaves out {name}")
+            continue
+        stale = [bind for bind in binds.get(name, []) if bind[1] not in live]
+        if not stale:
+            files.append(name)
+            continue
+        text = texts[name]
+        for statement, target, _ in stale:
+            print(f"gate_top: drops the binding to {target} from {name}")
+            text = text.replace(statement, "")
+        copy = bench / Path(name).name
+        copy.write_text(text)
+        files.append(str(copy))
+    return files
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="+", help="units whose netlists replace their RTL")
@@ -55,19 +101,14 @@ def main():
     if "FLOW_HOME" not in os.environ:
         raise RuntimeError("FLOW_HOME is not set")
 
-    # The bench's file list without the RTL of the replaced modules and their bound checkers
+    # Bench files around the netlists
     netlists = {}
     for unit in args.units:
         netlists.update(unit_netlists(Path(args.synth), unit))
-    files = []
-    for name in read_list("dv/top/files.f"):
-        text = (REPO / name).read_text(errors="replace") if name.endswith(".sv") else ""
-        defined = set(re.findall(r"^\s*module\s+(\w+)", text, re.M))
-        bound = set(re.findall(r"^\s*bind\s+(\w+)", text, re.M))
-        if (defined | bound) & set(netlists):
-            print(f"gate_top: leaves out {name}")
-            continue
-        files.append(name)
+    name = "gate_" + "_".join(args.units)
+    bench = REPO / "build" / "gate_top" / "benches" / name
+    bench.mkdir(parents=True, exist_ok=True)
+    files = bench_files(netlists, bench)
     # The platform's combinational cells, and clocked models of its flip-flops, because Verilator
     # returns wrong values from its sequential primitives (a register read one read late)
     cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
@@ -85,9 +126,6 @@ def main():
     files += sorted(str(path) for path in cells.glob("*RVT*.v") if "SEQ" not in path.name)
     files += [str(models), str(cells / "empty.v")]
 
-    name = "gate_" + "_".join(args.units)
-    bench = REPO / "build" / "gate_top" / "benches" / name
-    bench.mkdir(parents=True, exist_ok=True)
     (bench / "files.f").write_text("\n".join(files) + "\n")
     # A unit's netlist is made at the parameters its parent passes and declares none, so the
     # parent's parameter connections are dropped
