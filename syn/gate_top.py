@@ -147,13 +147,13 @@ def main():
           + " ".join(str(path) for path in netlists.values()), flush=True)
     if not run_tests.build(bench, run_tests.Slots(int(os.environ.get("RH_JOBS", 2)))):
         raise RuntimeError(f"build failed, see {run_tests.BUILD / name / 'build.log'}")
+    # No gate-level run is excused by the known failures of the RTL runs
     failed = 0
     for run in args.runs:
-        result = run_tests.run(bench, f"{name}.{run}", runs[run], args.timeout)
+        _, status, where = run_tests.run(bench, f"{name}.{run}", runs[run], args.timeout, {})
         seconds = run_tests.TIMES.get((f"{name}.{run}", "run"), (0, 0))[1]
-        print(f"{'PASS' if result[1] else 'FAIL'} {result[0]} ({seconds:.0f} CPU-s) {result[2]}",
-              flush=True)
-        failed += not result[1]
+        print(f"{status} {name}.{run} ({seconds:.0f} CPU-s) {where}", flush=True)
+        failed += status != "PASS"
     return 1 if failed else 0
 
 
