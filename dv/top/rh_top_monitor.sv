@@ -35,6 +35,7 @@ module rh_top_monitor #(
 
   localparam int unsigned NUM_IDS = 1 << ID_W;
   localparam logic [63:0] STATUS_STROBE = 64'h0000_0000_FFFF_FFFF;
+  localparam int unsigned SOFT_READ_ALLOWANCE = 4;  // cycles after the answer with ARREADY high
 
   typedef enum int {
     WRITE_DATA,
@@ -115,6 +116,13 @@ module rh_top_monitor #(
   logic [63:0]     strobe_once = '0;
   bit              soft_aw_held = 1'b0;  // write address presented in the answer cycle
   bit              soft_w_held = 1'b0;   // W beat presented in the answer cycle
+  bit              soft_msi_out[NUM_RINGS] = '{default: 0};  // MSI without a response at the answer
+  int unsigned     soft_msi_late[NUM_RINGS] = '{default: 0};
+
+  // Reads after a soft reset answer, until nothing is outstanding
+  bit              soft_reads = 1'b0;
+  bit              soft_ar_waiting = 1'b0;  // an AR presented and not taken in the last cycle
+  int unsigned     soft_read_high = 0;      // cycles after the answer with ARREADY high
 
   // TESTBENCH FUNCTIONS
   function automatic void fail(string text);
@@ -190,6 +198,13 @@ module rh_top_monitor #(
     soft_window = 1'b0;
     soft_aw_held = 1'b0;
     soft_w_held = 1'b0;
+    soft_reads = 1'b0;
+    soft_ar_waiting = 1'b0;
+  endfunction
+
+  function automatic bit reads_outstanding();
+    for (int i = 0; i < NUM_IDS; i++) if (reads[i].size() != 0) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic int unsigned outstanding_status(int unsigned ring);
@@ -294,6 +309,18 @@ module rh_top_monitor #(
           item.kind = descriptors.exists(address) ? WRITE_STATUS : WRITE_MSI;
           item.ring = descriptors.exists(address) ? descriptors[address].ring : ring_of_msi;
           item.late = 1'b1;
+
+          // A ring has one MSI in flight at most, so only one taken before the answer is left
+          if (item.kind == WRITE_MSI) begin
+            soft_msi_late[item.ring]++;
+            if (soft_msi_out[item.ring]) begin
+              fail($sformatf("MSI of ring %0d after the soft reset answer, with one in flight at the answer",
+                             item.ring));
+            end else if (soft_msi_late[item.ring] > 1) begin
+              fail($sformatf("MSI %0d of ring %0d after the soft reset answer",
+                             soft_msi_late[item.ring], item.ring));
+            end
+          end
         end else if (soft_window) begin
           item.kind = WRITE_DATA;
           data_write_bursts++;
@@ -429,7 +456,8 @@ module rh_top_monitor #(
             done.cycle = cycle;
             done.stamp = $time;
             completions.push_back(done);
-            msi_causes[item.ring]++;
+            // A status response after the answer raises no flag
+            if (!soft_window) msi_causes[item.ring]++;
             status_count[item.ring]++;
           end else if (!item.late && item.kind == WRITE_MSI) begin
             automatic msi_event_t msi;
@@ -443,11 +471,33 @@ module rh_top_monitor #(
         end
       end
 
+      // A read already requested may still be presented until ARREADY has been high in four
+      // cycles after the answer. The rule ends in the first cycle with nothing outstanding,
+      // because the soft reset can end from then on and the rings fetch again.
+      if (soft_reads) begin
+        if (arready) soft_read_high++;
+        if (arvalid && !soft_ar_waiting && soft_read_high > SOFT_READ_ALLOWANCE) begin
+          fail($sformatf("read address %h first presented after the soft reset answer, with ARREADY high in %0d cycles since",
+                         araddr, soft_read_high));
+        end
+        if (!arvalid && !awvalid && !wvalid && !reads_outstanding() && writes.size() == 0) begin
+          soft_reads = 1'b0;
+        end
+      end
+      soft_ar_waiting = arvalid && !arready;
+
       // Soft reset answer
       if (soft_reset_answer) begin
         soft_window = 1'b1;
         soft_aw_held = awvalid && !awready;
         soft_w_held = wvalid && !wready;
+        soft_reads = 1'b1;
+        soft_read_high = 0;
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          soft_msi_out[r] = 1'b0;
+          soft_msi_late[r] = 0;
+        end
+        foreach (writes[i]) if (writes[i].kind == WRITE_MSI) soft_msi_out[writes[i].ring] = 1'b1;
       end
     end
   end
