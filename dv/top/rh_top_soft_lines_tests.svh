@@ -697,8 +697,8 @@
     soft_lines_run(ring2, {what, ", after the soft reset"});
   endtask
 
-  // The status sweep answers SOFT_RESET from 6 cycles before to 14 after the last data write
-  // response of a FILTER. The MSI sweep answers the IRQ_STATUS write that asks for an MSI from
+  // The status sweep answers SOFT_RESET from 6 cycles before to 42 after the last data write
+  // response of a FILTER, past its status response and the MSI that follows. The MSI sweep answers the IRQ_STATUS write that asks for an MSI from
   // about 30 cycles before the SOFT_RESET answer to about 10 after it. Each runs under several
   // spans of AWREADY low.
   task automatic test_soft_reset_lines_sweep();
@@ -732,7 +732,7 @@
     end
     $display("MEASURE soft_lines_sweep last data response %0d cycles after the doorbell answer",
              delta);
-    for (int offset = -6; offset <= 14; offset += 2) begin
+    for (int offset = -6; offset <= 42; offset += (offset < 14 ? 2 : 4)) begin
       foreach (status_holds[h]) begin
         soft_lines_status_trial(1'b1, offset, status_holds[h], delta, response_at);
       end
