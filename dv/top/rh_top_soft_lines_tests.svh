@@ -6,6 +6,7 @@
   localparam int unsigned SOFT_LINES_SETTLE = 200;
   localparam int unsigned SOFT_LINES_READ_LATENCY = 40;
   localparam int unsigned SOFT_LINES_READ_ALLOWANCE = 4;  // cycles after the answer with ARREADY high
+  localparam int unsigned SOFT_LINES_TAKEN = 2;           // lines of one kind held unpresented
   // Every response comes within 40 cycles here, so a soft reset still busy this long after the
   // manager port is released has hung
   localparam int unsigned SOFT_LINES_END_LIMIT = 2000;
@@ -295,14 +296,15 @@
     if (cycle - from > soft_lines_end_worst) soft_lines_end_worst = cycle - from;
   endtask
 
-  // Writes after the answer against the Reset section. The write engine holds one status line
-  // and one MSI line in its queues (Poison section), besides the address it presents, so the
-  // lines it can have taken are those and the one presented in the answer cycle. A ring has at
-  // most one MSI in flight, so a ring whose MSI had no response at the answer sends no other.
+  // Writes after the answer against the Reset section. The write engine's status and MSI queues
+  // hold one line each (Interface specification, Poison), and each sits behind a one-line stage
+  // register (Verification plan, FIFO and queue protection). So besides the address presented in
+  // the answer cycle the engine can have taken two lines of each kind, and no more. A ring has
+  // at most one MSI in flight, so a ring whose MSI had no response at the answer sends no other.
   function automatic void soft_lines_check_writes(string what);
     /*verilator no_inline_task*/
-    int unsigned status_bound = 1 + (soft_lines_presented == SOFT_LINES_STATUS);
-    int unsigned msi_bound = 1 + (soft_lines_presented == SOFT_LINES_MSI);
+    int unsigned status_bound = SOFT_LINES_TAKEN + (soft_lines_presented == SOFT_LINES_STATUS);
+    int unsigned msi_bound = SOFT_LINES_TAKEN + (soft_lines_presented == SOFT_LINES_MSI);
     longint unsigned first;
     int unsigned changed;
     if (soft_lines_late[SOFT_LINES_STATUS] > status_bound) begin
@@ -432,15 +434,15 @@
   // ==========================================================================
   // STATUS AND MSI LINES HELD AT THE ANSWER
   // ==========================================================================
-  // Rings 0 to 2 hold COMPLETION and ERROR. With AWREADY held low, an IRQ_STATUS write of ERROR
-  // asks each of them for an MSI, and rings 3 to 7 each complete a job with DESC_ERROR, MSIs
+  // Rings 0 to 3 hold COMPLETION and ERROR. With AWREADY held low, an IRQ_STATUS write of ERROR
+  // asks each of them for an MSI, and rings 4 to 7 each complete a job with DESC_ERROR, MSIs
   // first or status lines first. One line is presented, the queues fill and the rest wait.
   // SOFT_RESET is answered, AWREADY is released 20 cycles later, and the writes after the
   // answer are checked.
   task automatic soft_lines_round(bit status_first);
     /*verilator no_inline_task*/
     int unsigned rings[$] = {0, 1, 2, 3, 4, 5, 6, 7};
-    int unsigned flagged[$] = {0, 1, 2};
+    int unsigned flagged[$] = {0, 1, 2, 3};
     string what = status_first ? "status lines first" : "MSIs first";
     longint unsigned heap_from = heap_next;
     longint unsigned answer;
@@ -449,15 +451,15 @@
 
     soft_lines_run(flagged, {what, ", flags"});
     soft_lines_arm(flagged, {what, ", flags"});
-    for (int r = 3; r < NUM_RINGS; r++) axil_write(ring_reg(r, RING_IRQ_STATUS), 32'h3);
+    for (int r = 4; r < NUM_RINGS; r++) axil_write(ring_reg(r, RING_IRQ_STATUS), 32'h3);
     u_mem.awready_percent = 0;
     wait_cycles(4);
     for (int step = 0; step < 2; step++) begin
       if (step == int'(status_first)) begin
         foreach (flagged[i]) soft_lines_ask_msi(flagged[i]);
       end else begin
-        for (int r = 3; r < NUM_RINGS; r++) void'(soft_lines_desc_error(r));
-        for (int r = 3; r < NUM_RINGS; r++) doorbell(r);
+        for (int r = 4; r < NUM_RINGS; r++) void'(soft_lines_desc_error(r));
+        for (int r = 4; r < NUM_RINGS; r++) doorbell(r);
       end
       wait_cycles(50);
     end
@@ -485,10 +487,10 @@
 
     // Flags kept, none raised by a status response after the answer
     for (int r = 0; r < NUM_RINGS; r++) begin
-      soft_lines_expect_flags(r, r < 3 ? 2'b01 : 2'b00, {what, ", after the soft reset"});
+      soft_lines_expect_flags(r, r < 4 ? 2'b01 : 2'b00, {what, ", after the soft reset"});
       axil_expect(ring_reg(r, RING_JOBS_DONE), 0);
     end
-    if (irq_ring != 8'b0000_0111) error($sformatf("%s: irq_ring %b after the soft reset", what,
+    if (irq_ring != 8'b0000_1111) error($sformatf("%s: irq_ring %b after the soft reset", what,
                                                    irq_ring));
     soft_lines_restart();
     soft_lines_run(rings, {what, ", after the soft reset"});
@@ -513,7 +515,7 @@
   typedef struct {
     int unsigned low_before;  // AWREADY low from this many cycles before the answer
     int unsigned low_after;   // to this many after it
-    bit          fill;        // rings 3 and 4 ask for MSIs once AWREADY is low
+    bit          fill;        // rings 3 to 5 ask for MSIs once AWREADY is low
   } soft_lines_hold_t;
 
   function automatic soft_lines_hold_t soft_lines_hold(int unsigned low_before,
@@ -537,14 +539,15 @@
     for (int k = 0; k < 3; k++) if (soft_lines_late[k] != 0) soft_lines_trials_late[k]++;
   endfunction
 
-  // MSIs of rings 3 and 4 asked for from cycle start
+  // MSIs of rings 3 to 5 asked for from cycle start, so that with one presented the MSI queue
+  // and its stage are full
   task automatic soft_lines_fill(longint unsigned start);
     /*verilator no_inline_task*/
-    longint unsigned answer;
-    reset_irq_write_at(start + longint'(reset_irq_lag), ring_reg(3, RING_IRQ_STATUS),
-                       32'h1 << IRQ_ERROR, answer);
-    reset_irq_write_at(answer + 2 + longint'(reset_irq_lag), ring_reg(4, RING_IRQ_STATUS),
-                       32'h1 << IRQ_ERROR, answer);
+    longint unsigned answer = start - 2;
+    for (int r = 3; r < 6; r++) begin
+      reset_irq_write_at(answer + 2 + longint'(reset_irq_lag), ring_reg(r, RING_IRQ_STATUS),
+                         32'h1 << IRQ_ERROR, answer);
+    end
   endtask
 
   function automatic void soft_lines_schedule_aw(longint unsigned answer_target,
@@ -572,9 +575,9 @@
   task automatic soft_lines_status_trial(bit reset, int offset, soft_lines_hold_t hold,
                                          int delta, output int response_at);
     /*verilator no_inline_task*/
-    int unsigned rings[$] = {0, 3, 4};
+    int unsigned rings[$] = {0, 3, 4, 5};
     int unsigned ring0[$] = {0};
-    int unsigned fillers[$] = {3, 4};
+    int unsigned fillers[$] = {3, 4, 5};
     longint unsigned heap_from;
     longint unsigned descriptor;
     longint unsigned bell;
@@ -585,7 +588,7 @@
     string what;
     bit done;
 
-    if (hold.fill) soft_lines_arm(fillers, "MSIs of rings 3 and 4");
+    if (hold.fill) soft_lines_arm(fillers, "MSIs of rings 3 to 5");
     heap_from = heap_next;
     descriptor = reset_irq_filter(0, RESET_IRQ_ROWS, -1);
     reset_irq_watch(descriptor);
@@ -606,7 +609,7 @@
     end
 
     what = $sformatf("status offset %0d, AWREADY low %0d before and %0d after%s", offset,
-                     hold.low_before, hold.low_after, hold.fill ? ", MSIs of rings 3 and 4" : "");
+                     hold.low_before, hold.low_after, hold.fill ? ", MSIs of rings 3 to 5" : "");
     target = bell + longint'(delta + offset);
     soft_lines_schedule_aw(target, hold);
     if (hold.fill) soft_lines_fill(target - hold.low_before + 2);
@@ -636,8 +639,7 @@
     end else if (status_b < answer) begin
       soft_lines_expect_flags(0, 2'b01, what);
     end
-    soft_lines_expect_flags(3, 2'b01, what);
-    soft_lines_expect_flags(4, 2'b01, what);
+    for (int r = 3; r < 6; r++) soft_lines_expect_flags(r, 2'b01, what);
     axil_expect(ring_reg(0, RING_JOBS_DONE), 0);
     soft_lines_restart();
     soft_lines_run(ring0, {what, ", after the soft reset"});
@@ -650,7 +652,7 @@
   // answer must never be sent, and the write still clears ERROR.
   task automatic soft_lines_msi_trial(int gap, soft_lines_hold_t hold);
     /*verilator no_inline_task*/
-    int unsigned rings[$] = {0, 2, 3, 4};
+    int unsigned rings[$] = {0, 2, 3, 4, 5};
     int unsigned ring2[$] = {2};
     int unsigned armed[$] = {2};
     longint unsigned heap_from;
@@ -660,8 +662,8 @@
     string what;
 
     what = $sformatf("MSI gap %0d, AWREADY low %0d before and %0d after%s", gap, hold.low_before,
-                     hold.low_after, hold.fill ? ", MSIs of rings 3 and 4" : "");
-    if (hold.fill) armed = {2, 3, 4};
+                     hold.low_after, hold.fill ? ", MSIs of rings 3 to 5" : "");
+    if (hold.fill) armed = {2, 3, 4, 5};
     soft_lines_arm(armed, what);
     heap_from = heap_next;
     target = cycle + 100;
@@ -692,7 +694,7 @@
       error($sformatf("%s: ring 2 sent an MSI asked for %0d cycles after the answer", what,
                       event_answer - answer));
     end
-    for (int r = 2; r < 5; r++) soft_lines_expect_flags(r, 2'b01, what);
+    for (int r = 2; r < 6; r++) soft_lines_expect_flags(r, 2'b01, what);
     soft_lines_restart();
     soft_lines_run(ring2, {what, ", after the soft reset"});
   endtask
@@ -703,7 +705,7 @@
   // spans of AWREADY low.
   task automatic test_soft_reset_lines_sweep();
     /*verilator no_inline_task*/
-    int unsigned flagged[$] = {2, 3, 4};
+    int unsigned flagged[$] = {2, 3, 4, 5};
     soft_lines_hold_t status_holds[$];
     soft_lines_hold_t msi_holds[$];
     int gaps[$];
@@ -712,13 +714,13 @@
     int lag;
     reset_irq_memory();
     engine_enable();
-    for (int r = 0; r < 5; r++) begin
+    for (int r = 0; r < 6; r++) begin
       setup_ring(r, 16);
       setup_msi(r);
     end
     reset_irq_learn_lag();
     lag = reset_irq_lag;
-    soft_lines_run(flagged, "flags of rings 2 to 4");
+    soft_lines_run(flagged, "flags of rings 2 to 5");
 
     // Status lines
     status_holds.push_back(soft_lines_hold(0, 2, 1'b0));
