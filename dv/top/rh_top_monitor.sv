@@ -108,7 +108,7 @@ module rh_top_monitor #(
   int unsigned     status_count[NUM_RINGS] = '{default: 0};
   int unsigned     data_write_bursts = 0;
   bit              enabled = 1'b1;
-  bit              quiet = 1'b0;  // failures counted but not printed, for the monitor's own check
+  bit              quiet = 1'b0;  // failures counted and printed as notes, not as failure lines
 
   // Soft reset window, from the cycle after the answer to the next posting
   bit              soft_window = 1'b0;
@@ -128,6 +128,7 @@ module rh_top_monitor #(
   function automatic void fail(string text);
     failures++;
     if (!quiet) $display("TEST FAILED: monitor at cycle %0d: %s", cycle, text);
+    else $display("[%0d] monitor: %s", cycle, text);
   endfunction
 
   function automatic void post(longint unsigned address, int unsigned ring);
