@@ -1070,6 +1070,7 @@ module tb;
   `include "rh_top_contain3_tests.svh"
   `include "rh_top_recovery2_tests.svh"
   `include "rh_top_splice_reset_tests.svh"
+  `include "rh_top_soft_lines_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -1110,6 +1111,7 @@ module tb;
       if (!found) run_contain3_test(test_name, found);
       if (!found) run_recovery2_test(test_name, found);
       if (!found) run_splice_reset_test(test_name, found);
+      if (!found) run_soft_lines_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
