@@ -43,13 +43,13 @@ Unit benches
      - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, eight flipped retirement words and several corrected retirement reads in one cycle, both bucket halves and a chunk of one bank read with corrected errors in one cycle, every one of which is counted with the lowest bank's left half logged, joins and the probe rate with scrub requests running, a decoder error beat that leaves the report to the decoder, and a poisoned beat in the middle of a BUILD or PROBE, which fails it with ECC_ERROR and ERROR_ADDRESS 0 with no event of the table's own and no row of that beat or behind it in the output, followed by a clean job (``input_poison*``)
    * - ``frontend``, ``sequencer``
      - job front end and sequencer
-     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flipped corrected mark in a prefetch slot stopping its ring with the other rings going on and the ring running again after its reset (``slot_parity``), a flipped parameter block line failing its own job with the line's address (``param_parity``) and a flipped running job's status word written as its failure (``status_word_parity``), each with one event naming its FIFO, a flip armed through the injection port landing on the first descriptor read, double flips armed through the port finding nothing and every job of the ring completing (``inject_double``), JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone). A corrected descriptor line or parameter block line sets FLAGS bit 2 of its own job alone, in the dispatched job and its written status, through a two-deep prefetch and in chain mode, and a corrected line of a descriptor that is not owned or is dropped by a ring reset marks no job (``frontend.corrected``, and ``corrected_random_s1`` and ``_s2`` with lines corrected at random among aborts, ring resets and quiesce). The sequencer reports the flag that the front end dispatched with the job, and not for the job after it (``sequencer.front_corrected``)
+     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flipped corrected mark in a prefetch slot stopping its ring with the other rings going on and the ring running again after its reset (``slot_parity``), a flipped parameter block line failing its own job with the line's address (``param_parity``) and a flipped running job's status word written as its failure (``status_word_parity``), each with one event naming its FIFO, a flip armed through the injection port landing on the first descriptor read, double flips armed through the port finding nothing and every job of the ring completing (``inject_double``), JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone). A corrected descriptor line or parameter block line sets FLAGS bit 2 of its own job alone, in the dispatched job and its written status, through a two-deep prefetch and in chain mode, and a corrected line of a descriptor that is not owned or is dropped by a ring reset marks no job (``frontend.corrected``, and ``corrected_random_s1`` and ``_s2`` with lines corrected at random among aborts, ring resets and quiesce). The sequencer reports the flag that the front end dispatched with the job, and not for the job after it (``sequencer.front_corrected``). An MSI line held by the interrupt controller keeps its ring's RESET_BUSY set after the ring's reset until the line is gone, and holds no other ring (``frontend.reset_irq_busy``)
    * - ``registers``, ``irq``
      - registers and interrupts
-     - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set, events from three cycles before to two cycles after a ring reset leaving no flag, interrupt or MSI after it, the count, watchdog, MSI in flight and MSI line cleared by a soft reset that keeps the flags, and each interrupt output following its flags a cycle later
+     - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set, events from three cycles before to two cycles after a ring reset leaving no flag, interrupt or MSI after it, the count, watchdog, MSI in flight and MSI line cleared by a soft reset that keeps the flags, an MSI line held for the write engine dropped when its ring's reset lands 0 to 10 cycles into the hold, with ready rising in the reset cycle or later, another ring's MSI sent in its place and a later MSI of the ring sent again (``ring_reset_held``, and ``random_held_1`` and ``random_held_2`` with 15% ready and random resets), the error response of an MSI taken before its ring's reset, 0 to 20 cycles after it, raising no flag and no MSI while the same response without a reset, or with another ring's reset, does (``ring_reset_bad_ack``), and each interrupt output following its flags a cycle later
    * - ``write_engine``
      - write engine
-     - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a tag whose copies are both damaged), bursts and lines with a damaged address or length dropped with nothing written outside the buffers and the stream buffers still in step for a clean job after them, W path entries of status and MSI lines, an uncorrectable line buffer word failing its burst's job alone, a poisoned beat at a stream port failing its job alone with none of its bytes written and the FIFO number of its stream logged, a corrected line buffer read setting the job's corrected flag, a flip armed through the injection port taken by the next status queue entry, the soft reset hold in mid-traffic, and the rate
+     - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a tag whose copies are both damaged), bursts and lines with a damaged address or length dropped with nothing written outside the buffers and the stream buffers still in step for a clean job after them, W path entries of status and MSI lines, an uncorrectable line buffer word failing its burst's job alone, a poisoned beat at a stream port failing its job alone with none of its bytes written and the FIFO number of its stream logged, a corrected line buffer read setting the job's corrected flag, a flip armed through the injection port taken by the next status queue entry, the soft reset hold in mid-traffic, status and MSI lines taken during the hold answered as failed and never issued while those taken before it are issued with every strobe off (``soft_hold_lines``), and the rate
    * - ``sort_core``
      - bitonic network and merge tree of the sort unit
      - groups of 1 to 16 records, random, presorted, reversed and all-equal runs, null keys and all-ones keys at run ends, one leaf holding every record, empty runs, flush in mid-merge, every record out exactly once against a queue sort, the rate of the network and the tree (one leaf, 16 random leaves, all equal), a reversed run or a lowered record at one leaf raising the order error and a clean merge after the flush, no order or parity error on any other run, and single and double flips injected into the node banks (a single flip found once by the node that took it, a double flip not found)
@@ -69,7 +69,7 @@ Unit benches
 Top-level testbench
 -------------------
 
-The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite port and serves the manager port from an AXI4 memory model with a 200-cycle default latency, random backpressure on every channel, out-of-order responses across IDs, and SLVERR or DECERR injected on chosen beats. The host memory lives in the C reference model, which both the memory model and the executor use. Monitors fail a run when a status write is issued while a data write of that job has no response, when the engine writes a descriptor it did not read as owned after its last posting, or once more per posting, when any write falls outside the job's buffers, its status area or an MSI address, and when an MSI comes before its status write's response. After a soft reset they follow the Reset section: from the cycle after the CONTROL write is answered, a data write address is accepted only if it was presented in that cycle, a status or MSI line may still be issued, and every W beat must have all strobes off except one that was presented in that cycle. Such a late status line counts as no completion. A second instance of the write monitor on bench-driven channels (``monitor_soft_reset``) shows that these rules pass what was presented in the answer cycle and strobe-free lines, and fail a new data address, a beat with one strobe on and a late status line with its strobes on. Each completed job is predicted by the model and compared byte for byte.
+The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite port and serves the manager port from an AXI4 memory model with a 200-cycle default latency, random backpressure on every channel, out-of-order responses across IDs, and SLVERR or DECERR injected on chosen beats. The host memory lives in the C reference model, which both the memory model and the executor use. Monitors fail a run when a status write is issued while a data write of that job has no response, when the engine writes a descriptor it did not read as owned after its last posting, or once more per posting, when any write falls outside the job's buffers, its status area or an MSI address, and when an MSI comes before its status write's response. After a soft reset they follow the Reset section: from the cycle after the CONTROL write is answered, a data write address is accepted only if it was presented in that cycle, a status or MSI line may still be issued, and every W beat must have all strobes off except one that was presented in that cycle. Such a late status line counts as no completion, and a status response after the answer raises no flag. A ring may have one MSI address after the answer, and none if its MSI was outstanding at the port in that cycle. While anything is outstanding, a read address first presented after ARREADY has been high in four cycles since the answer fails. A second instance of the write monitor on bench-driven channels (``monitor_soft_reset``) shows that these rules pass what was presented in the answer cycle and strobe-free lines, and fail a new data address, a beat with one strobe on and a late status line with its strobes on. Each completed job is predicted by the model and compared byte for byte.
 
 When a run ends, the testbench also checks the output of every SORT and PARTITION that completed with SUCCESS and had not been checked yet: every input row must leave exactly once, and a SORT's records must be in the specified order. This covers the SORTs of the RAS runs, whose tests complete their jobs without the per-opcode checks.
 
@@ -1118,5 +1118,4 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 
 * The sort unit's record queues, holds and packers outside the join carry parity (MEMORY 5, FIFO numbers 0 to 25), and the runs ``sort_unit.parity_*`` flip one bit in each of them. The writer's hold is never filled by a SORT, because a merge tree beat is short only at the end of a run, every run but the last of a pass is a whole number of 256-record blocks, and the last run's short beat closes the pass. So ``parity_writer`` finds no held record to damage and is listed, and the writer's parity check is reached by no run. The new checks were not synthesized, so their effect on the leaf drain's and the bitonic network's timing is not known. Each check is registered and reads stored data, and each parity is taken from registered data, except in the leaf drain, where a record's parity is taken from the parities of its queued words and then takes its poison bit, one gate after the poison that the line's own parity check sets.
 * The sort unit's side B rewind, read grant and error report are modules of their own (``rh_sort_side_b``, ``rh_sort_read_schedule``, ``rh_sort_errors``), which leaves ``rh_sort_unit`` at 605 lines of logic, about the 600 of the house style, so a further port or stage in it needs another cut. ``rh_sort_pass_control`` is at 587 after its store selection and row division became ``rh_sort_pass_stores`` and ``rh_sort_row_divide``. Six more files are past about 600 lines of logic and were not split: ``rh_partitioner`` (753), ``rh_partition_combine`` (665), ``rh_hash_table`` (662), ``rh_write_engine`` (651), ``rh_job_sequencer`` (650) and ``rh_page_decoder`` (644), counted without comment and blank lines.
-* The interrupt controller keeps a ring's MSI line in its output register until the write engine takes it, and a ring's RESET_BUSY does not count that line. Found by reading the design, no run shows it.
 * A DOUBLE flip on MEMORY 5 lands on the status line's strobes of bytes 0 and 1, as the Poison section now places it, so the status of that job is written without its CODE and FLAGS bytes and nothing is logged (``contain2_parity_double_write``). That is what parity allows, and it leaves the software's status word in those two bytes.

@@ -128,10 +128,22 @@ module rh_write_ring_queue
   assign stage_leave = pop_ready || (drop_valid && drop_ready) || (stage_lost_q && !stage_known_q);
   assign queue_pop   = queue_valid && (!stage_valid_q || stage_leave);
 
-  // An entry that fails parity takes the hold as it is at the pop, because
-  // its stored hold bit cannot be trusted. A damaged line taken before the
-  // hold may then be dropped, which the soft reset allows.
-  assign pop_held = parity_error ? hold : queue_held;
+  // An entry that fails parity takes the hold from a flop at the pop, because
+  // its stored hold bit cannot be trusted and the hold input arrives late. A
+  // line pushed in the hold is popped a cycle later at the earliest, so it is
+  // still dropped, and a damaged line taken before the hold may be dropped or
+  // issued, as the soft reset allows.
+  logic hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold;
+    end
+  end
+
+  assign pop_held = parity_error ? hold_q : queue_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
