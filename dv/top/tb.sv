@@ -1069,6 +1069,7 @@ module tb;
   `include "rh_top_contain2_tests.svh"
   `include "rh_top_contain3_tests.svh"
   `include "rh_top_recovery2_tests.svh"
+  `include "rh_top_reset_hold_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -1108,6 +1109,7 @@ module tb;
       if (!found) run_contain2_test(test_name, found);
       if (!found) run_contain3_test(test_name, found);
       if (!found) run_recovery2_test(test_name, found);
+      if (!found) run_reset_hold_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
