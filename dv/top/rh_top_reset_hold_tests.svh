@@ -13,6 +13,9 @@
   localparam int unsigned HOLD_MIX_CLEAR_LIMIT = 20_000;
   localparam int unsigned HOLD_SETTLE = 200;         // ring closed with the port free
   localparam int unsigned HOLD_QUIET = 300;          // no input read for this long ends a BUILD
+  localparam int unsigned HOLD_MSI_RINGS = 4;
+  localparam int unsigned HOLD_MSI_RUN = 2500;       // three small FILTERs run in this time
+  localparam int HOLD_MSI_OFFSETS = 5;
   localparam longint unsigned HOLD_JOB_LIMIT = 60_000;
   localparam longint unsigned HOLD_MIX_LIMIT = 300_000;
   localparam longint unsigned HOLD_EVENT_LIMIT = 20_000;  // wait for the moment of a reset
@@ -100,6 +103,8 @@
   // AWREADY dropped at the next status response of a ring in use
   bit              hold_trap_armed = 1'b0;
   int              hold_trap_ring = -1;
+  int              hold_last_status_ring = -1;        // ring of the latest status response
+  longint unsigned hold_status_b[NUM_RINGS] = '{default: 0};  // latest status response
   int unsigned     hold_outcomes[string];             // status trials by outcome
 
   // ==========================================================================
@@ -258,11 +263,14 @@
       if (hold_writes[i].id != id) continue;
       if (hold_writes[i].range >= 0 && hold_ranges[hold_writes[i].range].owner != 0) begin
         hold_data_b[hold_ranges[hold_writes[i].range].owner] = cycle;
-      end else if (hold_trap_armed && hold_writes[i].range >= 0 &&
-                   hold_state[hold_writes[i].ring] == HOLD_OPEN) begin
-        u_mem.awready_percent = 0;
-        hold_trap_armed = 1'b0;
-        hold_trap_ring = hold_writes[i].ring;
+      end else if (hold_writes[i].range >= 0 && hold_state[hold_writes[i].ring] == HOLD_OPEN) begin
+        hold_last_status_ring = hold_writes[i].ring;
+        hold_status_b[hold_writes[i].ring] = cycle;
+        if (hold_trap_armed) begin
+          u_mem.awready_percent = 0;
+          hold_trap_armed = 1'b0;
+          hold_trap_ring = hold_writes[i].ring;
+        end
       end
       hold_writes.delete(i);
       return;
@@ -777,6 +785,128 @@
     end
   endtask
 
+  // FILTER that selects no row and has no bitmap, so it writes nothing but its status
+  function automatic longint unsigned hold_empty_filter(int unsigned ring);
+    /*verilator no_inline_task*/
+    side_t side;
+    op_job_t job;
+    if (!hold_keys.exists(HOLD_FILTER_ROWS)) begin
+      hold_keys[HOLD_FILTER_ROWS] = domain_keys(HOLD_FILTER_ROWS, 1000, 0);
+    end
+    heap_next = (heap_next + 4095) & ~64'hFFF;
+    side = side_default(hold_keys[HOLD_FILTER_ROWS]);
+    side.records = 1'b1;
+    side.record_nulls = 1'b0;
+    side.rowid_base = 64'h0500_0000;
+    job = op_job_default(side);
+    job.opcode = OP_FILTER;
+    job.bitmap = 1'b0;
+    job.predicate[0] = predicate_new(COLUMN_KEY0, PREDICATE_RANGE, 5000, 6000);
+    return post_op(ring, job, '{0, 0, 0}, CODE_SUCCESS);
+  endfunction
+
+  // The FILTER of the last ring has its status line held while the FILTERs of the other rings,
+  // which write only their status, end behind it. The status lines are then let through with B
+  // held, and the B responses are released with AWREADY dropped at the first, so that the MSIs
+  // of every ring meet on their way to the port. RESET of the victim ring is written offset
+  // cycles after the last status response.
+  task automatic hold_msi_trial(int unsigned victim, int offset, output string outcome);
+    /*verilator no_inline_task*/
+    longint unsigned waiting[$];
+    longint unsigned answer;
+    longint unsigned last_b = 0;
+    longint unsigned start;
+    longint unsigned previous[HOLD_MSI_RINGS];
+    int unsigned holder = HOLD_MSI_RINGS - 1;
+    bit cleared_held;
+    bit done;
+    int unsigned seen;
+    hold_line_seen = 0;
+    waiting.push_back(hold_filter(holder, HOLD_FILTER_ROWS));
+    hold_line = waiting[0];
+    hold_line_on = 1'b1;
+    hold_note_jobs();
+    doorbell(holder);
+    hold_wait_seen("holder FILTER", HOLD_JOB_LIMIT);
+    for (int unsigned ring = 0; ring < holder; ring++) waiting.push_back(hold_empty_filter(ring));
+    hold_note_jobs();
+    for (int unsigned ring = 0; ring < holder; ring++) doorbell(ring);
+    wait_cycles(HOLD_MSI_RUN);
+
+    // Every status line out, the responses held. The last FILTER may only run now, because the
+    // engine holds a limited number of finished jobs' statuses.
+    u_mem.bvalid_percent = 0;
+    hold_line_on = 1'b0;
+    u_mem.awready_percent = 100;
+    start = cycle;
+    do begin
+      wait_cycles(10);
+      seen = 0;
+      foreach (waiting[i]) if (u_monitor.descriptors[waiting[i]].status_issued) seen++;
+    end while (seen < waiting.size() && cycle - start < HOLD_CLEAR_LIMIT);
+    wait_cycles(20);
+    for (int r = 0; r < HOLD_MSI_RINGS; r++) previous[r] = hold_status_b[r];
+    hold_trap_ring = -1;
+    hold_trap_armed = 1'b1;
+    u_mem.bvalid_percent = 100;
+    start = cycle;
+    do begin
+      @(negedge clk);
+      seen = 0;
+      for (int r = 0; r < HOLD_MSI_RINGS; r++) if (hold_status_b[r] != previous[r]) seen++;
+    end while (seen < HOLD_MSI_RINGS && cycle - start < HOLD_CLEAR_LIMIT);
+    hold_trap_armed = 1'b0;
+    if (seen < HOLD_MSI_RINGS) begin
+      error($sformatf("%0d of the %0d status writes of the MSI trial had a response", seen,
+                      HOLD_MSI_RINGS));
+      hold_dump("MSI trial");
+      finish_test();
+    end
+    for (int r = 0; r < HOLD_MSI_RINGS; r++) if (hold_status_b[r] > last_b) last_b = hold_status_b[r];
+    wait_cycles(offset);
+    hold_reset(victim, answer);
+    hold_poll(victim, HOLD_POLL, cleared_held);
+    hold_release();
+    hold_expect_clear(victim, HOLD_CLEAR_LIMIT);
+    wait_cycles(HOLD_SETTLE);
+    hold_wait_done(waiting, HOLD_JOB_LIMIT, done);
+    if (!done) error("a status write of the MSI trial never completed");
+    hold_check_completions();
+
+    outcome = $sformatf("answered %0d cycles after the last status response", answer - last_b);
+    if (cleared_held) outcome = {outcome, ", RESET_BUSY cleared while held"};
+    else outcome = {outcome, ", RESET_BUSY set while held"};
+    if (hold_msi_aw[victim] > answer) begin
+      outcome = {outcome, $sformatf(", ring %0d MSI presented after the answer", victim)};
+    end
+    hold_renew_ring(victim, HOLD_SLOTS);
+    for (int r = 0; r < HOLD_MSI_RINGS; r++) begin
+      if (r != victim) axil_write(ring_reg(r, RING_IRQ_STATUS), 32'h3);
+    end
+  endtask
+
+  task automatic test_reset_hold_msi();
+    /*verilator no_inline_task*/
+    hold_memory();
+    hold_checking = 1'b1;
+    engine_enable();
+    for (int unsigned ring = 0; ring < HOLD_MSI_RINGS; ring++) begin
+      setup_ring(ring, HOLD_SLOTS);
+      setup_msi(ring);
+    end
+    for (int unsigned victim = 0; victim < HOLD_MSI_RINGS; victim++) begin
+      for (int offset = 0; offset <= HOLD_MSI_OFFSETS; offset++) begin
+        string outcome;
+        hold_msi_trial(victim, offset, outcome);
+        $display("MEASURE reset_hold_msi ring %0d reset, offset %0d: %s", victim, offset,
+                 outcome);
+      end
+    end
+    $display("MEASURE reset_hold_msi ring resets %0d, MSIs presented in RESET_BUSY %0d, port failures %0d",
+             hold_resets, hold_busy_msis, hold_failures);
+    check_jobs_done();
+  endtask
+
   task automatic test_reset_hold_status();
     /*verilator no_inline_task*/
     int unsigned held_inside = 0;
@@ -870,6 +1000,9 @@
     int unsigned bursts_before;
     bit cleared_held;
     bit partition = (trial / 3) % 2;
+    string kind = partition ? "PARTITION" : "FILTER";
+    string busy = "set";
+    string status = "dropped";
 
     if (pattern == HOLD_BEHIND) begin
       hold_line_seen = 0;
@@ -902,7 +1035,7 @@
     end
     if (cycle - start >= HOLD_JOB_LIMIT) begin
       error($sformatf("trial %0d: the %s on ring %0d never reached the point of its ring reset",
-                      trial, partition ? "PARTITION" : "FILTER", victim));
+                      trial, kind, victim));
       hold_dump("data trial");
       finish_test();
     end
@@ -914,11 +1047,11 @@
     hold_release();
     released = cycle;
     hold_expect_clear(victim, HOLD_CLEAR_LIMIT);
+    if (cleared_held) busy = "cleared";
+    if (status_done(job)) status = "written";
     $display("MEASURE reset_hold_data trial %0d ring %0d %s, %s after %0d data bursts and %0d cycles: %0d writes open at the answer, RESET_BUSY %s while held, clear %0d cycles after release, status %s",
-             trial, victim, partition ? "PARTITION" : "FILTER", hold_pattern_name(pattern),
-             bursts_before, wait_for, hold_pending_at_answer[victim],
-             cleared_held ? "cleared" : "set", cycle - released,
-             status_done(job) ? "written" : "dropped");
+             trial, victim, kind, hold_pattern_name(pattern), bursts_before, wait_for,
+             hold_pending_at_answer[victim], busy, cycle - released, status);
     wait_cycles(HOLD_SETTLE);
 
     if (pattern == HOLD_BEHIND) hold_other_jobs(others);
@@ -1045,6 +1178,7 @@
   // port check sees it. Then software takes the ring back and sets it up anew.
   task automatic hold_mix_renew(int unsigned ring, longint unsigned answer, string kind);
     /*verilator no_inline_task*/
+    string msi = "";
     hold_pause = 1'b1;
     hold_release();
     wait_cycles(HOLD_SETTLE);
@@ -1052,9 +1186,9 @@
     axil_write(ring_reg(ring, RING_IRQ_STATUS), 32'h3);
     hold_pause = 1'b0;
     hold_count_event(kind);
+    if (hold_msi_aw[ring] > answer) msi = ", MSI presented after the answer";
     note($sformatf("ring %0d reset (%s) answered at %0d with %0d of its writes open%s", ring, kind,
-                   answer, hold_pending_at_answer[ring],
-                   hold_msi_aw[ring] > answer ? ", MSI presented after the answer" : ""));
+                   answer, hold_pending_at_answer[ring], msi));
   endtask
 
   // A random ring at a random time, RESET_BUSY polled under the running backpressure
@@ -1083,19 +1217,25 @@
     hold_mix_renew(ring, answer, "writes of the ring");
   endtask
 
-  // AWREADY drops in the cycle of the next status response of any ring, and that ring is reset
-  // 0 to 15 cycles later, while its flag and MSI are still on their way inside the engine.
-  // RESET_BUSY is polled with AWREADY low before it is released.
+  // B responses are held for 200 to 1,200 cycles, so that status writes of several rings
+  // gather, then released with AWREADY dropped in the cycle of the first status response.
+  // The ring of the latest status response is reset 0 to 15 cycles later, while flags and
+  // MSIs of the responses are still on their way inside the engine, and RESET_BUSY is polled
+  // with AWREADY low before it is released.
   task automatic hold_mix_reset_status();
     /*verilator no_inline_task*/
     longint unsigned answer;
-    longint unsigned start = cycle;
+    longint unsigned start;
     bit cleared_held;
     int ring;
     hold_pause = 1'b1;
     hold_release();
+    u_mem.bvalid_percent = 0;
+    wait_cycles(200 + next_random() % 1001);
+    start = cycle;
     hold_trap_ring = -1;
     hold_trap_armed = 1'b1;
+    u_mem.bvalid_percent = 100;
     while (hold_trap_ring < 0 && cycle - start < HOLD_EVENT_LIMIT) @(posedge clk);
     hold_trap_armed = 1'b0;
     if (hold_trap_ring < 0) begin
@@ -1103,14 +1243,15 @@
       hold_count_event("no status response to trap");
       return;
     end
-    ring = hold_trap_ring;
     wait_cycles(next_random() % 16);
+    ring = hold_last_status_ring >= 0 && hold_state[hold_last_status_ring] == HOLD_OPEN ?
+        hold_last_status_ring : hold_trap_ring;
     hold_reset(ring, answer);
     hold_poll(ring, HOLD_POLL, cleared_held);
     hold_release();
     hold_expect_clear(ring, HOLD_MIX_CLEAR_LIMIT);
-    hold_mix_renew(ring, answer, cleared_held ? "after a status response, cleared while held" :
-                                                "after a status response, set while held");
+    if (cleared_held) hold_mix_renew(ring, answer, "after a status response, cleared while held");
+    else hold_mix_renew(ring, answer, "after a status response, set while held");
   endtask
 
   // Four rings (ring 3 in chain mode) with MSIs and coalescing run joins, SORTs, PARTITIONs and
@@ -1190,6 +1331,7 @@
       "reset_hold_status": fork test_reset_hold_status(); join
       "reset_hold_data":   fork test_reset_hold_data(); join
       "reset_hold_mixed":  fork test_reset_hold_mixed(); join
+      "reset_hold_msi":    fork test_reset_hold_msi(); join
       default: begin
         found = 1'b0;
         rh_model_set_opcodes(released);
