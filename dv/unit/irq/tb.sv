@@ -21,6 +21,7 @@ module tb;
   wr_line_t                                  irq_wr_line;
   logic                                      wr_irq_ack_valid;
   wr_ack_t                                   wr_irq_ack;
+  logic       [NUM_RINGS-1:0]                irq_fe_ring_busy;
   logic       [NUM_RINGS-1:0][IRQ_FLAGS-1:0] irq_reg_flags;
   logic       [NUM_RINGS-1:0]                irq_ring;
 
@@ -40,6 +41,7 @@ module tb;
       .irq_wr_line        (irq_wr_line),
       .wr_irq_ack_valid   (wr_irq_ack_valid),
       .wr_irq_ack         (wr_irq_ack),
+      .irq_fe_ring_busy   (irq_fe_ring_busy),
       .irq_reg_flags      (irq_reg_flags),
       .irq_ring           (irq_ring)
   );
@@ -85,7 +87,8 @@ module tb;
   // Written from the interrupt rules: error sets ERROR, IOC sets COMPLETION,
   // other completions count to COALESCE or run the watchdog, a set wins over a
   // clear. A ring reset clears everything from its register pulse until the
-  // front end's reset and drops the ring's events meanwhile. A soft reset keeps
+  // front end's reset and drops the ring's events meanwhile, and the error
+  // response of an MSI taken before the reset sets nothing. A soft reset keeps
   // the flags as they are, apart from clears, and drops the count, the
   // watchdog and every event. The watchdog sets COMPLETION W cycles after the
   // flag would have been set by an IOC completion.
@@ -96,6 +99,7 @@ module tb;
   bit          model_quiet [NUM_RINGS];     // ring reset or soft reset in this cycle
   bit          model_enable = 1'b1;
   logic [NUM_RINGS-1:0] irq_expected = '0;
+  int unsigned late_error_acks = 0;  // error responses that came after a reset of their ring
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -139,6 +143,10 @@ module tb;
         set = '0;
         msi_error = wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
             wr_irq_ack.ring == ring_t'(ring) && wr_irq_ack.error;
+        if (msi_error && wr_irq_ack_before_reset) begin
+          late_error_acks++;
+          msi_error = 1'b0;
+        end
         if (fe_irq_event_valid && fe_irq_event.ring == ring_t'(ring)) begin
           if (fe_irq_event.error) begin
             set[IRQ_ERROR] = 1'b1;
@@ -172,6 +180,7 @@ module tb;
   typedef struct {
     ring_t           ring;
     longint unsigned due;
+    bit              before_reset;  // taken before a reset of its ring
   } pending_t;
 
   pending_t        msi_pending [$];
@@ -181,6 +190,7 @@ module tb;
   int unsigned     ack_delay = 10;
   bit              ack_error = 1'b0;
   bit              ack_hold = 1'b0;
+  logic            wr_irq_ack_before_reset = 1'b0;
   longint unsigned last_event_cycle [NUM_RINGS];
 
   always @(posedge clk) begin
@@ -195,6 +205,13 @@ module tb;
       foreach (msi_in_flight[ring]) msi_in_flight[ring] = 0;
     end else begin
       wr_irq_ack_valid <= 1'b0;
+      foreach (msi_pending[index]) begin
+        ring_t ring;
+        ring = msi_pending[index].ring;
+        if (reg_fe_ring_reset[ring] || fe_request_q[ring] || fe_irq_ring_reset[ring]) begin
+          msi_pending[index].before_reset = 1'b1;
+        end
+      end
       if (irq_wr_line_valid && wr_irq_line_ready) begin
         pending_t entry;
         int       ring;
@@ -213,6 +230,7 @@ module tb;
         msi_count[ring]++;
         entry.ring = irq_wr_line.ring;
         entry.due  = cycle + ack_delay;
+        entry.before_reset = 1'b0;
         msi_pending.push_back(entry);
       end
       if (msi_pending.size() != 0 && msi_pending[0].due <= cycle && !ack_hold) begin
@@ -223,6 +241,7 @@ module tb;
         wr_irq_ack.kind  <= WR_KIND_MSI;
         wr_irq_ack.ring  <= done.ring;
         wr_irq_ack.error <= ack_error;
+        wr_irq_ack_before_reset <= done.before_reset;
       end
     end
   end
@@ -244,6 +263,59 @@ module tb;
     hold_prev       = reg_irq_soft_hold;
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       quiet_prev[ring] = reg_fe_ring_reset[ring] || fe_request_q[ring] || fe_irq_ring_reset[ring];
+    end
+  end
+
+  // No MSI line is presented while the ring reset of its ring is in progress,
+  // and none is taken before a flag of its ring has been set since that reset.
+  // A line presented and not taken in the cycle before its ring's reset pulse
+  // is counted, to show that the random runs reach the case.
+  bit          flag_since_reset [NUM_RINGS];
+  int unsigned held_resets = 0;
+  bit          held_prev = 1'b0;
+  ring_t       held_ring_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (flag_since_reset[ring]) flag_since_reset[ring] = 1'b0;
+      held_prev = 1'b0;
+    end else begin
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        if (reg_fe_ring_reset[ring] || fe_request_q[ring] || fe_irq_ring_reset[ring]) begin
+          if (irq_wr_line_valid && irq_wr_line.ring == ring_t'(ring)) begin
+            fail($sformatf("MSI line of ring %0d presented while its ring reset is in progress",
+                           ring));
+          end
+          flag_since_reset[ring] = 1'b0;
+        end else if (irq_reg_flags[ring] != '0) begin
+          flag_since_reset[ring] = 1'b1;
+        end
+      end
+      if (irq_wr_line_valid && wr_irq_line_ready && !flag_since_reset[irq_wr_line.ring]) begin
+        fail($sformatf("MSI of ring %0d taken with no flag of the ring since its last reset",
+                       irq_wr_line.ring));
+      end
+      if (held_prev && reg_fe_ring_reset[held_ring_prev]) held_resets++;
+      held_prev      = irq_wr_line_valid && !wr_irq_line_ready;
+      held_ring_prev = irq_wr_line.ring;
+    end
+  end
+
+  // The busy output names the ring of the line held for the write engine. A
+  // line that is not presented is held only in the cycle its ring reset drops it.
+  always @(posedge clk) begin
+    if (rst_n && unit_rst_n) begin
+      logic [NUM_RINGS-1:0] line_ring;
+      line_ring = NUM_RINGS'(1) << irq_wr_line.ring;
+      if (irq_wr_line_valid && irq_fe_ring_busy != line_ring) begin
+        fail($sformatf("irq_fe_ring_busy %b with a line of ring %0d presented", irq_fe_ring_busy,
+                       irq_wr_line.ring));
+      end
+      if (!irq_wr_line_valid && irq_fe_ring_busy != '0 &&
+          (irq_fe_ring_busy != line_ring || !(reg_fe_ring_reset[irq_wr_line.ring] ||
+           fe_request_q[irq_wr_line.ring] || fe_irq_ring_reset[irq_wr_line.ring]))) begin
+        fail($sformatf("irq_fe_ring_busy %b with no line presented", irq_fe_ring_busy));
+      end
     end
   end
 
@@ -515,6 +587,240 @@ module tb;
     $display("ring_reset_late: %0d MSIs sent, from events before the reset", msi_count[0]);
   endtask
 
+  // An MSI line of ring r is held while the write engine is not ready, and r is
+  // reset in the first cycle the line is held or DELAY cycles later. The line
+  // is never written, ready may rise in the reset cycle itself, and the MSI of
+  // ring o, requested a cycle after r's, goes out. A new flag of r after the
+  // reset sends an MSI again, because the dropped line is no longer in flight.
+  task automatic reset_held_line(input int r, input int o, input int delay, input bit ready_early);
+    int unsigned sent_r;
+    int unsigned sent_o;
+    int          wait_count;
+    string       what;
+    what = $sformatf("ring %0d reset %0d cycles into its held MSI", r, delay);
+    if (ready_early) what = {what, ", ready in the reset cycle"};
+    wait_msi_idle();
+    clear(r, 2'b11);
+    clear(o, 2'b11);
+    wait_msi_idle();
+    sent_r = msi_count[r];
+    sent_o = msi_count[o];
+    ready_percent = 0;
+    wait_cycles(2);
+
+    @(posedge clk);
+    fe_irq_event_valid <= 1'b1;
+    fe_irq_event.ring  <= ring_t'(r);
+    fe_irq_event.ioc   <= 1'b1;
+    fe_irq_event.error <= 1'b0;
+    @(posedge clk);
+    fe_irq_event.ring <= ring_t'(o);
+    @(posedge clk);
+    fe_irq_event_valid <= 1'b0;
+
+    // The line is loaded at the end of the cycle in which it is launched
+    wait_count = 0;
+    @(negedge clk);
+    while (!u_dut.msi_launch[r] && wait_count < 20) begin
+      @(negedge clk);
+      wait_count++;
+    end
+    if (wait_count == 20) fail($sformatf("%s: the MSI was never launched", what));
+    repeat (delay) @(negedge clk);
+    if (delay != 0 && irq_fe_ring_busy != NUM_RINGS'(1) << r) begin
+      fail($sformatf("%s: irq_fe_ring_busy %b before the reset", what, irq_fe_ring_busy));
+    end
+    if (ready_early) ready_percent = 100;
+    @(posedge clk);
+    reg_fe_ring_reset[r] <= 1'b1;
+    @(negedge clk);
+    if (irq_fe_ring_busy != NUM_RINGS'(1) << r || irq_wr_line_valid) begin
+      fail($sformatf("%s: irq_fe_ring_busy %b, valid %b in the reset cycle", what,
+                     irq_fe_ring_busy, irq_wr_line_valid));
+    end
+    @(posedge clk);
+    reg_fe_ring_reset[r] <= 1'b0;
+    @(negedge clk);
+    if (irq_fe_ring_busy[r]) fail($sformatf("%s: irq_fe_ring_busy set after the reset", what));
+    wait_cycles(20);
+    ready_percent = 100;
+    wait_msi_idle();
+    if (msi_count[r] != sent_r) fail($sformatf("%s: the held MSI was written", what));
+    if (msi_count[o] != sent_o + 1) begin
+      fail($sformatf("%s: ring %0d sent %0d MSIs, expected 1", what, o, msi_count[o] - sent_o));
+    end
+    expect_flags(r, 2'b00, what);
+
+    send_event(r, 1'b1, 1'b0);
+    wait_msi_idle();
+    if (msi_count[r] != sent_r + 1) begin
+      fail($sformatf("%s: %0d MSIs after a new flag, expected 1", what, msi_count[r] - sent_r));
+    end
+  endtask
+
+  // The held line belongs to ring o and ring r is pending behind it when r is
+  // reset. The line of o is still written, and r's MSI is not.
+  task automatic reset_behind_held_line(input int r, input int o);
+    int unsigned sent_r;
+    int unsigned sent_o;
+    string       what;
+    what = $sformatf("ring %0d reset behind the held MSI of ring %0d", r, o);
+    wait_msi_idle();
+    clear(r, 2'b11);
+    clear(o, 2'b11);
+    wait_msi_idle();
+    sent_r = msi_count[r];
+    sent_o = msi_count[o];
+    ready_percent = 0;
+    wait_cycles(2);
+    send_event(o, 1'b1, 1'b0);
+    send_event(r, 1'b1, 1'b0);
+    wait_cycles(6);
+    if (!irq_wr_line_valid || irq_wr_line.ring != ring_t'(o)) begin
+      fail($sformatf("%s: no line of ring %0d held", what, o));
+    end
+    ring_reset(r);
+    wait_cycles(20);
+    ready_percent = 100;
+    wait_msi_idle();
+    if (msi_count[o] != sent_o + 1) fail($sformatf("%s: the held MSI was not written", what));
+    if (msi_count[r] != sent_r) fail($sformatf("%s: the pending MSI was written", what));
+  endtask
+
+  task automatic test_ring_reset_held();
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      reg_fe_ring_cfg[ring].msi_enable     <= 1'b1;
+      reg_fe_ring_cfg[ring].irq_mask       <= 2'b11;
+      reg_fe_ring_cfg[ring].coalesce_count <= 8'd1;
+      reg_fe_ring_cfg[ring].msi_address    <= 48'h0000_FEE0_0000 + 48'h1000 * ring + 4 * ring;
+      reg_fe_ring_cfg[ring].msi_data       <= 32'h5A5A_0000 + ring;
+    end
+    wait_cycles(2);
+    for (int delay = 0; delay < 4; delay++) begin
+      for (int ready_early = 0; ready_early < 2; ready_early++) begin
+        automatic int r = (2 * delay + ready_early) % NUM_RINGS;
+        reset_held_line(r, (r + 3) % NUM_RINGS, delay + (delay == 3 ? 7 : 0), 1'(ready_early));
+      end
+    end
+    reset_behind_held_line(2, 6);
+    reset_behind_held_line(7, 0);
+  endtask
+
+  // Cycle of each ring's last MSI response and last reset pulse
+  longint unsigned ack_cycle [NUM_RINGS];
+  longint unsigned reset_cycle [NUM_RINGS];
+
+  always @(posedge clk) begin
+    if (wr_irq_ack_valid) ack_cycle[wr_irq_ack.ring] = cycle;
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      if (reg_fe_ring_reset[ring]) reset_cycle[ring] = cycle;
+    end
+  end
+
+  // An MSI of ring r is taken and its response held, the flags of r are
+  // cleared, and the response comes back with an error DELAY cycles after the
+  // reset pulse of ring RESET_RING (none if negative). A reset of r leaves no
+  // flag and sends no MSI. Without one, ERROR is set and sends an MSI. With
+  // EVENT_AFTER, an IOC completion of r follows the reset, and its MSI waits
+  // for the response and then goes out.
+  task automatic late_bad_ack(input int r, input int reset_ring, input int delay,
+                              input bit event_after);
+    int unsigned sent_r;
+    int          wait_count;
+    int unsigned expected_msis;
+    logic [1:0]  expected_flags;
+    longint      response_cycle;
+    int unsigned late_before;
+    bit          late;
+    string       what;
+    if (reset_ring < 0) what = $sformatf("error response of ring %0d with no reset", r);
+    else begin
+      what = $sformatf("error response of ring %0d %0d cycles after the reset of ring %0d", r,
+                       delay, reset_ring);
+    end
+    if (event_after) what = {what, ", completion after the reset"};
+    wait_msi_idle();
+    clear(r, 2'b11);
+    wait_msi_idle();
+    sent_r   = msi_count[r];
+    ack_hold = 1'b1;
+    send_event(r, 1'b1, 1'b0);
+    wait_count = 0;
+    while (msi_in_flight[r] == 0 && wait_count < 20) begin
+      @(posedge clk);
+      wait_count++;
+    end
+    if (msi_in_flight[r] == 0) fail($sformatf("%s: the MSI was never taken", what));
+    wait_cycles(ack_delay + 2);
+    clear(r, 2'b11);
+    wait_cycles(2);
+    ack_error   = 1'b1;
+    late_before = late_error_acks;
+
+    // Step 0 is the reset pulse, and the response is released so that it
+    // arrives in step DELAY
+    for (int step = -1; step <= 3 || step < delay; step++) begin
+      @(negedge clk);
+      if (reset_ring >= 0) reg_fe_ring_reset[reset_ring] <= (step == 0);
+      fe_irq_event_valid <= event_after && step == 3;
+      fe_irq_event.ring  <= ring_t'(r);
+      fe_irq_event.ioc   <= 1'b1;
+      fe_irq_event.error <= 1'b0;
+      if (step == delay - 1) ack_hold = 1'b0;
+    end
+    wait_cycles(3);
+    ack_error = 1'b0;
+    response_cycle = longint'(ack_cycle[r]);
+    wait_cycles(40);
+    wait_msi_idle();
+
+    if (reset_ring >= 0 && response_cycle != longint'(reset_cycle[reset_ring]) + delay) begin
+      fail($sformatf("%s: the response came %0d cycles after the reset", what,
+                     response_cycle - longint'(reset_cycle[reset_ring])));
+    end
+    // The ring reset lasts three cycles in this bench, from the pulse to the
+    // front end's reset
+    late = reset_ring == r && delay >= 3;
+    if (late_error_acks - late_before != int'(late)) begin
+      fail($sformatf("%s: the reference took %0d responses as late, expected %0d", what,
+                     late_error_acks - late_before, late));
+    end
+    if (reset_ring == r) begin
+      expected_flags = event_after ? 2'b01 : 2'b00;
+      expected_msis  = event_after ? 2 : 1;
+    end else begin
+      expected_flags = 2'b10;
+      expected_msis  = 2;
+    end
+    expect_flags(r, expected_flags, what);
+    if (irq_ring[r] != (expected_flags != 2'b00)) begin
+      fail($sformatf("%s: irq_ring %b", what, irq_ring[r]));
+    end
+    if (msi_count[r] - sent_r != expected_msis) begin
+      fail($sformatf("%s: %0d MSIs, expected %0d", what, msi_count[r] - sent_r, expected_msis));
+    end
+  endtask
+
+  task automatic test_ring_reset_bad_ack();
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      reg_fe_ring_cfg[ring].msi_enable     <= 1'b1;
+      reg_fe_ring_cfg[ring].irq_mask       <= 2'b11;
+      reg_fe_ring_cfg[ring].coalesce_count <= 8'd1;
+      reg_fe_ring_cfg[ring].msi_address    <= 48'h0000_FEE0_0000 + 48'h1000 * ring + 8 * ring;
+      reg_fe_ring_cfg[ring].msi_data       <= 32'hC3C3_0000 + ring;
+    end
+    wait_cycles(2);
+    for (int delay = 0; delay <= 20; delay++) begin
+      automatic int r = delay % NUM_RINGS;
+      late_bad_ack(r, r, delay, 1'b0);
+      late_bad_ack(r, -1, delay, 1'b0);
+      late_bad_ack(r, (r + 5) % NUM_RINGS, delay, 1'b0);
+      if (delay >= 5) late_bad_ack(r, r, delay, 1'b1);
+    end
+    $display("ring_reset_bad_ack: %0d error responses after a reset of their ring",
+             late_error_acks);
+  endtask
+
   // Coalescing count, watchdog and MSI state across a soft reset, which keeps
   // only the flags
   task automatic test_soft_reset();
@@ -602,8 +908,12 @@ module tb;
     $display("soft_reset: %0d MSIs sent", sent);
   endtask
 
-  // Random events, clears and resets against the reference flags
-  task automatic test_random();
+  // Random events, clears and resets against the reference flags. READY is the
+  // write engine's ready percentage and RESET_ODDS the odds, one in that many,
+  // of a ring reset of each ring in a cycle. LONG_ACKS gives each MSI a
+  // response delay of 2 to 100 cycles, so more responses come after a reset.
+  task automatic test_random(input int unsigned ready, input int unsigned reset_odds,
+                             input bit long_acks);
     int unsigned soft_step = 0;
     int unsigned soft_resets = 0;
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
@@ -615,7 +925,7 @@ module tb;
       reg_fe_ring_cfg[ring].msi_address    <= 48'h0000_FEE0_0000 + 4 * $urandom_range(15);
       reg_fe_ring_cfg[ring].msi_data       <= $urandom;
     end
-    ready_percent = 60;
+    ready_percent = ready;
     for (int step = 0; step < 20000; step++) begin
       @(posedge clk);
       // Soft resets, each a hold of 30 cycles with the unit reset inside it
@@ -632,10 +942,12 @@ module tb;
       fe_irq_event.error <= ($urandom_range(9) == 0);
       for (int ring = 0; ring < NUM_RINGS; ring++) begin
         reg_irq_clear[ring]     <= ($urandom_range(15) == 0) ? 2'($urandom) : 2'b00;
-        reg_fe_ring_reset[ring] <= ($urandom_range(500) == 0);
+        reg_fe_ring_reset[ring] <= ($urandom_range(reset_odds - 1) == 0);
       end
       ack_error = ($urandom_range(7) == 0);
+      if (long_acks) ack_delay = $urandom_range(100, 2);
     end
+    ack_delay = 10;
     @(posedge clk);
     fe_irq_event_valid <= 1'b0;
     reg_irq_clear      <= '0;
@@ -644,7 +956,9 @@ module tb;
     unit_rst_n         <= 1'b1;
     ack_error = 1'b0;
     wait_msi_idle();
-    $display("random: %0d MSIs sent, %0d soft resets", msi_count.sum(), soft_resets);
+    $display("random: %0d MSIs sent, %0d soft resets, %0d held lines met a reset of their ring",
+             msi_count.sum(), soft_resets, held_resets);
+    $display("random: %0d error responses came after a reset of their ring", late_error_acks);
     if (soft_resets == 0) fail("no soft reset in the random run");
   endtask
 
@@ -668,6 +982,8 @@ module tb;
       msi_count[ring]        = 0;
       msi_in_flight[ring]    = 0;
       last_event_cycle[ring] = 0;
+      ack_cycle[ring]        = 0;
+      reset_cycle[ring]      = 0;
     end
     wait_cycles(5);
     rst_n      <= 1'b1;
@@ -682,7 +998,14 @@ module tb;
       "ring_reset": test_ring_reset();
       "ring_reset_late": test_ring_reset_late();
       "soft_reset": test_soft_reset();
-      "random":     test_random();
+      "ring_reset_held": test_ring_reset_held();
+      "ring_reset_bad_ack": test_ring_reset_bad_ack();
+      "random":     test_random(60, 501, 1'b0);
+      "random_held": begin
+        test_random(15, 120, 1'b1);
+        if (held_resets == 0) fail("no held MSI line met a reset of its ring");
+        if (late_error_acks == 0) fail("no error response came after a reset of its ring");
+      end
       default:      fail($sformatf("unknown mode %s", mode));
     endcase
 
