@@ -1071,6 +1071,7 @@ module tb;
   `include "rh_top_recovery2_tests.svh"
   `include "rh_top_splice_reset_tests.svh"
   `include "rh_top_soft_lines_tests.svh"
+  `include "rh_top_reset_hold_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -1112,6 +1113,7 @@ module tb;
       if (!found) run_recovery2_test(test_name, found);
       if (!found) run_splice_reset_test(test_name, found);
       if (!found) run_soft_lines_test(test_name, found);
+      if (!found) run_reset_hold_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
