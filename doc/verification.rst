@@ -208,6 +208,22 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
      - 40 events 50 to 900 cycles apart on four rings, each an ABORT of a ring with jobs pending or a ring reset, while ring 0 runs joins and FILTERs and rings 1 to 3 (ring 3 in chain mode) run FILTERs, SORTs and PARTITIONs of a few hundred rows, with reads after 30 to 60 cycles and writes after 10 to 30, reordered, at 90% readiness. A job may report ABORTED only if it was one of its ring's first two jobs without a status response when an ABORT was answered, and must report it if it had issued a data read before the answer and had a data write response after it. After a ring reset, a status may come only from a job whose data writes all had their responses at the answer, and the ring's other jobs are taken back once RESET_BUSY clears, before the ring is set up again. Every other job must match the model, the engine must not hang, and every ring must then run a FILTER that succeeds
    * - ``recovery_signed_bucket``
      - one BUILD with KEY0_SIGNED from 32-bit pages with null bitmaps marks the table through seventeen keys of one bucket pair, among 120 values from -48 to 47 and the 16-bit extremes. One inner PROBE of 16-bit signed pages with nulls, values on both sides of zero, then recovers with no job on another ring. FLAGS, depth 1, every output record and the table state are checked against the model, and the run refuses a probe side that would join the same read as unsigned. With mutant M50 selected, the PROBE writes no record where the model gives 119 (ROWS_OUT 0x77), so the run kills M50 in about 12 CPU-s (25,000 cycles) where ``recovery_signed_keys`` takes about 240
+   * - ``reset_msi_held``
+     - every ring with MSI_ENABLE, IRQ_MASK 0x1, its own MSI address and data and a completed FILTER with IOC. With AWREADY held low, an IRQ_STATUS write to each ring in turn asks for one more MSI, and rings 7 to 3 and then 2 are reset, each once the ring before has read RESET_BUSY clear, before AWREADY rises. No write of a ring may be presented after its RESET_BUSY reads clear until it is enabled again, a ring that was not reset sends its MSI once with its data and one word's strobes, every RESET_BUSY clears, and a reset ring's next job with IOC sends its MSI again
+   * - ``reset_msi_held_sweep``
+     - 32 trials of the same checks, each ring reset once in every timing (before the requests, while they wait behind AWREADY low for 200, 500 or 1,200 cycles, 0 to 3 cycles after AWREADY rises and 5 to 64 cycles later), with none, one or two IRQ_STATUS writes per ring in random order. MSIs are counted against requests with merging, one in flight per ring, and a reset ring may send at most the MSI the engine had taken. The run gives back the monitor's count of MSI causes after each MSI (Known issues)
+   * - ``reset_hold_status``, ``reset_hold_data``, ``reset_hold_mixed``, ``reset_hold_msi``
+     - ring resets around a status line held on the port (16 cycles before to 3 after) and behind another ring's held line, in the middle of a FILTER or PARTITION output under AWREADY low, WREADY low, B held, their mixes and 15% readiness, 30 random resets on four rings with MSIs and coalescing, and four status responses released together with AWREADY low followed by a reset 0 to 5 cycles later. A ring's writes must all have their responses before its RESET_BUSY reads clear, none may be presented after that until ENABLE, a status presented meanwhile must come from a job with no data write accepted or answered after the answer, RESET_BUSY must clear within 4,000 cycles of the port's release (20,000 in the mixed run), and the other rings' jobs must match the model
+   * - ``splice_reset_prepare``, ``splice_reset_issue``, ``splice_reset_check``, ``splice_abort_prepare``, ``splice_abort_issue``, ``splice_abort_check``, ``splice_copy_reset_prepare``, ``splice_copy_abort_issue``, ``splice_copy_reset_check``
+     - a ring RESET or ABORT reaching the recovery controller in the cycle it prepares an internal job, the cycle it hands it over or the cycle after, for a sub-partition PROBE and for the copy of a saved BUILD, timed from the controller's state by hierarchical reference. The abort must land in the aimed cycle with a splice tail held, both write stream skids must be empty once the recovery is idle, and a FILTER on ring 1 writing both streams must match the model
+   * - ``soft_reset_lines``
+     - four rings' MSIs and four rings' status lines (DESC_ERROR) held behind AWREADY low, then SOFT_RESET and AWREADY released, in both orders. After the answer each kind may have at most the lines of the write engine's queue and its stage plus the one presented in the answer cycle, every W beat has its strobes off, no byte of memory changes, SOFT_RESET_BUSY clears, and jobs after it match the model
+   * - ``soft_reset_lines_sweep``
+     - the soft reset swept across a FILTER's status response and its MSI and across IRQ_STATUS writes that ask for an MSI, with AWREADY low for varying spans, the same checks, and IRQ_STATUS read against the flags the specification keeps (fails, Known issues)
+   * - ``soft_reset_reads``
+     - 30 trials of a soft reset with descriptor and parameter block reads pending or about to be requested and ARREADY throttled: no read may be first presented after ARREADY has been high in four cycles since the answer (fails, Known issues)
+   * - ``irq_status_write_msi``
+     - an IRQ_STATUS write of 0 and one that clears ERROR alone, each with COMPLETION set under the mask, must each send one MSI (fails, Known issues)
 
 Runs of the RAS, overflow chunk, fallback and filter additions
 --------------------------------------------------------------
@@ -1096,17 +1112,24 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
 * The top-level scatter pass measured 1.22 and 1.18 records per cycle at fan-out 16 and 256, the worst of four seeds with reads and write responses at 200 cycles (``make rates``; ``partition_rate_16`` and ``partition_rate_256`` are listed, as the runs require 3.6 and the plan 4). Every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per write latency: ``partition_rate_256`` measured 2.28, 1.21 and 0.62 at write latencies of 100, 200 and 400 cycles. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
 * FILTER measured 7.01 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key, worst of four seeds) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.90 bytes per cycle in (``filter_rate_quarter``, worst of four seeds, listed). Probes of that run, made while writes were answered after a quarter of the read latency, found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00.
-* Timing at 600 MHz fails after two attempts on the paths between units and on the datapath paths. ``make synth`` on the whole ``rh_qae`` after the last RTL change gives a worst setup slack of -1,333.6 ps and a worst hold slack of +64.7 ps (README, synthesis table). Register stages between units took the sequencer's job valid into the sort unit (-1,683.1 ps), the RAS unit's inject taken (-1,435.1 ps) and the sequencer's abort (-1,247.1 ps) off the failing list. What still fails is set by the sort unit. Its abort and its pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps inside the sort unit), so the top's paths from the sort unit's job stage into it fail by 1,067.8 ps and its inject taken into the run buffer's inject stage by 933.6 ps. The run buffer fails by 732.0 ps and a leaf drain by 514.0 ps (476.4 ps before this release's side B hand-over fix, ``make synth SYNTH_TOP=rh_sort_leaf_drain``). The fix is to take the sort unit's datapath clear and its inject taken from flops, which was built only with the leaf landing that was left out. The write engine, which failed by 151.4 ps through the parity check of each W entry, now meets it (+15.2 ps, ``make synth SYNTH_TOP=rh_write_engine``), because its W channel and its data line queue head come from registers. The whole ``rh_qae`` was not synthesized again after this release's mends. The partitioner (-379.0 to +9.4 ps), the combine stage (-31.6 to +11.8 ps), the page decoder (-172.5 to +8.6 ps), the decoder columns (-2.1 to +1.2 ps) and the table bank (-0.6 to +141.7 ps) now meet it. Yosys merges flops with the same input, so the per-destination copies of a broadcast register (the scrub requests and the job stages' abort flops) become one flop before placement. After this release's parity changes the changed units were synthesized again on their own (README, synthesis tables): a leaf drain went from -514.0 to -667.8 ps through the parity of its run queue and record hold, the page decoder outside its columns from +8.6 to -32.8 ps through the zipper key store's check, which feeds the record beat load without a register because the decoder must not send a non-final beat with no rows, and the sort writer to 0.0 ps. The other changed units still meet it. The sort unit outside its units, which now collects the parity errors of its queues, was not synthesized again.
+* Timing at 600 MHz fails after two attempts on the paths between units and on the datapath paths. ``make synth`` on the whole ``rh_qae`` after the last RTL change gives a worst setup slack of -1,333.6 ps and a worst hold slack of +64.7 ps (README, synthesis table). Register stages between units took the sequencer's job valid into the sort unit (-1,683.1 ps), the RAS unit's inject taken (-1,435.1 ps) and the sequencer's abort (-1,247.1 ps) off the failing list. What still fails is set by the sort unit. Its abort and its pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps inside the sort unit), so the top's paths from the sort unit's job stage into it fail by 1,067.8 ps and its inject taken into the run buffer's inject stage by 933.6 ps. The run buffer fails by 732.0 ps and a leaf drain by 514.0 ps (476.4 ps before this release's side B hand-over fix, ``make synth SYNTH_TOP=rh_sort_leaf_drain``). The fix is to take the sort unit's datapath clear and its inject taken from flops, which was built only with the leaf landing that was left out. The write engine, which failed by 151.4 ps through the parity check of each W entry, now meets it (+15.2 ps, ``make synth SYNTH_TOP=rh_write_engine``), because its W channel and its data line queue head come from registers. The whole ``rh_qae`` was not synthesized again after this release's mends. The partitioner (-379.0 to +9.4 ps), the combine stage (-31.6 to +11.8 ps), the page decoder (-172.5 to +8.6 ps), the decoder columns (-2.1 to +1.2 ps) and the table bank (-0.6 to +141.7 ps) now meet it. Yosys merges flops with the same input, so the per-destination copies of a broadcast register (the scrub requests and the job stages' abort flops) become one flop before placement. After this release's parity changes the changed units were synthesized again on their own (README, synthesis tables): a leaf drain went from -514.0 to -667.8 ps through the parity of its run queue and record hold, the page decoder outside its columns from +8.6 to -32.8 ps through the zipper key store's check, which feeds the record beat load without a register because the decoder must not send a non-final beat with no rows, and the sort writer to 0.0 ps. The other changed units still meet it. The sort unit outside its units, which now collects the parity errors of its queues, was not synthesized again. After the mends of the MSI line and the write lines across resets (``make synth SYNTH_TOP=<unit>``), the interrupt controller is at +200.9 ps (+333.6 before, its worst path now runs from the front end's ring reset through the mask on its line's valid into the line register), the front end at +0.9 ps (+9.6), the write engine at +25.2 ps and the recovery controller at +178.8 ps. The write engine first measured -14.1 ps, from the soft reset hold through a damaged line's drop decision into the ring busy count, and takes that hold from a flop now.
 * The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
+* An MSI line that the interrupt controller holds for the write engine is dropped when its ring's reset begins, and counted in the ring's RESET_BUSY while it is held. Because the drop comes in the cycle of the RESET answer, no top-level run can show RESET_BUSY held by that line. Only ``frontend.reset_irq_busy`` shows it. The top-level port checks of ``reset_msi_held`` and ``reset_hold_*`` cannot see when the engine took an MSI, so they allow one MSI of a reset ring after the answer and none after its RESET_BUSY reads clear. They tell a ring's writes by address, and a reset ring's MSI address stays the same when it is set up again, so an MSI that came only after ENABLE was written again would not be caught.
+* The top monitor counts one cause (a status response or an IRQ_STATUS write) for each MSI. Requests made while an MSI is in flight are merged into one more MSI, and in ``reset_msi_held_sweep`` the monitor counted 66 MSIs without a cause that the merging allows. That run gives the count back after each MSI and checks MSIs against requests itself. Other runs keep the monitor's check.
+* Two flag updates near a soft reset are lost (``soft_reset_lines_sweep``, listed). A status response taken 3 cycles before the SOFT_RESET answer sets no COMPLETION flag, although one 7 cycles before does, and a W1C of ERROR answered 3 or 4 cycles after the answer leaves ERROR set. The cause was not looked for.
+* After a soft reset answer a descriptor read can be first presented 6 cycles later with ARREADY high throughout, against the four cycles allowed (``soft_reset_reads``, listed, in 4 of its 30 trials). Reading the front end suggests that its own read commands are not cancelled by the abort and can be loaded in the answer cycle. This was not traced to the end.
+* An IRQ_STATUS write that clears no bit sends no MSI, although the interrupt section sends one after each IRQ_STATUS write that leaves an unmasked flag set (``irq_status_write_msi``, listed). The interrupt controller takes the write only from its clear bits.
+* A status or MSI line that the write engine takes during the soft reset hold is answered as a failed write and never issued. The front end takes such a failed status answer as a failed status write, so the ring's STATUS can read STOPPED and ERROR_ADDR can change while SOFT_RESET_BUSY is set, until the soft reset returns them to reset. The interrupt controller ignores the flag it would set during the hold.
+* A recovery that fails empties both write stream skids in its report cycle, and no splice prefix is armed while an abort is pending. The splice runs reach the sub-partition PROBE and the copy of a saved BUILD. The sort-merge fallback's join pass arm is covered by the same gate on reasoning only, because no run aborts it in that window. The splice runs find their cycle by reading the recovery controller's and sequencer's state encodings by hierarchical reference, so a change to those fails them with the cycle reached rather than passing them. The write packer drops an aborted stream's bytes only until a beat marked last, so a unit stopped by an abort before it sends its last beat relies on the skid flush. That was not looked into further.
 * Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity_drop``, ``parity_w_owner``, ``parity_w_rings``, ``parity``, ``slot_parity``, ``param_parity``, ``status_word_parity``), and at the top only on the two status queues. Only the ``sequencer`` bench shows the saved BUILD list's event, for a corrected read. A W beat is checked by check bits of its own before it is presented, so a flip of only the FIFO's stored parity bit of a W beat queue entry fails the beat's owner while the beat is sent as it stands. A status or MSI line whose two owner copies are both damaged (three flipped bits or more) is not written, and its ring, taken from the last line its queue took, is answered as for a failed write (``write_engine.parity_lost_owner``); no top-level run reaches it. The corrected flag of a line buffer read is checked in the settle report of the ``write_engine`` bench (``corrected``), and no top-level run checks that it reaches FLAGS bit 2.
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). Every table bank reports its left bucket half, right bucket half and overflow chunk RAM as events of their own, so the two or three errors one bank finds in one cycle are all counted (``hash_table.bank_count_cycle`` forces the corrected flags of every bucket half and chunk RAM in a cycle in which one bank reads both halves and a chunk, and counted 5 of 11 reads on the previous RTL). The table sums two collectors' reports and carries a count above the report's 63 into the next cycle, and no run finds more than 63 errors in one cycle, so that carry is not exercised. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
 * CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and after two attempts it does not. The rehearsal of the final tree, ``bash .ci/run`` on a clean clone with an empty HOME on an 8-core machine with ``make rates`` running at the lowest priority beside it, passed in 1,146 s and took 8,495 CPU-seconds (8,059 user and 435 system, by ``/usr/bin/time``), 142 core-minutes: test runs 4,322 CPU-s, bench builds 1,985 (213 verilating, 1,772 compiling), mutants 1,283 (1,150 of them building), formal 442, elaboration 283, lint 112, the Verilator runtime 61 and the coverage report 15. The single-port RAM wrapper ``rh_ram_1rw`` is now built as one shared class with public ports (``dv/scripts/sim.vlt``), which took the top-level bench's C++ from 196 to 158 MB and its compile from about 617 to 445 CPU-s, and made ``mix_random_1`` about 6% faster, through smaller code rather than fewer instructions. Mutant M50 now names ``top.recovery_signed_bucket``, whose control and mutant runs cost 23 CPU-s against about 390 for ``recovery_signed_keys``. Sampling ``top.mix_random_1`` and ``top.recovery_smj_fallback`` with ``perf`` put at least 97% of their time in the RTL's evaluation and about 0.1% in the monitors, memory model, covergroups and C model, and about 2 s of every top-level run goes to Verilator's registration and write-out of the coverage points. A faster C++ optimization level (``-O2``, ``-Os``), ``-O0`` for the unit benches and more shared classes were tried and saved nothing in all. Every unit checker is now bound in the top-level bench (What is not run), which adds CPU to every top-level run. Five sample runs were each run twice on the build without the binding and on the build with it, in turn, on a machine shared with other builds, and the lower CPU seconds of each pair were 22.5 and 21.5 (``build_probe_inner``), 4.7 and 5.6 (``sort_one_pass``), 6.9 and 7.8 (``filter_rate``), 21.2 and 23.8 (``partition_rate_16``) and 49.5 and 61.3 (``mix_random_1``), 105 and 120 in all, or 14% more, against the 10% aimed at. Two runs of one build differed by up to 30% with the load, so the figures per run are not firm. The cost is spread over the checkers rather than held by one. Each concurrent assertion is evaluated in every cycle, idle units included, and a profile of ``partition_rate_16`` put about 2% of the run each in the checkers of the 16 table banks, the order checks of the 15 merge nodes and the copies of the values that the assertions sample. The bench builds took 101 CPU-s to verilate and 696 to compile with the binding, against 92 and 643 without it.
-* Layout is shown for ``rh_ras``, ``rh_irq_ctrl`` and ``rh_registers`` only (``make pnr``). ``rh_ras`` and ``rh_irq_ctrl`` were laid out again after this release's interrupt and reset mends, and ``rh_registers``, which they left unchanged, was not. ``rh_job_sequencer``, the other units with macros and every larger unit were not laid out, because a layout of 30,000 cells or more takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
-* The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
-* The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
+* Layout is shown for ``rh_ras``, ``rh_irq_ctrl`` and ``rh_registers`` only (``make pnr``). ``rh_irq_ctrl`` was laid out again after this release's mend of its held MSI line across a ring reset, and ``rh_ras`` and ``rh_registers``, which no later change touched, were not. ``rh_job_sequencer``, the other units with macros and every larger unit were not laid out, because a layout of 30,000 cells or more takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
+* The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), and on ``rh_job_frontend``, ``rh_recovery_controller`` and ``rh_write_engine`` once more after the mends of the write lines across resets (``make gatesim GATE_TOP=<unit>`` on their ``make synth`` netlists) and on the routed ``rh_irq_ctrl``, with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
+* The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl`` (its buffered netlist after this release's mend), ``rh_ras`` and ``rh_job_sequencer`` as netlists, and with ``rh_job_frontend`` alone as a netlist. It takes whatever netlists ``make synth`` left in ``build/synth`` and does not check that they match the RTL, and it leaves out the checker binds whose module is no longer built from RTL only when they are written as ``bind <module>``, not as a bind to an instance path. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The front end checks its parameter block buffer until the job is offered to the sequencer, because an offer must not change, so a line damaged while the offer waits is passed on as good. The selected job's descriptor copy next to the buffer (one entry) has no parity. A damaged status word is written to the descriptor address as stored, and its release flag is used at completion before the word is checked.
 * In the front end's read and status queues two flipped bits in one copy of an entry's tag keep its parity good, so the entry is routed by a wrong tag: a descriptor read sent to another ring leaves its own ring waiting for ever, and a parameter block read leaves its ring's outstanding flag set. An injected DOUBLE flip lands on the second copy, which is not used for routing, so ``contain2_parity_double_front_end`` and ``frontend.inject_double`` pass, but an upset of two bits in the first copy is not covered. A cross-check of the two copies would find it and was not built, because the Poison section says a DOUBLE flip in a parity memory is not found. Found by reading the design while mending that run's hang.

@@ -174,7 +174,7 @@ The whole `rh_qae` was synthesized, buffered and timed with no stand-in before t
 | `rh_ram_banked` | 16 | 12,355 | 14,342 | 1,147 | 6 | +75.5 | +75.1 |
 | whole `rh_qae`, every instance | | 5,275,637 | 5,927,897 | 756,762 | 1,223 | -1333.6 | +64.7 |
 
-The units that later changes touched were synthesized again on their own (`SYNTH_MEMORY_GB=6 SYNTH_JOBS=2 make synth SYNTH_TOP=<unit>`), last after this release's parity changes, which took the leaf drain from -514.0 to -667.8 ps and the page decoder from +8.6 to -32.8 ps (Known issues). The figures below are from that run, and the front end's was made before a change to the field order of its two queue entries. The sort unit itself, the hash table outside its banks, the sequencer, the recovery controller and the top were not synthesized again after this release's changes to them, and the interrupt controller and the RAS unit were laid out instead (Layout).
+The units that later changes touched were synthesized again on their own (`SYNTH_MEMORY_GB=6 SYNTH_JOBS=2 make synth SYNTH_TOP=<unit>`), after this release's parity changes, which took the leaf drain from -514.0 to -667.8 ps and the page decoder from +8.6 to -32.8 ps (Known issues), and again after the mends of the MSI line and the write lines across resets, which touched the interrupt controller, the front end, the write engine and the recovery controller. The figures below are from the last run of each unit. The sort unit itself, the hash table outside its banks, the sequencer and the top were not synthesized again after this release's changes to them, and the interrupt controller was also laid out (Layout).
 
 | Unit | Cells before buffering | Cells after | Flip-flops | Worst setup slack (ps) | Worst hold slack (ps) |
 | --- | --- | --- | --- | --- | --- |
@@ -183,9 +183,11 @@ The units that later changes touched were synthesized again on their own (`SYNTH
 | `rh_page_column_nullbitmap1` | 71,502 | 82,147 | 7,527 | +42.6 | +77.0 |
 | `rh_page_column_nullbitmap0` | 61,177 | 70,079 | 6,874 | +207.2 | +80.7 |
 | `rh_sort_writer` | 36,001 | 40,633 | 4,989 | 0.0 | +79.0 |
-| `rh_write_engine` | 143,722 | 158,380 | 22,878 | +1.2 | +73.4 |
+| `rh_write_engine` | 143,385 | 158,247 | 22,883 | +25.2 | +73.4 |
 | `rh_partition_scatter` | 30,292 | 33,715 | 2,357 | +2.1 | +79.0 |
-| `rh_job_frontend` | 61,731 | 68,216 | 10,588 | +9.6 | +67.2 |
+| `rh_job_frontend` | 62,480 | 69,061 | 10,588 | +0.9 | +67.2 |
+| `rh_irq_ctrl` | 6,213 | 6,779 | 974 | +200.9 | +83.1 |
+| `rh_recovery_controller` | 60,668 | 67,646 | 10,519 | +178.8 | +78.2 |
 | `rh_hash_unit` | 90,030 | 98,013 | 21,543 | +32.3 | +99.7 |
 | `rh_partitioner` without its three stages | 74,533 | 82,988 | 13,899 | +44.4 | +72.4 |
 | `rh_partition_nulls` | 117,381 | 135,640 | 11,090 | +59.8 | +71.5 |
@@ -208,7 +210,7 @@ The RAM wrappers give every 64 bits of a read mux its own copy of the macro row 
 | Unit | Cells | Macros | Routed | DRC | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Wall time, peak memory | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `rh_ras`, at the top's parameters | 3,637 | 0 | every net | 0 | +831.7 | +29.5 | +1,153.6 | +34.2 | 37 min, 3.2 GB | `make pnr PNR_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=13"` |
-| `rh_irq_ctrl` | 7,383 | 0 | every net | 0 | +251.7 | +40.8 | +806.4 | +38.4 | 59 min, 4.6 GB | `make pnr PNR_TOP=rh_irq_ctrl` |
+| `rh_irq_ctrl` | 7,641 | 0 | every net | 0 | +295.3 | +30.9 | +818.2 | +38.7 | 12 min on 4 cores, 3.5 GB | `NUM_CORES=4 make pnr PNR_TOP=rh_irq_ctrl` |
 | `rh_job_sequencer`, to the floorplan only | 36,478 after the flow's synthesis | 19, placed with their power grid | not run | | | | | | 6 min, 0.5 GB | `python3 syn/pnr.py --top rh_job_sequencer --stage floorplan` |
 | `rh_registers` | 16,588 | 0 | every net | 0 | +553.3 | +37.6 | +1,088.0 | +38.1 | 22 min, 6.3 GB | `make pnr PNR_TOP=rh_registers` |
 | `rh_job_sequencer`, `rh_ram_banked`, `rh_sort_merge_node`, `rh_sort_leaf_drain`, `rh_read_engine` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
@@ -221,7 +223,7 @@ The netlists below are the buffered ones of a `make synth` of the whole `rh_qae`
 | --- | --- | --- | --- |
 | `rh_ras`, at the top's parameters | 4 | 0 | none |
 | `rh_sort_leaf_fill_leaf0` to `_leaf15`, each | 12 | 0 | `cmd`, `drain_run`, `request` |
-| `rh_irq_ctrl` | 4 | 0 | `irq_wr_line` |
+| `rh_irq_ctrl`, routed after this release's mend | 5 | 0 | `irq_wr_line` |
 | `rh_table_bank_queue` | 4 | 0 | `queue_bank_op` |
 | `rh_ram_banked` | 7 | 0 | `scrub_event` |
 | `rh_registers` | 21 | 0 | none |
@@ -247,12 +249,13 @@ The netlists below are the buffered ones of a `make synth` of the whole `rh_qae`
 | `rh_sort_run_buffer`, with its 16 `rh_ram_banked` | 15 | 0 | `leaf_key`, `ras_event`, `read_data`, `read_poison`, `scrub_events` |
 | `rh_page_decoder`, with its four columns | 12 | 0 | `dec_ras_scrub_event`, `dec_rd_cmd`, `dec_row_beat`, `dec_seq_done` |
 
-`make gatetop` builds the top-level bench with the synthesized netlists of the named units in place of their RTL, leaving out the RTL files that define those modules and the checkers bound to them. It takes the platform's combinational cell models and, for the flip-flops, the clocked models in `syn/gate_cells.v`, and it fails when a netlist uses a flip-flop cell that file does not model (every netlist of this release uses only `DFFASRHQNx1` and `DFFHQx4`). Verilator 5.052 compiles the platform's own flip-flop models, but evaluates them wrongly in a unit's netlist: with them the bench ran `rh_registers` with every AXI-Lite read returning the data of the read before it. A short bench that reads the JOBS_DONE registers of rings 0 to 2 from that netlist gets 0x100, 0x101 and 0x102 in Icarus with the platform's models and under Verilator with `syn/gate_cells.v`, but 0x0, 0x100 and 0x101 under Verilator with the platform's models, although a chain of two flip-flops of either cell shifts correctly there. The cause was not found. The reset check from unknown state stays in Icarus with the platform's models, because the clocked models are 2-state under Verilator.
+`make gatetop` builds the top-level bench with the synthesized netlists of the named units in place of their RTL. It follows the instances down from the bench to the netlists, leaves out every RTL file whose modules are no longer reached, and takes each checker file as a copy without the binds to modules that are no longer built from RTL. It takes the platform's combinational cell models and, for the flip-flops, the clocked models in `syn/gate_cells.v`, and it fails when a netlist uses a flip-flop cell that file does not model (every netlist of this release uses only `DFFASRHQNx1` and `DFFHQx4`). Verilator 5.052 compiles the platform's own flip-flop models, but evaluates them wrongly in a unit's netlist: with them the bench ran `rh_registers` with every AXI-Lite read returning the data of the read before it. A short bench that reads the JOBS_DONE registers of rings 0 to 2 from that netlist gets 0x100, 0x101 and 0x102 in Icarus with the platform's models and under Verilator with `syn/gate_cells.v`, but 0x0, 0x100 and 0x101 under Verilator with the platform's models, although a chain of two flip-flops of either cell shifts correctly there. The cause was not found. The reset check from unknown state stays in Icarus with the platform's models, because the clocked models are 2-state under Verilator.
 
 | Units as netlists | Cells | Build CPU-s (verilate, compile) | `build_probe_inner` | `sort_one_pass` | Make target |
 | --- | --- | --- | --- | --- | --- |
 | `rh_registers` with the platform's flip-flop models | 13,265 | 89, 346 | fails (ring 1's JOBS_DONE reads ring 0's count) | fails (JOBS_DONE of rings 0 and 1 swapped by the lag) | `make gatetop GATE_UNITS=rh_registers`, run before `syn/gate_cells.v` was added |
-| `rh_registers`, `rh_irq_ctrl`, `rh_ras` and `rh_job_sequencer` (with its macro models) | 56,400 | 129, 310 | passes, 32 jobs checked, 16 CPU-s | passes, 4 CPU-s | `make gatetop GATE_UNITS="rh_registers rh_irq_ctrl rh_ras rh_job_sequencer"` |
+| `rh_registers`, `rh_irq_ctrl`, `rh_ras` and `rh_job_sequencer` (with its macro models), the interrupt controller after this release's mend | 56,494 | 115, 378 | passes, 32 jobs checked, 17 CPU-s | passes, 4 CPU-s | `make gatetop GATE_UNITS="rh_registers rh_irq_ctrl rh_ras rh_job_sequencer"` |
+| `rh_job_frontend` after this release's mend | 69,061 | 125, 384 | passes, 16 CPU-s | passes, 4 CPU-s | `make gatetop GATE_UNITS=rh_job_frontend` |
 | `rh_job_frontend` and `rh_read_engine` (with its 72 macro models) | 120,904 | 205, 344 | fails: the first job ends with PAGE_ERROR from the decoder, the next with TABLE_ERROR | fails: the SORT ends with PAGE_ERROR and writes no record | `make gatetop GATE_UNITS="rh_job_frontend rh_read_engine"` |
 | `rh_read_engine` alone | 60,114 | 118, 306 | fails: no job completes in 300,000 cycles, 140 CPU-s | fails: the bench's watchdog at 400,000 cycles, after 16 reads with none outstanding, 192 CPU-s | `make gatetop GATE_UNITS=rh_read_engine` |
 
@@ -272,5 +275,6 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - The recovery controller reads every input twice (a counting pass).
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
 - CI is over its budget of 120 core-minutes after two attempts. The rehearsal of the final tree took 8,495 CPU-s (142 core-minutes) on a clean clone with an empty HOME on 8 cores, with `make rates` at the lowest priority beside it: test runs 4,322, bench builds 1,985, mutants 1,283, formal 442, elaboration 283 and lint 112. On two cores that is about 71 minutes. The single-port RAM wrapper is now one shared class in the benches, which cut the top-level bench's compile by about a quarter and its runs by about 6%, and mutant M50 is caught by a run of 16 CPU-s instead of one of about 240. Every unit checker is now bound in the top-level bench as well as in its own, which raised the CPU of five sample runs by 14% in all. At least 97% of a top-level run's time is the RTL's own evaluation, so what is left to cut lies in fewer or shorter runs, which this release does not make.
+- Three top-level runs fail as listed: a status response 3 cycles before a SOFT_RESET answer sets no COMPLETION flag and a W1C of ERROR 3 or 4 cycles after it is lost (`soft_reset_lines_sweep`), a descriptor read can be first presented 6 cycles after the answer against the 4 allowed (`soft_reset_reads`), and an IRQ_STATUS write that clears no bit sends no MSI (`irq_status_write_msi`).
 - `syn/synth.py` is 376 lines, with 131 more in `syn/flow_files.py`, more than the few short scripts the project aims at.
-- Layout was run on `rh_ras`, `rh_irq_ctrl` and `rh_registers` only, so `make pnr` is not shown for the block. `rh_ras` and `rh_irq_ctrl` were laid out again after the previous release's interrupt and reset mends, and `rh_registers`, which they left unchanged, was not. This release changed none of the three (only their checkers, which are not synthesized), so their layouts stand. Their routed netlists passed `make gatesim` (`rh_ras` 5 outputs, `rh_irq_ctrl` 4, none unknown). The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, and on ten units after the last change. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
+- Layout was run on `rh_ras`, `rh_irq_ctrl` and `rh_registers` only, so `make pnr` is not shown for the block. `rh_irq_ctrl` was laid out again after this release's mend of its held MSI line across a ring reset. `rh_ras` and `rh_registers` are unchanged since their layouts (only their checkers, which are not synthesized, changed), so their layouts stand. The routed netlists of `rh_ras` and `rh_irq_ctrl` passed `make gatesim` (5 outputs each, none unknown). No ECO or metal change was made, so no such script is in the tree. The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, on ten units after the parity changes, and on the front end (21 outputs), the recovery controller (16) and the write engine (29) after the last change to them. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, and with the front end alone, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
