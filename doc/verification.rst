@@ -526,7 +526,7 @@ Coverage
 
 Every bench is built once with Verilator's ``--coverage-line`` and ``--coverage-user``, and the same build runs the tests. Each run writes ``build/sim/<bench>/coverage/<bench>.<run>.dat``, and ``make coverage`` (``dv/scripts/coverage_report.py``) merges them by source point over every instance and every bench. Line coverage gives the branch points: each arm of an ``if`` (also an ``if`` with no ``else``, whose not-taken arm Verilator counts on its own), each ``case`` item and each arm of a ``?:``. A line counts as covered when a block holding it ran. ``verilator_coverage --write-info`` writes the same points as lcov ``BRDA`` branch records, but it writes covergroup bins as branches too, so the report reads the ``.dat`` files itself. The checkers (``rh_*_checker.sv``) and the macro models (``rtl/macros/``) are left out. Exclusions are in ``dv/coverage_exclusions.txt``, each with its reason; the report fails on one without a reason or with no coverage point under it, on a missing or unreadable coverage file, and on a bench with no data. It lists every covergroup bin and cover property of the top-level bench. A target missed fails the report unless ``dv/known_failures.txt`` lists it as ``coverage.lines``, ``coverage.branches`` or ``coverage.bins``.
 
-Over every run of ``make test`` in the final CI rehearsal of this release (428 coverage files). The 112 covergroup bins of the top-level bench are all hit, and so are the 5 cover properties of the checkers.
+Over every run of ``make test`` in the final CI rehearsal of this release (553 coverage files). The 112 covergroup bins of the top-level bench are all hit, and 8 of the 10 cover properties of the checkers bound there.
 
 .. list-table::
    :header-rows: 1
@@ -535,57 +535,57 @@ Over every run of ``make test`` in the final CI rehearsal of this release (428 c
      - Lines
      - Branches
    * - common
-     - 261 of 261 (100.0%)
-     - 132 of 133 (99.2%)
+     - 270 of 270 (100.0%)
+     - 134 of 135 (99.3%)
    * - decoder
-     - 968 of 1,002 (96.6%)
-     - 441 of 447 (98.7%)
+     - 1,040 of 1,078 (96.5%)
+     - 467 of 473 (98.7%)
    * - filter
-     - 353 of 362 (97.5%)
-     - 121 of 129 (93.8%)
+     - 378 of 387 (97.7%)
+     - 127 of 135 (94.1%)
    * - frontend
-     - 920 of 928 (99.1%)
-     - 418 of 423 (98.8%)
+     - 1,041 of 1,045 (99.6%)
+     - 470 of 472 (99.6%)
    * - hash
-     - 130 of 130 (100.0%)
-     - 45 of 45 (100.0%)
+     - 145 of 145 (100.0%)
+     - 47 of 47 (100.0%)
    * - partition
-     - 1,188 of 1,194 (99.5%)
-     - 371 of 377 (98.4%)
+     - 1,330 of 1,335 (99.6%)
+     - 436 of 442 (98.6%)
    * - ras
-     - 171 of 171 (100.0%)
-     - 55 of 55 (100.0%)
+     - 205 of 205 (100.0%)
+     - 68 of 68 (100.0%)
    * - read
-     - 373 of 375 (99.5%)
-     - 134 of 134 (100.0%)
+     - 420 of 425 (98.8%)
+     - 149 of 151 (98.7%)
    * - recovery
-     - 682 of 738 (92.4%)
-     - 303 of 346 (87.6%)
+     - 687 of 742 (92.6%)
+     - 308 of 350 (88.0%)
    * - regs
-     - 355 of 358 (99.2%)
-     - 154 of 159 (96.9%)
+     - 384 of 387 (99.2%)
+     - 167 of 172 (97.1%)
    * - sort
-     - 2,519 of 2,537 (99.3%)
-     - 1,237 of 1,261 (98.1%)
+     - 2,859 of 2,880 (99.3%)
+     - 1,321 of 1,345 (98.2%)
    * - table
-     - 1,012 of 1,020 (99.2%)
-     - 322 of 325 (99.1%)
+     - 1,028 of 1,036 (99.2%)
+     - 324 of 327 (99.1%)
    * - top
-     - 95 of 95 (100.0%)
-     - 18 of 18 (100.0%)
+     - 152 of 152 (100.0%)
+     - 47 of 47 (100.0%)
    * - write
-     - 756 of 762 (99.2%)
-     - 298 of 300 (99.3%)
+     - 928 of 931 (99.7%)
+     - 365 of 366 (99.7%)
    * - all RTL
-     - 9,783 of 9,933 (98.5%)
-     - 4,049 of 4,152 (97.5%)
+     - 10,867 of 11,018 (98.6%)
+     - 4,430 of 4,530 (97.8%)
 
-Both targets of 90% are met over the whole RTL. One range is excluded: ``memory_unit()`` of ``rh_ram_scrub.sv``, which is only called on the wrapper's ``MEMORY`` parameter, so it is evaluated at elaboration and none of its case items runs in simulation. The top-level covergroups are listed under Covergroups. Its 5 cover properties (in the recovery checker) are all hit. The sixth of the previous release, ``c_issue_stalled``, asked for the recovery controller in ISSUE with the sequencer not ready, which cannot happen: the controller takes a PROBE only while the sequencer is idle and issues each internal job after the sequencer reported the one before. It is now the assertion ``a_issue_ready``.
+Both targets of 90% are met over the whole RTL. One range is excluded: ``memory_unit()`` of ``rh_ram_scrub.sv``, which is only called on the wrapper's ``MEMORY`` parameter, so it is evaluated at elaboration and none of its case items runs in simulation. The top-level covergroups are listed under Covergroups. Of the 10 cover properties of the checkers, 8 are hit, and the sequencer checker's ``c_job_stalled`` and ``c_unit_done_abort`` are not (Known issues). The sixth of the previous release, ``c_issue_stalled``, asked for the recovery controller in ISSUE with the sequencer not ready, which cannot happen: the controller takes a PROBE only while the sequencer is idle and issues each internal job after the sequencer reported the one before. It is now the assertion ``a_issue_ready``.
 
 The uncovered code worth a test, from ``build/coverage/uncovered.txt``:
 
-* The recovery controller and its arithmetic (56 lines, 43 branches): a recovering PROBE with no saved BUILD, which the specification leaves unreachable from the ports, because only a saved BUILD's overflow marks a table for recovery, and the not-taken arm of the controller's wait for a ready sequencer, which ``a_issue_ready`` shows is never needed. ``recovery_build_list_ecc`` and ``recovery_abort_between`` were added for the saved BUILD list's uncorrectable word and an ABORT between sub-partitions.
-* The job sequencer (6 lines, 4 branches), the sort pass control (6 lines, 7 branches), the filter's predicate evaluation (6 case items of ``rh_filter_eval.sv``), the page decoder's CRC and zipper (18 lines, 2 branches) and the register file (3 lines, 5 branches).
+* The recovery controller and its arithmetic (55 lines, 42 branches): a recovering PROBE with no saved BUILD, which the specification leaves unreachable from the ports, because only a saved BUILD's overflow marks a table for recovery, and the not-taken arm of the controller's wait for a ready sequencer, which ``a_issue_ready`` shows is never needed. ``recovery_build_list_ecc`` and ``recovery_abort_between`` were added for the saved BUILD list's uncorrectable word and an ABORT between sub-partitions.
+* The job sequencer (2 lines, 1 branch), the sort pass control (4 lines, 5 branches), the filter's predicate evaluation (6 case items of ``rh_filter_eval.sv``), the page decoder's CRC and zipper (18 lines, 2 branches) and the register file (3 lines, 5 branches).
 * The write engine's check of a buffer address above the AXI address range, whose outcome the specification does not give, so no run was added.
 
 Two places show as uncovered although the runs that pass need them, so we read them as counting gaps of the tool rather than test gaps, and did not exclude them: the step tables of the recovery controller's arithmetic (``rh_recovery_arith.sv``, 34 lines and 30 case items of functions called from other functions or twice in one block) and the CRC32C table function (``rh_page_crc32c.sv``, 11 lines).
@@ -673,7 +673,7 @@ Each proof is a harness module (``rh_*_formal.sv``) that instantiates the unit, 
 
 The twins are ``a_pop_order`` and ``a_count_exact`` in ``rh_fifo_checker`` (every bench that binds the common checkers), ``rh_frontend_arbiter_checker`` (``frontend``), ``rh_write_job_account_checker`` (``write_engine``), ``rh_read_drain_checker`` (``read_engine``), ``a_take_in_order``, ``a_emit_packed`` and ``a_lanes_counted`` in ``rh_table_retire_checker`` (``hash_table``), ``a_out_ascending`` in ``rh_sort_core_checker`` with ``rh_sort_merge_node_checker`` (``sort_core``), ``a_table_exclusive``, ``a_take_kept`` and ``a_status_owned`` in ``rh_frontend_checker`` (``frontend``), ``a_stream_order`` and ``a_stream_data`` in ``rh_read_engine_checker`` (``read_engine``), ``a_slot_free``, ``a_flush_placed``, ``a_flush_whole``, ``a_line_words``, ``a_buffer_empty``, ``a_window_waits``, ``a_oldest_registered`` and ``a_behind_registered`` in ``rh_partitioner_checker`` (``partitioner``), and ``a_alloc_free_chunk``, ``a_release_held_chunk``, ``a_chunks_counted`` and ``a_own_chunks_free`` in ``rh_sort_unit_checker`` (``sort_unit``) for the chunk list proof. The FIFO twin's reference queue applies the flip armed through a FIFO's injection inputs to the entry pushed with it, and accepts any other difference only in an entry flagged by parity, because the FIFO bench damages entries on purpose.
 
-In the final CI rehearsal of this release ``make formal`` printed ``20 passed, 0 failed`` (ten proofs and their ten faults) and took 261 CPU seconds.
+In the final CI rehearsal of this release ``make formal`` printed ``22 passed, 0 failed`` (eleven proofs and their eleven faults) and took 387 CPU seconds.
 
 The proofs make these assumptions, each stated in its harness:
 
@@ -1126,7 +1126,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). Every table bank reports its left bucket half, right bucket half and overflow chunk RAM as events of their own, so the two or three errors one bank finds in one cycle are all counted (``hash_table.bank_count_cycle`` forces the corrected flags of every bucket half and chunk RAM in a cycle in which one bank reads both halves and a chunk, and counted 5 of 11 reads on the previous RTL). The table sums two collectors' reports and carries a count above the report's 63 into the next cycle, and no run finds more than 63 errors in one cycle, so that carry is not exercised. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and after two attempts it does not. The rehearsal of the final tree, ``bash .ci/run`` on a clean clone with an empty HOME on an 8-core machine with ``make rates`` running at the lowest priority beside it, passed in 1,146 s and took 8,495 CPU-seconds (8,059 user and 435 system, by ``/usr/bin/time``), 142 core-minutes: test runs 4,322 CPU-s, bench builds 1,985 (213 verilating, 1,772 compiling), mutants 1,283 (1,150 of them building), formal 442, elaboration 283, lint 112, the Verilator runtime 61 and the coverage report 15. The single-port RAM wrapper ``rh_ram_1rw`` is now built as one shared class with public ports (``dv/scripts/sim.vlt``), which took the top-level bench's C++ from 196 to 158 MB and its compile from about 617 to 445 CPU-s, and made ``mix_random_1`` about 6% faster, through smaller code rather than fewer instructions. Mutant M50 now names ``top.recovery_signed_bucket``, whose control and mutant runs cost 23 CPU-s against about 390 for ``recovery_signed_keys``. Sampling ``top.mix_random_1`` and ``top.recovery_smj_fallback`` with ``perf`` put at least 97% of their time in the RTL's evaluation and about 0.1% in the monitors, memory model, covergroups and C model, and about 2 s of every top-level run goes to Verilator's registration and write-out of the coverage points. A faster C++ optimization level (``-O2``, ``-Os``), ``-O0`` for the unit benches and more shared classes were tried and saved nothing in all. Every unit checker is now bound in the top-level bench (What is not run), which adds CPU to every top-level run. Five sample runs were each run twice on the build without the binding and on the build with it, in turn, on a machine shared with other builds, and the lower CPU seconds of each pair were 22.5 and 21.5 (``build_probe_inner``), 4.7 and 5.6 (``sort_one_pass``), 6.9 and 7.8 (``filter_rate``), 21.2 and 23.8 (``partition_rate_16``) and 49.5 and 61.3 (``mix_random_1``), 105 and 120 in all, or 14% more, against the 10% aimed at. Two runs of one build differed by up to 30% with the load, so the figures per run are not firm. The cost is spread over the checkers rather than held by one. Each concurrent assertion is evaluated in every cycle, idle units included, and a profile of ``partition_rate_16`` put about 2% of the run each in the checkers of the 16 table banks, the order checks of the 15 merge nodes and the copies of the values that the assertions sample. The bench builds took 101 CPU-s to verilate and 696 to compile with the binding, against 92 and 643 without it.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and after two attempts it does not. The rehearsal of the final tree, ``bash .ci/run`` on a clean clone with an empty HOME on an 8-core machine with nothing else running, passed in 1,272 s and took 9,768 CPU-seconds (9,324 user and 444 system, by ``/usr/bin/time``), 163 core-minutes: test runs 5,700 CPU-s, bench builds 1,936 (167 verilating, 1,769 compiling), mutants 1,314 (1,158 of them building), formal 387, elaboration 252, lint 96, the Verilator runtime 56 and the coverage report 31. The 29 runs added for the MSI and write lines across resets took 388 CPU-s. The previous rehearsal took 8,495 CPU-s. On a quiet machine ``build_probe_inner``, ``sort_one_pass`` and ``filter_rate`` took 41 CPU-s together on this release's bench and 44 on the bench before the mends, and up to a fifth more inside the rehearsal, so the rest of the rise does not come from the design. The single-port RAM wrapper ``rh_ram_1rw`` is now built as one shared class with public ports (``dv/scripts/sim.vlt``), which took the top-level bench's C++ from 196 to 158 MB and its compile from about 617 to 445 CPU-s, and made ``mix_random_1`` about 6% faster, through smaller code rather than fewer instructions. Mutant M50 now names ``top.recovery_signed_bucket``, whose control and mutant runs cost 23 CPU-s against about 390 for ``recovery_signed_keys``. Sampling ``top.mix_random_1`` and ``top.recovery_smj_fallback`` with ``perf`` put at least 97% of their time in the RTL's evaluation and about 0.1% in the monitors, memory model, covergroups and C model, and about 2 s of every top-level run goes to Verilator's registration and write-out of the coverage points. A faster C++ optimization level (``-O2``, ``-Os``), ``-O0`` for the unit benches and more shared classes were tried and saved nothing in all. Every unit checker is now bound in the top-level bench (What is not run), which adds CPU to every top-level run. Five sample runs were each run twice on the build without the binding and on the build with it, in turn, on a machine shared with other builds, and the lower CPU seconds of each pair were 22.5 and 21.5 (``build_probe_inner``), 4.7 and 5.6 (``sort_one_pass``), 6.9 and 7.8 (``filter_rate``), 21.2 and 23.8 (``partition_rate_16``) and 49.5 and 61.3 (``mix_random_1``), 105 and 120 in all, or 14% more, against the 10% aimed at. Two runs of one build differed by up to 30% with the load, so the figures per run are not firm. The cost is spread over the checkers rather than held by one. Each concurrent assertion is evaluated in every cycle, idle units included, and a profile of ``partition_rate_16`` put about 2% of the run each in the checkers of the 16 table banks, the order checks of the 15 merge nodes and the copies of the values that the assertions sample. The bench builds took 101 CPU-s to verilate and 696 to compile with the binding, against 92 and 643 without it.
 * Layout is shown for ``rh_ras``, ``rh_irq_ctrl`` and ``rh_registers`` only (``make pnr``). ``rh_irq_ctrl`` was laid out again after this release's mend of its held MSI line across a ring reset, and ``rh_ras`` and ``rh_registers``, which no later change touched, were not. ``rh_job_sequencer``, the other units with macros and every larger unit were not laid out, because a layout of 30,000 cells or more takes an hour or more on the shared machine, so the block does not yet pass ``make pnr``. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), and on ``rh_job_frontend``, ``rh_recovery_controller`` and ``rh_write_engine`` once more after the mends of the write lines across resets (``make gatesim GATE_TOP=<unit>`` on their ``make synth`` netlists) and on the routed ``rh_irq_ctrl``, with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl`` (its buffered netlist after this release's mend), ``rh_ras`` and ``rh_job_sequencer`` as netlists, and with ``rh_job_frontend`` alone as a netlist. It takes whatever netlists ``make synth`` left in ``build/synth`` and does not check that they match the RTL, and it leaves out the checker binds whose module is no longer built from RTL only when they are written as ``bind <module>``, not as a bind to an instance path. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
