@@ -232,6 +232,23 @@ module rh_page_decoder
 
   assign column_start = (state_q == DEC_VERIFY) && !desc_error && !seq_dec_abort;
 
+  // The line counts are rounded up a cycle before the start, because the
+  // incrementer's carry chain is as long as the counts are wide.
+  logic [NUM_COLUMNS-1:0][63:0] start_lines_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == DEC_SUM) begin
+      for (int column = 0; column < NUM_COLUMNS; column++) begin
+        logic [63:0] length;
+        length = cmd_q.columns[column].length;
+        start_lines_q[column] <= present_q[column]
+            ? ({6'b0, length[63:LINE_OFFSET_W]} + 64'(length[LINE_OFFSET_W-1:0] != '0)) : '0;
+      end
+    end
+  end
+
+  assign start_lines = start_lines_q;
+
   always_comb begin
     for (int column = 0; column < NUM_COLUMNS; column++) begin
       logic [63:0] length;
@@ -239,8 +256,6 @@ module rh_page_decoder
       start_raw[column] = records;
       start_raw_count[column] = (column == COL_KEY0) ? {3'b000, length[63:RECORD_WORD_W]} : length;
       start_raw_width[column] = (column == COL_KEY0) ? 7'(WORD_WIDTH) : 7'(NULL_WIDTH);
-      start_lines[column] = present_q[column]
-          ? ({6'b0, length[63:LINE_OFFSET_W]} + 64'(length[LINE_OFFSET_W-1:0] != '0)) : '0;
       start_ignore_nulls[column] = records || (column == COL_ROWID);
     end
     start_signed[COL_KEY0]   = !records && config_word.key0_signed;
