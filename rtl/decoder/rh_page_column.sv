@@ -83,6 +83,7 @@ module rh_page_column
   logic  [             63:0] info_rows;
   logic  [              6:0] info_width;
   logic                      info_bitmap;
+  logic                      info_empty;
   addr_t                     info_address;
   addr_t                     unpack_page_address;
   logic  [              1:0] info_count;
@@ -140,6 +141,7 @@ module rh_page_column
       .info_rows        (info_rows),
       .info_width       (info_width),
       .info_bitmap      (info_bitmap),
+      .info_empty       (info_empty),
       .info_address     (info_address),
       .info_count       (info_count),
       .info_pending     (info_pending),
@@ -310,6 +312,7 @@ module rh_page_column
       .info_rows          (info_rows),
       .info_width         (info_width),
       .info_bitmap        (info_bitmap),
+      .info_empty         (info_empty),
       .info_address       (info_address),
       .page_address       (unpack_page_address),
       .parity_error       (window_parity_error),

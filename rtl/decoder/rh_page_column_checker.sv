@@ -5,20 +5,23 @@
 module rh_page_column_checker #(
     parameter int unsigned QUEUE_DEPTH = 32
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       flush,
-    input logic       start,
-    input logic       started_q,
-    input logic       bitmap_write,
-    input logic       bitmap_read,
-    input logic [3:0] out_count,
-    input logic       out_valid,
-    input logic [3:0] pop_count,
-    input logic [5:0] count,
-    input logic       parser_error_valid,
-    input logic       parser_error_untaken,
-    input logic       lines_done
+    input logic        clk,
+    input logic        rst_n,
+    input logic        flush,
+    input logic        start,
+    input logic        started_q,
+    input logic        bitmap_write,
+    input logic        bitmap_read,
+    input logic [ 3:0] out_count,
+    input logic        out_valid,
+    input logic [ 3:0] pop_count,
+    input logic [ 5:0] count,
+    input logic        parser_error_valid,
+    input logic        parser_error_untaken,
+    input logic        lines_done,
+    input logic        info_valid,
+    input logic [63:0] info_rows,
+    input logic        info_empty
 );
 
   // Flops hold random values until the first reset, so nothing is checked before it
@@ -52,6 +55,11 @@ module rh_page_column_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
       out_valid |-> (7'(count) + 7'(out_count) <= 7'(QUEUE_DEPTH)))
   else $error("value queue pushed past its depth");
+
+  a_info_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      info_valid |-> (info_empty == (info_rows == '0)))
+  else $error("page description's empty flag differs from its row count");
 
   a_pop_size :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop_count <= 4'd8)

@@ -52,6 +52,7 @@ module rh_page_parser
     output logic  [             63:0] info_rows,
     output logic  [              6:0] info_width,
     output logic                      info_bitmap,
+    output logic                      info_empty,  // the page has no rows
     output addr_t                     info_address,
     output logic  [              1:0] info_count,
     output logic                      info_pending,
@@ -67,8 +68,9 @@ module rh_page_parser
 );
 
   localparam int unsigned INFO_DEPTH = 2;
-  localparam int unsigned INFO_W = AXI_ADDR_W + 64 + 7 + 1;
+  localparam int unsigned INFO_W = AXI_ADDR_W + 64 + 7 + 1 + 1;
   localparam int unsigned ROWS_PER_BITMAP_LINE_W = 9;
+  localparam int unsigned BITMAP_FULL_W = 32 - ROWS_PER_BITMAP_LINE_W;
   localparam int unsigned MAX_WIDTH = 64;
 
   // ==========================================================================
@@ -117,10 +119,13 @@ module rh_page_parser
 
   walk_e walk_q;
   logic [63:0] lines_left_q;
+  logic lines_remain_q;  // lines_left_q is not zero
   logic page_open_q;
   logic [31:0] page_left_q;  // one more than the page's lines left, this one and the trailer included
+  logic page_trailer_q;  // page_left_q is two
   logic [31-ROWS_PER_BITMAP_LINE_W:0] bitmap_full_q;  // bitmap lines left with 512 rows
   logic bitmap_part_q;  // a bitmap line with fewer rows is left
+  logic bitmap_left_q;  // a bitmap line of either kind is left
   logic [BITMAP_ADDR_W-1:0] bitmap_index_q;
   addr_t line_address_q;
   addr_t taken_address_q;  // the line taken last
@@ -129,7 +134,6 @@ module rh_page_parser
   page_header_t header;
   logic [31-ROWS_PER_BITMAP_LINE_W:0] header_bitmap_full;
   logic header_bitmap_part;
-  logic bitmap_left;
   logic header_has_bitmap;
 
   logic head_valid;
@@ -149,12 +153,14 @@ module rh_page_parser
   assign header_bitmap_full = header_has_bitmap ? header.row_count[31:ROWS_PER_BITMAP_LINE_W] : '0;
   assign header_bitmap_part = header_has_bitmap
       && (header.row_count[ROWS_PER_BITMAP_LINE_W-1:0] != '0);
-  assign bitmap_left = (bitmap_full_q != '0) || bitmap_part_q;
 
-  assign head_valid = buffer_valid && (lines_left_q != '0);
+  // The take reaches the line buffer's read pick, the bitmap buffer address
+  // and the end flag, so the zero and trailer tests of the wide counts are
+  // kept in flags beside them and the take starts from single flops.
+  assign head_valid = buffer_valid && lines_remain_q;
   assign is_header = (walk_q == WALK_PAGES) && !page_open_q;
-  assign is_trailer = (walk_q == WALK_PAGES) && page_open_q && (page_left_q == 32'd2);
-  assign is_bitmap = (walk_q == WALK_PAGES) && page_open_q && !is_trailer && bitmap_left;
+  assign is_trailer = (walk_q == WALK_PAGES) && page_open_q && page_trailer_q;
+  assign is_bitmap = (walk_q == WALK_PAGES) && page_open_q && !is_trailer && bitmap_left_q;
   assign is_value = (walk_q == WALK_RAW)
                     || ((walk_q == WALK_PAGES) && page_open_q && !is_trailer && !is_bitmap);
 
@@ -179,45 +185,57 @@ module rh_page_parser
 
   // The trailer falls inside the bitmap when the length is too short. The
   // header check reports it too, and this flag only keeps the walk in step.
-  assign short_page = take && is_trailer && bitmap_left;
+  assign short_page = take && is_trailer && bitmap_left_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_q         <= WALK_IDLE;
       lines_left_q   <= '0;
+      lines_remain_q <= 1'b0;
       page_open_q    <= 1'b0;
       page_left_q    <= '0;
+      page_trailer_q <= 1'b0;
       bitmap_full_q  <= '0;
       bitmap_part_q  <= 1'b0;
+      bitmap_left_q  <= 1'b0;
       bitmap_index_q <= '0;
     end else if (flush) begin
-      walk_q       <= WALK_IDLE;
-      lines_left_q <= '0;
-      page_open_q  <= 1'b0;
+      walk_q         <= WALK_IDLE;
+      lines_left_q   <= '0;
+      lines_remain_q <= 1'b0;
+      page_open_q    <= 1'b0;
     end else if (start) begin
-      walk_q       <= start_raw ? WALK_RAW : WALK_PAGES;
-      lines_left_q <= start_lines;
-      page_open_q  <= 1'b0;
+      walk_q         <= start_raw ? WALK_RAW : WALK_PAGES;
+      lines_left_q   <= start_lines;
+      lines_remain_q <= (start_lines != '0);
+      page_open_q    <= 1'b0;
     end else if (take) begin
-      lines_left_q <= lines_left_q - 1'b1;
+      lines_left_q   <= lines_left_q - 1'b1;
+      lines_remain_q <= (lines_left_q != 64'd1);
       if (is_header) begin
         // The length loads without a subtract, which keeps a carry chain off
         // the line buffer's head select.
         page_open_q    <= (header.length_lines > 32'd1);
         page_left_q    <= header.length_lines;
+        page_trailer_q <= (header.length_lines == 32'd2);
         bitmap_full_q  <= header_bitmap_full;
         bitmap_part_q  <= header_bitmap_part;
+        bitmap_left_q  <= header_has_bitmap && (header.row_count != '0);
         bitmap_index_q <= '0;
       end else if (walk_q == WALK_PAGES) begin
-        page_left_q <= page_left_q - 1'b1;
+        page_left_q    <= page_left_q - 1'b1;
+        page_trailer_q <= (page_left_q == 32'd3);
         if (is_trailer) begin
           page_open_q <= 1'b0;
         end
         if (is_bitmap) begin
+          // The part line goes first, then the full lines count down
           if (bitmap_part_q) begin
             bitmap_part_q <= 1'b0;
+            bitmap_left_q <= (bitmap_full_q != '0);
           end else begin
             bitmap_full_q <= bitmap_full_q - 1'b1;
+            bitmap_left_q <= (bitmap_full_q != BITMAP_FULL_W'(1));
           end
           bitmap_index_q <= bitmap_index_q + 1'b1;
         end
@@ -238,7 +256,7 @@ module rh_page_parser
     end
   end
 
-  assign lines_done = (lines_left_q == '0);
+  assign lines_done = !lines_remain_q;
   assign last_page_address = page_address_q;
 
   // ==========================================================================
@@ -296,8 +314,12 @@ module rh_page_parser
   end
 
   assign info_push = raw_info_pending_q || (take && is_header);
-  assign info_push_data = raw_info_pending_q ? {line_address_q, raw_count_q, raw_width_q, 1'b0}
-      : {line_address_q, 32'd0, header.row_count, header.bit_width[6:0], header_has_bitmap};
+  // The row count's zero test travels with it, so the unpacker's page load
+  // starts from the FIFO head without a wide compare.
+  assign info_push_data = raw_info_pending_q
+      ? {line_address_q, raw_count_q, raw_width_q, 1'b0, (raw_count_q == '0)}
+      : {line_address_q, 32'd0, header.row_count, header.bit_width[6:0], header_has_bitmap,
+         (header.row_count == '0)};
 
   rh_fifo #(
       .WIDTH(INFO_W),
@@ -332,7 +354,7 @@ module rh_page_parser
     end
   end
 
-  assign {info_address, info_rows, info_width, info_bitmap} = info_head;
+  assign {info_address, info_rows, info_width, info_bitmap, info_empty} = info_head;
   assign info_pending = raw_info_pending_q;
   assign info_count = info_fifo_count - info_stale_q;
 

@@ -22,6 +22,7 @@ module rh_page_unpacker
     input  logic  [             63:0]       info_rows,
     input  logic  [              6:0]       info_width,
     input  logic                            info_bitmap,
+    input  logic                            info_empty,
     input  addr_t                           info_address,
     // Bitmap reads
     output logic                            bitmap_read,
@@ -146,8 +147,8 @@ module rh_page_unpacker
   logic [         STEP_W:0] next_offset_sum;
 
   // A page with no rows has no value lines and is retired without loading.
-  assign page_skip = !run_q && info_valid && (info_rows == '0);
-  assign page_load = !run_q && info_valid && (info_rows != '0) && current_valid;
+  assign page_skip = !run_q && info_valid && info_empty;
+  assign page_load = !run_q && info_valid && !info_empty && current_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
