@@ -71,11 +71,13 @@ synth:
 	@python3 syn/synth.py --top $(SYNTH_TOP) --params "$(PARAMS)"; status=$$?; \
 	  cat build/synth/$(SYNTH_TOP)/summary.txt 2>/dev/null; exit $$status
 
-# LAYOUT (outside CI): one unit through the OpenROAD flow, then its sign-off checks
+# LAYOUT (outside CI): every unit of the finished make synth through the OpenROAD flow, or
+# the one in PNR_TOP, each with the units below it as blocks, then its sign-off checks.
+# Units run in parallel, up to PNR_JOBS within PNR_MEMORY_GB, each within PNR_TIMEOUT_MIN
+# (0 for none), and a unit whose inputs have not changed since its last run is not run again.
 pnr:
 	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@test -n "$(PNR_TOP)" || { echo "pnr: name the unit in PNR_TOP"; exit 1; }
-	python3 syn/pnr.py --top $(PNR_TOP) --params "$(PARAMS)"
+	python3 syn/pnr.py $(if $(PNR_TOP),--top $(PNR_TOP)) --params "$(PARAMS)"
 
 # GATE-LEVEL RESET CHECK (outside CI): the routed netlist of a unit, else a synthesized one
 gatesim:

@@ -1,4 +1,5 @@
 import hashlib
+import math
 import re
 from pathlib import Path
 
@@ -99,12 +100,8 @@ def parse_values(path, keys):
     return values
 
 
-def stub_lef(netlist, cell):
-    """A LEF view of a unit with its pins alone, so that its parent links in OpenROAD.
-
-    Buffering before placement needs only the pin names and directions. The
-    size and pin shapes are placeholders.
-    """
+def netlist_pins(netlist):
+    """Port bits of a netlist's top module, in declaration order, with their directions."""
     pins = []
     with open(netlist) as handle:
         for line in handle:
@@ -122,6 +119,16 @@ def stub_lef(netlist, cell):
                 pins.append((direction, name))
     if not pins:
         raise ValueError(f"{netlist}: no ports")
+    return pins
+
+
+def stub_lef(netlist, cell):
+    """A LEF view of a unit with its pins alone, so that its parent links in OpenROAD.
+
+    Buffering before placement needs only the pin names and directions. The
+    size and pin shapes are placeholders.
+    """
+    pins = netlist_pins(netlist)
     pitch = 0.144
     lines = ["VERSION 5.8 ;", 'BUSBITCHARS "[]" ;', 'DIVIDERCHAR "/" ;', "", f"MACRO {cell}",
              "  CLASS BLOCK ;", "  ORIGIN 0 0 ;",
@@ -132,4 +139,80 @@ def stub_lef(netlist, cell):
                   f"    USE {'CLOCK' if name == 'clk' else 'SIGNAL'} ;", "    PORT",
                   "      LAYER M4 ;", f"        RECT 0.000 {y:.3f} 0.024 {y + 0.024:.3f} ;",
                   "    END", f"  END {name}"]
+    return "\n".join(lines + [f"END {cell}", "", "END LIBRARY", ""])
+
+
+def lef_sizes(paths):
+    """Width and height in microns of every macro in LEF files."""
+    sizes = {}
+    for path in paths:
+        text = Path(path).read_text()
+        for name, width, height in re.findall(
+                r"^MACRO\s+(\S+)\s*$(?:(?!^END\s).)*?^\s*SIZE\s+([\d.]+)\s+BY\s+([\d.]+)",
+                text, re.M | re.S):
+            sizes[name] = (float(width), float(height))
+    return sizes
+
+
+def netlist_area(netlist, sizes):
+    """Placed area in square microns of the instances in a flat netlist."""
+    area = 0.0
+    with open(netlist) as handle:
+        for line in handle:
+            match = re.match(r"\s*([A-Za-z_]\w*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", line)
+            if match is None or match.group(1) == "module":
+                continue
+            if match.group(1) not in sizes:
+                raise ValueError(f"{netlist}: no size for {match.group(1)}")
+            width, height = sizes[match.group(1)]
+            area += width * height
+    return area
+
+
+def block_lef(cell, pins, area):
+    """A LEF view of a unit laid out on its own, for its parent's floorplan.
+
+    The view is drawn as the platform's RAM macros are: signal pins on M4 on
+    the left and right edges, one on every second track at least, VDD and VSS
+    straps on M4 for the macro power grid, and M1 to M4 obstructed. It is
+    square unless the pins need a taller edge, and keeps the area either way.
+    """
+    track = 0.048  # M4 pitch, with the tracks 0.012 above each multiple
+    per_side = (len(pins) + 1) // 2
+    side = math.sqrt(area)
+    height = math.ceil(max(side, track * (2 * per_side + 4)) / track) * track
+    width = math.ceil(max(area / height, 8 * track) / track) * track
+    lines = ["VERSION 5.8 ;", 'BUSBITCHARS "[]" ;', 'DIVIDERCHAR "/" ;', "", f"MACRO {cell}",
+             "  CLASS BLOCK ;", f"  FOREIGN {cell} 0 0 ;", "  ORIGIN 0 0 ;",
+             f"  SIZE {width:.3f} BY {height:.3f} ;", "  SYMMETRY X Y ;"]
+
+    # SIGNAL PINS
+    # Declaration order is kept, so a bus stays together on one edge
+    tracks = round(height / track)
+    for edge, group in enumerate([pins[:per_side], pins[per_side:]]):
+        left = 0.0 if edge == 0 else width - 0.024
+        for index, (direction, name) in enumerate(group):
+            y = track * ((2 * index + 1) * tracks // (2 * len(group)))
+            lines += [f"  PIN {name}", f"    DIRECTION {direction.upper()} ;",
+                      f"    USE {'CLOCK' if name == 'clk' else 'SIGNAL'} ;", "    PORT",
+                      "      LAYER M4 ;",
+                      f"        RECT {left:.3f} {y:.3f} {left + 0.024:.3f} {y + 0.024:.3f} ;",
+                      "    END", f"  END {name}"]
+
+    # POWER STRAPS
+    # They stop 0.072 short of the pins, and the core grid's M5 stripes cross them
+    pitch = 0.768
+    for offset, net, use in [(0.384, "VDD", "POWER"), (1.152, "VSS", "GROUND")]:
+        lines += [f"  PIN {net}", "    DIRECTION INOUT ;", f"    USE {use} ;", "    PORT",
+                  "      LAYER M4 ;"]
+        y = offset
+        while y + 0.096 < height - 0.048:
+            lines.append(f"        RECT 0.096 {y:.3f} {width - 0.096:.3f} {y + 0.096:.3f} ;")
+            y += 2 * pitch
+        lines += ["    END", f"  END {net}"]
+
+    lines.append("  OBS")
+    for layer in ["M1", "M2", "M3", "M4"]:
+        lines += [f"    LAYER {layer} ;", f"      RECT 0.000 0.000 {width:.3f} {height:.3f} ;"]
+    lines.append("  END")
     return "\n".join(lines + [f"END {cell}", "", "END LIBRARY", ""])

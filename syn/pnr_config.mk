@@ -1,7 +1,8 @@
-# The driver sets PNR_TOP, PNR_FILES, PNR_PARAMS, PNR_MACROS and PNR_SYN
+# The driver sets PNR_DESIGN, PNR_CELL, PNR_FILES, PNR_PARAMS, PNR_MACROS,
+# PNR_BLACKBOXES, PNR_BLOCKS, PNR_BLOCK_DIR, PNR_CELL_TYPES and PNR_SYN
 export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_TOP)
-export DESIGN_NICKNAME = $(PNR_TOP)
+export DESIGN_NAME = $(PNR_DESIGN)
+export DESIGN_NICKNAME = $(PNR_CELL)
 export VERILOG_FILES = $(PNR_FILES)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
 export SDC_FILE = $(PNR_SYN)/pnr.sdc
@@ -13,13 +14,24 @@ export SYNTH_ARGS = -noabc
 # so adders map through the Kogge-Stone carry chains.
 export ADDER_MAP_FILE =
 
+# UNITS BELOW
+# Every other unit stays a black box, and those the design instantiates are
+# blocks with the timing models of make synth and the driver's LEF views. A
+# unit used with several parameter sets gets the cell type of each set.
+export SYNTH_BLACKBOXES = $(PNR_BLACKBOXES)
+export SYNTH_CANONICALIZE_TCL = $(PNR_CELL_TYPES)
+BLOCK_LEFS = $(foreach block,$(PNR_BLOCKS),$(PNR_BLOCK_DIR)/$(block).lef)
+BLOCK_LIBS = $(foreach block,$(PNR_BLOCKS),$(PNR_BLOCK_DIR)/$(block).lib)
+
 # MACROS
 # Every macro with a model in the RAM wrapper is listed, and the ones a unit
 # does not instantiate are not placed.
-export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(BLOCK_LEFS)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib) $(BLOCK_LIBS)
 export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
+# Blocks have no layout of their own in the stream
+empty :=
+export GDS_ALLOW_EMPTY = $(subst $(empty) ,|,fake.* $(PNR_BLOCKS))
 
 # CORNERS
 export CORNER = WC

@@ -348,6 +348,17 @@ class Flow:
         elif not complete:
             lines += ["", f"Not finished: {self.top} was not reached."]
         (self.build / self.top / "summary.txt").write_text("\n".join(lines) + "\n")
+
+        # TIMING
+        # A finished run still fails where the total's worst setup or hold slack is negative
+        if complete:
+            for column, check in [(6, "setup"), (7, "hold")]:
+                missed = [row[0] for row in rows[:-1]
+                          if isinstance(row[column], float) and row[column] < 0]
+                if rows[-1][column] < 0:
+                    complete = False
+                    print(f"synth: {check} slack {rows[-1][column]:.1f} ps, negative in "
+                          f"{' '.join(missed)}", file=sys.stderr)
         return complete
 
 
