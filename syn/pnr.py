@@ -105,20 +105,21 @@ class Views:
 
 # Unit cells of the flow's synthesis take the cell types that make synth gave
 # their parameter sets, found by the same rule as there, and lose their
-# parameters, which OpenROAD does not read on cells. A port resized on the way
-# is an error, since it would leave part of the port unconnected.
+# parameters, which OpenROAD does not read on cells. The timing models then
+# replace the frontend's black boxes, whose ports are those of the first
+# instance, and a port resized on the way is an error, since it would leave
+# part of the port unconnected.
 CELL_TYPES_TCL = r"""set cell_types [dict create {table}]
 set renames {{}}
 set names {{}}
 foreach module $::env(SYNTH_BLACKBOXES) {{
-  set parent ""
-  set instance ""
-  foreach line [split [tee -q -s result.string dump t:$module] "\n"] {{
-    if {{[regexp {{^module \\?(\S+)$}} $line -> parent]}} {{
-      continue
-    }} elseif {{[regexp {{^\s*cell \S+ \\?(\S+)$}} $line -> instance]}} {{
-      set params {{}}
-    }} elseif {{[regexp {{^\s*parameter \\(\S+) (\S+)$}} $line -> name value]}} {{
+  foreach path [tee -q -s result.string select -list t:$module] {{
+    set path [string map {{[ \\[ ] \\] * \\* ? \\?}} $path]
+    set params {{}}
+    foreach line [split [tee -q -s result.string dump $path] "\n"] {{
+      if {{![regexp {{^\s*parameter \\(\S+) (\S+)$}} $line -> name value]}} {{
+        continue
+      }}
       lappend names $name
       if {{$name ne [string toupper $name]}} {{
         continue
@@ -132,18 +133,15 @@ foreach module $::env(SYNTH_BLACKBOXES) {{
         error "$module: unsupported value $value of parameter $name"
       }}
       lappend params "$name=$value"
-    }} elseif {{$line eq "  end" && $instance ne ""}} {{
-      set key [join [concat $module [lsort $params]]]
-      if {{![dict exists $cell_types $key]}} {{
-        error "$parent/$instance: make synth has no unit for $key"
-      }}
-      lappend renames [dict get $cell_types $key] $parent $instance
-      set instance ""
     }}
+    set key [join [concat $module [lsort $params]]]
+    if {{![dict exists $cell_types $key]}} {{
+      error "$path: make synth has no unit for $key"
+    }}
+    lappend renames [dict get $cell_types $key] $path
   }}
 }}
-foreach {{type parent instance}} $renames {{
-  set path [string map {{[ \\[ ] \\] * \\* ? \\?}} $parent/$instance]
+foreach {{type path}} $renames {{
   select -assert-count 1 $path
   chtype -set $type $path
 }}
@@ -151,6 +149,7 @@ set unit_cells [lmap type [lsort -unique [dict values $cell_types]] {{string cat
 foreach name [lsort -unique $names] {{
   setparam -unset $name {{*}}$unit_cells
 }}
+read_liberty -overwrite -setattr liberty_cell -lib {libs}
 logger -werror "Resizing cell port"
 hierarchy -check -top $::env(DESIGN_NAME)
 """
@@ -172,7 +171,8 @@ class Layout:
         table = " ".join(
             "{" + " ".join([module] + sorted(params)) + "} " + cell
             for cell, (module, params, _) in sorted(unit.children.items()))
-        self.hook = CELL_TYPES_TCL.format(table=table) if self.children else ""
+        libs = " ".join(str(self.out / "blocks" / f"{child}.lib") for child in self.children)
+        self.hook = CELL_TYPES_TCL.format(table=table, libs=libs) if self.children else ""
         deps = (unit.done["synth"] / "deps.txt").read_text().split()
         parts = [unit.cell, unit.module, *self.params]
         parts += [f"{name} {flow.hashes[name]}" for name in deps]

@@ -17,7 +17,10 @@ export ADDER_MAP_FILE =
 # UNITS BELOW
 # Every other unit stays a black box, and those the design instantiates are
 # blocks with the timing models of make synth and the driver's LEF views. A
-# unit used with several parameter sets gets the cell type of each set.
+# unit used with several parameter sets gets the cell type of each set. The
+# models are left out of the synthesis libraries, because the frontend's black
+# boxes carry parameters that a model's cell does not have, and the driver's
+# script reads them once the parameters are gone.
 export SYNTH_BLACKBOXES = $(PNR_BLACKBOXES)
 export SYNTH_CANONICALIZE_TCL = $(PNR_CELL_TYPES)
 BLOCK_LEFS = $(foreach block,$(PNR_BLOCKS),$(PNR_BLOCK_DIR)/$(block).lef)
@@ -27,7 +30,7 @@ BLOCK_LIBS = $(foreach block,$(PNR_BLOCKS),$(PNR_BLOCK_DIR)/$(block).lib)
 # Every macro with a model in the RAM wrapper is listed, and the ones a unit
 # does not instantiate are not placed.
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(BLOCK_LEFS)
-export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib) $(BLOCK_LIBS)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 # Blocks have no layout of their own in the stream
 empty :=
@@ -36,8 +39,9 @@ export GDS_ALLOW_EMPTY = $(subst $(empty) ,|,fake.* $(PNR_BLOCKS))
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# Blocks have their slow corner models at both corners, the only ones make synth writes
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
