@@ -172,16 +172,15 @@ def netlist_area(netlist, sizes):
 def block_lef(cell, pins, area):
     """A LEF view of a unit laid out on its own, for its parent's floorplan.
 
-    The view is drawn as the platform's RAM macros are: signal pins on M4 on
-    the left and right edges, one on every second track at least, VDD and VSS
-    straps on M4 for the macro power grid, and M1 to M4 obstructed. It is
-    square unless the pins need a taller edge, and keeps the area either way.
+    The view is drawn as the platform's RAM macros are: signal pins on M4,
+    spread evenly over the left and right edges, VDD and VSS straps on M4 for
+    the macro power grid, and M1 to M4 obstructed. It is square, and larger
+    than the area where the pins would otherwise be closer than one track.
     """
     track = 0.048  # M4 pitch, with the tracks 0.012 above each multiple
     per_side = (len(pins) + 1) // 2
-    side = math.sqrt(area)
-    height = math.ceil(max(side, track * (2 * per_side + 4)) / track) * track
-    width = math.ceil(max(area / height, 8 * track) / track) * track
+    side = max(math.sqrt(area), track * (per_side + 4))
+    width = height = math.ceil(side / track) * track
     lines = ["VERSION 5.8 ;", 'BUSBITCHARS "[]" ;', 'DIVIDERCHAR "/" ;', "", f"MACRO {cell}",
              "  CLASS BLOCK ;", f"  FOREIGN {cell} 0 0 ;", "  ORIGIN 0 0 ;",
              f"  SIZE {width:.3f} BY {height:.3f} ;", "  SYMMETRY X Y ;"]

@@ -21,10 +21,10 @@ INPUT_FILES = ["syn/pnr_config.mk", "syn/pnr.sdc", "syn/pnr_report.tcl", "syn/pn
 SIGNOFF_KEYS = ["unrouted_nets", "cells", "macros", "setup_slack_ps_WC", "hold_slack_ps_WC",
                 "setup_slack_ps_BC", "hold_slack_ps_BC"]
 SLACK_KEYS = SIGNOFF_KEYS[3:]
-# Memory of a unit with no earlier run, from the platform's figure of 18 GB for
-# 60,000 cells
-GB_PER_CELL = 0.3e-3
-FIRST_ESTIMATE_GB = 1.0
+# Memory of a unit with no earlier run, fitted to the 18 GB that 60,000 cells
+# take on this platform and to the units laid out so far
+BASE_GB = 2.0
+GB_PER_CELL = 0.27e-3
 
 
 def sha256(data):
@@ -185,8 +185,8 @@ class Layout:
     def estimate(self):
         last = read_record(self.out / "summary.txt")
         if last and "peak_gb" in last:
-            return max(float(last["peak_gb"]), FIRST_ESTIMATE_GB)
-        return max(GB_PER_CELL * self.size, FIRST_ESTIMATE_GB)
+            return float(last["peak_gb"])
+        return BASE_GB + GB_PER_CELL * self.size
 
     def reuse(self):
         """Takes the result of the last finished run if its inputs were these."""
@@ -236,6 +236,7 @@ class Layout:
         (self.out / "config.mk").write_text("\n".join(lines) + "\n")
 
     def start(self, stage, cores):
+        estimate = self.estimate()
         self.write_inputs()
         command = ["make", "-f", str(Path(os.environ["FLOW_HOME"]) / "Makefile"),
                    "DESIGN_CONFIG=config.mk", stage]
@@ -243,8 +244,7 @@ class Layout:
         with open(self.out / "flow.log", "w") as log:
             process = subprocess.Popen(command, cwd=self.out, stdout=log, stderr=subprocess.STDOUT,
                                        env=env, start_new_session=True)
-        self.job = {"process": process, "start": time.time(), "rss": 0.0,
-                    "estimate": self.estimate()}
+        self.job = {"process": process, "start": time.time(), "rss": 0.0, "estimate": estimate}
 
     def stop(self):
         if self.job:
@@ -336,12 +336,14 @@ def read_signoff(path):
 def run_layouts(layouts, stage, check_only, timeout):
     jobs = int(os.environ.get("PNR_JOBS") or 2)
     budget = float(os.environ.get("PNR_MEMORY_GB") or 20)
+    if jobs < 1:
+        raise RuntimeError("PNR_JOBS must be at least 1")
     cores = int(os.environ.get("NUM_CORES") or max(1, (os.cpu_count() or 1) // jobs))
     pending, running = [], []
     for layout in sorted(layouts, key=lambda layout: layout.size):
         if check_only:
-            if not layout.check():
-                layout.note = "reports of the last run"
+            layout.check()
+            layout.note = "reports of the last run"
             continue
         if stage == "finish" and layout.reuse():
             log(f"{layout.cell} unchanged since its last run: {layout.result()}")
