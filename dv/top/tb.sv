@@ -1072,6 +1072,7 @@ module tb;
   `include "rh_top_splice_reset_tests.svh"
   `include "rh_top_soft_lines_tests.svh"
   `include "rh_top_reset_hold_tests.svh"
+  `include "rh_top_merge_stress_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -1114,6 +1115,7 @@ module tb;
       if (!found) run_splice_reset_test(test_name, found);
       if (!found) run_soft_lines_test(test_name, found);
       if (!found) run_reset_hold_test(test_name, found);
+      if (!found) run_merge_stress_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
