@@ -17,7 +17,8 @@ from flow_files import block_lef, lef_sizes, netlist_area, netlist_pins, paramet
 from synth import STEPS, UNITS, Flow, group_rss_gb
 
 REPO = Path(__file__).resolve().parent.parent
-INPUT_FILES = ["syn/pnr_config.mk", "syn/pnr.sdc", "syn/pnr_report.tcl", "syn/pnr.py"]
+INPUT_FILES = ["syn/pnr_config.mk", "syn/pnr.sdc", "syn/pnr_io.tcl", "syn/pnr_repair.tcl",
+               "syn/pnr_report.tcl", "syn/pnr.py"]
 SIGNOFF_KEYS = ["unrouted_nets", "cells", "macros", "setup_slack_ps_WC", "hold_slack_ps_WC",
                 "setup_slack_ps_BC", "hold_slack_ps_BC"]
 SLACK_KEYS = SIGNOFF_KEYS[3:]

@@ -51,6 +51,22 @@ export PLACE_DENSITY = 0.60
 # Pins go one track apart instead of two, because the units have thousands of
 # port bits and would otherwise set the die size (rh_irq_ctrl has 2,248).
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# Pins also go on M6 and M7, because the sequencer's 12,162 port bits need more
+# places than the die edge has on M4 and M5 at this utilization.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+# The clock pin is held to the middle of the left edge. Left to the pin placer
+# it went to a corner, which put half a die of wire in front of the clock tree
+# root (110 ps to 130 ps at WC) and made every input fail hold.
+export IO_CONSTRAINTS = $(PNR_SYN)/pnr_io.tcl
+
+# TIMING REPAIR
+# Timing is repaired after global routing, not right after the clock tree is
+# built. Until the clock nets are routed the flow prices them at 51 ohm/um,
+# while they are routed on M4 to M7 at 12 to 20 ohm/um, so the earlier repair
+# sees about twice the real insertion delay and runs out of hold buffers.
+export SKIP_CTS_REPAIR_TIMING = 1
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_SYN)/pnr_repair.tcl
 
 # SIGN-OFF FIGURES
 export POST_FINAL_REPORT_TCL = $(PNR_SYN)/pnr_report.tcl
