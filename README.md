@@ -80,8 +80,8 @@ make lint elab test mutants coverage formal
 | `make rates` | the top-level runs that measure a figure, each over four seeds (its own and the three after it), printing the lowest and highest of each figure (outside CI) |
 | `make formal` | the formal checks of `dv/formal/` under sby (`dv/formal/run.sh`) |
 | `make model` | the Murphi models in `dv/protocol/` under rumur, plus planted model faults that each must be found (outside CI) |
-| `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit and parameter set with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top (outside CI) |
-| `make pnr PNR_TOP=unit` | one unit through the stock OpenROAD flow in `build/pnr/unit/`, from `syn/pnr_config.mk` and `syn/pnr.sdc` (`PARAMS` as for `make synth`), then fails unless every net is routed, the router reports no DRC violation and setup and hold slack are not negative at the slow (WC) and fast (BC) corners (outside CI) |
+| `make synth` | full-size synthesis for ASAP7 at 600 MHz, one netlist per unit and parameter set with the RAM macros as black boxes, buffered and sized before placement by OpenROAD, then timed unit by unit and linked up to the top; fails when a unit fails or the worst setup or hold slack is negative (outside CI) |
+| `make pnr` | after `make synth` of the same sources, every unit of the hierarchy through the stock OpenROAD flow in `build/pnr/<cell>/`, each with the units below it as blocks, from `syn/pnr_config.mk` and `syn/pnr.sdc`, with a summary in `build/pnr/summary.txt`; fails unless every unit has every net routed, no router DRC violation and setup and hold slack not negative at the slow (WC) and fast (BC) corners; `make pnr PNR_TOP=<cell>` runs one unit (outside CI) |
 | `make gatesim GATE_TOP=unit` | the unit's routed netlist, else its synthesized one with those of the units below it, in Icarus from unknown state through reset, failing on any output bit that is not 0 or 1 in reset or four cycles after it, unless it is a payload whose valid is 0 (outside CI) |
 | `make gatetop GATE_UNITS="unit ..."` | the top-level bench under Verilator, without coverage, with the synthesized netlists of the units named (and of the units below them) in place of their RTL, the platform's combinational cells and the flip-flop models of `syn/gate_cells.v`, running `build_probe_inner` and `sort_one_pass` (outside CI) |
 
@@ -135,85 +135,72 @@ Every figure below was measured by the make target named beside it. The targets 
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized on its own and the units below it stay cells, so the hierarchy is kept at unit boundaries. A unit used with one parameter set is synthesized once for all its instances, and a unit used with several gets a netlist for each set, named after the parameters that differ (`rh_sort_leaf_fill_leaf0` to `rh_sort_leaf_fill_leaf15`, `rh_page_column_nullbitmap0` and `rh_page_column_nullbitmap1`). Besides the top's units, the table's banks and bank queues, the partitioner's scatter, combine and null stages, the page decoder's columns, and the sort unit's merge nodes, leaf fills, leaf drains, run buffer, bitonic sorter, read rank, join and writer are units, as are the run buffer's 16 banked RAMs (`rh_ram_banked`). Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is buffered and timed with the timing models and pin views of its buffered units, so its figures include the paths between them, and the step fails if a unit links fewer pins than its model has. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of a unit without the units below it.
 
-`make synth` runs independent steps in parallel within a memory budget (`SYNTH_MEMORY_GB`, 20 by default, and `SYNTH_JOBS`, the core count by default), starts a parent only when its units are done, and keeps every result in `build/synth/cache` (or `RH_SYNTH_CACHE`), keyed by the files each unit reads, its parameters and the scripts, so a later run from this tree or another repeats only what changed. A step past `SYNTH_TIMEOUT_MIN` (360 by default) is stopped. A unit that fails or is stopped is named in the summary (`build/synth/rh_qae/summary.txt`) and makes the target fail.
+`make synth` runs independent steps in parallel within a memory budget (`SYNTH_MEMORY_GB`, 20 by default, and `SYNTH_JOBS`, the core count by default), starts a parent only when its units are done, and keeps every result in `build/synth/cache` (or `RH_SYNTH_CACHE`), keyed by the files each unit reads, its parameters and the scripts, so a later run from this tree or another repeats only what changed. A step past `SYNTH_TIMEOUT_MIN` (360 by default) is stopped. A unit that fails or is stopped is named in the summary (`build/synth/rh_qae/summary.txt`) and makes the target fail. The target also fails when the whole design's worst setup or hold slack is negative, and it names the units whose figures are negative.
 
-The whole `rh_qae` was synthesized, buffered and timed with no stand-in before the previous release's mends of the write engine, the interrupt controller, the RAS unit, the read engine, the sequencer and the sort unit and before this release's parity changes (`SYNTH_MEMORY_GB=8 SYNTH_JOBS=3 make synth`, units that had not changed taken from the cache of earlier runs of the same flow): 5,275,637 cells before buffering and 5,927,897 after, 756,762 flip-flops and 1,223 macros. Its steps took 94.7 minutes in all, and none used more than 1.5 GB. The worst setup slack is -1,333.6 ps and the worst hold slack +64.7 ps, so 600 MHz is not met (Known issues).
+The whole `rh_qae` was synthesized, buffered and timed from a clean cache on the tree before the page decoder's mend below (`make synth`, 8 cores, 19 minutes of wall time, 145 minutes of steps, none over 1.5 GB): 5,419,541 cells before buffering and 6,095,935 after, 762,517 flip-flops and 1,223 macros. The worst setup slack is -1,291.3 ps and the worst hold slack +64.7 ps, so 600 MHz is not met and `make synth` fails (Known issues).
 
 | Unit | Instances | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rh_qae` without its units | 1 | 45,009 | 51,765 | 4,729 | 0 | -1067.8 | +64.7 |
-| `rh_sort_unit` without the units below | 1 | 161,512 | 174,990 | 16,145 | 0 | -1333.6 | +73.1 |
-| `rh_partitioner` without its three stages | 1 | 72,558 | 81,038 | 13,892 | 4 | +9.4 | +72.5 |
-| `rh_page_decoder` without its columns | 1 | 70,826 | 80,039 | 12,832 | 9 | +8.6 | +76.4 |
-| `rh_hash_table` without its banks and bank queues | 1 | 111,271 | 127,787 | 13,367 | 40 | +85.8 | +67.2 |
-| `rh_write_engine` | 1 | 140,009 | 154,388 | 21,392 | 22 | -151.4 | +73.4 |
-| `rh_filter_unit` | 1 | 158,397 | 180,997 | 17,254 | 0 | +257.3 | +79.1 |
-| `rh_read_engine` | 1 | 50,842 | 60,038 | 8,725 | 72 | +91.8 | +74.5 |
-| `rh_hash_unit` | 1 | 86,910 | 93,830 | 21,540 | 0 | +31.8 | +99.7 |
-| `rh_recovery_controller` | 1 | 60,539 | 67,462 | 10,517 | 0 | +178.8 | +78.6 |
-| `rh_job_frontend` | 1 | 54,622 | 60,851 | 10,406 | 0 | +31.0 | +67.2 |
-| `rh_job_sequencer` | 1 | 31,026 | 33,926 | 6,188 | 19 | +441.4 | +72.8 |
+| `rh_qae` without its units | 1 | 48,655 | 56,493 | 4,885 | 0 | -1044.9 | +64.7 |
+| `rh_sort_unit` without the units below | 1 | 166,673 | 180,997 | 16,190 | 0 | -1291.3 | +73.1 |
+| `rh_partitioner` without its three stages | 1 | 74,533 | 82,988 | 13,899 | 4 | +44.4 | +72.4 |
+| `rh_page_decoder` without its columns | 1 | 78,122 | 88,539 | 12,855 | 9 | -32.8 | +76.4 |
+| `rh_hash_table` without its banks and bank queues | 1 | 118,340 | 135,522 | 14,656 | 40 | +34.3 | +67.2 |
+| `rh_write_engine` | 1 | 143,385 | 158,247 | 22,883 | 22 | +25.2 | +73.4 |
+| `rh_filter_unit` | 1 | 161,475 | 184,626 | 17,448 | 0 | +224.9 | +79.3 |
+| `rh_read_engine` | 1 | 58,676 | 68,410 | 9,763 | 72 | +80.9 | +73.8 |
+| `rh_hash_unit` | 1 | 90,030 | 98,013 | 21,543 | 0 | +32.3 | +99.7 |
+| `rh_recovery_controller` | 1 | 60,668 | 67,646 | 10,519 | 0 | +178.8 | +78.2 |
+| `rh_job_frontend` | 1 | 62,480 | 69,061 | 10,588 | 0 | +0.9 | +67.2 |
+| `rh_job_sequencer` | 1 | 30,984 | 33,892 | 6,189 | 19 | +429.4 | +72.8 |
 | `rh_registers` | 1 | 11,884 | 13,076 | 1,664 | 0 | +751.2 | +83.9 |
-| `rh_irq_ctrl` | 1 | 6,151 | 6,734 | 958 | 0 | +333.6 | +80.4 |
-| `rh_ras`, at the top's parameters | 1 | 2,577 | 2,751 | 637 | 0 | +631.0 | +75.4 |
+| `rh_irq_ctrl` | 1 | 6,213 | 6,779 | 974 | 0 | +200.9 | +83.1 |
+| `rh_ras`, at the top's parameters | 1 | 2,567 | 2,747 | 638 | 0 | +616.0 | +75.4 |
 | `rh_sort_run_buffer` | 1 | 102,798 | 118,719 | 13,358 | 0 | -732.0 | +73.8 |
-| `rh_sort_leaf_drain` | 16 | 39,349 | 44,160 | 5,309 | 0 | -476.4 | +76.0 |
-| `rh_sort_bitonic` | 1 | 91,129 | 102,314 | 14,177 | 0 | +410.7 | +78.6 |
-| `rh_sort_writer` | 1 | 33,406 | 37,486 | 4,939 | 0 | +2.1 | +79.0 |
-| `rh_sort_join` | 1 | 54,109 | 59,934 | 11,643 | 2 | +182.5 | +71.6 |
+| `rh_sort_leaf_drain` | 16 | 41,499 | 46,787 | 5,325 | 0 | -667.8 | +75.9 |
+| `rh_sort_bitonic` | 1 | 99,978 | 113,064 | 14,289 | 0 | +386.9 | +79.1 |
+| `rh_sort_writer` | 1 | 36,001 | 40,633 | 4,989 | 0 | 0.0 | +79.0 |
+| `rh_sort_join` | 1 | 60,746 | 67,060 | 11,685 | 2 | +131.3 | +71.6 |
 | `rh_sort_read_rank` | 1 | 32,209 | 33,505 | 11,840 | 0 | +1007.3 | +71.5 |
 | `rh_sort_leaf_fill_leaf0` to `_leaf15`, one netlist each | 16 | 2,766 | 3,126 | 456 | 0 | +205.0 | +100.0 |
-| `rh_sort_merge_node` | 15 | 50,429 | 54,981 | 8,360 | 0 | +36.5 | +84.5 |
-| `rh_partition_combine` | 1 | 248,240 | 279,636 | 44,768 | 196 | +11.8 | +71.5 |
-| `rh_partition_nulls` | 1 | 104,768 | 121,639 | 10,775 | 28 | +148.0 | +71.5 |
+| `rh_sort_merge_node` | 15 | 51,893 | 56,530 | 8,360 | 0 | +58.4 | +84.5 |
+| `rh_partition_combine` | 1 | 244,045 | 275,149 | 44,768 | 196 | +89.3 | +71.5 |
+| `rh_partition_nulls` | 1 | 117,381 | 135,640 | 11,090 | 28 | +59.8 | +71.5 |
 | `rh_partition_scatter` | 1 | 30,292 | 33,715 | 2,357 | 0 | +2.1 | +79.0 |
-| `rh_page_column_nullbitmap1` | 3 | 69,445 | 78,512 | 7,474 | 21 | +1.2 | +77.0 |
-| `rh_page_column_nullbitmap0` | 1 | 58,615 | 65,938 | 6,821 | 0 | +114.5 | +80.6 |
+| `rh_page_column_nullbitmap1` | 3 | 71,502 | 82,147 | 7,527 | 21 | +42.6 | +77.0 |
+| `rh_page_column_nullbitmap0` | 1 | 61,177 | 70,079 | 6,874 | 0 | +207.2 | +80.7 |
 | `rh_table_bank_queue` | 16 | 11,344 | 12,768 | 1,754 | 0 | +334.2 | +103.9 |
-| `rh_table_bank` | 16 | 89,884 | 102,172 | 11,835 | 42 | +141.7 | +71.5 |
+| `rh_table_bank` | 16 | 89,994 | 102,161 | 11,855 | 42 | +115.9 | +71.5 |
 | `rh_ram_banked` | 16 | 12,355 | 14,342 | 1,147 | 6 | +75.5 | +75.1 |
-| whole `rh_qae`, every instance | | 5,275,637 | 5,927,897 | 756,762 | 1,223 | -1333.6 | +64.7 |
+| whole `rh_qae`, every instance | | 5,419,541 | 6,095,935 | 762,517 | 1,223 | -1291.3 | +64.7 |
 
-The units that later changes touched were synthesized again on their own (`SYNTH_MEMORY_GB=6 SYNTH_JOBS=2 make synth SYNTH_TOP=<unit>`), after this release's parity changes, which took the leaf drain from -514.0 to -667.8 ps and the page decoder from +8.6 to -32.8 ps (Known issues), and again after the mends of the MSI line and the write lines across resets, which touched the interrupt controller, the front end, the write engine and the recovery controller. The figures below are from the last run of each unit. The sort unit itself, the hash table outside its banks, the sequencer and the top were not synthesized again after this release's changes to them, and the interrupt controller was also laid out (Layout).
+Every failing path of the whole design lies in the sort unit or at its boundary. The top fails only on paths into the sort unit's `seq_sort_abort` and `seq_sort_job_valid` (-1,044.9 and -1,026.2 ps), which the sort unit needs almost at once, and on its inject stages 3 and 12, fed from the sort unit's inject-taken outputs (-945.9 and -69.9 ps). Inside the sort unit the abort and the join reach the run buffer's read requests combinationally (-1,291.3 ps), the pass geometry's arithmetic fails by 1,089.7 ps from register to register, and the paths to the run buffer's allocation pins and to the drains' grants and clears fail by up to 618.3 ps. The run buffer arbitrates its 16 read requests and updates its chunk list in the cycle they arrive (-732.0 ps), and a leaf drain takes the job's `wide` flag straight into a carry chain of record offsets (-667.8 ps).
 
-| Unit | Cells before buffering | Cells after | Flip-flops | Worst setup slack (ps) | Worst hold slack (ps) |
-| --- | --- | --- | --- | --- | --- |
-| `rh_sort_leaf_drain` | 41,499 | 46,787 | 5,325 | -667.8 | +75.9 |
-| `rh_page_decoder` without its columns | 78,122 | 88,539 | 12,855 | -32.8 | +76.4 |
-| `rh_page_column_nullbitmap1` | 71,502 | 82,147 | 7,527 | +42.6 | +77.0 |
-| `rh_page_column_nullbitmap0` | 61,177 | 70,079 | 6,874 | +207.2 | +80.7 |
-| `rh_sort_writer` | 36,001 | 40,633 | 4,989 | 0.0 | +79.0 |
-| `rh_write_engine` | 143,385 | 158,247 | 22,883 | +25.2 | +73.4 |
-| `rh_partition_scatter` | 30,292 | 33,715 | 2,357 | +2.1 | +79.0 |
-| `rh_job_frontend` | 62,480 | 69,061 | 10,588 | +0.9 | +67.2 |
-| `rh_irq_ctrl` | 6,213 | 6,779 | 974 | +200.9 | +83.1 |
-| `rh_recovery_controller` | 60,668 | 67,646 | 10,519 | +178.8 | +78.2 |
-| `rh_hash_unit` | 90,030 | 98,013 | 21,543 | +32.3 | +99.7 |
-| `rh_partitioner` without its three stages | 74,533 | 82,988 | 13,899 | +44.4 | +72.4 |
-| `rh_partition_nulls` | 117,381 | 135,640 | 11,090 | +59.8 | +71.5 |
-| `rh_read_engine` | 58,676 | 68,410 | 9,763 | +80.9 | +73.8 |
-| `rh_partition_combine` | 244,045 | 275,149 | 44,768 | +89.3 | +71.5 |
-| `rh_table_bank` | 89,994 | 102,161 | 11,855 | +115.9 | +71.5 |
-| `rh_sort_join` | 60,746 | 67,060 | 11,685 | +131.3 | +71.6 |
-| `rh_filter_unit` | 161,475 | 184,626 | 17,448 | +224.9 | +79.3 |
-| `rh_sort_bitonic` | 99,978 | 113,064 | 14,289 | +386.9 | +79.1 |
-| `rh_job_sequencer`, before this release | 31,424 | not recorded | 6,189 | +433.0 | +72.8 |
-
-The sequencer's job start and abort, the write engine's commands, the injection arms and the scrub requests now reach each unit from a register stage of its own in the top, the write streams pass a skid register, and the soft-reset hold of the write engine comes from a flop in the registers. The failing paths between units that this removed (-1,683.1 ps from the sequencer's job valid into the sort unit, -1,435.1 ps into the RAS unit's inject taken and -1,247.1 ps from the sequencer's abort) are gone, and what still fails at the top runs from the sort unit's job stage into the sort unit (-1,067.8 ps) and out of the sort unit into the run buffer's inject stage (-933.6 ps), both set by logic inside the sort unit. Inside it, the abort and the pass control's state reach the run buffer's read requests combinationally (-1,333.6 ps), the run buffer fails by 732.0 ps and a leaf drain by 476.4 ps. The write engine fails by 151.4 ps from its line check queue's read pointer into the W line queue, a path that this release's parity check of each W entry added.
-
-The RAM wrappers give every 64 bits of a read mux its own copy of the macro row select (and `rh_ram_banked` its own copy of the bank and skid selects per codeword), kept apart in synthesis, and a single-port RAM of one macro row takes its read data with no select. The partitioner takes its placing flag and the lanes it offers the scatter stage from flops, counts the rows placed a cycle late, and flushes its stages a cycle after a failure, masking what they send in that cycle. Its combine stage registers the window's oldest flush and works out its flush reads per bank group. A page column's end flag leaves out the parser errors that need a line taken, and the unpacker works out its value mask a stage earlier. These changes took the partitioner from -379.0 to +9.4 ps, the combine stage from -31.6 to +11.8 ps, the page decoder from -172.5 to +8.6 ps, a decoder column from -2.1 to +1.2 ps and a table bank from -0.6 to +141.7 ps. The sort unit outside its units grew from 76,346 to 161,512 cells in this release, which added to it the order check at the leaves (64 two-stage compares and a held record per leaf) and the parity of the merge tree's output queue. How the growth splits between them was not measured. A merge node with its bank parity is 50,429 cells (50,599 before).
+The page decoder's failing path started at a column's `buffer_ready`, which came late from zero tests on the parser's wide counters, and ran through the line buffer's read pick. The parser now keeps each zero and trailer test in a flag updated with its counter, the unpacker takes a page's empty bit from its description entry, and the decoder rounds the column line counts up a cycle before the start. `make synth SYNTH_TOP=rh_page_decoder` on the final tree gives +121.8 ps for the decoder without its columns (was -32.8), +155.5 ps for `rh_page_column_nullbitmap1` (was +42.6) and +184.0 ps for `rh_page_column_nullbitmap0` (was +207.2), with hold at +76.4, +76.1 and +80.7 ps. The whole `rh_qae` was not synthesized again after that change.
 
 ### Layout
 
-`make pnr` takes one unit from RTL through the stock OpenROAD flow for ASAP7: the flow's own synthesis, floorplan, placement, clock tree, global and detailed routing and the final report. Every unit uses the same configuration (`syn/pnr_config.mk`) and SDC (`syn/pnr.sdc`), with a 1,667 ps clock (600 MHz) and input and output delays of 333 ps maximum and 166 ps minimum on every port, as in synthesis. The flow repairs and times both corners, WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C). Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules. The whole block is far past 40,000 cells, so it is laid out unit by unit, smallest first. Cells count the standard cells of the routed netlist, with buffers and clock tree but without taps and fillers. The worst hold paths run from input ports, where the clock tree's insertion delay of about 140 ps takes most of the 166 ps minimum input delay.
+`make pnr` lays out every unit of the hierarchy that `make synth` found, each cell type once with the parameters of its instances, through the stock OpenROAD flow for ASAP7: the flow's own synthesis, floorplan, placement, clock tree, global and detailed routing and the final report. It takes the units, parameters, netlists and timing models from the finished `make synth` of the same sources, and it fails at once when there is none. `make pnr PNR_TOP=<cell>` lays out one unit. The whole block is far past 40,000 cells, so it is laid out unit by unit. A unit with units below it (`rh_qae`, `rh_sort_unit`, `rh_partitioner`, `rh_page_decoder`, `rh_hash_table` and `rh_sort_run_buffer`) is laid out with its own logic only, its units entering as blocks: black boxes in the flow's synthesis, with the timing model that `make synth` wrote for each and a LEF view made by `syn/pnr.py`, square and sized for the unit's cells at the configured utilization, with its pins spread over its edges. These views leave out the unit's real pin positions and wires, and both corners use the slow-corner model, the only one `make synth` writes. Units run in parallel within `PNR_JOBS` (2) and `PNR_MEMORY_GB` (20), smallest first, each up to `PNR_TIMEOUT_MIN` if set, and a unit whose inputs have not changed since its last finished run reports that run. The summary in `build/pnr/summary.txt` has a row per unit, and the target fails unless every unit passes.
 
-| Unit | Cells | Macros | Routed | DRC | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Wall time, peak memory | Make target |
+Every unit uses the same configuration (`syn/pnr_config.mk`, with `syn/pnr_io.tcl` and `syn/pnr_repair.tcl`) and SDC (`syn/pnr.sdc`), with a 1,667 ps clock (600 MHz) and input and output delays of 333 ps maximum and 166 ps minimum on every port, as in synthesis. The flow repairs and times both corners, WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C). A unit passes when every net is routed, the router reports no DRC violation and setup and hold slack are not negative at either corner. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules. Cells count the standard cells of the routed netlist, with buffers and clock tree but without taps and fillers.
+
+The minimum input delay is measured from the ideal clock edge, while a unit's own flops see the clock after its tree's insertion delay, about 350 ps at WC on a unit of 12,000 flops. Every input bit that reaches a flop or a macro pin straight from a port must therefore be delayed by the difference, which on units with thousands of such bits takes more hold buffers than the flow allows by default. The configuration places pins on M6 and M7 as well as M4 and M5, holds the clock pin to the middle of the left edge, repairs timing after global routing instead of right after the clock tree (where the flow prices the unrouted clock nets at about twice their routed resistance), and lets that repair insert as many buffers as the unit has cells.
+
+`make pnr` was not run as a whole on the final tree, and no unit was laid out with the final configuration. The runs below were made one unit at a time, on the tree before the page decoder's mend, with the configuration named in the last column. The clock pin and the repair after global routing came last and were tried only on `rh_ram_banked`.
+
+| Unit | Cells | Routed | DRC | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Result | Wall time, peak memory | Configuration |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rh_ras`, at the top's parameters | 3,637 | 0 | every net | 0 | +831.7 | +29.5 | +1,153.6 | +34.2 | 37 min, 3.2 GB | `make pnr PNR_TOP=rh_ras PARAMS="NUM_SOURCES=6 NUM_REPORTS=4 NUM_MEMORIES=13"` |
-| `rh_irq_ctrl` | 7,641 | 0 | every net | 0 | +295.3 | +30.9 | +818.2 | +38.7 | 12 min on 4 cores, 3.5 GB | `NUM_CORES=4 make pnr PNR_TOP=rh_irq_ctrl` |
-| `rh_job_sequencer`, to the floorplan only | 36,478 after the flow's synthesis | 19, placed with their power grid | not run | | | | | | 6 min, 0.5 GB | `python3 syn/pnr.py --top rh_job_sequencer --stage floorplan` |
-| `rh_registers` | 16,588 | 0 | every net | 0 | +553.3 | +37.6 | +1,088.0 | +38.1 | 22 min, 6.3 GB | `make pnr PNR_TOP=rh_registers` |
-| `rh_job_sequencer`, `rh_ram_banked`, `rh_sort_merge_node`, `rh_sort_leaf_drain`, `rh_read_engine` and every larger unit | | | | | | | | | not run in this release | `make pnr PNR_TOP=unit` |
+| `rh_ras`, at the top's parameters | 3,637 | every net | 0 | +831.7 | +29.5 | +1,153.6 | +34.2 | pass | 37 min, 3.2 GB | an earlier release's, pins on M4 and M5 |
+| `rh_irq_ctrl` | 7,641 | every net | 0 | +295.3 | +30.9 | +818.2 | +38.7 | pass | 12 min on 4 cores, 3.5 GB | the same |
+| `rh_registers` | 16,588 | every net | 0 | +553.3 | +37.6 | +1,088.0 | +38.1 | pass | 22 min, 6.3 GB | the same |
+| `rh_table_bank_queue` | 12,650 | every net | 0 | +58.1 | +39.9 | +677.4 | +51.5 | pass | 81 min on 2 cores, 4.6 GB | the same |
+| `rh_sort_leaf_fill_leaf0` to `_leaf14`, each | 3,026 to 3,032 | every net | 0 | +263.7 to +280.4 | +27.8 to +35.0 | +786.5 to +838.1 | +42.8 to +48.1 | pass | 19 to 27 min on 1 core, up to 3.1 GB | pins also on M6 and M7 (leaf 5 to 14 with the larger buffer cap at the clock tree step as well) |
+| `rh_sort_read_rank` | | | | | | | | fails | stopped after 2 h | pins also on M6 and M7. The clock tree step stopped at the default buffer cap (RSZ-0060) with hold at -136.5 ps at WC. With the larger cap it passed the clock tree and global routing, and detailed routing still had 14,421 violations halfway through its first pass at 16 GB, when it was stopped |
+| `rh_sort_writer` | | | | | | | | fails | 111 min | pins also on M6 and M7, larger buffer cap: detailed routing had 16,509 violations in its second pass at 13 GB when the kernel ended it for memory, with other layouts running |
+| `rh_partition_scatter` | | | | | | | | fails | 131 min | the same: global routing ended with congestion (GRT-0116) |
+| `rh_ram_banked`, at the run buffer's parameters | | | | | | | | fails | 42 min | pins on M4 and M5: the clock tree step stopped at the buffer cap with hold at -189.5 ps at a macro's write data pins. With the clock pin held to the middle and repair after global routing, detailed routing had 2,732 violations halfway through its first pass at 12 GB when the kernel ended it for memory |
+| `rh_job_sequencer` | | | | | | | | fails | 33 min | pin placement needed 12,162 places against 11,344 on M4 and M5. With M6 and M7 too it passed pin placement, and detailed placement in the clock tree step could not place a clock buffer between two register files (DPL-0036) |
+| `rh_sort_leaf_fill_leaf15`, `rh_sort_leaf_drain`, `rh_sort_merge_node`, `rh_read_engine`, `rh_qae` and every other unit | | | | | | | | not run | | |
 
 `make gatesim` simulates a unit's netlist in Icarus Verilog with the platform's cell models and the macro models in `rtl/macros`. It takes the routed netlist where `make pnr` made one, else the buffered netlist of `make synth` (`GATE_SYNTH` names another synthesis folder), with the netlists of the units below it. Every register starts unknown, the inputs are held at 0, and reset is asserted for eight cycles. Every output bit must be 0 or 1 in reset and four cycles after it, except a payload while its valid is 0. A payload is paired with its valid by name (`out_records` with `out_valid`, an AXI channel's payload with the channel's valid, the fields of a RAS event with its own valid bit), and `syn/gatesim.py` lists the pairs that do not follow the names: the merge node's, bitonic sorter's and leaf drain's lane flags, the leaf fill's drain run and chunk request (taken only with `drain_push` and `wants`), and a decoder column's queue heads (with `count`) and last page address (read only once the column has `ended`). A payload must be known whenever its valid is not 0.
 
@@ -268,7 +255,7 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.767 to 3.070 records per cycle by key order (2.885 presorted), `sort_rate_random` 3.209, `sort_rate_presorted` and `sort_rate_equal` 2.991, the three-pass SORTs of 69,632 records 3.523 (random) and 3.494 (reverse-sorted), and 1.826 and 1.864 at 900 cycles of latency, each the worst of four seeds (`make rates`), against 3.6. The three-pass presorted, equal and 16-value SORTs reach 3.615, 3.623 and 3.604. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. The read engine issues at most one burst every two cycles (`read_engine.leaf_issue`).
 - The direct leaf landing of the plan (leaf bursts written straight into their run-buffer chunks, a burst issued every cycle, lines in flight capped at the measured latency) was built and measured in an earlier release and left out, because at the top it lowered two-pass random keys to 2.632 and 16 distinct keys to 2.534 and took the three-pass presorted, equal and 16-value runs under 3.6.
 - Other missed rates: partition scatter at the top 1.22 and 1.18 records per cycle at fan-out 16 and 256 against 4, because every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per 200-cycle write latency; FILTER 7.01 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.90 input bytes per cycle at a quarter selected; the filter unit alone 7.90 at half selection.
-- 600 MHz is not met after two attempts. The whole `rh_qae` fails by 1,333.6 ps inside the sort unit, whose abort and pass control state reach the run buffer's read requests combinationally, and the top's paths into and out of the sort unit fail by 1,067.8 and 933.6 ps for the same reason. The run buffer fails by 732.0 ps. This release's parity took a leaf drain from -514.0 to -667.8 ps (the parity of its run queue and record hold) and the page decoder outside its columns from +8.6 to -32.8 ps (the zipper key store's check, which feeds the record beat load without a register), and left the sort writer at 0.0 ps and the write engine at +1.2 ps. These unit figures come from `make synth SYNTH_TOP=<unit>` on the changed units, and the whole `rh_qae` was not synthesized again, nor the sort unit outside its units, which holds this release's parity error collection. The merge node and tree figures predate a two-line change to the bit positions of their injected flip.
+- 600 MHz is not met after two attempts, and `make synth` fails. The whole `rh_qae` fails by 1,291.3 ps (`make synth` on the tree before the page decoder's mend), every failing path lying in the sort unit or at its boundary: the abort and the join reach the run buffer's read requests combinationally, the pass geometry fails by 1,089.7 ps from register to register, the top's paths into the sort unit's abort and job start fail by 1,044.9 and 1,026.2 ps and those from its inject-taken outputs by 945.9 ps, the run buffer fails by 732.0 ps and a leaf drain by 667.8 ps. Registered leaf reads between the drains and the run buffer, and register stages for the sort unit's abort, job start, clears and inject-taken outputs, were started and left out of this release because they were not finished and checked in time. The sort writer is at 0.0 ps, the front end at +0.9 ps and the partition scatter at +2.1 ps, which leaves no margin for wires. The page decoder now passes (+121.8 ps).
 - A run read back out of order ends its SORT or SMJ with SORT_ORDER, but the merge tree itself still stops on such a run until the job's abort flushes it. The one-entry registers between stages carry no parity, and the front end checks a parameter block line only until its job is offered to the sequencer (`doc/verification.rst`, FIFO and queue protection and Known issues). The sort unit's writer hold is never filled by a SORT, so its parity check is reached by no run (`sort_unit.parity_writer`, listed). `rh_sort_unit` holds 605 lines of logic and `rh_hash_table`, `rh_partitioner`, `rh_partition_combine`, `rh_job_sequencer`, `rh_write_engine` and `rh_page_decoder` are past 600 too, against the house style's split at about 600.
 - The page decoder is 353,805 cells with its columns after this release's parity (335,639 before), and the merge tree about 756,000, and neither was cut.
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
@@ -276,5 +263,5 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
 - CI is over its budget of 120 core-minutes after two attempts. The rehearsal of the final tree took 9,768 CPU-s (163 core-minutes) on a clean clone with an empty HOME on 8 cores: test runs 5,700, bench builds 1,936, mutants 1,314, formal 387, elaboration 252 and lint 96. On two cores that is about 81 minutes. The 29 runs added for the MSI and write lines across resets took 388 CPU-s of it. On a quiet machine `build_probe_inner`, `sort_one_pass` and `filter_rate` took 41 CPU-s together on this release's bench and 44 on the one before the mends, so the rest of the rise from the previous rehearsal's 8,495 CPU-s does not come from the design. Those three runs took up to a fifth more CPU inside the rehearsal than on the quiet machine. The single-port RAM wrapper is now one shared class in the benches, which cut the top-level bench's compile by about a quarter and its runs by about 6%, and mutant M50 is caught by a run of 16 CPU-s instead of one of about 240. Every unit checker is now bound in the top-level bench as well as in its own, which raised the CPU of five sample runs by 14% in all. At least 97% of a top-level run's time is the RTL's own evaluation, so what is left to cut lies in fewer or shorter runs, which this release does not make.
 - Three top-level runs fail as listed: a status response 3 cycles before a SOFT_RESET answer sets no COMPLETION flag and a W1C of ERROR 3 or 4 cycles after it is lost (`soft_reset_lines_sweep`), a descriptor read can be first presented 6 cycles after the answer against the 4 allowed (`soft_reset_reads`), and an IRQ_STATUS write that clears no bit sends no MSI (`irq_status_write_msi`).
-- `syn/synth.py` is 376 lines, with 131 more in `syn/flow_files.py`, more than the few short scripts the project aims at.
-- Layout was run on `rh_ras`, `rh_irq_ctrl` and `rh_registers` only, so `make pnr` is not shown for the block. `rh_irq_ctrl` was laid out again after this release's mend of its held MSI line across a ring reset. `rh_ras` and `rh_registers` are unchanged since their layouts (only their checkers, which are not synthesized, changed), so their layouts stand. The routed netlists of `rh_ras` and `rh_irq_ctrl` passed `make gatesim` (5 outputs each, none unknown). No ECO or metal change was made, so no such script is in the tree. The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, on ten units after the parity changes, and on the front end (21 outputs), the recovery controller (16) and the write engine (29) after the last change to them. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, and with the front end alone, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
+- `syn/pnr.py` is 507 lines, `syn/synth.py` 387 and `syn/flow_files.py` 217, more than the few short scripts the project aims at.
+- `make pnr` fails. Of the 46 cell types it lays out, 19 passed when laid out one at a time (`rh_ras`, `rh_irq_ctrl`, `rh_registers`, `rh_table_bank_queue` and `rh_sort_leaf_fill_leaf0` to `_leaf14`), none of them with the final configuration. `rh_sort_read_rank`, `rh_sort_writer`, `rh_partition_scatter`, `rh_ram_banked` and `rh_job_sequencer` failed (Layout), and the other 22 were not run. The failures have three causes that were found and one that was not. The 166 ps minimum input delay against a clock insertion delay of about 350 ps at WC needs a hold buffer chain on every input bit that reaches a flop or macro, beyond the flow's default buffer cap (mended in the configuration, not yet shown to route). Units with thousands of port bits or wide crossbars (`rh_sort_read_rank`, `rh_sort_writer`, `rh_partition_scatter`) congest at 40% utilization, with 14,000 to 16,000 detailed routing violations or a congested global route, and no mend was tried. Detailed routing of the 30,000-cell units took 12 to 16 GB, so two such runs at once exceed the machine's 24 GB, and the kernel ended two of them. The sequencer's register files leave no row for a clock buffer between them (DPL-0036), and narrowing the rows' halo round macros made its power grid fail instead (PDN-0179), so that change was left out. At the flow's pace here (30,000 cells in one to two hours, 60,000 in about 18 GB), the units of 60,000 cells and more, which hold most of the design's 2.1 million distinct cells, cannot be laid out whole on this machine, and no reduced size was set for them. Parents are laid out with their units as blocks of placeholder pin positions and slow-corner models only. The routed netlists of `rh_ras` and `rh_irq_ctrl` passed `make gatesim` (5 outputs each, none unknown). No ECO or metal change was made, so no such script is in the tree. The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, on ten units after the parity changes, and on the front end (21 outputs), the recovery controller (16) and the write engine (29) after the last change to them. It was not run on the page decoder after its mend. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, and with the front end alone, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
