@@ -534,7 +534,7 @@ Coverage
 
 Every bench is built once with Verilator's ``--coverage-line`` and ``--coverage-user``, and the same build runs the tests. Each run writes ``build/sim/<bench>/coverage/<bench>.<run>.dat``, and ``make coverage`` (``dv/scripts/coverage_report.py``) merges them by source point over every instance and every bench. Line coverage gives the branch points: each arm of an ``if`` (also an ``if`` with no ``else``, whose not-taken arm Verilator counts on its own), each ``case`` item and each arm of a ``?:``. A line counts as covered when a block holding it ran. ``verilator_coverage --write-info`` writes the same points as lcov ``BRDA`` branch records, but it writes covergroup bins as branches too, so the report reads the ``.dat`` files itself. The checkers (``rh_*_checker.sv``) and the macro models (``rtl/macros/``) are left out. Exclusions are in ``dv/coverage_exclusions.txt``, each with its reason; the report fails on one without a reason or with no coverage point under it, on a missing or unreadable coverage file, and on a bench with no data. It lists every covergroup bin and cover property of the top-level bench. A target missed fails the report unless ``dv/known_failures.txt`` lists it as ``coverage.lines``, ``coverage.branches`` or ``coverage.bins``.
 
-Over every run of ``make test`` in the final CI rehearsal of this release (553 coverage files). The 112 covergroup bins of the top-level bench are all hit, and 8 of the 10 cover properties of the checkers bound there.
+Over every run of ``make test`` in the final CI rehearsal of this release (558 coverage files). The 112 covergroup bins of the top-level bench are all hit, and 8 of the 10 cover properties of the checkers bound there.
 
 .. list-table::
    :header-rows: 1
@@ -546,8 +546,8 @@ Over every run of ``make test`` in the final CI rehearsal of this release (553 c
      - 270 of 270 (100.0%)
      - 134 of 135 (99.3%)
    * - decoder
-     - 1,040 of 1,078 (96.5%)
-     - 467 of 473 (98.7%)
+     - 1,057 of 1,095 (96.5%)
+     - 469 of 475 (98.7%)
    * - filter
      - 378 of 387 (97.7%)
      - 127 of 135 (94.1%)
@@ -585,8 +585,8 @@ Over every run of ``make test`` in the final CI rehearsal of this release (553 c
      - 928 of 931 (99.7%)
      - 365 of 366 (99.7%)
    * - all RTL
-     - 10,867 of 11,018 (98.6%)
-     - 4,430 of 4,530 (97.8%)
+     - 10,884 of 11,035 (98.6%)
+     - 4,432 of 4,532 (97.8%)
 
 Both targets of 90% are met over the whole RTL. One range is excluded: ``memory_unit()`` of ``rh_ram_scrub.sv``, which is only called on the wrapper's ``MEMORY`` parameter, so it is evaluated at elaboration and none of its case items runs in simulation. The top-level covergroups are listed under Covergroups. Of the 10 cover properties of the checkers, 8 are hit, and the sequencer checker's ``c_job_stalled`` and ``c_unit_done_abort`` are not (Known issues). The sixth of the previous release, ``c_issue_stalled``, asked for the recovery controller in ISSUE with the sequencer not ready, which cannot happen: the controller takes a PROBE only while the sequencer is idle and issues each internal job after the sequencer reported the one before. It is now the assertion ``a_issue_ready``.
 
@@ -1134,7 +1134,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). Every table bank reports its left bucket half, right bucket half and overflow chunk RAM as events of their own, so the two or three errors one bank finds in one cycle are all counted (``hash_table.bank_count_cycle`` forces the corrected flags of every bucket half and chunk RAM in a cycle in which one bank reads both halves and a chunk, and counted 5 of 11 reads on the previous RTL). The table sums two collectors' reports and carries a count above the report's 63 into the next cycle, and no run finds more than 63 errors in one cycle, so that carry is not exercised. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and after two attempts it does not. The rehearsal of the final tree, ``bash .ci/run`` on a clean clone with an empty HOME on an 8-core machine with nothing else running, passed in 1,272 s and took 9,768 CPU-seconds (9,324 user and 444 system, by ``/usr/bin/time``), 163 core-minutes: test runs 5,700 CPU-s, bench builds 1,936 (167 verilating, 1,769 compiling), mutants 1,314 (1,158 of them building), formal 387, elaboration 252, lint 96, the Verilator runtime 56 and the coverage report 31. The 29 runs added for the MSI and write lines across resets took 388 CPU-s. The previous rehearsal took 8,495 CPU-s. On a quiet machine ``build_probe_inner``, ``sort_one_pass`` and ``filter_rate`` took 41 CPU-s together on this release's bench and 44 on the bench before the mends, and up to a fifth more inside the rehearsal, so the rest of the rise does not come from the design. The single-port RAM wrapper ``rh_ram_1rw`` is now built as one shared class with public ports (``dv/scripts/sim.vlt``), which took the top-level bench's C++ from 196 to 158 MB and its compile from about 617 to 445 CPU-s, and made ``mix_random_1`` about 6% faster, through smaller code rather than fewer instructions. Mutant M50 now names ``top.recovery_signed_bucket``, whose control and mutant runs cost 23 CPU-s against about 390 for ``recovery_signed_keys``. Sampling ``top.mix_random_1`` and ``top.recovery_smj_fallback`` with ``perf`` put at least 97% of their time in the RTL's evaluation and about 0.1% in the monitors, memory model, covergroups and C model, and about 2 s of every top-level run goes to Verilator's registration and write-out of the coverage points. A faster C++ optimization level (``-O2``, ``-Os``), ``-O0`` for the unit benches and more shared classes were tried and saved nothing in all. Every unit checker is now bound in the top-level bench (What is not run), which adds CPU to every top-level run. Five sample runs were each run twice on the build without the binding and on the build with it, in turn, on a machine shared with other builds, and the lower CPU seconds of each pair were 22.5 and 21.5 (``build_probe_inner``), 4.7 and 5.6 (``sort_one_pass``), 6.9 and 7.8 (``filter_rate``), 21.2 and 23.8 (``partition_rate_16``) and 49.5 and 61.3 (``mix_random_1``), 105 and 120 in all, or 14% more, against the 10% aimed at. Two runs of one build differed by up to 30% with the load, so the figures per run are not firm. The cost is spread over the checkers rather than held by one. Each concurrent assertion is evaluated in every cycle, idle units included, and a profile of ``partition_rate_16`` put about 2% of the run each in the checkers of the 16 table banks, the order checks of the 15 merge nodes and the copies of the values that the assertions sample. The bench builds took 101 CPU-s to verilate and 696 to compile with the binding, against 92 and 643 without it.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and after two attempts it does not. The rehearsal of this release's final tree, with the five merge stress runs added and a layout running beside it for its first 35 minutes, passed in 1,629 s and took 12,593 CPU-seconds (210 core-minutes): test runs 7,539 CPU-s, bench builds 2,388, mutants 1,637, formal 494, elaboration 334, lint 108 and the coverage report 31. The five new runs took about 340 CPU-s on the quiet machine, so most of the rise is the load beside it, which was not measured apart. The rehearsal of the tree before them, ``bash .ci/run`` on a clean clone with an empty HOME on an 8-core machine with nothing else running, passed in 1,272 s and took 9,768 CPU-seconds (9,324 user and 444 system, by ``/usr/bin/time``), 163 core-minutes: test runs 5,700 CPU-s, bench builds 1,936 (167 verilating, 1,769 compiling), mutants 1,314 (1,158 of them building), formal 387, elaboration 252, lint 96, the Verilator runtime 56 and the coverage report 31. The 29 runs added for the MSI and write lines across resets took 388 CPU-s. The previous rehearsal took 8,495 CPU-s. On a quiet machine ``build_probe_inner``, ``sort_one_pass`` and ``filter_rate`` took 41 CPU-s together on this release's bench and 44 on the bench before the mends, and up to a fifth more inside the rehearsal, so the rest of the rise does not come from the design. The single-port RAM wrapper ``rh_ram_1rw`` is now built as one shared class with public ports (``dv/scripts/sim.vlt``), which took the top-level bench's C++ from 196 to 158 MB and its compile from about 617 to 445 CPU-s, and made ``mix_random_1`` about 6% faster, through smaller code rather than fewer instructions. Mutant M50 now names ``top.recovery_signed_bucket``, whose control and mutant runs cost 23 CPU-s against about 390 for ``recovery_signed_keys``. Sampling ``top.mix_random_1`` and ``top.recovery_smj_fallback`` with ``perf`` put at least 97% of their time in the RTL's evaluation and about 0.1% in the monitors, memory model, covergroups and C model, and about 2 s of every top-level run goes to Verilator's registration and write-out of the coverage points. A faster C++ optimization level (``-O2``, ``-Os``), ``-O0`` for the unit benches and more shared classes were tried and saved nothing in all. Every unit checker is now bound in the top-level bench (What is not run), which adds CPU to every top-level run. Five sample runs were each run twice on the build without the binding and on the build with it, in turn, on a machine shared with other builds, and the lower CPU seconds of each pair were 22.5 and 21.5 (``build_probe_inner``), 4.7 and 5.6 (``sort_one_pass``), 6.9 and 7.8 (``filter_rate``), 21.2 and 23.8 (``partition_rate_16``) and 49.5 and 61.3 (``mix_random_1``), 105 and 120 in all, or 14% more, against the 10% aimed at. Two runs of one build differed by up to 30% with the load, so the figures per run are not firm. The cost is spread over the checkers rather than held by one. Each concurrent assertion is evaluated in every cycle, idle units included, and a profile of ``partition_rate_16`` put about 2% of the run each in the checkers of the 16 table banks, the order checks of the 15 merge nodes and the copies of the values that the assertions sample. The bench builds took 101 CPU-s to verilate and 696 to compile with the binding, against 92 and 643 without it.
 * ``make pnr`` fails. It lays out the 46 cell types of the hierarchy unit by unit, each parent with its units as blocks whose LEF views have placeholder pin positions and whose timing models are of the slow corner at both corners. 19 passed one at a time, none with the final configuration, 5 failed and 22 were not run (README, Layout). The minimum input delay of 166 ps is measured from the ideal clock edge, and the clock insertion delay inside a unit is about 350 ps at WC, so every input bit that reaches a flop or macro needs a chain of hold buffers. The flow's default cap on buffers stopped hold repair on ``rh_ram_banked`` (-189.5 ps at a macro's write data) and ``rh_sort_read_rank`` (-136.5 ps). The configuration now lets the repair insert as many buffers as the unit has cells, repairs after global routing, where the clock nets' resistance is priced as routed, and holds the clock pin to the middle of an edge, and this was not shown to route. ``rh_sort_read_rank`` and ``rh_sort_writer`` reached detailed routing with 14,421 and 16,509 violations and ``rh_partition_scatter`` ended global routing congested, at 40% utilization. Two detailed routes were ended by the kernel for memory (12 to 16 GB each with other layouts running). ``rh_job_sequencer`` could not place a clock buffer between two register files (DPL-0036), and narrower row halos round its macros made its power grid fail instead (PDN-0179). ``rh_ram_banked`` at the run buffer's parameters also misses setup once placed: its read path runs from the macro through the SECDED decoder to the ``read_correctable`` and ``read_uncorrectable`` ports, about 1,230 ps of logic and wire after placement plus the macro's 218 ps access, against the 1,334 ps that the 333 ps output delay leaves, so it misses by about 113 ps even before the clock tree (WNS -423 ps after repair at global routing). Mending it needs an output register, which adds a cycle the run buffer would have to take, or a faster decoder, and neither was done. The units of 60,000 cells and more were not laid out, because at the flow's pace on this machine they take hours and more memory than it has, and no reduced size was set for them. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
 * The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), and on ``rh_job_frontend``, ``rh_recovery_controller`` and ``rh_write_engine`` once more after the mends of the write lines across resets (``make gatesim GATE_TOP=<unit>`` on their ``make synth`` netlists) and on the routed ``rh_irq_ctrl``, with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
 * The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl`` (its buffered netlist after this release's mend), ``rh_ras`` and ``rh_job_sequencer`` as netlists, and with ``rh_job_frontend`` alone as a netlist. It takes whatever netlists ``make synth`` left in ``build/synth`` and does not check that they match the RTL, and it leaves out the checker binds whose module is no longer built from RTL only when they are written as ``bind <module>``, not as a bind to an instance path. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
