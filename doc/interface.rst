@@ -914,7 +914,7 @@ Every error is contained to its job. The job stops, its reads drain and its writ
    * - SLVERR or DECERR on a data read or write, or on a parameter block read
      - the job fails with BUS_ERROR and the address
    * - SLVERR or DECERR on a descriptor read or a status write
-     - the ring stops (STOPPED, ERROR flag, ERROR_ADDR) until a ring reset; other rings go on; a ring that stops while it holds the table invalidates and releases the table once the jobs it had already started have ended
+     - the ring stops (STOPPED, ERROR flag, ERROR_ADDR) until a ring reset; a ring stopped by a status write error keeps the descriptors it has prefetched until that reset, and they start no job, so STATUS.IDLE stays clear meanwhile; other rings go on; a ring that stops while it holds the table invalidates and releases the table once the jobs it had already started have ended
    * - SLVERR or DECERR on an MSI write
      - the ring's ERROR flag is set
    * - an uncorrectable error in the hash table
@@ -928,7 +928,7 @@ Every error is contained to its job. The job stops, its reads drain and its writ
    * - QUIESCE
      - no new job starts, the running job finishes, STATUS.QUIESCED is set once nothing is outstanding
 
-A corrected reassembly buffer line of a descriptor read or a parameter block read sets FLAGS bit 2 of the job that the descriptor starts, although the line is read before that job runs. A descriptor that starts no job, because the engine does not own it or because a ring reset, a disable, a stop of its ring or a soft reset drops it from the prefetch or the parameter buffer, sets no job's FLAGS bit 2. The line is counted and logged either way.
+A corrected reassembly buffer line of a descriptor read or a parameter block read sets FLAGS bit 2 of the job that the descriptor starts, although the line is read before that job runs. A descriptor that starts no job, because the engine does not own it, because a ring reset, a disable or a soft reset drops it from the prefetch or the parameter buffer, or because it is held by a ring that a status write error has stopped, sets no job's FLAGS bit 2. The line is counted and logged either way.
 
 A faulted job reports within 2,000 cycles of its last outstanding response.
 
