@@ -394,9 +394,10 @@ package rh_pkg;
   } wr_settled_t;
 
   typedef struct packed {
-    wr_kind_e kind;  // status or MSI
+    wr_kind_e kind;       // status or MSI
     ring_t    ring;
     logic     error;
+    logic     soft_late;  // after a soft reset's answer, or never issued in its hold
   } wr_ack_t;
 
   // ==========================================================================
@@ -505,6 +506,7 @@ package rh_pkg;
 
   typedef struct packed {
     logic                    reset_busy;
+    logic                    own_reset_busy;  // of a ring reset, not a soft reset
     logic                    fetch_stalled;
     logic                    stopped;         // bus error on a descriptor read or status write
     logic                    running;

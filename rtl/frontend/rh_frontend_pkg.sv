@@ -73,7 +73,8 @@ package rh_frontend_pkg;
   typedef struct packed {
     logic       valid;
     tag_state_e state;
-    logic       quiet;  // ring or soft reset came, write and raise nothing
+    logic       quiet;      // ring or soft reset came, write and raise nothing
+    logic       own_quiet;  // the ring's own reset came
     ring_t      ring;
   } tag_control_t;
 

@@ -24,6 +24,7 @@ module rh_frontend_status
     input tag_data_t                       tag_data_q   [NUM_JOB_TAGS],
     // verilator lint_on UNUSEDSIGNAL
     input logic         [NUM_JOB_TAGS-1:0] tag_quiet_now,
+    input logic         [NUM_JOB_TAGS-1:0] tag_own_quiet_now,
     input logic         [NUM_JOB_TAGS-1:0] tag_checked,
     input logic         [NUM_JOB_TAGS-1:0] tag_damaged,
 
@@ -191,7 +192,10 @@ module rh_frontend_status
   assign ack_status = wr_fe_ack_valid && (wr_fe_ack.kind == WR_KIND_STATUS);
   assign ack_ring   = wr_fe_ack.ring;
   assign ack_tag    = status_tag_q[ack_ring];
-  assign ack_quiet  = tag_quiet_now[ack_tag];
+  // A soft reset quiets every tag, but a status response taken before its
+  // answer still raises its flag, unless the ring's own reset came first.
+  assign ack_quiet  = wr_fe_ack.soft_late
+                    || (soft_active ? tag_own_quiet_now[ack_tag] : tag_quiet_now[ack_tag]);
   assign ack_good   = ack_status && !ack_quiet && !wr_fe_ack.error;
   assign ack_bad    = ack_status && !ack_quiet && wr_fe_ack.error;
 
@@ -228,6 +232,7 @@ module rh_frontend_status
   // ==========================================================================
   // Status responses go first; a stop found on a descriptor read waits in a
   // per-ring bit because the interrupt controller takes one event a cycle.
+  // Stops raise nothing during a soft reset.
   logic       [NUM_RINGS-1:0] stop_pending_q;
   logic                       stop_found;
   ring_t                      stop_pick;
@@ -266,7 +271,7 @@ module rh_frontend_status
       event_valid_q <= 1'b0;
       event_q       <= '0;
     end else begin
-      event_valid_q <= ack_good || ack_bad || stop_found;
+      event_valid_q <= ack_good || ack_bad || (stop_found && !soft_active);
       if (ack_good || ack_bad) begin
         event_q.ring  <= ack_ring;
         event_q.ioc   <= tag_data_q[ack_tag].ioc;

@@ -7,6 +7,7 @@ module rh_frontend_tag_table
     input logic rst_n,
 
     input logic [NUM_RINGS-1:0] ring_reset,
+    input logic [NUM_RINGS-1:0] own_ring_reset,  // ring resets without the soft reset's
 
     // Dispatch from the parameter buffer
     input logic         dispatch_fire,
@@ -37,6 +38,7 @@ module rh_frontend_tag_table
     output logic         [NUM_JOB_TAGS-1:0] tag_valid,
     output logic         [NUM_JOB_TAGS-1:0] tag_running,
     output logic         [NUM_JOB_TAGS-1:0] tag_quiet_now,
+    output logic         [NUM_JOB_TAGS-1:0] tag_own_quiet_now,
     output logic                            running_valid,
     output ring_t                           running_ring,
     output job_tag_t                        running_tag,
@@ -57,6 +59,7 @@ module rh_frontend_tag_table
       tag_valid[tag]     = tag_q[tag].valid;
       tag_running[tag]   = tag_q[tag].valid && (tag_q[tag].state == TAG_RUNNING);
       tag_quiet_now[tag] = tag_q[tag].quiet || ring_reset[tag_q[tag].ring];
+      tag_own_quiet_now[tag] = tag_q[tag].own_quiet || own_ring_reset[tag_q[tag].ring];
       if (tag_running[tag]) begin
         running_valid = 1'b1;
         running_ring  = tag_q[tag].ring;
@@ -86,11 +89,13 @@ module rh_frontend_tag_table
         tag_q[tag].valid <= 1'b0;
         tag_q[tag].state <= TAG_RUNNING;
         tag_q[tag].quiet <= 1'b0;
+        tag_q[tag].own_quiet <= 1'b0;
         tag_q[tag].ring  <= '0;
       end else if (dispatch_here) begin
         tag_q[tag].valid <= 1'b1;
         tag_q[tag].state <= TAG_RUNNING;
         tag_q[tag].quiet <= ring_reset[pb_ring_q];
+        tag_q[tag].own_quiet <= own_ring_reset[pb_ring_q];
         tag_q[tag].ring  <= pb_ring_q;
       end else if ((done_here && done_silent) || drop_here || ack_here) begin
         tag_q[tag].valid <= 1'b0;
@@ -102,6 +107,9 @@ module rh_frontend_tag_table
         end
         if (tag_q[tag].valid && ring_reset[tag_q[tag].ring]) begin
           tag_q[tag].quiet <= 1'b1;
+        end
+        if (tag_q[tag].valid && own_ring_reset[tag_q[tag].ring]) begin
+          tag_q[tag].own_quiet <= 1'b1;
         end
       end
     end

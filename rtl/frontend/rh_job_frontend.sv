@@ -128,6 +128,7 @@ module rh_job_frontend
   // ==========================================================================
   logic [NUM_RINGS-1:0] ring_reset;
   logic [NUM_RINGS-1:0] reset_busy_q;
+  logic [NUM_RINGS-1:0] own_reset_busy_q;  // without the soft reset's ring resets
   logic [NUM_RINGS-1:0] ring_outstanding;
   logic                 global_enable;
   logic                 quiesce;
@@ -142,9 +143,11 @@ module rh_job_frontend
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      reset_busy_q <= '0;
+      reset_busy_q     <= '0;
+      own_reset_busy_q <= '0;
     end else begin
-      reset_busy_q <= ring_reset | (reset_busy_q & ring_outstanding);
+      reset_busy_q     <= ring_reset | (reset_busy_q & ring_outstanding);
+      own_reset_busy_q <= ring_reset_request_q | (own_reset_busy_q & ring_outstanding);
     end
   end
 
@@ -158,6 +161,7 @@ module rh_job_frontend
   // verilator lint_on UNUSEDSIGNAL
   logic         [NUM_JOB_TAGS-1:0] tag_valid;
   logic         [NUM_JOB_TAGS-1:0] tag_quiet_now;
+  logic         [NUM_JOB_TAGS-1:0] tag_own_quiet_now;
   logic                            running_valid;
   ring_t                           running_ring;
   job_tag_t                        running_tag;
@@ -492,6 +496,7 @@ module rh_job_frontend
       .tag_q               (tag_q),
       .tag_data_q          (tag_data_q),
       .tag_quiet_now       (tag_quiet_now),
+      .tag_own_quiet_now   (tag_own_quiet_now),
       .done_silent         (done_silent),
       .status_drop         (status_drop),
       .status_issue        (status_issue),
@@ -530,6 +535,7 @@ module rh_job_frontend
       .clk              (clk),
       .rst_n            (local_rst_n),
       .ring_reset       (ring_reset),
+      .own_ring_reset   (ring_reset_request_q),
       .dispatch_fire    (dispatch_fire),
       .offer_tag_q      (offer_tag_q),
       .pb_ring_q        (pb_ring_q),
@@ -548,6 +554,7 @@ module rh_job_frontend
       .tag_valid        (tag_valid),
       .tag_running      (tag_running),
       .tag_quiet_now    (tag_quiet_now),
+      .tag_own_quiet_now(tag_own_quiet_now),
       .running_valid    (running_valid),
       .running_ring     (running_ring),
       .running_tag      (running_tag),
@@ -640,6 +647,8 @@ module rh_job_frontend
       // The flopped request counts as busy, so the register block already
       // ignores a ring write that commits in the cycle after the reset.
       fe_reg_ring_status[ring].reset_busy = reset_busy_q[ring] || ring_reset_request_q[ring];
+      fe_reg_ring_status[ring].own_reset_busy = own_reset_busy_q[ring]
+                                              || ring_reset_request_q[ring];
       fe_reg_ring_status[ring].fetch_stalled = ring_fetch_stalled[ring];
       fe_reg_ring_status[ring].stopped       = ring_stopped[ring] || ring_fetch_error[ring]
                                              || ring_chain_stopped[ring];

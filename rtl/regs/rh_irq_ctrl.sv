@@ -8,9 +8,12 @@ module rh_irq_ctrl
 
     input ring_cfg_t [NUM_RINGS-1:0]                reg_fe_ring_cfg,
     input logic      [NUM_RINGS-1:0][IRQ_FLAGS-1:0] reg_irq_clear,
+    input logic      [NUM_RINGS-1:0]                reg_irq_write,  // any IRQ_STATUS write
     input logic      [NUM_RINGS-1:0]                reg_fe_ring_reset,
     input logic                                     reg_irq_soft_hold,  // during a soft reset
 
+    // During a soft reset the front end sends only the events of status
+    // responses taken before its answer.
     input logic                 fe_irq_event_valid,
     input irq_event_t           fe_irq_event,
     input logic [NUM_RINGS-1:0] fe_irq_ring_reset,  // with the ring's last event
@@ -54,7 +57,7 @@ module rh_irq_ctrl
     logic                 msi_ack;
     logic                 condition;
     logic                 condition_prev_q;
-    logic                 cleared_q;
+    logic                 written_q;
     logic                 msi_request;
     logic                 msi_pending_q;
     logic                 msi_in_flight_q;
@@ -86,7 +89,8 @@ module rh_irq_ctrl
     assign event_hit  = fe_irq_event_valid && fe_irq_event.ring == ring_t'(ring);
     assign msi_ack    = wr_irq_ack_valid && wr_irq_ack.kind == WR_KIND_MSI &&
         wr_irq_ack.ring == ring_t'(ring);
-    assign msi_bad_ack[ring] = msi_ack && wr_irq_ack.error && !msi_before_reset_q;
+    assign msi_bad_ack[ring] = msi_ack && wr_irq_ack.error && !wr_irq_ack.soft_late &&
+        !msi_before_reset_q;
 
     // Coalescing
     assign count_plus        = {1'b0, count_q} + 1'b1;
@@ -106,7 +110,7 @@ module rh_irq_ctrl
           completion_counted = 1'b1;
         end
       end
-      if (watchdog_expired) begin
+      if (watchdog_expired && !reg_irq_soft_hold) begin
         flags_set[IRQ_COMPLETION] = 1'b1;
       end
       if (msi_bad_ack[ring]) begin
@@ -142,14 +146,12 @@ module rh_irq_ctrl
     end
 
     // Flags: a set wins over a clear in the same cycle. A soft reset keeps
-    // them as they were when it was answered, and clears still act.
+    // them, and clears still act.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         flags_q <= '0;
       end else if (ring_reset) begin
         flags_q <= '0;
-      end else if (reg_irq_soft_hold) begin
-        flags_q <= flags_q & ~reg_irq_clear[ring];
       end else begin
         flags_q <= (flags_q & ~reg_irq_clear[ring]) | flags_set;
       end
@@ -160,19 +162,20 @@ module rh_irq_ctrl
     // ========================================================================
     // MSI REQUESTS
     // ========================================================================
-    // A clear is looked at one cycle later, once the flags show its effect.
+    // An IRQ_STATUS write is looked at one cycle later, once the flags show
+    // its effect.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         condition_prev_q <= 1'b0;
-        cleared_q        <= 1'b0;
+        written_q        <= 1'b0;
       end else begin
         condition_prev_q <= condition;
-        cleared_q        <= |reg_irq_clear[ring];
+        written_q        <= reg_irq_write[ring];
       end
     end
 
     assign msi_request = reg_fe_ring_cfg[ring].msi_enable &&
-        ((condition && !condition_prev_q) || (cleared_q && condition));
+        ((condition && !condition_prev_q) || (written_q && condition));
 
     always_ff @(posedge clk or negedge unit_rst_n) begin
       if (!unit_rst_n) begin

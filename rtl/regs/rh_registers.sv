@@ -35,7 +35,9 @@ module rh_registers
     output logic        [NUM_RINGS-1:0]                reg_fe_ring_reset,
     output logic                                       reg_fe_soft_reset,
     output logic                                       reg_wr_hold,  // soft reset answered or running
+    output logic                                       reg_soft_answered,
     output logic        [NUM_RINGS-1:0][IRQ_FLAGS-1:0] reg_irq_clear,
+    output logic        [NUM_RINGS-1:0]                reg_irq_write,
     output logic                                       reg_ras_clear,
     output logic        [          1:0]                reg_ras_irq_clear,
     output logic                                       reg_ras_inject_single,
@@ -223,7 +225,7 @@ module rh_registers
   logic [NUM_RINGS-1:0][RING_WORDS-1:0][31:0] ring_read_word;
 
   for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_blocked
-    assign ring_blocked[ring] = fe_reg_ring_status[ring].reset_busy;
+    assign ring_blocked[ring] = fe_reg_ring_status[ring].own_reset_busy;
   end
 
   assign ring_index  = write_word_q[RING_SPACE_LSB-1:RING_INDEX_LSB];
@@ -332,6 +334,28 @@ module rh_registers
     end
   end
 
+  // The hold starts when the response is first presented, which may be before
+  // the answer. Status and MSI responses are taken as before the soft reset
+  // until the cycle after the B handshake.
+  logic soft_response_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_response_q <= 1'b0;
+    end else if (write_commit) begin
+      soft_response_q <= global_write && write_word_q == GLOBAL_CONTROL && write_ones[8];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_soft_answered <= 1'b0;
+    end else begin
+      reg_soft_answered <= (s_axil_bvalid && s_axil_bready && soft_response_q)
+                         || (reg_soft_answered && reg_wr_hold);
+    end
+  end
+
   // ==========================================================================
   // RING REGISTERS
   // ==========================================================================
@@ -431,12 +455,14 @@ module rh_registers
         reg_fe_abort[ring]      <= 1'b0;
         reg_fe_ring_reset[ring] <= 1'b0;
         reg_irq_clear[ring]     <= '0;
+        reg_irq_write[ring]     <= 1'b0;
       end else begin
         reg_fe_doorbell[ring]   <= write_this && ring_offset == RING_DOORBELL;
         reg_fe_abort[ring]      <= write_this && ring_offset == RING_CONTROL && write_ones[1];
         reg_fe_ring_reset[ring] <= write_this && ring_offset == RING_CONTROL && write_ones[2];
         reg_irq_clear[ring]     <= (write_this && ring_offset == RING_IRQ_STATUS) ?
             write_ones[IRQ_FLAGS-1:0] : '0;
+        reg_irq_write[ring]     <= write_this && ring_offset == RING_IRQ_STATUS;
       end
     end
 

@@ -91,6 +91,7 @@ module rh_qae
   logic unit_reset_in_n;
   logic fe_soft_reset;
   logic reg_wr_hold;
+  logic reg_soft_answered;
 
   rh_reset_sync u_core_reset_sync (
       .clk       (clk),
@@ -120,6 +121,7 @@ module rh_qae
   logic         [NUM_RINGS-1:0]           reg_fe_ring_reset;
   logic                                   reg_fe_soft_reset;
   logic         [NUM_RINGS-1:0][IRQ_FLAGS-1:0] reg_irq_clear;
+  logic         [NUM_RINGS-1:0]                reg_irq_write;
   logic                                   reg_ras_clear;
   logic         [1:0]                     reg_ras_irq_clear;
   logic                                   reg_ras_inject_single;
@@ -443,7 +445,9 @@ module rh_qae
       .reg_fe_ring_reset     (reg_fe_ring_reset),
       .reg_fe_soft_reset     (reg_fe_soft_reset),
       .reg_wr_hold           (reg_wr_hold),
+      .reg_soft_answered     (reg_soft_answered),
       .reg_irq_clear         (reg_irq_clear),
+      .reg_irq_write         (reg_irq_write),
       .reg_ras_clear         (reg_ras_clear),
       .reg_ras_irq_clear     (reg_ras_irq_clear),
       .reg_ras_inject_single (reg_ras_inject_single),
@@ -464,6 +468,7 @@ module rh_qae
       .unit_rst_n         (unit_rst_n),
       .reg_fe_ring_cfg    (reg_fe_ring_cfg),
       .reg_irq_clear      (reg_irq_clear),
+      .reg_irq_write      (reg_irq_write),
       .reg_fe_ring_reset  (reg_fe_ring_reset),
       .reg_irq_soft_hold  (reg_wr_hold),
       .fe_irq_event_valid (fe_irq_event_valid),
@@ -1179,6 +1184,7 @@ module rh_qae
       .clk                  (clk),
       .rst_n                (unit_rst_n),
       .fe_wr_hold           (reg_wr_hold),
+      .fe_wr_soft_answered  (reg_soft_answered),
       .m_axi_awvalid        (m_axi_awvalid),
       .m_axi_awready        (m_axi_awready),
       .m_axi_awid           (m_axi_awid),

@@ -10,6 +10,7 @@ module rh_write_engine
     input logic clk,
     input logic rst_n,
     input logic fe_wr_hold,  // soft reset: every job counts as aborted
+    input logic fe_wr_soft_answered,
 
     // AXI4 manager write channels
     output logic                 m_axi_awvalid,
@@ -474,6 +475,8 @@ module rh_write_engine
       .clk                       (clk),
       .rst_n                     (rst_n),
       .alive                     (alive_q),
+      .hold                      (fe_wr_hold),
+      .soft_answered             (fe_wr_soft_answered),
       .m_axi_bvalid              (m_axi_bvalid),
       .m_axi_bready              (m_axi_bready),
       .m_axi_bid                 (m_axi_bid),

@@ -9,6 +9,8 @@ module rh_write_response
     input logic clk,
     input logic rst_n,
     input logic alive,
+    input logic hold,           // soft reset requested or running
+    input logic soft_answered,  // from the cycle after the soft reset's answer
 
     // AXI4 write response
     input  logic          m_axi_bvalid,
@@ -93,6 +95,7 @@ module rh_write_response
   logic                                   b_valid_q;
   axi_id_t                                b_id_q;
   logic                                   b_error_q;
+  logic                                   b_soft_late_q;
   ring_t                                  status_track_head;
   ring_t                                  msi_track_head;
   logic                                   status_track_poisoned;
@@ -106,13 +109,15 @@ module rh_write_response
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid_q <= 1'b0;
-      b_id_q    <= '0;
-      b_error_q <= 1'b0;
+      b_valid_q     <= 1'b0;
+      b_id_q        <= '0;
+      b_error_q     <= 1'b0;
+      b_soft_late_q <= 1'b0;
     end else begin
-      b_valid_q <= m_axi_bvalid && m_axi_bready;
-      b_id_q    <= m_axi_bid;
-      b_error_q <= m_axi_bresp[1];
+      b_valid_q     <= m_axi_bvalid && m_axi_bready;
+      b_id_q        <= m_axi_bid;
+      b_error_q     <= m_axi_bresp[1];
+      b_soft_late_q <= soft_answered;
     end
   end
 
@@ -373,7 +378,9 @@ module rh_write_response
   end
 
   // ACKS
-  // A dropped line is answered in a cycle with no B of its kind
+  // A dropped line is answered in a cycle with no B of its kind. A response
+  // after a soft reset's answer, and a line dropped in its hold, are marked
+  // so that they raise no flag.
   logic status_drop;
   logic msi_drop;
 
@@ -394,11 +401,13 @@ module rh_write_response
       wr_fe_ack.kind     <= WR_KIND_STATUS;
       wr_fe_ack.ring     <= status_b ? status_track_head : status_drop_ring;
       wr_fe_ack.error    <= b_error_q || !status_b;
+      wr_fe_ack.soft_late <= status_b ? b_soft_late_q : hold;
       wr_fe_ack_poisoned <= status_b && (status_track_poisoned || status_marked);
       wr_irq_ack_valid   <= msi_b || msi_drop;
       wr_irq_ack.kind    <= WR_KIND_MSI;
       wr_irq_ack.ring    <= msi_b ? msi_track_head : msi_drop_ring;
       wr_irq_ack.error   <= b_error_q || msi_track_poisoned || msi_marked || !msi_b;
+      wr_irq_ack.soft_late <= msi_b ? b_soft_late_q : hold;
     end
   end
 

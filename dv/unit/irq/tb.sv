@@ -11,6 +11,7 @@ module tb;
 
   ring_cfg_t  [NUM_RINGS-1:0]                reg_fe_ring_cfg;
   logic       [NUM_RINGS-1:0][IRQ_FLAGS-1:0] reg_irq_clear;
+  logic       [NUM_RINGS-1:0]                reg_irq_write;
   logic       [NUM_RINGS-1:0]                reg_fe_ring_reset;
   logic                                      reg_irq_soft_hold;
   logic                                      fe_irq_event_valid;
@@ -31,6 +32,7 @@ module tb;
       .unit_rst_n         (unit_rst_n),
       .reg_fe_ring_cfg    (reg_fe_ring_cfg),
       .reg_irq_clear      (reg_irq_clear),
+      .reg_irq_write      (reg_irq_write),
       .reg_fe_ring_reset  (reg_fe_ring_reset),
       .reg_irq_soft_hold  (reg_irq_soft_hold),
       .fe_irq_event_valid (fe_irq_event_valid),
@@ -45,6 +47,10 @@ module tb;
       .irq_reg_flags      (irq_reg_flags),
       .irq_ring           (irq_ring)
   );
+
+  for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_write
+    assign reg_irq_write[ring] = |reg_irq_clear[ring];
+  end
 
   int errors = 0;
   longint unsigned cycle = 0;

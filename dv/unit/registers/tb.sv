@@ -35,7 +35,9 @@ module tb;
   logic           [NUM_RINGS-1:0]                reg_fe_ring_reset;
   logic                                          reg_fe_soft_reset;
   logic                                          reg_wr_hold;
+  logic                                          reg_soft_answered;
   logic           [NUM_RINGS-1:0][IRQ_FLAGS-1:0] reg_irq_clear;
+  logic           [NUM_RINGS-1:0]                reg_irq_write;
   logic                                          reg_ras_clear;
   logic           [1:0]                          reg_ras_irq_clear;
   logic                                          reg_ras_inject_single;
@@ -481,6 +483,7 @@ module tb;
     /*verilator no_inline_task*/
     write_ok(ring_address(4, 'h44), 32'h5555_5555);
     fe_reg_ring_status[4].reset_busy <= 1'b1;
+    fe_reg_ring_status[4].own_reset_busy <= 1'b1;
     clear_seen();
     write_ok(ring_address(4, 'h44), 32'h6666_6666);
     write_ok(ring_address(4, 'h14), 32'h1);
@@ -491,6 +494,7 @@ module tb;
     if (seen_doorbell != 0 || seen_abort != 0 || seen_ring_reset != 0) fail("pulse during RESET_BUSY");
     if (reg_fe_ring_cfg[4].enable) fail("ENABLE written during RESET_BUSY");
     fe_reg_ring_status[4].reset_busy <= 1'b0;
+    fe_reg_ring_status[4].own_reset_busy <= 1'b0;
     write_ok(ring_address(4, 'h44), 32'h6666_6666);
     read_expect(ring_address(4, 'h44), 32'h6666_6666, "write after RESET_BUSY");
   endtask
@@ -536,6 +540,7 @@ module tb;
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       fe_reg_ring_status[ring] = {$urandom, $urandom, $urandom, $urandom, $urandom};
       fe_reg_ring_status[ring].reset_busy = 1'b0;
+      fe_reg_ring_status[ring].own_reset_busy = 1'b0;
     end
     fe_reg_global_status = $urandom;
     irq_reg_flags        = 16'($urandom);

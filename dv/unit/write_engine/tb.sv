@@ -61,11 +61,13 @@ module tb;
   logic                                  wr_ras_inject_taken;
 
   logic fe_wr_hold = 1'b0;
+  logic fe_wr_soft_answered = 1'b0;
 
   rh_write_engine u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
       .fe_wr_hold           (fe_wr_hold),
+      .fe_wr_soft_answered  (fe_wr_soft_answered),
       .m_axi_awvalid        (m_axi_awvalid),
       .m_axi_awready        (m_axi_awready),
       .m_axi_awid           (m_axi_awid),
