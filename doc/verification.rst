@@ -227,11 +227,11 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
    * - ``soft_reset_lines``
      - four rings' MSIs and four rings' status lines (DESC_ERROR) held behind AWREADY low, then SOFT_RESET and AWREADY released, in both orders. After the answer each kind may have at most the lines of the write engine's queue and its stage plus the one presented in the answer cycle, every W beat has its strobes off, no byte of memory changes, SOFT_RESET_BUSY clears, and jobs after it match the model
    * - ``soft_reset_lines_sweep``
-     - the soft reset swept across a FILTER's status response and its MSI and across IRQ_STATUS writes that ask for an MSI, with AWREADY low for varying spans, the same checks, and IRQ_STATUS read against the flags the specification keeps (fails, Known issues)
+     - the soft reset swept across a FILTER's status response and its MSI and across IRQ_STATUS writes that ask for an MSI, with AWREADY low for varying spans, the same checks, and IRQ_STATUS read against the flags the specification keeps
    * - ``soft_reset_reads``
      - 30 trials of a soft reset with descriptor and parameter block reads pending or about to be requested and ARREADY throttled: no read may be first presented after ARREADY has been high in four cycles since the answer (fails, Known issues)
    * - ``irq_status_write_msi``
-     - an IRQ_STATUS write of 0 and one that clears ERROR alone, each with COMPLETION set under the mask, must each send one MSI (fails, Known issues)
+     - an IRQ_STATUS write of 0 and one that clears ERROR alone, each with COMPLETION set under the mask, must each send one MSI
 
 Runs of the RAS, overflow chunk, fallback and filter additions
 --------------------------------------------------------------
@@ -1125,10 +1125,8 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
 * An MSI line that the interrupt controller holds for the write engine is dropped when its ring's reset begins, and counted in the ring's RESET_BUSY while it is held. Because the drop comes in the cycle of the RESET answer, no top-level run can show RESET_BUSY held by that line. Only ``frontend.reset_irq_busy`` shows it. The top-level port checks of ``reset_msi_held`` and ``reset_hold_*`` cannot see when the engine took an MSI, so they allow one MSI of a reset ring after the answer and none after its RESET_BUSY reads clear. They tell a ring's writes by address, and a reset ring's MSI address stays the same when it is set up again, so an MSI that came only after ENABLE was written again would not be caught.
 * The top monitor counts one cause (a status response or an IRQ_STATUS write) for each MSI. Requests made while an MSI is in flight are merged into one more MSI, and in ``reset_msi_held_sweep`` the monitor counted 66 MSIs without a cause that the merging allows. That run gives the count back after each MSI and checks MSIs against requests itself. Other runs keep the monitor's check.
-* Two flag updates near a soft reset are lost (``soft_reset_lines_sweep``, listed). A status response taken 3 cycles before the SOFT_RESET answer sets no COMPLETION flag, although one 7 cycles before does, and a W1C of ERROR answered 3 or 4 cycles after the answer leaves ERROR set. The cause was not looked for.
 * After a soft reset answer a descriptor read can be first presented 6 cycles later with ARREADY high throughout, against the four cycles allowed (``soft_reset_reads``, listed, in 4 of its 30 trials). Reading the front end suggests that its own read commands are not cancelled by the abort and can be loaded in the answer cycle. This was not traced to the end.
-* An IRQ_STATUS write that clears no bit sends no MSI, although the interrupt section sends one after each IRQ_STATUS write that leaves an unmasked flag set (``irq_status_write_msi``, listed). The interrupt controller takes the write only from its clear bits.
-* A status or MSI line that the write engine takes during the soft reset hold is answered as a failed write and never issued. The front end takes such a failed status answer as a failed status write, so the ring's STATUS can read STOPPED and ERROR_ADDR can change while SOFT_RESET_BUSY is set, until the soft reset returns them to reset. The interrupt controller ignores the flag it would set during the hold.
+* A status or MSI line that the write engine takes during the soft reset hold is never issued. Its answer is marked as late, so the front end takes it as no status write and it raises no flag.
 * A recovery that fails empties both write stream skids in its report cycle, and no splice prefix is armed while an abort is pending. The splice runs reach the sub-partition PROBE and the copy of a saved BUILD. The sort-merge fallback's join pass arm is covered by the same gate on reasoning only, because no run aborts it in that window. The splice runs find their cycle by reading the recovery controller's and sequencer's state encodings by hierarchical reference, so a change to those fails them with the cycle reached rather than passing them. The write packer drops an aborted stream's bytes only until a beat marked last, so a unit stopped by an abort before it sends its last beat relies on the skid flush. That was not looked into further.
 * Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity_drop``, ``parity_w_owner``, ``parity_w_rings``, ``parity``, ``slot_parity``, ``param_parity``, ``status_word_parity``), and at the top only on the two status queues. Only the ``sequencer`` bench shows the saved BUILD list's event, for a corrected read. A W beat is checked by check bits of its own before it is presented, so a flip of only the FIFO's stored parity bit of a W beat queue entry fails the beat's owner while the beat is sent as it stands. A status or MSI line whose two owner copies are both damaged (three flipped bits or more) is not written, and its ring, taken from the last line its queue took, is answered as for a failed write (``write_engine.parity_lost_owner``); no top-level run reaches it. The corrected flag of a line buffer read is checked in the settle report of the ``write_engine`` bench (``corrected``), and no top-level run checks that it reaches FLAGS bit 2.
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.

@@ -505,8 +505,7 @@ package rh_pkg;
   } ring_cfg_t;
 
   typedef struct packed {
-    logic                    reset_busy;
-    logic                    own_reset_busy;  // of a ring reset, not a soft reset
+    logic                    reset_busy;      // of a ring reset, not a soft reset
     logic                    fetch_stalled;
     logic                    stopped;         // bus error on a descriptor read or status write
     logic                    running;

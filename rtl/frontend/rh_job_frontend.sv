@@ -645,10 +645,10 @@ module rh_job_frontend
   always_comb begin
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       // The flopped request counts as busy, so the register block already
-      // ignores a ring write that commits in the cycle after the reset.
-      fe_reg_ring_status[ring].reset_busy = reset_busy_q[ring] || ring_reset_request_q[ring];
-      fe_reg_ring_status[ring].own_reset_busy = own_reset_busy_q[ring]
-                                              || ring_reset_request_q[ring];
+      // ignores a ring write that commits in the cycle after the reset. The
+      // ring resets of a soft reset do not count, because register writes
+      // are accepted during a soft reset.
+      fe_reg_ring_status[ring].reset_busy = own_reset_busy_q[ring] || ring_reset_request_q[ring];
       fe_reg_ring_status[ring].fetch_stalled = ring_fetch_stalled[ring];
       fe_reg_ring_status[ring].stopped       = ring_stopped[ring] || ring_fetch_error[ring]
                                              || ring_chain_stopped[ring];

@@ -225,7 +225,7 @@ module rh_registers
   logic [NUM_RINGS-1:0][RING_WORDS-1:0][31:0] ring_read_word;
 
   for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_blocked
-    assign ring_blocked[ring] = fe_reg_ring_status[ring].own_reset_busy;
+    assign ring_blocked[ring] = fe_reg_ring_status[ring].reset_busy;
   end
 
   assign ring_index  = write_word_q[RING_SPACE_LSB-1:RING_INDEX_LSB];

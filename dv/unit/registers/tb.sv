@@ -483,7 +483,6 @@ module tb;
     /*verilator no_inline_task*/
     write_ok(ring_address(4, 'h44), 32'h5555_5555);
     fe_reg_ring_status[4].reset_busy <= 1'b1;
-    fe_reg_ring_status[4].own_reset_busy <= 1'b1;
     clear_seen();
     write_ok(ring_address(4, 'h44), 32'h6666_6666);
     write_ok(ring_address(4, 'h14), 32'h1);
@@ -494,7 +493,6 @@ module tb;
     if (seen_doorbell != 0 || seen_abort != 0 || seen_ring_reset != 0) fail("pulse during RESET_BUSY");
     if (reg_fe_ring_cfg[4].enable) fail("ENABLE written during RESET_BUSY");
     fe_reg_ring_status[4].reset_busy <= 1'b0;
-    fe_reg_ring_status[4].own_reset_busy <= 1'b0;
     write_ok(ring_address(4, 'h44), 32'h6666_6666);
     read_expect(ring_address(4, 'h44), 32'h6666_6666, "write after RESET_BUSY");
   endtask
@@ -540,7 +538,6 @@ module tb;
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       fe_reg_ring_status[ring] = {$urandom, $urandom, $urandom, $urandom, $urandom};
       fe_reg_ring_status[ring].reset_busy = 1'b0;
-      fe_reg_ring_status[ring].own_reset_busy = 1'b0;
     end
     fe_reg_global_status = $urandom;
     irq_reg_flags        = 16'($urandom);
