@@ -48,10 +48,6 @@ module tb;
       .irq_ring           (irq_ring)
   );
 
-  for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_write
-    assign reg_irq_write[ring] = |reg_irq_clear[ring];
-  end
-
   int errors = 0;
   longint unsigned cycle = 0;
 
@@ -95,27 +91,41 @@ module tb;
   // clear. A ring reset clears everything from its register pulse until the
   // front end's reset and drops the ring's events meanwhile, and the error
   // response of an MSI taken before the reset sets nothing. A soft reset keeps
-  // the flags as they are, apart from clears, and drops the count, the
-  // watchdog and every event. The watchdog sets COMPLETION W cycles after the
-  // flag would have been set by an IOC completion.
+  // the flags and drops the count and the watchdog. Its events and unmarked
+  // MSI error responses still set flags, because the front end and the write
+  // engine send only those of responses taken before the soft reset was
+  // answered. The watchdog sets COMPLETION W cycles after the flag would have
+  // been set by an IOC completion, and sets nothing in the hold.
   logic [NUM_RINGS-1:0][IRQ_FLAGS-1:0] model_flags;
   int unsigned model_count [NUM_RINGS];
   longint      model_deadline [NUM_RINGS];  // cycle at which the watchdog sets, or -1
   bit          model_wait [NUM_RINGS];
-  bit          model_quiet [NUM_RINGS];     // ring reset or soft reset in this cycle
   bit          model_enable = 1'b1;
   logic [NUM_RINGS-1:0] irq_expected = '0;
   int unsigned late_error_acks = 0;  // error responses that came after a reset of their ring
+  int unsigned hold_error_acks = 0;  // unmarked error responses in a soft reset hold
+  int unsigned soft_late_acks = 0;   // error responses marked as after the soft reset's answer
+
+  // MSI requests: a rising edge of the masked flags, or an IRQ_STATUS write
+  // whose effect leaves a masked flag set. A request made while one is
+  // pending merges with it, and a reset of the ring, the soft reset hold or
+  // MSI_ENABLE low drops it. Every MSI launched must answer a request.
+  bit          model_owed [NUM_RINGS];
+  bit          model_condition_prev [NUM_RINGS];
+  bit          model_written_prev [NUM_RINGS];
+  int unsigned model_requests [NUM_RINGS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       model_flags  = '0;
       irq_expected = '0;
       foreach (model_count[ring]) begin
-        model_count[ring]    = 0;
-        model_deadline[ring] = -1;
-        model_wait[ring]     = 1'b0;
-        model_quiet[ring]    = 1'b0;
+        model_count[ring]          = 0;
+        model_deadline[ring]       = -1;
+        model_wait[ring]           = 1'b0;
+        model_owed[ring]           = 1'b0;
+        model_condition_prev[ring] = 1'b0;
+        model_written_prev[ring]   = 1'b0;
       end
     end else begin
       if (model_enable && irq_reg_flags != model_flags) begin
@@ -131,19 +141,44 @@ module tb;
         irq_expected[ring] = |(irq_reg_flags[ring] & reg_fe_ring_cfg[ring].irq_mask);
       end
 
+      // MSI requests, from the flags of this cycle
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        bit condition;
+        bit request;
+        bit quiet;
+        condition = |(model_flags[ring] & reg_fe_ring_cfg[ring].irq_mask);
+        request   = reg_fe_ring_cfg[ring].msi_enable && condition &&
+            (!model_condition_prev[ring] || model_written_prev[ring]);
+        quiet     = reg_fe_ring_reset[ring] || model_wait[ring] || fe_irq_ring_reset[ring] ||
+            reg_irq_soft_hold;
+        if (u_dut.msi_launch[ring] && !model_owed[ring]) begin
+          fail($sformatf("MSI of ring %0d launched with no request pending", ring));
+        end
+        if (!unit_rst_n || quiet || !reg_fe_ring_cfg[ring].msi_enable) begin
+          model_owed[ring] = 1'b0;
+        end else if (request) begin
+          model_owed[ring] = 1'b1;
+        end else if (u_dut.msi_launch[ring]) begin
+          model_owed[ring] = 1'b0;
+        end
+        if (request) model_requests[ring]++;
+        model_condition_prev[ring] = condition;
+        model_written_prev[ring]   = reg_irq_write[ring];
+      end
+
       for (int ring = 0; ring < NUM_RINGS; ring++) begin
         bit                   resetting;
+        bit                   held;
         logic [IRQ_FLAGS-1:0] set;
         logic                 msi_error;
         resetting = reg_fe_ring_reset[ring] || model_wait[ring] || fe_irq_ring_reset[ring];
-        model_quiet[ring] = resetting || reg_irq_soft_hold;
+        held      = reg_irq_soft_hold || !unit_rst_n;
         if (reg_fe_ring_reset[ring]) model_wait[ring] = 1'b1;
         else if (fe_irq_ring_reset[ring]) model_wait[ring] = 1'b0;
-        if (model_quiet[ring] || !unit_rst_n) begin
+        if (resetting) begin
           model_count[ring]    = 0;
           model_deadline[ring] = -1;
-          if (resetting) model_flags[ring] = '0;
-          else model_flags[ring] = model_flags[ring] & ~reg_irq_clear[ring];
+          model_flags[ring]    = '0;
           continue;
         end
         set = '0;
@@ -153,13 +188,18 @@ module tb;
           late_error_acks++;
           msi_error = 1'b0;
         end
+        if (msi_error && wr_irq_ack.soft_late) begin
+          soft_late_acks++;
+          msi_error = 1'b0;
+        end
+        if (msi_error && held) hold_error_acks++;
         if (fe_irq_event_valid && fe_irq_event.ring == ring_t'(ring)) begin
           if (fe_irq_event.error) begin
             set[IRQ_ERROR] = 1'b1;
           end else if (fe_irq_event.ioc ||
                        model_count[ring] + 1 >= reg_fe_ring_cfg[ring].coalesce_count) begin
             set[IRQ_COMPLETION] = 1'b1;
-          end else begin
+          end else if (!held) begin
             model_count[ring]++;
             if (model_deadline[ring] < 0 && reg_fe_ring_cfg[ring].watchdog != 0) begin
               model_deadline[ring] = longint'(cycle) + longint'(reg_fe_ring_cfg[ring].watchdog);
@@ -167,11 +207,11 @@ module tb;
           end
         end
         if (reg_fe_ring_cfg[ring].watchdog == 0) model_deadline[ring] = -1;
-        if (model_deadline[ring] >= 0 && longint'(cycle) == model_deadline[ring]) begin
+        if (!held && model_deadline[ring] >= 0 && longint'(cycle) == model_deadline[ring]) begin
           set[IRQ_COMPLETION] = 1'b1;
         end
         if (msi_error) set[IRQ_ERROR] = 1'b1;
-        if (set[IRQ_COMPLETION]) begin
+        if (set[IRQ_COMPLETION] || held) begin
           model_count[ring]    = 0;
           model_deadline[ring] = -1;
         end
@@ -179,6 +219,13 @@ module tb;
       end
     end
   end
+
+  // Every request has been sent once the MSI traffic is idle
+  function automatic void check_requests_sent();
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      if (model_owed[ring]) fail($sformatf("MSI request of ring %0d never sent", ring));
+    end
+  endfunction
 
   // ==========================================================================
   // MSI SUBORDINATE
@@ -196,6 +243,7 @@ module tb;
   int unsigned     ack_delay = 10;
   bit              ack_error = 1'b0;
   bit              ack_hold = 1'b0;
+  bit              ack_soft_late = 1'b0;  // responses taken after the soft reset's answer
   logic            wr_irq_ack_before_reset = 1'b0;
   longint unsigned last_event_cycle [NUM_RINGS];
 
@@ -247,6 +295,7 @@ module tb;
         wr_irq_ack.kind  <= WR_KIND_MSI;
         wr_irq_ack.ring  <= done.ring;
         wr_irq_ack.error <= ack_error;
+        wr_irq_ack.soft_late <= ack_soft_late;
         wr_irq_ack_before_reset <= done.before_reset;
       end
     end
@@ -351,10 +400,13 @@ module tb;
     fe_irq_event_valid <= 1'b0;
   endtask
 
-  task automatic clear(input int ring, input logic [1:0] bits);
+  // As from the register block: a pulse for the write, with the ones it clears
+  task automatic irq_status_write(input int ring, input logic [1:0] bits);
     @(posedge clk);
+    reg_irq_write[ring] <= 1'b1;
     reg_irq_clear[ring] <= bits;
     @(posedge clk);
+    reg_irq_write[ring] <= 1'b0;
     reg_irq_clear[ring] <= '0;
   endtask
 
@@ -404,7 +456,7 @@ module tb;
     send_event(2, 1'b0, 1'b0);
     wait_cycles(1);
     expect_flags(2, 2'b01, "fourth completion");
-    clear(2, 2'b01);
+    irq_status_write(2, 2'b01);
     wait_cycles(1);
     // The count restarted with the flag
     for (int index = 0; index < 3; index++) send_event(2, 1'b0, 1'b0);
@@ -416,13 +468,13 @@ module tb;
 
     // Thresholds 0 and 1 flag every completion
     for (int threshold = 0; threshold < 2; threshold++) begin
-      clear(2, 2'b11);
+      irq_status_write(2, 2'b11);
       reg_fe_ring_cfg[2].coalesce_count <= 8'(threshold);
       send_event(2, 1'b0, 1'b0);
       wait_cycles(1);
       expect_flags(2, 2'b01, $sformatf("threshold %0d", threshold));
     end
-    clear(2, 2'b11);
+    irq_status_write(2, 2'b11);
     send_event(2, 1'b0, 1'b1);
     wait_cycles(1);
     expect_flags(2, 2'b10, "error sets at once");
@@ -440,7 +492,7 @@ module tb;
     $display("watchdog: flag seen %0d cycles after the event cycle", seen);
     if (seen != 51) fail($sformatf("watchdog set the flag after %0d cycles, expected 51", seen));
     // Later completions while it runs do not restart it
-    clear(5, 2'b01);
+    irq_status_write(5, 2'b01);
     send_event(5, 1'b0, 1'b0);
     start = cycle;
     wait_cycles(20);
@@ -448,7 +500,7 @@ module tb;
     while (irq_reg_flags[5][IRQ_COMPLETION] == 1'b0 && cycle < start + 200) @(posedge clk);
     if (cycle - start != 51) fail("a later completion restarted the watchdog");
     // Setting the flag stops it, and 0 disables it
-    clear(5, 2'b01);
+    irq_status_write(5, 2'b01);
     reg_fe_ring_cfg[5].watchdog <= 32'd0;
     send_event(5, 1'b0, 1'b0);
     wait_cycles(300);
@@ -464,9 +516,11 @@ module tb;
     fe_irq_event.ring  <= 3'd1;
     fe_irq_event.ioc   <= 1'b0;
     fe_irq_event.error <= 1'b1;
+    reg_irq_write[1]   <= 1'b1;
     reg_irq_clear[1]   <= 2'b11;
     @(posedge clk);
     fe_irq_event_valid <= 1'b0;
+    reg_irq_write[1]   <= 1'b0;
     reg_irq_clear[1]   <= '0;
     wait_cycles(1);
     expect_flags(1, 2'b10, "set against clear in the same cycle");
@@ -494,10 +548,10 @@ module tb;
     // A clear that leaves ERROR set fires again
     send_event(3, 1'b0, 1'b1);
     wait_msi_idle();
-    clear(3, 2'b01);
+    irq_status_write(3, 2'b01);
     wait_msi_idle();
     if (msi_count[3] != 2) fail($sformatf("re-fire after W1C: %0d MSIs, expected 2", msi_count[3]));
-    clear(3, 2'b10);
+    irq_status_write(3, 2'b10);
     wait_msi_idle();
     if (msi_count[3] != 2) fail("MSI after a clear that left nothing set");
 
@@ -505,7 +559,7 @@ module tb;
     ack_hold = 1'b1;
     send_event(4, 1'b1, 1'b0);
     wait_cycles(5);
-    clear(4, 2'b01);
+    irq_status_write(4, 2'b01);
     send_event(4, 1'b0, 1'b1);
     wait_cycles(30);
     if (msi_count[4] != 1) fail("second MSI sent while the first was in flight");
@@ -514,7 +568,7 @@ module tb;
     if (msi_count[4] != 2) fail($sformatf("ring 4 sent %0d MSIs, expected 2", msi_count[4]));
 
     // A bad B on an MSI sets ERROR
-    clear(6, 2'b11);
+    irq_status_write(6, 2'b11);
     ack_error = 1'b1;
     send_event(6, 1'b1, 1'b0);
     wait_msi_idle();
@@ -541,7 +595,7 @@ module tb;
     ack_hold = 1'b1;
     send_event(0, 1'b0, 1'b1);
     wait_cycles(10);
-    clear(0, 2'b10);
+    irq_status_write(0, 2'b10);
     send_event(0, 1'b0, 1'b1);
     // Second MSI is pending behind the first; a completion is counted
     send_event(0, 1'b0, 1'b0);
@@ -606,8 +660,8 @@ module tb;
     what = $sformatf("ring %0d reset %0d cycles into its held MSI", r, delay);
     if (ready_early) what = {what, ", ready in the reset cycle"};
     wait_msi_idle();
-    clear(r, 2'b11);
-    clear(o, 2'b11);
+    irq_status_write(r, 2'b11);
+    irq_status_write(o, 2'b11);
     wait_msi_idle();
     sent_r = msi_count[r];
     sent_o = msi_count[o];
@@ -672,8 +726,8 @@ module tb;
     string       what;
     what = $sformatf("ring %0d reset behind the held MSI of ring %0d", r, o);
     wait_msi_idle();
-    clear(r, 2'b11);
-    clear(o, 2'b11);
+    irq_status_write(r, 2'b11);
+    irq_status_write(o, 2'b11);
     wait_msi_idle();
     sent_r = msi_count[r];
     sent_o = msi_count[o];
@@ -746,7 +800,7 @@ module tb;
     end
     if (event_after) what = {what, ", completion after the reset"};
     wait_msi_idle();
-    clear(r, 2'b11);
+    irq_status_write(r, 2'b11);
     wait_msi_idle();
     sent_r   = msi_count[r];
     ack_hold = 1'b1;
@@ -758,7 +812,7 @@ module tb;
     end
     if (msi_in_flight[r] == 0) fail($sformatf("%s: the MSI was never taken", what));
     wait_cycles(ack_delay + 2);
-    clear(r, 2'b11);
+    irq_status_write(r, 2'b11);
     wait_cycles(2);
     ack_error   = 1'b1;
     late_before = late_error_acks;
@@ -869,7 +923,7 @@ module tb;
     ack_hold = 1'b1;
     send_event(2, 1'b1, 1'b0);
     wait_cycles(20);
-    clear(2, 2'b01);
+    irq_status_write(2, 2'b01);
     send_event(2, 1'b0, 1'b1);
     wait_cycles(20);
     if (msi_count[2] != 1) fail($sformatf("ring 2 sent %0d MSIs, expected 1", msi_count[2]));
@@ -878,7 +932,7 @@ module tb;
     wait_cycles(50);
     expect_flags(2, 2'b10, "flags across the soft reset");
     if (msi_count[2] != 1) fail("the pending MSI was sent after the soft reset");
-    clear(2, 2'b10);
+    irq_status_write(2, 2'b10);
     send_event(2, 1'b1, 1'b0);
     wait_msi_idle();
     if (msi_count[2] != 2) fail("no MSI after the soft reset, the one in flight survived it");
@@ -898,20 +952,265 @@ module tb;
     if (msi_count[3] != 0) fail("an MSI line offered before the soft reset was sent after it");
     expect_flags(3, 2'b01, "ring 3 flags across the soft reset");
 
-    // Events during the soft reset are dropped, and a clear still acts
+    // Events during the soft reset set their flags, and a clear still acts
     reg_fe_ring_cfg[4].irq_mask <= 2'b11;
     @(posedge clk);
     reg_irq_soft_hold <= 1'b1;
     send_event(4, 1'b1, 1'b0);
     send_event(4, 1'b0, 1'b1);
-    clear(3, 2'b01);
+    irq_status_write(3, 2'b01);
     wait_cycles(4);
     reg_irq_soft_hold <= 1'b0;
     wait_cycles(4);
-    expect_flags(4, 2'b00, "event during the soft reset");
+    expect_flags(4, 2'b11, "events during the soft reset");
     expect_flags(3, 2'b00, "clear during the soft reset");
     sent = msi_count.sum();
     $display("soft_reset: %0d MSIs sent", sent);
+  endtask
+
+  task automatic expect_msis(input int ring, input int unsigned start, input int unsigned count,
+                             input string what);
+    if (msi_count[ring] - start != count) begin
+      fail($sformatf("%s: ring %0d sent %0d MSIs, expected %0d", what, ring,
+                     msi_count[ring] - start, count));
+    end
+  endtask
+
+  // A request is made a cycle after the write or event that causes it and
+  // launched a cycle later, before which wait_msi_idle() sees nothing
+  task automatic settle_msis();
+    wait_cycles(3);
+    wait_msi_idle();
+  endtask
+
+  task automatic enable_msi(input int ring, input logic [1:0] mask, input logic [7:0] coalesce);
+    reg_fe_ring_cfg[ring].msi_enable     <= 1'b1;
+    reg_fe_ring_cfg[ring].irq_mask       <= mask;
+    reg_fe_ring_cfg[ring].coalesce_count <= coalesce;
+    reg_fe_ring_cfg[ring].msi_address    <= 48'h0000_FEE0_0000 + 48'h1000 * ring + 12 * ring;
+    reg_fe_ring_cfg[ring].msi_data       <= 32'h6E6E_0000 + ring;
+  endtask
+
+  // The soft reset's hold with the unit reset inside it, as in soft_reset(),
+  // without its first cycle
+  task automatic finish_soft_reset();
+    wait_cycles(9);
+    unit_rst_n <= 1'b0;
+    wait_cycles(8);
+    unit_rst_n <= 1'b1;
+    wait_cycles(12);
+    reg_irq_soft_hold <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // IRQ_STATUS writes that clear nothing, or only a flag that is not set,
+  // each send one MSI while an unmasked flag stays set, and none once no
+  // unmasked flag is left
+  task automatic test_irq_write_msi();
+    int unsigned sent;
+    enable_msi(3, 2'b11, 8'd1);
+    wait_cycles(2);
+    sent = msi_count[3];
+
+    irq_status_write(3, 2'b00);
+    settle_msis();
+    expect_msis(3, sent, 0, "write of 0 with no flag set");
+    send_event(3, 1'b1, 1'b0);
+    settle_msis();
+    expect_msis(3, sent, 1, "COMPLETION set");
+    irq_status_write(3, 2'b00);
+    settle_msis();
+    expect_msis(3, sent, 2, "write of 0 with COMPLETION set");
+    irq_status_write(3, 2'b10);
+    settle_msis();
+    expect_msis(3, sent, 3, "write clearing the clear ERROR flag");
+    expect_flags(3, 2'b01, "writes that clear nothing");
+
+    // Writes made while an MSI is in flight merge into one MSI after it
+    ack_hold = 1'b1;
+    irq_status_write(3, 2'b00);
+    wait_cycles(6);
+    if (msi_in_flight[3] == 0) fail("the MSI of a write of 0 was not taken");
+    irq_status_write(3, 2'b10);
+    irq_status_write(3, 2'b00);
+    wait_cycles(20);
+    expect_msis(3, sent, 4, "writes while an MSI is in flight");
+    ack_hold = 1'b0;
+    settle_msis();
+    expect_msis(3, sent, 5, "writes after an MSI in flight");
+
+    // Only a masked flag left
+    send_event(3, 1'b0, 1'b1);
+    settle_msis();
+    expect_msis(3, sent, 5, "ERROR set beside COMPLETION");
+    reg_fe_ring_cfg[3].irq_mask <= 2'b01;
+    irq_status_write(3, 2'b01);
+    settle_msis();
+    expect_msis(3, sent, 5, "write leaving only a masked flag");
+    irq_status_write(3, 2'b00);
+    settle_msis();
+    expect_msis(3, sent, 5, "write of 0 with only a masked flag");
+    expect_flags(3, 2'b10, "masked ERROR");
+
+    // Nothing left at all
+    irq_status_write(3, 2'b10);
+    irq_status_write(3, 2'b00);
+    settle_msis();
+    expect_msis(3, sent, 5, "writes with no flag left");
+
+    // MSI_ENABLE low
+    reg_fe_ring_cfg[3].irq_mask   <= 2'b11;
+    reg_fe_ring_cfg[3].msi_enable <= 1'b0;
+    send_event(3, 1'b1, 1'b0);
+    irq_status_write(3, 2'b00);
+    settle_msis();
+    expect_msis(3, sent, 5, "write of 0 with MSI_ENABLE low");
+    $display("irq_write_msi: %0d MSIs of ring 3 for %0d requests", msi_count[3] - sent,
+             model_requests[3]);
+  endtask
+
+  // Events that reach the controller in the soft reset hold, before and after
+  // the unit reset, set their flags. No MSI is sent for them in the hold or
+  // after it, and a later write of 0 sends one.
+  task automatic test_soft_hold_events();
+    int unsigned sent [NUM_RINGS];
+    for (int ring = 4; ring < 8; ring++) begin
+      enable_msi(ring, 2'b11, (ring == 7) ? 8'd4 : 8'd1);
+    end
+    wait_cycles(2);
+    foreach (sent[ring]) sent[ring] = msi_count[ring];
+
+    @(posedge clk);
+    reg_irq_soft_hold <= 1'b1;
+    wait_cycles(2);
+    send_event(4, 1'b1, 1'b0);
+    wait_cycles(1);
+    expect_flags(4, 2'b01, "IOC completion in the hold");
+    send_event(4, 1'b0, 1'b1);
+    send_event(5, 1'b0, 1'b0);
+    send_event(7, 1'b0, 1'b0);
+    wait_cycles(1);
+    expect_flags(4, 2'b11, "error in the hold");
+    expect_flags(5, 2'b01, "completion at COALESCE 1 in the hold");
+    expect_flags(7, 2'b00, "completion under COALESCE 4 in the hold");
+    unit_rst_n <= 1'b0;
+    wait_cycles(3);
+    send_event(6, 1'b0, 1'b1);
+    wait_cycles(5);
+    unit_rst_n <= 1'b1;
+    wait_cycles(4);
+    send_event(6, 1'b1, 1'b0);
+    wait_cycles(6);
+    expect_flags(6, 2'b11, "events in and after the unit reset");
+    for (int ring = 4; ring < 8; ring++) expect_msis(ring, sent[ring], 0, "in the hold");
+    reg_irq_soft_hold <= 1'b0;
+    @(posedge clk);
+
+    // The count was dropped with the hold, so three more are needed
+    send_event(7, 1'b0, 1'b0);
+    send_event(7, 1'b0, 1'b0);
+    send_event(7, 1'b0, 1'b0);
+    wait_cycles(50);
+    expect_flags(7, 2'b00, "count after the hold");
+    for (int ring = 4; ring < 8; ring++) expect_msis(ring, sent[ring], 0, "after the hold");
+    for (int ring = 4; ring < 7; ring++) begin
+      if (!irq_ring[ring]) fail($sformatf("irq_ring[%0d] low with flags set in the hold", ring));
+    end
+
+    irq_status_write(4, 2'b00);
+    irq_status_write(6, 2'b01);
+    settle_msis();
+    expect_msis(4, sent[4], 1, "write of 0 after the hold");
+    expect_msis(5, sent[5], 0, "no write after the hold");
+    expect_msis(6, sent[6], 1, "write leaving ERROR after the hold");
+    send_event(7, 1'b0, 1'b0);
+    settle_msis();
+    expect_flags(7, 2'b01, "fourth completion after the hold");
+    expect_msis(7, sent[7], 1, "COMPLETION after the hold");
+  endtask
+
+  // The error response of an MSI taken before the soft reset arrives in its
+  // hold. Unmarked, it sets ERROR, and marked as taken after the soft reset's
+  // answer, it sets nothing. Neither sends an MSI.
+  task automatic test_soft_hold_msi_ack();
+    for (int late = 0; late < 2; late++) begin
+      int          r;
+      int unsigned sent;
+      int unsigned unmarked_before;
+      int unsigned marked_before;
+      int          wait_count;
+      string       what;
+      r    = 2 + late;
+      what = late ? "marked error response in the hold" : "unmarked error response in the hold";
+      enable_msi(r, 2'b11, 8'd1);
+      wait_cycles(2);
+      sent = msi_count[r];
+      ack_hold = 1'b1;
+      send_event(r, 1'b1, 1'b0);
+      wait_count = 0;
+      while (msi_in_flight[r] == 0 && wait_count < 20) begin
+        @(posedge clk);
+        wait_count++;
+      end
+      if (msi_in_flight[r] == 0) fail($sformatf("%s: the MSI was never taken", what));
+      wait_cycles(ack_delay + 2);
+      irq_status_write(r, 2'b01);
+      wait_cycles(2);
+      expect_flags(r, 2'b00, what);
+      unmarked_before = hold_error_acks;
+      marked_before   = soft_late_acks;
+
+      @(posedge clk);
+      reg_irq_soft_hold <= 1'b1;
+      ack_error     = 1'b1;
+      ack_soft_late = 1'(late);
+      wait_cycles(2);
+      ack_hold = 1'b0;
+      wait_cycles(5);
+      ack_error     = 1'b0;
+      ack_soft_late = 1'b0;
+      if (msi_in_flight[r] != 0) fail($sformatf("%s: no response came", what));
+      if (hold_error_acks - unmarked_before != (late ? 0 : 1) ||
+          soft_late_acks - marked_before != (late ? 1 : 0)) begin
+        fail($sformatf("%s: %0d unmarked and %0d marked error responses seen", what,
+                       hold_error_acks - unmarked_before, soft_late_acks - marked_before));
+      end
+      expect_flags(r, late ? 2'b00 : 2'b10, what);
+      finish_soft_reset();
+      wait_cycles(50);
+      expect_flags(r, late ? 2'b00 : 2'b10, {what, ", after the hold"});
+      expect_msis(r, sent, 1, what);
+    end
+  endtask
+
+  // The watchdog of a counted completion expires STEP cycles after the hold
+  // starts, or before it for a negative STEP. Only an expiry before the hold
+  // sets COMPLETION.
+  task automatic test_soft_hold_watchdog();
+    int unsigned watchdog = 40;
+    enable_msi(1, 2'b11, 8'd8);
+    reg_fe_ring_cfg[1].watchdog <= 32'(watchdog);
+    wait_cycles(2);
+    for (int step = -3; step <= 3; step++) begin
+      longint deadline;
+      string  what;
+      what = $sformatf("watchdog expiring %0d cycles into the hold", step);
+      settle_msis();
+      irq_status_write(1, 2'b11);
+      send_event(1, 1'b0, 1'b0);
+      wait_cycles(2);
+      deadline = model_deadline[1];
+      if (deadline < 0) begin
+        fail($sformatf("%s: the reference runs no watchdog", what));
+        continue;
+      end
+      // The hold is driven here and first seen at the next edge
+      while (longint'(cycle) < deadline - 1 - step) @(posedge clk);
+      reg_irq_soft_hold <= 1'b1;
+      finish_soft_reset();
+      wait_cycles(watchdog + 20);
+      expect_flags(1, (step < 0) ? 2'b01 : 2'b00, what);
+    end
   endtask
 
   // Random events, clears and resets against the reference flags. READY is the
@@ -947,24 +1246,32 @@ module tb;
       fe_irq_event.ioc   <= ($urandom_range(5) == 0);
       fe_irq_event.error <= ($urandom_range(9) == 0);
       for (int ring = 0; ring < NUM_RINGS; ring++) begin
-        reg_irq_clear[ring]     <= ($urandom_range(15) == 0) ? 2'($urandom) : 2'b00;
+        bit written;
+        written = ($urandom_range(15) == 0);
+        reg_irq_write[ring]     <= written;
+        reg_irq_clear[ring]     <= written ? 2'($urandom) : 2'b00;
         reg_fe_ring_reset[ring] <= ($urandom_range(reset_odds - 1) == 0);
       end
       ack_error = ($urandom_range(7) == 0);
+      ack_soft_late = (soft_step != 0) && ($urandom_range(1) == 0);
       if (long_acks) ack_delay = $urandom_range(100, 2);
     end
     ack_delay = 10;
     @(posedge clk);
     fe_irq_event_valid <= 1'b0;
+    reg_irq_write      <= '0;
     reg_irq_clear      <= '0;
     reg_fe_ring_reset  <= '0;
     reg_irq_soft_hold  <= 1'b0;
     unit_rst_n         <= 1'b1;
-    ack_error = 1'b0;
+    ack_error     = 1'b0;
+    ack_soft_late = 1'b0;
     wait_msi_idle();
     $display("random: %0d MSIs sent, %0d soft resets, %0d held lines met a reset of their ring",
              msi_count.sum(), soft_resets, held_resets);
     $display("random: %0d error responses came after a reset of their ring", late_error_acks);
+    $display("random: %0d unmarked and %0d marked error responses in soft reset holds",
+             hold_error_acks, soft_late_acks);
     if (soft_resets == 0) fail("no soft reset in the random run");
   endtask
 
@@ -979,6 +1286,7 @@ module tb;
     unit_rst_n         = 1'b0;
     reg_fe_ring_cfg    = '0;
     reg_irq_clear      = '0;
+    reg_irq_write      = '0;
     reg_fe_ring_reset  = '0;
     reg_irq_soft_hold  = 1'b0;
     fe_irq_event_valid = 1'b0;
@@ -990,6 +1298,7 @@ module tb;
       last_event_cycle[ring] = 0;
       ack_cycle[ring]        = 0;
       reset_cycle[ring]      = 0;
+      model_requests[ring]   = 0;
     end
     wait_cycles(5);
     rst_n      <= 1'b1;
@@ -1004,6 +1313,10 @@ module tb;
       "ring_reset": test_ring_reset();
       "ring_reset_late": test_ring_reset_late();
       "soft_reset": test_soft_reset();
+      "irq_write_msi": test_irq_write_msi();
+      "soft_hold_events": test_soft_hold_events();
+      "soft_hold_msi_ack": test_soft_hold_msi_ack();
+      "soft_hold_watchdog": test_soft_hold_watchdog();
       "ring_reset_held": test_ring_reset_held();
       "ring_reset_bad_ack": test_ring_reset_bad_ack();
       "random":     test_random(60, 501, 1'b0);
@@ -1015,6 +1328,10 @@ module tb;
       default:      fail($sformatf("unknown mode %s", mode));
     endcase
 
+    ack_hold      = 1'b0;
+    ready_percent = 100;
+    wait_msi_idle();
+    check_requests_sent();
     wait_cycles(20);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
