@@ -499,6 +499,282 @@ module tb;
     read_expect(ring_address(4, 'h44), 32'h6666_6666, "write after RESET_BUSY");
   endtask
 
+  // Ring writes go on while only the soft reset's ring resets keep
+  // RESET_BUSY set, and are ignored while the ring's own reset does
+  task automatic test_soft_ring_writes();
+    /*verilator no_inline_task*/
+    logic [31:0] status;
+    logic [ 1:0] resp;
+    write_ok(ring_address(4, 'h44), 32'h5555_5555);
+    fe_reg_ring_status[4].reset_busy     <= 1'b1;
+    fe_reg_ring_status[4].own_reset_busy <= 1'b0;
+    clear_seen();
+    irq_write_count = '{default: 0};
+    write_ok(ring_address(4, 'h44), 32'h6666_6666);
+    write_ok(ring_address(4, 'h14), 32'h1);
+    write_ok(ring_address(4, 'h10), 32'h3);
+    write_ok(ring_address(4, 'h2C), 32'h1);
+    read_expect(ring_address(4, 'h44), 32'h6666_6666, "write during a soft reset's RESET_BUSY");
+    axil_read(ring_address(4, 'h18), status, resp);
+    if (resp != AXI_RESP_OKAY || status[0] != 1'b1) begin
+      fail($sformatf("STATUS %h with RESET_BUSY set by a soft reset", status));
+    end
+    if (seen_doorbell != 8'h10 || seen_abort != 8'h10 || irq_write_count[4] != 1) begin
+      fail($sformatf("pulses during a soft reset's RESET_BUSY: doorbell %b abort %b IRQ_STATUS %0d",
+                     seen_doorbell, seen_abort, irq_write_count[4]));
+    end
+    if (!reg_fe_ring_cfg[4].enable) fail("ENABLE not written during a soft reset's RESET_BUSY");
+
+    fe_reg_ring_status[4].own_reset_busy <= 1'b1;
+    clear_seen();
+    irq_write_count = '{default: 0};
+    write_ok(ring_address(4, 'h44), 32'h7777_7777);
+    write_ok(ring_address(4, 'h14), 32'h1);
+    write_ok(ring_address(4, 'h10), 32'h2);
+    write_ok(ring_address(4, 'h2C), 32'h3);
+    read_expect(ring_address(4, 'h44), 32'h6666_6666, "write during the ring's own reset");
+    if (seen_doorbell != 0 || seen_abort != 0 || irq_write_count[4] != 0) begin
+      fail("pulse during the ring's own reset");
+    end
+    if (!reg_fe_ring_cfg[4].enable) fail("CONTROL written during the ring's own reset");
+
+    fe_reg_ring_status[4].own_reset_busy <= 1'b0;
+    write_ok(ring_address(4, 'h44), 32'h8888_8888);
+    read_expect(ring_address(4, 'h44), 32'h8888_8888, "write after the ring's own reset");
+    fe_reg_ring_status[4].reset_busy <= 1'b0;
+  endtask
+
+  // IRQ_STATUS write pulses, one for every committed write of a ring's
+  // IRQ_STATUS whatever its data and strobes, with the clear carrying only
+  // the written ones of the flag bits
+  typedef struct {
+    int                   ring;
+    logic [IRQ_FLAGS-1:0] clear;
+  } irq_write_t;
+
+  irq_write_t  irq_writes [$];
+  int unsigned irq_write_count [NUM_RINGS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        if (reg_irq_write[ring]) begin
+          irq_writes.push_back('{ring, reg_irq_clear[ring]});
+          irq_write_count[ring]++;
+        end else if (reg_irq_clear[ring] != '0) begin
+          fail($sformatf("ring %0d IRQ_STATUS clear %b without its write pulse", ring,
+                         reg_irq_clear[ring]));
+        end
+      end
+    end
+  end
+
+  task automatic expect_irq_write(input int ring, input logic [IRQ_FLAGS-1:0] clear,
+                                  input string what);
+    /*verilator no_inline_task*/
+    repeat (2) @(posedge clk);
+    if (irq_writes.size() != 1) begin
+      fail($sformatf("%s: %0d IRQ_STATUS write pulses, expected 1", what, irq_writes.size()));
+    end else if (irq_writes[0].ring != ring || irq_writes[0].clear != clear) begin
+      fail($sformatf("%s: pulse of ring %0d clearing %b, expected ring %0d clearing %b", what,
+                     irq_writes[0].ring, irq_writes[0].clear, ring, clear));
+    end
+    irq_writes.delete();
+  endtask
+
+  task automatic expect_no_irq_write(input string what);
+    /*verilator no_inline_task*/
+    repeat (2) @(posedge clk);
+    if (irq_writes.size() != 0) begin
+      fail($sformatf("%s: %0d IRQ_STATUS write pulses, first of ring %0d", what,
+                     irq_writes.size(), irq_writes[0].ring));
+    end
+    irq_writes.delete();
+  endtask
+
+  task automatic test_irq_write();
+    /*verilator no_inline_task*/
+    int unsigned addresses[$] = '{'h0114, 'h1054, 'h107C};
+    int unsigned offsets[$] = '{'h18, 'h28, 'h30, 'h34, 'h10, 'h14};
+    irq_writes.delete();
+    write_ok(ring_address(1, 'h2C), 32'h0);
+    expect_irq_write(1, 2'b00, "write of 0");
+    write_ok(ring_address(2, 'h2C), 32'h3);
+    expect_irq_write(2, 2'b11, "write of both flags");
+    write_ok(ring_address(3, 'h2C), 32'hFFFF_FFFC);
+    expect_irq_write(3, 2'b00, "write of the bits above the flags");
+    write_ok(ring_address(4, 'h2C), 32'h3, 4'b0000);
+    expect_irq_write(4, 2'b00, "write with every strobe off");
+    write_ok(ring_address(5, 'h2C), 32'h0000_0302, 4'b1110);
+    expect_irq_write(5, 2'b00, "write with the flag byte's strobe off");
+    write_ok(ring_address(6, 'h2C), 32'h2, 4'b0001);
+    expect_irq_write(6, 2'b10, "write of ERROR on the flag byte");
+
+    // Back to back, one pulse each
+    irq_write_count = '{default: 0};
+    for (int index = 0; index < 3; index++) write_ok(ring_address(7, 'h2C), 32'(index));
+    repeat (2) @(posedge clk);
+    if (irq_write_count[7] != 3 || irq_writes.size() != 3) begin
+      fail($sformatf("three writes gave %0d pulses", irq_writes.size()));
+    end
+    irq_writes.delete();
+
+    // Other registers
+    foreach (offsets[index]) begin
+      write_ok(ring_address(0, offsets[index]), offsets[index] == 'h10 ? 32'h1 : 32'h3);
+      expect_no_irq_write($sformatf("write to ring offset %h", offsets[index]));
+    end
+    foreach (addresses[index]) begin
+      logic [1:0] resp;
+      axil_write(addresses[index], 32'h3, 4'hF, resp, 0);
+      expect_no_irq_write($sformatf("write to %h", addresses[index]));
+    end
+    write_ok('h0008, 32'h3);
+    expect_no_irq_write("write to CONTROL");
+
+    // A ring's own reset ignores the write, the soft reset's ring resets do not
+    fe_reg_ring_status[2].reset_busy     <= 1'b1;
+    fe_reg_ring_status[2].own_reset_busy <= 1'b1;
+    write_ok(ring_address(2, 'h2C), 32'h3);
+    expect_no_irq_write("write during the ring's own reset");
+    fe_reg_ring_status[2].own_reset_busy <= 1'b0;
+    write_ok(ring_address(2, 'h2C), 32'h1);
+    expect_irq_write(2, 2'b01, "write during a soft reset's RESET_BUSY");
+    fe_reg_ring_status[2].reset_busy <= 1'b0;
+  endtask
+
+  // SOFT_ANSWERED rises in the cycle after the B handshake of the SOFT_RESET
+  // write, not when the response is first presented, and falls a cycle after
+  // the hold
+  bit recording = 1'b0;
+  bit trace_answered [$];
+  bit trace_hold [$];
+  bit trace_bvalid [$];
+  bit trace_handshake [$];
+
+  always @(posedge clk) begin
+    if (recording) begin
+      trace_answered.push_back(reg_soft_answered);
+      trace_hold.push_back(reg_wr_hold);
+      trace_bvalid.push_back(s_axil_bvalid);
+      trace_handshake.push_back(s_axil_bvalid && s_axil_bready);
+    end
+  end
+
+  // A write whose response is left waiting DELAY cycles after it is first
+  // presented
+  task automatic write_late_ready(input int unsigned address, input logic [31:0] data,
+                                  input logic [3:0] strobe, input int delay);
+    /*verilator no_inline_task*/
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    @(posedge clk);
+    s_axil_awaddr  <= AXIL_ADDR_W'(address);
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= strobe;
+    s_axil_awvalid <= 1'b1;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_bready  <= (delay == 0);
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_done = 1'b1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_done = 1'b1;
+        s_axil_wvalid <= 1'b0;
+      end
+    end
+    do @(posedge clk); while (!s_axil_bvalid);
+    if (delay != 0) begin
+      repeat (delay - 1) @(posedge clk);
+      s_axil_bready <= 1'b1;
+      @(posedge clk);
+    end
+    s_axil_bready <= 1'b0;
+  endtask
+
+  // The front end reports the soft reset busy for BUSY cycles from its pulse
+  task automatic soft_busy(input int busy);
+    /*verilator no_inline_task*/
+    while (!reg_fe_soft_reset) @(posedge clk);
+    #1 fe_reg_global_status.soft_reset_busy = 1'b1;
+    repeat (busy) @(posedge clk);
+    #1 fe_reg_global_status.soft_reset_busy = 1'b0;
+  endtask
+
+  task automatic check_answered_trace(input int delay, input bit soft_write, input string what);
+    /*verilator no_inline_task*/
+    int first_bvalid = -1;
+    int handshake = -1;
+    int last_hold = -1;
+    for (int index = 0; index < trace_answered.size(); index++) begin
+      if (trace_bvalid[index] && first_bvalid < 0) first_bvalid = index;
+      if (trace_handshake[index] && handshake < 0) handshake = index;
+      if (trace_hold[index]) last_hold = index;
+    end
+    if (first_bvalid < 0 || handshake < 0) begin
+      fail($sformatf("%s: no response recorded", what));
+      return;
+    end
+    if (handshake - first_bvalid != delay) begin
+      fail($sformatf("%s: handshake %0d cycles after BVALID", what, handshake - first_bvalid));
+    end
+    if (soft_write && (last_hold < 0 || last_hold <= handshake)) begin
+      fail($sformatf("%s: the hold ended before the handshake", what));
+      return;
+    end
+    for (int index = 0; index < trace_answered.size(); index++) begin
+      bit expected;
+      expected = soft_write && index > handshake && index <= last_hold + 1;
+      if (trace_answered[index] != expected) begin
+        fail($sformatf("%s: reg_soft_answered %0d, expected %0d, %0d cycles after BVALID", what,
+                       trace_answered[index], expected, index - first_bvalid));
+      end
+    end
+  endtask
+
+  task automatic test_soft_answered();
+    /*verilator no_inline_task*/
+    int delays[$] = '{0, 1, 5};
+    fe_reg_global_status.soft_reset_busy = 1'b0;
+    foreach (delays[index]) begin
+      string what;
+      what = $sformatf("SOFT_RESET answered %0d cycles after BVALID", delays[index]);
+      trace_answered.delete();
+      trace_hold.delete();
+      trace_bvalid.delete();
+      trace_handshake.delete();
+      recording = 1'b1;
+      fork
+        write_late_ready('h0008, 32'h100, 4'hF, delays[index]);
+        soft_busy(20);
+      join
+      // A CONTROL write without SOFT_RESET inside the hold leaves it set
+      if (index == 2) write_ok('h0008, 32'h1);
+      while (reg_wr_hold) @(posedge clk);
+      repeat (4) @(posedge clk);
+      recording = 1'b0;
+      check_answered_trace(delays[index], 1'b1, what);
+    end
+
+    // CONTROL writes that request no soft reset
+    for (int round = 0; round < 2; round++) begin
+      string what;
+      what = round == 0 ? "CONTROL write without SOFT_RESET" : "SOFT_RESET without its strobe";
+      trace_answered.delete();
+      trace_hold.delete();
+      trace_bvalid.delete();
+      trace_handshake.delete();
+      recording = 1'b1;
+      write_late_ready('h0008, round == 0 ? 32'h3 : 32'h103, round == 0 ? 4'hF : 4'b1101, 1);
+      repeat (6) @(posedge clk);
+      recording = 1'b0;
+      check_answered_trace(1, 1'b0, what);
+    end
+  endtask
+
   // No ready in reset and in the first cycle after it, then a write at once
   task automatic test_port_reset();
     /*verilator no_inline_task*/
@@ -584,6 +860,9 @@ module tb;
       "reset_busy":   test_reset_busy();
       "port_reset":   test_port_reset();
       "soft_hold":    test_soft_hold();
+      "soft_answered": test_soft_answered();
+      "irq_write":    test_irq_write();
+      "soft_ring_writes": test_soft_ring_writes();
       default:        fail($sformatf("unknown mode %s", mode));
     endcase
 
