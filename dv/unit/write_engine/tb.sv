@@ -395,6 +395,61 @@ module tb;
     end
   end
 
+  // SOFT RESET MARKS
+  // A status or MSI ack is marked late when its B was taken while
+  // fe_wr_soft_answered was high, and a dropped line's ack when the hold was
+  // up as it was dropped. The ack comes two cycles after its B.
+  localparam axi_id_t STATUS_ID = axi_id_t'(NUM_JOB_TAGS);
+  localparam axi_id_t MSI_ID = axi_id_t'(NUM_JOB_TAGS + 1);
+
+  bit          status_b_seen [2];
+  bit          status_b_late [2];
+  bit          msi_b_seen [2];
+  bit          msi_b_late [2];
+  bit          hold_prev = 1'b0;
+  int unsigned fe_acks_late = 0;
+  int unsigned irq_acks_late = 0;
+  bit          fe_ack_late;
+  bit          irq_ack_late;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      status_b_seen = '{default: 1'b0};
+      msi_b_seen    = '{default: 1'b0};
+      hold_prev     = 1'b0;
+    end else begin
+      if (wr_fe_ack_valid) begin
+        bit expected;
+        expected    = status_b_seen[1] ? status_b_late[1] : hold_prev;
+        fe_ack_late = wr_fe_ack.soft_late;
+        if (wr_fe_ack.soft_late) fe_acks_late++;
+        if (wr_fe_ack.soft_late != expected) begin
+          fail($sformatf("status ack of ring %0d %s marked late", wr_fe_ack.ring,
+                         expected ? "not" : "wrongly"));
+        end
+      end
+      if (wr_irq_ack_valid) begin
+        bit expected;
+        expected     = msi_b_seen[1] ? msi_b_late[1] : hold_prev;
+        irq_ack_late = wr_irq_ack.soft_late;
+        if (wr_irq_ack.soft_late) irq_acks_late++;
+        if (wr_irq_ack.soft_late != expected) begin
+          fail($sformatf("MSI ack of ring %0d %s marked late", wr_irq_ack.ring,
+                         expected ? "not" : "wrongly"));
+        end
+      end
+      status_b_seen[1] = status_b_seen[0];
+      status_b_late[1] = status_b_late[0];
+      msi_b_seen[1]    = msi_b_seen[0];
+      msi_b_late[1]    = msi_b_late[0];
+      status_b_seen[0] = m_axi_bvalid && m_axi_bready && m_axi_bid == STATUS_ID;
+      msi_b_seen[0]    = m_axi_bvalid && m_axi_bready && m_axi_bid == MSI_ID;
+      status_b_late[0] = fe_wr_soft_answered;
+      msi_b_late[0]    = fe_wr_soft_answered;
+      hold_prev        = fe_wr_hold;
+    end
+  end
+
   // ==========================================================================
   // TEST HELPERS
   // ==========================================================================
@@ -1641,6 +1696,145 @@ module tb;
     end
   endtask
 
+  // The B of a status or MSI line is taken STEP cycles after
+  // fe_wr_soft_answered rises, or before it for a negative STEP. The ack is
+  // marked late from the cycle in which the flop rises.
+  task automatic late_b_round(input bit msi, input int step);
+    /*verilator no_inline_task*/
+    axi_id_t         id;
+    int unsigned     acks_before;
+    int              rise;
+    int              waited;
+    bit              want_late;
+    longint unsigned address;
+    string           what;
+    id      = msi ? MSI_ID : STATUS_ID;
+    address = (msi ? MSI_REGION : STATUS_REGION) + 64'(64 * (step + 8));
+    what    = $sformatf("%s B %0d cycles after the answer", msi ? "MSI" : "status", step);
+    b_ready_percent = 0;
+    line_queue[msi ? WR_PORT_MSI : WR_PORT_STATUS].push_back(
+        make_line(msi ? WR_KIND_MSI : WR_KIND_STATUS, 1, 3, address,
+                  msi ? 64'h0000_0000_0000_00F0 : DESC_STATUS_STRB));
+    waited = 0;
+    while (b_queue[id].size() == 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (b_queue[id].size() == 0) begin
+      fail($sformatf("%s: the line was never written", what));
+      b_ready_percent = 100;
+      return;
+    end
+    wait_cycles(latency_max + 2);
+    acks_before = msi ? irq_acks : fe_acks;
+
+    // The B is presented at step 1, in the cycle after its release at step 0,
+    // and answered rises at step 1 - STEP. The hold comes before both.
+    rise = 1 - step;
+    for (int index = -5; index <= 4; index++) begin
+      @(negedge clk);
+      if (index == ((rise < 0) ? rise : 0) - 2) fe_wr_hold = 1'b1;
+      if (index == rise) fe_wr_soft_answered = 1'b1;
+      if (index == 0) b_ready_percent = 100;
+      if ((index == 1) != (m_axi_bvalid && m_axi_bid == id)) begin
+        fail($sformatf("%s: B presented %0d at step %0d", what, m_axi_bvalid, index));
+      end
+    end
+    waited = 0;
+    while ((msi ? irq_acks : fe_acks) == acks_before && waited < 20) begin
+      @(posedge clk);
+      waited++;
+    end
+    want_late = step >= 0;
+    if ((msi ? irq_acks : fe_acks) != acks_before + 1) begin
+      fail($sformatf("%s: %0d acks", what, (msi ? irq_acks : fe_acks) - acks_before));
+    end else if ((msi ? irq_ack_late : fe_ack_late) != want_late) begin
+      fail($sformatf("%s: ack marked %0d, expected %0d", what,
+                     msi ? irq_ack_late : fe_ack_late, want_late));
+    end
+    @(negedge clk);
+    fe_wr_hold          = 1'b0;
+    fe_wr_soft_answered = 1'b0;
+    wait_cycles(4);
+  endtask
+
+  // Status and MSI lines that reach the engine in the soft reset hold are
+  // dropped, before and after the answer, and their acks are marked late.
+  // Lines and acks outside the hold are not marked.
+  task automatic drop_round(input bit answered, input bit hold);
+    /*verilator no_inline_task*/
+    int unsigned fe_before;
+    int unsigned irq_before;
+    int unsigned aw_before;
+    int unsigned fe_errors_before;
+    int unsigned irq_errors_before;
+    int          waited;
+    string       what;
+    what = hold ? (answered ? "lines in the hold after the answer" :
+                              "lines in the hold before the answer") : "lines after the hold";
+    @(negedge clk);
+    fe_wr_hold          = hold;
+    fe_wr_soft_answered = answered;
+    wait_cycles(2);
+    fe_before         = fe_acks;
+    irq_before        = irq_acks;
+    fe_errors_before  = fe_ack_errors;
+    irq_errors_before = irq_ack_errors;
+    aw_before         = aw_count;
+    for (int ring = 0; ring < 3; ring++) begin
+      line_queue[WR_PORT_STATUS].push_back(make_line(WR_KIND_STATUS, 0, ring,
+                                                     STATUS_REGION + 64 * (ring + 40),
+                                                     DESC_STATUS_STRB));
+      line_queue[WR_PORT_MSI].push_back(make_line(WR_KIND_MSI, 0, ring + 4,
+                                                  MSI_REGION + 64 * (ring + 40),
+                                                  64'h0000_0000_0000_F000));
+    end
+    waited = 0;
+    while ((fe_acks - fe_before < 3 || irq_acks - irq_before < 3) && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (fe_acks - fe_before != 3 || irq_acks - irq_before != 3) begin
+      fail($sformatf("%s: %0d status and %0d MSI acks, expected 3 each", what,
+                     fe_acks - fe_before, irq_acks - irq_before));
+    end
+    if (hold) begin
+      if (aw_count != aw_before) fail($sformatf("%s: %0d lines issued", what,
+                                                aw_count - aw_before));
+      if (fe_ack_errors - fe_errors_before != 3 || irq_ack_errors - irq_errors_before != 3) begin
+        fail($sformatf("%s: dropped lines not acked as failed writes", what));
+      end
+    end else begin
+      if (aw_count - aw_before != 6) fail($sformatf("%s: %0d lines issued", what,
+                                                    aw_count - aw_before));
+      if (fe_ack_errors != fe_errors_before || irq_ack_errors != irq_errors_before) begin
+        fail($sformatf("%s: failed acks", what));
+      end
+    end
+    if (fe_ack_late != hold || irq_ack_late != hold) begin
+      fail($sformatf("%s: last acks marked %0d and %0d", what, fe_ack_late, irq_ack_late));
+    end
+  endtask
+
+  task automatic test_soft_late();
+    /*verilator no_inline_task*/
+    int unsigned late_before;
+    allowed_low.push_back(STATUS_REGION);
+    allowed_high.push_back(MSI_REGION + 64'h1000);
+    drop_round(1'b0, 1'b0);
+    if (fe_acks_late != 0 || irq_acks_late != 0) fail("ordinary acks marked late");
+    for (int msi = 0; msi < 2; msi++) begin
+      for (int step = -3; step <= 3; step++) late_b_round(1'(msi), step);
+    end
+    late_before = fe_acks_late + irq_acks_late;
+    drop_round(1'b0, 1'b1);
+    drop_round(1'b1, 1'b1);
+    drop_round(1'b0, 1'b0);
+    $display("soft_late: %0d status and %0d MSI acks marked late", fe_acks_late, irq_acks_late);
+    if (fe_acks_late + irq_acks_late != late_before + 12) fail("dropped lines not marked late");
+    check_memory(1'b0);
+  endtask
+
   // A status or MSI line whose two owner copies are both damaged: an address
   // bit of the line, the check bit of the copy and a data bit, so the FIFO
   // parity fails too. The line is not written, and its ring, known as that of
@@ -1960,6 +2154,7 @@ module tb;
       "abort_line": test_abort_line();
       "soft_hold_open": test_soft_hold_open();
       "soft_hold_lines": test_soft_hold_lines();
+      "soft_late": test_soft_late();
       "parity_lost_owner": test_parity_lost_owner();
       "bypass":   test_status_bypass();
       "rate":     test_rate();
