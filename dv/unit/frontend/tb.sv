@@ -183,6 +183,7 @@ module tb;
   int unsigned rd_corrected_per_mille = 0;  // lines marked corrected at random
   addr_t       param_base = 48'h40_0000;  // parameter blocks, 512 bytes a job id
   bit          wr_error_line  [line_index_t];  // SLVERR on a write of this line
+  bit          wr_soft_late = 1'b0;  // acks marked as taken after a soft reset's answer
 
   // ==========================================================================
   // BOOKKEEPING
@@ -363,6 +364,7 @@ module tb;
   always @(posedge clk) begin
     wr_fe_line_ready <= (next_random() % 100) < wr_ready_percent;
     wr_fe_ack_valid  <= 1'b0;
+    wr_fe_ack.soft_late <= wr_soft_late;
 
     if (rst_n && fe_wr_line_valid && wr_fe_line_ready) begin
       automatic wr_ack_entry_t ack;

@@ -941,6 +941,140 @@ task automatic test_reset_irq_busy();
 endtask
 
 // ============================================================================
+// STATUS RESPONSES DURING A SOFT RESET
+// ============================================================================
+// A status response taken before the soft reset was answered arrives during
+// it and raises its event, unless the write engine marked it late or the
+// ring's own reset came before the soft reset. A descriptor read error that
+// returns during the soft reset raises nothing.
+typedef struct {
+  bit ioc;
+  bit error;
+  bit late;
+  bit own_reset;
+} soft_case_t;
+
+bit          soft_event_watch = 1'b0;
+irq_event_t  soft_events [$];
+
+always @(posedge clk) begin
+  if (rst_n && soft_event_watch && fe_irq_event_valid) soft_events.push_back(fe_irq_event);
+end
+
+task automatic soft_status_round(int ring, soft_case_t soft_case);
+  int     id;
+  bit     ack_seen = 1'b0;
+  bit     want_event;
+  longint limit;
+  string  what;
+  what = $sformatf("ring %0d", ring);
+  if (soft_case.ioc) what = {what, " IOC"};
+  if (soft_case.error) what = {what, " failed status response"};
+  else what = {what, " good status response"};
+  if (soft_case.late) what = {what, " marked late"};
+  if (soft_case.own_reset) what = {what, " after the ring's own reset"};
+  what = {what, " during the soft reset"};
+  setup_ring(ring, 1'b0, 2);
+  if (next_id % 2 != int'(soft_case.ioc)) next_id++;
+  id = post_job(ring);
+  if (soft_case.error) wr_error_line[desc_line(id)] = 1'b1;
+  enable_ring(ring);
+  ring_doorbell(ring);
+  limit = cycle + 5000;
+  do @(negedge clk); while (status_out[ring] == 0 && cycle < limit);
+  if (status_out[ring] == 0) begin
+    fail($sformatf("%s: no status line was taken", what));
+    return;
+  end
+
+  soft_events.delete();
+  soft_event_watch = 1'b1;
+  if (soft_case.own_reset) begin
+    pulse_ring_reset(ring);
+    wait_cycles(3);
+  end
+  wr_soft_late = soft_case.late;
+  pulse_soft_reset();
+  while (global_status.soft_reset_busy) begin
+    @(negedge clk);
+    if (wr_fe_ack_valid && wr_fe_ack.kind == WR_KIND_STATUS && int'(wr_fe_ack.ring) == ring) begin
+      ack_seen = 1'b1;
+    end
+  end
+  wr_soft_late = 1'b0;
+  wait_cycles(4);
+  soft_event_watch = 1'b0;
+  if (!ack_seen) fail($sformatf("%s: the response did not come during the soft reset", what));
+
+  want_event = !soft_case.late && !soft_case.own_reset;
+  if (soft_events.size() != int'(want_event)) begin
+    fail($sformatf("%s: %0d interrupt events, expected %0d", what, soft_events.size(),
+                   want_event));
+  end else if (want_event && (int'(soft_events[0].ring) != ring
+                              || soft_events[0].ioc != soft_case.ioc
+                              || soft_events[0].error != soft_case.error)) begin
+    fail($sformatf("%s: event of ring %0d with IOC %0d and error %0d", what,
+                   soft_events[0].ring, soft_events[0].ioc, soft_events[0].error));
+  end
+
+  ring_cfg[ring].enable = 1'b0;
+  wr_error_line.delete();
+  forget_ring(ring);
+  forget_status(ring);
+  wait_cycles(20);
+endtask
+
+task automatic test_soft_status_events();
+  soft_case_t cases[$] = '{
+      '{1'b1, 1'b0, 1'b0, 1'b0},
+      '{1'b0, 1'b1, 1'b0, 1'b0},
+      '{1'b0, 1'b0, 1'b0, 1'b0},
+      '{1'b1, 1'b0, 1'b1, 1'b0},
+      '{1'b1, 1'b1, 1'b1, 1'b0},
+      '{1'b1, 1'b0, 1'b0, 1'b1},
+      '{1'b1, 1'b1, 1'b0, 1'b1}
+  };
+  int     id;
+  bit     returned = 1'b0;
+  longint limit;
+  wr_latency_min = 150;
+  wr_latency_max = 150;
+  foreach (cases[index]) soft_status_round(index, cases[index]);
+
+  // A descriptor read that fails and returns during the soft reset
+  rd_latency_min = 150;
+  rd_latency_max = 150;
+  setup_ring(7, 1'b0, 2);
+  id = post_job(7);
+  rd_error_line[desc_line(id)] = 1'b1;
+  soft_events.delete();
+  soft_event_watch = 1'b1;
+  enable_ring(7);
+  ring_doorbell(7);
+  wait_read_issued(position[7][0]);
+  limit = cycle + 100;
+  while (rd_beats.size() == 0 && cycle < limit) @(posedge clk);
+  pulse_soft_reset();
+  while (global_status.soft_reset_busy) begin
+    @(negedge clk);
+    if (rd_fe_data_valid && rd_fe_data.stream == STREAM_W'(STREAM_FRONTEND) && rd_fe_data.error) begin
+      returned = 1'b1;
+    end
+  end
+  wait_cycles(4);
+  soft_event_watch = 1'b0;
+  if (!returned) fail("the failed descriptor read did not return during the soft reset");
+  if (soft_events.size() != 0) begin
+    fail($sformatf("%0d events after a descriptor read error during the soft reset",
+                   soft_events.size()));
+  end
+  ring_cfg[7].enable = 1'b0;
+  while (rd_beats.size() != 0) @(posedge clk);
+  rd_error_line.delete();
+  forget_ring(7);
+endtask
+
+// ============================================================================
 // CORRECTED DESCRIPTOR AND PARAMETER BLOCK LINES
 // ============================================================================
 function automatic line_index_t param_line(int id, int line);
@@ -1078,6 +1212,7 @@ task automatic run_test(string name);
     "reset_count":   test_reset_count();
     "reset_irq_busy": test_reset_irq_busy();
     "corrected":     test_corrected();
+    "soft_status_events": test_soft_status_events();
     default:         fail($sformatf("unknown test %s", name));
   endcase
 endtask
