@@ -762,7 +762,8 @@ module tb;
     // CONTROL writes that request no soft reset
     for (int round = 0; round < 2; round++) begin
       string what;
-      what = round == 0 ? "CONTROL write without SOFT_RESET" : "SOFT_RESET without its strobe";
+      if (round == 0) what = "CONTROL write without SOFT_RESET";
+      else what = "SOFT_RESET without its strobe";
       trace_answered.delete();
       trace_hold.delete();
       trace_bvalid.delete();

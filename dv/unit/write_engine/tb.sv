@@ -424,8 +424,8 @@ module tb;
         fe_ack_late = wr_fe_ack.soft_late;
         if (wr_fe_ack.soft_late) fe_acks_late++;
         if (wr_fe_ack.soft_late != expected) begin
-          fail($sformatf("status ack of ring %0d %s marked late", wr_fe_ack.ring,
-                         expected ? "not" : "wrongly"));
+          fail($sformatf("status ack of ring %0d marked %0d, expected %0d", wr_fe_ack.ring,
+                         wr_fe_ack.soft_late, expected));
         end
       end
       if (wr_irq_ack_valid) begin
@@ -434,8 +434,8 @@ module tb;
         irq_ack_late = wr_irq_ack.soft_late;
         if (wr_irq_ack.soft_late) irq_acks_late++;
         if (wr_irq_ack.soft_late != expected) begin
-          fail($sformatf("MSI ack of ring %0d %s marked late", wr_irq_ack.ring,
-                         expected ? "not" : "wrongly"));
+          fail($sformatf("MSI ack of ring %0d marked %0d, expected %0d", wr_irq_ack.ring,
+                         wr_irq_ack.soft_late, expected));
         end
       end
       status_b_seen[1] = status_b_seen[0];
@@ -1710,7 +1710,8 @@ module tb;
     string           what;
     id      = msi ? MSI_ID : STATUS_ID;
     address = (msi ? MSI_REGION : STATUS_REGION) + 64'(64 * (step + 8));
-    what    = $sformatf("%s B %0d cycles after the answer", msi ? "MSI" : "status", step);
+    what    = $sformatf("B %0d cycles after the answer", step);
+    what    = msi ? {"MSI ", what} : {"status ", what};
     b_ready_percent = 0;
     line_queue[msi ? WR_PORT_MSI : WR_PORT_STATUS].push_back(
         make_line(msi ? WR_KIND_MSI : WR_KIND_STATUS, 1, 3, address,
@@ -1770,8 +1771,9 @@ module tb;
     int unsigned irq_errors_before;
     int          waited;
     string       what;
-    what = hold ? (answered ? "lines in the hold after the answer" :
-                              "lines in the hold before the answer") : "lines after the hold";
+    if (!hold) what = "lines after the hold";
+    else if (answered) what = "lines in the hold after the answer";
+    else what = "lines in the hold before the answer";
     @(negedge clk);
     fe_wr_hold          = hold;
     fe_wr_soft_answered = answered;
