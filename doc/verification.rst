@@ -46,7 +46,7 @@ Unit benches
      - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flipped corrected mark in a prefetch slot stopping its ring with the other rings going on and the ring running again after its reset (``slot_parity``), a flipped parameter block line failing its own job with the line's address (``param_parity``) and a flipped running job's status word written as its failure (``status_word_parity``), each with one event naming its FIFO, a flip armed through the injection port landing on the first descriptor read, double flips armed through the port finding nothing and every job of the ring completing (``inject_double``), JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone). A corrected descriptor line or parameter block line sets FLAGS bit 2 of its own job alone, in the dispatched job and its written status, through a two-deep prefetch and in chain mode, and a corrected line of a descriptor that is not owned or is dropped by a ring reset marks no job (``frontend.corrected``, and ``corrected_random_s1`` and ``_s2`` with lines corrected at random among aborts, ring resets and quiesce). The sequencer reports the flag that the front end dispatched with the job, and not for the job after it (``sequencer.front_corrected``). An MSI line held by the interrupt controller keeps its ring's RESET_BUSY set after the ring's reset until the line is gone, and holds no other ring (``frontend.reset_irq_busy``)
    * - ``registers``, ``irq``
      - registers and interrupts
-     - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, ring writes ignored while the ring's own reset is busy and accepted while only a soft reset's ring resets are (``soft_ring_writes``), one IRQ_STATUS write pulse for every committed write of the register whatever its data and strobes (``irq_write``), SOFT_ANSWERED rising in the cycle after the SOFT_RESET write's handshake with BREADY 0, 1 and 5 cycles late and falling a cycle after the hold (``soft_answered``), coalescing count and watchdog, set winning over clear, an MSI after every IRQ_STATUS write that leaves an unmasked flag set, writes of 0 and of a clear flag included, and none after one that leaves none (``irq_write_msi``, with every MSI of every run checked against a model of the requests), events from three cycles before to two cycles after a ring reset leaving no flag, interrupt or MSI after it, the count, watchdog, MSI in flight and MSI line cleared by a soft reset that keeps the flags, events and unmarked MSI error responses in its hold setting flags and sending no MSI in the hold or after it while a marked response sets none (``soft_hold_events``, ``soft_hold_msi_ack``), no watchdog expiry in the hold (``soft_hold_watchdog``), an MSI line held for the write engine dropped when its ring's reset lands 0 to 10 cycles into the hold, with ready rising in the reset cycle or later, another ring's MSI sent in its place and a later MSI of the ring sent again (``ring_reset_held``, and ``random_held_1`` and ``random_held_2`` with 15% ready and random resets), the error response of an MSI taken before its ring's reset, 0 to 20 cycles after it, raising no flag and no MSI while the same response without a reset, or with another ring's reset, does (``ring_reset_bad_ack``), and each interrupt output following its flags a cycle later
+     - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, ring writes ignored while the ring's RESET_BUSY is set and accepted during a soft reset, which leaves RESET_BUSY clear (``soft_ring_writes``), one IRQ_STATUS write pulse for every committed write of the register whatever its data and strobes (``irq_write``), SOFT_ANSWERED rising in the cycle after the SOFT_RESET write's handshake with BREADY 0, 1 and 5 cycles late and falling a cycle after the hold (``soft_answered``), coalescing count and watchdog, set winning over clear, an MSI after every IRQ_STATUS write that leaves an unmasked flag set, writes of 0 and of a clear flag included, and none after one that leaves none (``irq_write_msi``, with every MSI of every run checked against a model of the requests), events from three cycles before to two cycles after a ring reset leaving no flag, interrupt or MSI after it, the count, watchdog, MSI in flight and MSI line cleared by a soft reset that keeps the flags, events and unmarked MSI error responses in its hold setting flags and sending no MSI in the hold or after it while a marked response sets none (``soft_hold_events``, ``soft_hold_msi_ack``), no watchdog expiry in the hold (``soft_hold_watchdog``), an MSI line held for the write engine dropped when its ring's reset lands 0 to 10 cycles into the hold, with ready rising in the reset cycle or later, another ring's MSI sent in its place and a later MSI of the ring sent again (``ring_reset_held``, and ``random_held_1`` and ``random_held_2`` with 15% ready and random resets), the error response of an MSI taken before its ring's reset, 0 to 20 cycles after it, raising no flag and no MSI while the same response without a reset, or with another ring's reset, does (``ring_reset_bad_ack``), and each interrupt output following its flags a cycle later
    * - ``write_engine``
      - write engine
      - stream packing against an expected memory image, 4 KB splitting, capacity overflow writing nothing outside the buffer, line writes with strobes, abort with bursts issued, settle after every response, status not blocked behind data, flipped bits in each queue failing exactly the owning job or ring (and every job for a tag whose copies are both damaged), bursts and lines with a damaged address or length dropped with nothing written outside the buffers and the stream buffers still in step for a clean job after them, W path entries of status and MSI lines, an uncorrectable line buffer word failing its burst's job alone, a poisoned beat at a stream port failing its job alone with none of its bytes written and the FIFO number of its stream logged, a corrected line buffer read setting the job's corrected flag, a flip armed through the injection port taken by the next status queue entry, the soft reset hold in mid-traffic, status and MSI lines taken during the hold answered as failed and never issued while those taken before it are issued with every strobe off (``soft_hold_lines``), the late mark on the ack of every status and MSI B taken from the cycle in which the soft reset's answer reaches the engine and of every line dropped in the hold, checked on every ack of every run and around that cycle (``soft_late``), and the rate

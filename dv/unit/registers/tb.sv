@@ -497,33 +497,32 @@ module tb;
     read_expect(ring_address(4, 'h44), 32'h6666_6666, "write after RESET_BUSY");
   endtask
 
-  // Ring writes go on while only the soft reset's ring resets keep
-  // RESET_BUSY set, and are ignored while the ring's own reset does
+  // Ring writes go on during a soft reset, and are ignored while the ring's
+  // own reset keeps RESET_BUSY set
   task automatic test_soft_ring_writes();
     /*verilator no_inline_task*/
     logic [31:0] status;
     logic [ 1:0] resp;
     write_ok(ring_address(4, 'h44), 32'h5555_5555);
-    fe_reg_ring_status[4].reset_busy     <= 1'b1;
-    fe_reg_ring_status[4].own_reset_busy <= 1'b0;
+    fe_reg_global_status.soft_reset_busy <= 1'b1;
     clear_seen();
     irq_write_count = '{default: 0};
     write_ok(ring_address(4, 'h44), 32'h6666_6666);
     write_ok(ring_address(4, 'h14), 32'h1);
     write_ok(ring_address(4, 'h10), 32'h3);
     write_ok(ring_address(4, 'h2C), 32'h1);
-    read_expect(ring_address(4, 'h44), 32'h6666_6666, "write during a soft reset's RESET_BUSY");
+    read_expect(ring_address(4, 'h44), 32'h6666_6666, "write during a soft reset");
     axil_read(ring_address(4, 'h18), status, resp);
-    if (resp != AXI_RESP_OKAY || status[0] != 1'b1) begin
-      fail($sformatf("STATUS %h with RESET_BUSY set by a soft reset", status));
+    if (resp != AXI_RESP_OKAY || status[0] != 1'b0) begin
+      fail($sformatf("STATUS %h with RESET_BUSY clear during a soft reset", status));
     end
     if (seen_doorbell != 8'h10 || seen_abort != 8'h10 || irq_write_count[4] != 1) begin
-      fail($sformatf("pulses during a soft reset's RESET_BUSY: doorbell %b abort %b IRQ_STATUS %0d",
+      fail($sformatf("pulses during a soft reset: doorbell %b abort %b IRQ_STATUS %0d",
                      seen_doorbell, seen_abort, irq_write_count[4]));
     end
-    if (!reg_fe_ring_cfg[4].enable) fail("ENABLE not written during a soft reset's RESET_BUSY");
+    if (!reg_fe_ring_cfg[4].enable) fail("ENABLE not written during a soft reset");
 
-    fe_reg_ring_status[4].own_reset_busy <= 1'b1;
+    fe_reg_ring_status[4].reset_busy <= 1'b1;
     clear_seen();
     irq_write_count = '{default: 0};
     write_ok(ring_address(4, 'h44), 32'h7777_7777);
@@ -536,10 +535,10 @@ module tb;
     end
     if (!reg_fe_ring_cfg[4].enable) fail("CONTROL written during the ring's own reset");
 
-    fe_reg_ring_status[4].own_reset_busy <= 1'b0;
+    fe_reg_ring_status[4].reset_busy <= 1'b0;
     write_ok(ring_address(4, 'h44), 32'h8888_8888);
     read_expect(ring_address(4, 'h44), 32'h8888_8888, "write after the ring's own reset");
-    fe_reg_ring_status[4].reset_busy <= 1'b0;
+    fe_reg_global_status.soft_reset_busy <= 1'b0;
   endtask
 
   // IRQ_STATUS write pulses, one for every committed write of a ring's
@@ -630,15 +629,15 @@ module tb;
     write_ok('h0008, 32'h3);
     expect_no_irq_write("write to CONTROL");
 
-    // A ring's own reset ignores the write, the soft reset's ring resets do not
+    // A ring's own reset ignores the write, a soft reset does not
+    fe_reg_global_status.soft_reset_busy <= 1'b1;
     fe_reg_ring_status[2].reset_busy     <= 1'b1;
-    fe_reg_ring_status[2].own_reset_busy <= 1'b1;
     write_ok(ring_address(2, 'h2C), 32'h3);
     expect_no_irq_write("write during the ring's own reset");
-    fe_reg_ring_status[2].own_reset_busy <= 1'b0;
-    write_ok(ring_address(2, 'h2C), 32'h1);
-    expect_irq_write(2, 2'b01, "write during a soft reset's RESET_BUSY");
     fe_reg_ring_status[2].reset_busy <= 1'b0;
+    write_ok(ring_address(2, 'h2C), 32'h1);
+    expect_irq_write(2, 2'b01, "write during a soft reset");
+    fe_reg_global_status.soft_reset_busy <= 1'b0;
   endtask
 
   // SOFT_ANSWERED rises in the cycle after the B handshake of the SOFT_RESET
