@@ -230,6 +230,10 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
      - the soft reset swept across a FILTER's status response and its MSI and across IRQ_STATUS writes that ask for an MSI, with AWREADY low for varying spans, the same checks, and IRQ_STATUS read against the flags the specification keeps (fails, Known issues)
    * - ``soft_reset_reads``
      - 30 trials of a soft reset with descriptor and parameter block reads pending or about to be requested and ARREADY throttled: no read may be first presented after ARREADY has been high in four cycles since the answer (fails, Known issues)
+   * - ``soft_reset_ring_writes``
+     - a W1C of ERROR on a ring that holds ERROR from a FILTER failing with DESC_ERROR, and writes of IRQ_MASK and COALESCE on another ring, each answered at every offset from 2 to 14 cycles after the SOFT_RESET answer, with the engine idle and with a descriptor read held across the window (104 trials). The register port takes a write address at the earliest in the cycle in which the write before it is answered and answers two cycles later, so no write can be answered 1 cycle after the answer, and the two writes overlap on the port for the small offsets. Once SOFT_RESET_BUSY reads clear, ERROR must read clear and the written values must read back. As a control, the same IRQ_MASK and COALESCE writes answered 2 to 14 cycles after a ring's own RESET, with RESET_BUSY read set after them, must leave the old values (fails, Known issues)
+   * - ``soft_reset_read_sweep``
+     - the reads of ``soft_reset_reads`` with ARREADY always high and SOFT_RESET answered at every offset from 2 to 60 cycles after the last doorbell answer (59 trials). No read may be first presented once ARREADY has been high in four cycles after the answer. Each trial records whether the front end's read command was valid and not taken in the answer cycle, read by hierarchical reference for coverage only, and the run fails if no trial reached it. Two rings run a clean FILTER after each trial (fails, Known issues)
    * - ``irq_status_write_msi``
      - an IRQ_STATUS write of 0 and one that clears ERROR alone, each with COMPLETION set under the mask, must each send one MSI (fails, Known issues)
 
@@ -1127,6 +1131,8 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The top monitor counts one cause (a status response or an IRQ_STATUS write) for each MSI. Requests made while an MSI is in flight are merged into one more MSI, and in ``reset_msi_held_sweep`` the monitor counted 66 MSIs without a cause that the merging allows. That run gives the count back after each MSI and checks MSIs against requests itself. Other runs keep the monitor's check.
 * Two flag updates near a soft reset are lost (``soft_reset_lines_sweep``, listed). A status response taken 3 cycles before the SOFT_RESET answer sets no COMPLETION flag, although one 7 cycles before does, and a W1C of ERROR answered 3 or 4 cycles after the answer leaves ERROR set. The cause was not looked for.
 * After a soft reset answer a descriptor read can be first presented 6 cycles later with ARREADY high throughout, against the four cycles allowed (``soft_reset_reads``, listed, in 4 of its 30 trials). Reading the front end suggests that its own read commands are not cancelled by the abort and can be loaded in the answer cycle. This was not traced to the end.
+* A ring register write answered 3 cycles after the SOFT_RESET answer is lost (``soft_reset_ring_writes``, listed). A W1C of ERROR leaves ERROR set, and IRQ_MASK and COALESCE keep their old values, with the engine idle and with a read outstanding. Writes answered 2 cycles after the answer, whose address is taken in the answer cycle, and 4 to 14 cycles after it take effect.
+* With ARREADY always high, a descriptor read is first presented 5 cycles after the SOFT_RESET answer in 7 of the 59 trials of ``soft_reset_read_sweep`` (listed), with SOFT_RESET answered 35 to 53 cycles after the last doorbell answer. The front end's read command was not waiting in the answer cycle in any of them, and it was waiting in 15 trials that passed.
 * An IRQ_STATUS write that clears no bit sends no MSI, although the interrupt section sends one after each IRQ_STATUS write that leaves an unmasked flag set (``irq_status_write_msi``, listed). The interrupt controller takes the write only from its clear bits.
 * A status or MSI line that the write engine takes during the soft reset hold is answered as a failed write and never issued. The front end takes such a failed status answer as a failed status write, so the ring's STATUS can read STOPPED and ERROR_ADDR can change while SOFT_RESET_BUSY is set, until the soft reset returns them to reset. The interrupt controller ignores the flag it would set during the hold.
 * A recovery that fails empties both write stream skids in its report cycle, and no splice prefix is armed while an abort is pending. The splice runs reach the sub-partition PROBE and the copy of a saved BUILD. The sort-merge fallback's join pass arm is covered by the same gate on reasoning only, because no run aborts it in that window. The splice runs find their cycle by reading the recovery controller's and sequencer's state encodings by hierarchical reference, so a change to those fails them with the cycle reached rather than passing them. The write packer drops an aborted stream's bytes only until a beat marked last, so a unit stopped by an abort before it sends its last beat relies on the skid flush. That was not looked into further.

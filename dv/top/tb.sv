@@ -252,19 +252,37 @@ module tb;
   );
 
   // SOFT RESET ANSWER
-  logic soft_reset_pending = 1'b0;  // a CONTROL write with SOFT_RESET awaits its answer
-  logic soft_reset_answer;
+  // Writes are numbered as their addresses are taken and answered in that order, so that a
+  // write taken before the CONTROL write is answered is not taken for its answer.
+  logic        soft_reset_pending = 1'b0;  // a CONTROL write with SOFT_RESET awaits its answer
+  logic [31:0] soft_reset_number = '0;     // that write's number
+  logic [31:0] axil_writes_taken = '0;
+  logic [31:0] axil_writes_answered = '0;
+  logic        soft_reset_taken;
+  logic        soft_reset_answer;
+
+  assign soft_reset_taken = s_axil_awvalid && s_axil_awready && s_axil_awaddr == REG_CONTROL &&
+      s_axil_wstrb[GLOBAL_SOFT_RESET/8] && s_axil_wdata[GLOBAL_SOFT_RESET];
 
   always @(posedge clk) begin
-    if (s_axil_awvalid && s_axil_awready && s_axil_awaddr == REG_CONTROL &&
-        s_axil_wstrb[GLOBAL_SOFT_RESET/8] && s_axil_wdata[GLOBAL_SOFT_RESET]) begin
-      soft_reset_pending <= 1'b1;
-    end else if (s_axil_bvalid && s_axil_bready) begin
+    if (!rst_n) begin
       soft_reset_pending <= 1'b0;
+      axil_writes_taken <= '0;
+      axil_writes_answered <= '0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) axil_writes_taken <= axil_writes_taken + 1;
+      if (s_axil_bvalid && s_axil_bready) axil_writes_answered <= axil_writes_answered + 1;
+      if (soft_reset_taken) begin
+        soft_reset_pending <= 1'b1;
+        soft_reset_number <= axil_writes_taken;
+      end else if (soft_reset_answer) begin
+        soft_reset_pending <= 1'b0;
+      end
     end
   end
 
-  assign soft_reset_answer = soft_reset_pending && s_axil_bvalid && s_axil_bready;
+  assign soft_reset_answer = soft_reset_pending && s_axil_bvalid && s_axil_bready &&
+      axil_writes_answered == soft_reset_number;
 
   rh_top_monitor u_monitor (
       .clk     (clk),
@@ -1073,6 +1091,7 @@ module tb;
   `include "rh_top_soft_lines_tests.svh"
   `include "rh_top_reset_hold_tests.svh"
   `include "rh_top_merge_stress_tests.svh"
+  `include "rh_top_soft_access_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -1116,6 +1135,7 @@ module tb;
       if (!found) run_soft_lines_test(test_name, found);
       if (!found) run_reset_hold_test(test_name, found);
       if (!found) run_merge_stress_test(test_name, found);
+      if (!found) run_soft_access_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
