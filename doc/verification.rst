@@ -230,6 +230,10 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
      - the soft reset swept across a FILTER's status response and its MSI and across IRQ_STATUS writes that ask for an MSI, with AWREADY low for varying spans, the same checks, and IRQ_STATUS read against the flags the specification keeps
    * - ``soft_reset_reads``
      - 30 trials of a soft reset with descriptor and parameter block reads pending or about to be requested and ARREADY throttled: no read may be first presented after ARREADY has been high in four cycles since the answer (fails, Known issues)
+   * - ``soft_reset_ring_writes``
+     - a W1C of ERROR on a ring that holds ERROR from a FILTER failing with DESC_ERROR, and writes of IRQ_MASK and COALESCE on another ring, each answered at every offset from 2 to 14 cycles after the SOFT_RESET answer, with the engine idle and with a descriptor read held across the window (104 trials). The register port takes a write address at the earliest in the cycle in which the write before it is answered and answers two cycles later, so no write can be answered 1 cycle after the answer, and the two writes overlap on the port for the small offsets. Once SOFT_RESET_BUSY reads clear, ERROR must read clear and the written values must read back. As a control, the same IRQ_MASK and COALESCE writes answered 2 to 14 cycles after a ring's own RESET, with RESET_BUSY read set after them, must leave the old values (fails, Known issues)
+   * - ``soft_reset_read_sweep``
+     - the reads of ``soft_reset_reads`` with ARREADY always high and SOFT_RESET answered at every offset from 2 to 60 cycles after the last doorbell answer (59 trials). No read may be first presented once ARREADY has been high in four cycles after the answer. Each trial records whether the front end's read command was valid and not taken in the answer cycle, read by hierarchical reference for coverage only, and the run fails if no trial reached it. Two rings run a clean FILTER after each trial (fails, Known issues)
    * - ``irq_status_write_msi``
      - an IRQ_STATUS write of 0 and one that clears ERROR alone, each with COMPLETION set under the mask, must each send one MSI
 
@@ -1126,7 +1130,13 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * An MSI line that the interrupt controller holds for the write engine is dropped when its ring's reset begins, and counted in the ring's RESET_BUSY while it is held. Because the drop comes in the cycle of the RESET answer, no top-level run can show RESET_BUSY held by that line. Only ``frontend.reset_irq_busy`` shows it. The top-level port checks of ``reset_msi_held`` and ``reset_hold_*`` cannot see when the engine took an MSI, so they allow one MSI of a reset ring after the answer and none after its RESET_BUSY reads clear. They tell a ring's writes by address, and a reset ring's MSI address stays the same when it is set up again, so an MSI that came only after ENABLE was written again would not be caught.
 * The top monitor counts one cause (a status response or an IRQ_STATUS write) for each MSI. Requests made while an MSI is in flight are merged into one more MSI, and in ``reset_msi_held_sweep`` the monitor counted 66 MSIs without a cause that the merging allows. That run gives the count back after each MSI and checks MSIs against requests itself. Other runs keep the monitor's check.
 * After a soft reset answer a descriptor read can be first presented 6 cycles later with ARREADY high throughout, against the four cycles allowed (``soft_reset_reads``, listed, in 4 of its 30 trials). Reading the front end suggests that its own read commands are not cancelled by the abort and can be loaded in the answer cycle. This was not traced to the end.
+<<<<<<< HEAD
 * A status or MSI line that the write engine takes during the soft reset hold is never issued. Its answer is marked as late, so the front end takes it as no status write and it raises no flag.
+=======
+* With ARREADY always high, a descriptor read is first presented 5 cycles after the SOFT_RESET answer in 7 of the 59 trials of ``soft_reset_read_sweep`` (listed), with SOFT_RESET answered 35 to 53 cycles after the last doorbell answer. The front end's read command was not waiting in the answer cycle in any of them, and it was waiting in 15 trials that passed.
+* An IRQ_STATUS write that clears no bit sends no MSI, although the interrupt section sends one after each IRQ_STATUS write that leaves an unmasked flag set (``irq_status_write_msi``, listed). The interrupt controller takes the write only from its clear bits.
+* A status or MSI line that the write engine takes during the soft reset hold is answered as a failed write and never issued. The front end takes such a failed status answer as a failed status write, so the ring's STATUS can read STOPPED and ERROR_ADDR can change while SOFT_RESET_BUSY is set, until the soft reset returns them to reset. The interrupt controller ignores the flag it would set during the hold.
+>>>>>>> wip/vsoft2
 * A recovery that fails empties both write stream skids in its report cycle, and no splice prefix is armed while an abort is pending. The splice runs reach the sub-partition PROBE and the copy of a saved BUILD. The sort-merge fallback's join pass arm is covered by the same gate on reasoning only, because no run aborts it in that window. The splice runs find their cycle by reading the recovery controller's and sequencer's state encodings by hierarchical reference, so a change to those fails them with the cycle reached rather than passing them. The write packer drops an aborted stream's bytes only until a beat marked last, so a unit stopped by an abort before it sends its last beat relies on the skid flush. That was not looked into further.
 * Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity_drop``, ``parity_w_owner``, ``parity_w_rings``, ``parity``, ``slot_parity``, ``param_parity``, ``status_word_parity``), and at the top only on the two status queues. Only the ``sequencer`` bench shows the saved BUILD list's event, for a corrected read. A W beat is checked by check bits of its own before it is presented, so a flip of only the FIFO's stored parity bit of a W beat queue entry fails the beat's owner while the beat is sent as it stands. A status or MSI line whose two owner copies are both damaged (three flipped bits or more) is not written, and its ring, taken from the last line its queue took, is answered as for a failed write (``write_engine.parity_lost_owner``); no top-level run reaches it. The corrected flag of a line buffer read is checked in the settle report of the ``write_engine`` bench (``corrected``), and no top-level run checks that it reaches FLAGS bit 2.
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
