@@ -231,7 +231,7 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
    * - ``soft_reset_reads``
      - 30 trials of a soft reset with descriptor and parameter block reads pending or about to be requested and ARREADY throttled: no read may be first presented after ARREADY has been high in four cycles since the answer (fails, Known issues)
    * - ``soft_reset_ring_writes``
-     - a W1C of ERROR on a ring that holds ERROR from a FILTER failing with DESC_ERROR, and writes of IRQ_MASK and COALESCE on another ring, each answered at every offset from 2 to 14 cycles after the SOFT_RESET answer, with the engine idle and with a descriptor read held across the window (104 trials). The register port takes a write address at the earliest in the cycle in which the write before it is answered and answers two cycles later, so no write can be answered 1 cycle after the answer, and the two writes overlap on the port for the small offsets. Once SOFT_RESET_BUSY reads clear, ERROR must read clear and the written values must read back. As a control, the same IRQ_MASK and COALESCE writes answered 2 to 14 cycles after a ring's own RESET, with RESET_BUSY read set after them, must leave the old values (fails, Known issues)
+     - a W1C of ERROR on a ring that holds ERROR from a FILTER failing with DESC_ERROR, and writes of IRQ_MASK and COALESCE on another ring, each answered at every offset from 2 to 14 cycles after the SOFT_RESET answer, with the engine idle and with a descriptor read held across the window (104 trials). The register port takes a write address at the earliest in the cycle in which the write before it is answered and answers two cycles later, so no write can be answered 1 cycle after the answer, and the two writes overlap on the port for the small offsets. Once SOFT_RESET_BUSY reads clear, ERROR must read clear and the written values must read back. As a control, the same IRQ_MASK and COALESCE writes answered 2 to 14 cycles after a ring's own RESET, with RESET_BUSY read set after them, must leave the old values
    * - ``soft_reset_read_sweep``
      - the reads of ``soft_reset_reads`` with ARREADY always high and SOFT_RESET answered at every offset from 2 to 60 cycles after the last doorbell answer (59 trials). No read may be first presented once ARREADY has been high in four cycles after the answer. Each trial records whether the front end's read command was valid and not taken in the answer cycle, read by hierarchical reference for coverage only, and the run fails if no trial reached it. Two rings run a clean FILTER after each trial (fails, Known issues)
    * - ``irq_status_write_msi``
