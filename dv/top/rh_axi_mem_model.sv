@@ -104,6 +104,11 @@ module rh_axi_mem_model #(
   bit              reorder = 1'b1;
   bit              stop_on_protocol_error = 1'b1;
 
+  // A write response held back while response_held is set, so that a test can release it in
+  // the cycle it aims at. Responses behind it on its ID wait with it.
+  bit              response_held = 1'b0;
+  longint unsigned response_held_address = 0;
+
   // STATE
   longint unsigned cycle = 0;
   int unsigned     random_state = 32'h1234_5678;
@@ -343,6 +348,17 @@ module rh_axi_mem_model #(
     return 1'b0;
   endfunction
 
+  // True once the write burst to this address has its response ready to be presented
+  function automatic bit response_waiting(longint unsigned address);
+    for (int i = 0; i < NUM_IDS; i++) begin
+      foreach (write_response_queue[i][k]) begin
+        if (write_response_queue[i][k].address == address &&
+            write_response_queue[i][k].ready_cycle <= cycle) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int unsigned outstanding_writes();
     int unsigned total = write_address_queue.size();
     for (int i = 0; i < NUM_IDS; i++) total += write_response_queue[i].size();
@@ -459,6 +475,10 @@ module rh_axi_mem_model #(
     longint unsigned ready[NUM_IDS];
     for (int i = 0; i < NUM_IDS; i++) begin
       if (write ? write_response_queue[i].size() == 0 : read_queue[i].size() == 0) continue;
+      if (write && response_held &&
+          write_response_queue[i][0].address == response_held_address) begin
+        continue;
+      end
       ready[i] = write ? write_response_queue[i][0].ready_cycle : read_queue[i][0].ready_cycle;
       if (ready[i] <= cycle) candidates.push_back(i);
     end

@@ -41,6 +41,7 @@
     longint unsigned hash_seed;
     bit              output_nulls;
     bit              bitmap;
+    bit              ioc;
     bit              untouched;       // every output keeps its fill pattern
     bit              checked;
   } op_job_t;
@@ -222,6 +223,7 @@
     job.hash_seed = 64'h5EED;
     job.output_nulls = 1'b0;
     job.bitmap = 1'b1;
+    job.ioc = 1'b0;
     job.untouched = 1'b0;
     job.checked = 1'b0;
     return job;
@@ -291,7 +293,7 @@
     rh_param_set_output(param, 1, job.address[1], job.capacity[1]);
     rh_param_set_output(param, 2, job.address[2], job.capacity[2]);
     descriptor = post_job(ring, job.opcode, JOIN_INNER, param, job.address[0], job.capacity[0],
-                          1'b0, 1'b0, 1'b0, expect_code);
+                          job.ioc, 1'b0, 1'b0, expect_code);
     for (int i = 0; i < 3; i++) u_monitor.add_region(descriptor, job.address[i], job.capacity[i]);
     job.descriptor = descriptor;
     job.checked = 1'b0;

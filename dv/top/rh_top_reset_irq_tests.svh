@@ -80,7 +80,8 @@
   // Jobs of one size share their keys and start their buffers on a 4 KB page, so that each
   // trial of a sweep moves the same bytes at the same cycles.
   function automatic longint unsigned reset_irq_filter(int unsigned ring, int unsigned rows,
-                                                       int expect_code = CODE_SUCCESS);
+                                                       int expect_code = CODE_SUCCESS,
+                                                       bit ioc = 1'b0);
     /*verilator no_inline_task*/
     side_t side;
     op_job_t job;
@@ -94,6 +95,7 @@
     job.opcode = OP_FILTER;
     job.bitmap = 1'b1;
     job.predicate[0] = predicate_new(COLUMN_KEY0, PREDICATE_RANGE, 0, 499);
+    job.ioc = ioc;
     return post_op(ring, job, '{0, 0, 0}, expect_code);
   endfunction
 

@@ -467,7 +467,7 @@ module tb;
         error($sformatf("AXI4-Lite write to %h got no response", address));
         break;
       end
-    end while (!s_axil_bvalid);
+    end while (!(s_axil_bvalid && s_axil_bready));
     if (s_axil_bresp != expect_resp) begin
       error($sformatf("write %h to %h answered %0d, expected %0d", data, address, s_axil_bresp,
                       expect_resp));
@@ -521,7 +521,7 @@ module tb;
 
   // Responses the driver did not ask for
   always @(posedge clk) begin
-    if (rst_n && s_axil_bvalid) begin
+    if (rst_n && s_axil_bvalid && s_axil_bready) begin
       if (axil_b_seen == axil_writes_issued) error("AXI4-Lite B with no write outstanding");
       else axil_b_seen++;
     end
@@ -1073,6 +1073,7 @@ module tb;
   `include "rh_top_soft_lines_tests.svh"
   `include "rh_top_reset_hold_tests.svh"
   `include "rh_top_merge_stress_tests.svh"
+  `include "rh_top_soft_flag_tests.svh"
 
   // ==========================================================================
   // MAIN
@@ -1116,6 +1117,7 @@ module tb;
       if (!found) run_soft_lines_test(test_name, found);
       if (!found) run_reset_hold_test(test_name, found);
       if (!found) run_merge_stress_test(test_name, found);
+      if (!found) run_soft_flag_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();
