@@ -69,7 +69,7 @@ Unit benches
 Top-level testbench
 -------------------
 
-The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite port and serves the manager port from an AXI4 memory model with a 200-cycle default latency, random backpressure on every channel, out-of-order responses across IDs, and SLVERR or DECERR injected on chosen beats. The host memory lives in the C reference model, which both the memory model and the executor use. Monitors fail a run when a status write is issued while a data write of that job has no response, when the engine writes a descriptor it did not read as owned after its last posting, or once more per posting, when any write falls outside the job's buffers, its status area or an MSI address, and when an MSI comes before its status write's response. After a soft reset they follow the Reset section: from the cycle after the CONTROL write is answered, a data write address is accepted only if it was presented in that cycle, a status or MSI line may still be issued, and every W beat must have all strobes off except one that was presented in that cycle. Such a late status line counts as no completion, and a status response after the answer raises no flag. A ring may have one MSI address after the answer, and none if its MSI was outstanding at the port in that cycle. While anything is outstanding, a read address first presented after ARREADY has been high in four cycles since the answer fails. A second instance of the write monitor on bench-driven channels (``monitor_soft_reset``) shows that these rules pass what was presented in the answer cycle and strobe-free lines, and fail a new data address, a beat with one strobe on and a late status line with its strobes on. Each completed job is predicted by the model and compared byte for byte.
+The top-level testbench (``dv/top``) drives ``rh_qae`` through its AXI4-Lite port and serves the manager port from an AXI4 memory model with a 200-cycle default latency, random backpressure on every channel, out-of-order responses across IDs, SLVERR or DECERR injected on chosen beats, and a chosen write response held back until the test releases it. The host memory lives in the C reference model, which both the memory model and the executor use. Monitors fail a run when a status write is issued while a data write of that job has no response, when the engine writes a descriptor it did not read as owned after its last posting, or once more per posting, when any write falls outside the job's buffers, its status area or an MSI address, and when an MSI comes before its status write's response. After a soft reset they follow the Reset section: from the cycle after the CONTROL write is answered, a data write address is accepted only if it was presented in that cycle, a status or MSI line may still be issued, and every W beat must have all strobes off except one that was presented in that cycle. Such a late status line counts as no completion, and a status response after the answer raises no flag. A ring may have one MSI address after the answer, and none if its MSI was outstanding at the port in that cycle. While anything is outstanding, a read address first presented after ARREADY has been high in four cycles since the answer fails. A second instance of the write monitor on bench-driven channels (``monitor_soft_reset``) shows that these rules pass what was presented in the answer cycle and strobe-free lines, and fail a new data address, a beat with one strobe on and a late status line with its strobes on. Each completed job is predicted by the model and compared byte for byte.
 
 When a run ends, the testbench also checks the output of every SORT and PARTITION that completed with SUCCESS and had not been checked yet: every input row must leave exactly once, and a SORT's records must be in the specified order. This covers the SORTs of the RAS runs, whose tests complete their jobs without the per-opcode checks.
 
@@ -228,6 +228,8 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
      - four rings' MSIs and four rings' status lines (DESC_ERROR) held behind AWREADY low, then SOFT_RESET and AWREADY released, in both orders. After the answer each kind may have at most the lines of the write engine's queue and its stage plus the one presented in the answer cycle, every W beat has its strobes off, no byte of memory changes, SOFT_RESET_BUSY clears, and jobs after it match the model
    * - ``soft_reset_lines_sweep``
      - the soft reset swept across a FILTER's status response and its MSI and across IRQ_STATUS writes that ask for an MSI, with AWREADY low for varying spans, the same checks, and IRQ_STATUS read against the flags the specification keeps (fails, Known issues)
+   * - ``soft_reset_flag_edge``
+     - a FILTER with IOC on ring 0 and one on ring 1, reads answered after 12 cycles and write responses after 10. Ring 0's status response is held in the memory model and released to be taken at each cycle from 8 before the SOFT_RESET write's BVALID to 6 after its answer, with BREADY held low for 0, 1, 3 and 8 cycles after BVALID, and then as SLVERR with BREADY low for 1 and 3. Each trial is classed by the measured cycles of both handshakes. Once SOFT_RESET_BUSY reads clear, IRQ_STATUS must hold the flag of a response taken before the answer (COMPLETION, or ERROR for SLVERR) and no flag of one taken after it, and may hold either for one taken in the answer cycle. The run fails unless some OKAY response came before BVALID, some between BVALID and the answer and some after the answer. Ring 0 then runs a FILTER that must match the model and raise COMPLETION (fails, Known issues)
    * - ``soft_reset_reads``
      - 30 trials of a soft reset with descriptor and parameter block reads pending or about to be requested and ARREADY throttled: no read may be first presented after ARREADY has been high in four cycles since the answer (fails, Known issues)
    * - ``irq_status_write_msi``
@@ -1126,6 +1128,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * An MSI line that the interrupt controller holds for the write engine is dropped when its ring's reset begins, and counted in the ring's RESET_BUSY while it is held. Because the drop comes in the cycle of the RESET answer, no top-level run can show RESET_BUSY held by that line. Only ``frontend.reset_irq_busy`` shows it. The top-level port checks of ``reset_msi_held`` and ``reset_hold_*`` cannot see when the engine took an MSI, so they allow one MSI of a reset ring after the answer and none after its RESET_BUSY reads clear. They tell a ring's writes by address, and a reset ring's MSI address stays the same when it is set up again, so an MSI that came only after ENABLE was written again would not be caught.
 * The top monitor counts one cause (a status response or an IRQ_STATUS write) for each MSI. Requests made while an MSI is in flight are merged into one more MSI, and in ``reset_msi_held_sweep`` the monitor counted 66 MSIs without a cause that the merging allows. That run gives the count back after each MSI and checks MSIs against requests itself. Other runs keep the monitor's check.
 * Two flag updates near a soft reset are lost (``soft_reset_lines_sweep``, listed). A status response taken 3 cycles before the SOFT_RESET answer sets no COMPLETION flag, although one 7 cycles before does, and a W1C of ERROR answered 3 or 4 cycles after the answer leaves ERROR set. The cause was not looked for.
+* ``soft_reset_flag_edge`` (listed) finds the lost flag of a status response at every cycle from 3 before the SOFT_RESET write's BVALID to the cycle before its answer, for OKAY and SLVERR responses and with BREADY held low for 0 to 8 cycles, in 34 of its 92 trials. A response 4 cycles before BVALID sets its flag. The flag of a status response reaches ``irq_ring`` 5 cycles after the response.
 * After a soft reset answer a descriptor read can be first presented 6 cycles later with ARREADY high throughout, against the four cycles allowed (``soft_reset_reads``, listed, in 4 of its 30 trials). Reading the front end suggests that its own read commands are not cancelled by the abort and can be loaded in the answer cycle. This was not traced to the end.
 * An IRQ_STATUS write that clears no bit sends no MSI, although the interrupt section sends one after each IRQ_STATUS write that leaves an unmasked flag set (``irq_status_write_msi``, listed). The interrupt controller takes the write only from its clear bits.
 * A status or MSI line that the write engine takes during the soft reset hold is answered as a failed write and never issued. The front end takes such a failed status answer as a failed status write, so the ring's STATUS can read STOPPED and ERROR_ADDR can change while SOFT_RESET_BUSY is set, until the soft reset returns them to reset. The interrupt controller ignores the flag it would set during the hold.
