@@ -81,6 +81,7 @@ module rh_job_frontend_formal
       .rd_fe_data_valid               (rd_fe_data_valid),
       .rd_fe_data                     (rd_fe_data),
       .fe_rd_ready                    (fe_rd_ready),
+      .rd_fe_drained                  (1'b0),
       .fe_wr_line_valid               (fe_wr_line_valid),
       .wr_fe_line_ready               (wr_fe_line_ready),
       .fe_wr_line                     (fe_wr_line),

@@ -107,6 +107,8 @@ module rh_read_engine_formal
       .rd_seq_job_busy     (rd_seq_job_busy),
       .rd_seq_corrected_valid(rd_seq_corrected_valid),
       .rd_seq_corrected_job  (rd_seq_corrected_job),
+      .reg_rd_hold         (1'b0),
+      .rd_fe_drained       (),
       .rd_ras_event        (rd_ras_event),
       .ras_rd_inject       ('0),
       .rd_ras_inject_taken (rd_ras_inject_taken),

@@ -246,7 +246,8 @@ module rh_frontend_checker
   // DESCRIPTOR OWNERSHIP
   // ==========================================================================
   // Stream 0 lines are matched to their read commands in order, and every status write must
-  // answer an earlier read of its descriptor with OWN set.
+  // answer an earlier read of its descriptor with OWN set. A soft reset leaves the lines of
+  // given-up reads out, and the front end's own reset at its end forgets those reads.
   typedef struct {
     addr_t       address;
     logic [31:0] lines;
@@ -273,6 +274,10 @@ module rh_frontend_checker
       owned_reads.delete();
       line_offset <= 0;
     end else begin
+      if (!local_rst_n) begin
+        read_commands.delete();
+        line_offset <= 0;
+      end
       if (fe_rd_cmd_valid && rd_fe_cmd_ready) begin
         read_commands.push_back('{address: fe_rd_cmd.address, lines: fe_rd_cmd.lines});
       end

@@ -27,6 +27,7 @@ module rh_job_frontend
     // verilator lint_on UNUSEDSIGNAL
     input  logic     rd_fe_data_corrected,
     output logic     fe_rd_ready,
+    input  logic     rd_fe_drained,  // soft reset hold: no stream 0 read left in the engine
 
     // Write engine status line port
     output logic                        fe_wr_line_valid,
@@ -623,10 +624,15 @@ module rh_job_frontend
     end
   end
 
+  logic reads_done;
   logic nothing_outstanding;
   logic no_jobs;
 
-  assign nothing_outstanding = (queue_count == '0) && !cmd_valid_q && !fe_wr_line_valid
+  // The read engine gives up the stream 0 reads that it has not presented when
+  // a soft reset starts, so their queue entries stay until the local reset.
+  // Its drained report then stands for the read queue.
+  assign reads_done = ((queue_count == '0) && !cmd_valid_q) || rd_fe_drained;
+  assign nothing_outstanding = reads_done && !fe_wr_line_valid
                              && (rd_fe_job_busy == '0) && (wr_fe_job_busy == '0)
                              && (wr_fe_ring_busy == '0);
   assign no_jobs = (tag_valid == '0) && (status_count == '0);

@@ -49,6 +49,10 @@ module rh_read_engine
     output logic                         rd_seq_corrected_valid,
     output job_tag_t                     rd_seq_corrected_job,
 
+    // Soft reset
+    input  logic reg_rd_hold,
+    output logic rd_fe_drained,  // the hold left no front end read in the engine
+
     // RAS
     output ras_event_t  rd_ras_event,
     input  ras_inject_t ras_rd_inject,
@@ -172,6 +176,7 @@ module rh_read_engine
       .unit_rd_cmd         (unit_rd_cmd),
       .abort_valid         (abort_valid),
       .abort_job           (abort_job),
+      .hold                (reg_rd_hold),
       .free_slots_q        (free_slots_q),
       .stream_slots_q      (stream_slots_q),
       .m_axi_arvalid       (m_axi_arvalid),
@@ -674,5 +679,27 @@ module rh_read_engine
   assign rd_seq_job_busy      = job_busy;
   assign rd_seq_drained_valid = drained_valid_q;
   assign rd_seq_drained_job   = drained_job_q;
+
+  // ==========================================================================
+  // FRONT END DRAINED
+  // ==========================================================================
+  // Front end reads carry no job, so no abort or job count covers them. Under
+  // the hold the front end waits for this report instead of its own read
+  // queue, whose given-up reads never return. A freed slot leaves the stream
+  // count a cycle late, so the report rises in the cycle in which the last
+  // line is delivered. It falls with the hold, because the engine takes
+  // commands again from then on.
+  logic frontend_empty_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frontend_empty_q <= 1'b0;
+    end else begin
+      frontend_empty_q <= reg_rd_hold && !command_valid_q[STREAM_FRONTEND] &&
+          !(issue_valid_q && !issue_owned) && (stream_slots_q[STREAM_FRONTEND] == '0);
+    end
+  end
+
+  assign rd_fe_drained = frontend_empty_q && reg_rd_hold;
 
 endmodule

@@ -43,6 +43,10 @@ module rh_read_engine_checker
     input job_tag_t                    rd_seq_drained_job,
     input logic     [NUM_JOB_TAGS-1:0] rd_seq_job_busy,
 
+    // Soft reset
+    input logic reg_rd_hold,
+    input logic rd_fe_drained,
+
     // Internal state
     input logic                                         active_q,
     input logic    [       SLOTS-1:0]                   slot_valid_q,
@@ -204,7 +208,9 @@ module rh_read_engine_checker
     logic    command_changed;
     logic    command_malformed;
 
-    assign stalled = unit_rd_cmd_valid[stream] && !rd_unit_cmd_ready[stream] && !seq_rd_abort_valid;
+    // A command offered under the hold is never taken, so it may be withdrawn
+    assign stalled = unit_rd_cmd_valid[stream] && !rd_unit_cmd_ready[stream] &&
+        !seq_rd_abort_valid && !reg_rd_hold;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -366,6 +372,48 @@ module rh_read_engine_checker
   else $error("read checker: drained reported while the job is busy");
 
   // ==========================================================================
+  // SOFT RESET HOLD
+  // ==========================================================================
+  // The specification lets a read already requested be presented up to four cycles after the
+  // answer, and the hold starts at or before the answer. The engine is stricter: from the
+  // second cycle of the hold only an address already waiting on ARREADY is presented.
+  logic ar_waiting_q;
+  logic hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_waiting_q <= 1'b0;
+      hold_q       <= 1'b0;
+    end else begin
+      ar_waiting_q <= m_axi_arvalid && !m_axi_arready;
+      hold_q       <= reg_rd_hold;
+    end
+  end
+
+  a_hold_takes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      reg_rd_hold |-> (rd_unit_cmd_ready == '0))
+  else $error("read checker: a command port is ready under the soft reset hold");
+
+  a_hold_gives_up :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      hold_q |-> (command_valid_q == '0))
+  else $error("read checker: command lines kept after the soft reset hold");
+
+  a_hold_no_new_address :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      hold_q && m_axi_arvalid |-> ar_waiting_q)
+  else $error("read checker: read address %h first presented under the soft reset hold",
+              m_axi_araddr);
+
+  a_frontend_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_fe_drained |->
+      reg_rd_hold && !command_valid_q[STREAM_FRONTEND] &&
+      (stream_slots_q[STREAM_FRONTEND] == '0) &&
+      !(issue_valid_q && (issue_stream_q == stream_t'(STREAM_FRONTEND))))
+  else $error("read checker: front end drained reported with a front end read in the engine");
+
+  // ==========================================================================
   // STREAM ORDER
   // ==========================================================================
   // The bind above connects only the ports of this module, so the picked slot, its burst
@@ -379,6 +427,7 @@ module rh_read_engine_checker
     job_tag_t      job;
     line_address_t line;
     longint        lines;
+    bit            cut;  // lines given up by the hold, so its end carries no last flag
   } order_cmd_t;
 
   // Memory line of each pick, shifted along with the drain pipeline
@@ -413,7 +462,8 @@ module rh_read_engine_checker
       order_line = order_queue[rd_unit_data_stream][0].line +
           line_address_t'(order_offset[rd_unit_data_stream]);
       order_last = (order_offset[rd_unit_data_stream] + 1 ==
-                    order_queue[rd_unit_data_stream][0].lines);
+                    order_queue[rd_unit_data_stream][0].lines) &&
+          !order_queue[rd_unit_data_stream][0].cut;
     end
   end
 
@@ -424,6 +474,7 @@ module rh_read_engine_checker
     int unsigned reads;
   } arrived_t;
 
+  longint        order_issued [   NUM_STREAMS];  // lines of the newest command in bursts
   line_address_t order_ar_line[       NUM_IDS] [$];
   int unsigned   order_beat   [       NUM_IDS];
   arrived_t      order_data   [line_address_t];
@@ -433,6 +484,7 @@ module rh_read_engine_checker
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         order_queue[stream].delete();
         order_offset[stream] = 0;
+        order_issued[stream] = 0;
       end
       for (int id = 0; id < NUM_IDS; id++) begin
         order_ar_line[id].delete();
@@ -440,7 +492,7 @@ module rh_read_engine_checker
       end
       order_data.delete();
     end else begin
-      // Delivery first, then an abort's cut, then new commands
+      // Delivery first, then the hold's and an abort's cuts, then new commands
       if (rd_unit_data_valid && (order_queue[rd_unit_data_stream].size() != 0)) begin
         automatic
         line_address_t
@@ -459,6 +511,28 @@ module rh_read_engine_checker
           order_offset[rd_unit_data_stream] = 0;
         end else begin
           order_offset[rd_unit_data_stream]++;
+        end
+      end
+
+      // The hold keeps the bursts picked before it, the one in the issue stage included
+      if (issue_valid_q) begin
+        order_issued[issue_stream_q] += longint'(rh_read_engine.ar_burst_q);
+      end
+      if (reg_rd_hold) begin
+        for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+          automatic int newest = order_queue[stream].size() - 1;
+          if (command_valid_q[stream] && (newest >= 0) &&
+              (order_issued[stream] < order_queue[stream][newest].lines)) begin
+            if (order_issued[stream] == 0) begin
+              order_queue[stream].delete(newest);
+            end else if ((newest == 0) && (order_offset[stream] >= order_issued[stream])) begin
+              order_queue[stream].delete(newest);
+              order_offset[stream] = 0;
+            end else begin
+              order_queue[stream][newest].lines = order_issued[stream];
+              order_queue[stream][newest].cut   = 1'b1;
+            end
+          end
         end
       end
 
@@ -486,7 +560,9 @@ module rh_read_engine_checker
           order_queue[stream].push_back(
               '{job: unit_rd_cmd[stream].job,
               line: unit_rd_cmd[stream].address[AXI_ADDR_W-1:LINE_OFFSET_W],
-              lines: longint'(unit_rd_cmd[stream].lines)});
+              lines: longint'(unit_rd_cmd[stream].lines),
+              cut: 1'b0});
+          order_issued[stream] = 0;
         end
       end
 
@@ -575,6 +651,8 @@ bind rh_read_engine rh_read_engine_checker #(
     .rd_seq_drained_valid(rd_seq_drained_valid),
     .rd_seq_drained_job  (rd_seq_drained_job),
     .rd_seq_job_busy     (rd_seq_job_busy),
+    .reg_rd_hold         (reg_rd_hold),
+    .rd_fe_drained       (rd_fe_drained),
     .active_q            (active_q),
     .slot_valid_q        (slot_valid_q),
     .slot_stream_q       (slot_stream_q),

@@ -18,6 +18,7 @@ module rh_read_issue
     input  rd_cmd_t  [NUM_STREAMS-1:0] unit_rd_cmd,
     input  logic                       abort_valid,
     input  job_tag_t                   abort_job,
+    input  logic                       hold,  // soft reset: take and pick nothing
 
     // Slot occupancy
     input logic [SLOT_COUNT_W-1:0]                   free_slots_q,
@@ -70,7 +71,7 @@ module rh_read_issue
   logic          [NUM_STREAMS-1:0]       command_accept;
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_command_accept
-    assign rd_unit_cmd_ready[stream] = active_q && !command_valid_q[stream];
+    assign rd_unit_cmd_ready[stream] = active_q && !command_valid_q[stream] && !hold;
     assign abort_hits_command[stream] = abort_valid && (stream != STREAM_FRONTEND) &&
         (command_job_q[stream] == abort_job);
     assign command_accept[stream] = unit_rd_cmd_valid[stream] && rd_unit_cmd_ready[stream] &&
@@ -148,7 +149,8 @@ module rh_read_issue
   // while the AR register is still full, so one burst leaves every two cycles.
   // An abort of the granted stream's job cancels the pick after arbitration
   // rather than masking the request, which keeps the abort input off the
-  // arbiter.
+  // arbiter. The soft reset hold comes from another unit and cancels the pick
+  // there too.
   logic                   ar_valid_q;
   logic [NUM_STREAMS-1:0] stream_has_room;
   logic [NUM_STREAMS-1:0] issue_request;
@@ -178,7 +180,7 @@ module rh_read_issue
       .grant  (issue_grant)
   );
 
-  assign issue_pick = (issue_grant != '0) && ((issue_grant & abort_hits_command) == '0);
+  assign issue_pick = (issue_grant != '0) && !hold && ((issue_grant & abort_hits_command) == '0);
 
   // Winner fields
   stream_t                     pick_stream;
@@ -262,6 +264,8 @@ module rh_read_issue
   assign issue_next_remaining = issue_remaining_q - 32'(ar_burst_q);
 
   // COMMAND REGISTERS
+  // The hold gives up every line not yet in the AR register. A burst picked
+  // in the cycle before the hold is still presented and allocated.
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_command
     logic issue_hit;
     assign issue_hit = issue_valid_q && (issue_stream_q == stream_t'(stream));
@@ -274,7 +278,7 @@ module rh_read_issue
         if (command_accept[stream]) begin
           command_valid_q[stream] <= 1'b1;
           command_job_q[stream]   <= unit_rd_cmd[stream].job;
-        end else if (abort_hits_command[stream]) begin
+        end else if (hold || abort_hits_command[stream]) begin
           command_valid_q[stream] <= 1'b0;
         end else if (issue_hit && issue_command_last_q) begin
           command_valid_q[stream] <= 1'b0;

@@ -148,6 +148,7 @@ module rh_qae
   logic     [NUM_JOB_TAGS-1:0] rd_seq_job_busy;
   logic                       rd_seq_corrected_valid;
   job_tag_t                   rd_seq_corrected_job;
+  logic                       rd_fe_drained;
 
   // Front end
   logic          fe_rd_cmd_valid;
@@ -500,6 +501,7 @@ module rh_qae
       .rd_fe_data           (rd_unit_data),
       .rd_fe_data_corrected (rd_unit_data_corrected),
       .fe_rd_ready          (fe_rd_ready),
+      .rd_fe_drained        (rd_fe_drained),
       .fe_wr_line_valid     (fe_wr_line_valid),
       .wr_fe_line_ready     (wr_fe_line_ready),
       .fe_wr_line           (fe_wr_line),
@@ -806,6 +808,8 @@ module rh_qae
       .rd_seq_job_busy      (rd_seq_job_busy),
       .rd_seq_corrected_valid(rd_seq_corrected_valid),
       .rd_seq_corrected_job (rd_seq_corrected_job),
+      .reg_rd_hold          (reg_wr_hold),
+      .rd_fe_drained        (rd_fe_drained),
       .rd_ras_event         (rd_ras_event),
       .ras_rd_inject        (ras_mem_inject[MEM_REASSEMBLY]),
       .rd_ras_inject_taken  (rd_ras_inject_taken),
