@@ -66,6 +66,7 @@ module tb;
   rd_data_t                          rd_fe_data;
   logic                              rd_fe_data_corrected;
   logic                              fe_rd_ready;
+  logic                              rd_fe_drained;
   logic                              fe_wr_line_valid;
   logic                              wr_fe_line_ready;
   wr_line_t                          fe_wr_line;
@@ -110,6 +111,7 @@ module tb;
       .rd_fe_data                      (rd_fe_data),
       .rd_fe_data_corrected            (rd_fe_data_corrected),
       .fe_rd_ready                     (fe_rd_ready),
+      .rd_fe_drained                   (rd_fe_drained),
       .fe_wr_line_valid                (fe_wr_line_valid),
       .wr_fe_line_ready                (wr_fe_line_ready),
       .fe_wr_line                      (fe_wr_line),
@@ -231,6 +233,23 @@ module tb;
 
   rd_beat_t rd_beats[$];
   longint   rd_last_due = 0;
+
+  // The soft reset hold, followed only where a test sets rd_hold_mode. It starts with the
+  // soft reset pulse, takes no command, gives up the lines of the newest command that are
+  // still to come, and ends a cycle after SOFT_RESET_BUSY.
+  bit       rd_hold_mode = 1'b0;
+  logic     rd_hold_q = 1'b0;
+  logic     rd_hold_now;
+  logic     rd_ready_raw;
+  logic     rd_empty_q = 1'b0;
+  int       rd_given_up = 0;
+  addr_t    rd_last_address;
+  int       rd_last_lines = 0;
+
+  assign rd_hold_now = rd_hold_mode && (soft_reset_pulse || rd_hold_q);
+  assign rd_fe_cmd_ready = rd_ready_raw && !rd_hold_now;
+  assign rd_fe_drained   = rd_empty_q && rd_hold_now;
+
   int       rd_outstanding[NUM_RINGS];  // descriptor reads by ring, from the address
 
   function automatic int ring_of_address(addr_t address);
@@ -241,7 +260,19 @@ module tb;
   endfunction
 
   always @(posedge clk) begin
-    rd_fe_cmd_ready  <= (next_random() % 100) < rd_ready_percent;
+    rd_ready_raw     <= (next_random() % 100) < rd_ready_percent;
+    rd_hold_q        <= rd_hold_now && (soft_reset_pulse || global_status.soft_reset_busy);
+    if (rd_hold_now && !rd_hold_q) begin
+      automatic int cut = 0;
+      for (int index = rd_beats.size() - 1; index >= 0; index--) begin
+        if (rd_beats[index].address < rd_last_address
+            || rd_beats[index].address >= rd_last_address + addr_t'(64 * rd_last_lines)) break;
+        cut++;
+      end
+      if (cut != 0) cut = pick(1, cut);
+      repeat (cut) void'(rd_beats.pop_back());
+      rd_given_up += cut;
+    end
     rd_fe_data_valid <= 1'b0;
     // The mark means nothing without a stream 0 line, so it is left set
     rd_fe_data_corrected <= 1'b1;
@@ -279,6 +310,8 @@ module tb;
         rd_beats.push_back(beat);
       end
       rd_last_due = due + fe_rd_cmd.lines - 1;
+      rd_last_address = fe_rd_cmd.address;
+      rd_last_lines = int'(fe_rd_cmd.lines);
     end
 
     if (rd_beats.size() != 0 && rd_beats[0].due <= cycle) begin
@@ -307,6 +340,7 @@ module tb;
       rd_fe_data.error  <= 1'b0;
       rd_fe_data.poison <= 1'b0;
     end
+    rd_empty_q <= rd_hold_now && (rd_beats.size() == 0);
   end
 
   // ==========================================================================

@@ -347,6 +347,80 @@ task automatic test_soft_reset();
   end
 endtask
 
+// The read engine's soft reset hold: no stream 0 read is taken from the pulse on, and the
+// newest read loses some or all of the lines still to come. Each round waits for a command
+// offered at the port or for a parameter block read with lines to come. The front end must
+// reach its pulse once the other lines are in, dispatch nothing read before it, and run every
+// ring from BASE after it.
+task automatic test_soft_reset_hold();
+  int offered = 0;
+  int param_cut = 0;
+  rd_hold_mode   = 1'b1;
+  rd_latency_min = 20;
+  rd_latency_max = 60;
+  seq_time_min   = 20;
+  seq_time_max   = 120;
+  for (int ring = 0; ring < 4; ring++) begin
+    setup_ring(ring, ring[0], 3);
+    enable_ring(ring);
+  end
+  for (int round = 0; round < 6; round++) begin
+    automatic bit     seen_pulse = 1'b0;
+    automatic longint limit;
+    for (int ring = 0; ring < 4; ring++) start_auto(ring, 20);
+    wait_jobs(0, completions[0] + 2, 40000);
+    limit = cycle + 20000;
+    do @(negedge clk);
+    while (!((round[0] ? rd_last_lines == PARAM_LINES : fe_rd_cmd_valid)
+             && rd_beats.size() != 0 && rd_beats[$].address >= rd_last_address
+             && rd_beats[$].address < rd_last_address + addr_t'(64 * rd_last_lines))
+           && cycle < limit);
+    if (cycle >= limit) fail($sformatf("round %0d: no read in flight to cut", round));
+    if (fe_rd_cmd_valid) offered++;
+    if (rd_last_lines == PARAM_LINES) param_cut++;
+    // The pulse is raised in this cycle, so a command offered in it is not taken
+    for (int ring = 0; ring < 4; ring++) auto_post[ring] = 1'b0;
+    soft_reset_pulse = 1'b1;
+    @(posedge clk);
+    #1 soft_reset_pulse = 1'b0;
+    for (int ring = 0; ring < 4; ring++) begin
+      foreach (position[ring][index]) mem[position[ring][index][AXI_ADDR_W-1:LINE_OFFSET_W]] = '0;
+    end
+    @(negedge clk);
+    while (global_status.soft_reset_busy) begin
+      @(negedge clk);
+      if (fe_soft_reset) begin
+        seen_pulse = 1'b1;
+        if (rd_beats.size() != 0 || wr_acks.size() != 0 || seq_busy) begin
+          fail("soft reset pulse with transactions outstanding");
+        end
+      end
+    end
+    if (!seen_pulse) fail($sformatf("round %0d: no soft reset pulse", round));
+    for (int ring = 0; ring < 4; ring++) begin
+      if (ring_status[ring].next_address != position[ring][0]) begin
+        fail($sformatf("round %0d: ring %0d did not restart at base", round, ring));
+      end
+      forget_ring(ring);
+      forget_status(ring);
+      for (int index = 0; index < 3; index++) slot_busy.delete(position[ring][index]);
+    end
+    for (int ring = 0; ring < 4; ring++) begin
+      int previous = completions[ring];
+      start_auto(ring, 4);
+      wait_until_done(ring, 60000);
+      if (completions[ring] != previous + 4) begin
+        fail($sformatf("round %0d: ring %0d did not run after the soft reset", round, ring));
+      end
+    end
+  end
+  $display("MEASURE soft_reset_hold: %0d lines given up, %0d commands offered at the hold, %0d parameter block reads cut",
+           rd_given_up, offered, param_cut);
+  if (rd_given_up == 0 || offered == 0 || param_cut == 0) begin
+    fail("the hold gave up no line, met no offered command or cut no parameter block read");
+  end
+endtask
+
 // ============================================================================
 // QUIESCE, ABORT, DESCRIPTOR ERRORS
 // ============================================================================
@@ -1064,6 +1138,7 @@ task automatic run_test(string name);
     "bus_errors":    test_bus_errors();
     "ring_reset":    test_ring_reset();
     "soft_reset":    test_soft_reset();
+    "soft_reset_hold": test_soft_reset_hold();
     "quiesce":       test_quiesce();
     "abort":         test_abort();
     "desc_errors":   test_desc_errors();

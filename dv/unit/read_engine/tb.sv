@@ -43,6 +43,8 @@ module tb;
   logic                           rd_ras_inject_taken;
   ras_scrub_t                     ras_rd_scrub = '0;
   ras_event_t                     rd_ras_scrub_event;
+  logic                           reg_rd_hold;
+  logic                           rd_fe_drained;
 
   always #1 clk = !clk;
 
@@ -81,6 +83,8 @@ module tb;
       .rd_seq_job_busy     (rd_seq_job_busy),
       .rd_seq_corrected_valid(rd_seq_corrected_valid),
       .rd_seq_corrected_job  (rd_seq_corrected_job),
+      .reg_rd_hold         (reg_rd_hold),
+      .rd_fe_drained       (rd_fe_drained),
       .rd_ras_event        (rd_ras_event),
       .ras_rd_inject       (ras_rd_inject),
       .rd_ras_inject_taken (rd_ras_inject_taken),
@@ -146,6 +150,8 @@ module tb;
   bit [1:0] error_map[addr_t];  // response forced on a line
   bit errored[addr_t];  // lines returned with an error response
   bit burst_end[addr_t];  // last line of an issued burst
+  bit line_requested[addr_t];  // a line of an accepted read address
+  bit ar_forced_low;
   bit r_busy;
   int r_id;
   bit r_locked;
@@ -188,9 +194,12 @@ module tb;
           bursts_outstanding_max = bursts_outstanding;
         end
         burst_end[m_axi_araddr+addr_t'(m_axi_arlen)*64] = 1;
+        for (int beat = 0; beat <= int'(m_axi_arlen); beat++) begin
+          line_requested[m_axi_araddr+addr_t'(beat)*64] = 1;
+        end
         ar_burst_seen(m_axi_araddr);
       end
-      m_axi_arready <= ($urandom_range(99) >= ar_stall_percent);
+      m_axi_arready <= !ar_forced_low && ($urandom_range(99) >= ar_stall_percent);
     end
   end
 
@@ -286,6 +295,7 @@ module tb;
   int       stream_bursts      [ NUM_STREAMS];  // issued and not fully delivered
   int       stream_bursts_max  [ NUM_STREAMS];
   int       lines_delivered    [ NUM_STREAMS];
+  int       taken_lines        [ NUM_STREAMS];  // of the last command taken
   int       lines_total;
   int       poisoned_lines;
   bit       poison_allowed;
@@ -354,6 +364,15 @@ module tb;
     end
   endfunction
 
+  // Front end lines asked for on AR and not yet delivered
+  function automatic int frontend_lines_due();
+    int due = 0;
+    foreach (expect_queue[STREAM_FRONTEND][index]) begin
+      if (line_requested.exists(expect_queue[STREAM_FRONTEND][index].address)) due++;
+    end
+    return due;
+  endfunction
+
   task automatic scoreboard_reset();
     /*verilator no_inline_task*/
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
@@ -370,6 +389,7 @@ module tb;
       drained_seen[job] = 0;
     end
     line_owner.delete();
+    line_requested.delete();
     errored.delete();
     error_map.delete();
   endtask
@@ -384,6 +404,7 @@ module tb;
         taken = unit_rd_cmd_valid[stream] && rd_unit_cmd_ready[stream];
         if (taken) begin
           automatic command_t command = command_queue[stream].pop_front();
+          taken_lines[stream] = command.lines;
           if (!(seq_rd_abort_valid && seq_rd_abort_job == command.job && stream != STREAM_FRONTEND))
           begin
             for (int line = 0; line < command.lines; line++) begin
@@ -504,6 +525,11 @@ module tb;
             fail($sformatf("stream %0d took a line with its buffer full", stream));
           end
         end
+      end
+      // The front end's drained report may rise with its last line, never before it
+      if (rd_fe_drained && frontend_lines_due() != 0) begin
+        fail($sformatf("front end drained reported with %0d of its lines due",
+                       frontend_lines_due()));
       end
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         if (!stalled[stream] && occupancy[stream] > 0 && $urandom_range(
@@ -1342,6 +1368,231 @@ module tb;
   endtask
 
   // ==========================================================================
+  // SOFT RESET HOLD
+  // ==========================================================================
+  // The specification counts from the answer, which is no earlier than the hold, so a read
+  // address first presented after ARREADY has been high in four cycles after the hold's first
+  // fails. The latest first presentation is kept, counted in cycles from the hold's first.
+  bit hold_watch = 0;
+  int hold_after;
+  int hold_ready_cycles;
+  int hold_late_first;
+  bit ar_waiting_q = 0;
+  int ar_low_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_waiting_q = 0;
+    end else begin
+      if (hold_watch) begin
+        hold_after++;
+        if (m_axi_arready) hold_ready_cycles++;
+        if (m_axi_arvalid && !ar_waiting_q) begin
+          hold_late_first = hold_after;
+          if (hold_ready_cycles > 4) begin
+            fail($sformatf("read address %h first presented %0d cycles after the hold, with ARREADY high in %0d",
+                           m_axi_araddr, hold_after, hold_ready_cycles));
+          end
+        end
+      end else if (reg_rd_hold) begin
+        hold_watch = 1;
+        hold_after = 0;
+        hold_ready_cycles = 0;
+        hold_late_first = -1;
+      end
+      ar_waiting_q = m_axi_arvalid && !m_axi_arready;
+    end
+  end
+
+  // Every burst out on AXI keeps its job busy, and a front end burst keeps the front end's
+  // drained report low, until its last beat is in
+  always @(negedge clk) begin
+    if (rst_n && reg_rd_hold) begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        foreach (id_queue[id][index]) begin
+          automatic addr_t address = id_queue[id][index].address;
+          if (line_owner.exists(address)) begin
+            if (line_owner[address].stream == STREAM_FRONTEND) begin
+              if (rd_fe_drained) fail($sformatf("front end drained with its burst %h out", address));
+            end else if (!rd_seq_job_busy[line_owner[address].job]) begin
+              fail($sformatf("job %0d not busy with its burst %h out", line_owner[address].job,
+                             address));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Streams whose command register holds a command with some of its lines in bursts and some not
+  function automatic int partial_commands();
+    int partial = 0;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      bit in_issue = u_dut.issue_valid_q && (int'(u_dut.issue_stream_q) == stream);
+      if (u_dut.u_issue.command_valid_q[stream] && !(in_issue && u_dut.issue_command_last_q) &&
+          (in_issue || (int'(u_dut.u_issue.command_remaining_q[stream]) < taken_lines[stream]))) begin
+        partial++;
+      end
+    end
+    return partial;
+  endfunction
+
+  // Called at a falling edge. ARREADY is held low from two cycles before the hold for
+  // ar_low_cycles in all.
+  task automatic raise_hold(input string what);
+    /*verilator no_inline_task*/
+    int partial;
+    if (ar_low_cycles > 0) begin
+      ar_forced_low = 1'b1;
+      repeat (2) @(negedge clk);
+    end
+    reg_rd_hold = 1'b1;
+    partial = partial_commands();
+    $display("MEASURE %s: hold at cycle %0d, %0d commands part issued, AR %s", what, cycle,
+             partial, (m_axi_arvalid && !m_axi_arready) ? "waiting" : "not waiting");
+    if (partial == 0) fail($sformatf("%s: no command was part issued at the hold", what));
+    if (ar_low_cycles > 0) begin
+      if (!m_axi_arvalid) fail($sformatf("%s: no read address waiting on ARREADY", what));
+      fork
+        begin
+          repeat (ar_low_cycles - 2) @(negedge clk);
+          ar_forced_low = 1'b0;
+        end
+      join_none
+    end
+  endtask
+
+  // The aborts of the soft reset, the drain of what was presented, the unit reset with the
+  // hold still on, and new traffic once it drops
+  task automatic hold_drain(input string what, input job_tag_t aborted[$]);
+    /*verilator no_inline_task*/
+    longint start;
+    int     issued_before;
+    repeat (3) @(posedge clk);
+    foreach (aborted[index]) abort_job(aborted[index]);
+
+    // Lines never asked for on AR are given up, and they end each stream's lines
+    @(negedge clk);
+    while (m_axi_arvalid) @(negedge clk);
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      automatic int kept = 0;
+      automatic bit gap = 0;
+      automatic expect_t left[$];
+      foreach (expect_queue[stream][index]) begin
+        if (!line_requested.exists(expect_queue[stream][index].address)) begin
+          gap = 1;
+        end else if (gap) begin
+          fail($sformatf("%s: stream %0d line %h asked for behind a given-up line", what,
+                         stream, expect_queue[stream][index].address));
+        end else begin
+          left.push_back(expect_queue[stream][index]);
+        end
+      end
+      expect_queue[stream] = left;
+    end
+
+    start = cycle;
+    while (cycle - start < 20_000) begin
+      automatic bit busy = 0;
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (expect_queue[stream].size() != 0) busy = 1;
+      end
+      for (int id = 0; id < NUM_IDS; id++) if (id_queue[id].size() != 0) busy = 1;
+      if (!busy) break;
+      @(negedge clk);
+    end
+    foreach (aborted[index]) begin
+      start = cycle;
+      while (!drained_seen[aborted[index]] && cycle - start < 100) @(negedge clk);
+      if (!drained_seen[aborted[index]]) begin
+        fail($sformatf("%s: job %0d not reported drained", what, aborted[index]));
+      end
+    end
+    repeat (4) @(negedge clk);
+    if (!rd_fe_drained) fail($sformatf("%s: front end drained not reported", what));
+    check_idle(what);
+    $display("MEASURE %s: latest read address first presented %0d cycles after the hold", what,
+             hold_late_first);
+
+    // Unit reset under the hold, which is still on for a while after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_reset();
+    scoreboard_reset();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    issued_before = bursts_issued;
+    for (int index = 0; index < 12; index++) begin
+      add_command($urandom_range(NUM_STREAMS - 1), job_tag_t'($urandom_range(NUM_JOB_TAGS - 1)),
+                  $urandom_range(1, 70), $urandom_range(20));
+    end
+    repeat (24) @(negedge clk);
+    if (bursts_issued != issued_before) begin
+      fail($sformatf("%s: reads issued under the hold after the reset", what));
+    end
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      if (expect_queue[stream].size() != 0) fail($sformatf("%s: command taken under the hold", what));
+    end
+    reg_rd_hold = 1'b0;
+    hold_watch  = 0;
+    wait_done({what, " after the reset"}, 20_000);
+    check_idle({what, " after the reset"});
+  endtask
+
+  // Commands on five streams when the hold comes: the front end's 8-line read cut at a 4 KB
+  // line after its first burst, with a descriptor read waiting at the port behind it, a leaf
+  // and a decoder column in the middle of commands of several bursts, and second commands
+  // waiting at two ports. Jobs 1 and 2 are aborted after it, job 3 is not.
+  task automatic test_hold();
+    /*verilator no_inline_task*/
+    longint start;
+    set_consumers(100, 0);
+    add_command(STREAM_LEAF + 2, 1, 300, 0, 10);
+    add_command(STREAM_LEAF + 2, 1, 40);
+    add_command(STREAM_SIDE_A, 2, 200, 0, 50);
+    add_command(STREAM_SIDE_B, 2, 20, 30);
+    add_command(STREAM_LEAF + 9, 3, 90, 0, 0);
+    add_command(STREAM_LEAF + 9, 3, 16);
+    add_command(STREAM_FRONTEND, 0, 8, 40, 60);
+    add_command(STREAM_FRONTEND, 0, 1);
+    start = cycle;
+    do @(negedge clk);
+    while (!(taken_lines[STREAM_FRONTEND] == 8 &&
+             u_dut.u_issue.command_valid_q[STREAM_FRONTEND] &&
+             u_dut.u_issue.command_remaining_q[STREAM_FRONTEND] == 32'd4 &&
+             !(u_dut.issue_valid_q && u_dut.issue_stream_q == stream_t'(STREAM_FRONTEND))) &&
+           cycle - start < 5000);
+    if (cycle - start >= 5000) fail("the front end read was never part issued");
+    raise_hold("hold");
+    if (ar_low_cycles == 0 && (!u_dut.u_issue.command_valid_q[STREAM_FRONTEND] ||
+        !unit_rd_cmd_valid[STREAM_FRONTEND] || !unit_rd_cmd_valid[STREAM_LEAF+2])) begin
+      fail("hold: the front end read was not part issued with commands waiting at the ports");
+    end
+    hold_drain("hold", '{1, 2});
+    if (lines_delivered[STREAM_FRONTEND] < 4) fail("hold: the front end's first burst was lost");
+  endtask
+
+  // Random traffic with the hold at a random time and a random set of jobs aborted after it
+  task automatic test_hold_random();
+    /*verilator no_inline_task*/
+    job_tag_t aborted[$];
+    set_consumers(40, 1);
+    for (int index = 0; index < 120; index++) begin
+      int stream = $urandom_range(NUM_STREAMS - 1);
+      int lines = ($urandom_range(3) == 0) ? $urandom_range(1, 8) : $urandom_range(1, 200);
+      add_command(stream, job_tag_t'($urandom_range(NUM_JOB_TAGS - 1)), lines,
+                  $urandom_range(3000));
+    end
+    repeat ($urandom_range(600, 2500)) @(posedge clk);
+    do @(negedge clk); while (partial_commands() == 0);
+    raise_hold("hold_random");
+    for (int job = 0; job < NUM_JOB_TAGS; job++) begin
+      if ($urandom_range(1)) aborted.push_back(job_tag_t'(job));
+    end
+    hold_drain("hold_random", aborted);
+  endtask
+
+  // ==========================================================================
   // MAIN
   // ==========================================================================
   initial begin
@@ -1354,6 +1605,7 @@ module tb;
     if (!$value$plusargs("errors=%d", error_per_mille)) error_per_mille = 0;
     if (!$value$plusargs("interleave=%d", interleave)) interleave = 1;
     if (!$value$plusargs("aborts=%d", aborts)) aborts = 0;
+    if (!$value$plusargs("ar_low=%d", ar_low_cycles)) ar_low_cycles = 0;
     void'($urandom(seed));
     $display("test %s seed %0d latency %0d", test_name, seed, latency);
 
@@ -1375,9 +1627,14 @@ module tb;
     next_address = 48'h0001_0000_0000;
     seq_rd_abort_valid = 1'b0;
     seq_rd_abort_job = '0;
+    reg_rd_hold = 1'b0;
+    ar_forced_low = 1'b0;
     ras_rd_inject = '0;
     unit_rd_cmd = '0;
-    for (int stream = 0; stream < NUM_STREAMS; stream++) lines_delivered[stream] = 0;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      lines_delivered[stream] = 0;
+      taken_lines[stream] = 0;
+    end
     model_reset();
     scoreboard_reset();
     set_consumers(100, 0);
@@ -1404,6 +1661,8 @@ module tb;
       "beat_parity_error": test_beat_parity("error");
       "beat_parity_id": test_beat_parity("id");
       "beat_parity_id_copy": test_beat_parity("id_copy");
+      "hold": test_hold();
+      "hold_random": test_hold_random();
       default: fail({"unknown test ", test_name});
     endcase
 
