@@ -28,7 +28,7 @@ Unit benches
      - first-error log, overrun, counters and saturation, interrupt status and enables, injection arming and hand-off through the stage that holds each memory's armed flip (flips taken against arms sent, INJECT reads while a take and a new arm cross)
    * - ``read_engine``
      - read engine
-     - per-stream order and exactly-once delivery under out-of-order, interleaved responses, 4 KB splitting, a stalled decoder stream not blocking others, a lone leaf using 31 slots, SLVERR on the last beat of one burst with 31 others outstanding, aborts in mid-traffic with another job reading, ECC injection, a corrected line reported to the sequencer with its job (a front end line with the same tag not), a corrected front end line marked for the front end alone and a poisoned one not marked (``frontend_corrected``), reset in mid-traffic, no slot leaked, the rate at 200-cycle latency, and a flipped bit in the data, the bus error flag or either ID copy of a beat entry, which poisons exactly the line of that beat with one parity event and no bus fault (``beat_parity_*``)
+     - per-stream order and exactly-once delivery under out-of-order, interleaved responses, 4 KB splitting, a stalled decoder stream not blocking others, a lone leaf using 31 slots, SLVERR on the last beat of one burst with 31 others outstanding, aborts in mid-traffic with another job reading, ECC injection, a corrected line reported to the sequencer with its job (a front end line with the same tag not), a corrected front end line marked for the front end alone and a poisoned one not marked (``frontend_corrected``), reset in mid-traffic, no slot leaked, the rate at 200-cycle latency, a flipped bit in the data, the bus error flag or either ID copy of a beat entry, which poisons exactly the line of that beat with one parity event and no bus fault (``beat_parity_*``), and the soft reset hold with commands part issued and waiting on several streams and ARREADY high or low: no command taken and no read address first presented after ARREADY has been high in four cycles since the hold, the lines not yet picked given up as a suffix of each stream, the rest delivered, every burst on the bus keeping its job busy, the aborted jobs reported drained, the front end's drained report rising no earlier than its last line, and reads again after the reset (``hold*``)
    * - ``page_decoder``
      - page decoder
      - every width from 1 to 64, signed and unsigned, null bitmaps, two key columns and a row identifier column, implicit row identifiers, record input with and without a null array, multi-page columns, every page error, bus errors and poisoned lines, a bit flipped in mid-job in a line buffer prefetch slot, an unpacker line window and the zipper's key store (ECC_ERROR with the line, the page or 0, one parity event with the store's FIFO number, no damaged row out, and a clean job after it), and bitmap buffer scrubbing (every flipped bitmap line found once, written back and not found again, then jobs with a scrub request every cycle)
@@ -43,7 +43,7 @@ Unit benches
      - BUILD and PROBE inner, semi and anti against a list of build rows, one and two keys, nulls, long duplicate chains, equal keys in one beat, output backpressure, capacity fill and one more key, fill at the first overflow, double-bit errors, clear time, abort and reset in mid-traffic, the probe rate, exactly 2,048 duplicates of one key in a bank and one more, scrub passes over single-bit and double-bit errors in buckets and chunks, a flipped retirement word corrected by the probe and then once by the scrubber, eight flipped retirement words and several corrected retirement reads in one cycle, both bucket halves and a chunk of one bank read with corrected errors in one cycle, every one of which is counted with the lowest bank's left half logged, joins and the probe rate with scrub requests running, a decoder error beat that leaves the report to the decoder, and a poisoned beat in the middle of a BUILD or PROBE, which fails it with ECC_ERROR and ERROR_ADDRESS 0 with no event of the table's own and no row of that beat or behind it in the output, followed by a clean job (``input_poison*``)
    * - ``frontend``, ``sequencer``
      - job front end and sequencer
-     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flipped corrected mark in a prefetch slot stopping its ring with the other rings going on and the ring running again after its reset (``slot_parity``), a flipped parameter block line failing its own job with the line's address (``param_parity``) and a flipped running job's status word written as its failure (``status_word_parity``), each with one event naming its FIFO, a flip armed through the injection port landing on the first descriptor read, double flips armed through the port finding nothing and every job of the ring completing (``inject_double``), JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone). A corrected descriptor line or parameter block line sets FLAGS bit 2 of its own job alone, in the dispatched job and its written status, through a two-deep prefetch and in chain mode, and a corrected line of a descriptor that is not owned or is dropped by a ring reset marks no job (``frontend.corrected``, and ``corrected_random_s1`` and ``_s2`` with lines corrected at random among aborts, ring resets and quiesce). The sequencer reports the flag that the front end dispatched with the job, and not for the job after it (``sequencer.front_corrected``). An MSI line held by the interrupt controller keeps its ring's RESET_BUSY set after the ring's reset until the line is gone, and holds no other ring (``frontend.reset_irq_busy``)
+     - ring and chain modes, weighted round-robin, rings of 1 to 3 descriptors and looped chains, wrap onto a descriptor software owns, doorbell races, bus errors on descriptor reads and status writes, ring reset with traffic outstanding, soft reset, quiesce, table ownership, flipped bits in the read and status queues charged to their own job or ring, a flipped corrected mark in a prefetch slot stopping its ring with the other rings going on and the ring running again after its reset (``slot_parity``), a flipped parameter block line failing its own job with the line's address (``param_parity``) and a flipped running job's status word written as its failure (``status_word_parity``), each with one event naming its FIFO, a flip armed through the injection port landing on the first descriptor read, double flips armed through the port finding nothing and every job of the ring completing (``inject_double``), JOBS_DONE counting a status write that lands after its ring reset, and the sequencer's checks, table states, error paths (with the ERROR_ADDRESS of each) and hand-off of unit jobs, and FLAGS bit 2 from a unit job's decoder report, a corrected reassembly buffer line of the job and a corrected saved BUILD record (the next internal job alone). A corrected descriptor line or parameter block line sets FLAGS bit 2 of its own job alone, in the dispatched job and its written status, through a two-deep prefetch and in chain mode, and a corrected line of a descriptor that is not owned or is dropped by a ring reset marks no job (``frontend.corrected``, and ``corrected_random_s1`` and ``_s2`` with lines corrected at random among aborts, ring resets and quiesce). The sequencer reports the flag that the front end dispatched with the job, and not for the job after it (``sequencer.front_corrected``). An MSI line held by the interrupt controller keeps its ring's RESET_BUSY set after the ring's reset until the line is gone, and holds no other ring (``frontend.reset_irq_busy``). Under the read engine's soft reset hold, with a command offered at the pulse never taken and the newest read losing some or all of its lines to come, the front end reaches its pulse once the other lines are in, dispatches nothing read before it and runs every ring from BASE again (``frontend.soft_reset_hold``)
    * - ``registers``, ``irq``
      - registers and interrupts
      - reset values and access types, SLVERR on unmapped addresses, strobes, no ready in reset and the first cycle after, writes ignored while a ring is reset-busy, coalescing count and watchdog, set winning over clear, the MSI sent again after a clear that leaves a flag set, events from three cycles before to two cycles after a ring reset leaving no flag, interrupt or MSI after it, the count, watchdog, MSI in flight and MSI line cleared by a soft reset that keeps the flags, an MSI line held for the write engine dropped when its ring's reset lands 0 to 10 cycles into the hold, with ready rising in the reset cycle or later, another ring's MSI sent in its place and a later MSI of the ring sent again (``ring_reset_held``, and ``random_held_1`` and ``random_held_2`` with 15% ready and random resets), the error response of an MSI taken before its ring's reset, 0 to 20 cycles after it, raising no flag and no MSI while the same response without a reset, or with another ring's reset, does (``ring_reset_bad_ack``), and each interrupt output following its flags a cycle later
@@ -229,7 +229,7 @@ When a run ends, the testbench also checks the output of every SORT and PARTITIO
    * - ``soft_reset_lines_sweep``
      - the soft reset swept across a FILTER's status response and its MSI and across IRQ_STATUS writes that ask for an MSI, with AWREADY low for varying spans, the same checks, and IRQ_STATUS read against the flags the specification keeps (fails, Known issues)
    * - ``soft_reset_reads``
-     - 30 trials of a soft reset with descriptor and parameter block reads pending or about to be requested and ARREADY throttled: no read may be first presented after ARREADY has been high in four cycles since the answer (fails, Known issues)
+     - 30 trials of a soft reset with descriptor and parameter block reads pending or about to be requested and ARREADY throttled: no read may be first presented after ARREADY has been high in four cycles since the answer
    * - ``irq_status_write_msi``
      - an IRQ_STATUS write of 0 and one that clears ERROR alone, each with COMPLETION set under the mask, must each send one MSI (fails, Known issues)
 
@@ -689,8 +689,8 @@ The proofs make these assumptions, each stated in its harness:
 * The write accounting sees a stream active while it queues a burst, a data line in the check stages of its job when it is queued, and no response or drop for a job with nothing outstanding.
 * The read drain's slot table keeps a discarded, complete slot at its stream head until it is freed. The proof covers one slot at a time, so the drain of a stream of k slots is bounded by k turns only through the slot table, which is not in the proof.
 * The retirement buffer gets one result per entry until it retires, a bank holds its result until it is taken, and no result comes in the flush cycle. The subarray RAMs are cut out, so the proof shows the order of retirement indices and emitted lanes, and the data read for each index is covered by the RAM wrapper's own checks and the hash table bench.
-* The read engine gets no abort, no bus error and no RAM error, its commands stay within the first 4 KB page and two bursts per ID are outstanding at most. Flops without reset start at zero and the upper data bits are zero. The first line reaches its stream at depth 10 and a command's second line at depth 12, so depth 16 covers the first few lines of each stream only, and it reaches no two bursts of one ID out at once (a planted fault in the ID head match was not found at depth 16, and depth 24 did not finish in 600 s). Its twins check the same order and data in every read engine bench run.
-* The front end sees stream 0 lines return in command order with the last line of each command marked, at most 4 commands out, a sequencer that runs one job at a time and reports a done only for the job it runs, and write responses only for status and MSI lines still out. The descriptor data, the registers and every other input are free. A descriptor read twice with OWN set may have its status written twice, which the protocol model rules out for a single ring, and a parameter block line at the watched address counts as a read of it. The status proof stops at depth 16 because depth 17 alone took 350 s, and a job's status write is first reached at depth 14.
+* The read engine gets no abort, no soft reset hold, no bus error and no RAM error, its commands stay within the first 4 KB page and two bursts per ID are outstanding at most. Flops without reset start at zero and the upper data bits are zero. The first line reaches its stream at depth 10 and a command's second line at depth 12, so depth 16 covers the first few lines of each stream only, and it reaches no two bursts of one ID out at once (a planted fault in the ID head match was not found at depth 16, and depth 24 did not finish in 600 s). Its twins check the same order and data in every read engine bench run.
+* The front end sees stream 0 lines return in command order with the last line of each command marked, at most 4 commands out, no drained report from the read engine, a sequencer that runs one job at a time and reports a done only for the job it runs, and write responses only for status and MSI lines still out. The descriptor data, the registers and every other input are free. A descriptor read twice with OWN set may have its status written twice, which the protocol model rules out for a single ring, and a parameter block line at the watched address counts as a read of it. The status proof stops at depth 16 because depth 17 alone took 350 s, and a job's status write is first reached at depth 14.
 * The merge node is fed packed beats of ascending keys, full until the run end, held until taken. Flush is held low, the flops without reset start at zero, every key field but two bits of key 0 is zero, and at most 3 runs are followed on each side. Depth 10 reaches the first few output beats only. With a third free key bit, step 8 alone took 60 s, so the proof keeps two.
 
 * The retirement proof assumes that a bank presents a result exactly in the cycle after it announced one, in the subarray it announced, unless the buffer is flushed in between (``a_next_head_valid`` and ``a_next_head_subarray`` in ``rh_table_bank_checker`` assert it in the hash table bench).
@@ -1126,7 +1126,6 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * An MSI line that the interrupt controller holds for the write engine is dropped when its ring's reset begins, and counted in the ring's RESET_BUSY while it is held. Because the drop comes in the cycle of the RESET answer, no top-level run can show RESET_BUSY held by that line. Only ``frontend.reset_irq_busy`` shows it. The top-level port checks of ``reset_msi_held`` and ``reset_hold_*`` cannot see when the engine took an MSI, so they allow one MSI of a reset ring after the answer and none after its RESET_BUSY reads clear. They tell a ring's writes by address, and a reset ring's MSI address stays the same when it is set up again, so an MSI that came only after ENABLE was written again would not be caught.
 * The top monitor counts one cause (a status response or an IRQ_STATUS write) for each MSI. Requests made while an MSI is in flight are merged into one more MSI, and in ``reset_msi_held_sweep`` the monitor counted 66 MSIs without a cause that the merging allows. That run gives the count back after each MSI and checks MSIs against requests itself. Other runs keep the monitor's check.
 * Two flag updates near a soft reset are lost (``soft_reset_lines_sweep``, listed). A status response taken 3 cycles before the SOFT_RESET answer sets no COMPLETION flag, although one 7 cycles before does, and a W1C of ERROR answered 3 or 4 cycles after the answer leaves ERROR set. The cause was not looked for.
-* After a soft reset answer a descriptor read can be first presented 6 cycles later with ARREADY high throughout, against the four cycles allowed (``soft_reset_reads``, listed, in 4 of its 30 trials). Reading the front end suggests that its own read commands are not cancelled by the abort and can be loaded in the answer cycle. This was not traced to the end.
 * An IRQ_STATUS write that clears no bit sends no MSI, although the interrupt section sends one after each IRQ_STATUS write that leaves an unmasked flag set (``irq_status_write_msi``, listed). The interrupt controller takes the write only from its clear bits.
 * A status or MSI line that the write engine takes during the soft reset hold is answered as a failed write and never issued. The front end takes such a failed status answer as a failed status write, so the ring's STATUS can read STOPPED and ERROR_ADDR can change while SOFT_RESET_BUSY is set, until the soft reset returns them to reset. The interrupt controller ignores the flag it would set during the hold.
 * A recovery that fails empties both write stream skids in its report cycle, and no splice prefix is armed while an abort is pending. The splice runs reach the sub-partition PROBE and the copy of a saved BUILD. The sort-merge fallback's join pass arm is covered by the same gate on reasoning only, because no run aborts it in that window. The splice runs find their cycle by reading the recovery controller's and sequencer's state encodings by hierarchical reference, so a change to those fails them with the cycle reached rather than passing them. The write packer drops an aborted stream's bytes only until a beat marked last, so a unit stopped by an abort before it sends its last beat relies on the skid flush. That was not looked into further.
