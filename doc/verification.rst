@@ -1131,6 +1131,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
 * An MSI line that the interrupt controller holds for the write engine is dropped when its ring's reset begins, and counted in the ring's RESET_BUSY while it is held. Because the drop comes in the cycle of the RESET answer, no top-level run can show RESET_BUSY held by that line. Only ``frontend.reset_irq_busy`` shows it. The top-level port checks of ``reset_msi_held`` and ``reset_hold_*`` cannot see when the engine took an MSI, so they allow one MSI of a reset ring after the answer and none after its RESET_BUSY reads clear. They tell a ring's writes by address, and a reset ring's MSI address stays the same when it is set up again, so an MSI that came only after ENABLE was written again would not be caught.
 * The top monitor counts one cause (a status response or an IRQ_STATUS write) for each MSI. Requests made while an MSI is in flight are merged into one more MSI, and in ``reset_msi_held_sweep`` the monitor counted 66 MSIs without a cause that the merging allows. That run gives the count back after each MSI and checks MSIs against requests itself. Other runs keep the monitor's check.
+* The soft reset begins in the cycle in which the CONTROL write's response is first presented, ahead of its answer when BREADY is low, because the write engine's hold must come from a flop in the answer cycle. Status and MSI responses are marked late only from the cycle after the answer, so those taken before it set their flags (``soft_reset_flag_edge``). A ring stopped by a descriptor read error raises no event once the front end's soft reset has begun, so an error response taken a few cycles before the answer can leave ERROR clear. No run reaches that case.
 * A status or MSI line that the write engine takes during the soft reset hold is never issued. Its answer is marked as late, so the front end takes it as no status write and it raises no flag.
 * A recovery that fails empties both write stream skids in its report cycle, and no splice prefix is armed while an abort is pending. The splice runs reach the sub-partition PROBE and the copy of a saved BUILD. The sort-merge fallback's join pass arm is covered by the same gate on reasoning only, because no run aborts it in that window. The splice runs find their cycle by reading the recovery controller's and sequencer's state encodings by hierarchical reference, so a change to those fails them with the cycle reached rather than passing them. The write packer drops an aborted stream's bytes only until a beat marked last, so a unit stopped by an abort before it sends its last beat relies on the skid flush. That was not looked into further.
 * Parity errors of the write engine and front end queues are injected in the ``write_engine`` and ``frontend`` benches (``parity_jobs``, ``parity_rings``, ``parity_drop``, ``parity_w_owner``, ``parity_w_rings``, ``parity``, ``slot_parity``, ``param_parity``, ``status_word_parity``), and at the top only on the two status queues. Only the ``sequencer`` bench shows the saved BUILD list's event, for a corrected read. A W beat is checked by check bits of its own before it is presented, so a flip of only the FIFO's stored parity bit of a W beat queue entry fails the beat's owner while the beat is sent as it stands. A status or MSI line whose two owner copies are both damaged (three flipped bits or more) is not written, and its ring, taken from the last line its queue took, is answered as for a failed write (``write_engine.parity_lost_owner``); no top-level run reaches it. The corrected flag of a line buffer read is checked in the settle report of the ``write_engine`` bench (``corrected``), and no top-level run checks that it reaches FLAGS bit 2.

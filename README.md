@@ -262,5 +262,6 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - The recovery controller reads every input twice (a counting pass).
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
 - CI is over its budget of 120 core-minutes after two attempts. The rehearsal of this release's final tree passed in 1,629 s and took 12,593 CPU-s (210 core-minutes) on 8 cores, with a layout running beside it for its first 35 minutes. The five merge stress runs added about 340 CPU-s, and how much of the rest the load added was not measured. The rehearsal before them took 9,768 CPU-s (163 core-minutes) on a clean clone with an empty HOME on 8 cores: test runs 5,700, bench builds 1,936, mutants 1,314, formal 387, elaboration 252 and lint 96. On two cores that is about 81 minutes. The 29 runs added for the MSI and write lines across resets took 388 CPU-s of it. On a quiet machine `build_probe_inner`, `sort_one_pass` and `filter_rate` took 41 CPU-s together on this release's bench and 44 on the one before the mends, so the rest of the rise from the previous rehearsal's 8,495 CPU-s does not come from the design. Those three runs took up to a fifth more CPU inside the rehearsal than on the quiet machine. The single-port RAM wrapper is now one shared class in the benches, which cut the top-level bench's compile by about a quarter and its runs by about 6%, and mutant M50 is caught by a run of 16 CPU-s instead of one of about 240. Every unit checker is now bound in the top-level bench as well as in its own, which raised the CPU of five sample runs by 14% in all. At least 97% of a top-level run's time is the RTL's own evaluation, so what is left to cut lies in fewer or shorter runs, which this release does not make.
+- The soft reset starts when the CONTROL write's response is first presented, so with BREADY held low it takes effect before the answer: reads and writes stop and a ring stopped by a descriptor read error raises no ERROR flag from then on. Status responses taken before the answer still set their flags. No run holds BREADY low around a descriptor read error.
 - `syn/pnr.py` is 507 lines, `syn/synth.py` 387 and `syn/flow_files.py` 217, more than the few short scripts the project aims at.
 - `make pnr` fails. Of the 46 cell types it lays out, 19 passed when laid out one at a time (`rh_ras`, `rh_irq_ctrl`, `rh_registers`, `rh_table_bank_queue` and `rh_sort_leaf_fill_leaf0` to `_leaf14`), none of them with the final configuration. `rh_sort_read_rank`, `rh_sort_writer`, `rh_partition_scatter`, `rh_ram_banked` and `rh_job_sequencer` failed (Layout), and the other 22 were not run. The failures have three causes that were found and one that was not. The 166 ps minimum input delay against a clock insertion delay of about 350 ps at WC needs a hold buffer chain on every input bit that reaches a flop or macro, beyond the flow's default buffer cap (mended in the configuration, not yet shown to route). Units with thousands of port bits or wide crossbars (`rh_sort_read_rank`, `rh_sort_writer`, `rh_partition_scatter`) congest at 40% utilization, with 14,000 to 16,000 detailed routing violations or a congested global route, and no mend was tried. Detailed routing of the 30,000-cell units took 12 to 16 GB, so two such runs at once exceed the machine's 24 GB, and the kernel ended two of them. The sequencer's register files leave no row for a clock buffer between them (DPL-0036), and narrowing the rows' halo round macros made its power grid fail instead (PDN-0179), so that change was left out. `rh_ram_banked` at the run buffer's parameters also misses setup once placed: its read path runs from the macro through the SECDED decoder to the `read_correctable` and `read_uncorrectable` ports, about 1,230 ps of logic and wire after placement plus the macro's 218 ps access, against the 1,334 ps that the 333 ps output delay leaves, so it misses by about 113 ps even before the clock tree (WNS -423 ps after repair at global routing). Mending it needs an output register, which adds a cycle the run buffer would have to take, or a faster decoder, and neither was done. At the flow's pace here (30,000 cells in one to two hours, 60,000 in about 18 GB), the units of 60,000 cells and more, which hold most of the design's 2.1 million distinct cells, cannot be laid out whole on this machine, and no reduced size was set for them. Parents are laid out with their units as blocks of placeholder pin positions and slow-corner models only. The routed netlists of `rh_ras` and `rh_irq_ctrl` passed `make gatesim` (5 outputs each, none unknown). No ECO or metal change was made, so no such script is in the tree. The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, on ten units after the parity changes, and on the front end (21 outputs), the recovery controller (16) and the write engine (29) after the last change to them. It was not run on the page decoder after its mend. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, and with the front end alone, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
