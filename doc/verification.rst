@@ -558,8 +558,8 @@ Over every run of ``make test`` in the final CI rehearsal of this release (558 c
      - 378 of 387 (97.7%)
      - 127 of 135 (94.1%)
    * - frontend
-     - 1,041 of 1,045 (99.6%)
-     - 470 of 472 (99.6%)
+     - 1,048 of 1,052 (99.6%)
+     - 472 of 474 (99.6%)
    * - hash
      - 145 of 145 (100.0%)
      - 47 of 47 (100.0%)
@@ -570,14 +570,14 @@ Over every run of ``make test`` in the final CI rehearsal of this release (558 c
      - 205 of 205 (100.0%)
      - 68 of 68 (100.0%)
    * - read
-     - 420 of 425 (98.8%)
-     - 149 of 151 (98.7%)
+     - 426 of 431 (98.8%)
+     - 151 of 153 (98.7%)
    * - recovery
      - 687 of 742 (92.6%)
      - 308 of 350 (88.0%)
    * - regs
-     - 384 of 387 (99.2%)
-     - 167 of 172 (97.1%)
+     - 395 of 398 (99.2%)
+     - 171 of 176 (97.2%)
    * - sort
      - 2,859 of 2,880 (99.3%)
      - 1,321 of 1,345 (98.2%)
@@ -588,11 +588,11 @@ Over every run of ``make test`` in the final CI rehearsal of this release (558 c
      - 152 of 152 (100.0%)
      - 47 of 47 (100.0%)
    * - write
-     - 928 of 931 (99.7%)
-     - 365 of 366 (99.7%)
+     - 932 of 935 (99.7%)
+     - 369 of 370 (99.7%)
    * - all RTL
-     - 10,884 of 11,035 (98.6%)
-     - 4,432 of 4,532 (97.8%)
+     - 10,912 of 11,063 (98.6%)
+     - 4,444 of 4,544 (97.8%)
 
 Both targets of 90% are met over the whole RTL. One range is excluded: ``memory_unit()`` of ``rh_ram_scrub.sv``, which is only called on the wrapper's ``MEMORY`` parameter, so it is evaluated at elaboration and none of its case items runs in simulation. The top-level covergroups are listed under Covergroups. Of the 10 cover properties of the checkers, 8 are hit, and the sequencer checker's ``c_job_stalled`` and ``c_unit_done_abort`` are not (Known issues). The sixth of the previous release, ``c_issue_stalled``, asked for the recovery controller in ISSUE with the sequencer not ready, which cannot happen: the controller takes a PROBE only while the sequencer is idle and issues each internal job after the sequencer reported the one before. It is now the assertion ``a_issue_ready``.
 
@@ -1103,7 +1103,7 @@ The requirements ask for parity on every datapath FIFO. The table lists every FI
 What is not run
 ---------------
 
-* ``make pnr`` was not run as a whole. One unit at a time, ``rh_ras``, ``rh_irq_ctrl``, ``rh_registers``, ``rh_table_bank_queue`` and ``rh_sort_leaf_fill_leaf0`` to ``_leaf14`` passed, ``rh_sort_read_rank``, ``rh_sort_writer``, ``rh_partition_scatter``, ``rh_ram_banked`` and ``rh_job_sequencer`` failed, and the other 22 cell types were not run, with the figures and the configuration of each run in the README (Layout). ``make gatesim`` ran on every unit up to the page decoder. The top-level test on gate-level netlists (``make gatetop``) passed with four small units and failed with the front end and the read engine (Known issues).
+* ``make pnr`` was not run as a whole. One unit at a time, ``rh_ras``, ``rh_irq_ctrl``, ``rh_registers``, ``rh_table_bank_queue`` and ``rh_sort_leaf_fill_leaf0`` to ``_leaf14`` passed (``rh_irq_ctrl`` and ``rh_registers`` again after the soft reset mends, with the final configuration), ``rh_sort_read_rank``, ``rh_sort_writer``, ``rh_partition_scatter``, ``rh_ram_banked`` and ``rh_job_sequencer`` failed, and the other 22 cell types were not run, with the figures and the configuration of each run in the README (Layout). ``make gatesim`` ran on every unit up to the page decoder. The top-level test on gate-level netlists (``make gatetop``) passed with four small units and failed with the front end and the read engine (Known issues).
 * ``make synth`` was run for the whole ``rh_qae`` from a clean cache on the tree before the page decoder's mend, and on the page decoder alone after it. Its figures are in the README's synthesis table.
 * Every unit checker module is bound in the top-level testbench as well as in its unit's bench. ``dv/top/files.f`` takes the checker file list of every folder of ``rtl/`` (``rh_*_checkers.f``), so the assertions of the common FIFO, handshake, RAM and scrubber checkers, the register, interrupt and RAS checkers, the front end, arbiter, sequencer and recovery checkers, the read engine and drain, decoder, hash unit, table, filter, partitioner, sort, write engine and register stage checkers run in every top-level run. The recovery checkers have no unit bench and run at the top only. Each checker holds its assertions off until it has seen its own reset input low at a clock edge, because the registers start random and the units' resets come from synchronizers that start random too. The checkers carry no line coverage points (the coverage report leaves them out), and their cover properties are kept. With the binding, 35 top-level runs of every kind (build and probe, filter, partition, sort, SMJ, recovery, reset, ABORT, containment, RAS and mix) passed, and the other top-level runs were not run with it.
 * The scrubber is run at the top on the hash table buckets only (the ``scrub_*`` runs). Its chunk reads and write-backs, and their races with inserts and chain walks, are checked in the ``hash_table`` bench alone.
@@ -1126,7 +1126,7 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * ``syn/synth.py`` is 376 lines, with 131 more in ``syn/flow_files.py``, against the few short scripts the project aims at. The mutant, bench and coverage scripts were cut from 1,202 to 1,004 lines.
 * The top-level scatter pass measured 1.22 and 1.18 records per cycle at fan-out 16 and 256, the worst of four seeds with reads and write responses at 200 cycles (``make rates``; ``partition_rate_16`` and ``partition_rate_256`` are listed, as the runs require 3.6 and the plan 4). Every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per write latency: ``partition_rate_256`` measured 2.28, 1.21 and 0.62 at write latencies of 100, 200 and 400 cycles. The partitioner alone measured 3.90 and 3.93, and its RAM is about 54 KB against the 32 KB of the plan.
 * FILTER measured 7.01 rows per cycle at the top level (``filter_rate``, half selected on one 64-bit key, worst of four seeds) and 7.90 in its own bench (``filter_unit.rate_half``, listed), against 8, because at half selection the records and the bitmap need 65 bytes per cycle of the 64-byte write channel. At a quarter selected it took 63.90 bytes per cycle in (``filter_rate_quarter``, worst of four seeds, listed). Probes of that run, made while writes were answered after a quarter of the read latency, found that the read engine issued no reads for 416 cycles while its reassembly buffer waited for a burst that the memory model returned late, which left the port idle for 45 cycles, and that the write engine and filter unit never held the decoder back. With the model's response reordering off the run measures 64.00.
-* Timing at 600 MHz fails after two attempts, so ``make synth`` fails, which it now does whenever the worst setup or hold slack is negative. ``make synth`` on the whole ``rh_qae`` (before the page decoder's mend) gives a worst setup slack of -1,291.3 ps and a worst hold slack of +64.7 ps (README, synthesis table), and every failing path lies in the sort unit or at its boundary. The abort and the join reach the run buffer's read requests combinationally (-1,291.3 ps), the pass geometry's arithmetic fails by 1,089.7 ps from register to register, the paths to the run buffer's allocation pins and the drains' grants and clears by up to 618.3 ps, the top's paths into the sort unit's abort and job start by 1,044.9 and 1,026.2 ps and those from its inject-taken outputs into the top's inject stages by 945.9 ps. The run buffer arbitrates its 16 read requests and updates its chunk list in the cycle they arrive (-732.0 ps), and a leaf drain takes the job's ``wide`` flag straight into a carry chain of record offsets (-667.8 ps). A registered leaf read handshake (wants and grants from flops, with requests in flight) passed every ``sort_*`` and ``smj_*`` top-level run and the merge stress runs, and register stages for the sort unit's abort, job start, clears, geometry and inject-taken outputs were begun, but neither was synthesized, checked against its unit benches and mutants, and finished in time, so both were left out. The page decoder now meets it (+121.8 ps, from -32.8): its failing path came from a column's ``buffer_ready``, late through zero tests on the parser's wide counters, which the parser now keeps as flags updated with their counters. The sort writer (0.0 ps), the front end (+0.9 ps) and the partition scatter (+2.1 ps) meet it with no margin for wires. Yosys merges flops with the same input, so the per-destination copies of a broadcast register become one flop before placement.
+* Timing at 600 MHz fails after two attempts, so ``make synth`` fails, which it now does whenever the worst setup or hold slack is negative. ``make synth`` on the whole ``rh_qae`` (before the page decoder's mend) gives a worst setup slack of -1,291.3 ps and a worst hold slack of +64.7 ps (README, synthesis table), and every failing path lies in the sort unit or at its boundary. The abort and the join reach the run buffer's read requests combinationally (-1,291.3 ps), the pass geometry's arithmetic fails by 1,089.7 ps from register to register, the paths to the run buffer's allocation pins and the drains' grants and clears by up to 618.3 ps, the top's paths into the sort unit's abort and job start by 1,044.9 and 1,026.2 ps and those from its inject-taken outputs into the top's inject stages by 945.9 ps. The run buffer arbitrates its 16 read requests and updates its chunk list in the cycle they arrive (-732.0 ps), and a leaf drain takes the job's ``wide`` flag straight into a carry chain of record offsets (-667.8 ps). A registered leaf read handshake (wants and grants from flops, with requests in flight) passed every ``sort_*`` and ``smj_*`` top-level run and the merge stress runs, and register stages for the sort unit's abort, job start, clears, geometry and inject-taken outputs were begun, but neither was synthesized, checked against its unit benches and mutants, and finished in time, so both were left out. The page decoder now meets it (+121.8 ps, from -32.8): its failing path came from a column's ``buffer_ready``, late through zero tests on the parser's wide counters, which the parser now keeps as flags updated with their counters. The sort writer (0.0 ps), the write engine (+1.0 ps), the read engine (+1.8 ps) and the partition scatter (+2.1 ps) meet it with no margin for wires (the write and read engine figures from ``make synth SYNTH_TOP`` of each on the final tree). Yosys merges flops with the same input, so the per-destination copies of a broadcast register become one flop before placement.
 * The page decoder is 335,639 cells before buffering with its four columns, with 41,794 flip-flops and 72 macros (``make synth``; 322,639 cells and 37,210 flip-flops before this release's timing changes, which added a spare row register of 2,083 flip-flops and an aligned group register in each unpacker). The unpackers, value queues and line buffer prefetch hold most of its flip-flops, and the shifters and SECDED logic most of its gates. Sharing the shifters between columns would lower the rate of narrow multi-column jobs. Each null bitmap buffer decodes and re-encodes all 8 words of a line for its scrubber alone. The write engine went from 210,573 to 140,353 cells and from 36,940 to 21,197 flip-flops (``make synth``).
 * The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle, because the unpacker keeps its bitmap line in the buffer output, which a scrub read would replace. The other SECDED memories scrub in their RAM wrappers, whose written-word flags take 18,824 flip-flops across the design (counted in the elaborated ``rh_qae``). A walk after reset that makes every word a valid codeword would need 936, and was tried and left out: an armed flip had to wait for the walk to pass its word, which broke ``sort_unit.inject_single``, and a word written by a job and hit by an uncorrectable upset before the walk reached it would have been rewritten without a report.
 * An MSI line that the interrupt controller holds for the write engine is dropped when its ring's reset begins, and counted in the ring's RESET_BUSY while it is held. Because the drop comes in the cycle of the RESET answer, no top-level run can show RESET_BUSY held by that line. Only ``frontend.reset_irq_busy`` shows it. The top-level port checks of ``reset_msi_held`` and ``reset_hold_*`` cannot see when the engine took an MSI, so they allow one MSI of a reset ring after the answer and none after its RESET_BUSY reads clear. They tell a ring's writes by address, and a reset ring's MSI address stays the same when it is set up again, so an MSI that came only after ENABLE was written again would not be caught.
@@ -1138,10 +1138,10 @@ Each line is a feature not yet built, a failing test, a missed or unmeasured tar
 * The write engine now drops a burst or line that fails parity and charges W path errors to their owner. The runs ``write_engine.parity_drop``, ``parity_w_owner``, ``parity_w_rings`` and ``corrected`` and ``hash_table.retire_count_cycle`` were run on the RTL before these changes and fail there, and pass on this release, as do the other ``write_engine`` and ``hash_table`` runs and the top-level recovery, ``parity_write_status``, ``parity_front_end``, ``ecc_double_bit``, ``ecc_error_address`` and ``mix_fault_isolation`` runs (31 runs). The drop decision follows the grant in the cycle of the pop, and the W beat is checked by an XOR over its 577 data and strobe bits before it is presented. Neither the write engine nor the split table bank and recovery controller were synthesized again, so their figures in the README's synthesis table are from before these changes.
 * The page decoder fails a job on a poisoned line itself and never sends poisoned rows, so the poison paths of the filter unit, hash unit, partitioner and hash table are exercised only in their own benches.
 * A table FIFO parity error is logged, and fails its job, with the number of the FIFO it was found in (``hash_table`` runs ``queue_parity`` and ``result_parity``). Every retirement subarray reports its own ECC events, so several read errors in one cycle are all counted (``hash_table.retire_count`` with eight flips armed through the injection port, and ``retire_count_cycle``, which forces the corrected flags of every subarray in one cycle of several reads, because the armed flips of ``retire_count`` were never read in one cycle and that run also passes on the previous RTL). Every table bank reports its left bucket half, right bucket half and overflow chunk RAM as events of their own, so the two or three errors one bank finds in one cycle are all counted (``hash_table.bank_count_cycle`` forces the corrected flags of every bucket half and chunk RAM in a cycle in which one bank reads both halves and a chunk, and counted 5 of 11 reads on the previous RTL). The table sums two collectors' reports and carries a count above the report's 63 into the next cycle, and no run finds more than 63 errors in one cycle, so that carry is not exercised. The ERROR_ADDRESS of the other ECC_ERROR cases follows the poison rules: the line for a parameter block line (``descriptor_poison``) and for a page or record line, the page for a bitmap word (``page_decoder`` runs ``errors_*`` and ``ecc``), MEMORY and the log address for a bucket or chunk word (``ecc_double_bit``, ``scrub_leaves_uncorrectable``, ``hash_table`` runs ``scrub_*_double``), and 0 for the partitioner, the sort unit and the saved BUILD list, for which the rules give no address. A retirement buffer word and a value queue entry are not checked for it by any run.
-* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and after two attempts it does not. The rehearsal of this release's final tree, with the five merge stress runs added and a layout running beside it for its first 35 minutes, passed in 1,629 s and took 12,593 CPU-seconds (210 core-minutes): test runs 7,539 CPU-s, bench builds 2,388, mutants 1,637, formal 494, elaboration 334, lint 108 and the coverage report 31. The five new runs took about 340 CPU-s on the quiet machine, so most of the rise is the load beside it, which was not measured apart. The rehearsal of the tree before them, ``bash .ci/run`` on a clean clone with an empty HOME on an 8-core machine with nothing else running, passed in 1,272 s and took 9,768 CPU-seconds (9,324 user and 444 system, by ``/usr/bin/time``), 163 core-minutes: test runs 5,700 CPU-s, bench builds 1,936 (167 verilating, 1,769 compiling), mutants 1,314 (1,158 of them building), formal 387, elaboration 252, lint 96, the Verilator runtime 56 and the coverage report 31. The 29 runs added for the MSI and write lines across resets took 388 CPU-s. The previous rehearsal took 8,495 CPU-s. On a quiet machine ``build_probe_inner``, ``sort_one_pass`` and ``filter_rate`` took 41 CPU-s together on this release's bench and 44 on the bench before the mends, and up to a fifth more inside the rehearsal, so the rest of the rise does not come from the design. The single-port RAM wrapper ``rh_ram_1rw`` is now built as one shared class with public ports (``dv/scripts/sim.vlt``), which took the top-level bench's C++ from 196 to 158 MB and its compile from about 617 to 445 CPU-s, and made ``mix_random_1`` about 6% faster, through smaller code rather than fewer instructions. Mutant M50 now names ``top.recovery_signed_bucket``, whose control and mutant runs cost 23 CPU-s against about 390 for ``recovery_signed_keys``. Sampling ``top.mix_random_1`` and ``top.recovery_smj_fallback`` with ``perf`` put at least 97% of their time in the RTL's evaluation and about 0.1% in the monitors, memory model, covergroups and C model, and about 2 s of every top-level run goes to Verilator's registration and write-out of the coverage points. A faster C++ optimization level (``-O2``, ``-Os``), ``-O0`` for the unit benches and more shared classes were tried and saved nothing in all. Every unit checker is now bound in the top-level bench (What is not run), which adds CPU to every top-level run. Five sample runs were each run twice on the build without the binding and on the build with it, in turn, on a machine shared with other builds, and the lower CPU seconds of each pair were 22.5 and 21.5 (``build_probe_inner``), 4.7 and 5.6 (``sort_one_pass``), 6.9 and 7.8 (``filter_rate``), 21.2 and 23.8 (``partition_rate_16``) and 49.5 and 61.3 (``mix_random_1``), 105 and 120 in all, or 14% more, against the 10% aimed at. Two runs of one build differed by up to 30% with the load, so the figures per run are not firm. The cost is spread over the checkers rather than held by one. Each concurrent assertion is evaluated in every cycle, idle units included, and a profile of ``partition_rate_16`` put about 2% of the run each in the checkers of the 16 table banks, the order checks of the 15 merge nodes and the copies of the values that the assertions sample. The bench builds took 101 CPU-s to verilate and 696 to compile with the binding, against 92 and 643 without it.
+* CI (``bash .ci/run``: lint, elab, test, mutants, coverage and formal) must stay within 120 core-minutes (7,200 CPU-s), so that it finishes on a two-core machine within the 120-minute wall-clock limit, and after two attempts it does not. The rehearsal of this release's final tree, with two layouts of 2 cores each running beside it for most of its time, passed in 2,727 s and took 13,497 CPU-seconds (225 core-minutes): test runs 7,031 CPU-s, bench builds 3,048, mutants 2,129, formal 660, elaboration 389, lint 129 and the coverage report 31. The soft reset runs added in this release take about 110 CPU-s and the five merge stress runs of the release before about 340 on a quiet machine, so most of the rise is the load beside it, which was not measured apart. The rehearsal of an earlier tree, ``bash .ci/run`` on a clean clone with an empty HOME on an 8-core machine with nothing else running, passed in 1,272 s and took 9,768 CPU-seconds (9,324 user and 444 system, by ``/usr/bin/time``), 163 core-minutes: test runs 5,700 CPU-s, bench builds 1,936 (167 verilating, 1,769 compiling), mutants 1,314 (1,158 of them building), formal 387, elaboration 252, lint 96, the Verilator runtime 56 and the coverage report 31. The 29 runs added for the MSI and write lines across resets took 388 CPU-s. The previous rehearsal took 8,495 CPU-s. On a quiet machine ``build_probe_inner``, ``sort_one_pass`` and ``filter_rate`` took 41 CPU-s together on this release's bench and 44 on the bench before the mends, and up to a fifth more inside the rehearsal, so the rest of the rise does not come from the design. The single-port RAM wrapper ``rh_ram_1rw`` is now built as one shared class with public ports (``dv/scripts/sim.vlt``), which took the top-level bench's C++ from 196 to 158 MB and its compile from about 617 to 445 CPU-s, and made ``mix_random_1`` about 6% faster, through smaller code rather than fewer instructions. Mutant M50 now names ``top.recovery_signed_bucket``, whose control and mutant runs cost 23 CPU-s against about 390 for ``recovery_signed_keys``. Sampling ``top.mix_random_1`` and ``top.recovery_smj_fallback`` with ``perf`` put at least 97% of their time in the RTL's evaluation and about 0.1% in the monitors, memory model, covergroups and C model, and about 2 s of every top-level run goes to Verilator's registration and write-out of the coverage points. A faster C++ optimization level (``-O2``, ``-Os``), ``-O0`` for the unit benches and more shared classes were tried and saved nothing in all. Every unit checker is now bound in the top-level bench (What is not run), which adds CPU to every top-level run. Five sample runs were each run twice on the build without the binding and on the build with it, in turn, on a machine shared with other builds, and the lower CPU seconds of each pair were 22.5 and 21.5 (``build_probe_inner``), 4.7 and 5.6 (``sort_one_pass``), 6.9 and 7.8 (``filter_rate``), 21.2 and 23.8 (``partition_rate_16``) and 49.5 and 61.3 (``mix_random_1``), 105 and 120 in all, or 14% more, against the 10% aimed at. Two runs of one build differed by up to 30% with the load, so the figures per run are not firm. The cost is spread over the checkers rather than held by one. Each concurrent assertion is evaluated in every cycle, idle units included, and a profile of ``partition_rate_16`` put about 2% of the run each in the checkers of the 16 table banks, the order checks of the 15 merge nodes and the copies of the values that the assertions sample. The bench builds took 101 CPU-s to verilate and 696 to compile with the binding, against 92 and 643 without it.
 * ``make pnr`` fails. It lays out the 46 cell types of the hierarchy unit by unit, each parent with its units as blocks whose LEF views have placeholder pin positions and whose timing models are of the slow corner at both corners. 19 passed one at a time, none with the final configuration, 5 failed and 22 were not run (README, Layout). The minimum input delay of 166 ps is measured from the ideal clock edge, and the clock insertion delay inside a unit is about 350 ps at WC, so every input bit that reaches a flop or macro needs a chain of hold buffers. The flow's default cap on buffers stopped hold repair on ``rh_ram_banked`` (-189.5 ps at a macro's write data) and ``rh_sort_read_rank`` (-136.5 ps). The configuration now lets the repair insert as many buffers as the unit has cells, repairs after global routing, where the clock nets' resistance is priced as routed, and holds the clock pin to the middle of an edge, and this was not shown to route. ``rh_sort_read_rank`` and ``rh_sort_writer`` reached detailed routing with 14,421 and 16,509 violations and ``rh_partition_scatter`` ended global routing congested, at 40% utilization. Two detailed routes were ended by the kernel for memory (12 to 16 GB each with other layouts running). ``rh_job_sequencer`` could not place a clock buffer between two register files (DPL-0036), and narrower row halos round its macros made its power grid fail instead (PDN-0179). ``rh_ram_banked`` at the run buffer's parameters also misses setup once placed: its read path runs from the macro through the SECDED decoder to the ``read_correctable`` and ``read_uncorrectable`` ports, about 1,230 ps of logic and wire after placement plus the macro's 218 ps access, against the 1,334 ps that the 333 ps output delay leaves, so it misses by about 113 ps even before the clock tree (WNS -423 ps after repair at global routing). Mending it needs an output register, which adds a cycle the run buffer would have to take, or a faster decoder, and neither was done. The units of 60,000 cells and more were not laid out, because at the flow's pace on this machine they take hours and more memory than it has, and no reduced size was set for them. Slack after routing is computed from parasitics estimated on the global routes, because the platform has no extraction rules, so it is not sign-off extraction.
-* The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), and on ``rh_job_frontend``, ``rh_recovery_controller`` and ``rh_write_engine`` once more after the mends of the write lines across resets (``make gatesim GATE_TOP=<unit>`` on their ``make synth`` netlists) and on the routed ``rh_irq_ctrl``, with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
-* The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl`` (its buffered netlist after this release's mend), ``rh_ras`` and ``rh_job_sequencer`` as netlists, and with ``rh_job_frontend`` alone as a netlist. It takes whatever netlists ``make synth`` left in ``build/synth`` and does not check that they match the RTL, and it leaves out the checker binds whose module is no longer built from RTL only when they are written as ``bind <module>``, not as a bind to an instance path. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. With ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs fail, because the decoder finds page errors (PAGE_ERROR, DETAIL unit 2) in the lines it is given, and with ``rh_read_engine`` alone no job completes after its first 16 read bursts are answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
+* The gate-level reset check (``make gatesim``) ran on the buffered netlists of every unit up to the page decoder with its columns (42 netlists) from a ``make synth`` of the tree before this release's RTL changes, and again after the last RTL change on ten of them (``rh_ras``, ``rh_registers``, ``rh_ram_banked``, ``rh_job_sequencer``, ``rh_partition_scatter``, ``rh_sort_merge_node``, ``rh_job_frontend``, ``rh_table_bank``, ``rh_recovery_controller`` and ``rh_write_engine``), and on ``rh_job_frontend``, ``rh_recovery_controller`` and ``rh_write_engine`` once more after the mends of the write lines across resets (``make gatesim GATE_TOP=<unit>`` on their ``make synth`` netlists) and on the routed ``rh_irq_ctrl``, and after the soft reset mends on the routed ``rh_irq_ctrl`` and ``rh_registers`` and the ``make synth`` netlists of ``rh_read_engine``, ``rh_write_engine`` and ``rh_job_frontend``, with every input held at 0 during and after reset, and found no unknown output outside payloads whose valid was 0 (README, Layout). ``rh_partitioner`` with its three stages was stopped at 3.8 GB in Icarus, and ``rh_hash_table``, ``rh_sort_unit`` and ``rh_qae`` were not run.
+* The top-level test on synthesized netlists (``make gatetop``) passed ``build_probe_inner`` and ``sort_one_pass`` with ``rh_registers``, ``rh_irq_ctrl``, ``rh_ras`` and ``rh_job_sequencer`` as netlists and with ``rh_job_frontend`` alone as a netlist, and again after the soft reset mends with ``rh_registers`` and ``rh_irq_ctrl`` and with ``rh_job_frontend`` alone. It takes whatever netlists ``make synth`` left in ``build/synth`` and does not check that they match the RTL, and it leaves out the checker binds whose module is no longer built from RTL only when they are written as ``bind <module>``, not as a bind to an instance path. It models the two flip-flop cells that the netlists use with clocked processes (``syn/gate_cells.v``), because with the platform's own models Verilator returned every AXI-Lite read of ``rh_registers`` one read late, while Icarus read the same netlist correctly, and the cause was not found. Before the soft reset mends, and not run again since, with ``rh_job_frontend`` and ``rh_read_engine`` as netlists both runs failed, because the decoder found page errors (PAGE_ERROR, DETAIL unit 2) in the lines it was given, and with ``rh_read_engine`` alone no job completed after its first 16 read bursts were answered. It was not found whether the netlists, the read engine's 72 register-file macro models or the simulation causes it. The larger units were not run as netlists in the top-level bench, so the sort unit, the hash table, the partitioner, the page decoder, the filter unit and the write engine have no top-level gate-level test.
 * The top-level check that a flag set wins over a clear in the same cycle depends on hitting that cycle and only notes a miss. The interrupt bench (``irq`` run ``set_wins``) checks it deterministically.
 * The front end checks its parameter block buffer until the job is offered to the sequencer, because an offer must not change, so a line damaged while the offer waits is passed on as good. The selected job's descriptor copy next to the buffer (one entry) has no parity. A damaged status word is written to the descriptor address as stored, and its release flag is used at completion before the word is checked.
 * In the front end's read and status queues two flipped bits in one copy of an entry's tag keep its parity good, so the entry is routed by a wrong tag: a descriptor read sent to another ring leaves its own ring waiting for ever, and a parameter block read leaves its ring's outstanding flag set. An injected DOUBLE flip lands on the second copy, which is not used for routing, so ``contain2_parity_double_front_end`` and ``frontend.inject_double`` pass, but an upset of two bits in the first copy is not covered. A cross-check of the two copies would find it and was not built, because the Poison section says a DOUBLE flip in a parity memory is not found. Found by reading the design while mending that run's hang.

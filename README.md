@@ -128,10 +128,10 @@ Every figure below was measured by the make target named beside it. The targets 
 | Filter unit rows per cycle in, write streams always ready, one 64-bit key column, half selected | 8 | 7.90 | `make test` (filter_unit.rate_half) |
 | Same, a quarter selected, one and two key columns | 8 | 8.00, 8.00 | `make test` (filter_unit.rate_quarter, rate_two_keys) |
 | Formal proofs passing and planted faults found (Verification plan, Formal proofs) | every one | 11 of 11 proofs and 11 of 11 faults (bounded: read engine depth 16, front-end table ownership 60 and status ownership 20, merge node 10, partition write combining 8, chunk list 9; the other five by induction) | `make formal` |
-| RTL lines and branches covered over every run of `make test` | 90% each | 98.6% (10,884 of 11,035) and 97.8% (4,432 of 4,532) | `make coverage` |
+| RTL lines and branches covered over every run of `make test` | 90% each | 98.6% (10,912 of 11,063) and 97.8% (4,444 of 4,544) | `make coverage` |
 | Covergroup bins of the top-level bench hit, and cover properties of the checkers bound there | every one | 112 of 112 bins, 8 of 10 cover properties (two of the sequencer checker missed, listed) | `make coverage` |
 | Mutant rows in CI killed (deliberate test bugs) | every row, at most two waived | 37 of 37 killed, 2 waived as equivalent | `make mutants` |
-| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU at most 120 core-minutes | 1,629 s, 12,593 CPU-s (210 core-minutes) with a layout running beside it for the first 35 minutes. The tree before the five merge stress runs, with nothing else running: 1,272 s, 9,768 CPU-s (163 core-minutes) | `.ci/run` (all targets) |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores: wall clock and CPU (user plus system) | CPU at most 120 core-minutes | 2,727 s, 13,497 CPU-s (225 core-minutes) with two layouts of 2 cores each running beside it for most of its time. An earlier tree with nothing else running: 1,272 s, 9,768 CPU-s (163 core-minutes) | `.ci/run` (all targets) |
 
 Synthesis for ASAP7 at the slow corner with a 1,667 ps clock (600 MHz), at full size with the RAM macros as black boxes. Each unit is synthesized on its own and the units below it stay cells, so the hierarchy is kept at unit boundaries. A unit used with one parameter set is synthesized once for all its instances, and a unit used with several gets a netlist for each set, named after the parameters that differ (`rh_sort_leaf_fill_leaf0` to `rh_sort_leaf_fill_leaf15`, `rh_page_column_nullbitmap0` and `rh_page_column_nullbitmap1`). Besides the top's units, the table's banks and bank queues, the partitioner's scatter, combine and null stages, the page decoder's columns, and the sort unit's merge nodes, leaf fills, leaf drains, run buffer, bitonic sorter, read rank, join and writer are units, as are the run buffer's 16 banked RAMs (`rh_ram_banked`). Every netlist then gets the buffering and gate sizing that the OpenROAD flow does before placement (`repair_design` and `repair_timing`) and is timed with input and output delays of 333 ps maximum and 166 ps minimum on every port. A parent is buffered and timed with the timing models and pin views of its buffered units, so its figures include the paths between them, and the step fails if a unit links fewer pins than its model has. Data pins only are timed, because resets are unbuffered before placement. Cells and flip-flops count one instance of a unit without the units below it.
 
@@ -178,6 +178,18 @@ Every failing path of the whole design lies in the sort unit or at its boundary.
 
 The page decoder's failing path started at a column's `buffer_ready`, which came late from zero tests on the parser's wide counters, and ran through the line buffer's read pick. The parser now keeps each zero and trailer test in a flag updated with its counter, the unpacker takes a page's empty bit from its description entry, and the decoder rounds the column line counts up a cycle before the start. `make synth SYNTH_TOP=rh_page_decoder` on the final tree gives +121.8 ps for the decoder without its columns (was -32.8), +155.5 ps for `rh_page_column_nullbitmap1` (was +42.6) and +184.0 ps for `rh_page_column_nullbitmap0` (was +207.2), with hold at +76.4, +76.1 and +80.7 ps. The whole `rh_qae` was not synthesized again after that change.
 
+The soft reset mends of this release changed the register block, the interrupt controller, the front end, the read engine, the write engine and the package. The five units were synthesized again on their own on the final tree (`make synth SYNTH_TOP=<unit>`), and their figures below replace their rows above. The whole `rh_qae` was not synthesized again.
+
+| Unit | Cells before buffering | Cells after | Flip-flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
+| --- | --- | --- | --- | --- | --- | --- |
+| `rh_write_engine` | 144,390 | 159,162 | 22,886 | 22 | +1.0 | +73.4 |
+| `rh_read_engine` | 58,973 | 68,830 | 9,770 | 72 | +1.8 | +73.8 |
+| `rh_job_frontend` | 62,439 | 68,981 | 10,600 | 0 | +81.2 | +67.2 |
+| `rh_registers` | 11,893 | 13,089 | 1,674 | 0 | +770.5 | +83.4 |
+| `rh_irq_ctrl` | 6,233 | 6,836 | 974 | 0 | +220.9 | +83.5 |
+
+The write engine's worst path now runs from the soft reset hold input to a data write tracking counter (+25.2 ps before), and the read engine's from its free slot count through the burst pick to the AR register (+80.9 ps before). Both meet 600 MHz with no margin for wires.
+
 ### Layout
 
 `make pnr` lays out every unit of the hierarchy that `make synth` found, each cell type once with the parameters of its instances, through the stock OpenROAD flow for ASAP7: the flow's own synthesis, floorplan, placement, clock tree, global and detailed routing and the final report. It takes the units, parameters, netlists and timing models from the finished `make synth` of the same sources, and it fails at once when there is none. `make pnr PNR_TOP=<cell>` lays out one unit. The whole block is far past 40,000 cells, so it is laid out unit by unit. A unit with units below it (`rh_qae`, `rh_sort_unit`, `rh_partitioner`, `rh_page_decoder`, `rh_hash_table` and `rh_sort_run_buffer`) is laid out with its own logic only, its units entering as blocks: black boxes in the flow's synthesis, with the timing model that `make synth` wrote for each and a LEF view made by `syn/pnr.py`, square and sized for the unit's cells at the configured utilization, with its pins spread over its edges. These views leave out the unit's real pin positions and wires, and both corners use the slow-corner model, the only one `make synth` writes. Units run in parallel within `PNR_JOBS` (2) and `PNR_MEMORY_GB` (20), smallest first, each up to `PNR_TIMEOUT_MIN` if set, and a unit whose inputs have not changed since its last finished run reports that run. The summary in `build/pnr/summary.txt` has a row per unit, and the target fails unless every unit passes.
@@ -186,14 +198,14 @@ Every unit uses the same configuration (`syn/pnr_config.mk`, with `syn/pnr_io.tc
 
 The minimum input delay is measured from the ideal clock edge, while a unit's own flops see the clock after its tree's insertion delay, about 350 ps at WC on a unit of 12,000 flops. Every input bit that reaches a flop or a macro pin straight from a port must therefore be delayed by the difference, which on units with thousands of such bits takes more hold buffers than the flow allows by default. The configuration places pins on M6 and M7 as well as M4 and M5, holds the clock pin to the middle of the left edge, repairs timing after global routing instead of right after the clock tree (where the flow prices the unrouted clock nets at about twice their routed resistance), and lets that repair insert as many buffers as the unit has cells.
 
-`make pnr` was not run as a whole on the final tree, and no unit was laid out with the final configuration. The runs below were made one unit at a time, on the tree before the page decoder's mend, with the configuration named in the last column. The clock pin and the repair after global routing came last and were tried only on `rh_ram_banked`.
+`make pnr` was not run as a whole on the final tree. The soft reset mends changed `rh_irq_ctrl` and `rh_registers`, the two changed units that had been laid out, and both were laid out again with the final configuration (`make pnr PNR_TOP=<unit>`, 2 cores, with other runs beside them). `rh_registers` was laid out from the final tree. `rh_irq_ctrl` was laid out from the first commit of the mends, whose `make synth` netlists of that unit are byte for byte those of the final tree, because the later changes touch no file it reads except a package struct it does not use. The other runs below were made one unit at a time on the tree before the page decoder's mend, with the configuration named in the last column, and were not run again after this release's changes, none of which touches their own RTL files.
 
 | Unit | Cells | Routed | DRC | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Result | Wall time, peak memory | Configuration |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `rh_ras`, at the top's parameters | 3,637 | every net | 0 | +831.7 | +29.5 | +1,153.6 | +34.2 | pass | 37 min, 3.2 GB | an earlier release's, pins on M4 and M5 |
-| `rh_irq_ctrl` | 7,641 | every net | 0 | +295.3 | +30.9 | +818.2 | +38.7 | pass | 12 min on 4 cores, 3.5 GB | the same |
-| `rh_registers` | 16,588 | every net | 0 | +553.3 | +37.6 | +1,088.0 | +38.1 | pass | 22 min, 6.3 GB | the same |
-| `rh_table_bank_queue` | 12,650 | every net | 0 | +58.1 | +39.9 | +677.4 | +51.5 | pass | 81 min on 2 cores, 4.6 GB | the same |
+| `rh_irq_ctrl`, after the soft reset mends | 7,649 | every net | 0 | +334.7 | +33.7 | +830.2 | +37.9 | pass | 47 min on 2 cores, 2.8 GB | the final one |
+| `rh_registers`, after the soft reset mends | 16,641 | every net | 0 | +559.7 | +11.0 | +1,030.3 | +38.5 | pass | 71 min on 2 cores, 4.9 GB | the final one |
+| `rh_table_bank_queue` | 12,650 | every net | 0 | +58.1 | +39.9 | +677.4 | +51.5 | pass | 81 min on 2 cores, 4.6 GB | an earlier release's, pins on M4 and M5 |
 | `rh_sort_leaf_fill_leaf0` to `_leaf14`, each | 3,026 to 3,032 | every net | 0 | +263.7 to +280.4 | +27.8 to +35.0 | +786.5 to +838.1 | +42.8 to +48.1 | pass | 19 to 27 min on 1 core, up to 3.1 GB | pins also on M6 and M7 (leaf 5 to 14 with the larger buffer cap at the clock tree step as well) |
 | `rh_sort_read_rank` | | | | | | | | fails | stopped after 2 h | pins also on M6 and M7. The clock tree step stopped at the default buffer cap (RSZ-0060) with hold at -136.5 ps at WC. With the larger cap it passed the clock tree and global routing, and detailed routing still had 14,421 violations halfway through its first pass at 16 GB, when it was stopped |
 | `rh_sort_writer` | | | | | | | | fails | 111 min | pins also on M6 and M7, larger buffer cap: detailed routing had 16,509 violations in its second pass at 13 GB when the kernel ended it for memory, with other layouts running |
@@ -204,13 +216,13 @@ The minimum input delay is measured from the ideal clock edge, while a unit's ow
 
 `make gatesim` simulates a unit's netlist in Icarus Verilog with the platform's cell models and the macro models in `rtl/macros`. It takes the routed netlist where `make pnr` made one, else the buffered netlist of `make synth` (`GATE_SYNTH` names another synthesis folder), with the netlists of the units below it. Every register starts unknown, the inputs are held at 0, and reset is asserted for eight cycles. Every output bit must be 0 or 1 in reset and four cycles after it, except a payload while its valid is 0. A payload is paired with its valid by name (`out_records` with `out_valid`, an AXI channel's payload with the channel's valid, the fields of a RAS event with its own valid bit), and `syn/gatesim.py` lists the pairs that do not follow the names: the merge node's, bitonic sorter's and leaf drain's lane flags, the leaf fill's drain run and chunk request (taken only with `drain_push` and `wants`), and a decoder column's queue heads (with `count`) and last page address (read only once the column has `ended`). A payload must be known whenever its valid is not 0.
 
-The netlists below are the buffered ones of a `make synth` of the whole `rh_qae` made before this release's RTL changes, each run with `make gatesim GATE_TOP=unit GATE_SYNTH=<folder>`. Every unit passed, and the last column names the payloads that were unknown while their valid was 0. After the last RTL change ten of them were run again on the netlists of the final `make synth` (`make gatesim GATE_TOP=unit` in that tree), and each passed with no unknown output: `rh_ras` (5 outputs), `rh_registers` (22), `rh_ram_banked` (7), `rh_job_sequencer` (36), `rh_partition_scatter` (8), `rh_sort_merge_node` (9, before the change to the bit positions of its injected flip), `rh_job_frontend` (20), `rh_table_bank` (17), `rh_recovery_controller` (15) and `rh_write_engine` (29). The others were not run again.
+The netlists below are the buffered ones of a `make synth` of the whole `rh_qae` made before this release's RTL changes, each run with `make gatesim GATE_TOP=unit GATE_SYNTH=<folder>`. Every unit passed, and the last column names the payloads that were unknown while their valid was 0. After the last RTL change ten of them were run again on the netlists of the final `make synth` (`make gatesim GATE_TOP=unit` in that tree), and each passed with no unknown output: `rh_ras` (5 outputs), `rh_registers` (22), `rh_ram_banked` (7), `rh_job_sequencer` (36), `rh_partition_scatter` (8), `rh_sort_merge_node` (9, before the change to the bit positions of its injected flip), `rh_job_frontend` (20), `rh_table_bank` (17), `rh_recovery_controller` (15) and `rh_write_engine` (29). The others were not run again. After the soft reset mends, the routed netlists of `rh_irq_ctrl` (5 outputs, `irq_wr_line` unknown while its valid is 0) and `rh_registers` (24 outputs, none unknown) and the buffered netlists of `make synth SYNTH_TOP=<unit>` of `rh_read_engine` (22 outputs), `rh_write_engine` (29) and `rh_job_frontend` (21) passed `make gatesim GATE_TOP=<unit>` on the final tree, each with no unknown output but the payloads the table names (and `rd_seq_corrected_job` of the read engine).
 
 | Unit | Outputs checked | Unknown | Payloads unknown while their valid is 0 |
 | --- | --- | --- | --- |
 | `rh_ras`, at the top's parameters | 4 | 0 | none |
 | `rh_sort_leaf_fill_leaf0` to `_leaf15`, each | 12 | 0 | `cmd`, `drain_run`, `request` |
-| `rh_irq_ctrl`, routed after this release's mend | 5 | 0 | `irq_wr_line` |
+| `rh_irq_ctrl`, routed after the soft reset mends | 5 | 0 | `irq_wr_line` |
 | `rh_table_bank_queue` | 4 | 0 | `queue_bank_op` |
 | `rh_ram_banked` | 7 | 0 | `scrub_event` |
 | `rh_registers` | 21 | 0 | none |
@@ -241,10 +253,11 @@ The netlists below are the buffered ones of a `make synth` of the whole `rh_qae`
 | Units as netlists | Cells | Build CPU-s (verilate, compile) | `build_probe_inner` | `sort_one_pass` | Make target |
 | --- | --- | --- | --- | --- | --- |
 | `rh_registers` with the platform's flip-flop models | 13,265 | 89, 346 | fails (ring 1's JOBS_DONE reads ring 0's count) | fails (JOBS_DONE of rings 0 and 1 swapped by the lag) | `make gatetop GATE_UNITS=rh_registers`, run before `syn/gate_cells.v` was added |
-| `rh_registers`, `rh_irq_ctrl`, `rh_ras` and `rh_job_sequencer` (with its macro models), the interrupt controller after this release's mend | 56,494 | 115, 378 | passes, 32 jobs checked, 17 CPU-s | passes, 4 CPU-s | `make gatetop GATE_UNITS="rh_registers rh_irq_ctrl rh_ras rh_job_sequencer"` |
-| `rh_job_frontend` after this release's mend | 69,061 | 125, 384 | passes, 16 CPU-s | passes, 4 CPU-s | `make gatetop GATE_UNITS=rh_job_frontend` |
-| `rh_job_frontend` and `rh_read_engine` (with its 72 macro models) | 120,904 | 205, 344 | fails: the first job ends with PAGE_ERROR from the decoder, the next with TABLE_ERROR | fails: the SORT ends with PAGE_ERROR and writes no record | `make gatetop GATE_UNITS="rh_job_frontend rh_read_engine"` |
-| `rh_read_engine` alone | 60,114 | 118, 306 | fails: no job completes in 300,000 cycles, 140 CPU-s | fails: the bench's watchdog at 400,000 cycles, after 16 reads with none outstanding, 192 CPU-s | `make gatetop GATE_UNITS=rh_read_engine` |
+| `rh_registers`, `rh_irq_ctrl`, `rh_ras` and `rh_job_sequencer` (with its macro models), before the soft reset mends | 56,494 | 115, 378 | passes, 32 jobs checked, 17 CPU-s | passes, 4 CPU-s | `make gatetop GATE_UNITS="rh_registers rh_irq_ctrl rh_ras rh_job_sequencer"` |
+| `rh_registers` and `rh_irq_ctrl` after the soft reset mends | 19,925 | not recorded | passes, 26 CPU-s | passes, 6 CPU-s | `make gatetop GATE_UNITS="rh_registers rh_irq_ctrl"` |
+| `rh_job_frontend` after the soft reset mends | 68,981 | not recorded | passes, 25 CPU-s | passes, 6 CPU-s | `make gatetop GATE_UNITS=rh_job_frontend` |
+| `rh_job_frontend` and `rh_read_engine` (with its 72 macro models), before the soft reset mends, not run again | 120,904 | 205, 344 | fails: the first job ends with PAGE_ERROR from the decoder, the next with TABLE_ERROR | fails: the SORT ends with PAGE_ERROR and writes no record | `make gatetop GATE_UNITS="rh_job_frontend rh_read_engine"` |
+| `rh_read_engine` alone, before the soft reset mends, not run again | 60,114 | 118, 306 | fails: no job completes in 300,000 cycles, 140 CPU-s | fails: the bench's watchdog at 400,000 cycles, after 16 reads with none outstanding, 192 CPU-s | `make gatetop GATE_UNITS=rh_read_engine` |
 
 The run buffer and the page decoder took 3.4 GB each in Icarus. `rh_partitioner` with its three stages passed 3.8 GB while Icarus was still compiling and was stopped, and `rh_hash_table`, `rh_sort_unit` and `rh_qae`, which hold 0.5 to 5.9 million cells with their units, were not run.
 
@@ -255,13 +268,13 @@ The full list, with reasons, is in `doc/verification.rst` (Known issues), and ea
 - Missed merge rates. At the top level the last merge pass, timed from its first scratch read to its last output beat, of a two-pass SORT of 16,384 records reaches 2.767 to 3.070 records per cycle by key order (2.885 presorted), `sort_rate_random` 3.209, `sort_rate_presorted` and `sort_rate_equal` 2.991, the three-pass SORTs of 69,632 records 3.523 (random) and 3.494 (reverse-sorted), and 1.826 and 1.864 at 900 cycles of latency, each the worst of four seeds (`make rates`), against 3.6. The three-pass presorted, equal and 16-value SORTs reach 3.615, 3.623 and 3.604. In the sort unit's bench presorted and reverse-sorted keys reach 3.56 and 3.49, and about 2.0 at 900 cycles. The read engine issues at most one burst every two cycles (`read_engine.leaf_issue`).
 - The direct leaf landing of the plan (leaf bursts written straight into their run-buffer chunks, a burst issued every cycle, lines in flight capped at the measured latency) was built and measured in an earlier release and left out, because at the top it lowered two-pass random keys to 2.632 and 16 distinct keys to 2.534 and took the three-pass presorted, equal and 16-value runs under 3.6.
 - Other missed rates: partition scatter at the top 1.22 and 1.18 records per cycle at fan-out 16 and 256 against 4, because every partition line leaves as a one-line burst and the write engine tracks 64 writes per job, so a job writes about 64 lines per 200-cycle write latency; FILTER 7.01 rows per cycle at half selection (the output needs 65 bytes per cycle of the 64-byte channel) and 63.90 input bytes per cycle at a quarter selected; the filter unit alone 7.90 at half selection.
-- 600 MHz is not met after two attempts, and `make synth` fails. The whole `rh_qae` fails by 1,291.3 ps (`make synth` on the tree before the page decoder's mend), every failing path lying in the sort unit or at its boundary: the abort and the join reach the run buffer's read requests combinationally, the pass geometry fails by 1,089.7 ps from register to register, the top's paths into the sort unit's abort and job start fail by 1,044.9 and 1,026.2 ps and those from its inject-taken outputs by 945.9 ps, the run buffer fails by 732.0 ps and a leaf drain by 667.8 ps. Registered leaf reads between the drains and the run buffer, and register stages for the sort unit's abort, job start, clears and inject-taken outputs, were started and left out of this release because they were not finished and checked in time. The sort writer is at 0.0 ps, the front end at +0.9 ps and the partition scatter at +2.1 ps, which leaves no margin for wires. The page decoder now passes (+121.8 ps).
+- 600 MHz is not met after two attempts, and `make synth` fails. The whole `rh_qae` fails by 1,291.3 ps (`make synth` on the tree before the page decoder's mend), every failing path lying in the sort unit or at its boundary: the abort and the join reach the run buffer's read requests combinationally, the pass geometry fails by 1,089.7 ps from register to register, the top's paths into the sort unit's abort and job start fail by 1,044.9 and 1,026.2 ps and those from its inject-taken outputs by 945.9 ps, the run buffer fails by 732.0 ps and a leaf drain by 667.8 ps. Registered leaf reads between the drains and the run buffer, and register stages for the sort unit's abort, job start, clears and inject-taken outputs, were started and left out of this release because they were not finished and checked in time. The sort writer is at 0.0 ps, the write engine at +1.0 ps, the read engine at +1.8 ps and the partition scatter at +2.1 ps, which leaves no margin for wires. The page decoder now passes (+121.8 ps).
 - A run read back out of order ends its SORT or SMJ with SORT_ORDER, but the merge tree itself still stops on such a run until the job's abort flushes it. The one-entry registers between stages carry no parity, and the front end checks a parameter block line only until its job is offered to the sequencer (`doc/verification.rst`, FIFO and queue protection and Known issues). The sort unit's writer hold is never filled by a SORT, so its parity check is reached by no run (`sort_unit.parity_writer`, listed). `rh_sort_unit` holds 605 lines of logic and `rh_hash_table`, `rh_partitioner`, `rh_partition_combine`, `rh_job_sequencer`, `rh_write_engine` and `rh_page_decoder` are past 600 too, against the house style's split at about 600.
 - The page decoder is 353,805 cells with its columns after this release's parity (335,639 before), and the merge tree about 756,000, and neither was cut.
 - The scrubbers keep a written-word flag per word. The page decoder's null bitmap buffers are scrubbed only while their column's unpacker is idle. MEMORY 5 injection reaches the write engine's status queue only.
 - The recovery controller reads every input twice (a counting pass).
 - Formal: the partitioner's write-combining proof is bounded at depth 8 and reaches no assembled line, the chunk list proof at depth 9 without run formation, and the read engine, merge node and front-end proofs are bounded at small depths.
-- CI is over its budget of 120 core-minutes after two attempts. The rehearsal of this release's final tree passed in 1,629 s and took 12,593 CPU-s (210 core-minutes) on 8 cores, with a layout running beside it for its first 35 minutes. The five merge stress runs added about 340 CPU-s, and how much of the rest the load added was not measured. The rehearsal before them took 9,768 CPU-s (163 core-minutes) on a clean clone with an empty HOME on 8 cores: test runs 5,700, bench builds 1,936, mutants 1,314, formal 387, elaboration 252 and lint 96. On two cores that is about 81 minutes. The 29 runs added for the MSI and write lines across resets took 388 CPU-s of it. On a quiet machine `build_probe_inner`, `sort_one_pass` and `filter_rate` took 41 CPU-s together on this release's bench and 44 on the one before the mends, so the rest of the rise from the previous rehearsal's 8,495 CPU-s does not come from the design. Those three runs took up to a fifth more CPU inside the rehearsal than on the quiet machine. The single-port RAM wrapper is now one shared class in the benches, which cut the top-level bench's compile by about a quarter and its runs by about 6%, and mutant M50 is caught by a run of 16 CPU-s instead of one of about 240. Every unit checker is now bound in the top-level bench as well as in its own, which raised the CPU of five sample runs by 14% in all. At least 97% of a top-level run's time is the RTL's own evaluation, so what is left to cut lies in fewer or shorter runs, which this release does not make.
+- CI is over its budget of 120 core-minutes after two attempts. The rehearsal of this release's final tree passed in 2,727 s and took 13,497 CPU-s (225 core-minutes) on 8 cores, with two layouts of 2 cores each running beside it for most of its time: test runs 7,031, bench builds 3,048, mutants 2,129, formal 660, elaboration 389, lint 129 and the coverage report 31. The soft reset runs added in this release take about 110 CPU-s and the merge stress runs of the release before about 340, and how much of the rest the load added was not measured. The last rehearsal with nothing else running, on an earlier tree, took 9,768 CPU-s (163 core-minutes) on a clean clone with an empty HOME on 8 cores: test runs 5,700, bench builds 1,936, mutants 1,314, formal 387, elaboration 252 and lint 96. On two cores that is about 81 minutes. The 29 runs added for the MSI and write lines across resets took 388 CPU-s of it. On a quiet machine `build_probe_inner`, `sort_one_pass` and `filter_rate` took 41 CPU-s together on this release's bench and 44 on the one before the mends, so the rest of the rise from the previous rehearsal's 8,495 CPU-s does not come from the design. Those three runs took up to a fifth more CPU inside the rehearsal than on the quiet machine. The single-port RAM wrapper is now one shared class in the benches, which cut the top-level bench's compile by about a quarter and its runs by about 6%, and mutant M50 is caught by a run of 16 CPU-s instead of one of about 240. Every unit checker is now bound in the top-level bench as well as in its own, which raised the CPU of five sample runs by 14% in all. At least 97% of a top-level run's time is the RTL's own evaluation, so what is left to cut lies in fewer or shorter runs, which this release does not make.
 - The soft reset starts when the CONTROL write's response is first presented, so with BREADY held low it takes effect before the answer: reads and writes stop and a ring stopped by a descriptor read error raises no ERROR flag from then on. Status responses taken before the answer still set their flags. No run holds BREADY low around a descriptor read error.
 - `syn/pnr.py` is 507 lines, `syn/synth.py` 387 and `syn/flow_files.py` 217, more than the few short scripts the project aims at.
-- `make pnr` fails. Of the 46 cell types it lays out, 19 passed when laid out one at a time (`rh_ras`, `rh_irq_ctrl`, `rh_registers`, `rh_table_bank_queue` and `rh_sort_leaf_fill_leaf0` to `_leaf14`), none of them with the final configuration. `rh_sort_read_rank`, `rh_sort_writer`, `rh_partition_scatter`, `rh_ram_banked` and `rh_job_sequencer` failed (Layout), and the other 22 were not run. The failures have three causes that were found and one that was not. The 166 ps minimum input delay against a clock insertion delay of about 350 ps at WC needs a hold buffer chain on every input bit that reaches a flop or macro, beyond the flow's default buffer cap (mended in the configuration, not yet shown to route). Units with thousands of port bits or wide crossbars (`rh_sort_read_rank`, `rh_sort_writer`, `rh_partition_scatter`) congest at 40% utilization, with 14,000 to 16,000 detailed routing violations or a congested global route, and no mend was tried. Detailed routing of the 30,000-cell units took 12 to 16 GB, so two such runs at once exceed the machine's 24 GB, and the kernel ended two of them. The sequencer's register files leave no row for a clock buffer between them (DPL-0036), and narrowing the rows' halo round macros made its power grid fail instead (PDN-0179), so that change was left out. `rh_ram_banked` at the run buffer's parameters also misses setup once placed: its read path runs from the macro through the SECDED decoder to the `read_correctable` and `read_uncorrectable` ports, about 1,230 ps of logic and wire after placement plus the macro's 218 ps access, against the 1,334 ps that the 333 ps output delay leaves, so it misses by about 113 ps even before the clock tree (WNS -423 ps after repair at global routing). Mending it needs an output register, which adds a cycle the run buffer would have to take, or a faster decoder, and neither was done. At the flow's pace here (30,000 cells in one to two hours, 60,000 in about 18 GB), the units of 60,000 cells and more, which hold most of the design's 2.1 million distinct cells, cannot be laid out whole on this machine, and no reduced size was set for them. Parents are laid out with their units as blocks of placeholder pin positions and slow-corner models only. The routed netlists of `rh_ras` and `rh_irq_ctrl` passed `make gatesim` (5 outputs each, none unknown). No ECO or metal change was made, so no such script is in the tree. The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, on ten units after the parity changes, and on the front end (21 outputs), the recovery controller (16) and the write engine (29) after the last change to them. It was not run on the page decoder after its mend. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, and with the front end alone, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
+- `make pnr` fails. Of the 46 cell types it lays out, 19 passed when laid out one at a time (`rh_ras`, `rh_irq_ctrl`, `rh_registers`, `rh_table_bank_queue` and `rh_sort_leaf_fill_leaf0` to `_leaf14`), and of them only `rh_irq_ctrl` and `rh_registers` with the final configuration after the last change to their RTL. `rh_sort_read_rank`, `rh_sort_writer`, `rh_partition_scatter`, `rh_ram_banked` and `rh_job_sequencer` failed (Layout), and the other 22 were not run. The failures have three causes that were found and one that was not. The 166 ps minimum input delay against a clock insertion delay of about 350 ps at WC needs a hold buffer chain on every input bit that reaches a flop or macro, beyond the flow's default buffer cap (mended in the configuration, not yet shown to route). Units with thousands of port bits or wide crossbars (`rh_sort_read_rank`, `rh_sort_writer`, `rh_partition_scatter`) congest at 40% utilization, with 14,000 to 16,000 detailed routing violations or a congested global route, and no mend was tried. Detailed routing of the 30,000-cell units took 12 to 16 GB, so two such runs at once exceed the machine's 24 GB, and the kernel ended two of them. The sequencer's register files leave no row for a clock buffer between them (DPL-0036), and narrowing the rows' halo round macros made its power grid fail instead (PDN-0179), so that change was left out. `rh_ram_banked` at the run buffer's parameters also misses setup once placed: its read path runs from the macro through the SECDED decoder to the `read_correctable` and `read_uncorrectable` ports, about 1,230 ps of logic and wire after placement plus the macro's 218 ps access, against the 1,334 ps that the 333 ps output delay leaves, so it misses by about 113 ps even before the clock tree (WNS -423 ps after repair at global routing). Mending it needs an output register, which adds a cycle the run buffer would have to take, or a faster decoder, and neither was done. At the flow's pace here (30,000 cells in one to two hours, 60,000 in about 18 GB), the units of 60,000 cells and more, which hold most of the design's 2.1 million distinct cells, cannot be laid out whole on this machine, and no reduced size was set for them. Parents are laid out with their units as blocks of placeholder pin positions and slow-corner models only. The routed netlists of `rh_ras`, `rh_irq_ctrl` and `rh_registers` passed `make gatesim`, the last two after the soft reset mends. No ECO or metal change was made, so no such script is in the tree. The gate-level reset check passed on every unit up to the page decoder (42 netlists) synthesized before this release's RTL changes, on ten units after the parity changes, on the recovery controller (16 outputs) after the last change to it, and on the front end (21), the read engine (22) and the write engine (29) after the soft reset mends. It was not run on the page decoder after its mend. The partitioner was stopped at 3.8 GB in Icarus, and the hash table, the sort unit and the whole `rh_qae` were not run. The top-level test on synthesized netlists (`make gatetop`) passed with the register block, the interrupt controller, the RAS unit and the sequencer as netlists, and with the front end alone, with clocked models of the two flip-flop cells because Verilator evaluates the platform's own models wrongly. It failed with the read engine as a netlist, alone (no job completes) and with the front end (the decoder finds page errors), and the cause was not found. It was not run on the larger units.
